@@ -1,0 +1,219 @@
+Lupine-MUD microarchitecture
+============================
+
+Lupine-MUD detects 16 adjacent subcarriers, a group, at a time. Four basepoint
+units turn the channel estimates at the group's basepoints into LMMSE matrices,
+the interpolator derives the matrices of the other lanes on the fly, and 16
+equalizer lanes apply them to the received vectors of the group's data symbols.
+The LLR unit turns each lane's estimates into max-log LLRs, which the write DMA
+packs per user into memory. While one group is equalized, the basepoint units
+build the next group's matrices into the other half of a double buffer, so the
+equalizer alone sets the throughput.
+
+The block has one clock and one active-low asynchronous reset. The reset
+release is synchronized inside the block (``lup_rst_sync``), and every unit
+runs in the same domain.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Function
+   * - ``lup_job_engine``
+     - 1
+     - APB4 registers, descriptor ring fetch and checks, two job slots, abort,
+       watchdog, statistics, completion ring, interrupt
+   * - ``lup_rd_dma``
+     - 1
+     - 1,024-bit read manager, descriptor reads, group-major gather of channel
+       estimates and data into the staging RAM
+   * - ``lup_lane_feeder``
+     - 1
+     - staging RAM, corner turn, frame sequencing, frame-level backpressure
+   * - ``lup_fft``
+     - 1 (16 lanes)
+     - 64-point streaming spatial FFT per lane, absent in the FR1 build
+   * - ``lup_bpu``
+     - 4
+     - 36-PE triangular systolic array for the Gram, Cholesky, forward and
+       back substitution phases, with its bias engine
+   * - ``lup_bias_engine``
+     - 4 (one in each basepoint unit)
+     - inverse bias and SINR term of each user
+   * - ``lup_ipu``
+     - 1
+     - matrix double buffer, interpolation of W and of the terms
+   * - ``lup_eq``
+     - 1 (16 lanes x 8 complex MACs)
+     - variable-point complex MACs with magnitude gating
+   * - ``lup_llr``
+     - 1 (16 lanes)
+     - unbiasing, max-log LLRs, output chunk queue
+   * - ``lup_wr_dma``
+     - 1
+     - 256-bit write manager, unaligned per-user writes, completion entries
+
+Shared wrappers live in ``rtl/common``: the single-port RAM (``lup_ram_sp``),
+which maps arrays over 4,096 bits to ASAP7 macros and keeps smaller ones in
+flops, the FIFO (``lup_fifo``), the skid buffer (``lup_skid``) and the reset
+synchronizer (``lup_rst_sync``). The package ``lup_pkg`` holds the
+configuration struct ``cfg_t`` with its two builds ``CfgFr2`` and ``CfgFr1``
+and every type that crosses a unit boundary.
+
+Jobs and slots
+--------------
+
+The job engine holds two job slots. A slot is allocated to a descriptor that
+passed its checks, and ``job_start`` pulses for one cycle with the slot
+number. From that cycle on, ``job_ctx[slot]`` holds the decoded descriptor and
+stays constant until the slot is freed. Units keep per-slot state (counters,
+flags) and clear it at ``job_start`` of that slot. Slots are allocated
+alternately, and every unit handles jobs in ``job_start`` order. A job whose
+descriptor fails its checks never starts. It completes through the job engine
+alone, after the job before it.
+
+``kill[slot]`` is a level. It is raised by an abort, by the watchdog or by a
+read error of the slot's job, and it stays high until the slot is freed.
+
+The job engine frees a slot only when all of the following hold: the read DMA
+reports no burst or segment of the job (``rd_busy``), the lane feeder holds
+none of its segments (``feeder_busy``), no basepoint unit is building for it
+(``bpu_busy``), no matrix half is tagged with it (``ipu_busy``), its
+end-of-job token has reached the write DMA (``wr_eoj``), and the write DMA has
+no chunk of it and no response outstanding (``wr_idle``). It then writes the
+completion entry through the write DMA and, after that write's response, sets
+the interrupt status.
+
+Segment stream and staging
+--------------------------
+
+The read DMA walks the segments in the order the lanes consume them: H(0),
+then for each group i of the job, H(i+1) followed by the Y segments of
+symbols 0 to 12 of group i. For the last group of a job, H(i+1) is the first
+H segment of the next job when that job has started by the time the read DMA
+gets there, and is left out otherwise. An end-of-job marker follows the job's
+last segment, or is appended at once when the job is killed. A group needs
+one H segment at stride 15 and two at stride 5, except a partial last group
+whose basepoints fit in one.
+
+An H segment holds, in memory order, the channel estimates of the users
+0 to U-1 of one basepoint, followed by those of the next basepoint when the
+frame carries two. A Y segment holds the received vectors of the group's
+valid lanes in subcarrier order. Every vector takes two staging words: word 0
+holds antennas 0 to 31 and word 1 antennas 32 to 63, sample b in bits
+``32*(b mod 32) +: 32`` with I in the low half.
+
+The staging RAM is a ring of ``StagingWords`` 1,024-bit words. The read DMA
+owns the allocation. It reserves a segment's words before it issues the
+segment's first burst, writes every R beat of the segment to its reserved word
+(``stg_wr_*``), and pushes the segment to the lane feeder (``seg_*``, a FIFO
+handshake) once the segment's last beat is written. A segment that received an
+error response is pushed with ``err`` set. The lane feeder never issues such a
+segment, and it returns the words of every segment it has read out or dropped
+through ``stg_free_valid`` and ``stg_free_words``. The read DMA's free-word
+count starts at ``StagingWords``.
+
+Lane path and frames
+--------------------
+
+The lane path (lane feeder read-out, FFT, interpolator, equalizer, LLR unit)
+moves in frames. A frame is 64 consecutive cycles with ``valid`` high, ``sof``
+in the first and ``eof`` in the last, in which lane l carries sample b of its
+vector in cycle b. The tag is constant for the whole frame. Invalid lanes carry
+zeros. Gaps of any length may separate frames, and every unit of the lane path
+advances its pipeline in every cycle, valid or not, so a gap never stalls a
+frame already inside.
+
+A Y frame carries one data symbol of a group. Its lane mask marks the group's
+valid lanes (4, 8, 12 or 16 from lane 0), and ``last`` marks the group's last
+symbol. An H frame carries the channel estimates of one or two basepoints:
+lanes 0 to 7 carry users 0 to 7 of the basepoint served by unit ``bpu_lo`` and
+lanes 8 to 15 those of the basepoint served by unit ``bpu_hi``. At stride 5 the
+first H frame of a group targets units 0 and 1 and the second units 2 and 3.
+At stride 15 the single H frame targets units 0 and 3. Lanes of unused users
+carry zeros and are not in the lane mask.
+
+The end-of-job token is a cycle with ``valid`` low and ``eoj`` high, carrying
+the slot in ``eoj_slot``. The lane feeder issues it after the job's last frame,
+and every unit passes it on behind the results of the frames before it, so it
+reaches the write DMA after the job's last chunk even when no frame of the job
+was issued.
+
+The lane feeder issues a frame only when all of the following hold:
+
+* its segment is staged, and its corner-turn data are ready;
+* for an H frame, the target units are idle (marked busy by the feeder at
+  issue, idle again at the unit's ``done`` pulse);
+* for a Y frame of group g of slot j, every unit that serves a basepoint of
+  the group has a half tagged (j, g) that is READY or IN USE
+  (``half_ready``);
+* for a Y frame, the LLR queue has room for U chunks, where U is the job's
+  user count; for an end-of-job token, room for one entry. The feeder keeps
+  this credit, which starts at ``llr_queue_entries`` and is returned by the
+  LLR unit (``credit_valid``, ``credit_entries``) as entries leave its queue.
+
+Matrix path
+-----------
+
+A basepoint unit takes the rows of the H frames aimed at it (lanes 0 to 7 when
+``bpu_lo`` equals its index, lanes 8 to 15 when ``bpu_hi`` does), one row (all
+users at one antenna) per cycle. It builds the matrix on a fixed schedule, then
+waits for ``w_free`` before it emits the 64 W rows in arrival order on
+``out.row_valid``, followed by one cycle of ``out.terms_valid``, all tagged with
+the slot and group. It pulses ``done`` once the terms are out. ``busy[slot]``
+is high from the first H row until ``done``.
+
+The interpolator keeps two halves per basepoint unit, each FREE, FILLING,
+READY or IN USE with the slot and group it was built for. ``w_free[k]`` is
+high while unit k has a FREE half. The first W row turns that half FILLING and
+the terms turn it READY. The half of group g is IN USE from the first Y frame
+of g and returns to FREE after the frame with ``last`` set has been read, when
+the end-of-job token of its slot passes, or at once when it turns READY while
+its slot is killed. ``half_ready`` shows both halves of each unit, and
+``ipu_busy[slot]`` is high while any half is tagged with the slot and is not
+FREE.
+
+For each Y frame the interpolator reads the W rows in arrival order, in step
+with the samples, and outputs per cycle the samples of all lanes and each
+lane's interpolated W row. The interpolated terms of every lane and user are
+valid with ``eof`` and held until the next ``eof``.
+
+Equalizer and LLR unit
+----------------------
+
+The equalizer accumulates the 64 products of every lane and user, and after a
+frame's last sample pulses ``done`` with the rounded results, tag and terms,
+which hold until its next ``done``. Frames arrive at least 64 cycles apart, so
+the LLR unit has 64 cycles to read them. The equalizer passes end-of-job
+tokens on behind the ``done`` of the frame before them.
+
+The LLR unit walks each frame's results user by user, 8 cycles per user, and
+puts one chunk per active user (16 x Q bytes of valid lanes, in memory order)
+into its output queue, followed by any end-of-job token in order. The queue
+feeds the write DMA through a valid-ready handshake, and each entry that
+leaves returns one credit to the lane feeder.
+
+Write DMA
+---------
+
+The write DMA writes chunk (g, s, u) of a job to
+``llr_base[u] + (s * Nsc + 16 * g) * Q[u]``, with the offsets kept
+incrementally per user. It drops chunks of a killed job whose AW has not been
+issued. ``eoj[slot]`` rises when the end-of-job token of the slot is taken,
+``idle[slot]`` is high while no chunk of the slot is in process and no write
+response is outstanding, and ``err[slot]`` records a write error response.
+All three are cleared by ``job_start`` of the slot. Completion entries
+(``cpl_req``) are written as single aligned 32-byte beats, and their response
+returns on ``cpl_rsp``.
+
+Statistics
+----------
+
+Every unit that saturates, floors or gates reports increments tagged with the
+job slot through ``stat_inc_t``. The job engine adds them into the slot's
+counters. Every increment of a job arrives before its end-of-job token reaches
+the write DMA.

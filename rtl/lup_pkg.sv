@@ -1,0 +1,380 @@
+package lup_pkg;
+
+  // build variants
+  typedef enum logic [0:0] {
+    BuildFr2 = 1'b0,
+    BuildFr1 = 1'b1
+  } build_e;
+
+  // one configuration struct for the whole block
+  typedef struct packed {
+    build_e      build;
+    logic        has_fft;
+    logic        has_gating;
+    logic [7:0]  lanes;
+    logic [7:0]  antennas;
+    logic [7:0]  users;
+    logic [7:0]  bpus;
+    logic [7:0]  addr_width;
+    logic [7:0]  rd_id_width;
+    logic [7:0]  wr_id_width;
+    logic [7:0]  rd_outstanding;
+    logic [7:0]  wr_outstanding;
+    logic [31:0] staging_bytes;
+    logic [7:0]  llr_queue_entries;
+  } cfg_t;
+
+  // fixed block dimensions; every build has the same ports
+  localparam int unsigned Lanes = 16;
+  localparam int unsigned Antennas = 64;
+  localparam int unsigned Users = 8;
+  localparam int unsigned Bpus = 4;
+  localparam int unsigned Slots = 2;
+  localparam int unsigned AddrWidth = 48;
+  localparam int unsigned IdWidth = 4;
+  localparam int unsigned RdDataWidth = 1024;
+  localparam int unsigned WrDataWidth = 256;
+  localparam int unsigned ApbAddrWidth = 12;
+  localparam int unsigned ApbDataWidth = 32;
+  localparam int unsigned StagingBytes = 32768;
+  localparam int unsigned StagingWords = StagingBytes / (RdDataWidth / 8);
+  localparam int unsigned LlrQueueEntries = 32;
+
+  localparam cfg_t CfgFr2 = '{
+    build: BuildFr2,
+    has_fft: 1'b1,
+    has_gating: 1'b1,
+    lanes: 8'(Lanes),
+    antennas: 8'(Antennas),
+    users: 8'(Users),
+    bpus: 8'(Bpus),
+    addr_width: 8'(AddrWidth),
+    rd_id_width: 8'(IdWidth),
+    wr_id_width: 8'(IdWidth),
+    rd_outstanding: 8'd16,
+    wr_outstanding: 8'd32,
+    staging_bytes: 32'(StagingBytes),
+    llr_queue_entries: 8'(LlrQueueEntries)
+  };
+
+  localparam cfg_t CfgFr1 = '{
+    build: BuildFr1,
+    has_fft: 1'b0,
+    has_gating: 1'b0,
+    lanes: 8'(Lanes),
+    antennas: 8'(Antennas),
+    users: 8'(Users),
+    bpus: 8'(Bpus),
+    addr_width: 8'(AddrWidth),
+    rd_id_width: 8'(IdWidth),
+    wr_id_width: 8'(IdWidth),
+    rd_outstanding: 8'd16,
+    wr_outstanding: 8'd32,
+    staging_bytes: 32'(StagingBytes),
+    llr_queue_entries: 8'(LlrQueueEntries)
+  };
+
+  // widths of derived fields
+  localparam int unsigned SlotWidth = $clog2(Slots);
+  localparam int unsigned LaneIdxWidth = $clog2(Lanes);
+  localparam int unsigned AntIdxWidth = $clog2(Antennas);
+  localparam int unsigned UserIdxWidth = $clog2(Users);
+  localparam int unsigned BpuIdxWidth = $clog2(Bpus);
+  localparam int unsigned UserCntWidth = UserIdxWidth + 1;
+  localparam int unsigned NscWidth = 12;
+  localparam int unsigned GroupWidth = 8;
+  localparam int unsigned SymWidth = 4;
+  localparam int unsigned QmWidth = 4;
+  localparam int unsigned ThrWidth = 16;
+  localparam int unsigned NoiseWidth = 32;
+  localparam int unsigned StgAddrWidth = $clog2(StagingWords);
+  localparam int unsigned StatWidth = 32;
+  localparam int unsigned StatIncWidth = 16;
+  localparam int unsigned RingIdxWidth = 6;
+  localparam int unsigned MaxSubcarriers = 3300;
+  localparam int unsigned MaxSymbols = 13;
+
+  // number format widths (number format specification)
+  localparam int unsigned SampleWidth = 16;
+  localparam int unsigned WWidth = 16;
+  localparam int unsigned EqOutWidth = 16;
+  localparam int unsigned TermWidth = 16;
+  localparam int unsigned LlrWidth = 8;
+
+  typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [GroupWidth-1:0] group_t;
+  typedef logic [Lanes-1:0] lane_mask_t;
+
+  typedef struct packed {
+    logic signed [SampleWidth-1:0] re;
+    logic signed [SampleWidth-1:0] im;
+  } cplx16_t;
+
+  typedef cplx16_t [Lanes-1:0] lane_vec_t;
+  typedef cplx16_t [Users-1:0] user_vec_t;
+
+  // per-user LLR terms (inverse bias and SINR term)
+  typedef struct packed {
+    logic [TermWidth-1:0] inv_bias;
+    logic [TermWidth-1:0] sinr;
+  } term_t;
+
+  typedef term_t [Users-1:0] user_terms_t;
+  typedef user_terms_t [Lanes-1:0] lane_terms_t;
+
+  // job context, decoded from a checked descriptor
+  typedef struct packed {
+    logic                               valid;
+    logic [RingIdxWidth-1:0]            desc_index;
+    logic [63:0]                        cookie;
+    logic [NscWidth-1:0]                nsc;
+    logic [GroupWidth-1:0]              groups;
+    lane_mask_t                         last_mask;
+    logic [SymWidth-1:0]                nsym;
+    logic [UserCntWidth-1:0]            users;
+    logic [Users-1:0][QmWidth-1:0]      qm;
+    logic                               stride15;
+    logic                               beamspace;
+    logic [ThrWidth-1:0]                thr_data;
+    logic [ThrWidth-1:0]                thr_matrix;
+    logic [NoiseWidth-1:0]              noise_var;
+    addr_t                              h_base;
+    addr_t                              y_base;
+    addr_t                              y_pitch;
+    addr_t [Users-1:0]                  llr_base;
+  } job_ctx_t;
+
+  typedef job_ctx_t [Slots-1:0] job_ctx_array_t;
+
+  typedef struct packed {
+    logic  valid;
+    slot_t slot;
+  } job_start_t;
+
+  // frame kinds on the lane path
+  typedef enum logic [0:0] {
+    FrameH = 1'b0,
+    FrameY = 1'b1
+  } frame_kind_e;
+
+  // frame tag, meaningful in the first cycle of a frame
+  typedef struct packed {
+    frame_kind_e               kind;
+    slot_t                     slot;
+    group_t                    group;
+    logic [SymWidth-1:0]       index;
+    lane_mask_t                lane_mask;
+    logic                      last;
+    logic                      stride15;
+    logic                      beamspace;
+    logic [BpuIdxWidth-1:0]    bpu_lo;
+    logic                      bpu_lo_valid;
+    logic [BpuIdxWidth-1:0]    bpu_hi;
+    logic                      bpu_hi_valid;
+  } frame_tag_t;
+
+  // one cycle of the lane path: a sample of every lane, plus the end-of-job sideband
+  typedef struct packed {
+    logic       valid;
+    logic       sof;
+    logic       eof;
+    frame_tag_t tag;
+    lane_vec_t  data;
+    logic       eoj;
+    slot_t      eoj_slot;
+  } lane_beat_t;
+
+  // staging segments from the read DMA to the lane feeder
+  typedef enum logic [1:0] {
+    SegH   = 2'd0,
+    SegY   = 2'd1,
+    SegEoj = 2'd2
+  } seg_kind_e;
+
+  typedef struct packed {
+    seg_kind_e                 kind;
+    slot_t                     slot;
+    group_t                    group;
+    logic [SymWidth-1:0]       index;
+    logic                      err;
+    logic [StgAddrWidth-1:0]   base;
+    logic [5:0]                beats;
+  } seg_t;
+
+  // basepoint unit to interpolator: W rows, then the terms
+  typedef struct packed {
+    logic        row_valid;
+    user_vec_t   row;
+    logic        terms_valid;
+    user_terms_t terms;
+    slot_t       slot;
+    group_t      group;
+  } bpu_out_t;
+
+  // a matrix half that is READY or IN USE, with the job slot and group it was built for
+  typedef struct packed {
+    logic   valid;
+    slot_t  slot;
+    group_t group;
+  } half_tag_t;
+
+  typedef half_tag_t [1:0] bpu_halves_t;
+
+  // interpolator to equalizer, one cycle
+  typedef struct packed {
+    logic                     valid;
+    logic                     sof;
+    logic                     eof;
+    frame_tag_t               tag;
+    lane_vec_t                y;
+    user_vec_t [Lanes-1:0]    w;
+    lane_terms_t              terms;
+    logic                     eoj;
+    slot_t                    eoj_slot;
+  } ipu_out_t;
+
+  // equalizer results of one frame, held until the next frame completes
+  typedef struct packed {
+    logic                     done;
+    frame_tag_t               tag;
+    user_vec_t [Lanes-1:0]    x;
+    lane_terms_t              terms;
+    logic                     eoj;
+    slot_t                    eoj_slot;
+  } eq_out_t;
+
+  localparam int unsigned ChunkBytes = Lanes * 8;
+
+  // one user's LLRs of one frame, bytes in memory order, or an end-of-job token
+  typedef struct packed {
+    logic                          eoj;
+    slot_t                         slot;
+    group_t                        group;
+    logic [SymWidth-1:0]           symbol;
+    logic [UserIdxWidth-1:0]       user;
+    logic [7:0]                    nbytes;
+    logic [ChunkBytes-1:0][7:0]    bytes;
+  } chunk_t;
+
+  // statistics increments, tagged by job slot
+  typedef struct packed {
+    logic                    valid;
+    slot_t                   slot;
+    logic [StatIncWidth-1:0] saturations;
+    logic [StatIncWidth-1:0] floors;
+    logic [StatIncWidth-1:0] gated;
+  } stat_inc_t;
+
+  // completion entry write request from the job engine to the write DMA
+  typedef struct packed {
+    addr_t                  addr;
+    logic [WrDataWidth-1:0] data;
+  } cpl_req_t;
+
+  // AXI4 and APB4 default channel types
+  typedef struct packed {
+    logic [IdWidth-1:0]   id;
+    addr_t                addr;
+    logic [7:0]           len;
+    logic [2:0]           size;
+    logic [1:0]           burst;
+    logic                 lock;
+    logic [3:0]           cache;
+    logic [2:0]           prot;
+    logic [3:0]           qos;
+  } axi_ax_t;
+
+  typedef struct packed {
+    axi_ax_t ar;
+    logic    ar_valid;
+    logic    r_ready;
+  } axi_rd_req_t;
+
+  typedef struct packed {
+    logic [IdWidth-1:0]     id;
+    logic [RdDataWidth-1:0] data;
+    logic [1:0]             resp;
+    logic                   last;
+  } axi_r_t;
+
+  typedef struct packed {
+    logic   ar_ready;
+    axi_r_t r;
+    logic   r_valid;
+  } axi_rd_rsp_t;
+
+  typedef struct packed {
+    logic [WrDataWidth-1:0]   data;
+    logic [WrDataWidth/8-1:0] strb;
+    logic                     last;
+  } axi_w_t;
+
+  typedef struct packed {
+    axi_ax_t aw;
+    logic    aw_valid;
+    axi_w_t  w;
+    logic    w_valid;
+    logic    b_ready;
+  } axi_wr_req_t;
+
+  typedef struct packed {
+    logic [IdWidth-1:0] id;
+    logic [1:0]         resp;
+  } axi_b_t;
+
+  typedef struct packed {
+    logic   aw_ready;
+    logic   w_ready;
+    axi_b_t b;
+    logic   b_valid;
+  } axi_wr_rsp_t;
+
+  typedef struct packed {
+    logic [ApbAddrWidth-1:0]   paddr;
+    logic [2:0]                pprot;
+    logic                      psel;
+    logic                      penable;
+    logic                      pwrite;
+    logic [ApbDataWidth-1:0]   pwdata;
+    logic [ApbDataWidth/8-1:0] pstrb;
+  } apb_req_t;
+
+  typedef struct packed {
+    logic                    pready;
+    logic [ApbDataWidth-1:0] prdata;
+    logic                    pslverr;
+  } apb_rsp_t;
+
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespSlverr = 2'b10;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+
+  // job status codes of the completion entry
+  typedef enum logic [7:0] {
+    StatusOk         = 8'h00,
+    StatusDescError  = 8'h01,
+    StatusReadError  = 8'h02,
+    StatusWriteError = 8'h03,
+    StatusAborted    = 8'h04,
+    StatusTimeout    = 8'h05
+  } job_status_e;
+
+  // descriptor check failures, reported as the failing field
+  typedef enum logic [7:0] {
+    DescOk        = 8'h00,
+    DescUsers     = 8'h01,
+    DescSymbols   = 8'h02,
+    DescNsc       = 8'h03,
+    DescStride    = 8'h04,
+    DescMode      = 8'h05,
+    DescQm        = 8'h06,
+    DescHBase     = 8'h07,
+    DescYBase     = 8'h08,
+    DescYPitch    = 8'h09,
+    DescLlrBase   = 8'h0a,
+    DescLlrOverlap = 8'h0b,
+    DescReserved  = 8'h0c
+  } desc_error_e;
+
+endpackage
