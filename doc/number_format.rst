@@ -1,0 +1,330 @@
+Number format
+=============
+
+This specification fixes every width, rounding and saturation point of the
+datapath, from the 16-bit input samples to the signed 8-bit LLRs. The RTL and
+the transaction-level reference model both implement it bit for bit, so every
+LLR byte and every statistic of a job is defined here. Where an operation is
+listed as a sequence, the sequence is part of the definition, because a
+saturation in the middle of it changes the result.
+
+Conventions
+-----------
+
+All quantities are two's complement integers. A quantity is described by its
+width and the weight of its least significant bit (LSB). ``sN`` is a signed
+N-bit integer and ``uN`` an unsigned one. Products and sums are exact unless a
+rounding step is written.
+
+The following operators are used throughout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Definition
+   * - ``rs(x, k)``, k > 0
+     - ``floor((x + 2^(k-1)) / 2^k)``, round half up (toward plus infinity)
+   * - ``rs(x, k)``, k <= 0
+     - ``x * 2^(-k)``, exact
+   * - ``sat_s(x, N)``
+     - ``x`` clamped to ``[-2^(N-1), 2^(N-1) - 1]``
+   * - ``sat_u(x, N)``
+     - ``x`` clamped to ``[0, 2^N - 1]``
+   * - ``msb(x)``
+     - position of the most significant one of a positive ``x`` (bit 0 is 0)
+   * - ``abs1(x)``
+     - ``x`` for ``x >= 0``, ``-x - 1`` otherwise (the bitwise complement)
+
+A complex quantity applies every operator to its real and imaginary parts
+separately. A saturation event is a real value that ``sat_s`` or ``sat_u``
+actually changed. Each event is counted once in the job's saturation count,
+subject to the rules of the section Statistics. The products of complex
+values are always formed exactly, summed exactly, and only then rounded.
+
+Input and signal levels
+-----------------------
+
+Channel estimates ``h`` and received samples ``y`` are ``s16`` with LSB
+``2^-15``, so full scale is 1.0. The block expects the front end's gain control
+to hold each user's antenna-domain channel at an average entry power near
+``2^-12`` of full scale (RMS ``2^-6``), within about 6 dB. The formats below
+leave at least 9 dB of headroom above that level, and every value that leaves
+the range is saturated and counted.
+
+The noise variance ``N0`` of the descriptor is ``u32`` with LSB ``2^-30``, in
+units of full-scale power per antenna. It is the same quantity as the Gram
+entries below, so it is added to the Gram diagonal without scaling.
+
+Beamspace FFT
+-------------
+
+In beamspace mode each lane's 64 antenna samples ``x[0..63]`` are transformed
+by a radix-2 decimation-in-frequency FFT of six stages. The array is updated in
+place. In stage ``s`` (1 to 6), with half span ``D = 2^(6-s)``, every pair
+``a = x[n0 + n]``, ``b = x[n0 + n + D]`` with ``n0`` a multiple of ``2D`` and
+``0 <= n < D`` becomes::
+
+   x[n0 + n]     = sat_s(rs(a + b, sigma_s), 18)
+   x[n0 + n + D] = sat_s(rs((a - b) * tw(n * 2^(s-1)), 14 + sigma_s), 18)
+
+The twiddle ``tw(k)`` is ``(round(16384 cos(2 pi k / 64)),
+round(-16384 sin(2 pi k / 64)))`` with ``round(v) = floor(v + 0.5)``, a pair
+of ``s16`` values with LSB ``2^-14``. Inputs enter stage 1 sign-extended to 18
+bits. The scaling schedule is ``sigma = (1, 0, 1, 0, 1, 0)`` for stages 1 to 6,
+a total gain of 1/8. Because ``F / 8`` is unitary for a 64-point transform, the
+Gram matrix, the noise variance and the LMMSE matrix keep their antenna-domain
+scale, and the regularization term needs a scale factor of exactly one in
+beamspace mode.
+
+The output of the transform is ``sat_s(x[k], 16)`` at cycle ``k`` of the frame,
+which is beam ``bitrev6(k)``. Nothing downstream restores the order. Saturation
+events at every stage and at the output are counted.
+
+In antenna mode the FFT passes each sample through unchanged, with the same
+latency as in beamspace mode.
+
+Variable-point operands
+-----------------------
+
+The equalizer and the bias engine convert each complex operand ``(re, im)`` of
+16 bits to a variable-point value with 12-bit mantissas and one 3-bit exponent
+shared by both parts. The exponent ``e`` is the smallest value in ``0..7`` for
+which both ``re >>> e`` and ``im >>> e`` lie in ``[-2048, 2047]``, and the
+mantissas are ``re >>> e`` and ``im >>> e`` (arithmetic shift, so truncation
+toward minus infinity). A product of two variable-point values multiplies the
+mantissas (12 x 12 bits), forms the complex sum, and shifts the result left by
+the sum of the two exponents, which returns it to the fixed-point grid of the
+two original operands exactly.
+
+Basepoint unit
+--------------
+
+The basepoint unit works on the rows ``h_b`` (users 0 to 7 at antenna ``b``) of
+its H frames, as they leave the FFT. Users at or above the job's user count ``U``
+carry zero columns. The four phases are defined in the array's own scale,
+``A = 64 G``, so that a nominal pivot is near 1.0.
+
+Gram and regularization
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For ``i >= j``::
+
+   G[i][j] = sum over b of conj(h_b[i]) * h_b[j]        exact, LSB 2^-30
+   G[i][i] = G[i][i] + N0                               active users only
+
+The sum cannot overflow 40 bits. The Cholesky input, ``s24`` with LSB ``2^-20``,
+is ``A[i][j] = sat_s(rs(G[i][j], 4), 24)`` for active users. For every padded
+user ``i >= U`` the row is replaced by a unit diagonal: ``A[i][i] = 2^20`` and
+``A[i][j] = 0``. The diagonal is real, and its imaginary part is neither stored
+nor updated.
+
+Cholesky
+~~~~~~~~
+
+The lower factor ``L`` with ``A = L L^H`` is computed column by column, for
+``j = 0`` to ``7``:
+
+1. The pivot ``d`` is ``A[j][j]``. If ``d < 2^6`` (``2^-14``), ``d`` is set to
+   ``2^6``, and the event is counted as a floored pivot when ``j < U``.
+2. ``r[j] = rsqrt(d)``, ``u25`` with LSB ``2^-17``, as defined below.
+3. For ``i > j``: ``L[i][j] = sat_s(rs(A[i][j] * r[j], 17), 24)``, LSB
+   ``2^-20``.
+4. For ``i > j`` and ``j < k <= i``, in increasing ``k``:
+   ``A[i][k] = sat_s(A[i][k] - rs(L[i][j] * conj(L[k][j]), 20), 24)``. On the
+   diagonal (``k = i``) only the real part ``|L[i][j]|^2`` is formed.
+
+Every pivot is at least ``2^-14``, so every ``r[j]`` is finite and the
+diagonal of ``L``, ``1 / r[j]``, stays positive. ``L[j][j]`` itself is never
+needed. The floor is far below the pivots of a regularized channel at the
+nominal level, so it acts only on rank-deficient matrices such as two users on
+one beam with zero noise variance.
+
+Reciprocal square root
+~~~~~~~~~~~~~~~~~~~~~~
+
+``rsqrt(d)`` for ``2^6 <= d < 2^23`` (LSB ``2^-20``) normalizes ``d`` to
+``m`` in ``[1, 4)`` and refines a table seed with two Newton steps::
+
+   p  = msb(d)                         6..22
+   s  = floor((p - 20) / 2)            -7..1
+   m  = d * 2^(2 - 2s)                 u24, LSB 2^-22, in [2^22, 2^24)
+   y  = SEED[m >> 18]                  u17, LSB 2^-16
+   repeat twice:
+     a = rs(y * y, 16)                 LSB 2^-16
+     b = rs(m * a, 22)                 LSB 2^-16
+     c = 3 * 2^16 - b                  LSB 2^-16
+     y = rs(y * c, 17)                 LSB 2^-16
+   r  = y * 2^(1 - s)                  u25, LSB 2^-17
+
+The seed table has 48 entries, for index ``i`` from 16 to 63:
+``SEED[i] = round(2^16 / sqrt((i + 0.5) / 16))``. No step can overflow, and
+none saturates.
+
+Forward substitution
+~~~~~~~~~~~~~~~~~~~~
+
+For every antenna row ``b``, with ``v[i] = conj(h_b[i])``, the unit solves
+``L z = v``. The running sum ``acc`` is ``s24`` with LSB ``2^-23`` and ``z`` is
+``s16`` with LSB ``2^-16``. For ``i = 0`` to ``7``::
+
+   acc = sat_s(v[i] * 2^8, 24)
+   for k = 0 .. i-1:  acc = sat_s(acc - rs(L[i][k] * z[k], 13), 24)
+   z[i] = sat_s(rs(acc * r[i], 24), 16)
+
+Back substitution
+~~~~~~~~~~~~~~~~~
+
+For every antenna row ``b`` the unit solves ``L^H w = z``, for ``i = 7`` down
+to ``0``::
+
+   acc = z[i] * 2^7
+   for k = 7 .. i+1 (decreasing):  acc = sat_s(acc - rs(conj(L[k][i]) * w[k], 13), 24)
+   w[i] = sat_s(rs(acc * r[i], 24), 16)
+
+``w`` is ``s16`` with LSB ``2^-16`` in the array's scale, which is the W row of
+antenna ``b`` with LSB ``2^-10`` in true scale, because ``W = G^-1 H^H = 64
+A^-1 H^H``. It is stored as it is: the W entry of antenna ``b`` and user ``u`` is
+``W[b][u] = w[u]``, ``s16`` per part, LSB ``2^-10``, range plus or minus 32. Rows
+are stored and read in the order the antennas arrived, which is beam order
+``bitrev6(b)`` in beamspace mode.
+
+Bias engine
+-----------
+
+For each user ``u`` the bias engine accumulates, with half variable-point
+complex MACs on ``W[b][u]`` and ``h_b[u]``::
+
+   mu_acc = sum over b of Re(vp(W[b][u]) * vp(h_b[u]))        exact, LSB 2^-25
+   mu     = sat_u(rs(mu_acc, 9), 16), then raised to 1 if 0   u16, LSB 2^-16
+
+The upper clamp of ``mu`` is a saturation event, the raise from 0 is not. Both
+terms below use the reciprocal ``recip(x)`` of a ``u16`` value ``x >= 1``
+(LSB ``2^-16``), which returns the pair ``(T, p)``::
+
+   p = msb(x)
+   n = x * 2^(15 - p)                 bit 15 set
+   T = RECIP[(n >> 7) & 255]          u16
+
+with ``RECIP[i] = round(2^24 / (i + 256.5))`` for ``i`` from 0 to 255, so that
+``1 / x ~ T * 2^-p`` in the value domain. The inverse bias and the SINR term
+are::
+
+   (T, p)     = recip(mu)
+   inv_bias   = sat_u(rs(T, p - 12), 16)                       LSB 2^-12
+   (Tq, pq)   = recip(2^16 - mu)
+   sinr       = sat_u(rs(mu * Tq, 10 + pq), 16)                LSB 2^-6
+
+``sinr`` approximates ``mu / (1 - mu)``, the post-equalization SINR of the
+unbiased estimate, up to 1,024. The terms of padded users are zero.
+
+Interpolation
+-------------
+
+Lane ``l`` between basepoint lanes ``a`` and ``b`` takes the weight index
+``n = l - a`` over the stride ``S = b - a`` (5 or 15) and the integer weight
+``c = round(1024 n / S)``. Every interpolated value (each part of each W entry,
+each inverse bias and each SINR term) is::
+
+   V_l = rs((1024 - c) * V_a + c * V_b, 10)
+
+This is a convex combination, so it never saturates, and ``c = 0`` or
+``c = 1024`` returns a basepoint value exactly. A basepoint lane uses its own
+values. A valid lane past the last basepoint of a partial group uses that
+basepoint's values.
+
+.. list-table:: Interpolation weights ``c``
+   :header-rows: 1
+
+   * - Stride
+     - n = 0 .. S
+   * - 5
+     - 0, 205, 410, 614, 819, 1024
+   * - 15
+     - 0, 68, 137, 205, 273, 341, 410, 478, 546, 614, 683, 751, 819, 887,
+       956, 1024
+
+Equalizer
+---------
+
+Each lane forms, for every user ``u``::
+
+   x_acc[u] = sum over b of vp(W_l[b][u]) * vp(y_b)             exact, LSB 2^-25
+   x[u]     = sat_s(rs(x_acc[u], 12), 16)                       LSB 2^-13
+
+The accumulator needs 40 bits and cannot overflow in 64 terms, so the order of
+the antennas does not matter. A term is gated, contributing zero, when both::
+
+   mag(y_b)       < thr_data
+   mag(W_l[b][u]) < thr_matrix
+
+hold, with ``mag(v) = max(abs1(re), abs1(im))`` on the 16-bit fixed-point
+values and the descriptor's ``u16`` thresholds in the same LSB as the value
+compared. Zero thresholds therefore gate nothing. The FR1 build has no gating.
+
+LLR unit
+--------
+
+For each user ``u`` of a lane, with the lane's interpolated terms::
+
+   z  = sat_s(rs(x * inv_bias, 12), 16)                         LSB 2^-13
+   v  = sat_s(rs(z * C_Q, 15), 16)                              LSB 2^-10
+   g  = rs(sinr * K_Q, 12)                                      u20, LSB 2^-6
+
+``v`` is the estimate on the constellation's odd-integer grid, and ``g`` the
+LLR scale. For each axis (I and Q), with ``m = Q / 2`` bits per axis::
+
+   t_0 = v
+   t_k = A_k * 2^10 - abs(t_(k-1))      k = 1 .. m-1, s17, A_k = 2^(m - k)
+   LLR = sat_s(rs(t_k * g, 14), 8)
+
+Bit ``2k`` of the symbol takes ``t_k`` of the I axis and bit ``2k + 1`` that of
+the Q axis, which is the bit order of 3GPP TS 38.211, section 5.1. A positive
+LLR favours a 0 bit. The LLR is in units of 1/4 of the natural-log likelihood
+ratio, from the max-log approximation ``4 SINR t / c^2`` with
+``c^2`` the constellation's normalization.
+
+.. list-table:: Modulation constants
+   :header-rows: 1
+
+   * - Modulation
+     - Q
+     - ``C_Q`` (u16, LSB 2^-12, ``round(4096 c)``)
+     - ``K_Q`` (u16, LSB 2^-12, ``round(4096 * 16 / c^2)``)
+   * - QPSK
+     - 2
+     - 5793
+     - 32768
+   * - 16-QAM
+     - 4
+     - 12953
+     - 6554
+   * - 64-QAM
+     - 6
+     - 26545
+     - 1560
+   * - 256-QAM
+     - 8
+     - 53405
+     - 386
+
+Statistics
+----------
+
+A job's saturation count is the number of saturation events of its frames and
+matrices. Events are counted only for valid lanes and active users: in the FFT
+for the lanes of the frame's lane mask, in the basepoint unit for values whose
+users are all active, in the equalizer and LLR unit for valid lanes and active
+users. Padded users carry zeros and a unit diagonal, so they never saturate or
+floor. The floored-pivot count is the number of floored pivots of active users.
+The gated count is the number of gated complex MACs of valid lanes and active
+users.
+
+Accuracy
+--------
+
+The format is backed by a NumPy study in ``dv/py`` that runs a bit-accurate
+model of this specification against a floating-point LMMSE detector with the
+same basepoints and interpolation, at 30 dB SNR with 256-QAM on line-of-sight
+and non-line-of-sight channels. Its results, with the make target that
+produced them, are listed in the README.
