@@ -1,0 +1,395 @@
+module lup_eq
+  import lup_pkg::*;
+#(
+  parameter cfg_t Cfg = CfgFr2
+) (
+  input  logic           clk_i,
+  input  logic           rst_ni,
+  input  job_ctx_array_t job_ctx_i,
+  input  ipu_out_t       in_i,
+  output eq_out_t        out_o,
+  output stat_inc_t      stat_o
+);
+
+  localparam int unsigned MantWidth = 12;
+  localparam int unsigned ExpWidth = 3;
+  localparam int unsigned ProdWidth = 2 * MantWidth;
+  localparam int unsigned ShiftedWidth = ProdWidth + 2 + 2 * 4;
+  localparam int unsigned AccWidth = 40;
+  localparam int unsigned RoundShift = 12;
+  localparam int unsigned MagWidth = SampleWidth - 1;
+  localparam int unsigned LanePopWidth = $clog2(Users + 1);
+  localparam int unsigned FramePopWidth = $clog2(Lanes * Users + 1);
+  localparam int unsigned SatPopWidth = $clog2(2 * Lanes * Users + 1);
+
+  typedef struct packed {
+    logic signed [MantWidth-1:0] re;
+    logic signed [MantWidth-1:0] im;
+    logic [ExpWidth-1:0]         exp;
+  } vp_t;
+
+  typedef struct packed {
+    logic signed [ProdWidth-1:0] rr;
+    logic signed [ProdWidth-1:0] ii;
+    logic signed [ProdWidth-1:0] ri;
+    logic signed [ProdWidth-1:0] ir;
+  } prod_t;
+
+  typedef struct packed {
+    logic signed [ShiftedWidth-1:0] re;
+    logic signed [ShiftedWidth-1:0] im;
+  } term_cplx_t;
+
+  typedef struct packed {
+    logic signed [AccWidth-1:0] re;
+    logic signed [AccWidth-1:0] im;
+  } acc_t;
+
+  typedef struct packed {
+    logic  valid;
+    logic  sof;
+    logic  eof;
+    logic  eoj;
+    slot_t eoj_slot;
+  } ctl_t;
+
+  // variable-point conversion: smallest shared exponent that fits both parts
+  function automatic vp_t to_vp(cplx16_t value);
+    vp_t result;
+    result = '0;
+    for (int e = (2 ** ExpWidth) - 1; e >= 0; e--) begin
+      logic signed [SampleWidth-1:0] shifted_re;
+      logic signed [SampleWidth-1:0] shifted_im;
+      shifted_re = value.re >>> e;
+      shifted_im = value.im >>> e;
+      if (shifted_re >= -(2 ** (MantWidth - 1)) && shifted_re < 2 ** (MantWidth - 1) &&
+          shifted_im >= -(2 ** (MantWidth - 1)) && shifted_im < 2 ** (MantWidth - 1)) begin
+        result.re  = shifted_re[MantWidth-1:0];
+        result.im  = shifted_im[MantWidth-1:0];
+        result.exp = ExpWidth'(e);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [MagWidth-1:0] magnitude(cplx16_t value);
+    logic [SampleWidth-1:0] abs_re;
+    logic [SampleWidth-1:0] abs_im;
+    abs_re = value.re[SampleWidth-1] ? ~value.re : value.re;
+    abs_im = value.im[SampleWidth-1] ? ~value.im : value.im;
+    return (abs_re > abs_im) ? abs_re[MagWidth-1:0] : abs_im[MagWidth-1:0];
+  endfunction
+
+  // stage 1: operand conversion and gating decision
+  ctl_t ctl_s1;
+  vp_t [Lanes-1:0] y_vp_s1;
+  vp_t [Lanes-1:0][Users-1:0] w_vp_s1;
+  logic [Lanes-1:0][Users-1:0] gate_s1;
+  logic [Lanes-1:0][Users-1:0] count_s1;
+
+  job_ctx_t ctx_in;
+  logic [Users-1:0] user_active_in;
+
+  assign ctx_in = job_ctx_i[in_i.tag.slot];
+
+  always_comb begin
+    for (int u = 0; u < Users; u++) begin
+      user_active_in[u] = (u < ctx_in.users);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_s1 <= '0;
+    end else begin
+      ctl_s1.valid    <= in_i.valid;
+      ctl_s1.sof      <= in_i.valid & in_i.sof;
+      ctl_s1.eof      <= in_i.valid & in_i.eof;
+      ctl_s1.eoj      <= in_i.eoj;
+      ctl_s1.eoj_slot <= in_i.eoj_slot;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_i.valid) begin
+      for (int l = 0; l < Lanes; l++) begin
+        y_vp_s1[l] <= to_vp(in_i.y[l]);
+        for (int u = 0; u < Users; u++) begin
+          logic gate;
+          gate = Cfg.has_gating &&
+                 ({1'b0, magnitude(in_i.y[l])} < ctx_in.thr_data) &&
+                 ({1'b0, magnitude(in_i.w[l][u])} < ctx_in.thr_matrix);
+          w_vp_s1[l][u]  <= to_vp(in_i.w[l][u]);
+          gate_s1[l][u]  <= gate;
+          count_s1[l][u] <= gate & in_i.tag.lane_mask[l] & user_active_in[u];
+        end
+      end
+    end
+  end
+
+  // stage 2: mantissa products
+  ctl_t ctl_s2;
+  prod_t [Lanes-1:0][Users-1:0] prod_s2;
+  logic [Lanes-1:0][Users-1:0][ExpWidth:0] exp_s2;
+  logic [Lanes-1:0][Users-1:0] gate_s2;
+  logic [Lanes-1:0][LanePopWidth-1:0] lane_count_s2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_s2 <= '0;
+    end else begin
+      ctl_s2 <= ctl_s1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctl_s1.valid) begin
+      for (int l = 0; l < Lanes; l++) begin
+        lane_count_s2[l] <= '0;
+        for (int u = 0; u < Users; u++) begin
+          prod_s2[l][u].rr <= w_vp_s1[l][u].re * y_vp_s1[l].re;
+          prod_s2[l][u].ii <= w_vp_s1[l][u].im * y_vp_s1[l].im;
+          prod_s2[l][u].ri <= w_vp_s1[l][u].re * y_vp_s1[l].im;
+          prod_s2[l][u].ir <= w_vp_s1[l][u].im * y_vp_s1[l].re;
+          exp_s2[l][u] <= {1'b0, w_vp_s1[l][u].exp} + {1'b0, y_vp_s1[l].exp};
+          gate_s2[l][u] <= gate_s1[l][u];
+        end
+        lane_count_s2[l] <= LanePopWidth'($countones(count_s1[l]));
+      end
+    end
+  end
+
+  // stage 3: complex sums shifted back to the fixed-point grid
+  ctl_t ctl_s3;
+  term_cplx_t [Lanes-1:0][Users-1:0] term_s3;
+  logic [FramePopWidth-1:0] frame_count_s3;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_s3 <= '0;
+    end else begin
+      ctl_s3 <= ctl_s2;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctl_s2.valid) begin
+      logic [FramePopWidth-1:0] sum;
+      sum = '0;
+      for (int l = 0; l < Lanes; l++) begin
+        sum += FramePopWidth'(lane_count_s2[l]);
+        for (int u = 0; u < Users; u++) begin
+          logic signed [ShiftedWidth-1:0] sum_re;
+          logic signed [ShiftedWidth-1:0] sum_im;
+          sum_re = ShiftedWidth'(prod_s2[l][u].rr) - ShiftedWidth'(prod_s2[l][u].ii);
+          sum_im = ShiftedWidth'(prod_s2[l][u].ri) + ShiftedWidth'(prod_s2[l][u].ir);
+          if (gate_s2[l][u]) begin
+            term_s3[l][u] <= '0;
+          end else begin
+            term_s3[l][u].re <= sum_re <<< exp_s2[l][u];
+            term_s3[l][u].im <= sum_im <<< exp_s2[l][u];
+          end
+        end
+      end
+      frame_count_s3 <= sum;
+    end
+  end
+
+  // stage 4: full-width accumulation, restarted by each frame
+  ctl_t ctl_s4;
+  acc_t [Lanes-1:0][Users-1:0] acc_s4;
+  logic [StatIncWidth-1:0] gated_s4;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_s4   <= '0;
+      gated_s4 <= '0;
+    end else begin
+      ctl_s4 <= ctl_s3;
+      if (ctl_s3.valid) begin
+        gated_s4 <= (ctl_s3.sof ? '0 : gated_s4) + StatIncWidth'(frame_count_s3);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctl_s3.valid) begin
+      for (int l = 0; l < Lanes; l++) begin
+        for (int u = 0; u < Users; u++) begin
+          acc_s4[l][u].re <= (ctl_s3.sof ? '0 : acc_s4[l][u].re) + AccWidth'(term_s3[l][u].re);
+          acc_s4[l][u].im <= (ctl_s3.sof ? '0 : acc_s4[l][u].im) + AccWidth'(term_s3[l][u].im);
+        end
+      end
+    end
+  end
+
+  // stage 5: rounding of the finished frame
+  ctl_t ctl_s5;
+  acc_t [Lanes-1:0][Users-1:0] round_s5;
+  logic [StatIncWidth-1:0] gated_s5;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_s5   <= '0;
+      gated_s5 <= '0;
+    end else begin
+      ctl_s5.valid    <= ctl_s4.eof;
+      ctl_s5.sof      <= 1'b0;
+      ctl_s5.eof      <= ctl_s4.eof;
+      ctl_s5.eoj      <= ctl_s4.eoj;
+      ctl_s5.eoj_slot <= ctl_s4.eoj_slot;
+      if (ctl_s4.eof) begin
+        gated_s5 <= gated_s4;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctl_s4.eof) begin
+      for (int l = 0; l < Lanes; l++) begin
+        for (int u = 0; u < Users; u++) begin
+          round_s5[l][u].re <= acc_s4[l][u].re + AccWidth'(2 ** (RoundShift - 1));
+          round_s5[l][u].im <= acc_s4[l][u].im + AccWidth'(2 ** (RoundShift - 1));
+        end
+      end
+    end
+  end
+
+  // frame tag, captured at the frame's end and held for the output
+  frame_tag_t tag_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_hold <= '0;
+    end else if (in_i.valid && in_i.eof) begin
+      tag_hold <= in_i.tag;
+    end
+  end
+
+  // stage 6: saturation into the holding register
+  logic done_q;
+  logic eoj_q;
+  slot_t eoj_slot_q;
+  frame_tag_t tag_q;
+  user_vec_t [Lanes-1:0] x_q;
+  lane_terms_t terms_q;
+  logic [Lanes-1:0][Users-1:0][1:0] sat_q;
+  logic [StatIncWidth-1:0] gated_q;
+
+  function automatic logic signed [EqOutWidth-1:0] saturate(logic signed [AccWidth-1:0] value,
+                                                            output logic saturated);
+    logic signed [AccWidth-RoundShift-1:0] shifted;
+    shifted = value[AccWidth-1:RoundShift];
+    saturated = 1'b1;
+    if (shifted > (2 ** (EqOutWidth - 1)) - 1) begin
+      return EqOutWidth'((2 ** (EqOutWidth - 1)) - 1);
+    end
+    if (shifted < -(2 ** (EqOutWidth - 1))) begin
+      return EqOutWidth'(-(2 ** (EqOutWidth - 1)));
+    end
+    saturated = 1'b0;
+    return shifted[EqOutWidth-1:0];
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q     <= 1'b0;
+      eoj_q      <= 1'b0;
+      eoj_slot_q <= '0;
+      tag_q      <= '0;
+      gated_q    <= '0;
+    end else begin
+      done_q     <= ctl_s5.eof;
+      eoj_q      <= ctl_s5.eoj;
+      eoj_slot_q <= ctl_s5.eoj_slot;
+      if (ctl_s5.eof) begin
+        tag_q   <= tag_hold;
+        gated_q <= gated_s5;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctl_s5.eof) begin
+      terms_q <= in_i.terms;
+      for (int l = 0; l < Lanes; l++) begin
+        for (int u = 0; u < Users; u++) begin
+          logic sat_re;
+          logic sat_im;
+          x_q[l][u].re <= saturate(round_s5[l][u].re, sat_re);
+          x_q[l][u].im <= saturate(round_s5[l][u].im, sat_im);
+          sat_q[l][u]  <= {sat_re, sat_im};
+        end
+      end
+    end
+  end
+
+  assign out_o.done     = done_q;
+  assign out_o.tag      = tag_q;
+  assign out_o.x        = x_q;
+  assign out_o.terms    = terms_q;
+  assign out_o.eoj      = eoj_q;
+  assign out_o.eoj_slot = eoj_slot_q;
+
+  // statistics of the finished frame, valid lanes and active users only
+  logic stat_valid_q;
+  slot_t stat_slot_q;
+  logic [SatPopWidth-1:0] sat_count_q;
+  logic [StatIncWidth-1:0] stat_gated_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_valid_q <= 1'b0;
+      stat_slot_q  <= '0;
+      sat_count_q  <= '0;
+      stat_gated_q <= '0;
+    end else begin
+      stat_valid_q <= done_q;
+      if (done_q) begin
+        logic [SatPopWidth-1:0] count;
+        job_ctx_t ctx;
+        ctx = job_ctx_i[tag_q.slot];
+        count = '0;
+        for (int l = 0; l < Lanes; l++) begin
+          for (int u = 0; u < Users; u++) begin
+            if (tag_q.lane_mask[l] && u < ctx.users) begin
+              count += SatPopWidth'(sat_q[l][u][1]) + SatPopWidth'(sat_q[l][u][0]);
+            end
+          end
+        end
+        stat_slot_q  <= tag_q.slot;
+        sat_count_q  <= count;
+        stat_gated_q <= gated_q;
+      end
+    end
+  end
+
+  assign stat_o.valid       = stat_valid_q;
+  assign stat_o.slot        = stat_slot_q;
+  assign stat_o.saturations = StatIncWidth'(sat_count_q);
+  assign stat_o.floors      = '0;
+  assign stat_o.gated       = stat_gated_q;
+
+  // frames are 64 contiguous samples, so results never collide with the next frame's
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_i.valid && in_i.sof |-> !ctl_s1.valid || ctl_s1.eof)
+  else $error("lup_eq: frame started inside another frame");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_i.valid && in_i.eof |=> !(in_i.valid && in_i.eof) [* Antennas - 1])
+  else $error("lup_eq: frames closer than one frame length");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_i.eoj |-> !in_i.valid)
+  else $error("lup_eq: end-of-job token carries data");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(done_q && eoj_q))
+  else $error("lup_eq: token overtook a frame result");
+
+  if (!Cfg.has_gating) begin : g_no_gating_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stat_o.gated == '0)
+    else $error("lup_eq: gating reported in a build without gating");
+  end
+
+endmodule
