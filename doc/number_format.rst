@@ -196,9 +196,11 @@ For each user ``u`` the bias engine accumulates, with half variable-point
 complex MACs on ``W[b][u]`` and ``h_b[u]``::
 
    mu_acc = sum over b of Re(vp(W[b][u]) * vp(h_b[u]))        exact, LSB 2^-25
-   mu     = sat_u(rs(mu_acc, 9), 16), then raised to 1 if 0   u16, LSB 2^-16
+   mu     = rs(mu_acc, 9) clamped to [1, 2^16 - 1]             u16, LSB 2^-16
 
-The upper clamp of ``mu`` is a saturation event, the raise from 0 is not. Both
+The bias of an LMMSE estimate lies strictly between 0 and 1, so the clamp of
+``mu`` removes only the rounding error of the sum near its ends and is not a
+saturation event. Both
 terms below use the reciprocal ``recip(x)`` of a ``u16`` value ``x >= 1``
 (LSB ``2^-16``), which returns the pair ``(T, p)``::
 
@@ -213,10 +215,12 @@ are::
    (T, p)     = recip(mu)
    inv_bias   = sat_u(rs(T, p - 12), 16)                       LSB 2^-12
    (Tq, pq)   = recip(2^16 - mu)
-   sinr       = sat_u(rs(mu * Tq, 10 + pq), 16)                LSB 2^-6
+   sinr       = rs(mu * Tq, 10 + pq)                           u22, LSB 2^-6
 
 ``sinr`` approximates ``mu / (1 - mu)``, the post-equalization SINR of the
-unbiased estimate, up to 1,024. The terms of padded users are zero.
+unbiased estimate. Its 22 bits hold every value the clamped ``mu`` can give
+(up to about 48 dB), so it never saturates. The terms of padded users are
+zero.
 
 Interpolation
 -------------
@@ -269,7 +273,7 @@ For each user ``u`` of a lane, with the lane's interpolated terms::
 
    z  = sat_s(rs(x * inv_bias, 12), 16)                         LSB 2^-13
    v  = sat_s(rs(z * C_Q, 15), 16)                              LSB 2^-10
-   g  = rs(sinr * K_Q, 12)                                      u20, LSB 2^-6
+   g  = rs(sinr * K_Q, 12)                                      u26, LSB 2^-6
 
 ``v`` is the estimate on the constellation's odd-integer grid, and ``g`` the
 LLR scale. For each axis (I and Q), with ``m = Q / 2`` bits per axis::

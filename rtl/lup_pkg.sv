@@ -99,6 +99,7 @@ package lup_pkg;
   localparam int unsigned WWidth = 16;
   localparam int unsigned EqOutWidth = 16;
   localparam int unsigned TermWidth = 16;
+  localparam int unsigned SinrWidth = 22;
   localparam int unsigned LlrWidth = 8;
 
   typedef logic [AddrWidth-1:0] addr_t;
@@ -117,7 +118,7 @@ package lup_pkg;
   // per-user LLR terms (inverse bias and SINR term)
   typedef struct packed {
     logic [TermWidth-1:0] inv_bias;
-    logic [TermWidth-1:0] sinr;
+    logic [SinrWidth-1:0] sinr;
   } term_t;
 
   typedef term_t [Users-1:0] user_terms_t;
