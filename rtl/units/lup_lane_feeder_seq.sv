@@ -1,0 +1,495 @@
+module lup_lane_feeder_seq
+  import lup_pkg::*;
+#(
+  parameter cfg_t        Cfg           = CfgFr2,
+  parameter int unsigned SegQueueDepth = 4
+) (
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  job_ctx_array_t                    job_ctx_i,
+  input  job_start_t                        job_start_i,
+  input  logic           [       Slots-1:0] kill_i,
+  input  logic                              seg_valid_i,
+  output logic                              seg_ready_o,
+  input  seg_t                              seg_i,
+  input  logic           [        Bpus-1:0] bpu_done_i,
+  input  bpu_halves_t    [        Bpus-1:0] half_ready_i,
+  input  logic                              llr_credit_valid_i,
+  input  logic           [UserCntWidth-1:0] llr_credit_i,
+  output logic                              load_start_o,
+  output logic                              load_word_o,
+  output frame_kind_e                       load_kind_o,
+  output logic           [StgAddrWidth-1:0] load_base_o,
+  output logic           [UserCntWidth-1:0] load_users_o,
+  output lane_mask_t                        load_mask_o,
+  input  logic                              load_busy_i,
+  input  logic                              load_done_i,
+  input  logic                              load_done_word_i,
+  output logic                              beat_valid_o,
+  output logic                              beat_sof_o,
+  output logic                              beat_eof_o,
+  output logic           [ AntIdxWidth-1:0] beat_index_o,
+  output frame_tag_t                        beat_tag_o,
+  output logic                              beat_eoj_o,
+  output slot_t                             beat_eoj_slot_o,
+  output logic                              free_valid_o,
+  output logic           [  StgAddrWidth:0] free_words_o,
+  output logic           [       Slots-1:0] busy_o,
+  output logic                              act_o
+);
+
+  localparam int unsigned BeatsWidth = $bits(seg_i.beats);
+  localparam int unsigned QueueCntWidth = $clog2(SegQueueDepth + 1);
+  localparam int unsigned CreditWidth = $bits(Cfg.llr_queue_entries);
+  localparam int unsigned BasepointStride = 5;
+  localparam int unsigned HalfLanes = Lanes / 2;
+  localparam logic [AntIdxWidth-1:0] LastIndex = AntIdxWidth'(Antennas - 1);
+  localparam logic [AntIdxWidth-1:0] HalfIndex = AntIdxWidth'(Antennas / 2);
+
+  typedef logic [CreditWidth-1:0] credit_t;
+
+  // a segment decoded against its job context
+  typedef struct packed {
+    seg_kind_e               kind;
+    logic                    err;
+    frame_tag_t              tag;
+    logic [UserCntWidth-1:0] users;
+    logic [StgAddrWidth-1:0] base;
+    logic [BeatsWidth-1:0]   beats;
+    logic [Bpus-1:0]         targets;
+  } item_t;
+
+  // the job context fields that shape a frame
+  typedef struct packed {
+    group_t                  groups;
+    lane_mask_t              last_mask;
+    logic [SymWidth-1:0]     nsym;
+    logic [UserCntWidth-1:0] users;
+    logic                    stride15;
+    logic                    beamspace;
+  } ctx_view_t;
+
+  function automatic item_t decode(seg_t seg, ctx_view_t ctx);
+    item_t                        item;
+    lane_mask_t                   group_mask;
+    logic       [       Bpus-1:0] served;
+    logic       [  HalfLanes-1:0] user_mask;
+    logic       [BpuIdxWidth-1:0] lo;
+    logic       [BpuIdxWidth-1:0] hi;
+    logic                         lo_valid;
+    logic                         hi_valid;
+
+    group_mask = (seg.group == ctx.groups - 1'b1) ? ctx.last_mask : '1;
+
+    // unit k serves the basepoint at lane 5k, units 1 and 2 idle at stride 15
+    for (int k = 0; k < Bpus; k++) begin
+      served[k] = group_mask[BasepointStride*k] && (!ctx.stride15 || k == 0 || k == Bpus - 1);
+    end
+
+    for (int u = 0; u < HalfLanes; u++) begin
+      user_mask[u] = UserCntWidth'(u) < ctx.users;
+    end
+
+    if (ctx.stride15) begin
+      lo = '0;
+      hi = BpuIdxWidth'(Bpus - 1);
+    end else begin
+      lo = {seg.index[0], 1'b0};
+      hi = {seg.index[0], 1'b1};
+    end
+    lo_valid           = served[lo];
+    hi_valid           = served[hi];
+
+    item               = '0;
+    item.kind          = seg.kind;
+    item.err           = seg.err;
+    item.users         = ctx.users;
+    item.base          = seg.base;
+    item.beats         = seg.beats;
+    item.tag.slot      = seg.slot;
+    item.tag.group     = seg.group;
+    item.tag.index     = seg.index;
+    item.tag.stride15  = ctx.stride15;
+    item.tag.beamspace = ctx.beamspace;
+
+    if (seg.kind == SegY) begin
+      item.tag.kind      = FrameY;
+      item.tag.lane_mask = group_mask;
+      item.tag.last      = (seg.index == ctx.nsym - 1'b1);
+      item.targets       = served;
+    end else begin
+      item.tag.kind         = FrameH;
+      item.tag.lane_mask    = {hi_valid ? user_mask : '0, lo_valid ? user_mask : '0};
+      item.tag.bpu_lo       = lo;
+      item.tag.bpu_lo_valid = lo_valid;
+      item.tag.bpu_hi       = hi;
+      item.tag.bpu_hi_valid = hi_valid;
+      item.targets          = (Bpus'(lo_valid) << lo) | (Bpus'(hi_valid) << hi);
+    end
+    return item;
+  endfunction
+
+  // segment queue
+  logic                                                        head_valid;
+  logic                                                        pop;
+  seg_t                                                        head;
+  ctx_view_t                                                   head_ctx;
+  logic                                                        push;
+  logic       [$clog2(SegQueueDepth+1)-1:0]                    queue_count;
+  logic       [                  Slots-1:0][QueueCntWidth-1:0] queued_q;
+
+  // next item, word 0 loaded ahead of issue
+  logic                                                        nxt_valid_q;
+  item_t                                                       nxt_q;
+  logic                                                        nxt_loading_q;
+  logic                                                        nxt_loaded_q;
+
+  // frame being read out, word 1 loaded during its first half
+  logic                                                        cur_valid_q;
+  logic       [            AntIdxWidth-1:0]                    cur_count_q;
+  frame_tag_t                                                  cur_tag_q;
+  logic       [             BeatsWidth-1:0]                    cur_beats_q;
+  logic                                                        cur_loading_q;
+
+  logic                                                        tok_valid_q;
+  slot_t                                                       tok_slot_q;
+
+  logic       [                   Bpus-1:0]                    unit_busy_q;
+  logic       [                   Bpus-1:0]                    half_match_q;
+  credit_t                                                     credit_q;
+
+  logic                                                        nxt_frame;
+  logic                                                        nxt_drop_pending;
+  logic                                                        act_free;
+  logic                                                        region0_free;
+  logic                                                        units_idle;
+  logic                                                        halves_ok;
+  logic                                                        credit_ok;
+  logic                                                        drop;
+  logic                                                        issue_frame;
+  logic                                                        issue_token;
+  logic                                                        start_word0;
+  logic                                                        done_word0;
+  logic                                                        done_word1;
+  credit_t                                                     credit_take;
+  credit_t                                                     credit_give;
+  logic       [             BeatsWidth-1:0]                    free_cur;
+  logic       [             BeatsWidth-1:0]                    free_nxt;
+
+  assign push = seg_valid_i && seg_ready_o;
+
+  lup_fifo #(
+    .Depth (SegQueueDepth),
+    .data_t(seg_t)
+  ) u_seg_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (seg_valid_i),
+    .in_ready_o (seg_ready_o),
+    .in_data_i  (seg_i),
+    .out_valid_o(head_valid),
+    .out_ready_i(pop),
+    .out_data_o (head),
+    .count_o    (queue_count)
+  );
+
+  always_comb begin
+    head_ctx.groups    = job_ctx_i[head.slot].groups;
+    head_ctx.last_mask = job_ctx_i[head.slot].last_mask;
+    head_ctx.nsym      = job_ctx_i[head.slot].nsym;
+    head_ctx.users     = job_ctx_i[head.slot].users;
+    head_ctx.stride15  = job_ctx_i[head.slot].stride15;
+    head_ctx.beamspace = job_ctx_i[head.slot].beamspace;
+  end
+
+  // issue conditions
+  assign nxt_frame = nxt_valid_q && (nxt_q.kind != SegEoj);
+  assign nxt_drop_pending = nxt_frame && (nxt_q.err || kill_i[nxt_q.tag.slot]);
+  assign act_free = !cur_valid_q || (cur_count_q == LastIndex);
+  assign region0_free = !cur_valid_q || (cur_count_q >= HalfIndex);
+  assign units_idle = (nxt_q.targets & unit_busy_q) == '0;
+  assign halves_ok = (nxt_q.targets & ~half_match_q) == '0;
+  assign credit_ok = credit_q >= credit_t'(nxt_q.users);
+
+  // Drops wait for the frame ahead to finish its reads so that words are freed in ring order.
+  assign drop = nxt_drop_pending && !nxt_loading_q && !cur_loading_q;
+
+  assign issue_frame = nxt_frame && !nxt_drop_pending && nxt_loaded_q && act_free &&
+                       !cur_loading_q && !load_busy_i &&
+                       ((nxt_q.kind == SegH) ? units_idle : (halves_ok && credit_ok));
+
+  assign issue_token = nxt_valid_q && (nxt_q.kind == SegEoj) && act_free && !cur_loading_q &&
+                       (credit_q != '0);
+
+  assign start_word0 = nxt_frame && !nxt_drop_pending && !nxt_loaded_q && !nxt_loading_q &&
+                       !cur_loading_q && !load_busy_i && region0_free;
+
+  assign pop = head_valid && (!nxt_valid_q || drop || issue_frame || issue_token);
+
+  assign done_word0 = load_done_i && !load_done_word_i;
+  assign done_word1 = load_done_i && load_done_word_i;
+
+  // word 0 ahead of issue, word 1 from the issue cycle on
+  assign load_start_o = start_word0 || issue_frame;
+  assign load_word_o = issue_frame;
+  assign load_kind_o = nxt_q.tag.kind;
+  assign load_base_o = nxt_q.base;
+  assign load_users_o = nxt_q.users;
+  assign load_mask_o = nxt_q.tag.lane_mask;
+
+  // next item
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nxt_valid_q   <= 1'b0;
+      nxt_q         <= '0;
+      nxt_loading_q <= 1'b0;
+      nxt_loaded_q  <= 1'b0;
+    end else if (pop) begin
+      nxt_valid_q   <= 1'b1;
+      nxt_q         <= decode(head, head_ctx);
+      nxt_loading_q <= 1'b0;
+      nxt_loaded_q  <= 1'b0;
+    end else if (drop || issue_frame || issue_token) begin
+      nxt_valid_q   <= 1'b0;
+      nxt_loading_q <= 1'b0;
+      nxt_loaded_q  <= 1'b0;
+    end else if (start_word0) begin
+      nxt_loading_q <= 1'b1;
+    end else if (done_word0) begin
+      nxt_loading_q <= 1'b0;
+      nxt_loaded_q  <= 1'b1;
+    end
+  end
+
+  // read-out
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q   <= 1'b0;
+      cur_count_q   <= '0;
+      cur_tag_q     <= '0;
+      cur_beats_q   <= '0;
+      cur_loading_q <= 1'b0;
+    end else if (issue_frame) begin
+      cur_valid_q   <= 1'b1;
+      cur_count_q   <= '0;
+      cur_tag_q     <= nxt_q.tag;
+      cur_beats_q   <= nxt_q.beats;
+      cur_loading_q <= 1'b1;
+    end else begin
+      if (cur_valid_q) begin
+        cur_count_q <= cur_count_q + 1'b1;
+        if (cur_count_q == LastIndex) begin
+          cur_valid_q <= 1'b0;
+        end
+      end
+      if (done_word1) begin
+        cur_loading_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tok_valid_q <= 1'b0;
+      tok_slot_q  <= '0;
+      act_o       <= 1'b0;
+    end else begin
+      tok_valid_q <= issue_token;
+      tok_slot_q  <= nxt_q.tag.slot;
+      act_o       <= issue_frame;
+    end
+  end
+
+  assign beat_valid_o    = cur_valid_q;
+  assign beat_sof_o      = cur_valid_q && (cur_count_q == '0);
+  assign beat_eof_o      = cur_valid_q && (cur_count_q == LastIndex);
+  assign beat_index_o    = cur_count_q;
+  assign beat_tag_o      = cur_tag_q;
+  assign beat_eoj_o      = tok_valid_q;
+  assign beat_eoj_slot_o = tok_slot_q;
+
+  // basepoint units marked busy from H issue to done
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_busy_q <= '0;
+    end else begin
+      unit_busy_q <= (unit_busy_q & ~bpu_done_i) |
+                     ((issue_frame && nxt_q.kind == SegH) ? nxt_q.targets : '0);
+    end
+  end
+
+  // A new next item sees a stale match for one cycle only, and it cannot issue before its
+  // word 0 is loaded, which takes longer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_match_q <= '0;
+    end else begin
+      for (int k = 0; k < Bpus; k++) begin
+        half_match_q[k] <= 1'b0;
+        for (int h = 0; h < 2; h++) begin
+          if (half_ready_i[k][h].valid && half_ready_i[k][h].slot == nxt_q.tag.slot &&
+              half_ready_i[k][h].group == nxt_q.tag.group) begin
+            half_match_q[k] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // LLR queue credit
+  always_comb begin
+    credit_take = '0;
+    if (issue_frame && nxt_q.kind == SegY) begin
+      credit_take = credit_t'(nxt_q.users);
+    end else if (issue_token) begin
+      credit_take = credit_t'(1);
+    end
+    credit_give = llr_credit_valid_i ? credit_t'(llr_credit_i) : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= Cfg.llr_queue_entries;
+    end else begin
+      credit_q <= credit_q - credit_take + credit_give;
+    end
+  end
+
+  // ring words back to the read DMA
+  assign free_cur = done_word1 ? cur_beats_q : '0;
+  assign free_nxt = (drop || issue_token) ? nxt_q.beats : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_o <= 1'b0;
+      free_words_o <= '0;
+    end else begin
+      free_valid_o <= (free_cur != '0) || (free_nxt != '0);
+      free_words_o <= (StgAddrWidth + 1)'(free_cur) + (StgAddrWidth + 1)'(free_nxt);
+    end
+  end
+
+  // slot occupancy
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        queued_q[s] <= queued_q[s] + QueueCntWidth'(push && seg_i.slot == slot_t'(s)) -
+                       QueueCntWidth'(pop && head.slot == slot_t'(s));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      busy_o[s] = (queued_q[s] != '0) ||
+                  (nxt_valid_q && nxt_q.tag.slot == slot_t'(s)) ||
+                  (cur_valid_q && cur_tag_q.slot == slot_t'(s)) ||
+                  (tok_valid_q && tok_slot_q == slot_t'(s));
+    end
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  logic [       Slots-1:0] ended_q;
+  logic [StgAddrWidth-1:0] ring_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ended_q     <= '0;
+      ring_next_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (job_start_i.valid && job_start_i.slot == slot_t'(s)) begin
+          ended_q[s] <= 1'b0;
+        end else if (issue_token && nxt_q.tag.slot == slot_t'(s)) begin
+          ended_q[s] <= 1'b1;
+        end
+      end
+      if (push) begin
+        ring_next_q <= seg_i.base + StgAddrWidth'(seg_i.beats);
+      end
+    end
+  end
+
+  a_seg_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_valid_i && !seg_ready_o |=> seg_valid_i && $stable(
+      seg_i
+  ))
+  else $error("segment withdrawn or changed before it was taken");
+
+  a_seg_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_valid_i |-> seg_i.kind inside {SegH, SegY, SegEoj});
+
+  a_seg_ring_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push && seg_i.beats != '0 |-> seg_i.base == ring_next_q)
+  else $error("segment not contiguous with the one before it in the staging ring");
+
+  a_queue_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (queued_q[0] + queued_q[Slots-1]) == QueueCntWidth'(queue_count));
+
+  a_h_unit_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_frame && nxt_q.kind == SegH |-> (nxt_q.targets & unit_busy_q) == '0)
+  else $error("H frame issued to a busy basepoint unit");
+
+  a_done_from_busy_unit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (bpu_done_i & ~unit_busy_q) == '0)
+  else $error("done from a basepoint unit that was given no H frame");
+
+  a_credit_not_negative :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_take <= credit_q)
+  else $error("LLR queue credit would go negative");
+
+  a_credit_not_above_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    credit_q <= Cfg.llr_queue_entries &&
+    ({1'b0, credit_q} - {1'b0, credit_take} + {1'b0, credit_give}) <=
+    {1'b0, Cfg.llr_queue_entries})
+  else $error("LLR queue credit above its start value");
+
+  a_frame_contiguous :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cur_valid_q && cur_count_q != LastIndex |=>
+    cur_valid_q && cur_count_q == $past(
+      cur_count_q
+  ) + 1'b1 && $stable(
+      cur_tag_q
+  ))
+  else $error("frame interrupted");
+
+  a_word1_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cur_valid_q && cur_count_q == HalfIndex |-> !cur_loading_q)
+  else $error("second staging word of a lane not loaded by mid-frame");
+
+  a_token_after_frames :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_token |-> queued_q[nxt_q.tag.slot] == '0)
+  else $error("end-of-job token ahead of a segment of its job");
+
+  a_no_frame_after_token :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_frame |-> !ended_q[nxt_q.tag.slot])
+  else $error("frame issued after its job's end-of-job token");
+
+  a_frees_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_word1 && (drop || issue_token)))
+  else $error("two segments retired in one cycle");
+
+  a_slot_idle_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_i.valid |-> !busy_o[job_start_i.slot])
+  else $error("job started in a slot that still holds segments");
+
+  a_nxt_users :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    nxt_frame |-> nxt_q.users != '0 && nxt_q.users <= UserCntWidth'(HalfLanes));
+`endif
+
+endmodule
