@@ -1,0 +1,515 @@
+module lup_ipu
+  import lup_pkg::*;
+#(
+  parameter cfg_t Cfg = CfgFr2
+) (
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+  input  job_ctx_array_t             job_ctx_i,
+  input  logic           [Slots-1:0] kill_i,
+  input  lane_beat_t                 lane_i,
+  input  bpu_out_t       [ Bpus-1:0] bpu_i,
+  output logic           [ Bpus-1:0] w_free_o,
+  output bpu_halves_t    [ Bpus-1:0] half_ready_o,
+  output ipu_out_t                   out_o,
+  output logic           [Slots-1:0] busy_o
+);
+
+  localparam int unsigned Halves = 2;
+  localparam int unsigned RowWidth = $bits(user_vec_t);
+  localparam int unsigned WeightWidth = 11;
+  localparam int unsigned WeightShift = 10;
+  localparam int unsigned DiffWidth = SampleWidth + 1;
+  localparam int unsigned ProdWidth = DiffWidth + WeightWidth;
+  localparam int unsigned TermDiffWidth = SinrWidth + 1;
+  localparam int unsigned TermProdWidth = TermDiffWidth + WeightWidth;
+  localparam int unsigned ShortStride = 5;
+  localparam int unsigned LongStride = 15;
+  localparam logic [AntIdxWidth-1:0] LastRow = AntIdxWidth'(Antennas - 1);
+
+  typedef logic [WeightWidth-1:0] weight_t;
+
+  // interpolation weights round(1024 n / S) of the number format specification
+  localparam weight_t WeightShort[ShortStride] = '{
+    11'd0, 11'd205, 11'd410, 11'd614, 11'd819
+  };
+  localparam weight_t WeightLong[LongStride] = '{
+    11'd0, 11'd68, 11'd137, 11'd205, 11'd273, 11'd341, 11'd410, 11'd478,
+    11'd546, 11'd614, 11'd683, 11'd751, 11'd819, 11'd887, 11'd956
+  };
+
+  typedef enum logic [1:0] {
+    HalfFree    = 2'd0,
+    HalfFilling = 2'd1,
+    HalfReady   = 2'd2,
+    HalfInUse   = 2'd3
+  } half_state_e;
+
+  typedef struct packed {
+    half_state_e state;
+    slot_t       slot;
+    group_t      group;
+  } half_t;
+
+  // per lane: lower and upper basepoint unit and the weight of the upper one
+  typedef struct packed {
+    logic [BpuIdxWidth-1:0] lower;
+    logic [BpuIdxWidth-1:0] upper;
+    weight_t                weight;
+  } lane_cfg_t;
+
+  typedef lane_cfg_t [Lanes-1:0] frame_cfg_t;
+
+  function automatic frame_cfg_t lane_config(frame_tag_t tag);
+    frame_cfg_t cfg;
+    for (int l = 0; l < Lanes; l++) begin
+      cfg[l] = '0;
+      if (l == Lanes - 1) begin
+        cfg[l].lower = BpuIdxWidth'(Bpus - 1);
+        cfg[l].upper = BpuIdxWidth'(Bpus - 1);
+      end else if (tag.stride15) begin
+        cfg[l].lower = '0;
+        if (tag.lane_mask[Lanes-1]) begin
+          cfg[l].upper  = BpuIdxWidth'(Bpus - 1);
+          cfg[l].weight = WeightLong[l];
+        end
+      end else begin
+        cfg[l].lower = BpuIdxWidth'(l / ShortStride);
+        cfg[l].upper = BpuIdxWidth'(l / ShortStride);
+        if (tag.lane_mask[ShortStride*(l/ShortStride+1)]) begin
+          cfg[l].upper  = BpuIdxWidth'(l / ShortStride + 1);
+          cfg[l].weight = WeightShort[l%ShortStride];
+        end
+      end
+    end
+    return cfg;
+  endfunction
+
+  function automatic logic [Bpus-1:0] units_needed(frame_tag_t tag);
+    logic [Bpus-1:0] units;
+    for (int k = 0; k < Bpus; k++) begin
+      units[k] = tag.lane_mask[ShortStride*k] && (!tag.stride15 || k == 0 || k == Bpus - 1);
+    end
+    return units;
+  endfunction
+
+  // half state
+  half_t [Bpus-1:0][Halves-1:0] half_q;
+  user_terms_t [Bpus-1:0][Halves-1:0] half_terms_q;
+  logic [Bpus-1:0] fill_half_q;
+  logic [Bpus-1:0][AntIdxWidth-1:0] fill_row_q;
+
+  // stage 0: registered lane input and sample index
+  lane_beat_t in_q;
+  logic [AntIdxWidth-1:0] row_q;
+  logic [AntIdxWidth-1:0] row;
+  logic y_frame;
+  logic [Bpus-1:0] needed;
+  logic [Bpus-1:0][Halves-1:0] match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_q  <= '0;
+      row_q <= '0;
+    end else begin
+      in_q <= lane_i;
+      if (in_q.valid) begin
+        row_q <= in_q.sof ? AntIdxWidth'(1) : row_q + 1'b1;
+      end
+    end
+  end
+
+  assign row     = in_q.sof ? '0 : row_q;
+  assign y_frame = in_q.valid && in_q.tag.kind == FrameY;
+  assign needed  = units_needed(in_q.tag);
+
+  always_comb begin
+    for (int k = 0; k < Bpus; k++) begin
+      for (int h = 0; h < Halves; h++) begin
+        match[k][h] = y_frame && needed[k] &&
+                      (half_q[k][h].state == HalfReady || half_q[k][h].state == HalfInUse) &&
+                      half_q[k][h].slot == in_q.tag.slot && half_q[k][h].group == in_q.tag.group;
+      end
+    end
+  end
+
+  // matrix halves, written by the basepoint units and read in step with the samples
+  user_vec_t [Bpus-1:0][Halves-1:0] rdata;
+
+  for (genvar k = 0; k < Bpus; k++) begin : g_unit
+    for (genvar h = 0; h < Halves; h++) begin : g_half
+      logic write;
+      logic req;
+      logic [AntIdxWidth-1:0] addr;
+      logic [RowWidth-1:0] rdata_raw;
+
+      assign write = bpu_i[k].row_valid && fill_half_q[k] == h &&
+                     half_q[k][h].state == HalfFilling;
+      assign req   = write || match[k][h];
+      assign addr  = write ? fill_row_q[k] : row;
+
+      lup_ram_sp #(
+        .Depth(Antennas),
+        .Width(RowWidth)
+      ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (req),
+        .we_i   (write),
+        .addr_i (addr),
+        .wdata_i(bpu_i[k].row),
+        .rdata_o(rdata_raw)
+      );
+
+      assign rdata[k][h] = user_vec_t'(rdata_raw);
+    end
+  end
+
+  // half state machine
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_q      <= '0;
+      fill_half_q <= '0;
+      fill_row_q  <= '0;
+    end else begin
+      for (int k = 0; k < Bpus; k++) begin
+        logic filling;
+        filling = half_q[k][0].state == HalfFilling || half_q[k][1].state == HalfFilling;
+
+        // first row claims a free half
+        if (bpu_i[k].row_valid && !filling) begin
+          logic pick;
+          pick = (half_q[k][0].state == HalfFree) ? 1'b0 : 1'b1;
+          half_q[k][pick].state <= HalfFilling;
+          half_q[k][pick].slot  <= bpu_i[k].slot;
+          half_q[k][pick].group <= bpu_i[k].group;
+          fill_half_q[k]        <= pick;
+          fill_row_q[k]         <= AntIdxWidth'(1);
+        end else if (bpu_i[k].row_valid) begin
+          fill_row_q[k] <= fill_row_q[k] + 1'b1;
+        end
+
+        // terms close the half; a killed job's matrix is dropped at once
+        if (bpu_i[k].terms_valid && filling) begin
+          half_q[k][fill_half_q[k]].state <= kill_i[half_q[k][fill_half_q[k]].slot] ?
+                                             HalfFree : HalfReady;
+        end
+
+        for (int h = 0; h < Halves; h++) begin
+          if (match[k][h] && half_q[k][h].state == HalfReady) begin
+            half_q[k][h].state <= HalfInUse;
+          end
+          if (match[k][h] && in_q.eof && in_q.tag.last) begin
+            half_q[k][h].state <= HalfFree;
+          end
+          if (in_q.eoj && half_q[k][h].slot == in_q.eoj_slot &&
+              (half_q[k][h].state == HalfReady || half_q[k][h].state == HalfInUse)) begin
+            half_q[k][h].state <= HalfFree;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Bpus; k++) begin
+      if (bpu_i[k].terms_valid) begin
+        half_terms_q[k][fill_half_q[k]] <= bpu_i[k].terms;
+      end
+    end
+  end
+
+  always_comb begin
+    busy_o = '0;
+    for (int k = 0; k < Bpus; k++) begin
+      w_free_o[k] = half_q[k][0].state == HalfFree || half_q[k][1].state == HalfFree;
+      for (int h = 0; h < Halves; h++) begin
+        half_ready_o[k][h].valid = half_q[k][h].state == HalfReady ||
+                                   half_q[k][h].state == HalfInUse;
+        half_ready_o[k][h].slot  = half_q[k][h].slot;
+        half_ready_o[k][h].group = half_q[k][h].group;
+        if (half_q[k][h].state != HalfFree) begin
+          busy_o[half_q[k][h].slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // stage 1: RAM data, frame configuration
+  lane_beat_t s1_q;
+  logic [AntIdxWidth-1:0] s1_row_q;
+  logic [Bpus-1:0][Halves-1:0] s1_match_q;
+  frame_cfg_t s1_cfg_q;
+  user_vec_t [Bpus-1:0] unit_row;
+  user_terms_t [Bpus-1:0] unit_terms;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_q       <= '0;
+      s1_row_q   <= '0;
+      s1_match_q <= '0;
+      s1_cfg_q   <= '0;
+    end else begin
+      s1_q       <= in_q;
+      s1_row_q   <= row;
+      s1_match_q <= match;
+      if (in_q.valid && in_q.sof) begin
+        s1_cfg_q <= lane_config(in_q.tag);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < Bpus; k++) begin
+      unit_row[k]   = s1_match_q[k][1] ? rdata[k][1] : rdata[k][0];
+      unit_terms[k] = s1_match_q[k][1] ? half_terms_q[k][1] : half_terms_q[k][0];
+    end
+  end
+
+  // stage 2: basepoint difference of every lane
+  typedef struct packed {
+    logic signed [DiffWidth-1:0] re;
+    logic signed [DiffWidth-1:0] im;
+  } diff_t;
+
+  typedef struct packed {
+    logic signed [ProdWidth-1:0] re;
+    logic signed [ProdWidth-1:0] im;
+  } prod_t;
+
+  lane_beat_t s2_q;
+  user_vec_t [Lanes-1:0] s2_base_q;
+  diff_t [Lanes-1:0][Users-1:0] s2_diff_q;
+  logic [Lanes-1:0][WeightWidth-1:0] s2_weight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_q <= '0;
+    end else begin
+      s2_q <= s1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_q.valid) begin
+      for (int l = 0; l < Lanes; l++) begin
+        s2_weight_q[l] <= s1_cfg_q[l].weight;
+        s2_base_q[l]   <= unit_row[s1_cfg_q[l].lower];
+        for (int u = 0; u < Users; u++) begin
+          s2_diff_q[l][u].re <= DiffWidth'(unit_row[s1_cfg_q[l].upper][u].re) -
+                                DiffWidth'(unit_row[s1_cfg_q[l].lower][u].re);
+          s2_diff_q[l][u].im <= DiffWidth'(unit_row[s1_cfg_q[l].upper][u].im) -
+                                DiffWidth'(unit_row[s1_cfg_q[l].lower][u].im);
+        end
+      end
+    end
+  end
+
+  // stage 3: weighted difference
+  lane_beat_t s3_q;
+  user_vec_t [Lanes-1:0] s3_base_q;
+  prod_t [Lanes-1:0][Users-1:0] s3_prod_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_q <= '0;
+    end else begin
+      s3_q <= s2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_q.valid) begin
+      s3_base_q <= s2_base_q;
+      for (int l = 0; l < Lanes; l++) begin
+        for (int u = 0; u < Users; u++) begin
+          s3_prod_q[l][u].re <= s2_diff_q[l][u].re * $signed({1'b0, s2_weight_q[l]});
+          s3_prod_q[l][u].im <= s2_diff_q[l][u].im * $signed({1'b0, s2_weight_q[l]});
+        end
+      end
+    end
+  end
+
+  // stage 4: rounded interpolated row, invalid lanes masked
+  function automatic logic signed [SampleWidth-1:0] blend(logic signed [SampleWidth-1:0] base,
+                                                          logic signed [ProdWidth-1:0] prod);
+    logic signed [ProdWidth+1:0] sum;
+    sum = (ProdWidth + 2)'(base) * (2 ** WeightShift) + (ProdWidth + 2)'(prod) +
+          (ProdWidth + 2)'(2 ** (WeightShift - 1));
+    return SampleWidth'(sum >>> WeightShift);
+  endfunction
+
+  typedef struct packed {
+    logic       valid;
+    logic       sof;
+    logic       eof;
+    frame_tag_t tag;
+    logic       eoj;
+    slot_t      eoj_slot;
+  } ctl_t;
+
+  ctl_t out_ctl_q;
+  lane_vec_t out_y_q;
+  user_vec_t [Lanes-1:0] out_w_q;
+  lane_terms_t out_terms_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_ctl_q.valid    <= 1'b0;
+      out_ctl_q.sof      <= 1'b0;
+      out_ctl_q.eof      <= 1'b0;
+      out_ctl_q.tag      <= '0;
+      out_ctl_q.eoj      <= 1'b0;
+      out_ctl_q.eoj_slot <= '0;
+    end else begin
+      out_ctl_q.valid    <= s3_q.valid && s3_q.tag.kind == FrameY;
+      out_ctl_q.sof      <= s3_q.sof;
+      out_ctl_q.eof      <= s3_q.eof;
+      out_ctl_q.tag      <= s3_q.tag;
+      out_ctl_q.eoj      <= s3_q.eoj;
+      out_ctl_q.eoj_slot <= s3_q.eoj_slot;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_q.valid) begin
+      out_y_q <= s3_q.data;
+      for (int l = 0; l < Lanes; l++) begin
+        for (int u = 0; u < Users; u++) begin
+          if (s3_q.tag.lane_mask[l]) begin
+            out_w_q[l][u].re <= blend(s3_base_q[l][u].re, s3_prod_q[l][u].re);
+            out_w_q[l][u].im <= blend(s3_base_q[l][u].im, s3_prod_q[l][u].im);
+          end else begin
+            out_w_q[l][u] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // terms: one user per cycle during the first samples of the frame
+  typedef struct packed {
+    logic signed [TermDiffWidth-1:0] inv_bias;
+    logic signed [TermDiffWidth-1:0] sinr;
+  } term_diff_t;
+
+  typedef struct packed {
+    logic signed [TermProdWidth-1:0] inv_bias;
+    logic signed [TermProdWidth-1:0] sinr;
+  } term_prod_t;
+
+  logic term_valid_s2_q;
+  logic [UserIdxWidth-1:0] term_user_s2_q;
+  term_t [Lanes-1:0] term_base_s2_q;
+  term_diff_t [Lanes-1:0] term_diff_s2_q;
+  logic term_valid_s3_q;
+  logic [UserIdxWidth-1:0] term_user_s3_q;
+  term_t [Lanes-1:0] term_base_s3_q;
+  term_prod_t [Lanes-1:0] term_prod_s3_q;
+  lane_terms_t terms_work_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_valid_s2_q <= 1'b0;
+      term_user_s2_q  <= '0;
+      term_valid_s3_q <= 1'b0;
+      term_user_s3_q  <= '0;
+    end else begin
+      term_valid_s2_q <= s1_q.valid && s1_q.tag.kind == FrameY && s1_row_q < AntIdxWidth'(Users);
+      term_user_s2_q  <= UserIdxWidth'(s1_row_q);
+      term_valid_s3_q <= term_valid_s2_q;
+      term_user_s3_q  <= term_user_s2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < Lanes; l++) begin
+      term_t lower;
+      term_t upper;
+      lower = unit_terms[s1_cfg_q[l].lower][UserIdxWidth'(s1_row_q)];
+      upper = unit_terms[s1_cfg_q[l].upper][UserIdxWidth'(s1_row_q)];
+      term_base_s2_q[l]          <= lower;
+      term_diff_s2_q[l].inv_bias <= TermDiffWidth'(upper.inv_bias) - TermDiffWidth'(lower.inv_bias);
+      term_diff_s2_q[l].sinr     <= TermDiffWidth'(upper.sinr) - TermDiffWidth'(lower.sinr);
+      term_base_s3_q[l]          <= term_base_s2_q[l];
+      term_prod_s3_q[l].inv_bias <= term_diff_s2_q[l].inv_bias * $signed({1'b0, s2_weight_q[l]});
+      term_prod_s3_q[l].sinr     <= term_diff_s2_q[l].sinr * $signed({1'b0, s2_weight_q[l]});
+    end
+  end
+
+  function automatic logic [SinrWidth-1:0] blend_term(logic [SinrWidth-1:0] base,
+                                                      logic signed [TermProdWidth-1:0] prod);
+    logic signed [TermProdWidth+1:0] sum;
+    sum = (TermProdWidth + 2)'({1'b0, base}) * (2 ** WeightShift) +
+          (TermProdWidth + 2)'(prod) + (TermProdWidth + 2)'(2 ** (WeightShift - 1));
+    return SinrWidth'(sum >>> WeightShift);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (term_valid_s3_q) begin
+      for (int l = 0; l < Lanes; l++) begin
+        if (s3_q.tag.lane_mask[l]) begin
+          terms_work_q[l][term_user_s3_q].inv_bias <=
+              TermWidth'(blend_term(SinrWidth'(term_base_s3_q[l].inv_bias), term_prod_s3_q[l].inv_bias));
+          terms_work_q[l][term_user_s3_q].sinr <=
+              blend_term(term_base_s3_q[l].sinr, term_prod_s3_q[l].sinr);
+        end else begin
+          terms_work_q[l][term_user_s3_q] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_q.valid && s3_q.eof) begin
+      out_terms_q <= terms_work_q;
+    end
+  end
+
+  assign out_o.valid    = out_ctl_q.valid;
+  assign out_o.sof      = out_ctl_q.valid && out_ctl_q.sof;
+  assign out_o.eof      = out_ctl_q.valid && out_ctl_q.eof;
+  assign out_o.tag      = out_ctl_q.tag;
+  assign out_o.y        = out_y_q;
+  assign out_o.w        = out_w_q;
+  assign out_o.terms    = out_terms_q;
+  assign out_o.eoj      = out_ctl_q.eoj;
+  assign out_o.eoj_slot = out_ctl_q.eoj_slot;
+
+  // every Y frame finds exactly one half of each unit it needs
+  for (genvar k = 0; k < Bpus; k++) begin : g_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      y_frame && needed[k] |-> $onehot(match[k]))
+    else $error("lup_ipu: Y frame without exactly one matching half of unit %0d", k);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bpu_i[k].row_valid && !(half_q[k][0].state == HalfFilling ||
+                              half_q[k][1].state == HalfFilling) |->
+      half_q[k][0].state == HalfFree || half_q[k][1].state == HalfFree)
+    else $error("lup_ipu: unit %0d wrote a row without a free half", k);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bpu_i[k].terms_valid |-> (half_q[k][0].state == HalfFilling ||
+                                half_q[k][1].state == HalfFilling) && fill_row_q[k] == '0)
+    else $error("lup_ipu: unit %0d closed a half without 64 rows", k);
+
+    for (genvar h = 0; h < 2; h++) begin : g_half_check
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        half_q[k][h].state == HalfFree |=> half_q[k][h].state inside {HalfFree, HalfFilling})
+      else $error("lup_ipu: half left FREE other than by filling");
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        half_q[k][h].state == HalfFilling |=>
+        half_q[k][h].state inside {HalfFilling, HalfReady, HalfFree})
+      else $error("lup_ipu: half left FILLING other than by its terms");
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        half_q[k][h].state == HalfInUse |=> half_q[k][h].state inside {HalfInUse, HalfFree})
+      else $error("lup_ipu: half left IN USE other than by release");
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_q.valid && in_q.eof |-> row == LastRow)
+  else $error("lup_ipu: frame not 64 samples long");
+
+endmodule
