@@ -1,0 +1,7 @@
+--timescale 1ns/1ps
+rtl/lup_pkg.sv
+rtl/common/lup_fifo.sv
+rtl/common/lup_skid.sv
+rtl/units/lup_rd_dma_walk.sv
+rtl/units/lup_rd_dma.sv
+dv/unit/rd_dma/tb.sv

@@ -1,0 +1,406 @@
+module lup_rd_dma_walk
+  import lup_pkg::*;
+#(
+    parameter type walk_seg_t = logic,
+    parameter int unsigned SegCredits = 32
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  job_ctx_array_t                  job_ctx_i,
+    input  job_start_t                      job_start_i,
+    input  logic           [     Slots-1:0] kill_i,
+    input  logic                            stg_free_valid_i,
+    input  logic           [StgAddrWidth:0] stg_free_words_i,
+    input  logic                            seg_done_i,
+    input  slot_t                           seg_done_slot_i,
+    output logic                            out_valid_o,
+    input  logic                            out_ready_i,
+    output walk_seg_t                       out_o,
+    output logic           [     Slots-1:0] busy_o
+);
+
+  localparam int unsigned BeatShift = $clog2(RdDataWidth / 8);
+  localparam int unsigned VectorBeats = 2;
+  localparam int unsigned GroupStride = Lanes * VectorBeats * (RdDataWidth / 8);
+  localparam int unsigned BeatsWidth = 6;
+  localparam int unsigned QuadWidth = 3;
+  localparam int unsigned BasepointWidth = 3;
+  localparam int unsigned CreditWidth = StgAddrWidth + 1;
+  localparam int unsigned SegCreditWidth = $clog2(SegCredits + 1);
+
+  typedef enum logic [2:0] {
+    WalkIdle,
+    WalkHead,
+    WalkLook,
+    WalkNext,
+    WalkPrefetch,
+    WalkData,
+    WalkEnd
+  } walk_state_e;
+
+  walk_state_e state_q, state_d;
+  slot_t cur_slot_q, cur_slot_d;
+  slot_t other_slot;
+  group_t group_q, group_d;
+  logic [SymWidth-1:0] sym_q, sym_d;
+  logic hidx_q, hidx_d;
+  logic [Slots-1:0] started_q, started_d;
+  logic [Slots-1:0] h0_done_q, h0_done_d;
+  addr_t [Slots-1:0] h_ptr_q, h_ptr_d;
+  addr_t y_group_q, y_group_d;
+  addr_t y_offset_q, y_offset_d;
+
+  logic [CreditWidth-1:0] stg_credit_q, stg_credit_d;
+  logic [StgAddrWidth-1:0] stg_wptr_q;
+  logic [SegCreditWidth-1:0] seg_credit_q, seg_credit_d;
+  logic [Slots-1:0][SegCreditWidth-1:0] seg_count_q;
+
+  // candidate segment
+  seg_kind_e cand_kind;
+  slot_t cand_slot;
+  group_t cand_group;
+  group_t cand_groups;
+  logic [QuadWidth-1:0] cand_mask;
+  logic cand_stride15;
+  logic [UserCntWidth-1:0] cand_users;
+  logic cand_last_group;
+  logic [QuadWidth-1:0] cand_quads;
+  logic [BasepointWidth-1:0] cand_bps;
+  logic [BasepointWidth-1:0] seg_bps;
+  logic cand_two_h;
+  logic cand_last_h;
+  logic [BeatsWidth-1:0] cand_beats;
+  addr_t cand_addr;
+  logic cand_emits;
+  logic cand_abort;
+  logic fire;
+
+  group_t cur_groups;
+  logic [SymWidth-1:0] cur_nsym;
+  addr_t cur_pitch;
+  logic cur_last_group;
+  logic cur_last_sym;
+  logic prefetch_ok;
+
+  assign other_slot = ~cur_slot_q;
+  assign cur_groups = job_ctx_i[cur_slot_q].groups;
+  assign cur_nsym = job_ctx_i[cur_slot_q].nsym;
+  assign cur_pitch = job_ctx_i[cur_slot_q].y_pitch;
+  assign cur_last_group = group_q == cur_groups - GroupWidth'(1);
+  assign cur_last_sym = sym_q == cur_nsym - SymWidth'(1);
+  assign prefetch_ok = started_q[other_slot] && !kill_i[other_slot] && !h0_done_q[other_slot];
+
+  // target of the candidate
+  always_comb begin
+    cand_kind  = SegH;
+    cand_slot  = cur_slot_q;
+    cand_group = group_q;
+    cand_emits = 1'b0;
+    unique case (state_q)
+      WalkHead: begin
+        cand_group = '0;
+        cand_emits = 1'b1;
+      end
+      WalkNext: begin
+        cand_group = group_q + GroupWidth'(1);
+        cand_emits = 1'b1;
+      end
+      WalkPrefetch: begin
+        cand_slot  = other_slot;
+        cand_group = '0;
+        cand_emits = 1'b1;
+      end
+      WalkData: begin
+        cand_kind  = SegY;
+        cand_emits = 1'b1;
+      end
+      WalkEnd: begin
+        cand_kind  = SegEoj;
+        cand_emits = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // segment size from the group shape
+  always_comb begin
+    cand_groups = job_ctx_i[cand_slot].groups;
+    cand_mask = {
+      job_ctx_i[cand_slot].last_mask[15],
+      job_ctx_i[cand_slot].last_mask[11],
+      job_ctx_i[cand_slot].last_mask[7]
+    };
+    cand_stride15 = job_ctx_i[cand_slot].stride15;
+    cand_users = job_ctx_i[cand_slot].users;
+    cand_last_group = cand_group == cand_groups - GroupWidth'(1);
+    cand_quads = QuadWidth'(4);
+    if (cand_last_group) begin
+      if (cand_mask[2]) cand_quads = QuadWidth'(4);
+      else if (cand_mask[1]) cand_quads = QuadWidth'(3);
+      else if (cand_mask[0]) cand_quads = QuadWidth'(2);
+      else cand_quads = QuadWidth'(1);
+    end
+
+    if (cand_stride15) begin
+      cand_bps = (cand_quads == QuadWidth'(4)) ? BasepointWidth'(2) : BasepointWidth'(1);
+      cand_two_h = 1'b0;
+      seg_bps = cand_bps;
+    end else begin
+      cand_bps   = BasepointWidth'(cand_quads);
+      cand_two_h = cand_bps > BasepointWidth'(2);
+      if (!hidx_q) seg_bps = cand_two_h ? BasepointWidth'(2) : cand_bps;
+      else seg_bps = cand_bps - BasepointWidth'(2);
+    end
+    cand_last_h = !cand_two_h || hidx_q;
+
+    unique case (cand_kind)
+      SegH: begin
+        if (seg_bps == BasepointWidth'(2)) cand_beats = BeatsWidth'(cand_users) << 2;
+        else cand_beats = BeatsWidth'(cand_users) << 1;
+        cand_addr = h_ptr_q[cand_slot];
+      end
+      SegY: begin
+        cand_beats = BeatsWidth'(cand_quads) << 3;
+        cand_addr  = y_group_q + y_offset_q;
+      end
+      default: begin
+        cand_beats = '0;
+        cand_addr  = '0;
+      end
+    endcase
+  end
+
+  // A kill ends the job's run at once. Its end-of-job marker goes behind every
+  // segment already walked, including a prefetched H(0) of the next job. A kill
+  // of the next job during its prefetch drops the rest of that prefetch.
+  always_comb begin
+    cand_abort = 1'b0;
+    unique case (state_q)
+      WalkHead, WalkNext, WalkData: cand_abort = kill_i[cur_slot_q];
+      WalkPrefetch: cand_abort = kill_i[other_slot];
+      default: ;
+    endcase
+  end
+
+  assign fire = cand_emits
+      && !cand_abort
+      && out_ready_i
+      && (seg_credit_q != '0)
+      && (stg_credit_q >= CreditWidth'(cand_beats));
+
+  assign out_valid_o = fire;
+
+  always_comb begin
+    out_o = '0;
+    out_o.kind = cand_kind;
+    out_o.slot = cand_slot;
+    out_o.group = cand_group;
+    out_o.index = (cand_kind == SegY) ? sym_q : SymWidth'(hidx_q);
+    out_o.addr = cand_addr;
+    out_o.beats = cand_beats;
+    out_o.base = stg_wptr_q;
+  end
+
+  // walk sequence
+  always_comb begin
+    state_d = state_q;
+    cur_slot_d = cur_slot_q;
+    group_d = group_q;
+    sym_d = sym_q;
+    hidx_d = hidx_q;
+    started_d = started_q;
+    h0_done_d = h0_done_q;
+    h_ptr_d = h_ptr_q;
+    y_group_d = y_group_q;
+    y_offset_d = y_offset_q;
+
+    unique case (state_q)
+      WalkIdle: begin
+        if (started_q[other_slot] || started_q[cur_slot_q]) begin
+          if (started_q[other_slot]) cur_slot_d = other_slot;
+          group_d = '0;
+          sym_d = '0;
+          hidx_d = 1'b0;
+          y_group_d = job_ctx_i[cur_slot_d].y_base;
+          y_offset_d = '0;
+          if (kill_i[cur_slot_d]) state_d = WalkEnd;
+          else if (h0_done_q[cur_slot_d]) state_d = WalkLook;
+          else state_d = WalkHead;
+        end
+      end
+
+      WalkLook: begin
+        if (kill_i[cur_slot_q]) state_d = WalkEnd;
+        else if (!cur_last_group) state_d = WalkNext;
+        else if (prefetch_ok) state_d = WalkPrefetch;
+        else state_d = WalkData;
+      end
+
+      WalkHead, WalkNext, WalkPrefetch: begin
+        if (cand_abort) begin
+          hidx_d  = 1'b0;
+          state_d = (state_q == WalkPrefetch) ? WalkData : WalkEnd;
+        end else if (fire) begin
+          h_ptr_d[cand_slot] = h_ptr_q[cand_slot] + (addr_t'(cand_beats) << BeatShift);
+          if (!cand_last_h) begin
+            hidx_d = 1'b1;
+          end else begin
+            hidx_d = 1'b0;
+            unique case (state_q)
+              WalkHead: state_d = WalkLook;
+              WalkPrefetch: begin
+                h0_done_d[other_slot] = 1'b1;
+                state_d = WalkData;
+              end
+              default:  state_d = WalkData;
+            endcase
+          end
+        end
+      end
+
+      WalkData: begin
+        if (cand_abort) begin
+          state_d = WalkEnd;
+        end else if (fire) begin
+          if (cur_last_sym) begin
+            sym_d = '0;
+            y_offset_d = '0;
+            if (cur_last_group) begin
+              state_d = WalkEnd;
+            end else begin
+              group_d   = group_q + GroupWidth'(1);
+              y_group_d = y_group_q + addr_t'(GroupStride);
+              state_d   = WalkLook;
+            end
+          end else begin
+            sym_d = sym_q + SymWidth'(1);
+            y_offset_d = y_offset_q + cur_pitch;
+          end
+        end
+      end
+
+      WalkEnd: begin
+        if (fire) begin
+          started_d[cur_slot_q] = 1'b0;
+          h0_done_d[cur_slot_q] = 1'b0;
+          state_d = WalkIdle;
+        end
+      end
+
+      default: state_d = WalkIdle;
+    endcase
+
+    // job start of a slot
+    for (int s = 0; s < Slots; s++) begin
+      if (job_start_i.valid && job_start_i.slot == slot_t'(s)) begin
+        started_d[s] = 1'b1;
+        h0_done_d[s] = 1'b0;
+        h_ptr_d[s]   = job_ctx_i[s].h_base;
+      end
+    end
+  end
+
+  // staging and segment credit
+  always_comb begin
+    stg_credit_d = stg_credit_q;
+    if (stg_free_valid_i) stg_credit_d = stg_credit_d + stg_free_words_i;
+    if (fire) stg_credit_d = stg_credit_d - CreditWidth'(cand_beats);
+
+    seg_credit_d = seg_credit_q;
+    if (seg_done_i) seg_credit_d = seg_credit_d + SegCreditWidth'(1);
+    if (fire) seg_credit_d = seg_credit_d - SegCreditWidth'(1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= WalkIdle;
+      cur_slot_q <= slot_t'(Slots - 1);
+      group_q <= '0;
+      sym_q <= '0;
+      hidx_q <= 1'b0;
+      started_q <= '0;
+      h0_done_q <= '0;
+      stg_credit_q <= CreditWidth'(StagingWords);
+      stg_wptr_q <= '0;
+      seg_credit_q <= SegCreditWidth'(SegCredits);
+    end else begin
+      state_q <= state_d;
+      cur_slot_q <= cur_slot_d;
+      group_q <= group_d;
+      sym_q <= sym_d;
+      hidx_q <= hidx_d;
+      started_q <= started_d;
+      h0_done_q <= h0_done_d;
+      stg_credit_q <= stg_credit_d;
+      seg_credit_q <= seg_credit_d;
+      if (fire) stg_wptr_q <= stg_wptr_q + StgAddrWidth'(cand_beats);
+    end
+  end
+
+  // address pointers are qualified by the walk state
+  always_ff @(posedge clk_i) begin
+    h_ptr_q <= h_ptr_d;
+    y_group_q <= y_group_d;
+    y_offset_q <= y_offset_d;
+  end
+
+  // segments of each slot not yet handed to the feeder
+  for (genvar s = 0; s < Slots; s++) begin : g_slot
+    logic add;
+    logic sub;
+
+    assign add = fire && cand_slot == slot_t'(s);
+    assign sub = seg_done_i && seg_done_slot_i == slot_t'(s);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        seg_count_q[s] <= '0;
+      end else if (add != sub) begin
+        seg_count_q[s] <= add ? seg_count_q[s] + SegCreditWidth'(1)
+                              : seg_count_q[s] - SegCreditWidth'(1);
+      end
+    end
+
+    assign busy_o[s] = started_q[s] || (seg_count_q[s] != '0);
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < Slots; s++) begin : g_slot_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        job_start_i.valid && job_start_i.slot == slot_t'(s) |-> !started_q[s])
+    else $error("job start on a slot the walker still holds");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        job_start_i.valid && job_start_i.slot == slot_t'(s)
+        |-> job_ctx_i[s].groups != '0 && job_ctx_i[s].nsym != '0
+            && job_ctx_i[s].users != '0 && job_ctx_i[s].users <= UserCntWidth'(Users))
+    else $error("job context outside the walker's range");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        seg_done_i && seg_done_slot_i == slot_t'(s) |-> seg_count_q[s] != '0)
+    else $error("segment count of a slot underflows");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stg_free_valid_i |-> 32'(stg_credit_q) + 32'(stg_free_words_i) <= 32'(StagingWords))
+  else $error("staging credit returned beyond its size");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stg_credit_q <= CreditWidth'(StagingWords))
+  else $error("staging credit out of range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seg_credit_q <= SegCreditWidth'(SegCredits))
+  else $error("segment credit out of range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seg_done_i |-> seg_credit_q != SegCreditWidth'(SegCredits))
+  else $error("segment credit returned without a segment");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fire && cand_kind != SegEoj |-> cand_beats != '0 && cand_addr[BeatShift-1:0] == '0)
+  else $error("segment with no beats or an unaligned address");
+`endif
+
+endmodule
