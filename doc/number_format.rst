@@ -168,26 +168,32 @@ For every antenna row ``b``, with ``v[i] = conj(h_b[i])``, the unit solves
 ``L z = v``. The running sum ``acc`` is ``s24`` with LSB ``2^-23`` and ``z`` is
 ``s16`` with LSB ``2^-16``. For ``i = 0`` to ``7``::
 
-   acc = sat_s(v[i] * 2^8, 24)
+   acc = sat_s(v[i] * 2^8, 24)               v[i] exact, so an imaginary part of -2^15 clips here
    for k = 0 .. i-1:  acc = sat_s(acc - rs(L[i][k] * z[k], 13), 24)
    z[i] = sat_s(rs(acc * r[i], 24), 16)
 
 Back substitution
 ~~~~~~~~~~~~~~~~~
 
-For every antenna row ``b`` the unit solves ``L^H w = z``, for ``i = 7`` down
-to ``0``::
+For every antenna row ``b`` the unit solves ``L^H w = z``. The running sum and
+``w`` are ``s24`` with LSB ``2^-20``. For ``i = 7`` down to ``0``::
 
-   acc = z[i] * 2^7
-   for k = 7 .. i+1 (decreasing):  acc = sat_s(acc - rs(conj(L[k][i]) * w[k], 13), 24)
-   w[i] = sat_s(rs(acc * r[i], 24), 16)
+   acc = z[i] * 2^4
+   for k = 7 .. i+1 (decreasing):  acc = sat_s(acc - rs(conj(L[k][i]) * w[k], 20), 24)
+   w[i] = sat_s(rs(acc * r[i], 17), 24)
 
-``w`` is ``s16`` with LSB ``2^-16`` in the array's scale, which is the W row of
-antenna ``b`` with LSB ``2^-10`` in true scale, because ``W = G^-1 H^H = 64
-A^-1 H^H``. It is stored as it is: the W entry of antenna ``b`` and user ``u`` is
-``W[b][u] = w[u]``, ``s16`` per part, LSB ``2^-10``, range plus or minus 32. Rows
-are stored and read in the order the antennas arrived, which is beam order
-``bitrev6(b)`` in beamspace mode.
+``w`` is in the array's scale, and ``W = G^-1 H^H = 64 A^-1 H^H``, so ``w`` with
+LSB ``2^-20`` is the W entry with LSB ``2^-14`` in true scale. The stored entry
+of antenna ``b`` and user ``u`` is ``W[b][u] = sat_s(rs(w[u], 6), 16)`` per
+part, LSB ``2^-8``, range plus or minus 128. The range covers the largest
+entries of a regularized matrix at the nominal level, about ``1 / (2
+sqrt(N0))`` for two users on almost the same beam. Rows are stored and read in
+the order the antennas arrived, which is beam order ``bitrev6(b)`` in
+beamspace mode.
+
+A rank-deficient matrix (two users on one beam with zero noise variance) is
+kept finite by the pivot floor, but the entries of the affected users clip,
+and the clips are counted.
 
 Bias engine
 -----------
@@ -195,32 +201,35 @@ Bias engine
 For each user ``u`` the bias engine accumulates, with half variable-point
 complex MACs on ``W[b][u]`` and ``h_b[u]``::
 
-   mu_acc = sum over b of Re(vp(W[b][u]) * vp(h_b[u]))        exact, LSB 2^-25
-   mu     = rs(mu_acc, 9) clamped to [1, 2^16 - 1]             u16, LSB 2^-16
+   mu_acc = sum over b of Re(vp(W[b][u]) * vp(h_b[u]))        exact, LSB 2^-23
+   mu     = rs(mu_acc, 7) clamped to [1, 2^16 - 1]             u16, LSB 2^-16
 
 The bias of an LMMSE estimate lies strictly between 0 and 1, so the clamp of
 ``mu`` removes only the rounding error of the sum near its ends and is not a
-saturation event. Both
-terms below use the reciprocal ``recip(x)`` of a ``u16`` value ``x >= 1``
-(LSB ``2^-16``), which returns the pair ``(T, p)``::
+saturation event. Neither end of the clamp is counted. Both terms below use
+the reciprocal ``recip(x)`` of a ``u16`` value ``x >= 1`` (LSB ``2^-16``),
+which returns the pair ``(T, p)``. A table seed is refined by one Newton
+step::
 
-   p = msb(x)
-   n = x * 2^(15 - p)                 bit 15 set
-   T = RECIP[(n >> 7) & 255]          u16
+   p  = msb(x)
+   n  = x * 2^(15 - p)                bit 15 set, LSB 2^-16
+   T0 = RECIP[(n >> 7) & 255]         u16, LSB 2^-15
+   d  = 2^32 - n * T0                 LSB 2^-31
+   T  = rs(T0 * d, 24)                u24, LSB 2^-22
 
 with ``RECIP[i] = round(2^24 / (i + 256.5))`` for ``i`` from 0 to 255, so that
-``1 / x ~ T * 2^-p`` in the value domain. The inverse bias and the SINR term
-are::
+``1 / x ~ T * 2^-(p + 7)`` in the value domain, with a relative error below
+``2^-16``. The inverse bias and the SINR term are::
 
    (T, p)     = recip(mu)
-   inv_bias   = sat_u(rs(T, p - 12), 16)                       LSB 2^-12
+   inv_bias   = sat_u(rs(T, p - 5), 16)                        LSB 2^-12
    (Tq, pq)   = recip(2^16 - mu)
-   sinr       = rs(mu * Tq, 10 + pq)                           u22, LSB 2^-6
+   sinr       = rs(mu * Tq, 17 + pq)                           u22, LSB 2^-6
 
 ``sinr`` approximates ``mu / (1 - mu)``, the post-equalization SINR of the
 unbiased estimate. Its 22 bits hold every value the clamped ``mu`` can give
-(up to about 48 dB), so it never saturates. The terms of padded users are
-zero.
+(up to about 48 dB), so it never saturates. ``inv_bias`` saturates below a
+``mu`` of 1/16, an SINR of about -12 dB. The terms of padded users are zero.
 
 Interpolation
 -------------
@@ -253,8 +262,8 @@ Equalizer
 
 Each lane forms, for every user ``u``::
 
-   x_acc[u] = sum over b of vp(W_l[b][u]) * vp(y_b)             exact, LSB 2^-25
-   x[u]     = sat_s(rs(x_acc[u], 12), 16)                       LSB 2^-13
+   x_acc[u] = sum over b of vp(W_l[b][u]) * vp(y_b)             exact, LSB 2^-23
+   x[u]     = sat_s(rs(x_acc[u], 10), 16)                       LSB 2^-13
 
 The accumulator needs 40 bits and cannot overflow in 64 terms, so the order of
 the antennas does not matter. A term is gated, contributing zero, when both::
@@ -273,7 +282,7 @@ For each user ``u`` of a lane, with the lane's interpolated terms::
 
    z  = sat_s(rs(x * inv_bias, 12), 16)                         LSB 2^-13
    v  = sat_s(rs(z * C_Q, 15), 16)                              LSB 2^-10
-   g  = rs(sinr * K_Q, 12)                                      u26, LSB 2^-6
+   g  = rs(sinr * K_Q, 14)                                      u24, LSB 2^-6
 
 ``v`` is the estimate on the constellation's odd-integer grid, and ``g`` the
 LLR scale. For each axis (I and Q), with ``m = Q / 2`` bits per axis::
@@ -294,7 +303,7 @@ ratio, from the max-log approximation ``4 SINR t / c^2`` with
    * - Modulation
      - Q
      - ``C_Q`` (u16, LSB 2^-12, ``round(4096 c)``)
-     - ``K_Q`` (u16, LSB 2^-12, ``round(4096 * 16 / c^2)``)
+     - ``K_Q`` (u16, LSB 2^-14, ``round(16384 * 4 / c^2)``)
    * - QPSK
      - 2
      - 5793

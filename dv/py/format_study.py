@@ -81,7 +81,7 @@ def run_set(seed, los, beamspace, thresholds, users=8, groups=3, symbols=2, snr_
             k = 16 * g + lane
             he = h_est[k]
             w_f = np.linalg.solve(he.conj().T @ he + n0 * np.eye(users), he.conj().T)
-            float_terms[lane] = (w_f, np.real(np.diag(w_f @ he)))
+            float_terms[lane] = (w_f, 1.0 / np.real(np.diag(w_f @ he)))
             hr, hi = quantize(he)
             if beamspace:
                 hr, hi = fx.fft64(hr.T, hi.T, counter)
@@ -100,7 +100,7 @@ def run_set(seed, los, beamspace, thresholds, users=8, groups=3, symbols=2, snr_
             wfa, wfb = float_terms[a], float_terms[b]
             frac = 0.0 if a == b else (lane - a) / (b - a)
             w_f = (1 - frac) * wfa[0] + frac * wfb[0]
-            mu_f = (1 - frac) * wfa[1] + frac * wfb[1]
+            inv_mu_f = (1 - frac) * wfa[1] + frac * wfb[1]
             for sym in range(symbols):
                 yr, yi = quantize(y[sym, k])
                 if beamspace:
@@ -108,7 +108,7 @@ def run_set(seed, los, beamspace, thresholds, users=8, groups=3, symbols=2, snr_
                 x_r, x_i = fx.equalize(w_r, w_i, yr, yi, users, thresholds[0], thresholds[1], counter)
                 z_r, z_i = fx.unbias(x_r, x_i, inv_bias, counter)
                 z_fix[sym, k] = (z_r[:users] + 1j * z_i[:users]) * 2.0**-13
-                z_float[sym, k] = (w_f @ y[sym, k]) / mu_f
+                z_float[sym, k] = (w_f @ y[sym, k]) * inv_mu_f
                 macs += fx.ANTENNAS * users
     return sinr_db(z_fix.reshape(-1, users), s.reshape(-1, users)), sinr_db(z_float.reshape(-1, users), s.reshape(-1, users)), counter, macs
 

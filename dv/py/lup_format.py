@@ -8,6 +8,7 @@ import numpy as np
 ANTENNAS = 64
 USERS = 8
 LANES = 16
+W_FRAC = 8
 
 
 def rs(x, k):
@@ -75,7 +76,7 @@ FFT_SCALE = (1, 0, 1, 0, 1, 0)
 SEED = {i: int(fround(2**16 / np.sqrt((i + 0.5) / 16))) for i in range(16, 64)}
 RECIP = fround(2**24 / (np.arange(256) + 256.5))
 C_Q = {2: 5793, 4: 12953, 6: 26545, 8: 53405}
-K_Q = {2: 32768, 4: 6554, 6: 1560, 8: 386}
+K_Q = {2: 32768, 4: 6554, 6: 1560, 8: 386}  # LSB 2^-14
 
 
 def bitrev6(k):
@@ -135,10 +136,13 @@ def vp(re, im):
 
 
 def recip(x):
+    """Returns (T, p) with 1/x ~ T * 2^-(p + 7) in the value domain, T u24 with LSB 2^-22."""
     x = np.asarray(x, dtype=np.int64)
     p = msb(x)
     n = x << (15 - p)
-    return RECIP[(n >> 7) & 255], p
+    t0 = RECIP[(n >> 7) & 255]
+    d = (np.int64(1) << 32) - n * t0
+    return rs(t0 * d, 24), p
 
 
 def bpu(hr, hi, users, noise_var, counter):
@@ -198,18 +202,22 @@ def bpu(hr, hi, users, noise_var, counter):
                 acc_i = sat_s(acc_i - rs(p_i, 13), 24, cnt)
             z_r[i] = sat_s(rs(acc_r * r[i], 24), 16, cnt)
             z_i[i] = sat_s(rs(acc_i * r[i], 24), 16, cnt)
+        wa_r = np.zeros(USERS, dtype=np.int64)
+        wa_i = np.zeros(USERS, dtype=np.int64)
         for i in range(USERS - 1, -1, -1):
             cnt = counter if i < users else None
-            acc_r = z_r[i] << 7
-            acc_i = z_i[i] << 7
+            acc_r = z_r[i] << 4
+            acc_i = z_i[i] << 4
             for k in range(USERS - 1, i, -1):
                 # conj(L[k][i]) * w[k]
-                p_r = l_r[k, i] * w_r[b, k] + l_i[k, i] * w_i[b, k]
-                p_i = l_r[k, i] * w_i[b, k] - l_i[k, i] * w_r[b, k]
-                acc_r = sat_s(acc_r - rs(p_r, 13), 24, cnt)
-                acc_i = sat_s(acc_i - rs(p_i, 13), 24, cnt)
-            w_r[b, i] = sat_s(rs(acc_r * r[i], 24), 16, cnt)
-            w_i[b, i] = sat_s(rs(acc_i * r[i], 24), 16, cnt)
+                p_r = l_r[k, i] * wa_r[k] + l_i[k, i] * wa_i[k]
+                p_i = l_r[k, i] * wa_i[k] - l_i[k, i] * wa_r[k]
+                acc_r = sat_s(acc_r - rs(p_r, 20), 24, cnt)
+                acc_i = sat_s(acc_i - rs(p_i, 20), 24, cnt)
+            wa_r[i] = sat_s(rs(acc_r * r[i], 17), 24, cnt)
+            wa_i[i] = sat_s(rs(acc_i * r[i], 17), 24, cnt)
+            w_r[b, i] = sat_s(rs(wa_r[i], 14 - W_FRAC), 16, cnt)
+            w_i[b, i] = sat_s(rs(wa_i[i], 14 - W_FRAC), 16, cnt)
     # bias engine
     inv_bias = np.zeros(USERS, dtype=np.int64)
     sinr = np.zeros(USERS, dtype=np.int64)
@@ -217,11 +225,11 @@ def bpu(hr, hi, users, noise_var, counter):
         mw_r, mw_i, ew = vp(w_r[:, u], w_i[:, u])
         mh_r, mh_i, eh = vp(hr[:, u], hi[:, u])
         mu_acc = int(np.sum((mw_r * mh_r - mw_i * mh_i) << (ew + eh)))
-        mu = int(np.clip(rs(mu_acc, 9), 1, (1 << 16) - 1))
+        mu = int(np.clip(rs(mu_acc, 9 - (10 - W_FRAC)), 1, (1 << 16) - 1))
         t, p = recip(mu)
-        inv_bias[u] = sat_u(rs_var(t, p - 12), 16, counter)
+        inv_bias[u] = sat_u(rs_var(t, p - 5), 16, counter)
         tq, pq = recip((1 << 16) - mu)
-        sinr[u] = sat_u(rs_var(mu * tq, 10 + pq), 22, counter)
+        sinr[u] = sat_u(rs_var(mu * tq, 17 + pq), 22, counter)
     return w_r, w_i, inv_bias, sinr
 
 
@@ -270,8 +278,8 @@ def equalize(w_r, w_i, y_r, y_i, users, thr_data, thr_matrix, counter, gating=Tr
     counter.gated += int(np.count_nonzero(gate[:, active]))
     acc_r = np.sum(np.where(gate, 0, prod_r), axis=0)
     acc_i = np.sum(np.where(gate, 0, prod_i), axis=0)
-    x_r = sat_s(rs(acc_r, 12), 16, counter, active)
-    x_i = sat_s(rs(acc_i, 12), 16, counter, active)
+    x_r = sat_s(rs(acc_r, 12 - (10 - W_FRAC)), 16, counter, active)
+    x_i = sat_s(rs(acc_i, 12 - (10 - W_FRAC)), 16, counter, active)
     return x_r, x_i
 
 
@@ -284,7 +292,7 @@ def unbias(x_r, x_i, inv_bias, counter=None, mask=None):
 def llr(z_r, z_i, sinr, q, counter=None):
     """LLR bytes of one user of one lane, in NR bit order."""
     v = [int(sat_s(rs(z_r * C_Q[q], 15), 16, counter)), int(sat_s(rs(z_i * C_Q[q], 15), 16, counter))]
-    g = int(rs(sinr * K_Q[q], 12))
+    g = int(rs(sinr * K_Q[q], 14))
     m = q // 2
     out = [0] * q
     for axis in range(2):

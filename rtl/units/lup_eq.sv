@@ -16,7 +16,7 @@ module lup_eq
   localparam int unsigned ProdWidth = 2 * MantWidth;
   localparam int unsigned ShiftedWidth = ProdWidth + 2 + 2 * 4;
   localparam int unsigned AccWidth = 40;
-  localparam int unsigned RoundShift = 12;
+  localparam int unsigned RoundShift = 10;
   localparam int unsigned MagWidth = SampleWidth - 1;
   localparam int unsigned LanePopWidth = $clog2(Users + 1);
   localparam int unsigned FramePopWidth = $clog2(Lanes * Users + 1);
