@@ -1,0 +1,821 @@
+Lupine-MUD interface
+====================
+
+Lupine-MUD is controlled through an APB4 register file and works on jobs that
+software places in memory. Each job is described by a 128-byte descriptor on a
+submission ring. The block fetches descriptors in ring order, reads the channel
+estimates and received vectors of the job through its AXI4 read manager, writes
+the LLRs of every user through its AXI4 write manager and finally writes a
+32-byte entry to a completion ring. Two jobs can be in flight at once. Jobs
+start and complete in descriptor order.
+
+Every multi-byte field in memory and in the registers is little-endian.
+Addresses are 48 bits wide.
+
+Ports
+-----
+
+The block has one clock and one reset. The request and response structs are
+type parameters of ``lup_top`` and default to the types of ``lup_pkg``. Their
+field names follow the AXI4 and APB4 signal names in lower case without the
+channel prefix (``ar.addr`` for ARADDR, ``r.last`` for RLAST, ``pready``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 22 52
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``clk_i``
+     - in
+     - logic
+     - clock, 450 MHz
+   * - ``rst_ni``
+     - in
+     - logic
+     - active-low asynchronous reset, release synchronized inside the block
+   * - ``apb_req_i``
+     - in
+     - ``apb_req_t``
+     - APB4 completer request: ``paddr`` (12 bits), ``pprot``, ``psel``,
+       ``penable``, ``pwrite``, ``pwdata`` (32 bits), ``pstrb``
+   * - ``apb_rsp_o``
+     - out
+     - ``apb_rsp_t``
+     - APB4 completer response: ``pready``, ``prdata``, ``pslverr``
+   * - ``axi_rd_req_o``
+     - out
+     - ``axi_rd_req_t``
+     - AXI4 read manager, AR channel and RREADY
+   * - ``axi_rd_rsp_i``
+     - in
+     - ``axi_rd_rsp_t``
+     - AXI4 read manager, ARREADY and R channel (1,024-bit data)
+   * - ``axi_wr_req_o``
+     - out
+     - ``axi_wr_req_t``
+     - AXI4 write manager, AW and W channels and BREADY (256-bit data)
+   * - ``axi_wr_rsp_i``
+     - in
+     - ``axi_wr_rsp_t``
+     - AXI4 write manager, AWREADY, WREADY and B channel
+   * - ``irq_o``
+     - out
+     - logic
+     - level interrupt
+
+APB4 completer
+~~~~~~~~~~~~~~
+
+The register file decodes ``paddr[11:2]``, and the two low address bits are
+ignored. A transfer completes with ``pready`` high in its first access cycle
+(no wait states). ``pprot`` is ignored. ``pstrb`` selects the bytes written in
+every writable register, including the write-1 bits of ``CTRL`` and
+``IRQ_STATUS``. A read or write of an address that holds no register completes
+with ``pslverr`` high, reads zero and changes nothing. A write to a read-only
+register or to a locked register completes without error and is ignored.
+
+AXI4 read manager
+~~~~~~~~~~~~~~~~~
+
+The read manager issues only the AR channel and accepts R. Its properties:
+
+* every burst uses ARID 0, so data return in request order;
+* ARSIZE is 7 (128 bytes), ARBURST is INCR, ARLEN is at most 15;
+* no burst crosses a 4 KB boundary, and every address is 128-byte aligned;
+* at most 16 bursts are outstanding;
+* ARLOCK, ARCACHE, ARPROT and ARQOS are zero;
+* RREADY is high whenever the block is out of reset.
+
+A descriptor fetch is a single-beat burst. An R beat whose RRESP has bit 1 set
+(SLVERR or DECERR) is an error.
+
+AXI4 write manager
+~~~~~~~~~~~~~~~~~~
+
+The write manager issues AW and W and accepts B. Its properties:
+
+* every burst uses AWID 0;
+* AWSIZE is 5 (32 bytes), AWBURST is INCR, and a burst carries at most one
+  LLR chunk (at most 5 beats);
+* no burst crosses a 4 KB boundary, and every address is 32-byte aligned;
+* WSTRB marks exactly the bytes the block writes, and bytes outside the LLR
+  buffers and completion entries are never written;
+* at most 32 bursts are outstanding;
+* AWLOCK, AWCACHE, AWPROT and AWQOS are zero;
+* BREADY is high whenever the block is out of reset.
+
+As AXI4 permits, W beats may be presented before their AW is accepted. A B
+response whose BRESP has bit 1 set is an error.
+
+Reset
+~~~~~
+
+``rst_ni`` is asserted asynchronously, and the block leaves reset a few cycles
+after it is released. While the block is in reset, no port accepts or starts a
+transfer: ``pready`` is low, and no AXI valid or ready is driven high. Reset
+returns every unit to idle, every register to its reset value and both rings
+to empty (all ring indices zero). Bursts that are open when reset is asserted
+are lost, so ``rst_ni`` must be asserted together with the reset of the
+interconnect, or while ``STATUS.BUSY`` is low.
+
+Interrupt
+~~~~~~~~~
+
+``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set, and it
+follows those registers one cycle later.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 10 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Function
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4C55_5001
+     - block identifier
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - build options and dimensions
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - enable and abort
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - engine state
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - interrupt causes
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - interrupt mask, 1 enables
+   * - 0x018
+     - ``HALT_CAUSE``
+     - RO
+     - 0
+     - cause of the last halt
+   * - 0x01C
+     - ``WDOG_LIMIT``
+     - RW
+     - 0
+     - watchdog limit in cycles, 0 disables the watchdog
+   * - 0x020
+     - ``SQ_BASE_LO``
+     - RW, locked
+     - 0
+     - submission ring base, bits 31:7 (bits 6:0 read zero)
+   * - 0x024
+     - ``SQ_BASE_HI``
+     - RW, locked
+     - 0
+     - submission ring base, bits 47:32 in bits 15:0
+   * - 0x028
+     - ``SQ_TAIL``
+     - RW
+     - 0
+     - bits 5:0, index of the next entry software will write (doorbell)
+   * - 0x02C
+     - ``SQ_HEAD``
+     - RO, RW when idle
+     - 0
+     - bits 5:0, index of the next entry the block will fetch
+   * - 0x030
+     - ``CQ_BASE_LO``
+     - RW, locked
+     - 0
+     - completion ring base, bits 31:5 (bits 4:0 read zero)
+   * - 0x034
+     - ``CQ_BASE_HI``
+     - RW, locked
+     - 0
+     - completion ring base, bits 47:32 in bits 15:0
+   * - 0x038
+     - ``CQ_HEAD``
+     - RW
+     - 0
+     - bits 5:0, index of the next entry software will read
+   * - 0x03C
+     - ``CQ_TAIL``
+     - RO, RW when idle
+     - 0
+     - bits 5:0, index of the next entry the block will write
+   * - 0x040
+     - ``LAST_STATUS``
+     - RO
+     - 0
+     - status word of the last completion entry written
+   * - 0x044
+     - ``LAST_SATURATIONS``
+     - RO
+     - 0
+     - saturations of the last completed job
+   * - 0x048
+     - ``LAST_FLOORS``
+     - RO
+     - 0
+     - floored pivots of the last completed job
+   * - 0x04C
+     - ``LAST_GATED``
+     - RO
+     - 0
+     - gated complex MACs of the last completed job
+   * - 0x050
+     - ``LAST_SEQUENCE``
+     - RO
+     - 0
+     - sequence number of the last completion entry written
+   * - 0x054
+     - ``LAST_COOKIE_LO``
+     - RO
+     - 0
+     - cookie of the last completed job, bits 31:0
+   * - 0x058
+     - ``LAST_COOKIE_HI``
+     - RO
+     - 0
+     - cookie of the last completed job, bits 63:32
+
+Bits not listed in the field tables read zero and ignore writes. "Locked"
+registers ignore writes while ``STATUS.ENABLED`` or ``STATUS.BUSY`` is set.
+``SQ_HEAD`` and ``CQ_TAIL`` take writes only while both are clear, so that
+software can reposition the rings of a disabled, idle engine, and ignore them
+otherwise.
+
+ID and BUILD
+~~~~~~~~~~~~
+
+``ID`` reads 0x4C55_5001: the characters "LUP" in bits 31:8 and revision 1 in
+bits 7:0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - FR2 build
+     - FR1 build
+   * - 0
+     - ``VARIANT`` (0 FR2, 1 FR1)
+     - 0
+     - 1
+   * - 1
+     - ``FFT``, beamspace mode available
+     - 1
+     - 0
+   * - 2
+     - ``GATING``, magnitude gating available
+     - 1
+     - 0
+   * - 15:8
+     - ``LANES``
+     - 16
+     - 16
+   * - 23:16
+     - ``ANTENNAS``
+     - 64
+     - 64
+   * - 31:24
+     - ``USERS``
+     - 8
+     - 8
+
+CTRL
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Function
+   * - 0
+     - ``ENABLE``
+     - RW
+     - 1 lets the engine fetch descriptors. Clearing it stops further fetches,
+       and jobs in flight run to completion.
+   * - 1
+     - ``ABORT``
+     - W1, reads 0
+     - kills the jobs in flight and halts the engine
+
+A write of ``ENABLE`` = 1 is ignored while ``STATUS.STOPPING`` or
+``STATUS.HUNG`` is set. Writing ``ENABLE`` = 1 clears ``STATUS.HALTED``. A
+write with both bits set aborts, and ``ENABLE`` ends up clear. Hardware clears
+``ENABLE`` on every halt.
+
+STATUS
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Function
+   * - 0
+     - ``ENABLED``
+     - copy of ``CTRL.ENABLE``
+   * - 1
+     - ``BUSY``
+     - a descriptor is being fetched or checked, or a slot is in use
+   * - 2
+     - ``STOPPING``
+     - an abort or halt is in progress, and jobs still hold slots
+   * - 3
+     - ``HALTED``
+     - the engine has halted, cleared by writing ``CTRL.ENABLE`` = 1
+   * - 4
+     - ``HUNG``
+     - the watchdog has expired, and jobs still hold slots
+   * - 5
+     - ``CQ_FULL``
+     - the completion ring is full
+   * - 9:8
+     - ``SLOTS``
+     - number of job slots in use (0 to 2)
+
+IRQ_STATUS and IRQ_ENABLE
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both registers have the same bits. A bit of ``IRQ_STATUS`` is cleared by
+writing 1 to it. When hardware sets a bit in the same cycle as software clears
+it, the bit ends up set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Set when
+   * - 0
+     - ``DONE``
+     - the write response of a completion entry returns without error
+   * - 1
+     - ``HALT``
+     - the engine halts after a descriptor read error, a completion write
+       error or a watchdog expiry (not after an abort)
+   * - 2
+     - ``WDOG``
+     - the watchdog expires
+
+HALT_CAUSE
+~~~~~~~~~~
+
+Bits 7:0 hold the cause of the latest halt and keep it until the next halt.
+When several causes arise during one halt, the first one is kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Cause
+   * - 0
+     - none since reset
+   * - 1
+     - abort
+   * - 2
+     - read error on a descriptor fetch
+   * - 3
+     - error response to a completion entry write
+   * - 4
+     - watchdog expiry
+
+Last-job registers
+~~~~~~~~~~~~~~~~~~
+
+``LAST_STATUS`` holds bytes 0x08 to 0x0A of the last completion entry written:
+status in bits 7:0, detail in bits 15:8 and submission ring index in bits
+23:16. Bit 31 is set once any entry has been written since reset. The other
+last-job registers repeat the entry's cookie, counters and sequence number.
+All of them change in the same cycle as ``CQ_TAIL`` advances, so a read returns
+either the old or the new value of each register. Software that reads several
+of them while jobs complete reads ``LAST_SEQUENCE`` before and after.
+
+Descriptor
+----------
+
+A descriptor occupies 128 bytes of the submission ring. Entry i lies at
+``SQ_BASE + 128*i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 24 56
+
+   * - Offset
+     - Type
+     - Field
+     - Values
+   * - 0x00
+     - u8
+     - users U
+     - 1 to 8
+   * - 0x01
+     - u8
+     - symbols S
+     - 1 to 13
+   * - 0x02
+     - u8
+     - basepoint stride
+     - 5 or 15
+   * - 0x03
+     - u8
+     - mode
+     - 0 antenna, 1 beamspace (FR2 build only)
+   * - 0x04
+     - u16
+     - subcarriers N
+     - multiple of 12, 12 to 3,300
+   * - 0x06
+     - u16
+     - reserved
+     - 0
+   * - 0x08
+     - u32
+     - noise variance
+     - unsigned, LSB 2^-30 in the Gram units of the number format
+       specification
+   * - 0x0C
+     - u16
+     - data gating threshold
+     - see the number format specification, ignored by the FR1 build
+   * - 0x0E
+     - u16
+     - matrix gating threshold
+     - see the number format specification, ignored by the FR1 build
+   * - 0x10
+     - u64
+     - ``h_base``
+     - channel estimates, 128-byte aligned
+   * - 0x18
+     - u64
+     - ``y_base``
+     - received vectors, 128-byte aligned
+   * - 0x20
+     - u64
+     - ``y_pitch``
+     - distance between symbols, multiple of 128
+   * - 0x28
+     - u64
+     - cookie
+     - any value, returned in the completion entry
+   * - 0x30
+     - u32
+     - bits per symbol Q
+     - 4 bits per user, user u in bits 4u+3 to 4u: 2, 4, 6 or 8 for u < U, 0
+       for u >= U
+   * - 0x34
+     - 12 bytes
+     - reserved
+     - 0
+   * - 0x40
+     - 8 x u64
+     - ``llr_base[0..7]``
+     - LLR buffer of user u, any byte alignment, ignored for u >= U
+
+Q of 2, 4, 6 and 8 selects QPSK, 16-QAM, 64-QAM and 256-QAM.
+
+Memory layouts
+~~~~~~~~~~~~~~
+
+The subcarriers of a job are processed in groups of 16. A job has
+G = ceil(N/16) groups, and the last one has V = N - 16(G-1) valid subcarriers
+(4, 8, 12 or 16). The matrices are built at basepoint lanes of each group
+(lanes 0, 5, 10 and 15 at stride 5, lanes 0 and 15 at stride 15), as far as the
+group's valid lanes reach. The basepoints of a job are numbered p = 0, 1, ...
+in frequency order across groups, so a job has P basepoints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stride
+     - Basepoints of a full group
+     - Basepoints of the last group
+     - P
+   * - 5
+     - 4
+     - V/4
+     - 4(G-1) + V/4
+   * - 15
+     - 2
+     - 2 if V = 16, else 1
+     - 2(G-1) + (2 if V = 16, else 1)
+
+Every channel estimate and received vector is a 256-byte vector of the 64
+antennas, antenna 0 first, each a 16-bit I sample followed by a 16-bit Q
+sample (two's complement). The number format specification gives their
+scaling.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data
+     - Address
+     - Region read or written
+   * - channel estimate of basepoint p, user u
+     - ``h_base + (p*U + u)*256``
+     - ``P*U*256`` bytes from ``h_base``
+   * - received vector of symbol s, subcarrier k
+     - ``y_base + s*y_pitch + k*256``
+     - ``N*256`` bytes from ``y_base + s*y_pitch``, for s < S
+   * - LLR of bit q, user u, symbol s, subcarrier k
+     - ``llr_base[u] + (s*N + k)*Q[u] + q``
+     - ``S*N*Q[u]`` bytes from ``llr_base[u]``, for u < U
+
+An LLR is a signed 8-bit value, and the bits of a symbol are in the order of
+3GPP TS 38.211, section 5.1. The block writes every byte of each LLR region
+and no other byte, apart from the completion entries. The regions of a job may
+lie anywhere below 2^48 and may be read by other jobs. An LLR region of one job
+must not overlap another region of the same job (the block checks overlaps
+between users only). When LLR regions of two jobs overlap, the order of their
+writes is free, and the overlapping bytes are undefined.
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+The block checks every descriptor before the job starts. A descriptor that
+fails a check reads and writes no data. Its job completes in descriptor order
+with status 0x01 and the code of the failing check in the detail byte. When
+several checks fail, the smallest code is reported. A region "ends beyond
+2^48" when the address of its last byte is at or above 2^48.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Code
+     - Name
+     - Fails when
+   * - 0x01
+     - users
+     - U is 0 or above 8
+   * - 0x02
+     - symbols
+     - S is 0 or above 13
+   * - 0x03
+     - subcarriers
+     - N is not a multiple of 12, or N is outside 12 to 3,300
+   * - 0x04
+     - stride
+     - stride is neither 5 nor 15
+   * - 0x05
+     - mode
+     - mode is above 1, or mode is 1 in the FR1 build
+   * - 0x06
+     - bits per symbol
+     - a nibble of an active user is not 2, 4, 6 or 8, or a nibble of an
+       inactive user is not 0
+   * - 0x07
+     - ``h_base``
+     - ``h_base`` is not 128-byte aligned, or its region ends beyond 2^48
+   * - 0x08
+     - ``y_base``
+     - ``y_base`` is not 128-byte aligned, or the region of symbol 0 ends
+       beyond 2^48
+   * - 0x09
+     - ``y_pitch``
+     - ``y_pitch`` is not a multiple of 128, or the region of symbol S-1 ends
+       beyond 2^48
+   * - 0x0A
+     - LLR base
+     - the LLR region of an active user ends beyond 2^48
+   * - 0x0B
+     - LLR overlap
+     - the LLR regions of two active users overlap
+   * - 0x0C
+     - reserved
+     - a reserved field (0x06, 0x34 to 0x3F) is not zero
+
+Completion entry
+----------------
+
+A completion entry occupies 32 bytes of the completion ring and is written as
+one aligned beat. Entry i lies at ``CQ_BASE + 32*i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 80
+
+   * - Offset
+     - Type
+     - Field
+   * - 0x00
+     - u64
+     - cookie of the descriptor
+   * - 0x08
+     - u8
+     - status
+   * - 0x09
+     - u8
+     - detail: failing check code for status 0x01, otherwise 0
+   * - 0x0A
+     - u8
+     - submission ring index of the descriptor
+   * - 0x0B
+     - u8
+     - reserved, 0
+   * - 0x0C
+     - u32
+     - saturations
+   * - 0x10
+     - u32
+     - floored pivots
+   * - 0x14
+     - u32
+     - gated complex MACs
+   * - 0x18
+     - u32
+     - sequence number, counting completion entries written since reset from 0
+   * - 0x1C
+     - u32
+     - reserved, 0
+
+The three counters hold the events of the job and stop at 2^32-1. A job that
+fails its descriptor checks reports zero. A killed job reports the events up
+to the kill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Name
+     - Meaning
+   * - 0x00
+     - OK
+     - every LLR of the job is written
+   * - 0x01
+     - descriptor error
+     - the descriptor failed a check, nothing was read or written
+   * - 0x02
+     - read error
+     - a data read of the job returned an error, and the job was killed
+   * - 0x03
+     - write error
+     - an LLR write of the job returned an error
+   * - 0x04
+     - aborted
+     - the job was killed by ``CTRL.ABORT``
+   * - 0x05
+     - timeout
+     - the job was killed by the watchdog
+
+When a job is killed, the LLRs it has written are undefined. A killed job
+takes the status of the first kill, and when two kills arrive in the same
+cycle, read error ranks before timeout and timeout before abort.
+
+Operation
+---------
+
+Rings
+~~~~~
+
+Both rings have 64 entries, and their indices wrap from 63 to 0. The
+submission ring holds ``(SQ_TAIL - SQ_HEAD) mod 64`` descriptors, so it is
+empty when the indices are equal and holds at most 63. Software writes
+descriptors at ``SQ_TAIL`` and then advances ``SQ_TAIL``. The block does not
+check the value written: a tail that passes the head makes the block take the
+ring as holding ``(SQ_TAIL - SQ_HEAD) mod 64`` descriptors. ``SQ_HEAD``
+advances when the block has fetched and checked a descriptor and given it a
+job slot.
+
+The completion ring is full when ``(CQ_TAIL + 1) mod 64`` equals ``CQ_HEAD``.
+The block writes an entry at ``CQ_TAIL`` and advances ``CQ_TAIL`` in the cycle
+the entry's write response returns without error. Software reads entries from
+``CQ_HEAD`` and advances ``CQ_HEAD`` to free them. The block does not check
+that ``CQ_HEAD`` stays behind ``CQ_TAIL``.
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+Software writes ``SQ_BASE``, ``CQ_BASE`` and ``WDOG_LIMIT``, sets
+``IRQ_ENABLE`` and ``CTRL.ENABLE``, and then submits descriptors by advancing
+``SQ_TAIL``. While enabled, the block fetches the descriptor at ``SQ_HEAD``
+whenever the submission ring is not empty and the next job slot is free. The
+slots are used alternately, so two jobs overlap, and a descriptor is fetched
+only once the slot of the job two places before it has been freed.
+
+A job completes once all its reads, LLR writes and write responses are done.
+The block then writes the completion entry and, when its write response
+returns, advances ``CQ_TAIL``, updates the last-job registers and sets
+``IRQ_STATUS.DONE``. When software sees an entry, all LLRs of its job are in
+memory.
+
+Errors and stops
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Event
+     - Outcome
+   * - descriptor check failure
+     - The job completes in order with status 0x01 and the check code. Nothing
+       else is affected.
+   * - read error on a data burst
+     - The job is killed and completes with status 0x02. The other job is
+       unaffected.
+   * - write error response on an LLR write
+     - The job finishes all its writes and completes with status 0x03.
+   * - read error on a descriptor fetch
+     - ``CTRL.ENABLE`` is cleared and ``SQ_HEAD`` stays on the failing
+       descriptor. The job in the other slot completes normally, and the
+       engine then halts (``HALT_CAUSE`` 2, ``IRQ_STATUS.HALT``).
+   * - error response on a completion entry write
+     - ``CTRL.ENABLE`` is cleared, ``CQ_TAIL`` does not advance, and neither
+       ``IRQ_STATUS.DONE`` nor the last-job registers change. The job in the
+       other slot completes normally and its entry takes the same ring index.
+       The engine then halts (``HALT_CAUSE`` 3, ``IRQ_STATUS.HALT``).
+   * - abort
+     - ``CTRL.ENABLE`` is cleared, and every job in flight that has not yet
+       finished is killed and completes with status 0x04. A job that had
+       finished keeps its own status, and a completion entry already being
+       written is written unchanged. A descriptor being fetched or checked is
+       dropped and ``SQ_HEAD`` stays on it. The engine then halts
+       (``HALT_CAUSE`` 1, no interrupt). An abort while idle halts at once and
+       writes no entry.
+   * - watchdog expiry
+     - ``CTRL.ENABLE`` is cleared, ``STATUS.HUNG`` and ``IRQ_STATUS.WDOG`` are
+       set, both jobs in flight are killed, and nothing new is issued. W beats
+       of bursts already addressed are still sent, and every response is
+       accepted. When all reads and write responses arrive, the jobs complete
+       with status 0x05, ``STATUS.HUNG`` clears and the engine halts
+       (``HALT_CAUSE`` 4, ``IRQ_STATUS.HALT``). Otherwise the engine stays hung
+       until reset.
+   * - completion ring full
+     - The finished job keeps its slot until software frees an entry, and the
+       watchdog does not count meanwhile.
+
+While ``STATUS.STOPPING`` is set, the killed jobs drain and complete in order,
+and a completion entry is still written for each of them. Once every slot is
+free and no descriptor fetch is outstanding, ``STOPPING`` clears and
+``HALTED`` is set. Software restarts a halted engine by writing
+``CTRL.ENABLE`` = 1. Fetching resumes at ``SQ_HEAD``, unless software has first
+repositioned the rings through ``SQ_HEAD`` and ``CQ_TAIL``.
+
+Watchdog
+~~~~~~~~
+
+The watchdog counts clock cycles while a job waits on the bus or the lane
+path, that is while a started job has not finished or a descriptor fetch or
+completion entry write awaits its data or response. Every accepted R beat,
+every accepted B response and every frame issued on the lane path restarts
+the count. The count also restarts while nothing waits and while the oldest
+finished job waits for room in the completion ring. The watchdog expires when
+the count reaches ``WDOG_LIMIT``, which may take up to four cycles more than
+``WDOG_LIMIT`` after the last activity. A limit of 0 disables it. A new limit
+takes effect at once.
+
+Concurrent requests
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - W1C write to ``IRQ_STATUS`` in the cycle hardware sets the bit
+     - the bit stays set
+   * - doorbell with the ring full, or a ``SQ_TAIL`` that passes the head
+     - not detected, see Rings
+   * - abort while idle
+     - ``ENABLE`` cleared, engine halted at once, no entry written
+   * - abort while a completion entry is being written
+     - the entry is written with its own status, the other job is killed
+   * - overlapping LLR regions in one job
+     - descriptor error 0x0B
+   * - overlapping LLR regions of two jobs
+     - order of writes free, overlapping bytes undefined
+   * - write to a locked register (``SQ_BASE``, ``CQ_BASE``) while enabled
+       or busy
+     - ignored
+   * - write to ``SQ_HEAD`` or ``CQ_TAIL`` while enabled or busy
+     - ignored
+   * - write to ``SQ_TAIL``, ``CQ_HEAD``, ``WDOG_LIMIT`` or ``IRQ_ENABLE``
+       while jobs run
+     - takes effect in the next cycle
+   * - read of the last-job registers while a job completes
+     - each register returns the old or the new value, see Last-job registers
+   * - ``CTRL.ENABLE`` = 1 while stopping or hung
+     - ignored

@@ -1,0 +1,269 @@
+module lup_model_bpu_tb;
+
+  import lup_model_pkg::*;
+  import lup_model_test_pkg::*;
+
+  localparam int TrialsPerLevel = 12;
+  localparam int Levels = 4;
+
+  // per-antenna SNR of the noise levels: 30, 10, 0 and -10 dB
+  localparam real SnrDb[Levels] = '{30.0, 10.0, 0.0, -10.0};
+
+  // Relative Frobenius error of W. A nominal W entry is about 2^9.5 LSB per part, so each
+  // of the two 16-bit roundings (z and w) costs an RMS error of 2^-11.3 of it, and both
+  // together 2^-10.8. The back substitution amplifies the error of z by at most
+  // 1 / sqrt(lambda_min(A)), below 1.6 for 8 random users on 64 antennas, and rsqrt adds
+  // below 2^-14, so 2^-9 leaves a margin of about two.
+  localparam real WTolerance = 1.0 / 512.0;
+
+  // relative error of the reciprocal table (half a step of 2^-8) plus the output rounding
+  localparam real RecipTolerance = 1.0 / 512.0 + 1.0 / 4096.0;
+
+  // relative error of rsqrt: the seed is within 2^-6, two Newton steps leave 1.5^3 2^-24, and
+  // the roundings of y to 2^-16 on a value above 0.5 add up to about 2^-15
+  localparam real RsqrtTolerance = 1.0 / 16384.0;
+
+  lup_ref_model model;
+  int errors = 0;
+
+  // a vp truncation loses at most 2^e - 1 LSB of each part
+  function automatic int vp_exponent(int re, int im);
+    int e = 0;
+    while (e < 7 && ((re >>> e) < -2048 || (re >>> e) > 2047 || (im >>> e) < -2048 ||
+                     (im >>> e) > 2047))
+    e++;
+    return e;
+  endfunction
+
+  task automatic check_rsqrt();
+    real worst = 0.0;
+    for (int p = 6; p <= 22; p++) begin
+      for (int step = 0; step < 200; step++) begin
+        longint d = (longint'(1) << p) + longint'($urandom) % (longint'(1) << p);
+        longint r;
+        real expected, err;
+        if (step == 0) d = longint'(1) << p;
+        if (step == 1) d = (longint'(1) << (p + 1)) - 1;
+        r = model.rsqrt(d);
+        expected = 1.0 / $sqrt(real'(d) / 1048576.0);
+        err = (real'(r) / 131072.0 - expected) / expected;
+        if (err < 0) err = -err;
+        if (err > worst) worst = err;
+        if (err > RsqrtTolerance || r >= (longint'(1) << 25)) begin
+          $error("rsqrt(%0d) = %0d, expected %f LSB", d, r, expected * 131072.0);
+          errors++;
+        end
+      end
+    end
+    $display("largest rsqrt relative error %e", worst);
+  endtask
+
+  // random channel at the nominal level, W against double-precision LMMSE
+  task automatic check_channel(input int users, input int unsigned noise_var, input string label,
+                               inout real worst_w);
+    shortint hr[64][8], hi[64][8], wr[64][8], wi[64][8];
+    real hr_real[64][8], hi_real[64][8], ref_wr[8][64], ref_wi[8][64];
+    int unsigned inv_bias[8], sinr[8];
+    int sat, floors;
+    real err_energy = 0.0;
+    real ref_energy = 0.0;
+    real rel;
+
+    foreach (hr[b, u]) begin
+      if (u < users) begin
+        hr[b][u] = to_s16(gauss() * 512.0 / $sqrt(2.0));
+        hi[b][u] = to_s16(gauss() * 512.0 / $sqrt(2.0));
+      end else begin
+        hr[b][u] = 0;
+        hi[b][u] = 0;
+      end
+      hr_real[b][u] = real'(hr[b][u]) / 32768.0;
+      hi_real[b][u] = real'(hi[b][u]) / 32768.0;
+    end
+    model.bpu(users, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+    lmmse(users, hr_real, hi_real, real'(noise_var) / 1073741824.0, ref_wr, ref_wi);
+
+    for (int u = 0; u < 8; u++) begin
+      for (int b = 0; b < 64; b++) begin
+        real got_re = real'(wr[b][u]) / 1024.0;
+        real got_im = real'(wi[b][u]) / 1024.0;
+        err_energy += (got_re - ref_wr[u][b]) ** 2 + (got_im - ref_wi[u][b]) ** 2;
+        ref_energy += ref_wr[u][b] ** 2 + ref_wi[u][b] ** 2;
+        if (u >= users && (wr[b][u] != 0 || wi[b][u] != 0)) begin
+          $error("%s: padded user %0d has W entry at antenna %0d", label, u, b);
+          errors++;
+        end
+      end
+    end
+    rel = $sqrt(err_energy / ref_energy);
+    if (rel > worst_w) worst_w = rel;
+    if (rel > WTolerance) begin
+      $error("%s: W relative error %e above %e", label, rel, WTolerance);
+      errors++;
+    end
+    if (floors != 0) begin
+      $error("%s: %0d floored pivots on a regular channel", label, floors);
+      errors++;
+    end
+
+    // on a regular channel only mu and the two terms can clip, and a clipped SINR term is one
+    begin
+      int clipped_sinr = 0;
+      for (int u = 0; u < users; u++) if (sinr[u] == 65535) clipped_sinr++;
+      if (sat < clipped_sinr || sat > 3 * users) begin
+        $error("%s: %0d saturations with %0d clipped SINR terms", label, sat, clipped_sinr);
+        errors++;
+      end
+    end
+
+    // terms against the double-precision mu of the W the unit produced
+    for (int u = 0; u < 8; u++) begin
+      real mu = 0.0;
+      real mu_slack = 1.0 / 65536.0;
+      real expected_inv, expected_sinr_low, expected_sinr_high, mu_low, mu_high;
+      if (u >= users) begin
+        if (inv_bias[u] != 0 || sinr[u] != 0) begin
+          $error("%s: padded user %0d has terms", label, u);
+          errors++;
+        end
+        continue;
+      end
+      for (int b = 0; b < 64; b++) begin
+        int  ew = vp_exponent(int'(wr[b][u]), int'(wi[b][u]));
+        int  eh = vp_exponent(int'(hr[b][u]), int'(hi[b][u]));
+        real w_abs = $sqrt(real'(wr[b][u]) ** 2 + real'(wi[b][u]) ** 2);
+        real h_abs = $sqrt(real'(hr[b][u]) ** 2 + real'(hi[b][u]) ** 2);
+        real w_loss = $sqrt(2.0) * real'((1 << ew) - 1);
+        real h_loss = $sqrt(2.0) * real'((1 << eh) - 1);
+        mu += (real'(wr[b][u]) * real'(hr[b][u]) - real'(wi[b][u]) * real'(hi[b][u])) / 33554432.0;
+        mu_slack += (w_loss * h_abs + w_abs * h_loss + w_loss * h_loss) / 33554432.0;
+      end
+      mu_low  = mu - mu_slack;
+      mu_high = mu + mu_slack;
+      if (mu_high > 65535.0 / 65536.0) mu_high = 65535.0 / 65536.0;
+      if (mu_low > mu_high) mu_low = mu_high;
+      expected_inv = 4096.0 / mu;
+      if (abs_real(
+              real'(inv_bias[u]) - expected_inv
+          ) > expected_inv * (RecipTolerance + mu_slack / mu_low) + 0.5) begin
+        $error("%s: user %0d inv_bias %0d, 1/mu gives %f (mu %f)", label, u, inv_bias[u],
+               expected_inv, mu);
+        errors++;
+      end
+      expected_sinr_low  = 64.0 * mu_low / (1.0 - mu_low) * (1.0 - RecipTolerance) - 0.5;
+      expected_sinr_high = 64.0 * mu_high / (1.0 - mu_high) * (1.0 + RecipTolerance) + 0.5;
+      if (expected_sinr_high > 65535.0) expected_sinr_high = 65535.0;
+      if (expected_sinr_low > 65535.0) expected_sinr_low = 65535.0;
+      if (real'(sinr[u]) < expected_sinr_low || real'(sinr[u]) > expected_sinr_high) begin
+        $error("%s: user %0d sinr %0d outside [%f, %f] (mu %f)", label, u, sinr[u],
+               expected_sinr_low, expected_sinr_high, mu);
+        errors++;
+      end
+    end
+  endtask
+
+  // two users on identical columns with zero noise variance
+  task automatic check_rank_deficient(input int users, input int first, input int second);
+    shortint hr[64][8], hi[64][8], wr[64][8], wi[64][8];
+    int unsigned inv_bias[8], sinr[8];
+    int sat, floors;
+    foreach (hr[b, u]) begin
+      hr[b][u] = (u < users) ? to_s16(gauss() * 362.0) : 16'sd0;
+      hi[b][u] = (u < users) ? to_s16(gauss() * 362.0) : 16'sd0;
+    end
+    for (int b = 0; b < 64; b++) begin
+      hr[b][second] = hr[b][first];
+      hi[b][second] = hi[b][first];
+    end
+    model.bpu(users, 0, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+    if (floors != 1) begin
+      $error("rank-deficient %0d users: %0d floored pivots, expected 1", users, floors);
+      errors++;
+    end
+    for (int j = 0; j < 8; j++) begin
+      if (model.last_pivot[j] < 64 || model.last_r[j] <= 0 ||
+          model.last_r[j] > (longint'(1) << 24)) begin
+        $error("rank-deficient %0d users: pivot %0d is %0d with r %0d", users, j,
+               model.last_pivot[j], model.last_r[j]);
+        errors++;
+      end
+    end
+    for (int u = users; u < 8; u++) begin
+      for (int b = 0; b < 64; b++) begin
+        if (wr[b][u] != 0 || wi[b][u] != 0) begin
+          $error("rank-deficient %0d users: padded user %0d has W entries", users, u);
+          errors++;
+          break;
+        end
+      end
+      if (inv_bias[u] != 0 || sinr[u] != 0) begin
+        $error("rank-deficient %0d users: padded user %0d has terms", users, u);
+        errors++;
+      end
+    end
+    $display("rank-deficient %0d users (%0d = %0d): pivot %0d r %0d, %0d saturations", users,
+             first, second, model.last_pivot[second], model.last_r[second], sat);
+  endtask
+
+  // a lone user with a zero channel has the pivot N0 / 16, floored below 2^6
+  task automatic check_pivot_floor(input int unsigned noise_var, input int expected_floors);
+    shortint hr[64][8], hi[64][8], wr[64][8], wi[64][8];
+    int unsigned inv_bias[8], sinr[8];
+    int sat, floors;
+    foreach (hr[b, u]) begin
+      hr[b][u] = 0;
+      hi[b][u] = 0;
+    end
+    model.bpu(1, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+    if (floors != expected_floors || model.last_pivot[0] < 64) begin
+      $error("zero channel with N0 %0d: %0d floored pivots, pivot %0d", noise_var, floors,
+             model.last_pivot[0]);
+      errors++;
+    end
+    // mu is 0 and raised to 2^-16 without an event, so only the inverse bias clips
+    if (inv_bias[0] != 65535 || sinr[0] != 0 || sat != 1) begin
+      $error("zero channel with N0 %0d: inv_bias %0d sinr %0d with %0d saturations", noise_var,
+             inv_bias[0], sinr[0], sat);
+      errors++;
+    end
+    foreach (wr[b, u]) begin
+      if (wr[b][u] != 0 || wi[b][u] != 0) begin
+        $error("zero channel with N0 %0d: W[%0d][%0d] not zero", noise_var, b, u);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic run();
+    real worst_w = 0.0;
+    seed_random();
+    model = new(1'b0);
+    check_rsqrt();
+
+    for (int level = 0; level < Levels; level++) begin
+      // N0 = 2^-12 / SNR, with LSB 2^-30
+      int unsigned noise_var = 32'($rtoi($floor(262144.0 / $pow(10.0, SnrDb[level] / 10.0) + 0.5)));
+      for (int trial = 0; trial < TrialsPerLevel; trial++) begin
+        int users = (trial % 4 == 0) ? 8 : random_range(1, 8);
+        check_channel(users, noise_var, $sformatf(
+                      "%0.0f dB trial %0d users %0d", SnrDb[level], trial, users), worst_w);
+      end
+    end
+    $display("largest W relative error %e", worst_w);
+
+    check_pivot_floor(0, 1);
+    check_pivot_floor(1015, 1);
+    check_pivot_floor(1016, 0);
+    check_pivot_floor(1024, 0);
+    check_rank_deficient(2, 0, 1);
+    check_rank_deficient(8, 3, 5);
+    check_rank_deficient(5, 0, 4);
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  endtask
+
+  initial run();
+
+endmodule

@@ -1,0 +1,289 @@
+module lup_model_job_tb;
+
+  import lup_dv_pkg::lup_mem_image;
+  import lup_dv_pkg::lup_job_desc;
+  import lup_model_pkg::*;
+  import lup_model_test_pkg::*;
+
+  // Channel of user u at antenna b and subcarrier k: a flat term plus a weaker term rotating
+  // once in ChannelPeriod subcarriers, at a per-entry RMS of 2^-6 of full scale.
+  localparam real ChannelPeriod = 1500.0;
+  localparam real Tilt = 0.3;
+  localparam real EntryRms = 512.0;
+  localparam int unsigned NoiseVar30dB = 262;
+
+  lup_ref_model fr2_model;
+  lup_ref_model fr1_model;
+  int errors = 0;
+
+  task automatic run_plant(input lup_ref_model model, input string label, input int users,
+                           input int qm[8], input int stride, input int mode, input int nsc,
+                           input int symbols, input int unsigned thr, input bit expect_gating);
+    lup_mem_image  mem = new();
+    lup_job_desc   d = new();
+    lup_ref_result res;
+    real flat_re[64][8], flat_im[64][8], tilt_re[64][8], tilt_im[64][8], phase[64][8];
+    int sent[8][$];
+    real sent_re[8][$], sent_im[8][$];
+    int  basepoint = 0;
+    int  bit_errors = 0;
+    real worst_z = 0.0;
+    real scale = EntryRms / $sqrt(2.0 * (1.0 + Tilt * Tilt));
+
+    d.users = users;
+    d.symbols = symbols;
+    d.stride = stride;
+    d.mode = mode;
+    d.nsc = nsc;
+    d.noise_var = NoiseVar30dB;
+    d.thr_data = thr;
+    d.thr_matrix = thr;
+    d.h_base = 64'h0001_0000;
+    d.y_base = 64'h0100_0000;
+    d.y_pitch = longint'(nsc) * 256 + 128;
+    for (int u = 0; u < 8; u++) begin
+      d.qm[u] = (u < users) ? qm[u] : 0;
+      d.llr_base[u] = 64'h0800_0000 + longint'(u) * 64'h1_0003;
+    end
+
+    foreach (flat_re[b, u]) begin
+      flat_re[b][u] = gauss() * scale;
+      flat_im[b][u] = gauss() * scale;
+      tilt_re[b][u] = gauss() * scale * Tilt;
+      tilt_im[b][u] = gauss() * scale * Tilt;
+      phase[b][u]   = 2.0 * Pi * uniform();
+    end
+
+    // channel estimates at the basepoints, in frequency order
+    for (int g = 0; g * 16 < nsc; g++) begin
+      int valid_lanes = (nsc - 16 * g < 16) ? nsc - 16 * g : 16;
+      for (int lane = 0; lane < valid_lanes; lane += stride) begin
+        int k = 16 * g + lane;
+        for (int u = 0; u < users; u++) begin
+          for (int b = 0; b < 64; b++) begin
+            real angle = 2.0 * Pi * real'(k) / ChannelPeriod + phase[b][u];
+            real hr = flat_re[b][u] + tilt_re[b][u] * $cos(angle) - tilt_im[b][u] * $sin(angle);
+            real hi = flat_im[b][u] + tilt_re[b][u] * $sin(angle) + tilt_im[b][u] * $cos(angle);
+            mem.write_cplx(
+                d.h_base + (longint'(basepoint) * users + longint'(u)) * 256 + longint'(4 * b),
+                to_s16(hr), to_s16(hi));
+          end
+        end
+        basepoint++;
+      end
+    end
+
+    // noiseless received vectors
+    for (int s = 0; s < symbols; s++) begin
+      for (int k = 0; k < nsc; k++) begin
+        real xr[8], xi[8];
+        for (int u = 0; u < users; u++) begin
+          int symbol_bits = int'($urandom % (32'(1) << qm[u]));
+          nr_point(qm[u], symbol_bits, xr[u], xi[u]);
+          sent[u].push_back(symbol_bits);
+          sent_re[u].push_back(xr[u]);
+          sent_im[u].push_back(xi[u]);
+        end
+        for (int b = 0; b < 64; b++) begin
+          real yr = 0.0;
+          real yi = 0.0;
+          for (int u = 0; u < users; u++) begin
+            real angle = 2.0 * Pi * real'(k) / ChannelPeriod + phase[b][u];
+            real hr = flat_re[b][u] + tilt_re[b][u] * $cos(angle) - tilt_im[b][u] * $sin(angle);
+            real hi = flat_im[b][u] + tilt_re[b][u] * $sin(angle) + tilt_im[b][u] * $cos(angle);
+            yr += hr * xr[u] - hi * xi[u];
+            yi += hr * xi[u] + hi * xr[u];
+          end
+          mem.write_cplx(d.y_base + longint'(s) * d.y_pitch + longint'(k) * 256 + longint'(4 * b),
+                         to_s16(yr), to_s16(yi));
+        end
+      end
+    end
+
+    res = model.run_job(d, mem);
+
+    for (int u = 0; u < 8; u++) begin
+      int expected_size = (u < users) ? symbols * nsc * qm[u] : 0;
+      if (res.llr[u].size() != expected_size ||
+          res.z_re[u].size() != ((u < users) ? symbols * nsc : 0)) begin
+        $error("%s: user %0d has %0d LLRs, expected %0d", label, u, res.llr[u].size(),
+               expected_size);
+        errors++;
+        continue;
+      end
+      for (int i = 0; i < ((u < users) ? symbols * nsc : 0); i++) begin
+        real half_distance = 1.0 / $sqrt(qam_energy(qm[u]));
+        real dz = $sqrt(
+            (res.z_re[u][i] - sent_re[u][i]) ** 2 + (res.z_im[u][i] - sent_im[u][i]) ** 2
+        );
+        if (dz / half_distance > worst_z) worst_z = dz / half_distance;
+        for (int q = 0; q < qm[u]; q++) begin
+          byte value = res.llr[u][i*qm[u]+q];
+          bit  sent_bit = sent[u][i][q];
+          if (value == 0 || (value > 0) == sent_bit) begin
+            if (bit_errors < 10)
+              $error(
+                  "%s: user %0d symbol %0d subcarrier %0d bit %0d sent %0d, LLR %0d",
+                  label,
+                  u,
+                  i / nsc,
+                  i % nsc,
+                  q,
+                  sent_bit,
+                  value
+              );
+            bit_errors++;
+          end
+        end
+      end
+    end
+
+    if (bit_errors != 0) begin
+      $error("%s: %0d bit errors", label, bit_errors);
+      errors++;
+    end
+    if (res.floors != 0) begin
+      $error("%s: %0d floored pivots", label, res.floors);
+      errors++;
+    end
+    if (expect_gating && res.gated == 0) begin
+      $error("%s: no gated MAC with thresholds %0d", label, thr);
+      errors++;
+    end
+    if (!expect_gating && res.gated != 0) begin
+      $error("%s: %0d gated MACs where none may be", label, res.gated);
+      errors++;
+    end
+    $display("%s: %0d bit errors, largest |z - x| %.3f of the half distance", label, bit_errors,
+             worst_z);
+    $display("  saturations %0d (FFT %0d, BPU %0d, EQ %0d, LLR %0d), %0d floors, %0d gated",
+             res.saturations, res.fft_saturations, res.bpu_saturations, res.eq_saturations,
+             res.llr_saturations, res.floors, res.gated);
+  endtask
+
+  // weights against the specification's table, then random basepoint values
+  task automatic check_interpolation();
+    int weights5[6] = '{0, 205, 410, 614, 819, 1024};
+    int weights15[16] = '{
+        0,
+        68,
+        137,
+        205,
+        273,
+        341,
+        410,
+        478,
+        546,
+        614,
+        683,
+        751,
+        819,
+        887,
+        956,
+        1024
+    };
+    shortint bwr[4][64][8], bwi[4][64][8], wr[64][8], wi[64][8];
+    int unsigned binv[4][8], bsinr[4][8], inv_bias[8], sinr[8];
+    int strides[2] = '{5, 15};
+    foreach (weights5[n]) begin
+      if (fr2_model.interp_weight(n, 5) != weights5[n]) begin
+        $error("stride 5 weight %0d is %0d", n, fr2_model.interp_weight(n, 5));
+        errors++;
+      end
+    end
+    foreach (weights15[n]) begin
+      if (fr2_model.interp_weight(n, 15) != weights15[n]) begin
+        $error("stride 15 weight %0d is %0d", n, fr2_model.interp_weight(n, 15));
+        errors++;
+      end
+    end
+
+    foreach (bwr[k, b, u]) begin
+      bwr[k][b][u] = shortint'($urandom);
+      bwi[k][b][u] = shortint'($urandom);
+    end
+    foreach (binv[k, u]) begin
+      binv[k][u]  = $urandom % 65536;
+      bsinr[k][u] = $urandom % 65536;
+    end
+    foreach (strides[i]) begin
+      for (int valid_lanes = 4; valid_lanes <= 16; valid_lanes += 4) begin
+        for (int lane = 0; lane < valid_lanes; lane++) begin
+          // basepoints below the valid lanes, and the pair around the lane
+          int stride = strides[i];
+          int last = ((valid_lanes - 1) / stride) * stride;
+          int lane_a = (lane / stride) * stride;
+          int lane_b = lane_a + stride;
+          bit hold = (lane_a == last);
+          logic [1:0] unit_a = 2'(lane_a / 5);
+          logic [1:0] unit_b = hold ? unit_a : 2'(lane_b / 5);
+          real weight = real'(lane - lane_a) / real'(stride);
+          fr2_model.interp(stride, valid_lanes, lane, bwr, bwi, binv, bsinr, wr, wi, inv_bias,
+                           sinr);
+          for (int u = 0; u < 8; u++) begin
+            real low = real'(binv[unit_a][u]);
+            real expected = hold ? low : low + weight * (real'(binv[unit_b][u]) - low);
+            real slack = hold ? 0.0 : abs_real(real'(binv[unit_b][u]) - low) / 2048.0 + 0.5;
+            if (abs_real(real'(inv_bias[u]) - expected) > slack) begin
+              $error("stride %0d lanes %0d lane %0d: inv_bias %0d, expected %f", stride,
+                     valid_lanes, lane, inv_bias[u], expected);
+              errors++;
+            end
+            low = real'(bsinr[unit_a][u]);
+            expected = hold ? low : low + weight * (real'(bsinr[unit_b][u]) - low);
+            slack = hold ? 0.0 : abs_real(real'(bsinr[unit_b][u]) - low) / 2048.0 + 0.5;
+            if (abs_real(real'(sinr[u]) - expected) > slack) begin
+              $error("stride %0d lanes %0d lane %0d: sinr %0d, expected %f", stride, valid_lanes,
+                     lane, sinr[u], expected);
+              errors++;
+            end
+            for (int b = 0; b < 64; b++) begin
+              low = real'(bwr[unit_a][b][u]);
+              expected = hold ? low : low + weight * (real'(bwr[unit_b][b][u]) - low);
+              slack = hold ? 0.0 : abs_real(real'(bwr[unit_b][b][u]) - low) / 2048.0 + 0.5;
+              if (abs_real(real'(wr[b][u]) - expected) > slack) begin
+                $error("stride %0d lanes %0d lane %0d: W[%0d][%0d] %0d, expected %f", stride,
+                       valid_lanes, lane, b, u, wr[b][u], expected);
+                errors++;
+              end
+              low = real'(bwi[unit_a][b][u]);
+              expected = hold ? low : low + weight * (real'(bwi[unit_b][b][u]) - low);
+              slack = hold ? 0.0 : abs_real(real'(bwi[unit_b][b][u]) - low) / 2048.0 + 0.5;
+              if (abs_real(real'(wi[b][u]) - expected) > slack) begin
+                $error("stride %0d lanes %0d lane %0d: W[%0d][%0d] imaginary %0d, expected %f",
+                       stride, valid_lanes, lane, b, u, wi[b][u], expected);
+                errors++;
+              end
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic run();
+    int mixed[8] = '{2, 4, 6, 8, 8, 6, 4, 2};
+    int dense[8] = '{8, 8, 8, 8, 8, 8, 8, 8};
+    int three[8] = '{8, 6, 4, 0, 0, 0, 0, 0};
+    int low  [8] = '{2, 4, 2, 4, 2, 4, 2, 4};
+    seed_random();
+    fr2_model = new(1'b0);
+    fr1_model = new(1'b1);
+    check_interpolation();
+
+    run_plant(fr2_model, "antenna stride 5 partial group", 4, mixed, 5, 0, 36, 2, 0, 1'b0);
+    run_plant(fr2_model, "beamspace stride 15 full groups", 8, dense, 15, 1, 48, 2, 0, 1'b0);
+    run_plant(fr2_model, "beamspace stride 15 held lanes", 3, three, 15, 1, 24, 1, 0, 1'b0);
+    run_plant(fr2_model, "beamspace stride 5 eight users", 8, mixed, 5, 1, 24, 2, 0, 1'b0);
+    run_plant(fr2_model, "beamspace gating", 8, low, 5, 1, 12, 2, 400, 1'b1);
+    run_plant(fr1_model, "FR1 antenna stride 5", 8, mixed, 5, 0, 24, 2, 400, 1'b0);
+    run_plant(fr2_model, "antenna single user", 1, mixed, 5, 0, 12, 1, 0, 1'b0);
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  endtask
+
+  initial run();
+
+endmodule

@@ -1,0 +1,149 @@
+package lup_model_test_pkg;
+
+  localparam int unsigned Antennas = 64;
+  localparam int unsigned MaxUsers = 8;
+  localparam real Pi = 3.14159265358979323846;
+
+  function automatic void seed_random();
+    int unsigned seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+  endfunction
+
+  // uniform in (0, 1)
+  function automatic real uniform();
+    return (real'($urandom) + 1.0) / 4294967297.0;
+  endfunction
+
+  // standard normal, Box-Muller
+  function automatic real gauss();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * Pi * uniform());
+  endfunction
+
+  function automatic real abs_real(real v);
+    return (v < 0.0) ? -v : v;
+  endfunction
+
+  function automatic int random_range(int low, int high);
+    return low + int'($urandom % 32'(high - low + 1));
+  endfunction
+
+  function automatic shortint to_s16(real v);
+    real r = $floor(v + 0.5);
+    if (r > 32767.0) r = 32767.0;
+    if (r < -32768.0) r = -32768.0;
+    return shortint'(int'(r));
+  endfunction
+
+  // squared normalization of each QAM order: 2, 10, 42, 170
+  function automatic real qam_energy(int bits);
+    case (bits)
+      2: return 2.0;
+      4: return 10.0;
+      6: return 42.0;
+      default: return 170.0;
+    endcase
+  endfunction
+
+  // constellation point of 3GPP TS 38.211 section 5.1 (bit i of `symbol_bits` is b(i)),
+  // unnormalized on the odd-integer grid
+  function automatic void nr_point_grid(input int bits, input int symbol_bits, output real re,
+                                        output real im);
+    real sign[8];
+    for (int i = 0; i < 8; i++) sign[i] = symbol_bits[i] ? -1.0 : 1.0;
+    case (bits)
+      2: begin
+        re = sign[0];
+        im = sign[1];
+      end
+      4: begin
+        re = sign[0] * (2.0 - sign[2]);
+        im = sign[1] * (2.0 - sign[3]);
+      end
+      6: begin
+        re = sign[0] * (4.0 - sign[2] * (2.0 - sign[4]));
+        im = sign[1] * (4.0 - sign[3] * (2.0 - sign[5]));
+      end
+      default: begin
+        re = sign[0] * (8.0 - sign[2] * (4.0 - sign[4] * (2.0 - sign[6])));
+        im = sign[1] * (8.0 - sign[3] * (4.0 - sign[5] * (2.0 - sign[7])));
+      end
+    endcase
+  endfunction
+
+  function automatic void nr_point(input int bits, input int symbol_bits, output real re,
+                                   output real im);
+    real scale = 1.0 / $sqrt(qam_energy(bits));
+    nr_point_grid(bits, symbol_bits, re, im);
+    re *= scale;
+    im *= scale;
+  endfunction
+
+  // LMMSE matrix W = (H^H H + n0 I)^-1 H^H in double precision, w[u][b]
+  function automatic void lmmse(
+      input int users, input real hr[Antennas][MaxUsers], input real hi[Antennas][MaxUsers],
+      input real n0, output real wr[MaxUsers][Antennas], output real wi[MaxUsers][Antennas]);
+    // augmented system [G | H^H], users x (users + antennas)
+    real mr[MaxUsers][MaxUsers+Antennas];
+    real mi[MaxUsers][MaxUsers+Antennas];
+    int columns = MaxUsers + Antennas;
+    foreach (mr[i, j]) begin
+      mr[i][j] = 0.0;
+      mi[i][j] = 0.0;
+    end
+    for (int i = 0; i < users; i++) begin
+      for (int j = 0; j < users; j++) begin
+        for (int b = 0; b < Antennas; b++) begin
+          mr[i][j] += hr[b][i] * hr[b][j] + hi[b][i] * hi[b][j];
+          mi[i][j] += hr[b][i] * hi[b][j] - hi[b][i] * hr[b][j];
+        end
+      end
+      mr[i][i] += n0;
+      for (int b = 0; b < Antennas; b++) begin
+        mr[i][MaxUsers+b] = hr[b][i];
+        mi[i][MaxUsers+b] = -hi[b][i];
+      end
+    end
+
+    // Gauss-Jordan with partial pivoting
+    for (int col = 0; col < users; col++) begin
+      int best = col;
+      real pr, pi, den;
+      for (int i = col + 1; i < users; i++)
+      if (mr[i][col] ** 2 + mi[i][col] ** 2 > mr[best][col] ** 2 + mi[best][col] ** 2) best = i;
+      for (int j = 0; j < columns; j++) begin
+        real tr = mr[col][j];
+        real ti = mi[col][j];
+        mr[col][j]  = mr[best][j];
+        mi[col][j]  = mi[best][j];
+        mr[best][j] = tr;
+        mi[best][j] = ti;
+      end
+      den = mr[col][col] ** 2 + mi[col][col] ** 2;
+      pr  = mr[col][col] / den;
+      pi  = -mi[col][col] / den;
+      for (int j = 0; j < columns; j++) begin
+        real tr = mr[col][j] * pr - mi[col][j] * pi;
+        real ti = mr[col][j] * pi + mi[col][j] * pr;
+        mr[col][j] = tr;
+        mi[col][j] = ti;
+      end
+      for (int i = 0; i < users; i++) begin
+        real fr, fi;
+        if (i == col) continue;
+        fr = mr[i][col];
+        fi = mi[i][col];
+        for (int j = 0; j < columns; j++) begin
+          mr[i][j] -= fr * mr[col][j] - fi * mi[col][j];
+          mi[i][j] -= fr * mi[col][j] + fi * mr[col][j];
+        end
+      end
+    end
+
+    foreach (wr[u, b]) begin
+      wr[u][b] = (u < users) ? mr[u][MaxUsers+b] : 0.0;
+      wi[u][b] = (u < users) ? mi[u][MaxUsers+b] : 0.0;
+    end
+  endfunction
+
+endpackage

@@ -1,0 +1,6 @@
+-f dv/model/model.f
+dv/model/tests/lup_model_test_pkg.sv
+dv/model/tests/lup_model_fft_tb.sv
+dv/model/tests/lup_model_bpu_tb.sv
+dv/model/tests/lup_model_llr_tb.sv
+dv/model/tests/lup_model_job_tb.sv
