@@ -1,0 +1,1025 @@
+`timescale 1ns / 1ps
+
+module tb;
+  import lup_pkg::*;
+
+  parameter bit Fr1 = 1'b0;
+
+  localparam cfg_t Cfg = Fr1 ? CfgFr1 : CfgFr2;
+  localparam int unsigned NumStats = Bpus + 3;
+  localparam longint unsigned AddrLimit = 64'd1 << 48;
+
+  // register offsets of the interface specification
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegBuild = 12'h004;
+  localparam logic [11:0] RegCtrl = 12'h008;
+  localparam logic [11:0] RegStatus = 12'h00c;
+  localparam logic [11:0] RegIrqStatus = 12'h010;
+  localparam logic [11:0] RegIrqEnable = 12'h014;
+  localparam logic [11:0] RegHaltCause = 12'h018;
+  localparam logic [11:0] RegWdogLimit = 12'h01c;
+  localparam logic [11:0] RegSqBaseLo = 12'h020;
+  localparam logic [11:0] RegSqBaseHi = 12'h024;
+  localparam logic [11:0] RegSqTail = 12'h028;
+  localparam logic [11:0] RegSqHead = 12'h02c;
+  localparam logic [11:0] RegCqBaseLo = 12'h030;
+  localparam logic [11:0] RegCqBaseHi = 12'h034;
+  localparam logic [11:0] RegCqHead = 12'h038;
+  localparam logic [11:0] RegCqTail = 12'h03c;
+  localparam logic [11:0] RegLastStatus = 12'h040;
+  localparam logic [11:0] RegLastSaturations = 12'h044;
+  localparam logic [11:0] RegLastFloors = 12'h048;
+  localparam logic [11:0] RegLastGated = 12'h04c;
+  localparam logic [11:0] RegLastSequence = 12'h050;
+  localparam logic [11:0] RegLastCookieLo = 12'h054;
+  localparam logic [11:0] RegLastCookieHi = 12'h058;
+
+  localparam logic [31:0] StEnabled = 32'h01;
+  localparam logic [31:0] StBusy = 32'h02;
+  localparam logic [31:0] StStopping = 32'h04;
+  localparam logic [31:0] StHalted = 32'h08;
+  localparam logic [31:0] StHung = 32'h10;
+  localparam logic [31:0] StCqFull = 32'h20;
+  localparam logic [31:0] IrqDone = 32'h1;
+  localparam logic [31:0] IrqHalt = 32'h2;
+  localparam logic [31:0] IrqWdog = 32'h4;
+
+  localparam longint unsigned SqBase = 64'h0000_1234_5678_0000;
+  localparam longint unsigned CqBase = 64'h0000_0abc_0000_0800;
+
+  logic                             clk;
+  logic                             rst_n;
+
+  apb_req_t                         apb_req;
+  apb_rsp_t                         apb_rsp;
+  logic                             irq;
+  logic                             desc_req_valid;
+  logic                             desc_req_ready;
+  addr_t                            desc_req_addr;
+  logic                             desc_rsp_valid;
+  logic           [RdDataWidth-1:0] desc_rsp_data;
+  logic                             desc_rsp_err;
+  job_ctx_array_t                   job_ctx;
+  job_start_t                       job_start;
+  logic           [      Slots-1:0] kill;
+  logic           [      Slots-1:0] rd_busy;
+  logic           [      Slots-1:0] rd_err;
+  logic           [      Slots-1:0] feeder_busy;
+  logic           [      Slots-1:0] bpu_busy;
+  logic           [      Slots-1:0] ipu_busy;
+  logic           [      Slots-1:0] wr_eoj;
+  logic           [      Slots-1:0] wr_idle;
+  logic           [      Slots-1:0] wr_err;
+  logic                             cpl_req_valid;
+  logic                             cpl_req_ready;
+  cpl_req_t                         cpl_req;
+  logic                             cpl_rsp_valid;
+  logic                             cpl_rsp_err;
+  logic                             act_rd;
+  logic                             act_wr;
+  logic                             act_frame;
+  stat_inc_t      [   NumStats-1:0] stats;
+
+  lup_job_engine #(
+    .Cfg      (Cfg),
+    .NumStats (NumStats),
+    .apb_req_t(apb_req_t),
+    .apb_rsp_t(apb_rsp_t)
+  ) dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .apb_req_i       (apb_req),
+    .apb_rsp_o       (apb_rsp),
+    .irq_o           (irq),
+    .desc_req_valid_o(desc_req_valid),
+    .desc_req_ready_i(desc_req_ready),
+    .desc_req_addr_o (desc_req_addr),
+    .desc_rsp_valid_i(desc_rsp_valid),
+    .desc_rsp_data_i (desc_rsp_data),
+    .desc_rsp_err_i  (desc_rsp_err),
+    .job_ctx_o       (job_ctx),
+    .job_start_o     (job_start),
+    .kill_o          (kill),
+    .rd_busy_i       (rd_busy),
+    .rd_err_i        (rd_err),
+    .feeder_busy_i   (feeder_busy),
+    .bpu_busy_i      (bpu_busy),
+    .ipu_busy_i      (ipu_busy),
+    .wr_eoj_i        (wr_eoj),
+    .wr_idle_i       (wr_idle),
+    .wr_err_i        (wr_err),
+    .cpl_req_valid_o (cpl_req_valid),
+    .cpl_req_ready_i (cpl_req_ready),
+    .cpl_req_o       (cpl_req),
+    .cpl_rsp_valid_i (cpl_rsp_valid),
+    .cpl_rsp_err_i   (cpl_rsp_err),
+    .act_rd_i        (act_rd),
+    .act_wr_i        (act_wr),
+    .act_frame_i     (act_frame),
+    .stats_i         (stats)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int errors = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("%s", msg);
+  endtask
+
+  task automatic expect_eq(input string what, input longint unsigned got,
+                           input longint unsigned exp);
+    if (got !== exp) begin
+      fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, got, exp));
+    end
+  endtask
+
+  // descriptors
+  typedef struct {
+    int unsigned     users;
+    int unsigned     symbols;
+    int unsigned     stride;
+    int unsigned     mode;
+    int unsigned     nsc;
+    int unsigned     reserved06;
+    int unsigned     noise;
+    int unsigned     thr_data;
+    int unsigned     thr_matrix;
+    longint unsigned h_base;
+    longint unsigned y_base;
+    longint unsigned y_pitch;
+    longint unsigned cookie;
+    int unsigned     bits;
+    logic [95:0]     reserved34;
+    longint unsigned llr[8];
+  } desc_t;
+
+  function automatic logic [RdDataWidth-1:0] pack(input desc_t d);
+    logic [RdDataWidth-1:0] b;
+    b = '0;
+    b[7:0] = d.users[7:0];
+    b[15:8] = d.symbols[7:0];
+    b[23:16] = d.stride[7:0];
+    b[31:24] = d.mode[7:0];
+    b[47:32] = d.nsc[15:0];
+    b[63:48] = d.reserved06[15:0];
+    b[95:64] = d.noise;
+    b[111:96] = d.thr_data[15:0];
+    b[127:112] = d.thr_matrix[15:0];
+    b[191:128] = d.h_base;
+    b[255:192] = d.y_base;
+    b[319:256] = d.y_pitch;
+    b[383:320] = d.cookie;
+    b[415:384] = d.bits;
+    b[511:416] = d.reserved34;
+    for (int u = 0; u < 8; u++) b[512+64*u+:64] = d.llr[u];
+    return b;
+  endfunction
+
+  function automatic int unsigned qm_of(input desc_t d, input int u);
+    return (d.bits >> (4 * u)) & 32'hf;
+  endfunction
+
+  function automatic int unsigned groups_of(input desc_t d);
+    return (d.nsc + 15) / 16;
+  endfunction
+
+  function automatic int unsigned tail_of(input desc_t d);
+    return d.nsc - 16 * (groups_of(d) - 1);
+  endfunction
+
+  function automatic longint unsigned basepoints_of(input desc_t d);
+    int unsigned g = groups_of(d);
+    int unsigned v = tail_of(d);
+    if (d.stride == 5) return 4 * (g - 1) + v / 4;
+    return 2 * (g - 1) + ((v == 16) ? 2 : 1);
+  endfunction
+
+  function automatic longint unsigned llr_len(input desc_t d, input int u);
+    return longint'(d.symbols) * d.nsc * qm_of(d, u);
+  endfunction
+
+  // descriptor checks as written in the interface specification
+  function automatic int unsigned ref_check(input desc_t d);
+    int unsigned q;
+    longint unsigned h_size;
+    longint unsigned y_size;
+    if (d.users == 0 || d.users > 8) return 1;
+    if (d.symbols == 0 || d.symbols > 13) return 2;
+    if (d.nsc % 12 != 0 || d.nsc < 12 || d.nsc > 3300) return 3;
+    if (d.stride != 5 && d.stride != 15) return 4;
+    if (d.mode > 1 || (d.mode == 1 && Fr1)) return 5;
+    for (int u = 0; u < 8; u++) begin
+      q = qm_of(d, u);
+      if (u < d.users && !(q == 2 || q == 4 || q == 6 || q == 8)) return 6;
+      if (u >= d.users && q != 0) return 6;
+    end
+    h_size = basepoints_of(d) * d.users * 256;
+    if (d.h_base % 128 != 0 || d.h_base >= AddrLimit || d.h_base + h_size > AddrLimit) return 7;
+    y_size = longint'(d.nsc) * 256;
+    if (d.y_base % 128 != 0 || d.y_base >= AddrLimit || d.y_base + y_size > AddrLimit) return 8;
+    if (d.y_pitch % 128 != 0 || d.y_pitch >= AddrLimit ||
+        d.y_base + (d.symbols - 1) * d.y_pitch + y_size > AddrLimit)
+      return 9;
+    for (int u = 0; u < d.users; u++) begin
+      if (d.llr[u] >= AddrLimit || d.llr[u] + llr_len(d, u) > AddrLimit) return 10;
+    end
+    for (int u = 0; u < d.users; u++) begin
+      for (int v = u + 1; v < d.users; v++) begin
+        if (d.llr[u] < d.llr[v] + llr_len(d, v) && d.llr[v] < d.llr[u] + llr_len(d, u)) return 11;
+      end
+    end
+    if (d.reserved06 != 0 || d.reserved34 != '0) return 12;
+    return 0;
+  endfunction
+
+  function automatic desc_t random_desc(input longint unsigned cookie);
+    desc_t d;
+    int unsigned qs[4] = '{2, 4, 6, 8};
+    longint unsigned next;
+    d.users = 1 + $urandom_range(0, 7);
+    d.symbols = 1 + $urandom_range(0, 12);
+    d.stride = $urandom_range(0, 1) ? 5 : 15;
+    d.mode = Fr1 ? 0 : $urandom_range(0, 1);
+    d.nsc = 12 * (1 + $urandom_range(0, 274));
+    d.reserved06 = 0;
+    d.noise = $urandom;
+    d.thr_data = $urandom_range(0, 65535);
+    d.thr_matrix = $urandom_range(0, 65535);
+    d.h_base = {$urandom_range(0, 32'h7fff), $urandom} & 64'h0000_7fff_ffff_ff80;
+    d.y_base = {$urandom_range(0, 32'h7fff), $urandom} & 64'h0000_7fff_ffff_ff80;
+    d.y_pitch = longint'(d.nsc) * 256 + 128 * $urandom_range(0, 8);
+    d.cookie = cookie;
+    d.bits = 0;
+    d.reserved34 = '0;
+    next = {$urandom_range(0, 32'h3fff), $urandom};
+    for (int u = 0; u < 8; u++) begin
+      d.llr[u] = {$urandom, $urandom};
+      if (u < d.users) begin
+        d.bits |= qs[$urandom_range(0, 3)] << (4 * u);
+        d.llr[u] = next + $urandom_range(0, 100);
+        next = d.llr[u] + llr_len(d, u);
+      end
+    end
+    return d;
+  endfunction
+
+  // job behaviour of the unit stubs, chosen by cookie
+  typedef struct {
+    int unsigned duration;
+    bit          read_error;
+    bit          write_error;
+    bit          stall;
+    bit          ignore_kill;
+    bit          flood;
+  } behaviour_t;
+
+  desc_t       ring                  [64];
+  behaviour_t  behaviour             [longint unsigned];
+  desc_t       by_cookie             [longint unsigned];
+  bit          desc_fault            [longint unsigned];
+  bit          cpl_fault_next = 1'b0;
+  int unsigned ready_percent = 70;
+
+  // expected completion entries, in order
+  typedef struct {
+    longint unsigned cookie;
+    int unsigned     status;
+    int unsigned     detail;
+    int unsigned     index;
+  } expect_t;
+
+  expect_t     expected            [$];
+  int unsigned sequence_number = 0;
+  int unsigned cq_tail_model = 0;
+  int unsigned completions = 0;
+  int unsigned stat_sum            [longint unsigned][3];
+
+  // APB requester, driven at the falling edge
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    @(negedge clk);
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite = write;
+    apb_req.paddr = addr;
+    apb_req.pwdata = wdata;
+    apb_req.pstrb = write ? strb : 4'h0;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    #0.2;
+    while (!apb_rsp.pready) begin
+      @(negedge clk);
+      #0.2;
+    end
+    rdata = apb_rsp.prdata;
+    err   = apb_rsp.pslverr;
+    @(negedge clk);
+    apb_req.psel = 1'b0;
+    apb_req.penable = 1'b0;
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data,
+                    input logic [3:0] strb = 4'hf);
+    logic [31:0] unused_data;
+    logic        err;
+    apb(1'b1, addr, data, strb, unused_data, err);
+    if (err) fail($sformatf("write of 0x%03h answered with an error", addr));
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] data);
+    logic err;
+    apb(1'b0, addr, '0, '0, data, err);
+    if (err) fail($sformatf("read of 0x%03h answered with an error", addr));
+  endtask
+
+  task automatic check_reg(input logic [11:0] addr, input logic [31:0] exp,
+                           input logic [31:0] mask = '1);
+    logic [31:0] data;
+    rd(addr, data);
+    expect_eq($sformatf("register 0x%03h", addr), data & mask, exp & mask);
+  endtask
+
+  // descriptor responder with random ready, latency and per-address errors
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     due;
+  } fetch_t;
+
+  fetch_t      fetches   [$];
+  int unsigned cycle = 0;
+
+  always @(negedge clk) begin
+    cycle++;
+    desc_rsp_valid = 1'b0;
+    desc_rsp_err   = 1'b0;
+    desc_req_ready = ($urandom_range(1, 100) <= ready_percent);
+    if (desc_req_valid && desc_req_ready) begin
+      fetches.push_back('{addr: 64'(desc_req_addr), due: cycle + $urandom_range(2, 40)});
+    end
+    if (fetches.size() != 0 && fetches[0].due <= cycle) begin
+      automatic fetch_t f = fetches.pop_front();
+      automatic int unsigned index = int'((f.addr - SqBase) / 128) % 64;
+      expect_eq("descriptor address", f.addr, SqBase + 128 * index);
+      desc_rsp_valid = 1'b1;
+      desc_rsp_data  = pack(ring[index]);
+      desc_rsp_err   = desc_fault.exists(f.addr);
+    end
+  end
+
+  // completion responder
+  typedef struct {
+    bit          err;
+    int unsigned due;
+  } write_t;
+
+  write_t cpl_writes[$];
+
+  always @(negedge clk) begin
+    cpl_rsp_valid = 1'b0;
+    cpl_rsp_err   = 1'b0;
+    cpl_req_ready = ($urandom_range(1, 100) <= ready_percent);
+    if (cpl_req_valid && cpl_req_ready) begin
+      check_entry(cpl_req);
+      cpl_writes.push_back('{err: cpl_fault_next, due: cycle + $urandom_range(1, 30)});
+      cpl_fault_next = 1'b0;
+    end
+    if (cpl_writes.size() != 0 && cpl_writes[0].due <= cycle) begin
+      automatic write_t w = cpl_writes.pop_front();
+      cpl_rsp_valid = 1'b1;
+      cpl_rsp_err   = w.err;
+      if (!w.err) begin
+        cq_tail_model = (cq_tail_model + 1) % 64;
+        completions++;
+      end
+    end
+  end
+
+  task automatic check_entry(input cpl_req_t req);
+    expect_t e;
+    logic [255:0] b = req.data;
+    expect_eq("completion address", 64'(req.addr), CqBase + 32 * cq_tail_model);
+    if (expected.size() == 0) begin
+      fail("completion entry without a submitted job");
+      return;
+    end
+    e = expected.pop_front();
+    expect_eq("entry cookie", b[63:0], e.cookie);
+    expect_eq("entry status", b[71:64], e.status);
+    expect_eq("entry detail", b[79:72], e.detail);
+    expect_eq("entry index", b[87:80], e.index);
+    expect_eq("entry byte 0x0b", b[95:88], 0);
+    expect_eq("entry sequence", b[223:192], sequence_number);
+    expect_eq("entry word 0x1c", b[255:224], 0);
+    if (e.status == 1) begin
+      expect_eq("entry saturations", b[127:96], 0);
+      expect_eq("entry floors", b[159:128], 0);
+      expect_eq("entry gated", b[191:160], 0);
+    end else if (stat_sum.exists(e.cookie)) begin
+      expect_eq("entry saturations", b[127:96], stat_sum[e.cookie][0]);
+      expect_eq("entry floors", b[159:128], stat_sum[e.cookie][1]);
+      expect_eq("entry gated", b[191:160], stat_sum[e.cookie][2]);
+    end
+    sequence_number++;
+  endtask
+
+  // unit stubs, one job per slot
+  typedef struct {
+    bit              active;
+    bit              start_pending;
+    int unsigned     t;
+    int              kill_at;
+    longint unsigned cookie;
+    behaviour_t      b;
+  } unit_job_t;
+
+  unit_job_t jobs[Slots];
+  int unsigned submitted_before[longint unsigned];
+  int unsigned submitted = 0;
+
+  function automatic int unsigned sat_add(input int unsigned a, input int unsigned b);
+    longint unsigned s = longint'(a) + b;
+    return (s > 64'hffff_ffff) ? 32'hffff_ffff : s[31:0];
+  endfunction
+
+  task automatic check_context(input int s);
+    job_ctx_t c = job_ctx[s];
+    desc_t d;
+    if (!by_cookie.exists(c.cookie)) begin
+      fail($sformatf("job started with unknown cookie 0x%0h", c.cookie));
+      return;
+    end
+    d = by_cookie[c.cookie];
+    // descriptors with errors take their slot in turn as well
+    expect_eq("start slot", s, submitted_before[c.cookie] % Slots);
+    expect_eq("ctx valid", c.valid, 1);
+    expect_eq("ctx users", c.users, d.users);
+    expect_eq("ctx symbols", c.nsym, d.symbols);
+    expect_eq("ctx nsc", c.nsc, d.nsc);
+    expect_eq("ctx groups", c.groups, groups_of(d));
+    expect_eq("ctx last mask", c.last_mask, (64'd1 << tail_of(d)) - 1);
+    expect_eq("ctx stride15", c.stride15, d.stride == 15);
+    expect_eq("ctx beamspace", c.beamspace, d.mode);
+    expect_eq("ctx noise", c.noise_var, d.noise);
+    expect_eq("ctx data threshold", c.thr_data, d.thr_data);
+    expect_eq("ctx matrix threshold", c.thr_matrix, d.thr_matrix);
+    expect_eq("ctx h_base", c.h_base, d.h_base);
+    expect_eq("ctx y_base", c.y_base, d.y_base);
+    expect_eq("ctx y_pitch", c.y_pitch, d.y_pitch);
+    for (int u = 0; u < d.users; u++) begin
+      expect_eq($sformatf("ctx qm[%0d]", u), c.qm[u], qm_of(d, u));
+      expect_eq($sformatf("ctx llr_base[%0d]", u), c.llr_base[u], d.llr[u]);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    automatic longint unsigned cookie;
+    if (!rst_n) begin
+      rd_busy = '0;
+      rd_err = '0;
+      feeder_busy = '0;
+      bpu_busy = '0;
+      ipu_busy = '0;
+      wr_eoj = '0;
+      wr_idle = '1;
+      wr_err = '0;
+      act_rd = 1'b0;
+      act_wr = 1'b0;
+      act_frame = 1'b0;
+      stats = '0;
+      for (int s = 0; s < Slots; s++) begin
+        jobs[s].active = 1'b0;
+        jobs[s].start_pending = 1'b0;
+      end
+    end else begin
+      rd_err = '0;
+      act_rd = 1'b0;
+      act_wr = 1'b0;
+      act_frame = 1'b0;
+      stats = '0;
+      for (int s = 0; s < Slots; s++) begin
+        // the stub reacts to job_start one cycle late, like a registered unit
+        if (jobs[s].start_pending) begin
+          jobs[s].start_pending = 1'b0;
+          jobs[s].active = 1'b1;
+          jobs[s].t = 0;
+          jobs[s].kill_at = -1;
+          jobs[s].cookie = job_ctx[s].cookie;
+          jobs[s].b = behaviour.exists(jobs[s].cookie) ?
+              behaviour[jobs[s].cookie] : '{duration: 100, default: '0};
+          cookie = jobs[s].cookie;
+          for (int k = 0; k < 3; k++) stat_sum[cookie][k] = 0;
+          {rd_busy[s], feeder_busy[s], bpu_busy[s], ipu_busy[s]} = 4'hf;
+          wr_eoj[s] = 1'b0;
+          wr_idle[s] = 1'b0;
+          wr_err[s] = 1'b0;
+        end
+        if (job_start.valid && job_start.slot == slot_t'(s)) begin
+          if (jobs[s].active) fail("job_start for a slot whose job is still active");
+          jobs[s].start_pending = 1'b1;
+          check_context(s);
+        end
+        if (jobs[s].active) begin
+          automatic unit_job_t j = jobs[s];
+          automatic bit finish;
+          j.t++;
+          if (kill[s] && j.kill_at < 0 && !j.b.ignore_kill) j.kill_at = j.t;
+          finish = (!j.b.stall && j.t >= j.b.duration) || (j.kill_at >= 0 && j.t >= j.kill_at + 3);
+          if (j.b.read_error && j.t == j.b.duration / 3) rd_err[s] = 1'b1;
+          if (j.b.write_error && j.t == j.b.duration / 2) wr_err[s] = 1'b1;
+          if (!j.b.stall && j.kill_at < 0) begin
+            act_frame = act_frame || (j.t % 4 == 0);
+            act_rd = act_rd || (j.t % 7 == 0);
+          end
+          if (!j.b.stall && j.t > 3 * j.b.duration / 4) rd_busy[s] = 1'b0;
+          if (!j.b.stall && j.t > 7 * j.b.duration / 8) feeder_busy[s] = 1'b0;
+          if (finish) begin
+            {rd_busy[s], feeder_busy[s], bpu_busy[s], ipu_busy[s]} = 4'h0;
+            wr_eoj[s] = 1'b1;
+            wr_idle[s] = 1'b1;
+            j.active = 1'b0;
+          end else begin
+            for (int k = 0; k < NumStats; k++) begin
+              if (j.b.flood) begin
+                stats[k].valid = 1'b1;
+                stats[k].slot = slot_t'(s);
+                stats[k].saturations = 16'hffff;
+                stats[k].floors = 16'hfff0;
+                stats[k].gated = 16'($urandom_range(0, 3));
+                stat_sum[j.cookie][0] = sat_add(stat_sum[j.cookie][0], stats[k].saturations);
+                stat_sum[j.cookie][1] = sat_add(stat_sum[j.cookie][1], stats[k].floors);
+                stat_sum[j.cookie][2] = sat_add(stat_sum[j.cookie][2], stats[k].gated);
+              end else if (!stats[k].valid && $urandom_range(0, 3) == 0) begin
+                stats[k].valid = 1'b1;
+                stats[k].slot = slot_t'(s);
+                stats[k].saturations = $urandom_range(0, 3) == 0 ? 16'hffff : 16'($urandom);
+                stats[k].floors = 16'($urandom_range(0, 5));
+                stats[k].gated = 16'($urandom);
+                stat_sum[j.cookie][0] = sat_add(stat_sum[j.cookie][0], stats[k].saturations);
+                stat_sum[j.cookie][1] = sat_add(stat_sum[j.cookie][1], stats[k].floors);
+                stat_sum[j.cookie][2] = sat_add(stat_sum[j.cookie][2], stats[k].gated);
+              end
+            end
+          end
+          jobs[s] = j;
+        end
+      end
+    end
+  end
+
+  // submission helpers
+  int unsigned     sq_tail_model = 0;
+  longint unsigned next_cookie = 64'h5a00_0000_0000_0001;
+
+  bit              auto_free = 1'b1;
+  int unsigned     cq_head_written = 0;
+
+  // software frees every written completion entry at once
+  task automatic free_entries();
+    if (auto_free && cq_head_written != cq_tail_model) begin
+      cq_head_written = cq_tail_model;
+      wr(RegCqHead, cq_head_written);
+    end
+  endtask
+
+  task automatic submit(input desc_t d, input behaviour_t b, input bit expect_entry = 1'b1,
+                        input int unsigned status = 0);
+    int unsigned code = ref_check(d);
+    logic [31:0] head;
+    rd(RegSqHead, head);
+    while ((sq_tail_model + 1) % 64 == head) begin
+      free_entries();
+      repeat (20) @(negedge clk);
+      rd(RegSqHead, head);
+    end
+    ring[sq_tail_model] = d;
+    submitted_before[d.cookie] = submitted++;
+    by_cookie[d.cookie] = d;
+    behaviour[d.cookie] = b;
+    if (expect_entry) begin
+      expected.push_back('{cookie: d.cookie, status: (code != 0) ? 1 : status, detail: code,
+                         index: sq_tail_model});
+    end
+    sq_tail_model = (sq_tail_model + 1) % 64;
+    wr(RegSqTail, sq_tail_model);
+  endtask
+
+  function automatic behaviour_t plain(input int unsigned duration);
+    return '{duration: duration, default: '0};
+  endfunction
+
+  function automatic longint unsigned take_cookie();
+    next_cookie += 64'h1_0000_0003;
+    return next_cookie;
+  endfunction
+
+  task automatic wait_completions(input int unsigned count, input int unsigned limit = 200000);
+    int unsigned start = completions;
+    int unsigned t0 = cycle;
+    while (completions < start + count) begin
+      free_entries();
+      @(negedge clk);
+      if (cycle - t0 > limit) begin
+        fail($sformatf("timed out waiting for %0d completions", count));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_status(input logic [31:0] mask, input logic [31:0] value,
+                             input int unsigned limit = 200000);
+    logic [31:0] data;
+    int unsigned t0 = cycle;
+    do begin
+      rd(RegStatus, data);
+      if (cycle - t0 > limit) begin
+        fail($sformatf("timed out waiting for STATUS & 0x%0h == 0x%0h", mask, value));
+        return;
+      end
+    end while ((data & mask) != value);
+  endtask
+
+  task automatic init_rings();
+    wr(RegSqBaseLo, SqBase[31:0]);
+    wr(RegSqBaseHi, SqBase[63:32]);
+    wr(RegCqBaseLo, CqBase[31:0]);
+    wr(RegCqBaseHi, CqBase[63:32]);
+  endtask
+
+  // tests
+  task automatic test_registers();
+    logic [31:0] data;
+    logic        err;
+    logic [31:0] build;
+    build = (Fr1 ? 32'h1 : 32'h6) | (32'd16 << 8) | (32'd64 << 16) | (32'd8 << 24);
+    check_reg(RegId, 32'h4c55_5001);
+    check_reg(RegBuild, build);
+    for (logic [11:0] a = RegCtrl; a <= RegLastCookieHi; a += 4) check_reg(a, 0);
+    apb(1'b0, 12'h05c, '0, '0, data, err);
+    expect_eq("unmapped read error", err, 1);
+    expect_eq("unmapped read data", data, 0);
+    apb(1'b1, 12'hffc, 32'hffff_ffff, 4'hf, data, err);
+    expect_eq("unmapped write error", err, 1);
+    apb(1'b0, RegId | 12'h3, '0, '0, data, err);
+    expect_eq("low address bits ignored", data, 32'h4c55_5001);
+    wr(RegId, 32'h0);
+    check_reg(RegId, 32'h4c55_5001);
+    wr(RegWdogLimit, 32'h1234_5678, 4'b0010);
+    check_reg(RegWdogLimit, 32'h0000_5600);
+    wr(RegWdogLimit, 32'h0);
+    wr(RegSqBaseLo, 32'hffff_ffff);
+    check_reg(RegSqBaseLo, 32'hffff_ff80);
+    wr(RegSqBaseHi, 32'hffff_ffff);
+    check_reg(RegSqBaseHi, 32'h0000_ffff);
+    wr(RegCqBaseLo, 32'hffff_ffff);
+    check_reg(RegCqBaseLo, 32'hffff_ffe0);
+    wr(RegIrqEnable, 32'hffff_ffff);
+    check_reg(RegIrqEnable, 32'h7);
+    wr(RegIrqEnable, 32'h0);
+    wr(RegSqTail, 32'h3f, 4'b1110);
+    check_reg(RegSqTail, 32'h0);
+    wr(RegCtrl, 32'h1, 4'b1110);
+    check_reg(RegCtrl, 32'h0);
+    wr(RegSqHead, 32'h25);
+    check_reg(RegSqHead, 32'h25);
+    wr(RegCqTail, 32'h13);
+    check_reg(RegCqTail, 32'h13);
+    wr(RegSqHead, 32'h0);
+    wr(RegCqTail, 32'h0);
+    wr(RegCtrl, 32'h1);
+    check_reg(RegStatus, StEnabled, 32'h3ff);
+    check_reg(RegCtrl, 32'h1);
+    wr(RegSqBaseLo, 32'h0);
+    check_reg(RegSqBaseLo, 32'hffff_ff80);
+    wr(RegSqHead, 32'h5);
+    check_reg(RegSqHead, 32'h0);
+    wr(RegCtrl, 32'h0);
+    wr(RegIrqStatus, 32'h7);
+    check_reg(RegIrqStatus, 32'h0);
+    init_rings();
+    check_reg(RegSqBaseLo, SqBase[31:0]);
+    check_reg(RegCqBaseHi, CqBase[63:32]);
+  endtask
+
+  task automatic test_normal(input int unsigned count);
+    logic [31:0] data;
+    wr(RegIrqEnable, IrqDone | IrqHalt | IrqWdog);
+    wr(RegCtrl, 32'h1);
+    for (int i = 0; i < count; i++) begin
+      behaviour_t  b = plain($urandom_range(20, 400));
+      int unsigned status = 0;
+      case ($urandom_range(
+          0, 5
+      ))
+        0: begin
+          b.read_error = 1'b1;
+          status = 2;
+        end
+        1: begin
+          b.write_error = 1'b1;
+          status = 3;
+        end
+        default: ;
+      endcase
+      submit(random_desc(take_cookie()), b, 1'b1, status);
+    end
+    wait_completions(count);
+    wait_status(StBusy, 0);
+    check_reg(RegCqTail, cq_tail_model);
+    check_reg(RegSqHead, sq_tail_model);
+    check_reg(RegLastSequence, sequence_number - 1);
+    rd(RegLastStatus, data);
+    expect_eq("LAST_STATUS valid", data[31], 1);
+    expect_eq("LAST_STATUS index", data[23:16], (sq_tail_model + 63) % 64);
+    check_reg(RegLastCookieLo, ring[(sq_tail_model+63)%64].cookie[31:0]);
+    check_reg(RegLastCookieHi, ring[(sq_tail_model+63)%64].cookie[63:32]);
+    check_reg(RegIrqStatus, IrqDone);
+    expect_eq("irq after completions", irq, 1);
+    wr(RegIrqStatus, IrqDone);
+    check_reg(RegIrqStatus, 0);
+    @(negedge clk);
+    expect_eq("irq after clear", irq, 0);
+  endtask
+
+  task automatic test_desc_errors();
+    desc_t d;
+    desc_t good;
+    int unsigned code;
+    good = random_desc(0);
+    wr(RegCtrl, 32'h1);
+    for (int c = 1; c <= 12; c++) begin
+      d = random_desc(take_cookie());
+      case (c)
+        1: d.users = $urandom_range(0, 1) ? 0 : 9 + $urandom_range(0, 200);
+        2: d.symbols = $urandom_range(0, 1) ? 0 : 14;
+        3: d.nsc = $urandom_range(0, 1) ? 3312 : 12 * d.users + 4;
+        4: d.stride = 10;
+        5: d.mode = Fr1 ? 1 : 2;
+        6: d.bits = d.bits | (32'h2 << (4 * 7)) | ((d.users == 8) ? 32'h1 : 32'h0);
+        7: d.h_base = AddrLimit - 128;
+        8: d.y_base = d.y_base | 64'h40;
+        9: begin
+          d.symbols = (d.symbols < 3) ? 3 : d.symbols;
+          d.y_pitch = AddrLimit / 2;
+        end
+        10: d.llr[0] = AddrLimit - 1;
+        11: begin
+          d.users = 2 + $urandom_range(0, 6);
+          d.bits  = 0;
+          for (int u = 0; u < d.users; u++) d.bits |= 32'h4 << (4 * u);
+          for (int u = 1; u < d.users - 1; u++) d.llr[u] = d.llr[0] + u * 64'h10_0000;
+          d.llr[d.users-1] = d.llr[0] + llr_len(d, 0) - 1;
+        end
+        default: d.reserved34[7:0] = 8'h01;
+      endcase
+      code = ref_check(d);
+      if (code != c)
+        fail($sformatf("testbench case %0d builds a descriptor with code %0d", c, code));
+      submit(d, plain(50));
+      if (c % 3 == 0) submit(random_desc(take_cookie()), plain($urandom_range(20, 100)));
+    end
+    // a region ending exactly at 2^48 is legal
+    d = random_desc(take_cookie());
+    d.users = 1;
+    d.bits = 32'h8;
+    d.llr[0] = AddrLimit - llr_len(d, 0);
+    expect_eq("boundary descriptor is legal", ref_check(d), 0);
+    submit(d, plain(30));
+    // random corruptions
+    for (int i = 0; i < 40; i++) begin
+      d = random_desc(take_cookie());
+      case ($urandom_range(
+          0, 7
+      ))
+        0: d.users = $urandom_range(0, 255);
+        1: d.nsc = $urandom_range(0, 4000);
+        2: d.bits = $urandom;
+        3: d.llr[$urandom_range(0, 7)] = d.llr[$urandom_range(0, 7)] + $urandom_range(0, 5000);
+        4: d.y_pitch = {$urandom_range(0, 32'h1ffff), $urandom};
+        5: d.reserved06 = $urandom_range(0, 1);
+        6: d.h_base = {$urandom, $urandom} & ~64'h7f;
+        default: d.symbols = $urandom_range(0, 20);
+      endcase
+      submit(d, plain($urandom_range(10, 60)));
+    end
+    // regions that end within 4 KB of 2^48, on either side
+    for (int i = 0; i < 48; i++) begin
+      longint unsigned delta;
+      int unsigned u;
+      d = random_desc(take_cookie());
+      delta = 128 * $urandom_range(0, 64);
+      case (i % 4)
+        0: d.h_base = (AddrLimit - basepoints_of(d) * d.users * 256 + delta - 4096) & ~64'h7f;
+        1: d.y_base = (AddrLimit - longint'(d.nsc) * 256 + delta - 4096) & ~64'h7f;
+        2: begin
+          d.symbols = 2 + $urandom_range(0, 11);
+          d.y_pitch = ((AddrLimit - d.y_base - longint'(d.nsc) * 256) / (d.symbols - 1)) & ~64'h7f;
+          d.y_pitch = d.y_pitch + delta - 4096;
+        end
+        default: begin
+          u = $urandom_range(0, d.users - 1);
+          d.llr[u] = AddrLimit - llr_len(d, u) + $urandom_range(0, 64) - 32;
+        end
+      endcase
+      submit(d, plain($urandom_range(10, 60)));
+    end
+    wait_completions(expected.size());
+    wait_status(StBusy, 0);
+  endtask
+
+  // one job long enough for its counters to stop at 2^32-1
+  task automatic test_saturation();
+    behaviour_t b = plain(10000);
+    b.flood = 1'b1;
+    submit(random_desc(take_cookie()), b);
+    wait_completions(1);
+    wait_status(StBusy, 0);
+    check_reg(RegLastSaturations, 32'hffff_ffff);
+    check_reg(RegLastFloors, 32'hffff_ffff);
+  endtask
+
+  // the fourth job stalls while the third waits for ring space, which must not
+  // count toward the watchdog, and is timed out once the ring has room again
+  task automatic test_cq_full();
+    logic [31:0] data;
+    int unsigned held;
+    behaviour_t b = plain(100);
+    b.stall = 1'b1;
+    wr(RegIrqStatus, 32'h7);
+    wr(RegWdogLimit, 100);
+    auto_free = 1'b0;
+    wr(RegCqHead, (cq_tail_model + 3) % 64);
+    for (int i = 0; i < 3; i++) submit(random_desc(take_cookie()), plain(40));
+    submit(random_desc(take_cookie()), b, 1'b1, 5);
+    wait_completions(2);
+    held = completions;
+    repeat (300) @(negedge clk);
+    check_reg(RegStatus, StCqFull | StBusy | StEnabled | (32'd2 << 8), 32'h33f);
+    expect_eq("no completion while full", completions, held);
+    wr(RegCqHead, (cq_tail_model + 10) % 64);
+    wait_completions(2);
+    wait_status(StHalted, StHalted);
+    check_reg(RegHaltCause, 4);
+    wr(RegWdogLimit, 0);
+    wr(RegIrqStatus, 32'h7);
+    wr(RegCtrl, 32'h1);
+    cq_head_written = cq_tail_model;
+    wr(RegCqHead, cq_head_written);
+    auto_free = 1'b1;
+    rd(RegStatus, data);
+    expect_eq("ring not full", data & StCqFull, 0);
+  endtask
+
+  task automatic test_abort();
+    behaviour_t b = plain(5000);
+    wr(RegIrqStatus, 32'h7);
+    submit(random_desc(take_cookie()), b, 1'b1, 4);
+    submit(random_desc(take_cookie()), b, 1'b1, 4);
+    submit(random_desc(take_cookie()), plain(30), 1'b0);
+    wait_status(32'h300, 32'h200);
+    repeat (50) @(negedge clk);
+    wr(RegCtrl, 32'h3);
+    wait_status(StHalted, StHalted);
+    check_reg(RegHaltCause, 1);
+    check_reg(RegCtrl, 0);
+    check_reg(RegSqHead, (sq_tail_model + 63) % 64);
+    check_reg(RegIrqStatus, IrqDone);
+    // the third descriptor runs after the restart
+    expected.push_back('{cookie: ring[(sq_tail_model+63)%64].cookie, status: 0, detail: 0,
+                       index: (sq_tail_model + 63) % 64});
+    wr(RegCtrl, 32'h1);
+    check_reg(RegStatus, 0, StHalted);
+    wait_completions(1);
+    wait_status(StBusy, 0);
+    // abort while the descriptor is fetched or checked drops it
+    submit(random_desc(take_cookie()), plain(30), 1'b0);
+    wr(RegCtrl, 32'h2);
+    wait_status(StHalted, StHalted);
+    check_reg(RegSqHead, (sq_tail_model + 63) % 64);
+    expected.push_back('{cookie: ring[(sq_tail_model+63)%64].cookie, status: 0, detail: 0,
+                       index: (sq_tail_model + 63) % 64});
+    wr(RegCtrl, 32'h1);
+    wait_completions(1);
+    wait_status(StBusy, 0);
+    // abort while idle
+    wr(RegCtrl, 32'h2);
+    wait_status(StHalted | StEnabled, StHalted);
+    check_reg(RegHaltCause, 1);
+    wr(RegCtrl, 32'h1);
+  endtask
+
+  task automatic test_watchdog();
+    behaviour_t b = plain(100);
+    b.stall = 1'b1;
+    wr(RegIrqStatus, 32'h7);
+    wr(RegWdogLimit, 200);
+    submit(random_desc(take_cookie()), b, 1'b1, 5);
+    submit(random_desc(take_cookie()), b, 1'b1, 5);
+    wait_status(StHalted, StHalted, 100000);
+    check_reg(RegHaltCause, 4);
+    check_reg(RegIrqStatus, IrqDone | IrqHalt | IrqWdog);
+    check_reg(RegStatus, StHalted, 32'h3ff);
+    wr(RegWdogLimit, 0);
+    wr(RegIrqStatus, 32'h7);
+    wr(RegCtrl, 32'h1);
+  endtask
+
+  task automatic test_fetch_error();
+    int unsigned bad;
+    submit(random_desc(take_cookie()), plain(2000));
+    bad = sq_tail_model;
+    desc_fault[SqBase+128*bad] = 1'b1;
+    submit(random_desc(take_cookie()), plain(50), 1'b0);
+    wait_status(StHalted, StHalted);
+    check_reg(RegHaltCause, 2);
+    check_reg(RegSqHead, bad);
+    check_reg(RegIrqStatus, IrqDone | IrqHalt);
+    desc_fault.delete(SqBase + 128 * bad);
+    expected.push_back('{cookie: ring[bad].cookie, status: 0, detail: 0, index: bad});
+    wr(RegIrqStatus, 32'h7);
+    wr(RegCtrl, 32'h1);
+    wait_completions(1);
+    wait_status(StBusy, 0);
+  endtask
+
+  task automatic test_cpl_error();
+    int unsigned tail;
+    logic [31:0] data;
+    wr(RegIrqStatus, 32'h7);
+    wait_status(StBusy, 0);
+    tail = cq_tail_model;
+    cpl_fault_next = 1'b1;
+    submit(random_desc(take_cookie()), plain(60));
+    submit(random_desc(take_cookie()), plain(2000));
+    wait_status(StHalted, StHalted);
+    check_reg(RegHaltCause, 3);
+    check_reg(RegCqTail, (tail + 1) % 64);
+    rd(RegLastStatus, data);
+    expect_eq("last index after a failed entry", data[23:16], (sq_tail_model + 63) % 64);
+    check_reg(RegIrqStatus, IrqDone | IrqHalt);
+    wr(RegIrqStatus, 32'h7);
+    wr(RegCtrl, 32'h1);
+  endtask
+
+  task automatic test_hang_and_reset();
+    behaviour_t b = plain(100);
+    b.stall = 1'b1;
+    b.ignore_kill = 1'b1;
+    wr(RegWdogLimit, 100);
+    submit(random_desc(take_cookie()), b, 1'b0);
+    wait_status(StHung, StHung, 20000);
+    check_reg(RegIrqStatus, IrqWdog);
+    repeat (500) @(negedge clk);
+    check_reg(RegStatus, StHung | StStopping | StBusy | (32'd1 << 8), 32'h3ff);
+    wr(RegCtrl, 32'h1);
+    check_reg(RegCtrl, 0);
+    // reset returns every register to its reset value
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    #0.2;
+    expect_eq("pready in reset", apb_rsp.pready, 0);
+    rst_n = 1'b1;
+    for (logic [11:0] a = RegCtrl; a <= RegLastCookieHi; a += 4) check_reg(a, 0);
+    expect_eq("irq after reset", irq, 0);
+  endtask
+
+  initial begin
+    // an edge on the reset, so that a random initial state is cleared as well
+    apb_req = '0;
+    rst_n   = 1'b1;
+    #0.5;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    #0.2;
+    expect_eq("pready in reset", apb_rsp.pready, 0);
+    rst_n = 1'b1;
+    test_registers();
+    test_normal(12);
+    test_desc_errors();
+    test_saturation();
+    test_cq_full();
+    test_abort();
+    test_watchdog();
+    test_fetch_error();
+    test_cpl_error();
+    test_hang_and_reset();
+    if (expected.size() != 0)
+      fail($sformatf("%0d expected entries never written", expected.size()));
+    if (errors == 0) begin
+      $display("TEST PASSED (%s, %0d completions)", Fr1 ? "FR1" : "FR2", completions);
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #10_000_000;
+    $display("TEST FAILED (time-out)");
+    $fatal(1, "global time-out");
+  end
+
+endmodule

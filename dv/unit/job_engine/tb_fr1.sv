@@ -1,0 +1,5 @@
+module tb_fr1;
+
+  tb #(.Fr1(1'b1)) u_tb ();
+
+endmodule

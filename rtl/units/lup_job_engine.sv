@@ -1,0 +1,799 @@
+module lup_job_engine
+  import lup_pkg::*;
+#(
+  parameter cfg_t Cfg = CfgFr2,
+  parameter int unsigned NumStats = Bpus + 3,
+  parameter type apb_req_t = lup_pkg::apb_req_t,
+  parameter type apb_rsp_t = lup_pkg::apb_rsp_t
+) (
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+  input  apb_req_t                         apb_req_i,
+  output apb_rsp_t                         apb_rsp_o,
+  output logic                             irq_o,
+  output logic                             desc_req_valid_o,
+  input  logic                             desc_req_ready_i,
+  output addr_t                            desc_req_addr_o,
+  input  logic                             desc_rsp_valid_i,
+  input  logic           [RdDataWidth-1:0] desc_rsp_data_i,
+  input  logic                             desc_rsp_err_i,
+  output job_ctx_array_t                   job_ctx_o,
+  output job_start_t                       job_start_o,
+  output logic           [      Slots-1:0] kill_o,
+  input  logic           [      Slots-1:0] rd_busy_i,
+  input  logic           [      Slots-1:0] rd_err_i,
+  input  logic           [      Slots-1:0] feeder_busy_i,
+  input  logic           [      Slots-1:0] bpu_busy_i,
+  input  logic           [      Slots-1:0] ipu_busy_i,
+  input  logic           [      Slots-1:0] wr_eoj_i,
+  input  logic           [      Slots-1:0] wr_idle_i,
+  input  logic           [      Slots-1:0] wr_err_i,
+  output logic                             cpl_req_valid_o,
+  input  logic                             cpl_req_ready_i,
+  output cpl_req_t                         cpl_req_o,
+  input  logic                             cpl_rsp_valid_i,
+  input  logic                             cpl_rsp_err_i,
+  input  logic                             act_rd_i,
+  input  logic                             act_wr_i,
+  input  logic                             act_frame_i,
+  input  stat_inc_t      [   NumStats-1:0] stats_i
+);
+
+  localparam int unsigned WordWidth = ApbDataWidth;
+  localparam int unsigned CookieWidth = 64;
+  localparam int unsigned ByteWidth = 8;
+  localparam int unsigned DescAlign = 7;
+  localparam int unsigned CplAlign = 5;
+  localparam int unsigned DescSplit = DescAlign + RingIdxWidth;
+  localparam int unsigned CplSplit = CplAlign + RingIdxWidth;
+  localparam int unsigned WdogHalfWidth = WordWidth / 2;
+
+  // interrupt bits
+  localparam int unsigned IrqWidth = 3;
+  localparam int unsigned IrqDone = 0;
+  localparam int unsigned IrqHalt = 1;
+  localparam int unsigned IrqWdog = 2;
+
+  // STATUS fields
+  localparam int unsigned StatusEnabledBit = 0;
+  localparam int unsigned StatusBusyBit = 1;
+  localparam int unsigned StatusStoppingBit = 2;
+  localparam int unsigned StatusHaltedBit = 3;
+  localparam int unsigned StatusHungBit = 4;
+  localparam int unsigned StatusCqFullBit = 5;
+  localparam int unsigned StatusSlotsLsb = 8;
+  localparam int unsigned SlotCountWidth = $clog2(Slots + 1);
+
+  // LAST_STATUS fields
+  localparam int unsigned LastDetailLsb = 8;
+  localparam int unsigned LastIndexLsb = 16;
+  localparam int unsigned LastValidBit = 31;
+
+  // a started slot ignores its free condition until the units have seen
+  // job_start, and a finished slot waits for the statistics pipeline to drain
+  localparam int unsigned TimerWidth = 3;
+  localparam logic [TimerWidth-1:0] SettleCycles = 3'd4;
+  localparam logic [TimerWidth-1:0] FlushCycles = 3'd6;
+
+  typedef enum logic [ByteWidth-1:0] {
+    HaltNone     = 8'd0,
+    HaltAbort    = 8'd1,
+    HaltDescRead = 8'd2,
+    HaltCplWrite = 8'd3,
+    HaltWatchdog = 8'd4
+  } halt_cause_e;
+
+  typedef enum logic [1:0] {
+    FetchIdle,
+    FetchReq,
+    FetchWait,
+    FetchCheck
+  } fetch_state_e;
+
+  typedef enum logic [1:0] {
+    SlotFree,
+    SlotRun,
+    SlotFlush,
+    SlotDone
+  } slot_state_e;
+
+  typedef enum logic [1:0] {
+    CplIdle,
+    CplReq,
+    CplWait
+  } cpl_state_e;
+
+  typedef struct packed {
+    logic [StatWidth-1:0]   reserved1;
+    logic [StatWidth-1:0]   sequence_number;
+    logic [StatWidth-1:0]   gated;
+    logic [StatWidth-1:0]   floors;
+    logic [StatWidth-1:0]   saturations;
+    logic [ByteWidth-1:0]   reserved0;
+    logic [ByteWidth-1:0]   index;
+    logic [ByteWidth-1:0]   detail;
+    job_status_e            status;
+    logic [CookieWidth-1:0] cookie;
+  } cpl_entry_t;
+
+  typedef struct packed {
+    logic [StatWidth-1:0]   sequence_number;
+    logic [StatWidth-1:0]   gated;
+    logic [StatWidth-1:0]   floors;
+    logic [StatWidth-1:0]   saturations;
+    logic [ByteWidth-1:0]   index;
+    logic [ByteWidth-1:0]   detail;
+    job_status_e            status;
+    logic [CookieWidth-1:0] cookie;
+  } last_t;
+
+  // registered unit status
+  logic [Slots-1:0] rd_busy_q;
+  logic [Slots-1:0] rd_err_q;
+  logic [Slots-1:0] feeder_busy_q;
+  logic [Slots-1:0] bpu_busy_q;
+  logic [Slots-1:0] ipu_busy_q;
+  logic [Slots-1:0] wr_eoj_q;
+  logic [Slots-1:0] wr_idle_q;
+  logic [Slots-1:0] wr_err_q;
+  logic             act_q;
+  logic [Slots-1:0] free_cond;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_busy_q <= '0;
+      rd_err_q <= '0;
+      feeder_busy_q <= '0;
+      bpu_busy_q <= '0;
+      ipu_busy_q <= '0;
+      wr_eoj_q <= '0;
+      wr_idle_q <= '0;
+      wr_err_q <= '0;
+      act_q <= 1'b0;
+    end else begin
+      rd_busy_q <= rd_busy_i;
+      rd_err_q <= rd_err_i;
+      feeder_busy_q <= feeder_busy_i;
+      bpu_busy_q <= bpu_busy_i;
+      ipu_busy_q <= ipu_busy_i;
+      wr_eoj_q <= wr_eoj_i;
+      wr_idle_q <= wr_idle_i;
+      wr_err_q <= wr_err_i;
+      act_q <= act_rd_i || act_wr_i || act_frame_i;
+    end
+  end
+
+  assign free_cond = ~rd_busy_q & ~feeder_busy_q & ~bpu_busy_q & ~ipu_busy_q & wr_eoj_q & wr_idle_q;
+
+  // register file
+  addr_t                          sq_base;
+  addr_t                          cq_base;
+  logic        [RingIdxWidth-1:0] sq_tail;
+  logic        [RingIdxWidth-1:0] cq_head;
+  logic        [   WordWidth-1:0] wdog_limit;
+  logic        [    IrqWidth-1:0] irq_enable;
+  logic                           ctrl_write;
+  logic                           ctrl_enable;
+  logic                           abort;
+  logic        [    IrqWidth-1:0] irq_clear;
+  logic                           sq_head_write;
+  logic                           cq_tail_write;
+  logic        [RingIdxWidth-1:0] index_wdata;
+  logic                           locked;
+  logic        [   WordWidth-1:0] ctrl_word;
+  logic        [   WordWidth-1:0] status_word;
+  logic        [   WordWidth-1:0] last_status_word;
+
+  logic                           enable_q;
+  logic                           stopping_q;
+  logic                           halted_q;
+  logic                           hung_q;
+  halt_cause_e                    halt_cause_q;
+  logic        [    IrqWidth-1:0] irq_status_q;
+  logic                           irq_q;
+  logic        [RingIdxWidth-1:0] sq_head_q;
+  logic        [RingIdxWidth-1:0] cq_tail_q;
+  logic        [   StatWidth-1:0] sequence_q;
+  last_t                          last_q;
+  logic                           last_valid_q;
+
+  lup_job_engine_regs #(
+    .Cfg      (Cfg),
+    .apb_req_t(apb_req_t),
+    .apb_rsp_t(apb_rsp_t),
+    .IrqWidth (IrqWidth)
+  ) u_regs (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .apb_req_i         (apb_req_i),
+    .apb_rsp_o         (apb_rsp_o),
+    .sq_base_o         (sq_base),
+    .cq_base_o         (cq_base),
+    .sq_tail_o         (sq_tail),
+    .cq_head_o         (cq_head),
+    .wdog_limit_o      (wdog_limit),
+    .irq_enable_o      (irq_enable),
+    .ctrl_write_o      (ctrl_write),
+    .ctrl_enable_o     (ctrl_enable),
+    .abort_o           (abort),
+    .irq_clear_o       (irq_clear),
+    .sq_head_write_o   (sq_head_write),
+    .cq_tail_write_o   (cq_tail_write),
+    .index_wdata_o     (index_wdata),
+    .locked_i          (locked),
+    .ctrl_i            (ctrl_word),
+    .status_i          (status_word),
+    .irq_status_i      (WordWidth'(irq_status_q)),
+    .halt_cause_i      (WordWidth'(halt_cause_q)),
+    .sq_head_i         (sq_head_q),
+    .cq_tail_i         (cq_tail_q),
+    .last_status_i     (last_status_word),
+    .last_saturations_i(last_q.saturations),
+    .last_floors_i     (last_q.floors),
+    .last_gated_i      (last_q.gated),
+    .last_sequence_i   (last_q.sequence_number),
+    .last_cookie_i     (last_q.cookie)
+  );
+
+  // descriptor checks
+  logic        check_start;
+  logic        check_cancel;
+  logic        check_busy;
+  logic        check_done;
+  desc_error_e check_error;
+  job_ctx_t    check_ctx;
+
+  lup_job_engine_check #(
+    .Cfg(Cfg)
+  ) u_check (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .start_i (check_start),
+    .desc_i  (desc_rsp_data_i),
+    .cancel_i(check_cancel),
+    .busy_o  (check_busy),
+    .done_o  (check_done),
+    .error_o (check_error),
+    .ctx_o   (check_ctx)
+  );
+
+  // statistics
+  logic [Slots-1:0]                stats_clear;
+  logic [Slots-1:0][StatWidth-1:0] saturations;
+  logic [Slots-1:0][StatWidth-1:0] floors;
+  logic [Slots-1:0][StatWidth-1:0] gated;
+
+  lup_job_engine_stats #(
+    .NumStats(NumStats)
+  ) u_stats (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .stats_i      (stats_i),
+    .clear_i      (stats_clear),
+    .saturations_o(saturations),
+    .floors_o     (floors),
+    .gated_o      (gated)
+  );
+
+  // slot and stream state
+  slot_state_e    [         Slots-1:0]                   slot_state_q;
+  logic           [         Slots-1:0][  TimerWidth-1:0] slot_timer_q;
+  logic           [         Slots-1:0]                   kill_q;
+  job_status_e    [         Slots-1:0]                   slot_status_q;
+  desc_error_e    [         Slots-1:0]                   slot_detail_q;
+  logic           [         Slots-1:0][RingIdxWidth-1:0] slot_index_q;
+  logic           [         Slots-1:0][ CookieWidth-1:0] slot_cookie_q;
+  job_ctx_array_t                                        job_ctx_q;
+  job_start_t                                            job_start_q;
+  slot_t                                                 alloc_slot_q;
+  slot_t                                                 cpl_slot_q;
+
+  fetch_state_e                                          fetch_state_q;
+  logic                                                  drop_q;
+  addr_t                                                 desc_addr_q;
+  cpl_state_e                                            cpl_state_q;
+  addr_t                                                 cpl_addr_q;
+  cpl_entry_t                                            cpl_entry_q;
+
+  // engine events
+  logic                                                  all_free;
+  logic                                                  any_run;
+  logic                                                  busy;
+  logic                                                  cq_full;
+  logic                                                  head_done;
+  logic                                                  can_fetch;
+  logic                                                  fetch_error;
+  logic                                                  cpl_error;
+  logic                                                  cpl_ok;
+  logic                                                  cpl_response;
+  logic                                                  cpl_compose;
+  logic                                                  wdog_armed;
+  logic                                                  wdog_expire;
+  logic                                                  stop;
+  logic                                                  allocate;
+  logic                                                  allocate_ok;
+  halt_cause_e                                           stop_cause;
+  logic           [SlotCountWidth-1:0]                   slots_in_use;
+
+  always_comb begin
+    all_free = 1'b1;
+    any_run = 1'b0;
+    slots_in_use = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (slot_state_q[s] != SlotFree) begin
+        all_free = 1'b0;
+        slots_in_use = slots_in_use + 1'b1;
+      end
+      if (slot_state_q[s] == SlotRun) begin
+        any_run = 1'b1;
+      end
+    end
+  end
+
+  assign busy = (fetch_state_q != FetchIdle) || !all_free;
+  assign locked = enable_q || busy;
+  assign cq_full = (cq_tail_q + 1'b1) == cq_head;
+  assign head_done = (slot_state_q[cpl_slot_q] == SlotDone);
+
+  assign fetch_error = (fetch_state_q == FetchWait) && desc_rsp_valid_i && desc_rsp_err_i &&
+      !drop_q;
+  assign cpl_response = (cpl_state_q == CplWait) && cpl_rsp_valid_i;
+  assign cpl_error = cpl_response && cpl_rsp_err_i;
+  assign cpl_ok = cpl_response && !cpl_rsp_err_i;
+  assign cpl_compose = (cpl_state_q == CplIdle) && head_done && !cq_full;
+
+  // watchdog, a down-counter in two halves with the borrow passed on one cycle
+  // later, so that no carry chain spans the whole count
+  logic [WdogHalfWidth-1:0] wdog_low_q;
+  logic [WdogHalfWidth-1:0] wdog_high_q;
+  logic                     wdog_borrow_q;
+  logic                     wdog_expire_q;
+  logic                     wdog_restart;
+  logic                     wdog_zero;
+
+  assign wdog_armed = (any_run || (fetch_state_q == FetchReq) || (fetch_state_q == FetchWait) ||
+      (cpl_state_q != CplIdle)) && !((cpl_state_q == CplIdle) && head_done && cq_full) &&
+      (wdog_limit != '0) && !hung_q;
+  assign wdog_restart = !wdog_armed || act_q || wdog_expire_q;
+  assign wdog_zero = (wdog_low_q == '0) && (wdog_high_q == '0) && !wdog_borrow_q;
+  assign wdog_expire = wdog_expire_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdog_low_q <= '0;
+      wdog_high_q <= '0;
+      wdog_borrow_q <= 1'b0;
+      wdog_expire_q <= 1'b0;
+    end else begin
+      wdog_expire_q <= !wdog_restart && wdog_zero;
+      if (wdog_restart) begin
+        wdog_low_q <= wdog_limit[WdogHalfWidth-1:0];
+        wdog_high_q <= wdog_limit[WordWidth-1:WdogHalfWidth];
+        wdog_borrow_q <= 1'b0;
+      end else if (!wdog_zero) begin
+        wdog_low_q <= wdog_low_q - 1'b1;
+        wdog_borrow_q <= (wdog_low_q == '0);
+        if (wdog_borrow_q) begin
+          wdog_high_q <= wdog_high_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  // stop causes, the first one of a cycle wins
+  always_comb begin
+    stop = 1'b1;
+    stop_cause = HaltNone;
+    if (wdog_expire) stop_cause = HaltWatchdog;
+    else if (fetch_error) stop_cause = HaltDescRead;
+    else if (cpl_error) stop_cause = HaltCplWrite;
+    else if (abort) stop_cause = HaltAbort;
+    else stop = 1'b0;
+  end
+
+  assign can_fetch = enable_q && !stopping_q && !stop && (sq_head_q != sq_tail) &&
+      (slot_state_q[alloc_slot_q] == SlotFree);
+  assign allocate = (fetch_state_q == FetchCheck) && check_done && !drop_q && !stop;
+  assign allocate_ok = allocate && (check_error == DescOk);
+  assign check_start = (fetch_state_q == FetchWait) && desc_rsp_valid_i && !desc_rsp_err_i &&
+      !drop_q && !stop;
+  assign check_cancel = (fetch_state_q == FetchCheck) && (drop_q || stop);
+
+  // Ring entry addresses add the index to the low base bits, and take the
+  // high base bits or their increment, prepared while the base is locked.
+  localparam int unsigned IncSplit = 30;
+
+  logic  [AddrWidth-1:DescSplit] sq_base_high_inc_q;
+  logic  [ AddrWidth-1:CplSplit] cq_base_high_inc_q;
+  logic  [   IncSplit:DescSplit] sq_base_mid_inc_q;
+  logic  [    IncSplit:CplSplit] cq_base_mid_inc_q;
+  logic  [       RingIdxWidth:0] desc_low;
+  logic  [       RingIdxWidth:0] cpl_low;
+  addr_t                         desc_addr;
+  addr_t                         cpl_addr;
+
+  // the increments take two cycles, well within the APB writes between a base
+  // write and the enable that lets the engine use it
+  always_ff @(posedge clk_i) begin
+    sq_base_mid_inc_q <= (IncSplit - DescSplit + 1)'(sq_base[IncSplit-1:DescSplit]) + 1'b1;
+    cq_base_mid_inc_q <= (IncSplit - CplSplit + 1)'(cq_base[IncSplit-1:CplSplit]) + 1'b1;
+    sq_base_high_inc_q <= {
+      sq_base[AddrWidth-1:IncSplit] + (AddrWidth - IncSplit)'(sq_base_mid_inc_q[IncSplit]),
+      sq_base_mid_inc_q[IncSplit-1:DescSplit]
+    };
+    cq_base_high_inc_q <= {
+      cq_base[AddrWidth-1:IncSplit] + (AddrWidth - IncSplit)'(cq_base_mid_inc_q[IncSplit]),
+      cq_base_mid_inc_q[IncSplit-1:CplSplit]
+    };
+  end
+
+  always_comb begin
+    desc_low = (RingIdxWidth + 1)'(sq_base[DescSplit-1:DescAlign]) + (RingIdxWidth + 1)'(sq_head_q);
+    cpl_low = (RingIdxWidth + 1)'(cq_base[CplSplit-1:CplAlign]) + (RingIdxWidth + 1)'(cq_tail_q);
+    desc_addr = {
+      desc_low[RingIdxWidth] ? sq_base_high_inc_q : sq_base[AddrWidth-1:DescSplit],
+      desc_low[RingIdxWidth-1:0],
+      DescAlign'(0)
+    };
+    cpl_addr = {
+      cpl_low[RingIdxWidth] ? cq_base_high_inc_q : cq_base[AddrWidth-1:CplSplit],
+      cpl_low[RingIdxWidth-1:0],
+      CplAlign'(0)
+    };
+  end
+
+  // descriptor fetch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_state_q <= FetchIdle;
+      drop_q <= 1'b0;
+      desc_addr_q <= '0;
+    end else begin
+      unique case (fetch_state_q)
+        FetchIdle: begin
+          if (can_fetch) begin
+            fetch_state_q <= FetchReq;
+            desc_addr_q   <= desc_addr;
+          end
+        end
+        FetchReq: begin
+          if (desc_req_ready_i) begin
+            fetch_state_q <= FetchWait;
+          end
+        end
+        FetchWait: begin
+          if (desc_rsp_valid_i) begin
+            fetch_state_q <= check_start ? FetchCheck : FetchIdle;
+          end
+        end
+        FetchCheck: begin
+          if (check_cancel || allocate) begin
+            fetch_state_q <= FetchIdle;
+          end
+        end
+        default: fetch_state_q <= FetchIdle;
+      endcase
+
+      if (fetch_state_q == FetchIdle) begin
+        drop_q <= 1'b0;
+      end else if (stop) begin
+        drop_q <= 1'b1;
+      end
+    end
+  end
+
+  // slots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_state_q <= {Slots{SlotFree}};
+      slot_timer_q <= '0;
+      kill_q <= '0;
+      slot_status_q <= {Slots{StatusOk}};
+      slot_detail_q <= {Slots{DescOk}};
+      slot_index_q <= '0;
+      slot_cookie_q <= '0;
+      job_start_q <= '0;
+      alloc_slot_q <= '0;
+      sq_head_q <= '0;
+      job_ctx_q <= '0;
+    end else begin
+      job_start_q <= '0;
+
+      for (int s = 0; s < Slots; s++) begin
+        unique case (slot_state_q[s])
+          SlotFree: ;
+          SlotRun: begin
+            if (slot_timer_q[s] != '0) begin
+              slot_timer_q[s] <= slot_timer_q[s] - 1'b1;
+            end else if (free_cond[s]) begin
+              slot_state_q[s] <= SlotFlush;
+              slot_timer_q[s] <= FlushCycles;
+            end
+            if (!kill_q[s]) begin
+              if (rd_err_q[s]) begin
+                kill_q[s] <= 1'b1;
+                slot_status_q[s] <= StatusReadError;
+              end else if (wdog_expire) begin
+                kill_q[s] <= 1'b1;
+                slot_status_q[s] <= StatusTimeout;
+              end else if (abort) begin
+                kill_q[s] <= 1'b1;
+                slot_status_q[s] <= StatusAborted;
+              end
+            end
+          end
+          SlotFlush: begin
+            if (slot_timer_q[s] != '0) begin
+              slot_timer_q[s] <= slot_timer_q[s] - 1'b1;
+            end else begin
+              slot_state_q[s] <= SlotDone;
+              if (!kill_q[s] && wr_err_q[s]) begin
+                slot_status_q[s] <= StatusWriteError;
+              end
+            end
+          end
+          SlotDone: begin
+            if (cpl_response && cpl_slot_q == slot_t'(s)) begin
+              slot_state_q[s] <= SlotFree;
+              kill_q[s] <= 1'b0;
+              job_ctx_q[s].valid <= 1'b0;
+            end
+          end
+          default:  slot_state_q[s] <= SlotFree;
+        endcase
+      end
+
+      if (allocate) begin
+        slot_index_q[alloc_slot_q] <= sq_head_q;
+        slot_cookie_q[alloc_slot_q] <= check_ctx.cookie;
+        slot_detail_q[alloc_slot_q] <= check_error;
+        alloc_slot_q <= alloc_slot_q + 1'b1;
+        sq_head_q <= sq_head_q + 1'b1;
+        if (allocate_ok) begin
+          slot_state_q[alloc_slot_q] <= SlotRun;
+          slot_timer_q[alloc_slot_q] <= SettleCycles;
+          slot_status_q[alloc_slot_q] <= StatusOk;
+          job_ctx_q[alloc_slot_q] <= check_ctx;
+          job_ctx_q[alloc_slot_q].valid <= 1'b1;
+          job_ctx_q[alloc_slot_q].desc_index <= sq_head_q;
+          job_start_q.valid <= 1'b1;
+          job_start_q.slot <= alloc_slot_q;
+        end else begin
+          slot_state_q[alloc_slot_q]  <= SlotDone;
+          slot_status_q[alloc_slot_q] <= StatusDescError;
+        end
+      end else if (sq_head_write) begin
+        sq_head_q <= index_wdata;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      stats_clear[s] = allocate_ok && (alloc_slot_q == slot_t'(s));
+    end
+  end
+
+  // Completion entries. The sequence increment is prepared over two cycles,
+  // and entries are composed at least three cycles apart.
+  localparam int unsigned SequenceHalf = StatWidth / 2;
+
+  logic [ StatWidth-1:0] sequence_next_q;
+  logic [SequenceHalf:0] sequence_low_inc_q;
+
+  always_ff @(posedge clk_i) begin
+    sequence_low_inc_q <= (SequenceHalf + 1)'(sequence_q[SequenceHalf-1:0]) + 1'b1;
+    sequence_next_q <= {
+      sequence_q[StatWidth-1:SequenceHalf] + SequenceHalf'(sequence_low_inc_q[SequenceHalf]),
+      sequence_low_inc_q[SequenceHalf-1:0]
+    };
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_state_q <= CplIdle;
+      cpl_slot_q <= '0;
+      cq_tail_q <= '0;
+      sequence_q <= '0;
+      last_valid_q <= 1'b0;
+      last_q <= '0;
+    end else begin
+      unique case (cpl_state_q)
+        CplIdle: begin
+          if (cpl_compose) begin
+            cpl_state_q <= CplReq;
+            sequence_q  <= sequence_next_q;
+          end
+        end
+        CplReq: begin
+          if (cpl_req_ready_i) begin
+            cpl_state_q <= CplWait;
+          end
+        end
+        CplWait: begin
+          if (cpl_response) begin
+            cpl_state_q <= CplIdle;
+            cpl_slot_q  <= cpl_slot_q + 1'b1;
+          end
+        end
+        default: cpl_state_q <= CplIdle;
+      endcase
+
+      if (cpl_ok) begin
+        cq_tail_q <= cq_tail_q + 1'b1;
+        last_q.sequence_number <= cpl_entry_q.sequence_number;
+        last_q.gated <= cpl_entry_q.gated;
+        last_q.floors <= cpl_entry_q.floors;
+        last_q.saturations <= cpl_entry_q.saturations;
+        last_q.index <= cpl_entry_q.index;
+        last_q.detail <= cpl_entry_q.detail;
+        last_q.status <= cpl_entry_q.status;
+        last_q.cookie <= cpl_entry_q.cookie;
+        last_valid_q <= 1'b1;
+      end else if (cq_tail_write) begin
+        cq_tail_q <= index_wdata;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_compose) begin
+      cpl_addr_q <= cpl_addr;
+      cpl_entry_q <= '0;
+      cpl_entry_q.cookie <= slot_cookie_q[cpl_slot_q];
+      cpl_entry_q.status <= slot_status_q[cpl_slot_q];
+      cpl_entry_q.detail <= slot_detail_q[cpl_slot_q];
+      cpl_entry_q.index <= ByteWidth'(slot_index_q[cpl_slot_q]);
+      cpl_entry_q.sequence_number <= sequence_q;
+      if (slot_status_q[cpl_slot_q] != StatusDescError) begin
+        cpl_entry_q.saturations <= saturations[cpl_slot_q];
+        cpl_entry_q.floors <= floors[cpl_slot_q];
+        cpl_entry_q.gated <= gated[cpl_slot_q];
+      end
+    end
+  end
+
+  // engine control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      stopping_q <= 1'b0;
+      halted_q <= 1'b0;
+      hung_q <= 1'b0;
+      halt_cause_q <= HaltNone;
+      irq_status_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      if (ctrl_write && !abort) begin
+        if (!ctrl_enable) begin
+          enable_q <= 1'b0;
+        end else if (!stopping_q && !hung_q) begin
+          enable_q <= 1'b1;
+          halted_q <= 1'b0;
+        end
+      end
+
+      if (stop) begin
+        enable_q   <= 1'b0;
+        stopping_q <= 1'b1;
+        halted_q   <= 1'b0;
+        if (!stopping_q) begin
+          halt_cause_q <= stop_cause;
+        end
+      end else if (stopping_q && !busy) begin
+        stopping_q <= 1'b0;
+        halted_q <= 1'b1;
+        hung_q <= 1'b0;
+      end
+
+      if (wdog_expire) begin
+        hung_q <= 1'b1;
+      end
+
+      irq_status_q <= (irq_status_q & ~irq_clear) |
+          (IrqWidth'(cpl_ok) << IrqDone) |
+          (IrqWidth'(stopping_q && !stop && !busy && halt_cause_q != HaltAbort) << IrqHalt) |
+          (IrqWidth'(wdog_expire) << IrqWdog);
+      irq_q <= |(irq_status_q & irq_enable);
+    end
+  end
+
+  // register views
+  assign ctrl_word = WordWidth'(enable_q);
+
+  always_comb begin
+    status_word = '0;
+    status_word[StatusEnabledBit] = enable_q;
+    status_word[StatusBusyBit] = busy;
+    status_word[StatusStoppingBit] = stopping_q;
+    status_word[StatusHaltedBit] = halted_q;
+    status_word[StatusHungBit] = hung_q;
+    status_word[StatusCqFullBit] = cq_full;
+    status_word[StatusSlotsLsb+:SlotCountWidth] = slots_in_use;
+
+    last_status_word = '0;
+    last_status_word[ByteWidth-1:0] = last_q.status;
+    last_status_word[LastDetailLsb+:ByteWidth] = last_q.detail;
+    last_status_word[LastIndexLsb+:ByteWidth] = last_q.index;
+    last_status_word[LastValidBit] = last_valid_q;
+  end
+
+  // outputs
+  assign irq_o = irq_q;
+  assign desc_req_valid_o = (fetch_state_q == FetchReq);
+  assign desc_req_addr_o = desc_addr_q;
+  assign job_ctx_o = job_ctx_q;
+  assign job_start_o = job_start_q;
+  assign kill_o = kill_q;
+  assign cpl_req_valid_o = (cpl_state_q == CplReq);
+  assign cpl_req_o.addr = cpl_addr_q;
+  assign cpl_req_o.data = cpl_entry_q;
+
+  // assertions
+  // verilog_format: off
+  DescReqHeld : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_req_valid_o && !desc_req_ready_i |=> desc_req_valid_o && $stable(desc_req_addr_o));
+
+  DescAddrOfHead : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_req_valid_o |-> desc_req_addr_o == sq_base + (addr_t'(sq_head_q) << DescAlign));
+
+  DescRspExpected : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_rsp_valid_i |-> fetch_state_q == FetchWait);
+
+  CplReqHeld : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_req_valid_o && !cpl_req_ready_i |=> cpl_req_valid_o && $stable(cpl_req_o));
+
+  CplAddrOfTail : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_req_valid_o |-> cpl_req_o.addr == cq_base + (addr_t'(cq_tail_q) << CplAlign));
+
+  CplRspExpected : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_rsp_valid_i |-> cpl_state_q == CplWait);
+
+  CplOfFinishedSlot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_state_q != CplIdle |-> slot_state_q[cpl_slot_q] == SlotDone);
+
+  SequencePrepared : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_compose |-> sequence_next_q == sequence_q + 1'b1);
+
+  StartPulse : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_o.valid |-> job_ctx_o[job_start_o.slot].valid &&
+        slot_state_q[job_start_o.slot] == SlotRun ##1 !job_start_o.valid);
+
+  CheckRunsInFetch : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fetch_state_q == FetchCheck |-> check_busy || check_done);
+
+  CheckIdleOutsideFetch : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fetch_state_q != FetchCheck |-> !check_done);
+
+  InOrderWhenEmpty : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    all_free |-> alloc_slot_q == cpl_slot_q);
+
+  EnableExcludesStop : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    enable_q |-> !stopping_q && !hung_q && !halted_q);
+
+  HungWhileStopping : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hung_q |-> stopping_q);
+
+  WatchdogFiresOnce : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wdog_expire_q |=> !wdog_expire_q);
+
+  IrqLevel : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ##1 irq_o == $past(|(irq_status_q & irq_enable)));
+
+  for (genvar s = 0; s < Slots; s++) begin : g_assert
+    KillOnlyOccupied : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kill_o[s] |-> slot_state_q[s] != SlotFree);
+
+    KillHeld : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kill_o[s] && slot_state_q[s] != SlotFree |=> kill_o[s] || $past(cpl_response));
+
+    ContextStable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_state_q[s] != SlotFree && $past(slot_state_q[s] != SlotFree) |->
+          $stable(job_ctx_o[s]));
+
+    ContextValid : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_ctx_o[s].valid |-> slot_state_q[s] inside {SlotRun, SlotFlush, SlotDone});
+  end
+  // verilog_format: on
+
+endmodule
