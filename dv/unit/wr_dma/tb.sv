@@ -1,0 +1,702 @@
+module tb;
+  import lup_pkg::*;
+
+  localparam int unsigned BeatBytes = WrDataWidth / 8;
+  localparam int unsigned MaxOutstanding = int'(CfgFr2.wr_outstanding);
+  localparam int unsigned CplJob = 32'h4000_0000;
+  localparam longint unsigned CplRegion = 64'h0000_7000_0000_0000;
+  localparam int unsigned ThroughputWarmup = 32;
+  localparam real MinChunksPer64 = 8.0;
+  localparam longint unsigned TimeoutCycles = 400000;
+
+  // one job as the bench sees it
+  class tb_job;
+    int              index;
+    int              slot;
+    int              users;
+    int              nsc;
+    int              nsym;
+    int              groups;
+    int              qm               [Users];
+    longint unsigned base             [Users];
+    longint unsigned cpl_addr;
+    bit              kill;
+    int              kill_after;
+    int              extra_after_kill;
+    longint unsigned kill_cycle;
+    bit              err_expected;
+    bit              cpl_err_expected;
+    int              first_chunk;
+    int              num_chunks;
+  endclass
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  axi_wr_req_t axi_req;
+  axi_wr_rsp_t axi_rsp;
+  job_ctx_array_t job_ctx;
+  job_start_t job_start;
+  logic [Slots-1:0] kill;
+  logic chunk_valid;
+  logic chunk_ready;
+  chunk_t chunk;
+  logic cpl_req_valid;
+  logic cpl_req_ready;
+  cpl_req_t cpl_req;
+  logic cpl_rsp_valid;
+  logic cpl_rsp_err;
+  logic [Slots-1:0] eoj;
+  logic [Slots-1:0] idle;
+  logic [Slots-1:0] err;
+  logic act;
+
+  lup_wr_dma #(
+      .Cfg         (CfgFr2),
+      .axi_wr_req_t(axi_wr_req_t),
+      .axi_wr_rsp_t(axi_wr_rsp_t)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .axi_wr_req_o   (axi_req),
+      .axi_wr_rsp_i   (axi_rsp),
+      .job_ctx_i      (job_ctx),
+      .job_start_i    (job_start),
+      .kill_i         (kill),
+      .chunk_valid_i  (chunk_valid),
+      .chunk_ready_o  (chunk_ready),
+      .chunk_i        (chunk),
+      .cpl_req_valid_i(cpl_req_valid),
+      .cpl_req_ready_o(cpl_req_ready),
+      .cpl_req_i      (cpl_req),
+      .cpl_rsp_valid_o(cpl_rsp_valid),
+      .cpl_rsp_err_o  (cpl_rsp_err),
+      .eoj_o          (eoj),
+      .idle_o         (idle),
+      .err_o          (err),
+      .act_o          (act)
+  );
+
+  always #1 clk = ~clk;
+
+  longint unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Bench processes run just after a rising edge and sample the design at the falling edge
+  // before the next one, so they never race the design's own updates.
+  task automatic step();
+    @(negedge clk);
+    @(posedge clk);
+  endtask
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // knobs of the current phase
+  int unsigned                 aw_drop_n = 0;
+  int unsigned                 w_drop_n = 0;
+  int unsigned                 b_drop_n = 0;
+  int unsigned                 b_lat_min = 200;
+  int unsigned                 b_lat_max = 200;
+  int unsigned                 gap_percent = 0;
+
+  // expected bytes and what was written
+  int                          exp_owner                            [longint unsigned];
+  int                          exp_chunk                            [longint unsigned];
+  byte unsigned                exp_value                            [longint unsigned];
+  bit                          written                              [longint unsigned];
+  bit                          err_beat                             [longint unsigned];
+
+  tb_job                       jobs                                 [$];
+  longint unsigned             chunk_addr                           [$];
+  int                          chunk_nbytes                         [$];
+  int                          chunk_qm                             [$];
+  int                          chunk_written                        [$];
+  longint unsigned             chunk_accept                         [$];
+  bit                          job_done                             [int];
+  int                          open_bursts                          [int];
+
+  longint unsigned             alloc_next = 64'h0000_0100_0000_0000;
+  int unsigned                 cpl_count = 0;
+  int unsigned                 slot_next = 0;
+  bit              [Slots-1:0] slot_busy = '0;
+  int                          started_q                            [$];
+  int                          active_q                             [$];
+
+  // coverage
+  int unsigned                 cov_offset                           [4]                [BeatBytes];
+  int unsigned                 cov_lanes                            [4];
+  int unsigned                 cov_split = 0;
+  int unsigned                 cov_killed_dropped = 0;
+  int unsigned                 cov_killed_written = 0;
+  int unsigned                 cov_err_jobs = 0;
+  int unsigned                 cov_cpl_err = 0;
+  int unsigned                 cov_both_slots_busy = 0;
+  int unsigned                 b_count = 0;
+  int unsigned                 act_count = 0;
+  int unsigned                 out_now = 0;
+  int unsigned                 out_peak = 0;
+
+  function automatic int qm_index(int qm);
+    return qm / 2 - 1;
+  endfunction
+
+  // AXI write memory model
+  longint unsigned aw_addr_q        [$];
+  int              aw_len_q         [$];
+  int              w_beat = 0;
+  int              burst_job = -1;
+  bit              burst_err = 1'b0;
+  longint unsigned b_due_q          [$];
+  bit              b_err_q          [$];
+  int              b_job_q          [$];
+
+  function automatic bit drop(int unsigned n);
+    return n != 0 && $urandom_range(n - 1) == 0;
+  endfunction
+
+  task automatic model_beat();
+    longint unsigned beat_addr;
+    longint unsigned addr;
+    int owner;
+    if (aw_addr_q.size() == 0) begin
+      fail("W beat before its AW");
+      return;
+    end
+    beat_addr = aw_addr_q[0] + longint'(w_beat) * BeatBytes;
+    if (err_beat.exists(beat_addr >> 5)) burst_err = 1'b1;
+    for (int j = 0; j < BeatBytes; j++) begin
+      if (!axi_req.w.strb[j]) continue;
+      addr = beat_addr + longint'(j);
+      if (!exp_owner.exists(addr)) begin
+        fail($sformatf("byte %h written outside the expected buffers", addr));
+        continue;
+      end
+      owner = exp_owner[addr];
+      if (burst_job < 0) burst_job = owner;
+      else if (burst_job != owner) fail($sformatf("burst at %h writes two jobs", aw_addr_q[0]));
+      if (written.exists(addr)) begin
+        fail($sformatf("byte %h written twice", addr));
+        continue;
+      end
+      if (job_done.exists(owner)) fail($sformatf("byte %h written after its job finished", addr));
+      if (axi_req.w.data[8*j+:8] != exp_value[addr]) begin
+        fail($sformatf("byte %h: %h, expected %h", addr, axi_req.w.data[8*j+:8], exp_value[addr]));
+      end
+      written[addr] = 1'b1;
+      if (exp_chunk[addr] >= 0) chunk_written[exp_chunk[addr]]++;
+    end
+    if (axi_req.w.last != (w_beat == aw_len_q[0])) fail("WLAST does not match AWLEN");
+    if (w_beat == aw_len_q[0]) begin
+      if (burst_job < 0) fail("burst without strobes");
+      b_due_q.push_back(cycle + 64'($urandom_range(b_lat_max, b_lat_min)));
+      b_err_q.push_back(burst_err);
+      b_job_q.push_back(burst_job);
+      if (open_bursts.exists(burst_job)) open_bursts[burst_job]++;
+      else open_bursts[burst_job] = 1;
+      void'(aw_addr_q.pop_front());
+      void'(aw_len_q.pop_front());
+      w_beat = 0;
+      burst_job = -1;
+      burst_err = 1'b0;
+    end else begin
+      w_beat++;
+    end
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_rsp <= '0;
+      aw_addr_q.delete();
+      aw_len_q.delete();
+      b_due_q.delete();
+      b_err_q.delete();
+      b_job_q.delete();
+      w_beat = 0;
+    end else begin
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        if (axi_req.aw.size != 3'd5 || axi_req.aw.burst != AxiBurstIncr
+            || axi_req.aw.id != '0) begin
+          fail("AW size, burst type or id");
+        end
+        if ((64'(axi_req.aw.addr) & 64'hfff) + (64'(axi_req.aw.len) + 1) * BeatBytes > 4096) begin
+          fail($sformatf("AW at %h, len %0d crosses 4 KB", axi_req.aw.addr, axi_req.aw.len));
+        end
+        aw_addr_q.push_back(64'(axi_req.aw.addr));
+        aw_len_q.push_back(int'(axi_req.aw.len));
+        out_now++;
+        if (out_now > out_peak) out_peak = out_now;
+        if (out_now > MaxOutstanding) fail("more than 32 bursts outstanding");
+      end
+      if (axi_req.w_valid && axi_rsp.w_ready) model_beat();
+      if (axi_rsp.b_valid && axi_req.b_ready) begin
+        b_count++;
+        out_now--;
+        open_bursts[b_job_q[0]]--;
+        void'(b_due_q.pop_front());
+        void'(b_err_q.pop_front());
+        void'(b_job_q.pop_front());
+      end
+      if (!axi_req.b_ready) fail("BREADY low after reset");
+
+      axi_rsp.aw_ready <= !drop(aw_drop_n);
+      axi_rsp.w_ready  <= !drop(w_drop_n);
+      if (b_due_q.size() != 0 && b_due_q[0] <= cycle + 1 && !drop(b_drop_n)) begin
+        axi_rsp.b_valid <= 1'b1;
+        axi_rsp.b.resp  <= b_err_q[0] ? AxiRespSlverr : AxiRespOkay;
+        axi_rsp.b.id    <= '0;
+      end else begin
+        axi_rsp.b_valid <= 1'b0;
+      end
+    end
+  end
+
+  // act_o and idle_o monitors
+  logic  prev_take = 1'b0;
+  slot_t prev_slot = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (act) act_count++;
+      if (prev_take && idle[prev_slot]) fail("idle high with a chunk of the slot in process");
+      prev_take <= chunk_valid && chunk_ready && !chunk.eoj;
+      prev_slot <= chunk.slot;
+      if (slot_busy == '1) cov_both_slots_busy++;
+    end
+  end
+
+  // buffers of a job, 4 KB crossings and error beats placed on request
+  function automatic longint unsigned place(int nbytes, int offset, bit near_page);
+    longint unsigned addr;
+    alloc_next += 64'(BeatBytes) * 64'(1 + $urandom_range(3));
+    if (near_page) begin
+      alloc_next = (alloc_next + 4095) & ~64'hfff;
+      alloc_next += 4096 - 64'($urandom_range(400, 40));
+    end
+    addr = (alloc_next & ~64'h1f) + 64'(offset);
+    alloc_next = addr + 64'(nbytes);
+    return addr;
+  endfunction
+
+  function automatic tb_job make_job(int index, int pair_base, bit near_page, bit with_err);
+    tb_job job = new();
+    int pair;
+    int lanes_choice;
+    job.index = index;
+    job.users = pair_base >= 0 ? Users : 1 + $urandom_range(Users - 1);
+    lanes_choice = pair_base >= 0 ? index % 4 : $urandom_range(3);
+    case (lanes_choice)
+      0: job.nsc = 36 + 48 * $urandom_range(1);
+      1: job.nsc = 24 + 48 * $urandom_range(1);
+      2: job.nsc = 12 + 48 * $urandom_range(1);
+      default: job.nsc = 48 * (1 + $urandom_range(1));
+    endcase
+    job.nsym   = 1 + $urandom_range(2);
+    job.groups = (job.nsc + Lanes - 1) / Lanes;
+    for (int u = 0; u < Users; u++) begin
+      job.qm[u]   = 0;
+      job.base[u] = 0;
+    end
+    for (int u = 0; u < job.users; u++) begin
+      int offset;
+      if (pair_base >= 0) begin
+        pair = (pair_base + u) % (4 * BeatBytes);
+        job.qm[u] = 2 * (pair / BeatBytes + 1);
+        offset = pair % BeatBytes;
+      end else begin
+        job.qm[u] = 2 * (1 + $urandom_range(3));
+        offset = $urandom_range(BeatBytes - 1);
+      end
+      job.base[u] = place(job.nsym * job.nsc * job.qm[u], offset, near_page);
+      if (with_err && $urandom_range(1) == 0) begin
+        err_beat[(job.base[u]+64'($urandom_range(job.nsym*job.nsc*job.qm[u]-1)))>>5] = 1'b1;
+      end
+    end
+    job.cpl_addr = CplRegion + 64'(BeatBytes * cpl_count);
+    cpl_count++;
+    if (with_err && $urandom_range(2) == 0) err_beat[job.cpl_addr>>5] = 1'b1;
+    job.cpl_err_expected = err_beat.exists(job.cpl_addr >> 5);
+    job.kill = 1'b0;
+    job.kill_after = 0;
+    job.extra_after_kill = 0;
+    job.kill_cycle = 0;
+    job.err_expected = 1'b0;
+    return job;
+  endfunction
+
+  // expected bytes of every chunk, by the address rule
+  task automatic build_chunks(tb_job job);
+    job.first_chunk = chunk_addr.size();
+    for (int g = 0; g < job.groups; g++) begin
+      for (int s = 0; s < job.nsym; s++) begin
+        for (int u = 0; u < job.users; u++) begin
+          int lanes = (g == job.groups - 1) ? job.nsc - Lanes * g : Lanes;
+          int nbytes = lanes * job.qm[u];
+          longint unsigned addr = job.base[u] + 64'((s * job.nsc + Lanes * g) * job.qm[u]);
+          int id = chunk_addr.size();
+          chunk_addr.push_back(addr);
+          chunk_nbytes.push_back(nbytes);
+          chunk_qm.push_back(job.qm[u]);
+          chunk_written.push_back(0);
+          chunk_accept.push_back(0);
+          for (int i = 0; i < nbytes; i++) begin
+            if (exp_owner.exists(addr + 64'(i)))
+              $fatal(1, "bench placed two buffers over each other");
+            exp_owner[addr+64'(i)] = job.index;
+            exp_chunk[addr+64'(i)] = id;
+            exp_value[addr+64'(i)] = 8'($urandom);
+          end
+          for (longint unsigned b = addr >> 5; b <= (addr + 64'(nbytes) - 1) >> 5; b++) begin
+            if (err_beat.exists(b)) job.err_expected = 1'b1;
+          end
+        end
+      end
+    end
+    job.num_chunks = chunk_addr.size() - job.first_chunk;
+    for (int i = 0; i < BeatBytes; i++) begin
+      exp_owner[job.cpl_addr+64'(i)] = CplJob + job.index;
+      exp_chunk[job.cpl_addr+64'(i)] = -1;
+      exp_value[job.cpl_addr+64'(i)] = 8'($urandom);
+    end
+  endtask
+
+  // job engine: start jobs in alternate slots as slots free up
+  task automatic starter(int first, int count);
+    for (int k = first; k < first + count; k++) begin
+      tb_job job = jobs[k];
+      int slot = slot_next % Slots;
+      slot_next++;
+      while (slot_busy[slot]) step();
+      job.slot = slot;
+      slot_busy[slot] = 1'b1;
+      job_ctx[slot] <= '0;
+      job_ctx[slot].valid <= 1'b1;
+      job_ctx[slot].nsc <= NscWidth'(job.nsc);
+      job_ctx[slot].groups <= GroupWidth'(job.groups);
+      job_ctx[slot].nsym <= SymWidth'(job.nsym);
+      job_ctx[slot].users <= UserCntWidth'(job.users);
+      for (int u = 0; u < Users; u++) begin
+        job_ctx[slot].qm[u] <= QmWidth'(job.qm[u]);
+        job_ctx[slot].llr_base[u] <= addr_t'(job.base[u]);
+      end
+      job_start.valid <= 1'b1;
+      job_start.slot  <= slot_t'(slot);
+      step();
+      job_start.valid <= 1'b0;
+      @(negedge clk);
+      if (eoj[slot] || err[slot]) fail($sformatf("slot %0d flags not cleared by job_start", slot));
+      @(posedge clk);
+      started_q.push_back(k);
+      active_q.push_back(k);
+    end
+  endtask
+
+  task automatic drive_chunk(chunk_t value, output longint unsigned accepted);
+    bit taken;
+    if ($urandom_range(99) < gap_percent) begin
+      chunk_valid <= 1'b0;
+      repeat (1 + $urandom_range(6)) step();
+    end
+    chunk_valid <= 1'b1;
+    chunk <= value;
+    do begin
+      @(negedge clk);
+      taken = chunk_ready;
+      accepted = cycle;
+      @(posedge clk);
+    end while (!taken);
+  endtask
+
+  // valid stays high between back-to-back chunks; a second nonblocking write to it in the
+  // same step is not ordered reliably by every simulator
+  task automatic idle_chunk();
+    chunk_valid <= 1'b0;
+    step();
+  endtask
+
+  // every chunk taken from the cycle after kill_cycle on must be dropped
+  task automatic raise_kill(tb_job job);
+    chunk_valid <= 1'b0;
+    @(negedge clk);
+    job.kill_cycle = cycle;
+    @(posedge clk);
+    kill[job.slot] <= 1'b1;
+  endtask
+
+  // LLR unit: chunks of started jobs in order, then the end-of-job token
+  task automatic source(int count);
+    for (int n = 0; n < count; n++) begin
+      tb_job job;
+      int id;
+      int sent;
+      bit killed;
+      while (started_q.size() == 0) idle_chunk();
+      job = jobs[started_q.pop_front()];
+      id = job.first_chunk;
+      sent = 0;
+      killed = 1'b0;
+      for (int g = 0; g < job.groups; g++) begin
+        for (int s = 0; s < job.nsym; s++) begin
+          for (int u = 0; u < job.users; u++) begin
+            chunk_t value;
+            longint unsigned accepted;
+            if (job.kill && !killed && sent == job.kill_after) begin
+              killed = 1'b1;
+              raise_kill(job);
+            end
+            if (job.kill && sent >= job.kill_after + job.extra_after_kill) begin
+              id++;
+              continue;
+            end
+            value = '0;
+            value.slot = slot_t'(job.slot);
+            value.group = group_t'(g);
+            value.symbol = SymWidth'(s);
+            value.user = UserIdxWidth'(u);
+            value.nbytes = 8'(chunk_nbytes[id]);
+            for (int i = 0; i < chunk_nbytes[id]; i++) begin
+              value.bytes[i] = exp_value[chunk_addr[id]+64'(i)];
+            end
+            drive_chunk(value, accepted);
+            chunk_accept[id] = accepted;
+            cov_lanes[qm_index(job.qm[u])] |= 1 << (chunk_nbytes[id] / job.qm[u] / 4 - 1);
+            id++;
+            sent++;
+          end
+        end
+      end
+      if (job.kill && !killed) raise_kill(job);
+      begin
+        chunk_t token;
+        longint unsigned accepted;
+        token = '0;
+        token.eoj = 1'b1;
+        token.slot = slot_t'(job.slot);
+        drive_chunk(token, accepted);
+      end
+    end
+    idle_chunk();
+  endtask
+
+  // finish each job once eoj and idle are both high, then write its completion entry
+  task automatic check_job(tb_job job);
+    int open = open_bursts.exists(job.index) ? open_bursts[job.index] : 0;
+    if (open != 0) fail($sformatf("job %0d: idle with %0d responses outstanding", job.index, open));
+    for (int c = job.first_chunk; c < job.first_chunk + job.num_chunks; c++) begin
+      longint unsigned addr = chunk_addr[c];
+      int nbytes = chunk_nbytes[c];
+      if (job.kill) begin
+        if (chunk_written[c] != 0 && chunk_written[c] != nbytes) begin
+          fail($sformatf("job %0d: killed chunk at %h written in part", job.index, addr));
+        end
+        if (chunk_accept[c] != 0 && chunk_accept[c] >= job.kill_cycle && chunk_written[c] != 0) begin
+          fail($sformatf("job %0d: chunk taken after the kill was written", job.index));
+        end
+        if (chunk_accept[c] != 0 && chunk_written[c] == 0) cov_killed_dropped++;
+        if (chunk_accept[c] != 0 && chunk_written[c] == nbytes) cov_killed_written++;
+      end else if (chunk_written[c] != nbytes) begin
+        fail($sformatf(
+             "job %0d: chunk at %h has %0d of %0d bytes", job.index, addr, chunk_written[c], nbytes
+             ));
+      end else begin
+        cov_offset[qm_index(chunk_qm[c])][addr[4:0]]++;
+        if ((addr >> 12) != ((addr + 64'(nbytes) - 1) >> 12)) cov_split++;
+      end
+    end
+    if (!job.kill && err[job.slot] != job.err_expected) begin
+      fail($sformatf("job %0d: err_o %0b, expected %0b", job.index, err[job.slot], job.err_expected
+           ));
+    end
+    if (!job.kill && job.err_expected) cov_err_jobs++;
+  endtask
+
+  task automatic completer(int count);
+    for (int n = 0; n < count; n++) begin
+      tb_job job;
+      longint unsigned start;
+      bit done;
+      while (active_q.size() == 0) step();
+      job   = jobs[active_q.pop_front()];
+      start = cycle;
+      do begin
+        @(negedge clk);
+        if (cycle - start > TimeoutCycles) $fatal(1, "job %0d never finished", job.index);
+        done = eoj[job.slot] && idle[job.slot];
+        if (done) begin
+          check_job(job);
+          job_done[job.index] = 1'b1;
+        end
+        @(posedge clk);
+      end while (!done);
+      cpl_req_valid <= 1'b1;
+      cpl_req.addr  <= addr_t'(job.cpl_addr);
+      for (int i = 0; i < BeatBytes; i++) begin
+        cpl_req.data[8*i+:8] <= exp_value[job.cpl_addr+64'(i)];
+      end
+      do begin
+        @(negedge clk);
+        done = cpl_req_ready;
+        @(posedge clk);
+      end while (!done);
+      cpl_req_valid <= 1'b0;
+      start = cycle;
+      do begin
+        @(negedge clk);
+        if (cycle - start > TimeoutCycles)
+          $fatal(1, "no completion response for job %0d", job.index);
+        done = cpl_rsp_valid;
+        if (done) begin
+          if (cpl_rsp_err != job.cpl_err_expected) begin
+            fail($sformatf("job %0d: completion error %0b", job.index, cpl_rsp_err));
+          end
+          if (cpl_rsp_err) cov_cpl_err++;
+          for (int i = 0; i < BeatBytes; i++) begin
+            if (!written.exists(job.cpl_addr + 64'(i))) fail("completion entry not written whole");
+          end
+          job_done[CplJob+job.index] = 1'b1;
+        end
+        @(posedge clk);
+      end while (!done);
+      kill[job.slot] <= 1'b0;
+      job_ctx[job.slot].valid <= 1'b0;
+      slot_busy[job.slot] = 1'b0;
+    end
+  endtask
+
+  task automatic run_phase(string name, int count, int pair_base, bit near_page, bit with_err,
+                           int kill_percent);
+    int first = jobs.size();
+    for (int k = 0; k < count; k++) begin
+      tb_job job = make_job(
+          first + k, pair_base < 0 ? -1 : pair_base + Users * k, near_page, with_err
+      );
+      if ($urandom_range(99) < kill_percent) begin
+        job.kill = 1'b1;
+        job.kill_after = $urandom_range(job.users * job.groups * job.nsym);
+        job.extra_after_kill = $urandom_range(4);
+      end
+      jobs.push_back(job);
+      build_chunks(job);
+    end
+    fork
+      starter(first, count);
+      source(count);
+      completer(count);
+    join
+    $display("phase %s: %0d jobs done at cycle %0d, peak outstanding %0d", name, count, cycle,
+             out_peak);
+  endtask
+
+  // back-to-back chunks of one large job with 200-cycle responses
+  task automatic throughput();
+    tb_job job;
+    int first = jobs.size();
+    longint unsigned t_first;
+    longint unsigned t_last;
+    real per64;
+    aw_drop_n = 0;
+    w_drop_n = 0;
+    b_drop_n = 0;
+    b_lat_min = 200;
+    b_lat_max = 200;
+    gap_percent = 0;
+    job = make_job(first, -1, 1'b0, 1'b0);
+    job.users = Users;
+    job.nsc = 192;
+    job.nsym = 4;
+    job.groups = 12;
+    alloc_next += 64'h10000;
+    for (int u = 0; u < Users; u++) begin
+      job.qm[u]   = 8;
+      job.base[u] = place(job.nsym * job.nsc * 8, 7 + 2 * u, 1'b0);
+    end
+    jobs.push_back(job);
+    build_chunks(job);
+    out_peak = 0;
+    fork
+      starter(first, 1);
+      source(1);
+      completer(1);
+    join
+    t_first = chunk_accept[job.first_chunk+ThroughputWarmup];
+    t_last  = chunk_accept[job.first_chunk+job.num_chunks-1];
+    per64   = 64.0 * real'(job.num_chunks - 1 - ThroughputWarmup) / real'(t_last - t_first);
+    $display("throughput: %0.2f chunks of 5 beats per 64 cycles, peak outstanding %0d", per64,
+             out_peak);
+    if (per64 < MinChunksPer64)
+      fail($sformatf("throughput %0.2f below %0.1f", per64, MinChunksPer64));
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    job_ctx = '0;
+    job_start = '0;
+    kill = '0;
+    chunk_valid = 1'b0;
+    chunk = '0;
+    cpl_req_valid = 1'b0;
+    cpl_req = '0;
+    foreach (cov_offset[q, o]) cov_offset[q][o] = 0;
+    foreach (cov_lanes[q]) cov_lanes[q] = 0;
+    repeat (5) step();
+    rst_n <= 1'b1;
+    repeat (5) step();
+
+    aw_drop_n = 7;
+    w_drop_n = 5;
+    b_drop_n = 3;
+    b_lat_min = 20;
+    b_lat_max = 250;
+    gap_percent = 30;
+    run_phase("offsets", 16, 0, 1'b0, 1'b0, 0);
+
+    run_phase("pages", 10, -1, 1'b1, 1'b0, 0);
+
+    gap_percent = 0;
+    aw_drop_n = 3;
+    w_drop_n = 3;
+    run_phase("back_to_back", 12, -1, 1'b0, 1'b0, 0);
+
+    w_drop_n  = 2;
+    b_lat_min = 100;
+    b_lat_max = 300;
+    run_phase("kill", 12, -1, 1'b0, 1'b0, 60);
+
+    w_drop_n = 5;
+    b_lat_min = 20;
+    b_lat_max = 250;
+    gap_percent = 20;
+    run_phase("errors", 10, -1, 1'b1, 1'b1, 0);
+
+    throughput();
+
+    repeat (400) step();
+    if (act_count != b_count)
+      fail($sformatf("act_o pulsed %0d times for %0d responses", act_count, b_count));
+    if (out_now != 0) fail("responses outstanding at the end");
+    foreach (cov_offset[q, o]) begin
+      if (cov_offset[q][o] == 0) fail($sformatf("no chunk of Q=%0d at offset %0d", 2 * q + 2, o));
+    end
+    foreach (cov_lanes[q]) begin
+      if (cov_lanes[q] != 32'hf)
+        fail($sformatf("Q=%0d lane counts seen %b", 2 * q + 2, cov_lanes[q]));
+    end
+    if (cov_split == 0) fail("no chunk crossed a 4 KB boundary");
+    if (cov_killed_dropped == 0) fail("no chunk of a killed job was dropped");
+    if (cov_err_jobs == 0) fail("no job saw an error response");
+    if (cov_cpl_err == 0) fail("no completion entry saw an error response");
+    if (cov_both_slots_busy == 0) fail("the two slots never overlapped");
+    $display(
+        "coverage: %0d chunks across 4 KB, killed chunks %0d dropped and %0d written, %0d error jobs, %0d completion errors",
+        cov_split, cov_killed_dropped, cov_killed_written, cov_err_jobs, cov_cpl_err);
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
