@@ -1,0 +1,125 @@
+# Lupine-MUD checks. Commands of the simulator and synthesis are in tools/house.mk.
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := check
+
+BUILDS := fr2 fr1
+BUILD_DIR := build
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 1200
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+VERIBLE_FLAGS := --port_declarations_indentation=indent --named_port_indentation=indent \
+  --named_parameter_indentation=indent --formal_parameters_indentation=indent
+
+LINT_WAIVERS := rtl/lint_waivers.vlt
+SIM_MACROS := rtl/lup_sim_macros.f
+
+include tools/house.mk
+include dv/tests.mk
+
+ALL_TESTS := $(TESTS) $(KNOWN_ISSUES)
+
+# fail with the names of missing files of a file list
+# usage: $(call check_list,FILELIST)
+check_list = test -f $(1) || { echo "$(1): file list is missing"; exit 1; }; \
+  missing=$$(sed -e 's@//.*@@' -e 's@\#.*@@' $(1) | grep -v -E '^[[:space:]]*([-+]|$$)' | \
+    while read -r f; do [ -f "$$f" ] || printf ' %s' "$$f"; done); \
+  [ -z "$$missing" ] || { echo "$(1): missing$$missing"; exit 1; }
+
+.PHONY: check lint elab test test-verilator test-results format-check
+
+# every step runs, so one report shows all failures
+check:
+	@status=0; \
+	$(MAKE) --no-print-directory -k lint || status=1; \
+	$(MAKE) --no-print-directory -k elab || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
+	exit $$status
+
+# lint
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@$(call check_list,rtl/lup_$*.f)
+	@status=0; \
+	echo "lint lup_$* with Verilator"; \
+	$(VERILATOR) --lint-only -Wall --top-module lup_$* $(LINT_WAIVERS) -f $(SIM_MACROS) \
+	  -f rtl/lup_$*.f || status=1; \
+	echo "lint lup_$* with slang"; \
+	$(SLANG) --quiet --top lup_$* -f $(SIM_MACROS) -f rtl/lup_$*.f || status=1; \
+	exit $$status
+
+# synthesis lint
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@$(call check_list,rtl/lup_$*.f)
+	@$(syn_platform_check)
+	@mkdir -p $(BUILD_DIR)/elab
+	@echo "synthesis lint of lup_$*, log in $(BUILD_DIR)/elab/lup_$*.log"
+	@$(call syn_lint,lup_$*,rtl/lup_$*.f) > $(BUILD_DIR)/elab/lup_$*.log 2>&1 || \
+	  { cat $(BUILD_DIR)/elab/lup_$*.log; exit 1; }
+
+# tests in the simulator, or in Verilator for coverage
+test: TEST_DIR := $(BUILD_DIR)/test
+test-verilator: TEST_DIR := $(BUILD_DIR)/vtest
+
+test test-verilator:
+	@rm -rf $(TEST_DIR) && mkdir -p $(TEST_DIR)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(TEST_DIR) test-results || true
+	@pass=0; fail=0; \
+	for t in $(TESTS); do \
+	  if [ "$$(cat $(TEST_DIR)/$$t.result 2>/dev/null)" = PASS ]; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); echo "FAILED $$t, see $(TEST_DIR)/$$t.log"; fi; \
+	done; \
+	for t in $(KNOWN_ISSUES); do \
+	  if [ "$$(cat $(TEST_DIR)/$$t.result 2>/dev/null)" = PASS ]; then \
+	    echo "known issue $$t passes now, move it to TESTS"; \
+	  else echo "known issue $$t fails, see $(TEST_DIR)/$$t.log"; fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+
+test-results: $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(ALL_TESTS)))
+
+# one test: the simulator or Verilator must exit 0 and the bench must print its pass line
+run_sim = $(call sim_test,$(1))
+run_verilator = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -j 2 --Mdir $(TEST_DIR)/$(1).obj -o sim \
+    -f $($(1).f) --top-module $($(1).top) && \
+  $(TEST_DIR)/$(1).obj/sim +seed=$($(1).seed) +verilator+seed+$($(1).seed) \
+    $(if $($(1).random),+verilator+rand+reset+2) $($(1).args)
+runner = $(if $(filter $(BUILD_DIR)/vtest,$(TEST_DIR)),run_verilator,run_sim)
+
+define test_recipe
+@log=$(TEST_DIR)/$*.log; \
+if [ -z "$($*.f)" ] || [ -z "$($*.top)" ]; then \
+  echo "$*: not in the test list" > $$log; \
+elif ! ( $(call check_list,$($*.f)) ) > $$log 2>&1; then \
+  true; \
+else \
+  timeout $(TEST_TIMEOUT) bash -c '$(call $(runner),$*)' >> $$log 2>&1; \
+  echo "exit status $$?" >> $$log; \
+fi; \
+if grep -q '^exit status 0$$' $$log && grep -q '^TEST PASSED' $$log; then echo PASS > $@; \
+else echo FAIL > $@; fi; \
+echo "$$(cat $@) $*"
+endef
+
+$(BUILD_DIR)/test/%.result:
+	$(test_recipe)
+
+$(BUILD_DIR)/vtest/%.result:
+	$(test_recipe)
+
+# formatting, checked on the files given in FILES
+format-check:
+	@status=0; \
+	for f in $(strip $(FILES)); do \
+	  $(VERIBLE_FORMAT) $(VERIBLE_FLAGS) $$f | diff -q - $$f > /dev/null || \
+	    { echo "$$f needs formatting"; status=1; }; \
+	done; \
+	exit $$status

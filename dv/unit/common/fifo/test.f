@@ -1,0 +1,2 @@
+rtl/common/lup_fifo.sv
+dv/unit/common/fifo/tb.sv

@@ -1,0 +1,2 @@
+rtl/common/lup_skid.sv
+dv/unit/common/skid/tb.sv

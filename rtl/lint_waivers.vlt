@@ -1,0 +1,12 @@
+`verilator_config
+
+// Assertions disable on the reset with `disable iff (!rst_ni)`, which Verilator
+// counts as a synchronous use of the asynchronous reset. Only the reset nets
+// are waived (the reset ports and the synchronizer flops that drive them), so
+// a mix of reset styles on any other net is still reported.
+lint_off -rule SYNCASYNCNET -file "*" -match "*: 'rst_n*'"
+lint_off -rule SYNCASYNCNET -file "*" -match "*u_rst_sync.sync_q'"
+
+// Each build elaborates one of the two configurations, so the other one is
+// unused there.
+lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'CfgFr*'"
