@@ -1,0 +1,406 @@
+module tb;
+  import lup_pkg::*;
+
+  localparam cfg_t Cfg = CfgFr2;
+  localparam int QueueEntries = int'(Cfg.llr_queue_entries);
+  localparam int BitsPerUser = 8;
+  localparam int NumJobs = 120;
+  localparam int TimeoutCycles = 400000;
+  localparam int MinFrameSpacing = 64;
+
+  typedef enum int {
+    DataNominal,
+    DataFull,
+    DataStrong,
+    DataKinds
+  } data_kind_e;
+
+  typedef struct {
+    int slot;
+    int users;
+    int qm[Users];
+    int frames;
+  } job_t;
+
+  typedef struct {
+    bit  eoj;
+    int  slot;
+    int  group;
+    int  symbol;
+    int  user;
+    int  nbytes;
+    byte bytes[ChunkBytes];
+    int  job;
+  } entry_t;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int errors;
+  int seed;
+
+  job_ctx_array_t job_ctx;
+  eq_out_t eq;
+  logic chunk_valid;
+  logic chunk_ready;
+  chunk_t chunk;
+  logic credit_valid;
+  logic [UserCntWidth-1:0] credit_entries;
+  stat_inc_t stat;
+
+  lup_llr #(
+    .Cfg(Cfg)
+  ) u_dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .job_ctx_i       (job_ctx),
+    .in_i            (eq),
+    .chunk_valid_o   (chunk_valid),
+    .chunk_ready_i   (chunk_ready),
+    .chunk_o         (chunk),
+    .credit_valid_o  (credit_valid),
+    .credit_entries_o(credit_entries),
+    .stat_o          (stat)
+  );
+
+  lup_model_pkg::lup_ref_model model;
+  entry_t expected[$];
+  int credits;
+  longint job_saturations[int];
+  longint stat_sum[Slots];
+  int token_seen[int];
+  int chunks_checked;
+  int tokens_checked;
+  int frames_sent;
+  int saturating_frames;
+  int modulation_seen[4];
+  int partial_frames;
+  int ready_percent;
+  longint last_done;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic int pick(int n);
+    return int'($urandom_range(n - 1, 0));
+  endfunction
+
+  function automatic shortint random_x(data_kind_e kind);
+    case (kind)
+      DataNominal: return shortint'(int'($urandom_range(8191, 0)) - 4096);
+      DataStrong: return shortint'(int'($urandom_range(32767, 0)) - 16384);
+      default: return shortint'($urandom());
+    endcase
+  endfunction
+
+  function automatic term_t random_term(data_kind_e kind);
+    term_t term;
+    case (kind)
+      DataNominal: begin
+        term.inv_bias = TermWidth'($urandom_range(6000, 4096));
+        term.sinr = SinrWidth'($urandom_range(4096, 16));
+      end
+      DataStrong: begin
+        term.inv_bias = TermWidth'($urandom_range(20000, 4096));
+        term.sinr = SinrWidth'($urandom_range(65536, 1024));
+      end
+      default: begin
+        term.inv_bias = TermWidth'($urandom());
+        term.sinr = SinrWidth'($urandom());
+      end
+    endcase
+    return term;
+  endfunction
+
+  // job context of a slot, only the fields the LLR unit reads are meaningful
+  task automatic start_job(job_t job);
+    job_ctx_t ctx;
+    ctx = job_ctx_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    ctx.valid = 1'b1;
+    ctx.users = UserCntWidth'(job.users);
+    for (int u = 0; u < Users; u++) ctx.qm[u] = QmWidth'(job.qm[u]);
+    job_ctx[job.slot] <= ctx;
+  endtask
+
+  // reference chunks of one frame
+  function automatic void predict(input job_t job, input int job_idx, input eq_out_t frame);
+    int lanes = $countones(frame.tag.lane_mask);
+    byte lane_llr[Lanes][Users][BitsPerUser];
+    int frame_sat = 0;
+    for (int l = 0; l < Lanes; l++) begin
+      int qm[lup_dv_pkg::MaxUsers];
+      shortint xr[lup_dv_pkg::MaxUsers];
+      shortint xi[lup_dv_pkg::MaxUsers];
+      int unsigned inv_bias[lup_dv_pkg::MaxUsers];
+      int unsigned sinr[lup_dv_pkg::MaxUsers];
+      byte llr[lup_dv_pkg::MaxUsers][lup_model_pkg::MaxBitsPerSymbol];
+      shortint zr[lup_dv_pkg::MaxUsers];
+      shortint zi[lup_dv_pkg::MaxUsers];
+      int sat;
+      for (int u = 0; u < Users; u++) begin
+        qm[u] = job.qm[u];
+        xr[u] = frame.x[l][u].re;
+        xi[u] = frame.x[l][u].im;
+        inv_bias[u] = int'(frame.terms[l][u].inv_bias);
+        sinr[u] = int'(frame.terms[l][u].sinr);
+      end
+      model.llr_lane(job.users, qm, xr, xi, inv_bias, sinr, llr, zr, zi, sat);
+      for (int u = 0; u < Users; u++) begin
+        for (int q = 0; q < BitsPerUser; q++) lane_llr[l][u][q] = llr[u][q];
+      end
+      if (frame.tag.lane_mask[l]) frame_sat += sat;
+    end
+    for (int u = 0; u < job.users; u++) begin
+      entry_t e;
+      e.eoj = 1'b0;
+      e.slot = job.slot;
+      e.group = int'(frame.tag.group);
+      e.symbol = int'(frame.tag.index);
+      e.user = u;
+      e.nbytes = lanes * job.qm[u];
+      e.job = job_idx;
+      foreach (e.bytes[i]) e.bytes[i] = 0;
+      for (int l = 0; l < lanes; l++) begin
+        for (int q = 0; q < job.qm[u]; q++) e.bytes[l*job.qm[u]+q] = lane_llr[l][u][q];
+      end
+      expected.push_back(e);
+      modulation_seen[job.qm[u]/2-1]++;
+    end
+    job_saturations[job_idx] += frame_sat;
+    if (frame_sat != 0) saturating_frames++;
+  endfunction
+
+  task automatic wait_credit(int needed);
+    while (credits < needed) @(posedge clk);
+  endtask
+
+  // one equalizer result, held until the next
+  task automatic send_frame(job_t job, int job_idx, int symbol, int group);
+    eq_out_t frame;
+    data_kind_e kind = data_kind_e'(pick(DataKinds));
+    wait_credit(job.users);
+    credits -= job.users;
+    frame = '0;
+    frame.done = 1'b1;
+    frame.tag = frame_tag_t'({$urandom(), $urandom()});
+    frame.tag.kind = FrameY;
+    frame.tag.slot = slot_t'(job.slot);
+    frame.tag.group = group_t'(group);
+    frame.tag.index = SymWidth'(symbol);
+    case (pick(
+        4
+    ))
+      0: frame.tag.lane_mask = 16'h000f;
+      1: frame.tag.lane_mask = 16'h00ff;
+      2: frame.tag.lane_mask = 16'h0fff;
+      default: frame.tag.lane_mask = 16'hffff;
+    endcase
+    if (frame.tag.lane_mask != 16'hffff) partial_frames++;
+    for (int l = 0; l < Lanes; l++) begin
+      for (int u = 0; u < Users; u++) begin
+        frame.x[l][u].re  = random_x(kind);
+        frame.x[l][u].im  = random_x(kind);
+        frame.terms[l][u] = random_term(kind);
+      end
+    end
+    predict(job, job_idx, frame);
+    frames_sent++;
+    // the beat set now is sampled at cycle + 1
+    last_done = cycle + 1;
+    eq <= frame;
+    @(posedge clk);
+    eq.done <= 1'b0;
+  endtask
+
+  task automatic send_token(int slot, int job_idx);
+    entry_t e;
+    wait_credit(1);
+    credits -= 1;
+    e.eoj  = 1'b1;
+    e.slot = slot;
+    e.job  = job_idx;
+    expected.push_back(e);
+    eq.eoj <= 1'b1;
+    eq.eoj_slot <= slot_t'(slot);
+    @(posedge clk);
+    eq.eoj <= 1'b0;
+  endtask
+
+  // stimulus: jobs alternate between the slots, and a slot is reused only after its token left
+  initial begin
+    job_t jobs[NumJobs];
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    model = new(1'b0);
+    errors = 0;
+    cycle = 0;
+    credits = QueueEntries;
+    eq = '0;
+    job_ctx = '0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    foreach (jobs[j]) begin
+      jobs[j].slot  = j % Slots;
+      jobs[j].users = (pick(3) == 0) ? Users : 1 + pick(Users);
+      for (int u = 0; u < Users; u++) jobs[j].qm[u] = 2 * (1 + pick(4));
+      jobs[j].frames = (pick(5) == 0) ? 0 : 1 + pick(6);
+    end
+
+    last_done = -MinFrameSpacing;
+    for (int j = 0; j < NumJobs; j++) begin
+      if (j >= Slots) begin
+        while (!token_seen.exists(j - Slots)) @(posedge clk);
+      end
+      start_job(jobs[j]);
+      job_saturations[j] = 0;
+      @(posedge clk);
+      for (int f = 0; f < jobs[j].frames; f++) begin
+        int spacing = (pick(3) == 0) ? MinFrameSpacing + pick(80) : MinFrameSpacing;
+        while (cycle + 1 - last_done < longint'(spacing)) @(posedge clk);
+        send_frame(jobs[j], j, f % 13, j % 256);
+      end
+      // the token follows at once, inside the walk, or later
+      case (pick(
+          3
+      ))
+        0: ;
+        1: repeat (1 + pick(40)) @(posedge clk);
+        default: repeat (1 + pick(120)) @(posedge clk);
+      endcase
+      send_token(jobs[j].slot, j);
+    end
+  end
+
+  // write DMA side: random backpressure in phases
+  initial begin
+    ready_percent = 90;
+    forever begin
+      repeat (500) begin
+        chunk_ready <= (pick(100) < ready_percent);
+        @(posedge clk);
+      end
+      case (pick(
+          4
+      ))
+        0: ready_percent = 100;
+        1: ready_percent = 50;
+        2: ready_percent = 5;
+        default: ready_percent = 90;
+      endcase
+    end
+  end
+
+  // credits as the lane feeder keeps them
+  always @(posedge clk) begin
+    if (rst_n && credit_valid) begin
+      credits += int'(credit_entries);
+      if (credits > QueueEntries) begin
+        $error("credit count %0d above the queue size", credits);
+        errors++;
+      end
+    end
+  end
+
+  // statistics by slot, checked against the job total when its token leaves
+  always @(posedge clk) begin
+    if (rst_n && stat.valid) begin
+      stat_sum[stat.slot] += longint'(stat.saturations);
+      if (stat.floors != '0 || stat.gated != '0) begin
+        $error("floors or gated counts from the LLR unit");
+        errors++;
+      end
+    end
+  end
+
+  // output check
+  always @(posedge clk) begin
+    if (rst_n && chunk_valid && chunk_ready) begin
+      if (expected.size() == 0) begin
+        $error("unexpected queue entry at cycle %0d", cycle);
+        errors++;
+      end else begin
+        automatic entry_t e = expected.pop_front();
+        if (chunk.eoj != e.eoj || int'(chunk.slot) != e.slot) begin
+          $error("entry eoj %0d slot %0d, expected eoj %0d slot %0d", chunk.eoj, chunk.slot, e.eoj,
+                 e.slot);
+          errors++;
+        end else if (e.eoj) begin
+          if (stat_sum[e.slot] != job_saturations[e.job]) begin
+            $error("job %0d: %0d saturations reported, expected %0d", e.job, stat_sum[e.slot],
+                   job_saturations[e.job]);
+            errors++;
+          end
+          stat_sum[e.slot]  = 0;
+          token_seen[e.job] = 1;
+          tokens_checked++;
+        end else begin
+          if (int'(chunk.group) != e.group || int'(chunk.symbol) != e.symbol ||
+              int'(chunk.user) != e.user || int'(chunk.nbytes) != e.nbytes) begin
+            $error(
+                "chunk header group %0d symbol %0d user %0d nbytes %0d, expected %0d %0d %0d %0d",
+                chunk.group, chunk.symbol, chunk.user, chunk.nbytes, e.group, e.symbol, e.user,
+                e.nbytes);
+            errors++;
+          end
+          for (int i = 0; i < e.nbytes; i++) begin
+            if (byte'(chunk.bytes[i]) != e.bytes[i]) begin
+              if (errors < 20) begin
+                $error("job %0d user %0d byte %0d: got %0d, expected %0d", e.job, e.user, i,
+                       byte'(chunk.bytes[i]), e.bytes[i]);
+              end
+              errors++;
+            end
+          end
+          chunks_checked++;
+        end
+      end
+    end
+  end
+
+  // end of test
+  initial begin
+    chunks_checked = 0;
+    tokens_checked = 0;
+    frames_sent = 0;
+    saturating_frames = 0;
+    partial_frames = 0;
+    foreach (modulation_seen[m]) modulation_seen[m] = 0;
+    foreach (stat_sum[s]) stat_sum[s] = 0;
+    wait (rst_n === 1'b1);
+    while (cycle < TimeoutCycles && tokens_checked < NumJobs) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (tokens_checked != NumJobs || expected.size() != 0) begin
+      $error("timeout: %0d of %0d jobs, %0d entries outstanding", tokens_checked, NumJobs,
+             expected.size());
+      errors++;
+    end
+    if (credits != QueueEntries) begin
+      $error("%0d credits returned of %0d", credits, QueueEntries);
+      errors++;
+    end
+    foreach (modulation_seen[m]) begin
+      if (modulation_seen[m] == 0) begin
+        $error("no chunk with %0d bits per symbol", 2 * (m + 1));
+        errors++;
+      end
+    end
+    if (saturating_frames == 0 || partial_frames == 0) begin
+      $error("stimulus missed a case: %0d saturating, %0d partial frames", saturating_frames,
+             partial_frames);
+      errors++;
+    end
+    $display("jobs %0d, frames %0d (saturating %0d, partial %0d), chunks %0d", tokens_checked,
+             frames_sent, saturating_frames, partial_frames, chunks_checked);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

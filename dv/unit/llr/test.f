@@ -1,0 +1,7 @@
+rtl/lup_pkg.sv
+rtl/common/lup_fifo.sv
+rtl/units/lup_llr_lane.sv
+rtl/units/lup_llr.sv
+dv/tb/lup_dv_pkg.sv
+dv/model/lup_model_pkg.sv
+dv/unit/llr/tb.sv

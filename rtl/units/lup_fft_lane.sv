@@ -1,0 +1,72 @@
+module lup_fft_lane
+  import lup_pkg::*;
+#(
+  parameter int unsigned Stages = 6,
+  parameter int unsigned DataWidth = 18
+) (
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  cplx16_t                   sample_i,
+  input  logic    [Stages-1:0]      butterfly_i,
+  input  cplx16_t [Stages-1:0]      twiddle_i,
+  input  logic    [Stages-1:0]      scale_i,
+  output cplx16_t                   sample_o,
+  output logic    [  Stages:0][1:0] sat_o
+);
+
+  localparam logic signed [SampleWidth-1:0] SampleMax = (2 ** (SampleWidth - 1)) - 1;
+  localparam logic signed [SampleWidth-1:0] SampleMin = -(2 ** (SampleWidth - 1));
+
+  logic signed [Stages:0][DataWidth-1:0] re;
+  logic signed [Stages:0][DataWidth-1:0] im;
+
+  assign re[0] = DataWidth'(sample_i.re);
+  assign im[0] = DataWidth'(sample_i.im);
+
+  // six radix-2 stages
+  for (genvar s = 1; s <= Stages; s++) begin : g_stage
+    lup_fft_stage #(
+      .Stage    (s),
+      .DataWidth(DataWidth)
+    ) u_stage (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .re_i       (re[s-1]),
+      .im_i       (im[s-1]),
+      .butterfly_i(butterfly_i[s-1]),
+      .twiddle_i  (twiddle_i[s-1]),
+      .scale_i    (scale_i[s-1]),
+      .re_o       (re[s]),
+      .im_o       (im[s]),
+      .sat_o      (sat_o[s-1])
+    );
+  end
+
+  // output saturation
+  function automatic logic signed [SampleWidth-1:0] saturate_output(
+      logic signed [DataWidth-1:0] value, output logic saturated);
+    saturated = 1'b1;
+    if (value > DataWidth'(SampleMax)) begin
+      return SampleMax;
+    end
+    if (value < DataWidth'(SampleMin)) begin
+      return SampleMin;
+    end
+    saturated = 1'b0;
+    return value[SampleWidth-1:0];
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    logic sat_re;
+    logic sat_im;
+    sample_o.re   <= saturate_output(re[Stages], sat_re);
+    sample_o.im   <= saturate_output(im[Stages], sat_im);
+    sat_o[Stages] <= {sat_re, sat_im};
+  end
+
+  // parameter checks
+  if (DataWidth < SampleWidth + 2) begin : g_bad_width
+    $error("lup_fft_lane: DataWidth %0d leaves no headroom above the samples", DataWidth);
+  end
+
+endmodule

@@ -1,0 +1,421 @@
+module lup_llr
+  import lup_pkg::*;
+#(
+  parameter cfg_t Cfg = CfgFr2
+) (
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  job_ctx_array_t                    job_ctx_i,
+  input  eq_out_t                           in_i,
+  output logic                              chunk_valid_o,
+  input  logic                              chunk_ready_i,
+  output chunk_t                            chunk_o,
+  output logic                              credit_valid_o,
+  output logic           [UserCntWidth-1:0] credit_entries_o,
+  output stat_inc_t                         stat_o
+);
+
+  localparam int unsigned QueueEntries = int'(Cfg.llr_queue_entries);
+  localparam int unsigned TokenEntries = 2 * Slots;
+  localparam int unsigned TokenCountWidth = $clog2(TokenEntries + 1);
+  localparam int unsigned BitsPerUser = 8;
+  localparam int unsigned BitIdxWidth = $clog2(BitsPerUser);
+  localparam int unsigned LaneCountWidth = $clog2(Lanes + 1);
+  localparam int unsigned Stages = 10;
+  localparam int unsigned LoadStages = 6;
+  localparam int unsigned StageZ = 3;
+  localparam int unsigned StageV = 5;
+  localparam int unsigned StageLlr = 9;
+  localparam int unsigned LevelWidth = 17;
+  localparam int unsigned LevelShift = 10;
+  localparam int unsigned CountWidth = 8;
+  localparam int unsigned EventWidth = $clog2(2 * Lanes + 1);
+
+  typedef logic [Lanes-1:0][BitsPerUser-1:0][LlrWidth-1:0] lane_bytes_t;
+  typedef logic [ChunkBytes-1:0][7:0] chunk_bytes_t;
+
+  // one cycle of the walk: a bit of one user, and an end-of-job token that may ride along
+  typedef struct packed {
+    logic                    valid;
+    logic                    first;
+    logic                    last;
+    logic [BitIdxWidth-1:0]  bit_idx;
+    logic [UserIdxWidth-1:0] user;
+    logic [QmWidth-1:0]      bits;
+    slot_t                   slot;
+    group_t                  group;
+    logic [SymWidth-1:0]     symbol;
+    lane_mask_t              lane_mask;
+    logic [7:0]              nbytes;
+    logic                    token;
+    slot_t                   token_slot;
+    logic [CountWidth-1:0]   count;
+  } op_t;
+
+  // chunk bytes in memory order: byte l*Q + q is bit q of lane l
+  function automatic chunk_bytes_t pack(lane_bytes_t lane_bytes, logic [QmWidth-1:0] bits,
+                                        lane_mask_t lane_mask);
+    chunk_bytes_t result;
+    result = '0;
+    for (int m = 1; m <= 4; m++) begin
+      if (bits == QmWidth'(2 * m)) begin
+        for (int l = 0; l < Lanes; l++) begin
+          for (int q = 0; q < 2 * m; q++) begin
+            result[l*2*m+q] = lane_mask[l] ? lane_bytes[l][q] : 8'h00;
+          end
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [7:0] chunk_size(logic [LaneCountWidth-1:0] lanes,
+                                            logic [QmWidth-1:1] symbol_pairs);
+    logic [7:0] size;
+    size = '0;
+    if (symbol_pairs[1]) size += 8'(lanes) << 1;
+    if (symbol_pairs[2]) size += 8'(lanes) << 2;
+    if (symbol_pairs[3]) size += 8'(lanes) << 3;
+    return size;
+  endfunction
+
+  // frame walk, 8 cycles per user
+  logic walk_q;
+  logic [UserIdxWidth-1:0] user_q;
+  logic [BitIdxWidth-1:0] bit_q;
+  slot_t slot_q;
+  group_t group_q;
+  logic [SymWidth-1:0] symbol_q;
+  lane_mask_t lane_mask_q;
+  logic [UserCntWidth-1:0] users_q;
+  logic [Users-1:0][QmWidth-1:0] qm_q;
+  logic [LaneCountWidth-1:0] lane_count_q;
+  logic walk_end;
+  logic [UserCntWidth-1:0] ctx_users;
+  logic [Users-1:0][QmWidth-1:0] ctx_qm;
+
+  assign ctx_users = job_ctx_i[in_i.tag.slot].users;
+  assign ctx_qm = job_ctx_i[in_i.tag.slot].qm;
+  assign walk_end = walk_q && bit_q == BitIdxWidth'(BitsPerUser - 1) &&
+      UserCntWidth'(user_q) == users_q - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q       <= 1'b0;
+      user_q       <= '0;
+      bit_q        <= '0;
+      slot_q       <= '0;
+      group_q      <= '0;
+      symbol_q     <= '0;
+      lane_mask_q  <= '0;
+      users_q      <= '0;
+      qm_q         <= '0;
+      lane_count_q <= '0;
+    end else if (in_i.done) begin
+      walk_q       <= ctx_users != '0;
+      user_q       <= '0;
+      bit_q        <= '0;
+      slot_q       <= in_i.tag.slot;
+      group_q      <= in_i.tag.group;
+      symbol_q     <= in_i.tag.index;
+      lane_mask_q  <= in_i.tag.lane_mask;
+      users_q      <= ctx_users;
+      qm_q         <= ctx_qm;
+      lane_count_q <= LaneCountWidth'($countones(in_i.tag.lane_mask));
+    end else if (walk_q) begin
+      bit_q <= bit_q + 1'b1;
+      if (bit_q == BitIdxWidth'(BitsPerUser - 1)) begin
+        user_q <= user_q + 1'b1;
+        walk_q <= !walk_end;
+      end
+    end
+  end
+
+  // end-of-job tokens wait behind the frame walked when they arrived
+  logic token_out_valid;
+  slot_t token_out_slot;
+  logic token_in_ready;
+  logic [TokenCountWidth-1:0] token_count;
+  logic [TokenCountWidth-1:0] blocked_q;
+  logic token_pop;
+
+  lup_fifo #(
+    .Depth (TokenEntries),
+    .data_t(slot_t)
+  ) u_token_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (in_i.eoj),
+    .in_ready_o (token_in_ready),
+    .in_data_i  (in_i.eoj_slot),
+    .out_valid_o(token_out_valid),
+    .out_ready_i(token_pop),
+    .out_data_o (token_out_slot),
+    .count_o    (token_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocked_q <= '0;
+    end else if (walk_end) begin
+      blocked_q <= '0;
+    end else if (in_i.eoj && walk_q) begin
+      blocked_q <= blocked_q + 1'b1;
+    end
+  end
+
+  // a token may not share the cycle in which a user's chunk completes
+  assign token_pop = token_out_valid && token_count > blocked_q &&
+      !(walk_q && bit_q == BitIdxWidth'(BitsPerUser - 1));
+
+  // issue
+  op_t [Stages:0] op;
+
+  always_comb begin
+    op[0]            = '0;
+    op[0].valid      = walk_q;
+    op[0].first      = bit_q == '0;
+    op[0].last       = bit_q == BitIdxWidth'(BitsPerUser - 1);
+    op[0].bit_idx    = bit_q;
+    op[0].user       = user_q;
+    op[0].bits       = qm_q[user_q];
+    op[0].slot       = slot_q;
+    op[0].group      = group_q;
+    op[0].symbol     = symbol_q;
+    op[0].lane_mask  = lane_mask_q;
+    op[0].nbytes     = chunk_size(lane_count_q, qm_q[user_q][QmWidth-1:1]);
+    op[0].token      = token_pop;
+    op[0].token_slot = token_out_slot;
+  end
+
+  // lanes
+  logic [LoadStages-1:0] load;
+  logic [1:0] modulation;
+  logic step;
+  logic signed [LevelWidth-1:0] level;
+  logic [Lanes-1:0][1:0] sat_z;
+  logic [Lanes-1:0][1:0] sat_v;
+  logic [Lanes-1:0] sat_llr;
+  logic [Lanes-1:0][LlrWidth-1:0] llr;
+
+  always_comb begin
+    for (int k = 0; k < LoadStages; k++) begin
+      load[k] = op[k].valid & op[k].first;
+    end
+  end
+
+  assign modulation = 2'(op[0].bits[QmWidth-1:1] - 1'b1);
+  assign step = op[StageV].valid && {1'b0, op[StageV].bit_idx} < op[StageV].bits;
+
+  // level A_k * 2^10 of recursion step k = bit / 2, with A_k = 2^(Q/2 - k)
+  assign level = (LevelWidth'(1) << (LevelShift + 32'(op[StageV].bits[QmWidth-1:1]))) >>
+      op[StageV].bit_idx[BitIdxWidth-1:1];
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    lup_llr_lane #(
+      .LevelWidth(LevelWidth)
+    ) u_lane (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .x_i         (in_i.x[l][user_q]),
+      .term_i      (in_i.terms[l][user_q]),
+      .modulation_i(modulation),
+      .load_i      (load),
+      .step_i      (step),
+      .bit_i       (op[StageV].bit_idx),
+      .level_i     (level),
+      .sat_z_o     (sat_z[l]),
+      .sat_v_o     (sat_v[l]),
+      .llr_o       (llr[l]),
+      .sat_llr_o   (sat_llr[l])
+    );
+  end
+
+  // walk pipeline, with the saturation events of each user added on the way
+  logic [EventWidth-1:0] z_events;
+  logic [EventWidth-1:0] v_events;
+  logic [EventWidth-1:0] llr_events;
+
+  always_comb begin
+    z_events   = '0;
+    v_events   = '0;
+    llr_events = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      if (op[StageZ].lane_mask[l]) begin
+        z_events += EventWidth'(sat_z[l][1]) + EventWidth'(sat_z[l][0]);
+      end
+      if (op[StageV].lane_mask[l]) begin
+        v_events += EventWidth'(sat_v[l][1]) + EventWidth'(sat_v[l][0]);
+      end
+      if (op[StageLlr].lane_mask[l]) begin
+        llr_events += EventWidth'(sat_llr[l]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op[Stages:1] <= '0;
+    end else begin
+      for (int k = 1; k <= Stages; k++) begin
+        op[k] <= op[k-1];
+      end
+      if (op[StageZ].valid && op[StageZ].first) begin
+        op[StageZ+1].count <= op[StageZ].count + CountWidth'(z_events);
+      end
+      if (op[StageV].valid && op[StageV].first) begin
+        op[StageV+1].count <= op[StageV].count + CountWidth'(v_events);
+      end
+      if (op[StageLlr].valid && {1'b0, op[StageLlr].bit_idx} < op[StageLlr].bits) begin
+        op[StageLlr+1].count <= op[StageLlr].count + CountWidth'(llr_events);
+      end
+    end
+  end
+
+  // bytes of the current user, one per lane per cycle
+  lane_bytes_t lane_bytes_q;
+
+  always_ff @(posedge clk_i) begin
+    if (op[StageLlr].valid) begin
+      for (int l = 0; l < Lanes; l++) begin
+        lane_bytes_q[l][op[StageLlr].bit_idx] <= llr[l];
+      end
+    end
+  end
+
+  // output queue
+  op_t done_op;
+  logic push;
+  chunk_t entry;
+  logic queue_in_ready;
+  logic [$clog2(QueueEntries+1)-1:0] queue_count;
+
+  logic unused_queue;
+
+  assign done_op = op[Stages];
+  assign unused_queue = ^{queue_count, done_op.bit_idx};
+  assign push = (done_op.valid && done_op.last) || done_op.token;
+
+  always_comb begin
+    entry = '0;
+    if (done_op.token) begin
+      entry.eoj  = 1'b1;
+      entry.slot = done_op.token_slot;
+    end else begin
+      entry.slot   = done_op.slot;
+      entry.group  = done_op.group;
+      entry.symbol = done_op.symbol;
+      entry.user   = done_op.user;
+      entry.nbytes = done_op.nbytes;
+      entry.bytes  = pack(lane_bytes_q, done_op.bits, done_op.lane_mask);
+    end
+  end
+
+  lup_fifo #(
+    .Depth (QueueEntries),
+    .data_t(chunk_t)
+  ) u_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (push),
+    .in_ready_o (queue_in_ready),
+    .in_data_i  (entry),
+    .out_valid_o(chunk_valid_o),
+    .out_ready_i(chunk_ready_i),
+    .out_data_o (chunk_o),
+    .count_o    (queue_count)
+  );
+
+  // one credit per entry that leaves
+  logic credit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= 1'b0;
+    end else begin
+      credit_q <= chunk_valid_o & chunk_ready_i;
+    end
+  end
+
+  assign credit_valid_o   = credit_q;
+  assign credit_entries_o = UserCntWidth'(credit_q);
+
+  // statistics, one increment per chunk
+  logic [CountWidth-1:0] user_count_q;
+  logic [CountWidth-1:0] user_count_next;
+  logic stat_valid_q;
+  slot_t stat_slot_q;
+  logic [CountWidth-1:0] stat_count_q;
+
+  assign user_count_next = (done_op.first ? '0 : user_count_q) + done_op.count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      user_count_q <= '0;
+      stat_valid_q <= 1'b0;
+      stat_slot_q  <= '0;
+      stat_count_q <= '0;
+    end else begin
+      stat_valid_q <= done_op.valid & done_op.last;
+      if (done_op.valid) begin
+        user_count_q <= user_count_next;
+      end
+      if (done_op.valid && done_op.last) begin
+        stat_slot_q  <= done_op.slot;
+        stat_count_q <= user_count_next;
+      end
+    end
+  end
+
+  assign stat_o.valid       = stat_valid_q;
+  assign stat_o.slot        = stat_slot_q;
+  assign stat_o.saturations = StatIncWidth'(stat_count_q);
+  assign stat_o.floors      = '0;
+  assign stat_o.gated       = '0;
+
+  // assertions
+  // verilog_format: off
+  queue_never_overflows_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> queue_in_ready)
+  else $error("lup_llr: output queue overflow, the feeder's credit is wrong");
+
+  tokens_never_overflow_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_i.eoj |-> token_in_ready)
+  else $error("lup_llr: more end-of-job tokens pending than job slots allow");
+
+  blocked_bounded_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    blocked_q <= token_count)
+  else $error("lup_llr: more blocked tokens than tokens");
+
+  frame_after_walk_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_i.done |-> !walk_q || walk_end)
+  else $error("lup_llr: frame result arrived before the last one was walked");
+
+  done_not_token_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(in_i.done && in_i.eoj))
+  else $error("lup_llr: frame result and token in one cycle");
+
+  y_frames_only_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_i.done |-> in_i.tag.kind == FrameY)
+  else $error("lup_llr: result of an H frame");
+
+  modulation_valid_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    op[0].valid |-> op[0].bits inside {4'd2, 4'd4, 4'd6, 4'd8})
+  else $error("lup_llr: user %0d has %0d bits per symbol", op[0].user, op[0].bits);
+
+  one_push_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(done_op.valid && done_op.last && done_op.token))
+  else $error("lup_llr: chunk and token completed in one cycle");
+
+  chunk_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    chunk_valid_o && !chunk_ready_i |=> chunk_valid_o && $stable(chunk_o))
+  else $error("lup_llr: chunk dropped or changed before it was taken");
+
+  credit_per_entry_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    chunk_valid_o && chunk_ready_i |=> credit_valid_o && credit_entries_o == 1)
+  else $error("lup_llr: entry left without returning its credit");
+  // verilog_format: on
+
+endmodule

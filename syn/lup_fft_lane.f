@@ -1,0 +1,3 @@
+rtl/lup_pkg.sv
+rtl/units/lup_fft_stage.sv
+rtl/units/lup_fft_lane.sv
