@@ -51,3 +51,81 @@ common_rst_sync.top := tb
 common_rst_sync.seed := 1
 common_rst_sync.args :=
 common_rst_sync.random := lup_rst_sync
+
+# unit tests
+TESTS += rd_dma_1
+rd_dma_1.f := dv/unit/rd_dma/test.f
+rd_dma_1.top := tb
+rd_dma_1.seed := 1
+rd_dma_1.args :=
+rd_dma_1.random := lup_rd_dma
+
+TESTS += rd_dma_2
+rd_dma_2.f := dv/unit/rd_dma/test.f
+rd_dma_2.top := tb
+rd_dma_2.seed := 2
+rd_dma_2.args :=
+rd_dma_2.random :=
+
+TESTS += lane_feeder_1
+lane_feeder_1.f := dv/unit/lane_feeder/test.f
+lane_feeder_1.top := tb
+lane_feeder_1.seed := 1
+lane_feeder_1.args :=
+lane_feeder_1.random := lup_lane_feeder
+
+TESTS += lane_feeder_2
+lane_feeder_2.f := dv/unit/lane_feeder/test.f
+lane_feeder_2.top := tb
+lane_feeder_2.seed := 2
+lane_feeder_2.args :=
+lane_feeder_2.random :=
+
+TESTS += wr_dma_1
+wr_dma_1.f := dv/unit/wr_dma/test.f
+wr_dma_1.top := tb
+wr_dma_1.seed := 1
+wr_dma_1.args := +seed=1
+wr_dma_1.random := lup_wr_dma
+
+TESTS += wr_dma_2
+wr_dma_2.f := dv/unit/wr_dma/test.f
+wr_dma_2.top := tb
+wr_dma_2.seed := 2
+wr_dma_2.args := +seed=2
+wr_dma_2.random :=
+
+TESTS += job_engine_1
+job_engine_1.f := dv/unit/job_engine/test.f
+job_engine_1.top := tb
+job_engine_1.seed := 1
+job_engine_1.args :=
+job_engine_1.random := lup_job_engine
+
+TESTS += job_engine_2
+job_engine_2.f := dv/unit/job_engine/test.f
+job_engine_2.top := tb
+job_engine_2.seed := 2
+job_engine_2.args :=
+job_engine_2.random :=
+
+TESTS += job_engine_fr1
+job_engine_fr1.f := dv/unit/job_engine/test_fr1.f
+job_engine_fr1.top := tb_fr1
+job_engine_fr1.seed := 3
+job_engine_fr1.args :=
+job_engine_fr1.random :=
+
+TESTS += fft_1
+fft_1.f := dv/unit/fft/test.f
+fft_1.top := tb
+fft_1.seed := 1
+fft_1.args := +seed=1
+fft_1.random := lup_fft
+
+TESTS += llr_1
+llr_1.f := dv/unit/llr/test.f
+llr_1.top := tb
+llr_1.seed := 1
+llr_1.args := +seed=1
+llr_1.random := lup_llr

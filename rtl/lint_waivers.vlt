@@ -10,3 +10,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*u_rst_sync.sync_q'"
 // Each build elaborates one of the two configurations, so the other one is
 // unused there.
 lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'CfgFr*'"
+
+// The error response code is part of the shared AXI definitions that the
+// testbenches use. The RTL tests only bit 1 of a response.
+lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'AxiRespSlverr'"

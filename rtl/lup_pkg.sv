@@ -96,7 +96,6 @@ package lup_pkg;
 
   // number format widths (number format specification)
   localparam int unsigned SampleWidth = 16;
-  localparam int unsigned WWidth = 16;
   localparam int unsigned EqOutWidth = 16;
   localparam int unsigned TermWidth = 16;
   localparam int unsigned SinrWidth = 22;

@@ -238,12 +238,9 @@ module lup_top
   end
 
   // interpolator and matrix double buffer
-  lup_ipu #(
-    .Cfg(Cfg)
-  ) u_ipu (
+  lup_ipu u_ipu (
     .clk_i       (clk_i),
     .rst_ni      (rst_n),
-    .job_ctx_i   (job_ctx),
     .kill_i      (kill),
     .lane_i      (fft_lane),
     .bpu_i       (bpu_out),

@@ -53,6 +53,12 @@ module lup_eq
     slot_t eoj_slot;
   } ctl_t;
 
+  typedef struct packed {
+    logic  eof;
+    logic  eoj;
+    slot_t eoj_slot;
+  } end_t;
+
   // variable-point conversion: smallest shared exponent that fits both parts
   function automatic vp_t to_vp(cplx16_t value);
     vp_t result;
@@ -87,14 +93,18 @@ module lup_eq
   logic [Lanes-1:0][Users-1:0] gate_s1;
   logic [Lanes-1:0][Users-1:0] count_s1;
 
-  job_ctx_t ctx_in;
+  logic [UserCntWidth-1:0] users_in;
+  logic [ThrWidth-1:0] thr_data_in;
+  logic [ThrWidth-1:0] thr_matrix_in;
   logic [Users-1:0] user_active_in;
 
-  assign ctx_in = job_ctx_i[in_i.tag.slot];
+  assign users_in      = job_ctx_i[in_i.tag.slot].users;
+  assign thr_data_in   = job_ctx_i[in_i.tag.slot].thr_data;
+  assign thr_matrix_in = job_ctx_i[in_i.tag.slot].thr_matrix;
 
   always_comb begin
     for (int u = 0; u < Users; u++) begin
-      user_active_in[u] = (u < ctx_in.users);
+      user_active_in[u] = UserCntWidth'(u) < users_in;
     end
   end
 
@@ -117,8 +127,8 @@ module lup_eq
         for (int u = 0; u < Users; u++) begin
           logic gate;
           gate = Cfg.has_gating &&
-                 ({1'b0, magnitude(in_i.y[l])} < ctx_in.thr_data) &&
-                 ({1'b0, magnitude(in_i.w[l][u])} < ctx_in.thr_matrix);
+                 ({1'b0, magnitude(in_i.y[l])} < thr_data_in) &&
+                 ({1'b0, magnitude(in_i.w[l][u])} < thr_matrix_in);
           w_vp_s1[l][u]  <= to_vp(in_i.w[l][u]);
           gate_s1[l][u]  <= gate;
           count_s1[l][u] <= gate & in_i.tag.lane_mask[l] & user_active_in[u];
@@ -196,7 +206,7 @@ module lup_eq
   end
 
   // stage 4: full-width accumulation, restarted by each frame
-  ctl_t ctl_s4;
+  end_t ctl_s4;
   acc_t [Lanes-1:0][Users-1:0] acc_s4;
   logic [StatIncWidth-1:0] gated_s4;
 
@@ -205,7 +215,9 @@ module lup_eq
       ctl_s4   <= '0;
       gated_s4 <= '0;
     end else begin
-      ctl_s4 <= ctl_s3;
+      ctl_s4.eof      <= ctl_s3.eof;
+      ctl_s4.eoj      <= ctl_s3.eoj;
+      ctl_s4.eoj_slot <= ctl_s3.eoj_slot;
       if (ctl_s3.valid) begin
         gated_s4 <= (ctl_s3.sof ? '0 : gated_s4) + StatIncWidth'(frame_count_s3);
       end
@@ -224,7 +236,7 @@ module lup_eq
   end
 
   // stage 5: rounding of the finished frame
-  ctl_t ctl_s5;
+  end_t ctl_s5;
   acc_t [Lanes-1:0][Users-1:0] round_s5;
   logic [StatIncWidth-1:0] gated_s5;
 
@@ -233,8 +245,6 @@ module lup_eq
       ctl_s5   <= '0;
       gated_s5 <= '0;
     end else begin
-      ctl_s5.valid    <= ctl_s4.eof;
-      ctl_s5.sof      <= 1'b0;
       ctl_s5.eof      <= ctl_s4.eof;
       ctl_s5.eoj      <= ctl_s4.eoj;
       ctl_s5.eoj_slot <= ctl_s4.eoj_slot;
@@ -276,10 +286,8 @@ module lup_eq
   logic [Lanes-1:0][Users-1:0][1:0] sat_q;
   logic [StatIncWidth-1:0] gated_q;
 
-  function automatic logic signed [EqOutWidth-1:0] saturate(logic signed [AccWidth-1:0] value,
-                                                            output logic saturated);
-    logic signed [AccWidth-RoundShift-1:0] shifted;
-    shifted = value[AccWidth-1:RoundShift];
+  function automatic logic signed [EqOutWidth-1:0] saturate(
+      logic signed [AccWidth-RoundShift-1:0] shifted, output logic saturated);
     saturated = 1'b1;
     if (shifted > (2 ** (EqOutWidth - 1)) - 1) begin
       return EqOutWidth'((2 ** (EqOutWidth - 1)) - 1);
@@ -316,8 +324,8 @@ module lup_eq
         for (int u = 0; u < Users; u++) begin
           logic sat_re;
           logic sat_im;
-          x_q[l][u].re <= saturate(round_s5[l][u].re, sat_re);
-          x_q[l][u].im <= saturate(round_s5[l][u].im, sat_im);
+          x_q[l][u].re <= saturate(round_s5[l][u].re[AccWidth-1:RoundShift], sat_re);
+          x_q[l][u].im <= saturate(round_s5[l][u].im[AccWidth-1:RoundShift], sat_im);
           sat_q[l][u]  <= {sat_re, sat_im};
         end
       end
@@ -347,12 +355,10 @@ module lup_eq
       stat_valid_q <= done_q;
       if (done_q) begin
         logic [SatPopWidth-1:0] count;
-        job_ctx_t ctx;
-        ctx = job_ctx_i[tag_q.slot];
         count = '0;
         for (int l = 0; l < Lanes; l++) begin
           for (int u = 0; u < Users; u++) begin
-            if (tag_q.lane_mask[l] && u < ctx.users) begin
+            if (tag_q.lane_mask[l] && UserCntWidth'(u) < job_ctx_i[tag_q.slot].users) begin
               count += SatPopWidth'(sat_q[l][u][1]) + SatPopWidth'(sat_q[l][u][0]);
             end
           end

@@ -1,11 +1,8 @@
 module lup_ipu
   import lup_pkg::*;
-#(
-  parameter cfg_t Cfg = CfgFr2
-) (
+(
   input  logic                       clk_i,
   input  logic                       rst_ni,
-  input  job_ctx_array_t             job_ctx_i,
   input  logic           [Slots-1:0] kill_i,
   input  lane_beat_t                 lane_i,
   input  bpu_out_t       [ Bpus-1:0] bpu_i,
@@ -60,23 +57,23 @@ module lup_ipu
 
   typedef lane_cfg_t [Lanes-1:0] frame_cfg_t;
 
-  function automatic frame_cfg_t lane_config(frame_tag_t tag);
+  function automatic frame_cfg_t lane_config(logic stride15, lane_mask_t lane_mask);
     frame_cfg_t cfg;
     for (int l = 0; l < Lanes; l++) begin
       cfg[l] = '0;
       if (l == Lanes - 1) begin
         cfg[l].lower = BpuIdxWidth'(Bpus - 1);
         cfg[l].upper = BpuIdxWidth'(Bpus - 1);
-      end else if (tag.stride15) begin
+      end else if (stride15) begin
         cfg[l].lower = '0;
-        if (tag.lane_mask[Lanes-1]) begin
+        if (lane_mask[Lanes-1]) begin
           cfg[l].upper  = BpuIdxWidth'(Bpus - 1);
           cfg[l].weight = WeightLong[l];
         end
       end else begin
         cfg[l].lower = BpuIdxWidth'(l / ShortStride);
         cfg[l].upper = BpuIdxWidth'(l / ShortStride);
-        if (tag.lane_mask[ShortStride*(l/ShortStride+1)]) begin
+        if (lane_mask[ShortStride*(l/ShortStride+1)]) begin
           cfg[l].upper  = BpuIdxWidth'(l / ShortStride + 1);
           cfg[l].weight = WeightShort[l%ShortStride];
         end
@@ -85,10 +82,10 @@ module lup_ipu
     return cfg;
   endfunction
 
-  function automatic logic [Bpus-1:0] units_needed(frame_tag_t tag);
+  function automatic logic [Bpus-1:0] units_needed(logic stride15, lane_mask_t lane_mask);
     logic [Bpus-1:0] units;
     for (int k = 0; k < Bpus; k++) begin
-      units[k] = tag.lane_mask[ShortStride*k] && (!tag.stride15 || k == 0 || k == Bpus - 1);
+      units[k] = lane_mask[ShortStride*k] && (!stride15 || k == 0 || k == Bpus - 1);
     end
     return units;
   endfunction
@@ -121,7 +118,7 @@ module lup_ipu
 
   assign row     = in_q.sof ? '0 : row_q;
   assign y_frame = in_q.valid && in_q.tag.kind == FrameY;
-  assign needed  = units_needed(in_q.tag);
+  assign needed  = units_needed(in_q.tag.stride15, in_q.tag.lane_mask);
 
   always_comb begin
     for (int k = 0; k < Bpus; k++) begin
@@ -253,7 +250,7 @@ module lup_ipu
       s1_row_q   <= row;
       s1_match_q <= match;
       if (in_q.valid && in_q.sof) begin
-        s1_cfg_q <= lane_config(in_q.tag);
+        s1_cfg_q <= lane_config(in_q.tag.stride15, in_q.tag.lane_mask);
       end
     end
   end

@@ -792,7 +792,7 @@ module tb;
     if (errors != 0) begin
       $error("FAIL: %0d errors", errors);
     end else begin
-      $display("bench checks passed");
+      $display("TEST PASSED");
     end
     $finish;
   end

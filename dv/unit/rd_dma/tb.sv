@@ -856,7 +856,7 @@ module tb;
     if (act_count != r_beats + longint'(desc_done))
       fail($sformatf("act pulses %0d for %0d beats", act_count, r_beats + 64'(desc_done)));
     if (errors != 0) $fatal(1, "FAILED with %0d errors", errors);
-    $display("PASSED");
+    $display("TEST PASSED");
     $finish;
   end
 

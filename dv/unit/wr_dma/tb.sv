@@ -695,7 +695,7 @@ module tb;
         "coverage: %0d chunks across 4 KB, killed chunks %0d dropped and %0d written, %0d error jobs, %0d completion errors",
         cov_split, cov_killed_dropped, cov_killed_written, cov_err_jobs, cov_cpl_err);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-    $display("PASS");
+    $display("TEST PASSED");
     $finish;
   end
 
