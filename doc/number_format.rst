@@ -65,19 +65,21 @@ place. In stage ``s`` (1 to 6), with half span ``D = 2^(6-s)``, every pair
 ``a = x[n0 + n]``, ``b = x[n0 + n + D]`` with ``n0`` a multiple of ``2D`` and
 ``0 <= n < D`` becomes::
 
-   x[n0 + n]     = sat_s(rs(a + b, sigma_s), 18)
-   x[n0 + n + D] = sat_s(rs((a - b) * tw(n * 2^(s-1)), 14 + sigma_s), 18)
+   x[n0 + n]     = sat_s(rs(a + b, sigma_s), 20)
+   x[n0 + n + D] = sat_s(rs((a - b) * tw(n * 2^(s-1)), 14 + sigma_s), 20)
 
 The twiddle ``tw(k)`` is ``(round(16384 cos(2 pi k / 64)),
 round(-16384 sin(2 pi k / 64)))`` with ``round(v) = floor(v + 0.5)``, a pair
-of ``s16`` values with LSB ``2^-14``. Inputs enter stage 1 sign-extended to 18
-bits. The scaling schedule is ``sigma = (1, 0, 1, 0, 1, 0)`` for stages 1 to 6,
+of ``s16`` values with LSB ``2^-14``. Inputs enter stage 1 multiplied by 4, as
+``s20`` values with LSB ``2^-17``, so the stages carry two guard bits below the
+input's LSB. Without them the rounding of the six stages cost up to 0.4 dB of
+SINR on line-of-sight channels. The scaling schedule is ``sigma = (1, 0, 1, 0, 1, 0)`` for stages 1 to 6,
 a total gain of 1/8. Because ``F / 8`` is unitary for a 64-point transform, the
 Gram matrix, the noise variance and the LMMSE matrix keep their antenna-domain
 scale, and the regularization term needs a scale factor of exactly one in
 beamspace mode.
 
-The output of the transform is ``sat_s(x[k], 16)`` at cycle ``k`` of the frame,
+The output of the transform is ``sat_s(rs(x[k], 2), 16)`` at cycle ``k`` of the frame,
 which is beam ``bitrev6(k)``. Nothing downstream restores the order. Saturation
 events at every stage and at the output are counted.
 

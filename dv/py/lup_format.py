@@ -9,6 +9,8 @@ ANTENNAS = 64
 USERS = 8
 LANES = 16
 W_FRAC = 8
+VP_LIM = 2048
+FFT_GUARD = 2
 
 
 def rs(x, k):
@@ -85,8 +87,9 @@ def bitrev6(k):
 
 def fft64(xr, xi, counter=None, mask=None):
     """Beamspace FFT over the last axis (64 antennas). Returns values in output-cycle order."""
-    xr = np.array(xr, dtype=np.int64)
-    xi = np.array(xi, dtype=np.int64)
+    xr = np.array(xr, dtype=np.int64) << FFT_GUARD
+    xi = np.array(xi, dtype=np.int64) << FFT_GUARD
+    width = 18 + FFT_GUARD
     if mask is not None:
         mask = np.broadcast_to(np.asarray(mask)[..., None], xr.shape)
     for stage in range(1, 7):
@@ -99,17 +102,17 @@ def fft64(xr, xi, counter=None, mask=None):
                 a_r, a_i = xr[..., n0 + n], xi[..., n0 + n]
                 b_r, b_i = xr[..., n0 + n + half], xi[..., n0 + n + half]
                 m = None if mask is None else mask[..., 0]
-                out_r[..., n0 + n] = sat_s(rs(a_r + b_r, sigma), 18, counter, m)
-                out_i[..., n0 + n] = sat_s(rs(a_i + b_i, sigma), 18, counter, m)
+                out_r[..., n0 + n] = sat_s(rs(a_r + b_r, sigma), width, counter, m)
+                out_i[..., n0 + n] = sat_s(rs(a_i + b_i, sigma), width, counter, m)
                 k = n * (1 << (stage - 1))
                 d_r = a_r - b_r
                 d_i = a_i - b_i
                 p_r = d_r * TWIDDLE_RE[k] - d_i * TWIDDLE_IM[k]
                 p_i = d_r * TWIDDLE_IM[k] + d_i * TWIDDLE_RE[k]
-                out_r[..., n0 + n + half] = sat_s(rs(p_r, 14 + sigma), 18, counter, m)
-                out_i[..., n0 + n + half] = sat_s(rs(p_i, 14 + sigma), 18, counter, m)
+                out_r[..., n0 + n + half] = sat_s(rs(p_r, 14 + sigma), width, counter, m)
+                out_i[..., n0 + n + half] = sat_s(rs(p_i, 14 + sigma), width, counter, m)
         xr, xi = out_r, out_i
-    return sat_s(xr, 16, counter, mask), sat_s(xi, 16, counter, mask)
+    return sat_s(rs(xr, FFT_GUARD), 16, counter, mask), sat_s(rs(xi, FFT_GUARD), 16, counter, mask)
 
 
 def rsqrt(d):
@@ -130,7 +133,7 @@ def vp(re, im):
     im = np.asarray(im, dtype=np.int64)
     exp = np.full(re.shape, 7, dtype=np.int64)
     for e in range(7, -1, -1):
-        fits = ((re >> e) >= -2048) & ((re >> e) <= 2047) & ((im >> e) >= -2048) & ((im >> e) <= 2047)
+        fits = ((re >> e) >= -VP_LIM) & ((re >> e) <= VP_LIM - 1) & ((im >> e) >= -VP_LIM) & ((im >> e) <= VP_LIM - 1)
         exp = np.where(fits, e, exp)
     return re >> exp, im >> exp, exp
 

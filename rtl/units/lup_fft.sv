@@ -11,7 +11,7 @@ module lup_fft
 );
 
   localparam int unsigned Stages = 6;
-  localparam int unsigned DataWidth = 18;
+  localparam int unsigned DataWidth = 20;
   localparam int unsigned PosWidth = Stages;
   localparam int unsigned TwiddleIdxWidth = Stages - 1;
   localparam int unsigned Twiddles = 2 ** TwiddleIdxWidth;

@@ -2,7 +2,8 @@ module lup_fft_lane
   import lup_pkg::*;
 #(
   parameter int unsigned Stages = 6,
-  parameter int unsigned DataWidth = 18
+  parameter int unsigned DataWidth = 20,
+  parameter int unsigned GuardBits = 2
 ) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
@@ -20,8 +21,9 @@ module lup_fft_lane
   logic signed [Stages:0][DataWidth-1:0] re;
   logic signed [Stages:0][DataWidth-1:0] im;
 
-  assign re[0] = DataWidth'(sample_i.re);
-  assign im[0] = DataWidth'(sample_i.im);
+  // guard bits below the input's LSB
+  assign re[0] = DataWidth'(sample_i.re) <<< GuardBits;
+  assign im[0] = DataWidth'(sample_i.im) <<< GuardBits;
 
   // six radix-2 stages
   for (genvar s = 1; s <= Stages; s++) begin : g_stage
@@ -42,18 +44,20 @@ module lup_fft_lane
     );
   end
 
-  // output saturation
+  // output rounding and saturation
   function automatic logic signed [SampleWidth-1:0] saturate_output(
       logic signed [DataWidth-1:0] value, output logic saturated);
+    logic signed [DataWidth:0] rounded;
+    rounded = ((DataWidth + 1)'(value) + (DataWidth + 1)'(2 ** (GuardBits - 1))) >>> GuardBits;
     saturated = 1'b1;
-    if (value > DataWidth'(SampleMax)) begin
+    if (rounded > (DataWidth + 1)'(SampleMax)) begin
       return SampleMax;
     end
-    if (value < DataWidth'(SampleMin)) begin
+    if (rounded < (DataWidth + 1)'(SampleMin)) begin
       return SampleMin;
     end
     saturated = 1'b0;
-    return value[SampleWidth-1:0];
+    return rounded[SampleWidth-1:0];
   endfunction
 
   always_ff @(posedge clk_i) begin
@@ -65,7 +69,7 @@ module lup_fft_lane
   end
 
   // parameter checks
-  if (DataWidth < SampleWidth + 2) begin : g_bad_width
+  if (DataWidth < SampleWidth + GuardBits + 2 || GuardBits == 0) begin : g_bad_width
     $error("lup_fft_lane: DataWidth %0d leaves no headroom above the samples", DataWidth);
   end
 
