@@ -187,9 +187,10 @@ For every antenna row ``b`` the unit solves ``L^H w = z``. The running sum and
 ``w`` is in the array's scale, and ``W = G^-1 H^H = 64 A^-1 H^H``, so ``w`` with
 LSB ``2^-20`` is the W entry with LSB ``2^-14`` in true scale. The stored entry
 of antenna ``b`` and user ``u`` is ``W[b][u] = sat_s(rs(w[u], 6), 16)`` per
-part, LSB ``2^-8``, range plus or minus 128. The range covers the largest
-entries of a regularized matrix at the nominal level, about ``1 / (2
-sqrt(N0))`` for two users on almost the same beam. Rows are stored and read in
+part, LSB ``2^-8``, range plus or minus 128. The range covers the entries of
+a regularized matrix at the nominal level unless two users differ in a single
+beam by about the noise amplitude, where a beamspace entry can reach
+``1 / (2 sqrt(N0))`` and clips. Rows are stored and read in
 the order the antennas arrived, which is beam order ``bitrev6(b)`` in
 beamspace mode.
 
@@ -230,8 +231,8 @@ with ``RECIP[i] = round(2^24 / (i + 256.5))`` for ``i`` from 0 to 255, so that
 
 ``sinr`` approximates ``mu / (1 - mu)``, the post-equalization SINR of the
 unbiased estimate. Its 22 bits hold every value the clamped ``mu`` can give
-(up to about 48 dB), so it never saturates. ``inv_bias`` saturates below a
-``mu`` of 1/16, an SINR of about -12 dB. The terms of padded users are zero.
+(up to about 48 dB), so it never saturates. ``inv_bias`` saturates at and
+below a ``mu`` of 1/16, an SINR of about -12 dB. The terms of padded users are zero.
 
 Interpolation
 -------------

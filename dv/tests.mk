@@ -129,3 +129,31 @@ llr_1.top := tb
 llr_1.seed := 1
 llr_1.args := +seed=1
 llr_1.random := lup_llr
+
+# reference model self-checks and the cross-check against the NumPy model
+TESTS += model_fft model_bpu model_llr model_job model_cross
+model_fft.f := dv/model/tests/test.f
+model_fft.top := lup_model_fft_tb
+model_fft.seed := 1
+model_fft.args := +seed=1
+model_fft.random :=
+model_bpu.f := dv/model/tests/test.f
+model_bpu.top := lup_model_bpu_tb
+model_bpu.seed := 1
+model_bpu.args := +seed=1
+model_bpu.random :=
+model_llr.f := dv/model/tests/test.f
+model_llr.top := lup_model_llr_tb
+model_llr.seed := 1
+model_llr.args := +seed=1
+model_llr.random :=
+model_job.f := dv/model/tests/test.f
+model_job.top := lup_model_job_tb
+model_job.seed := 1
+model_job.args := +seed=1
+model_job.random :=
+model_cross.f := dv/model/tests/test.f
+model_cross.top := lup_model_cross_tb
+model_cross.seed := 1
+model_cross.args :=
+model_cross.random :=

@@ -3,6 +3,8 @@ package lup_model_pkg;
   import lup_dv_pkg::*;
 
   localparam int unsigned FftStages = 6;
+  localparam int unsigned FftGuardBits = 2;
+  localparam int unsigned FftStageWidth = 20;
   localparam int unsigned Twiddles = Antennas / 2;
   localparam int unsigned SeedFirst = 16;
   localparam int unsigned SeedLast = 63;
@@ -11,6 +13,8 @@ package lup_model_pkg;
   localparam int unsigned BasepointUnits = 4;
   localparam int unsigned UnitLaneStep = 5;
   localparam int unsigned MaxBitsPerSymbol = 8;
+  localparam int unsigned SinrBits = 22;
+  localparam longint MuMax = 65535;
 
   // number format operators
 
@@ -143,7 +147,7 @@ package lup_model_pkg;
       end
       for (int m = 0; m < Modulations; m++) begin
         c_q[m] = round_real(4096.0 * $sqrt(real'(c2[m])));
-        k_q[m] = round_real(4096.0 * 16.0 / real'(c2[m]));
+        k_q[m] = round_real(16384.0 * 4.0 / real'(c2[m]));
       end
       events   = 0;
       counting = 1'b1;
@@ -198,8 +202,8 @@ package lup_model_pkg;
         return;
       end
       foreach (ar[n]) begin
-        ar[n] = longint'(xr[n]);
-        ai[n] = longint'(xi[n]);
+        ar[n] = longint'(xr[n]) <<< FftGuardBits;
+        ai[n] = longint'(xi[n]) <<< FftGuardBits;
       end
 
       for (int s = 1; s <= FftStages; s++) begin
@@ -214,17 +218,17 @@ package lup_model_pkg;
             longint b_im = ai[n0+n+half];
             longint d_re = a_re - b_re;
             longint d_im = a_im - b_im;
-            ar[n0+n] = sat_s(rs(a_re + b_re, sigma), 18);
-            ai[n0+n] = sat_s(rs(a_im + b_im, sigma), 18);
-            ar[n0+n+half] = sat_s(rs(d_re * tw_re[k] - d_im * tw_im[k], 14 + sigma), 18);
-            ai[n0+n+half] = sat_s(rs(d_re * tw_im[k] + d_im * tw_re[k], 14 + sigma), 18);
+            ar[n0+n] = sat_s(rs(a_re + b_re, sigma), FftStageWidth);
+            ai[n0+n] = sat_s(rs(a_im + b_im, sigma), FftStageWidth);
+            ar[n0+n+half] = sat_s(rs(d_re * tw_re[k] - d_im * tw_im[k], 14 + sigma), FftStageWidth);
+            ai[n0+n+half] = sat_s(rs(d_re * tw_im[k] + d_im * tw_re[k], 14 + sigma), FftStageWidth);
           end
         end
       end
 
       foreach (ar[k]) begin
-        yr[k] = shortint'(sat_s(ar[k], 16));
-        yi[k] = shortint'(sat_s(ai[k], 16));
+        yr[k] = shortint'(sat_s(rs(ar[k], FftGuardBits), 16));
+        yi[k] = shortint'(sat_s(rs(ai[k], FftGuardBits), 16));
       end
       sat = events;
     endfunction
@@ -244,12 +248,16 @@ package lup_model_pkg;
       return y <<< (1 - s);
     endfunction
 
-    // reciprocal of a u16 value x >= 1: 1 / x ~ table * 2^-shift
-    function void recip(input longint x, output longint table_value, output int shift);
+    // reciprocal of a u16 value x >= 1: 1 / x ~ refined * 2^-(shift + 7), refined u24 LSB 2^-22
+    function void recip(input longint x, output longint refined, output int shift);
       longint normalized;
+      longint seed_value;
+      longint residual;
       shift = msb(x);
       normalized = x <<< (15 - shift);
-      table_value = recip_table[int'((normalized>>7)&255)];
+      seed_value = recip_table[int'((normalized>>7)&255)];
+      residual = (longint'(1) <<< 32) - normalized * seed_value;
+      refined = rs(seed_value * residual, 24);
     endfunction
 
     // bias engine of one basepoint: inverse bias (LSB 2^-12) and SINR term (LSB 2^-6)
@@ -262,8 +270,9 @@ package lup_model_pkg;
       for (int u = 0; u < MaxUsers; u++) begin
         longint mu_acc = 0;
         longint mu;
-        longint table_value;
-        longint table_q;
+        longint recip_mu;
+        longint recip_rest;
+        longint sinr_value;
         int shift;
         int shift_q;
         counting = (u < users);
@@ -274,18 +283,23 @@ package lup_model_pkg;
           mu_acc += vp_mul_re(longint'(wr[b][u]), longint'(wi[b][u]), longint'(hr[b][u]),
                               longint'(hi[b][u]));
         end
-        mu = sat_u(rs(mu_acc, 9), 16);
-        if (mu == 0) mu = 1;
-        recip(mu, table_value, shift);
-        inv_bias[u] = 32'(sat_u(rs(table_value, shift - 12), 16));
-        recip(65536 - mu, table_q, shift_q);
-        sinr[u] = 32'(sat_u(rs(mu * table_q, 10 + shift_q), 16));
+        // the clamp removes rounding error only and is not a saturation event
+        mu = rs(mu_acc, 7);
+        if (mu < 1) mu = 1;
+        if (mu > MuMax) mu = MuMax;
+        recip(mu, recip_mu, shift);
+        inv_bias[u] = 32'(sat_u(rs(recip_mu, shift - 5), 16));
+        recip(65536 - mu, recip_rest, shift_q);
+        sinr_value = rs(mu * recip_rest, 17 + shift_q);
+        if (sinr_value >= (longint'(1) <<< SinrBits))
+          $error("sinr term %0d of mu %0d exceeds %0d bits", sinr_value, mu, SinrBits);
+        sinr[u] = 32'(sinr_value);
       end
       counting = 1'b1;
       sat = events;
     endfunction
 
-    // basepoint unit: h rows as they leave the FFT, W rows in the same order (LSB 2^-10)
+    // basepoint unit: h rows as they leave the FFT, W rows in the same order (LSB 2^-8)
     function void bpu(
         input int users, input int unsigned noise_var, input shortint hr[Antennas][MaxUsers],
         input shortint hi[Antennas][MaxUsers], output shortint wr[Antennas][MaxUsers],
@@ -362,10 +376,10 @@ package lup_model_pkg;
 
       // forward and back substitution per antenna row
       for (int b = 0; b < Antennas; b++) begin
-        longint zr[MaxUsers];
-        longint zi[MaxUsers];
-        longint row_re[MaxUsers];
-        longint row_im[MaxUsers];
+        longint zr  [MaxUsers];
+        longint zi  [MaxUsers];
+        longint w_re[MaxUsers];
+        longint w_im[MaxUsers];
         for (int i = 0; i < MaxUsers; i++) begin
           longint acc_re, acc_im;
           counting = (i < users);
@@ -381,21 +395,19 @@ package lup_model_pkg;
           zi[i] = sat_s(rs(acc_im * r[i], 24), 16);
         end
         for (int i = MaxUsers - 1; i >= 0; i--) begin
-          longint acc_re = zr[i] <<< 7;
-          longint acc_im = zi[i] <<< 7;
+          longint acc_re = zr[i] <<< 4;
+          longint acc_im = zi[i] <<< 4;
           counting = (i < users);
           for (int k = MaxUsers - 1; k > i; k--) begin
-            longint p_re = lr[k][i] * row_re[k] + li[k][i] * row_im[k];
-            longint p_im = lr[k][i] * row_im[k] - li[k][i] * row_re[k];
-            acc_re = sat_s(acc_re - rs(p_re, 13), 24);
-            acc_im = sat_s(acc_im - rs(p_im, 13), 24);
+            longint p_re = lr[k][i] * w_re[k] + li[k][i] * w_im[k];
+            longint p_im = lr[k][i] * w_im[k] - li[k][i] * w_re[k];
+            acc_re = sat_s(acc_re - rs(p_re, 20), 24);
+            acc_im = sat_s(acc_im - rs(p_im, 20), 24);
           end
-          row_re[i] = sat_s(rs(acc_re * r[i], 24), 16);
-          row_im[i] = sat_s(rs(acc_im * r[i], 24), 16);
-        end
-        for (int u = 0; u < MaxUsers; u++) begin
-          wr[b][u] = shortint'(row_re[u]);
-          wi[b][u] = shortint'(row_im[u]);
+          w_re[i]  = sat_s(rs(acc_re * r[i], 17), 24);
+          w_im[i]  = sat_s(rs(acc_im * r[i], 17), 24);
+          wr[b][i] = shortint'(sat_s(rs(w_re[i], 6), 16));
+          wi[b][i] = shortint'(sat_s(rs(w_im[i], 6), 16));
         end
       end
       counting   = 1'b1;
@@ -474,8 +486,8 @@ package lup_model_pkg;
           acc_re += p_re;
           acc_im += p_im;
         end
-        xr[u] = shortint'(sat_s(rs(acc_re, 12), 16));
-        xi[u] = shortint'(sat_s(rs(acc_im, 12), 16));
+        xr[u] = shortint'(sat_s(rs(acc_re, 10), 16));
+        xi[u] = shortint'(sat_s(rs(acc_im, 10), 16));
       end
       counting = 1'b1;
       sat = events;
@@ -506,7 +518,7 @@ package lup_model_pkg;
         per_axis = bits / 2;
         v_re = sat_s(rs(z_re * c_q[modulation], 15), 16);
         v_im = sat_s(rs(z_im * c_q[modulation], 15), 16);
-        g = rs(longint'(sinr[u]) * k_q[modulation], 12);
+        g = rs(longint'(sinr[u]) * k_q[modulation], 14);
         for (int axis = 0; axis < 2; axis++) begin
           longint t = (axis == 0) ? v_re : v_im;
           for (int k = 0; k < per_axis; k++) begin

@@ -9,15 +9,14 @@ module lup_model_bpu_tb;
   // per-antenna SNR of the noise levels: 30, 10, 0 and -10 dB
   localparam real SnrDb[Levels] = '{30.0, 10.0, 0.0, -10.0};
 
-  // Relative Frobenius error of W. A nominal W entry is about 2^9.5 LSB per part, so each
-  // of the two 16-bit roundings (z and w) costs an RMS error of 2^-11.3 of it, and both
-  // together 2^-10.8. The back substitution amplifies the error of z by at most
-  // 1 / sqrt(lambda_min(A)), below 1.6 for 8 random users on 64 antennas, and rsqrt adds
-  // below 2^-14, so 2^-9 leaves a margin of about two.
-  localparam real WTolerance = 1.0 / 512.0;
+  // Relative Frobenius error of W. A nominal W entry is about 2^7.5 LSB per part and z about
+  // 2^9.5, so the stored rounding of W costs an RMS error of 2^-9.3 and that of z 2^-11.3,
+  // which the back substitution amplifies by at most 1 / sqrt(lambda_min(A)), below 1.6 for 8
+  // random users on 64 antennas. Together about 2^-9.1, so 2^-8 leaves a margin of about two.
+  localparam real WTolerance = 1.0 / 256.0;
 
-  // relative error of the reciprocal table (half a step of 2^-8) plus the output rounding
-  localparam real RecipTolerance = 1.0 / 512.0 + 1.0 / 4096.0;
+  // the specification bounds the relative error of the refined reciprocal by 2^-16
+  localparam real RecipTolerance = 1.0 / 65536.0;
 
   // relative error of rsqrt: the seed is within 2^-6, two Newton steps leave 1.5^3 2^-24, and
   // the roundings of y to 2^-16 on a value above 0.5 add up to about 2^-15
@@ -34,6 +33,26 @@ module lup_model_bpu_tb;
     e++;
     return e;
   endfunction
+
+  // every u16 input of the reciprocal against the bound of the specification
+  task automatic check_recip();
+    real worst = 0.0;
+    for (int x = 1; x < 65536; x++) begin
+      longint refined;
+      int shift;
+      int expected_shift = msb(longint'(x));
+      real expected, err;
+      model.recip(longint'(x), refined, shift);
+      expected = $pow(2.0, real'(expected_shift + 7)) * 65536.0 / real'(x);
+      err = abs_real(real'(refined) - expected) / expected;
+      if (err > worst) worst = err;
+      if (err >= RecipTolerance || refined >= (longint'(1) << 24) || shift != expected_shift) begin
+        $error("recip(%0d) = (%0d, %0d), expected %f", x, refined, shift, expected);
+        errors++;
+      end
+    end
+    $display("largest recip relative error %e", worst);
+  endtask
 
   task automatic check_rsqrt();
     real worst = 0.0;
@@ -85,8 +104,8 @@ module lup_model_bpu_tb;
 
     for (int u = 0; u < 8; u++) begin
       for (int b = 0; b < 64; b++) begin
-        real got_re = real'(wr[b][u]) / 1024.0;
-        real got_im = real'(wi[b][u]) / 1024.0;
+        real got_re = real'(wr[b][u]) / 256.0;
+        real got_im = real'(wi[b][u]) / 256.0;
         err_energy += (got_re - ref_wr[u][b]) ** 2 + (got_im - ref_wi[u][b]) ** 2;
         ref_energy += ref_wr[u][b] ** 2 + ref_wi[u][b] ** 2;
         if (u >= users && (wr[b][u] != 0 || wi[b][u] != 0)) begin
@@ -106,13 +125,19 @@ module lup_model_bpu_tb;
       errors++;
     end
 
-    // on a regular channel only mu and the two terms can clip, and a clipped SINR term is one
+    // on a regular channel only the inverse bias can clip, and the SINR term never does
     begin
-      int clipped_sinr = 0;
-      for (int u = 0; u < users; u++) if (sinr[u] == 65535) clipped_sinr++;
-      if (sat < clipped_sinr || sat > 3 * users) begin
-        $error("%s: %0d saturations with %0d clipped SINR terms", label, sat, clipped_sinr);
+      int clipped_inv = 0;
+      for (int u = 0; u < users; u++) if (inv_bias[u] == 65535) clipped_inv++;
+      if (sat != clipped_inv) begin
+        $error("%s: %0d saturations with %0d clipped inverse bias terms", label, sat, clipped_inv);
         errors++;
+      end
+      for (int u = 0; u < users; u++) begin
+        if (sinr[u] >= (32'(1) << SinrBits)) begin
+          $error("%s: user %0d sinr %0d exceeds %0d bits", label, u, sinr[u], SinrBits);
+          errors++;
+        end
       end
     end
 
@@ -120,7 +145,8 @@ module lup_model_bpu_tb;
     for (int u = 0; u < 8; u++) begin
       real mu = 0.0;
       real mu_slack = 1.0 / 65536.0;
-      real expected_inv, expected_sinr_low, expected_sinr_high, mu_low, mu_high;
+      real expected_inv_low, expected_inv_high, expected_sinr_low, expected_sinr_high;
+      real mu_low, mu_high;
       if (u >= users) begin
         if (inv_bias[u] != 0 || sinr[u] != 0) begin
           $error("%s: padded user %0d has terms", label, u);
@@ -135,25 +161,26 @@ module lup_model_bpu_tb;
         real h_abs = $sqrt(real'(hr[b][u]) ** 2 + real'(hi[b][u]) ** 2);
         real w_loss = $sqrt(2.0) * real'((1 << ew) - 1);
         real h_loss = $sqrt(2.0) * real'((1 << eh) - 1);
-        mu += (real'(wr[b][u]) * real'(hr[b][u]) - real'(wi[b][u]) * real'(hi[b][u])) / 33554432.0;
-        mu_slack += (w_loss * h_abs + w_abs * h_loss + w_loss * h_loss) / 33554432.0;
+        mu += (real'(wr[b][u]) * real'(hr[b][u]) - real'(wi[b][u]) * real'(hi[b][u])) / 8388608.0;
+        mu_slack += (w_loss * h_abs + w_abs * h_loss + w_loss * h_loss) / 8388608.0;
       end
       mu_low  = mu - mu_slack;
       mu_high = mu + mu_slack;
+      // the unit clamps mu to [2^-16, 1 - 2^-16], and the quantized W can put the sum past 1
       if (mu_high > 65535.0 / 65536.0) mu_high = 65535.0 / 65536.0;
+      if (mu_low < 1.0 / 65536.0) mu_low = 1.0 / 65536.0;
       if (mu_low > mu_high) mu_low = mu_high;
-      expected_inv = 4096.0 / mu;
-      if (abs_real(
-              real'(inv_bias[u]) - expected_inv
-          ) > expected_inv * (RecipTolerance + mu_slack / mu_low) + 0.5) begin
-        $error("%s: user %0d inv_bias %0d, 1/mu gives %f (mu %f)", label, u, inv_bias[u],
-               expected_inv, mu);
+      expected_inv_low  = 4096.0 / mu_high * (1.0 - RecipTolerance) - 0.5;
+      expected_inv_high = 4096.0 / mu_low * (1.0 + RecipTolerance) + 0.5;
+      if (expected_inv_high > 65535.0) expected_inv_high = 65535.0;
+      if (expected_inv_low > 65535.0) expected_inv_low = 65535.0;
+      if (real'(inv_bias[u]) < expected_inv_low || real'(inv_bias[u]) > expected_inv_high) begin
+        $error("%s: user %0d inv_bias %0d outside [%f, %f] (mu %f)", label, u, inv_bias[u],
+               expected_inv_low, expected_inv_high, mu);
         errors++;
       end
       expected_sinr_low  = 64.0 * mu_low / (1.0 - mu_low) * (1.0 - RecipTolerance) - 0.5;
       expected_sinr_high = 64.0 * mu_high / (1.0 - mu_high) * (1.0 + RecipTolerance) + 0.5;
-      if (expected_sinr_high > 65535.0) expected_sinr_high = 65535.0;
-      if (expected_sinr_low > 65535.0) expected_sinr_low = 65535.0;
       if (real'(sinr[u]) < expected_sinr_low || real'(sinr[u]) > expected_sinr_high) begin
         $error("%s: user %0d sinr %0d outside [%f, %f] (mu %f)", label, u, sinr[u],
                expected_sinr_low, expected_sinr_high, mu);
@@ -239,6 +266,7 @@ module lup_model_bpu_tb;
     seed_random();
     model = new(1'b0);
     check_rsqrt();
+    check_recip();
 
     for (int level = 0; level < Levels; level++) begin
       // N0 = 2^-12 / SNR, with LSB 2^-30

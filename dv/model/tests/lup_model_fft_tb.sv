@@ -9,19 +9,22 @@ module lup_model_fft_tb;
   int errors = 0;
 
   // Per-output error bound in input LSBs, from the stage recursion
-  //   E_s = (2 / 2^sigma_s) (1 + 2^-14) E_(s-1) + 2^-0.5 + T_s,
-  // where 2^-0.5 is one rounding of both parts and T_s the twiddle quantization,
-  // at most 2 M_(s-1) 2^-14.5 / 2^sigma_s for a stage input bounded by M_(s-1).
+  //   E_s = (2 / 2^sigma_s) (1 + 2^-14) E_(s-1) + 2^-(0.5 + guard) + T_s,
+  // where 2^-(0.5 + guard) is one rounding of both parts on the stage grid, which is finer
+  // than the input's by the guard bits, and T_s the twiddle quantization, at most
+  // 2 M_(s-1) 2^-14.5 / 2^sigma_s for a stage input bounded by M_(s-1). The output rounding
+  // adds 2^-0.5.
   function automatic real error_bound(real input_peak);
     real bound = 0.0;
     real peak = input_peak;
+    real stage_rounding = $sqrt(0.5) / real'(1 << FftGuardBits);
     for (int s = 1; s <= 6; s++) begin
       real gain = (s % 2 == 1) ? 1.0 : 2.0;
       real twiddle = 2.0 * peak * $pow(2.0, -14.5) * gain / 2.0;
-      bound = gain * (1.0 + $pow(2.0, -14)) * bound + $sqrt(0.5) + twiddle;
+      bound = gain * (1.0 + $pow(2.0, -14)) * bound + stage_rounding + twiddle;
       peak  = peak * gain;
     end
-    return bound;
+    return bound + $sqrt(0.5);
   endfunction
 
   task automatic check_against_dft(input shortint xr[64], input shortint xi[64], input string label,

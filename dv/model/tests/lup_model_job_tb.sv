@@ -204,7 +204,7 @@ module lup_model_job_tb;
     end
     foreach (binv[k, u]) begin
       binv[k][u]  = $urandom % 65536;
-      bsinr[k][u] = $urandom % 65536;
+      bsinr[k][u] = $urandom % (32'(1) << SinrBits);
     end
     foreach (strides[i]) begin
       for (int valid_lanes = 4; valid_lanes <= 16; valid_lanes += 4) begin

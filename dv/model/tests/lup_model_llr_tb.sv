@@ -6,15 +6,14 @@ module lup_model_llr_tb;
   lup_ref_model model;
   int errors = 0;
 
-  // The specification's piecewise-linear LLR in double precision. With g = 16 SINR / c^2 and
-  // the byte's LSB 2^-2 on the product t g, the byte is 64 SINR t / c^2, four times the
-  // quantity the LLR unit section names (4 SINR t / c^2 in units of 1/4).
+  // The specification's piecewise-linear LLR in double precision. The max-log LLR is
+  // 4 SINR t / c^2 and the byte counts it in units of 1/4, so the byte is 16 SINR t / c^2.
   function automatic real expected_llr(int bits, real point_re, real point_im, int q, real snr);
     int  per_axis = bits / 2;
     int  k = q / 2;
     real t = (q % 2 == 0) ? point_re : point_im;
     for (int i = 1; i <= k; i++) t = real'(1 << (per_axis - i)) - ((t < 0.0) ? -t : t);
-    return 64.0 * snr * t / qam_energy(bits);
+    return 16.0 * snr * t / qam_energy(bits);
   endfunction
 
   // every point of each modulation: signs against the bit, values against the double form
@@ -99,7 +98,7 @@ module lup_model_llr_tb;
       xr[u] = to_s16(re * 8192.0);
       xi[u] = to_s16(im * 8192.0);
       inv_bias[u] = 4096;
-      sinr_terms[u] = 32'(64 * int'(qam_energy(qm[u])) / 8);
+      sinr_terms[u] = 32'(64 * int'(qam_energy(qm[u])) / 2);
     end
     model.llr_lane(8, qm, xr, xi, inv_bias, sinr_terms, llr, zr, zi, sat);
     if (sat != 0) begin
@@ -171,16 +170,16 @@ module lup_model_llr_tb;
       errors++;
     end
 
-    // SINR of c^2 / 16 scales the outermost LLR to 4 (2^m - 1), within range
-    check_points(2, 8, 1'b0);
-    check_points(4, 40, 1'b0);
-    check_points(6, 168, 1'b0);
-    check_points(8, 680, 1'b0);
-    // high SINR clips
-    check_points(2, 2048, 1'b1);
-    check_points(4, 6400, 1'b1);
-    check_points(6, 21504, 1'b1);
-    check_points(8, 65535, 1'b1);
+    // SINR of c^2 / 4 scales the outermost LLR to 4 (2^m - 1), within range
+    check_points(2, 32, 1'b0);
+    check_points(4, 160, 1'b0);
+    check_points(6, 672, 1'b0);
+    check_points(8, 2720, 1'b0);
+    // high SINR clips, up to the largest 22-bit SINR term
+    check_points(2, 8192, 1'b1);
+    check_points(4, 25600, 1'b1);
+    check_points(6, 86016, 1'b1);
+    check_points(8, 4194303, 1'b1);
     check_mixed_lane();
     check_unbias();
 

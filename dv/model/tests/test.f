@@ -4,3 +4,4 @@ dv/model/tests/lup_model_fft_tb.sv
 dv/model/tests/lup_model_bpu_tb.sv
 dv/model/tests/lup_model_llr_tb.sv
 dv/model/tests/lup_model_job_tb.sv
+dv/model/tests/lup_model_cross_tb.sv

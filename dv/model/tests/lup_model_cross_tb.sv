@@ -1,0 +1,282 @@
+module lup_model_cross_tb;
+
+  import lup_model_pkg::*;
+  import lup_model_test_pkg::*;
+
+  localparam int MaxReports = 20;
+  localparam int MaxMatrices = 16;
+
+  lup_ref_model model;
+  lup_ref_model model_ungated;
+  string case_dir = "dv/tests/cases";
+  int fd;
+  string file_name;
+  int mismatches = 0;
+
+  // case file reading
+
+  function automatic longint read_value();
+    longint value;
+    if ($fscanf(fd, "%d", value) != 1) $fatal(1, "%s: integer expected", file_name);
+    return value;
+  endfunction
+
+  function automatic string read_word();
+    string word;
+    if ($fscanf(fd, "%s", word) != 1) $fatal(1, "%s: word expected", file_name);
+    return word;
+  endfunction
+
+  function automatic int open_cases(string stage);
+    string title;
+    int cases;
+    file_name = {case_dir, "/model_", stage, ".txt"};
+    fd = $fopen(file_name, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", file_name);
+    title = read_word();
+    cases = int'(read_value());
+    if (title != stage || cases <= 0) $fatal(1, "%s: bad title %s %0d", file_name, title, cases);
+    return cases;
+  endfunction
+
+  function automatic void expect_word(string expected);
+    string word = read_word();
+    if (word != expected) $fatal(1, "%s: found %s where %s belongs", file_name, word, expected);
+  endfunction
+
+  // a file with more cases than its title counts is stale
+  function automatic void close_cases();
+    string word;
+    if ($fscanf(fd, "%s", word) == 1) $fatal(1, "%s: %s past the last case", file_name, word);
+    $fclose(fd);
+  endfunction
+
+  function automatic void read_vector(output shortint re[Antennas], output shortint im[Antennas]);
+    foreach (re[b]) re[b] = shortint'(read_value());
+    foreach (im[b]) im[b] = shortint'(read_value());
+  endfunction
+
+  function automatic void read_matrix(output shortint re[Antennas][MaxUsers],
+                                      output shortint im[Antennas][MaxUsers]);
+    foreach (re[b, u]) re[b][u] = shortint'(read_value());
+    foreach (im[b, u]) im[b][u] = shortint'(read_value());
+  endfunction
+
+  function automatic void read_terms(output int unsigned terms[MaxUsers]);
+    foreach (terms[u]) terms[u] = 32'(read_value());
+  endfunction
+
+  function automatic void read_users(output shortint values[MaxUsers]);
+    foreach (values[u]) values[u] = shortint'(read_value());
+  endfunction
+
+  // comparison against the NumPy model
+
+  function automatic void check(string where, longint model_value, longint numpy_value);
+    if (model_value == numpy_value) return;
+    mismatches++;
+    if (mismatches <= MaxReports)
+      $error("%s: model %0d, NumPy %0d", where, model_value, numpy_value);
+  endfunction
+
+  task automatic run_fft();
+    int cases = open_cases("fft");
+    for (int c = 0; c < cases; c++) begin
+      string name;
+      shortint xr[Antennas], xi[Antennas], er[Antennas], ei[Antennas], yr[Antennas], yi[Antennas];
+      int sat;
+      expect_word("case");
+      name = read_word();
+      read_vector(xr, xi);
+      read_vector(er, ei);
+      model.fft64(1'b1, xr, xi, yr, yi, sat);
+      for (int k = 0; k < Antennas; k++) begin
+        check($sformatf("fft %s cycle %0d re", name, k), longint'(yr[k]), longint'(er[k]));
+        check($sformatf("fft %s cycle %0d im", name, k), longint'(yi[k]), longint'(ei[k]));
+      end
+      check($sformatf("fft %s saturations", name), longint'(sat), read_value());
+    end
+    close_cases();
+    $display("fft: %0d cases", cases);
+  endtask
+
+  task automatic run_bpu();
+    int cases = open_cases("bpu");
+    for (int c = 0; c < cases; c++) begin
+      string name;
+      int users;
+      int unsigned noise_var;
+      shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
+      shortint ewr[Antennas][MaxUsers], ewi[Antennas][MaxUsers];
+      shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
+      int unsigned einv[MaxUsers], esinr[MaxUsers], inv_bias[MaxUsers], sinr[MaxUsers];
+      int sat, floors;
+      expect_word("case");
+      name = read_word();
+      users = int'(read_value());
+      noise_var = 32'(read_value());
+      read_matrix(hr, hi);
+      read_matrix(ewr, ewi);
+      read_terms(einv);
+      read_terms(esinr);
+      model.bpu(users, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+      for (int b = 0; b < Antennas; b++) begin
+        for (int u = 0; u < MaxUsers; u++) begin
+          check($sformatf("bpu %s W[%0d][%0d] re", name, b, u), longint'(wr[b][u]),
+                longint'(ewr[b][u]));
+          check($sformatf("bpu %s W[%0d][%0d] im", name, b, u), longint'(wi[b][u]),
+                longint'(ewi[b][u]));
+        end
+      end
+      for (int u = 0; u < MaxUsers; u++) begin
+        check($sformatf("bpu %s user %0d inv_bias", name, u), longint'(inv_bias[u]),
+              longint'(einv[u]));
+        check($sformatf("bpu %s user %0d sinr", name, u), longint'(sinr[u]), longint'(esinr[u]));
+      end
+      check($sformatf("bpu %s saturations", name), longint'(sat), read_value());
+      check($sformatf("bpu %s floors", name), longint'(floors), read_value());
+    end
+    close_cases();
+    $display("bpu: %0d cases", cases);
+  endtask
+
+  task automatic run_eq();
+    shortint mwr[MaxMatrices][Antennas][MaxUsers];
+    shortint mwi[MaxMatrices][Antennas][MaxUsers];
+    int cases = open_cases("eq");
+    int done = 0;
+    while (done < cases) begin
+      string word = read_word();
+      if (word == "matrix") begin
+        int index = int'(read_value());
+        if (index < 0 || index >= MaxMatrices) $fatal(1, "%s: matrix %0d", file_name, index);
+        read_matrix(mwr[index], mwi[index]);
+      end else if (word == "case") begin
+        string name = read_word();
+        int index = int'(read_value());
+        int users = int'(read_value());
+        int unsigned thr_data = 32'(read_value());
+        int unsigned thr_matrix = 32'(read_value());
+        bit gating = read_value() != 0;
+        shortint yr[Antennas], yi[Antennas], xr[MaxUsers], xi[MaxUsers];
+        shortint exr[MaxUsers], exi[MaxUsers];
+        int sat, gated;
+        if (index < 0 || index >= MaxMatrices) $fatal(1, "%s: matrix %0d", file_name, index);
+        read_vector(yr, yi);
+        read_users(exr);
+        read_users(exi);
+        if (gating)
+          model.eq_lane(users, thr_data, thr_matrix, yr, yi, mwr[index], mwi[index], xr, xi, sat,
+                        gated);
+        else
+          model_ungated.eq_lane(users, thr_data, thr_matrix, yr, yi, mwr[index], mwi[index], xr, xi,
+                                sat, gated);
+        for (int u = 0; u < MaxUsers; u++) begin
+          check($sformatf("eq %s user %0d re", name, u), longint'(xr[u]), longint'(exr[u]));
+          check($sformatf("eq %s user %0d im", name, u), longint'(xi[u]), longint'(exi[u]));
+        end
+        check($sformatf("eq %s saturations", name), longint'(sat), read_value());
+        check($sformatf("eq %s gated", name), longint'(gated), read_value());
+        done++;
+      end else begin
+        $fatal(1, "%s: unexpected %s", file_name, word);
+      end
+    end
+    close_cases();
+    $display("eq: %0d cases", cases);
+  endtask
+
+  task automatic run_llr();
+    int cases = open_cases("llr");
+    for (int c = 0; c < cases; c++) begin
+      string name;
+      int users;
+      int qm[MaxUsers];
+      shortint xr[MaxUsers], xi[MaxUsers], ezr[MaxUsers], ezi[MaxUsers], zr[MaxUsers], zi[MaxUsers];
+      int unsigned inv_bias[MaxUsers], sinr[MaxUsers];
+      byte llr [MaxUsers][MaxBitsPerSymbol];
+      int  sat;
+      expect_word("case");
+      name  = read_word();
+      users = int'(read_value());
+      foreach (qm[u]) qm[u] = int'(read_value());
+      read_users(xr);
+      read_users(xi);
+      read_terms(inv_bias);
+      read_terms(sinr);
+      read_users(ezr);
+      read_users(ezi);
+      model.llr_lane(users, qm, xr, xi, inv_bias, sinr, llr, zr, zi, sat);
+      for (int u = 0; u < MaxUsers; u++) begin
+        check($sformatf("llr %s user %0d z re", name, u), longint'(zr[u]), longint'(ezr[u]));
+        check($sformatf("llr %s user %0d z im", name, u), longint'(zi[u]), longint'(ezi[u]));
+      end
+      for (int u = 0; u < MaxUsers; u++) begin
+        for (int q = 0; q < MaxBitsPerSymbol; q++)
+        check($sformatf("llr %s user %0d bit %0d", name, u, q), longint'(llr[u][q]), read_value());
+      end
+      check($sformatf("llr %s saturations", name), longint'(sat), read_value());
+    end
+    close_cases();
+    $display("llr: %0d cases", cases);
+  endtask
+
+  task automatic run_interp();
+    int sampled_rows[4] = '{0, 21, 42, 63};
+    shortint bwr[BasepointUnits][Antennas][MaxUsers];
+    shortint bwi[BasepointUnits][Antennas][MaxUsers];
+    int unsigned binv[BasepointUnits][MaxUsers];
+    int unsigned bsinr[BasepointUnits][MaxUsers];
+    int cases = open_cases("interp");
+    expect_word("basepoints");
+    foreach (bwr[k, b, u]) bwr[k][b][u] = shortint'(read_value());
+    foreach (bwi[k, b, u]) bwi[k][b][u] = shortint'(read_value());
+    foreach (binv[k, u]) binv[k][u] = 32'(read_value());
+    foreach (bsinr[k, u]) bsinr[k][u] = 32'(read_value());
+    for (int c = 0; c < cases; c++) begin
+      string name;
+      int stride, valid_lanes, lane;
+      shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
+      int unsigned inv_bias[MaxUsers], sinr[MaxUsers];
+      expect_word("case");
+      name = read_word();
+      stride = int'(read_value());
+      valid_lanes = int'(read_value());
+      lane = int'(read_value());
+      model.interp(stride, valid_lanes, lane, bwr, bwi, binv, bsinr, wr, wi, inv_bias, sinr);
+      foreach (sampled_rows[i]) begin
+        for (int u = 0; u < MaxUsers; u++)
+        check($sformatf("interp %s W[%0d][%0d] re", name, sampled_rows[i], u),
+              longint'(wr[sampled_rows[i]][u]), read_value());
+      end
+      foreach (sampled_rows[i]) begin
+        for (int u = 0; u < MaxUsers; u++)
+        check($sformatf("interp %s W[%0d][%0d] im", name, sampled_rows[i], u),
+              longint'(wi[sampled_rows[i]][u]), read_value());
+      end
+      for (int u = 0; u < MaxUsers; u++)
+      check($sformatf("interp %s user %0d inv_bias", name, u), longint'(inv_bias[u]), read_value());
+      for (int u = 0; u < MaxUsers; u++)
+      check($sformatf("interp %s user %0d sinr", name, u), longint'(sinr[u]), read_value());
+    end
+    close_cases();
+    $display("interp: %0d cases", cases);
+  endtask
+
+  task automatic run();
+    void'($value$plusargs("cases=%s", case_dir));
+    model = new(1'b0);
+    model_ungated = new(1'b1);
+    run_fft();
+    run_bpu();
+    run_eq();
+    run_llr();
+    run_interp();
+    if (mismatches == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d mismatches", mismatches);
+    $finish;
+  endtask
+
+  initial run();
+
+endmodule

@@ -1,0 +1,324 @@
+#!/usr/bin/env python3
+"""Cross-check cases of the SystemVerilog reference model.
+
+Inputs come from a fixed seed and expected outputs from the NumPy model of the
+number format. Each file starts with its stage name and case count.
+"""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import lup_format as fmt  # noqa: E402
+
+ANTENNAS = fmt.ANTENNAS
+USERS = fmt.USERS
+MODULATIONS = (2, 4, 6, 8)
+NOMINAL_RMS = 512.0  # per entry, 2^-6 of full scale
+NOISE_30DB = 262  # 2^-12 / 1000 with LSB 2^-30
+
+
+def s16(v):
+    return np.clip(np.floor(np.asarray(v, dtype=np.float64) + 0.5), -32768, 32767).astype(np.int64)
+
+
+def gauss_pair(rng, shape, rms):
+    scale = rms / np.sqrt(2.0)
+    return s16(rng.standard_normal(shape) * scale), s16(rng.standard_normal(shape) * scale)
+
+
+def noise_for_snr(snr_db):
+    return int(np.floor(2.0**18 / 10.0 ** (snr_db / 10.0) + 0.5))
+
+
+class CaseFile:
+    def __init__(self, path, title):
+        self.path = path
+        self.title = title
+        self.blocks = []
+
+    def add(self, words, *arrays):
+        lines = [" ".join(str(w) for w in words)]
+        for array in arrays:
+            flat = np.asarray(array, dtype=np.int64).reshape(-1)
+            for start in range(0, flat.size, 16):
+                lines.append(" ".join(str(int(v)) for v in flat[start:start + 16]))
+        self.blocks.append(lines)
+
+    def write(self):
+        cases = sum(1 for block in self.blocks if block[0].startswith("case "))
+        with open(self.path, "w", encoding="ascii") as out:
+            out.write(f"{self.title} {cases}\n")
+            for block in self.blocks:
+                out.write("\n".join(block) + "\n")
+
+
+# beamspace FFT
+
+def fft_inputs(rng):
+    cases = []
+    n = np.arange(ANTENNAS)
+    for level in (6, 9, 12, 13, 14, 15):
+        for trial in range(4):
+            top = (1 << level) - 1
+            cases.append((f"uniform_l{level}_{trial}",
+                          rng.integers(-top - 1, top + 1, ANTENNAS),
+                          rng.integers(-top - 1, top + 1, ANTENNAS)))
+    for beam in (0, 1, 17, 32, 63):
+        for amplitude in (3900.0, 32767.0):
+            phase = rng.uniform(0, 2 * np.pi)
+            angle = 2 * np.pi * beam * n / 64 + phase
+            cases.append((f"tone_b{beam}_a{int(amplitude)}",
+                          s16(amplitude * np.cos(angle)), s16(amplitude * np.sin(angle))))
+    for re, im in ((32767, 0), (32767, 32767), (-32768, -32768), (-32768, 32767), (4095, -4096)):
+        cases.append((f"const_{re}_{im}", np.full(ANTENNAS, re), np.full(ANTENNAS, im)))
+    alternating = np.where(n % 2 == 0, 32767, -32768)
+    cases.append(("alternating", alternating, -alternating - 1))
+    cases.append(("impulse_min", np.where(n == 0, -32768, 0), np.where(n == 0, -32768, 0)))
+    extremes = rng.choice(np.array([-32768, 32767]), (2, ANTENNAS))
+    cases.append(("random_extremes", extremes[0], extremes[1]))
+    return cases
+
+
+def make_fft(rng, path):
+    out = CaseFile(path, "fft")
+    for name, xr, xi in fft_inputs(rng):
+        counter = fmt.Counter()
+        yr, yi = fmt.fft64(xr, xi, counter)
+        out.add(("case", name), xr, xi, yr, yi, [counter.saturations])
+    out.write()
+
+
+# basepoint unit
+
+def zero_padded(hr, hi, users):
+    hr = hr.copy()
+    hi = hi.copy()
+    hr[:, users:] = 0
+    hi[:, users:] = 0
+    return hr, hi
+
+
+def bpu_inputs(rng):
+    shape = (ANTENNAS, USERS)
+    cases = []
+    for snr_db in (30.0, 10.0, 0.0, -10.0):
+        for users in (1, 3, 8):
+            hr, hi = gauss_pair(rng, shape, NOMINAL_RMS)
+            hr, hi = zero_padded(hr, hi, users)
+            cases.append((f"rayleigh_{int(snr_db)}db_u{users}", users, noise_for_snr(snr_db), hr, hi))
+
+    # beamspace line of sight: each user on one or two beams
+    for users in (4, 8):
+        hr = np.zeros(shape, dtype=np.int64)
+        hi = np.zeros(shape, dtype=np.int64)
+        for u in range(users):
+            beams = rng.choice(ANTENNAS, 2, replace=False)
+            for beam, share in zip(beams, (0.9, 0.1)):
+                amplitude = 4096.0 * np.sqrt(share)
+                phase = rng.uniform(0, 2 * np.pi)
+                hr[beam, u] = s16(amplitude * np.cos(phase))
+                hi[beam, u] = s16(amplitude * np.sin(phase))
+            small_r, small_i = gauss_pair(rng, ANTENNAS, 40.0)
+            hr[:, u] += small_r
+            hi[:, u] += small_i
+        cases.append((f"los_u{users}", users, NOISE_30DB, hr, hi))
+
+    # two users on almost the same beam, small noise: W entries clip
+    hr, hi = gauss_pair(rng, shape, NOMINAL_RMS)
+    dr, di = gauss_pair(rng, ANTENNAS, 4.0)
+    hr[:, 1] = hr[:, 0] + dr
+    hi[:, 1] = hi[:, 0] + di
+    hr, hi = zero_padded(hr, hi, 4)
+    cases.append(("near_collinear_u4", 4, 4, hr, hi))
+
+    # rank-deficient pairs with zero noise: floored pivot
+    for users, first, second in ((2, 0, 1), (8, 3, 5), (5, 0, 4)):
+        hr, hi = gauss_pair(rng, shape, NOMINAL_RMS)
+        hr[:, second] = hr[:, first]
+        hi[:, second] = hi[:, first]
+        hr, hi = zero_padded(hr, hi, users)
+        cases.append((f"rank_deficient_u{users}", users, 0, hr, hi))
+
+    # a lone user with a zero channel, pivot N0 / 16 floored or not
+    for noise in (0, 1015, 1016, 1024):
+        cases.append((f"zero_channel_n{noise}", 1, noise,
+                      np.zeros(shape, dtype=np.int64), np.zeros(shape, dtype=np.int64)))
+
+    # strong channel: the Gram matrix and the factor saturate
+    for rms in (8192.0, 20000.0):
+        hr, hi = gauss_pair(rng, shape, rms)
+        hr, hi = zero_padded(hr, hi, 6)
+        cases.append((f"strong_rms{int(rms)}", 6, NOISE_30DB, hr, hi))
+
+    # imaginary parts of -2^15 clip in the forward substitution
+    hr, hi = gauss_pair(rng, shape, NOMINAL_RMS)
+    hi[rng.choice(ANTENNAS, 6, replace=False), 0] = -32768
+    hi[5, 2] = -32768
+    hr[7, 1] = -32768
+    hr, hi = zero_padded(hr, hi, 3)
+    cases.append(("conj_min_u3", 3, NOISE_30DB, hr, hi))
+
+    # weak channel with large noise: small mu, inverse bias clips
+    for rms, noise in ((16.0, 1 << 20), (64.0, 1 << 18), (128.0, 1 << 16)):
+        hr, hi = gauss_pair(rng, shape, rms)
+        hr, hi = zero_padded(hr, hi, 4)
+        cases.append((f"weak_rms{int(rms)}", 4, noise, hr, hi))
+
+    # noiseless nominal channel: mu at the top of its range
+    hr, hi = gauss_pair(rng, shape, NOMINAL_RMS)
+    cases.append(("noiseless_u8", 8, 0, hr, hi))
+    hr, hi = gauss_pair(rng, shape, 2048.0)
+    hr, hi = zero_padded(hr, hi, 2)
+    cases.append(("high_level_u2", 2, 1, hr, hi))
+    return cases
+
+
+def make_bpu(rng, path):
+    out = CaseFile(path, "bpu")
+    for name, users, noise, hr, hi in bpu_inputs(rng):
+        counter = fmt.Counter()
+        wr, wi, inv_bias, sinr = fmt.bpu(hr, hi, users, noise, counter)
+        out.add(("case", name, users, noise), hr, hi, wr, wi, inv_bias, sinr,
+                [counter.saturations, counter.floors])
+    out.write()
+
+
+# equalizer
+
+def make_eq(rng, path):
+    out = CaseFile(path, "eq")
+    shape = (ANTENNAS, USERS)
+    matrices = []
+    for level in (181.0, 181.0, 1024.0, 8192.0, 23000.0, 40.0):
+        matrices.append(gauss_pair(rng, shape, level))
+    # exact extremes of the stored range
+    matrices.append((rng.choice(np.array([-32768, 32767]), shape),
+                     rng.choice(np.array([-32768, 32767]), shape)))
+    # sparse matrix of small entries, to gate most terms
+    wr, wi = gauss_pair(rng, shape, 181.0)
+    small = rng.random(shape) < 0.7
+    wr[small] //= 64
+    wi[small] //= 64
+    matrices.append((wr, wi))
+    for index, (wr, wi) in enumerate(matrices):
+        out.add(("matrix", index), wr, wi)
+
+    for index, (wr, wi) in enumerate(matrices):
+        for trial in range(10):
+            users = int(rng.integers(1, USERS + 1))
+            level = float(rng.choice([64.0, 512.0, 4096.0, 23000.0]))
+            yr, yi = gauss_pair(rng, ANTENNAS, level)
+            if trial == 9:
+                yr[::3] = -32768
+                yi[1::3] = -32768
+            gating = trial % 3 != 2
+            if trial % 4 == 0:
+                thr_data, thr_matrix = 0, 0
+            else:
+                thr_data = int(rng.integers(0, int(level) + 1))
+                thr_matrix = int(rng.integers(0, 600))
+            counter = fmt.Counter()
+            xr, xi = fmt.equalize(wr, wi, yr, yi, users, thr_data, thr_matrix, counter, gating)
+            out.add(("case", f"m{index}_t{trial}", index, users, thr_data, thr_matrix, int(gating)),
+                    yr, yi, xr, xi, [counter.saturations, counter.gated])
+    out.write()
+
+
+# LLR unit
+
+def make_llr(rng, path):
+    out = CaseFile(path, "llr")
+    for trial in range(160):
+        users = int(rng.integers(1, USERS + 1))
+        qm = rng.choice(np.array(MODULATIONS), USERS)
+        level = float(rng.choice([1024.0, 8192.0, 16384.0, 40000.0]))
+        xr = s16(rng.standard_normal(USERS) * level)
+        xi = s16(rng.standard_normal(USERS) * level)
+        if trial % 16 == 15:
+            xr[0], xi[0] = -32768, 32767
+            xr[1], xi[1] = 32767, -32768
+        inv_bias = rng.integers(2048, 16384, USERS)
+        inv_bias[rng.random(USERS) < 0.15] = 65535
+        sinr = np.floor(2.0 ** rng.uniform(0.0, 22.0, USERS)).astype(np.int64)
+        sinr = np.minimum(sinr, (1 << 22) - 1)
+        if trial % 20 == 0:
+            sinr[0] = (1 << 22) - 1
+            sinr[1] = 0
+        counter = fmt.Counter()
+        active = np.arange(USERS) < users
+        zr, zi = fmt.unbias(xr, xi, inv_bias, counter, active)
+        llr = np.zeros((USERS, 8), dtype=np.int64)
+        for u in range(USERS):
+            bits = fmt.llr(int(zr[u]), int(zi[u]), int(sinr[u]), int(qm[u]),
+                           counter if u < users else None)
+            llr[u, :len(bits)] = bits
+        out.add(("case", f"t{trial}", users), qm, xr, xi, inv_bias, sinr, zr, zi, llr,
+                [counter.saturations])
+    out.write()
+
+
+# interpolation
+
+SAMPLED_ROWS = (0, 21, 42, 63)
+
+
+def make_interp(rng, path):
+    out = CaseFile(path, "interp")
+    units = 4
+    wr = rng.integers(-32768, 32768, (units, ANTENNAS, USERS))
+    wi = rng.integers(-32768, 32768, (units, ANTENNAS, USERS))
+    wr[0, 0, 0], wi[0, 0, 0], wr[1, 0, 0], wi[1, 0, 0] = -32768, 32767, 32767, -32768
+    inv_bias = rng.integers(0, 1 << 16, (units, USERS))
+    sinr = rng.integers(0, 1 << 22, (units, USERS))
+    sinr[0, 0], sinr[1, 0], sinr[3, 0] = (1 << 22) - 1, 0, (1 << 22) - 1
+    out.add(("basepoints",), wr, wi, inv_bias, sinr)
+    rows = list(SAMPLED_ROWS)
+    for stride in (5, 15):
+        for valid_lanes in (16, 15, 11, 6, 1):
+            _, sources = fmt.lane_sources(valid_lanes, stride)
+            for lane, (lane_a, lane_b, c) in enumerate(sources):
+                unit_a, unit_b = lane_a // 5, lane_b // 5
+                lr = fmt.interp(wr[unit_a][rows], wr[unit_b][rows], c)
+                li = fmt.interp(wi[unit_a][rows], wi[unit_b][rows], c)
+                out.add(("case", f"s{stride}_v{valid_lanes}_l{lane}", stride, valid_lanes, lane),
+                        lr, li, fmt.interp(inv_bias[unit_a], inv_bias[unit_b], c),
+                        fmt.interp(sinr[unit_a], sinr[unit_b], c))
+    out.write()
+
+
+def check_variable_point():
+    """Stops when lup_format's variable-point rule departs from the specification."""
+    probe_re = np.array([2211, -4097, 2047, -2048, 32767, -32768, 4095])
+    probe_im = np.array([-2050, 3, -2049, 0, -1, 5, -4096])
+    mant_re, mant_im, exp = fmt.vp(probe_re, probe_im)
+    for re, im, got_re, got_im, got_exp in zip(probe_re, probe_im, mant_re, mant_im, exp):
+        e = 0
+        while not all(-2048 <= (v >> e) <= 2047 for v in (int(re), int(im))):
+            e += 1
+        if (int(got_re), int(got_im), int(got_exp)) != (int(re) >> e, int(im) >> e, e):
+            sys.exit(f"lup_format.vp({re}, {im}) = ({got_re}, {got_im}, {got_exp}), "
+                     f"the specification gives ({int(re) >> e}, {int(im) >> e}, {e})")
+
+
+def main():
+    here = os.path.dirname(os.path.abspath(__file__))
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", default=os.path.join(here, "..", "tests", "cases"))
+    parser.add_argument("--seed", type=int, default=20240)
+    args = parser.parse_args()
+    check_variable_point()
+    os.makedirs(args.out, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+    make_fft(rng, os.path.join(args.out, "model_fft.txt"))
+    make_bpu(rng, os.path.join(args.out, "model_bpu.txt"))
+    make_eq(rng, os.path.join(args.out, "model_eq.txt"))
+    make_llr(rng, os.path.join(args.out, "model_llr.txt"))
+    make_interp(rng, os.path.join(args.out, "model_interp.txt"))
+
+
+if __name__ == "__main__":
+    main()
