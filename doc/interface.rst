@@ -645,14 +645,15 @@ one aligned beat. Entry i lies at ``CQ_BASE + 32*i``.
      - gated complex MACs
    * - 0x18
      - u32
-     - sequence number, counting completion entries written since reset from 0
+     - sequence number, counting every completion entry write since reset from
+       0, including writes that receive an error response
    * - 0x1C
      - u32
      - reserved, 0
 
 The three counters hold the events of the job and stop at 2^32-1. A job that
-fails its descriptor checks reports zero. A killed job reports the events up
-to the kill.
+fails its descriptor checks reports zero. A killed job reports the events
+counted until its units had drained it.
 
 .. list-table::
    :header-rows: 1
@@ -712,7 +713,9 @@ Software writes ``SQ_BASE``, ``CQ_BASE`` and ``WDOG_LIMIT``, sets
 ``SQ_TAIL``. While enabled, the block fetches the descriptor at ``SQ_HEAD``
 whenever the submission ring is not empty and the next job slot is free. The
 slots are used alternately, so two jobs overlap, and a descriptor is fetched
-only once the slot of the job two places before it has been freed.
+only once the slot of the job two places before it has been freed. A
+descriptor that is already being fetched or checked when ``CTRL.ENABLE`` is
+cleared still starts.
 
 A job completes once all its reads, LLR writes and write responses are done.
 The block then writes the completion entry and, when its write response
@@ -782,9 +785,10 @@ completion entry write awaits its data or response. Every accepted R beat,
 every accepted B response and every frame issued on the lane path restarts
 the count. The count also restarts while nothing waits and while the oldest
 finished job waits for room in the completion ring. The watchdog expires when
-the count reaches ``WDOG_LIMIT``, which may take up to four cycles more than
-``WDOG_LIMIT`` after the last activity. A limit of 0 disables it. A new limit
-takes effect at once.
+the count reaches ``WDOG_LIMIT``, and the jobs are killed at most five cycles
+later than ``WDOG_LIMIT`` cycles after the last activity. A limit of 0
+disables the watchdog at once. Any other new limit takes effect when the count
+next restarts.
 
 Concurrent requests
 ~~~~~~~~~~~~~~~~~~~
@@ -812,9 +816,10 @@ Concurrent requests
      - ignored
    * - write to ``SQ_HEAD`` or ``CQ_TAIL`` while enabled or busy
      - ignored
-   * - write to ``SQ_TAIL``, ``CQ_HEAD``, ``WDOG_LIMIT`` or ``IRQ_ENABLE``
-       while jobs run
+   * - write to ``SQ_TAIL``, ``CQ_HEAD`` or ``IRQ_ENABLE`` while jobs run
      - takes effect in the next cycle
+   * - write to ``WDOG_LIMIT`` while jobs run
+     - see Watchdog
    * - read of the last-job registers while a job completes
      - each register returns the old or the new value, see Last-job registers
    * - ``CTRL.ENABLE`` = 1 while stopping or hung
