@@ -157,3 +157,39 @@ model_cross.top := lup_model_cross_tb
 model_cross.seed := 1
 model_cross.args :=
 model_cross.random :=
+
+TESTS += bpu_1
+bpu_1.f := dv/unit/bpu/test.f
+bpu_1.top := tb
+bpu_1.seed := 1
+bpu_1.args := +seed=1
+bpu_1.random := lup_bpu
+
+# interpolator and equalizer against the reference model
+TESTS += ipu_1
+ipu_1.f := dv/unit/ipu/test.f
+ipu_1.top := tb
+ipu_1.seed := 1
+ipu_1.args := +seed=1
+ipu_1.random := lup_ipu
+
+TESTS += ipu_2
+ipu_2.f := dv/unit/ipu/test.f
+ipu_2.top := tb
+ipu_2.seed := 2
+ipu_2.args := +seed=2
+ipu_2.random :=
+
+TESTS += eq_1
+eq_1.f := dv/unit/eq/test.f
+eq_1.top := tb
+eq_1.seed := 1
+eq_1.args := +seed=1
+eq_1.random := lup_eq
+
+TESTS += eq_2
+eq_2.f := dv/unit/eq/test.f
+eq_2.top := tb
+eq_2.seed := 2
+eq_2.args := +seed=2
+eq_2.random :=

@@ -1,0 +1,279 @@
+module lup_bias_engine
+  import lup_pkg::*;
+  import lup_bpu_tables_pkg::*;
+(
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+  input  logic        [Users-1:0] active_i,
+  input  logic                    row_valid_i,
+  input  logic                    row_first_i,
+  input  logic                    row_last_i,
+  input  user_vec_t               w_i,
+  input  user_vec_t               h_i,
+  output logic                    terms_valid_o,
+  output user_terms_t             terms_o,
+  output logic        [      3:0] sat_count_o
+);
+
+  localparam int unsigned MantWidth = 12;
+  localparam int unsigned ExpWidth = 3;
+  localparam int unsigned ProdWidth = 2 * MantWidth;
+  localparam int unsigned MuAccWidth = 40;
+  localparam int unsigned MuShift = 7;
+  localparam int unsigned MuWidth = 16;
+  localparam int unsigned MsbWidth = 4;
+  localparam int unsigned RecipIndexWidth = 8;
+  localparam int unsigned RecipShift = 7;
+  localparam int unsigned ResidualWidth = 2 * MuWidth;
+  localparam int unsigned RecipWidth = 24;
+  localparam int unsigned RecipShiftOut = 24;
+  localparam int unsigned InvBiasShift = 5;
+  localparam int unsigned SinrShift = 17;
+  localparam int unsigned SinrSplit = 12;
+  localparam int unsigned SinrProdWidth = MuWidth + RecipWidth;
+  localparam int unsigned TermsLatency = 12;
+  localparam int unsigned RefineWidth = MuWidth + ResidualWidth + 1;
+  localparam int unsigned InvWideWidth = RecipWidth + InvBiasShift + 1;
+
+  typedef struct packed {
+    logic signed [MantWidth-1:0] re;
+    logic signed [MantWidth-1:0] im;
+    logic [ExpWidth-1:0]         exp;
+  } vp_t;
+
+  // shared exponent: a part fits a shift of e when its bits above 10 + e match the sign
+  localparam int unsigned ExpMax = SampleWidth - MantWidth;
+
+  function automatic logic [ExpWidth-1:0] vp_exp(input cplx16_t value);
+    logic [SampleWidth-1:0] re_sign;
+    logic [SampleWidth-1:0] im_sign;
+    logic [ExpWidth-1:0] exp;
+    re_sign = value.re ^ {SampleWidth{value.re[SampleWidth-1]}};
+    im_sign = value.im ^ {SampleWidth{value.im[SampleWidth-1]}};
+    exp = ExpWidth'(ExpMax);
+    for (int e = ExpMax - 1; e >= 0; e--) begin
+      if ((re_sign >> (MantWidth - 1 + e)) == '0 && (im_sign >> (MantWidth - 1 + e)) == '0) begin
+        exp = ExpWidth'(e);
+      end
+    end
+    return exp;
+  endfunction
+
+  function automatic vp_t to_vp(input cplx16_t value, input logic [ExpWidth-1:0] exp);
+    vp_t result;
+    result.re  = MantWidth'(value.re >>> exp);
+    result.im  = MantWidth'(value.im >>> exp);
+    result.exp = exp;
+    return result;
+  endfunction
+
+  function automatic logic [MsbWidth-1:0] msb16(input logic [MuWidth-1:0] value);
+    logic [MsbWidth-1:0] position;
+    position = '0;
+    for (int b = 0; b < MuWidth; b++) begin
+      if (value[b]) begin
+        position = MsbWidth'(b);
+      end
+    end
+    return position;
+  endfunction
+
+  // input register
+  localparam int unsigned FrontDepth = 5;
+
+  logic [FrontDepth-2:0] valid_q;
+  logic [FrontDepth-1:0] first_q;
+  logic [FrontDepth-1:0] last_q;
+  logic [Users-1:0] acc_first_q;
+  user_vec_t w_q;
+  user_vec_t h_q;
+
+  always_ff @(posedge clk_i) begin
+    w_q <= w_i;
+    h_q <= h_i;
+  end
+
+  // variable point over two stages, products, shift, accumulate
+  user_vec_t w_raw_q;
+  user_vec_t h_raw_q;
+  logic [Users-1:0][ExpWidth-1:0] w_exp_q;
+  logic [Users-1:0][ExpWidth-1:0] h_exp_q;
+  vp_t [Users-1:0] w_vp_q;
+  vp_t [Users-1:0] h_vp_q;
+  logic signed [Users-1:0][ProdWidth-1:0] prod_re_q;
+  logic signed [Users-1:0][ProdWidth-1:0] prod_im_q;
+  logic [Users-1:0][ExpWidth:0] exp_q;
+  logic signed [Users-1:0][MuAccWidth-1:0] term_q;
+  logic signed [Users-1:0][MuAccWidth-1:0] mu_acc_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int u = 0; u < Users; u++) begin
+      w_raw_q[u] <= w_q[u];
+      h_raw_q[u] <= h_q[u];
+      w_exp_q[u] <= vp_exp(w_q[u]);
+      h_exp_q[u] <= vp_exp(h_q[u]);
+      w_vp_q[u] <= to_vp(w_raw_q[u], w_exp_q[u]);
+      h_vp_q[u] <= to_vp(h_raw_q[u], h_exp_q[u]);
+      prod_re_q[u] <= ProdWidth'(w_vp_q[u].re * h_vp_q[u].re);
+      prod_im_q[u] <= ProdWidth'(w_vp_q[u].im * h_vp_q[u].im);
+      exp_q[u] <= {1'b0, w_vp_q[u].exp} + {1'b0, h_vp_q[u].exp};
+      // invalid cycles add zero, so the accumulator needs no enable
+      term_q[u] <= valid_q[FrontDepth-2]
+                 ? (MuAccWidth'(signed'(prod_re_q[u])) - MuAccWidth'(signed'(prod_im_q[u]))) <<< exp_q[u]
+                 : '0;
+      mu_acc_q[u] <= (acc_first_q[u] ? '0 : signed'(mu_acc_q[u])) + signed'(term_q[u]);
+    end
+  end
+
+  // mu, then both reciprocals: table seed and one Newton step
+  localparam int unsigned HoldDepth = 9;
+  localparam int unsigned AtRecip = 6;
+  localparam int unsigned AtSinr = 8;
+
+  logic [TermsLatency-1:0] done_q;
+  logic [Users-1:0][MuWidth-1:0] mu_q;
+  logic [Users-1:0][1:0][MuWidth-1:0] arg_q;
+  logic [Users-1:0][1:0][MsbWidth-1:0] msb_q;
+  logic [Users-1:0][1:0][MuWidth-1:0] norm_q;
+  logic [Users-1:0][1:0][MuWidth-1:0] norm_d_q;
+  logic [Users-1:0][1:0][MuWidth-1:0] seed_q;
+  logic [Users-1:0][1:0][MuWidth-1:0] seed_d_q;
+  logic [Users-1:0][1:0][2*MuWidth-1:0] check_q;
+  logic [Users-1:0][1:0][MuWidth-1:0] seed_dd_q;
+  logic [Users-1:0][1:0][ResidualWidth-1:0] residual_q;
+  logic [Users-1:0][1:0][2*MuWidth-1:0] refine_lo_q;
+  logic [Users-1:0][1:0][2*MuWidth-1:0] refine_hi_q;
+  logic [Users-1:0][1:0][MuWidth-1:0] seed_ddd_q;
+  logic [Users-1:0][1:0][RecipWidth-1:0] recip_q;
+  logic [Users-1:0][InvWideWidth-1:0] inv_shift_q;
+  logic [Users-1:0] inv_round_q;
+  logic [Users-1:0][MuWidth-1:0] inv_bias_q;
+  logic [Users-1:0] inv_bias_sat_q;
+  logic [Users-1:0][MuWidth-1:0] inv_bias_d_q;
+  logic [Users-1:0] inv_bias_sat_d_q;
+  logic [Users-1:0][MuWidth+SinrSplit-1:0] sinr_lo_q;
+  logic [Users-1:0][MuWidth+RecipWidth-SinrSplit-1:0] sinr_hi_q;
+  logic [Users-1:0][SinrProdWidth-1:0] sinr_prod_q;
+  logic [Users-1:0][SinrWidth:0] sinr_shift_q;
+  logic [Users-1:0][MuWidth-1:0] mu_hold_q[HoldDepth];
+  logic [Users-1:0][MsbWidth-1:0] msb_hold_q[HoldDepth];
+  logic [Users-1:0][MsbWidth-1:0] rest_msb_hold_q[HoldDepth];
+
+  always_ff @(posedge clk_i) begin
+    for (int u = 0; u < Users; u++) begin
+      logic signed [MuAccWidth-1:0] rounded;
+      logic [MsbWidth-1:0] p;
+
+      // mu = rs(mu_acc, 7) clamped to [1, 2^16 - 1], not an event
+      rounded = (signed'(mu_acc_q[u]) + MuAccWidth'(1 << (MuShift - 1))) >>> MuShift;
+      if (rounded < MuAccWidth'(1)) begin
+        mu_q[u] <= MuWidth'(1);
+      end else if (rounded > MuAccWidth'((1 << MuWidth) - 1)) begin
+        mu_q[u] <= '1;
+      end else begin
+        mu_q[u] <= MuWidth'(rounded);
+      end
+
+      // arguments mu and 2^16 - mu, with their leading ones
+      arg_q[u][0] <= mu_q[u];
+      arg_q[u][1] <= MuWidth'((1 << MuWidth) - int'(mu_q[u]));
+      msb_q[u][0] <= msb16(mu_q[u]);
+      msb_q[u][1] <= msb16(MuWidth'((1 << MuWidth) - int'(mu_q[u])));
+      mu_hold_q[0][u] <= mu_q[u];
+      msb_hold_q[0][u] <= msb16(mu_q[u]);
+      rest_msb_hold_q[0][u] <= msb16(MuWidth'((1 << MuWidth) - int'(mu_q[u])));
+      for (int s = 1; s < HoldDepth; s++) begin
+        mu_hold_q[s][u] <= mu_hold_q[s-1][u];
+        msb_hold_q[s][u] <= msb_hold_q[s-1][u];
+        rest_msb_hold_q[s][u] <= rest_msb_hold_q[s-1][u];
+      end
+
+      for (int k = 0; k < 2; k++) begin
+        // n, then the seed T0
+        norm_q[u][k] <= arg_q[u][k] << (MsbWidth'(MuWidth - 1) - msb_q[u][k]);
+        norm_d_q[u][k] <= norm_q[u][k];
+        seed_q[u][k] <= Recip[norm_q[u][k][RecipShift+:RecipIndexWidth]];
+
+        // d = 2^32 - n T0 = ~(n T0) + 1, because n T0 < 2^32; the one is added as T0 below
+        check_q[u][k] <= norm_d_q[u][k] * seed_q[u][k];
+        seed_d_q[u][k] <= seed_q[u][k];
+        residual_q[u][k] <= ~check_q[u][k];
+        seed_dd_q[u][k] <= seed_d_q[u][k];
+
+        // T = rs(T0 d, 24) = rs(T0 ~(n T0) + T0, 24), the product over two stages
+        refine_lo_q[u][k] <= seed_dd_q[u][k] * residual_q[u][k][MuWidth-1:0];
+        refine_hi_q[u][k] <= seed_dd_q[u][k] * residual_q[u][k][ResidualWidth-1:MuWidth];
+        seed_ddd_q[u][k] <= seed_dd_q[u][k];
+        recip_q[u][k] <= RecipWidth'((RefineWidth'(refine_lo_q[u][k]) + (RefineWidth'(refine_hi_q[u][k]) << MuWidth)
+                                      + RefineWidth'(seed_ddd_q[u][k])
+                                      + (RefineWidth'(1) << (RecipShiftOut - 1))) >> RecipShiftOut);
+      end
+
+      // inv_bias = sat_u(rs(T, p - 5), 16): all but the last shift, then round and clamp
+      p = msb_hold_q[AtRecip][u];
+      if (p > MsbWidth'(InvBiasShift)) begin
+        inv_shift_q[u] <= InvWideWidth'(recip_q[u][0] >> (p - MsbWidth'(InvBiasShift + 1)));
+        inv_round_q[u] <= 1'b1;
+      end else begin
+        inv_shift_q[u] <= InvWideWidth'(recip_q[u][0]) << (MsbWidth'(InvBiasShift) - p);
+        inv_round_q[u] <= 1'b0;
+      end
+      begin
+        logic [InvWideWidth-1:0] inv_wide;
+        inv_wide = inv_round_q[u] ? (inv_shift_q[u] + InvWideWidth'(1)) >> 1 : inv_shift_q[u];
+        inv_bias_sat_q[u] <= |inv_wide[InvWideWidth-1:MuWidth];
+        inv_bias_q[u] <= |inv_wide[InvWideWidth-1:MuWidth] ? '1 : inv_wide[MuWidth-1:0];
+      end
+      inv_bias_d_q[u] <= inv_bias_q[u];
+      inv_bias_sat_d_q[u] <= inv_bias_sat_q[u];
+
+      // sinr = rs(mu Tq, 17 + pq): product over two stages, all but the last shift, then round
+      sinr_lo_q[u] <= mu_hold_q[AtRecip][u] * recip_q[u][1][SinrSplit-1:0];
+      sinr_hi_q[u] <= mu_hold_q[AtRecip][u] * recip_q[u][1][RecipWidth-1:SinrSplit];
+      sinr_prod_q[u] <= SinrProdWidth'(sinr_lo_q[u]) + (SinrProdWidth'(sinr_hi_q[u]) << SinrSplit);
+      sinr_shift_q[u] <= (SinrWidth + 1)'(sinr_prod_q[u] >> (6'(SinrShift - 1) + 6'(rest_msb_hold_q[AtSinr][u])));
+      if (done_q[TermsLatency-1]) begin
+        terms_o[u].inv_bias <= active_i[u] ? inv_bias_d_q[u] : '0;
+        terms_o[u].sinr <= active_i[u] ? SinrWidth'((sinr_shift_q[u] + (SinrWidth + 1)'(1)) >> 1) : '0;
+      end
+    end
+  end
+
+  // events of active users: only inv_bias saturates
+  logic [3:0] sat_count;
+
+  assign sat_count = 4'($countones(inv_bias_sat_d_q & active_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      first_q <= '0;
+      last_q <= '0;
+      acc_first_q <= '0;
+      done_q <= '0;
+      terms_valid_o <= 1'b0;
+      sat_count_o <= '0;
+    end else begin
+      valid_q <= {valid_q[FrontDepth-3:0], row_valid_i};
+      first_q <= {first_q[FrontDepth-2:0], row_valid_i && row_first_i};
+      last_q <= {last_q[FrontDepth-2:0], row_valid_i && row_last_i};
+      acc_first_q <= {Users{first_q[FrontDepth-2]}};
+      done_q <= {done_q[TermsLatency-2:0], last_q[FrontDepth-1]};
+      terms_valid_o <= done_q[TermsLatency-1];
+      sat_count_o <= done_q[TermsLatency-1] ? sat_count : '0;
+    end
+  end
+
+  // assertions
+  first_before_last_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid_i && row_last_i |-> !row_first_i);
+
+  terms_pulse_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) terms_valid_o |=> !terms_valid_o);
+
+  for (genvar u = 0; u < Users; u++) begin : g_mu_positive
+    mu_positive_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) done_q[1] |-> mu_q[u] != '0);
+  end
+
+endmodule

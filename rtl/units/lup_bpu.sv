@@ -1,0 +1,460 @@
+module lup_bpu
+  import lup_pkg::*;
+  import lup_bpu_pkg::*;
+#(
+  parameter cfg_t        Cfg   = CfgFr2,
+  parameter int unsigned Index = 0
+) (
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+  input  job_ctx_array_t             job_ctx_i,
+  input  lane_beat_t                 lane_i,
+  input  logic                       w_free_i,
+  output bpu_out_t                   out_o,
+  output logic                       done_o,
+  output logic           [Slots-1:0] busy_o,
+  output stat_inc_t                  stat_o
+);
+
+  localparam int unsigned RowWidth = Users * $bits(cplx16_t);
+  localparam int unsigned HalfLanes = Lanes / 2;
+  localparam int unsigned Last = Users - 1;
+  localparam int unsigned CountWidth = StatIncWidth;
+
+  // H frame intake
+  logic hit_lo;
+  logic hit_hi;
+  logic frame_hit;
+  logic capture_q;
+  logic take_hi_q;
+  logic [AntIdxWidth-1:0] row_index_q;
+  logic take_row;
+  logic building_q;
+  slot_t slot_q;
+  group_t group_q;
+  logic [UserCntWidth-1:0] users_q;
+  logic [NoiseWidth-1:0] noise_q;
+  logic [Users-1:0] active;
+
+  assign hit_lo = lane_i.tag.bpu_lo_valid && lane_i.tag.bpu_lo == BpuIdxWidth'(Index);
+  assign hit_hi = lane_i.tag.bpu_hi_valid && lane_i.tag.bpu_hi == BpuIdxWidth'(Index);
+  assign frame_hit = lane_i.valid && lane_i.sof && lane_i.tag.kind == FrameH && (hit_lo || hit_hi);
+  assign take_row = lane_i.valid && (capture_q || (frame_hit && !building_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_q <= 1'b0;
+      take_hi_q <= 1'b0;
+      row_index_q <= '0;
+      slot_q <= '0;
+      group_q <= '0;
+      users_q <= '0;
+      noise_q <= '0;
+    end else begin
+      if (frame_hit && !building_q) begin
+        capture_q <= 1'b1;
+        take_hi_q <= !hit_lo;
+        slot_q <= lane_i.tag.slot;
+        group_q <= lane_i.tag.group;
+        users_q <= job_ctx_i[lane_i.tag.slot].users;
+        noise_q <= job_ctx_i[lane_i.tag.slot].noise_var;
+      end
+      if (take_row) begin
+        row_index_q <= row_index_q + AntIdxWidth'(1);
+        if (row_index_q == AntIdxWidth'(Antennas - 1)) begin
+          capture_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar u = 0; u < Users; u++) begin : g_active
+    assign active[u] = UserCntWidth'(u) < users_q;
+  end
+
+  // registered row, feeding the Gram and the H RAM
+  logic row_valid_q;
+  logic row_first_q;
+  logic row_last_q;
+  logic [AntIdxWidth-1:0] row_addr_q;
+  user_vec_t row_q;
+  logic take_hi;
+
+  assign take_hi = capture_q ? take_hi_q : !hit_lo;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_q <= 1'b0;
+      row_first_q <= 1'b0;
+      row_last_q  <= 1'b0;
+      row_addr_q  <= '0;
+    end else begin
+      row_valid_q <= take_row;
+      row_first_q <= take_row && !capture_q;
+      row_last_q  <= take_row && row_index_q == AntIdxWidth'(Antennas - 1);
+      row_addr_q  <= row_index_q;
+    end
+  end
+
+  // the Gram takes the row one cycle later, with the registered command
+  user_vec_t gram_row_q;
+
+  always_ff @(posedge clk_i) begin
+    if (take_row) begin
+      row_q <= take_hi ? user_vec_t'(lane_i.data[Lanes-1:HalfLanes]) : user_vec_t'(lane_i.data[HalfLanes-1:0]);
+    end
+    gram_row_q <= row_q;
+  end
+
+  // controller
+  array_cmd_t cmd;
+  logic h_read;
+  logic [AntIdxWidth-1:0] h_addr;
+  logic z_read;
+  logic [AntIdxWidth-1:0] z_addr;
+  logic solving;
+  logic back;
+  logic done;
+  logic terms_valid;
+
+  lup_bpu_ctrl u_ctrl (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .row_valid_i  (row_valid_q),
+    .row_first_i  (row_first_q),
+    .row_last_i   (row_last_q),
+    .w_free_i     (w_free_i),
+    .terms_valid_i(terms_valid),
+    .cmd_o        (cmd),
+    .h_read_o     (h_read),
+    .h_addr_o     (h_addr),
+    .z_read_o     (z_read),
+    .z_addr_o     (z_addr),
+    .solve_o      (solving),
+    .back_o       (back),
+    .done_o       (done)
+  );
+
+  // H and Z RAMs
+  logic [RowWidth-1:0] h_rdata;
+  logic [RowWidth-1:0] z_rdata;
+  logic z_write;
+  logic [AntIdxWidth-1:0] z_wr_addr_q;
+  user_vec_t solved_row;
+  logic solved_valid;
+
+  lup_ram_sp #(
+    .Depth(Antennas),
+    .Width(RowWidth)
+  ) u_h_ram (
+    .clk_i  (clk_i),
+    .req_i  (row_valid_q || h_read),
+    .we_i   (row_valid_q),
+    .addr_i (row_valid_q ? row_addr_q : h_addr),
+    .wdata_i(row_q),
+    .rdata_o(h_rdata)
+  );
+
+  assign z_write = solved_valid && !back;
+
+  lup_ram_sp #(
+    .Depth(Antennas),
+    .Width(RowWidth)
+  ) u_z_ram (
+    .clk_i  (clk_i),
+    .req_i  (z_write || z_read),
+    .we_i   (z_write),
+    .addr_i (z_write ? z_wr_addr_q : z_addr),
+    .wdata_i(solved_row),
+    .rdata_o(z_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      z_wr_addr_q <= '0;
+    end else if (z_write) begin
+      z_wr_addr_q <= z_wr_addr_q + AntIdxWidth'(1);
+    end
+  end
+
+  // input skew: position p enters the array 5p cycles late
+  logic rd_valid_q;
+  logic [Users-1:0] skew_valid;
+  user_vec_t skew_row;
+  logic [Users-1:0] inj_valid_q;
+  acc_vec_t inj_q;
+  logic [Users-1:0] inj_sat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= back ? z_read : h_read && solving;
+    end
+  end
+
+  for (genvar p = 0; p < Users; p++) begin : g_skew
+    localparam int unsigned Depth = SkewStep * p;
+    cplx16_t lane_in;
+
+    assign lane_in = back ? z_rdata[(Last-p)*32+:32] : h_rdata[p*32+:32];
+
+    if (Depth == 0) begin : g_direct
+      assign skew_valid[p] = rd_valid_q;
+      assign skew_row[p]   = lane_in;
+    end else begin : g_delay
+      logic [Depth-1:0] valid_q;
+      cplx16_t [Depth-1:0] data_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          valid_q <= '0;
+        end else begin
+          valid_q <= {valid_q[Depth-2:0], rd_valid_q};
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        data_q <= {data_q[Depth-2:0], lane_in};
+      end
+
+      assign skew_valid[p] = valid_q[Depth-1];
+      assign skew_row[p]   = data_q[Depth-1];
+    end
+  end
+
+  // injection: sat_s(conj(h) 2^8, 24) forward, z 2^7 back
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_valid_q <= '0;
+      inj_sat_q   <= '0;
+    end else begin
+      inj_valid_q <= skew_valid;
+      for (int p = 0; p < Users; p++) begin
+        inj_sat_q[p] <= skew_valid[p] && !back && active[p] && skew_row[p].im == {1'b1, {(SampleWidth - 1) {1'b0}}};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < Users; p++) begin
+      if (back) begin
+        inj_q[p].re <= AccWidth'(skew_row[p].re) <<< InitShiftBack;
+        inj_q[p].im <= AccWidth'(skew_row[p].im) <<< InitShiftBack;
+      end else begin
+        inj_q[p].re <= AccWidth'(skew_row[p].re) <<< InitShiftFwd;
+        inj_q[p].im <= skew_row[p].im == {1'b1, {(SampleWidth - 1) {1'b0}}}
+                     ? {1'b0, {(AccWidth - 1) {1'b1}}}
+                     : -(AccWidth'(skew_row[p].im) <<< InitShiftFwd);
+      end
+    end
+  end
+
+  // array
+  logic [Users-1:0] diag_valid;
+  user_vec_t diag_out;
+  logic [SatCountWidth-1:0] array_sat;
+  logic [3:0] array_floors;
+
+  lup_bpu_array u_array (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cmd_i        (cmd),
+    .active_i     (active),
+    .noise_i      (noise_q),
+    .h_row_i      (gram_row_q),
+    .inj_valid_i  (inj_valid_q),
+    .inj_i        (inj_q),
+    .out_valid_o  (diag_valid),
+    .out_o        (diag_out),
+    .sat_count_o  (array_sat),
+    .floor_count_o(array_floors)
+  );
+
+  // output deskew: position p leaves the array 6p cycles early
+  logic [Users-1:0] deskew_valid;
+  user_vec_t deskew_row;
+
+  for (genvar p = 0; p < Users; p++) begin : g_deskew
+    localparam int unsigned Depth = ChainStep * (Last - p);
+    cplx16_t lane_in;
+    logic valid_in;
+
+    assign lane_in  = back ? diag_out[Last-p] : diag_out[p];
+    assign valid_in = back ? diag_valid[Last-p] : diag_valid[p];
+
+    if (Depth == 0) begin : g_direct
+      assign deskew_valid[p] = valid_in;
+      assign deskew_row[p]   = lane_in;
+    end else begin : g_delay
+      logic [Depth-1:0] valid_q;
+      cplx16_t [Depth-1:0] data_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          valid_q <= '0;
+        end else begin
+          valid_q <= {valid_q[Depth-2:0], valid_in};
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        data_q <= {data_q[Depth-2:0], lane_in};
+      end
+
+      assign deskew_valid[p] = valid_q[Depth-1];
+      assign deskew_row[p]   = data_q[Depth-1];
+    end
+
+    assign solved_row[p] = back ? deskew_row[Last-p] : deskew_row[p];
+  end
+
+  assign solved_valid = deskew_valid[0];
+
+  // bias engine
+  logic [AntIdxWidth-1:0] w_index_q;
+  logic [3:0] bias_sat;
+  user_terms_t terms;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_index_q <= '0;
+    end else if (solved_valid && back) begin
+      w_index_q <= w_index_q + AntIdxWidth'(1);
+    end
+  end
+
+  lup_bias_engine u_bias (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .active_i     (active),
+    .row_valid_i  (solved_valid && back),
+    .row_first_i  (w_index_q == '0),
+    .row_last_i   (w_index_q == AntIdxWidth'(Antennas - 1)),
+    .w_i          (solved_row),
+    .h_i          (h_rdata),
+    .terms_valid_o(terms_valid),
+    .terms_o      (terms),
+    .sat_count_o  (bias_sat)
+  );
+
+  // events
+  logic [CountWidth-1:0] sat_total_q;
+  logic [CountWidth-1:0] floor_total_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_total_q   <= '0;
+      floor_total_q <= '0;
+    end else if (row_valid_q && row_first_q) begin
+      sat_total_q   <= '0;
+      floor_total_q <= '0;
+    end else begin
+      sat_total_q   <= sat_total_q + CountWidth'(array_sat) + CountWidth'($countones(inj_sat_q));
+      floor_total_q <= floor_total_q + CountWidth'(array_floors);
+    end
+  end
+
+  // outputs
+  logic out_row_valid_q;
+  logic out_terms_valid_q;
+  user_vec_t out_row_q;
+  user_terms_t out_terms_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_row_valid_q <= 1'b0;
+      out_terms_valid_q <= 1'b0;
+      done_o <= 1'b0;
+      busy_o <= '0;
+      building_q <= 1'b0;
+      stat_o <= '0;
+    end else begin
+      out_row_valid_q <= solved_valid && back;
+      out_terms_valid_q <= terms_valid;
+      done_o <= done;
+      stat_o <= '0;
+      if (done) begin
+        stat_o.valid <= 1'b1;
+        stat_o.slot <= slot_q;
+        stat_o.saturations <= sat_total_q + CountWidth'(bias_sat);
+        stat_o.floors <= floor_total_q;
+      end
+      if (frame_hit && !building_q) begin
+        busy_o[lane_i.tag.slot] <= 1'b1;
+        building_q <= 1'b1;
+      end else if (done) begin
+        busy_o <= '0;
+        building_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (solved_valid && back) begin
+      out_row_q <= solved_row;
+    end
+    if (terms_valid) begin
+      out_terms_q <= terms;
+    end
+  end
+
+  // slot and group hold from the frame until the next one
+  always_comb begin
+    out_o = '0;
+    out_o.row_valid = out_row_valid_q;
+    out_o.row = out_row_q;
+    out_o.terms_valid = out_terms_valid_q;
+    out_o.terms = out_terms_q;
+    out_o.slot = slot_q;
+    out_o.group = group_q;
+  end
+
+  logic unused_lane;
+  assign unused_lane = ^{lane_i.eoj, lane_i.eoj_slot};
+
+  // assertions
+  no_frame_while_building_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_hit |-> !building_q);
+
+  frame_length_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    capture_q && lane_i.valid && lane_i.eof |-> row_index_q == AntIdxWidth'(Antennas - 1));
+
+  frame_unbroken_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) capture_q |-> lane_i.valid);
+
+  busy_one_slot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(busy_o));
+
+  busy_while_building_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) building_q == |busy_o);
+
+  done_after_terms_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> out_o.terms_valid);
+
+  rows_ordered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_o.row_valid |=> !out_o.terms_valid || !out_o.row_valid);
+
+  rows_complete_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_last_q |-> row_index_q == '0);
+
+  z_rows_complete_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) z_read && z_addr == '0 |-> z_wr_addr_q == '0);
+
+  w_rows_complete_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) terms_valid |-> w_index_q == '0);
+
+  ram_port_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(row_valid_q && h_read) && !(z_write && z_read));
+
+  deskew_aligned_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) deskew_valid == '0 || deskew_valid == '1);
+
+  stat_with_done_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stat_o.valid == done_o);
+
+  config_matches_a :
+  assert property (@(posedge clk_i) Cfg.users == 8'(Users) && Cfg.antennas == 8'(Antennas));
+
+endmodule

@@ -1,0 +1,156 @@
+module lup_bpu_array
+  import lup_pkg::*;
+  import lup_bpu_pkg::*;
+(
+  input  logic                           clk_i,
+  input  logic                           rst_ni,
+  input  array_cmd_t                     cmd_i,
+  input  logic       [        Users-1:0] active_i,
+  input  logic       [   NoiseWidth-1:0] noise_i,
+  input  user_vec_t                      h_row_i,
+  input  logic       [        Users-1:0] inj_valid_i,
+  input  acc_vec_t                       inj_i,
+  output logic       [        Users-1:0] out_valid_o,
+  output user_vec_t                      out_o,
+  output logic       [SatCountWidth-1:0] sat_count_o,
+  output logic       [              3:0] floor_count_o
+);
+
+  localparam int unsigned Last = Users - 1;
+  localparam int unsigned RowSatWidth = 5;
+
+  // links, indexed [row][column]; only the lower triangle is driven
+  logic acc_valid[Users][Users];
+  cplx24_t acc[Users][Users];
+  cplx24_t pass[Users][Users];
+  cplx24_t entry[Users][Users];
+  logic [2:0] sat[Users][Users];
+  logic [RootWidth-1:0] root[Users];
+  logic [Users-1:0] floored;
+  cplx24_t [Users-1:0] lrow_q;
+
+  // the PEs register the command, so the Gram row and the row-bus column follow it
+  user_vec_t h_row_q;
+  logic [UserIdxWidth-1:0] column_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      column_q <= '0;
+    end else begin
+      column_q <= cmd_i.column;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    h_row_q <= h_row_i;
+  end
+
+  for (genvar r = 0; r < Users; r++) begin : g_row
+    for (genvar c = 0; c < Users; c++) begin : g_col
+      if (r == c) begin : g_diag
+        lup_bpu_pe_diag #(
+          .Row(r)
+        ) u_pe (
+          .clk_i           (clk_i),
+          .rst_ni          (rst_ni),
+          .cmd_i           (cmd_i),
+          .active_i        (active_i[r]),
+          .noise_i         (noise_i),
+          .h_i             (h_row_q[r]),
+          .lrow_i          (lrow_q[r]),
+          .acc_valid_fwd_i (r == 0 ? inj_valid_i[0] : acc_valid[r][(r+Last)%Users]),
+          .acc_fwd_i       (r == 0 ? inj_i[0] : acc[r][(r+Last)%Users]),
+          .acc_valid_back_i(r == Last ? inj_valid_i[0] : acc_valid[(r+1)%Users][r]),
+          .acc_back_i      (r == Last ? inj_i[0] : acc[(r+1)%Users][r]),
+          .chain_o         (pass[r][c]),
+          .out_valid_o     (out_valid_o[r]),
+          .out_o           (out_o[r]),
+          .root_o          (root[r]),
+          .sat_o           (sat[r][c]),
+          .floor_o         (floored[r])
+        );
+        assign acc_valid[r][c] = 1'b0;
+        assign acc[r][c] = '0;
+        assign entry[r][c] = '0;
+      end else if (r > c) begin : g_offdiag
+        lup_bpu_pe_offdiag #(
+          .Row(r),
+          .Col(c)
+        ) u_pe (
+          .clk_i           (clk_i),
+          .rst_ni          (rst_ni),
+          .cmd_i           (cmd_i),
+          .active_i        (active_i[r]),
+          .h_row_i         (h_row_q[r]),
+          .h_col_i         (h_row_q[c]),
+          .root_i          (root[c]),
+          .lrow_self_i     (lrow_q[r]),
+          .lrow_col_i      (lrow_q[c]),
+          .acc_valid_fwd_i (c == 0 ? inj_valid_i[r] : acc_valid[r][(c+Last)%Users]),
+          .acc_fwd_i       (c == 0 ? inj_i[r] : acc[r][(c+Last)%Users]),
+          .acc_valid_back_i(r == Last ? inj_valid_i[Last-c] : acc_valid[(r+1)%Users][c]),
+          .acc_back_i      (r == Last ? inj_i[Last-c] : acc[(r+1)%Users][c]),
+          .pass_fwd_i      (pass[(r+Last)%Users][c]),
+          .pass_back_i     (pass[r][(c+1)%Users]),
+          .acc_valid_o     (acc_valid[r][c]),
+          .acc_o           (acc[r][c]),
+          .pass_o          (pass[r][c]),
+          .a_o             (entry[r][c]),
+          .sat_o           (sat[r][c][1:0])
+        );
+        assign sat[r][c][2] = 1'b0;
+      end else begin : g_none
+        assign acc_valid[r][c] = 1'b0;
+        assign acc[r][c] = '0;
+        assign pass[r][c] = '0;
+        assign entry[r][c] = '0;
+        assign sat[r][c] = '0;
+      end
+    end
+  end
+
+  // row buses: column j of L, registered
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < Users; r++) begin
+      lrow_q[r] <= entry[r][column_q];
+    end
+  end
+
+  // event counts
+  logic [Users-1:0][RowSatWidth-1:0] row_sat;
+  logic [Users-1:0][RowSatWidth-1:0] row_sat_q;
+  logic [Users-1:0] floored_q;
+  logic [SatCountWidth-1:0] sat_total;
+
+  always_comb begin
+    row_sat = '0;
+    for (int r = 0; r < Users; r++) begin
+      for (int c = 0; c <= r; c++) begin
+        row_sat[r] += RowSatWidth'(sat[r][c]);
+      end
+    end
+    sat_total = '0;
+    for (int r = 0; r < Users; r++) begin
+      sat_total += SatCountWidth'(row_sat_q[r]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_sat_q <= '0;
+      floored_q <= '0;
+      sat_count_o <= '0;
+      floor_count_o <= '0;
+    end else begin
+      row_sat_q <= row_sat;
+      floored_q <= floored;
+      sat_count_o <= sat_total;
+      floor_count_o <= 4'($countones(floored_q));
+    end
+  end
+
+  // assertions
+  one_pivot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(floored));
+
+endmodule

@@ -1,0 +1,98 @@
+package lup_bpu_pkg;
+
+  import lup_pkg::*;
+
+  // array arithmetic widths (number format specification, Basepoint unit)
+  localparam int unsigned AccWidth = 24;
+  localparam int unsigned RootWidth = 25;
+  localparam int unsigned GramWidth = 40;
+  localparam int unsigned XWidth = 25;
+  localparam int unsigned YWidth = 26;
+  localparam int unsigned SplitWidth = 13;
+  localparam int unsigned PartLoWidth = XWidth + SplitWidth + 1;
+  localparam int unsigned PartHiWidth = XWidth + YWidth - SplitWidth;
+  localparam int unsigned SumWidth = XWidth + YWidth + 2;
+  localparam int unsigned PivotFloor = 64;
+  localparam int unsigned UnitDiag = 1 << 20;
+  localparam int unsigned SatCountWidth = 8;
+
+  // rounding shifts of the array's products
+  localparam int unsigned ShiftGram = 4;
+  localparam int unsigned ShiftScale = 17;
+  localparam int unsigned ShiftUpdate = 20;
+  localparam int unsigned ShiftSolve = 13;
+  localparam int unsigned ShiftSolveBack = 20;
+  localparam int unsigned ShiftRoot = 24;
+  localparam int unsigned ShiftRootBack = 17;
+  localparam int unsigned ShiftW = 6;
+  localparam int unsigned InitShiftFwd = 8;
+  localparam int unsigned InitShiftBack = 4;
+  localparam int unsigned DiffWidth = SumWidth - ShiftSolve + 1;
+
+  // latencies of the array schedule
+  localparam int unsigned MulLatency = 4;
+  localparam int unsigned RsqrtLatency = 15;
+  localparam int unsigned PassDelay = 2 * MulLatency - 1;
+  localparam int unsigned SkewStep = PassDelay;
+  localparam int unsigned ChainStep = 2 * MulLatency;
+  localparam int unsigned OutLatency = 1;
+
+  typedef struct packed {
+    logic signed [AccWidth-1:0] re;
+    logic signed [AccWidth-1:0] im;
+  } cplx24_t;
+
+  typedef cplx24_t [Users-1:0] acc_vec_t;
+
+  // multiplier use, issued with the operands
+  typedef enum logic [2:0] {
+    MulNone   = 3'd0,
+    MulGram   = 3'd1,
+    MulScale  = 3'd2,
+    MulUpdate = 3'd3,
+    MulSolve  = 3'd4
+  } mul_op_e;
+
+  // array command of one cycle
+  typedef struct packed {
+    mul_op_e                 mul_op;
+    logic                    gram_first;
+    logic                    back;
+    logic [UserIdxWidth-1:0] column;
+    logic                    noise;
+    logic                    load;
+    logic                    pivot;
+  } array_cmd_t;
+
+  // saturation to s24 and s16, with the event flag
+  typedef struct packed {
+    logic                       event_flag;
+    logic signed [AccWidth-1:0] value;
+  } acc_sat_t;
+
+  typedef struct packed {
+    logic                          event_flag;
+    logic signed [SampleWidth-1:0] value;
+  } sample_sat_t;
+
+  function automatic acc_sat_t acc_sat(input logic signed [SumWidth-1:0] value);
+    acc_sat_t result;
+    result.event_flag = !(&value[SumWidth-1:AccWidth-1] || !(|value[SumWidth-1:AccWidth-1]));
+    result.value = value[AccWidth-1:0];
+    if (result.event_flag) begin
+      result.value = value[SumWidth-1] ? {1'b1, {(AccWidth - 1) {1'b0}}} : {1'b0, {(AccWidth - 1) {1'b1}}};
+    end
+    return result;
+  endfunction
+
+  function automatic sample_sat_t sample_sat(input logic signed [SumWidth-1:0] value);
+    sample_sat_t result;
+    result.event_flag = !(&value[SumWidth-1:SampleWidth-1] || !(|value[SumWidth-1:SampleWidth-1]));
+    result.value = value[SampleWidth-1:0];
+    if (result.event_flag) begin
+      result.value = value[SumWidth-1] ? {1'b1, {(SampleWidth - 1) {1'b0}}} : {1'b0, {(SampleWidth - 1) {1'b1}}};
+    end
+    return result;
+  endfunction
+
+endpackage
