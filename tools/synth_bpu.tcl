@@ -33,6 +33,8 @@ foreach macro $macros {
 }
 
 read_rtl -top $top -ignore_assertions {*}$files
+# the array holds one copy of its command per row on purpose
+set_keep_registers
 link_design $top
 read_sdc $sdc
 set_thread_count 8
