@@ -43,7 +43,6 @@ module lup_rd_dma
   localparam int unsigned WalkDepth = 2;
   localparam int unsigned SeqWidth = StgAddrWidth + 2;
   localparam logic [2:0] ArSize = 3'(BeatShift);
-  localparam logic [3:0] ArCache = 4'b0011;
 
   // segment as walked, with its staging reservation
   typedef struct packed {
@@ -285,7 +284,7 @@ module lup_rd_dma
     axi_rd_req_o.ar.len = 8'(ar_burst.len);
     axi_rd_req_o.ar.size = ArSize;
     axi_rd_req_o.ar.burst = AxiBurstIncr;
-    axi_rd_req_o.ar.cache = ArCache;
+    axi_rd_req_o.ar.cache = '0;
     axi_rd_req_o.ar_valid = ar_valid;
     axi_rd_req_o.r_ready = r_ready_q;
   end

@@ -41,7 +41,6 @@ module lup_wr_dma
   localparam int unsigned SlotChunkWidth = $clog2(MaxSlotChunks + 2);
   localparam int unsigned MaxCredits = 4;
   localparam logic [2:0] AxiSize32 = 3'd5;
-  localparam logic [3:0] AxiCacheNormal = 4'b0010;
 
   typedef logic [BeatCntWidth-1:0] beat_cnt_t;
   typedef logic [ChunkBytes-1:0][7:0] chunk_bytes_t;
@@ -265,7 +264,7 @@ module lup_wr_dma
     aw_in       = '0;
     aw_in.size  = AxiSize32;
     aw_in.burst = AxiBurstIncr;
-    aw_in.cache = AxiCacheNormal;
+    aw_in.cache = '0;
     if (issue_sent_q == '0) begin
       aw_in.addr = {issue_addr_q[AddrWidth-1:BeatOffWidth], BeatOffWidth'(0)};
       aw_in.len  = 8'(issue_first_beats - beat_cnt_t'(1));
@@ -345,17 +344,28 @@ module lup_wr_dma
       .out_data_o (w_out)
   );
 
+  // responses are accepted from the first cycle out of reset
+  logic b_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_ready_q <= 1'b0;
+    end else begin
+      b_ready_q <= 1'b1;
+    end
+  end
+
   always_comb begin
     axi_wr_req_o          = '0;
     axi_wr_req_o.aw       = aw_out;
     axi_wr_req_o.aw_valid = aw_out_valid;
     axi_wr_req_o.w        = w_out;
     axi_wr_req_o.w_valid  = w_out_valid;
-    axi_wr_req_o.b_ready  = 1'b1;
+    axi_wr_req_o.b_ready  = b_ready_q;
   end
 
   // B responses, always accepted and registered before they are routed
-  assign b_done = axi_wr_rsp_i.b_valid;
+  assign b_done = axi_wr_rsp_i.b_valid && b_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
