@@ -1,0 +1,408 @@
+Lupine-MUD test plan
+====================
+
+The block is verified at its ports. A SystemVerilog testbench drives the APB4
+register file, serves both AXI4 managers from a behavioral memory, fills the
+memory with radio slots drawn by a channel plant, and compares every LLR byte,
+completion entry and interrupt with the transaction-level reference model. The
+reference model and the tests are written from the specification without
+reference to the RTL. Floating-point checks in Python read the files the plant
+and the model write.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Component
+     - Function
+   * - ``tb`` (``dv/tb/tb.sv``)
+     - Clock, reset, the build top (``lup_fr2``, or ``lup_fr1`` with the
+       define ``LUP_FR1``), the memory model, the APB host, test selection by
+       ``+test=NAME`` and a cycle watchdog. A test prints ``TEST PASSED`` only
+       when every check ran and passed, and ends with a fatal error otherwise.
+   * - ``lup_axi_mem``
+     - AXI4 memory on a sparse byte image, with the 1,024-bit read port and
+       the 256-bit write port. Read latency (default 200 cycles) and write
+       response latency are set per test. Every ready, and every response
+       valid between beats, is dropped in one cycle out of ``drop_period``
+       (default 8) from a seeded generator. Error responses are injected by
+       address range or by burst count. Reads can be stalled on the address
+       or the data channel.
+   * - Shadow map
+     - The write regions a job may touch (its LLR buffers and its completion
+       entry). A written byte outside every region, or written twice within
+       its job, is an error. After the job, every byte of its LLR buffers must
+       have been written.
+   * - ``lup_apb_host``
+     - APB4 write and read tasks with ``pslverr`` capture and a check that
+       every transfer completes without wait states.
+   * - ``lup_plant``
+     - Draws user bits, maps them to the NR constellations (3GPP TS 38.211,
+       section 5.1, unit average energy), builds seeded multipath channels
+       over a 64-element half-wavelength uniform linear array, adds noise and
+       channel-estimation error, and writes the slot in the memory layout of
+       the interface specification.
+   * - ``lup_scoreboard``
+     - Runs the reference model on each job when it is submitted, then checks
+       the completion entry, every LLR byte, the statistics, the write
+       coverage of the buffers and the hard-decision bit error rate against
+       the plant's bits.
+   * - ``tb_selftest``
+     - Checks the memory model, the shadow map, the descriptor packing, the
+       constellation mapping, the plant levels and the scoreboard without the
+       block. The scoreboard is fed a correct job and a corrupted one.
+   * - ``tb_accuracy``
+     - Draws one seeded slot (``+set=N``, ``+los=0|1``, ``+stride``,
+       ``+mode``) and runs the reference model on it, without the block, for
+       the accuracy check in Python.
+
+Plant levels
+~~~~~~~~~~~~
+
+Each user's antenna-domain channel has an average entry power of 2^-12 of full
+scale before a per-user gain drawn uniformly within plus or minus 3 dB. A line
+of sight channel has one dominant path and two paths at most 13 dB below it.
+A non-line-of-sight channel has six paths with random angles within 60
+degrees of broadside, exponentially decaying powers and delays up to three
+times the delay spread (30 ns for FR2 at 120 kHz spacing, 100 ns for FR1 at
+30 kHz). The SNR is the nominal per-user received power per antenna (2^-12)
+over the noise variance per antenna, and the descriptor's noise variance is
+``round(N0 * 2^30)``. The channel-estimation error is complex Gaussian at the
+same SNR unless a test sets another. Samples are rounded and saturated to
+16 bits, and the plant counts its own saturations.
+
+Plant files
+~~~~~~~~~~~
+
+With ``+dump=DIR/`` (the folder must exist) the first job of a test writes
+text files for the Python checks. Each line starts with its indices.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Line
+   * - ``meta.txt``
+     - one ``key value`` pair (geometry, noise variance, Q and gain per user)
+   * - ``h_true.txt``
+     - subcarrier, user, 64 complex true channel values
+   * - ``h_est.txt``
+     - basepoint, user, 64 complex estimates as written to memory (integers)
+   * - ``y.txt``
+     - symbol, subcarrier, 64 complex received samples (integers)
+   * - ``x.txt``, ``bits.txt``
+     - user, symbol, subcarrier, then the symbol or its Q bits
+   * - ``z_model_J.txt``, ``llr_model_J.txt``
+     - user, symbol, subcarrier, then the model's unbiased estimate or its
+       LLRs for job J
+
+Python checks
+~~~~~~~~~~~~~
+
+``dv/py/lmmse_sinr.py`` is a floating-point LMMSE detector with the block's
+basepoints, linear interpolation of the matrix and the bias between them, and
+held values past the last basepoint of a partial group. It reports each
+user's post-equalization SINR, analytic from the true channel and measured
+from the unbiased estimates. Given ``--model-z`` it fails when the model's
+measured SINR of any user differs from the floating-point one by more than
+0.3 dB.
+
+``dv/py/check_nr_mapping.py`` checks against py3gpp 0.6.0 that the plant's
+symbols equal ``nrSymbolModulate`` of their bits, that the LLR rule of the
+number format specification gives every constellation point the sign of its
+own bits (positive for a 0 bit, bit 2k on I and bit 2k+1 on Q), and that its
+sign agrees with the exact max-log LLR over py3gpp's constellation and with
+``nrSymbolDemodulate``. py3gpp 0.6.0 demodulates only QPSK and 16-QAM, so 64-
+and 256-QAM are checked against the max-log LLR alone. Given the model's files,
+it also checks that every model LLR of magnitude 2 or more has the max-log sign
+of the model's own estimate.
+
+Tests
+-----
+
+Every top-level test runs in both builds from ``dv/tb/tb_fr2.f`` or
+``dv/tb/tb_fr1.f``. The status below is that of seed 1 on the current sources.
+Two bus faults of the block (``BREADY`` high in reset, nonzero ``ARCACHE`` and
+``AWCACHE``) fail every top-level test. ``+waive=cache,in-reset`` demotes those
+two error kinds to a count, so that the rest of a test can be judged, and the
+last column gives that result. A waived run still fails on anything else and
+is never counted as passing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 52 12 20
+
+   * - Test
+     - Stimulus and checks
+     - Status
+     - With the bus faults waived
+   * - ``tb_selftest``
+     - bench components alone, in both simulators
+     - passing
+     -
+   * - ``check_nr_mapping``
+     - plant slot of ``e2e_small`` and the model's results for it
+     - passing
+     -
+   * - ``lmmse_sinr``
+     - 16 slots of ``tb_accuracy`` (8 line of sight, 8 not, 30 dB, 8 users at
+       256-QAM, 192 subcarriers, 4 symbols, stride 5, antenna mode), model
+       SINR within 0.3 dB of floating point
+     - passing
+     -
+   * - ``e2e_small``
+     - FR2, antenna mode, stride 5, 60 subcarriers (last group 12 lanes), 2
+       symbols, 8 users at QPSK to 256-QAM, unaligned LLR buffers, 10 dB SNR so
+       that most LLRs stay below saturation, LLRs bit-exact
+     - failing
+     - failing: LLRs of 16-, 64- and 256-QAM users and the saturation count
+       differ from the model
+   * - ``fr2_carrier``
+     - 792 subcarriers, 8 users at 256-QAM, 13 symbols, stride 5, 200-cycle
+       read latency, one ready cycle in eight dropped. Prints the cycles from
+       the doorbell write to the completion interrupt and fails above 52,000.
+     - failing
+     - failing: 49,237 cycles, within the limit; 11,507 of 658,944 LLRs and
+       the saturation count differ
+   * - ``fr1_carrier``
+     - FR1 build, 3,276 subcarriers, 8 users at 256-QAM, 13 symbols. Fails
+       above 212,000 cycles.
+     - failing
+     - failing: 197,924 cycles, within the limit; 40,178 of 2,725,632 LLRs
+       and the saturation count differ
+   * - ``one_rb``
+     - one resource block, one user, one symbol
+     - failing
+     - passing
+   * - ``stride15_idle``
+     - stride 15 from idle, antenna mode then beamspace mode (a descriptor
+       error in the FR1 build)
+     - failing
+     - passing
+   * - ``beamspace_small``
+     - beamspace mode, line of sight, 6 users, 36 subcarriers (last group 4
+       lanes)
+     - failing
+     - passing
+   * - ``gating``
+     - nonzero gating thresholds, gated count against the model
+     - failing
+     - FR2 failing (7,843 gated MACs against the model's 7,872), FR1 passing
+   * - ``two_jobs``
+     - stride 5 then stride 15 back to back, 300-cycle write responses, one
+       ready in three dropped
+     - failing
+     - failing: 16 LLRs and the saturation count of the first job differ
+   * - ``rank_deficient``
+     - two users on one beam, zero noise variance, exact estimates, floored
+       pivots against the model
+     - failing
+     - failing: 29 LLRs differ; the floor count matches
+   * - ``desc_errors``
+     - one descriptor failing each check 0x01 to 0x0C, then a good job; all
+       complete in order
+     - failing
+     - passing
+   * - ``read_error``
+     - read error on symbol 6 of group 1 of a 13-symbol job while the next
+       job prefetches
+     - failing
+     - passing
+   * - ``write_error``
+     - error response to one LLR write, then a good job
+     - failing
+     - passing
+   * - ``abort``
+     - abort during the first channel-estimate reads, halt state, restart
+     - failing
+     - passing
+   * - ``reset_traffic``
+     - reset of block and memory with bursts open, APB access right after
+       release, ring state after reset, a new job
+     - failing
+     - passing
+   * - ``cq_full``
+     - completion ring full for four watchdog limits, then freed
+     - failing
+     - passing
+   * - ``wdog_stall``
+     - read data stalled until the watchdog expires, then resumed; timeout
+       status, halt, restart
+     - failing
+     - passing
+   * - ``regs``
+     - reset values, unmapped addresses, read-only and reserved bits, byte
+       strobes, locked registers, abort while idle
+     - failing
+     - passing
+
+At 30 dB SNR nearly every LLR saturates (all 49,152 LLRs of each
+``tb_accuracy`` slot), so a comparison at that SNR checks little more than
+the signs. ``e2e_small`` runs at 10 dB for that reason.
+
+Requirements
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Feature or invariant
+     - Test
+     - Status
+   * - LLRs equal the model's, antenna mode, stride 5
+     - ``e2e_small``, ``two_jobs``, ``one_rb``
+     - failing
+   * - LLRs equal the model's, stride 15
+     - ``stride15_idle``, ``two_jobs``
+     - failing
+   * - LLRs equal the model's, beamspace mode
+     - ``beamspace_small``, ``stride15_idle``
+     - failing (passing with the bus faults waived)
+   * - QPSK, 16-, 64- and 256-QAM in one job
+     - ``e2e_small``
+     - failing
+   * - partial last group of 4, 8 and 12 lanes
+     - ``beamspace_small`` (4), ``fr2_carrier`` (8), ``one_rb`` (12),
+       ``stride15_idle`` (12)
+     - failing
+   * - unaligned LLR buffers
+     - every job (offset 37u + 5)
+     - failing
+   * - every LLR byte written once, nothing outside the buffers
+     - shadow map in every test
+     - passing (no shadow error in any run)
+   * - no lane uses a matrix of another group or job
+     - LLR comparison of back-to-back jobs (``two_jobs``, ``read_error``)
+     - failing
+   * - positive Cholesky diagonal, every floored pivot counted
+     - ``rank_deficient``
+     - failing (floor count matches, LLRs differ)
+   * - zero thresholds gate nothing
+     - gated count in every test with zero thresholds
+     - passing (no gated-count error with zero thresholds)
+   * - statistics in the completion entry and last-job registers
+     - every test with an OK job
+     - failing (saturation and gated counts)
+   * - FR2 carrier within 52,000 cycles
+     - ``fr2_carrier``
+     - passing (49,237 cycles; the test fails on LLRs)
+   * - FR2 carrier within 52,000 cycles in beamspace mode
+     - not written
+     - planned
+   * - FR1 carrier within 212,000 cycles
+     - ``fr1_carrier``
+     - passing (197,924 cycles; the test fails on LLRs)
+   * - SINR within 0.3 dB of floating point, 8 line-of-sight and 8
+       non-line-of-sight sets at 30 dB
+     - ``tb_accuracy`` and ``lmmse_sinr``, reference model in antenna mode at
+       stride 5 (worst difference 0.05 dB); stride 15, beamspace mode and the
+       block's own estimates are not yet covered
+     - passing
+   * - default gating costs at most 0.1 dB and skips 40% of MACs on
+       line-of-sight sets
+     - not written (no default thresholds are specified yet)
+     - planned
+   * - descriptor checks and their order
+     - ``desc_errors``
+     - failing (passing with the bus faults waived)
+   * - read error, write error, abort, watchdog
+     - ``read_error``, ``write_error``, ``abort``, ``wdog_stall``
+     - failing (passing with the bus faults waived)
+   * - registers and APB4 rules
+     - ``regs``, APB host checks in every test
+     - failing (passing with the bus faults waived)
+   * - AXI4 rules of the interface specification
+     - memory model checks in every test
+     - failing (``BREADY`` in reset, ``ARCACHE``, ``AWCACHE``)
+   * - reset in mid-traffic and an access after reset
+     - ``reset_traffic``
+     - failing (passing with the bus faults waived)
+   * - random initial state of the block
+     - ``one_rb`` with a two-state random start of ``lup_top`` (seed 3); the
+       other tests are not yet run that way
+     - failing (assertions of ``lup_rst_sync`` fire)
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Case
+     - Test
+     - Status
+   * - two users on one beam with zero noise variance
+     - ``rank_deficient``
+     - failing
+   * - one resource block
+     - ``one_rb``
+     - failing (passing with the bus faults waived)
+   * - full-scale input that saturates the FFT
+     - not written (plant ``level_db`` knob exists)
+     - planned
+   * - read error in mid-group while the next job prefetches
+     - ``read_error``
+     - failing (passing with the bus faults waived)
+   * - write backpressure while the stride changes between jobs
+     - ``two_jobs``
+     - failing
+
+Design review findings
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Finding
+     - Test
+     - Status
+   * - second H frame into a running basepoint unit, stride 15 from idle
+     - ``stride15_idle`` (both modes in the FR2 build); the assertion that a
+       unit receives no row while building belongs to the unit
+     - failing (passing with the bus faults waived)
+   * - a killed job's buffer halves are never released
+     - ``read_error`` (second job completes with exact LLRs), ``abort``
+       (abort during the H-only period, restart)
+     - failing (passing with the bus faults waived)
+   * - reset with AXI bursts open
+     - ``reset_traffic`` (memory reset with the block), ``wdog_stall``
+       (memory stalls, then resumes)
+     - failing (passing with the bus faults waived)
+   * - full completion ring trips the watchdog
+     - ``cq_full``
+     - failing (passing with the bus faults waived)
+   * - padded users' zero pivots inflate the statistics
+     - ``rank_deficient`` (floors equal the model's, which counts active
+       users only)
+     - failing (floors match, LLRs differ)
+
+Bus rules checked
+-----------------
+
+The memory model fails the test on any of the following: an ID other than 0,
+a read size other than 128 bytes or a write size other than 32 bytes, a burst
+type other than INCR, a read longer than 16 beats or a write longer than 5, an
+unaligned address, a burst across a 4 KB boundary, a nonzero lock, cache,
+protection or QoS field, more than 16 read or 32 write bursts outstanding, a
+WLAST that does not match the burst length, a valid dropped or a payload
+changed before ready, RREADY or BREADY low while a response is valid, and any
+valid or ready high while ``rst_ni`` is low. The APB host fails a transfer
+that needs a wait state, and an assertion checks that ``pready`` is low in
+reset.
+
+Known gaps
+----------
+
+* The FFT saturation case, the gating-loss measurement and the beamspace
+  carrier are not written.
+* The accuracy sweep covers the reference model in antenna mode at stride 5.
+* Only ``one_rb`` has run from a random initial state.
+* The interface specification allows an APB access right after reset but does
+  not say how many cycles ``pready`` stays low while the block leaves reset,
+  so ``reset_traffic`` accepts wait states for that one access.

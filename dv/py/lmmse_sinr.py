@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+"""Floating-point LMMSE detector with the block's basepoints and linear interpolation.
+
+Reads a plant slot, builds the LMMSE matrix at every basepoint from the estimated
+channels, interpolates it across the group's lanes, and reports each user's
+post-equalization SINR. Given the reference model's unbiased estimates, it also
+checks that the model's SINR is within the tolerance of the floating-point one.
+"""
+
+import argparse
+import sys
+
+import numpy as np
+
+from lup_plant_files import LANES, Slot, load_model_z
+
+
+def lmmse(h, noise_var):
+    """W = (H^H H + N0 I)^-1 H^H for h of shape [users, antennas]."""
+    gram = h.conj() @ h.T + noise_var * np.eye(h.shape[0])
+    return np.linalg.solve(gram, h.conj())
+
+
+def lane_weights(slot, g, spec_weights):
+    """For each valid lane: (left basepoint index, right basepoint index, weight of right)."""
+    lanes = slot.basepoint_lanes(g)
+    result = []
+    for lane in range(slot.group_lanes(g)):
+        left = max(i for i, b in enumerate(lanes) if b <= lane)
+        if left == len(lanes) - 1:
+            result.append((left, left, 0.0))
+            continue
+        n = lane - lanes[left]
+        c = n / slot.stride
+        if spec_weights:
+            c = np.floor(1024 * c + 0.5) / 1024
+        result.append((left, left + 1, c))
+    return result
+
+
+def detect(slot, spec_weights=False):
+    """Unbiased estimates z[user, symbol, subcarrier] and per-lane analytic SINR terms."""
+    users = slot.users
+    z = np.zeros((users, slot.symbols, slot.nsc), complex)
+    signal = np.zeros((users, slot.nsc))
+    disturbance = np.zeros((users, slot.nsc))
+    p = 0
+    for g in range(slot.groups()):
+        count = len(slot.basepoint_lanes(g))
+        w_bp = [lmmse(slot.h_est[p + i], slot.noise_var) for i in range(count)]
+        mu_bp = [np.real(np.sum(w * slot.h_est[p + i], axis=1)) for i, w in enumerate(w_bp)]
+        p += count
+        for lane, (a, b, c) in enumerate(lane_weights(slot, g, spec_weights)):
+            k = LANES * g + lane
+            w = (1 - c) * w_bp[a] + c * w_bp[b]
+            mu = (1 - c) * mu_bp[a] + c * mu_bp[b]
+            x_hat = w @ slot.y[:, k, :].T
+            z[:, :, k] = x_hat / mu[:, None]
+
+            # true channel at the lane
+            cross = w @ slot.h_true[k].T
+            power = np.abs(cross) ** 2
+            signal[:, k] = np.diag(power)
+            noise = slot.noise_var * np.sum(np.abs(w) ** 2, axis=1)
+            disturbance[:, k] = power.sum(axis=1) - np.diag(power) + noise
+    return z, signal, disturbance
+
+
+def sinr_db(estimate, truth):
+    error = np.mean(np.abs(estimate - truth) ** 2)
+    return 10 * np.log10(np.mean(np.abs(truth) ** 2) / error)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
+    parser.add_argument("slot", help="folder of the plant files")
+    parser.add_argument("--model-z", help="unbiased estimates of the reference model")
+    parser.add_argument("--tolerance-db", type=float, default=0.3)
+    parser.add_argument("--spec-weights", action="store_true",
+                        help="round the interpolation weights to 1/1024 as the block does")
+    args = parser.parse_args()
+
+    slot = Slot(args.slot)
+    z, signal, disturbance = detect(slot, args.spec_weights)
+    model_z = None
+    if args.model_z:
+        model_z = load_model_z(args.model_z, slot.users, slot.symbols, slot.nsc)
+
+    failures = 0
+    print(f"{slot.users} users, {slot.nsc} subcarriers, {slot.symbols} symbols, "
+          f"stride {slot.stride}, N0 {slot.noise_var:.3e}")
+    print("user  Q  analytic dB  float dB  model dB  difference dB")
+    for u in range(slot.users):
+        analytic = 10 * np.log10(signal[u].sum() / disturbance[u].sum())
+        floating = sinr_db(z[u], slot.x[u])
+        line = f"{u:4d} {slot.qm[u]:2d} {analytic:12.2f} {floating:9.2f}"
+        if model_z is not None:
+            fixed = sinr_db(model_z[u], slot.x[u])
+            difference = fixed - floating
+            verdict = "ok" if abs(difference) <= args.tolerance_db else "FAIL"
+            failures += verdict != "ok"
+            line += f" {fixed:9.2f} {difference:14.2f}  {verdict}"
+        print(line)
+
+    if model_z is not None:
+        print(f"{failures} failed, {slot.users - failures} passed "
+              f"(tolerance {args.tolerance_db} dB)")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

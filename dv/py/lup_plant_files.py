@@ -1,0 +1,88 @@
+"""Readers for the slot files that the testbench's radio plant writes."""
+
+from pathlib import Path
+
+import numpy as np
+
+FULL_SCALE = 32768.0
+ANTENNAS = 64
+LANES = 16
+
+
+class Slot:
+    """One plant slot: geometry, channels, received vectors and transmitted data."""
+
+    def __init__(self, folder):
+        self.folder = Path(folder)
+        meta = {}
+        for line in (self.folder / "meta.txt").read_text().split("\n"):
+            if line.strip():
+                key, value = line.split()
+                meta[key] = value
+        self.meta = meta
+        self.users = int(meta["users"])
+        self.symbols = int(meta["symbols"])
+        self.nsc = int(meta["nsc"])
+        self.stride = int(meta["stride"])
+        self.noise_var = float(meta["noise_var"])
+        self.qm = [int(meta[f"qm{u}"]) for u in range(self.users)]
+        self.gain = [float(meta[f"gain{u}"]) for u in range(self.users)]
+
+        rows = np.loadtxt(self.folder / "h_true.txt", ndmin=2)
+        self.h_true = np.zeros((self.nsc, self.users, ANTENNAS), complex)
+        k = rows[:, 0].astype(int)
+        u = rows[:, 1].astype(int)
+        self.h_true[k, u] = rows[:, 2::2] + 1j * rows[:, 3::2]
+
+        rows = np.loadtxt(self.folder / "h_est.txt", ndmin=2)
+        count = int(rows[:, 0].max()) + 1
+        self.h_est = np.zeros((count, self.users, ANTENNAS), complex)
+        p = rows[:, 0].astype(int)
+        u = rows[:, 1].astype(int)
+        self.h_est[p, u] = (rows[:, 2::2] + 1j * rows[:, 3::2]) / FULL_SCALE
+
+        rows = np.loadtxt(self.folder / "y.txt", ndmin=2)
+        self.y = np.zeros((self.symbols, self.nsc, ANTENNAS), complex)
+        s = rows[:, 0].astype(int)
+        k = rows[:, 1].astype(int)
+        self.y[s, k] = (rows[:, 2::2] + 1j * rows[:, 3::2]) / FULL_SCALE
+
+        rows = np.loadtxt(self.folder / "x.txt", ndmin=2)
+        self.x = np.zeros((self.users, self.symbols, self.nsc), complex)
+        u, s, k = (rows[:, i].astype(int) for i in range(3))
+        self.x[u, s, k] = rows[:, 3] + 1j * rows[:, 4]
+
+        self.bits = [np.zeros((self.symbols, self.nsc, q), int) for q in self.qm]
+        for line in (self.folder / "bits.txt").read_text().split("\n"):
+            if line.strip():
+                values = [int(v) for v in line.split()]
+                self.bits[values[0]][values[1], values[2]] = values[3:]
+
+    def groups(self):
+        return (self.nsc + LANES - 1) // LANES
+
+    def group_lanes(self, g):
+        return min(LANES, self.nsc - LANES * g)
+
+    def basepoint_lanes(self, g):
+        """Basepoint lanes of group g, as far as its valid lanes reach."""
+        return [lane for lane in range(0, LANES, self.stride) if lane < self.group_lanes(g)]
+
+
+def load_model_z(path, users, symbols, nsc):
+    """Unbiased estimates of the reference model, indexed [user, symbol, subcarrier]."""
+    rows = np.loadtxt(path, ndmin=2)
+    z = np.zeros((users, symbols, nsc), complex)
+    u, s, k = (rows[:, i].astype(int) for i in range(3))
+    z[u, s, k] = rows[:, 3] + 1j * rows[:, 4]
+    return z
+
+
+def load_model_llr(path, qm, symbols, nsc):
+    """LLRs of the reference model, a list per user of arrays [symbol, subcarrier, bit]."""
+    llr = [np.zeros((symbols, nsc, q), int) for q in qm]
+    for line in Path(path).read_text().split("\n"):
+        if line.strip():
+            values = [int(v) for v in line.split()]
+            llr[values[0]][values[1], values[2]] = values[3:]
+    return llr

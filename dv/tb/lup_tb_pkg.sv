@@ -1,0 +1,593 @@
+package lup_tb_pkg;
+
+  import lup_dv_pkg::*;
+
+  localparam real Pi = 3.14159265358979323846;
+  localparam real FullScale = 32768.0;
+  localparam real NominalPower = 1.0 / 4096.0;
+  localparam real NoiseLsbInv = 1073741824.0;
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlverr = 2'b10;
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam int unsigned MaxReports = 20;
+  localparam int unsigned MaxRepeats = 3;
+
+  // splitmix64, so that every simulator draws the same sequence
+  class lup_rng;
+    protected longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed;
+    endfunction
+
+    function longint unsigned next64();
+      longint unsigned z;
+      state += 64'h9e37_79b9_7f4a_7c15;
+      z = state;
+      z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+      z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
+      return z ^ (z >> 31);
+    endfunction
+
+    function int unsigned below(int unsigned n);
+      return int'(next64() % longint'(n));
+    endfunction
+
+    // uniform in (0, 1)
+    function real uniform();
+      return (real'(next64() >> 11) + 0.5) / 9007199254740992.0;
+    endfunction
+
+    function real gauss();
+      real radius = $sqrt(-2.0 * $ln(uniform()));
+      return radius * $cos(2.0 * Pi * uniform());
+    endfunction
+  endclass
+
+  // error sink shared by the bench components
+  class lup_report;
+    int    errors;
+    int    waived;
+    bit    expect_errors;
+    string messages[$];
+    int    kind_count[string];
+    string waivers[$];
+
+    function new();
+      string text;
+      errors = 0;
+      waived = 0;
+      expect_errors = 1'b0;
+
+      // +waive=TEXT,TEXT demotes errors whose kind contains TEXT, to see past a known fault
+      if ($value$plusargs("waive=%s", text)) begin
+        int start = 0;
+        for (int i = 0; i <= text.len(); i++) begin
+          if (i == text.len() || text[i] == ",") begin
+            if (i > start) waivers.push_back(text.substr(start, i - 1));
+            start = i + 1;
+          end
+        end
+      end
+    endfunction
+
+    protected function bit is_waived(string kind);
+      foreach (waivers[w]) begin
+        for (int i = 0; i + waivers[w].len() <= kind.len(); i++)
+        if (kind.substr(i, i + waivers[w].len() - 1) == waivers[w]) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // every error counts, and each kind is printed only a few times
+    function void error(string text, string kind = "");
+      int seen;
+      if (kind == "") kind = text;
+      if (is_waived(kind)) begin
+        if (waived++ == 0) $display("report: waived by +waive: %s", text);
+        return;
+      end
+      errors++;
+      seen = kind_count.exists(kind) ? kind_count[kind] : 0;
+      kind_count[kind] = seen + 1;
+      if (seen >= int'(MaxRepeats)) return;
+      if (messages.size() < MaxReports) messages.push_back(text);
+      if (expect_errors) return;
+      $error("%s", text);
+    endfunction
+
+    function void summary();
+      if (waived > 0) $display("report: %0d errors waived by +waive", waived);
+      foreach (kind_count[kind])
+      if (kind_count[kind] > int'(MaxRepeats))
+        $display("report: %0d more of: %s", kind_count[kind] - int'(MaxRepeats), kind);
+    endfunction
+
+    function void clear();
+      errors = 0;
+      messages.delete();
+      kind_count.delete();
+    endfunction
+  endclass
+
+  // one region a job may write
+  class lup_shadow_region;
+    int              job;
+    string           name;
+    longint unsigned lo;
+    longint unsigned hi;
+    bit              seen   [];
+    longint unsigned writes;
+
+    function new(int job_id, string region_name, longint unsigned start, longint unsigned len);
+      job = job_id;
+      name = region_name;
+      lo = start;
+      hi = start + len;
+      seen = new[int'(len)];
+      writes = 0;
+    endfunction
+
+    function bit holds(longint unsigned addr);
+      return addr >= lo && addr < hi;
+    endfunction
+
+    function longint unsigned unwritten();
+      longint unsigned count = 0;
+      foreach (seen[i]) count += longint'(!seen[i]);
+      return count;
+    endfunction
+
+    function longint unsigned first_unwritten();
+      foreach (seen[i]) if (!seen[i]) return lo + longint'(i);
+      return hi;
+    endfunction
+  endclass
+
+  // allowed write regions per job; every byte outside them or written twice is an error
+  class lup_shadow_map;
+    lup_shadow_region regions  [$];
+    lup_report        report;
+    bit               enabled;
+    protected int     last_hit;
+
+    function new(lup_report sink);
+      report   = sink;
+      enabled  = 1'b1;
+      last_hit = 0;
+    endfunction
+
+    function lup_shadow_region add(int job, string name, longint unsigned lo, longint unsigned len);
+      lup_shadow_region region = new(job, name, lo, len);
+      regions.push_back(region);
+      return region;
+    endfunction
+
+    function void remove_job(int job);
+      for (int i = regions.size() - 1; i >= 0; i--) if (regions[i].job == job) regions.delete(i);
+      last_hit = 0;
+    endfunction
+
+    function lup_shadow_region find(int job, string name);
+      foreach (regions[i]) if (regions[i].job == job && regions[i].name == name) return regions[i];
+      return null;
+    endfunction
+
+    function void clear();
+      regions.delete();
+      last_hit = 0;
+    endfunction
+
+    function void note_write(longint unsigned addr);
+      lup_shadow_region region = null;
+      if (!enabled) return;
+      if (last_hit < regions.size() && regions[last_hit].holds(addr)) begin
+        region = regions[last_hit];
+      end else begin
+        foreach (regions[i]) begin
+          if (regions[i].holds(addr)) begin
+            region   = regions[i];
+            last_hit = i;
+            break;
+          end
+        end
+      end
+      if (region == null) begin
+        report.error($sformatf("shadow: write to 0x%012x outside every allowed region", addr),
+                     "shadow: write outside every allowed region");
+        return;
+      end
+      if (region.seen[addr-region.lo]) begin
+        report.error(
+            $sformatf(
+            "shadow: byte 0x%012x of job %0d %s written twice", addr, region.job, region.name),
+            "shadow: byte written twice");
+      end
+      region.seen[addr-region.lo] = 1'b1;
+      region.writes++;
+    endfunction
+  endclass
+
+  // address range that answers with an error response
+  class lup_error_range;
+    bit                    is_write;
+    longint unsigned       lo;
+    longint unsigned       hi;
+    logic            [1:0] resp;
+  endclass
+
+  // settings and state of the AXI memory model
+  class lup_axi_mem_cfg;
+    lup_mem_image    mem;
+    lup_shadow_map   shadow;
+    lup_report       report;
+    lup_rng          rng;
+
+    int              read_latency;
+    int              write_latency;
+    int unsigned     drop_period;
+    bit              stall_reads;
+    bit              stall_read_data;
+    bit              stall_writes;
+    lup_error_range  error_ranges           [$];
+    int              read_error_countdown;
+    int              write_error_countdown;
+    int unsigned     max_read_outstanding;
+    int unsigned     max_write_outstanding;
+
+    longint unsigned read_bursts;
+    longint unsigned read_beats;
+    longint unsigned write_bursts;
+    longint unsigned write_beats;
+    longint unsigned read_errors_sent;
+    longint unsigned write_errors_sent;
+    int unsigned     peak_read_outstanding;
+    int unsigned     peak_write_outstanding;
+
+    function new(longint unsigned seed);
+      report = new();
+      mem = new();
+      shadow = new(report);
+      rng = new(seed);
+      read_latency = 200;
+      write_latency = 50;
+      drop_period = 8;
+      stall_reads = 1'b0;
+      stall_read_data = 1'b0;
+      stall_writes = 1'b0;
+      read_error_countdown = -1;
+      write_error_countdown = -1;
+      max_read_outstanding = 16;
+      max_write_outstanding = 32;
+      clear_counters();
+    endfunction
+
+    function void clear_counters();
+      read_bursts = 0;
+      read_beats = 0;
+      write_bursts = 0;
+      write_beats = 0;
+      read_errors_sent = 0;
+      write_errors_sent = 0;
+      peak_read_outstanding = 0;
+      peak_write_outstanding = 0;
+    endfunction
+
+    // true in the cycles a ready or valid is dropped
+    function bit drop();
+      if (drop_period == 0) return 1'b0;
+      return rng.below(drop_period) == 0;
+    endfunction
+
+    function void add_error_range(bit is_write, longint unsigned lo, longint unsigned len,
+                                  logic [1:0] resp = 2'b10);
+      lup_error_range range = new();
+      range.is_write = is_write;
+      range.lo = lo;
+      range.hi = lo + len;
+      range.resp = resp;
+      error_ranges.push_back(range);
+    endfunction
+
+    function logic [1:0] range_resp(bit is_write, longint unsigned lo, longint unsigned len);
+      foreach (error_ranges[i]) begin
+        if (error_ranges[i].is_write == is_write && lo < error_ranges[i].hi &&
+            lo + len > error_ranges[i].lo)
+          return error_ranges[i].resp;
+      end
+      return RespOkay;
+    endfunction
+  endclass
+
+  // transmitter, channel and front end of the uplink slot
+  class lup_plant;
+    bit               los;
+    real              snr_db;
+    real              est_snr_db;
+    bit               noiseless;
+    bit               perfect_estimate;
+    real              gain_spread_db;
+    real              level_db;
+    real              spacing_hz;
+    real              delay_spread_s;
+    int               same_beam_users;
+    string            dump_prefix;
+
+    // drawn per slot
+    real              gain             [MaxUsers];
+    real              noise_var;
+    longint unsigned  saturations;
+    byte unsigned     bits             [MaxUsers] [$];
+    real              sym_re           [MaxUsers] [$];
+    real              sym_im           [MaxUsers] [$];
+
+    protected lup_rng rng;
+    protected int     path_count       [MaxUsers];
+    protected real    path_re          [MaxUsers] [$];
+    protected real    path_im          [MaxUsers] [$];
+    protected real    path_delay       [MaxUsers] [$];
+    protected real    steer_re         [MaxUsers] [$];
+    protected real    steer_im         [MaxUsers] [$];
+
+    function new(longint unsigned seed);
+      rng = new(seed);
+      los = 1'b0;
+      snr_db = 30.0;
+      est_snr_db = 30.0;
+      noiseless = 1'b0;
+      perfect_estimate = 1'b0;
+      gain_spread_db = 3.0;
+      level_db = 0.0;
+      spacing_hz = 120.0e3;
+      delay_spread_s = 30.0e-9;
+      same_beam_users = 0;
+      dump_prefix = "";
+    endfunction
+
+    // NR constellation point of Q bits, unit average energy (TS 38.211 section 5.1)
+    static function void map_symbol(int qm, int unsigned word, output real re, output real im);
+      int  axis_bits = qm / 2;
+      real level_i = 0.0;
+      real level_q = 0.0;
+      real norm;
+      for (int k = axis_bits - 1; k >= 0; k--) begin
+        real sign_i = 1.0 - 2.0 * real'((word >> (2 * k)) & 1);
+        real sign_q = 1.0 - 2.0 * real'((word >> (2 * k + 1)) & 1);
+        if (k == axis_bits - 1) begin
+          level_i = sign_i;
+          level_q = sign_q;
+        end else begin
+          level_i = sign_i * (real'(1 << (axis_bits - 1 - k)) - level_i);
+          level_q = sign_q * (real'(1 << (axis_bits - 1 - k)) - level_q);
+        end
+      end
+      case (qm)
+        2: norm = $sqrt(2.0);
+        4: norm = $sqrt(10.0);
+        6: norm = $sqrt(42.0);
+        default: norm = $sqrt(170.0);
+      endcase
+      re = level_i / norm;
+      im = level_q / norm;
+    endfunction
+
+    static function shortint quantize(real value, ref longint unsigned count);
+      real scaled = $floor(value * FullScale + 0.5);
+      if (scaled > 32767.0) begin
+        count++;
+        return 16'sd32767;
+      end
+      if (scaled < -32768.0) begin
+        count++;
+        return -16'sd32768;
+      end
+      return shortint'($rtoi(scaled));
+    endfunction
+
+    protected function void draw_channels(int users);
+      for (int u = 0; u < users; u++) begin
+        real total = 0.0;
+        path_re[u].delete();
+        path_im[u].delete();
+        path_delay[u].delete();
+        steer_re[u].delete();
+        steer_im[u].delete();
+        gain[u] = $pow(10.0, (level_db + gain_spread_db * (2.0 * rng.uniform() - 1.0)) / 20.0) *
+            $sqrt(NominalPower);
+        path_count[u] = los ? 3 : 6;
+        for (int p = 0; p < path_count[u]; p++) begin
+          real angle = (2.0 * rng.uniform() - 1.0) * Pi / 3.0;
+          real phase = 2.0 * Pi * rng.uniform();
+          real power;
+          real delay;
+          if (los) begin
+            power = (p == 0) ? 1.0 : 0.05 * rng.uniform();
+            delay = (p == 0) ? 0.0 : 3.0 * delay_spread_s * rng.uniform();
+          end else begin
+            delay = 3.0 * delay_spread_s * rng.uniform();
+            power = $exp(-delay / delay_spread_s) * (0.5 + rng.uniform());
+          end
+          path_re[u].push_back($sqrt(power) * $cos(phase));
+          path_im[u].push_back($sqrt(power) * $sin(phase));
+          path_delay[u].push_back(delay);
+          total += power;
+          for (int m = 0; m < int'(Antennas); m++) begin
+            steer_re[u].push_back($cos(Pi * real'(m) * $sin(angle)));
+            steer_im[u].push_back($sin(Pi * real'(m) * $sin(angle)));
+          end
+        end
+        for (int p = 0; p < path_count[u]; p++) begin
+          path_re[u][p] = path_re[u][p] / $sqrt(total);
+          path_im[u][p] = path_im[u][p] / $sqrt(total);
+        end
+      end
+
+      // users that share the beam of user 0
+      for (int u = 1; u < users && u <= same_beam_users; u++) begin
+        path_count[u] = path_count[0];
+        path_re[u] = path_re[0];
+        path_im[u] = path_im[0];
+        path_delay[u] = path_delay[0];
+        steer_re[u] = steer_re[0];
+        steer_im[u] = steer_im[0];
+        gain[u] = gain[0];
+      end
+    endfunction
+
+    // true channel of user u at subcarrier k
+    protected function void channel(int u, int k, ref real h_re[Antennas], ref real h_im[Antennas]);
+      for (int m = 0; m < int'(Antennas); m++) begin
+        h_re[m] = 0.0;
+        h_im[m] = 0.0;
+      end
+      for (int p = 0; p < path_count[u]; p++) begin
+        real angle = -2.0 * Pi * real'(k) * spacing_hz * path_delay[u][p];
+        real rot_re = path_re[u][p] * $cos(angle) - path_im[u][p] * $sin(angle);
+        real rot_im = path_re[u][p] * $sin(angle) + path_im[u][p] * $cos(angle);
+        for (int m = 0; m < int'(Antennas); m++) begin
+          int index = p * int'(Antennas) + m;
+          h_re[m] += gain[u] * (rot_re * steer_re[u][index] - rot_im * steer_im[u][index]);
+          h_im[m] += gain[u] * (rot_re * steer_im[u][index] + rot_im * steer_re[u][index]);
+        end
+      end
+    endfunction
+
+    protected function int open_dump(string name);
+      int fd;
+      if (dump_prefix == "") return 0;
+      fd = $fopen({dump_prefix, name}, "w");
+      if (fd == 0) $fatal(1, "plant: cannot open %s%s", dump_prefix, name);
+      return fd;
+    endfunction
+
+    // draws one slot for the job and writes its channel estimates and received vectors
+    function void build(lup_job_desc desc, lup_mem_image mem);
+      real h_re[MaxUsers][Antennas];
+      real h_im[MaxUsers][Antennas];
+      real one_re[Antennas];
+      real one_im[Antennas];
+      real est_var;
+      int basepoint_of[];
+      int fd_meta, fd_true, fd_est, fd_y, fd_x, fd_bits;
+      int users = desc.users;
+
+      saturations = 0;
+      noise_var = noiseless ? 0.0 : NominalPower * $pow(10.0, -snr_db / 10.0);
+      est_var = perfect_estimate ? 0.0 : NominalPower * $pow(10.0, -est_snr_db / 10.0);
+      desc.noise_var = int'($rtoi($floor(noise_var * NoiseLsbInv + 0.5)));
+      draw_channels(users);
+
+      // basepoint number of every subcarrier, -1 elsewhere
+      basepoint_of = new[desc.nsc];
+      foreach (basepoint_of[k]) basepoint_of[k] = -1;
+      for (int g = 0; g < desc.groups(); g++)
+      for (int i = 0; i < desc.group_basepoints(g); i++)
+      basepoint_of[g*Lanes+desc.basepoint_lane(i)] = desc.basepoint_index(g, i);
+
+      // user bits and symbols
+      for (int u = 0; u < int'(MaxUsers); u++) begin
+        bits[u].delete();
+        sym_re[u].delete();
+        sym_im[u].delete();
+      end
+      for (int u = 0; u < users; u++) begin
+        for (int n = 0; n < desc.symbols * desc.nsc; n++) begin
+          real re, im;
+          int unsigned word = rng.below(1 << desc.qm[u]);
+          for (int q = 0; q < desc.qm[u]; q++) bits[u].push_back(byte'((word >> q) & 1));
+          map_symbol(desc.qm[u], word, re, im);
+          sym_re[u].push_back(re);
+          sym_im[u].push_back(im);
+        end
+      end
+
+      fd_meta = open_dump("meta.txt");
+      fd_true = open_dump("h_true.txt");
+      fd_est = open_dump("h_est.txt");
+      fd_y = open_dump("y.txt");
+      fd_x = open_dump("x.txt");
+      fd_bits = open_dump("bits.txt");
+
+      for (int k = 0; k < desc.nsc; k++) begin
+        for (int u = 0; u < users; u++) begin
+          channel(u, k, one_re, one_im);
+          h_re[u] = one_re;
+          h_im[u] = one_im;
+          if (fd_true != 0) begin
+            $fwrite(fd_true, "%0d %0d", k, u);
+            for (int m = 0; m < int'(Antennas); m++)
+            $fwrite(fd_true, " %.9e %.9e", h_re[u][m], h_im[u][m]);
+            $fwrite(fd_true, "\n");
+          end
+        end
+
+        // estimates at the basepoints only
+        if (basepoint_of[k] >= 0) begin
+          for (int u = 0; u < users; u++) begin
+            longint unsigned addr = desc.h_addr(basepoint_of[k], u);
+            if (fd_est != 0) $fwrite(fd_est, "%0d %0d", basepoint_of[k], u);
+            for (int m = 0; m < int'(Antennas); m++) begin
+              real sigma = $sqrt(est_var / 2.0);
+              shortint re = quantize(h_re[u][m] + sigma * rng.gauss(), saturations);
+              shortint im = quantize(h_im[u][m] + sigma * rng.gauss(), saturations);
+              mem.write_cplx(addr + longint'(4 * m), re, im);
+              if (fd_est != 0) $fwrite(fd_est, " %0d %0d", re, im);
+            end
+            if (fd_est != 0) $fwrite(fd_est, "\n");
+          end
+        end
+
+        // received vectors
+        for (int s = 0; s < desc.symbols; s++) begin
+          longint unsigned addr = desc.y_addr(s, k);
+          int n = s * desc.nsc + k;
+          if (fd_y != 0) $fwrite(fd_y, "%0d %0d", s, k);
+          for (int m = 0; m < int'(Antennas); m++) begin
+            real sigma = $sqrt(noise_var / 2.0);
+            real acc_re = sigma * rng.gauss();
+            real acc_im = sigma * rng.gauss();
+            shortint re, im;
+            for (int u = 0; u < users; u++) begin
+              acc_re += h_re[u][m] * sym_re[u][n] - h_im[u][m] * sym_im[u][n];
+              acc_im += h_re[u][m] * sym_im[u][n] + h_im[u][m] * sym_re[u][n];
+            end
+            re = quantize(acc_re, saturations);
+            im = quantize(acc_im, saturations);
+            mem.write_cplx(addr + longint'(4 * m), re, im);
+            if (fd_y != 0) $fwrite(fd_y, " %0d %0d", re, im);
+          end
+          if (fd_y != 0) $fwrite(fd_y, "\n");
+        end
+      end
+
+      if (fd_x != 0) begin
+        for (int u = 0; u < users; u++) begin
+          for (int n = 0; n < desc.symbols * desc.nsc; n++) begin
+            $fwrite(fd_x, "%0d %0d %0d %.9e %.9e\n", u, n / desc.nsc, n % desc.nsc, sym_re[u][n],
+                    sym_im[u][n]);
+            $fwrite(fd_bits, "%0d %0d %0d", u, n / desc.nsc, n % desc.nsc);
+            for (int q = 0; q < desc.qm[u]; q++) $fwrite(fd_bits, " %0d", bits[u][n*desc.qm[u]+q]);
+            $fwrite(fd_bits, "\n");
+          end
+        end
+      end
+
+      if (fd_meta != 0) begin
+        $fwrite(fd_meta, "users %0d\nsymbols %0d\nnsc %0d\nstride %0d\nmode %0d\n", users,
+                desc.symbols, desc.nsc, desc.stride, desc.mode);
+        $fwrite(fd_meta, "noise_var %.9e\nnoise_var_code %0d\nsnr_db %.3f\n", noise_var,
+                desc.noise_var, snr_db);
+        $fwrite(fd_meta, "est_var %.9e\nlos %0d\nsaturations %0d\n", est_var, los, saturations);
+        for (int u = 0; u < users; u++) $fwrite(fd_meta, "qm%0d %0d\n", u, desc.qm[u]);
+        for (int u = 0; u < users; u++) $fwrite(fd_meta, "gain%0d %.9e\n", u, gain[u]);
+      end
+      if (fd_meta != 0) $fclose(fd_meta);
+      if (fd_true != 0) $fclose(fd_true);
+      if (fd_est != 0) $fclose(fd_est);
+      if (fd_y != 0) $fclose(fd_y);
+      if (fd_x != 0) $fclose(fd_x);
+      if (fd_bits != 0) $fclose(fd_bits);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,839 @@
+module tb;
+
+  import lup_pkg::*;
+  import lup_dv_pkg::*;
+  import lup_tb_pkg::*;
+  import lup_model_pkg::*;
+  import lup_sb_pkg::*;
+
+  localparam int unsigned ClockHalf = 1;
+  localparam int unsigned ResetCycles = 10;
+
+  // register offsets
+  localparam logic [ApbAddrWidth-1:0] RegId = 12'h000;
+  localparam logic [ApbAddrWidth-1:0] RegBuild = 12'h004;
+  localparam logic [ApbAddrWidth-1:0] RegCtrl = 12'h008;
+  localparam logic [ApbAddrWidth-1:0] RegStatus = 12'h00c;
+  localparam logic [ApbAddrWidth-1:0] RegIrqStatus = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] RegIrqEnable = 12'h014;
+  localparam logic [ApbAddrWidth-1:0] RegHaltCause = 12'h018;
+  localparam logic [ApbAddrWidth-1:0] RegWdogLimit = 12'h01c;
+  localparam logic [ApbAddrWidth-1:0] RegSqBaseLo = 12'h020;
+  localparam logic [ApbAddrWidth-1:0] RegSqBaseHi = 12'h024;
+  localparam logic [ApbAddrWidth-1:0] RegSqTail = 12'h028;
+  localparam logic [ApbAddrWidth-1:0] RegSqHead = 12'h02c;
+  localparam logic [ApbAddrWidth-1:0] RegCqBaseLo = 12'h030;
+  localparam logic [ApbAddrWidth-1:0] RegCqBaseHi = 12'h034;
+  localparam logic [ApbAddrWidth-1:0] RegCqHead = 12'h038;
+  localparam logic [ApbAddrWidth-1:0] RegCqTail = 12'h03c;
+  localparam logic [ApbAddrWidth-1:0] RegLastStatus = 12'h040;
+  localparam logic [ApbAddrWidth-1:0] RegLastSaturations = 12'h044;
+  localparam logic [ApbAddrWidth-1:0] RegLastFloors = 12'h048;
+  localparam logic [ApbAddrWidth-1:0] RegLastGated = 12'h04c;
+  localparam logic [ApbAddrWidth-1:0] RegLastSequence = 12'h050;
+  localparam logic [ApbAddrWidth-1:0] RegLastCookieLo = 12'h054;
+  localparam logic [ApbAddrWidth-1:0] RegLastCookieHi = 12'h058;
+
+  localparam logic [31:0] IdValue = 32'h4c55_5001;
+  localparam int unsigned CtrlEnable = 0;
+  localparam int unsigned CtrlAbort = 1;
+  localparam int unsigned StatusBusy = 1;
+  localparam int unsigned StatusHalted = 3;
+  localparam int unsigned StatusHung = 4;
+  localparam int unsigned StatusCqFull = 5;
+  localparam int unsigned IrqDone = 0;
+  localparam int unsigned IrqHalt = 1;
+  localparam int unsigned IrqWdog = 2;
+  localparam int unsigned RingMask = 63;
+
+  // memory map of the tests
+  localparam longint unsigned SqBase = 64'h0000_0001_0000;
+  localparam longint unsigned CqBase = 64'h0000_0002_0000;
+  localparam longint unsigned HRegion = 64'h0000_1000_0000;
+  localparam longint unsigned YRegion = 64'h0000_2000_0000;
+  localparam longint unsigned LlrRegion = 64'h0000_4000_0000;
+  localparam longint unsigned JobStride = 64'h0000_0400_0000;
+  localparam longint unsigned UserStride = 64'h0000_0020_0000;
+
+  localparam longint unsigned CarrierLimit = 52000;
+  localparam longint unsigned Fr1CarrierLimit = 212000;
+  localparam int unsigned WdogQuiet = 3000;
+  localparam real BerCheckSnr = 25.0;
+
+`ifdef LUP_FR1
+  localparam bit Fr1Build = 1'b1;
+`else
+  localparam bit Fr1Build = 1'b0;
+`endif
+
+  logic clk;
+  logic rst_n;
+  logic irq;
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  axi_rd_req_t rd_req;
+  axi_rd_rsp_t rd_rsp;
+  axi_wr_req_t wr_req;
+  axi_wr_rsp_t wr_rsp;
+
+  longint unsigned cycle;
+  longint unsigned timeout_cycles;
+  string test_name;
+  int seed;
+  int checks;
+  int failures;
+
+  lup_axi_mem_cfg mem_cfg;
+  lup_scoreboard sb;
+  int sq_tail;
+  int cq_head;
+  int jobs_built;
+  longint unsigned doorbell_cycle;
+  longint unsigned first_irq_cycle;
+
+  // the clock starts after the reset edge, so no flop samples before reset
+  initial begin
+    clk = 1'b0;
+    #(2 * ClockHalf);
+    forever #(ClockHalf) clk = !clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // design under test
+`ifdef LUP_FR1
+  lup_fr1 u_dut (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .apb_req_i   (apb_req),
+    .apb_rsp_o   (apb_rsp),
+    .axi_rd_req_o(rd_req),
+    .axi_rd_rsp_i(rd_rsp),
+    .axi_wr_req_o(wr_req),
+    .axi_wr_rsp_i(wr_rsp),
+    .irq_o       (irq)
+  );
+`else
+  lup_fr2 u_dut (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .apb_req_i   (apb_req),
+    .apb_rsp_o   (apb_rsp),
+    .axi_rd_req_o(rd_req),
+    .axi_rd_rsp_i(rd_rsp),
+    .axi_wr_req_o(wr_req),
+    .axi_wr_rsp_i(wr_rsp),
+    .irq_o       (irq)
+  );
+`endif
+
+  lup_axi_mem u_mem (
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .rd_req_i(rd_req),
+    .rd_rsp_o(rd_rsp),
+    .wr_req_i(wr_req),
+    .wr_rsp_o(wr_rsp)
+  );
+
+  lup_apb_host u_apb (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .apb_req_o(apb_req),
+    .apb_rsp_i(apb_rsp)
+  );
+
+  // checks
+
+  function automatic void expect_true(bit condition, string text);
+    checks++;
+    if (!condition) begin
+      failures++;
+      $error("%s: %s", test_name, text);
+    end
+  endfunction
+
+  task automatic reg_check(input logic [ApbAddrWidth-1:0] addr, input logic [31:0] expected,
+                           input logic [31:0] mask, input string name);
+    logic [31:0] value;
+    u_apb.read_ok(addr, value);
+    expect_true((value & mask) == (expected & mask), $sformatf(
+                "%s reads 0x%08x, expected 0x%08x under mask 0x%08x", name, value, expected, mask));
+  endtask
+
+  // engine bring-up
+
+  task automatic engine_init(input int unsigned wdog_limit);
+    logic [31:0] build;
+    reg_check(RegId, IdValue, '1, "ID");
+    u_apb.read_ok(RegBuild, build);
+    expect_true(build[0] == Fr1Build && build[1] == !Fr1Build && build[2] == !Fr1Build, $sformatf(
+                "BUILD options 0x%08x", build));
+    expect_true(build[15:8] == 8'd16 && build[23:16] == 8'd64 && build[31:24] == 8'd8, $sformatf(
+                "BUILD dimensions 0x%08x", build));
+    reg_check(RegStatus, 32'h0, '1, "STATUS after reset");
+    u_apb.write_ok(RegSqBaseLo, SqBase[31:0]);
+    u_apb.write_ok(RegSqBaseHi, {16'h0, SqBase[47:32]});
+    u_apb.write_ok(RegCqBaseLo, CqBase[31:0]);
+    u_apb.write_ok(RegCqBaseHi, {16'h0, CqBase[47:32]});
+    reg_check(RegSqBaseLo, SqBase[31:0], '1, "SQ_BASE_LO");
+    reg_check(RegCqBaseLo, CqBase[31:0], '1, "CQ_BASE_LO");
+    u_apb.write_ok(RegWdogLimit, wdog_limit);
+    u_apb.write_ok(RegIrqEnable, 32'(1 << IrqDone));
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    reg_check(RegStatus, 32'(1 << CtrlEnable), 32'h3f, "STATUS after enable");
+    sq_tail = 0;
+    cq_head = 0;
+    sb.cq_base = CqBase;
+  endtask
+
+  // a job with its own address ranges and a plant slot behind it
+  function automatic lup_job_desc make_job(int users, int symbols, int stride, int nsc, int mode,
+                                           input int qm[MaxUsers]);
+    lup_job_desc desc = new();
+    longint unsigned base = longint'(jobs_built) * JobStride;
+    if (nsc % 12 != 0)
+      $fatal(1, "%s: %0d subcarriers is not whole resource blocks", test_name, nsc);
+    desc.users = users;
+    desc.symbols = symbols;
+    desc.stride = stride;
+    desc.mode = mode;
+    desc.nsc = nsc;
+    desc.h_base = HRegion + base;
+    desc.y_base = YRegion + base;
+    desc.y_pitch = longint'(((nsc * 256 + 127) / 128) * 128 + 384);
+    desc.cookie = 64'h1c00_0000_0000_0000 | (longint'(seed) << 16) | longint'(jobs_built);
+    for (int u = 0; u < int'(MaxUsers); u++) begin
+      desc.qm[u] = (u < users) ? qm[u] : 0;
+      desc.llr_base[u] = (u < users) ?
+          LlrRegion + base + longint'(u) * UserStride + longint'(37 * u + 5) : 0;
+    end
+    jobs_built++;
+    return desc;
+  endfunction
+
+  // writes the descriptor at the tail and registers what the job must produce
+  task automatic submit(input lup_job_desc desc, input lup_plant plant, output lup_sb_job job,
+                        input int status = JobOk, input int detail = 0);
+    desc.write_to(mem_cfg.mem, SqBase + longint'(sq_tail) * DescBytes);
+    job = sb.expect_job(desc, sq_tail, status, detail);
+    // at high SNR every hard decision must match the transmitted bits
+    if (plant != null && plant.snr_db >= BerCheckSnr && !plant.noiseless)
+      sb.attach_bits(job, plant);
+    sq_tail = (sq_tail + 1) & RingMask;
+  endtask
+
+  // a plant slot for the job; the first job of a test dumps its files when asked
+  function automatic lup_plant draw(lup_job_desc desc, int salt);
+    lup_plant plant = new(longint'(seed) * 1009 + longint'(salt));
+    string prefix;
+    if (jobs_built == 1 && $value$plusargs("dump=%s", prefix)) plant.dump_prefix = prefix;
+    return plant;
+  endfunction
+
+  task automatic doorbell();
+    u_apb.write_ok(RegSqTail, 32'(sq_tail));
+    doorbell_cycle = cycle;
+  endtask
+
+  // waits for the interrupt and checks every completion entry until count jobs are done
+  task automatic drain(input int count);
+    int done = 0;
+    logic [31:0] value;
+    first_irq_cycle = 0;
+    while (done < count) begin
+      while (!irq) @(negedge clk);
+      if (first_irq_cycle == 0) first_irq_cycle = cycle;
+      u_apb.read_ok(RegIrqStatus, value);
+      expect_true(value[IrqDone], $sformatf("irq high with IRQ_STATUS 0x%08x", value));
+      u_apb.write_ok(RegIrqStatus, 32'(1 << IrqDone));
+      u_apb.read_ok(RegCqTail, value);
+      while (cq_head != int'(value[5:0])) begin
+        void'(sb.check_completion(cq_head));
+        cq_head = (cq_head + 1) & RingMask;
+        done++;
+      end
+      u_apb.write_ok(RegCqHead, 32'(cq_head));
+    end
+    expect_true(done == count, $sformatf("%0d completions for %0d jobs", done, count));
+  endtask
+
+  // last-job registers and idle state once every job is done
+  task automatic check_idle(input lup_sb_job last_job, input int last_sequence);
+    repeat (2) @(posedge clk);
+    reg_check(RegStatus, 32'(1 << CtrlEnable), 32'h0000_033f | 32'(1 << StatusBusy),
+              "STATUS when idle");
+    reg_check(RegSqHead, 32'(sq_tail), 32'h3f, "SQ_HEAD");
+    reg_check(RegCqTail, 32'(cq_head), 32'h3f, "CQ_TAIL");
+    reg_check(RegLastStatus,
+              32'h8000_0000 | 32'(last_job.ring_index << 16) |
+              32'(last_job.detail << 8) | 32'(last_job.status),
+              32'h80ff_ffff, "LAST_STATUS");
+    reg_check(RegLastSequence, 32'(last_sequence), '1, "LAST_SEQUENCE");
+    reg_check(RegLastCookieLo, last_job.desc.cookie[31:0], '1, "LAST_COOKIE_LO");
+    reg_check(RegLastCookieHi, last_job.desc.cookie[63:32], '1, "LAST_COOKIE_HI");
+    if (last_job.check_llrs) begin
+      reg_check(RegLastSaturations, 32'(last_job.result.saturations), '1, "LAST_SATURATIONS");
+      reg_check(RegLastFloors, 32'(last_job.result.floors), '1, "LAST_FLOORS");
+      reg_check(RegLastGated, 32'(last_job.result.gated), '1, "LAST_GATED");
+    end
+    reg_check(RegHaltCause, 32'h0, 32'hff, "HALT_CAUSE");
+    expect_true(!irq, "irq still high after every completion was cleared");
+  endtask
+
+  // tests
+
+  task automatic test_e2e_small();
+    int qm[MaxUsers] = '{2, 4, 6, 8, 2, 4, 6, 8};
+    lup_job_desc desc = make_job(8, 2, 5, 60, 0, qm);
+    lup_plant plant = draw(desc, 1);
+    lup_sb_job job;
+
+    // low enough that most LLRs stay below saturation
+    plant.snr_db = 10.0;
+    plant.est_snr_db = 10.0;
+    plant.build(desc, mem_cfg.mem);
+    $display("%s: %s", test_name, desc.sprint());
+
+    engine_init(0);
+    submit(desc, plant, job);
+    doorbell();
+    drain(1);
+    check_idle(job, 0);
+    $display("%s: %0d cycles from doorbell to interrupt", test_name,
+             first_irq_cycle - doorbell_cycle);
+  endtask
+
+  task automatic test_fr2_carrier();
+    int qm[MaxUsers] = '{8, 8, 8, 8, 8, 8, 8, 8};
+    lup_job_desc desc = make_job(8, 13, 5, 792, 0, qm);
+    lup_plant plant = draw(desc, 2);
+    lup_sb_job job;
+    longint unsigned elapsed;
+    plant.build(desc, mem_cfg.mem);
+    mem_cfg.read_latency = 200;
+    mem_cfg.drop_period  = 8;
+
+    engine_init(0);
+    submit(desc, plant, job);
+    doorbell();
+    drain(1);
+    check_idle(job, 0);
+    elapsed = first_irq_cycle - doorbell_cycle;
+    $display("%s: %0d cycles from doorbell to completion interrupt, limit %0d", test_name, elapsed,
+             CarrierLimit);
+    $display("%s: peak outstanding %0d reads, %0d writes", test_name,
+             mem_cfg.peak_read_outstanding, mem_cfg.peak_write_outstanding);
+    expect_true(elapsed <= CarrierLimit, $sformatf("carrier took %0d cycles", elapsed));
+  endtask
+
+  task automatic test_fr1_carrier();
+    int qm[MaxUsers] = '{8, 8, 8, 8, 8, 8, 8, 8};
+    lup_job_desc desc = make_job(8, 13, 5, 3276, 0, qm);
+    lup_plant plant = draw(desc, 3);
+    lup_sb_job job;
+    longint unsigned elapsed;
+    plant.spacing_hz = 30.0e3;
+    plant.delay_spread_s = 100.0e-9;
+    plant.build(desc, mem_cfg.mem);
+
+    engine_init(0);
+    submit(desc, plant, job);
+    doorbell();
+    drain(1);
+    check_idle(job, 0);
+    elapsed = first_irq_cycle - doorbell_cycle;
+    $display("%s: %0d cycles from doorbell to completion interrupt, limit %0d", test_name, elapsed,
+             Fr1CarrierLimit);
+    expect_true(Fr1Build, "the FR1 carrier runs on the FR1 build");
+    expect_true(elapsed <= Fr1CarrierLimit, $sformatf("carrier took %0d cycles", elapsed));
+  endtask
+
+  task automatic test_one_rb();
+    int qm[MaxUsers] = '{2, 0, 0, 0, 0, 0, 0, 0};
+    lup_job_desc desc = make_job(1, 1, 5, 12, 0, qm);
+    lup_plant plant = draw(desc, 4);
+    lup_sb_job job;
+    plant.build(desc, mem_cfg.mem);
+    engine_init(0);
+    submit(desc, plant, job);
+    doorbell();
+    drain(1);
+    check_idle(job, 0);
+  endtask
+
+  // stride 15 from idle, antenna mode then beamspace mode
+  task automatic test_stride15_idle();
+    int qm[MaxUsers] = '{4, 4, 4, 4, 0, 0, 0, 0};
+    lup_job_desc first = make_job(4, 3, 15, 48, 0, qm);
+    lup_plant plant = draw(first, 5);
+    lup_job_desc second;
+    lup_sb_job job;
+    plant.build(first, mem_cfg.mem);
+    engine_init(0);
+    submit(first, plant, job);
+    doorbell();
+    drain(1);
+
+    second = make_job(4, 3, 15, 60, 1, qm);
+    plant  = draw(second, 6);
+    plant.build(second, mem_cfg.mem);
+    if (Fr1Build) submit(second, null, job, JobDescError, int'(DescMode));
+    else submit(second, plant, job);
+    doorbell();
+    drain(1);
+    check_idle(job, 1);
+  endtask
+
+  task automatic test_beamspace_small();
+    int qm[MaxUsers] = '{8, 6, 4, 2, 8, 6, 0, 0};
+    lup_job_desc desc = make_job(6, 2, 5, 36, 1, qm);
+    lup_plant plant = draw(desc, 7);
+    lup_sb_job job;
+    plant.los = 1'b1;
+    plant.build(desc, mem_cfg.mem);
+    engine_init(0);
+    if (Fr1Build) submit(desc, null, job, JobDescError, int'(DescMode));
+    else submit(desc, plant, job);
+    doorbell();
+    drain(1);
+    check_idle(job, 0);
+  endtask
+
+  // nonzero thresholds; the FR1 build ignores them
+  task automatic test_gating();
+    int qm[MaxUsers] = '{6, 6, 6, 6, 0, 0, 0, 0};
+    lup_job_desc desc = make_job(4, 2, 5, 36, 1, qm);
+    lup_plant plant = draw(desc, 8);
+    lup_sb_job job;
+    plant.los = 1'b1;
+    desc.thr_data = 32'h0100;
+    desc.thr_matrix = 32'h0040;
+    if (Fr1Build) desc.mode = 0;
+    plant.build(desc, mem_cfg.mem);
+    engine_init(0);
+    submit(desc, plant, job);
+    doorbell();
+    drain(1);
+    check_idle(job, 0);
+    if (!Fr1Build) expect_true(job.result.gated > 0, "the thresholds gate nothing in the model");
+  endtask
+
+  // back-to-back jobs with different strides under write backpressure
+  task automatic test_two_jobs();
+    int qm_a[MaxUsers] = '{8, 2, 4, 6, 8, 0, 0, 0};
+    int qm_b[MaxUsers] = '{4, 4, 0, 0, 0, 0, 0, 0};
+    lup_job_desc first = make_job(5, 4, 5, 96, 0, qm_a);
+    lup_job_desc second = make_job(2, 3, 15, 84, 0, qm_b);
+    lup_plant plant = draw(first, 9);
+    lup_sb_job job;
+    plant.build(first, mem_cfg.mem);
+    mem_cfg.write_latency = 300;
+    mem_cfg.drop_period   = 3;
+    engine_init(0);
+    submit(first, plant, job);
+    plant = draw(second, 10);
+    plant.build(second, mem_cfg.mem);
+    submit(second, plant, job);
+    doorbell();
+    drain(2);
+    check_idle(job, 1);
+  endtask
+
+  // two users on one beam with no noise: a singular Gram matrix and floored pivots
+  task automatic test_rank_deficient();
+    int qm[MaxUsers] = '{4, 4, 0, 0, 0, 0, 0, 0};
+    lup_job_desc desc = make_job(2, 1, 5, 24, 0, qm);
+    lup_plant plant = draw(desc, 11);
+    lup_sb_job job;
+    plant.same_beam_users = 1;
+    plant.noiseless = 1'b1;
+    plant.perfect_estimate = 1'b1;
+    plant.build(desc, mem_cfg.mem);
+    expect_true(desc.noise_var == 0, "noise variance is not zero");
+    engine_init(0);
+    submit(desc, null, job);
+    expect_true(job.result.floors > 0, "the model floors no pivot, so the case is not exercised");
+    doorbell();
+    drain(1);
+    check_idle(job, 0);
+  endtask
+
+  // every descriptor check, in code order, then a good job behind them
+  task automatic test_desc_errors();
+    int qm[MaxUsers] = '{2, 4, 0, 0, 0, 0, 0, 0};
+    lup_job_desc desc;
+    lup_plant plant;
+    lup_sb_job job;
+    engine_init(0);
+    for (int code = int'(DescUsers); code <= int'(DescReserved); code++) begin
+      desc = make_job(2, 1, 5, 24, 0, qm);
+      case (desc_error_e'(code))
+        DescUsers: desc.users = 0;
+        DescSymbols: desc.symbols = 14;
+        DescNsc: desc.nsc = 30;
+        DescStride: desc.stride = 10;
+        DescMode: desc.mode = 2;
+        DescQm: desc.qm[1] = 5;
+        DescHBase: desc.h_base = (64'h1 << AddrWidth) - 128;
+        DescYBase: desc.y_base = desc.y_base + 64;
+        DescYPitch: desc.y_pitch = desc.y_pitch + 32;
+        DescLlrBase: desc.llr_base[1] = (64'h1 << AddrWidth) - 50;
+        DescLlrOverlap: desc.llr_base[1] = desc.llr_base[0] + 10;
+        default: ;
+      endcase
+      submit(desc, null, job, JobDescError, code);
+      if (code == int'(DescReserved))
+        mem_cfg.mem.write8(SqBase + longint'(job.ring_index) * DescBytes + 64'h3c, 8'h01);
+    end
+    desc  = make_job(2, 1, 5, 24, 0, qm);
+    plant = draw(desc, 12);
+    plant.build(desc, mem_cfg.mem);
+    submit(desc, plant, job);
+    doorbell();
+    drain(int'(DescReserved) + 1);
+    check_idle(job, int'(DescReserved));
+  endtask
+
+  // read error in mid-group of the first job while the second prefetches
+  task automatic test_read_error();
+    int qm[MaxUsers] = '{4, 6, 0, 0, 0, 0, 0, 0};
+    lup_job_desc first = make_job(2, 13, 5, 72, 0, qm);
+    lup_job_desc second = make_job(2, 2, 5, 36, 0, qm);
+    lup_plant plant = draw(first, 13);
+    lup_sb_job job;
+    plant.build(first, mem_cfg.mem);
+    mem_cfg.add_error_range(1'b0, first.y_addr(6, 16), 16 * VectorBytes);
+    engine_init(0);
+    submit(first, null, job, JobReadError);
+    plant = draw(second, 14);
+    plant.build(second, mem_cfg.mem);
+    submit(second, plant, job);
+    doorbell();
+    drain(2);
+    check_idle(job, 1);
+    expect_true(mem_cfg.read_errors_sent > 0, "no read error was sent");
+  endtask
+
+  // error responses to the LLR writes of the first job
+  task automatic test_write_error();
+    int qm[MaxUsers] = '{6, 2, 0, 0, 0, 0, 0, 0};
+    lup_job_desc first = make_job(2, 2, 5, 36, 0, qm);
+    lup_job_desc second = make_job(2, 2, 15, 36, 0, qm);
+    lup_plant plant = draw(first, 23);
+    lup_sb_job job;
+    plant.build(first, mem_cfg.mem);
+    mem_cfg.add_error_range(1'b1, first.llr_base[1] + 40, 8);
+    engine_init(0);
+    submit(first, null, job, JobWriteError);
+    plant = draw(second, 24);
+    plant.build(second, mem_cfg.mem);
+    submit(second, plant, job);
+    doorbell();
+    drain(2);
+    check_idle(job, 1);
+    expect_true(mem_cfg.write_errors_sent > 0, "no write error was sent");
+  endtask
+
+  // abort during the first H reads, then a restart
+  task automatic test_abort();
+    int qm[MaxUsers] = '{8, 8, 0, 0, 0, 0, 0, 0};
+    lup_job_desc first = make_job(2, 13, 5, 96, 0, qm);
+    lup_job_desc second;
+    lup_plant plant = draw(first, 15);
+    lup_sb_job job;
+    logic [31:0] value;
+    plant.build(first, mem_cfg.mem);
+    engine_init(0);
+    submit(first, null, job, JobAborted);
+    doorbell();
+    while (mem_cfg.read_bursts < 2) @(negedge clk);
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlAbort));
+    drain(1);
+    reg_check(RegHaltCause, 32'd1, 32'hff, "HALT_CAUSE after abort");
+    u_apb.read_ok(RegStatus, value);
+    expect_true(!value[CtrlEnable] && value[StatusHalted] && !value[StatusBusy], $sformatf(
+                "STATUS 0x%08x after abort", value));
+    u_apb.read_ok(RegIrqStatus, value);
+    expect_true(!value[IrqHalt], "abort raised IRQ_STATUS.HALT");
+
+    // restart
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    reg_check(RegStatus, 32'(1 << CtrlEnable), 32'h1f, "STATUS after restart");
+    second = make_job(2, 2, 15, 48, 0, qm);
+    plant  = draw(second, 16);
+    plant.build(second, mem_cfg.mem);
+    submit(second, plant, job);
+    doorbell();
+    drain(1);
+  endtask
+
+  // reset with bursts open, memory reset with it, then an access at once and a new job
+  task automatic test_reset_traffic();
+    int qm[MaxUsers] = '{6, 6, 6, 0, 0, 0, 0, 0};
+    lup_job_desc first = make_job(3, 13, 5, 96, 0, qm);
+    lup_job_desc second;
+    lup_plant plant = draw(first, 17);
+    lup_sb_job job;
+    logic [31:0] value;
+    plant.build(first, mem_cfg.mem);
+    engine_init(0);
+    submit(first, null, job, JobAborted);
+    doorbell();
+    while (mem_cfg.read_bursts < 8 || mem_cfg.write_bursts < 1) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // the first access waits out the block's reset synchronizer
+    u_apb.allow_wait_states = 1'b1;
+    u_apb.read_ok(RegId, value);
+    u_apb.allow_wait_states = 1'b0;
+    expect_true(value == IdValue, $sformatf("ID reads 0x%08x after reset", value));
+    mem_cfg.shadow.remove_job(job.number);
+    sb.pending.delete();
+    sb.next_sequence = 0;
+    reg_check(RegSqHead, 32'h0, '1, "SQ_HEAD after reset");
+    reg_check(RegCqTail, 32'h0, '1, "CQ_TAIL after reset");
+    reg_check(RegLastStatus, 32'h0, '1, "LAST_STATUS after reset");
+
+    second = make_job(3, 2, 5, 48, 0, qm);
+    plant  = draw(second, 18);
+    plant.build(second, mem_cfg.mem);
+    engine_init(0);
+    sb.cq_first = -sb.jobs_submitted;
+    submit(second, plant, job);
+    doorbell();
+    drain(1);
+    check_idle(job, 0);
+  endtask
+
+  // a full completion ring holds the finished job, and the watchdog stays quiet
+  task automatic test_cq_full();
+    int qm[MaxUsers] = '{2, 2, 0, 0, 0, 0, 0, 0};
+    lup_job_desc first = make_job(2, 1, 5, 12, 0, qm);
+    lup_job_desc second = make_job(2, 1, 5, 12, 0, qm);
+    lup_plant plant = draw(first, 19);
+    lup_sb_job job;
+    logic [31:0] value;
+    plant.build(first, mem_cfg.mem);
+    engine_init(WdogQuiet);
+    u_apb.write_ok(RegIrqEnable, 32'((1 << IrqDone) | (1 << IrqHalt) | (1 << IrqWdog)));
+    u_apb.write_ok(RegCqHead, 32'd2);
+    submit(first, plant, job);
+    plant = draw(second, 20);
+    plant.build(second, mem_cfg.mem);
+    submit(second, plant, job);
+    doorbell();
+
+    while (!irq) @(negedge clk);
+    u_apb.write_ok(RegIrqStatus, 32'(1 << IrqDone));
+    reg_check(RegCqTail, 32'd1, '1, "CQ_TAIL with the ring full");
+    void'(sb.check_completion(0));
+    repeat (4 * WdogQuiet) @(negedge clk);
+    u_apb.read_ok(RegStatus, value);
+    expect_true(value[StatusCqFull] && !value[StatusHung] && value[StatusBusy], $sformatf(
+                "STATUS 0x%08x with the ring full", value));
+    reg_check(RegIrqStatus, 32'h0, '1, "IRQ_STATUS with the ring full");
+
+    u_apb.write_ok(RegCqHead, 32'd3);
+    while (!irq) @(negedge clk);
+    u_apb.write_ok(RegIrqStatus, 32'(1 << IrqDone));
+    reg_check(RegCqTail, 32'd2, '1, "CQ_TAIL after room was made");
+    void'(sb.check_completion(1));
+    cq_head = 2;
+    u_apb.write_ok(RegCqHead, 32'd2);
+    check_idle(job, 1);
+  endtask
+
+  // reads stall until the watchdog expires, then resume; the job times out
+  task automatic test_wdog_stall();
+    int qm[MaxUsers] = '{4, 4, 0, 0, 0, 0, 0, 0};
+    lup_job_desc desc = make_job(2, 4, 5, 96, 0, qm);
+    lup_plant plant = draw(desc, 21);
+    lup_sb_job job;
+    logic [31:0] value;
+    plant.build(desc, mem_cfg.mem);
+    engine_init(WdogQuiet);
+    u_apb.write_ok(RegIrqEnable, 32'((1 << IrqDone) | (1 << IrqHalt) | (1 << IrqWdog)));
+    submit(desc, null, job, JobTimeout);
+    doorbell();
+    while (mem_cfg.read_bursts < 4) @(negedge clk);
+    mem_cfg.stall_read_data = 1'b1;
+    while (!irq) @(negedge clk);
+    u_apb.read_ok(RegIrqStatus, value);
+    expect_true(value[IrqWdog], $sformatf("IRQ_STATUS 0x%08x, watchdog bit clear", value));
+    u_apb.read_ok(RegStatus, value);
+    expect_true(value[StatusHung] && !value[CtrlEnable], $sformatf("STATUS 0x%08x when hung", value
+                ));
+    u_apb.write_ok(RegIrqStatus, 32'(1 << IrqWdog));
+    repeat (2) @(posedge clk);
+    mem_cfg.stall_read_data = 1'b0;
+    drain(1);
+    reg_check(RegHaltCause, 32'd4, 32'hff, "HALT_CAUSE after the watchdog");
+    u_apb.read_ok(RegStatus, value);
+    expect_true(!value[StatusHung] && value[StatusHalted] && !value[StatusBusy], $sformatf(
+                "STATUS 0x%08x after the timeout", value));
+    u_apb.read_ok(RegIrqStatus, value);
+    expect_true(value[IrqHalt], $sformatf("IRQ_STATUS 0x%08x, halt bit clear", value));
+    u_apb.write_ok(RegIrqStatus, 32'(1 << IrqHalt));
+
+    // the engine runs again after a restart
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    desc  = make_job(2, 1, 5, 24, 0, qm);
+    plant = draw(desc, 22);
+    plant.build(desc, mem_cfg.mem);
+    submit(desc, plant, job);
+    doorbell();
+    drain(1);
+  endtask
+
+  // register reset values, decoding and access rules
+  task automatic test_regs();
+    logic [31:0] value;
+    logic slverr;
+    logic [ApbAddrWidth-1:0] zero_regs[$] = '{
+        RegCtrl,
+        RegStatus,
+        RegIrqStatus,
+        RegIrqEnable,
+        RegHaltCause,
+        RegWdogLimit,
+        RegSqBaseLo,
+        RegSqBaseHi,
+        RegSqTail,
+        RegSqHead,
+        RegCqBaseLo,
+        RegCqBaseHi,
+        RegCqHead,
+        RegCqTail,
+        RegLastStatus,
+        RegLastSaturations,
+        RegLastFloors,
+        RegLastGated,
+        RegLastSequence,
+        RegLastCookieLo,
+        RegLastCookieHi
+    };
+    reg_check(RegId, IdValue, '1, "ID");
+    foreach (zero_regs[i])
+      reg_check(zero_regs[i], 32'h0, '1, $sformatf("register 0x%03x", zero_regs[i]));
+
+    // unmapped addresses
+    u_apb.read(12'h05c, value, slverr);
+    expect_true(slverr && value == 0, "read of 0x05c did not fail with zero data");
+    u_apb.write(12'hffc, 32'hffff_ffff, slverr);
+    expect_true(slverr, "write of 0xffc did not fail");
+
+    // read-only, reserved bits and byte strobes
+    u_apb.write_ok(RegId, 32'h0);
+    reg_check(RegId, IdValue, '1, "ID after a write");
+    u_apb.write_ok(RegSqBaseLo, 32'hffff_ffff);
+    reg_check(RegSqBaseLo, 32'hffff_ff80, '1, "SQ_BASE_LO low bits");
+    u_apb.write_ok(RegCqBaseLo, 32'hffff_ffff);
+    reg_check(RegCqBaseLo, 32'hffff_ffe0, '1, "CQ_BASE_LO low bits");
+    u_apb.write_ok(RegSqBaseHi, 32'hffff_ffff);
+    reg_check(RegSqBaseHi, 32'h0000_ffff, '1, "SQ_BASE_HI upper bits");
+    u_apb.write(RegWdogLimit, 32'h1234_5678, slverr, 4'b0101);
+    reg_check(RegWdogLimit, 32'h0034_0078, '1, "WDOG_LIMIT after a strobed write");
+    u_apb.write_ok(RegSqTail, 32'hffff_ffff);
+    reg_check(RegSqTail, 32'h0000_003f, '1, "SQ_TAIL width");
+    u_apb.write_ok(RegSqTail, 32'h0);
+    reg_check(RegIrqStatus, 32'h0, '1, "IRQ_STATUS");
+
+    // locked while enabled
+    u_apb.write_ok(RegSqBaseLo, 32'h0);
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    u_apb.write_ok(RegSqBaseLo, 32'h0001_0000);
+    reg_check(RegSqBaseLo, 32'h0, '1, "SQ_BASE_LO written while enabled");
+    u_apb.write_ok(RegSqHead, 32'h5);
+    reg_check(RegSqHead, 32'h0, '1, "SQ_HEAD written while enabled");
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlAbort));
+    u_apb.read_ok(RegStatus, value);
+    expect_true(!value[CtrlEnable] && value[StatusHalted], $sformatf(
+                "STATUS 0x%08x after an idle abort", value));
+    reg_check(RegHaltCause, 32'd1, 32'hff, "HALT_CAUSE after an idle abort");
+    expect_true(!irq, "irq high after an idle abort");
+    u_apb.write_ok(RegSqHead, 32'h5);
+    reg_check(RegSqHead, 32'h5, '1, "SQ_HEAD written while halted and idle");
+  endtask
+
+  // reset, test selection and verdict
+
+  initial begin
+    int unsigned timeout_arg;
+    // an edge, so that the flops reset from any start state
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    cycle = 0;
+    checks = 0;
+    failures = 0;
+    jobs_built = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "e2e_small";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    mem_cfg = new(longint'(seed));
+    sb = new(mem_cfg, Fr1Build);
+    if (!$value$plusargs("dump=%s", sb.dump_prefix)) sb.dump_prefix = "";
+    case (test_name)
+      "fr2_carrier": timeout_cycles = 400000;
+      "fr1_carrier": timeout_cycles = 1000000;
+      default: timeout_cycles = 200000;
+    endcase
+    if ($value$plusargs("timeout=%d", timeout_arg)) timeout_cycles = longint'(timeout_arg);
+
+    // reset changes at the falling edge, away from the flops' sampling edge
+    u_mem.cfg = mem_cfg;
+    repeat (ResetCycles) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (ResetCycles) @(posedge clk);
+
+    case (test_name)
+      "e2e_small": test_e2e_small();
+      "fr2_carrier": test_fr2_carrier();
+      "fr1_carrier": test_fr1_carrier();
+      "one_rb": test_one_rb();
+      "stride15_idle": test_stride15_idle();
+      "beamspace_small": test_beamspace_small();
+      "gating": test_gating();
+      "two_jobs": test_two_jobs();
+      "rank_deficient": test_rank_deficient();
+      "desc_errors": test_desc_errors();
+      "read_error": test_read_error();
+      "write_error": test_write_error();
+      "abort": test_abort();
+      "reset_traffic": test_reset_traffic();
+      "cq_full": test_cq_full();
+      "wdog_stall": test_wdog_stall();
+      "regs": test_regs();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    // verdict
+    mem_cfg.report.summary();
+    expect_true(sb.pending.size() == 0, $sformatf("%0d jobs never completed", sb.pending.size()));
+    if (test_name != "regs") expect_true(sb.jobs_checked > 0, "no job was checked");
+    if (sb.ok_jobs > 0) expect_true(sb.llr_bytes_checked > 0, "no LLR was checked");
+    expect_true(u_mem.open_bursts() == 0, $sformatf("%0d bursts left open", u_mem.open_bursts()));
+    $display(
+        "%s: %0d checks, %0d failed, %0d bench errors, %0d APB errors, %0d jobs, %0d LLR bytes",
+        test_name, checks, failures, mem_cfg.report.errors, u_apb.errors, sb.jobs_checked,
+        sb.llr_bytes_checked);
+    if (failures == 0 && mem_cfg.report.errors == 0 && u_apb.errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED");
+    end
+  end
+
+  // cycle watchdog
+  initial begin
+    wait (timeout_cycles != 0);
+    while (cycle < timeout_cycles) @(posedge clk);
+    $fatal(1, "%s: watchdog expired after %0d cycles", test_name, timeout_cycles);
+  end
+
+  irq_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq));
+
+endmodule

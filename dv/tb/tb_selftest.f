@@ -1,0 +1,7 @@
+rtl/lup_pkg.sv
+-f dv/model/model.f
+dv/tb/lup_tb_pkg.sv
+dv/tb/lup_sb_pkg.sv
+dv/tb/lup_axi_mem.sv
+dv/tb/lup_apb_host.sv
+dv/tb/tb_selftest.sv
