@@ -193,3 +193,189 @@ eq_2.top := tb
 eq_2.seed := 2
 eq_2.args := +seed=2
 eq_2.random :=
+
+# formal property wrappers, run in the simulator
+TESTS += formal_fifo_1
+formal_fifo_1.f := dv/formal/lup_fifo_sim.f
+formal_fifo_1.top := tb
+formal_fifo_1.seed := 1
+formal_fifo_1.args :=
+formal_fifo_1.random := lup_fifo
+
+TESTS += formal_fifo_2
+formal_fifo_2.f := dv/formal/lup_fifo_sim.f
+formal_fifo_2.top := tb
+formal_fifo_2.seed := 2
+formal_fifo_2.args :=
+formal_fifo_2.random :=
+
+TESTS += formal_ipu_1
+formal_ipu_1.f := dv/formal/lup_ipu_sim.f
+formal_ipu_1.top := tb
+formal_ipu_1.seed := 1
+formal_ipu_1.args :=
+formal_ipu_1.random := lup_ipu
+
+TESTS += formal_ipu_2
+formal_ipu_2.f := dv/formal/lup_ipu_sim.f
+formal_ipu_2.top := tb
+formal_ipu_2.seed := 2
+formal_ipu_2.args :=
+formal_ipu_2.random :=
+
+# top-level tests, FR2 build
+TESTS += top_e2e_small
+top_e2e_small.f := dv/tb/tb_fr2.f
+top_e2e_small.top := tb
+top_e2e_small.seed := 1
+top_e2e_small.args := +test=e2e_small
+top_e2e_small.random := 
+
+TESTS += top_beamspace_small
+top_beamspace_small.f := dv/tb/tb_fr2.f
+top_beamspace_small.top := tb
+top_beamspace_small.seed := 1
+top_beamspace_small.args := +test=beamspace_small
+top_beamspace_small.random := 
+
+TESTS += top_stride15_idle
+top_stride15_idle.f := dv/tb/tb_fr2.f
+top_stride15_idle.top := tb
+top_stride15_idle.seed := 1
+top_stride15_idle.args := +test=stride15_idle
+top_stride15_idle.random := 
+
+TESTS += top_two_jobs
+top_two_jobs.f := dv/tb/tb_fr2.f
+top_two_jobs.top := tb
+top_two_jobs.seed := 1
+top_two_jobs.args := +test=two_jobs
+top_two_jobs.random := lup_top
+
+TESTS += top_one_rb
+top_one_rb.f := dv/tb/tb_fr2.f
+top_one_rb.top := tb
+top_one_rb.seed := 1
+top_one_rb.args := +test=one_rb
+top_one_rb.random := lup_top
+
+TESTS += top_gating
+top_gating.f := dv/tb/tb_fr2.f
+top_gating.top := tb
+top_gating.seed := 1
+top_gating.args := +test=gating
+top_gating.random := 
+
+TESTS += top_rank_deficient
+top_rank_deficient.f := dv/tb/tb_fr2.f
+top_rank_deficient.top := tb
+top_rank_deficient.seed := 1
+top_rank_deficient.args := +test=rank_deficient
+top_rank_deficient.random := 
+
+TESTS += top_desc_errors
+top_desc_errors.f := dv/tb/tb_fr2.f
+top_desc_errors.top := tb
+top_desc_errors.seed := 1
+top_desc_errors.args := +test=desc_errors
+top_desc_errors.random := 
+
+TESTS += top_read_error
+top_read_error.f := dv/tb/tb_fr2.f
+top_read_error.top := tb
+top_read_error.seed := 1
+top_read_error.args := +test=read_error
+top_read_error.random := 
+
+TESTS += top_write_error
+top_write_error.f := dv/tb/tb_fr2.f
+top_write_error.top := tb
+top_write_error.seed := 1
+top_write_error.args := +test=write_error
+top_write_error.random := 
+
+TESTS += top_abort
+top_abort.f := dv/tb/tb_fr2.f
+top_abort.top := tb
+top_abort.seed := 1
+top_abort.args := +test=abort
+top_abort.random := 
+
+TESTS += top_reset_traffic
+top_reset_traffic.f := dv/tb/tb_fr2.f
+top_reset_traffic.top := tb
+top_reset_traffic.seed := 1
+top_reset_traffic.args := +test=reset_traffic
+top_reset_traffic.random := 
+
+TESTS += top_cq_full
+top_cq_full.f := dv/tb/tb_fr2.f
+top_cq_full.top := tb
+top_cq_full.seed := 1
+top_cq_full.args := +test=cq_full
+top_cq_full.random := 
+
+TESTS += top_wdog_stall
+top_wdog_stall.f := dv/tb/tb_fr2.f
+top_wdog_stall.top := tb
+top_wdog_stall.seed := 1
+top_wdog_stall.args := +test=wdog_stall
+top_wdog_stall.random := 
+
+TESTS += top_regs
+top_regs.f := dv/tb/tb_fr2.f
+top_regs.top := tb
+top_regs.seed := 1
+top_regs.args := +test=regs
+top_regs.random := 
+
+TESTS += top_fr2_carrier
+top_fr2_carrier.f := dv/tb/tb_fr2.f
+top_fr2_carrier.top := tb
+top_fr2_carrier.seed := 1
+top_fr2_carrier.args := +test=fr2_carrier
+top_fr2_carrier.random := 
+
+# top-level tests, FR1 build
+TESTS += fr1_e2e_small
+fr1_e2e_small.f := dv/tb/tb_fr1.f
+fr1_e2e_small.top := tb
+fr1_e2e_small.seed := 1
+fr1_e2e_small.args := +test=e2e_small
+fr1_e2e_small.random := 
+
+TESTS += fr1_one_rb
+fr1_one_rb.f := dv/tb/tb_fr1.f
+fr1_one_rb.top := tb
+fr1_one_rb.seed := 1
+fr1_one_rb.args := +test=one_rb
+fr1_one_rb.random := 
+
+TESTS += fr1_stride15_idle
+fr1_stride15_idle.f := dv/tb/tb_fr1.f
+fr1_stride15_idle.top := tb
+fr1_stride15_idle.seed := 1
+fr1_stride15_idle.args := +test=stride15_idle
+fr1_stride15_idle.random := 
+
+TESTS += fr1_gating
+fr1_gating.f := dv/tb/tb_fr1.f
+fr1_gating.top := tb
+fr1_gating.seed := 1
+fr1_gating.args := +test=gating
+fr1_gating.random := 
+
+TESTS += fr1_desc_errors
+fr1_desc_errors.f := dv/tb/tb_fr1.f
+fr1_desc_errors.top := tb
+fr1_desc_errors.seed := 1
+fr1_desc_errors.args := +test=desc_errors
+fr1_desc_errors.random := 
+
+TESTS += fr1_carrier
+fr1_carrier.f := dv/tb/tb_fr1.f
+fr1_carrier.top := tb
+fr1_carrier.seed := 1
+fr1_carrier.args := +test=fr1_carrier
+fr1_carrier.random := 
+

@@ -172,6 +172,8 @@ module lup_axi_mem
     end
   endfunction
 
+  int unsigned reset_edges = 0;
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reset_state();
@@ -189,8 +191,10 @@ module lup_axi_mem
       aw_prev_q <= '0;
       w_prev_q <= '0;
 
-      // nothing may start while the block is in reset
-      if (clk_i && cfg != null) begin
+      // nothing may start while the block is in reset; the first clock edge
+      // in reset is skipped, because flops that start from a random state
+      // without a reset edge are cleared only by that edge
+      if (clk_i && cfg != null && reset_edges > 0) begin
         if (rd_req_i.ar_valid !== 1'b0 || rd_req_i.r_ready !== 1'b0 ||
             wr_req_i.aw_valid !== 1'b0 || wr_req_i.w_valid !== 1'b0 || wr_req_i.b_ready !== 1'b0)
           fail($sformatf(
@@ -202,7 +206,9 @@ module lup_axi_mem
                wr_req_i.b_ready
                ), "valid-or-ready-in-reset");
       end
+      if (clk_i) reset_edges++;
     end else if (cfg != null) begin
+      reset_edges = 0;
       logic   r_valid_next;
       logic   b_valid_next;
       axi_r_t r_next;

@@ -16,11 +16,19 @@ module lup_eq
   localparam int unsigned ProdWidth = 2 * MantWidth;
   localparam int unsigned ShiftedWidth = ProdWidth + 2 + 2 * 4;
   localparam int unsigned AccWidth = 40;
+  localparam int unsigned AccLowWidth = 20;
+  localparam int unsigned AccHighWidth = AccWidth - AccLowWidth;
   localparam int unsigned RoundShift = 10;
+  localparam int unsigned ShiftedAccWidth = AccWidth - RoundShift;
   localparam int unsigned MagWidth = SampleWidth - 1;
   localparam int unsigned LanePopWidth = $clog2(Users + 1);
   localparam int unsigned FramePopWidth = $clog2(Lanes * Users + 1);
+  localparam int unsigned LaneSatWidth = $clog2(2 * Users + 1);
   localparam int unsigned SatPopWidth = $clog2(2 * Lanes * Users + 1);
+
+  // a 16-bit part shifted right by MaxExp always fits the mantissa, so larger exponents never occur
+  localparam int unsigned MaxExp = SampleWidth - MantWidth;
+  localparam logic [AccLowWidth-1:0] RoundBias = AccLowWidth'(2 ** (RoundShift - 1));
 
   typedef struct packed {
     logic signed [MantWidth-1:0] re;
@@ -45,6 +53,18 @@ module lup_eq
     logic signed [AccWidth-1:0] im;
   } acc_t;
 
+  // accumulator half words; the carry of the low half enters the high half one cycle later
+  typedef struct packed {
+    logic [AccHighWidth-1:0] high;
+    logic                    carry;
+    logic [AccLowWidth-1:0]  low;
+  } acc_split_t;
+
+  typedef struct packed {
+    acc_split_t re;
+    acc_split_t im;
+  } acc_cplx_t;
+
   typedef struct packed {
     logic  valid;
     logic  sof;
@@ -59,20 +79,29 @@ module lup_eq
     slot_t eoj_slot;
   } end_t;
 
+  function automatic logic fits(logic signed [SampleWidth-1:0] part, int unsigned shift);
+    logic signed [SampleWidth-1:0] upper;
+    upper = part >>> (MantWidth - 1 + shift);
+    return upper == '0 || upper == '1;
+  endfunction
+
   // variable-point conversion: smallest shared exponent that fits both parts
   function automatic vp_t to_vp(cplx16_t value);
     vp_t result;
+    logic [MaxExp-1:0] fit;
+    logic [MaxExp:0] pick;
+    for (int e = 0; e < MaxExp; e++) begin
+      fit[e] = fits(value.re, e) && fits(value.im, e);
+    end
+
+    // fit is a thermometer code, so its lowest set bit picks the exponent
+    pick   = {!fit[MaxExp-1], fit & ~{fit[MaxExp-2:0], 1'b0}};
     result = '0;
-    for (int e = (2 ** ExpWidth) - 1; e >= 0; e--) begin
-      logic signed [SampleWidth-1:0] shifted_re;
-      logic signed [SampleWidth-1:0] shifted_im;
-      shifted_re = value.re >>> e;
-      shifted_im = value.im >>> e;
-      if (shifted_re >= -(2 ** (MantWidth - 1)) && shifted_re < 2 ** (MantWidth - 1) &&
-          shifted_im >= -(2 ** (MantWidth - 1)) && shifted_im < 2 ** (MantWidth - 1)) begin
-        result.re  = shifted_re[MantWidth-1:0];
-        result.im  = shifted_im[MantWidth-1:0];
-        result.exp = ExpWidth'(e);
+    for (int e = 0; e <= MaxExp; e++) begin
+      if (pick[e]) begin
+        result.re |= MantWidth'(value.re >>> e);
+        result.im |= MantWidth'(value.im >>> e);
+        result.exp |= ExpWidth'(e);
       end
     end
     return result;
@@ -126,9 +155,8 @@ module lup_eq
         y_vp_s1[l] <= to_vp(in_i.y[l]);
         for (int u = 0; u < Users; u++) begin
           logic gate;
-          gate = Cfg.has_gating &&
-                 ({1'b0, magnitude(in_i.y[l])} < thr_data_in) &&
-                 ({1'b0, magnitude(in_i.w[l][u])} < thr_matrix_in);
+          gate = Cfg.has_gating && ({1'b0, magnitude(in_i.y[l])} < thr_data_in) &&
+              ({1'b0, magnitude(in_i.w[l][u])} < thr_matrix_in);
           w_vp_s1[l][u]  <= to_vp(in_i.w[l][u]);
           gate_s1[l][u]  <= gate;
           count_s1[l][u] <= gate & in_i.tag.lane_mask[l] & user_active_in[u];
@@ -205,10 +233,22 @@ module lup_eq
     end
   end
 
-  // stage 4: full-width accumulation, restarted by each frame
+  // stage 4: accumulation in two half words, restarted by each frame with the rounding bias
   end_t ctl_s4;
-  acc_t [Lanes-1:0][Users-1:0] acc_s4;
+  acc_cplx_t [Lanes-1:0][Users-1:0] acc_s4;
   logic [StatIncWidth-1:0] gated_s4;
+
+  function automatic acc_split_t accumulate(acc_split_t acc, logic restart,
+                                            logic signed [ShiftedWidth-1:0] term);
+    logic [AccWidth-1:0] term_full;
+    acc_split_t result;
+    term_full = AccWidth'(term);
+    {result.carry, result.low} = {1'b0, restart ? RoundBias : acc.low} +
+                                 {1'b0, term_full[AccLowWidth-1:0]};
+    result.high = (restart ? '0 : acc.high + AccHighWidth'(acc.carry)) +
+                  term_full[AccWidth-1:AccLowWidth];
+    return result;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,17 +268,21 @@ module lup_eq
     if (ctl_s3.valid) begin
       for (int l = 0; l < Lanes; l++) begin
         for (int u = 0; u < Users; u++) begin
-          acc_s4[l][u].re <= (ctl_s3.sof ? '0 : acc_s4[l][u].re) + AccWidth'(term_s3[l][u].re);
-          acc_s4[l][u].im <= (ctl_s3.sof ? '0 : acc_s4[l][u].im) + AccWidth'(term_s3[l][u].im);
+          acc_s4[l][u].re <= accumulate(acc_s4[l][u].re, ctl_s3.sof, term_s3[l][u].re);
+          acc_s4[l][u].im <= accumulate(acc_s4[l][u].im, ctl_s3.sof, term_s3[l][u].im);
         end
       end
     end
   end
 
-  // stage 5: rounding of the finished frame
+  // stage 5: last carry of the finished frame
   end_t ctl_s5;
-  acc_t [Lanes-1:0][Users-1:0] round_s5;
+  acc_t [Lanes-1:0][Users-1:0] total_s5;
   logic [StatIncWidth-1:0] gated_s5;
+
+  function automatic logic [AccWidth-1:0] resolve(acc_split_t acc);
+    return {acc.high + AccHighWidth'(acc.carry), acc.low};
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -258,8 +302,8 @@ module lup_eq
     if (ctl_s4.eof) begin
       for (int l = 0; l < Lanes; l++) begin
         for (int u = 0; u < Users; u++) begin
-          round_s5[l][u].re <= acc_s4[l][u].re + AccWidth'(2 ** (RoundShift - 1));
-          round_s5[l][u].im <= acc_s4[l][u].im + AccWidth'(2 ** (RoundShift - 1));
+          total_s5[l][u].re <= resolve(acc_s4[l][u].re);
+          total_s5[l][u].im <= resolve(acc_s4[l][u].im);
         end
       end
     end
@@ -283,21 +327,27 @@ module lup_eq
   frame_tag_t tag_q;
   user_vec_t [Lanes-1:0] x_q;
   lane_terms_t terms_q;
-  logic [Lanes-1:0][Users-1:0][1:0] sat_q;
+  logic [Lanes-1:0][LaneSatWidth-1:0] lane_sat_q;
   logic [StatIncWidth-1:0] gated_q;
+  logic [Users-1:0] user_active_hold;
 
   function automatic logic signed [EqOutWidth-1:0] saturate(
-      logic signed [AccWidth-RoundShift-1:0] shifted, output logic saturated);
-    saturated = 1'b1;
-    if (shifted > (2 ** (EqOutWidth - 1)) - 1) begin
-      return EqOutWidth'((2 ** (EqOutWidth - 1)) - 1);
+      logic signed [ShiftedAccWidth-1:0] shifted, output logic saturated);
+    logic [ShiftedAccWidth-EqOutWidth:0] upper;
+    upper = shifted[ShiftedAccWidth-1:EqOutWidth-1];
+    saturated = !(upper == '0 || upper == '1);
+    if (!saturated) begin
+      return shifted[EqOutWidth-1:0];
     end
-    if (shifted < -(2 ** (EqOutWidth - 1))) begin
-      return EqOutWidth'(-(2 ** (EqOutWidth - 1)));
-    end
-    saturated = 1'b0;
-    return shifted[EqOutWidth-1:0];
+    return shifted[ShiftedAccWidth-1] ? EqOutWidth'(-(2 ** (EqOutWidth - 1))) :
+                                        EqOutWidth'((2 ** (EqOutWidth - 1)) - 1);
   endfunction
+
+  always_comb begin
+    for (int u = 0; u < Users; u++) begin
+      user_active_hold[u] = UserCntWidth'(u) < job_ctx_i[tag_hold.slot].users;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -317,17 +367,23 @@ module lup_eq
     end
   end
 
+  // saturations are counted per lane here, for valid lanes and active users only
   always_ff @(posedge clk_i) begin
     if (ctl_s5.eof) begin
       terms_q <= in_i.terms;
       for (int l = 0; l < Lanes; l++) begin
+        logic [LaneSatWidth-1:0] count;
+        count = '0;
         for (int u = 0; u < Users; u++) begin
           logic sat_re;
           logic sat_im;
-          x_q[l][u].re <= saturate(round_s5[l][u].re[AccWidth-1:RoundShift], sat_re);
-          x_q[l][u].im <= saturate(round_s5[l][u].im[AccWidth-1:RoundShift], sat_im);
-          sat_q[l][u]  <= {sat_re, sat_im};
+          x_q[l][u].re <= saturate(total_s5[l][u].re[AccWidth-1:RoundShift], sat_re);
+          x_q[l][u].im <= saturate(total_s5[l][u].im[AccWidth-1:RoundShift], sat_im);
+          if (tag_hold.lane_mask[l] && user_active_hold[u]) begin
+            count += LaneSatWidth'(sat_re) + LaneSatWidth'(sat_im);
+          end
         end
+        lane_sat_q[l] <= count;
       end
     end
   end
@@ -339,7 +395,7 @@ module lup_eq
   assign out_o.eoj      = eoj_q;
   assign out_o.eoj_slot = eoj_slot_q;
 
-  // statistics of the finished frame, valid lanes and active users only
+  // statistics of the finished frame
   logic stat_valid_q;
   slot_t stat_slot_q;
   logic [SatPopWidth-1:0] sat_count_q;
@@ -357,11 +413,7 @@ module lup_eq
         logic [SatPopWidth-1:0] count;
         count = '0;
         for (int l = 0; l < Lanes; l++) begin
-          for (int u = 0; u < Users; u++) begin
-            if (tag_q.lane_mask[l] && UserCntWidth'(u) < job_ctx_i[tag_q.slot].users) begin
-              count += SatPopWidth'(sat_q[l][u][1]) + SatPopWidth'(sat_q[l][u][0]);
-            end
-          end
+          count += SatPopWidth'(lane_sat_q[l]);
         end
         stat_slot_q  <= tag_q.slot;
         sat_count_q  <= count;
@@ -385,12 +437,10 @@ module lup_eq
     in_i.valid && in_i.eof |=> !(in_i.valid && in_i.eof) [* Antennas - 1])
   else $error("lup_eq: frames closer than one frame length");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_i.eoj |-> !in_i.valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_i.eoj |-> !in_i.valid)
   else $error("lup_eq: end-of-job token carries data");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(done_q && eoj_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_q && eoj_q))
   else $error("lup_eq: token overtook a frame result");
 
   if (!Cfg.has_gating) begin : g_no_gating_check

@@ -1,15 +1,15 @@
 module lup_ipu
   import lup_pkg::*;
 (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  logic           [Slots-1:0] kill_i,
-  input  lane_beat_t                 lane_i,
-  input  bpu_out_t       [ Bpus-1:0] bpu_i,
-  output logic           [ Bpus-1:0] w_free_o,
-  output bpu_halves_t    [ Bpus-1:0] half_ready_o,
-  output ipu_out_t                   out_o,
-  output logic           [Slots-1:0] busy_o
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+  input  logic        [Slots-1:0] kill_i,
+  input  lane_beat_t              lane_i,
+  input  bpu_out_t    [ Bpus-1:0] bpu_i,
+  output logic        [ Bpus-1:0] w_free_o,
+  output bpu_halves_t [ Bpus-1:0] half_ready_o,
+  output ipu_out_t                out_o,
+  output logic        [Slots-1:0] busy_o
 );
 
   localparam int unsigned Halves = 2;
@@ -25,14 +25,26 @@ module lup_ipu
   localparam logic [AntIdxWidth-1:0] LastRow = AntIdxWidth'(Antennas - 1);
 
   typedef logic [WeightWidth-1:0] weight_t;
+  typedef logic [BpuIdxWidth-1:0] unit_idx_t;
 
   // interpolation weights round(1024 n / S) of the number format specification
-  localparam weight_t WeightShort[ShortStride] = '{
-    11'd0, 11'd205, 11'd410, 11'd614, 11'd819
-  };
+  localparam weight_t WeightShort[ShortStride] = '{11'd0, 11'd205, 11'd410, 11'd614, 11'd819};
   localparam weight_t WeightLong[LongStride] = '{
-    11'd0, 11'd68, 11'd137, 11'd205, 11'd273, 11'd341, 11'd410, 11'd478,
-    11'd546, 11'd614, 11'd683, 11'd751, 11'd819, 11'd887, 11'd956
+      11'd0,
+      11'd68,
+      11'd137,
+      11'd205,
+      11'd273,
+      11'd341,
+      11'd410,
+      11'd478,
+      11'd546,
+      11'd614,
+      11'd683,
+      11'd751,
+      11'd819,
+      11'd887,
+      11'd956
   };
 
   typedef enum logic [1:0] {
@@ -48,46 +60,53 @@ module lup_ipu
     group_t      group;
   } half_t;
 
-  // per lane: lower and upper basepoint unit and the weight of the upper one
-  typedef struct packed {
-    logic [BpuIdxWidth-1:0] lower;
-    logic [BpuIdxWidth-1:0] upper;
-    weight_t                weight;
-  } lane_cfg_t;
+  // Each lane blends a fixed pair of units with one of two fixed weights, so the weighting is a
+  // product by a constant and the unit selection a choice between two constant indexes.
+  typedef enum logic [1:0] {
+    BlendNone  = 2'd0,
+    BlendShort = 2'd1,
+    BlendLong  = 2'd2
+  } blend_e;
 
-  typedef lane_cfg_t [Lanes-1:0] frame_cfg_t;
+  typedef blend_e [Lanes-1:0] frame_blend_t;
 
-  function automatic frame_cfg_t lane_config(logic stride15, lane_mask_t lane_mask);
-    frame_cfg_t cfg;
+  function automatic unit_idx_t short_lower(int unsigned lane);
+    return (lane == Lanes - 1) ? unit_idx_t'(Bpus - 1) : unit_idx_t'(lane / ShortStride);
+  endfunction
+
+  function automatic unit_idx_t short_upper(int unsigned lane);
+    return (lane == Lanes - 1) ? unit_idx_t'(Bpus - 1) : unit_idx_t'(lane / ShortStride + 1);
+  endfunction
+
+  function automatic unit_idx_t long_lower(int unsigned lane);
+    return (lane == Lanes - 1) ? unit_idx_t'(Bpus - 1) : '0;
+  endfunction
+
+  localparam unit_idx_t LongUpper = unit_idx_t'(Bpus - 1);
+
+  function automatic frame_blend_t lane_blend(logic stride15, lane_mask_t lane_mask);
+    frame_blend_t modes;
     for (int l = 0; l < Lanes; l++) begin
-      cfg[l] = '0;
-      if (l == Lanes - 1) begin
-        cfg[l].lower = BpuIdxWidth'(Bpus - 1);
-        cfg[l].upper = BpuIdxWidth'(Bpus - 1);
-      end else if (stride15) begin
-        cfg[l].lower = '0;
-        if (lane_mask[Lanes-1]) begin
-          cfg[l].upper  = BpuIdxWidth'(Bpus - 1);
-          cfg[l].weight = WeightLong[l];
-        end
-      end else begin
-        cfg[l].lower = BpuIdxWidth'(l / ShortStride);
-        cfg[l].upper = BpuIdxWidth'(l / ShortStride);
-        if (lane_mask[ShortStride*(l/ShortStride+1)]) begin
-          cfg[l].upper  = BpuIdxWidth'(l / ShortStride + 1);
-          cfg[l].weight = WeightShort[l%ShortStride];
+      modes[l] = BlendNone;
+      if (l != 0 && l != Lanes - 1) begin
+        if (stride15) begin
+          if (lane_mask[Lanes-1]) begin
+            modes[l] = BlendLong;
+          end
+        end else if (l % ShortStride != 0 && lane_mask[ShortStride*(l/ShortStride+1)]) begin
+          modes[l] = BlendShort;
         end
       end
     end
-    return cfg;
+    return modes;
   endfunction
 
   function automatic logic [Bpus-1:0] units_needed(logic stride15, lane_mask_t lane_mask);
-    logic [Bpus-1:0] units;
+    logic [Bpus-1:0] wanted;
     for (int k = 0; k < Bpus; k++) begin
-      units[k] = lane_mask[ShortStride*k] && (!stride15 || k == 0 || k == Bpus - 1);
+      wanted[k] = lane_mask[ShortStride*k] && (!stride15 || k == 0 || k == Bpus - 1);
     end
-    return units;
+    return wanted;
   endfunction
 
   // half state
@@ -130,6 +149,24 @@ module lup_ipu
     end
   end
 
+  // the first row of a matrix claims a free half and is written into it in the same cycle
+  logic [Bpus-1:0] filling;
+  logic [Bpus-1:0] fill_half;
+  logic [Bpus-1:0][AntIdxWidth-1:0] fill_row;
+
+  always_comb begin
+    for (int k = 0; k < Bpus; k++) begin
+      filling[k] = half_q[k][0].state == HalfFilling || half_q[k][1].state == HalfFilling;
+      if (filling[k]) begin
+        fill_half[k] = fill_half_q[k];
+        fill_row[k]  = fill_row_q[k];
+      end else begin
+        fill_half[k] = half_q[k][0].state != HalfFree;
+        fill_row[k]  = '0;
+      end
+    end
+  end
+
   // matrix halves, written by the basepoint units and read in step with the samples
   user_vec_t [Bpus-1:0][Halves-1:0] rdata;
 
@@ -140,10 +177,9 @@ module lup_ipu
       logic [AntIdxWidth-1:0] addr;
       logic [RowWidth-1:0] rdata_raw;
 
-      assign write = bpu_i[k].row_valid && fill_half_q[k] == h &&
-                     half_q[k][h].state == HalfFilling;
+      assign write = bpu_i[k].row_valid && fill_half[k] == h;
       assign req   = write || match[k][h];
-      assign addr  = write ? fill_row_q[k] : row;
+      assign addr  = write ? fill_row[k] : row;
 
       lup_ram_sp #(
         .Depth(Antennas),
@@ -169,24 +205,19 @@ module lup_ipu
       fill_row_q  <= '0;
     end else begin
       for (int k = 0; k < Bpus; k++) begin
-        logic filling;
-        filling = half_q[k][0].state == HalfFilling || half_q[k][1].state == HalfFilling;
-
         // first row claims a free half
-        if (bpu_i[k].row_valid && !filling) begin
-          logic pick;
-          pick = (half_q[k][0].state == HalfFree) ? 1'b0 : 1'b1;
-          half_q[k][pick].state <= HalfFilling;
-          half_q[k][pick].slot  <= bpu_i[k].slot;
-          half_q[k][pick].group <= bpu_i[k].group;
-          fill_half_q[k]        <= pick;
-          fill_row_q[k]         <= AntIdxWidth'(1);
-        end else if (bpu_i[k].row_valid) begin
-          fill_row_q[k] <= fill_row_q[k] + 1'b1;
+        if (bpu_i[k].row_valid && !filling[k]) begin
+          half_q[k][fill_half[k]].state <= HalfFilling;
+          half_q[k][fill_half[k]].slot  <= bpu_i[k].slot;
+          half_q[k][fill_half[k]].group <= bpu_i[k].group;
+          fill_half_q[k]                <= fill_half[k];
+        end
+        if (bpu_i[k].row_valid) begin
+          fill_row_q[k] <= fill_row[k] + 1'b1;
         end
 
         // terms close the half; a killed job's matrix is dropped at once
-        if (bpu_i[k].terms_valid && filling) begin
+        if (bpu_i[k].terms_valid && filling[k]) begin
           half_q[k][fill_half_q[k]].state <= kill_i[half_q[k][fill_half_q[k]].slot] ?
                                              HalfFree : HalfReady;
         end
@@ -222,7 +253,7 @@ module lup_ipu
       for (int h = 0; h < Halves; h++) begin
         half_ready_o[k][h].valid = half_q[k][h].state == HalfReady ||
                                    half_q[k][h].state == HalfInUse;
-        half_ready_o[k][h].slot  = half_q[k][h].slot;
+        half_ready_o[k][h].slot = half_q[k][h].slot;
         half_ready_o[k][h].group = half_q[k][h].group;
         if (half_q[k][h].state != HalfFree) begin
           busy_o[half_q[k][h].slot] = 1'b1;
@@ -231,34 +262,45 @@ module lup_ipu
     end
   end
 
-  // stage 1: RAM data, frame configuration
+  // stage 1: RAM data, frame configuration, the terms of the sample's user
   lane_beat_t s1_q;
   logic [AntIdxWidth-1:0] s1_row_q;
   logic [Bpus-1:0][Halves-1:0] s1_match_q;
-  frame_cfg_t s1_cfg_q;
+  logic s1_stride15_q;
+  frame_blend_t s1_blend_q;
   user_vec_t [Bpus-1:0] unit_row;
-  user_terms_t [Bpus-1:0] unit_terms;
+  term_t [Bpus-1:0] unit_term_s1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_q       <= '0;
-      s1_row_q   <= '0;
-      s1_match_q <= '0;
-      s1_cfg_q   <= '0;
+      s1_q          <= '0;
+      s1_row_q      <= '0;
+      s1_match_q    <= '0;
+      s1_stride15_q <= 1'b0;
+      s1_blend_q    <= '0;
     end else begin
       s1_q       <= in_q;
       s1_row_q   <= row;
       s1_match_q <= match;
       if (in_q.valid && in_q.sof) begin
-        s1_cfg_q <= lane_config(in_q.tag.stride15, in_q.tag.lane_mask);
+        s1_stride15_q <= in_q.tag.stride15;
+        s1_blend_q    <= lane_blend(in_q.tag.stride15, in_q.tag.lane_mask);
+      end
+    end
+  end
+
+  // The matched half never takes a write, so its terms are read a cycle ahead of the rows.
+  always_ff @(posedge clk_i) begin
+    if (in_q.valid) begin
+      for (int k = 0; k < Bpus; k++) begin
+        unit_term_s1_q[k] <= half_terms_q[k][match[k][1]][UserIdxWidth'(row)];
       end
     end
   end
 
   always_comb begin
     for (int k = 0; k < Bpus; k++) begin
-      unit_row[k]   = s1_match_q[k][1] ? rdata[k][1] : rdata[k][0];
-      unit_terms[k] = s1_match_q[k][1] ? half_terms_q[k][1] : half_terms_q[k][0];
+      unit_row[k] = s1_match_q[k][1] ? rdata[k][1] : rdata[k][0];
     end
   end
 
@@ -276,7 +318,7 @@ module lup_ipu
   lane_beat_t s2_q;
   user_vec_t [Lanes-1:0] s2_base_q;
   diff_t [Lanes-1:0][Users-1:0] s2_diff_q;
-  logic [Lanes-1:0][WeightWidth-1:0] s2_weight_q;
+  frame_blend_t s2_blend_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -289,19 +331,30 @@ module lup_ipu
   always_ff @(posedge clk_i) begin
     if (s1_q.valid) begin
       for (int l = 0; l < Lanes; l++) begin
-        s2_weight_q[l] <= s1_cfg_q[l].weight;
-        s2_base_q[l]   <= unit_row[s1_cfg_q[l].lower];
+        user_vec_t lower;
+        user_vec_t upper;
+        lower = s1_stride15_q ? unit_row[long_lower(l)] : unit_row[short_lower(l)];
+        upper = s1_stride15_q ? unit_row[LongUpper] : unit_row[short_upper(l)];
+        s2_blend_q[l] <= s1_blend_q[l];
+        s2_base_q[l]  <= lower;
         for (int u = 0; u < Users; u++) begin
-          s2_diff_q[l][u].re <= DiffWidth'(unit_row[s1_cfg_q[l].upper][u].re) -
-                                DiffWidth'(unit_row[s1_cfg_q[l].lower][u].re);
-          s2_diff_q[l][u].im <= DiffWidth'(unit_row[s1_cfg_q[l].upper][u].im) -
-                                DiffWidth'(unit_row[s1_cfg_q[l].lower][u].im);
+          s2_diff_q[l][u].re <= DiffWidth'(upper[u].re) - DiffWidth'(lower[u].re);
+          s2_diff_q[l][u].im <= DiffWidth'(upper[u].im) - DiffWidth'(lower[u].im);
         end
       end
     end
   end
 
   // stage 3: weighted difference
+  function automatic logic signed [ProdWidth-1:0] weigh(logic signed [DiffWidth-1:0] diff,
+                                                        blend_e mode, int unsigned lane);
+    case (mode)
+      BlendShort: return diff * $signed({1'b0, WeightShort[lane%ShortStride]});
+      BlendLong: return diff * $signed({1'b0, WeightLong[lane%LongStride]});
+      default: return '0;
+    endcase
+  endfunction
+
   lane_beat_t s3_q;
   user_vec_t [Lanes-1:0] s3_base_q;
   prod_t [Lanes-1:0][Users-1:0] s3_prod_q;
@@ -319,8 +372,8 @@ module lup_ipu
       s3_base_q <= s2_base_q;
       for (int l = 0; l < Lanes; l++) begin
         for (int u = 0; u < Users; u++) begin
-          s3_prod_q[l][u].re <= s2_diff_q[l][u].re * $signed({1'b0, s2_weight_q[l]});
-          s3_prod_q[l][u].im <= s2_diff_q[l][u].im * $signed({1'b0, s2_weight_q[l]});
+          s3_prod_q[l][u].re <= weigh(s2_diff_q[l][u].re, s2_blend_q[l], l);
+          s3_prod_q[l][u].im <= weigh(s2_diff_q[l][u].im, s2_blend_q[l], l);
         end
       end
     end
@@ -418,18 +471,27 @@ module lup_ipu
     end
   end
 
+  function automatic logic signed [TermProdWidth-1:0] weigh_term(
+      logic signed [TermDiffWidth-1:0] diff, blend_e mode, int unsigned lane);
+    case (mode)
+      BlendShort: return diff * $signed({1'b0, WeightShort[lane%ShortStride]});
+      BlendLong: return diff * $signed({1'b0, WeightLong[lane%LongStride]});
+      default: return '0;
+    endcase
+  endfunction
+
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < Lanes; l++) begin
       term_t lower;
       term_t upper;
-      lower = unit_terms[s1_cfg_q[l].lower][UserIdxWidth'(s1_row_q)];
-      upper = unit_terms[s1_cfg_q[l].upper][UserIdxWidth'(s1_row_q)];
-      term_base_s2_q[l]          <= lower;
+      lower = s1_stride15_q ? unit_term_s1_q[long_lower(l)] : unit_term_s1_q[short_lower(l)];
+      upper = s1_stride15_q ? unit_term_s1_q[LongUpper] : unit_term_s1_q[short_upper(l)];
+      term_base_s2_q[l] <= lower;
       term_diff_s2_q[l].inv_bias <= TermDiffWidth'(upper.inv_bias) - TermDiffWidth'(lower.inv_bias);
-      term_diff_s2_q[l].sinr     <= TermDiffWidth'(upper.sinr) - TermDiffWidth'(lower.sinr);
-      term_base_s3_q[l]          <= term_base_s2_q[l];
-      term_prod_s3_q[l].inv_bias <= term_diff_s2_q[l].inv_bias * $signed({1'b0, s2_weight_q[l]});
-      term_prod_s3_q[l].sinr     <= term_diff_s2_q[l].sinr * $signed({1'b0, s2_weight_q[l]});
+      term_diff_s2_q[l].sinr <= TermDiffWidth'(upper.sinr) - TermDiffWidth'(lower.sinr);
+      term_base_s3_q[l] <= term_base_s2_q[l];
+      term_prod_s3_q[l].inv_bias <= weigh_term(term_diff_s2_q[l].inv_bias, s2_blend_q[l], l);
+      term_prod_s3_q[l].sinr <= weigh_term(term_diff_s2_q[l].sinr, s2_blend_q[l], l);
     end
   end
 
@@ -445,10 +507,12 @@ module lup_ipu
     if (term_valid_s3_q) begin
       for (int l = 0; l < Lanes; l++) begin
         if (s3_q.tag.lane_mask[l]) begin
-          terms_work_q[l][term_user_s3_q].inv_bias <=
-              TermWidth'(blend_term(SinrWidth'(term_base_s3_q[l].inv_bias), term_prod_s3_q[l].inv_bias));
-          terms_work_q[l][term_user_s3_q].sinr <=
-              blend_term(term_base_s3_q[l].sinr, term_prod_s3_q[l].sinr);
+          terms_work_q[l][term_user_s3_q].inv_bias <= TermWidth'(blend_term(
+              SinrWidth'(term_base_s3_q[l].inv_bias), term_prod_s3_q[l].inv_bias
+          ));
+          terms_work_q[l][term_user_s3_q].sinr <= blend_term(
+              term_base_s3_q[l].sinr, term_prod_s3_q[l].sinr
+          );
         end else begin
           terms_work_q[l][term_user_s3_q] <= '0;
         end
@@ -474,8 +538,9 @@ module lup_ipu
 
   // every Y frame finds exactly one half of each unit it needs
   for (genvar k = 0; k < Bpus; k++) begin : g_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      y_frame && needed[k] |-> $onehot(match[k]))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) y_frame && needed[k] |-> $onehot(
+        match[k]
+    ))
     else $error("lup_ipu: Y frame without exactly one matching half of unit %0d", k);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -505,8 +570,7 @@ module lup_ipu
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_q.valid && in_q.eof |-> row == LastRow)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_q.valid && in_q.eof |-> row == LastRow)
   else $error("lup_ipu: frame not 64 samples long");
 
 endmodule

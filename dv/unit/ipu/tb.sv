@@ -1,0 +1,415 @@
+module tb;
+  import lup_pkg::*;
+
+  localparam int NumJobs = 16;
+  localparam int MaxGroups = 4;
+  localparam int MaxSymbols = 3;
+  localparam int TimeoutCycles = 100000;
+  // cycles from a beat at the input to the same beat at the output
+  localparam int IpuLatency = 5;
+  localparam int UnitLaneStep = 5;
+
+  typedef enum int {
+    JobNormal,
+    JobEndEarly,
+    JobKilled,
+    JobKinds
+  } job_kind_e;
+
+  // one group's basepoint matrices and the interpolated results the output must carry
+  class group_c;
+    int slot;
+    int group;
+    bit stride15;
+    lane_mask_t lane_mask;
+    int symbols;
+    logic [Bpus-1:0] unit_mask;
+    shortint bwr[Bpus][lup_dv_pkg::Antennas][lup_dv_pkg::MaxUsers];
+    shortint bwi[Bpus][lup_dv_pkg::Antennas][lup_dv_pkg::MaxUsers];
+    int unsigned binv[Bpus][lup_dv_pkg::MaxUsers];
+    int unsigned bsinr[Bpus][lup_dv_pkg::MaxUsers];
+    user_vec_t w[Lanes][Antennas];
+    lane_terms_t terms;
+  endclass
+
+  typedef struct {
+    bit          eoj;
+    int          slot;
+    longint      due;
+    logic        sof;
+    logic        eof;
+    frame_tag_t  tag;
+    lane_vec_t   y;
+    user_vec_t   w[Lanes];
+    lane_terms_t terms;
+  } beat_t;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int errors;
+  int seed;
+
+  logic [Slots-1:0] kill;
+  lane_beat_t lane;
+  bpu_out_t [Bpus-1:0] bpu;
+  logic [Bpus-1:0] w_free;
+  bpu_halves_t [Bpus-1:0] half_ready;
+  ipu_out_t out;
+  logic [Slots-1:0] busy;
+
+  lup_ipu u_dut (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .kill_i      (kill),
+    .lane_i      (lane),
+    .bpu_i       (bpu),
+    .w_free_o    (w_free),
+    .half_ready_o(half_ready),
+    .out_o       (out),
+    .busy_o      (busy)
+  );
+
+  lup_model_pkg::lup_ref_model model;
+  group_c unit_queue[Bpus][$];
+  logic [Bpus-1:0] unit_writing;
+  beat_t expected[$];
+  int tokens_checked;
+  int beats_checked;
+  int frames_sent;
+  int h_frames;
+  int stride15_groups;
+  int interpolated_groups;
+  int partial_groups;
+  int killed_jobs;
+  int early_jobs;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic int pick(int n);
+    return int'($urandom_range(n - 1, 0));
+  endfunction
+
+  // units with a basepoint among the valid lanes, one every stride lanes from lane 0
+  function automatic logic [Bpus-1:0] basepoint_units(int stride, int valid_lanes);
+    logic [Bpus-1:0] unit_mask = '0;
+    for (int l = 0; l < valid_lanes; l += stride) unit_mask[l/UnitLaneStep] = 1'b1;
+    return unit_mask;
+  endfunction
+
+  function automatic group_c make_group(int slot, int group);
+    group_c g = new();
+    int stride;
+    int valid_lanes;
+    g.slot = slot;
+    g.group = group;
+    g.stride15 = (pick(3) == 0);
+    valid_lanes = 4 * (1 + pick(4));
+    g.lane_mask = lane_mask_t'((32'h1 << valid_lanes) - 1);
+    g.symbols = 1 + pick(MaxSymbols);
+    stride = g.stride15 ? 15 : 5;
+    g.unit_mask = basepoint_units(stride, valid_lanes);
+    if (g.stride15) stride15_groups++;
+    if (valid_lanes != Lanes) partial_groups++;
+    if ($countones(g.unit_mask) > 1) interpolated_groups++;
+    for (int k = 0; k < Bpus; k++) begin
+      for (int u = 0; u < Users; u++) begin
+        g.binv[k][u]  = g.unit_mask[k] ? int'($urandom_range(65535, 0)) : 0;
+        g.bsinr[k][u] = g.unit_mask[k] ? int'($urandom_range((1 << SinrWidth) - 1, 0)) : 0;
+        for (int b = 0; b < Antennas; b++) begin
+          g.bwr[k][b][u] = g.unit_mask[k] ? shortint'($urandom()) : 16'sd0;
+          g.bwi[k][b][u] = g.unit_mask[k] ? shortint'($urandom()) : 16'sd0;
+        end
+      end
+    end
+
+    // reference results, zero in invalid lanes
+    for (int l = 0; l < Lanes; l++) begin
+      shortint wr[lup_dv_pkg::Antennas][lup_dv_pkg::MaxUsers];
+      shortint wi[lup_dv_pkg::Antennas][lup_dv_pkg::MaxUsers];
+      int unsigned inv_bias[lup_dv_pkg::MaxUsers];
+      int unsigned sinr[lup_dv_pkg::MaxUsers];
+      if (l < valid_lanes) begin
+        model.interp(stride, valid_lanes, l, g.bwr, g.bwi, g.binv, g.bsinr, wr, wi, inv_bias, sinr);
+      end
+      for (int u = 0; u < Users; u++) begin
+        g.terms[l][u].inv_bias = (l < valid_lanes) ? TermWidth'(inv_bias[u]) : '0;
+        g.terms[l][u].sinr = (l < valid_lanes) ? SinrWidth'(sinr[u]) : '0;
+        for (int b = 0; b < Antennas; b++) begin
+          g.w[l][b][u].re = (l < valid_lanes) ? wr[b][u] : 16'sd0;
+          g.w[l][b][u].im = (l < valid_lanes) ? wi[b][u] : 16'sd0;
+        end
+      end
+    end
+    return g;
+  endfunction
+
+  // basepoint unit k: 64 rows with occasional gaps, then the terms, whenever a half is free
+  for (genvar k = 0; k < Bpus; k++) begin : g_writer
+    initial begin
+      group_c g;
+      bpu[k] = '0;
+      unit_writing[k] = 1'b0;
+      wait (rst_n === 1'b1);
+      forever begin
+        while (unit_queue[k].size() == 0) @(posedge clk);
+        unit_writing[k] = 1'b1;
+        g = unit_queue[k].pop_front();
+        while (!w_free[k]) @(posedge clk);
+        for (int b = 0; b < Antennas; b++) begin
+          if (b != 0 && pick(8) == 0) begin
+            bpu[k].row_valid <= 1'b0;
+            repeat (1 + pick(3)) @(posedge clk);
+          end
+          bpu[k].row_valid <= 1'b1;
+          bpu[k].slot <= slot_t'(g.slot);
+          bpu[k].group <= group_t'(g.group);
+          for (int u = 0; u < Users; u++) begin
+            bpu[k].row[u].re <= g.bwr[k][b][u];
+            bpu[k].row[u].im <= g.bwi[k][b][u];
+          end
+          @(posedge clk);
+        end
+        bpu[k].row_valid   <= 1'b0;
+        bpu[k].terms_valid <= 1'b1;
+        for (int u = 0; u < Users; u++) begin
+          bpu[k].terms[u].inv_bias <= TermWidth'(g.binv[k][u]);
+          bpu[k].terms[u].sinr <= SinrWidth'(g.bsinr[k][u]);
+        end
+        @(posedge clk);
+        bpu[k].terms_valid <= 1'b0;
+        unit_writing[k] = 1'b0;
+      end
+    end
+  end
+
+  function automatic bit writes_done();
+    for (int k = 0; k < Bpus; k++) begin
+      if (unit_queue[k].size() != 0 || unit_writing[k]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit group_ready(group_c g);
+    for (int k = 0; k < Bpus; k++) begin
+      bit found = 1'b0;
+      for (int h = 0; h < 2; h++) begin
+        if (half_ready[k][h].valid && int'(half_ready[k][h].slot) == g.slot &&
+            int'(half_ready[k][h].group) == g.group) begin
+          found = 1'b1;
+        end
+      end
+      if (g.unit_mask[k] && !found) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // a Y frame of the group, or an H frame that must not reach the output
+  task automatic send_frame(group_c g, frame_kind_e kind, int symbol, bit last);
+    frame_tag_t tag;
+    tag = frame_tag_t'({$urandom(), $urandom()});
+    tag.kind = kind;
+    tag.slot = slot_t'(g.slot);
+    tag.group = group_t'(g.group);
+    tag.index = SymWidth'(symbol);
+    tag.lane_mask = g.lane_mask;
+    tag.last = last;
+    tag.stride15 = g.stride15;
+    for (int b = 0; b < Antennas; b++) begin
+      beat_t e;
+      lane_vec_t data;
+      for (int l = 0; l < Lanes; l++) data[l] = g.lane_mask[l] ? cplx16_t'($urandom()) : '0;
+      lane.valid <= 1'b1;
+      lane.sof   <= (b == 0);
+      lane.eof   <= (b == Antennas - 1);
+      lane.tag   <= tag;
+      lane.data  <= data;
+      if (kind == FrameY) begin
+        e.eoj = 1'b0;
+        e.due = cycle + 1 + IpuLatency;
+        e.sof = (b == 0);
+        e.eof = (b == Antennas - 1);
+        e.tag = tag;
+        e.y   = data;
+        for (int l = 0; l < Lanes; l++) e.w[l] = g.w[l][b];
+        e.terms = g.terms;
+        expected.push_back(e);
+      end
+      @(posedge clk);
+    end
+    lane.valid <= 1'b0;
+    lane.sof   <= 1'b0;
+    lane.eof   <= 1'b0;
+    lane.data  <= '0;
+    if (kind == FrameY) frames_sent++;
+    else h_frames++;
+  endtask
+
+  task automatic send_token(int slot);
+    beat_t e;
+    e.eoj  = 1'b1;
+    e.slot = slot;
+    e.due  = cycle + 1 + IpuLatency;
+    expected.push_back(e);
+    lane.eoj <= 1'b1;
+    lane.eoj_slot <= slot_t'(slot);
+    @(posedge clk);
+    lane.eoj <= 1'b0;
+  endtask
+
+  task automatic run_job(int job_idx);
+    int slot = job_idx % Slots;
+    int groups = 1 + pick(MaxGroups);
+    job_kind_e kind = job_kind_e'(pick(JobKinds));
+    group_c list[$];
+    for (int n = 0; n < groups; n++) begin
+      group_c g = make_group(slot, n);
+      list.push_back(g);
+      for (int k = 0; k < Bpus; k++) begin
+        if (g.unit_mask[k]) unit_queue[k].push_back(g);
+      end
+    end
+
+    if (kind == JobKilled) begin
+      // every matrix of a killed slot is dropped as it turns ready
+      killed_jobs++;
+      kill[slot] <= 1'b1;
+      @(posedge clk);
+      while (!writes_done()) @(posedge clk);
+      repeat (2) @(posedge clk);
+      kill[slot] <= 1'b0;
+    end else begin
+      for (int n = 0; n < groups; n++) begin
+        group_c g = list[n];
+        int symbols = g.symbols;
+        bit early = (kind == JobEndEarly && n == groups - 1);
+        // a job that ends early leaves its last group without the frame marked last
+        if (early) begin
+          early_jobs++;
+          symbols = pick(g.symbols);
+        end
+        while (!group_ready(g)) @(posedge clk);
+        for (int s = 0; s < symbols; s++) begin
+          if (pick(4) == 0) send_frame(g, FrameH, s, 1'b0);
+          if (pick(2) == 0) repeat (pick(12)) @(posedge clk);
+          send_frame(g, FrameY, s, !early && s == symbols - 1);
+        end
+      end
+      while (!writes_done()) @(posedge clk);
+    end
+    if (pick(2) == 0) repeat (pick(10)) @(posedge clk);
+    send_token(slot);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    model  = new(1'b0);
+    errors = 0;
+    cycle  = 0;
+    kill   = '0;
+    lane   = '0;
+    rst_n  = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    for (int j = 0; j < NumJobs; j++) begin
+      run_job(j);
+      while (tokens_checked <= j && cycle < TimeoutCycles) @(posedge clk);
+      // every half of the finished job is free again
+      repeat (2) @(posedge clk);
+      if (busy !== '0 || w_free !== '1) begin
+        $error("job %0d: busy %b, w_free %b after its token", j, busy, w_free);
+        errors++;
+      end
+    end
+  end
+
+  // output beats and tokens, in order and on their cycle
+  always @(posedge clk) begin
+    if (rst_n && (out.valid || out.eoj)) begin
+      if (expected.size() == 0) begin
+        $error("unexpected output at cycle %0d", cycle);
+        errors++;
+      end else begin
+        automatic beat_t e = expected.pop_front();
+        if (e.due != cycle || e.eoj != out.eoj || e.eoj == out.valid) begin
+          $error("cycle %0d: valid %0d eoj %0d, expected eoj %0d at cycle %0d", cycle, out.valid,
+                 out.eoj, e.eoj, e.due);
+          errors++;
+        end else if (e.eoj) begin
+          if (int'(out.eoj_slot) != e.slot) begin
+            $error("token of slot %0d, expected %0d", out.eoj_slot, e.slot);
+            errors++;
+          end
+          tokens_checked++;
+        end else begin
+          if (out.sof !== e.sof || out.eof !== e.eof || out.tag !== e.tag || out.y !== e.y) begin
+            $error("cycle %0d: sof, eof, tag or samples differ", cycle);
+            errors++;
+          end
+          for (int l = 0; l < Lanes; l++) begin
+            if (out.w[l] !== e.w[l]) begin
+              if (errors < 20) begin
+                $error("cycle %0d lane %0d: W row %h, expected %h", cycle, l, out.w[l], e.w[l]);
+              end
+              errors++;
+            end
+          end
+          if (e.eof && out.terms !== e.terms) begin
+            for (int l = 0; l < Lanes; l++) begin
+              if (out.terms[l] !== e.terms[l] && errors < 20) begin
+                $error("cycle %0d lane %0d: terms %h, expected %h", cycle, l, out.terms[l],
+                       e.terms[l]);
+              end
+            end
+            errors++;
+          end
+          beats_checked++;
+        end
+      end
+    end
+  end
+
+  // end of test
+  initial begin
+    tokens_checked = 0;
+    beats_checked = 0;
+    frames_sent = 0;
+    h_frames = 0;
+    stride15_groups = 0;
+    interpolated_groups = 0;
+    partial_groups = 0;
+    killed_jobs = 0;
+    early_jobs = 0;
+    wait (rst_n === 1'b1);
+    while (cycle < TimeoutCycles && tokens_checked < NumJobs) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (tokens_checked != NumJobs || expected.size() != 0 ||
+        beats_checked != frames_sent * Antennas) begin
+      $error("timeout: %0d of %0d jobs, %0d beats checked of %0d frames, %0d outstanding",
+             tokens_checked, NumJobs, beats_checked, frames_sent, expected.size());
+      errors++;
+    end
+    if (stride15_groups == 0 || interpolated_groups == 0 || partial_groups == 0 ||
+        killed_jobs == 0 || early_jobs == 0 || h_frames == 0) begin
+      $error(
+          "stimulus missed a case: %0d stride 15, %0d interpolated, %0d partial, %0d killed, %0d ended early, %0d H frames",
+          stride15_groups, interpolated_groups, partial_groups, killed_jobs, early_jobs, h_frames);
+      errors++;
+    end
+    $display(
+        "jobs %0d, Y frames %0d, H frames %0d, groups: stride 15 %0d, interpolated %0d, partial %0d; killed %0d, ended early %0d",
+        tokens_checked, frames_sent, h_frames, stride15_groups, interpolated_groups,
+        partial_groups, killed_jobs, early_jobs);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

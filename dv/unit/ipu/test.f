@@ -1,0 +1,7 @@
+rtl/lup_pkg.sv
+rtl/common/macros/fakeram7_64x256.sv
+rtl/common/lup_ram_sp.sv
+rtl/units/lup_ipu.sv
+dv/tb/lup_dv_pkg.sv
+dv/model/lup_model_pkg.sv
+dv/unit/ipu/tb.sv

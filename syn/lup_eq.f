@@ -1,0 +1,3 @@
+rtl/lup_pkg.sv
+rtl/units/lup_eq.sv
+syn/lup_eq_lane.sv

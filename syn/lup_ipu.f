@@ -1,0 +1,3 @@
+rtl/lup_pkg.sv
+rtl/common/lup_ram_sp.sv
+rtl/units/lup_ipu.sv
