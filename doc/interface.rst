@@ -87,7 +87,8 @@ The read manager issues only the AR channel and accepts R. Its properties:
 * no burst crosses a 4 KB boundary, and every address is 128-byte aligned;
 * at most 16 bursts are outstanding;
 * ARLOCK, ARCACHE, ARPROT and ARQOS are zero;
-* RREADY is high whenever the block is out of reset.
+* RREADY is low in reset, rises in the first cycle after the block leaves
+  reset and then stays high.
 
 A descriptor fetch is a single-beat burst. An R beat whose RRESP has bit 1 set
 (SLVERR or DECERR) is an error.
@@ -105,7 +106,8 @@ The write manager issues AW and W and accepts B. Its properties:
   buffers and completion entries are never written;
 * at most 32 bursts are outstanding;
 * AWLOCK, AWCACHE, AWPROT and AWQOS are zero;
-* BREADY is high whenever the block is out of reset.
+* BREADY is low in reset, rises in the first cycle after the block leaves
+  reset and then stays high.
 
 As AXI4 permits, W beats may be presented before their AW is accepted. A B
 response whose BRESP has bit 1 set is an error.

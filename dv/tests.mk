@@ -379,3 +379,10 @@ fr1_carrier.seed := 1
 fr1_carrier.args := +test=fr1_carrier
 fr1_carrier.random := 
 
+TESTS += top_fr2_carrier_beamspace
+top_fr2_carrier_beamspace.f := dv/tb/tb_fr2.f
+top_fr2_carrier_beamspace.top := tb
+top_fr2_carrier_beamspace.seed := 1
+top_fr2_carrier_beamspace.args := +test=fr2_carrier +mode=1
+top_fr2_carrier_beamspace.random :=
+

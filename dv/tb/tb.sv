@@ -306,8 +306,13 @@ module tb;
 
   task automatic test_fr2_carrier();
     int qm[MaxUsers] = '{8, 8, 8, 8, 8, 8, 8, 8};
-    lup_job_desc desc = make_job(8, 13, 5, 792, 0, qm);
-    lup_plant plant = draw(desc, 2);
+    int mode = 0;
+    lup_job_desc desc;
+    lup_plant plant;
+    // +mode=1 runs the carrier in beamspace mode
+    void'($value$plusargs("mode=%d", mode));
+    desc  = make_job(8, 13, 5, 792, mode, qm);
+    plant = draw(desc, 2);
     lup_sb_job job;
     longint unsigned elapsed;
     plant.build(desc, mem_cfg.mem);

@@ -537,7 +537,7 @@ module tb;
     run_case("zero channel", 3, 0, hr, hi, 1'b0, 1, 0, 1'b0);
 
     repeat (8) @(posedge clk);
-    if (errors == 0) $display("PASS: %0d checks", checks);
+    if (errors == 0) $display("TEST PASSED: %0d checks", checks);
     else $fatal(1, "FAIL: %0d errors in %0d checks", errors, checks);
     $finish;
   end

@@ -208,8 +208,11 @@ module tb;
     end
   endtask
 
+  bit out_of_reset;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      out_of_reset = 1'b0;
       axi_rsp <= '0;
       aw_addr_q.delete();
       aw_len_q.delete();
@@ -241,7 +244,9 @@ module tb;
         void'(b_err_q.pop_front());
         void'(b_job_q.pop_front());
       end
-      if (!axi_req.b_ready) fail("BREADY low after reset");
+      // BREADY rises in the first cycle after the block leaves reset
+      if (out_of_reset && !axi_req.b_ready) fail("BREADY low after reset");
+      out_of_reset = 1'b1;
 
       axi_rsp.aw_ready <= !drop(aw_drop_n);
       axi_rsp.w_ready  <= !drop(w_drop_n);
