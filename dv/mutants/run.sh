@@ -69,7 +69,12 @@ import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
 if number > len(lines) or lines[number - 1].strip() != old:
-    sys.exit(1)
+    # an edit above the line moves it; the line is gone only when its text
+    # is no longer found exactly once in the file
+    found = [i for i, text in enumerate(lines, 1) if text.strip() == old]
+    if len(found) != 1:
+        sys.exit(1)
+    number = found[0]
 text = lines[number - 1]
 lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
 open(path, "w").write("\n".join(lines))
@@ -86,10 +91,10 @@ run_one() {
   if [ "$status" = pending ]; then
     if ! apply "$id" "$dir"; then
       report "line gone" "$file:$line no longer holds the old text"
-    elif listed "${tests%%,*}"; then
-      report error "$tests is in the test list now, so the row must be active"
+    elif [ "$(cat "$work/baseline/${tests%%,*}.result" 2>/dev/null)" = pass ]; then
+      report error "$tests passes now, so the row must be active"
     else
-      report pending "unit test $tests not in the test list yet"
+      report pending "$tests is not in the test list or does not pass yet"
     fi
     return
   fi
@@ -171,13 +176,20 @@ waivers=$(awk -F'\t' '!/^#/ && $1 != "id" && $11 != ""' "$table" | wc -l)
 start=$(date +%s)
 mkdir -p "$work"
 
-# every test named by an active row runs once on the unchanged RTL
-mapfile -t needed < <(for id in "${ids[@]}"; do row_of "$id"; done |
-  awk -F'\t' '$6 == "active" { n = split($7, t, ","); for (i = 1; i <= n; i++) print t[i] }' |
-  sort -u)
-for name in "${needed[@]}"; do
-  listed "$name" || echo "$name is not in the test list"
+# every listed test of a row runs once on the unchanged RTL, so a pending row
+# shows when its unit test starts to pass
+mapfile -t named < <(for id in "${ids[@]}"; do row_of "$id"; done |
+  awk -F'\t' '{ n = split($7, t, ","); for (i = 1; i <= n; i++) print $6, t[i] }' | sort -u)
+needed=()
+for entry in "${named[@]}"; do
+  name=${entry#* }
+  if listed "$name"; then
+    needed+=("$name")
+  elif [ "${entry%% *}" = active ]; then
+    echo "$name is not in the test list"
+  fi
 done
+mapfile -t needed < <(printf '%s\n' "${needed[@]}" | sort -u)
 printf '%s\n' "${needed[@]}" | xargs -r -P "$jobs" -I{} "$self" --baseline {}
 printf '%s\n' "${ids[@]}" | xargs -r -P "$jobs" -I{} "$self" --one {}
 

@@ -536,6 +536,9 @@ module tb;
     end
     run_case("zero channel", 3, 0, hr, hi, 1'b0, 1, 0, 1'b0);
 
+    // a noise variance of 1024 puts the pivot exactly on the floor, which is not floored
+    run_case("pivot on the floor", 1, 1024, hr, hi, 1'b0, 0, 0, 1'b0);
+
     repeat (8) @(posedge clk);
     if (errors == 0) $display("TEST PASSED: %0d checks", checks);
     else $fatal(1, "FAIL: %0d errors in %0d checks", errors, checks);
