@@ -71,13 +71,18 @@ The job engine holds two job slots. A slot is allocated to a descriptor that
 passed its checks, and ``job_start`` pulses for one cycle with the slot
 number. From that cycle on, ``job_ctx[slot]`` holds the decoded descriptor and
 stays constant until the slot is freed. Units keep per-slot state (counters,
-flags) and clear it at ``job_start`` of that slot. Slots are allocated
-alternately, and every unit handles jobs in ``job_start`` order. A job whose
+flags) and clear it at ``job_start`` of that slot, and show the new job in
+their status outputs from the cycle after the pulse. Descriptors take the two
+slots in turn. A descriptor that fails its checks takes its turn without
+starting, so two started jobs can use the same slot one after the other.
+Every unit handles jobs in ``job_start`` order. A job whose
 descriptor fails its checks never starts. It completes through the job engine
 alone, after the job before it.
 
 ``kill[slot]`` is a level. It is raised by an abort, by the watchdog or by a
-read error of the slot's job, and it stays high until the slot is freed.
+read error of the slot's job, and it stays high until the slot is freed. A
+read error always kills its job, because the group whose data is lost can
+never get its matrices or its frames.
 
 The job engine frees a slot only when all of the following hold: the read DMA
 reports no burst or segment of the job (``rd_busy``), the lane feeder holds
@@ -93,7 +98,7 @@ Segment stream and staging
 
 The read DMA walks the segments in the order the lanes consume them: H(0),
 then for each group i of the job, H(i+1) followed by the Y segments of
-symbols 0 to 12 of group i. For the last group of a job, H(i+1) is the first
+symbols 0 to nsym-1 of group i. For the last group of a job, H(i+1) is the first
 H segment of the next job when that job has started by the time the read DMA
 gets there, and is left out otherwise. An end-of-job marker follows the job's
 last segment, or is appended at once when the job is killed. A group needs
@@ -115,7 +120,10 @@ handshake) once the segment's last beat is written. A segment that received an
 error response is pushed with ``err`` set. The lane feeder never issues such a
 segment, and it returns the words of every segment it has read out or dropped
 through ``stg_free_valid`` and ``stg_free_words``. The read DMA's free-word
-count starts at ``StagingWords``.
+count starts at ``StagingWords``. Because the returns carry a count only, they
+come back in ring order: every reserved segment is pushed, a killed or errored
+one with ``err`` set, segments are contiguous in the ring, and an end-of-job
+marker has no words.
 
 Lane path and frames
 --------------------
@@ -163,14 +171,16 @@ A basepoint unit takes the rows of the H frames aimed at it (lanes 0 to 7 when
 ``bpu_lo`` equals its index, lanes 8 to 15 when ``bpu_hi`` does), one row (all
 users at one antenna) per cycle. It builds the matrix on a fixed schedule, then
 waits for ``w_free`` before it emits the 64 W rows in arrival order on
-``out.row_valid``, followed by one cycle of ``out.terms_valid``, all tagged with
-the slot and group. It pulses ``done`` once the terms are out. ``busy[slot]``
+``out.row_valid``, followed some cycles later (18 in the present design) by
+one cycle of ``out.terms_valid``, all tagged with the slot and group. The
+schedule takes 522 cycles from the first H row to the terms. It pulses ``done`` once the terms are out. ``busy[slot]``
 is high from the first H row until ``done``.
 
 The interpolator keeps two halves per basepoint unit, each FREE, FILLING,
 READY or IN USE with the slot and group it was built for. ``w_free[k]`` is
 high while unit k has a FREE half. The first W row turns that half FILLING and
-the terms turn it READY. The half of group g is IN USE from the first Y frame
+the terms turn it READY. The first row is written in the cycle that claims
+the half. The half of group g is IN USE from the first Y frame
 of g and returns to FREE after the frame with ``last`` set has been read, when
 the end-of-job token of its slot passes, or at once when it turns READY while
 its slot is killed. ``half_ready`` shows both halves of each unit, and

@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. Each worked concrete cases
 through it (ordinary operation, limits and errors, budgets) and reported only
 faults that could be shown with a failing case. The plan was fixed as listed
-below. The last column names the test or run that covers each finding and its
-present result. A test marked planned does not exist yet.
+below. The last column names the test of ``make test`` that covers each
+finding, with its result on the current sources.
 
 Findings
 --------
@@ -27,9 +27,9 @@ Findings
      - The lane feeder marks the target units busy in the cycle it issues an
        H frame, and only the unit's done pulse, after its last W row and
        terms, clears the mark.
-     - ``stride15_idle`` (both modes, LLRs against the model), planned; the
-       basepoint unit's assertion against an H row while building, in every
-       test
+     - ``top_stride15_idle`` (FR2 build, antenna then beamspace mode, LLRs
+       against the model) and ``fr1_stride15_idle``, passing; the basepoint
+       unit's assertion against an H row while building, active in every test
    * - A read error hits symbol 6 of a group whose half is IN USE while the
        next group's half is READY. The dropped symbols never bring the last Y
        frame, so the halves are never released and the next job waits
@@ -38,7 +38,10 @@ Findings
      - Every job ends with a one-cycle end-of-job token in the lane path. The
        interpolator releases every half of the token's job, and a half that
        turns READY for a killed job is released at once.
-     - ``read_error_prefetch`` and ``abort_h_only``, planned
+     - ``top_read_error`` (read error on symbol 6 of group 1 while the next
+       job prefetches, the next job's LLRs against the model) and ``top_abort``
+       (abort during the first channel-estimate reads, then a restart),
+       passing
    * - A reset with read bursts outstanding and a write burst half sent: the
        memory is not reset, so stale read beats and write responses are taken
        by the next job and the memory completes the old burst with new data.
@@ -48,16 +51,17 @@ Findings
        jobs instead of asking for a reset, sends the W beats of bursts already
        addressed and completes the jobs with a timeout status when every
        response arrives.
-     - ``reset_mid_traffic`` (memory model reset with the block, then a job
-       and an APB access in the first cycle after reset) and
-       ``watchdog_resume``, planned
+     - ``top_reset_traffic`` (memory model reset with the block, then an APB
+       access right after release and a new job) and ``top_wdog_stall`` (the
+       memory stalls until the watchdog expires, then resumes), passing
    * - Software drains completions slowly and the completion ring is full.
        Finished jobs hold their slots, nothing moves on the bus, and the
        watchdog reports a hang that loses both completions.
      - medium
      - The watchdog counts only while a job waits on the bus or the lane
        path, never while a finished job waits for ring space.
-     - ``completion_ring_full``, planned
+     - ``top_cq_full`` (ring full for four watchdog limits, then freed),
+       passing
    * - Two users on one beam with zero noise variance. Padded users 2 to 7
        have zero Gram diagonals, so their pivots are zero, their reciprocals
        saturate and are counted, and their zero W entries count as gated MACs.
@@ -65,13 +69,13 @@ Findings
      - Unused users are padded with a unit diagonal, every pivot is floored,
        and floors, saturations and gated MACs are counted only for active
        users and valid lanes.
-     - ``rank_deficient`` (floored-pivot count against the model), planned;
-       the basepoint unit's positive-pivot assertion and its unit test of the
-       rank-deficient case
+     - ``top_rank_deficient`` (floored-pivot count and LLRs against the model)
+       and the rank-deficient case of ``bpu_1``, passing; the basepoint unit's
+       positive-pivot assertion
    * - The plan's carrier sum counted the first period's H frames twice.
      - low
      - Corrected to 49,980 cycles for the FR2 carrier.
-     - ``fr2_carrier`` measures the figure, planned
+     - ``top_fr2_carrier`` measures 49,237 cycles, passing
 
 Budget watch items
 ------------------
@@ -87,13 +91,14 @@ margins are the thinnest and are watched by the tests named.
      - Watched by
    * - Write bursts outstanding with 200-cycle responses
      - about 27 of 32
-     - ``fr2_carrier`` (the memory model reports the peak), planned
+     - ``top_fr2_carrier``: a peak of 12 bursts outstanding
    * - Basepoint unit, first H row to last W row and terms
      - about 580 of 600 cycles without overlapped Cholesky columns
-     - the basepoint unit's own test, which fails over 600 cycles
+     - ``bpu_1``, which fails over 600 cycles: 522 cycles
    * - Staging RAM bank conflicts
      - 0.875 writes and 0.5 reads per cycle need at least two banks
-     - ``fr2_carrier`` (frame issue gaps), planned
+     - ``top_fr2_carrier`` and ``top_fr2_carrier_beamspace``, 49,237 cycles
+       in both modes against the plan's 49,980
    * - LLR output queue written and read in the same cycles
      - needs two banks or flops
-     - the LLR unit's own test with backpressure
+     - ``llr_1`` with random backpressure; the queue is built of flops

@@ -123,121 +123,91 @@ of the model's own estimate.
 Tests
 -----
 
-Every top-level test runs in both builds from ``dv/tb/tb_fr2.f`` or
-``dv/tb/tb_fr1.f``. The status below is that of seed 1 on the current sources.
-Two bus faults of the block (``BREADY`` high in reset, nonzero ``ARCACHE`` and
-``AWCACHE``) fail every top-level test. ``+waive=cache,in-reset`` demotes those
-two error kinds to a count, so that the rest of a test can be judged, and the
-last column gives that result. A waived run still fails on anything else and
-is never counted as passing.
+Every test below is in ``dv/tests.mk`` and runs in ``make test``. A top-level
+test runs in the FR2 build from ``dv/tb/tb_fr2.f`` (name ``top_...``) or in
+the FR1 build from ``dv/tb/tb_fr1.f`` (name ``fr1_...``), with ``+test=NAME``.
+The status is that of seed 1 on the current sources.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 52 12 20
+   :widths: 22 58 20
 
    * - Test
      - Stimulus and checks
      - Status
-     - With the bus faults waived
-   * - ``tb_selftest``
-     - bench components alone, in both simulators
-     - passing
-     -
-   * - ``check_nr_mapping``
-     - plant slot of ``e2e_small`` and the model's results for it
-     - passing
-     -
-   * - ``lmmse_sinr``
-     - 16 slots of ``tb_accuracy`` (8 line of sight, 8 not, 30 dB, 8 users at
-       256-QAM, 192 subcarriers, 4 symbols, stride 5, antenna mode), model
-       SINR within 0.3 dB of floating point
-     - passing
-     -
    * - ``e2e_small``
-     - FR2, antenna mode, stride 5, 60 subcarriers (last group 12 lanes), 2
+     - antenna mode, stride 5, 60 subcarriers (last group 12 lanes), 2
        symbols, 8 users at QPSK to 256-QAM, unaligned LLR buffers, 10 dB SNR so
        that most LLRs stay below saturation, LLRs bit-exact
-     - failing
-     - failing: LLRs of 16-, 64- and 256-QAM users and the saturation count
-       differ from the model
+     - passing in both builds
    * - ``fr2_carrier``
      - 792 subcarriers, 8 users at 256-QAM, 13 symbols, stride 5, 200-cycle
-       read latency, one ready cycle in eight dropped. Prints the cycles from
-       the doorbell write to the completion interrupt and fails above 52,000.
-     - failing
-     - failing: 49,237 cycles, within the limit; 11,507 of 658,944 LLRs and
-       the saturation count differ
+       read latency, one ready cycle in eight dropped; prints the cycles from
+       the doorbell write to the completion interrupt and fails above 52,000;
+       ``+mode=1`` runs it in beamspace mode (``top_fr2_carrier_beamspace``)
+     - passing, 49,237 cycles in both modes
    * - ``fr1_carrier``
-     - FR1 build, 3,276 subcarriers, 8 users at 256-QAM, 13 symbols. Fails
-       above 212,000 cycles.
-     - failing
-     - failing: 197,924 cycles, within the limit; 40,178 of 2,725,632 LLRs
-       and the saturation count differ
+     - FR1 build, 3,276 subcarriers, 8 users at 256-QAM, 13 symbols; fails
+       above 212,000 cycles
+     - passing, 197,924 cycles
    * - ``one_rb``
-     - one resource block, one user, one symbol
-     - failing
-     - passing
+     - one resource block, one user, one symbol; in the FR2 build from a
+       random initial state of ``lup_top``
+     - passing in both builds
    * - ``stride15_idle``
      - stride 15 from idle, antenna mode then beamspace mode (a descriptor
        error in the FR1 build)
-     - failing
-     - passing
+     - passing in both builds
    * - ``beamspace_small``
      - beamspace mode, line of sight, 6 users, 36 subcarriers (last group 4
        lanes)
-     - failing
      - passing
    * - ``gating``
      - nonzero gating thresholds, gated count against the model
-     - failing
-     - FR2 failing (7,843 gated MACs against the model's 7,872), FR1 passing
+     - passing in both builds
    * - ``two_jobs``
      - stride 5 then stride 15 back to back, 300-cycle write responses, one
-       ready in three dropped
-     - failing
-     - failing: 16 LLRs and the saturation count of the first job differ
+       ready in three dropped, from a random initial state
+     - passing
    * - ``rank_deficient``
      - two users on one beam, zero noise variance, exact estimates, floored
        pivots against the model
-     - failing
-     - failing: 29 LLRs differ; the floor count matches
+     - passing
    * - ``desc_errors``
      - one descriptor failing each check 0x01 to 0x0C, then a good job; all
        complete in order
-     - failing
-     - passing
+     - passing in both builds
    * - ``read_error``
      - read error on symbol 6 of group 1 of a 13-symbol job while the next
        job prefetches
-     - failing
      - passing
    * - ``write_error``
      - error response to one LLR write, then a good job
-     - failing
      - passing
    * - ``abort``
      - abort during the first channel-estimate reads, halt state, restart
-     - failing
      - passing
    * - ``reset_traffic``
      - reset of block and memory with bursts open, APB access right after
        release, ring state after reset, a new job
-     - failing
      - passing
    * - ``cq_full``
      - completion ring full for four watchdog limits, then freed
-     - failing
      - passing
    * - ``wdog_stall``
      - read data stalled until the watchdog expires, then resumed; timeout
        status, halt, restart
-     - failing
      - passing
    * - ``regs``
      - reset values, unmapped addresses, read-only and reserved bits, byte
        strobes, locked registers, abort while idle
-     - failing
      - passing
+
+Outside ``make test``, ``tb_selftest`` checks the bench components alone,
+``check_nr_mapping.py`` checks the plant's constellations and the LLR bit
+order against py3gpp, and ``tb_accuracy`` with ``lmmse_sinr.py`` compares the
+model's SINR with floating point (16 slots, antenna mode, stride 5, worst
+difference 0.05 dB). ``make study`` runs the NumPy study of the number format.
 
 At 30 dB SNR nearly every LLR saturates (all 49,152 LLRs of each
 ``tb_accuracy`` slot), so a comparison at that SNR checks little more than
@@ -254,77 +224,75 @@ Requirements
      - Test
      - Status
    * - LLRs equal the model's, antenna mode, stride 5
-     - ``e2e_small``, ``two_jobs``, ``one_rb``
-     - failing
+     - ``e2e_small``, ``two_jobs``, ``one_rb``, the carrier tests
+     - passing
    * - LLRs equal the model's, stride 15
      - ``stride15_idle``, ``two_jobs``
-     - failing
+     - passing
    * - LLRs equal the model's, beamspace mode
-     - ``beamspace_small``, ``stride15_idle``
-     - failing (passing with the bus faults waived)
+     - ``beamspace_small``, ``stride15_idle``, ``fr2_carrier`` with
+       ``+mode=1``
+     - passing
    * - QPSK, 16-, 64- and 256-QAM in one job
      - ``e2e_small``
-     - failing
+     - passing
    * - partial last group of 4, 8 and 12 lanes
      - ``beamspace_small`` (4), ``fr2_carrier`` (8), ``one_rb`` (12),
        ``stride15_idle`` (12)
-     - failing
+     - passing
    * - unaligned LLR buffers
      - every job (offset 37u + 5)
-     - failing
+     - passing
    * - every LLR byte written once, nothing outside the buffers
      - shadow map in every test
-     - passing (no shadow error in any run)
+     - passing
    * - no lane uses a matrix of another group or job
      - LLR comparison of back-to-back jobs (``two_jobs``, ``read_error``)
-     - failing
+     - passing
    * - positive Cholesky diagonal, every floored pivot counted
-     - ``rank_deficient``
-     - failing (floor count matches, LLRs differ)
+     - ``rank_deficient``, ``bpu_1``
+     - passing
    * - zero thresholds gate nothing
      - gated count in every test with zero thresholds
-     - passing (no gated-count error with zero thresholds)
+     - passing
    * - statistics in the completion entry and last-job registers
      - every test with an OK job
-     - failing (saturation and gated counts)
-   * - FR2 carrier within 52,000 cycles
-     - ``fr2_carrier``
-     - passing (49,237 cycles; the test fails on LLRs)
-   * - FR2 carrier within 52,000 cycles in beamspace mode
-     - not written
-     - planned
+     - passing
+   * - FR2 carrier within 52,000 cycles, both modes
+     - ``fr2_carrier``, ``fr2_carrier`` with ``+mode=1``
+     - passing, 49,237 cycles
    * - FR1 carrier within 212,000 cycles
      - ``fr1_carrier``
-     - passing (197,924 cycles; the test fails on LLRs)
+     - passing, 197,924 cycles
    * - SINR within 0.3 dB of floating point, 8 line-of-sight and 8
        non-line-of-sight sets at 30 dB
-     - ``tb_accuracy`` and ``lmmse_sinr``, reference model in antenna mode at
-       stride 5 (worst difference 0.05 dB); stride 15, beamspace mode and the
-       block's own estimates are not yet covered
-     - passing
+     - ``make study`` (bit-accurate NumPy model of the number format, both
+       modes, both strides); ``tb_accuracy`` with ``lmmse_sinr.py`` (the SV
+       reference model, antenna mode, stride 5)
+     - passing, see the README
    * - default gating costs at most 0.1 dB and skips 40% of MACs on
        line-of-sight sets
-     - not written (no default thresholds are specified yet)
-     - planned
+     - ``make study`` at the default thresholds
+     - failing: the cost is met, the share of gated MACs is far below 40%
    * - descriptor checks and their order
      - ``desc_errors``
-     - failing (passing with the bus faults waived)
+     - passing
    * - read error, write error, abort, watchdog
      - ``read_error``, ``write_error``, ``abort``, ``wdog_stall``
-     - failing (passing with the bus faults waived)
+     - passing
    * - registers and APB4 rules
      - ``regs``, APB host checks in every test
-     - failing (passing with the bus faults waived)
+     - passing
    * - AXI4 rules of the interface specification
      - memory model checks in every test
-     - failing (``BREADY`` in reset, ``ARCACHE``, ``AWCACHE``)
+     - passing
    * - reset in mid-traffic and an access after reset
      - ``reset_traffic``
-     - failing (passing with the bus faults waived)
+     - passing
    * - random initial state of the block
-     - ``one_rb`` with a two-state random start of ``lup_top`` (seed 3); the
-       other tests are not yet run that way
-     - failing (assertions of ``lup_rst_sync`` fire)
+     - ``one_rb`` and ``two_jobs`` from a two-state random start of
+       ``lup_top``; unit tests from a random start of their unit
+     - passing
 
 Corner cases
 ------------
@@ -338,19 +306,20 @@ Corner cases
      - Status
    * - two users on one beam with zero noise variance
      - ``rank_deficient``
-     - failing
+     - passing
    * - one resource block
      - ``one_rb``
-     - failing (passing with the bus faults waived)
+     - passing
    * - full-scale input that saturates the FFT
-     - not written (plant ``level_db`` knob exists)
-     - planned
+     - ``fft_1`` (full-scale frames, saturation count against the model); no
+       top-level test yet
+     - passing at unit level
    * - read error in mid-group while the next job prefetches
      - ``read_error``
-     - failing (passing with the bus faults waived)
+     - passing
    * - write backpressure while the stride changes between jobs
      - ``two_jobs``
-     - failing
+     - passing
 
 Design review findings
 ----------------------
@@ -363,24 +332,24 @@ Design review findings
      - Test
      - Status
    * - second H frame into a running basepoint unit, stride 15 from idle
-     - ``stride15_idle`` (both modes in the FR2 build); the assertion that a
-       unit receives no row while building belongs to the unit
-     - failing (passing with the bus faults waived)
+     - ``stride15_idle`` (both modes in the FR2 build); the basepoint unit's
+       assertion that it receives no row while building
+     - passing
    * - a killed job's buffer halves are never released
      - ``read_error`` (second job completes with exact LLRs), ``abort``
        (abort during the H-only period, restart)
-     - failing (passing with the bus faults waived)
+     - passing
    * - reset with AXI bursts open
      - ``reset_traffic`` (memory reset with the block), ``wdog_stall``
        (memory stalls, then resumes)
-     - failing (passing with the bus faults waived)
+     - passing
    * - full completion ring trips the watchdog
      - ``cq_full``
-     - failing (passing with the bus faults waived)
+     - passing
    * - padded users' zero pivots inflate the statistics
      - ``rank_deficient`` (floors equal the model's, which counts active
        users only)
-     - failing (floors match, LLRs differ)
+     - passing
 
 Bus rules checked
 -----------------
@@ -399,10 +368,12 @@ reset.
 Known gaps
 ----------
 
-* The FFT saturation case, the gating-loss measurement and the beamspace
-  carrier are not written.
-* The accuracy sweep covers the reference model in antenna mode at stride 5.
-* Only ``one_rb`` has run from a random initial state.
+* No top-level test drives full-scale input through the FFT; the unit test
+  ``fft_1`` covers it.
+* The gating requirement is measured by ``make study`` only, not by a
+  top-level test.
+* Only ``one_rb`` and ``two_jobs`` run from a random initial state of the
+  whole block.
 * The interface specification allows an APB access right after reset but does
   not say how many cycles ``pready`` stays low while the block leaves reset,
   so ``reset_traffic`` accepts wait states for that one access.
