@@ -1,7 +1,7 @@
 """Accuracy study of the number format against a floating-point LMMSE detector.
 
 Runs 8 line-of-sight and 8 non-line-of-sight seeded channel sets at 30 dB SNR
-with 256-QAM, stride 5, in antenna and beamspace mode, and reports each
+with 256-QAM, at stride 5 or 15, in antenna and beamspace mode, and reports each
 user's post-equalization SINR of the bit-accurate format and of the float
 detector with the same basepoints and interpolation. With --thresholds it also
 reports the SINR cost and the share of gated MACs of the given gating
@@ -17,7 +17,6 @@ import lup_format as fx
 
 SPACING_HZ = 120e3
 ENTRY_RMS = 2.0**-6
-STRIDE = 5
 
 
 def channel(rng, los, nsc, users):
@@ -57,7 +56,7 @@ def sinr_db(z, s):
     return 10 * np.log10(np.mean(np.abs(s) ** 2, axis=0) / np.mean(np.abs(z - s) ** 2, axis=0))
 
 
-def run_set(seed, los, beamspace, thresholds, users=8, groups=3, symbols=2, snr_db=30.0):
+def run_set(seed, los, beamspace, thresholds, stride=5, users=8, groups=3, symbols=2, snr_db=30.0):
     rng = np.random.default_rng(seed)
     nsc = 16 * groups
     h = channel(rng, los, nsc, users)
@@ -74,7 +73,7 @@ def run_set(seed, los, beamspace, thresholds, users=8, groups=3, symbols=2, snr_
     counter = fx.Counter()
     macs = 0
     for g in range(groups):
-        bps, sources = fx.lane_sources(16, STRIDE)
+        bps, sources = fx.lane_sources(16, stride)
         fixed_terms = {}
         float_terms = {}
         for lane in bps:
@@ -116,6 +115,7 @@ def run_set(seed, los, beamspace, thresholds, users=8, groups=3, symbols=2, snr_
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sets", type=int, default=8)
+    parser.add_argument("--stride", type=int, choices=(5, 15), default=5)
     parser.add_argument("--thresholds", type=int, nargs=2, default=None, metavar=("DATA", "MATRIX"))
     args = parser.parse_args()
 
@@ -127,21 +127,21 @@ def main():
             gated_share = []
             for seed in range(args.sets):
                 set_seed = 1000 * (1 + los) + seed
-                fixed, floating, counter, macs = run_set(set_seed, los, beamspace, (0, 0))
+                fixed, floating, counter, macs = run_set(set_seed, los, beamspace, (0, 0), args.stride)
                 worst = max(worst, float(np.max(np.abs(fixed - floating))))
                 if beamspace and args.thresholds is not None:
-                    gated, _, gcounter, _ = run_set(set_seed, los, beamspace, tuple(args.thresholds))
+                    gated, _, gcounter, _ = run_set(set_seed, los, beamspace, tuple(args.thresholds), args.stride)
                     loss.append(float(np.max(fixed - gated)))
                     gated_share.append(gcounter.gated / macs)
-            name = f"{'beamspace' if beamspace else 'antenna'} {'los' if los else 'nlos'}"
+            name = f"stride {args.stride} {'beamspace' if beamspace else 'antenna'} {'los' if los else 'nlos'}"
             verdict = "ok" if worst <= 0.3 else "MISSED"
             failed |= worst > 0.3
-            print(f"{name:16s} worst |SINR(format) - SINR(float)| = {worst:.3f} dB (target 0.3) {verdict}")
+            print(f"{name:26s} worst |SINR(format) - SINR(float)| = {worst:.3f} dB (target 0.3) {verdict}")
             if loss:
                 share = min(gated_share)
                 verdict = "ok" if (max(loss) <= 0.1 and (share >= 0.4 or not los)) else "MISSED"
                 failed |= verdict != "ok"
-                print(f"{name:16s} gating {args.thresholds}: worst SINR cost {max(loss):.3f} dB (target 0.1), "
+                print(f"{name:26s} gating {args.thresholds}: worst SINR cost {max(loss):.3f} dB (target 0.1), "
                       f"gated share min {share:.3f} (target 0.4 on los) {verdict}")
     return 1 if failed else 0
 

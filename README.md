@@ -29,28 +29,34 @@ array and interpolated between them, and writes max-log LLRs for QPSK to
                    +------------------+  +-------------------------+
 ```
 
-## Status
-
-The RTL of every unit is present. The two builds pass synthesis lint
-(`make elab`), and slang reads them without a warning. Verilator lint
-(`make lint`) does not pass yet. The only tests in the test list are those of
-the common wrappers (RAM, FIFO, skid buffer, reset synchronizer). No unit test
-and no top-level test runs yet.
-
 ## Features
 
-The design provides the following. None of it is verified yet.
-
-- 64 receive antennas, up to 8 users, 16 subcarriers per group
+- 64 receive antennas, up to 8 users, 16 subcarriers per group, jobs of 12 to
+  3,300 subcarriers and 1 to 13 data symbols
 - four basepoint units, each a 36-PE triangular systolic array for the Gram,
-  Cholesky, forward and back substitution phases
+  Cholesky (LUT-seeded Newton reciprocal square root, pivot floor), forward
+  and back substitution phases, with a bias engine
 - interpolation of the LMMSE matrices and LLR terms between basepoints at
-  stride 5 or 15
-- max-log LLRs for QPSK, 16-QAM, 64-QAM and 256-QAM
-- descriptor rings, two job slots, abort, watchdog, statistics and a
-  completion ring behind APB4
-- two builds with the same ports: FR2 (with the beamspace FFT and gating)
-  and FR1 (without them)
+  stride 5 or 15, in a double buffer that overlaps matrix building with
+  equalization
+- beamspace mode with a 64-point spatial FFT per lane and magnitude gating of
+  the complex MACs (FR2 build)
+- variable-point multiplier operands, max-log LLRs in NR bit order
+- descriptor and completion rings, two jobs in flight, abort, watchdog,
+  per-job statistics, level interrupt
+- two builds with the same ports: FR2 (`lup_fr2`, with the FFT and gating)
+  and FR1 (`lup_fr1`, without them)
+
+## Documents
+
+| Document | Content |
+| --- | --- |
+| `doc/interface.rst` | ports, registers, descriptor and completion layouts, error outcomes |
+| `doc/number_format.rst` | every width, rounding and saturation point |
+| `doc/architecture.rst` | units, frames, slots and the contracts between units |
+| `doc/design_review.rst` | findings of the plan's review and the tests that cover them |
+| `doc/test_plan.rst` | testbench, tests and the requirement each covers |
+| `sw/lup_regs.h` | register and memory layouts for software |
 
 ## Build and test
 
@@ -58,20 +64,42 @@ The design provides the following. None of it is verified yet.
 make check
 ```
 
-runs `lint` (Verilator and slang on both builds), `elab` (synthesis lint) and
-`test` (every test of `dv/tests.mk` in the simulator). `make test` ends with
-one line `N passed, N failed`, and logs go to `build/test`.
-`make test-verilator` runs the same tests in Verilator. CI runs `.ci/run`,
-which installs the Python packages and then runs `make check`.
+runs `lint` (Verilator and slang on both builds), `elab` (synthesis lint:
+no latch, combinational loop, undriven or multiply driven net) and `test`
+(every test of `dv/tests.mk` in the simulator: unit tests, reference model
+checks and top-level tests of both builds). `make test` ends with one line
+`N passed, N failed`, and logs go to `build/test`. CI runs `.ci/run`, which
+installs the Python packages and runs `make check` and `make mutants`.
 
-The simulator, synthesis and the other house tools, with their versions and
-the steps they run, are described in [tools/README.rst](tools/README.rst).
+Other targets: `make mutants` (the mutation check of `dv/mutants`),
+`make study` (the accuracy study of the number format, about 15 minutes),
+`make test-verilator`, `make coverage` and `make formal`. The simulator,
+synthesis and the other house tools, with their versions and the steps they
+run, are described in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-| Result | Value | Make target |
-| --- | --- | --- |
-| | | |
+| Result | Value | Target | Make target |
+| --- | --- | --- | --- |
+| FR2 carrier, 792 subcarriers, 8 users at 256-QAM, 13 symbols, stride 5, antenna mode, doorbell to completion | 49,237 cycles | 52,000 | `make test` (`top_fr2_carrier`) |
+| The same in beamspace mode | 49,237 cycles | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
+| FR1 carrier, 3,276 subcarriers | 197,924 cycles | 212,000 | `make test` (`fr1_carrier`) |
+| Basepoint unit, first H row to terms | 522 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
+| Worst SINR difference to the float detector, 8 line-of-sight and 8 other sets, 30 dB, 8 users at 256-QAM, stride 5, antenna / beamspace mode | 0.157 / 0.238 dB | 0.3 dB | `make study` |
+| The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
+| Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
+| The same: least share of complex MACs gated | 0.2% | 40% (missed) | `make study` |
 
-No figure has been measured yet. Each figure will name the make target that
-produces it.
+The SINR and gating figures come from the bit-accurate NumPy model of the
+number format (`dv/py/lup_format.py`), which the reference model matches bit
+for bit (`make test`, `model_cross`), and the RTL matches the reference model
+bit for bit in every top-level test.
+
+## Known issues
+
+| Issue | Reason |
+| --- | --- |
+| Gating skips far fewer MACs than the 40% target | In the line-of-sight sets the users' beams fall between FFT bins, so energy leaks into every beam and few MACs have both operands small. Thresholds that gate more cost more than 0.1 dB. |
+| Timing at 450 MHz is not closed in every unit | Unit synthesis meets the clock in the synthesis tool's layout estimate, but its static report on the unplaced netlist shows negative slack on high-fanout nets; layout has not been run. |
+| The basepoint unit takes 522 cycles | Within the 600-cycle budget, above the aim of 500. |
+| Layout, full-design synthesis, equivalence checks and gate-level simulation have not been run | They belong to a release (`make pnr`, `make synth`), not to this landing. |
