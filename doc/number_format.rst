@@ -339,8 +339,40 @@ users.
 Accuracy
 --------
 
-The format is backed by a NumPy study in ``dv/py`` that runs a bit-accurate
-model of this specification against a floating-point LMMSE detector with the
-same basepoints and interpolation, at 30 dB SNR with 256-QAM on line-of-sight
-and non-line-of-sight channels. Its results, with the make target that
-produced them, are listed in the README.
+A NumPy study (``make study``) runs a bit-accurate model of this specification
+(``dv/py/lup_format.py``) against a floating-point LMMSE detector with the
+same basepoints and interpolation of the matrix and the inverse bias. It uses
+8 line-of-sight and 8 non-line-of-sight seeded channel sets, 8 users at
+256-QAM, 30 dB SNR and channel estimates with an error at the same SNR, and
+compares each user's post-equalization SINR of the unbiased estimates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stride, mode
+     - Worst difference, line of sight
+     - Worst difference, other sets
+   * - 5, antenna
+     - 0.157 dB
+     - 0.043 dB
+   * - 5, beamspace
+     - 0.238 dB
+     - 0.078 dB
+   * - 15, antenna
+     - 0.258 dB
+     - 0.019 dB
+   * - 15, beamspace
+     - 0.241 dB
+     - 0.018 dB
+
+The study set three choices of this specification. The FFT stages carry two
+guard bits, without which the beamspace difference reached 0.44 dB. The
+reciprocal is refined by a Newton step, because a 0.2% error of the inverse
+bias alone costs about 0.2 dB at the 40 dB SINR of line-of-sight users. W is
+stored with LSB ``2^-8``, because two users on almost the same beam drove W
+past plus or minus 32 and cost 4 dB at LSB ``2^-10``.
+
+The recommended gating thresholds are 64 for the data and 16 for the matrix.
+They cost at most 0.024 dB of SINR, but gate only about 0.2% of the complex
+MACs on the line-of-sight sets, far from the required 40%. Larger thresholds
+gate more (256 and 64 gate about 28%) at a cost of several dB.
