@@ -31,9 +31,10 @@ module lup_bias_engine
   localparam int unsigned SinrShift = 17;
   localparam int unsigned SinrSplit = 12;
   localparam int unsigned SinrProdWidth = MuWidth + RecipWidth;
-  localparam int unsigned TermsLatency = 12;
+  localparam int unsigned TermsLatency = 13;
   localparam int unsigned RefineWidth = MuWidth + ResidualWidth + 1;
   localparam int unsigned InvWideWidth = RecipWidth + InvBiasShift + 1;
+  localparam int unsigned CheckSplit = 8;
 
   typedef struct packed {
     logic signed [MantWidth-1:0] re;
@@ -81,7 +82,8 @@ module lup_bias_engine
   // input register
   localparam int unsigned FrontDepth = 5;
 
-  logic [FrontDepth-2:0] valid_q;
+  logic [FrontDepth-3:0] valid_q;
+  (* keep = "true" *) logic [Users-1:0] term_valid_q;
   logic [FrontDepth-1:0] first_q;
   logic [FrontDepth-1:0] last_q;
   logic [Users-1:0] acc_first_q;
@@ -118,7 +120,7 @@ module lup_bias_engine
       prod_im_q[u] <= ProdWidth'(w_vp_q[u].im * h_vp_q[u].im);
       exp_q[u] <= {1'b0, w_vp_q[u].exp} + {1'b0, h_vp_q[u].exp};
       // invalid cycles add zero, so the accumulator needs no enable
-      term_q[u] <= valid_q[FrontDepth-2]
+      term_q[u] <= term_valid_q[u]
                  ? (MuAccWidth'(signed'(prod_re_q[u])) - MuAccWidth'(signed'(prod_im_q[u]))) <<< exp_q[u]
                  : '0;
       mu_acc_q[u] <= (acc_first_q[u] ? '0 : signed'(mu_acc_q[u])) + signed'(term_q[u]);
@@ -131,6 +133,7 @@ module lup_bias_engine
   localparam int unsigned AtSinr = 8;
 
   logic [TermsLatency-1:0] done_q;
+  logic signed [Users-1:0][MuAccWidth-MuShift-1:0] mu_round_q;
   logic [Users-1:0][MuWidth-1:0] mu_q;
   logic [Users-1:0][1:0][MuWidth-1:0] arg_q;
   logic [Users-1:0][1:0][MsbWidth-1:0] msb_q;
@@ -138,7 +141,8 @@ module lup_bias_engine
   logic [Users-1:0][1:0][MuWidth-1:0] norm_d_q;
   logic [Users-1:0][1:0][MuWidth-1:0] seed_q;
   logic [Users-1:0][1:0][MuWidth-1:0] seed_d_q;
-  logic [Users-1:0][1:0][2*MuWidth-1:0] check_q;
+  logic [Users-1:0][1:0][MuWidth+CheckSplit-1:0] check_lo_q;
+  logic [Users-1:0][1:0][2*MuWidth-CheckSplit-1:0] check_hi_q;
   logic [Users-1:0][1:0][MuWidth-1:0] seed_dd_q;
   logic [Users-1:0][1:0][ResidualWidth-1:0] residual_q;
   logic [Users-1:0][1:0][2*MuWidth-1:0] refine_lo_q;
@@ -147,10 +151,9 @@ module lup_bias_engine
   logic [Users-1:0][1:0][RecipWidth-1:0] recip_q;
   logic [Users-1:0][InvWideWidth-1:0] inv_shift_q;
   logic [Users-1:0] inv_round_q;
+  logic [Users-1:0][InvWideWidth-1:0] inv_wide_q;
   logic [Users-1:0][MuWidth-1:0] inv_bias_q;
   logic [Users-1:0] inv_bias_sat_q;
-  logic [Users-1:0][MuWidth-1:0] inv_bias_d_q;
-  logic [Users-1:0] inv_bias_sat_d_q;
   logic [Users-1:0][MuWidth+SinrSplit-1:0] sinr_lo_q;
   logic [Users-1:0][MuWidth+RecipWidth-SinrSplit-1:0] sinr_hi_q;
   logic [Users-1:0][SinrProdWidth-1:0] sinr_prod_q;
@@ -161,17 +164,17 @@ module lup_bias_engine
 
   always_ff @(posedge clk_i) begin
     for (int u = 0; u < Users; u++) begin
-      logic signed [MuAccWidth-1:0] rounded;
       logic [MsbWidth-1:0] p;
 
-      // mu = rs(mu_acc, 7) clamped to [1, 2^16 - 1], not an event
-      rounded = (signed'(mu_acc_q[u]) + MuAccWidth'(1 << (MuShift - 1))) >>> MuShift;
-      if (rounded < MuAccWidth'(1)) begin
+      // mu = rs(mu_acc, 7) clamped to [1, 2^16 - 1], not an event; rounded, then clamped
+      mu_round_q[u] <= (MuAccWidth - MuShift)'((signed'(mu_acc_q[u]) +
+                                                MuAccWidth'(1 << (MuShift - 1))) >>> MuShift);
+      if (signed'(mu_round_q[u]) < (MuAccWidth - MuShift)'(1)) begin
         mu_q[u] <= MuWidth'(1);
-      end else if (rounded > MuAccWidth'((1 << MuWidth) - 1)) begin
+      end else if (signed'(mu_round_q[u]) > (MuAccWidth - MuShift)'((1 << MuWidth) - 1)) begin
         mu_q[u] <= '1;
       end else begin
-        mu_q[u] <= MuWidth'(rounded);
+        mu_q[u] <= MuWidth'(mu_round_q[u]);
       end
 
       // arguments mu and 2^16 - mu, with their leading ones
@@ -195,9 +198,11 @@ module lup_bias_engine
         seed_q[u][k] <= Recip[norm_q[u][k][RecipShift+:RecipIndexWidth]];
 
         // d = 2^32 - n T0 = ~(n T0) + 1, because n T0 < 2^32; the one is added as T0 below
-        check_q[u][k] <= norm_d_q[u][k] * seed_q[u][k];
+        check_lo_q[u][k] <= norm_d_q[u][k] * seed_q[u][k][CheckSplit-1:0];
+        check_hi_q[u][k] <= norm_d_q[u][k] * seed_q[u][k][MuWidth-1:CheckSplit];
         seed_d_q[u][k] <= seed_q[u][k];
-        residual_q[u][k] <= ~check_q[u][k];
+        residual_q[u][k] <= ~(ResidualWidth'(check_lo_q[u][k]) +
+                              (ResidualWidth'(check_hi_q[u][k]) << CheckSplit));
         seed_dd_q[u][k] <= seed_d_q[u][k];
 
         // T = rs(T0 d, 24) = rs(T0 ~(n T0) + T0, 24), the product over two stages
@@ -218,14 +223,9 @@ module lup_bias_engine
         inv_shift_q[u] <= InvWideWidth'(recip_q[u][0]) << (MsbWidth'(InvBiasShift) - p);
         inv_round_q[u] <= 1'b0;
       end
-      begin
-        logic [InvWideWidth-1:0] inv_wide;
-        inv_wide = inv_round_q[u] ? (inv_shift_q[u] + InvWideWidth'(1)) >> 1 : inv_shift_q[u];
-        inv_bias_sat_q[u] <= |inv_wide[InvWideWidth-1:MuWidth];
-        inv_bias_q[u] <= |inv_wide[InvWideWidth-1:MuWidth] ? '1 : inv_wide[MuWidth-1:0];
-      end
-      inv_bias_d_q[u] <= inv_bias_q[u];
-      inv_bias_sat_d_q[u] <= inv_bias_sat_q[u];
+      inv_wide_q[u] <= inv_round_q[u] ? (inv_shift_q[u] + InvWideWidth'(1)) >> 1 : inv_shift_q[u];
+      inv_bias_sat_q[u] <= |inv_wide_q[u][InvWideWidth-1:MuWidth];
+      inv_bias_q[u] <= |inv_wide_q[u][InvWideWidth-1:MuWidth] ? '1 : inv_wide_q[u][MuWidth-1:0];
 
       // sinr = rs(mu Tq, 17 + pq): product over two stages, all but the last shift, then round
       sinr_lo_q[u] <= mu_hold_q[AtRecip][u] * recip_q[u][1][SinrSplit-1:0];
@@ -233,7 +233,7 @@ module lup_bias_engine
       sinr_prod_q[u] <= SinrProdWidth'(sinr_lo_q[u]) + (SinrProdWidth'(sinr_hi_q[u]) << SinrSplit);
       sinr_shift_q[u] <= (SinrWidth + 1)'(sinr_prod_q[u] >> (6'(SinrShift - 1) + 6'(rest_msb_hold_q[AtSinr][u])));
       if (done_q[TermsLatency-1]) begin
-        terms_o[u].inv_bias <= active_i[u] ? inv_bias_d_q[u] : '0;
+        terms_o[u].inv_bias <= active_i[u] ? inv_bias_q[u] : '0;
         terms_o[u].sinr <= active_i[u] ? SinrWidth'((sinr_shift_q[u] + (SinrWidth + 1)'(1)) >> 1) : '0;
       end
     end
@@ -242,11 +242,12 @@ module lup_bias_engine
   // events of active users: only inv_bias saturates
   logic [3:0] sat_count;
 
-  assign sat_count = 4'($countones(inv_bias_sat_d_q & active_i));
+  assign sat_count = 4'($countones(inv_bias_sat_q & active_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      term_valid_q <= '0;
       first_q <= '0;
       last_q <= '0;
       acc_first_q <= '0;
@@ -254,7 +255,8 @@ module lup_bias_engine
       terms_valid_o <= 1'b0;
       sat_count_o <= '0;
     end else begin
-      valid_q <= {valid_q[FrontDepth-3:0], row_valid_i};
+      valid_q <= {valid_q[FrontDepth-4:0], row_valid_i};
+      term_valid_q <= {Users{valid_q[FrontDepth-3]}};
       first_q <= {first_q[FrontDepth-2:0], row_valid_i && row_first_i};
       last_q <= {last_q[FrontDepth-2:0], row_valid_i && row_last_i};
       acc_first_q <= {Users{first_q[FrontDepth-2]}};
@@ -273,7 +275,7 @@ module lup_bias_engine
 
   for (genvar u = 0; u < Users; u++) begin : g_mu_positive
     mu_positive_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) done_q[1] |-> mu_q[u] != '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) done_q[2] |-> mu_q[u] != '0);
   end
 
 endmodule

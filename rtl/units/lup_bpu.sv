@@ -177,6 +177,27 @@ module lup_bpu
     end
   end
 
+  // Copies of the phase, one per position and use, a cycle behind the controller. The phase
+  // changes only while the skew, the array and the deskew are empty, which an assertion checks.
+  (* keep = "true" *)logic [Users-1:0] skew_back_q;
+  (* keep = "true" *)logic [Users-1:0] inj_back_q;
+  (* keep = "true" *)logic [Users-1:0] deskew_back_q;
+  (* keep = "true" *)logic [Users-1:0] solved_back_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skew_back_q <= '0;
+      inj_back_q <= '0;
+      deskew_back_q <= '0;
+      solved_back_q <= '0;
+    end else begin
+      skew_back_q <= {Users{back}};
+      inj_back_q <= {Users{back}};
+      deskew_back_q <= {Users{back}};
+      solved_back_q <= {Users{back}};
+    end
+  end
+
   // input skew: position p enters the array 5p cycles late
   logic rd_valid_q;
   logic [Users-1:0] skew_valid;
@@ -197,7 +218,7 @@ module lup_bpu
     localparam int unsigned Depth = SkewStep * p;
     cplx16_t lane_in;
 
-    assign lane_in = back ? z_rdata[(Last-p)*32+:32] : h_rdata[p*32+:32];
+    assign lane_in = skew_back_q[p] ? z_rdata[(Last-p)*32+:32] : h_rdata[p*32+:32];
 
     if (Depth == 0) begin : g_direct
       assign skew_valid[p] = rd_valid_q;
@@ -231,14 +252,15 @@ module lup_bpu
     end else begin
       inj_valid_q <= skew_valid;
       for (int p = 0; p < Users; p++) begin
-        inj_sat_q[p] <= skew_valid[p] && !back && active[p] && skew_row[p].im == {1'b1, {(SampleWidth - 1) {1'b0}}};
+        inj_sat_q[p] <= skew_valid[p] && !inj_back_q[p] && active[p] &&
+            skew_row[p].im == {1'b1, {(SampleWidth - 1) {1'b0}}};
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < Users; p++) begin
-      if (back) begin
+      if (inj_back_q[p]) begin
         inj_q[p].re <= AccWidth'(skew_row[p].re) <<< InitShiftBack;
         inj_q[p].im <= AccWidth'(skew_row[p].im) <<< InitShiftBack;
       end else begin
@@ -280,8 +302,8 @@ module lup_bpu
     cplx16_t lane_in;
     logic valid_in;
 
-    assign lane_in  = back ? diag_out[Last-p] : diag_out[p];
-    assign valid_in = back ? diag_valid[Last-p] : diag_valid[p];
+    assign lane_in  = deskew_back_q[p] ? diag_out[Last-p] : diag_out[p];
+    assign valid_in = deskew_back_q[p] ? diag_valid[Last-p] : diag_valid[p];
 
     if (Depth == 0) begin : g_direct
       assign deskew_valid[p] = valid_in;
@@ -306,7 +328,7 @@ module lup_bpu
       assign deskew_row[p]   = data_q[Depth-1];
     end
 
-    assign solved_row[p] = back ? deskew_row[Last-p] : deskew_row[p];
+    assign solved_row[p] = solved_back_q[p] ? deskew_row[Last-p] : deskew_row[p];
   end
 
   assign solved_valid = deskew_valid[0];
@@ -447,6 +469,12 @@ module lup_bpu
 
   ram_port_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(row_valid_q && h_read) && !(z_write && z_read));
+
+  back_copies_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_valid_q || skew_valid != '0 || inj_valid_q != '0 || diag_valid != '0 || deskew_valid != '0
+    |-> skew_back_q == {Users{back}} && inj_back_q == {Users{back}} &&
+        deskew_back_q == {Users{back}} && solved_back_q == {Users{back}});
 
   deskew_aligned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) deskew_valid == '0 || deskew_valid == '1);

@@ -32,21 +32,47 @@ module lup_bpu_pe_diag
   typedef logic signed [PartLoWidth-1:0] part_lo_t;
   typedef logic signed [PartHiWidth-1:0] part_hi_t;
 
-  // own copy of the command, because it selects the operands of every multiplier
+  // Own copy of the command, and its decoded selects registered once per operand or word.
+  // The copies are kept apart in synthesis, so no select net fans out across the PE.
+  localparam int unsigned GramCopies = 4;
+  localparam int unsigned GramSlice = GramWidth / GramCopies;
+  localparam int unsigned PairCopies = 4;
+  localparam int unsigned PairSlice = (SumWidth + PairCopies - 1) / PairCopies;
+
   array_cmd_t cmd;
+  (* keep = "true" *) logic [Parts-1:0] x_gram_q;
+  (* keep = "true" *) logic [Parts-1:0] x_update_q;
+  (* keep = "true" *) logic [Parts-1:0] x_back_q;
+  (* keep = "true" *) logic [Parts-1:0] y_gram_q;
+  (* keep = "true" *) logic [Parts-1:0] y_update_q;
+  (* keep = "true" *) logic [1:0] chain_sel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd <= '{mul_op: MulNone, default: '0};
+      x_gram_q <= '0;
+      x_update_q <= '0;
+      x_back_q <= '0;
+      y_gram_q <= '0;
+      y_update_q <= '0;
+      chain_sel_q <= '0;
     end else begin
       cmd <= cmd_i;
+      x_gram_q <= {Parts{cmd_i.mul_op == MulGram}};
+      x_update_q <= {Parts{cmd_i.mul_op == MulUpdate}};
+      x_back_q <= {Parts{cmd_i.back}};
+      y_gram_q <= {Parts{cmd_i.mul_op == MulGram}};
+      y_update_q <= {Parts{cmd_i.mul_op == MulUpdate}};
+      chain_sel_q <= {2{cmd_i.back}};
     end
   end
 
   logic own_column;
   logic later_column;
-  cplx24_t acc_in;
   logic acc_valid;
+  logic unused_cmd;
+
+  assign unused_cmd = cmd.noise;
 
   assign own_column = cmd.column == UserIdxWidth'(Row);
   if (Row == 0) begin : g_first
@@ -54,32 +80,46 @@ module lup_bpu_pe_diag
   end else begin : g_later
     assign later_column = cmd.column < UserIdxWidth'(Row);
   end
-  assign acc_in = cmd.back ? acc_back_i : acc_fwd_i;
   assign acc_valid = cmd.back ? acc_valid_back_i : acc_valid_fwd_i;
 
-  // operand select
+  // operand select: part 0 takes the real parts, part 1 the imaginary parts
   x_t [Parts-1:0] x_part;
   y_t [Parts-1:0] y_part;
   logic pair;
   sum_t rnd;
 
   always_comb begin
-    x_part = {XWidth'(acc_in.im), XWidth'(acc_in.re)};
-    y_part = {YWidth'({1'b0, root_o}), YWidth'({1'b0, root_o})};
+    for (int p = 0; p < Parts; p++) begin
+      if (x_gram_q[p]) begin
+        x_part[p] = XWidth'(p == 0 ? h_i.re : h_i.im);
+      end else if (x_update_q[p]) begin
+        x_part[p] = XWidth'(p == 0 ? lrow_i.re : lrow_i.im);
+      end else if (x_back_q[p]) begin
+        x_part[p] = XWidth'(p == 0 ? acc_back_i.re : acc_back_i.im);
+      end else begin
+        x_part[p] = XWidth'(p == 0 ? acc_fwd_i.re : acc_fwd_i.im);
+      end
+      if (y_gram_q[p]) begin
+        y_part[p] = YWidth'(p == 0 ? h_i.re : h_i.im);
+      end else if (y_update_q[p]) begin
+        y_part[p] = YWidth'(p == 0 ? lrow_i.re : lrow_i.im);
+      end else begin
+        y_part[p] = YWidth'({1'b0, root_o});
+      end
+    end
+  end
+
+  always_comb begin
     pair = 1'b0;
-    rnd = cmd.back ? sum_t'(1) <<< (ShiftRootBack - 1) : sum_t'(1) <<< (ShiftRoot - 1);
+    rnd  = cmd.back ? sum_t'(1) <<< (ShiftRootBack - 1) : sum_t'(1) <<< (ShiftRoot - 1);
     unique case (cmd.mul_op)
       MulGram: begin
-        x_part = {XWidth'(h_i.im), XWidth'(h_i.re)};
-        y_part = {YWidth'(h_i.im), YWidth'(h_i.re)};
         pair = 1'b1;
-        rnd = '0;
+        rnd  = '0;
       end
       MulUpdate: begin
-        x_part = {XWidth'(lrow_i.im), XWidth'(lrow_i.re)};
-        y_part = {YWidth'(lrow_i.im), YWidth'(lrow_i.re)};
         pair = 1'b1;
-        rnd = sum_t'(1) <<< (ShiftUpdate - 1);
+        rnd  = sum_t'(1) <<< (ShiftUpdate - 1);
       end
       default: begin
       end
@@ -105,8 +145,9 @@ module lup_bpu_pe_diag
   localparam int unsigned Stages = MulLatency - 1;
 
   sum_t [Parts-1:0] prod_q;
-  logic pair_q2;
+  (* keep = "true" *) logic [PairCopies-1:0] pair_q2;
   sum_t rnd_q2;
+  sum_t pair_term;
   sum_t sum_a_q;
   sum_t sum_b_q;
 
@@ -114,10 +155,16 @@ module lup_bpu_pe_diag
     for (int p = 0; p < Parts; p++) begin
       prod_q[p] <= sum_t'(signed'(part_lo_q[p])) + (sum_t'(signed'(part_hi_q[p])) <<< SplitWidth);
     end
-    pair_q2 <= pair_q;
+    pair_q2 <= {PairCopies{pair_q}};
     rnd_q2  <= rnd_q;
-    sum_a_q <= prod_q[0] + (pair_q2 ? prod_q[1] : '0) + rnd_q2;
+    sum_a_q <= prod_q[0] + pair_term + rnd_q2;
     sum_b_q <= prod_q[1] + rnd_q2;
+  end
+
+  always_comb begin
+    for (int b = 0; b < SumWidth; b++) begin
+      pair_term[b] = prod_q[1][b] && pair_q2[b/PairSlice];
+    end
   end
 
   // consumers
@@ -125,6 +172,13 @@ module lup_bpu_pe_diag
   logic [Stages-1:0] first_q;
   logic [Stages-1:0] later_q;
   mul_op_e op_last;
+  mul_op_e op_ahead;
+  (* keep = "true" *) logic [GramCopies-1:0] gram_add_q;
+  (* keep = "true" *) logic [GramCopies-1:0] gram_clear_q;
+  (* keep = "true" *) logic [GramCopies-1:0] noise_add_q;
+  logic update_q;
+
+  assign op_ahead = op_q[Stages-2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -133,6 +187,10 @@ module lup_bpu_pe_diag
       end
       first_q <= '0;
       later_q <= '0;
+      gram_add_q <= '0;
+      gram_clear_q <= '0;
+      noise_add_q <= '0;
+      update_q <= 1'b0;
     end else begin
       op_q[0] <= cmd.mul_op;
       for (int s = 1; s < Stages; s++) begin
@@ -140,21 +198,37 @@ module lup_bpu_pe_diag
       end
       first_q <= {first_q[Stages-2:0], cmd.gram_first};
       later_q <= {later_q[Stages-2:0], later_column};
+      gram_add_q <= {GramCopies{op_ahead == MulGram}};
+      gram_clear_q <= {GramCopies{op_ahead == MulGram && first_q[Stages-2]}};
+      noise_add_q <= {GramCopies{cmd_i.noise && op_ahead != MulGram}};
+      update_q <= op_ahead == MulUpdate && later_q[Stages-2];
     end
   end
 
   assign op_last = op_q[Stages-1];
 
-  // gram accumulator and noise
+  // gram accumulator and noise, written every cycle: a cleared or masked word adds zero
   gram_t gram_q;
+  gram_t gram_keep;
+  gram_t gram_term;
+  gram_t noise_term;
+  gram_t noise_round_q;
 
-  always_ff @(posedge clk_i) begin
-    if (op_last == MulGram) begin
-      gram_q <= (first_q[Stages-1] ? '0 : gram_q) + GramWidth'(sum_a_q);
-    end else if (cmd.noise) begin
-      // N0 of active users and the rounding constant of the conversion
-      gram_q <= gram_q + (active_i ? GramWidth'(noise_i) : '0) + GramWidth'(1 << (ShiftGram - 1));
+  always_comb begin
+    for (int b = 0; b < GramWidth; b++) begin
+      gram_keep[b] = gram_q[b] && !gram_clear_q[b/GramSlice];
+      gram_term[b] = sum_a_q[b] && gram_add_q[b/GramSlice];
     end
+    for (int b = 0; b < GramWidth; b++) begin
+      noise_term[b] = noise_round_q[b] && noise_add_q[b/GramSlice];
+    end
+  end
+
+  // N0 of active users and the rounding constant of the conversion; both hold for the whole
+  // build, so the sum is registered ahead
+  always_ff @(posedge clk_i) begin
+    noise_round_q <= (active_i ? GramWidth'(noise_i) : '0) + GramWidth'(1 << (ShiftGram - 1));
+    gram_q <= gram_keep + gram_term + noise_term;
   end
 
   // pivot
@@ -164,7 +238,7 @@ module lup_bpu_pe_diag
   sum_t update_value;
   logic signed [DiffWidth-1:0] update_diff;
 
-  assign update_en = op_last == MulUpdate && later_q[Stages-1];
+  assign update_en = update_q;
   assign load_value = sum_t'(gram_q) >>> ShiftGram;
   assign update_diff = DiffWidth'(pivot_q) - DiffWidth'(sum_a_q >>> ShiftUpdate);
   assign update_value = sum_t'(update_diff);
@@ -224,7 +298,7 @@ module lup_bpu_pe_diag
   acc_sat_t w_sat_re;
   acc_sat_t w_sat_im;
   logic chain_valid_q;
-  logic chain_back_q;
+  (* keep = "true" *) logic [1:0] chain_back_q;
 
   assign solve_en = solve_valid_q[Stages-1] && op_last == MulSolve;
   assign z_sat_re = sample_sat(sum_a_q >>> ShiftRoot);
@@ -233,13 +307,8 @@ module lup_bpu_pe_diag
   assign w_sat_im = acc_sat(sum_b_q >>> ShiftRootBack);
 
   always_ff @(posedge clk_i) begin
-    if (cmd.back) begin
-      chain_o.re <= w_sat_re.value;
-      chain_o.im <= w_sat_im.value;
-    end else begin
-      chain_o.re <= AccWidth'(z_sat_re.value);
-      chain_o.im <= AccWidth'(z_sat_im.value);
-    end
+    chain_o.re <= chain_sel_q[0] ? w_sat_re.value : AccWidth'(z_sat_re.value);
+    chain_o.im <= chain_sel_q[1] ? w_sat_im.value : AccWidth'(z_sat_im.value);
   end
 
   // stored entry, W = sat_s(rs(w, 6), 16) back, z as it is forward
@@ -249,17 +318,12 @@ module lup_bpu_pe_diag
 
   assign out_sat_re = sample_sat((sum_t'(chain_o.re) + sum_t'(1 << (ShiftW - 1))) >>> ShiftW);
   assign out_sat_im = sample_sat((sum_t'(chain_o.im) + sum_t'(1 << (ShiftW - 1))) >>> ShiftW);
-  assign out_sat_d = chain_valid_q && chain_back_q && active_i
+  assign out_sat_d = chain_valid_q && chain_back_q[0] && active_i
                    ? {1'b0, out_sat_re.event_flag} + {1'b0, out_sat_im.event_flag} : '0;
 
   always_ff @(posedge clk_i) begin
-    if (chain_back_q) begin
-      out_o.re <= out_sat_re.value;
-      out_o.im <= out_sat_im.value;
-    end else begin
-      out_o.re <= chain_o.re[SampleWidth-1:0];
-      out_o.im <= chain_o.im[SampleWidth-1:0];
-    end
+    out_o.re <= chain_back_q[0] ? out_sat_re.value : chain_o.re[SampleWidth-1:0];
+    out_o.im <= chain_back_q[1] ? out_sat_im.value : chain_o.im[SampleWidth-1:0];
   end
 
   // events of active users
@@ -285,14 +349,14 @@ module lup_bpu_pe_diag
     if (!rst_ni) begin
       solve_valid_q <= '0;
       chain_valid_q <= 1'b0;
-      chain_back_q <= 1'b0;
+      chain_back_q <= '0;
       out_valid_o <= 1'b0;
       sat_o <= '0;
       floor_o <= 1'b0;
     end else begin
       solve_valid_q <= {solve_valid_q[Stages-2:0], acc_valid && cmd.mul_op == MulSolve};
       chain_valid_q <= solve_en;
-      chain_back_q <= cmd.back;
+      chain_back_q <= {2{cmd.back}};
       out_valid_o <= chain_valid_q;
       sat_o <= sat_d;
       floor_o <= pivot_start && floored && active_i;
@@ -307,6 +371,11 @@ module lup_bpu_pe_diag
   assert property (@(posedge clk_i) disable iff (!rst_ni) root_valid |=> !$isunknown(
       root_o
   ) && root_o != '0);
+
+  copies_equal_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (&x_gram_q || !(|x_gram_q)) && (&x_back_q || !(|x_back_q)) && chain_sel_q[0] == cmd.back &&
+    (&gram_add_q || !(|gram_add_q)) && (&pair_q2 || !(|pair_q2)) && chain_back_q[0] == chain_back_q[1]);
 
   padded_unfloored_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pivot_start && !active_i |-> !floored);

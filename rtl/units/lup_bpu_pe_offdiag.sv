@@ -40,24 +40,56 @@ module lup_bpu_pe_offdiag
   typedef logic signed [PartLoWidth-1:0] part_lo_t;
   typedef logic signed [PartHiWidth-1:0] part_hi_t;
 
-  // own copy of the command, because it selects the operands of every multiplier
+  // Own copy of the command, and its decoded selects registered once per operand or word.
+  // The copies are kept apart in synthesis, so no select net fans out across the PE.
+  localparam int unsigned Halves = 2;
+  localparam int unsigned HalfGram = GramWidth / Halves;
+  localparam int unsigned SelBaseRe = 0;
+  localparam int unsigned SelBaseIm = 1;
+  localparam int unsigned SelShiftRe = 2;
+  localparam int unsigned SelShiftIm = 3;
+  localparam int unsigned SelCopies = 4;
+
   array_cmd_t cmd;
+  (* keep = "true" *) logic [Parts-1:0] x_gram_q;
+  (* keep = "true" *) logic [Parts-1:0] x_update_q;
+  (* keep = "true" *) logic [Parts-1:0] y_gram_q;
+  (* keep = "true" *) logic [Parts-1:0] y_scale_q;
+  (* keep = "true" *) logic [Parts-1:0] y_update_q;
+  (* keep = "true" *) logic [Parts-1:0] y_back_q;
+  (* keep = "true" *) logic [1:0] pass_back_q;
+  (* keep = "true" *) logic [1:0] load_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd <= '{mul_op: MulNone, default: '0};
+      x_gram_q <= '0;
+      x_update_q <= '0;
+      y_gram_q <= '0;
+      y_scale_q <= '0;
+      y_update_q <= '0;
+      y_back_q <= '0;
+      pass_back_q <= '0;
+      load_q <= '0;
     end else begin
       cmd <= cmd_i;
+      x_gram_q <= {Parts{cmd_i.mul_op == MulGram}};
+      x_update_q <= {Parts{cmd_i.mul_op == MulUpdate}};
+      y_gram_q <= {Parts{cmd_i.mul_op == MulGram}};
+      y_scale_q <= {Parts{cmd_i.mul_op == MulScale}};
+      y_update_q <= {Parts{cmd_i.mul_op == MulUpdate}};
+      y_back_q <= {Parts{cmd_i.back}};
+      pass_back_q <= {2{cmd_i.back}};
+      load_q <= {2{cmd_i.load}};
     end
   end
 
   // operand select
-  x_t x_re;
-  x_t x_im;
-  y_t y_re;
-  y_t y_im;
+  x_t [Parts-1:0] x_part;
+  y_t [Parts-1:0] y_part;
   logic [Parts-1:0] neg;
-  sum_t rnd;
+  sum_t rnd_re;
+  sum_t rnd_im;
   cplx24_t pass_in;
   logic own_column;
 
@@ -65,7 +97,7 @@ module lup_bpu_pe_offdiag
   logic unused_cmd;
 
   assign own_column = cmd.column == UserIdxWidth'(Col);
-  assign unused_cmd = cmd.pivot;
+  assign unused_cmd = cmd.pivot ^ cmd.noise;
 
   if (Row <= Col) begin : g_bad_position
     $error("lup_bpu_pe_offdiag: Row %0d must be below the diagonal, Col %0d", Row, Col);
@@ -76,45 +108,65 @@ module lup_bpu_pe_offdiag
   end else begin : g_later
     assign later_column = cmd.column < UserIdxWidth'(Col);
   end
-  assign pass_in = cmd.back ? pass_back_i : pass_fwd_i;
 
+  // parts Rr and Ri take the real part of x, Rr and Ir the real part of y
   always_comb begin
-    x_re = XWidth'(a_o.re);
-    x_im = XWidth'(a_o.im);
-    y_re = YWidth'(pass_in.re);
-    y_im = YWidth'(pass_in.im);
-    neg  = '0;
-    rnd  = sum_t'(1) <<< (ShiftSolve - 1);
+    for (int p = 0; p < Parts; p++) begin
+      logic x_real;
+      logic y_real;
+      x_real = p == PartRr || p == PartRi;
+      y_real = p == PartRr || p == PartIr;
+      if (x_gram_q[p]) begin
+        x_part[p] = XWidth'(x_real ? h_row_i.re : h_row_i.im);
+      end else if (x_update_q[p]) begin
+        x_part[p] = XWidth'(x_real ? lrow_self_i.re : lrow_self_i.im);
+      end else begin
+        x_part[p] = XWidth'(x_real ? a_o.re : a_o.im);
+      end
+      if (y_gram_q[p]) begin
+        y_part[p] = YWidth'(y_real ? h_col_i.re : h_col_i.im);
+      end else if (y_update_q[p]) begin
+        y_part[p] = YWidth'(y_real ? lrow_col_i.re : lrow_col_i.im);
+      end else if (y_scale_q[p]) begin
+        y_part[p] = y_real ? YWidth'({1'b0, root_i}) : '0;
+      end else if (y_back_q[p]) begin
+        y_part[p] = YWidth'(y_real ? pass_back_i.re : pass_back_i.im);
+      end else begin
+        y_part[p] = YWidth'(y_real ? pass_fwd_i.re : pass_fwd_i.im);
+      end
+    end
+  end
+
+  // negated parts enter complemented, so their carries join the rounding constants
+  always_comb begin
+    neg = '0;
+    rnd_re = (sum_t'(1) <<< (ShiftSolve - 1));
+    rnd_im = (sum_t'(1) <<< (ShiftSolve - 1));
     unique case (cmd.mul_op)
       MulGram: begin
-        x_re = XWidth'(h_row_i.re);
-        x_im = XWidth'(h_row_i.im);
-        y_re = YWidth'(h_col_i.re);
-        y_im = YWidth'(h_col_i.im);
         neg[PartIr] = 1'b1;
-        rnd = '0;
+        rnd_re = '0;
+        rnd_im = sum_t'(1);
       end
       MulScale: begin
         // negated product and rounding constant, so the consumer always subtracts
-        y_re = YWidth'({1'b0, root_i});
-        y_im = '0;
-        neg  = '1;
-        rnd  = (sum_t'(1) <<< (ShiftScale - 1)) - sum_t'(1);
+        neg = '1;
+        rnd_re = (sum_t'(1) <<< (ShiftScale - 1)) + sum_t'(1);
+        rnd_im = (sum_t'(1) <<< (ShiftScale - 1)) + sum_t'(1);
       end
       MulUpdate: begin
-        x_re = XWidth'(lrow_self_i.re);
-        x_im = XWidth'(lrow_self_i.im);
-        y_re = YWidth'(lrow_col_i.re);
-        y_im = YWidth'(lrow_col_i.im);
         neg[PartRi] = 1'b1;
-        rnd = sum_t'(1) <<< (ShiftUpdate - 1);
+        rnd_re = sum_t'(1) <<< (ShiftUpdate - 1);
+        rnd_im = (sum_t'(1) <<< (ShiftUpdate - 1)) + sum_t'(1);
       end
       MulSolve: begin
         if (cmd.back) begin
           neg[PartIr] = 1'b1;
-          rnd = sum_t'(1) <<< (ShiftSolveBack - 1);
+          rnd_re = sum_t'(1) <<< (ShiftSolveBack - 1);
+          rnd_im = (sum_t'(1) <<< (ShiftSolveBack - 1)) + sum_t'(1);
         end else begin
           neg[PartIi] = 1'b1;
+          rnd_re = (sum_t'(1) <<< (ShiftSolve - 1)) + sum_t'(1);
         end
       end
       default: begin
@@ -126,12 +178,8 @@ module lup_bpu_pe_offdiag
   part_lo_t [Parts-1:0] part_lo_q;
   part_hi_t [Parts-1:0] part_hi_q;
   logic [Parts-1:0] neg_q;
-  sum_t rnd_q;
-  x_t [Parts-1:0] x_part;
-  y_t [Parts-1:0] y_part;
-
-  assign x_part = {x_im, x_re, x_im, x_re};
-  assign y_part = {y_re, y_im, y_im, y_re};
+  sum_t rnd_re_q;
+  sum_t rnd_im_q;
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < Parts; p++) begin
@@ -139,46 +187,50 @@ module lup_bpu_pe_offdiag
       part_hi_q[p] <= signed'(x_part[p]) * signed'(y_part[p][YWidth-1:SplitWidth]);
     end
     neg_q <= neg;
-    rnd_q <= rnd;
+    rnd_re_q <= rnd_re;
+    rnd_im_q <= rnd_im;
   end
 
-  // full products, then the complex sums
+  // full products, complemented where negated, then the complex sums
   localparam int unsigned Stages = MulLatency - 1;
 
-  sum_t [Parts-1:0] prod_q;
-  logic [Parts-1:0] neg_q2;
+  sum_t [Parts-1:0] term_q;
   sum_t const_re_q2;
   sum_t const_im_q2;
   sum_t sum_re_q;
   sum_t sum_im_q;
-  sum_t [Parts-1:0] term;
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < Parts; p++) begin
-      prod_q[p] <= sum_t'(signed'(part_lo_q[p])) + (sum_t'(signed'(part_hi_q[p])) <<< SplitWidth);
+      term_q[p] <= (sum_t'(signed'(part_lo_q[p])) + (sum_t'(signed'(part_hi_q[p])) <<< SplitWidth))
+          ^ {SumWidth{neg_q[p]}};
     end
-    neg_q2 <= neg_q;
-    const_re_q2 <= rnd_q + sum_t'(neg_q[PartRr]) + sum_t'(neg_q[PartIi]);
-    const_im_q2 <= rnd_q + sum_t'(neg_q[PartRi]) + sum_t'(neg_q[PartIr]);
-  end
-
-  // a negated product enters complemented, its carry is in the constant
-  always_comb begin
-    for (int p = 0; p < Parts; p++) begin
-      term[p] = prod_q[p] ^ {SumWidth{neg_q2[p]}};
-    end
+    const_re_q2 <= rnd_re_q;
+    const_im_q2 <= rnd_im_q;
   end
 
   always_ff @(posedge clk_i) begin
-    sum_re_q <= term[PartRr] + term[PartIi] + const_re_q2;
-    sum_im_q <= term[PartRi] + term[PartIr] + const_im_q2;
+    sum_re_q <= term_q[PartRr] + term_q[PartIi] + const_re_q2;
+    sum_im_q <= term_q[PartRi] + term_q[PartIr] + const_im_q2;
   end
 
-  // consumers
+  // consumers, with their enables decoded a cycle ahead
   mul_op_e op_q[Stages];
   logic [Stages-1:0] first_q;
   logic [Stages-1:0] own_q;
   logic [Stages-1:0] upd_q;
+  mul_op_e op_ahead;
+  (* keep = "true" *) logic [SelCopies-1:0] scale_q;
+  (* keep = "true" *) logic [SelCopies-1:0] solve_back_q;
+  (* keep = "true" *) logic [SelCopies-1:0] solve_fwd_q;
+  (* keep = "true" *) logic [1:0] write_q;
+  (* keep = "true" *) logic [Halves-1:0] gram_add_re_q;
+  (* keep = "true" *) logic [Halves-1:0] gram_add_im_q;
+  (* keep = "true" *) logic [Halves-1:0] gram_clear_re_q;
+  (* keep = "true" *) logic [Halves-1:0] gram_clear_im_q;
+  logic noise_add_q;
+
+  assign op_ahead = op_q[Stages-2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,76 +238,132 @@ module lup_bpu_pe_offdiag
         op_q[s] <= MulNone;
       end
       first_q <= '0;
-      own_q   <= '0;
-      upd_q   <= '0;
+      own_q <= '0;
+      upd_q <= '0;
+      scale_q <= '0;
+      solve_back_q <= '0;
+      solve_fwd_q <= '0;
+      write_q <= '0;
+      gram_add_re_q <= '0;
+      gram_add_im_q <= '0;
+      gram_clear_re_q <= '0;
+      gram_clear_im_q <= '0;
+      noise_add_q <= 1'b0;
     end else begin
       op_q[0] <= cmd.mul_op;
       for (int s = 1; s < Stages; s++) begin
         op_q[s] <= op_q[s-1];
       end
       first_q <= {first_q[Stages-2:0], cmd.gram_first};
-      own_q   <= {own_q[Stages-2:0], own_column};
-      upd_q   <= {upd_q[Stages-2:0], later_column};
+      own_q <= {own_q[Stages-2:0], own_column};
+      upd_q <= {upd_q[Stages-2:0], later_column};
+      scale_q <= {SelCopies{op_ahead == MulScale && own_q[Stages-2]}};
+      solve_back_q <= {SelCopies{op_ahead == MulSolve && cmd_i.back}};
+      solve_fwd_q <= {SelCopies{op_ahead == MulSolve && !cmd_i.back}};
+      write_q <= {2{(op_ahead == MulScale && own_q[Stages-2]) ||
+                    (op_ahead == MulUpdate && upd_q[Stages-2])}};
+      gram_add_re_q <= {Halves{op_ahead == MulGram}};
+      gram_add_im_q <= {Halves{op_ahead == MulGram}};
+      gram_clear_re_q <= {Halves{op_ahead == MulGram && first_q[Stages-2]}};
+      gram_clear_im_q <= {Halves{op_ahead == MulGram && first_q[Stages-2]}};
+      noise_add_q <= cmd_i.noise && op_ahead != MulGram;
     end
   end
 
-  logic scale_en;
   logic update_en;
-  logic solve_en;
-  logic gram_en;
-  logic gram_first;
-  cplx24_t base;
   logic signed [DiffWidth-1:0] shifted_re;
   logic signed [DiffWidth-1:0] shifted_im;
+  logic signed [DiffWidth-1:0] base_re;
+  logic signed [DiffWidth-1:0] base_im;
   logic signed [DiffWidth-1:0] diff_narrow_re;
   logic signed [DiffWidth-1:0] diff_narrow_im;
   sum_t diff_re;
   sum_t diff_im;
 
-  assign scale_en = op_q[Stages-1] == MulScale && own_q[Stages-1];
   assign update_en = op_q[Stages-1] == MulUpdate && upd_q[Stages-1];
-  assign solve_en = op_q[Stages-1] == MulSolve;
-  assign gram_en = op_q[Stages-1] == MulGram;
-  assign gram_first = first_q[Stages-1];
+
+  function automatic logic signed [DiffWidth-1:0] pick_shift(input sum_t value, input logic scale,
+                                                             input logic back, input logic fwd);
+    if (scale) begin
+      return DiffWidth'(value >>> ShiftScale);
+    end
+    if (back) begin
+      return DiffWidth'(value >>> ShiftSolveBack);
+    end
+    if (fwd) begin
+      return DiffWidth'(value >>> ShiftSolve);
+    end
+    return DiffWidth'(value >>> ShiftUpdate);
+  endfunction
+
+  function automatic logic signed [DiffWidth-1:0] pick_base(
+      input logic signed [AccWidth-1:0] own_value, input logic signed [AccWidth-1:0] back_value,
+      input logic signed [AccWidth-1:0] fwd_value, input logic scale, input logic back,
+      input logic fwd);
+    if (scale) begin
+      return '0;
+    end
+    if (back) begin
+      return DiffWidth'(back_value);
+    end
+    if (fwd) begin
+      return DiffWidth'(fwd_value);
+    end
+    return DiffWidth'(own_value);
+  endfunction
 
   always_comb begin
-    base = a_o;
-    shifted_re = DiffWidth'(sum_re_q >>> ShiftUpdate);
-    shifted_im = DiffWidth'(sum_im_q >>> ShiftUpdate);
-    if (scale_en) begin
-      base = '0;
-      shifted_re = DiffWidth'(sum_re_q >>> ShiftScale);
-      shifted_im = DiffWidth'(sum_im_q >>> ShiftScale);
-    end else if (solve_en && cmd.back) begin
-      base = acc_back_i;
-      shifted_re = DiffWidth'(sum_re_q >>> ShiftSolveBack);
-      shifted_im = DiffWidth'(sum_im_q >>> ShiftSolveBack);
-    end else if (solve_en) begin
-      base = acc_fwd_i;
-      shifted_re = DiffWidth'(sum_re_q >>> ShiftSolve);
-      shifted_im = DiffWidth'(sum_im_q >>> ShiftSolve);
-    end
-    diff_narrow_re = DiffWidth'(base.re) - shifted_re;
-    diff_narrow_im = DiffWidth'(base.im) - shifted_im;
+    shifted_re = pick_shift(sum_re_q, scale_q[SelShiftRe], solve_back_q[SelShiftRe],
+                            solve_fwd_q[SelShiftRe]);
+    shifted_im = pick_shift(sum_im_q, scale_q[SelShiftIm], solve_back_q[SelShiftIm],
+                            solve_fwd_q[SelShiftIm]);
+    base_re = pick_base(
+      a_o.re,
+      acc_back_i.re,
+      acc_fwd_i.re,
+      scale_q[SelBaseRe],
+      solve_back_q[SelBaseRe],
+      solve_fwd_q[SelBaseRe]
+    );
+    base_im = pick_base(
+      a_o.im,
+      acc_back_i.im,
+      acc_fwd_i.im,
+      scale_q[SelBaseIm],
+      solve_back_q[SelBaseIm],
+      solve_fwd_q[SelBaseIm]
+    );
+    diff_narrow_re = base_re - shifted_re;
+    diff_narrow_im = base_im - shifted_im;
     diff_re = sum_t'(diff_narrow_re);
     diff_im = sum_t'(diff_narrow_im);
   end
 
-  // gram accumulator
+  // gram accumulator, written every cycle: a cleared or masked word adds zero
   gram_t gram_re_q;
   gram_t gram_im_q;
+  gram_t gram_keep_re;
+  gram_t gram_keep_im;
+  gram_t gram_term_re;
+  gram_t gram_term_im;
+  gram_t gram_round;
   sum_t  load_re;
   sum_t  load_im;
 
-  always_ff @(posedge clk_i) begin
-    if (gram_en) begin
-      gram_re_q <= (gram_first ? '0 : gram_re_q) + GramWidth'(sum_re_q);
-      gram_im_q <= (gram_first ? '0 : gram_im_q) + GramWidth'(sum_im_q);
-    end else if (cmd.noise) begin
-      // rounding constant of the conversion
-      gram_re_q <= gram_re_q + GramWidth'(1 << (ShiftGram - 1));
-      gram_im_q <= gram_im_q + GramWidth'(1 << (ShiftGram - 1));
+  always_comb begin
+    for (int b = 0; b < GramWidth; b++) begin
+      gram_keep_re[b] = gram_re_q[b] && !gram_clear_re_q[b/HalfGram];
+      gram_keep_im[b] = gram_im_q[b] && !gram_clear_im_q[b/HalfGram];
+      gram_term_re[b] = sum_re_q[b] && gram_add_re_q[b/HalfGram];
+      gram_term_im[b] = sum_im_q[b] && gram_add_im_q[b/HalfGram];
     end
+    // rounding constant of the conversion
+    gram_round = noise_add_q ? GramWidth'(1 << (ShiftGram - 1)) : '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    gram_re_q <= gram_keep_re + gram_term_re + gram_round;
+    gram_im_q <= gram_keep_im + gram_term_im + gram_round;
   end
 
   assign load_re = sum_t'(gram_re_q) >>> ShiftGram;
@@ -281,11 +389,14 @@ module lup_bpu_pe_offdiag
   assign acc_valid = cmd.back ? acc_valid_back_i : acc_valid_fwd_i;
 
   always_ff @(posedge clk_i) begin
-    if (cmd.load) begin
+    if (load_q[0]) begin
       a_o.re <= active_i ? load_sat_re.value : '0;
-      a_o.im <= active_i ? load_sat_im.value : '0;
-    end else if (scale_en || update_en) begin
+    end else if (write_q[0]) begin
       a_o.re <= diff_sat_re.value;
+    end
+    if (load_q[1]) begin
+      a_o.im <= active_i ? load_sat_im.value : '0;
+    end else if (write_q[1]) begin
       a_o.im <= diff_sat_im.value;
     end
     acc_o.re <= diff_sat_re.value;
@@ -297,7 +408,7 @@ module lup_bpu_pe_offdiag
     if (active_i) begin
       if (cmd.load) begin
         sat_d = {1'b0, load_sat_re.event_flag} + {1'b0, load_sat_im.event_flag};
-      end else if (scale_en || update_en || (solve_en && acc_valid)) begin
+      end else if (write_q[0] || ((solve_back_q[SelBaseRe] || solve_fwd_q[SelBaseRe]) && acc_valid)) begin
         sat_d = {1'b0, diff_sat_re.event_flag} + {1'b0, diff_sat_im.event_flag};
       end
     end
@@ -305,6 +416,9 @@ module lup_bpu_pe_offdiag
 
   // solve pass-through and counters
   cplx24_t [PassDelay-1:0] pass_q;
+
+  assign pass_in.re = pass_back_q[0] ? pass_back_i.re : pass_fwd_i.re;
+  assign pass_in.im = pass_back_q[1] ? pass_back_i.im : pass_fwd_i.im;
 
   always_ff @(posedge clk_i) begin
     pass_q <= {pass_q[PassDelay-2:0], pass_in};
@@ -317,14 +431,25 @@ module lup_bpu_pe_offdiag
       acc_valid_o <= 1'b0;
       sat_o <= '0;
     end else begin
-      acc_valid_o <= solve_en && acc_valid;
+      acc_valid_o <= (solve_back_q[SelBaseRe] || solve_fwd_q[SelBaseRe]) && acc_valid;
       sat_o <= sat_d;
     end
   end
 
   // assertions
   one_entry_op_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd.load |-> !(scale_en || update_en));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd.load |-> !write_q[0]);
+
+  copies_equal_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (&x_gram_q || !(|x_gram_q)) && (&y_back_q || !(|y_back_q)) && (&scale_q || !(|scale_q)) &&
+    (&solve_back_q || !(|solve_back_q)) && (&gram_add_re_q || !(|gram_add_re_q)) &&
+    load_q[0] == cmd.load && pass_back_q[0] == cmd.back &&
+    write_q[0] == ((op_q[Stages-1] == MulScale && own_q[Stages-1]) || update_en));
+
+  solve_back_current_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    solve_back_q[0] == (op_q[Stages-1] == MulSolve && cmd.back));
 
   solve_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) acc_valid_o |-> !$isunknown(acc_o));
