@@ -39,6 +39,8 @@ link_design $top
 read_sdc $sdc
 set_thread_count 8
 
+# aim 15% under the clock, so that static timing of the unplaced netlist meets it too
+set_layout_estimate -figures {aim 0.85}
 synthesize
 write_verilog $outdir/$top.v
 

@@ -25,6 +25,8 @@ read_liberty {*}$libs
 read_slang -sv -top $top {*}$sources
 link_design $top
 read_sdc $sdc
+# aim 15% under the clock, so that static timing of the unplaced netlist meets it too
+set_layout_estimate -figures {aim 0.85}
 synthesize
 write_verilog $out_dir/$top.v
 report_estimate -path_count 2
