@@ -31,3 +31,24 @@ tool-versions:
 	@$(SYN) --version
 	@$(PNR) -version
 	@$(EQUIV) --version
+
+# synthesis of the units that set the clock, each alone at the slow corner
+SYN_UNITS := lup_bpu lup_ipu lup_eq_lane lup_fft_lane
+lup_bpu.syn := syn/lup_bpu.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu keep
+lup_ipu.syn := syn/lup_ipu.f syn/lup_ipu.sdc $(BUILD_DIR)/synth/lup_ipu
+lup_eq_lane.syn := syn/lup_eq.f syn/lup_eq.sdc $(BUILD_DIR)/synth/lup_eq_lane
+lup_fft_lane.syn := syn/lup_fft_lane.f syn/lup_fft_lane.sdc $(BUILD_DIR)/synth/lup_fft_lane
+
+.PHONY: synth-units
+synth-units:
+	@$(syn_platform_check)
+	@mkdir -p $(BUILD_DIR)/synth
+	@status=0; \
+	$(foreach unit,$(SYN_UNITS), \
+	  $(SYN) tools/synth_unit.tcl $(unit) $($(unit).syn) \
+	    > $(BUILD_DIR)/synth/$(unit).log 2>&1 || status=1; \
+	  wns=$$(sed -n 's/^wns //p' $(BUILD_DIR)/synth/$(unit).log | tail -n 1); \
+	  area=$$(sed -n 's/^area //p' $(BUILD_DIR)/synth/$(unit).log | tail -n 1); \
+	  echo "$(unit): worst negative slack $${wns:-missing} ps, area $${area:-missing} um2"; \
+	  [ "$$wns" = 0.0000 ] || status=1;) \
+	exit $$status

@@ -1,36 +1,52 @@
-# synthesis of one unit alone at the slow corner
-# usage: gatesyn tools/synth_unit.tcl TOP FILELIST SDC OUTDIR
+# synthesis of one unit alone at the slow corner, RAM macros as black boxes
+# usage: gatesyn tools/synth_unit.tcl TOP FILELIST SDC OUTDIR [keep]
+lassign $argv top filelist sdc outdir keep
+file mkdir $outdir
 
-lassign $argv top file_list sdc out_dir
-
-set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set platform $::env(FLOW_HOME)/platforms/asap7
+set corner SS
 set libs {}
-foreach group {AO INVBUF OA SIMPLE} {
-  lappend libs {*}[glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
+foreach group {AO INVBUF OA SEQ SIMPLE} {
+  lappend libs {*}[glob $platform/lib/NLDM/asap7sc7p5t_${group}_RVT_${corner}_nldm_*.lib*]
 }
-lappend libs {*}[glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib*]
+set macros {fakeram7_64x256}
 
-set sources {}
-set handle [open $file_list r]
-foreach line [split [read $handle] "\n"] {
-  set line [string trim [regsub {//.*|#.*} $line ""]]
-  if {$line ne ""} {
-    lappend sources $line
-  }
-}
-close $handle
-
-file mkdir $out_dir
 read_liberty {*}$libs
-read_slang -sv -top $top {*}$sources
+foreach macro $macros {
+  read_liberty $platform/lib/NLDM/$macro.lib
+}
+
+# sources from the list; the macros enter as the platform's port-only declarations
+set files {}
+set list_file [open $filelist]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line]} {
+    continue
+  }
+  lappend files $line
+}
+close $list_file
+foreach macro $macros {
+  lappend files $platform/verilog/$macro.sv
+}
+
+read_rtl -top $top -ignore_assertions {*}$files
+# keep: the unit holds copies of high-fanout control registers on purpose
+if {$keep eq "keep"} {
+  set_keep_registers
+}
 link_design $top
 read_sdc $sdc
+set_thread_count 8
+
 # aim 15% under the clock, so that static timing of the unplaced netlist meets it too
 set_layout_estimate -figures {aim 0.85}
 synthesize
-write_verilog $out_dir/$top.v
-report_estimate -path_count 2
+write_verilog $outdir/$top.v
+
+report_design_area
 report_wns
 report_tns
-report_checks -path_count 10 -group_path_count 10
-report_design_area
+report_checks -path_count 3000 -format end
+report_checks -path_count 3
