@@ -171,9 +171,9 @@ A basepoint unit takes the rows of the H frames aimed at it (lanes 0 to 7 when
 ``bpu_lo`` equals its index, lanes 8 to 15 when ``bpu_hi`` does), one row (all
 users at one antenna) per cycle. It builds the matrix on a fixed schedule, then
 waits for ``w_free`` before it emits the 64 W rows in arrival order on
-``out.row_valid``, followed some cycles later (18 in the present design) by
+``out.row_valid``, followed some cycles later (about 20 in the present design) by
 one cycle of ``out.terms_valid``, all tagged with the slot and group. The
-schedule takes 522 cycles from the first H row to the terms. It pulses ``done`` once the terms are out. ``busy[slot]``
+schedule takes 523 cycles from the first H row to the terms. It pulses ``done`` once the terms are out. ``busy[slot]``
 is high from the first H row until ``done``.
 
 The interpolator keeps two halves per basepoint unit, each FREE, FILLING,

@@ -94,7 +94,7 @@ margins are the thinnest and are watched by the tests named.
      - ``top_fr2_carrier``: a peak of 12 bursts outstanding
    * - Basepoint unit, first H row to last W row and terms
      - about 580 of 600 cycles without overlapped Cholesky columns
-     - ``bpu_1``, which fails over 600 cycles: 522 cycles
+     - ``bpu_1``, which fails over 600 cycles: 523 cycles
    * - Staging RAM bank conflicts
      - 0.875 writes and 0.5 reads per cycle need at least two banks
      - ``top_fr2_carrier`` and ``top_fr2_carrier_beamspace``, 49,237 cycles

@@ -73,6 +73,7 @@ installs the Python packages and runs `make check` and `make mutants`.
 
 Other targets: `make mutants` (the mutation check of `dv/mutants`),
 `make study` (the accuracy study of the number format, about 15 minutes),
+`make synth-units` (synthesis of the units that set the clock, each alone),
 `make test-verilator`, `make coverage` and `make formal`. The simulator,
 synthesis and the other house tools, with their versions and the steps they
 run, are described in [tools/README.rst](tools/README.rst).
@@ -84,7 +85,8 @@ run, are described in [tools/README.rst](tools/README.rst).
 | FR2 carrier, 792 subcarriers, 8 users at 256-QAM, 13 symbols, stride 5, antenna mode, doorbell to completion | 49,237 cycles | 52,000 | `make test` (`top_fr2_carrier`) |
 | The same in beamspace mode | 49,237 cycles | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
 | FR1 carrier, 3,276 subcarriers | 197,924 cycles | 212,000 | `make test` (`fr1_carrier`) |
-| Basepoint unit, first H row to terms | 522 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
+| Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
+| Worst negative slack at 2,220 ps, ASAP7 slow corner, unplaced netlist: basepoint unit, interpolator, one equalizer lane, one FFT lane | 0 ps each (areas 64,395, 29,090, 2,900 and 2,811 um2) | 0 ps | `make synth-units` |
 | Worst SINR difference to the float detector, 8 line-of-sight and 8 other sets, 30 dB, 8 users at 256-QAM, stride 5, antenna / beamspace mode | 0.157 / 0.238 dB | 0.3 dB | `make study` |
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
@@ -100,6 +102,6 @@ bit for bit in every top-level test.
 | Issue | Reason |
 | --- | --- |
 | Gating skips far fewer MACs than the 40% target | In the line-of-sight sets the users' beams fall between FFT bins, so energy leaks into every beam and few MACs have both operands small. Thresholds that gate more cost more than 0.1 dB. |
-| Timing at 450 MHz is not closed in every unit | Unit synthesis meets the clock in the synthesis tool's layout estimate, but its static report on the unplaced netlist shows negative slack on high-fanout nets; layout has not been run. |
-| The basepoint unit takes 522 cycles | Within the 600-cycle budget, above the aim of 500. |
+| Timing is checked on unplaced netlists only | The clock-setting units meet 2,220 ps in synthesis alone, with synthesis aimed 15% below the period; layout has not been run, so wire delays and hold are not yet known. |
+| The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
 | Layout, full-design synthesis, equivalence checks and gate-level simulation have not been run | They belong to a release (`make pnr`, `make synth`), not to this landing. |
