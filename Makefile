@@ -115,6 +115,15 @@ $(BUILD_DIR)/test/%.result:
 $(BUILD_DIR)/vtest/%.result:
 	$(test_recipe)
 
+# single tests in a folder of their own, in the simulator:
+#   make TEST_DIR=build/mine build/mine/NAME.result
+TEST_DIR ?= $(BUILD_DIR)/test
+ifeq ($(filter $(BUILD_DIR)/test $(BUILD_DIR)/vtest $(BUILD_DIR)/coverage/run,$(TEST_DIR)),)
+$(TEST_DIR)/%.result:
+	@mkdir -p $(TEST_DIR)
+	$(test_recipe)
+endif
+
 # formatting, checked on the files given in FILES
 format-check:
 	@status=0; \
@@ -123,3 +132,15 @@ format-check:
 	    { echo "$$f needs formatting"; status=1; }; \
 	done; \
 	exit $$status
+
+# mutation check: deliberate test faults, each applied to its own copy of rtl/
+.PHONY: mutants mutant-sim
+
+MUTANT_TIMEOUT ?= 300
+
+mutants:
+	@MUTANT_JOBS=$(JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) SLANG=$(SLANG) dv/mutants/run.sh
+
+# one test of the list against a mutant copy, its file list given as NAME.f=...
+mutant-sim:
+	@$(call sim_test,$(MUTANT_TEST)); status=$$?; echo "exit status $$status"; exit $$status
