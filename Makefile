@@ -144,3 +144,11 @@ mutants:
 # one test of the list against a mutant copy, its file list given as NAME.f=...
 mutant-sim:
 	@$(call sim_test,$(MUTANT_TEST)); status=$$?; echo "exit status $$status"; exit $$status
+
+# accuracy and gating study of the number format against the float detector
+.PHONY: study
+
+study:
+	@status=0; \
+	for stride in 5 15; do python3 dv/py/format_study.py --stride $$stride || status=1; done; \
+	exit $$status

@@ -372,7 +372,64 @@ bias alone costs about 0.2 dB at the 40 dB SINR of line-of-sight users. W is
 stored with LSB ``2^-8``, because two users on almost the same beam drove W
 past plus or minus 32 and cost 4 dB at LSB ``2^-10``.
 
-The recommended gating thresholds are 64 for the data and 16 for the matrix.
-They cost at most 0.024 dB of SINR, but gate only about 0.2% of the complex
-MACs on the line-of-sight sets, far from the required 40%. Larger thresholds
-gate more (256 and 64 gate about 28%) at a cost of several dB.
+Gating thresholds
+~~~~~~~~~~~~~~~~~
+
+The cost of a pair of gating thresholds is the largest drop of any user's
+SINR against the same fixed-point run without gating. Its gated share is the
+number of gated complex MACs over all complex MACs of the active users, and
+the least share of the 8 line-of-sight sets is reported. Both thresholds were
+swept independently on a logarithmic grid (data 16 to 2,048, matrix 2 to
+2,048, each also without a limit) over the line-of-sight sets in beamspace
+mode at stride 5 (``format_study.py --sweep``). The table lists the pairs
+that bound the trade-off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data threshold
+     - Matrix threshold
+     - Worst SINR cost
+     - Least gated share
+     - Mean gated share
+   * - 64
+     - 16
+     - 0.024 dB
+     - 0.2%
+     - 0.8%
+   * - 91
+     - 32
+     - 0.095 dB
+     - 2.5%
+     - 4.0%
+   * - 128
+     - 32
+     - 0.48 dB
+     - 4.4%
+     - 7.4%
+   * - 256
+     - 64
+     - 6.9 dB
+     - 22%
+     - 29%
+   * - 724
+     - 64
+     - 12.0 dB
+     - 45%
+     - 52%
+
+The recommended thresholds are 64 for the data and 16 for the matrix, which
+cost 0.024 dB at stride 5 and 0.010 dB at stride 15. No pair of the grid
+meets both gating targets. Within 0.1 dB at most 2.5% of the MACs are gated,
+by data 91 and matrix 32, which leave no margin on these sets and are not
+recommended for that reason. A least share of 40% is first reached at a cost
+of 12 dB.
+
+The reason is the leakage of the line-of-sight beams. The users arrive at
+angles that fall between the beams of the 64-point FFT, so each user's energy
+spreads over every beam, with a sidelobe amplitude that falls only in inverse
+proportion to the distance in beams. The eight users together leave almost no
+beam near the noise level (a data threshold of 32 alone gates about 1%). At a
+post-equalization SINR near 40 dB, a cost of 0.1 dB allows the gated terms
+about 56 dB less power than the signal, far below the leakage that any useful
+thresholds remove.
