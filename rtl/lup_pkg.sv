@@ -6,7 +6,7 @@ package lup_pkg;
     BuildFr1 = 1'b1
   } build_e;
 
-  // one configuration struct for the whole block
+  // build configuration
   typedef struct packed {
     build_e      build;
     logic        has_fft;
@@ -24,7 +24,7 @@ package lup_pkg;
     logic [7:0]  llr_queue_entries;
   } cfg_t;
 
-  // fixed block dimensions; every build has the same ports
+  // block dimensions, the same in every build
   localparam int unsigned Lanes = 16;
   localparam int unsigned Antennas = 64;
   localparam int unsigned Users = 8;
@@ -41,37 +41,37 @@ package lup_pkg;
   localparam int unsigned LlrQueueEntries = 32;
 
   localparam cfg_t CfgFr2 = '{
-    build: BuildFr2,
-    has_fft: 1'b1,
-    has_gating: 1'b1,
-    lanes: 8'(Lanes),
-    antennas: 8'(Antennas),
-    users: 8'(Users),
-    bpus: 8'(Bpus),
-    addr_width: 8'(AddrWidth),
-    rd_id_width: 8'(IdWidth),
-    wr_id_width: 8'(IdWidth),
-    rd_outstanding: 8'd16,
-    wr_outstanding: 8'd32,
-    staging_bytes: 32'(StagingBytes),
-    llr_queue_entries: 8'(LlrQueueEntries)
+      build: BuildFr2,
+      has_fft: 1'b1,
+      has_gating: 1'b1,
+      lanes: 8'(Lanes),
+      antennas: 8'(Antennas),
+      users: 8'(Users),
+      bpus: 8'(Bpus),
+      addr_width: 8'(AddrWidth),
+      rd_id_width: 8'(IdWidth),
+      wr_id_width: 8'(IdWidth),
+      rd_outstanding: 8'd16,
+      wr_outstanding: 8'd32,
+      staging_bytes: 32'(StagingBytes),
+      llr_queue_entries: 8'(LlrQueueEntries)
   };
 
   localparam cfg_t CfgFr1 = '{
-    build: BuildFr1,
-    has_fft: 1'b0,
-    has_gating: 1'b0,
-    lanes: 8'(Lanes),
-    antennas: 8'(Antennas),
-    users: 8'(Users),
-    bpus: 8'(Bpus),
-    addr_width: 8'(AddrWidth),
-    rd_id_width: 8'(IdWidth),
-    wr_id_width: 8'(IdWidth),
-    rd_outstanding: 8'd16,
-    wr_outstanding: 8'd32,
-    staging_bytes: 32'(StagingBytes),
-    llr_queue_entries: 8'(LlrQueueEntries)
+      build: BuildFr1,
+      has_fft: 1'b0,
+      has_gating: 1'b0,
+      lanes: 8'(Lanes),
+      antennas: 8'(Antennas),
+      users: 8'(Users),
+      bpus: 8'(Bpus),
+      addr_width: 8'(AddrWidth),
+      rd_id_width: 8'(IdWidth),
+      wr_id_width: 8'(IdWidth),
+      rd_outstanding: 8'd16,
+      wr_outstanding: 8'd32,
+      staging_bytes: 32'(StagingBytes),
+      llr_queue_entries: 8'(LlrQueueEntries)
   };
 
   // widths of derived fields
@@ -91,10 +91,11 @@ package lup_pkg;
   localparam int unsigned StatWidth = 32;
   localparam int unsigned StatIncWidth = 16;
   localparam int unsigned RingIdxWidth = 6;
+  localparam int unsigned SegBeatsWidth = 6;
   localparam int unsigned MaxSubcarriers = 3300;
   localparam int unsigned MaxSymbols = 13;
 
-  // number format widths (number format specification)
+  // number format widths
   localparam int unsigned SampleWidth = 16;
   localparam int unsigned EqOutWidth = 16;
   localparam int unsigned TermWidth = 16;
@@ -125,24 +126,24 @@ package lup_pkg;
 
   // job context, decoded from a checked descriptor
   typedef struct packed {
-    logic                               valid;
-    logic [RingIdxWidth-1:0]            desc_index;
-    logic [63:0]                        cookie;
-    logic [NscWidth-1:0]                nsc;
-    logic [GroupWidth-1:0]              groups;
-    lane_mask_t                         last_mask;
-    logic [SymWidth-1:0]                nsym;
-    logic [UserCntWidth-1:0]            users;
-    logic [Users-1:0][QmWidth-1:0]      qm;
-    logic                               stride15;
-    logic                               beamspace;
-    logic [ThrWidth-1:0]                thr_data;
-    logic [ThrWidth-1:0]                thr_matrix;
-    logic [NoiseWidth-1:0]              noise_var;
-    addr_t                              h_base;
-    addr_t                              y_base;
-    addr_t                              y_pitch;
-    addr_t [Users-1:0]                  llr_base;
+    logic                          valid;
+    logic [RingIdxWidth-1:0]       desc_index;
+    logic [63:0]                   cookie;
+    logic [NscWidth-1:0]           nsc;
+    logic [GroupWidth-1:0]         groups;
+    lane_mask_t                    last_mask;
+    logic [SymWidth-1:0]           nsym;
+    logic [UserCntWidth-1:0]       users;
+    logic [Users-1:0][QmWidth-1:0] qm;
+    logic                          stride15;
+    logic                          beamspace;
+    logic [ThrWidth-1:0]           thr_data;
+    logic [ThrWidth-1:0]           thr_matrix;
+    logic [NoiseWidth-1:0]         noise_var;
+    addr_t                         h_base;
+    addr_t                         y_base;
+    addr_t                         y_pitch;
+    addr_t [Users-1:0]             llr_base;
   } job_ctx_t;
 
   typedef job_ctx_t [Slots-1:0] job_ctx_array_t;
@@ -158,23 +159,23 @@ package lup_pkg;
     FrameY = 1'b1
   } frame_kind_e;
 
-  // frame tag, meaningful in the first cycle of a frame
+  // frame tag, constant over a frame
   typedef struct packed {
-    frame_kind_e               kind;
-    slot_t                     slot;
-    group_t                    group;
-    logic [SymWidth-1:0]       index;
-    lane_mask_t                lane_mask;
-    logic                      last;
-    logic                      stride15;
-    logic                      beamspace;
-    logic [BpuIdxWidth-1:0]    bpu_lo;
-    logic                      bpu_lo_valid;
-    logic [BpuIdxWidth-1:0]    bpu_hi;
-    logic                      bpu_hi_valid;
+    frame_kind_e            kind;
+    slot_t                  slot;
+    group_t                 group;
+    logic [SymWidth-1:0]    index;
+    lane_mask_t             lane_mask;
+    logic                   last;
+    logic                   stride15;
+    logic                   beamspace;
+    logic [BpuIdxWidth-1:0] bpu_lo;
+    logic                   bpu_lo_valid;
+    logic [BpuIdxWidth-1:0] bpu_hi;
+    logic                   bpu_hi_valid;
   } frame_tag_t;
 
-  // one cycle of the lane path: a sample of every lane, plus the end-of-job sideband
+  // one cycle of the lane path, with the end-of-job sideband
   typedef struct packed {
     logic       valid;
     logic       sof;
@@ -193,13 +194,13 @@ package lup_pkg;
   } seg_kind_e;
 
   typedef struct packed {
-    seg_kind_e                 kind;
-    slot_t                     slot;
-    group_t                    group;
-    logic [SymWidth-1:0]       index;
-    logic                      err;
-    logic [StgAddrWidth-1:0]   base;
-    logic [5:0]                beats;
+    seg_kind_e                kind;
+    slot_t                    slot;
+    group_t                   group;
+    logic [SymWidth-1:0]      index;
+    logic                     err;
+    logic [StgAddrWidth-1:0]  base;
+    logic [SegBeatsWidth-1:0] beats;
   } seg_t;
 
   // basepoint unit to interpolator: W rows, then the terms
@@ -212,7 +213,7 @@ package lup_pkg;
     group_t      group;
   } bpu_out_t;
 
-  // a matrix half that is READY or IN USE, with the job slot and group it was built for
+  // matrix half ready or in use, with its slot and group
   typedef struct packed {
     logic   valid;
     slot_t  slot;
@@ -223,38 +224,38 @@ package lup_pkg;
 
   // interpolator to equalizer, one cycle
   typedef struct packed {
-    logic                     valid;
-    logic                     sof;
-    logic                     eof;
-    frame_tag_t               tag;
-    lane_vec_t                y;
-    user_vec_t [Lanes-1:0]    w;
-    lane_terms_t              terms;
-    logic                     eoj;
-    slot_t                    eoj_slot;
+    logic                  valid;
+    logic                  sof;
+    logic                  eof;
+    frame_tag_t            tag;
+    lane_vec_t             y;
+    user_vec_t [Lanes-1:0] w;
+    lane_terms_t           terms;
+    logic                  eoj;
+    slot_t                 eoj_slot;
   } ipu_out_t;
 
   // equalizer results of one frame, held until the next frame completes
   typedef struct packed {
-    logic                     done;
-    frame_tag_t               tag;
-    user_vec_t [Lanes-1:0]    x;
-    lane_terms_t              terms;
-    logic                     eoj;
-    slot_t                    eoj_slot;
+    logic                  done;
+    frame_tag_t            tag;
+    user_vec_t [Lanes-1:0] x;
+    lane_terms_t           terms;
+    logic                  eoj;
+    slot_t                 eoj_slot;
   } eq_out_t;
 
   localparam int unsigned ChunkBytes = Lanes * 8;
 
   // one user's LLRs of one frame, bytes in memory order, or an end-of-job token
   typedef struct packed {
-    logic                          eoj;
-    slot_t                         slot;
-    group_t                        group;
-    logic [SymWidth-1:0]           symbol;
-    logic [UserIdxWidth-1:0]       user;
-    logic [7:0]                    nbytes;
-    logic [ChunkBytes-1:0][7:0]    bytes;
+    logic                       eoj;
+    slot_t                      slot;
+    group_t                     group;
+    logic [SymWidth-1:0]        symbol;
+    logic [UserIdxWidth-1:0]    user;
+    logic [7:0]                 nbytes;
+    logic [ChunkBytes-1:0][7:0] bytes;
   } chunk_t;
 
   // statistics increments, tagged by job slot
@@ -274,15 +275,15 @@ package lup_pkg;
 
   // AXI4 and APB4 default channel types
   typedef struct packed {
-    logic [IdWidth-1:0]   id;
-    addr_t                addr;
-    logic [7:0]           len;
-    logic [2:0]           size;
-    logic [1:0]           burst;
-    logic                 lock;
-    logic [3:0]           cache;
-    logic [2:0]           prot;
-    logic [3:0]           qos;
+    logic [IdWidth-1:0] id;
+    addr_t              addr;
+    logic [7:0]         len;
+    logic [2:0]         size;
+    logic [1:0]         burst;
+    logic               lock;
+    logic [3:0]         cache;
+    logic [2:0]         prot;
+    logic [3:0]         qos;
   } axi_ax_t;
 
   typedef struct packed {
@@ -362,19 +363,19 @@ package lup_pkg;
 
   // descriptor check failures, reported as the failing field
   typedef enum logic [7:0] {
-    DescOk        = 8'h00,
-    DescUsers     = 8'h01,
-    DescSymbols   = 8'h02,
-    DescNsc       = 8'h03,
-    DescStride    = 8'h04,
-    DescMode      = 8'h05,
-    DescQm        = 8'h06,
-    DescHBase     = 8'h07,
-    DescYBase     = 8'h08,
-    DescYPitch    = 8'h09,
-    DescLlrBase   = 8'h0a,
+    DescOk         = 8'h00,
+    DescUsers      = 8'h01,
+    DescSymbols    = 8'h02,
+    DescNsc        = 8'h03,
+    DescStride     = 8'h04,
+    DescMode       = 8'h05,
+    DescQm         = 8'h06,
+    DescHBase      = 8'h07,
+    DescYBase      = 8'h08,
+    DescYPitch     = 8'h09,
+    DescLlrBase    = 8'h0a,
     DescLlrOverlap = 8'h0b,
-    DescReserved  = 8'h0c
+    DescReserved   = 8'h0c
   } desc_error_e;
 
 endpackage

@@ -95,7 +95,7 @@ module lup_bias_engine
     h_q <= h_i;
   end
 
-  // variable point over two stages, products, shift, accumulate
+  // variable point, products, accumulation
   user_vec_t w_raw_q;
   user_vec_t h_raw_q;
   logic [Users-1:0][ExpWidth-1:0] w_exp_q;
@@ -166,7 +166,7 @@ module lup_bias_engine
     for (int u = 0; u < Users; u++) begin
       logic [MsbWidth-1:0] p;
 
-      // mu = rs(mu_acc, 7) clamped to [1, 2^16 - 1], not an event; rounded, then clamped
+      // mu = rs(mu_acc, 7) clamped to [1, 2^16 - 1], never counted as an event
       mu_round_q[u] <= (MuAccWidth - MuShift)'((signed'(mu_acc_q[u]) +
                                                 MuAccWidth'(1 << (MuShift - 1))) >>> MuShift);
       if (signed'(mu_round_q[u]) < (MuAccWidth - MuShift)'(1)) begin
@@ -197,7 +197,7 @@ module lup_bias_engine
         norm_d_q[u][k] <= norm_q[u][k];
         seed_q[u][k] <= Recip[norm_q[u][k][RecipShift+:RecipIndexWidth]];
 
-        // d = 2^32 - n T0 = ~(n T0) + 1, because n T0 < 2^32; the one is added as T0 below
+        // d = 2^32 - n T0 = ~(n T0) + 1 because n T0 < 2^32, and the one is added as T0 below
         check_lo_q[u][k] <= norm_d_q[u][k] * seed_q[u][k][CheckSplit-1:0];
         check_hi_q[u][k] <= norm_d_q[u][k] * seed_q[u][k][MuWidth-1:CheckSplit];
         seed_d_q[u][k] <= seed_q[u][k];
@@ -239,7 +239,7 @@ module lup_bias_engine
     end
   end
 
-  // events of active users: only inv_bias saturates
+  // saturations of active users, inv_bias only
   logic [3:0] sat_count;
 
   assign sat_count = 4'($countones(inv_bias_sat_q & active_i));

@@ -16,10 +16,13 @@ module lup_bpu
   output stat_inc_t                  stat_o
 );
 
-  localparam int unsigned RowWidth = Users * $bits(cplx16_t);
+  localparam int unsigned CplxWidth = $bits(cplx16_t);
+  localparam int unsigned RowWidth = Users * CplxWidth;
   localparam int unsigned HalfLanes = Lanes / 2;
   localparam int unsigned Last = Users - 1;
   localparam int unsigned CountWidth = StatIncWidth;
+  localparam logic signed [SampleWidth-1:0] SampleMin = {1'b1, {(SampleWidth - 1) {1'b0}}};
+  localparam logic signed [AccWidth-1:0] AccMax = {1'b0, {(AccWidth - 1) {1'b1}}};
 
   // H frame intake
   logic hit_lo;
@@ -96,7 +99,7 @@ module lup_bpu
     end
   end
 
-  // the Gram takes the row one cycle later, with the registered command
+  // Gram row, delayed to meet the registered command
   user_vec_t gram_row_q;
 
   always_ff @(posedge clk_i) begin
@@ -218,7 +221,8 @@ module lup_bpu
     localparam int unsigned Depth = SkewStep * p;
     cplx16_t lane_in;
 
-    assign lane_in = skew_back_q[p] ? z_rdata[(Last-p)*32+:32] : h_rdata[p*32+:32];
+    assign lane_in = skew_back_q[p] ? z_rdata[(Last-p)*CplxWidth+:CplxWidth] :
+        h_rdata[p*CplxWidth+:CplxWidth];
 
     if (Depth == 0) begin : g_direct
       assign skew_valid[p] = rd_valid_q;
@@ -244,7 +248,7 @@ module lup_bpu
     end
   end
 
-  // injection: sat_s(conj(h) 2^8, 24) forward, z 2^7 back
+  // injection: sat_s(conj(h) 2^8, 24) forward, z 2^4 back
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inj_valid_q <= '0;
@@ -252,8 +256,7 @@ module lup_bpu
     end else begin
       inj_valid_q <= skew_valid;
       for (int p = 0; p < Users; p++) begin
-        inj_sat_q[p] <= skew_valid[p] && !inj_back_q[p] && active[p] &&
-            skew_row[p].im == {1'b1, {(SampleWidth - 1) {1'b0}}};
+        inj_sat_q[p] <= skew_valid[p] && !inj_back_q[p] && active[p] && skew_row[p].im == SampleMin;
       end
     end
   end
@@ -265,8 +268,8 @@ module lup_bpu
         inj_q[p].im <= AccWidth'(skew_row[p].im) <<< InitShiftBack;
       end else begin
         inj_q[p].re <= AccWidth'(skew_row[p].re) <<< InitShiftFwd;
-        inj_q[p].im <= skew_row[p].im == {1'b1, {(SampleWidth - 1) {1'b0}}}
-                     ? {1'b0, {(AccWidth - 1) {1'b1}}}
+        inj_q[p].im <= skew_row[p].im == SampleMin
+                     ? AccMax
                      : -(AccWidth'(skew_row[p].im) <<< InitShiftFwd);
       end
     end

@@ -32,7 +32,7 @@ module lup_bpu_pe_diag
   typedef logic signed [PartLoWidth-1:0] part_lo_t;
   typedef logic signed [PartHiWidth-1:0] part_hi_t;
 
-  // Own copy of the command, and its decoded selects registered once per operand or word.
+  // Own copy of the command, with its decoded selects registered once per operand or word.
   // The copies are kept apart in synthesis, so no select net fans out across the PE.
   localparam int unsigned GramCopies = 4;
   localparam int unsigned GramSlice = GramWidth / GramCopies;
@@ -80,6 +80,7 @@ module lup_bpu_pe_diag
   end else begin : g_later
     assign later_column = cmd.column < UserIdxWidth'(Row);
   end
+
   assign acc_valid = cmd.back ? acc_valid_back_i : acc_valid_fwd_i;
 
   // operand select: part 0 takes the real parts, part 1 the imaginary parts
@@ -141,7 +142,7 @@ module lup_bpu_pe_diag
     rnd_q  <= rnd;
   end
 
-  // full products, then the sums: a real pair for the Gram and the update, two parts for the solve
+  // full products, then the sums
   localparam int unsigned Stages = MulLatency - 1;
 
   sum_t [Parts-1:0] prod_q;
@@ -207,7 +208,7 @@ module lup_bpu_pe_diag
 
   assign op_last = op_q[Stages-1];
 
-  // gram accumulator and noise, written every cycle: a cleared or masked word adds zero
+  // Gram accumulator and noise, written every cycle, with cleared or masked words adding zero
   gram_t gram_q;
   gram_t gram_keep;
   gram_t gram_term;
@@ -224,8 +225,7 @@ module lup_bpu_pe_diag
     end
   end
 
-  // N0 of active users and the rounding constant of the conversion; both hold for the whole
-  // build, so the sum is registered ahead
+  // N0 of active users plus the rounding constant of the conversion, registered ahead
   always_ff @(posedge clk_i) begin
     noise_round_q <= (active_i ? GramWidth'(noise_i) : '0) + GramWidth'(1 << (ShiftGram - 1));
     gram_q <= gram_keep + gram_term + noise_term;

@@ -40,7 +40,7 @@ module lup_bpu_pe_offdiag
   typedef logic signed [PartLoWidth-1:0] part_lo_t;
   typedef logic signed [PartHiWidth-1:0] part_hi_t;
 
-  // Own copy of the command, and its decoded selects registered once per operand or word.
+  // Own copy of the command, with its decoded selects registered once per operand or word.
   // The copies are kept apart in synthesis, so no select net fans out across the PE.
   localparam int unsigned Halves = 2;
   localparam int unsigned HalfGram = GramWidth / Halves;
@@ -92,7 +92,6 @@ module lup_bpu_pe_offdiag
   sum_t rnd_im;
   cplx24_t pass_in;
   logic own_column;
-
   logic later_column;
   logic unused_cmd;
 
@@ -218,7 +217,7 @@ module lup_bpu_pe_offdiag
   mul_op_e op_q[Stages];
   logic [Stages-1:0] first_q;
   logic [Stages-1:0] own_q;
-  logic [Stages-1:0] upd_q;
+  logic [Stages-1:0] later_q;
   mul_op_e op_ahead;
   (* keep = "true" *) logic [SelCopies-1:0] scale_q;
   (* keep = "true" *) logic [SelCopies-1:0] solve_back_q;
@@ -239,7 +238,7 @@ module lup_bpu_pe_offdiag
       end
       first_q <= '0;
       own_q <= '0;
-      upd_q <= '0;
+      later_q <= '0;
       scale_q <= '0;
       solve_back_q <= '0;
       solve_fwd_q <= '0;
@@ -256,12 +255,12 @@ module lup_bpu_pe_offdiag
       end
       first_q <= {first_q[Stages-2:0], cmd.gram_first};
       own_q <= {own_q[Stages-2:0], own_column};
-      upd_q <= {upd_q[Stages-2:0], later_column};
+      later_q <= {later_q[Stages-2:0], later_column};
       scale_q <= {SelCopies{op_ahead == MulScale && own_q[Stages-2]}};
       solve_back_q <= {SelCopies{op_ahead == MulSolve && cmd_i.back}};
       solve_fwd_q <= {SelCopies{op_ahead == MulSolve && !cmd_i.back}};
       write_q <= {2{(op_ahead == MulScale && own_q[Stages-2]) ||
-                    (op_ahead == MulUpdate && upd_q[Stages-2])}};
+                    (op_ahead == MulUpdate && later_q[Stages-2])}};
       gram_add_re_q <= {Halves{op_ahead == MulGram}};
       gram_add_im_q <= {Halves{op_ahead == MulGram}};
       gram_clear_re_q <= {Halves{op_ahead == MulGram && first_q[Stages-2]}};
@@ -280,7 +279,7 @@ module lup_bpu_pe_offdiag
   sum_t diff_re;
   sum_t diff_im;
 
-  assign update_en = op_q[Stages-1] == MulUpdate && upd_q[Stages-1];
+  assign update_en = op_q[Stages-1] == MulUpdate && later_q[Stages-1];
 
   function automatic logic signed [DiffWidth-1:0] pick_shift(input sum_t value, input logic scale,
                                                              input logic back, input logic fwd);
@@ -339,7 +338,7 @@ module lup_bpu_pe_offdiag
     diff_im = sum_t'(diff_narrow_im);
   end
 
-  // gram accumulator, written every cycle: a cleared or masked word adds zero
+  // Gram accumulator, written every cycle, with cleared or masked words adding zero
   gram_t gram_re_q;
   gram_t gram_im_q;
   gram_t gram_keep_re;
@@ -379,6 +378,7 @@ module lup_bpu_pe_offdiag
     load_sat_re <= acc_sat(load_re);
     load_sat_im <= acc_sat(load_im);
   end
+
   assign diff_sat_re = acc_sat(diff_re);
   assign diff_sat_im = acc_sat(diff_im);
 

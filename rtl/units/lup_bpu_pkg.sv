@@ -2,7 +2,7 @@ package lup_bpu_pkg;
 
   import lup_pkg::*;
 
-  // array arithmetic widths (number format specification, Basepoint unit)
+  // array arithmetic widths
   localparam int unsigned AccWidth = 24;
   localparam int unsigned RootWidth = 25;
   localparam int unsigned GramWidth = 40;

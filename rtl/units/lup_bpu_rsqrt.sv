@@ -30,6 +30,10 @@ module lup_bpu_rsqrt
   localparam int unsigned YcWidth = YWidth + CWidth;
   localparam int unsigned SeedShift = 18;
   localparam int unsigned PivotMsbMax = PivotWidth - 2;
+  localparam int unsigned PivotPoint = 20;
+  localparam int unsigned SquareShift = 16;
+  localparam int unsigned ProductShift = 22;
+  localparam int unsigned StepShift = 17;
 
   // c = 3 * 2^16 - rs(m * a, 22), folded into one sum
   localparam logic [CSumWidth-1:0] CFold = CSumWidth'((64'd3 << 38) + (64'd1 << 21) - 64'd1);
@@ -53,7 +57,7 @@ module lup_bpu_rsqrt
       end
     end
     // floor((p - 20) / 2) as an arithmetic shift
-    scale = ScaleWidth'((int'(msb_q) - 20) >>> 1);
+    scale = ScaleWidth'((int'(msb_q) - PivotPoint) >>> 1);
     norm_shift = (ScaleWidth + 1)'(2 - 2 * int'(scale));
   end
 
@@ -97,14 +101,14 @@ module lup_bpu_rsqrt
     logic [YcWidth-1:0] y_round;
 
     assign c_sum   = CFold - CSumWidth'(prod_lo_q) - (CSumWidth'(prod_hi_q) << ALoWidth);
-    assign y_round = YcWidth'(yc_q) + (YcWidth'(1) << 16);
+    assign y_round = YcWidth'(yc_q) + (YcWidth'(1) << (StepShift - 1));
 
     always_ff @(posedge clk_i) begin
       // a = rs(y * y, 16)
       square_q <= SquareWidth'(y_step[n]) * SquareWidth'(y_step[n]);
       y_hold_q[0] <= y_step[n];
       m_hold_q[0] <= m_step[n];
-      a_q <= AWidth'((square_q + (SquareWidth'(1) << 15)) >> 16);
+      a_q <= AWidth'((square_q + (SquareWidth'(1) << (SquareShift - 1))) >> SquareShift);
       y_hold_q[1] <= y_hold_q[0];
       m_hold_q[1] <= m_hold_q[0];
 
@@ -113,14 +117,14 @@ module lup_bpu_rsqrt
       prod_hi_q <= ProdHiWidth'(m_hold_q[1]) * ProdHiWidth'(a_q[AWidth-1:ALoWidth]);
       y_hold_q[2] <= y_hold_q[1];
       m_hold_q[2] <= m_hold_q[1];
-      c_q <= CWidth'(signed'(c_sum) >>> 22);
+      c_q <= CWidth'(signed'(c_sum) >>> ProductShift);
       y_hold_q[3] <= y_hold_q[2];
       m_hold_q[3] <= m_hold_q[2];
 
       // y = rs(y * c, 17)
       yc_q <= signed'({1'b0, y_hold_q[3]}) * c_q;
       m_hold_q[4] <= m_hold_q[3];
-      y_q <= YWidth'(y_round >> 17);
+      y_q <= YWidth'(y_round >> StepShift);
     end
 
     assign y_step[n+1] = y_q;
@@ -155,7 +159,7 @@ module lup_bpu_rsqrt
 
   // assertions
   pivot_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> pivot_i >= (PivotWidth - 1)'(64));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> pivot_i >= (PivotWidth - 1)'(lup_bpu_pkg::PivotFloor));
 
   root_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !$isunknown(root_o));

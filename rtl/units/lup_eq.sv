@@ -14,7 +14,7 @@ module lup_eq
   localparam int unsigned MantWidth = 12;
   localparam int unsigned ExpWidth = 3;
   localparam int unsigned ProdWidth = 2 * MantWidth;
-  localparam int unsigned ShiftedWidth = ProdWidth + 2 + 2 * 4;
+  localparam int unsigned ShiftedWidth = ProdWidth + 2 + 2 * (SampleWidth - MantWidth);
   localparam int unsigned AccWidth = 40;
   localparam int unsigned AccLowWidth = 20;
   localparam int unsigned AccHighWidth = AccWidth - AccLowWidth;
@@ -429,21 +429,26 @@ module lup_eq
   assign stat_o.gated       = stat_gated_q;
 
   // frames are 64 contiguous samples, so results never collide with the next frame's
+  frame_starts_after_frame_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     in_i.valid && in_i.sof |-> !ctl_s1.valid || ctl_s1.eof)
   else $error("lup_eq: frame started inside another frame");
 
+  frames_apart_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     in_i.valid && in_i.eof |=> !(in_i.valid && in_i.eof) [* Antennas - 1])
   else $error("lup_eq: frames closer than one frame length");
 
+  token_alone_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_i.eoj |-> !in_i.valid)
   else $error("lup_eq: end-of-job token carries data");
 
+  token_behind_result_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_q && eoj_q))
   else $error("lup_eq: token overtook a frame result");
 
   if (!Cfg.has_gating) begin : g_no_gating_check
+    no_gating_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) stat_o.gated == '0)
     else $error("lup_eq: gating reported in a build without gating");
   end

@@ -155,8 +155,7 @@ module lup_fft
     ctl_t ctl_delayed;
     ctl_t [PostStages-1:0] ctl_post_q;
 
-    // position of the input sample within its frame; each lane registers its own butterfly
-    // select, so the select is formed one cycle ahead
+    // Each lane registers its own butterfly select, so the select is formed a cycle ahead.
     assign in_pos = ctl[s-1].sof ? '0 : in_count_q;
     assign next_pos = ctl_next[s-1].sof ? '0 : in_pos + 1'b1;
     assign butterfly[s-1] = ctl_next[s-1].valid & ctl_next[s-1].beamspace & next_pos[HalfBit];
@@ -164,7 +163,7 @@ module lup_fft
     // control follows the samples through the delay line
     assign ctl_delayed = ctl_line_q[Delay-1];
 
-    // the twiddle is chosen one cycle ahead, because each lane registers its own copy
+    // twiddle, also chosen a cycle ahead
     if (Delay == 1) begin : g_early_input
       assign early_sof = ctl[s-1].sof;
       assign early_beamspace = ctl[s-1].beamspace;

@@ -25,7 +25,7 @@ module lup_fft_lane
   assign re[0] = DataWidth'(sample_i.re) <<< GuardBits;
   assign im[0] = DataWidth'(sample_i.im) <<< GuardBits;
 
-  // six radix-2 stages
+  // radix-2 stages
   for (genvar s = 1; s <= Stages; s++) begin : g_stage
     lup_fft_stage #(
       .Stage    (s),
@@ -48,7 +48,7 @@ module lup_fft_lane
   function automatic logic signed [SampleWidth-1:0] saturate_output(
       logic signed [DataWidth-1:0] value, output logic saturated);
     logic signed [DataWidth:0] rounded;
-    rounded = ((DataWidth + 1)'(value) + (DataWidth + 1)'(2 ** (GuardBits - 1))) >>> GuardBits;
+    rounded   = ((DataWidth + 1)'(value) + (DataWidth + 1)'(2 ** (GuardBits - 1))) >>> GuardBits;
     saturated = 1'b1;
     if (rounded > (DataWidth + 1)'(SampleMax)) begin
       return SampleMax;

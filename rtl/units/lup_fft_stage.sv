@@ -52,8 +52,8 @@ module lup_fft_stage
   sum_t line_in;
   sum_t line_out;
   sum_t input_ext;
-  sum_t bf_out;
-  sum_t bf_q;
+  sum_t butterfly_out;
+  sum_t butterfly_out_q;
   logic butterfly_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -70,12 +70,12 @@ module lup_fft_stage
 
   always_comb begin
     if (butterfly_q) begin
-      bf_out.re  = line_out.re + input_ext.re;
-      bf_out.im  = line_out.im + input_ext.im;
+      butterfly_out.re = line_out.re + input_ext.re;
+      butterfly_out.im = line_out.im + input_ext.im;
       line_in.re = line_out.re - input_ext.re;
       line_in.im = line_out.im - input_ext.im;
     end else begin
-      bf_out  = line_out;
+      butterfly_out = line_out;
       line_in = input_ext;
     end
   end
@@ -85,7 +85,7 @@ module lup_fft_stage
     for (int i = 1; i < Delay; i++) begin
       line_q[i] <= line_q[i-1];
     end
-    bf_q <= bf_out;
+    butterfly_out_q <= butterfly_out;
   end
 
   // twiddle, rounding and saturation
@@ -111,11 +111,11 @@ module lup_fft_stage
 
     always_ff @(posedge clk_i) begin
       if (rotate) begin
-        rot_re_q <= RotWidth'(bf_q.im);
-        rot_im_q <= -RotWidth'(bf_q.re);
+        rot_re_q <= RotWidth'(butterfly_out_q.im);
+        rot_im_q <= -RotWidth'(butterfly_out_q.re);
       end else begin
-        rot_re_q <= RotWidth'(bf_q.re);
-        rot_im_q <= RotWidth'(bf_q.im);
+        rot_re_q <= RotWidth'(butterfly_out_q.re);
+        rot_im_q <= RotWidth'(butterfly_out_q.im);
       end
     end
 
@@ -153,29 +153,29 @@ module lup_fft_stage
     logic signed [PartWidth-1:0] ri_hi_q;
     logic signed [PartWidth-1:0] ir_lo_q;
     logic signed [PartWidth-1:0] ir_hi_q;
-    logic signed [SplitBit:0] tw_re_lo;
-    logic signed [SplitBit:0] tw_im_lo;
-    logic signed [SplitBit-1:0] tw_re_hi;
-    logic signed [SplitBit-1:0] tw_im_hi;
+    logic signed [SplitBit:0] twiddle_re_lo;
+    logic signed [SplitBit:0] twiddle_im_lo;
+    logic signed [SplitBit-1:0] twiddle_re_hi;
+    logic signed [SplitBit-1:0] twiddle_im_hi;
     logic signed [AccWidth-1:0] round_const;
     logic signed [AccWidth-1:0] acc_re;
     logic signed [AccWidth-1:0] acc_im;
 
-    assign tw_re_lo = $signed({1'b0, twiddle_q.re[SplitBit-1:0]});
-    assign tw_im_lo = $signed({1'b0, twiddle_q.im[SplitBit-1:0]});
-    assign tw_re_hi = twiddle_q.re[SampleWidth-1:SplitBit];
-    assign tw_im_hi = twiddle_q.im[SampleWidth-1:SplitBit];
+    assign twiddle_re_lo = $signed({1'b0, twiddle_q.re[SplitBit-1:0]});
+    assign twiddle_im_lo = $signed({1'b0, twiddle_q.im[SplitBit-1:0]});
+    assign twiddle_re_hi = twiddle_q.re[SampleWidth-1:SplitBit];
+    assign twiddle_im_hi = twiddle_q.im[SampleWidth-1:SplitBit];
 
     // partial products
     always_ff @(posedge clk_i) begin
-      rr_lo_q <= bf_q.re * tw_re_lo;
-      rr_hi_q <= bf_q.re * tw_re_hi;
-      ii_lo_q <= bf_q.im * tw_im_lo;
-      ii_hi_q <= bf_q.im * tw_im_hi;
-      ri_lo_q <= bf_q.re * tw_im_lo;
-      ri_hi_q <= bf_q.re * tw_im_hi;
-      ir_lo_q <= bf_q.im * tw_re_lo;
-      ir_hi_q <= bf_q.im * tw_re_hi;
+      rr_lo_q <= butterfly_out_q.re * twiddle_re_lo;
+      rr_hi_q <= butterfly_out_q.re * twiddle_re_hi;
+      ii_lo_q <= butterfly_out_q.im * twiddle_im_lo;
+      ii_hi_q <= butterfly_out_q.im * twiddle_im_hi;
+      ri_lo_q <= butterfly_out_q.re * twiddle_im_lo;
+      ri_hi_q <= butterfly_out_q.re * twiddle_im_hi;
+      ir_lo_q <= butterfly_out_q.im * twiddle_re_lo;
+      ir_hi_q <= butterfly_out_q.im * twiddle_re_hi;
     end
 
     // complex sum with the rounding constant
@@ -215,8 +215,8 @@ module lup_fft_stage
 
   if (Trivial) begin : g_trivial_checks
     trivial_twiddle_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (twiddle_i.re == 16'sd16384 && twiddle_i.im == 16'sd0) ||
-      (twiddle_i.re == 16'sd0 && twiddle_i.im == -16'sd16384))
+      (twiddle_i.re == SampleWidth'(2 ** TwiddleShift) && twiddle_i.im == '0) ||
+      (twiddle_i.re == '0 && twiddle_i.im == -SampleWidth'(2 ** TwiddleShift)))
     else $error("lup_fft_stage: stage %0d takes only the twiddles 1 and -j", Stage);
   end
   // verilog_format: on

@@ -27,7 +27,7 @@ module lup_ipu
   typedef logic [WeightWidth-1:0] weight_t;
   typedef logic [BpuIdxWidth-1:0] unit_idx_t;
 
-  // interpolation weights round(1024 n / S) of the number format specification
+  // interpolation weights round(1024 n / S)
   localparam weight_t WeightShort[ShortStride] = '{11'd0, 11'd205, 11'd410, 11'd614, 11'd819};
   localparam weight_t WeightLong[LongStride] = '{
       11'd0,
@@ -216,7 +216,7 @@ module lup_ipu
           fill_row_q[k] <= fill_row[k] + 1'b1;
         end
 
-        // terms close the half; a killed job's matrix is dropped at once
+        // terms close the half, or free it when the job was killed
         if (bpu_i[k].terms_valid && filling[k]) begin
           half_q[k][fill_half_q[k]].state <= kill_i[half_q[k][fill_half_q[k]].slot] ?
                                              HalfFree : HalfReady;
@@ -536,40 +536,47 @@ module lup_ipu
   assign out_o.eoj      = out_ctl_q.eoj;
   assign out_o.eoj_slot = out_ctl_q.eoj_slot;
 
-  // every Y frame finds exactly one half of each unit it needs
+  // assertions
   for (genvar k = 0; k < Bpus; k++) begin : g_check
+    one_half_matched_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) y_frame && needed[k] |-> $onehot(
         match[k]
     ))
     else $error("lup_ipu: Y frame without exactly one matching half of unit %0d", k);
 
+    fill_into_free_half_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       bpu_i[k].row_valid && !(half_q[k][0].state == HalfFilling ||
                               half_q[k][1].state == HalfFilling) |->
       half_q[k][0].state == HalfFree || half_q[k][1].state == HalfFree)
     else $error("lup_ipu: unit %0d wrote a row without a free half", k);
 
+    terms_close_full_half_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       bpu_i[k].terms_valid |-> (half_q[k][0].state == HalfFilling ||
                                 half_q[k][1].state == HalfFilling) && fill_row_q[k] == '0)
     else $error("lup_ipu: unit %0d closed a half without 64 rows", k);
 
-    for (genvar h = 0; h < 2; h++) begin : g_half_check
+    for (genvar h = 0; h < Halves; h++) begin : g_half_check
+      free_left_by_fill_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         half_q[k][h].state == HalfFree |=> half_q[k][h].state inside {HalfFree, HalfFilling})
-      else $error("lup_ipu: half left FREE other than by filling");
+      else $error("lup_ipu: half left free other than by filling");
 
+      filling_left_by_terms_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         half_q[k][h].state == HalfFilling |=>
         half_q[k][h].state inside {HalfFilling, HalfReady, HalfFree})
-      else $error("lup_ipu: half left FILLING other than by its terms");
+      else $error("lup_ipu: half left filling other than by its terms");
 
+      in_use_left_by_release_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         half_q[k][h].state == HalfInUse |=> half_q[k][h].state inside {HalfInUse, HalfFree})
-      else $error("lup_ipu: half left IN USE other than by release");
+      else $error("lup_ipu: half left in use other than by release");
     end
   end
 
+  frame_length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_q.valid && in_q.eof |-> row == LastRow)
   else $error("lup_ipu: frame not 64 samples long");
 

@@ -54,7 +54,7 @@ module lup_job_engine
   localparam int unsigned IrqHalt = 1;
   localparam int unsigned IrqWdog = 2;
 
-  // STATUS fields
+  // status register fields
   localparam int unsigned StatusEnabledBit = 0;
   localparam int unsigned StatusBusyBit = 1;
   localparam int unsigned StatusStoppingBit = 2;
@@ -64,7 +64,7 @@ module lup_job_engine
   localparam int unsigned StatusSlotsLsb = 8;
   localparam int unsigned SlotCountWidth = $clog2(Slots + 1);
 
-  // LAST_STATUS fields
+  // last status register fields
   localparam int unsigned LastDetailLsb = 8;
   localparam int unsigned LastIndexLsb = 16;
   localparam int unsigned LastValidBit = 31;
@@ -731,67 +731,67 @@ module lup_job_engine
 
   // assertions
   // verilog_format: off
-  DescReqHeld : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  desc_req_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     desc_req_valid_o && !desc_req_ready_i |=> desc_req_valid_o && $stable(desc_req_addr_o));
 
-  DescAddrOfHead : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  desc_addr_of_head_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     desc_req_valid_o |-> desc_req_addr_o == sq_base + (addr_t'(sq_head_q) << DescAlign));
 
-  DescRspExpected : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  desc_rsp_expected_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     desc_rsp_valid_i |-> fetch_state_q == FetchWait);
 
-  CplReqHeld : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  cpl_req_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cpl_req_valid_o && !cpl_req_ready_i |=> cpl_req_valid_o && $stable(cpl_req_o));
 
-  CplAddrOfTail : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  cpl_addr_of_tail_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cpl_req_valid_o |-> cpl_req_o.addr == cq_base + (addr_t'(cq_tail_q) << CplAlign));
 
-  CplRspExpected : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  cpl_rsp_expected_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cpl_rsp_valid_i |-> cpl_state_q == CplWait);
 
-  CplOfFinishedSlot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  cpl_of_finished_slot_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cpl_state_q != CplIdle |-> slot_state_q[cpl_slot_q] == SlotDone);
 
-  SequencePrepared : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  sequence_prepared_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cpl_compose |-> sequence_next_q == sequence_q + 1'b1);
 
-  StartPulse : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  start_pulse_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_start_o.valid |-> job_ctx_o[job_start_o.slot].valid &&
         slot_state_q[job_start_o.slot] == SlotRun ##1 !job_start_o.valid);
 
-  CheckRunsInFetch : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  check_runs_in_fetch_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     fetch_state_q == FetchCheck |-> check_busy || check_done);
 
-  CheckIdleOutsideFetch : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  check_idle_outside_fetch_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     fetch_state_q != FetchCheck |-> !check_done);
 
-  InOrderWhenEmpty : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  in_order_when_empty_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     all_free |-> alloc_slot_q == cpl_slot_q);
 
-  EnableExcludesStop : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  enable_excludes_stop_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     enable_q |-> !stopping_q && !hung_q && !halted_q);
 
-  HungWhileStopping : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  hung_while_stopping_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     hung_q |-> stopping_q);
 
-  WatchdogFiresOnce : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  watchdog_fires_once_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     wdog_expire_q |=> !wdog_expire_q);
 
-  IrqLevel : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  irq_level_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ##1 irq_o == $past(|(irq_status_q & irq_enable)));
 
   for (genvar s = 0; s < Slots; s++) begin : g_assert
-    KillOnlyOccupied : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    kill_only_occupied_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
       kill_o[s] |-> slot_state_q[s] != SlotFree);
 
-    KillHeld : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    kill_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
       kill_o[s] && slot_state_q[s] != SlotFree |=> kill_o[s] || $past(cpl_response));
 
-    ContextStable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    context_stable_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_state_q[s] != SlotFree && $past(slot_state_q[s] != SlotFree) |->
           $stable(job_ctx_o[s]));
 
-    ContextValid : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    context_valid_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_ctx_o[s].valid |-> slot_state_q[s] inside {SlotRun, SlotFlush, SlotDone});
   end
   // verilog_format: on

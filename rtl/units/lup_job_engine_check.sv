@@ -466,19 +466,19 @@ module lup_job_engine_check
 
   // assertions
   // verilog_format: off
-  StartWhenIdle : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  start_when_idle_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     start_i |-> !busy_q);
 
-  DoneAfterBusy : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  done_after_busy_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_q |-> $past(busy_q) && !busy_q);
 
-  StepBounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  step_bounded_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     busy_q |-> step_q <= StepWidth'(DoneStep));
 
-  SweepOrdered : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  sweep_ordered_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     sweep_q |-> first_q < second_q);
 
-  SweepEndsBeforeDone : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  sweep_ends_before_done_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     busy_q && step_q == StepWidth'(DoneStep) |-> !sweep_q && !pair_valid_q && !compare_valid_q);
   // verilog_format: on
 

@@ -6,42 +6,42 @@ module lup_job_engine_regs
   parameter type apb_rsp_t = lup_pkg::apb_rsp_t,
   parameter int unsigned IrqWidth = 3
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  apb_req_t                    apb_req_i,
-  output apb_rsp_t                    apb_rsp_o,
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  apb_req_t                      apb_req_i,
+  output apb_rsp_t                      apb_rsp_o,
   // software-owned registers
-  output addr_t                       sq_base_o,
-  output addr_t                       cq_base_o,
-  output logic     [RingIdxWidth-1:0] sq_tail_o,
-  output logic     [RingIdxWidth-1:0] cq_head_o,
-  output logic     [ApbDataWidth-1:0] wdog_limit_o,
-  output logic     [    IrqWidth-1:0] irq_enable_o,
+  output addr_t                         sq_base_o,
+  output addr_t                         cq_base_o,
+  output logic     [  RingIdxWidth-1:0] sq_tail_o,
+  output logic     [  RingIdxWidth-1:0] cq_head_o,
+  output logic     [  ApbDataWidth-1:0] wdog_limit_o,
+  output logic     [      IrqWidth-1:0] irq_enable_o,
   // write events toward the engine
-  output logic                        ctrl_write_o,
-  output logic                        ctrl_enable_o,
-  output logic                        abort_o,
-  output logic     [    IrqWidth-1:0] irq_clear_o,
-  output logic                        sq_head_write_o,
-  output logic                        cq_tail_write_o,
-  output logic     [RingIdxWidth-1:0] index_wdata_o,
+  output logic                          ctrl_write_o,
+  output logic                          ctrl_enable_o,
+  output logic                          abort_o,
+  output logic     [      IrqWidth-1:0] irq_clear_o,
+  output logic                          sq_head_write_o,
+  output logic                          cq_tail_write_o,
+  output logic     [  RingIdxWidth-1:0] index_wdata_o,
   // engine state
-  input  logic                        locked_i,
-  input  logic     [ApbDataWidth-1:0] ctrl_i,
-  input  logic     [ApbDataWidth-1:0] status_i,
-  input  logic     [ApbDataWidth-1:0] irq_status_i,
-  input  logic     [ApbDataWidth-1:0] halt_cause_i,
-  input  logic     [RingIdxWidth-1:0] sq_head_i,
-  input  logic     [RingIdxWidth-1:0] cq_tail_i,
-  input  logic     [ApbDataWidth-1:0] last_status_i,
-  input  logic     [ApbDataWidth-1:0] last_saturations_i,
-  input  logic     [ApbDataWidth-1:0] last_floors_i,
-  input  logic     [ApbDataWidth-1:0] last_gated_i,
-  input  logic     [ApbDataWidth-1:0] last_sequence_i,
-  input  logic     [            63:0] last_cookie_i
+  input  logic                          locked_i,
+  input  logic     [  ApbDataWidth-1:0] ctrl_i,
+  input  logic     [  ApbDataWidth-1:0] status_i,
+  input  logic     [  ApbDataWidth-1:0] irq_status_i,
+  input  logic     [  ApbDataWidth-1:0] halt_cause_i,
+  input  logic     [  RingIdxWidth-1:0] sq_head_i,
+  input  logic     [  RingIdxWidth-1:0] cq_tail_i,
+  input  logic     [  ApbDataWidth-1:0] last_status_i,
+  input  logic     [  ApbDataWidth-1:0] last_saturations_i,
+  input  logic     [  ApbDataWidth-1:0] last_floors_i,
+  input  logic     [  ApbDataWidth-1:0] last_gated_i,
+  input  logic     [  ApbDataWidth-1:0] last_sequence_i,
+  input  logic     [2*ApbDataWidth-1:0] last_cookie_i
 );
 
-  localparam int unsigned WordWidth = ApbAddrWidth - 2;
+  localparam int unsigned WordAddrWidth = ApbAddrWidth - 2;
   localparam int unsigned StrbWidth = ApbDataWidth / 8;
   localparam int unsigned HighWidth = AddrWidth - ApbDataWidth;
   localparam int unsigned SqAlign = 7;
@@ -51,29 +51,29 @@ module lup_job_engine_regs
   localparam logic [ApbDataWidth-1:0] BaseHiMask = ApbDataWidth'((1 << HighWidth) - 1);
 
   // word addresses
-  localparam logic [WordWidth-1:0] RegId = 'h00;
-  localparam logic [WordWidth-1:0] RegBuild = 'h01;
-  localparam logic [WordWidth-1:0] RegCtrl = 'h02;
-  localparam logic [WordWidth-1:0] RegStatus = 'h03;
-  localparam logic [WordWidth-1:0] RegIrqStatus = 'h04;
-  localparam logic [WordWidth-1:0] RegIrqEnable = 'h05;
-  localparam logic [WordWidth-1:0] RegHaltCause = 'h06;
-  localparam logic [WordWidth-1:0] RegWdogLimit = 'h07;
-  localparam logic [WordWidth-1:0] RegSqBaseLo = 'h08;
-  localparam logic [WordWidth-1:0] RegSqBaseHi = 'h09;
-  localparam logic [WordWidth-1:0] RegSqTail = 'h0a;
-  localparam logic [WordWidth-1:0] RegSqHead = 'h0b;
-  localparam logic [WordWidth-1:0] RegCqBaseLo = 'h0c;
-  localparam logic [WordWidth-1:0] RegCqBaseHi = 'h0d;
-  localparam logic [WordWidth-1:0] RegCqHead = 'h0e;
-  localparam logic [WordWidth-1:0] RegCqTail = 'h0f;
-  localparam logic [WordWidth-1:0] RegLastStatus = 'h10;
-  localparam logic [WordWidth-1:0] RegLastSaturations = 'h11;
-  localparam logic [WordWidth-1:0] RegLastFloors = 'h12;
-  localparam logic [WordWidth-1:0] RegLastGated = 'h13;
-  localparam logic [WordWidth-1:0] RegLastSequence = 'h14;
-  localparam logic [WordWidth-1:0] RegLastCookieLo = 'h15;
-  localparam logic [WordWidth-1:0] RegLastCookieHi = 'h16;
+  localparam logic [WordAddrWidth-1:0] RegId = 'h00;
+  localparam logic [WordAddrWidth-1:0] RegBuild = 'h01;
+  localparam logic [WordAddrWidth-1:0] RegCtrl = 'h02;
+  localparam logic [WordAddrWidth-1:0] RegStatus = 'h03;
+  localparam logic [WordAddrWidth-1:0] RegIrqStatus = 'h04;
+  localparam logic [WordAddrWidth-1:0] RegIrqEnable = 'h05;
+  localparam logic [WordAddrWidth-1:0] RegHaltCause = 'h06;
+  localparam logic [WordAddrWidth-1:0] RegWdogLimit = 'h07;
+  localparam logic [WordAddrWidth-1:0] RegSqBaseLo = 'h08;
+  localparam logic [WordAddrWidth-1:0] RegSqBaseHi = 'h09;
+  localparam logic [WordAddrWidth-1:0] RegSqTail = 'h0a;
+  localparam logic [WordAddrWidth-1:0] RegSqHead = 'h0b;
+  localparam logic [WordAddrWidth-1:0] RegCqBaseLo = 'h0c;
+  localparam logic [WordAddrWidth-1:0] RegCqBaseHi = 'h0d;
+  localparam logic [WordAddrWidth-1:0] RegCqHead = 'h0e;
+  localparam logic [WordAddrWidth-1:0] RegCqTail = 'h0f;
+  localparam logic [WordAddrWidth-1:0] RegLastStatus = 'h10;
+  localparam logic [WordAddrWidth-1:0] RegLastSaturations = 'h11;
+  localparam logic [WordAddrWidth-1:0] RegLastFloors = 'h12;
+  localparam logic [WordAddrWidth-1:0] RegLastGated = 'h13;
+  localparam logic [WordAddrWidth-1:0] RegLastSequence = 'h14;
+  localparam logic [WordAddrWidth-1:0] RegLastCookieLo = 'h15;
+  localparam logic [WordAddrWidth-1:0] RegLastCookieHi = 'h16;
 
   // constant registers
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h4c55_5001;
@@ -105,13 +105,13 @@ module lup_job_engine_regs
   endfunction
 
   // phases
-  logic                    ready_q;
-  logic                    setup;
-  logic                    access;
-  logic [   WordWidth-1:0] word;
-  logic                    write;
-  logic                    byte0;
-  logic [ApbDataWidth-1:0] wdata;
+  logic                     ready_q;
+  logic                     setup;
+  logic                     access;
+  logic [WordAddrWidth-1:0] word;
+  logic                     write;
+  logic                     byte0;
+  logic [ ApbDataWidth-1:0] wdata;
 
   assign setup  = apb_req_i.psel && !apb_req_i.penable;
   assign access = apb_req_i.psel && apb_req_i.penable;
@@ -258,24 +258,24 @@ module lup_job_engine_regs
 
   // assertions
   // verilog_format: off
-  NoReadyInReset : assert property (@(posedge clk_i) !rst_ni |-> !apb_rsp_o.pready);
+  no_ready_in_reset_a : assert property (@(posedge clk_i) !rst_ni |-> !apb_rsp_o.pready);
 
-  AccessAfterSetup : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  access_after_setup_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     access |-> $past(apb_req_i.psel));
 
-  StableAddress : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  stable_address_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     access |-> $stable(apb_req_i.paddr) && $stable(apb_req_i.pwrite));
 
-  ErrorOnlyUnmapped : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  error_only_unmapped_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     apb_rsp_o.pslverr |-> !mapped);
 
-  SqBaseAligned : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  sq_base_aligned_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     sq_base_lo_q[SqAlign-1:0] == '0);
 
-  CqBaseAligned : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  cq_base_aligned_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cq_base_lo_q[CqAlign-1:0] == '0);
 
-  LockedBaseStable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  locked_base_stable_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     $past(locked_i) |-> $stable(sq_base_o) && $stable(cq_base_o));
   // verilog_format: on
 

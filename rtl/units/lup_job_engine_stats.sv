@@ -140,10 +140,10 @@ module lup_job_engine_stats
   // verilog_format: off
   for (genvar s = 0; s < Slots; s++) begin : g_assert
     for (genvar c = 0; c < Kinds; c++) begin : g_kind
-      FullSticky : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      full_sticky_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
         full_q[s][c] && !clear_i[s] |=> full_q[s][c]);
 
-      ClearEmpties : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear_empties_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
         clear_i[s] |=> !full_q[s][c] && count_low_q[s][c] == '0 && count_high_q[s][c] == '0);
     end
   end

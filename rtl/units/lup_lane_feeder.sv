@@ -174,23 +174,23 @@ module lup_lane_feeder
   end
 
   // assertions
-  a_lane_frame_contiguous :
+  lane_frame_contiguous_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lane_o.valid && !lane_o.eof |=> lane_o.valid && !lane_o.sof && $stable(
       lane_o.tag
   ))
   else $error("frame on the lane path interrupted");
 
-  a_lane_sof_starts_frame :
+  lane_sof_starts_frame_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_o.valid && !$past(
       lane_o.valid && !lane_o.eof
   ) |-> lane_o.sof)
   else $error("frame without start");
 
-  a_lane_token_outside_frame :
+  lane_token_outside_frame_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_o.eoj |-> !lane_o.valid);
 
-  a_free_not_more_than_ring :
+  free_not_more_than_ring_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     stg_free_valid_o |-> stg_free_words_o <= (StgAddrWidth + 1)'(StagingWords));
 
@@ -223,11 +223,11 @@ module lup_lane_feeder
     end
   end
 
-  a_read_of_written_word :
+  read_of_written_word_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid |-> written_q[rd_addr])
   else $error("staging read of a word that was not written");
 
-  a_write_of_free_word :
+  write_of_free_word_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     stg_wr_valid_i |-> !written_q[stg_wr_addr_i] || freeing[stg_wr_addr_i])
   else $error("staging word written twice without being freed");

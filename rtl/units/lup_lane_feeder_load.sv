@@ -73,8 +73,7 @@ module lup_lane_feeder_load
     end
   end
 
-  // word offset of the lane inside its segment
-  // H segments hold the low basepoint's users first, then the high basepoint's.
+  // word offset of the lane, with the low basepoint's users first in an H segment
   always_comb begin
     if (kind_q == FrameH && lane_q[LaneIdxWidth-1]) begin
       step_offset = StgAddrWidth'(2 * users_q) + StgAddrWidth'({lane_q[LaneIdxWidth-2:0], 1'b0});
@@ -131,19 +130,19 @@ module lup_lane_feeder_load
   assign busy_o       = active_q || rd_valid_o || (|tag_valid_q);
 
   // assertions
-  a_start_when_idle :
+  start_when_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o)
   else $error("load started while a load is running");
 
-  a_start_mask_nonzero :
+  start_mask_nonzero_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> start_mask_i != '0)
   else $error("load started for a frame without valid lanes");
 
-  a_users_range :
+  users_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     start_i |-> start_users_i != '0 && start_users_i <= UserCntWidth'(HalfLanes));
 
-  a_latency_matches :
+  latency_matches_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i == turn_valid_o)
   else $error("staging read latency differs from the tag delay line");
 

@@ -43,6 +43,7 @@ module lup_lane_feeder_seq
   localparam int unsigned CreditWidth = $bits(Cfg.llr_queue_entries);
   localparam int unsigned BasepointStride = 5;
   localparam int unsigned HalfLanes = Lanes / 2;
+  localparam int unsigned Halves = 2;
   localparam logic [AntIdxWidth-1:0] LastIndex = AntIdxWidth'(Antennas - 1);
   localparam logic [AntIdxWidth-1:0] HalfIndex = AntIdxWidth'(Antennas / 2);
 
@@ -130,51 +131,51 @@ module lup_lane_feeder_seq
   endfunction
 
   // segment queue
-  logic                                                        head_valid;
-  logic                                                        pop;
-  seg_t                                                        head;
-  ctx_view_t                                                   head_ctx;
-  logic                                                        push;
-  logic       [$clog2(SegQueueDepth+1)-1:0]                    queue_count;
-  logic       [                  Slots-1:0][QueueCntWidth-1:0] queued_q;
+  logic                                              head_valid;
+  logic                                              pop;
+  seg_t                                              head;
+  ctx_view_t                                         head_ctx;
+  logic                                              push;
+  logic       [QueueCntWidth-1:0]                    queue_count;
+  logic       [        Slots-1:0][QueueCntWidth-1:0] queued_q;
 
   // next item, word 0 loaded ahead of issue
-  logic                                                        nxt_valid_q;
-  item_t                                                       nxt_q;
-  logic                                                        nxt_loading_q;
-  logic                                                        nxt_loaded_q;
+  logic                                              nxt_valid_q;
+  item_t                                             nxt_q;
+  logic                                              nxt_loading_q;
+  logic                                              nxt_loaded_q;
 
   // frame being read out, word 1 loaded during its first half
-  logic                                                        cur_valid_q;
-  logic       [            AntIdxWidth-1:0]                    cur_count_q;
-  frame_tag_t                                                  cur_tag_q;
-  logic       [             BeatsWidth-1:0]                    cur_beats_q;
-  logic                                                        cur_loading_q;
+  logic                                              cur_valid_q;
+  logic       [  AntIdxWidth-1:0]                    cur_count_q;
+  frame_tag_t                                        cur_tag_q;
+  logic       [   BeatsWidth-1:0]                    cur_beats_q;
+  logic                                              cur_loading_q;
 
-  logic                                                        tok_valid_q;
-  slot_t                                                       tok_slot_q;
+  logic                                              tok_valid_q;
+  slot_t                                             tok_slot_q;
 
-  logic       [                   Bpus-1:0]                    unit_busy_q;
-  logic       [                   Bpus-1:0]                    half_match_q;
-  credit_t                                                     credit_q;
+  logic       [         Bpus-1:0]                    unit_busy_q;
+  logic       [         Bpus-1:0]                    half_match_q;
+  credit_t                                           credit_q;
 
-  logic                                                        nxt_frame;
-  logic                                                        nxt_drop_pending;
-  logic                                                        act_free;
-  logic                                                        region0_free;
-  logic                                                        units_idle;
-  logic                                                        halves_ok;
-  logic                                                        credit_ok;
-  logic                                                        drop;
-  logic                                                        issue_frame;
-  logic                                                        issue_token;
-  logic                                                        start_word0;
-  logic                                                        done_word0;
-  logic                                                        done_word1;
-  credit_t                                                     credit_take;
-  credit_t                                                     credit_give;
-  logic       [             BeatsWidth-1:0]                    free_cur;
-  logic       [             BeatsWidth-1:0]                    free_nxt;
+  logic                                              nxt_frame;
+  logic                                              nxt_drop_pending;
+  logic                                              act_free;
+  logic                                              region0_free;
+  logic                                              units_idle;
+  logic                                              halves_ok;
+  logic                                              credit_ok;
+  logic                                              drop;
+  logic                                              issue_frame;
+  logic                                              issue_token;
+  logic                                              start_word0;
+  logic                                              done_word0;
+  logic                                              done_word1;
+  credit_t                                           credit_take;
+  credit_t                                           credit_give;
+  logic       [   BeatsWidth-1:0]                    free_cur;
+  logic       [   BeatsWidth-1:0]                    free_nxt;
 
   assign push = seg_valid_i && seg_ready_o;
 
@@ -327,7 +328,7 @@ module lup_lane_feeder_seq
     end else begin
       for (int k = 0; k < Bpus; k++) begin
         half_match_q[k] <= 1'b0;
-        for (int h = 0; h < 2; h++) begin
+        for (int h = 0; h < Halves; h++) begin
           if (half_ready_i[k][h].valid && half_ready_i[k][h].slot == nxt_q.tag.slot &&
               half_ready_i[k][h].group == nxt_q.tag.group) begin
             half_match_q[k] <= 1'b1;
@@ -414,47 +415,47 @@ module lup_lane_feeder_seq
     end
   end
 
-  a_seg_valid_held :
+  seg_valid_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seg_valid_i && !seg_ready_o |=> seg_valid_i && $stable(
       seg_i
   ))
   else $error("segment withdrawn or changed before it was taken");
 
-  a_seg_kind :
+  seg_kind_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seg_valid_i |-> seg_i.kind inside {SegH, SegY, SegEoj});
 
-  a_seg_ring_order :
+  seg_ring_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push && seg_i.beats != '0 |-> seg_i.base == ring_next_q)
   else $error("segment not contiguous with the one before it in the staging ring");
 
-  a_queue_count :
+  queue_count_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (queued_q[0] + queued_q[Slots-1]) == QueueCntWidth'(queue_count));
 
-  a_h_unit_idle :
+  h_unit_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue_frame && nxt_q.kind == SegH |-> (nxt_q.targets & unit_busy_q) == '0)
   else $error("H frame issued to a busy basepoint unit");
 
-  a_done_from_busy_unit :
+  done_from_busy_unit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (bpu_done_i & ~unit_busy_q) == '0)
   else $error("done from a basepoint unit that was given no H frame");
 
-  a_credit_not_negative :
+  credit_not_negative_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_take <= credit_q)
   else $error("LLR queue credit would go negative");
 
-  a_credit_not_above_start :
+  credit_not_above_start_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     credit_q <= Cfg.llr_queue_entries &&
     ({1'b0, credit_q} - {1'b0, credit_take} + {1'b0, credit_give}) <=
     {1'b0, Cfg.llr_queue_entries})
   else $error("LLR queue credit above its start value");
 
-  a_frame_contiguous :
+  frame_contiguous_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cur_valid_q && cur_count_q != LastIndex |=>
     cur_valid_q && cur_count_q == $past(
@@ -464,30 +465,30 @@ module lup_lane_feeder_seq
   ))
   else $error("frame interrupted");
 
-  a_word1_in_time :
+  word1_in_time_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cur_valid_q && cur_count_q == HalfIndex |-> !cur_loading_q)
   else $error("second staging word of a lane not loaded by mid-frame");
 
-  a_token_after_frames :
+  token_after_frames_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue_token |-> queued_q[nxt_q.tag.slot] == '0)
   else $error("end-of-job token ahead of a segment of its job");
 
-  a_no_frame_after_token :
+  no_frame_after_token_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_frame |-> !ended_q[nxt_q.tag.slot])
   else $error("frame issued after its job's end-of-job token");
 
-  a_frees_in_order :
+  frees_in_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_word1 && (drop || issue_token)))
   else $error("two segments retired in one cycle");
 
-  a_slot_idle_at_start :
+  slot_idle_at_start_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_start_i.valid |-> !busy_o[job_start_i.slot])
   else $error("job started in a slot that still holds segments");
 
-  a_nxt_users :
+  next_users_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     nxt_frame |-> nxt_q.users != '0 && nxt_q.users <= UserCntWidth'(HalfLanes));
 `endif

@@ -138,26 +138,26 @@ module lup_lane_feeder_staging
   end
 
   // assertions
-  a_hold_no_overflow :
+  hold_no_overflow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(in_valid_q && !in_written && hold_valid_q && !hold_written))
   else $error("staging write lost: hold register still full");
 
-  a_read_not_in_flight :
+  read_not_in_flight_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_valid_i |-> !(in_valid_q && (in_addr_q == rd_addr_i)) &&
                    !(hold_valid_q && (hold_addr_q == rd_addr_i)) &&
                    !(wr_valid_i && (wr_addr_i == rd_addr_i)))
   else $error("staging read of a word whose write is still in flight");
 
-  a_read_banks_alternate :
+  read_banks_alternate_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_valid_i ##1 rd_valid_i |-> rd_addr_i[BankWidth-1:0] != $past(
       rd_addr_i[BankWidth-1:0]
   ))
   else $error("read-out hit one bank in consecutive cycles");
 
-  a_bank_onehot_read :
+  bank_onehot_read_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_hit));
 
 endmodule

@@ -50,8 +50,7 @@ module lup_lane_feeder_turn
   end
 
   // assertions
-  // A word must not be overwritten while the frame being read out still needs it.
-  a_no_write_under_read :
+  no_write_under_read_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_valid_i && rd_valid_i |-> wr_word_i != rd_word)
   else $error("turn buffer word overwritten while it is read out");

@@ -1,34 +1,34 @@
 module lup_rd_dma
   import lup_pkg::*;
 #(
-    parameter cfg_t Cfg = CfgFr2,
-    parameter type axi_rd_req_t = lup_pkg::axi_rd_req_t,
-    parameter type axi_rd_rsp_t = lup_pkg::axi_rd_rsp_t
+  parameter cfg_t Cfg = CfgFr2,
+  parameter type axi_rd_req_t = lup_pkg::axi_rd_req_t,
+  parameter type axi_rd_rsp_t = lup_pkg::axi_rd_rsp_t
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    output axi_rd_req_t                       axi_rd_req_o,
-    input  axi_rd_rsp_t                       axi_rd_rsp_i,
-    input  logic                              desc_req_valid_i,
-    output logic                              desc_req_ready_o,
-    input  addr_t                             desc_req_addr_i,
-    output logic                              desc_rsp_valid_o,
-    output logic           [ RdDataWidth-1:0] desc_rsp_data_o,
-    output logic                              desc_rsp_err_o,
-    input  job_ctx_array_t                    job_ctx_i,
-    input  job_start_t                        job_start_i,
-    input  logic           [       Slots-1:0] kill_i,
-    output logic                              stg_wr_valid_o,
-    output logic           [StgAddrWidth-1:0] stg_wr_addr_o,
-    output logic           [ RdDataWidth-1:0] stg_wr_data_o,
-    input  logic                              stg_free_valid_i,
-    input  logic           [  StgAddrWidth:0] stg_free_words_i,
-    output logic                              seg_valid_o,
-    input  logic                              seg_ready_i,
-    output seg_t                              seg_o,
-    output logic           [       Slots-1:0] busy_o,
-    output logic           [       Slots-1:0] rd_err_o,
-    output logic                              act_o
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  output axi_rd_req_t                       axi_rd_req_o,
+  input  axi_rd_rsp_t                       axi_rd_rsp_i,
+  input  logic                              desc_req_valid_i,
+  output logic                              desc_req_ready_o,
+  input  addr_t                             desc_req_addr_i,
+  output logic                              desc_rsp_valid_o,
+  output logic           [ RdDataWidth-1:0] desc_rsp_data_o,
+  output logic                              desc_rsp_err_o,
+  input  job_ctx_array_t                    job_ctx_i,
+  input  job_start_t                        job_start_i,
+  input  logic           [       Slots-1:0] kill_i,
+  output logic                              stg_wr_valid_o,
+  output logic           [StgAddrWidth-1:0] stg_wr_addr_o,
+  output logic           [ RdDataWidth-1:0] stg_wr_data_o,
+  input  logic                              stg_free_valid_i,
+  input  logic           [  StgAddrWidth:0] stg_free_words_i,
+  output logic                              seg_valid_o,
+  input  logic                              seg_ready_i,
+  output seg_t                              seg_o,
+  output logic           [       Slots-1:0] busy_o,
+  output logic           [       Slots-1:0] rd_err_o,
+  output logic                              act_o
 );
 
   localparam int unsigned Outstanding = int'(Cfg.rd_outstanding);
@@ -38,7 +38,7 @@ module lup_rd_dma
   localparam int unsigned PageBeats = (1 << PageShift) / BeatBytes;
   localparam int unsigned MaxBurstBeats = 16;
   localparam int unsigned LenWidth = $clog2(MaxBurstBeats);
-  localparam int unsigned BeatsWidth = 6;
+  localparam int unsigned BeatsWidth = SegBeatsWidth;
   localparam int unsigned SegCredits = 32;
   localparam int unsigned WalkDepth = 2;
   localparam int unsigned SeqWidth = StgAddrWidth + 2;
@@ -97,22 +97,22 @@ module lup_rd_dma
   logic seg_done;
 
   lup_rd_dma_walk #(
-      .walk_seg_t(walk_seg_t),
-      .SegCredits(SegCredits)
+    .walk_seg_t(walk_seg_t),
+    .SegCredits(SegCredits)
   ) u_walk (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .job_ctx_i       (job_ctx_i),
-      .job_start_i     (job_start_i),
-      .kill_i          (kill_q),
-      .stg_free_valid_i(stg_free_valid_i),
-      .stg_free_words_i(stg_free_words_i),
-      .seg_done_i      (seg_done),
-      .seg_done_slot_i (seg_o.slot),
-      .out_valid_o     (walk_valid),
-      .out_ready_i     (walk_ready),
-      .out_o           (walk_seg),
-      .busy_o          (busy_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .job_ctx_i       (job_ctx_i),
+    .job_start_i     (job_start_i),
+    .kill_i          (kill_q),
+    .stg_free_valid_i(stg_free_valid_i),
+    .stg_free_words_i(stg_free_words_i),
+    .seg_done_i      (seg_done),
+    .seg_done_slot_i (seg_o.slot),
+    .out_valid_o     (walk_valid),
+    .out_ready_i     (walk_ready),
+    .out_o           (walk_seg),
+    .busy_o          (busy_o)
   );
 
   logic split_in_valid;
@@ -121,19 +121,19 @@ module lup_rd_dma
   logic [$clog2(WalkDepth+1)-1:0] walk_count;
 
   lup_fifo #(
-      .Depth (WalkDepth),
-      .data_t(walk_seg_t)
+    .Depth (WalkDepth),
+    .data_t(walk_seg_t)
   ) u_walk_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (walk_valid),
-      .in_ready_o (walk_ready),
-      .in_data_i  (walk_seg),
-      .out_valid_o(split_in_valid),
-      .out_ready_i(split_in_ready),
-      .out_data_o (split_in),
-      .count_o    (walk_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (walk_valid),
+    .in_ready_o (walk_ready),
+    .in_data_i  (walk_seg),
+    .out_valid_o(split_in_valid),
+    .out_ready_i(split_in_ready),
+    .out_data_o (split_in),
+    .count_o    (walk_count)
   );
 
   // burst splitter
@@ -247,32 +247,32 @@ module lup_rd_dma
   end
 
   lup_skid #(
-      .data_t(burst_t)
+    .data_t(burst_t)
   ) u_ar_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ar_push),
-      .in_ready_o (ar_in_ready),
-      .in_data_i  (ar_in),
-      .out_valid_o(ar_valid),
-      .out_ready_i(axi_rd_rsp_i.ar_ready),
-      .out_data_o (ar_burst)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (ar_push),
+    .in_ready_o (ar_in_ready),
+    .in_data_i  (ar_in),
+    .out_valid_o(ar_valid),
+    .out_ready_i(axi_rd_rsp_i.ar_ready),
+    .out_data_o (ar_burst)
   );
 
   lup_fifo #(
-      .Depth (Outstanding),
-      .data_t(track_t)
+    .Depth (Outstanding),
+    .data_t(track_t)
   ) u_tracker (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (ar_push),
-      .in_ready_o (track_in_ready),
-      .in_data_i  (track_in),
-      .out_valid_o(track_out_valid),
-      .out_ready_i(track_out_ready),
-      .out_data_o (track_head),
-      .count_o    (track_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (ar_push),
+    .in_ready_o (track_in_ready),
+    .in_data_i  (track_in),
+    .out_valid_o(track_out_valid),
+    .out_ready_i(track_out_ready),
+    .out_data_o (track_head),
+    .count_o    (track_count)
   );
 
   logic r_ready_q;
@@ -380,19 +380,19 @@ module lup_rd_dma
   seg_t retire;
 
   lup_fifo #(
-      .Depth (SegCredits),
-      .data_t(order_t)
+    .Depth (SegCredits),
+    .data_t(order_t)
   ) u_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (order_in_valid),
-      .in_ready_o (order_in_ready),
-      .in_data_i  (order_in),
-      .out_valid_o(order_out_valid),
-      .out_ready_i(order_out_ready),
-      .out_data_o (order_head),
-      .count_o    (order_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (order_in_valid),
+    .in_ready_o (order_in_ready),
+    .in_data_i  (order_in),
+    .out_valid_o(order_out_valid),
+    .out_ready_i(order_out_ready),
+    .out_data_o (order_head),
+    .count_o    (order_count)
   );
 
   // sequence distances are taken modulo 2**SeqWidth, far above the beats in flight
@@ -413,22 +413,23 @@ module lup_rd_dma
   end
 
   lup_skid #(
-      .data_t(seg_t)
+    .data_t(seg_t)
   ) u_seg_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (order_done),
-      .in_ready_o (out_in_ready),
-      .in_data_i  (retire),
-      .out_valid_o(seg_valid_o),
-      .out_ready_i(seg_ready_i),
-      .out_data_o (seg_o)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (order_done),
+    .in_ready_o (out_in_ready),
+    .in_data_i  (retire),
+    .out_valid_o(seg_valid_o),
+    .out_ready_i(seg_ready_i),
+    .out_data_o (seg_o)
   );
 
   assign seg_done = seg_valid_o && seg_ready_i;
 
   // assertions
 `ifndef SYNTHESIS
+  ar_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_rd_req_o.ar_valid && !axi_rd_rsp_i.ar_ready
       |=> axi_rd_req_o.ar_valid && $stable(
@@ -436,6 +437,7 @@ module lup_rd_dma
   ))
   else $error("AR changed before its handshake");
 
+  ar_inside_page_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_rd_req_o.ar_valid
       |-> 32'(axi_rd_req_o.ar.addr[PageShift-1:BeatShift]) + 32'(axi_rd_req_o.ar.len) < PageBeats
@@ -443,46 +445,57 @@ module lup_rd_dma
           && axi_rd_req_o.ar.len < 8'(MaxBurstBeats))
   else $error("burst crosses a 4 KB boundary or is malformed");
 
+  tracker_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(track_count) <= Outstanding)
   else $error("more bursts outstanding than allowed");
 
+  tracker_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_push |-> track_in_ready && ar_in_ready)
   else $error("tracker overflow");
 
+  queue_counts_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(walk_count) <= WalkDepth && 32'(order_count) <= SegCredits)
   else $error("walk or order queue count out of range");
 
+  order_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_in_valid |-> order_in_ready)
   else $error("segment order queue overflow");
 
+  r_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rd_rsp_i.r_valid |-> track_out_valid)
   else $error("R beat without a burst outstanding");
 
+  r_matches_burst_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       r_accept |-> axi_rd_rsp_i.r.last == r_last_beat
                    && axi_rd_rsp_i.r.id == '0)
   else $error("R last or id does not match the burst");
 
+  r_ready_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_ready_q |=> r_ready_q)
   else $error("RREADY dropped");
 
+  burst_not_empty_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       burst_go |-> burst_beats != '0 && burst_beats <= split_rem_q)
   else $error("empty burst");
 
+  seg_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       seg_valid_o && !seg_ready_i |=> seg_valid_o && $stable(
       seg_o
   ))
   else $error("segment changed before its handshake");
 
+  desc_req_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       desc_req_valid_i && !desc_req_ready_o |=> desc_req_valid_i && $stable(
       desc_req_addr_i
   ))
   else $error("descriptor request changed before its handshake");
 
+  desc_req_aligned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       desc_req_valid_i |-> desc_req_addr_i[BeatShift-1:0] == '0)
   else $error("unaligned descriptor address");
@@ -501,6 +514,7 @@ module lup_rd_dma
     end
   end
 
+  seg_ring_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       seg_valid_o && seg_seen_q |-> seg_o.base == seg_next_base_q)
   else $error("segment out of stream order");

@@ -1,28 +1,28 @@
 module lup_rd_dma_walk
   import lup_pkg::*;
 #(
-    parameter type walk_seg_t = logic,
-    parameter int unsigned SegCredits = 32
+  parameter type walk_seg_t = logic,
+  parameter int unsigned SegCredits = 32
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  job_ctx_array_t                  job_ctx_i,
-    input  job_start_t                      job_start_i,
-    input  logic           [     Slots-1:0] kill_i,
-    input  logic                            stg_free_valid_i,
-    input  logic           [StgAddrWidth:0] stg_free_words_i,
-    input  logic                            seg_done_i,
-    input  slot_t                           seg_done_slot_i,
-    output logic                            out_valid_o,
-    input  logic                            out_ready_i,
-    output walk_seg_t                       out_o,
-    output logic           [     Slots-1:0] busy_o
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  job_ctx_array_t                  job_ctx_i,
+  input  job_start_t                      job_start_i,
+  input  logic           [     Slots-1:0] kill_i,
+  input  logic                            stg_free_valid_i,
+  input  logic           [StgAddrWidth:0] stg_free_words_i,
+  input  logic                            seg_done_i,
+  input  slot_t                           seg_done_slot_i,
+  output logic                            out_valid_o,
+  input  logic                            out_ready_i,
+  output walk_seg_t                       out_o,
+  output logic           [     Slots-1:0] busy_o
 );
 
   localparam int unsigned BeatShift = $clog2(RdDataWidth / 8);
   localparam int unsigned VectorBeats = 2;
   localparam int unsigned GroupStride = Lanes * VectorBeats * (RdDataWidth / 8);
-  localparam int unsigned BeatsWidth = 6;
+  localparam int unsigned BeatsWidth = SegBeatsWidth;
   localparam int unsigned QuadWidth = 3;
   localparam int unsigned BasepointWidth = 3;
   localparam int unsigned CreditWidth = StgAddrWidth + 1;
@@ -38,21 +38,33 @@ module lup_rd_dma_walk
     WalkEnd
   } walk_state_e;
 
-  walk_state_e state_q, state_d;
-  slot_t cur_slot_q, cur_slot_d;
+  walk_state_e state_q;
+  walk_state_e state_d;
+  slot_t cur_slot_q;
+  slot_t cur_slot_d;
   slot_t other_slot;
-  group_t group_q, group_d;
-  logic [SymWidth-1:0] sym_q, sym_d;
-  logic hidx_q, hidx_d;
-  logic [Slots-1:0] started_q, started_d;
-  logic [Slots-1:0] h0_done_q, h0_done_d;
-  addr_t [Slots-1:0] h_ptr_q, h_ptr_d;
-  addr_t y_group_q, y_group_d;
-  addr_t y_offset_q, y_offset_d;
+  group_t group_q;
+  group_t group_d;
+  logic [SymWidth-1:0] sym_q;
+  logic [SymWidth-1:0] sym_d;
+  logic h_index_q;
+  logic h_index_d;
+  logic [Slots-1:0] started_q;
+  logic [Slots-1:0] started_d;
+  logic [Slots-1:0] h0_done_q;
+  logic [Slots-1:0] h0_done_d;
+  addr_t [Slots-1:0] h_ptr_q;
+  addr_t [Slots-1:0] h_ptr_d;
+  addr_t y_group_q;
+  addr_t y_group_d;
+  addr_t y_offset_q;
+  addr_t y_offset_d;
 
-  logic [CreditWidth-1:0] stg_credit_q, stg_credit_d;
+  logic [CreditWidth-1:0] stg_credit_q;
+  logic [CreditWidth-1:0] stg_credit_d;
   logic [StgAddrWidth-1:0] stg_wptr_q;
-  logic [SegCreditWidth-1:0] seg_credit_q, seg_credit_d;
+  logic [SegCreditWidth-1:0] seg_credit_q;
+  logic [SegCreditWidth-1:0] seg_credit_d;
   logic [Slots-1:0][SegCreditWidth-1:0] seg_count_q;
 
   // candidate segment
@@ -65,8 +77,8 @@ module lup_rd_dma_walk
   logic [UserCntWidth-1:0] cand_users;
   logic cand_last_group;
   logic [QuadWidth-1:0] cand_quads;
-  logic [BasepointWidth-1:0] cand_bps;
-  logic [BasepointWidth-1:0] seg_bps;
+  logic [BasepointWidth-1:0] cand_basepoints;
+  logic [BasepointWidth-1:0] seg_basepoints;
   logic cand_two_h;
   logic cand_last_h;
   logic [BeatsWidth-1:0] cand_beats;
@@ -142,20 +154,20 @@ module lup_rd_dma_walk
     end
 
     if (cand_stride15) begin
-      cand_bps = (cand_quads == QuadWidth'(4)) ? BasepointWidth'(2) : BasepointWidth'(1);
+      cand_basepoints = (cand_quads == QuadWidth'(4)) ? BasepointWidth'(2) : BasepointWidth'(1);
       cand_two_h = 1'b0;
-      seg_bps = cand_bps;
+      seg_basepoints = cand_basepoints;
     end else begin
-      cand_bps   = BasepointWidth'(cand_quads);
-      cand_two_h = cand_bps > BasepointWidth'(2);
-      if (!hidx_q) seg_bps = cand_two_h ? BasepointWidth'(2) : cand_bps;
-      else seg_bps = cand_bps - BasepointWidth'(2);
+      cand_basepoints = BasepointWidth'(cand_quads);
+      cand_two_h = cand_basepoints > BasepointWidth'(2);
+      if (!h_index_q) seg_basepoints = cand_two_h ? BasepointWidth'(2) : cand_basepoints;
+      else seg_basepoints = cand_basepoints - BasepointWidth'(2);
     end
-    cand_last_h = !cand_two_h || hidx_q;
+    cand_last_h = !cand_two_h || h_index_q;
 
     unique case (cand_kind)
       SegH: begin
-        if (seg_bps == BasepointWidth'(2)) cand_beats = BeatsWidth'(cand_users) << 2;
+        if (seg_basepoints == BasepointWidth'(2)) cand_beats = BeatsWidth'(cand_users) << 2;
         else cand_beats = BeatsWidth'(cand_users) << 1;
         cand_addr = h_ptr_q[cand_slot];
       end
@@ -195,7 +207,7 @@ module lup_rd_dma_walk
     out_o.kind = cand_kind;
     out_o.slot = cand_slot;
     out_o.group = cand_group;
-    out_o.index = (cand_kind == SegY) ? sym_q : SymWidth'(hidx_q);
+    out_o.index = (cand_kind == SegY) ? sym_q : SymWidth'(h_index_q);
     out_o.addr = cand_addr;
     out_o.beats = cand_beats;
     out_o.base = stg_wptr_q;
@@ -207,7 +219,7 @@ module lup_rd_dma_walk
     cur_slot_d = cur_slot_q;
     group_d = group_q;
     sym_d = sym_q;
-    hidx_d = hidx_q;
+    h_index_d = h_index_q;
     started_d = started_q;
     h0_done_d = h0_done_q;
     h_ptr_d = h_ptr_q;
@@ -220,7 +232,7 @@ module lup_rd_dma_walk
           if (started_q[other_slot]) cur_slot_d = other_slot;
           group_d = '0;
           sym_d = '0;
-          hidx_d = 1'b0;
+          h_index_d = 1'b0;
           y_group_d = job_ctx_i[cur_slot_d].y_base;
           y_offset_d = '0;
           if (kill_i[cur_slot_d]) state_d = WalkEnd;
@@ -238,14 +250,14 @@ module lup_rd_dma_walk
 
       WalkHead, WalkNext, WalkPrefetch: begin
         if (cand_abort) begin
-          hidx_d  = 1'b0;
-          state_d = (state_q == WalkPrefetch) ? WalkData : WalkEnd;
+          h_index_d = 1'b0;
+          state_d   = (state_q == WalkPrefetch) ? WalkData : WalkEnd;
         end else if (fire) begin
           h_ptr_d[cand_slot] = h_ptr_q[cand_slot] + (addr_t'(cand_beats) << BeatShift);
           if (!cand_last_h) begin
-            hidx_d = 1'b1;
+            h_index_d = 1'b1;
           end else begin
-            hidx_d = 1'b0;
+            h_index_d = 1'b0;
             unique case (state_q)
               WalkHead: state_d = WalkLook;
               WalkPrefetch: begin
@@ -317,7 +329,7 @@ module lup_rd_dma_walk
       cur_slot_q <= slot_t'(Slots - 1);
       group_q <= '0;
       sym_q <= '0;
-      hidx_q <= 1'b0;
+      h_index_q <= 1'b0;
       started_q <= '0;
       h0_done_q <= '0;
       stg_credit_q <= CreditWidth'(StagingWords);
@@ -328,7 +340,7 @@ module lup_rd_dma_walk
       cur_slot_q <= cur_slot_d;
       group_q <= group_d;
       sym_q <= sym_d;
-      hidx_q <= hidx_d;
+      h_index_q <= h_index_d;
       started_q <= started_d;
       h0_done_q <= h0_done_d;
       stg_credit_q <= stg_credit_d;
@@ -367,37 +379,45 @@ module lup_rd_dma_walk
   // assertions
 `ifndef SYNTHESIS
   for (genvar s = 0; s < Slots; s++) begin : g_slot_assert
+    start_on_free_slot_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         job_start_i.valid && job_start_i.slot == slot_t'(s) |-> !started_q[s])
     else $error("job start on a slot the walker still holds");
 
+    start_context_range_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         job_start_i.valid && job_start_i.slot == slot_t'(s)
         |-> job_ctx_i[s].groups != '0 && job_ctx_i[s].nsym != '0
             && job_ctx_i[s].users != '0 && job_ctx_i[s].users <= UserCntWidth'(Users))
     else $error("job context outside the walker's range");
 
+    seg_count_no_underflow_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         seg_done_i && seg_done_slot_i == slot_t'(s) |-> seg_count_q[s] != '0)
     else $error("segment count of a slot underflows");
   end
 
+  stg_credit_return_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stg_free_valid_i |-> 32'(stg_credit_q) + 32'(stg_free_words_i) <= 32'(StagingWords))
   else $error("staging credit returned beyond its size");
 
+  stg_credit_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stg_credit_q <= CreditWidth'(StagingWords))
   else $error("staging credit out of range");
 
+  seg_credit_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       seg_credit_q <= SegCreditWidth'(SegCredits))
   else $error("segment credit out of range");
 
+  seg_credit_return_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       seg_done_i |-> seg_credit_q != SegCreditWidth'(SegCredits))
   else $error("segment credit returned without a segment");
 
+  seg_not_empty_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fire && cand_kind != SegEoj |-> cand_beats != '0 && cand_addr[BeatShift-1:0] == '0)
   else $error("segment with no beats or an unaligned address");

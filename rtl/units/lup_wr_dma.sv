@@ -1,29 +1,29 @@
 module lup_wr_dma
   import lup_pkg::*;
 #(
-    parameter cfg_t Cfg          = CfgFr2,
-    parameter type  axi_wr_req_t = lup_pkg::axi_wr_req_t,
-    parameter type  axi_wr_rsp_t = lup_pkg::axi_wr_rsp_t
+  parameter cfg_t Cfg          = CfgFr2,
+  parameter type  axi_wr_req_t = lup_pkg::axi_wr_req_t,
+  parameter type  axi_wr_rsp_t = lup_pkg::axi_wr_rsp_t
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    output axi_wr_req_t                axi_wr_req_o,
-    input  axi_wr_rsp_t                axi_wr_rsp_i,
-    input  job_ctx_array_t             job_ctx_i,
-    input  job_start_t                 job_start_i,
-    input  logic           [Slots-1:0] kill_i,
-    input  logic                       chunk_valid_i,
-    output logic                       chunk_ready_o,
-    input  chunk_t                     chunk_i,
-    input  logic                       cpl_req_valid_i,
-    output logic                       cpl_req_ready_o,
-    input  cpl_req_t                   cpl_req_i,
-    output logic                       cpl_rsp_valid_o,
-    output logic                       cpl_rsp_err_o,
-    output logic           [Slots-1:0] eoj_o,
-    output logic           [Slots-1:0] idle_o,
-    output logic           [Slots-1:0] err_o,
-    output logic                       act_o
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+  output axi_wr_req_t                axi_wr_req_o,
+  input  axi_wr_rsp_t                axi_wr_rsp_i,
+  input  job_ctx_array_t             job_ctx_i,
+  input  job_start_t                 job_start_i,
+  input  logic           [Slots-1:0] kill_i,
+  input  logic                       chunk_valid_i,
+  output logic                       chunk_ready_o,
+  input  chunk_t                     chunk_i,
+  input  logic                       cpl_req_valid_i,
+  output logic                       cpl_req_ready_o,
+  input  cpl_req_t                   cpl_req_i,
+  output logic                       cpl_rsp_valid_o,
+  output logic                       cpl_rsp_err_o,
+  output logic           [Slots-1:0] eoj_o,
+  output logic           [Slots-1:0] idle_o,
+  output logic           [Slots-1:0] err_o,
+  output logic                       act_o
 );
 
   localparam int unsigned MaxOutstanding = int'(Cfg.wr_outstanding);
@@ -40,7 +40,7 @@ module lup_wr_dma
   localparam int unsigned MaxSlotChunks = 3;
   localparam int unsigned SlotChunkWidth = $clog2(MaxSlotChunks + 2);
   localparam int unsigned MaxCredits = 4;
-  localparam logic [2:0] AxiSize32 = 3'd5;
+  localparam logic [2:0] AwSize = 3'(BeatOffWidth);
 
   typedef logic [BeatCntWidth-1:0] beat_cnt_t;
   typedef logic [ChunkBytes-1:0][7:0] chunk_bytes_t;
@@ -85,7 +85,7 @@ module lup_wr_dma
   logic [1:0] issue_sent_q;
   logic issue_load;
   logic issue_drop;
-  logic issue_hand;
+  logic issue_handoff;
   logic issue_leave;
   logic [SpanWidth-1:0] issue_span;
   beat_cnt_t issue_beats;
@@ -107,7 +107,7 @@ module lup_wr_dma
   logic info_out_valid;
   burst_info_t info_in;
   burst_info_t info_out;
-  logic [$clog2(MaxOutstanding+1)-1:0] info_count;
+  out_cnt_t info_count;
 
   // W
   logic pack_ready;
@@ -162,18 +162,18 @@ module lup_wr_dma
   end
 
   lup_wr_dma_offset #(
-      .Cfg     (Cfg),
-      .OffWidth(OffWidth)
+    .Cfg     (Cfg),
+    .OffWidth(OffWidth)
   ) u_offset (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .job_ctx_i  (job_ctx_i),
-      .job_start_i(job_start_i),
-      .slot_i     (in_slot_q),
-      .user_i     (in_user_q),
-      .first_i    (in_first_q),
-      .advance_i  (in_leave && !in_drop),
-      .offset_o   (in_offset)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .job_ctx_i  (job_ctx_i),
+    .job_start_i(job_start_i),
+    .slot_i     (in_slot_q),
+    .user_i     (in_user_q),
+    .first_i    (in_first_q),
+    .advance_i  (in_leave && !in_drop),
+    .offset_o   (in_offset)
   );
 
   // address stage
@@ -257,12 +257,12 @@ module lup_wr_dma
                  && aw_in_ready && info_in_ready;
   assign issue_last_aw = aw_load && issue_sent_q + 2'd1 == issue_bursts;
   assign issue_aws_done = issue_sent_q == issue_bursts || issue_last_aw;
-  assign issue_hand = issue_valid_q && !issue_drop && issue_aws_done && pack_ready;
-  assign issue_leave = issue_drop || issue_hand;
+  assign issue_handoff = issue_valid_q && !issue_drop && issue_aws_done && pack_ready;
+  assign issue_leave = issue_drop || issue_handoff;
 
   always_comb begin
     aw_in       = '0;
-    aw_in.size  = AxiSize32;
+    aw_in.size  = AwSize;
     aw_in.burst = AxiBurstIncr;
     aw_in.cache = '0;
     if (issue_sent_q == '0) begin
@@ -280,68 +280,68 @@ module lup_wr_dma
   assign info_in.slot = issue_slot_q;
 
   lup_skid #(
-      .data_t(axi_ax_t)
+    .data_t(axi_ax_t)
   ) u_aw_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (aw_load),
-      .in_ready_o (aw_in_ready),
-      .in_data_i  (aw_in),
-      .out_valid_o(aw_out_valid),
-      .out_ready_i(axi_wr_rsp_i.aw_ready),
-      .out_data_o (aw_out)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (aw_load),
+    .in_ready_o (aw_in_ready),
+    .in_data_i  (aw_in),
+    .out_valid_o(aw_out_valid),
+    .out_ready_i(axi_wr_rsp_i.aw_ready),
+    .out_data_o (aw_out)
   );
 
   lup_fifo #(
-      .Depth (MaxOutstanding),
-      .data_t(burst_info_t)
+    .Depth (MaxOutstanding),
+    .data_t(burst_info_t)
   ) u_info_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (aw_load),
-      .in_ready_o (info_in_ready),
-      .in_data_i  (info_in),
-      .out_valid_o(info_out_valid),
-      .out_ready_i(b_valid_q),
-      .out_data_o (info_out),
-      .count_o    (info_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (aw_load),
+    .in_ready_o (info_in_ready),
+    .in_data_i  (info_in),
+    .out_valid_o(info_out_valid),
+    .out_ready_i(b_valid_q),
+    .out_data_o (info_out),
+    .count_o    (info_count)
   );
 
   assign aw_done = aw_out_valid && axi_wr_rsp_i.aw_ready;
 
   // W beats
   lup_wr_dma_pack #(
-      .w_t       (axi_w_t),
-      .MaxBeats  (MaxBeats),
-      .MaxCredits(MaxCredits)
+    .w_t       (axi_w_t),
+    .MaxBeats  (MaxBeats),
+    .MaxCredits(MaxCredits)
   ) u_pack (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .load_i       (issue_hand),
-      .ready_o      (pack_ready),
-      .bytes_i      (issue_bytes_q),
-      .offset_i     (issue_addr_q[BeatOffWidth-1:0]),
-      .nbytes_i     (issue_nbytes_q),
-      .beats_i      (issue_beats),
-      .first_beats_i(issue_first_beats),
-      .aw_done_i    (aw_done),
-      .w_valid_o    (pack_w_valid),
-      .w_ready_i    (pack_w_ready),
-      .w_o          (pack_w)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .load_i       (issue_handoff),
+    .ready_o      (pack_ready),
+    .bytes_i      (issue_bytes_q),
+    .offset_i     (issue_addr_q[BeatOffWidth-1:0]),
+    .nbytes_i     (issue_nbytes_q),
+    .beats_i      (issue_beats),
+    .first_beats_i(issue_first_beats),
+    .aw_done_i    (aw_done),
+    .w_valid_o    (pack_w_valid),
+    .w_ready_i    (pack_w_ready),
+    .w_o          (pack_w)
   );
 
   lup_skid #(
-      .data_t(axi_w_t)
+    .data_t(axi_w_t)
   ) u_w_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (pack_w_valid),
-      .in_ready_o (pack_w_ready),
-      .in_data_i  (pack_w),
-      .out_valid_o(w_out_valid),
-      .out_ready_i(axi_wr_rsp_i.w_ready),
-      .out_data_o (w_out)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (pack_w_valid),
+    .in_ready_o (pack_w_ready),
+    .in_data_i  (pack_w),
+    .out_valid_o(w_out_valid),
+    .out_ready_i(axi_wr_rsp_i.w_ready),
+    .out_data_o (w_out)
   );
 
   // responses are accepted from the first cycle out of reset
@@ -456,6 +456,7 @@ module lup_wr_dma
   assign unused_chunk = ^{chunk_i.group, info_count};
 
   // assertions
+  aw_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_wr_req_o.aw_valid && !axi_wr_rsp_i.aw_ready |=>
       axi_wr_req_o.aw_valid && $stable(
@@ -463,6 +464,7 @@ module lup_wr_dma
   ))
   else $error("AW dropped or changed before its handshake");
 
+  w_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_wr_req_o.w_valid && !axi_wr_rsp_i.w_ready |=>
       axi_wr_req_o.w_valid && $stable(
@@ -470,6 +472,7 @@ module lup_wr_dma
   ))
   else $error("W dropped or changed before its handshake");
 
+  aw_inside_page_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_wr_req_o.aw_valid |->
       axi_wr_req_o.aw.addr[BeatOffWidth-1:0] == '0
@@ -477,62 +480,76 @@ module lup_wr_dma
          + (PageBeatWidth + 1)'(axi_wr_req_o.aw.len) < (PageBeatWidth + 1)'(PageBeats))
   else $error("AW burst crosses a 4 KB boundary");
 
+  aw_length_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_wr_req_o.aw_valid |-> axi_wr_req_o.aw.len < 8'(MaxBeats))
   else $error("AW burst longer than a chunk");
 
+  outstanding_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_q <= out_cnt_t'(MaxOutstanding))
   else $error("more than the configured bursts outstanding");
 
+  b_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_done |-> out_q != '0)
   else $error("write response without an outstanding burst");
 
+  b_has_info_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_q |-> info_out_valid)
   else $error("write response without burst information");
 
+  aw_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_load |-> info_in_ready && aw_in_ready)
   else $error("AW issued without room");
 
-  for (genvar s = 0; s < Slots; s++) begin : gen_slot_assert
+  for (genvar s = 0; s < Slots; s++) begin : g_slot_assert
+    slot_chunks_no_underflow_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (chunk_sub_in[s] || chunk_sub_issue[s]) |->
         slot_chunks_q[s] + slot_chunk_t'(chunk_add[s])
           >= slot_chunk_t'(chunk_sub_in[s]) + slot_chunk_t'(chunk_sub_issue[s]))
     else $error("slot chunk counter underflow");
 
+    slot_chunks_bounded_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_chunks_q[s] <= slot_chunk_t'(MaxSlotChunks))
     else $error("slot chunk counter overflow");
 
+    slot_bursts_no_underflow_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) burst_sub[s] |-> slot_bursts_q[s] != '0)
     else $error("slot burst counter underflow");
 
+    start_on_idle_slot_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_start_i.valid && job_start_i.slot == slot_t'(s) |-> idle_o[s])
     else $error("job started in a slot that still has writes");
   end
 
+  chunk_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     chunk_valid_i && !chunk_ready_o |=> chunk_valid_i && $stable(
       chunk_i
   ))
   else $error("chunk dropped or changed before its handshake");
 
+  chunk_size_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     chunk_valid_i && !chunk_i.eoj |->
       chunk_i.nbytes != '0 && chunk_i.nbytes <= 8'(ChunkBytes))
   else $error("chunk byte count out of range");
 
+  cpl_req_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cpl_req_valid_i && !cpl_req_ready_o |=> cpl_req_valid_i && $stable(
       cpl_req_i
   ))
   else $error("completion request dropped or changed before its handshake");
 
+  cpl_req_aligned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cpl_req_valid_i |-> cpl_req_i.addr[BeatOffWidth-1:0] == '0)
   else $error("unaligned completion entry");
 
+  issue_beats_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue_valid_q |-> issue_beats != '0 && issue_beats <= beat_cnt_t'(MaxBeats))
   else $error("chunk spans too many beats");

@@ -1,18 +1,18 @@
 module lup_wr_dma_offset
   import lup_pkg::*;
 #(
-    parameter cfg_t        Cfg      = CfgFr2,
-    parameter int unsigned OffWidth = 20
+  parameter cfg_t        Cfg      = CfgFr2,
+  parameter int unsigned OffWidth = 20
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  job_ctx_array_t                    job_ctx_i,
-    input  job_start_t                        job_start_i,
-    input  slot_t                             slot_i,
-    input  logic           [UserIdxWidth-1:0] user_i,
-    input  logic                              first_i,
-    input  logic                              advance_i,
-    output logic           [    OffWidth-1:0] offset_o
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  job_ctx_array_t                    job_ctx_i,
+  input  job_start_t                        job_start_i,
+  input  slot_t                             slot_i,
+  input  logic           [UserIdxWidth-1:0] user_i,
+  input  logic                              first_i,
+  input  logic                              advance_i,
+  output logic           [    OffWidth-1:0] offset_o
 );
 
   localparam int unsigned StrideWidth = NscWidth + 3;
@@ -82,14 +82,17 @@ module lup_wr_dma_offset
   assign unused_cfg = ^Cfg;
 
   // assertions
+  advance_outside_start_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     advance_i |-> !job_start_i.valid || job_start_i.slot != slot_i)
   else $error("chunk advanced in the job_start cycle of its slot");
 
+  offset_no_wrap_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     advance_i |-> offset_o <= offset_o + off_t'(stride_q[slot_i][user_i]))
   else $error("running offset wrapped");
 
+  modulation_supported_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     advance_i |-> qm inside {4'd2, 4'd4, 4'd6, 4'd8})
   else $error("chunk of a user with an unsupported modulation order");

@@ -1,23 +1,23 @@
 module lup_wr_dma_pack
   import lup_pkg::*;
 #(
-    parameter type         w_t        = lup_pkg::axi_w_t,
-    parameter int unsigned MaxBeats   = 5,
-    parameter int unsigned MaxCredits = 4
+  parameter type         w_t        = lup_pkg::axi_w_t,
+  parameter int unsigned MaxBeats   = 5,
+  parameter int unsigned MaxCredits = 4
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  load_i,
-    output logic                                  ready_o,
-    input  logic [           ChunkBytes-1:0][7:0] bytes_i,
-    input  logic [$clog2(WrDataWidth/8)-1:0]      offset_i,
-    input  logic [                      7:0]      nbytes_i,
-    input  logic [   $clog2(MaxBeats+1)-1:0]      beats_i,
-    input  logic [   $clog2(MaxBeats+1)-1:0]      first_beats_i,
-    input  logic                                  aw_done_i,
-    output logic                                  w_valid_o,
-    input  logic                                  w_ready_i,
-    output w_t                                    w_o
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+  input  logic                                  load_i,
+  output logic                                  ready_o,
+  input  logic [           ChunkBytes-1:0][7:0] bytes_i,
+  input  logic [$clog2(WrDataWidth/8)-1:0]      offset_i,
+  input  logic [                      7:0]      nbytes_i,
+  input  logic [   $clog2(MaxBeats+1)-1:0]      beats_i,
+  input  logic [   $clog2(MaxBeats+1)-1:0]      first_beats_i,
+  input  logic                                  aw_done_i,
+  output logic                                  w_valid_o,
+  input  logic                                  w_ready_i,
+  output w_t                                    w_o
 );
 
   localparam int unsigned BeatBytes = WrDataWidth / 8;
@@ -132,34 +132,42 @@ module lup_wr_dma_pack
     return strb;
   endfunction
 
+  strobes_match_chunk_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_o |-> w_o.strb == expected_strb(
       beat_q, start_q, end_q
   ))
   else $error("strobes outside the chunk bytes");
 
+  strobes_not_empty_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_o |-> w_o.strb != '0)
   else $error("beat without strobes");
 
+  load_when_ready_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> ready_o)
   else $error("chunk loaded while beats are pending");
 
+  beat_counts_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_i |-> beats_i != '0 && beats_i <= beat_cnt_t'(MaxBeats)
               && first_beats_i != '0 && first_beats_i <= beats_i)
   else $error("beat counts out of range");
 
+  beats_match_span_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_i |-> int'(offset_i) + int'(nbytes_i) <= int'(beats_i) * BeatBytes
               && int'(offset_i) + int'(nbytes_i) > (int'(beats_i) - 1) * BeatBytes)
   else $error("beat count does not match the chunk span");
 
+  w_after_aw_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_done |-> credit_q != '0)
   else $error("W burst started before its AW");
 
+  aw_credit_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     aw_done_i && !head_done |-> credit_q < credit_t'(MaxCredits))
   else $error("AW credit overflow");
 
+  beat_in_chunk_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q |-> beat_q < beats_q)
   else $error("beat index past the chunk");
 
