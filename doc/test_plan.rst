@@ -23,19 +23,30 @@ Testbench
        define ``LUP_FR1``), the memory model, the APB host, test selection by
        ``+test=NAME`` and a cycle watchdog. A test prints ``TEST PASSED`` only
        when every check ran and passed, and ends with a fatal error otherwise.
+       The tests that aim at single cycles are in ``dv/tb/tb_race_tests.svh``.
+   * - Port monitors
+     - Record at every falling clock edge the cycle of each APB completion,
+       interrupt edge, descriptor read, completion entry address and response,
+       error beat and first channel-estimate read of every job. They also
+       check the reset rules of the ports in every test (see Bus rules
+       checked). A test can reset the block without the memory, and can hold
+       the AW of completion entries by keeping AWREADY low for them.
    * - ``lup_axi_mem``
      - AXI4 memory on a sparse byte image, with the 1,024-bit read port and
        the 256-bit write port. Read latency (default 200 cycles) and write
        response latency are set per test. Every ready, and every response
        valid between beats, is dropped in one cycle out of ``drop_period``
        (default 8) from a seeded generator. Error responses are injected by
-       address range or by burst count. Reads can be stalled on the address
-       or the data channel.
+       address range, optionally for the first bursts of the range only, or by
+       burst count. Reads can be stalled on the address or the data channel,
+       writes on AW and W, and write responses can be held back.
    * - Shadow map
      - The write regions a job may touch (its LLR buffers and its completion
        entry). A written byte outside every region, or written twice within
        its job, is an error. After the job, every byte of its LLR buffers must
-       have been written.
+       have been written. Where the regions of two jobs overlap, a byte may be
+       written once by each, and the scoreboard skips the bytes whose value
+       the interface specification leaves free.
    * - ``lup_apb_host``
      - APB4 write and read tasks with ``pslverr`` capture and a check that
        every transfer completes without wait states.
@@ -126,7 +137,8 @@ Tests
 Every test below is in ``dv/tests.mk`` and runs in ``make test``. A top-level
 test runs in the FR2 build from ``dv/tb/tb_fr2.f`` (name ``top_...``) or in
 the FR1 build from ``dv/tb/tb_fr1.f`` (name ``fr1_...``), with ``+test=NAME``.
-The status is that of seed 1 on the current sources.
+The status is that of seed 1 on the current sources. Tests from
+``reset_sweep`` on start from a random initial state of ``lup_top``.
 
 .. list-table::
    :header-rows: 1
@@ -202,6 +214,96 @@ The status is that of seed 1 on the current sources.
      - reset values, unmapped addresses, read-only and reserved bits, byte
        strobes, locked registers, abort while idle
      - passing
+   * - ``reset_sweep``
+     - 24 resets, asserted between clock edges: of the block alone while idle
+       with every register away from its reset value, and of block and memory
+       with bursts open. An APB read or write is placed with its access phase
+       from 3 cycles before to 2 cycles after the first cycle out of reset
+       (the cycle RREADY rises) and must complete in the later of the two.
+       Ports are checked right after the assertion, every register reads its
+       reset value, and a job runs after the last reset
+     - passing in both builds
+   * - ``w1c_race``
+     - irq one cycle after IRQ_STATUS and IRQ_ENABLE change; a W1C write of
+       DONE swept over 8 cycles around the cycle DONE is set (taken from the
+       rise of irq), with the write before, in and after that cycle
+     - passing in both builds
+   * - ``ring_full``
+     - all 64 descriptors written and the tail put on the head (nothing
+       fetched), then 63 (a full ring) and the last one with both indices
+       wrapping; then 100 jobs with software refilling the ring to 63 entries
+       whenever it looks
+     - passing in both builds
+   * - ``abort_idle``
+     - abort without its byte strobe; aborts while enabled and idle, with
+       both CTRL bits, while disabled with descriptors waiting and while a
+       descriptor is being fetched (no entry, SQ_HEAD stays, the descriptor
+       is fetched again after the restart); both CTRL bits during a job
+     - passing in both builds
+   * - ``abort_cpl``
+     - a short job and a long one; abort while the short job's entry AW is
+       held, while its response is held, and swept over 5 cycles around the
+       cycle the response returns. The entry keeps status OK and exact LLRs,
+       the long job is aborted, STOPPING is set and ENABLE = 1 is ignored
+       while stopping
+     - passing in both builds
+   * - ``cpl_write_error``
+     - error response to the first completion entry while the second job
+       runs: ENABLE clears, CQ_TAIL, DONE and the last-job registers hold
+       until the second entry takes ring index 0 with sequence 1; halt cause
+       3; the first job's LLRs are still checked
+     - passing in both builds
+   * - ``desc_read_error``
+     - error response to the second descriptor while the first job runs: the
+       first completes, SQ_HEAD stays on the failing entry, halt cause 2, and
+       the restart fetches it again
+     - passing in both builds
+   * - ``wdog_limits``
+     - expiry between the limit after the last R beat and the limit plus 6
+       cycles after the first data read; ENABLE = 1 ignored while hung; an
+       abort while hung keeps halt cause 4 and status timeout; a larger limit
+       written while the count runs takes effect only at the next restart; a
+       limit of 0 disables the watchdog, and a nonzero limit written after it
+       must wait for the next restart
+     - failing in both builds: the watchdog expires 3 cycles after the
+       nonzero limit is written, with no restart of the count (known issue)
+   * - ``stride_backpressure``
+     - four back-to-back jobs at strides 5, 15, 5, 15 (the second in
+       beamspace mode in the FR2 build); from the first H read of each next
+       job, while the job before it still writes, AW and W are stalled 300
+       cycles in every 360, six times
+     - passing in both builds
+   * - ``read_error_prefetch``
+     - read error on symbol 6 of the last group of a 13-symbol job, after
+       the next job's first H read (checked from the port events)
+     - passing
+   * - ``fft_full_scale``
+     - beamspace mode, line of sight, input 24 dB above the nominal level; the
+       model counts FFT saturations (667), and the completion must match
+     - passing
+   * - ``llr_overlap_jobs``
+     - the LLR buffer of one job overlaps that of the job before; all other
+       bytes exact
+     - passing
+   * - ``desc_bounds``
+     - 31 descriptors at the limits of the checks: several failing checks at
+       once, largest and smallest values, regions ending on the last byte below
+       2^48 and one byte beyond, unaligned and adjacent LLR buffers, inactive
+       users' fields, every reserved field. A passing case carries a nonzero
+       reserved byte and must report 0x0C
+     - passing in both builds
+   * - ``write_error_all``
+     - error response to one LLR write; the job still writes every byte of its
+       buffers, and every byte outside the failed burst equals the model
+     - passing
+   * - ``regs_running``
+     - address bits 1:0 and PPROT ignored; writes to unmapped and read-only
+       addresses change no register; strobes of the W1C and ENABLE bits;
+       locked and repositioning registers written while busy with ENABLE
+       clear; ENABLE cleared in flight (started jobs finish, nothing more is
+       fetched, no halt); the last-job registers read between two reads of
+       LAST_SEQUENCE
+     - passing in both builds
 
 Outside ``make test``, ``tb_selftest`` checks the bench components alone,
 ``check_nr_mapping.py`` checks the plant's constellations and the LLR bit
@@ -275,23 +377,42 @@ Requirements
      - ``make study`` at the default thresholds
      - failing: the cost is met, the share of gated MACs is far below 40%
    * - descriptor checks and their order
-     - ``desc_errors``
+     - ``desc_errors``, ``desc_bounds``
      - passing
    * - read error, write error, abort, watchdog
-     - ``read_error``, ``write_error``, ``abort``, ``wdog_stall``
+     - ``read_error``, ``read_error_prefetch``, ``write_error``,
+       ``write_error_all``, ``abort``, ``abort_idle``, ``abort_cpl``,
+       ``wdog_stall``
      - passing
+   * - descriptor read error and completion write error
+     - ``desc_read_error``, ``cpl_write_error``
+     - passing
+   * - watchdog timing, limit of 0 and new limits
+     - ``wdog_limits``
+     - failing, known issue
    * - registers and APB4 rules
-     - ``regs``, APB host checks in every test
+     - ``regs``, ``regs_running``, ``abort_idle``, APB host checks in every
+       test
+     - passing
+   * - interrupt one cycle after IRQ_STATUS and IRQ_ENABLE
+     - ``w1c_race``
+     - passing
+   * - ring indices, full ring, tail passing the head
+     - ``ring_full``
      - passing
    * - AXI4 rules of the interface specification
      - memory model checks in every test
      - passing
    * - reset in mid-traffic and an access after reset
-     - ``reset_traffic``
+     - ``reset_traffic``, ``reset_sweep``
+     - passing
+   * - reset of the block alone, ports in reset, first cycle after reset
+     - ``reset_sweep``, port monitors in every test
      - passing
    * - random initial state of the block
-     - ``one_rb`` and ``two_jobs`` from a two-state random start of
-       ``lup_top``; unit tests from a random start of their unit
+     - ``one_rb``, ``two_jobs`` and every test from ``reset_sweep`` on, from
+       a two-state random start of ``lup_top``; unit tests from a random
+       start of their unit
      - passing
 
 Corner cases
@@ -311,15 +432,61 @@ Corner cases
      - ``one_rb``
      - passing
    * - full-scale input that saturates the FFT
-     - ``fft_1`` (full-scale frames, saturation count against the model); no
-       top-level test yet
-     - passing at unit level
+     - ``fft_full_scale``; ``fft_1`` (full-scale frames, saturation count
+       against the model)
+     - passing
    * - read error in mid-group while the next job prefetches
-     - ``read_error``
+     - ``read_error_prefetch`` (error after the next job's first H read),
+       ``read_error``
      - passing
    * - write backpressure while the stride changes between jobs
-     - ``two_jobs``
+     - ``stride_backpressure`` (writes stalled from the next job's first H
+       read), ``two_jobs``
      - passing
+
+Concurrent requests
+-------------------
+
+Each row of the concurrent requests table of the interface specification is
+checked as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Requests
+     - Test
+     - Status
+   * - W1C write to ``IRQ_STATUS`` in the cycle hardware sets the bit
+     - ``w1c_race``
+     - passing
+   * - doorbell with the ring full, or a ``SQ_TAIL`` that passes the head
+     - ``ring_full``
+     - passing
+   * - abort while idle
+     - ``abort_idle``, ``regs``
+     - passing
+   * - abort while a completion entry is being written
+     - ``abort_cpl``
+     - passing
+   * - overlapping LLR regions in one job, of two jobs
+     - ``desc_errors``, ``desc_bounds``; ``llr_overlap_jobs``
+     - passing
+   * - writes to locked and repositioning registers while enabled or busy
+     - ``regs``, ``regs_running``
+     - passing
+   * - ``SQ_TAIL``, ``CQ_HEAD`` and ``IRQ_ENABLE`` written while jobs run
+     - ``regs_running``, ``ring_full``, ``w1c_race``
+     - passing
+   * - ``WDOG_LIMIT`` written while jobs run
+     - ``wdog_limits``
+     - failing, known issue
+   * - last-job registers read while a job completes
+     - ``regs_running``
+     - passing
+   * - ``CTRL.ENABLE`` = 1 while stopping or hung
+     - ``abort_cpl`` (stopping), ``wdog_limits`` (hung)
+     - passing, the hung case in the passing part of ``wdog_limits``
 
 Design review findings
 ----------------------
@@ -365,15 +532,27 @@ valid or ready high while ``rst_ni`` is low. The APB host fails a transfer
 that needs a wait state, and an assertion checks that ``pready`` is low in
 reset.
 
+The port monitors of ``tb`` take the block as in reset from the assertion of
+``rst_ni`` until the first cycle in which RREADY is high after its release.
+In that time ``pready``, every valid and both readies must be low. BREADY
+must rise together with RREADY, both must stay high until the next reset, and
+the block must leave reset within 64 cycles of the release. The resets of
+``reset_sweep`` are asserted between clock edges, and the ports are checked
+before the next edge.
+
 Known gaps
 ----------
 
-* No top-level test drives full-scale input through the FFT; the unit test
-  ``fft_1`` covers it.
 * The gating requirement is measured by ``make study`` only, not by a
   top-level test.
-* Only ``one_rb`` and ``two_jobs`` run from a random initial state of the
-  whole block.
-* The interface specification allows an APB access right after reset but does
-  not say how many cycles ``pready`` stays low while the block leaves reset,
-  so ``reset_traffic`` accepts wait states for that one access.
+* Two kills of one job in the same cycle (read error, timeout and abort) are
+  not aimed at, because the cycle of a kill is not visible at the ports.
+  ``wdog_limits`` checks that an abort after a timeout keeps the first kill.
+* The counters of a killed job are not checked, because the specification
+  leaves open how many events are counted before the job drains.
+* The watchdog restart by frames on the lane path is not visible at the
+  ports. ``wdog_limits`` stalls the data before the first frame, so that the
+  expiry window follows from the R beats and reads alone.
+* The block starts no AXI4 transfer of its own after reset, so the first
+  cycle after reset is checked on RREADY, BREADY and APB, and the first
+  burst follows as soon as software has programmed the engine.

@@ -386,3 +386,193 @@ top_fr2_carrier_beamspace.seed := 1
 top_fr2_carrier_beamspace.args := +test=fr2_carrier +mode=1
 top_fr2_carrier_beamspace.random :=
 
+
+
+
+
+
+
+
+
+
+TESTS += top_reset_sweep
+top_reset_sweep.f := dv/tb/tb_fr2.f
+top_reset_sweep.top := tb
+top_reset_sweep.seed := 1
+top_reset_sweep.args := +test=reset_sweep
+top_reset_sweep.random := lup_top
+
+TESTS += top_w1c_race
+top_w1c_race.f := dv/tb/tb_fr2.f
+top_w1c_race.top := tb
+top_w1c_race.seed := 1
+top_w1c_race.args := +test=w1c_race
+top_w1c_race.random := lup_top
+
+TESTS += top_ring_full
+top_ring_full.f := dv/tb/tb_fr2.f
+top_ring_full.top := tb
+top_ring_full.seed := 1
+top_ring_full.args := +test=ring_full
+top_ring_full.random := lup_top
+
+TESTS += top_abort_idle
+top_abort_idle.f := dv/tb/tb_fr2.f
+top_abort_idle.top := tb
+top_abort_idle.seed := 1
+top_abort_idle.args := +test=abort_idle
+top_abort_idle.random := lup_top
+
+TESTS += top_abort_cpl
+top_abort_cpl.f := dv/tb/tb_fr2.f
+top_abort_cpl.top := tb
+top_abort_cpl.seed := 1
+top_abort_cpl.args := +test=abort_cpl
+top_abort_cpl.random := lup_top
+
+TESTS += top_cpl_write_error
+top_cpl_write_error.f := dv/tb/tb_fr2.f
+top_cpl_write_error.top := tb
+top_cpl_write_error.seed := 1
+top_cpl_write_error.args := +test=cpl_write_error
+top_cpl_write_error.random := lup_top
+
+TESTS += top_desc_read_error
+top_desc_read_error.f := dv/tb/tb_fr2.f
+top_desc_read_error.top := tb
+top_desc_read_error.seed := 1
+top_desc_read_error.args := +test=desc_read_error
+top_desc_read_error.random := lup_top
+
+KNOWN_ISSUES += top_wdog_limits
+top_wdog_limits.f := dv/tb/tb_fr2.f
+top_wdog_limits.top := tb
+top_wdog_limits.seed := 1
+top_wdog_limits.args := +test=wdog_limits
+top_wdog_limits.random := lup_top
+
+TESTS += top_stride_backpressure
+top_stride_backpressure.f := dv/tb/tb_fr2.f
+top_stride_backpressure.top := tb
+top_stride_backpressure.seed := 1
+top_stride_backpressure.args := +test=stride_backpressure
+top_stride_backpressure.random := lup_top
+
+TESTS += top_read_error_prefetch
+top_read_error_prefetch.f := dv/tb/tb_fr2.f
+top_read_error_prefetch.top := tb
+top_read_error_prefetch.seed := 1
+top_read_error_prefetch.args := +test=read_error_prefetch
+top_read_error_prefetch.random := lup_top
+
+TESTS += top_fft_full_scale
+top_fft_full_scale.f := dv/tb/tb_fr2.f
+top_fft_full_scale.top := tb
+top_fft_full_scale.seed := 1
+top_fft_full_scale.args := +test=fft_full_scale
+top_fft_full_scale.random := lup_top
+
+TESTS += top_llr_overlap_jobs
+top_llr_overlap_jobs.f := dv/tb/tb_fr2.f
+top_llr_overlap_jobs.top := tb
+top_llr_overlap_jobs.seed := 1
+top_llr_overlap_jobs.args := +test=llr_overlap_jobs
+top_llr_overlap_jobs.random := lup_top
+
+TESTS += top_desc_bounds
+top_desc_bounds.f := dv/tb/tb_fr2.f
+top_desc_bounds.top := tb
+top_desc_bounds.seed := 1
+top_desc_bounds.args := +test=desc_bounds
+top_desc_bounds.random := lup_top
+
+TESTS += top_write_error_all
+top_write_error_all.f := dv/tb/tb_fr2.f
+top_write_error_all.top := tb
+top_write_error_all.seed := 1
+top_write_error_all.args := +test=write_error_all
+top_write_error_all.random := lup_top
+
+TESTS += top_regs_running
+top_regs_running.f := dv/tb/tb_fr2.f
+top_regs_running.top := tb
+top_regs_running.seed := 1
+top_regs_running.args := +test=regs_running
+top_regs_running.random := lup_top
+
+TESTS += fr1_reset_sweep
+fr1_reset_sweep.f := dv/tb/tb_fr1.f
+fr1_reset_sweep.top := tb
+fr1_reset_sweep.seed := 1
+fr1_reset_sweep.args := +test=reset_sweep
+fr1_reset_sweep.random := lup_top
+
+TESTS += fr1_w1c_race
+fr1_w1c_race.f := dv/tb/tb_fr1.f
+fr1_w1c_race.top := tb
+fr1_w1c_race.seed := 1
+fr1_w1c_race.args := +test=w1c_race
+fr1_w1c_race.random := lup_top
+
+TESTS += fr1_abort_cpl
+fr1_abort_cpl.f := dv/tb/tb_fr1.f
+fr1_abort_cpl.top := tb
+fr1_abort_cpl.seed := 1
+fr1_abort_cpl.args := +test=abort_cpl
+fr1_abort_cpl.random := lup_top
+
+TESTS += fr1_desc_bounds
+fr1_desc_bounds.f := dv/tb/tb_fr1.f
+fr1_desc_bounds.top := tb
+fr1_desc_bounds.seed := 1
+fr1_desc_bounds.args := +test=desc_bounds
+fr1_desc_bounds.random := lup_top
+
+TESTS += fr1_stride_backpressure
+fr1_stride_backpressure.f := dv/tb/tb_fr1.f
+fr1_stride_backpressure.top := tb
+fr1_stride_backpressure.seed := 1
+fr1_stride_backpressure.args := +test=stride_backpressure
+fr1_stride_backpressure.random := lup_top
+
+KNOWN_ISSUES += fr1_wdog_limits
+fr1_wdog_limits.f := dv/tb/tb_fr1.f
+fr1_wdog_limits.top := tb
+fr1_wdog_limits.seed := 1
+fr1_wdog_limits.args := +test=wdog_limits
+fr1_wdog_limits.random := lup_top
+
+TESTS += fr1_ring_full
+fr1_ring_full.f := dv/tb/tb_fr1.f
+fr1_ring_full.top := tb
+fr1_ring_full.seed := 1
+fr1_ring_full.args := +test=ring_full
+fr1_ring_full.random := lup_top
+
+TESTS += fr1_abort_idle
+fr1_abort_idle.f := dv/tb/tb_fr1.f
+fr1_abort_idle.top := tb
+fr1_abort_idle.seed := 1
+fr1_abort_idle.args := +test=abort_idle
+fr1_abort_idle.random := lup_top
+
+TESTS += fr1_cpl_write_error
+fr1_cpl_write_error.f := dv/tb/tb_fr1.f
+fr1_cpl_write_error.top := tb
+fr1_cpl_write_error.seed := 1
+fr1_cpl_write_error.args := +test=cpl_write_error
+fr1_cpl_write_error.random := lup_top
+
+TESTS += fr1_desc_read_error
+fr1_desc_read_error.f := dv/tb/tb_fr1.f
+fr1_desc_read_error.top := tb
+fr1_desc_read_error.seed := 1
+fr1_desc_read_error.args := +test=desc_read_error
+fr1_desc_read_error.random := lup_top
+
+TESTS += fr1_regs_running
+fr1_regs_running.f := dv/tb/tb_fr1.f
+fr1_regs_running.top := tb
+fr1_regs_running.seed := 1
+fr1_regs_running.args := +test=regs_running
+fr1_regs_running.random := lup_top

@@ -15,12 +15,16 @@ module lup_apb_host
   longint unsigned transfers;
   int errors;
   bit allow_wait_states;
+  int last_waited;
+  logic [2:0] prot;
 
   initial begin
     apb_req_o = '0;
     transfers = 0;
     errors = 0;
     allow_wait_states = 1'b0;
+    last_waited = 0;
+    prot = '0;
   end
 
   // one transfer: setup phase, then access phase until pready; the response is sampled at
@@ -32,7 +36,7 @@ module lup_apb_host
     int waited = 0;
     @(posedge clk_i);
     apb_req_o.paddr <= addr;
-    apb_req_o.pprot <= '0;
+    apb_req_o.pprot <= prot;
     apb_req_o.psel <= 1'b1;
     apb_req_o.penable <= 1'b0;
     apb_req_o.pwrite <= write;
@@ -54,7 +58,8 @@ module lup_apb_host
       $error("apb host: %0d wait states on 0x%03x", waited, addr);
       errors++;
     end
-    rdata  = apb_rsp_i.prdata;
+    last_waited = waited;
+    rdata = apb_rsp_i.prdata;
     slverr = apb_rsp_i.pslverr;
     @(posedge clk_i);
     apb_req_o.psel <= 1'b0;

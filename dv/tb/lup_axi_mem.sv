@@ -208,11 +208,11 @@ module lup_axi_mem
       end
       if (clk_i) reset_edges++;
     end else if (cfg != null) begin
-      reset_edges = 0;
       logic   r_valid_next;
       logic   b_valid_next;
       axi_r_t r_next;
       axi_b_t b_next;
+      reset_edges = 0;
       r_valid_next = r_valid_q;
       b_valid_next = b_valid_q;
       r_next = r_q;
@@ -311,7 +311,8 @@ module lup_axi_mem
       while (aw_queue.size() > 0 && w_queue.size() > 0) apply_w_beat(w_queue.pop_front());
 
       // next B response
-      if (!b_valid_next && b_queue.size() > 0 && b_queue[0].due <= cycle && !cfg.drop()) begin
+      if (!b_valid_next && !cfg.stall_write_resp && b_queue.size() > 0 && b_queue[0].due <= cycle &&
+          !cfg.drop()) begin
         b_entry_t entry;
         entry = b_queue.pop_front();
         b_next.id = entry.id;

@@ -30,16 +30,30 @@ package lup_sb_pkg;
 
   // one submitted job and what it must produce
   class lup_sb_job;
-    int            number;
-    lup_job_desc   desc;
-    int            ring_index;
-    int            status;
-    int            detail;
-    bit            check_llrs;
-    bit            check_stats;
-    lup_ref_result result;
-    byte unsigned  tx_bits     [MaxUsers][$];
-    bit            have_bits;
+    int              number;
+    lup_job_desc     desc;
+    int              ring_index;
+    int              status;
+    int              detail;
+    bit              check_llrs;
+    bit              check_stats;
+    lup_ref_result   result;
+    byte unsigned    tx_bits     [MaxUsers] [$];
+    bit              have_bits;
+    bit              entry_lost;
+    longint unsigned free_lo     [       $];
+    longint unsigned free_hi     [       $];
+
+    // bytes whose value the specification leaves free
+    function void free_bytes(longint unsigned lo, longint unsigned len);
+      free_lo.push_back(lo);
+      free_hi.push_back(lo + len);
+    endfunction
+
+    function bit is_free(longint unsigned addr);
+      foreach (free_lo[i]) if (addr >= free_lo[i] && addr < free_hi[i]) return 1'b1;
+      return 1'b0;
+    endfunction
   endclass
 
   class lup_scoreboard;
@@ -99,8 +113,9 @@ package lup_sb_pkg;
 
     // called when the descriptor is in memory and before its doorbell; the model reads the
     // inputs now, while they are known to be intact
+    // full_check runs the model for a job that is not OK but still writes every LLR
     function lup_sb_job expect_job(lup_job_desc desc, int ring_index, int status = JobOk,
-                                   int detail = 0);
+                                   int detail = 0, bit full_check = 1'b0);
       lup_sb_job job = new();
       int cq_index;
       job.number = jobs_submitted++;
@@ -108,9 +123,10 @@ package lup_sb_pkg;
       job.ring_index = ring_index;
       job.status = status;
       job.detail = detail;
-      job.check_llrs = status == JobOk;
-      job.check_stats = status == JobOk || status == JobDescError;
+      job.check_llrs = status == JobOk || full_check;
+      job.check_stats = status == JobOk || status == JobDescError || full_check;
       job.have_bits = 1'b0;
+      job.entry_lost = 1'b0;
       if (job.check_llrs) begin
         ok_jobs++;
         job.result = model.run_job(desc, mem_cfg.mem);
@@ -197,7 +213,7 @@ package lup_sb_pkg;
             int  index = n * desc.qm[u] + q;
             byte expected = job.result.llr[u][index];
             byte seen = byte'(mem_cfg.mem.read8(desc.llr_base[u] + longint'(index)));
-            if (seen != expected) begin
+            if (seen != expected && !job.is_free(desc.llr_base[u] + longint'(index))) begin
               mismatches++;
               user_mismatches[u]++;
               bit_mismatches[u][q]++;
@@ -261,10 +277,40 @@ package lup_sb_pkg;
       return value;
     endfunction
 
+    // The entry write of the job gets an error response, so the next job's entry takes its
+    // ring index. Its LLRs are still checked, and its write still counts a sequence number.
+    function void lose_entry(lup_sb_job lost);
+      bit behind = 1'b0;
+      foreach (pending[i]) begin
+        if (behind) begin
+          lup_shadow_region region = mem_cfg.shadow.find(pending[i].number, "cpl");
+          longint unsigned  index = (region.lo - cq_base) / CplBytes;
+          index = (index + RingEntries - 1) % RingEntries;
+          region.lo = cq_base + index * CplBytes;
+          region.hi = region.lo + CplBytes;
+        end
+        if (pending[i] == lost) behind = 1'b1;
+      end
+      lost.entry_lost = 1'b1;
+      cq_first--;
+    endfunction
+
+    protected function void retire_lost(lup_sb_job job);
+      if (job.check_llrs) check_llrs(job);
+      mem_cfg.shadow.remove_job(job.number);
+      next_sequence++;
+      jobs_checked++;
+    endfunction
+
+    function void retire_lost_jobs();
+      while (pending.size() > 0 && pending[0].entry_lost) retire_lost(pending.pop_front());
+    endfunction
+
     // checks the next completion entry in order and returns its job
     function lup_sb_job check_completion(int cq_index);
       longint unsigned addr = cq_base + longint'(cq_index) * CplBytes;
       lup_sb_job job;
+      retire_lost_jobs();
       if (pending.size() == 0) begin
         report.error($sformatf("completion entry %0d with no job pending", cq_index));
         return null;

@@ -197,6 +197,16 @@ package lup_tb_pkg;
                      "shadow: write outside every allowed region");
         return;
       end
+
+      // regions of two jobs may overlap; the write counts for one that has not seen the byte
+      if (region.seen[addr-region.lo]) begin
+        foreach (regions[i]) begin
+          if (regions[i].holds(addr) && !regions[i].seen[addr-regions[i].lo]) begin
+            region = regions[i];
+            break;
+          end
+        end
+      end
       if (region.seen[addr-region.lo]) begin
         report.error(
             $sformatf(
@@ -214,6 +224,7 @@ package lup_tb_pkg;
     longint unsigned       lo;
     longint unsigned       hi;
     logic            [1:0] resp;
+    int                    hits_left;
   endclass
 
   // settings and state of the AXI memory model
@@ -229,6 +240,7 @@ package lup_tb_pkg;
     bit              stall_reads;
     bit              stall_read_data;
     bit              stall_writes;
+    bit              stall_write_resp;
     lup_error_range  error_ranges           [$];
     int              read_error_countdown;
     int              write_error_countdown;
@@ -255,6 +267,7 @@ package lup_tb_pkg;
       stall_reads = 1'b0;
       stall_read_data = 1'b0;
       stall_writes = 1'b0;
+      stall_write_resp = 1'b0;
       read_error_countdown = -1;
       write_error_countdown = -1;
       max_read_outstanding = 16;
@@ -279,21 +292,25 @@ package lup_tb_pkg;
       return rng.below(drop_period) == 0;
     endfunction
 
+    // hits limits the range to its first bursts, -1 for every burst
     function void add_error_range(bit is_write, longint unsigned lo, longint unsigned len,
-                                  logic [1:0] resp = 2'b10);
+                                  logic [1:0] resp = 2'b10, int hits = -1);
       lup_error_range range = new();
       range.is_write = is_write;
       range.lo = lo;
       range.hi = lo + len;
       range.resp = resp;
+      range.hits_left = hits;
       error_ranges.push_back(range);
     endfunction
 
     function logic [1:0] range_resp(bit is_write, longint unsigned lo, longint unsigned len);
       foreach (error_ranges[i]) begin
         if (error_ranges[i].is_write == is_write && lo < error_ranges[i].hi &&
-            lo + len > error_ranges[i].lo)
+            lo + len > error_ranges[i].lo && error_ranges[i].hits_left != 0) begin
+          if (error_ranges[i].hits_left > 0) error_ranges[i].hits_left--;
           return error_ranges[i].resp;
+        end
       end
       return RespOkay;
     endfunction

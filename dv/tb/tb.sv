@@ -6,7 +6,7 @@ module tb;
   import lup_model_pkg::*;
   import lup_sb_pkg::*;
 
-  localparam int unsigned ClockHalf = 1;
+  localparam int unsigned ClockHalf = 5;
   localparam int unsigned ResetCycles = 10;
 
   // register offsets
@@ -49,11 +49,23 @@ module tb;
   // memory map of the tests
   localparam longint unsigned SqBase = 64'h0000_0001_0000;
   localparam longint unsigned CqBase = 64'h0000_0002_0000;
-  localparam longint unsigned HRegion = 64'h0000_1000_0000;
-  localparam longint unsigned YRegion = 64'h0000_2000_0000;
-  localparam longint unsigned LlrRegion = 64'h0000_4000_0000;
+  // each region has room for the inputs or LLRs of 2^18 jobs
+  localparam longint unsigned HRegion = 64'h1000_0000_0000;
+  localparam longint unsigned YRegion = 64'h2000_0000_0000;
+  localparam longint unsigned LlrRegion = 64'h3000_0000_0000;
   localparam longint unsigned JobStride = 64'h0000_0400_0000;
   localparam longint unsigned UserStride = 64'h0000_0020_0000;
+
+  localparam int unsigned RingSize = 64;
+  localparam longint unsigned CplEntryBytes = 32;
+
+  function automatic bit in_cq_ring(longint unsigned addr);
+    return addr >= CqBase && addr < CqBase + RingSize * CplEntryBytes;
+  endfunction
+
+  function automatic bit in_sq_ring(longint unsigned addr);
+    return addr >= SqBase && addr < SqBase + RingSize * DescBytes;
+  endfunction
 
   localparam longint unsigned CarrierLimit = 52000;
   localparam longint unsigned Fr1CarrierLimit = 212000;
@@ -127,13 +139,34 @@ module tb;
   );
 `endif
 
+  // The memory is reset with the block unless a test resets the block alone. A test can
+  // hold the AW of completion entries, which the memory then does not see.
+  logic mem_rst_n;
+  bit block_reset_alone;
+  bit hold_cpl_aw;
+  logic cpl_aw_held;
+  axi_wr_req_t mem_wr_req;
+  axi_wr_rsp_t mem_wr_rsp;
+
+  assign mem_rst_n = rst_n || block_reset_alone;
+
+  always_comb begin
+    cpl_aw_held = hold_cpl_aw && wr_req.aw_valid && in_cq_ring(longint'(wr_req.aw.addr));
+    mem_wr_req = wr_req;
+    wr_rsp = mem_wr_rsp;
+    if (cpl_aw_held) begin
+      mem_wr_req.aw_valid = 1'b0;
+      wr_rsp.aw_ready = 1'b0;
+    end
+  end
+
   lup_axi_mem u_mem (
     .clk_i   (clk),
-    .rst_ni  (rst_n),
+    .rst_ni  (mem_rst_n),
     .rd_req_i(rd_req),
     .rd_rsp_o(rd_rsp),
-    .wr_req_i(wr_req),
-    .wr_rsp_o(wr_rsp)
+    .wr_req_i(mem_wr_req),
+    .wr_rsp_o(mem_wr_rsp)
   );
 
   lup_apb_host u_apb (
@@ -142,6 +175,187 @@ module tb;
     .apb_req_o(apb_req),
     .apb_rsp_i(apb_rsp)
   );
+
+  // port monitors
+
+  // Outside reset RREADY and BREADY stay high. From the assertion of rst_ni until RREADY
+  // rises, the first cycle after the block leaves reset, nothing may be accepted or started.
+  localparam int unsigned MaxResetRelease = 64;
+
+  bit port_checks;
+  bit block_in_reset;
+  int reset_leaves;
+  int port_errors;
+  longint unsigned reset_assert_time;
+  longint unsigned reset_release_cycle;
+  longint unsigned reset_leave_cycle;
+  int unsigned released_for;
+  bit first_edge_seen;
+
+  function automatic void port_error(string text);
+    port_errors++;
+    if (port_errors <= 10) $error("%s, cycle %0d: %s", test_name, cycle, text);
+  endfunction
+
+  initial begin
+    port_checks = 1'b1;
+    block_in_reset = 1'b1;
+    reset_leaves = 0;
+    port_errors = 0;
+    reset_assert_time = 0;
+    reset_release_cycle = 0;
+    reset_leave_cycle = 0;
+    released_for = 0;
+    first_edge_seen = 1'b0;
+    block_reset_alone = 1'b0;
+    hold_cpl_aw = 1'b0;
+  end
+
+  always @(negedge rst_n) begin
+    block_in_reset = 1'b1;
+    reset_assert_time = $time;
+    released_for = 0;
+  end
+
+  always @(posedge rst_n) reset_release_cycle = cycle;
+
+  always @(posedge clk) first_edge_seen <= 1'b1;
+
+  always @(negedge clk) begin
+    if (port_checks && first_edge_seen && $time > reset_assert_time) begin
+      if (block_in_reset) begin
+        if (rst_n && rd_req.r_ready === 1'b1) begin
+          block_in_reset = 1'b0;
+          reset_leaves++;
+          reset_leave_cycle = cycle;
+          if (wr_req.b_ready !== 1'b1) port_error("RREADY rose after reset without BREADY");
+        end else begin
+          if (apb_rsp.pready !== 1'b0) port_error("PREADY high while the block is in reset");
+          if (rd_req.ar_valid !== 1'b0 || rd_req.r_ready !== 1'b0 ||
+              wr_req.aw_valid !== 1'b0 || wr_req.w_valid !== 1'b0 || wr_req.b_ready !== 1'b0)
+            port_error($sformatf(
+                       "in reset: ARVALID %b RREADY %b AWVALID %b WVALID %b BREADY %b",
+                       rd_req.ar_valid,
+                       rd_req.r_ready,
+                       wr_req.aw_valid,
+                       wr_req.w_valid,
+                       wr_req.b_ready
+                       ));
+          if (rst_n) released_for++;
+          if (released_for > MaxResetRelease) begin
+            port_error($sformatf("still in reset %0d cycles after release", MaxResetRelease));
+            block_in_reset = 1'b0;
+          end
+        end
+      end else if (rst_n && (rd_req.r_ready !== 1'b1 || wr_req.b_ready !== 1'b1)) begin
+        port_error($sformatf("RREADY %b BREADY %b outside reset", rd_req.r_ready, wr_req.b_ready));
+      end
+    end
+  end
+
+  // handshakes and edges, taken at the falling edge where every value has settled
+  longint unsigned irq_rise_cycle;
+  longint unsigned irq_fall_cycle;
+  longint unsigned apb_done_cycle;
+  longint unsigned desc_ar_count;
+  longint unsigned desc_ar_cycle;
+  longint unsigned cpl_aw_count;
+  longint unsigned cpl_aw_cycle;
+  longint unsigned cpl_b_count;
+  longint unsigned cpl_b_cycle;
+  longint unsigned cpl_b_errors;
+  longint unsigned watch_lo;
+  longint unsigned watch_hi;
+  longint unsigned watch_ar_cycle;
+  longint unsigned read_error_cycle;
+  longint unsigned last_r_cycle;
+  longint unsigned last_b_cycle;
+  longint unsigned aw_addrs[$];
+  bit irq_before;
+  bit cpl_aw_waiting;
+  longint unsigned first_h_read[int];
+  longint unsigned entries_at_h_read[int];
+
+  function automatic void clear_port_events();
+    irq_rise_cycle = 0;
+    irq_fall_cycle = 0;
+    apb_done_cycle = 0;
+    desc_ar_count = 0;
+    desc_ar_cycle = 0;
+    cpl_aw_count = 0;
+    cpl_aw_cycle = 0;
+    cpl_b_count = 0;
+    cpl_b_cycle = 0;
+    cpl_b_errors = 0;
+    watch_lo = 0;
+    watch_hi = 0;
+    watch_ar_cycle = 0;
+    read_error_cycle = 0;
+    last_r_cycle = 0;
+    last_b_cycle = 0;
+  endfunction
+
+  initial begin
+    clear_port_events();
+    irq_before = 1'b0;
+    cpl_aw_waiting = 1'b0;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      aw_addrs.delete();
+      cpl_aw_waiting = 1'b0;
+    end else begin
+      if (irq === 1'b1 && !irq_before) irq_rise_cycle = cycle;
+      if (irq === 1'b0 && irq_before) irq_fall_cycle = cycle;
+      irq_before = irq === 1'b1;
+      if (apb_req.psel && apb_req.penable && apb_rsp.pready) apb_done_cycle = cycle;
+
+      // reads
+      if (rd_req.ar_valid && rd_rsp.ar_ready) begin
+        longint unsigned addr;
+        addr = longint'(rd_req.ar.addr);
+        if (in_sq_ring(addr)) begin
+          desc_ar_count++;
+          desc_ar_cycle = cycle;
+        end
+        if (addr >= watch_lo && addr < watch_hi && watch_ar_cycle == 0) watch_ar_cycle = cycle;
+        if (addr >= HRegion && addr < YRegion) begin
+          int key;
+          key = int'((addr - HRegion) / JobStride);
+          if (!first_h_read.exists(key)) begin
+            first_h_read[key] = cycle;
+            entries_at_h_read[key] = cpl_b_count;
+          end
+        end
+      end
+      if (rd_rsp.r_valid && rd_req.r_ready) begin
+        last_r_cycle = cycle;
+        if (rd_rsp.r.resp[1] && read_error_cycle == 0) read_error_cycle = cycle;
+      end
+
+      // writes; responses return in AW order
+      if (wr_req.aw_valid && in_cq_ring(longint'(wr_req.aw.addr)) && !cpl_aw_waiting) begin
+        cpl_aw_waiting = 1'b1;
+        cpl_aw_count++;
+        cpl_aw_cycle = cycle;
+      end
+      if (wr_req.aw_valid && wr_rsp.aw_ready) begin
+        aw_addrs.push_back(longint'(wr_req.aw.addr));
+        cpl_aw_waiting = 1'b0;
+      end
+      if (wr_rsp.b_valid && wr_req.b_ready) begin
+        longint unsigned addr;
+        addr = aw_addrs.size() > 0 ? aw_addrs.pop_front() : 0;
+        last_b_cycle = cycle;
+        if (in_cq_ring(addr)) begin
+          cpl_b_count++;
+          cpl_b_cycle = cycle;
+          if (wr_rsp.b.resp[1]) cpl_b_errors++;
+        end
+      end
+    end
+  end
 
   // checks
 
@@ -214,9 +428,10 @@ module tb;
 
   // writes the descriptor at the tail and registers what the job must produce
   task automatic submit(input lup_job_desc desc, input lup_plant plant, output lup_sb_job job,
-                        input int status = JobOk, input int detail = 0);
+                        input int status = JobOk, input int detail = 0,
+                        input bit full_check = 1'b0);
     desc.write_to(mem_cfg.mem, SqBase + longint'(sq_tail) * DescBytes);
-    job = sb.expect_job(desc, sq_tail, status, detail);
+    job = sb.expect_job(desc, sq_tail, status, detail, full_check);
     // at high SNR every hard decision must match the transmitted bits
     if (plant != null && plant.snr_db >= BerCheckSnr && !plant.noiseless)
       sb.attach_bits(job, plant);
@@ -259,7 +474,8 @@ module tb;
   endtask
 
   // last-job registers and idle state once every job is done
-  task automatic check_idle(input lup_sb_job last_job, input int last_sequence);
+  task automatic check_idle(input lup_sb_job last_job, input int last_sequence,
+                            input int halt_cause = 0);
     repeat (2) @(posedge clk);
     reg_check(RegStatus, 32'(1 << CtrlEnable), 32'h0000_033f | 32'(1 << StatusBusy),
               "STATUS when idle");
@@ -277,7 +493,7 @@ module tb;
       reg_check(RegLastFloors, 32'(last_job.result.floors), '1, "LAST_FLOORS");
       reg_check(RegLastGated, 32'(last_job.result.gated), '1, "LAST_GATED");
     end
-    reg_check(RegHaltCause, 32'h0, 32'hff, "HALT_CAUSE");
+    reg_check(RegHaltCause, 32'(halt_cause), 32'hff, "HALT_CAUSE");
     expect_true(!irq, "irq still high after every completion was cleared");
   endtask
 
@@ -309,12 +525,12 @@ module tb;
     int mode = 0;
     lup_job_desc desc;
     lup_plant plant;
+    lup_sb_job job;
+    longint unsigned elapsed;
     // +mode=1 runs the carrier in beamspace mode
     void'($value$plusargs("mode=%d", mode));
     desc  = make_job(8, 13, 5, 792, mode, qm);
     plant = draw(desc, 2);
-    lup_sb_job job;
-    longint unsigned elapsed;
     plant.build(desc, mem_cfg.mem);
     mem_cfg.read_latency = 200;
     mem_cfg.drop_period  = 8;
@@ -763,6 +979,8 @@ module tb;
     reg_check(RegSqHead, 32'h5, '1, "SQ_HEAD written while halted and idle");
   endtask
 
+  `include "tb_race_tests.svh"
+
   // reset, test selection and verdict
 
   initial begin
@@ -810,6 +1028,21 @@ module tb;
       "cq_full": test_cq_full();
       "wdog_stall": test_wdog_stall();
       "regs": test_regs();
+      "reset_sweep": test_reset_sweep();
+      "w1c_race": test_w1c_race();
+      "ring_full": test_ring_full();
+      "abort_idle": test_abort_idle();
+      "abort_cpl": test_abort_cpl();
+      "cpl_write_error": test_cpl_write_error();
+      "desc_read_error": test_desc_read_error();
+      "wdog_limits": test_wdog_limits();
+      "stride_backpressure": test_stride_backpressure();
+      "read_error_prefetch": test_read_error_prefetch();
+      "fft_full_scale": test_fft_full_scale();
+      "llr_overlap_jobs": test_llr_overlap_jobs();
+      "desc_bounds": test_desc_bounds();
+      "write_error_all": test_write_error_all();
+      "regs_running": test_regs_running();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -819,6 +1052,7 @@ module tb;
     if (test_name != "regs") expect_true(sb.jobs_checked > 0, "no job was checked");
     if (sb.ok_jobs > 0) expect_true(sb.llr_bytes_checked > 0, "no LLR was checked");
     expect_true(u_mem.open_bursts() == 0, $sformatf("%0d bursts left open", u_mem.open_bursts()));
+    expect_true(port_errors == 0, $sformatf("%0d port rule errors", port_errors));
     $display(
         "%s: %0d checks, %0d failed, %0d bench errors, %0d APB errors, %0d jobs, %0d LLR bytes",
         test_name, checks, failures, mem_cfg.report.errors, u_apb.errors, sb.jobs_checked,

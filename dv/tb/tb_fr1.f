@@ -2,6 +2,7 @@
 -f rtl/lup_sim_macros.f
 -f rtl/lup_fr1.f
 -f dv/model/model.f
++incdir+dv/tb
 dv/tb/lup_tb_pkg.sv
 dv/tb/lup_sb_pkg.sv
 dv/tb/lup_axi_mem.sv
