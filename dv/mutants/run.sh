@@ -52,6 +52,15 @@ baseline() {
   verdict "$rc" "$dir/$name.log" > "$dir/$name.result"
 }
 
+# a file list with the lists it names through -f, flattened
+flat() {
+  local sub
+  sed -e 's@//.*@@' "$1"
+  sed -n -E 's@^[[:space:]]*-[fF][[:space:]]+([^[:space:]]+).*@\1@p' "$1" | while read -r sub; do
+    [ -f "$sub" ] && flat "$sub"
+  done
+}
+
 row_of() {
   awk -F'\t' -v id="$1" '$1 == id' "$table"
 }
@@ -64,6 +73,7 @@ apply() {
   [ -n "$row" ] || return 1
   IFS=$'\t' read -r _ _ file line _ _ _ _ old new _ <<< "$row"
   rm -rf "$2/rtl" && mkdir -p "$2" && cp -r "${3:-rtl}" "$2/rtl"
+  find "$2/rtl" -name '*.f' -exec sed -i -E "s@(^|[[:space:]+=])rtl/@\\1$2/rtl/@g" {} +
   python3 - "$2/$file" "$line" "$old" "$new" <<'EOF'
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
@@ -117,10 +127,14 @@ run_one() {
       return
     fi
     sed -E "s@(^|[[:space:]+=])rtl/@\\1$dir/rtl/@g" "$list" > "$dir/$name.f"
+    if ! flat "$dir/$name.f" | grep -q -E "(^|[[:space:]])$dir/$file([[:space:]]|\$)"; then
+      report error "$name does not compile the copy of $file"
+      return
+    fi
   done
 
   # a mutant that does not compile is no kill
-  rtl_files=$(sed -e 's@//.*@@' "$dir/${names[0]}.f" | grep -E "^[[:space:]]*$dir/rtl/")
+  rtl_files=$(flat "$dir/${names[0]}.f" | grep -E "^[[:space:]]*$dir/rtl/")
   # shellcheck disable=SC2086
   if ! "$slang" --quiet $rtl_files > "$dir/build.log" 2>&1; then
     report no-build "see $dir/build.log"
