@@ -152,3 +152,9 @@ study:
 	@status=0; \
 	for stride in 5 15; do python3 dv/py/format_study.py --stride $$stride || status=1; done; \
 	exit $$status
+
+# formal proofs of dv/formal/proofs.txt, one result line each
+.PHONY: formal
+
+formal:
+	@FORMAL_JOBS=$(JOBS) dv/formal/run.sh $(BUILD_DIR)/formal

@@ -5,9 +5,11 @@ rtl/common/lup_rst_sync.sv
 rtl/common/lup_skid.sv
 rtl/common/lup_fifo.sv
 rtl/common/lup_ram_sp.sv
+rtl/common/lup_delay.sv
 rtl/units/lup_job_engine_check.sv
 rtl/units/lup_job_engine_regs.sv
 rtl/units/lup_job_engine_stats.sv
+rtl/units/lup_job_engine_wdog.sv
 rtl/units/lup_job_engine.sv
 rtl/units/lup_rd_dma_walk.sv
 rtl/units/lup_rd_dma.sv

@@ -3,6 +3,7 @@ module lup_ram_sp #(
   parameter int unsigned Width = 32
 ) (
   input  logic                     clk_i,
+  input  logic                     rst_ni,
   input  logic                     req_i,
   input  logic                     we_i,
   input  logic [$clog2(Depth)-1:0] addr_i,
@@ -96,15 +97,21 @@ module lup_ram_sp #(
 
     // The macro output is reloaded by a write cycle, so the last read word is
     // copied aside on the first write after a read to keep rdata_o held.
-    always_ff @(posedge clk_i) begin
-      if (req_i) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fresh_q   <= 1'b1;
+        rd_bank_q <= '0;
+      end else if (req_i) begin
         fresh_q <= !we_i;
         if (!we_i) begin
           rd_bank_q <= bank;
         end
-        if (we_i && fresh_q) begin
-          hold_q <= macro_rdata;
-        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && we_i && fresh_q) begin
+        hold_q <= macro_rdata;
       end
     end
 

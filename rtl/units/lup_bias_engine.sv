@@ -2,17 +2,17 @@ module lup_bias_engine
   import lup_pkg::*;
   import lup_bpu_tables_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
-  input  logic        [Users-1:0] active_i,
-  input  logic                    row_valid_i,
-  input  logic                    row_first_i,
-  input  logic                    row_last_i,
-  input  user_vec_t               w_i,
-  input  user_vec_t               h_i,
-  output logic                    terms_valid_o,
-  output user_terms_t             terms_o,
-  output logic        [      3:0] sat_count_o
+  input  logic                           clk_i,
+  input  logic                           rst_ni,
+  input  logic        [       Users-1:0] active_i,
+  input  logic                           row_valid_i,
+  input  logic                           row_first_i,
+  input  logic                           row_last_i,
+  input  user_vec_t                      w_i,
+  input  user_vec_t                      h_i,
+  output logic                           terms_valid_o,
+  output user_terms_t                    terms_o,
+  output logic        [UserCntWidth-1:0] sat_count_o
 );
 
   localparam int unsigned MantWidth = 12;
@@ -31,6 +31,7 @@ module lup_bias_engine
   localparam int unsigned SinrShift = 17;
   localparam int unsigned SinrSplit = 12;
   localparam int unsigned SinrProdWidth = MuWidth + RecipWidth;
+  localparam int unsigned SinrShiftWidth = $clog2(SinrProdWidth + 1);
   localparam int unsigned TermsLatency = 13;
   localparam int unsigned RefineWidth = MuWidth + ResidualWidth + 1;
   localparam int unsigned InvWideWidth = RecipWidth + InvBiasShift + 1;
@@ -132,6 +133,9 @@ module lup_bias_engine
   localparam int unsigned AtRecip = 6;
   localparam int unsigned AtSinr = 8;
 
+  // stage of done_q in step with mu_q
+  localparam int unsigned MuStage = 2;
+
   logic [TermsLatency-1:0] done_q;
   logic signed [Users-1:0][MuAccWidth-MuShift-1:0] mu_round_q;
   logic [Users-1:0][MuWidth-1:0] mu_q;
@@ -231,7 +235,7 @@ module lup_bias_engine
       sinr_lo_q[u] <= mu_hold_q[AtRecip][u] * recip_q[u][1][SinrSplit-1:0];
       sinr_hi_q[u] <= mu_hold_q[AtRecip][u] * recip_q[u][1][RecipWidth-1:SinrSplit];
       sinr_prod_q[u] <= SinrProdWidth'(sinr_lo_q[u]) + (SinrProdWidth'(sinr_hi_q[u]) << SinrSplit);
-      sinr_shift_q[u] <= (SinrWidth + 1)'(sinr_prod_q[u] >> (6'(SinrShift - 1) + 6'(rest_msb_hold_q[AtSinr][u])));
+      sinr_shift_q[u] <= (SinrWidth + 1)'(sinr_prod_q[u] >> (SinrShiftWidth'(SinrShift - 1) + SinrShiftWidth'(rest_msb_hold_q[AtSinr][u])));
       if (done_q[TermsLatency-1]) begin
         terms_o[u].inv_bias <= active_i[u] ? inv_bias_q[u] : '0;
         terms_o[u].sinr <= active_i[u] ? SinrWidth'((sinr_shift_q[u] + (SinrWidth + 1)'(1)) >> 1) : '0;
@@ -240,9 +244,9 @@ module lup_bias_engine
   end
 
   // saturations of active users, inv_bias only
-  logic [3:0] sat_count;
+  logic [UserCntWidth-1:0] sat_count;
 
-  assign sat_count = 4'($countones(inv_bias_sat_q & active_i));
+  assign sat_count = UserCntWidth'($countones(inv_bias_sat_q & active_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -275,7 +279,7 @@ module lup_bias_engine
 
   for (genvar u = 0; u < Users; u++) begin : g_mu_positive
     mu_positive_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) done_q[2] |-> mu_q[u] != '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) done_q[MuStage] |-> mu_q[u] != '0);
   end
 
 endmodule

@@ -151,6 +151,7 @@ module lup_bpu
     .Width(RowWidth)
   ) u_h_ram (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .req_i  (row_valid_q || h_read),
     .we_i   (row_valid_q),
     .addr_i (row_valid_q ? row_addr_q : h_addr),
@@ -165,6 +166,7 @@ module lup_bpu
     .Width(RowWidth)
   ) u_z_ram (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .req_i  (z_write || z_read),
     .we_i   (z_write),
     .addr_i (z_write ? z_wr_addr_q : z_addr),
@@ -218,34 +220,22 @@ module lup_bpu
   end
 
   for (genvar p = 0; p < Users; p++) begin : g_skew
-    localparam int unsigned Depth = SkewStep * p;
     cplx16_t lane_in;
 
     assign lane_in = skew_back_q[p] ? z_rdata[(Last-p)*CplxWidth+:CplxWidth] :
         h_rdata[p*CplxWidth+:CplxWidth];
 
-    if (Depth == 0) begin : g_direct
-      assign skew_valid[p] = rd_valid_q;
-      assign skew_row[p]   = lane_in;
-    end else begin : g_delay
-      logic [Depth-1:0] valid_q;
-      cplx16_t [Depth-1:0] data_q;
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          valid_q <= '0;
-        end else begin
-          valid_q <= {valid_q[Depth-2:0], rd_valid_q};
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        data_q <= {data_q[Depth-2:0], lane_in};
-      end
-
-      assign skew_valid[p] = valid_q[Depth-1];
-      assign skew_row[p]   = data_q[Depth-1];
-    end
+    lup_delay #(
+      .Depth (SkewStep * p),
+      .data_t(cplx16_t)
+    ) u_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(rd_valid_q),
+      .data_i (lane_in),
+      .valid_o(skew_valid[p]),
+      .data_o (skew_row[p])
+    );
   end
 
   // injection: sat_s(conj(h) 2^8, 24) forward, z 2^4 back
@@ -279,7 +269,7 @@ module lup_bpu
   logic [Users-1:0] diag_valid;
   user_vec_t diag_out;
   logic [SatCountWidth-1:0] array_sat;
-  logic [3:0] array_floors;
+  logic [UserCntWidth-1:0] array_floors;
 
   lup_bpu_array u_array (
     .clk_i        (clk_i),
@@ -301,35 +291,23 @@ module lup_bpu
   user_vec_t deskew_row;
 
   for (genvar p = 0; p < Users; p++) begin : g_deskew
-    localparam int unsigned Depth = ChainStep * (Last - p);
     cplx16_t lane_in;
     logic valid_in;
 
     assign lane_in  = deskew_back_q[p] ? diag_out[Last-p] : diag_out[p];
     assign valid_in = deskew_back_q[p] ? diag_valid[Last-p] : diag_valid[p];
 
-    if (Depth == 0) begin : g_direct
-      assign deskew_valid[p] = valid_in;
-      assign deskew_row[p]   = lane_in;
-    end else begin : g_delay
-      logic [Depth-1:0] valid_q;
-      cplx16_t [Depth-1:0] data_q;
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          valid_q <= '0;
-        end else begin
-          valid_q <= {valid_q[Depth-2:0], valid_in};
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        data_q <= {data_q[Depth-2:0], lane_in};
-      end
-
-      assign deskew_valid[p] = valid_q[Depth-1];
-      assign deskew_row[p]   = data_q[Depth-1];
-    end
+    lup_delay #(
+      .Depth (ChainStep * (Last - p)),
+      .data_t(cplx16_t)
+    ) u_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_in),
+      .data_i (lane_in),
+      .valid_o(deskew_valid[p]),
+      .data_o (deskew_row[p])
+    );
 
     assign solved_row[p] = solved_back_q[p] ? deskew_row[Last-p] : deskew_row[p];
   end
@@ -338,7 +316,7 @@ module lup_bpu
 
   // bias engine
   logic [AntIdxWidth-1:0] w_index_q;
-  logic [3:0] bias_sat;
+  logic [UserCntWidth-1:0] bias_sat;
   user_terms_t terms;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -13,7 +13,7 @@ module lup_bpu_array
   output logic       [        Users-1:0] out_valid_o,
   output user_vec_t                      out_o,
   output logic       [SatCountWidth-1:0] sat_count_o,
-  output logic       [              3:0] floor_count_o
+  output logic       [ UserCntWidth-1:0] floor_count_o
 );
 
   localparam int unsigned Last = Users - 1;
@@ -24,7 +24,7 @@ module lup_bpu_array
   cplx24_t acc[Users][Users];
   cplx24_t pass[Users][Users];
   cplx24_t entry[Users][Users];
-  logic [2:0] sat[Users][Users];
+  logic [DiagSatWidth-1:0] sat[Users][Users];
   logic [RootWidth-1:0] root[Users];
   logic [Users-1:0] floored;
   cplx24_t [Users-1:0] lrow_q;
@@ -96,9 +96,9 @@ module lup_bpu_array
           .acc_o           (acc[r][c]),
           .pass_o          (pass[r][c]),
           .a_o             (entry[r][c]),
-          .sat_o           (sat[r][c][1:0])
+          .sat_o           (sat[r][c][PeSatWidth-1:0])
         );
-        assign sat[r][c][2] = 1'b0;
+        assign sat[r][c][DiagSatWidth-1:PeSatWidth] = '0;
       end else begin : g_none
         assign acc_valid[r][c] = 1'b0;
         assign acc[r][c] = '0;
@@ -145,7 +145,7 @@ module lup_bpu_array
       row_sat_q <= row_sat;
       floored_q <= floored;
       sat_count_o <= sat_total;
-      floor_count_o <= 4'($countones(floored_q));
+      floor_count_o <= UserCntWidth'($countones(floored_q));
     end
   end
 

@@ -4,23 +4,23 @@ module lup_bpu_pe_diag
 #(
   parameter int unsigned Row = 0
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  array_cmd_t                  cmd_i,
-  input  logic                        active_i,
-  input  logic       [NoiseWidth-1:0] noise_i,
-  input  cplx16_t                     h_i,
-  input  cplx24_t                     lrow_i,
-  input  logic                        acc_valid_fwd_i,
-  input  cplx24_t                     acc_fwd_i,
-  input  logic                        acc_valid_back_i,
-  input  cplx24_t                     acc_back_i,
-  output cplx24_t                     chain_o,
-  output logic                        out_valid_o,
-  output cplx16_t                     out_o,
-  output logic       [ RootWidth-1:0] root_o,
-  output logic       [           2:0] sat_o,
-  output logic                        floor_o
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  array_cmd_t                    cmd_i,
+  input  logic                          active_i,
+  input  logic       [  NoiseWidth-1:0] noise_i,
+  input  cplx16_t                       h_i,
+  input  cplx24_t                       lrow_i,
+  input  logic                          acc_valid_fwd_i,
+  input  cplx24_t                       acc_fwd_i,
+  input  logic                          acc_valid_back_i,
+  input  cplx24_t                       acc_back_i,
+  output cplx24_t                       chain_o,
+  output logic                          out_valid_o,
+  output cplx16_t                       out_o,
+  output logic       [   RootWidth-1:0] root_o,
+  output logic       [DiagSatWidth-1:0] sat_o,
+  output logic                          floor_o
 );
 
   localparam int unsigned Parts = 2;
@@ -314,12 +314,12 @@ module lup_bpu_pe_diag
   // stored entry, W = sat_s(rs(w, 6), 16) back, z as it is forward
   sample_sat_t out_sat_re;
   sample_sat_t out_sat_im;
-  logic [1:0] out_sat_d;
+  logic [PeSatWidth-1:0] out_sat_d;
 
   assign out_sat_re = sample_sat((sum_t'(chain_o.re) + sum_t'(1 << (ShiftW - 1))) >>> ShiftW);
   assign out_sat_im = sample_sat((sum_t'(chain_o.im) + sum_t'(1 << (ShiftW - 1))) >>> ShiftW);
   assign out_sat_d = chain_valid_q && chain_back_q[0] && active_i
-                   ? {1'b0, out_sat_re.event_flag} + {1'b0, out_sat_im.event_flag} : '0;
+                   ? PeSatWidth'(out_sat_re.event_flag) + PeSatWidth'(out_sat_im.event_flag) : '0;
 
   always_ff @(posedge clk_i) begin
     out_o.re <= chain_back_q[0] ? out_sat_re.value : chain_o.re[SampleWidth-1:0];
@@ -327,22 +327,22 @@ module lup_bpu_pe_diag
   end
 
   // events of active users
-  logic [2:0] sat_d;
+  logic [DiagSatWidth-1:0] sat_d;
 
   always_comb begin
     sat_d = '0;
     if (active_i) begin
       if (cmd.load) begin
-        sat_d = {2'b0, load_sat.event_flag};
+        sat_d = DiagSatWidth'(load_sat.event_flag);
       end else if (update_en) begin
-        sat_d = {2'b0, update_sat.event_flag};
+        sat_d = DiagSatWidth'(update_sat.event_flag);
       end else if (solve_en && cmd.back) begin
-        sat_d = {2'b0, w_sat_re.event_flag} + {2'b0, w_sat_im.event_flag};
+        sat_d = DiagSatWidth'(w_sat_re.event_flag) + DiagSatWidth'(w_sat_im.event_flag);
       end else if (solve_en) begin
-        sat_d = {2'b0, z_sat_re.event_flag} + {2'b0, z_sat_im.event_flag};
+        sat_d = DiagSatWidth'(z_sat_re.event_flag) + DiagSatWidth'(z_sat_im.event_flag);
       end
     end
-    sat_d += {1'b0, out_sat_d};
+    sat_d += DiagSatWidth'(out_sat_d);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

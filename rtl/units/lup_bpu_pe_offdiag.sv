@@ -5,26 +5,26 @@ module lup_bpu_pe_offdiag
   parameter int unsigned Row = 1,
   parameter int unsigned Col = 0
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  array_cmd_t                 cmd_i,
-  input  logic                       active_i,
-  input  cplx16_t                    h_row_i,
-  input  cplx16_t                    h_col_i,
-  input  logic       [RootWidth-1:0] root_i,
-  input  cplx24_t                    lrow_self_i,
-  input  cplx24_t                    lrow_col_i,
-  input  logic                       acc_valid_fwd_i,
-  input  cplx24_t                    acc_fwd_i,
-  input  logic                       acc_valid_back_i,
-  input  cplx24_t                    acc_back_i,
-  input  cplx24_t                    pass_fwd_i,
-  input  cplx24_t                    pass_back_i,
-  output logic                       acc_valid_o,
-  output cplx24_t                    acc_o,
-  output cplx24_t                    pass_o,
-  output cplx24_t                    a_o,
-  output logic       [          1:0] sat_o
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  input  array_cmd_t                  cmd_i,
+  input  logic                        active_i,
+  input  cplx16_t                     h_row_i,
+  input  cplx16_t                     h_col_i,
+  input  logic       [ RootWidth-1:0] root_i,
+  input  cplx24_t                     lrow_self_i,
+  input  cplx24_t                     lrow_col_i,
+  input  logic                        acc_valid_fwd_i,
+  input  cplx24_t                     acc_fwd_i,
+  input  logic                        acc_valid_back_i,
+  input  cplx24_t                     acc_back_i,
+  input  cplx24_t                     pass_fwd_i,
+  input  cplx24_t                     pass_back_i,
+  output logic                        acc_valid_o,
+  output cplx24_t                     acc_o,
+  output cplx24_t                     pass_o,
+  output cplx24_t                     a_o,
+  output logic       [PeSatWidth-1:0] sat_o
 );
 
   localparam int unsigned Parts = 4;
@@ -384,7 +384,7 @@ module lup_bpu_pe_offdiag
 
   // matrix entry, A then L
   logic acc_valid;
-  logic [1:0] sat_d;
+  logic [PeSatWidth-1:0] sat_d;
 
   assign acc_valid = cmd.back ? acc_valid_back_i : acc_valid_fwd_i;
 
@@ -407,9 +407,9 @@ module lup_bpu_pe_offdiag
     sat_d = '0;
     if (active_i) begin
       if (cmd.load) begin
-        sat_d = {1'b0, load_sat_re.event_flag} + {1'b0, load_sat_im.event_flag};
+        sat_d = PeSatWidth'(load_sat_re.event_flag) + PeSatWidth'(load_sat_im.event_flag);
       end else if (write_q[0] || ((solve_back_q[SelBaseRe] || solve_fwd_q[SelBaseRe]) && acc_valid)) begin
-        sat_d = {1'b0, diff_sat_re.event_flag} + {1'b0, diff_sat_im.event_flag};
+        sat_d = PeSatWidth'(diff_sat_re.event_flag) + PeSatWidth'(diff_sat_im.event_flag);
       end
     end
   end

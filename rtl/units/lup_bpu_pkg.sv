@@ -16,6 +16,12 @@ package lup_bpu_pkg;
   localparam int unsigned UnitDiag = 1 << 20;
   localparam int unsigned SatCountWidth = 8;
 
+  // saturation counts of one PE a cycle, a flag for each complex part, and in a
+  // diagonal PE also those of its stored entry
+  localparam int unsigned ComplexParts = 2;
+  localparam int unsigned PeSatWidth = $clog2(ComplexParts + 1);
+  localparam int unsigned DiagSatWidth = $clog2(2 * ComplexParts + 1);
+
   // rounding shifts of the array's products
   localparam int unsigned ShiftGram = 4;
   localparam int unsigned ShiftScale = 17;

@@ -28,6 +28,7 @@ module lup_fft_lane
   // radix-2 stages
   for (genvar s = 1; s <= Stages; s++) begin : g_stage
     lup_fft_stage #(
+      .Stages   (Stages),
       .Stage    (s),
       .DataWidth(DataWidth)
     ) u_stage (

@@ -1,6 +1,7 @@
 module lup_fft_stage
   import lup_pkg::*;
 #(
+  parameter int unsigned Stages = 6,
   parameter int unsigned Stage = 1,
   parameter int unsigned DataWidth = 18
 ) (
@@ -16,7 +17,6 @@ module lup_fft_stage
   output logic        [          1:0] sat_o
 );
 
-  localparam int unsigned Stages = 6;
   localparam int unsigned Delay = 2 ** (Stages - Stage);
   localparam int unsigned Sigma = Stage % 2;
   localparam int unsigned SumWidth = DataWidth + 1;

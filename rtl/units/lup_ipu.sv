@@ -186,6 +186,7 @@ module lup_ipu
         .Width(RowWidth)
       ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (req),
         .we_i   (write),
         .addr_i (addr),

@@ -46,7 +46,6 @@ module lup_job_engine
   localparam int unsigned CplAlign = 5;
   localparam int unsigned DescSplit = DescAlign + RingIdxWidth;
   localparam int unsigned CplSplit = CplAlign + RingIdxWidth;
-  localparam int unsigned WdogHalfWidth = WordWidth / 2;
 
   // interrupt bits
   localparam int unsigned IrqWidth = 3;
@@ -342,43 +341,21 @@ module lup_job_engine
   assign cpl_ok = cpl_response && !cpl_rsp_err_i;
   assign cpl_compose = (cpl_state_q == CplIdle) && head_done && !cq_full;
 
-  // watchdog, a down-counter in two halves with the borrow passed on one cycle
-  // later, so that no carry chain spans the whole count
-  logic [WdogHalfWidth-1:0] wdog_low_q;
-  logic [WdogHalfWidth-1:0] wdog_high_q;
-  logic                     wdog_borrow_q;
-  logic                     wdog_expire_q;
-  logic                     wdog_restart;
-  logic                     wdog_zero;
-
+  // watchdog
   assign wdog_armed = (any_run || (fetch_state_q == FetchReq) || (fetch_state_q == FetchWait) ||
       (cpl_state_q != CplIdle)) && !((cpl_state_q == CplIdle) && head_done && cq_full) &&
-      (wdog_limit != '0) && !hung_q;
-  assign wdog_restart = !wdog_armed || act_q || wdog_expire_q;
-  assign wdog_zero = (wdog_low_q == '0) && (wdog_high_q == '0) && !wdog_borrow_q;
-  assign wdog_expire = wdog_expire_q;
+      !hung_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wdog_low_q <= '0;
-      wdog_high_q <= '0;
-      wdog_borrow_q <= 1'b0;
-      wdog_expire_q <= 1'b0;
-    end else begin
-      wdog_expire_q <= !wdog_restart && wdog_zero;
-      if (wdog_restart) begin
-        wdog_low_q <= wdog_limit[WdogHalfWidth-1:0];
-        wdog_high_q <= wdog_limit[WordWidth-1:WdogHalfWidth];
-        wdog_borrow_q <= 1'b0;
-      end else if (!wdog_zero) begin
-        wdog_low_q <= wdog_low_q - 1'b1;
-        wdog_borrow_q <= (wdog_low_q == '0);
-        if (wdog_borrow_q) begin
-          wdog_high_q <= wdog_high_q - 1'b1;
-        end
-      end
-    end
-  end
+  lup_job_engine_wdog #(
+    .Width(WordWidth)
+  ) u_wdog (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .armed_i   (wdog_armed),
+    .activity_i(act_q),
+    .limit_i   (wdog_limit),
+    .expire_o  (wdog_expire)
+  );
 
   // stop causes, the first one of a cycle wins
   always_comb begin
@@ -773,9 +750,6 @@ module lup_job_engine
 
   hung_while_stopping_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     hung_q |-> stopping_q);
-
-  watchdog_fires_once_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wdog_expire_q |=> !wdog_expire_q);
 
   irq_level_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ##1 irq_o == $past(|(irq_status_q & irq_enable)));

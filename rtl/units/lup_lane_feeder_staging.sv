@@ -110,6 +110,7 @@ module lup_lane_feeder_staging
       .Width(RdDataWidth)
     ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (bank_req[b]),
       .we_i   (bank_we[b]),
       .addr_i (bank_addr[b]),

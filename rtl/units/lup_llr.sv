@@ -214,7 +214,9 @@ module lup_llr
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     lup_llr_lane #(
-      .LevelWidth(LevelWidth)
+      .LevelWidth (LevelWidth),
+      .LoadStages (LoadStages),
+      .BitIdxWidth(BitIdxWidth)
     ) u_lane (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -1,21 +1,23 @@
 module lup_llr_lane
   import lup_pkg::*;
 #(
-  parameter int unsigned LevelWidth = 17
+  parameter int unsigned LevelWidth  = 17,
+  parameter int unsigned LoadStages  = 6,
+  parameter int unsigned BitIdxWidth = 3
 ) (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  cplx16_t                      x_i,
-  input  term_t                        term_i,
-  input  logic        [           1:0] modulation_i,
-  input  logic        [           5:0] load_i,
-  input  logic                         step_i,
-  input  logic        [           2:0] bit_i,
-  input  logic signed [LevelWidth-1:0] level_i,
-  output logic        [           1:0] sat_z_o,
-  output logic        [           1:0] sat_v_o,
-  output logic signed [  LlrWidth-1:0] llr_o,
-  output logic                         sat_llr_o
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  cplx16_t                       x_i,
+  input  term_t                         term_i,
+  input  logic        [            1:0] modulation_i,
+  input  logic        [ LoadStages-1:0] load_i,
+  input  logic                          step_i,
+  input  logic        [BitIdxWidth-1:0] bit_i,
+  input  logic signed [ LevelWidth-1:0] level_i,
+  output logic        [            1:0] sat_z_o,
+  output logic        [            1:0] sat_v_o,
+  output logic signed [   LlrWidth-1:0] llr_o,
+  output logic                          sat_llr_o
 );
 
   localparam int unsigned ConstWidth = 16;
@@ -161,7 +163,7 @@ module lup_llr_lane
       t_im_q <= LevelWidth'(v_im_s5);
       t_s6   <= LevelWidth'(v_re_s5);
       g_s6   <= g_s5;
-    end else if (bit_i == 3'd1) begin
+    end else if (bit_i == BitIdxWidth'(1)) begin
       t_s6 <= t_im_q;
     end else if (step_i) begin
       t_s6 <= t_next[LevelWidth-1:0];
@@ -201,7 +203,7 @@ module lup_llr_lane
   // assertions
   // verilog_format: off
   recursion_fits_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    step_i && bit_i > 3'd1 |-> t_next[AbsWidth-1] == t_next[AbsWidth-2])
+    step_i && bit_i > BitIdxWidth'(1) |-> t_next[AbsWidth-1] == t_next[AbsWidth-2])
   else $error("lup_llr_lane: recursion left %0d bits", LevelWidth);
 
   modulation_known_a : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -22,11 +22,20 @@ module lup_rd_dma_walk
   localparam int unsigned BeatShift = $clog2(RdDataWidth / 8);
   localparam int unsigned VectorBeats = 2;
   localparam int unsigned GroupStride = Lanes * VectorBeats * (RdDataWidth / 8);
+  localparam int unsigned QuadLanes = Lanes / Bpus;
+  localparam int unsigned VectorShift = $clog2(VectorBeats);
+  localparam int unsigned PairShift = $clog2(2 * VectorBeats);
+  localparam int unsigned QuadShift = $clog2(QuadLanes * VectorBeats);
   localparam int unsigned BeatsWidth = SegBeatsWidth;
   localparam int unsigned QuadWidth = 3;
   localparam int unsigned BasepointWidth = 3;
   localparam int unsigned CreditWidth = StgAddrWidth + 1;
   localparam int unsigned SegCreditWidth = $clog2(SegCredits + 1);
+
+  // the other slot is taken as the complement of the current one
+  if (Slots != 2) begin : g_bad_slots
+    $error("lup_rd_dma_walk: Slots must be 2, got %0d", Slots);
+  end
 
   typedef enum logic [2:0] {
     WalkIdle,
@@ -138,9 +147,9 @@ module lup_rd_dma_walk
   always_comb begin
     cand_groups = job_ctx_i[cand_slot].groups;
     cand_mask = {
-      job_ctx_i[cand_slot].last_mask[15],
-      job_ctx_i[cand_slot].last_mask[11],
-      job_ctx_i[cand_slot].last_mask[7]
+      job_ctx_i[cand_slot].last_mask[4*QuadLanes-1],
+      job_ctx_i[cand_slot].last_mask[3*QuadLanes-1],
+      job_ctx_i[cand_slot].last_mask[2*QuadLanes-1]
     };
     cand_stride15 = job_ctx_i[cand_slot].stride15;
     cand_users = job_ctx_i[cand_slot].users;
@@ -167,12 +176,12 @@ module lup_rd_dma_walk
 
     unique case (cand_kind)
       SegH: begin
-        if (seg_basepoints == BasepointWidth'(2)) cand_beats = BeatsWidth'(cand_users) << 2;
-        else cand_beats = BeatsWidth'(cand_users) << 1;
+        if (seg_basepoints == BasepointWidth'(2)) cand_beats = BeatsWidth'(cand_users) << PairShift;
+        else cand_beats = BeatsWidth'(cand_users) << VectorShift;
         cand_addr = h_ptr_q[cand_slot];
       end
       SegY: begin
-        cand_beats = BeatsWidth'(cand_quads) << 3;
+        cand_beats = BeatsWidth'(cand_quads) << QuadShift;
         cand_addr  = y_group_q + y_offset_q;
       end
       default: begin

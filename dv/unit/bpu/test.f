@@ -2,6 +2,7 @@ rtl/lup_pkg.sv
 rtl/units/lup_bpu_pkg.sv
 rtl/units/lup_bpu_tables_pkg.sv
 rtl/common/lup_ram_sp.sv
+rtl/common/lup_delay.sv
 rtl/common/macros/fakeram7_64x256.sv
 rtl/units/lup_bpu_rsqrt.sv
 rtl/units/lup_bpu_pe_diag.sv

@@ -4,6 +4,7 @@ module ram_check #(
   parameter int unsigned Cycles = 4000
 ) (
   input  logic        clk_i,
+  input  logic        rst_ni,
   input  int unsigned seed_i,
   output logic        done_o,
   output int unsigned errors_o
@@ -30,6 +31,7 @@ module ram_check #(
     .Width(Width)
   ) dut (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .req_i  (req),
     .we_i   (we),
     .addr_i (addr),
@@ -68,6 +70,7 @@ module ram_check #(
     done_o   = 1'b0;
     #1;
     void'($urandom(seed_i + Depth * 7 + Width));
+    wait (rst_ni);
 
     // fill every word, then mix reads, writes and idle cycles
     for (int unsigned a = 0; a < Depth; a++) begin

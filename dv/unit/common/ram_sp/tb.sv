@@ -3,6 +3,7 @@ module tb;
   localparam int unsigned Shapes = 6;
 
   logic clk = 1'b0;
+  logic rst_n = 1'b0;
   int unsigned seed = 1;
   logic [Shapes-1:0] done;
   int unsigned errors[Shapes];
@@ -16,6 +17,7 @@ module tb;
     .Width(32)
   ) u_flops (
     .clk_i(clk),
+    .rst_ni(rst_n),
     .seed_i(seed),
     .done_o(done[0]),
     .errors_o(errors[0])
@@ -25,6 +27,7 @@ module tb;
     .Width(40)
   ) u_flops_odd (
     .clk_i(clk),
+    .rst_ni(rst_n),
     .seed_i(seed),
     .done_o(done[1]),
     .errors_o(errors[1])
@@ -34,6 +37,7 @@ module tb;
     .Width(512)
   ) u_shallow (
     .clk_i(clk),
+    .rst_ni(rst_n),
     .seed_i(seed),
     .done_o(done[2]),
     .errors_o(errors[2])
@@ -43,6 +47,7 @@ module tb;
     .Width(256)
   ) u_shallow_part (
     .clk_i(clk),
+    .rst_ni(rst_n),
     .seed_i(seed),
     .done_o(done[3]),
     .errors_o(errors[3])
@@ -52,6 +57,7 @@ module tb;
     .Width(768)
   ) u_deep (
     .clk_i(clk),
+    .rst_ni(rst_n),
     .seed_i(seed),
     .done_o(done[4]),
     .errors_o(errors[4])
@@ -61,6 +67,7 @@ module tb;
     .Width(256)
   ) u_banked (
     .clk_i(clk),
+    .rst_ni(rst_n),
     .seed_i(seed),
     .done_o(done[5]),
     .errors_o(errors[5])
@@ -69,6 +76,8 @@ module tb;
   initial begin
     int unsigned total;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
     wait (&done);
     total = 0;
     for (int i = 0; i < Shapes; i++) total += errors[i];
