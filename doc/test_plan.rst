@@ -265,8 +265,7 @@ The status is that of seed 1 on the current sources. Tests from
        written while the count runs takes effect only at the next restart; a
        limit of 0 disables the watchdog, and a nonzero limit written after it
        must wait for the next restart
-     - failing in both builds: the watchdog expires 3 cycles after the
-       nonzero limit is written, with no restart of the count (known issue)
+     - passing in both builds
    * - ``stride_backpressure``
      - four back-to-back jobs at strides 5, 15, 5, 15 (the second in
        beamspace mode in the FR2 build); from the first H read of each next
@@ -389,7 +388,7 @@ Requirements
      - passing
    * - watchdog timing, limit of 0 and new limits
      - ``wdog_limits``
-     - failing, known issue
+     - passing
    * - registers and APB4 rules
      - ``regs``, ``regs_running``, ``abort_idle``, APB host checks in every
        test
@@ -480,13 +479,13 @@ checked as follows.
      - passing
    * - ``WDOG_LIMIT`` written while jobs run
      - ``wdog_limits``
-     - failing, known issue
+     - passing
    * - last-job registers read while a job completes
      - ``regs_running``
      - passing
    * - ``CTRL.ENABLE`` = 1 while stopping or hung
      - ``abort_cpl`` (stopping), ``wdog_limits`` (hung)
-     - passing, the hung case in the passing part of ``wdog_limits``
+     - passing
 
 Design review findings
 ----------------------

@@ -387,13 +387,63 @@ top_fr2_carrier_beamspace.args := +test=fr2_carrier +mode=1
 top_fr2_carrier_beamspace.random :=
 
 
+TESTS += formal_wr_dma_1
+formal_wr_dma_1.f := dv/formal/lup_wr_dma_sim.f
+formal_wr_dma_1.top := tb
+formal_wr_dma_1.seed := 1
+formal_wr_dma_1.args :=
+formal_wr_dma_1.random := lup_wr_dma
 
+TESTS += formal_wr_dma_2
+formal_wr_dma_2.f := dv/formal/lup_wr_dma_sim.f
+formal_wr_dma_2.top := tb
+formal_wr_dma_2.seed := 2
+formal_wr_dma_2.args :=
+formal_wr_dma_2.random :=
 
+TESTS += formal_lane_feeder_1
+formal_lane_feeder_1.f := dv/formal/lup_lane_feeder_sim.f
+formal_lane_feeder_1.top := tb
+formal_lane_feeder_1.seed := 1
+formal_lane_feeder_1.args :=
+formal_lane_feeder_1.random := lup_lane_feeder
 
+TESTS += formal_lane_feeder_2
+formal_lane_feeder_2.f := dv/formal/lup_lane_feeder_sim.f
+formal_lane_feeder_2.top := tb
+formal_lane_feeder_2.seed := 2
+formal_lane_feeder_2.args :=
+formal_lane_feeder_2.random :=
 
+TESTS += formal_job_engine_1
+formal_job_engine_1.f := dv/formal/lup_job_engine_sim.f
+formal_job_engine_1.top := tb
+formal_job_engine_1.seed := 1
+formal_job_engine_1.args :=
+formal_job_engine_1.random := lup_job_engine
 
+TESTS += formal_job_engine_2
+formal_job_engine_2.f := dv/formal/lup_job_engine_sim.f
+formal_job_engine_2.top := tb
+formal_job_engine_2.seed := 2
+formal_job_engine_2.args :=
+formal_job_engine_2.random :=
 
+TESTS += formal_rd_dma_1
+formal_rd_dma_1.f := dv/formal/lup_rd_dma_sim.f
+formal_rd_dma_1.top := tb
+formal_rd_dma_1.seed := 1
+formal_rd_dma_1.args :=
+formal_rd_dma_1.random := lup_rd_dma
 
+TESTS += formal_rd_dma_2
+formal_rd_dma_2.f := dv/formal/lup_rd_dma_sim.f
+formal_rd_dma_2.top := tb
+formal_rd_dma_2.seed := 2
+formal_rd_dma_2.args :=
+formal_rd_dma_2.random :=
+
+# top-level race, reset and error tests
 
 TESTS += top_reset_sweep
 top_reset_sweep.f := dv/tb/tb_fr2.f
@@ -444,7 +494,7 @@ top_desc_read_error.seed := 1
 top_desc_read_error.args := +test=desc_read_error
 top_desc_read_error.random := lup_top
 
-KNOWN_ISSUES += top_wdog_limits
+TESTS += top_wdog_limits
 top_wdog_limits.f := dv/tb/tb_fr2.f
 top_wdog_limits.top := tb
 top_wdog_limits.seed := 1
@@ -535,7 +585,7 @@ fr1_stride_backpressure.seed := 1
 fr1_stride_backpressure.args := +test=stride_backpressure
 fr1_stride_backpressure.random := lup_top
 
-KNOWN_ISSUES += fr1_wdog_limits
+TESTS += fr1_wdog_limits
 fr1_wdog_limits.f := dv/tb/tb_fr1.f
 fr1_wdog_limits.top := tb
 fr1_wdog_limits.seed := 1

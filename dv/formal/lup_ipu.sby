@@ -1,0 +1,29 @@
+[tasks]
+own
+cover
+
+[options]
+own: mode prove
+cover: mode cover
+cover: depth 8
+
+[engines]
+own: abc pdr
+cover: smtbmc boolector
+
+[script]
+read_slang -D FORMAL --top lup_ipu lup_pkg.sv fakeram7_64x256.sv lup_ram_sp.sv lup_ipu.sv lup_ipu_props.sv lup_ipu_bind.sv
+prep -top lup_ipu
+flatten
+delete -port lup_ipu/o:*
+opt_clean
+memory_map
+opt -fast -keepdc
+
+[files]
+build/formal/src/lup_pkg.sv
+build/formal/src/fakeram7_64x256.sv
+build/formal/src/lup_ram_sp.sv
+build/formal/src/lup_ipu.sv
+dv/formal/lup_ipu_props.sv
+dv/formal/lup_ipu_bind.sv

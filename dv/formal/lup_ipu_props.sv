@@ -1,0 +1,243 @@
+module lup_ipu_props
+  import lup_pkg::*;
+#(
+  parameter int unsigned HalfBits = 2 + SlotWidth + GroupWidth
+) (
+  input logic                                         clk_i,
+  input logic                                         rst_ni,
+  input logic       [Slots-1:0]                       kill_i,
+  input bpu_out_t   [ Bpus-1:0]                       bpu_i,
+  input logic       [ Bpus-1:0]                       w_free_o,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input lane_beat_t                                   in_q,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic       [ Bpus-1:0][1:0]                  match,
+  input logic       [ Bpus-1:0][1:0][   HalfBits-1:0] half_q,
+  input logic       [ Bpus-1:0]                       fill_half_q,
+  input logic       [ Bpus-1:0][1:0]                  ram_req,
+  input logic       [ Bpus-1:0][1:0]                  ram_we,
+  input logic       [ Bpus-1:0][1:0][AntIdxWidth-1:0] ram_addr
+);
+
+  localparam int unsigned Halves = 2;
+  localparam int unsigned TagBits = SlotWidth + GroupWidth;
+  localparam logic [1:0] Free = 2'd0;
+  localparam logic [1:0] Filling = 2'd1;
+  localparam logic [1:0] Ready = 2'd2;
+  localparam logic [1:0] InUse = 2'd3;
+  localparam int unsigned RowCountWidth = AntIdxWidth + 1;
+  localparam logic [RowCountWidth-1:0] AllRows = RowCountWidth'(Antennas);
+
+  logic [Bpus-1:0][Halves-1:0][1:0] state;
+  logic [Bpus-1:0][Halves-1:0][1:0] state_q;
+  logic [Bpus-1:0][Halves-1:0][TagBits-1:0] tag;
+  logic [Bpus-1:0][Halves-1:0][TagBits-1:0] tag_q;
+  logic [Bpus-1:0][Halves-1:0] eoj_hit_q;
+  logic [Bpus-1:0][Halves-1:0] release_q;
+  logic [Bpus-1:0][Halves-1:0] killed_q;
+  logic [Bpus-1:0] row_q;
+  logic [Bpus-1:0] terms_q;
+  logic settled_q;
+
+  // independent model of the basepoint unit: rows of the build so far
+  logic [Bpus-1:0] building_q;
+  logic [Bpus-1:0][RowCountWidth-1:0] rows_q;
+
+  for (genvar k = 0; k < Bpus; k++) begin : g_unit_fields
+    for (genvar h = 0; h < Halves; h++) begin : g_half_fields
+      assign state[k][h] = half_q[k][h][HalfBits-1-:2];
+      assign tag[k][h]   = half_q[k][h][TagBits-1:0];
+    end
+  end
+
+  // previous cycle and the events that may end a half
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q  <= 1'b0;
+      state_q    <= '0;
+      tag_q      <= '0;
+      eoj_hit_q  <= '0;
+      release_q  <= '0;
+      killed_q   <= '0;
+      row_q      <= '0;
+      terms_q    <= '0;
+      building_q <= '0;
+      rows_q     <= '0;
+    end else begin
+      settled_q <= 1'b1;
+      state_q   <= state;
+      tag_q     <= tag;
+      for (int k = 0; k < Bpus; k++) begin
+        row_q[k]   <= bpu_i[k].row_valid;
+        terms_q[k] <= bpu_i[k].terms_valid;
+        for (int h = 0; h < Halves; h++) begin
+          eoj_hit_q[k][h] <= in_q.eoj && in_q.eoj_slot == tag[k][h][TagBits-1-:SlotWidth];
+          release_q[k][h] <= match[k][h] && in_q.eof && in_q.tag.last;
+          killed_q[k][h]  <= kill_i[tag[k][h][TagBits-1-:SlotWidth]];
+        end
+        if (bpu_i[k].row_valid) begin
+          building_q[k] <= 1'b1;
+          rows_q[k]     <= rows_q[k] + 1'b1;
+        end
+        if (bpu_i[k].terms_valid) begin
+          building_q[k] <= 1'b0;
+          rows_q[k]     <= '0;
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  always @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  // basepoint unit protocol: a free half before the first row, 64 rows, then the terms
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end
+    for (int k = 0; k < Bpus; k++) begin
+      assume (!(bpu_i[k].row_valid && bpu_i[k].terms_valid));
+      if (bpu_i[k].row_valid) begin
+        assume (building_q[k] ? rows_q[k] != AllRows : w_free_o[k]);
+      end
+      if (bpu_i[k].terms_valid) begin
+        assume (building_q[k] && rows_q[k] == AllRows);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int k = 0; k < Bpus; k++) begin
+        // at most one half of a unit fills, and the fill pointer names it
+        assert (!(state[k][0] == Filling && state[k][1] == Filling));
+        assert (!(state[k][0] == Filling || state[k][1] == Filling) ||
+                state[k][fill_half_q[k]] == Filling);
+        assert (building_q[k] == (state[k][0] == Filling || state[k][1] == Filling));
+
+        // every row of a build is written into one half of the unit
+        if (bpu_i[k].row_valid) begin
+          assert (ram_we[k][0] != ram_we[k][1]);
+        end
+        for (int h = 0; h < Halves; h++) begin
+          // a write is a row of the build at its own row index
+          if (ram_we[k][h]) begin
+            assert (bpu_i[k].row_valid && ram_addr[k][h] == rows_q[k][AntIdxWidth-1:0]);
+          end
+
+          // exclusive ownership: written only while FILLING or by the row that claims it,
+          // read only while READY or IN USE
+          if (ram_req[k][h] && ram_we[k][h]) begin
+            assert (building_q[k] ? state[k][h] == Filling : state[k][h] == Free);
+          end
+          if (ram_req[k][h] && !ram_we[k][h]) begin
+            assert (state[k][h] == Ready || state[k][h] == InUse);
+          end
+
+          if (settled_q) begin
+            // FREE -> FILLING at the first row of a build
+            if (state_q[k][h] == Free) begin
+              assert (state[k][h] == Free || (state[k][h] == Filling && row_q[k]));
+            end
+            // FILLING -> READY at the terms, or FREE for a killed slot
+            if (state_q[k][h] == Filling) begin
+              assert (state[k][h] == Filling ||
+                      (state[k][h] == Ready && terms_q[k] && !killed_q[k][h]) ||
+                      (state[k][h] == Free && terms_q[k] && killed_q[k][h]));
+            end
+            // READY -> IN USE at a Y frame; READY or IN USE -> FREE at the release or end of job
+            if (state_q[k][h] == Ready) begin
+              assert (state[k][h] == Ready || state[k][h] == InUse ||
+                      (state[k][h] == Free && (release_q[k][h] || eoj_hit_q[k][h])));
+            end
+            if (state_q[k][h] == InUse) begin
+              assert (state[k][h] == InUse ||
+                      (state[k][h] == Free && (release_q[k][h] || eoj_hit_q[k][h])));
+            end
+            // the tag of an owned half never changes
+            if (state_q[k][h] != Free) begin
+              assert (tag[k][h] == tag_q[k][h]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      cover (state[0][0] == Filling && state[3][0] == Filling && rows_q[0] == 4);
+      cover (ram_we[1][0] && rows_q[1] == 2 && !bpu_i[2].row_valid);
+    end
+  end
+`else
+  // the same properties as concurrent assertions, for the simulator
+  for (genvar k = 0; k < Bpus; k++) begin : g_unit_check
+    // verilog_format: off
+    one_filling_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(state[k][0] == Filling && state[k][1] == Filling));
+
+    fill_pointer_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state[k][0] == Filling || state[k][1] == Filling |-> state[k][fill_half_q[k]] == Filling);
+
+    building_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      building_q[k] == (state[k][0] == Filling || state[k][1] == Filling));
+
+
+    row_written_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bpu_i[k].row_valid |-> ram_we[k][0] != ram_we[k][1]);
+
+    // the bench must keep the assumptions of the proof
+    claim_free_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bpu_i[k].row_valid && !building_q[k] |-> w_free_o[k]);
+
+    rows_counted_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bpu_i[k].row_valid |-> !bpu_i[k].terms_valid && rows_q[k] != AllRows);
+
+    terms_after_rows_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bpu_i[k].terms_valid |-> building_q[k] && rows_q[k] == AllRows);
+    // verilog_format: on
+
+    for (genvar h = 0; h < Halves; h++) begin : g_half_check
+      // verilog_format: off
+      row_address_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ram_we[k][h] |-> bpu_i[k].row_valid && ram_addr[k][h] == rows_q[k][AntIdxWidth-1:0]);
+
+      write_owned_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ram_req[k][h] && ram_we[k][h] |->
+        (building_q[k] ? state[k][h] == Filling : state[k][h] == Free));
+
+      read_ready_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ram_req[k][h] && !ram_we[k][h] |-> state[k][h] == Ready || state[k][h] == InUse);
+
+      from_free_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        settled_q && state_q[k][h] == Free |->
+        state[k][h] == Free || (state[k][h] == Filling && row_q[k]));
+
+      from_filling_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        settled_q && state_q[k][h] == Filling |->
+        state[k][h] == Filling ||
+        (state[k][h] == Ready && terms_q[k] && !killed_q[k][h]) ||
+        (state[k][h] == Free && terms_q[k] && killed_q[k][h]));
+
+      from_ready_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        settled_q && state_q[k][h] == Ready |->
+        state[k][h] == Ready || state[k][h] == InUse ||
+        (state[k][h] == Free && (release_q[k][h] || eoj_hit_q[k][h])));
+
+      from_in_use_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        settled_q && state_q[k][h] == InUse |->
+        state[k][h] == InUse || (state[k][h] == Free && (release_q[k][h] || eoj_hit_q[k][h])));
+
+      tag_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        settled_q && state_q[k][h] != Free |-> tag[k][h] == tag_q[k][h]);
+      // verilog_format: on
+    end
+  end
+`endif
+
+endmodule

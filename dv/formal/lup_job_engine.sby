@@ -1,0 +1,33 @@
+[tasks]
+order
+sequence
+
+[options]
+order: mode prove
+order: depth 4
+sequence: mode prove
+sequence: depth 8
+
+[engines]
+order: smtbmc yices
+sequence: smtbmc boolector
+
+[script]
+order: read_slang -D FORMAL -D PROVE_ORDER --top lup_job_engine lup_pkg.sv lup_job_engine_regs.sv lup_job_engine_check.sv lup_job_engine_stats.sv lup_job_engine_wdog.sv lup_job_engine.sv lup_job_engine_props.sv lup_job_engine_bind.sv
+sequence: read_slang -D FORMAL -D PROVE_SEQUENCE --top lup_job_engine lup_pkg.sv lup_job_engine_regs.sv lup_job_engine_check.sv lup_job_engine_stats.sv lup_job_engine_wdog.sv lup_job_engine.sv lup_job_engine_props.sv lup_job_engine_bind.sv
+prep -top lup_job_engine
+flatten
+delete -port lup_job_engine/o:*
+opt_clean
+memory_map
+opt -fast -keepdc
+
+[files]
+build/formal/src/lup_pkg.sv
+build/formal/src/lup_job_engine_regs.sv
+build/formal/src/lup_job_engine_check.sv
+build/formal/src/lup_job_engine_stats.sv
+build/formal/src/lup_job_engine_wdog.sv
+build/formal/src/lup_job_engine.sv
+dv/formal/lup_job_engine_props.sv
+dv/formal/lup_job_engine_bind.sv

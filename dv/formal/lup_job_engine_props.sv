@@ -1,0 +1,205 @@
+module lup_job_engine_props
+  import lup_pkg::*;
+(
+  input logic                                       clk_i,
+  input logic                                       rst_ni,
+  input logic                                       desc_rsp_valid_i,
+  input logic                                       cpl_rsp_valid_i,
+  input logic                                       fetch_wait,
+  input logic                                       cpl_wait,
+  input logic                                       allocate,
+  input slot_t                                      alloc_slot,
+  input logic                                       alloc_free,
+  input logic  [RingIdxWidth-1:0]                   sq_head,
+  input logic                                       cpl_compose,
+  input slot_t                                      cpl_slot,
+  input logic  [RingIdxWidth-1:0]                   cpl_index,
+  input logic  [   StatWidth-1:0]                   sequence_number,
+  input logic  [       Slots-1:0][             1:0] slot_state,
+  input logic  [       Slots-1:0][RingIdxWidth-1:0] slot_index,
+  input logic                                       fetch_busy,
+  input logic                                       cpl_busy
+);
+
+  localparam logic [1:0] SlotFree = 2'd0;
+  localparam logic [1:0] SlotDone = 2'd3;
+
+  localparam int unsigned OpenWidth = SlotWidth + 2;
+
+  typedef logic [OpenWidth-1:0] open_t;
+
+  // jobs allocated and not yet composed into a completion entry, and entries composed
+  open_t open_q;
+  logic [StatWidth-1:0] composed_q;
+
+  // one tracked job, whose completion must come at its turn with its own slot and index
+  logic pick;
+  logic held_q;
+  slot_t slot_q;
+  logic [RingIdxWidth-1:0] index_q;
+  open_t ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q     <= '0;
+      composed_q <= '0;
+      held_q     <= 1'b0;
+      slot_q     <= '0;
+      index_q    <= '0;
+      ahead_q    <= '0;
+    end else begin
+      open_q <= open_q + open_t'(allocate) - open_t'(cpl_compose);
+      if (cpl_compose) begin
+        composed_q <= composed_q + 1'b1;
+      end
+      if (held_q) begin
+        if (cpl_compose) begin
+          if (ahead_q == '0) begin
+            held_q <= 1'b0;
+          end else begin
+            ahead_q <= ahead_q - 1'b1;
+          end
+        end
+      end else if (allocate && pick) begin
+        held_q  <= 1'b1;
+        slot_q  <= alloc_slot;
+        index_q <= sq_head;
+        ahead_q <= open_q - open_t'(cpl_compose);
+      end
+    end
+  end
+
+  // Occupied slots run from the completion pointer to the allocation pointer, one entry is
+  // composed while the completion write is busy, and the tracked job sits at its turn. These
+  // make the order properties inductive.
+  int unsigned in_use;
+  int unsigned queue_start;
+  logic slots_consistent;
+  logic tracked_consistent;
+
+  always_comb begin
+    in_use = 0;
+    for (int s = 0; s < Slots; s++) begin
+      in_use += int'(slot_state[s] != SlotFree);
+    end
+    queue_start = (int'(cpl_slot) + int'(cpl_busy)) % Slots;
+    slots_consistent = int'(open_q) + int'(cpl_busy) == in_use
+        && int'(alloc_slot) == (int'(cpl_slot) + in_use) % Slots
+        && (!cpl_busy || slot_state[cpl_slot] == SlotDone)
+        && (!fetch_busy || alloc_free);
+    for (int s = 0; s < Slots; s++) begin
+      if ((s + Slots - int'(cpl_slot)) % Slots < in_use) begin
+        slots_consistent &= slot_state[s] != SlotFree;
+      end
+    end
+    tracked_consistent = int'(ahead_q) < int'(open_q)
+        && int'(slot_q) == (queue_start + int'(ahead_q)) % Slots
+        && slot_index[slot_q] == index_q;
+  end
+
+`ifdef FORMAL
+  // pick stays undriven, so the proof chooses the tracked job freely
+  logic init_q = 1'b1;
+
+  always @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  // descriptor and completion responses answer a request
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end
+    if (rst_ni) begin
+      if (desc_rsp_valid_i) begin
+        assume (fetch_wait);
+      end
+      if (cpl_rsp_valid_i) begin
+        assume (cpl_wait);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+`ifdef PROVE_ORDER
+      // a slot is allocated only while it is free
+      if (allocate) begin
+        assert (alloc_free);
+      end
+
+      // jobs complete in allocation order, each with its own slot and descriptor index
+      assert (open_q <= open_t'(Slots));
+      assert (slots_consistent);
+      if (held_q) begin
+        assert (tracked_consistent);
+      end
+      if (cpl_compose && held_q && ahead_q == '0) begin
+        assert (cpl_slot == slot_q && cpl_index == index_q);
+      end
+`endif
+`ifdef PROVE_SEQUENCE
+      // completion entries are numbered 0, 1, 2 and so on
+      assert (sequence_number == composed_q);
+`endif
+    end
+  end
+
+`else
+  // a different job is tracked every other allocation in the simulator
+  logic pick_q;
+  int unsigned checked = 0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q <= 1'b0;
+    end else begin
+      pick_q <= pick_q ^ allocate;
+    end
+  end
+
+  // counted across resets, for the report at the end
+  always @(posedge clk_i) begin
+    if (rst_ni && cpl_compose && held_q && ahead_q == '0) begin
+      checked <= checked + 1;
+    end
+  end
+
+  assign pick = pick_q;
+
+  final begin
+    $display("job engine properties: %0d completions checked against their allocation", checked);
+    if (checked == 0) begin
+      $error("no tracked job completed");
+    end
+  end
+
+  // verilog_format: off
+  alloc_free_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    allocate |-> alloc_free);
+
+  sequence_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sequence_number == composed_q);
+
+  open_bounded_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    open_q <= open_t'(Slots));
+
+  slots_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slots_consistent);
+
+  tracked_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_q |-> tracked_consistent);
+
+  in_order_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_compose && held_q && ahead_q == '0 |-> cpl_slot == slot_q && cpl_index == index_q);
+
+  // the bench must keep the assumptions of the proof
+  desc_rsp_expected_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_rsp_valid_i |-> fetch_wait);
+
+  cpl_rsp_expected_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_rsp_valid_i |-> cpl_wait);
+  // verilog_format: on
+`endif
+
+endmodule

@@ -1,0 +1,3 @@
+-f dv/unit/job_engine/test.f
+dv/formal/lup_job_engine_props.sv
+dv/formal/lup_job_engine_bind.sv

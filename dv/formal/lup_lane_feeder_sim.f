@@ -1,0 +1,3 @@
+-f dv/unit/lane_feeder/test.f
+dv/formal/lup_lane_feeder_props.sv
+dv/formal/lup_lane_feeder_bind.sv

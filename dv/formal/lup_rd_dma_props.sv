@@ -1,0 +1,660 @@
+module lup_rd_dma_props
+  import lup_pkg::*;
+#(
+  parameter int unsigned Outstanding = 16,
+  parameter int unsigned SegCredits = 32,
+  parameter int unsigned WalkDepth = 2,
+  parameter int unsigned WalkBits = 77,
+  parameter int unsigned OrderBits = 40,
+  parameter int unsigned TrackBits = 14,
+  parameter int unsigned BurstBits = 52,
+  parameter int unsigned TrackPtrWidth = $clog2(Outstanding),
+  parameter int unsigned OrderPtrWidth = $clog2(SegCredits),
+  parameter int unsigned WalkPtrWidth = $clog2(WalkDepth)
+) (
+  input logic                                       clk_i,
+  input logic                                       rst_ni,
+  input axi_rd_req_t                                axi_rd_req_o,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input axi_rd_rsp_t                                axi_rd_rsp_i,
+  input job_ctx_array_t                             job_ctx_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic                                       desc_req_valid_i,
+  input logic                                       desc_req_ready_o,
+  input addr_t                                      desc_req_addr_i,
+  input job_start_t                                 job_start_i,
+  input logic                                       stg_free_valid_i,
+  input logic           [           StgAddrWidth:0] stg_free_words_i,
+  input logic                                       seg_valid_o,
+  input logic                                       seg_ready_i,
+  input seg_t                                       seg_o,
+  input logic           [                Slots-1:0] walk_started,
+  input logic           [           StgAddrWidth:0] stg_credit,
+  input logic           [ $clog2(SegCredits+1)-1:0] seg_credit,
+  // walk queue
+  input logic                                       walk_valid,
+  input logic           [             WalkBits-1:0] walk_seg,
+  input logic           [             WalkBits-1:0] walk_mem        [  WalkDepth],
+  input logic           [         WalkPtrWidth-1:0] walk_rd_ptr,
+  input logic           [         WalkPtrWidth-1:0] walk_wr_ptr,
+  input logic           [  $clog2(WalkDepth+1)-1:0] walk_count,
+  input logic                                       walk_ready,
+  // splitter
+  input logic                                       split_active,
+  input logic           [             WalkBits-1:0] split_seg,
+  input logic           [                      5:0] split_rem,
+  input logic           [         StgAddrWidth-1:0] split_stg,
+  input logic                                       split_load,
+  input logic                                       order_in_valid,
+  input logic           [            OrderBits-1:0] order_in,
+  // AR issue and tracker
+  input logic                                       ar_push,
+  input logic           [            TrackBits-1:0] track_in,
+  input logic           [            TrackBits-1:0] track_mem       [Outstanding],
+  input logic           [        TrackPtrWidth-1:0] track_rd_ptr,
+  input logic           [        TrackPtrWidth-1:0] track_wr_ptr,
+  input logic           [$clog2(Outstanding+1)-1:0] track_count,
+  input logic                                       track_ready,
+  input logic           [                      3:0] beat,
+  input logic                                       ar_out_valid,
+  input logic                                       ar_skid_valid,
+  input logic                                       ar_in_ready,
+  input logic           [            BurstBits-1:0] ar_out_data,
+  input logic           [            BurstBits-1:0] ar_skid_data,
+  // order queue and segment output buffer
+  input logic           [            OrderBits-1:0] order_mem       [ SegCredits],
+  input logic           [        OrderPtrWidth-1:0] order_rd_ptr,
+  input logic           [        OrderPtrWidth-1:0] order_wr_ptr,
+  input logic           [ $clog2(SegCredits+1)-1:0] order_count,
+  input logic                                       order_ready,
+  input logic                                       seg_out_valid,
+  input logic                                       seg_skid_valid,
+  input logic                                       seg_in_ready,
+  input seg_t                                       seg_out_data,
+  input seg_t                                       seg_skid_data
+);
+
+  localparam int unsigned BeatsWidth = 6;
+  localparam int unsigned LenWidth = 4;
+  localparam int unsigned SeqWidth = StgAddrWidth + 2;
+  localparam int unsigned QueueDepth = 2 * Outstanding;
+  localparam int unsigned QueuePtrWidth = $clog2(QueueDepth);
+  localparam int unsigned QueueCntWidth = QueuePtrWidth + 1;
+  localparam int unsigned OpenWidth = $clog2(SegCredits + 1) + 1;
+  localparam int unsigned CountWidth = 8;
+  localparam int unsigned WordsWidth = StgAddrWidth + 4;
+
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [WordsWidth-1:0] words_t;
+
+  // views of the design's queue entries
+  typedef struct packed {
+    seg_kind_e               kind;
+    slot_t                   slot;
+    group_t                  group;
+    logic [SymWidth-1:0]     index;
+    addr_t                   addr;
+    logic [BeatsWidth-1:0]   beats;
+    logic [StgAddrWidth-1:0] base;
+  } walk_view_t;
+
+  typedef struct packed {
+    seg_kind_e               kind;
+    slot_t                   slot;
+    group_t                  group;
+    logic [SymWidth-1:0]     index;
+    logic [StgAddrWidth-1:0] base;
+    logic [BeatsWidth-1:0]   beats;
+    logic                    killed;
+    logic [SeqWidth-1:0]     end_seq;
+  } order_view_t;
+
+  typedef struct packed {
+    logic                    desc;
+    slot_t                   slot;
+    logic [LenWidth-1:0]     len;
+    logic [StgAddrWidth-1:0] stg;
+  } track_view_t;
+
+  typedef struct packed {
+    addr_t               addr;
+    logic [LenWidth-1:0] len;
+  } burst_view_t;
+
+  // the fields a segment keeps from the walker to the feeder
+  typedef struct packed {
+    seg_kind_e               kind;
+    slot_t                   slot;
+    group_t                  group;
+    logic [SymWidth-1:0]     index;
+    logic [StgAddrWidth-1:0] base;
+    logic [BeatsWidth-1:0]   beats;
+  } seg_key_t;
+
+  if (Outstanding != 2 ** TrackPtrWidth || SegCredits != 2 ** OrderPtrWidth ||
+      WalkDepth != 2 ** WalkPtrWidth) begin : g_depths
+    $error("lup_rd_dma_props: queue depths must be powers of two");
+  end
+
+  localparam int unsigned WalkViewBits = $bits(walk_view_t);
+  localparam int unsigned OrderViewBits = $bits(order_view_t);
+  localparam int unsigned TrackViewBits = $bits(track_view_t);
+  localparam int unsigned BurstViewBits = $bits(burst_view_t);
+
+  if (WalkViewBits != WalkBits || OrderViewBits != OrderBits || TrackViewBits != TrackBits ||
+      BurstViewBits != BurstBits) begin : g_layout
+    $error("lup_rd_dma_props: queue entry layout differs from the design");
+  end
+
+  function automatic seg_key_t key_of_walk(logic [WalkBits-1:0] bits);
+    walk_view_t view;
+    view = walk_view_t'(bits);
+    return '{view.kind, view.slot, view.group, view.index, view.base, view.beats};
+  endfunction
+
+  function automatic seg_key_t key_of_order(logic [OrderBits-1:0] bits);
+    order_view_t view;
+    view = order_view_t'(bits);
+    return '{view.kind, view.slot, view.group, view.index, view.base, view.beats};
+  endfunction
+
+  function automatic words_t beats_of_order(logic [OrderBits-1:0] bits);
+    order_view_t view;
+    view = order_view_t'(bits);
+    return words_t'(view.beats);
+  endfunction
+
+  function automatic words_t beats_of_walk(logic [WalkBits-1:0] bits);
+    walk_view_t view;
+    view = walk_view_t'(bits);
+    return words_t'(view.beats);
+  endfunction
+
+  function automatic logic [LenWidth-1:0] len_of_track(logic [TrackBits-1:0] bits);
+    track_view_t view;
+    view = track_view_t'(bits);
+    return view.len;
+  endfunction
+
+  function automatic logic [LenWidth-1:0] len_of_burst(logic [BurstBits-1:0] bits);
+    burst_view_t view;
+    view = burst_view_t'(bits);
+    return view.len;
+  endfunction
+
+  function automatic seg_key_t key_of_seg(seg_t seg);
+    return '{seg.kind, seg.slot, seg.group, seg.index, seg.base, seg.beats};
+  endfunction
+
+  logic ar_done;
+  logic r_done;
+  logic seg_done;
+  walk_view_t split_view;
+  track_view_t track_in_view;
+
+  assign ar_done = axi_rd_req_o.ar_valid && axi_rd_rsp_i.ar_ready;
+  assign r_done = axi_rd_rsp_i.r_valid && axi_rd_req_o.r_ready;
+  assign seg_done = seg_valid_o && seg_ready_i;
+  assign split_view = walk_view_t'(split_seg);
+  assign track_in_view = track_view_t'(track_in);
+
+  // memory model: bursts accepted on AR and not yet ended by their last R beat
+  logic [LenWidth-1:0] queue_len_q[QueueDepth];
+  logic [QueuePtrWidth-1:0] queue_rd_q;
+  logic [QueuePtrWidth-1:0] queue_wr_q;
+  logic [QueueCntWidth-1:0] queue_count_q;
+  logic [LenWidth-1:0] queue_beat_q;
+  logic r_last;
+  logic queue_pop;
+  logic queue_push;
+
+  assign r_last = queue_beat_q == queue_len_q[queue_rd_q];
+  assign queue_pop = r_done && r_last && queue_count_q != '0;
+  assign queue_push = ar_done && queue_count_q != QueueCntWidth'(QueueDepth);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_rd_q    <= '0;
+      queue_wr_q    <= '0;
+      queue_count_q <= '0;
+      queue_beat_q  <= '0;
+    end else begin
+      queue_count_q <= queue_count_q + QueueCntWidth'(queue_push) - QueueCntWidth'(queue_pop);
+      if (queue_push) begin
+        queue_wr_q <= queue_wr_q + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_rd_q <= queue_rd_q + 1'b1;
+      end
+      if (r_done) begin
+        queue_beat_q <= r_last ? '0 : queue_beat_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (queue_push) begin
+      queue_len_q[queue_wr_q] <= axi_rd_req_o.ar.len[LenWidth-1:0];
+    end
+  end
+
+  // segments walked and not yet handed on, and staging words reserved, handed on and freed
+  logic [OpenWidth-1:0] seg_open_q;
+  words_t reserved_q;
+  words_t unfreed_q;
+  logic settled_q;
+  seg_key_t walk_key;
+
+  assign walk_key = key_of_walk(walk_seg);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q  <= 1'b0;
+      seg_open_q <= '0;
+      reserved_q <= '0;
+      unfreed_q  <= '0;
+    end else begin
+      settled_q <= 1'b1;
+      seg_open_q <= seg_open_q + OpenWidth'(walk_valid) - OpenWidth'(seg_done);
+      reserved_q <= reserved_q + (walk_valid ? words_t'(walk_key.beats) : '0)
+          - (stg_free_valid_i ? words_t'(stg_free_words_i) : '0);
+      unfreed_q <= unfreed_q + (seg_done ? words_t'(seg_o.beats) : '0)
+          - (stg_free_valid_i ? words_t'(stg_free_words_i) : '0);
+    end
+  end
+
+  // one tracked segment, from the walker to the feeder
+  logic pick;
+  logic held_q;
+  seg_key_t key_q;
+  logic [OpenWidth-1:0] ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q  <= 1'b0;
+      key_q   <= '0;
+      ahead_q <= '0;
+    end else if (held_q) begin
+      if (seg_done) begin
+        if (ahead_q == '0) begin
+          held_q <= 1'b0;
+        end else begin
+          ahead_q <= ahead_q - 1'b1;
+        end
+      end
+    end else if (walk_valid && pick) begin
+      held_q  <= 1'b1;
+      key_q   <= walk_key;
+      ahead_q <= seg_open_q - OpenWidth'(seg_done);
+    end
+  end
+
+  // words requested so far for the segment in the splitter; its bursts must tile its
+  // reservation in order, and a segment closed without a kill must have requested all of it
+  words_t requested_q;
+  words_t burst_words;
+  logic burst_in_place;
+  logic close_complete;
+  order_view_t closing;
+
+  assign burst_words = words_t'(track_in_view.len) + 1'b1;
+  assign burst_in_place = track_in_view.stg == StgAddrWidth'(split_view.base + requested_q)
+      && requested_q + burst_words <= words_t'(split_view.beats);
+  assign closing = order_view_t'(order_in);
+  assign close_complete = closing.killed || closing.kind == SegEoj
+      || requested_q + ((ar_push && !track_in_view.desc) ? burst_words : '0)
+         == words_t'(closing.beats);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      requested_q <= '0;
+    end else if (split_load) begin
+      requested_q <= '0;
+    end else if (ar_push && !track_in_view.desc) begin
+      requested_q <= requested_q + burst_words;
+    end
+  end
+
+  // Accounting of every queue and buffer, and the place of the tracked segment and of the
+  // bursts, which make the properties inductive.
+  count_t seg_skid_count;
+  count_t ar_skid_count;
+  count_t seg_position;
+  words_t inflight_words;
+  logic   queues_consistent;
+  logic   segments_consistent;
+  logic   tracked_consistent;
+  logic   bursts_consistent;
+  logic   splitter_consistent;
+
+  // ready is low in the first cycle out of reset
+  function automatic logic fifo_ok(count_t count, logic ready, logic settled, count_t depth,
+                                   logic pointers_ok);
+    return count <= depth && pointers_ok
+        && (settled ? ready == (count != depth) : !ready && count == '0);
+  endfunction
+
+  function automatic logic walk_entry_ok(walk_view_t view);
+    return view.kind inside {SegH, SegY, SegEoj}
+        && (view.kind == SegEoj || (view.beats != '0 && view.beats <= BeatsWidth'(32)));
+  endfunction
+
+  always_comb begin
+    seg_skid_count = count_t'(seg_out_valid) + count_t'(seg_skid_valid);
+    ar_skid_count = count_t'(ar_out_valid) + count_t'(ar_skid_valid);
+
+    queues_consistent = fifo_ok(
+      count_t'(walk_count),
+      walk_ready,
+      settled_q,
+      count_t'(WalkDepth),
+      walk_wr_ptr == WalkPtrWidth'(walk_rd_ptr + walk_count)
+    );
+    queues_consistent &= fifo_ok(
+        count_t'(order_count),
+        order_ready,
+        settled_q,
+        count_t'(SegCredits),
+        order_wr_ptr == OrderPtrWidth'(order_rd_ptr + order_count)
+    );
+    queues_consistent &= fifo_ok(
+        count_t'(track_count),
+        track_ready,
+        settled_q,
+        count_t'(Outstanding),
+        track_wr_ptr == TrackPtrWidth'(track_rd_ptr + track_count)
+    );
+    queues_consistent &= count_t'(queue_count_q) <= count_t'(QueueDepth)
+        && queue_wr_q == QueuePtrWidth'(queue_rd_q + queue_count_q);
+    queues_consistent &= (!seg_skid_valid || seg_out_valid) && (!ar_skid_valid || ar_out_valid);
+    if (settled_q) begin
+      queues_consistent &= seg_in_ready == !seg_skid_valid && ar_in_ready == !ar_skid_valid;
+    end else begin
+      queues_consistent &= !seg_in_ready && !ar_in_ready && !seg_out_valid && !ar_out_valid;
+      queues_consistent &= !split_active && seg_open_q == '0;
+      queues_consistent &= reserved_q == '0 && unfreed_q == '0;
+    end
+
+    inflight_words = split_active ? words_t'(split_view.beats) : '0;
+    if (seg_out_valid) begin
+      inflight_words += words_t'(seg_out_data.beats);
+    end
+    if (seg_skid_valid) begin
+      inflight_words += words_t'(seg_skid_data.beats);
+    end
+    // summed by storage place, so that no entry is selected through a pointer
+    for (int i = 0; i < SegCredits; i++) begin
+      if (count_t'(OrderPtrWidth'(i - order_rd_ptr)) < count_t'(order_count)) begin
+        inflight_words += beats_of_order(order_mem[i]);
+      end
+    end
+    for (int i = 0; i < WalkDepth; i++) begin
+      if (count_t'(WalkPtrWidth'(i - walk_rd_ptr)) < count_t'(walk_count)) begin
+        inflight_words += beats_of_walk(walk_mem[i]);
+      end
+    end
+
+    segments_consistent = count_t'(seg_open_q) == count_t'(walk_count) + count_t'(split_active)
+        + count_t'(order_count) + seg_skid_count
+        && count_t'(seg_credit) + count_t'(seg_open_q) == count_t'(SegCredits)
+        && (!split_active || walk_entry_ok(split_view));
+    for (int i = 0; i < WalkDepth; i++) begin
+      if (count_t'(WalkPtrWidth'(i - walk_rd_ptr)) < count_t'(walk_count)) begin
+        segments_consistent &= walk_entry_ok(walk_view_t'(walk_mem[i]));
+      end
+    end
+
+    splitter_consistent = !split_active || split_view.kind == SegEoj
+        || (split_rem != '0 && requested_q < words_t'(split_view.beats)
+            && requested_q + words_t'(split_rem) == words_t'(split_view.beats)
+            && split_stg == StgAddrWidth'(split_view.base + requested_q));
+
+    // bursts on the tracker are the ones in the AR buffer behind those the memory holds
+    bursts_consistent = count_t'(queue_count_q) + ar_skid_count == count_t'(track_count)
+        && queue_beat_q == beat;
+    for (int i = 0; i < Outstanding; i++) begin
+      if (count_t'(i) < count_t'(queue_count_q)) begin
+        bursts_consistent &= queue_len_q[QueuePtrWidth'(queue_rd_q+i)] ==
+            len_of_track(track_mem[TrackPtrWidth'(track_rd_ptr+i)]);
+      end
+    end
+    if (ar_out_valid) begin
+      bursts_consistent &= len_of_burst(ar_out_data) ==
+          len_of_track(track_mem[TrackPtrWidth'(track_rd_ptr+queue_count_q)]);
+    end
+    if (ar_skid_valid) begin
+      bursts_consistent &= len_of_burst(ar_skid_data) ==
+          len_of_track(track_mem[TrackPtrWidth'(track_rd_ptr+queue_count_q+1'b1)]);
+    end
+
+    // the tracked segment sits at its turn: output buffer, order queue, splitter, walk queue
+    tracked_consistent = ahead_q < seg_open_q;
+    seg_position = count_t'(ahead_q);
+    if (seg_position < seg_skid_count) begin
+      tracked_consistent &= key_of_seg(ahead_q == '0 ? seg_out_data : seg_skid_data) == key_q;
+    end else begin
+      seg_position -= seg_skid_count;
+      if (seg_position < count_t'(order_count)) begin
+        tracked_consistent &= key_of_order(order_mem[OrderPtrWidth'(order_rd_ptr+seg_position)]) ==
+            key_q;
+      end else begin
+        seg_position -= count_t'(order_count);
+        if (seg_position < count_t'(split_active)) begin
+          tracked_consistent &= key_of_walk(split_seg) == key_q;
+        end else begin
+          seg_position -= count_t'(split_active);
+          tracked_consistent &= key_of_walk(
+              walk_mem[WalkPtrWidth'(walk_rd_ptr+seg_position)]
+          ) == key_q;
+        end
+      end
+    end
+  end
+
+  function automatic logic ctx_in_range(job_ctx_t ctx);
+    return ctx.groups != '0 && ctx.nsym != '0 && ctx.users != '0
+        && ctx.users <= UserCntWidth'(Users);
+  endfunction
+
+`ifdef FORMAL
+  // pick stays undriven, so the proof chooses the tracked segment freely
+  logic  init_q = 1'b1;
+  logic  desc_stall_q;
+  addr_t desc_addr_q;
+
+  always @(posedge clk_i) begin
+    init_q       <= 1'b0;
+    desc_stall_q <= rst_ni && desc_req_valid_i && !desc_req_ready_o;
+    desc_addr_q  <= desc_req_addr_i;
+  end
+
+  // The engine holds descriptor requests and starts only an idle slot with a context in range,
+  // the memory answers in order with correct last flags, and the feeder frees only words of
+  // segments handed to it.
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end
+    if (rst_ni) begin
+      if (desc_stall_q) begin
+        assume (desc_req_valid_i && desc_req_addr_i == desc_addr_q);
+      end
+      for (int s = 0; s < Slots; s++) begin
+        assume (ctx_in_range(job_ctx_i[s]));
+      end
+      if (job_start_i.valid) begin
+        assume (!walk_started[job_start_i.slot]);
+      end
+      if (axi_rd_rsp_i.r_valid) begin
+        assume (queue_count_q != '0);
+        assume (axi_rd_rsp_i.r.last == r_last && axi_rd_rsp_i.r.id == '0);
+      end
+      if (stg_free_valid_i) begin
+        assume (words_t'(stg_free_words_i) <= unfreed_q);
+      end
+`ifdef PROVE_CREDIT
+      // taken from the order proof: only walked segments are handed on, with their own beats
+      assume (unfreed_q <= reserved_q);
+`endif
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (queues_consistent);
+`ifdef PROVE_LIMIT
+      // one ARID, and at most Outstanding bursts on it
+      if (axi_rd_req_o.ar_valid) begin
+        assert (axi_rd_req_o.ar.id == '0);
+      end
+      assert (count_t'(queue_count_q) <= count_t'(Outstanding));
+      assert (bursts_consistent);
+
+      // an accepted descriptor request issues its AR in the same cycle
+      if (desc_req_valid_i && desc_req_ready_o) begin
+        assert (ar_push && track_in_view.desc);
+      end
+
+      // R is never refused
+      if (settled_q) begin
+        assert (axi_rd_req_o.r_ready);
+      end
+`endif
+`ifdef PROVE_ORDER
+      // segments leave in walk order, each exactly once and unchanged
+      if (seg_done) begin
+        assert (seg_open_q != '0);
+      end
+      if (seg_done && held_q && ahead_q == '0) begin
+        assert (key_of_seg(seg_o) == key_q);
+      end
+      assert (segments_consistent);
+      if (held_q) begin
+        assert (tracked_consistent);
+      end
+`endif
+`ifdef PROVE_CREDIT
+      // the staging credit is the size less the words reserved and not yet freed
+      assert (words_t'(stg_credit) + reserved_q == words_t'(StagingWords));
+      assert (reserved_q <= words_t'(StagingWords));
+`endif
+`ifdef PROVE_STAGING
+      // the ARs of a segment fill its reservation in order, each word once
+      if (ar_push && !track_in_view.desc) begin
+        assert (split_active && burst_in_place);
+      end
+      if (order_in_valid) begin
+        assert (close_complete);
+      end
+      assert (segments_consistent);
+      assert (splitter_consistent);
+`endif
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      cover (seg_done && held_q && ahead_q == '0 && key_q.kind == SegY);
+      cover (queue_count_q == QueueCntWidth'(2) && ar_skid_valid);
+      cover (ar_push && !track_in_view.desc && requested_q != '0);
+    end
+  end
+`else
+  // a different segment is tracked every few segments in the simulator
+  logic [1:0] pick_count_q;
+  int unsigned segments_checked = 0;
+  int unsigned bursts_checked = 0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_count_q <= '0;
+    end else begin
+      pick_count_q <= pick_count_q + 2'(walk_valid);
+    end
+  end
+
+  assign pick = pick_count_q == '0;
+
+  // counted across resets, for the report at the end
+  always @(posedge clk_i) begin
+    if (rst_ni && seg_done && held_q && ahead_q == '0) begin
+      segments_checked <= segments_checked + 1;
+    end
+    if (rst_ni && ar_push && !track_in_view.desc) begin
+      bursts_checked <= bursts_checked + 1;
+    end
+  end
+
+  final begin
+    $display("read DMA properties: %0d segments and %0d bursts checked", segments_checked,
+             bursts_checked);
+    if (segments_checked == 0 || bursts_checked == 0) begin
+      $error("no tracked segment or no burst reached");
+    end
+  end
+
+  // verilog_format: off
+  ar_one_id_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_rd_req_o.ar_valid |-> axi_rd_req_o.ar.id == '0);
+
+  ar_limit_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_t'(queue_count_q) <= count_t'(Outstanding));
+
+  desc_issued_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_req_valid_i && desc_req_ready_o |-> ar_push && track_in_view.desc);
+
+  r_never_refused_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    settled_q |-> axi_rd_req_o.r_ready);
+
+  seg_not_invented_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_done |-> seg_open_q != '0);
+
+  seg_in_order_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_done && held_q && ahead_q == '0 |-> key_of_seg(seg_o) == key_q);
+
+  credit_conserved_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    words_t'(stg_credit) + reserved_q == words_t'(StagingWords) && unfreed_q <= reserved_q
+    && reserved_q <= words_t'(StagingWords));
+
+  words_in_flight_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reserved_q - unfreed_q == inflight_words);
+
+  burst_in_place_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_push && !track_in_view.desc |-> split_active && burst_in_place);
+
+  close_complete_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    order_in_valid |-> close_complete);
+
+  queues_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    queues_consistent);
+
+  bursts_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bursts_consistent);
+
+  segments_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    segments_consistent);
+
+  splitter_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    splitter_consistent);
+
+  tracked_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_q |-> tracked_consistent);
+
+  // the bench must keep the assumptions of the proof
+  desc_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_req_valid_i && !desc_req_ready_o |=> desc_req_valid_i && $stable(desc_req_addr_i));
+
+  start_idle_slot_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_i.valid |-> !walk_started[job_start_i.slot]
+    && ctx_in_range(job_ctx_i[job_start_i.slot]));
+
+  r_expected_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_rd_rsp_i.r_valid |-> queue_count_q != '0 && axi_rd_rsp_i.r.last == r_last &&
+    axi_rd_rsp_i.r.id == '0);
+
+  free_after_hand_on_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stg_free_valid_i |-> words_t'(stg_free_words_i) <= unfreed_q);
+  // verilog_format: on
+`endif
+
+endmodule

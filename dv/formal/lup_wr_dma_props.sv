@@ -1,0 +1,321 @@
+module lup_wr_dma_props
+  import lup_pkg::*;
+#(
+  parameter int unsigned MaxOutstanding = 32,
+  parameter int unsigned OutCntWidth = $clog2(MaxOutstanding + 1),
+  parameter int unsigned InfoWidth = 1 + SlotWidth,
+  parameter int unsigned PtrWidth = $clog2(MaxOutstanding)
+) (
+  input logic                          clk_i,
+  input logic                          rst_ni,
+  input axi_wr_req_t                   axi_wr_req_o,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input axi_wr_rsp_t                   axi_wr_rsp_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic                          chunk_valid_i,
+  input logic                          chunk_ready_o,
+  input chunk_t                        chunk_i,
+  input logic                          cpl_req_valid_i,
+  input logic                          cpl_req_ready_o,
+  input cpl_req_t                      cpl_req_i,
+  input logic                          aw_load,
+  input logic        [  InfoWidth-1:0] info_in,
+  input logic                          b_valid_q,
+  input logic                          info_out_valid,
+  input logic        [  InfoWidth-1:0] info_out,
+  input logic        [OutCntWidth-1:0] info_count,
+  input logic        [OutCntWidth-1:0] out_q,
+  input logic        [  InfoWidth-1:0] info_mem       [MaxOutstanding],
+  input logic        [   PtrWidth-1:0] info_rd_ptr,
+  input logic        [   PtrWidth-1:0] info_wr_ptr,
+  input logic                          info_in_ready,
+  input logic                          aw_out_valid,
+  input logic                          aw_in_ready,
+  input logic                          aw_skid_valid
+);
+
+  localparam int unsigned OpenWidth = OutCntWidth + 1;
+  localparam logic [OpenWidth-1:0] MaxOpen = OpenWidth'(MaxOutstanding);
+
+  typedef logic [OpenWidth-1:0] open_t;
+
+  logic aw_done;
+  logic w_done;
+  logic w_last_done;
+  logic b_done;
+
+  assign aw_done     = axi_wr_req_o.aw_valid && axi_wr_rsp_i.aw_ready;
+  assign w_done      = axi_wr_req_o.w_valid && axi_wr_rsp_i.w_ready;
+  assign w_last_done = w_done && axi_wr_req_o.w.last;
+  assign b_done      = axi_wr_rsp_i.b_valid && axi_wr_req_o.b_ready;
+
+  // port-level counts: AWs without a response, AWs without their W burst, W bursts without a response
+  open_t aw_open_q;
+  open_t w_owed_q;
+  open_t wb_open_q;
+  open_t loads_open_q;
+  logic [1:0] aw_pend_q;
+  logic [7:0] beat_q;
+
+  // one tracked AW, whose W burst must carry len + 1 beats
+  logic pick_len;
+  logic len_held_q;
+  logic [7:0] len_q;
+  open_t len_ahead_q;
+
+  // one tracked burst, whose response must be routed with its own slot and kind
+  logic pick_info;
+  logic info_held_q;
+  logic [InfoWidth-1:0] info_q;
+  open_t info_ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_open_q    <= '0;
+      w_owed_q     <= '0;
+      wb_open_q    <= '0;
+      loads_open_q <= '0;
+      aw_pend_q    <= '0;
+      beat_q       <= '0;
+      len_held_q   <= 1'b0;
+      len_q        <= '0;
+      len_ahead_q  <= '0;
+      info_held_q  <= 1'b0;
+      info_q       <= '0;
+      info_ahead_q <= '0;
+    end else begin
+      aw_open_q    <= aw_open_q + open_t'(aw_done) - open_t'(b_done);
+      w_owed_q     <= w_owed_q + open_t'(aw_done) - open_t'(w_last_done);
+      wb_open_q    <= wb_open_q + open_t'(w_last_done) - open_t'(b_done);
+      loads_open_q <= loads_open_q + open_t'(aw_load) - open_t'(b_valid_q);
+      aw_pend_q    <= aw_pend_q + 2'(aw_load) - 2'(aw_done);
+      if (w_done) begin
+        beat_q <= w_last_done ? '0 : beat_q + 1'b1;
+      end
+
+      if (len_held_q) begin
+        if (w_last_done) begin
+          if (len_ahead_q == '0) begin
+            len_held_q <= 1'b0;
+          end else begin
+            len_ahead_q <= len_ahead_q - 1'b1;
+          end
+        end
+      end else if (aw_done && pick_len) begin
+        len_held_q  <= 1'b1;
+        len_q       <= axi_wr_req_o.aw.len;
+        len_ahead_q <= w_owed_q - open_t'(w_last_done);
+      end
+
+      if (info_held_q) begin
+        if (b_valid_q) begin
+          if (info_ahead_q == '0) begin
+            info_held_q <= 1'b0;
+          end else begin
+            info_ahead_q <= info_ahead_q - 1'b1;
+          end
+        end
+      end else if (aw_load && pick_info) begin
+        info_held_q  <= 1'b1;
+        info_q       <= info_in;
+        info_ahead_q <= loads_open_q - open_t'(b_valid_q);
+      end
+    end
+  end
+
+  // burst information of the tracked burst in the queue, and the queue and AW buffer accounting
+  // that makes the routing properties inductive
+  int unsigned info_slot;
+  logic [InfoWidth-1:0] info_at_slot;
+  logic queue_consistent;
+  logic aw_buffer_consistent;
+
+  always_comb begin
+    info_slot = int'(info_rd_ptr) + int'(info_ahead_q);
+    if (info_slot >= MaxOutstanding) begin
+      info_slot = info_slot - MaxOutstanding;
+    end
+    info_at_slot = info_mem[PtrWidth'(info_slot)];
+    queue_consistent = int'(info_count) <= MaxOutstanding
+        && (!info_in_ready || int'(info_count) != MaxOutstanding)
+        && int'(info_wr_ptr) < MaxOutstanding && int'(info_rd_ptr) < MaxOutstanding
+        && (int'(info_wr_ptr) == int'(info_rd_ptr) + int'(info_count)
+            || int'(info_wr_ptr) == int'(info_rd_ptr) + int'(info_count) - MaxOutstanding)
+        && int'(loads_open_q) == int'(aw_pend_q) + int'(aw_open_q) + int'(b_valid_q);
+    aw_buffer_consistent = int'(aw_pend_q) == int'(aw_out_valid) + int'(aw_skid_valid)
+        && (!aw_skid_valid || !aw_in_ready);
+  end
+
+`ifdef FORMAL
+  localparam int unsigned PageOffsetWidth = 12;
+
+  // pick_len and pick_info stay undriven, so the proof chooses the tracked bursts freely
+  logic init_q = 1'b1;
+  logic chunk_stall_q;
+  logic cpl_stall_q;
+  logic [$bits(chunk_t)-ChunkBytes*8-1:0] chunk_head_q;
+  logic [PageOffsetWidth-1:0] cpl_offset_q;
+
+  always @(posedge clk_i) begin
+    init_q        <= 1'b0;
+    chunk_stall_q <= rst_ni && chunk_valid_i && !chunk_ready_o;
+    cpl_stall_q   <= rst_ni && cpl_req_valid_i && !cpl_req_ready_o;
+    chunk_head_q  <= chunk_i[$bits(chunk_t)-1:ChunkBytes*8];
+    cpl_offset_q  <= cpl_req_i.addr[PageOffsetWidth-1:0];
+  end
+
+  // sources hold their requests, and the memory answers only a burst whose data it has taken
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end
+    if (rst_ni) begin
+      if (chunk_stall_q) begin
+        assume (chunk_valid_i && chunk_i[$bits(chunk_t)-1:ChunkBytes*8] == chunk_head_q);
+      end
+      if (chunk_valid_i && !chunk_i.eoj) begin
+        assume (chunk_i.nbytes != '0 && chunk_i.nbytes <= 8'(ChunkBytes));
+      end
+      if (cpl_stall_q) begin
+        assume (cpl_req_valid_i && cpl_req_i.addr[PageOffsetWidth-1:0] == cpl_offset_q);
+      end
+      if (cpl_req_valid_i) begin
+        assume (cpl_req_i.addr[4:0] == '0);
+      end
+      if (axi_wr_rsp_i.b_valid) begin
+        assume (wb_open_q != '0 && aw_open_q != '0);
+      end
+    end
+  end
+
+  // the properties fall into four proofs, chosen by PROVE_COUNTS, PROVE_ORDER, PROVE_LENGTH and
+  // PROVE_ROUTE
+  always_comb begin
+    if (rst_ni) begin
+`ifdef PROVE_COUNTS
+      // outstanding bursts never above the limit, and the design counts them exactly
+      assert (aw_open_q <= MaxOpen);
+      assert (open_t'(out_q) == aw_open_q);
+      assert (open_t'(info_count) == loads_open_q);
+`endif
+`ifdef PROVE_ORDER
+      // no W beat without its accepted AW
+      if (w_done) begin
+        assert (w_owed_q != '0);
+      end
+`endif
+`ifdef PROVE_LENGTH
+      // every W burst has AWLEN + 1 beats
+      if (w_done && len_held_q && len_ahead_q == '0) begin
+        assert (axi_wr_req_o.w.last ? beat_q == len_q : beat_q < len_q);
+      end
+`endif
+`ifdef PROVE_ROUTE
+      // the queue holds one entry per AW not yet answered, the tracked one at its place
+      assert (open_t'(info_count) == loads_open_q);
+      assert (queue_consistent);
+      assert (aw_buffer_consistent);
+      if (info_held_q) begin
+        assert (int'(info_ahead_q) < int'(info_count) && info_at_slot == info_q);
+      end
+
+      // every response is routed with the slot and kind of its own burst
+      if (b_valid_q) begin
+        assert (info_out_valid);
+      end
+      if (b_valid_q && info_held_q && info_ahead_q == '0) begin
+        assert (info_out == info_q);
+      end
+`endif
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      cover (w_last_done && len_held_q && len_ahead_q == '0 && len_q != '0);
+      cover (b_valid_q && info_held_q && info_ahead_q == '0 && info_q[SlotWidth-1:0] != '0);
+      cover (aw_open_q == MaxOpen);
+    end
+  end
+`else
+  // a different burst is tracked every few bursts in the simulator
+  logic [2:0] pick_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_count_q <= '0;
+    end else begin
+      pick_count_q <= pick_count_q + 3'(aw_done) + 3'(aw_load);
+    end
+  end
+
+  assign pick_len  = pick_count_q == '0;
+  assign pick_info = pick_count_q[0];
+
+  int unsigned len_checked = 0;
+  int unsigned info_checked = 0;
+
+  // counted across resets, for the report at the end
+  always @(posedge clk_i) begin
+    if (rst_ni && w_last_done && len_held_q && len_ahead_q == '0) begin
+      len_checked <= len_checked + 1;
+    end
+    if (rst_ni && b_valid_q && info_held_q && info_ahead_q == '0) begin
+      info_checked <= info_checked + 1;
+    end
+  end
+
+  // a run that never reached a tracked burst has not exercised the properties
+  final begin
+    $display("write DMA properties: %0d burst lengths and %0d response routes checked",
+             len_checked, info_checked);
+    if (len_checked == 0 || info_checked == 0) begin
+      $error("no tracked burst completed");
+    end
+  end
+
+  // verilog_format: off
+  aw_open_bounded_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_open_q <= MaxOpen);
+
+  out_count_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    open_t'(out_q) == aw_open_q);
+
+  info_count_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    open_t'(info_count) == loads_open_q);
+
+  w_after_aw_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_done |-> w_owed_q != '0);
+
+  w_burst_length_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_done && len_held_q && len_ahead_q == '0 |->
+    (axi_wr_req_o.w.last ? beat_q == len_q : beat_q < len_q));
+
+  b_info_present_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    b_valid_q |-> info_out_valid);
+
+  b_routed_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    b_valid_q && info_held_q && info_ahead_q == '0 |-> info_out == info_q);
+
+  queue_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    queue_consistent);
+
+  aw_buffer_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_buffer_consistent);
+
+  tracked_in_queue_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    info_held_q |-> int'(info_ahead_q) < int'(info_count) && info_at_slot == info_q);
+
+  // the bench must keep the assumptions of the proof
+  b_after_w_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_wr_rsp_i.b_valid |-> wb_open_q != '0 && aw_open_q != '0);
+
+  chunk_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    chunk_valid_i && !chunk_ready_o |=> chunk_valid_i && $stable(chunk_i));
+
+  cpl_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_req_valid_i && !cpl_req_ready_o |=> cpl_req_valid_i && $stable(cpl_req_i));
+  // verilog_format: on
+`endif
+
+endmodule
