@@ -52,3 +52,110 @@ synth-units:
 	  echo "$(unit): worst negative slack $${wns:-missing} ps, area $${area:-missing} um2"; \
 	  [ "$$wns" = 0.0000 ] || status=1;) \
 	exit $$status
+
+# Synthesis of both builds whole at the slow corner, RAM macros as black boxes.
+# A netlist is made again when a file of its list, the SDC or the script changes.
+SYN_TOP_DIR = $(BUILD_DIR)/synth-top
+SYN_TOP_SDC := syn/lup_top.sdc
+SYN_THREADS ?= 4
+# Memories over 4,096 bits are refused as in the layout flow. A larger limit
+# builds them from registers, for a first timing only.
+SYN_MEMORY_BITS ?=
+
+syn_sources = $(shell sed -e 's@//.*@@' -e 's@\#.*@@' $(1) | grep -v -E '^[[:space:]]*([-+]|$$)')
+
+define syn_top_rule
+$(SYN_TOP_DIR)/lup_$(1).v: rtl/lup_$(1).f $(call syn_sources,rtl/lup_$(1).f) $(SYN_TOP_SDC) tools/synth_top.tcl
+	@$$(syn_platform_check)
+	@mkdir -p $(SYN_TOP_DIR)
+	@echo "synthesis of lup_$(1), log in $(SYN_TOP_DIR)/lup_$(1).log"
+	@rm -f $$@
+	@sha256sum $(call syn_sources,rtl/lup_$(1).f) $(SYN_TOP_SDC) > $(SYN_TOP_DIR)/lup_$(1).sources
+	@$(SYN) tools/synth_top.tcl lup_$(1) rtl/lup_$(1).f $(SYN_TOP_SDC) $(SYN_TOP_DIR) \
+	  $(SYN_THREADS) $(SYN_MEMORY_BITS) > $(SYN_TOP_DIR)/lup_$(1).log 2>&1 || \
+	  { rm -f $$@; grep -E '^ERROR' $(SYN_TOP_DIR)/lup_$(1).log; exit 1; }
+endef
+$(foreach build,$(BUILDS),$(eval $(call syn_top_rule,$(build))))
+
+# one line a build from its log; the build fails on negative slack
+syn_top_summary = log=$(SYN_TOP_DIR)/lup_$(1).log; \
+  [ -f $(SYN_TOP_DIR)/lup_$(1).v ] || { echo "lup_$(1): no netlist, see $$log"; exit 1; }; \
+  wns=$$(sed -n 's/^wns //p' $$log | tail -n 1); \
+  tns=$$(sed -n 's/^tns //p' $$log | tail -n 1); \
+  cells=$$(sed -n 's/^cells //p' $$log | tail -n 1); \
+  registers=$$(sed -n 's/^registers //p' $$log | tail -n 1); \
+  area=$$(sed -n 's/^area //p' $$log | tail -n 1); \
+  echo "lup_$(1): worst negative slack $${wns:-missing} ps, total negative slack $${tns:-missing} ps," \
+    "$${cells:-missing} cells ($${registers:-missing} registers), area $${area:-missing} um2"; \
+  [ "$$wns" = 0.0000 ]
+
+.PHONY: synth
+synth:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  $(MAKE) --no-print-directory $(SYN_TOP_DIR)/lup_$$build.v || status=1; \
+	done; \
+	$(foreach build,$(BUILDS),( $(call syn_top_summary,$(build)) ) || status=1;) \
+	exit $$status
+
+# Gate-level simulation of one top-level test on the FR2 netlist, from x, with
+# the kit's cell models without timing and the project's own RAM models. It
+# passes on the bench's pass line and that of the reset check in dv/gls.
+GLS_DIR = $(BUILD_DIR)/gls
+GLS_TEST := top_e2e_small
+GLS_LIST := dv/gls/tb_fr2_gls.f
+GLS_CELLS = $(wildcard $(SYN_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+  $(SYN_PLATFORM)/verilog/stdcell/empty.v
+GLS_TIMEOUT ?= 21600
+GLS_THREADS ?= 2
+
+.PHONY: gls
+gls: $(SYN_TOP_DIR)/lup_fr2.v
+	@$(call check_list,$(GLS_LIST))
+	@mkdir -p $(GLS_DIR)
+	@echo "gate-level simulation of $(GLS_TEST), log in $(GLS_DIR)/$(GLS_TEST).log"
+	@log=$(GLS_DIR)/$(GLS_TEST).log; \
+	timeout $(GLS_TIMEOUT) $(SIM) sim --threads $(GLS_THREADS) -nospecify --timescale 1ns/1ps \
+	  -f $(GLS_LIST) $< \
+	  $(addprefix -v ,$(GLS_CELLS)) --top tb --seed $($(GLS_TEST).seed) \
+	  +seed=$($(GLS_TEST).seed) $($(GLS_TEST).args) > $$log 2>&1; \
+	echo "exit status $$?" >> $$log; \
+	grep -m 5 '^ERROR' $$log; \
+	grep -E '^(gls check|TEST |GLS |exit status)|checks, ' $$log; \
+	grep -q '^exit status 0$$' $$log && grep -q '^TEST PASSED' $$log && \
+	  grep -q '^GLS RESET CHECK PASSED' $$log
+
+# layout of the clock-setting units, each alone, by the stock flow with the
+# router, and the equivalence of each routed netlist with its RTL
+PNR_UNITS := lup_eq_lane lup_fft_lane lup_ipu lup_bpu
+PNR_THREADS ?= 3
+PNR_EQUIV_BUDGET ?= 7200
+
+# one line of a unit's results
+pnr_line = if [ -f $(BUILD_DIR)/pnr/$(1)/result.txt ]; then \
+  awk '{ v[$$1] = $$2 } END { \
+    printf "%s: %s, %s cells, area %s um2, setup WC %s / BC %s ps, hold WC %s / BC %s ps, ", \
+      unit, v["result"], v["cells"], v["area"], v["setup_wc"], v["setup_bc"], v["hold_wc"], v["hold_bc"]; \
+    printf "%s DRC violations, %s nets routed, %s unrouted, %s wiring faults, eqcheck exit %s, %d min\n", \
+      v["drc_violations"], v["routed_nets"], v["unrouted_nets"], v["wiring_faults"], \
+      v["equivalence_exit"], (v["wall_s"] + 30) / 60 }' unit=$(1) $(BUILD_DIR)/pnr/$(1)/result.txt; \
+  else echo "$(1): no results"; fi
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	$(foreach unit,$(PNR_UNITS),$(call pnr_line,$(unit));) \
+	exit $$status
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@$(syn_platform_check)
+	@echo "layout of $*, logs in $(BUILD_DIR)/pnr/$*"
+	@PNR_THREADS=$(PNR_THREADS) PNR_EQUIV_BUDGET=$(PNR_EQUIV_BUDGET) \
+	  tools/pnr_unit.sh $* $(word 1,$($*.syn)) $(word 2,$($*.syn)) $(BUILD_DIR)/pnr/$* \
+	  $(word 4,$($*.syn)); \
+	status=$$?; \
+	$(call pnr_line,$*); \
+	exit $$status
