@@ -208,17 +208,24 @@ module tb;
     if (e.sat[BuildIdxFr2] != 0) saturating_frames++;
     if (e.gated[BuildIdxFr2] != 0) gated_frames++;
 
-    for (int b = 0; b < Antennas; b++) begin
-      in.valid <= 1'b1;
-      in.sof   <= (b == 0);
-      in.eof   <= (b == Antennas - 1);
+    // the idle beat after the frame reuses the data assignments, because Verilator commits the
+    // nonblocking assignments of one time step in statement order, and a separate clear would
+    // drop the first beat of a frame that follows at once
+    for (int b = 0; b <= Antennas; b++) begin
+      bit beat;
+      int index;
+      beat  = b < Antennas;
+      index = beat ? b : 0;
+      in.valid <= beat;
+      in.sof   <= beat && b == 0;
+      in.eof   <= b == Antennas - 1;
       in.tag   <= tag;
       for (int l = 0; l < Lanes; l++) begin
-        in.y[l].re <= yr[l][b];
-        in.y[l].im <= yi[l][b];
+        in.y[l].re <= beat ? yr[l][index] : 16'sd0;
+        in.y[l].im <= beat ? yi[l][index] : 16'sd0;
         for (int u = 0; u < Users; u++) begin
-          in.w[l][u].re <= wr[l][b][u];
-          in.w[l][u].im <= wi[l][b][u];
+          in.w[l][u].re <= beat ? wr[l][index][u] : 16'sd0;
+          in.w[l][u].im <= beat ? wi[l][index][u] : 16'sd0;
         end
       end
       // the terms come with eof and hold until the next eof
@@ -229,13 +236,8 @@ module tb;
         e.due = last_eof + EqLatency;
         expected.push_back(e);
       end
-      @(posedge clk);
+      if (beat) @(posedge clk);
     end
-    in.valid <= 1'b0;
-    in.sof <= 1'b0;
-    in.eof <= 1'b0;
-    in.y <= '0;
-    in.w <= '0;
     frames_sent++;
   endtask
 

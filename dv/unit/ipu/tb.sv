@@ -220,16 +220,24 @@ module tb;
     tag.lane_mask = g.lane_mask;
     tag.last = last;
     tag.stride15 = g.stride15;
-    for (int b = 0; b < Antennas; b++) begin
+    // the idle beat after the frame reuses the data assignments, and the task has one call
+    // site, because Verilator commits the nonblocking assignments of one time step in statement
+    // order, and a separate clear would drop the first beat of a frame that follows at once
+    for (int b = 0; b <= Antennas; b++) begin
       beat_t e;
       lane_vec_t data;
-      for (int l = 0; l < Lanes; l++) data[l] = g.lane_mask[l] ? cplx16_t'($urandom()) : '0;
-      lane.valid <= 1'b1;
-      lane.sof   <= (b == 0);
-      lane.eof   <= (b == Antennas - 1);
+      bit beat;
+      beat = b < Antennas;
+      data = '0;
+      if (beat) begin
+        for (int l = 0; l < Lanes; l++) data[l] = g.lane_mask[l] ? cplx16_t'($urandom()) : '0;
+      end
+      lane.valid <= beat;
+      lane.sof   <= beat && b == 0;
+      lane.eof   <= b == Antennas - 1;
       lane.tag   <= tag;
       lane.data  <= data;
-      if (kind == FrameY) begin
+      if (beat && kind == FrameY) begin
         e.eoj = 1'b0;
         e.due = cycle + 1 + IpuLatency;
         e.sof = (b == 0);
@@ -240,12 +248,8 @@ module tb;
         e.terms = g.terms;
         expected.push_back(e);
       end
-      @(posedge clk);
+      if (beat) @(posedge clk);
     end
-    lane.valid <= 1'b0;
-    lane.sof   <= 1'b0;
-    lane.eof   <= 1'b0;
-    lane.data  <= '0;
     if (kind == FrameY) frames_sent++;
     else h_frames++;
   endtask
@@ -294,10 +298,13 @@ module tb;
           symbols = pick(g.symbols);
         end
         while (!group_ready(g)) @(posedge clk);
+        // an optional H frame, then the Y frame
         for (int s = 0; s < symbols; s++) begin
-          if (pick(4) == 0) send_frame(g, FrameH, s, 1'b0);
-          if (pick(2) == 0) repeat (pick(12)) @(posedge clk);
-          send_frame(g, FrameY, s, !early && s == symbols - 1);
+          for (int step = 0; step < 2; step++) begin
+            if (step == 0 && pick(4) != 0) continue;
+            if (step == 1 && pick(2) == 0) repeat (pick(12)) @(posedge clk);
+            send_frame(g, step == 0 ? FrameH : FrameY, s, step == 1 && !early && s == symbols - 1);
+          end
         end
       end
       while (!writes_done()) @(posedge clk);
