@@ -69,24 +69,40 @@ no latch, combinational loop, undriven or multiply driven net) and `test`
 (every test of `dv/tests.mk` in the simulator: unit tests, reference model
 checks and top-level tests of both builds). `make test` ends with one line
 `N passed, N failed`, and logs go to `build/test`. CI runs `.ci/run`, which
-installs the Python packages and runs `make check` and `make mutants`.
+installs the Python packages and runs `make check`, `make mutants` (the
+mutation check of `dv/mutants`) and `make formal` (the proofs of
+`dv/formal`).
 
-Other targets: `make mutants` (the mutation check of `dv/mutants`),
-`make study` (the accuracy study of the number format, about 15 minutes),
-`make synth-units` (synthesis of the units that set the clock, each alone),
-`make test-verilator`, `make coverage` and `make formal`. The simulator,
-synthesis and the other house tools, with their versions and the steps they
-run, are described in [tools/README.rst](tools/README.rst).
+Other targets:
+
+| Target | What it runs |
+| --- | --- |
+| `make study` | accuracy and gating study of the number format against the float detector, about 8 minutes |
+| `make synth-units` | synthesis of the units that set the clock, each alone |
+| `make synth` | synthesis of both builds whole, about 20 minutes and 9 GB each |
+| `make gls` | `top_e2e_small` on the synthesized FR2 netlist from unknown values, with a reset check |
+| `make pnr` | layout of the units that set the clock, each alone, with an equivalence check of each routed netlist, about two and a half hours |
+| `make test-verilator` | the test list in Verilator |
+
+The simulator, synthesis, layout and equivalence tools, with their versions
+and the steps they run, are described in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
 | Result | Value | Target | Make target |
 | --- | --- | --- | --- |
-| FR2 carrier, 792 subcarriers, 8 users at 256-QAM, 13 symbols, stride 5, antenna mode, doorbell to completion | 49,237 cycles | 52,000 | `make test` (`top_fr2_carrier`) |
-| The same in beamspace mode | 49,237 cycles | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
-| FR1 carrier, 3,276 subcarriers | 197,924 cycles | 212,000 | `make test` (`fr1_carrier`) |
+| FR2 carrier, 792 subcarriers, 8 users at 256-QAM, 13 symbols, stride 5, antenna mode, doorbell to completion | 49,238 cycles | 52,000 | `make test` (`top_fr2_carrier`) |
+| The same in beamspace mode | 49,238 cycles | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
+| FR1 carrier, 3,276 subcarriers | 197,925 cycles | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
-| Worst negative slack at 2,220 ps, ASAP7 slow corner, unplaced netlist: basepoint unit, interpolator, one equalizer lane, one FFT lane | 0 ps each (areas 64,395, 29,090, 2,900 and 2,811 um2) | 0 ps | `make synth-units` |
+| Tests | 88 passed, 0 failed | all pass | `make test` |
+| Mutants | 30 of 30: 28 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
+| Formal proofs | 19 passed (12 unbounded, 2 bounded, 5 covers) | all pass | `make formal` |
+| Worst negative slack at 2,220 ps, ASAP7 slow corner, unplaced netlist: basepoint unit, interpolator, one equalizer lane, one FFT lane | 0 ps each (areas 64,319, 28,847, 2,900 and 2,811 um2) | 0 ps | `make synth-units` |
+| Worst negative slack of the whole FR2 / FR1 build, unplaced, LLR queue in registers | 0 / 0 ps (2,757,525 / 2,485,732 cells, 470,422 / 424,119 um2) | 0 ps | `make synth SYN_MEMORY_BITS=65536` |
+| FR2 netlist: `top_e2e_small` and control outputs known after reset | passed, 3,468 cycles as in RTL | pass | `make gls` |
+| Layout of one equalizer lane, one FFT lane and the interpolator: setup and hold slack at both corners, DRC, routing, equivalence | all pass (worst setup slack +368 ps, worst hold slack +2.2 ps) | pass | `make pnr` |
+| Layout of the basepoint unit (598,802 cells) | routed, no DRC violation, setup +352.8 / +910.7 ps and hold +32.1 / +5.8 ps at the slow / fast corner; equivalence undecided | pass | `make pnr` |
 | Worst SINR difference to the float detector, 8 line-of-sight and 8 other sets, 30 dB, 8 users at 256-QAM, stride 5, antenna / beamspace mode | 0.157 / 0.238 dB | 0.3 dB | `make study` |
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
@@ -101,7 +117,12 @@ bit for bit in every top-level test.
 
 | Issue | Reason |
 | --- | --- |
-| Gating skips far fewer MACs than the 40% target | In the line-of-sight sets the users' beams fall between FFT bins, so energy leaks into every beam and few MACs have both operands small. Thresholds that gate more cost more than 0.1 dB. |
-| Timing is checked on unplaced netlists only | The clock-setting units meet 2,220 ps in synthesis alone, with synthesis aimed 15% below the period; layout has not been run, so wire delays and hold are not yet known. |
+| Gating skips far fewer MACs than the 40% target | The line-of-sight users' beams fall between FFT bins, so each user leaks into every beam with a sidelobe amplitude that falls only as the inverse of the beam distance, and eight users leave almost no beam near the noise level. At a post-equalization SINR near 40 dB, 0.1 dB allows the gated terms about 56 dB less power than the signal, so at most 2.5% of MACs can be gated within that cost, and 40% costs 12 dB (number format specification, Accuracy). |
+| The LLR queue (32 words of 1,049 bits) is held in registers | Memories over 4,096 bits belong in macros behind the RAM wrapper. Until the queue moves, `make synth` stops at the memory limit unless `SYN_MEMORY_BITS=65536` is given, and `make gls` needs the same. |
+| The equivalence check of the routed basepoint unit gives no answer | It ran out of its time budget. The unit's placement, routing and timing pass. |
+| Only the clock-setting units are laid out | The job engine, the DMAs, the lane feeder, the LLR unit and the top have not been through layout, so the release's `make pnr` is incomplete. |
+| Line and branch coverage is not yet measured | The coverage flow (`dv/coverage`) is not yet part of the repository or CI, so the 90% target is unchecked. |
+| Not every test has been run in Verilator | `make test-verilator` has not been run over the whole list since the benches of the equalizer and interpolator were fixed for Verilator's ordering of nonblocking assignments. |
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
-| Layout, full-design synthesis, equivalence checks and gate-level simulation have not been run | They belong to a release (`make pnr`, `make synth`), not to this landing. |
+| The job engine holds about 630 lines of logic | Above the guide of about 600 lines per module; the watchdog is already split out. |
+| Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`). |
