@@ -122,7 +122,7 @@ bit for bit in every top-level test.
 | The equivalence check of the routed basepoint unit gives no answer | It ran out of its time budget. The unit's placement, routing and timing pass. |
 | Only the clock-setting units are laid out | The job engine, the DMAs, the lane feeder, the LLR unit and the top have not been through layout, so the release's `make pnr` is incomplete. |
 | Line and branch coverage is not yet measured | The coverage flow (`dv/coverage`) is not yet part of the repository or CI, so the 90% target is unchecked. |
-| Not every test has been run in Verilator | `make test-verilator` has not been run over the whole list since the benches of the equalizer and interpolator were fixed for Verilator's ordering of nonblocking assignments. |
+| `fr1_wdog_limits` fails in Verilator | It passes in the simulator. The other 87 tests of the list pass in Verilator, after the benches of the equalizer and interpolator were fixed for Verilator's ordering of nonblocking assignments. The cause is not yet traced, and `make test-verilator` has not yet been rerun over the whole list on the final tree. |
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
 | The job engine holds about 630 lines of logic | Above the guide of about 600 lines per module; the watchdog is already split out. |
 | Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`). |
