@@ -158,3 +158,83 @@ study:
 
 formal:
 	@FORMAL_JOBS=$(JOBS) dv/formal/run.sh $(BUILD_DIR)/formal
+
+# coverage: the tests in Verilator with line, branch and cover point counters,
+# reported for the RTL under rtl/ against the required minimum
+.PHONY: coverage coverage-builds coverage-results
+
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_MIN ?= 90
+COVERAGE_SCRIPT := python3 dv/coverage/coverage.py
+COVERAGE_UNIVERSE := $(COVERAGE_DIR)/universe/universe.dat
+# set to fail on cover points that no test hits
+COVERAGE_REQUIRE_COVER ?=
+# C++ optimization of the coverage builds. The top-level bench compiles its
+# main process into one function of some 200,000 lines, which takes the
+# compiler minutes without optimization and far longer with it.
+COVERAGE_OPT ?= -O0
+
+# The options of run_verilator, with the counters. Without a -j of its own
+# the C++ build takes its jobs from JOBS, so that a large bench compiles on
+# every core that the other builds leave free.
+COVERAGE_VERILATOR = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique --coverage-line --coverage-user \
+  -MAKEFLAGS "OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_OPT) OPT_GLOBAL=$(COVERAGE_OPT)"
+
+# Tests whose file list holds no RTL (the reference model's) add nothing and
+# are left out. The longest runs are listed first, so that they start first
+# once every build is done.
+COVERAGE_LONG := top_fr2_carrier top_fr2_carrier_beamspace fr1_carrier
+COVERAGE_TESTS := $(shell $(COVERAGE_SCRIPT) tests $(foreach t,$(TESTS),$(t)=$($(t).f)))
+COVERAGE_TESTS := $(filter $(COVERAGE_LONG),$(COVERAGE_TESTS)) \
+  $(filter-out $(COVERAGE_LONG),$(COVERAGE_TESTS))
+
+# Tests with the same file list and top share one build, named by both, so
+# that each bench is compiled once.
+coverage_build = $(COVERAGE_DIR)/obj/$(subst /,+,$($(1).f))@$($(1).top)
+$(foreach t,$(COVERAGE_TESTS), \
+  $(eval $(COVERAGE_DIR)/run/$(t).result: $(call coverage_build,$(t))/sim))
+
+# the cover points are added where the bench holds lup_top
+$(COVERAGE_DIR)/obj/%/sim:
+	@mkdir -p $(@D)
+	@list=$(subst +,/,$(firstword $(subst @, ,$*))); \
+	$(COVERAGE_VERILATOR) --Mdir $(@D) -o sim -f $$list $$($(COVERAGE_SCRIPT) bind $$list) \
+	  --top-module $(lastword $(subst @, ,$*)) > $(@D)/build.log 2>&1 || \
+	  { echo "coverage build failed, see $(@D)/build.log"; exit 1; }
+
+run_coverage = $(call coverage_build,$(1))/sim +seed=$($(1).seed) +verilator+seed+$($(1).seed) \
+  $(if $($(1).random),+verilator+rand+reset+2) $($(1).args) \
+  +verilator+coverage+file+$(TEST_DIR)/$(1).dat
+
+$(COVERAGE_DIR)/run/%.result: runner = run_coverage
+$(COVERAGE_DIR)/run/%.result:
+	$(test_recipe)
+
+coverage:
+	@start=$$(date +%s); \
+	rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)/run; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(COVERAGE_DIR)/run coverage-builds; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(COVERAGE_DIR)/run coverage-results; \
+	$(COVERAGE_SCRIPT) report --dir $(COVERAGE_DIR) --universe $(COVERAGE_UNIVERSE) \
+	  --tests $(COVERAGE_TESTS) --known-issues $(KNOWN_ISSUES) --threshold $(COVERAGE_MIN) \
+	  --no-rtl $(filter-out $(COVERAGE_TESTS),$(TESTS)) $(if $(COVERAGE_REQUIRE_COVER),--require-cover); \
+	status=$$?; \
+	echo "coverage took $$(($$(date +%s) - start)) s, report in $(COVERAGE_DIR)/report.txt"; \
+	exit $$status
+
+# the builds of the longest runs start first
+coverage-builds: $(sort $(foreach t,$(COVERAGE_LONG),$(call coverage_build,$(t))/sim)) \
+  $(COVERAGE_UNIVERSE) $(sort $(foreach t,$(COVERAGE_TESTS),$(call coverage_build,$(t))/sim))
+
+coverage-results: $(addprefix $(COVERAGE_DIR)/run/,$(addsuffix .result,$(COVERAGE_TESTS)))
+
+# both builds, stopped at time 0, so that units without a test count as missed
+$(COVERAGE_UNIVERSE):
+	@mkdir -p $(@D)
+	@awk '!seen[$$0]++' rtl/lup_fr2.f rtl/lup_fr1.f > $(@D)/rtl.f
+	@$(COVERAGE_VERILATOR) --Mdir $(@D)/obj -o sim -f $(SIM_MACROS) -f $(@D)/rtl.f \
+	  dv/coverage/lup_cover_bind.sv dv/coverage/lup_cover_universe.sv \
+	  --top-module lup_cover_universe > $(@D)/build.log 2>&1 && \
+	$(@D)/obj/sim +verilator+coverage+file+$@ > $(@D)/run.log 2>&1 || \
+	  { rm -f $@; echo "coverage universe failed, see $(@D)"; exit 1; }

@@ -1,0 +1,297 @@
+#!/usr/bin/env python3
+"""Coverage of the RTL from the Verilator coverage files of the tests.
+
+  coverage.py bind FILELIST
+      prints the cover point bind file when FILELIST holds the block's top
+  coverage.py tests NAME=FILELIST...
+      prints the names of the tests whose file list holds RTL
+  coverage.py report --dir DIR --universe FILE --tests NAME... [options]
+      sums the tests' points of the RTL under rtl/ over every instance and
+      parameter set, has verilator_coverage report them per unit, and checks
+      them against the threshold
+"""
+
+import argparse
+import collections
+import fnmatch
+import pathlib
+import re
+import subprocess
+import sys
+
+BIND_FILE = "dv/coverage/lup_cover_bind.sv"
+TOP_FILE = "rtl/lup_top.sv"
+HEADER = "# SystemC::Coverage-3"
+POINT_RE = re.compile(r"C '(.*)' (\d+)")
+SUMMARY_RE = re.compile(r"\s+(line|branch)\s*:\s*[\d.]+% \(\s*(\d+)/\s*(\d+)\)")
+
+# units of rtl/units/lup_<name>[_<part>].sv
+UNITS = ["bpu", "bias_engine", "eq", "fft", "ipu", "job_engine", "lane_feeder", "llr", "rd_dma",
+         "wr_dma"]
+UNIT_ALIASES = {"bias_engine": "bpu"}
+
+
+class CoverageError(Exception):
+    pass
+
+
+def unit_of(path):
+    if path.startswith("rtl/common/"):
+        return "common"
+    stem = pathlib.PurePath(path).stem.removeprefix("lup_")
+    if path.startswith("rtl/units/"):
+        for name in UNITS:
+            if stem == name or stem.startswith(name + "_"):
+                return UNIT_ALIASES.get(name, name)
+    elif path.startswith("rtl/") and path.count("/") == 1:
+        return "top"
+    raise CoverageError(f"{path}: no unit is known for this file")
+
+
+def read_points(path):
+    """Fields and count of every point of a Verilator coverage file."""
+    with open(path, encoding="utf-8") as stream:
+        if stream.readline().rstrip("\n") != HEADER:
+            raise CoverageError(f"{path}: not a Verilator coverage file")
+        for number, text in enumerate(stream, 2):
+            match = POINT_RE.fullmatch(text.rstrip("\n"))
+            if not match:
+                raise CoverageError(f"{path}:{number}: unparsed line")
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+            yield fields, int(match.group(2))
+
+
+def write_points(path, points):
+    with open(path, "w", encoding="utf-8") as stream:
+        stream.write(HEADER + "\n")
+        for key, count in points.items():
+            stream.write(f"C '{key}' {count}\n")
+
+
+def rtl_key(fields):
+    """The point with its unit and file as hierarchy, so that every instance adds to it."""
+    path = fields["f"]
+    kept = [(k, v) for k, v in fields.items() if k not in ("h", "page")]
+    kept.append(("h", f"{unit_of(path)}.{pathlib.PurePath(path).stem}"))
+    return "".join(f"\x01{k}\x02{v}" for k, v in kept)
+
+
+Exclusion = collections.namedtuple("Exclusion", "pattern line kind reason where")
+EXCLUSION_RE = re.compile(r'(\S+)\s+(line|branch|all)\s+(?:"([^"]*)"\s+)?(\S+\s+\S+\s+\S+.*)')
+
+
+def read_exclusions(path):
+    """Entries of PATH KIND ["TEXT"] REASON. TEXT names one line of PATH, and the points
+    whose span holds that line are excluded."""
+    exclusions = []
+    for number, text in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        where = f"{path}:{number}"
+        match = EXCLUSION_RE.fullmatch(text)
+        if not match:
+            raise CoverageError(f"{where}: needs a path, line, branch or all, and a reason")
+        pattern, kind, anchor, reason = match.groups()
+        line = None
+        if anchor is not None:
+            source = pathlib.Path(pattern).read_text().splitlines()
+            lines = [n for n, content in enumerate(source, 1) if anchor in content]
+            if len(lines) != 1:
+                raise CoverageError(f"{where}: {pattern} holds '{anchor}' on {len(lines)} lines,"
+                                    " not on exactly one")
+            line = lines[0]
+        exclusions.append(Exclusion(pattern, line, kind, reason, where))
+    return exclusions
+
+
+def point_lines(fields):
+    """The source lines of a point, from its span such as 103-104,115."""
+    lines = set()
+    for part in fields.get("S", fields["l"]).split(","):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def excluded(exclusions, fields):
+    for exclusion in exclusions:
+        if (exclusion.kind in (fields["t"], "all")
+                and fnmatch.fnmatchcase(fields["f"], exclusion.pattern)
+                and (exclusion.line is None or exclusion.line in point_lines(fields))):
+            return exclusion
+    return None
+
+
+def report(args):
+    out = []
+    directory = pathlib.Path(args.dir)
+
+    # the universe names every point of both builds, at zero
+    exclusions = read_exclusions(args.exclusions)
+    used = collections.Counter()
+    rtl = {}
+    covers = {}
+    for fields, _ in read_points(args.universe):
+        if fields["t"] == "user" and fields["f"] == BIND_FILE:
+            covers[fields["o"]] = 0
+        elif fields["t"] in ("line", "branch") and fields["f"].startswith("rtl/"):
+            exclusion = excluded(exclusions, fields)
+            if exclusion:
+                used[exclusion.where] += 1
+            else:
+                rtl[rtl_key(fields)] = 0
+    if not rtl or not covers:
+        raise CoverageError(f"{args.universe}: holds no point of the RTL or no cover point")
+    problems = [f"{e.where}: exclusion matches no point" for e in exclusions if not used[e.where]]
+
+    # a failed test stops early, so its points are left out
+    for test in args.tests:
+        result = directory / "run" / f"{test}.result"
+        status = result.read_text().strip() if result.is_file() else "no result"
+        if status != "PASS":
+            problems.append(f"test {test} did not pass ({status}), see {directory}/run/{test}.log")
+            continue
+        for fields, count in read_points(directory / "run" / f"{test}.dat"):
+            if fields["t"] == "user" and fields["f"] == BIND_FILE:
+                if fields["o"] in covers:
+                    covers[fields["o"]] += count
+            elif fields["f"].startswith("rtl/") and fields["t"] in ("line", "branch"):
+                key = rtl_key(fields)
+                if key in rtl:
+                    rtl[key] += count
+
+    # figures of verilator_coverage, per unit and in total
+    write_points(directory / "rtl.dat", rtl)
+    figures = subprocess.run(
+        [args.verilator_coverage, "--report", "summary,hier", str(directory / "rtl.dat")],
+        check=True, capture_output=True, text=True).stdout
+    (directory / "summary.txt").write_text(figures)
+    table = collections.defaultdict(dict)
+    name = None
+    for text in figures.splitlines():
+        match = SUMMARY_RE.fullmatch(text)
+        if not text.startswith(" "):
+            section = text
+            name = "total" if section == "Coverage Summary:" else None
+        elif section == "Hierarchy Coverage Summary:" and ":" not in text:
+            name = text.strip()
+        elif match and name:
+            table[name][match.group(1)] = (int(match.group(2)), int(match.group(3)))
+    units = sorted(name for name in table if name and "." not in name and name != "total")
+    if "total" not in table or not units:
+        raise CoverageError(f"no figures in the report of verilator_coverage:\n{figures}")
+
+    out.append(f"{'unit':<14}{'lines':>22}{'branches':>22}")
+    below = []
+    for unit in units + ["total"]:
+        row = f"{unit:<14}"
+        for kind in ("line", "branch"):
+            hit, total = table[unit].get(kind, (0, 0))
+            share = f"{100.0 * hit / total:6.1f}%" if total else "     -"
+            row += f"{hit:>8} / {total:<6}{share}"
+            if unit != "total" and total and 100 * hit < args.threshold * total:
+                below.append(f"{unit} {kind}")
+        out.append(row)
+
+    hit = sorted(name for name, count in covers.items() if count)
+    missed = sorted(name for name, count in covers.items() if not count)
+    out.append(f"\ncover points: {len(hit)} of {len(covers)} hit")
+    out.extend(f"  not hit: {name}" for name in missed)
+    out.extend(f"not counted, known issue: {test}" for test in args.known_issues)
+    out.extend(f"not run, its file list holds no RTL: {test}" for test in args.no_rtl)
+
+    status = 0
+    for kind in ("line", "branch"):
+        hit_count, total = table["total"][kind]
+        if 100 * hit_count < args.threshold * total:
+            out.append(f"FAILED {kind} coverage {100.0 * hit_count / total:.1f}%"
+                       f" is below {args.threshold:g}%")
+            status = 1
+    if below:
+        out.append(f"below {args.threshold:g}%: " + ", ".join(below))
+    if args.require_cover and missed:
+        out.append(f"FAILED {len(missed)} cover points not hit")
+        status = 1
+    for problem in problems:
+        out.append("FAILED " + problem)
+        status = 1
+    print("\n".join(out))
+
+    # details: exclusions, missed points and annotated sources
+    with open(directory / "report.txt", "w", encoding="utf-8") as stream:
+        stream.write("\n".join(out) + "\n\nexclusions\n")
+        for exclusion in exclusions:
+            count = used[exclusion.where]
+            stream.write(f"  {exclusion.where}: {count} point{'' if count == 1 else 's'},"
+                         f" {exclusion.reason}\n")
+        stream.write("\nmissed points\n")
+        for key, count in sorted(rtl.items(), key=lambda item: missed_order(item[0])):
+            if not count:
+                fields = dict(item.split("\x02", 1) for item in key.split("\x01") if item)
+                stream.write(f"  {fields['f']}:{fields.get('S', fields['l'])} {fields['t']}"
+                             f" {fields['o']}\n")
+        stream.write("\ncover points\n")
+        stream.writelines(f"  {name} {count}\n" for name, count in sorted(covers.items()))
+    subprocess.run([
+        args.verilator_coverage, "--annotate", str(directory / "annotated"), "--annotate-points",
+        str(directory / "rtl.dat")
+    ], check=True, stdout=subprocess.DEVNULL)
+    return status
+
+
+def missed_order(key):
+    fields = dict(item.split("\x02", 1) for item in key.split("\x01") if item)
+    return fields["f"], int(fields["l"]), int(fields.get("n", 0))
+
+
+def listed(path, seen=()):
+    """Every file and file list that a file list names, at any depth."""
+    if path in seen or not pathlib.Path(path).is_file():
+        raise CoverageError(f"{path}: file list is missing or includes itself")
+    for text in pathlib.Path(path).read_text().splitlines():
+        text = re.sub(r"(//|#).*", "", text).strip()
+        if text.startswith("-f "):
+            yield text[3:].strip()
+            yield from listed(text[3:].strip(), seen + (path, ))
+        elif text and not text.startswith(("+", "-")):
+            yield text
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    commands = parser.add_subparsers(dest="command", required=True)
+    commands.add_parser("bind").add_argument("filelist")
+    commands.add_parser("tests").add_argument("lists", nargs="*", metavar="NAME=FILELIST")
+    run = commands.add_parser("report")
+    run.add_argument("--dir", required=True)
+    run.add_argument("--universe", required=True)
+    run.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    run.add_argument("--tests", nargs="+", required=True)
+    run.add_argument("--known-issues", nargs="*", default=[])
+    run.add_argument("--no-rtl", nargs="*", default=[])
+    run.add_argument("--threshold", type=float, default=90.0)
+    run.add_argument("--require-cover", action="store_true")
+    run.add_argument("--verilator-coverage", default="verilator_coverage")
+    args = parser.parse_args()
+    try:
+        if args.command == "bind":
+            if TOP_FILE in listed(args.filelist):
+                print(BIND_FILE)
+            return 0
+        if args.command == "tests":
+            # a test whose file list is missing is kept, so that it runs and fails
+            for name, _, filelist in (item.partition("=") for item in args.lists):
+                if not pathlib.Path(filelist).is_file() or any(
+                        path.startswith("rtl/") for path in listed(filelist)):
+                    print(name)
+            return 0
+        return report(args)
+    except (CoverageError, OSError, ValueError, KeyError, subprocess.CalledProcessError) as error:
+        print(f"FAILED {error}", file=sys.stderr)
+        return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

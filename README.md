@@ -83,6 +83,7 @@ Other targets:
 | `make gls` | `top_e2e_small` on the synthesized FR2 netlist from unknown values, with a reset check |
 | `make pnr` | layout of the units that set the clock, each alone, with an equivalence check of each routed netlist, about two and a half hours |
 | `make test-verilator` | the test list in Verilator |
+| `make coverage` | line, branch and cover-point coverage of the test list in Verilator, report in `build/coverage/report.txt` |
 
 The simulator, synthesis, layout and equivalence tools, with their versions
 and the steps they run, are described in [tools/README.rst](tools/README.rst).
@@ -97,6 +98,7 @@ and the steps they run, are described in [tools/README.rst](tools/README.rst).
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
 | Tests | 88 passed, 0 failed | all pass | `make test` |
 | The same tests in Verilator | 88 passed, 0 failed | all pass | `make test-verilator` |
+| Line / branch coverage of the RTL, both builds, in Verilator | 98.8% / 97.8% | 90% | `make coverage` |
 | Mutants | 30 of 30: 28 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
 | Formal proofs | 19 passed (12 unbounded, 2 bounded, 5 covers) | all pass | `make formal` |
 | Worst negative slack at 2,220 ps, ASAP7 slow corner, unplaced netlist: basepoint unit, interpolator, one equalizer lane, one FFT lane | 0 ps each (areas 64,319, 28,847, 2,900 and 2,811 um2) | 0 ps | `make synth-units` |
@@ -122,7 +124,7 @@ bit for bit in every top-level test.
 | The LLR queue (32 words of 1,049 bits) is held in registers | Memories over 4,096 bits belong in macros behind the RAM wrapper. Until the queue moves, `make synth` stops at the memory limit unless `SYN_MEMORY_BITS=65536` is given, and `make gls` needs the same. |
 | The equivalence check of the routed basepoint unit gives no answer | It ran out of its time budget. The unit's placement, routing and timing pass. |
 | Only the clock-setting units are laid out | The job engine, the DMAs, the lane feeder, the LLR unit and the top have not been through layout, so the release's `make pnr` is incomplete. |
-| Line and branch coverage is not yet measured | The coverage flow (`dv/coverage`) is not yet part of the repository or CI, so the 90% target is unchecked. |
+| Coverage is not yet part of CI | `make coverage` takes about 18 to 24 minutes, which with the other CI steps passes the half-hour aim; two of its 75 cover points (`completion_stall_c`, `halves_two_slots_c`) are never hit, and Verilator counts no branch that ends in `return` inside a function, which accounts for 21 of its misses. |
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
 | The job engine holds about 630 lines of logic | Above the guide of about 600 lines per module; the watchdog is already split out. |
 | Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`). |
