@@ -1,9 +1,7 @@
 #!/bin/bash
 # usage: tools/pnr_unit.sh UNIT FILELIST SDC OUTDIR [keep]
-# Synthesizes one unit with its stages, lays it out with the stock flow for
-# asap7 and proves the routed netlist against the RTL. OUTDIR gets
-# result.txt with one "name value" line per figure and a last line
-# "result PASS" or "result FAIL".
+# OUTDIR/result.txt gets one "name value" line per figure, and the last
+# line is "result PASS" or "result FAIL".
 
 set -u
 
