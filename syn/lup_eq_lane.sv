@@ -1,6 +1,8 @@
 module lup_eq_lane
   import lup_pkg::*;
-(
+#(
+  parameter cfg_t Cfg = CfgFr2
+) (
   input  logic           clk_i,
   input  logic           rst_ni,
   input  job_ctx_array_t job_ctx_i,
@@ -42,7 +44,7 @@ module lup_eq_lane
   end
 
   lup_eq #(
-    .Cfg(CfgFr2)
+    .Cfg(Cfg)
   ) u_eq (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),

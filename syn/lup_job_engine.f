@@ -1,0 +1,6 @@
+rtl/lup_pkg.sv
+rtl/units/lup_job_engine_check.sv
+rtl/units/lup_job_engine_regs.sv
+rtl/units/lup_job_engine_stats.sv
+rtl/units/lup_job_engine_wdog.sv
+rtl/units/lup_job_engine.sv

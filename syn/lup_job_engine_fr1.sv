@@ -1,0 +1,73 @@
+module lup_job_engine_fr1
+  import lup_pkg::*;
+(
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+  input  apb_req_t                         apb_req_i,
+  output apb_rsp_t                         apb_rsp_o,
+  output logic                             irq_o,
+  output logic                             desc_req_valid_o,
+  input  logic                             desc_req_ready_i,
+  output addr_t                            desc_req_addr_o,
+  input  logic                             desc_rsp_valid_i,
+  input  logic           [RdDataWidth-1:0] desc_rsp_data_i,
+  input  logic                             desc_rsp_err_i,
+  output job_ctx_array_t                   job_ctx_o,
+  output job_start_t                       job_start_o,
+  output logic           [      Slots-1:0] kill_o,
+  input  logic           [      Slots-1:0] rd_busy_i,
+  input  logic           [      Slots-1:0] rd_err_i,
+  input  logic           [      Slots-1:0] feeder_busy_i,
+  input  logic           [      Slots-1:0] bpu_busy_i,
+  input  logic           [      Slots-1:0] ipu_busy_i,
+  input  logic           [      Slots-1:0] wr_eoj_i,
+  input  logic           [      Slots-1:0] wr_idle_i,
+  input  logic           [      Slots-1:0] wr_err_i,
+  output logic                             cpl_req_valid_o,
+  input  logic                             cpl_req_ready_i,
+  output cpl_req_t                         cpl_req_o,
+  input  logic                             cpl_rsp_valid_i,
+  input  logic                             cpl_rsp_err_i,
+  input  logic                             act_rd_i,
+  input  logic                             act_wr_i,
+  input  logic                             act_frame_i,
+  input  stat_inc_t      [       Bpus+2:0] stats_i
+);
+
+  lup_job_engine #(
+    .Cfg(CfgFr1)
+  ) u_job_engine (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .apb_req_i       (apb_req_i),
+    .apb_rsp_o       (apb_rsp_o),
+    .irq_o           (irq_o),
+    .desc_req_valid_o(desc_req_valid_o),
+    .desc_req_ready_i(desc_req_ready_i),
+    .desc_req_addr_o (desc_req_addr_o),
+    .desc_rsp_valid_i(desc_rsp_valid_i),
+    .desc_rsp_data_i (desc_rsp_data_i),
+    .desc_rsp_err_i  (desc_rsp_err_i),
+    .job_ctx_o       (job_ctx_o),
+    .job_start_o     (job_start_o),
+    .kill_o          (kill_o),
+    .rd_busy_i       (rd_busy_i),
+    .rd_err_i        (rd_err_i),
+    .feeder_busy_i   (feeder_busy_i),
+    .bpu_busy_i      (bpu_busy_i),
+    .ipu_busy_i      (ipu_busy_i),
+    .wr_eoj_i        (wr_eoj_i),
+    .wr_idle_i       (wr_idle_i),
+    .wr_err_i        (wr_err_i),
+    .cpl_req_valid_o (cpl_req_valid_o),
+    .cpl_req_ready_i (cpl_req_ready_i),
+    .cpl_req_o       (cpl_req_o),
+    .cpl_rsp_valid_i (cpl_rsp_valid_i),
+    .cpl_rsp_err_i   (cpl_rsp_err_i),
+    .act_rd_i        (act_rd_i),
+    .act_wr_i        (act_wr_i),
+    .act_frame_i     (act_frame_i),
+    .stats_i         (stats_i)
+  );
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/lup_pkg.sv
+rtl/common/lup_skid.sv
+rtl/common/lup_fifo.sv
+rtl/units/lup_rd_dma_walk.sv
+rtl/units/lup_rd_dma.sv
