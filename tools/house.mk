@@ -32,12 +32,23 @@ tool-versions:
 	@$(PNR) -version
 	@$(EQUIV) --version
 
-# synthesis of the units that set the clock, each alone at the slow corner
+# synthesis of every unit, each alone at the slow corner
 SYN_UNITS := lup_bpu lup_ipu lup_eq_lane lup_fft_lane
 lup_bpu.syn := syn/lup_bpu.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu keep
 lup_ipu.syn := syn/lup_ipu.f syn/lup_ipu.sdc $(BUILD_DIR)/synth/lup_ipu
 lup_eq_lane.syn := syn/lup_eq.f syn/lup_eq.sdc $(BUILD_DIR)/synth/lup_eq_lane
 lup_fft_lane.syn := syn/lup_fft_lane.f syn/lup_fft_lane.sdc $(BUILD_DIR)/synth/lup_fft_lane
+
+# the other units of the FR2 build, and the FR1 units that differ from them
+SYN_UNITS += lup_job_engine lup_rd_dma lup_lane_feeder lup_wr_dma lup_llr
+SYN_UNITS += lup_job_engine_fr1 lup_eq_lane_fr1
+lup_job_engine.syn := syn/lup_job_engine.f syn/unit.sdc $(BUILD_DIR)/synth/lup_job_engine
+lup_rd_dma.syn := syn/lup_rd_dma.f syn/unit.sdc $(BUILD_DIR)/synth/lup_rd_dma
+lup_lane_feeder.syn := syn/lup_lane_feeder.f syn/unit.sdc $(BUILD_DIR)/synth/lup_lane_feeder
+lup_wr_dma.syn := syn/lup_wr_dma.f syn/unit.sdc $(BUILD_DIR)/synth/lup_wr_dma
+lup_llr.syn := syn/lup_llr.f syn/unit.sdc $(BUILD_DIR)/synth/lup_llr
+lup_job_engine_fr1.syn := syn/lup_job_engine_fr1.f syn/unit.sdc $(BUILD_DIR)/synth/lup_job_engine_fr1
+lup_eq_lane_fr1.syn := syn/lup_eq_fr1.f syn/unit.sdc $(BUILD_DIR)/synth/lup_eq_lane_fr1
 
 .PHONY: synth-units
 synth-units:
@@ -125,21 +136,16 @@ gls: $(SYN_TOP_DIR)/lup_fr2.v
 	grep -q '^exit status 0$$' $$log && grep -q '^TEST PASSED' $$log && \
 	  grep -q '^GLS RESET CHECK PASSED' $$log
 
-# layout of the clock-setting units, each alone, by the stock flow with the
-# router, and the equivalence of each routed netlist with its RTL
+# layout of every unit, each alone, by the stock flow with the router, and
+# the equivalence of each routed netlist with its RTL
 PNR_UNITS := lup_eq_lane lup_fft_lane lup_ipu lup_bpu
+PNR_UNITS += lup_job_engine lup_rd_dma lup_lane_feeder lup_wr_dma lup_llr
+PNR_UNITS += lup_job_engine_fr1 lup_eq_lane_fr1
 PNR_THREADS ?= 3
 PNR_EQUIV_BUDGET ?= 7200
 
-# one line of a unit's results
-pnr_line = if [ -f $(BUILD_DIR)/pnr/$(1)/result.txt ]; then \
-  awk '{ v[$$1] = $$2 } END { \
-    printf "%s: %s, %s cells, area %s um2, setup WC %s / BC %s ps, hold WC %s / BC %s ps, ", \
-      unit, v["result"], v["cells"], v["area"], v["setup_wc"], v["setup_bc"], v["hold_wc"], v["hold_bc"]; \
-    printf "%s DRC violations, %s nets routed, %s unrouted, %s wiring faults, eqcheck exit %s, %d min\n", \
-      v["drc_violations"], v["routed_nets"], v["unrouted_nets"], v["wiring_faults"], \
-      v["equivalence_exit"], (v["wall_s"] + 30) / 60 }' unit=$(1) $(BUILD_DIR)/pnr/$(1)/result.txt; \
-  else echo "$(1): no results"; fi
+# the figures of the units named, as one table
+pnr_summary = python3 pnr/summary.py $(BUILD_DIR)/pnr $(1)
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 pnr:
@@ -147,7 +153,7 @@ pnr:
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
 	done; \
-	$(foreach unit,$(PNR_UNITS),$(call pnr_line,$(unit));) \
+	$(call pnr_summary,$(PNR_UNITS)) || status=1; \
 	exit $$status
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
@@ -157,5 +163,5 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	  tools/pnr_unit.sh $* $(word 1,$($*.syn)) $(word 2,$($*.syn)) $(BUILD_DIR)/pnr/$* \
 	  $(word 4,$($*.syn)); \
 	status=$$?; \
-	$(call pnr_line,$*); \
+	$(call pnr_summary,$*); \
 	exit $$status
