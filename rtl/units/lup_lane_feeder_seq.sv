@@ -62,9 +62,9 @@ module lup_lane_feeder_seq
 
   // the job context fields that shape a frame
   typedef struct packed {
-    group_t                  groups;
+    group_t                  last_group;
     lane_mask_t              last_mask;
-    logic [SymWidth-1:0]     nsym;
+    logic [SymWidth-1:0]     last_index;
     logic [UserCntWidth-1:0] users;
     logic                    stride15;
     logic                    beamspace;
@@ -80,7 +80,7 @@ module lup_lane_feeder_seq
     logic                         lo_valid;
     logic                         hi_valid;
 
-    group_mask = (seg.group == ctx.groups - 1'b1) ? ctx.last_mask : '1;
+    group_mask = (seg.group == ctx.last_group) ? ctx.last_mask : '1;
 
     // unit k serves the basepoint at lane 5k, units 1 and 2 idle at stride 15
     for (int k = 0; k < Bpus; k++) begin
@@ -116,7 +116,7 @@ module lup_lane_feeder_seq
     if (seg.kind == SegY) begin
       item.tag.kind      = FrameY;
       item.tag.lane_mask = group_mask;
-      item.tag.last      = (seg.index == ctx.nsym - 1'b1);
+      item.tag.last      = (seg.index == ctx.last_index);
       item.targets       = served;
     end else begin
       item.tag.kind         = FrameH;
@@ -130,11 +130,23 @@ module lup_lane_feeder_seq
     return item;
   endfunction
 
+  function automatic ctx_view_t view(job_ctx_t ctx);
+    ctx_view_t result;
+    result.last_group = ctx.groups - 1'b1;
+    result.last_mask  = ctx.last_mask;
+    result.last_index = ctx.nsym - 1'b1;
+    result.users      = ctx.users;
+    result.stride15   = ctx.stride15;
+    result.beamspace  = ctx.beamspace;
+    return result;
+  endfunction
+
   // segment queue
   logic                                              head_valid;
   logic                                              pop;
   seg_t                                              head;
   ctx_view_t                                         head_ctx;
+  ctx_view_t  [        Slots-1:0]                    ctx_q;
   logic                                              push;
   logic       [QueueCntWidth-1:0]                    queue_count;
   logic       [        Slots-1:0][QueueCntWidth-1:0] queued_q;
@@ -195,14 +207,20 @@ module lup_lane_feeder_seq
     .count_o    (queue_count)
   );
 
-  always_comb begin
-    head_ctx.groups    = job_ctx_i[head.slot].groups;
-    head_ctx.last_mask = job_ctx_i[head.slot].last_mask;
-    head_ctx.nsym      = job_ctx_i[head.slot].nsym;
-    head_ctx.users     = job_ctx_i[head.slot].users;
-    head_ctx.stride15  = job_ctx_i[head.slot].stride15;
-    head_ctx.beamspace = job_ctx_i[head.slot].beamspace;
+  // The context view is registered to keep the context port off the decode
+  // path. A slot's context changes only when its job starts, and the slot then
+  // holds no segment, so the one-cycle lag is never seen.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        ctx_q[s] <= view(job_ctx_i[s]);
+      end
+    end
   end
+
+  assign head_ctx = ctx_q[head.slot];
 
   // issue conditions
   assign nxt_frame = nxt_valid_q && (nxt_q.kind != SegEoj);
@@ -487,6 +505,12 @@ module lup_lane_feeder_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_start_i.valid |-> !busy_o[job_start_i.slot])
   else $error("job started in a slot that still holds segments");
+
+  head_context_current_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid |-> head_ctx == view(
+      job_ctx_i[head.slot]
+  ))
+  else $error("segment decoded against a context that changed in the cycle before");
 
   next_users_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
