@@ -56,7 +56,7 @@ synth-units:
 	@mkdir -p $(BUILD_DIR)/synth
 	@status=0; \
 	$(foreach unit,$(SYN_UNITS), \
-	  $(SYN) tools/synth_unit.tcl $(unit) $($(unit).syn) \
+	  SYN_MEMORY_BITS=$(SYN_MEMORY_BITS) $(SYN) tools/synth_unit.tcl $(unit) $($(unit).syn) \
 	    > $(BUILD_DIR)/synth/$(unit).log 2>&1 || status=1; \
 	  wns=$$(sed -n 's/^wns //p' $(BUILD_DIR)/synth/$(unit).log | tail -n 1); \
 	  area=$$(sed -n 's/^area //p' $(BUILD_DIR)/synth/$(unit).log | tail -n 1); \
@@ -159,7 +159,7 @@ pnr:
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@$(syn_platform_check)
 	@echo "layout of $*, logs in $(BUILD_DIR)/pnr/$*"
-	@PNR_THREADS=$(PNR_THREADS) PNR_EQUIV_BUDGET=$(PNR_EQUIV_BUDGET) \
+	@PNR_THREADS=$(PNR_THREADS) PNR_EQUIV_BUDGET=$(PNR_EQUIV_BUDGET) SYN_MEMORY_BITS=$(SYN_MEMORY_BITS) \
 	  tools/pnr_unit.sh $* $(word 1,$($*.syn)) $(word 2,$($*.syn)) $(BUILD_DIR)/pnr/$* \
 	  $(word 4,$($*.syn)); \
 	status=$$?; \
