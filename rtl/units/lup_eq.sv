@@ -115,9 +115,9 @@ module lup_eq
     return (abs_re > abs_im) ? abs_re[MagWidth-1:0] : abs_im[MagWidth-1:0];
   endfunction
 
-  // stage 1: operand conversion and gating decision
+  // stage 1: gating decision and operand registers of each complex MAC
   ctl_t ctl_s1;
-  vp_t [Lanes-1:0] y_vp_s1;
+  vp_t [Lanes-1:0][Users-1:0] y_vp_s1;
   vp_t [Lanes-1:0][Users-1:0] w_vp_s1;
   logic [Lanes-1:0][Users-1:0] gate_s1;
   logic [Lanes-1:0][Users-1:0] count_s1;
@@ -126,6 +126,9 @@ module lup_eq
   logic [ThrWidth-1:0] thr_data_in;
   logic [ThrWidth-1:0] thr_matrix_in;
   logic [Users-1:0] user_active_in;
+  vp_t [Lanes-1:0] y_vp_in;
+  logic [Lanes-1:0][Users-1:0] gate_in;
+  logic [Lanes-1:0][Users-1:0] load_in;
 
   assign users_in      = job_ctx_i[in_i.tag.slot].users;
   assign thr_data_in   = job_ctx_i[in_i.tag.slot].thr_data;
@@ -134,6 +137,19 @@ module lup_eq
   always_comb begin
     for (int u = 0; u < Users; u++) begin
       user_active_in[u] = UserCntWidth'(u) < users_in;
+    end
+  end
+
+  // A gated MAC loads nothing, so its multipliers and adders keep their inputs. Its term is
+  // zeroed in stage 3. Without gating the load enable is the valid alone.
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      y_vp_in[l] = to_vp(in_i.y[l]);
+      for (int u = 0; u < Users; u++) begin
+        gate_in[l][u] = Cfg.has_gating && ({1'b0, magnitude(in_i.y[l])} < thr_data_in) &&
+            ({1'b0, magnitude(in_i.w[l][u])} < thr_matrix_in);
+        load_in[l][u] = in_i.valid && !gate_in[l][u];
+      end
     end
   end
 
@@ -152,14 +168,20 @@ module lup_eq
   always_ff @(posedge clk_i) begin
     if (in_i.valid) begin
       for (int l = 0; l < Lanes; l++) begin
-        y_vp_s1[l] <= to_vp(in_i.y[l]);
         for (int u = 0; u < Users; u++) begin
-          logic gate;
-          gate = Cfg.has_gating && ({1'b0, magnitude(in_i.y[l])} < thr_data_in) &&
-              ({1'b0, magnitude(in_i.w[l][u])} < thr_matrix_in);
-          w_vp_s1[l][u]  <= to_vp(in_i.w[l][u]);
-          gate_s1[l][u]  <= gate;
-          count_s1[l][u] <= gate & in_i.tag.lane_mask[l] & user_active_in[u];
+          gate_s1[l][u]  <= gate_in[l][u];
+          count_s1[l][u] <= gate_in[l][u] & in_i.tag.lane_mask[l] & user_active_in[u];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < Lanes; l++) begin
+      for (int u = 0; u < Users; u++) begin
+        if (load_in[l][u]) begin
+          y_vp_s1[l][u] <= y_vp_in[l];
+          w_vp_s1[l][u] <= to_vp(in_i.w[l][u]);
         end
       end
     end
@@ -171,6 +193,9 @@ module lup_eq
   logic [Lanes-1:0][Users-1:0][ExpWidth:0] exp_s2;
   logic [Lanes-1:0][Users-1:0] gate_s2;
   logic [Lanes-1:0][LanePopWidth-1:0] lane_count_s2;
+  logic [Lanes-1:0][Users-1:0] load_s1;
+
+  assign load_s1 = {(Lanes * Users) {ctl_s1.valid}} & ~gate_s1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,17 +207,23 @@ module lup_eq
 
   always_ff @(posedge clk_i) begin
     if (ctl_s1.valid) begin
+      gate_s2 <= gate_s1;
       for (int l = 0; l < Lanes; l++) begin
-        lane_count_s2[l] <= '0;
-        for (int u = 0; u < Users; u++) begin
-          prod_s2[l][u].rr <= w_vp_s1[l][u].re * y_vp_s1[l].re;
-          prod_s2[l][u].ii <= w_vp_s1[l][u].im * y_vp_s1[l].im;
-          prod_s2[l][u].ri <= w_vp_s1[l][u].re * y_vp_s1[l].im;
-          prod_s2[l][u].ir <= w_vp_s1[l][u].im * y_vp_s1[l].re;
-          exp_s2[l][u] <= {1'b0, w_vp_s1[l][u].exp} + {1'b0, y_vp_s1[l].exp};
-          gate_s2[l][u] <= gate_s1[l][u];
-        end
         lane_count_s2[l] <= LanePopWidth'($countones(count_s1[l]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < Lanes; l++) begin
+      for (int u = 0; u < Users; u++) begin
+        if (load_s1[l][u]) begin
+          prod_s2[l][u].rr <= w_vp_s1[l][u].re * y_vp_s1[l][u].re;
+          prod_s2[l][u].ii <= w_vp_s1[l][u].im * y_vp_s1[l][u].im;
+          prod_s2[l][u].ri <= w_vp_s1[l][u].re * y_vp_s1[l][u].im;
+          prod_s2[l][u].ir <= w_vp_s1[l][u].im * y_vp_s1[l][u].re;
+          exp_s2[l][u]     <= {1'b0, w_vp_s1[l][u].exp} + {1'b0, y_vp_s1[l][u].exp};
+        end
       end
     end
   end
@@ -446,6 +477,22 @@ module lup_eq
   token_behind_result_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_q && eoj_q))
   else $error("lup_eq: token overtook a frame result");
+
+  // verilog_format: off
+  for (genvar l = 0; l < Lanes; l++) begin : g_hold_check
+    for (genvar u = 0; u < Users; u++) begin : g_user
+      gated_operands_hold_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        in_i.valid && gate_in[l][u] |=> $stable({y_vp_s1[l][u], w_vp_s1[l][u]}))
+      else $error("lup_eq: gated MAC of lane %0d user %0d changed its operands", l, u);
+
+      gated_products_hold_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ctl_s1.valid && gate_s1[l][u] |=> $stable({prod_s2[l][u], exp_s2[l][u]}))
+      else $error("lup_eq: gated MAC of lane %0d user %0d changed its products", l, u);
+    end
+  end
+  // verilog_format: on
 
   if (!Cfg.has_gating) begin : g_no_gating_check
     no_gating_a :
