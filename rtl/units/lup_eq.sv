@@ -419,12 +419,14 @@ module lup_eq
     end
   end
 
-  assign out_o.done     = done_q;
-  assign out_o.tag      = tag_q;
-  assign out_o.x        = x_q;
-  assign out_o.terms    = terms_q;
-  assign out_o.eoj      = eoj_q;
-  assign out_o.eoj_slot = eoj_slot_q;
+  always_comb begin
+    out_o.done     = done_q;
+    out_o.tag      = tag_q;
+    out_o.x        = x_q;
+    out_o.terms    = terms_q;
+    out_o.eoj      = eoj_q;
+    out_o.eoj_slot = eoj_slot_q;
+  end
 
   // statistics of the finished frame
   logic stat_valid_q;
@@ -453,11 +455,13 @@ module lup_eq
     end
   end
 
-  assign stat_o.valid       = stat_valid_q;
-  assign stat_o.slot        = stat_slot_q;
-  assign stat_o.saturations = StatIncWidth'(sat_count_q);
-  assign stat_o.floors      = '0;
-  assign stat_o.gated       = stat_gated_q;
+  always_comb begin
+    stat_o.valid       = stat_valid_q;
+    stat_o.slot        = stat_slot_q;
+    stat_o.saturations = StatIncWidth'(sat_count_q);
+    stat_o.floors      = '0;
+    stat_o.gated       = stat_gated_q;
+  end
 
   // frames are 64 contiguous samples, so results never collide with the next frame's
   frame_starts_after_frame_a :
