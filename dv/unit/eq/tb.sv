@@ -84,6 +84,8 @@ module tb;
   int gated_frames;
   int partial_frames;
   int back_to_back;
+  int stale_gated;
+  bit holds_product[Lanes][Users];
   int exp_seen[MaxExp+1];
   longint last_eof;
 
@@ -144,6 +146,31 @@ module tb;
     ctx.thr_matrix = ThrWidth'(job.thr_matrix);
     job_ctx[job.slot] <= ctx;
   endtask
+
+  // A gated MAC of the FR2 build keeps the operands of its last ungated beat. Gated beats over
+  // a nonzero held product are counted, because only they show that the stale term is dropped.
+  function automatic void count_stale_gated(
+      job_t job, shortint yr[Lanes][Antennas], shortint yi[Lanes][Antennas],
+      shortint wr[Lanes][Antennas][Users], shortint wi[Lanes][Antennas][Users]);
+    for (int l = 0; l < Lanes; l++) begin
+      for (int b = 0; b < Antennas; b++) begin
+        longint mag_y;
+        mag_y =
+            lup_model_pkg::max_value(lup_model_pkg::abs1(yr[l][b]), lup_model_pkg::abs1(yi[l][b]));
+        for (int u = 0; u < Users; u++) begin
+          longint mag_w;
+          mag_w = lup_model_pkg::max_value(lup_model_pkg::abs1(wr[l][b][u]),
+                                           lup_model_pkg::abs1(wi[l][b][u]));
+          if (mag_y < job.thr_data && mag_w < job.thr_matrix) begin
+            if (holds_product[l][u]) stale_gated++;
+          end else begin
+            holds_product[l][u] = (yr[l][b] != 0 || yi[l][b] != 0) &&
+                (wr[l][b][u] != 0 || wi[l][b][u] != 0);
+          end
+        end
+      end
+    end
+  endfunction
 
   // one Y frame of 64 beats with its reference results
   task automatic send_frame(job_t job, int job_idx, int symbol);
@@ -207,6 +234,7 @@ module tb;
     end
     if (e.sat[BuildIdxFr2] != 0) saturating_frames++;
     if (e.gated[BuildIdxFr2] != 0) gated_frames++;
+    count_stale_gated(job, yr, yi, wr, wi);
 
     // the idle beat after the frame reuses the data assignments, because Verilator commits the
     // nonblocking assignments of one time step in statement order, and a separate clear would
@@ -418,6 +446,7 @@ module tb;
     gated_frames = 0;
     partial_frames = 0;
     back_to_back = 0;
+    stale_gated = 0;
     foreach (exp_seen[e]) exp_seen[e] = 0;
     wait (rst_n === 1'b1);
     while (cycle < TimeoutCycles && tokens_checked < NumJobs) @(posedge clk);
@@ -434,15 +463,17 @@ module tb;
         errors++;
       end
     end
-    if (saturating_frames == 0 || gated_frames == 0 || partial_frames == 0 || back_to_back == 0)
-    begin
-      $error("stimulus missed a case: %0d saturating, %0d gated, %0d partial, %0d back to back",
-             saturating_frames, gated_frames, partial_frames, back_to_back);
+    if (saturating_frames == 0 || gated_frames == 0 || partial_frames == 0 || back_to_back == 0 ||
+        stale_gated == 0) begin
+      $error(
+          "stimulus missed a case: %0d saturating, %0d gated, %0d partial, %0d back to back, %0d stale gated beats",
+          saturating_frames, gated_frames, partial_frames, back_to_back, stale_gated);
       errors++;
     end
-    $display("jobs %0d, frames %0d (saturating %0d, gated %0d, partial %0d, back to back %0d)",
-             tokens_checked, frames_checked, saturating_frames, gated_frames, partial_frames,
-             back_to_back);
+    $display(
+        "jobs %0d, frames %0d (saturating %0d, gated %0d, partial %0d, back to back %0d), %0d gated beats over a held product",
+        tokens_checked, frames_checked, saturating_frames, gated_frames, partial_frames,
+        back_to_back, stale_gated);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
