@@ -202,6 +202,13 @@ which hold until its next ``done``. Frames arrive at least 64 cycles apart, so
 the LLR unit has 64 cycles to read them. The equalizer passes end-of-job
 tokens on behind the ``done`` of the frame before them.
 
+Each complex MAC has its own operand registers (its copy of the lane's sample
+and its W entry, in variable point) and product registers. The gating decision
+is taken as the sample arrives and is their load enable. A gated MAC therefore
+holds its operands and products, and its multipliers and adders do not toggle.
+Its term is replaced by zero before the accumulator. The FR1 build has no
+gating, and its registers load with every valid sample.
+
 The LLR unit walks each frame's results user by user, 8 cycles per user, and
 puts one chunk per active user (16 x Q bytes of valid lanes, in memory order)
 into its output queue, followed by any end-of-job token in order. The queue
