@@ -101,7 +101,7 @@ and the steps they run, are described in [tools/README.rst](tools/README.rst).
 | Line / branch coverage of the RTL, both builds, in Verilator | 98.8% / 97.8% | 90% | `make coverage` |
 | Mutants | 30 of 30: 28 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
 | Formal proofs | 19 passed (12 unbounded, 2 bounded, 5 covers) | all pass | `make formal` |
-| Worst negative slack at 2,220 ps, ASAP7 slow corner, unplaced netlist: basepoint unit, interpolator, one equalizer lane, one FFT lane | 0 ps each (areas 64,319, 28,847, 2,900 and 2,811 um2) | 0 ps | `make synth-units` |
+| Worst negative slack at 2,220 ps, ASAP7 slow corner, unplaced netlist: basepoint unit, interpolator, one equalizer lane, one FFT lane | 0 ps each (areas 64,319, 28,847, 3,028 and 2,811 um2) | 0 ps | `make synth-units` |
 | Worst negative slack of the whole FR2 / FR1 build, unplaced, LLR queue in registers | 0 / 0 ps (2,757,525 / 2,485,732 cells, 470,422 / 424,119 um2) | 0 ps | `make synth SYN_MEMORY_BITS=65536` |
 | FR2 netlist: `top_e2e_small` and control outputs known after reset | passed, 3,468 cycles as in RTL | pass | `make gls` |
 | Layout of one equalizer lane, one FFT lane and the interpolator: setup and hold slack at both corners, DRC, routing, equivalence | all pass (worst setup slack +368 ps, worst hold slack +2.2 ps) | pass | `make pnr` |
