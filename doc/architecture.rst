@@ -208,6 +208,25 @@ into its output queue, followed by any end-of-job token in order. The queue
 feeds the write DMA through a valid-ready handshake, and each entry that
 leaves returns one credit to the lane feeder.
 
+The queue holds ``llr_queue_entries`` (32) entries. Chunk data are kept in
+two single-port RAM banks of 64 words of 256 bits (``lup_ram_sp``, one ASAP7
+macro each), and chunk headers and end-of-job tokens in a register FIFO
+(``lup_fifo``). Each chunk has a data slot of four words. Word j holds bits 2j
+and 2j+1 of all 16 lanes and is placed in bank j mod 2, in the upper half of
+the slot's rows for j of 2 or 3. The words are written as the lanes produce
+them, at most one in every second cycle of the walk, and the two banks are
+written in turn. Lanes outside the lane mask are written as zeros. A chunk's
+header enters the FIFO in the cycle in which its last bit is done.
+
+The output stage takes the entry at the head of the FIFO, reads the chunk's
+Q/2 words and places their bytes in memory order in a 1,024-bit register. A
+write always has priority on its bank because the walk cannot wait, and a
+read of that bank waits one cycle. Without such waits the entry is offered to
+the write DMA 2 cycles after it was taken for Q of 2 or 4, 3 cycles after for
+Q of 6 or 8, and 1 cycle after for a token. The entry leaves the queue, and
+returns its credit, when the write DMA takes it. Its data slot is freed once
+its last word has been read.
+
 Write DMA
 ---------
 

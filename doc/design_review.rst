@@ -100,5 +100,7 @@ margins are the thinnest and are watched by the tests named.
      - ``top_fr2_carrier`` and ``top_fr2_carrier_beamspace``, 49,237 cycles
        in both modes against the plan's 49,980
    * - LLR output queue written and read in the same cycles
-     - needs two banks or flops
-     - ``llr_1`` with random backpressure; the queue is built of flops
+     - 0.5 writes and, to keep up, 0.5 reads per cycle at 256-QAM need at
+       least two banks
+     - ``llr_1`` with random backpressure and the queue's assertions; the
+       chunk data lie in two banks, which the walk's writes take in turn

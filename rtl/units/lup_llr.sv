@@ -16,6 +16,8 @@ module lup_llr
 );
 
   localparam int unsigned QueueEntries = int'(Cfg.llr_queue_entries);
+  localparam int unsigned EntryWidth = $clog2(QueueEntries);
+  localparam int unsigned EntryCountWidth = $clog2(QueueEntries + 1);
   localparam int unsigned TokenEntries = 2 * Slots;
   localparam int unsigned TokenCountWidth = $clog2(TokenEntries + 1);
   localparam int unsigned BitsPerUser = 8;
@@ -30,9 +32,37 @@ module lup_llr
   localparam int unsigned LevelShift = 10;
   localparam int unsigned CountWidth = 8;
   localparam int unsigned EventWidth = $clog2(2 * Lanes + 1);
+  // chunk RAM
+  localparam int unsigned ChunkWords = BitsPerUser / 2;
+  localparam int unsigned Banks = 2;
+  localparam int unsigned WordsPerBank = ChunkWords / Banks;
+  localparam int unsigned HalfWidth = $clog2(WordsPerBank);
+  localparam int unsigned BankDepth = QueueEntries * WordsPerBank;
+  localparam int unsigned RowWidth = $clog2(BankDepth);
+  localparam int unsigned WordWidth = 2 * Lanes * LlrWidth;
 
-  typedef logic [Lanes-1:0][BitsPerUser-1:0][LlrWidth-1:0] lane_bytes_t;
   typedef logic [ChunkBytes-1:0][7:0] chunk_bytes_t;
+  typedef logic [Lanes-1:0][LlrWidth-1:0] bit_bytes_t;
+  // word j holds bits 2j and 2j+1 of every lane
+  typedef bit_bytes_t [1:0] word_t;
+  typedef logic [RowWidth-1:0] row_t;
+  typedef logic [EntryWidth-1:0] entry_t;
+
+  // queue entry without its bytes
+  typedef struct packed {
+    logic                    eoj;
+    slot_t                   slot;
+    group_t                  group;
+    logic [SymWidth-1:0]     symbol;
+    logic [UserIdxWidth-1:0] user;
+    logic [7:0]              nbytes;
+    logic [QmWidth-1:0]      bits;
+  } head_t;
+
+  // the chunk RAM takes a word's bank and half from bits 1 and 2 of the bit index
+  if (ChunkWords != 4 || WordsPerBank != 2) begin : g_bad_queue
+    $error("lup_llr: the chunk RAM holds four words a chunk in two banks");
+  end
 
   // one cycle of the walk: a bit of one user, and an end-of-job token that may ride along
   typedef struct packed {
@@ -52,21 +82,37 @@ module lup_llr
     logic [CountWidth-1:0]   count;
   } op_t;
 
-  // chunk bytes in memory order: byte l*Q + q is bit q of lane l
-  function automatic chunk_bytes_t pack(lane_bytes_t lane_bytes, logic [QmWidth-1:0] bits,
-                                        lane_mask_t lane_mask);
+  // chunk bytes in memory order from the arriving words
+  function automatic chunk_bytes_t place(chunk_bytes_t bytes, word_t [Banks-1:0] rdata,
+                                         logic [Banks-1:0] arrive, logic [Banks-1:0] upper,
+                                         logic [QmWidth-1:0] bits);
     chunk_bytes_t result;
-    result = '0;
+    result = bytes;
     for (int m = 1; m <= 4; m++) begin
       if (bits == QmWidth'(2 * m)) begin
+        for (int i = 2 * m * Lanes; i < ChunkBytes; i++) begin
+          result[i] = 8'h00;
+        end
         for (int l = 0; l < Lanes; l++) begin
           for (int q = 0; q < 2 * m; q++) begin
-            result[l*2*m+q] = lane_mask[l] ? lane_bytes[l][q] : 8'h00;
+            if (arrive[(q/2)%Banks] && upper[(q/2)%Banks] == 1'((q / 2) / Banks)) begin
+              result[l*2*m+q] = rdata[(q/2)%Banks][q%2][l];
+            end
           end
         end
       end
     end
     return result;
+  endfunction
+
+  // words to read
+  function automatic logic [ChunkWords-1:0] chunk_words(logic eoj, logic [QmWidth-1:0] bits);
+    logic [ChunkWords-1:0] words;
+    words = '0;
+    for (int j = 0; j < ChunkWords; j++) begin
+      words[j] = !eoj && 32'(bits) > 2 * j;
+    end
+    return words;
   endfunction
 
   function automatic logic [7:0] chunk_size(logic [LaneCountWidth-1:0] lanes,
@@ -275,60 +321,205 @@ module lup_llr
     end
   end
 
-  // bytes of the current user, one per lane per cycle
-  lane_bytes_t lane_bytes_q;
-
-  always_ff @(posedge clk_i) begin
-    if (op[StageLlr].valid) begin
-      for (int l = 0; l < Lanes; l++) begin
-        lane_bytes_q[l][op[StageLlr].bit_idx] <= llr[l];
-      end
-    end
-  end
-
   // output queue
   op_t done_op;
   logic push;
-  chunk_t entry;
-  logic queue_in_ready;
-  logic [$clog2(QueueEntries+1)-1:0] queue_count;
-
-  logic unused_queue;
+  logic chunk_push;
+  head_t head_in;
+  logic head_in_ready;
+  logic head_valid;
+  head_t head;
+  logic [EntryCountWidth-1:0] head_count;
 
   assign done_op = op[Stages];
-  assign unused_queue = ^{queue_count, done_op.bit_idx};
-  assign push = (done_op.valid && done_op.last) || done_op.token;
+  assign chunk_push = done_op.valid && done_op.last;
+  assign push = chunk_push || done_op.token;
+
+  // chunk words, written as the lanes produce them
+  bit_bytes_t llr_masked;
+  bit_bytes_t llr_even_q;
+  logic word_write;
+  word_t wr_word;
+  entry_t wr_entry_q;
+  entry_t rd_entry_q;
+  logic [EntryCountWidth-1:0] data_count_q;
+  logic [Banks-1:0] bank_wr;
+  logic [Banks-1:0] bank_rd;
+  logic [Banks-1:0] bank_req;
+  row_t [Banks-1:0] bank_row;
+  word_t [Banks-1:0] bank_rdata;
 
   always_comb begin
-    entry = '0;
-    if (done_op.token) begin
-      entry.eoj  = 1'b1;
-      entry.slot = done_op.token_slot;
+    for (int l = 0; l < Lanes; l++) begin
+      llr_masked[l] = op[StageLlr].lane_mask[l] ? llr[l] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op[StageLlr].valid && !op[StageLlr].bit_idx[0]) begin
+      llr_even_q <= llr_masked;
+    end
+  end
+
+  assign word_write = op[StageLlr].valid && op[StageLlr].bit_idx[0] &&
+      {1'b0, op[StageLlr].bit_idx} < op[StageLlr].bits;
+  assign wr_word = {llr_masked, llr_even_q};
+
+  // output stage
+  logic out_have_q;
+  head_t out_head_q;
+  chunk_bytes_t out_bytes_q;
+  logic [ChunkWords-1:0] pending_q;
+  logic [Banks-1:0] arrive_q;
+  logic [Banks-1:0] arrive_upper_q;
+  logic leave;
+  logic head_pop;
+  logic [ChunkWords-1:0] pending;
+  logic [ChunkWords-1:0] rd_words;
+  logic [Banks-1:0] rd_upper;
+  logic release_entry;
+
+  assign chunk_valid_o = out_have_q && pending_q == '0 && arrive_q == '0;
+  assign leave = chunk_valid_o && chunk_ready_i;
+  assign head_pop = head_valid && (!out_have_q || leave);
+
+  // The walk cannot wait, so a write always has its bank and a read of that
+  // bank waits a cycle.
+  always_comb begin
+    pending  = head_pop ? chunk_words(head.eoj, head.bits) : pending_q;
+    rd_words = '0;
+    for (int b = 0; b < Banks; b++) begin
+      bank_wr[b]  = word_write && op[StageLlr].bit_idx[1] == 1'(b);
+      rd_upper[b] = !pending[b];
+      bank_rd[b]  = (pending[b] || pending[b+Banks]) && !bank_wr[b];
+      if (bank_rd[b]) begin
+        rd_words[b+Banks*int'(rd_upper[b])] = 1'b1;
+      end
+      bank_req[b] = bank_wr[b] || bank_rd[b];
+      bank_row[b] = bank_wr[b] ? {wr_entry_q, HalfWidth'(op[StageLlr].bit_idx[2])} :
+          {rd_entry_q, HalfWidth'(rd_upper[b])};
+    end
+  end
+
+  // data slot free after its last read
+  assign release_entry = pending != '0 && (pending & ~rd_words) == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_entry_q   <= '0;
+      rd_entry_q   <= '0;
+      data_count_q <= '0;
     end else begin
-      entry.slot   = done_op.slot;
-      entry.group  = done_op.group;
-      entry.symbol = done_op.symbol;
-      entry.user   = done_op.user;
-      entry.nbytes = done_op.nbytes;
-      entry.bytes  = pack(lane_bytes_q, done_op.bits, done_op.lane_mask);
+      if (chunk_push) begin
+        wr_entry_q <= wr_entry_q == EntryWidth'(QueueEntries - 1) ? '0 : wr_entry_q + 1'b1;
+      end
+      if (release_entry) begin
+        rd_entry_q <= rd_entry_q == EntryWidth'(QueueEntries - 1) ? '0 : rd_entry_q + 1'b1;
+      end
+      data_count_q <= data_count_q + EntryCountWidth'(chunk_push) - EntryCountWidth'(release_entry);
+    end
+  end
+
+  // banks, words 0 and 2 in bank 0
+  lup_ram_sp #(
+    .Depth(BankDepth),
+    .Width(WordWidth)
+  ) u_chunk_bank0 (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .req_i  (bank_req[0]),
+    .we_i   (bank_wr[0]),
+    .addr_i (bank_row[0]),
+    .wdata_i(wr_word),
+    .rdata_o(bank_rdata[0])
+  );
+
+  lup_ram_sp #(
+    .Depth(BankDepth),
+    .Width(WordWidth)
+  ) u_chunk_bank1 (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .req_i  (bank_req[1]),
+    .we_i   (bank_wr[1]),
+    .addr_i (bank_row[1]),
+    .wdata_i(wr_word),
+    .rdata_o(bank_rdata[1])
+  );
+
+  // headers and tokens in queue order
+  always_comb begin
+    head_in = '0;
+    if (done_op.token) begin
+      head_in.eoj  = 1'b1;
+      head_in.slot = done_op.token_slot;
+    end else begin
+      head_in.slot   = done_op.slot;
+      head_in.group  = done_op.group;
+      head_in.symbol = done_op.symbol;
+      head_in.user   = done_op.user;
+      head_in.nbytes = done_op.nbytes;
+      head_in.bits   = done_op.bits;
     end
   end
 
   lup_fifo #(
     .Depth (QueueEntries),
-    .data_t(chunk_t)
-  ) u_queue (
+    .data_t(head_t)
+  ) u_head_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .flush_i    (1'b0),
     .in_valid_i (push),
-    .in_ready_o (queue_in_ready),
-    .in_data_i  (entry),
-    .out_valid_o(chunk_valid_o),
-    .out_ready_i(chunk_ready_i),
-    .out_data_o (chunk_o),
-    .count_o    (queue_count)
+    .in_ready_o (head_in_ready),
+    .in_data_i  (head_in),
+    .out_valid_o(head_valid),
+    .out_ready_i(head_pop),
+    .out_data_o (head),
+    .count_o    (head_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_have_q     <= 1'b0;
+      out_head_q     <= '0;
+      pending_q      <= '0;
+      arrive_q       <= '0;
+      arrive_upper_q <= '0;
+    end else begin
+      pending_q      <= pending & ~rd_words;
+      arrive_q       <= bank_rd;
+      arrive_upper_q <= rd_upper;
+      if (head_pop) begin
+        out_have_q <= 1'b1;
+        out_head_q <= head;
+      end else if (leave) begin
+        out_have_q <= 1'b0;
+      end
+    end
+  end
+
+  // output bytes
+  always_ff @(posedge clk_i) begin
+    if (head_pop && head.eoj) begin
+      out_bytes_q <= '0;
+    end else if (arrive_q != '0) begin
+      out_bytes_q <= place(out_bytes_q, bank_rdata, arrive_q, arrive_upper_q, out_head_q.bits);
+    end
+  end
+
+  logic unused_queue;
+  assign unused_queue = ^{head_count, done_op.bit_idx, done_op.lane_mask};
+
+  assign chunk_o = '{
+          eoj: out_head_q.eoj,
+          slot: out_head_q.slot,
+          group: out_head_q.group,
+          symbol: out_head_q.symbol,
+          user: out_head_q.user,
+          nbytes: out_head_q.nbytes,
+          bytes: out_bytes_q
+      };
 
   // one credit per entry that leaves
   logic credit_q;
@@ -380,8 +571,28 @@ module lup_llr
   // assertions
   // verilog_format: off
   queue_never_overflows_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push |-> queue_in_ready)
+    push |-> head_in_ready)
   else $error("lup_llr: output queue overflow, the feeder's credit is wrong");
+
+  queue_holds_its_credit_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_count + EntryCountWidth'(out_have_q) <= EntryCountWidth'(QueueEntries))
+  else $error("lup_llr: more queue entries than credits");
+
+  chunk_slot_free_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    word_write |-> data_count_q < EntryCountWidth'(QueueEntries))
+  else $error("lup_llr: chunk word written over an entry not yet read");
+
+  chunk_data_ahead_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_pop && !head.eoj |-> data_count_q != '0)
+  else $error("lup_llr: chunk header ahead of its data");
+
+  data_count_bounded_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_count_q <= EntryCountWidth'(QueueEntries))
+  else $error("lup_llr: chunk RAM holds more entries than it has slots");
+
+  reads_in_fetch_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (pending_q != '0 || arrive_q != '0) |-> out_have_q)
+  else $error("lup_llr: chunk words read outside a fetch");
 
   tokens_never_overflow_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     in_i.eoj |-> token_in_ready)
@@ -418,6 +629,41 @@ module lup_llr
   credit_per_entry_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     chunk_valid_o && chunk_ready_i |=> credit_valid_o && credit_entries_o == 1)
   else $error("lup_llr: entry left without returning its credit");
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank_assert
+    bank_one_access_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(bank_wr[b] && bank_rd[b]))
+    else $error("lup_llr: chunk bank %0d read and written in one cycle", b);
+  end
   // verilog_format: on
+
+`ifndef SYNTHESIS
+  // chunk written into each data slot, to check the read order
+  typedef struct packed {
+    slot_t                   slot;
+    group_t                  group;
+    logic [SymWidth-1:0]     symbol;
+    logic [UserIdxWidth-1:0] user;
+  } chunk_sig_t;
+
+  chunk_sig_t [QueueEntries-1:0] written_sig_q;
+  chunk_sig_t head_sig;
+  chunk_sig_t out_sig;
+
+  always_ff @(posedge clk_i) begin
+    if (chunk_push) begin
+      written_sig_q[wr_entry_q] <= '{done_op.slot, done_op.group, done_op.symbol, done_op.user};
+    end
+  end
+
+  assign head_sig = '{head.slot, head.group, head.symbol, head.user};
+  assign out_sig  = '{out_head_q.slot, out_head_q.group, out_head_q.symbol, out_head_q.user};
+
+  // verilog_format: off
+  chunk_order_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bank_rd != '0 |-> written_sig_q[rd_entry_q] == (head_pop ? head_sig : out_sig))
+  else $error("lup_llr: chunk read from data slot %0d, which holds another chunk", rd_entry_q);
+  // verilog_format: on
+`endif
 
 endmodule

@@ -1,5 +1,8 @@
 rtl/lup_pkg.sv
+rtl/common/macros/fakeram7_64x256.sv
+rtl/common/macros/fakeram7_256x256.sv
 rtl/common/lup_fifo.sv
+rtl/common/lup_ram_sp.sv
 rtl/units/lup_llr_lane.sv
 rtl/units/lup_llr.sv
 dv/tb/lup_dv_pkg.sv
