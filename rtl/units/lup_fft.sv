@@ -100,25 +100,43 @@ module lup_fft
 
   localparam cplx16_t TwiddleOne = '{re: 16'sd16384, im: 16'sd0};
 
-  // input register, boundary 0
+  // control and tag at each boundary
   ctl_t [Stages+1:0] ctl;
   ctl_t [Stages-1:0] ctl_next;
+  ctl_t [Stages-1:1] ctl_ahead;
+  ctl_t ctl_in_q;
+  ctl_t ctl_out_q;
   frame_tag_t [Stages:0] tag_q;
   lane_vec_t data_q;
 
+  // input register, boundary 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctl[0]   <= '0;
-      tag_q[0] <= '0;
+      ctl_in_q <= '0;
     end else begin
-      ctl[0].valid     <= lane_i.valid;
-      ctl[0].sof       <= lane_i.valid & lane_i.sof;
-      ctl[0].eof       <= lane_i.valid & lane_i.eof;
-      ctl[0].beamspace <= lane_i.valid & lane_i.tag.beamspace;
-      ctl[0].eoj       <= lane_i.eoj;
-      ctl[0].eoj_slot  <= lane_i.eoj_slot;
+      ctl_in_q.valid     <= lane_i.valid;
+      ctl_in_q.sof       <= lane_i.valid & lane_i.sof;
+      ctl_in_q.eof       <= lane_i.valid & lane_i.eof;
+      ctl_in_q.beamspace <= lane_i.valid & lane_i.tag.beamspace;
+      ctl_in_q.eoj       <= lane_i.eoj;
+      ctl_in_q.eoj_slot  <= lane_i.eoj_slot;
+    end
+  end
+
+  assign ctl[0] = ctl_in_q;
+
+  // tags, loaded at the first sample
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+    end else begin
       if (lane_i.valid && lane_i.sof) begin
         tag_q[0] <= lane_i.tag;
+      end
+      for (int s = 1; s <= Stages; s++) begin
+        if (ctl[s].valid && ctl[s].sof) begin
+          tag_q[s] <= tag_q[s-1];
+        end
       end
     end
   end
@@ -127,17 +145,21 @@ module lup_fft
     data_q <= lane_i.data;
   end
 
+  // control a cycle ahead
   always_comb begin
     ctl_next[0]           = '0;
     ctl_next[0].valid     = lane_i.valid;
     ctl_next[0].sof       = lane_i.valid & lane_i.sof;
     ctl_next[0].beamspace = lane_i.valid & lane_i.tag.beamspace;
+    for (int s = 1; s < Stages; s++) begin
+      ctl_next[s] = ctl_ahead[s];
+    end
   end
 
   // stage control, shared by all lanes
   logic [Stages-1:0] butterfly;
-  cplx16_t [Stages-1:0] twiddle_q;
-  logic [Stages-1:0] scale_q;
+  cplx16_t [Stages-1:0] twiddle;
+  logic [Stages-1:0] scale;
 
   for (genvar s = 1; s <= Stages; s++) begin : g_ctrl
     localparam int unsigned Delay = 2 ** (Stages - s);
@@ -154,6 +176,8 @@ module lup_fft
     logic early_beamspace;
     ctl_t ctl_delayed;
     ctl_t [PostStages-1:0] ctl_post_q;
+    cplx16_t twiddle_q;
+    logic scale_q;
 
     // Each lane registers its own butterfly select, so the select is formed a cycle ahead.
     assign in_pos = ctl[s-1].sof ? '0 : in_count_q;
@@ -188,8 +212,8 @@ module lup_fft
         out_count_q <= '0;
         ctl_line_q <= '{default: '0};
         ctl_post_q <= '0;
-        twiddle_q[s-1] <= TwiddleOne;
-        scale_q[s-1] <= 1'b0;
+        twiddle_q <= TwiddleOne;
+        scale_q <= 1'b0;
       end else begin
         in_count_q    <= in_pos + 1'b1;
         out_count_q   <= out_pos + 1'b1;
@@ -203,37 +227,33 @@ module lup_fft
         end
         // difference outputs take the twiddle, sums and antenna samples pass at unit gain
         if (early_beamspace && out_pos[HalfBit]) begin
-          twiddle_q[s-1].re <= TwiddleRe[twiddle_idx];
-          twiddle_q[s-1].im <= TwiddleIm[twiddle_idx];
+          twiddle_q.re <= TwiddleRe[twiddle_idx];
+          twiddle_q.im <= TwiddleIm[twiddle_idx];
         end else begin
-          twiddle_q[s-1] <= TwiddleOne;
+          twiddle_q <= TwiddleOne;
         end
-        scale_q[s-1] <= ctl_delayed.beamspace;
+        scale_q <= ctl_delayed.beamspace;
       end
     end
 
+    assign twiddle[s-1] = twiddle_q;
+    assign scale[s-1] = scale_q;
     assign ctl[s] = ctl_post_q[PostStages-1];
     if (s < Stages) begin : g_next
-      assign ctl_next[s] = ctl_post_q[PostStages-2];
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        tag_q[s] <= '0;
-      end else if (ctl[s].valid && ctl[s].sof) begin
-        tag_q[s] <= tag_q[s-1];
-      end
+      assign ctl_ahead[s] = ctl_post_q[PostStages-2];
     end
   end
 
   // output boundary
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctl[Stages+1] <= '0;
+      ctl_out_q <= '0;
     end else begin
-      ctl[Stages+1] <= ctl[Stages];
+      ctl_out_q <= ctl[Stages];
     end
   end
+
+  assign ctl[Stages+1] = ctl_out_q;
 
   // lanes
   lane_vec_t data_out;
@@ -248,8 +268,8 @@ module lup_fft
       .rst_ni     (rst_ni),
       .sample_i   (data_q[l]),
       .butterfly_i(butterfly),
-      .twiddle_i  (twiddle_q),
-      .scale_i    (scale_q),
+      .twiddle_i  (twiddle),
+      .scale_i    (scale),
       .sample_o   (data_out[l]),
       .sat_o      (sat[l])
     );

@@ -61,13 +61,17 @@ module lup_fft_lane
     return rounded[SampleWidth-1:0];
   endfunction
 
+  logic [1:0] sat_out_q;
+
   always_ff @(posedge clk_i) begin
     logic sat_re;
     logic sat_im;
-    sample_o.re   <= saturate_output(re[Stages], sat_re);
-    sample_o.im   <= saturate_output(im[Stages], sat_im);
-    sat_o[Stages] <= {sat_re, sat_im};
+    sample_o.re <= saturate_output(re[Stages], sat_re);
+    sample_o.im <= saturate_output(im[Stages], sat_im);
+    sat_out_q   <= {sat_re, sat_im};
   end
+
+  assign sat_o[Stages] = sat_out_q;
 
   // parameter checks
   if (DataWidth < SampleWidth + GuardBits + 2 || GuardBits == 0) begin : g_bad_width

@@ -216,24 +216,28 @@ module lup_llr
       !(walk_q && bit_q == BitIdxWidth'(BitsPerUser - 1));
 
   // issue
+  op_t issue;
+  op_t [Stages:1] op_q;
   op_t [Stages:0] op;
 
   always_comb begin
-    op[0]            = '0;
-    op[0].valid      = walk_q;
-    op[0].first      = bit_q == '0;
-    op[0].last       = bit_q == BitIdxWidth'(BitsPerUser - 1);
-    op[0].bit_idx    = bit_q;
-    op[0].user       = user_q;
-    op[0].bits       = qm_q[user_q];
-    op[0].slot       = slot_q;
-    op[0].group      = group_q;
-    op[0].symbol     = symbol_q;
-    op[0].lane_mask  = lane_mask_q;
-    op[0].nbytes     = chunk_size(lane_count_q, qm_q[user_q][QmWidth-1:1]);
-    op[0].token      = token_pop;
-    op[0].token_slot = token_out_slot;
+    issue            = '0;
+    issue.valid      = walk_q;
+    issue.first      = bit_q == '0;
+    issue.last       = bit_q == BitIdxWidth'(BitsPerUser - 1);
+    issue.bit_idx    = bit_q;
+    issue.user       = user_q;
+    issue.bits       = qm_q[user_q];
+    issue.slot       = slot_q;
+    issue.group      = group_q;
+    issue.symbol     = symbol_q;
+    issue.lane_mask  = lane_mask_q;
+    issue.nbytes     = chunk_size(lane_count_q, qm_q[user_q][QmWidth-1:1]);
+    issue.token      = token_pop;
+    issue.token_slot = token_out_slot;
   end
+
+  assign op = {op_q, issue};
 
   // lanes
   logic [LoadStages-1:0] load;
@@ -304,19 +308,19 @@ module lup_llr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      op[Stages:1] <= '0;
+      op_q <= '0;
     end else begin
       for (int k = 1; k <= Stages; k++) begin
-        op[k] <= op[k-1];
+        op_q[k] <= op[k-1];
       end
       if (op[StageZ].valid && op[StageZ].first) begin
-        op[StageZ+1].count <= op[StageZ].count + CountWidth'(z_events);
+        op_q[StageZ+1].count <= op[StageZ].count + CountWidth'(z_events);
       end
       if (op[StageV].valid && op[StageV].first) begin
-        op[StageV+1].count <= op[StageV].count + CountWidth'(v_events);
+        op_q[StageV+1].count <= op[StageV].count + CountWidth'(v_events);
       end
       if (op[StageLlr].valid && {1'b0, op[StageLlr].bit_idx} < op[StageLlr].bits) begin
-        op[StageLlr+1].count <= op[StageLlr].count + CountWidth'(llr_events);
+        op_q[StageLlr+1].count <= op[StageLlr].count + CountWidth'(llr_events);
       end
     end
   end
@@ -562,11 +566,13 @@ module lup_llr
     end
   end
 
-  assign stat_o.valid       = stat_valid_q;
-  assign stat_o.slot        = stat_slot_q;
-  assign stat_o.saturations = StatIncWidth'(stat_count_q);
-  assign stat_o.floors      = '0;
-  assign stat_o.gated       = '0;
+  assign stat_o = '{
+          valid: stat_valid_q,
+          slot: stat_slot_q,
+          saturations: StatIncWidth'(stat_count_q),
+          floors: '0,
+          gated: '0
+      };
 
   // assertions
   // verilog_format: off

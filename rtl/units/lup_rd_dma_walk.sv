@@ -366,23 +366,33 @@ module lup_rd_dma_walk
   end
 
   // segments of each slot not yet handed to the feeder
-  for (genvar s = 0; s < Slots; s++) begin : g_slot
-    logic add;
-    logic sub;
+  logic [Slots-1:0] seg_add;
+  logic [Slots-1:0] seg_sub;
 
-    assign add = fire && cand_slot == slot_t'(s);
-    assign sub = seg_done_i && seg_done_slot_i == slot_t'(s);
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      seg_add[s] = fire && cand_slot == slot_t'(s);
+      seg_sub[s] = seg_done_i && seg_done_slot_i == slot_t'(s);
+    end
+  end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        seg_count_q[s] <= '0;
-      end else if (add != sub) begin
-        seg_count_q[s] <= add ? seg_count_q[s] + SegCreditWidth'(1)
-                              : seg_count_q[s] - SegCreditWidth'(1);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_count_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (seg_add[s] != seg_sub[s]) begin
+          seg_count_q[s] <= seg_add[s] ? seg_count_q[s] + SegCreditWidth'(1)
+                                       : seg_count_q[s] - SegCreditWidth'(1);
+        end
       end
     end
+  end
 
-    assign busy_o[s] = started_q[s] || (seg_count_q[s] != '0);
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      busy_o[s] = started_q[s] || (seg_count_q[s] != '0);
+    end
   end
 
   // assertions
