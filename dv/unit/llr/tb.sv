@@ -262,7 +262,7 @@ module tb;
       job_saturations[j] = 0;
       @(posedge clk);
       for (int f = 0; f < jobs[j].frames; f++) begin
-        int spacing = (pick(3) == 0) ? MinFrameSpacing + pick(80) : MinFrameSpacing;
+        automatic int spacing = (pick(3) == 0) ? MinFrameSpacing + pick(80) : MinFrameSpacing;
         while (cycle + 1 - last_done < longint'(spacing)) @(posedge clk);
         send_frame(jobs[j], j, f % 13, j % 256);
       end
