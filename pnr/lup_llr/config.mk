@@ -1,11 +1,11 @@
 export DESIGN_NAME = lup_llr
-MACROS :=
+MACROS := fakeram7_64x256
 
 # The unit has about 11,600 ports, most of them the equalizer results, and
-# its die is sized for a pin every other track.
-export CORE_UTILIZATION = 30
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
+# needs a die of some four times its area to give them a pin every other
+# track.
+export DIE_AREA = 0 0 280 280
+export CORE_AREA = 2 2 278 278
 export PLACE_DENSITY = 0.55
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
