@@ -131,6 +131,10 @@ PNR_UNITS := lup_eq_lane lup_fft_lane lup_ipu lup_bpu
 PNR_THREADS ?= 3
 PNR_EQUIV_BUDGET ?= 7200
 
+# The basepoint unit is proved in two chained jobs (equiv_unit.sh), since one
+# job from the RTL to its routed netlist ran out of time. The others take one.
+lup_bpu.equiv := split
+
 # one line of a unit's results
 pnr_line = if [ -f $(BUILD_DIR)/pnr/$(1)/result.txt ]; then \
   awk '{ v[$$1] = $$2 } END { \
@@ -153,9 +157,22 @@ pnr:
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@$(syn_platform_check)
 	@echo "layout of $*, logs in $(BUILD_DIR)/pnr/$*"
-	@PNR_THREADS=$(PNR_THREADS) PNR_EQUIV_BUDGET=$(PNR_EQUIV_BUDGET) \
+	@PNR_THREADS=$(PNR_THREADS) PNR_EQUIV_BUDGET=$(PNR_EQUIV_BUDGET) PNR_EQUIV=$($*.equiv) \
 	  tools/pnr_unit.sh $* $(word 1,$($*.syn)) $(word 2,$($*.syn)) $(BUILD_DIR)/pnr/$* \
 	  $(word 4,$($*.syn)); \
 	status=$$?; \
 	$(call pnr_line,$*); \
+	exit $$status
+
+# the two chained equivalence jobs alone, on a unit's finished layout
+.PHONY: $(addprefix pnr-equiv-,$(PNR_UNITS))
+$(addprefix pnr-equiv-,$(PNR_UNITS)): pnr-equiv-%:
+	@$(syn_platform_check)
+	@echo "equivalence of $*, logs in $(BUILD_DIR)/pnr/$*/eqcheck"
+	@unit_dir=$(BUILD_DIR)/pnr/$*; \
+	PNR_THREADS=$(PNR_THREADS) PNR_EQUIV_BUDGET=$(PNR_EQUIV_BUDGET) \
+	  tools/equiv_unit.sh $* $(word 1,$($*.syn)) $$unit_dir/synth/$*.v $$unit_dir/synth/stages \
+	  $$unit_dir/results/asap7/$*/base/6_final.v $$unit_dir/eqcheck > $$unit_dir/equiv.txt; \
+	status=$$?; \
+	cat $$unit_dir/equiv.txt; \
 	exit $$status

@@ -80,7 +80,11 @@ fi
 step_start=$(date +%s)
 equiv=$out/eqcheck
 mkdir -p "$equiv/in"
-if [ -f "$results/6_final.v" ] && [ -d "$out/synth/stages" ]; then
+if [ "${PNR_EQUIV:-}" = split ]; then
+  tools/equiv_unit.sh "$unit" "$filelist" "$out/synth/$unit.v" "$out/synth/stages" \
+    "$results/6_final.v" "$equiv" >> "$result" ||
+    fail "equivalence failed, see $equiv/*/run.log"
+elif [ -f "$results/6_final.v" ] && [ -d "$out/synth/stages" ]; then
   cp "$results/6_final.v" "$equiv/in/net.v"
   cp -r "$out/synth/stages" "$equiv/in/stages"
   mapfile -t sources < <(sed -e 's@#.*@@' -e '/^[[:space:]]*$/d' "$filelist")
