@@ -10,6 +10,7 @@ rtl/units/lup_job_engine_check.sv
 rtl/units/lup_job_engine_regs.sv
 rtl/units/lup_job_engine_stats.sv
 rtl/units/lup_job_engine_wdog.sv
+rtl/units/lup_job_engine_cpl.sv
 rtl/units/lup_job_engine.sv
 rtl/units/lup_rd_dma_walk.sv
 rtl/units/lup_rd_dma.sv

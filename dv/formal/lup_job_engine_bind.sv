@@ -4,17 +4,17 @@ bind lup_job_engine lup_job_engine_props u_props (
   .desc_rsp_valid_i(desc_rsp_valid_i),
   .cpl_rsp_valid_i (cpl_rsp_valid_i),
   .fetch_wait      (fetch_state_q == FetchWait),
-  .cpl_wait        (cpl_state_q == CplWait),
+  .cpl_wait        (u_cpl.cpl_wait),
   .allocate        (allocate),
   .alloc_slot      (alloc_slot_q),
   .alloc_free      (slot_state_q[alloc_slot_q] == SlotFree),
   .sq_head         (sq_head_q),
-  .cpl_compose     (cpl_compose),
-  .cpl_slot        (cpl_slot_q),
-  .cpl_index       (slot_index_q[cpl_slot_q]),
-  .sequence_number (sequence_q),
+  .cpl_compose     (u_cpl.cpl_compose),
+  .cpl_slot        (cpl_slot),
+  .cpl_index       (slot_index_q[cpl_slot]),
+  .sequence_number (u_cpl.sequence_q),
   .slot_state      (slot_state_q),
   .slot_index      (slot_index_q),
   .fetch_busy      (fetch_state_q != FetchIdle),
-  .cpl_busy        (cpl_state_q != CplIdle)
+  .cpl_busy        (cpl_busy)
 );

@@ -43,9 +43,7 @@ module lup_job_engine
   localparam int unsigned CookieWidth = 64;
   localparam int unsigned ByteWidth = 8;
   localparam int unsigned DescAlign = 7;
-  localparam int unsigned CplAlign = 5;
   localparam int unsigned DescSplit = DescAlign + RingIdxWidth;
-  localparam int unsigned CplSplit = CplAlign + RingIdxWidth;
 
   // interrupt bits
   localparam int unsigned IrqWidth = 3;
@@ -62,11 +60,6 @@ module lup_job_engine
   localparam int unsigned StatusCqFullBit = 5;
   localparam int unsigned StatusSlotsLsb = 8;
   localparam int unsigned SlotCountWidth = $clog2(Slots + 1);
-
-  // last status register fields
-  localparam int unsigned LastDetailLsb = 8;
-  localparam int unsigned LastIndexLsb = 16;
-  localparam int unsigned LastValidBit = 31;
 
   // a started slot ignores its free condition until the units have seen
   // job_start, and a finished slot waits for the statistics pipeline to drain
@@ -95,36 +88,6 @@ module lup_job_engine
     SlotFlush,
     SlotDone
   } slot_state_e;
-
-  typedef enum logic [1:0] {
-    CplIdle,
-    CplReq,
-    CplWait
-  } cpl_state_e;
-
-  typedef struct packed {
-    logic [StatWidth-1:0]   reserved1;
-    logic [StatWidth-1:0]   sequence_number;
-    logic [StatWidth-1:0]   gated;
-    logic [StatWidth-1:0]   floors;
-    logic [StatWidth-1:0]   saturations;
-    logic [ByteWidth-1:0]   reserved0;
-    logic [ByteWidth-1:0]   index;
-    logic [ByteWidth-1:0]   detail;
-    job_status_e            status;
-    logic [CookieWidth-1:0] cookie;
-  } cpl_entry_t;
-
-  typedef struct packed {
-    logic [StatWidth-1:0]   sequence_number;
-    logic [StatWidth-1:0]   gated;
-    logic [StatWidth-1:0]   floors;
-    logic [StatWidth-1:0]   saturations;
-    logic [ByteWidth-1:0]   index;
-    logic [ByteWidth-1:0]   detail;
-    job_status_e            status;
-    logic [CookieWidth-1:0] cookie;
-  } last_t;
 
   // registered unit status
   logic [Slots-1:0] rd_busy_q;
@@ -181,7 +144,13 @@ module lup_job_engine
   logic                           locked;
   logic        [   WordWidth-1:0] ctrl_word;
   logic        [   WordWidth-1:0] status_word;
-  logic        [   WordWidth-1:0] last_status_word;
+  logic        [RingIdxWidth-1:0] cq_tail;
+  logic        [   WordWidth-1:0] last_status;
+  logic        [   StatWidth-1:0] last_saturations;
+  logic        [   StatWidth-1:0] last_floors;
+  logic        [   StatWidth-1:0] last_gated;
+  logic        [   StatWidth-1:0] last_sequence;
+  logic        [ CookieWidth-1:0] last_cookie;
 
   logic                           enable_q;
   logic                           stopping_q;
@@ -191,10 +160,6 @@ module lup_job_engine
   logic        [    IrqWidth-1:0] irq_status_q;
   logic                           irq_q;
   logic        [RingIdxWidth-1:0] sq_head_q;
-  logic        [RingIdxWidth-1:0] cq_tail_q;
-  logic        [   StatWidth-1:0] sequence_q;
-  last_t                          last_q;
-  logic                           last_valid_q;
 
   lup_job_engine_regs #(
     .Cfg      (Cfg),
@@ -225,13 +190,13 @@ module lup_job_engine
     .irq_status_i      (WordWidth'(irq_status_q)),
     .halt_cause_i      (WordWidth'(halt_cause_q)),
     .sq_head_i         (sq_head_q),
-    .cq_tail_i         (cq_tail_q),
-    .last_status_i     (last_status_word),
-    .last_saturations_i(last_q.saturations),
-    .last_floors_i     (last_q.floors),
-    .last_gated_i      (last_q.gated),
-    .last_sequence_i   (last_q.sequence_number),
-    .last_cookie_i     (last_q.cookie)
+    .cq_tail_i         (cq_tail),
+    .last_status_i     (last_status),
+    .last_saturations_i(last_saturations),
+    .last_floors_i     (last_floors),
+    .last_gated_i      (last_gated),
+    .last_sequence_i   (last_sequence),
+    .last_cookie_i     (last_cookie)
   );
 
   // descriptor checks
@@ -285,27 +250,24 @@ module lup_job_engine
   job_ctx_array_t                                        job_ctx_q;
   job_start_t                                            job_start_q;
   slot_t                                                 alloc_slot_q;
-  slot_t                                                 cpl_slot_q;
+  slot_t                                                 cpl_slot;
 
   fetch_state_e                                          fetch_state_q;
   logic                                                  drop_q;
   addr_t                                                 desc_addr_q;
-  cpl_state_e                                            cpl_state_q;
-  addr_t                                                 cpl_addr_q;
-  cpl_entry_t                                            cpl_entry_q;
 
   // engine events
   logic                                                  all_free;
   logic                                                  any_run;
   logic                                                  busy;
-  logic                                                  cq_full;
-  logic                                                  head_done;
   logic                                                  can_fetch;
   logic                                                  fetch_error;
-  logic                                                  cpl_error;
-  logic                                                  cpl_ok;
+  logic                                                  cq_full;
+  logic                                                  cpl_busy;
+  logic                                                  cpl_blocked;
   logic                                                  cpl_response;
-  logic                                                  cpl_compose;
+  logic                                                  cpl_ok;
+  logic                                                  cpl_error;
   logic                                                  wdog_armed;
   logic                                                  wdog_expire;
   logic                                                  stop;
@@ -331,20 +293,13 @@ module lup_job_engine
 
   assign busy = (fetch_state_q != FetchIdle) || !all_free;
   assign locked = enable_q || busy;
-  assign cq_full = (cq_tail_q + 1'b1) == cq_head;
-  assign head_done = (slot_state_q[cpl_slot_q] == SlotDone);
 
   assign fetch_error = (fetch_state_q == FetchWait) && desc_rsp_valid_i && desc_rsp_err_i &&
       !drop_q;
-  assign cpl_response = (cpl_state_q == CplWait) && cpl_rsp_valid_i;
-  assign cpl_error = cpl_response && cpl_rsp_err_i;
-  assign cpl_ok = cpl_response && !cpl_rsp_err_i;
-  assign cpl_compose = (cpl_state_q == CplIdle) && head_done && !cq_full;
 
   // watchdog
   assign wdog_armed = (any_run || (fetch_state_q == FetchReq) || (fetch_state_q == FetchWait) ||
-      (cpl_state_q != CplIdle)) && !((cpl_state_q == CplIdle) && head_done && cq_full) &&
-      !hung_q;
+      cpl_busy) && !cpl_blocked && !hung_q;
 
   lup_job_engine_wdog #(
     .Width(WordWidth)
@@ -376,46 +331,31 @@ module lup_job_engine
       !drop_q && !stop;
   assign check_cancel = (fetch_state_q == FetchCheck) && (drop_q || stop);
 
-  // Ring entry addresses add the index to the low base bits, and take the
+  // Descriptor addresses add the head to the low base bits, and take the
   // high base bits or their increment, prepared while the base is locked.
   localparam int unsigned IncSplit = 30;
 
   logic  [AddrWidth-1:DescSplit] sq_base_high_inc_q;
-  logic  [ AddrWidth-1:CplSplit] cq_base_high_inc_q;
   logic  [   IncSplit:DescSplit] sq_base_mid_inc_q;
-  logic  [    IncSplit:CplSplit] cq_base_mid_inc_q;
   logic  [       RingIdxWidth:0] desc_low;
-  logic  [       RingIdxWidth:0] cpl_low;
   addr_t                         desc_addr;
-  addr_t                         cpl_addr;
 
   // the increments take two cycles, well within the APB writes between a base
   // write and the enable that lets the engine use it
   always_ff @(posedge clk_i) begin
     sq_base_mid_inc_q <= (IncSplit - DescSplit + 1)'(sq_base[IncSplit-1:DescSplit]) + 1'b1;
-    cq_base_mid_inc_q <= (IncSplit - CplSplit + 1)'(cq_base[IncSplit-1:CplSplit]) + 1'b1;
     sq_base_high_inc_q <= {
       sq_base[AddrWidth-1:IncSplit] + (AddrWidth - IncSplit)'(sq_base_mid_inc_q[IncSplit]),
       sq_base_mid_inc_q[IncSplit-1:DescSplit]
-    };
-    cq_base_high_inc_q <= {
-      cq_base[AddrWidth-1:IncSplit] + (AddrWidth - IncSplit)'(cq_base_mid_inc_q[IncSplit]),
-      cq_base_mid_inc_q[IncSplit-1:CplSplit]
     };
   end
 
   always_comb begin
     desc_low = (RingIdxWidth + 1)'(sq_base[DescSplit-1:DescAlign]) + (RingIdxWidth + 1)'(sq_head_q);
-    cpl_low = (RingIdxWidth + 1)'(cq_base[CplSplit-1:CplAlign]) + (RingIdxWidth + 1)'(cq_tail_q);
     desc_addr = {
       desc_low[RingIdxWidth] ? sq_base_high_inc_q : sq_base[AddrWidth-1:DescSplit],
       desc_low[RingIdxWidth-1:0],
       DescAlign'(0)
-    };
-    cpl_addr = {
-      cpl_low[RingIdxWidth] ? cq_base_high_inc_q : cq_base[AddrWidth-1:CplSplit],
-      cpl_low[RingIdxWidth-1:0],
-      CplAlign'(0)
     };
   end
 
@@ -510,7 +450,7 @@ module lup_job_engine
             end
           end
           SlotDone: begin
-            if (cpl_response && cpl_slot_q == slot_t'(s)) begin
+            if (cpl_response && cpl_slot == slot_t'(s)) begin
               slot_state_q[s] <= SlotFree;
               kill_q[s] <= 1'b0;
               job_ctx_q[s].valid <= 1'b0;
@@ -551,84 +491,52 @@ module lup_job_engine
     end
   end
 
-  // Completion entries. The sequence increment is prepared over two cycles,
-  // and entries are composed at least three cycles apart.
-  localparam int unsigned SequenceHalf = StatWidth / 2;
+  // completion writer
+  logic [Slots-1:0] slot_done;
 
-  logic [ StatWidth-1:0] sequence_next_q;
-  logic [SequenceHalf:0] sequence_low_inc_q;
-
-  always_ff @(posedge clk_i) begin
-    sequence_low_inc_q <= (SequenceHalf + 1)'(sequence_q[SequenceHalf-1:0]) + 1'b1;
-    sequence_next_q <= {
-      sequence_q[StatWidth-1:SequenceHalf] + SequenceHalf'(sequence_low_inc_q[SequenceHalf]),
-      sequence_low_inc_q[SequenceHalf-1:0]
-    };
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpl_state_q <= CplIdle;
-      cpl_slot_q <= '0;
-      cq_tail_q <= '0;
-      sequence_q <= '0;
-      last_valid_q <= 1'b0;
-      last_q <= '0;
-    end else begin
-      unique case (cpl_state_q)
-        CplIdle: begin
-          if (cpl_compose) begin
-            cpl_state_q <= CplReq;
-            sequence_q  <= sequence_next_q;
-          end
-        end
-        CplReq: begin
-          if (cpl_req_ready_i) begin
-            cpl_state_q <= CplWait;
-          end
-        end
-        CplWait: begin
-          if (cpl_response) begin
-            cpl_state_q <= CplIdle;
-            cpl_slot_q  <= cpl_slot_q + 1'b1;
-          end
-        end
-        default: cpl_state_q <= CplIdle;
-      endcase
-
-      if (cpl_ok) begin
-        cq_tail_q <= cq_tail_q + 1'b1;
-        last_q.sequence_number <= cpl_entry_q.sequence_number;
-        last_q.gated <= cpl_entry_q.gated;
-        last_q.floors <= cpl_entry_q.floors;
-        last_q.saturations <= cpl_entry_q.saturations;
-        last_q.index <= cpl_entry_q.index;
-        last_q.detail <= cpl_entry_q.detail;
-        last_q.status <= cpl_entry_q.status;
-        last_q.cookie <= cpl_entry_q.cookie;
-        last_valid_q <= 1'b1;
-      end else if (cq_tail_write) begin
-        cq_tail_q <= index_wdata;
-      end
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      slot_done[s] = (slot_state_q[s] == SlotDone);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (cpl_compose) begin
-      cpl_addr_q <= cpl_addr;
-      cpl_entry_q <= '0;
-      cpl_entry_q.cookie <= slot_cookie_q[cpl_slot_q];
-      cpl_entry_q.status <= slot_status_q[cpl_slot_q];
-      cpl_entry_q.detail <= slot_detail_q[cpl_slot_q];
-      cpl_entry_q.index <= ByteWidth'(slot_index_q[cpl_slot_q]);
-      cpl_entry_q.sequence_number <= sequence_q;
-      if (slot_status_q[cpl_slot_q] != StatusDescError) begin
-        cpl_entry_q.saturations <= saturations[cpl_slot_q];
-        cpl_entry_q.floors <= floors[cpl_slot_q];
-        cpl_entry_q.gated <= gated[cpl_slot_q];
-      end
-    end
-  end
+  lup_job_engine_cpl #(
+    .CookieWidth(CookieWidth)
+  ) u_cpl (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cq_base_i         (cq_base),
+    .cq_head_i         (cq_head),
+    .cq_tail_write_i   (cq_tail_write),
+    .index_wdata_i     (index_wdata),
+    .slot_done_i       (slot_done),
+    .slot_status_i     (slot_status_q),
+    .slot_detail_i     (slot_detail_q),
+    .slot_index_i      (slot_index_q),
+    .slot_cookie_i     (slot_cookie_q),
+    .saturations_i     (saturations),
+    .floors_i          (floors),
+    .gated_i           (gated),
+    .slot_o            (cpl_slot),
+    .busy_o            (cpl_busy),
+    .blocked_o         (cpl_blocked),
+    .response_o        (cpl_response),
+    .ok_o              (cpl_ok),
+    .error_o           (cpl_error),
+    .cq_full_o         (cq_full),
+    .cq_tail_o         (cq_tail),
+    .last_status_o     (last_status),
+    .last_saturations_o(last_saturations),
+    .last_floors_o     (last_floors),
+    .last_gated_o      (last_gated),
+    .last_sequence_o   (last_sequence),
+    .last_cookie_o     (last_cookie),
+    .cpl_req_valid_o   (cpl_req_valid_o),
+    .cpl_req_ready_i   (cpl_req_ready_i),
+    .cpl_req_o         (cpl_req_o),
+    .cpl_rsp_valid_i   (cpl_rsp_valid_i),
+    .cpl_rsp_err_i     (cpl_rsp_err_i)
+  );
 
   // engine control
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -687,12 +595,6 @@ module lup_job_engine
     status_word[StatusHungBit] = hung_q;
     status_word[StatusCqFullBit] = cq_full;
     status_word[StatusSlotsLsb+:SlotCountWidth] = slots_in_use;
-
-    last_status_word = '0;
-    last_status_word[ByteWidth-1:0] = last_q.status;
-    last_status_word[LastDetailLsb+:ByteWidth] = last_q.detail;
-    last_status_word[LastIndexLsb+:ByteWidth] = last_q.index;
-    last_status_word[LastValidBit] = last_valid_q;
   end
 
   // outputs
@@ -702,9 +604,6 @@ module lup_job_engine
   assign job_ctx_o = job_ctx_q;
   assign job_start_o = job_start_q;
   assign kill_o = kill_q;
-  assign cpl_req_valid_o = (cpl_state_q == CplReq);
-  assign cpl_req_o.addr = cpl_addr_q;
-  assign cpl_req_o.data = cpl_entry_q;
 
   // assertions
   // verilog_format: off
@@ -717,21 +616,6 @@ module lup_job_engine
   desc_rsp_expected_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     desc_rsp_valid_i |-> fetch_state_q == FetchWait);
 
-  cpl_req_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_req_valid_o && !cpl_req_ready_i |=> cpl_req_valid_o && $stable(cpl_req_o));
-
-  cpl_addr_of_tail_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_req_valid_o |-> cpl_req_o.addr == cq_base + (addr_t'(cq_tail_q) << CplAlign));
-
-  cpl_rsp_expected_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_rsp_valid_i |-> cpl_state_q == CplWait);
-
-  cpl_of_finished_slot_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_state_q != CplIdle |-> slot_state_q[cpl_slot_q] == SlotDone);
-
-  sequence_prepared_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_compose |-> sequence_next_q == sequence_q + 1'b1);
-
   start_pulse_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_start_o.valid |-> job_ctx_o[job_start_o.slot].valid &&
         slot_state_q[job_start_o.slot] == SlotRun ##1 !job_start_o.valid);
@@ -743,7 +627,7 @@ module lup_job_engine
     fetch_state_q != FetchCheck |-> !check_done);
 
   in_order_when_empty_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    all_free |-> alloc_slot_q == cpl_slot_q);
+    all_free |-> alloc_slot_q == cpl_slot);
 
   enable_excludes_stop_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     enable_q |-> !stopping_q && !hung_q && !halted_q);
