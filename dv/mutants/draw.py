@@ -4,7 +4,9 @@
 The first draw writes the table. A later draw takes a new round number and
 only appends rows, so rows drawn before never change. Each round shuffles the
 candidate lines once with shuf and a byte stream fixed by the round number, and
-the fault of a line is chosen by a hash of its file and line number.
+the fault of a line is chosen by a hash of its file and line number. A draw
+that replaces rows of one unit that left the table takes --unit, so that the
+unit keeps its share.
 """
 
 import argparse
@@ -397,6 +399,7 @@ def main():
     parser.add_argument("--round", type=int, default=1, help="draw number, 1 for the table")
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--datapath", type=int, default=15)
+    parser.add_argument("--unit", help="draw from this unit's lines only, to replace its rows")
     parser.add_argument("--list", action="store_true", help="print the candidates only")
     args = parser.parse_args()
 
@@ -418,6 +421,10 @@ def main():
         sys.exit("mutants.tsv is missing; the first draw is --round 1")
     taken = {(r["file"], r["old"]) for r in existing}
     pool = [r for r in pool if (r["file"], r["old"]) not in taken]
+    if args.unit:
+        pool = [r for r in pool if r["unit"] == args.unit]
+        if not pool:
+            sys.exit(f"no candidate lines of unit {args.unit}")
 
     source = random_source(args.round)
     order = subprocess.run(
