@@ -144,8 +144,8 @@ Registers
    * - 0x000
      - ``ID``
      - RO
-     - 0x4C55_5001
-     - block identifier
+     - 0x4C55_5010
+     - block identifier and version
    * - 0x004
      - ``BUILD``
      - RO
@@ -266,8 +266,26 @@ otherwise.
 ID and BUILD
 ~~~~~~~~~~~~
 
-``ID`` reads 0x4C55_5001: the characters "LUP" in bits 31:8 and revision 1 in
-bits 7:0.
+``ID`` identifies the block and its version, and reads 0x4C55_5010 in
+release 1.0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - 31:8
+     - ``BLOCK``, the characters "LUP"
+     - 0x4C5550
+   * - 7:4
+     - ``MAJOR``, major version
+     - 1
+   * - 3:0
+     - ``MINOR``, minor version
+     - 0
+
+``BUILD`` gives the options and dimensions of the build.
 
 .. list-table::
    :header-rows: 1

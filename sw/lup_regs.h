@@ -29,7 +29,16 @@
 #define LUP_LAST_COOKIE_HI    0x058u
 
 /* ID */
-#define LUP_ID_VALUE          0x4C555001u
+#define LUP_ID_VALUE          0x4C555010u
+#define LUP_ID_BLOCK_MASK     0xFFFFFF00u
+#define LUP_ID_BLOCK_SHIFT    8
+#define LUP_ID_BLOCK          0x4C5550u
+#define LUP_ID_MAJOR_MASK     0x000000F0u
+#define LUP_ID_MAJOR_SHIFT    4
+#define LUP_ID_MINOR_MASK     0x0000000Fu
+#define LUP_ID_MINOR_SHIFT    0
+#define LUP_VERSION_MAJOR     1u
+#define LUP_VERSION_MINOR     0u
 
 /* BUILD */
 #define LUP_BUILD_VARIANT_MASK   0x00000001u

@@ -34,7 +34,8 @@ module tb;
   localparam logic [ApbAddrWidth-1:0] RegLastCookieLo = 12'h054;
   localparam logic [ApbAddrWidth-1:0] RegLastCookieHi = 12'h058;
 
-  localparam logic [31:0] IdValue = 32'h4c55_5001;
+  // block "LUP", version 1.0
+  localparam logic [31:0] IdValue = {"LUP", 4'd1, 4'd0};
   localparam int unsigned CtrlEnable = 0;
   localparam int unsigned CtrlAbort = 1;
   localparam int unsigned StatusBusy = 1;

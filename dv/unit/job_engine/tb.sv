@@ -34,6 +34,9 @@ module tb;
   localparam logic [11:0] RegLastCookieLo = 12'h054;
   localparam logic [11:0] RegLastCookieHi = 12'h058;
 
+  // block "LUP", version 1.0
+  localparam logic [31:0] IdValue = {"LUP", 4'd1, 4'd0};
+
   localparam logic [31:0] StEnabled = 32'h01;
   localparam logic [31:0] StBusy = 32'h02;
   localparam logic [31:0] StStopping = 32'h04;
@@ -654,7 +657,7 @@ module tb;
     logic        err;
     logic [31:0] build;
     build = (Fr1 ? 32'h1 : 32'h6) | (32'd16 << 8) | (32'd64 << 16) | (32'd8 << 24);
-    check_reg(RegId, 32'h4c55_5001);
+    check_reg(RegId, IdValue);
     check_reg(RegBuild, build);
     for (logic [11:0] a = RegCtrl; a <= RegLastCookieHi; a += 4) check_reg(a, 0);
     apb(1'b0, 12'h05c, '0, '0, data, err);
@@ -663,9 +666,9 @@ module tb;
     apb(1'b1, 12'hffc, 32'hffff_ffff, 4'hf, data, err);
     expect_eq("unmapped write error", err, 1);
     apb(1'b0, RegId | 12'h3, '0, '0, data, err);
-    expect_eq("low address bits ignored", data, 32'h4c55_5001);
+    expect_eq("low address bits ignored", data, IdValue);
     wr(RegId, 32'h0);
-    check_reg(RegId, 32'h4c55_5001);
+    check_reg(RegId, IdValue);
     wr(RegWdogLimit, 32'h1234_5678, 4'b0010);
     check_reg(RegWdogLimit, 32'h0000_5600);
     wr(RegWdogLimit, 32'h0);
