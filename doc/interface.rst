@@ -71,7 +71,8 @@ APB4 completer
 
 The register file decodes ``paddr[11:2]``, and the two low address bits are
 ignored. A transfer completes with ``pready`` high in its first access cycle
-(no wait states). ``pprot`` is ignored. ``pstrb`` selects the bytes written in
+(no wait states), and a read returns the values the registers held in its
+setup cycle. ``pprot`` is ignored. ``pstrb`` selects the bytes written in
 every writable register, including the write-1 bits of ``CTRL`` and
 ``IRQ_STATUS``. A read or write of an address that holds no register completes
 with ``pslverr`` high, reads zero and changes nothing. A write to a read-only
@@ -720,10 +721,12 @@ advances when the block has fetched and checked a descriptor and given it a
 job slot.
 
 The completion ring is full when ``(CQ_TAIL + 1) mod 64`` equals ``CQ_HEAD``.
-The block writes an entry at ``CQ_TAIL`` and advances ``CQ_TAIL`` in the cycle
-the entry's write response returns without error. Software reads entries from
-``CQ_HEAD`` and advances ``CQ_HEAD`` to free them. The block does not check
-that ``CQ_HEAD`` stays behind ``CQ_TAIL``.
+The block writes an entry at ``CQ_TAIL`` and advances ``CQ_TAIL`` when the
+entry's write response returns without error. When the handshake of that
+response (BVALID and BREADY high) falls in cycle c, ``CQ_TAIL``, the last-job
+registers and ``IRQ_STATUS.DONE`` hold their new values from cycle c+3.
+Software reads entries from ``CQ_HEAD`` and advances ``CQ_HEAD`` to free them.
+The block does not check that ``CQ_HEAD`` stays behind ``CQ_TAIL``.
 
 Normal operation
 ~~~~~~~~~~~~~~~~
