@@ -71,7 +71,8 @@ APB4 completer
 
 The register file decodes ``paddr[11:2]``, and the two low address bits are
 ignored. A transfer completes with ``pready`` high in its first access cycle
-(no wait states). ``pprot`` is ignored. ``pstrb`` selects the bytes written in
+(no wait states), and a read returns the values the registers held in its
+setup cycle. ``pprot`` is ignored. ``pstrb`` selects the bytes written in
 every writable register, including the write-1 bits of ``CTRL`` and
 ``IRQ_STATUS``. A read or write of an address that holds no register completes
 with ``pslverr`` high, reads zero and changes nothing. A write to a read-only
@@ -144,8 +145,8 @@ Registers
    * - 0x000
      - ``ID``
      - RO
-     - 0x4C55_5001
-     - block identifier
+     - 0x4C55_5010
+     - block identifier and version
    * - 0x004
      - ``BUILD``
      - RO
@@ -266,8 +267,26 @@ otherwise.
 ID and BUILD
 ~~~~~~~~~~~~
 
-``ID`` reads 0x4C55_5001: the characters "LUP" in bits 31:8 and revision 1 in
-bits 7:0.
+``ID`` identifies the block and its version, and reads 0x4C55_5010 in
+release 1.0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - 31:8
+     - ``BLOCK``, the characters "LUP"
+     - 0x4C5550
+   * - 7:4
+     - ``MAJOR``, major version
+     - 1
+   * - 3:0
+     - ``MINOR``, minor version
+     - 0
+
+``BUILD`` gives the options and dimensions of the build.
 
 .. list-table::
    :header-rows: 1
@@ -702,10 +721,12 @@ advances when the block has fetched and checked a descriptor and given it a
 job slot.
 
 The completion ring is full when ``(CQ_TAIL + 1) mod 64`` equals ``CQ_HEAD``.
-The block writes an entry at ``CQ_TAIL`` and advances ``CQ_TAIL`` in the cycle
-the entry's write response returns without error. Software reads entries from
-``CQ_HEAD`` and advances ``CQ_HEAD`` to free them. The block does not check
-that ``CQ_HEAD`` stays behind ``CQ_TAIL``.
+The block writes an entry at ``CQ_TAIL`` and advances ``CQ_TAIL`` when the
+entry's write response returns without error. When the handshake of that
+response (BVALID and BREADY high) falls in cycle c, ``CQ_TAIL``, the last-job
+registers and ``IRQ_STATUS.DONE`` hold their new values from cycle c+3.
+Software reads entries from ``CQ_HEAD`` and advances ``CQ_HEAD`` to free them.
+The block does not check that ``CQ_HEAD`` stays behind ``CQ_TAIL``.
 
 Normal operation
 ~~~~~~~~~~~~~~~~

@@ -144,6 +144,10 @@ PNR_UNITS += lup_job_engine_fr1 lup_eq_lane_fr1
 PNR_THREADS ?= 3
 PNR_EQUIV_BUDGET ?= 7200
 
+# The basepoint unit is proved in two chained jobs (equiv_unit.sh), since one
+# job from the RTL to its routed netlist ran out of time. The others take one.
+lup_bpu.equiv := split
+
 # the figures of the units named, as one table
 pnr_summary = python3 pnr/summary.py $(BUILD_DIR)/pnr $(1)
 
@@ -159,9 +163,23 @@ pnr:
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@$(syn_platform_check)
 	@echo "layout of $*, logs in $(BUILD_DIR)/pnr/$*"
-	@PNR_THREADS=$(PNR_THREADS) PNR_EQUIV_BUDGET=$(PNR_EQUIV_BUDGET) SYN_MEMORY_BITS=$(SYN_MEMORY_BITS) \
+	@PNR_THREADS=$(PNR_THREADS) PNR_EQUIV_BUDGET=$(PNR_EQUIV_BUDGET) PNR_EQUIV=$($*.equiv) \
+	  SYN_MEMORY_BITS=$(SYN_MEMORY_BITS) \
 	  tools/pnr_unit.sh $* $(word 1,$($*.syn)) $(word 2,$($*.syn)) $(BUILD_DIR)/pnr/$* \
 	  $(word 4,$($*.syn)); \
 	status=$$?; \
 	$(call pnr_summary,$*); \
+	exit $$status
+
+# the two chained equivalence jobs alone, on a unit's finished layout
+.PHONY: $(addprefix pnr-equiv-,$(PNR_UNITS))
+$(addprefix pnr-equiv-,$(PNR_UNITS)): pnr-equiv-%:
+	@$(syn_platform_check)
+	@echo "equivalence of $*, logs in $(BUILD_DIR)/pnr/$*/eqcheck"
+	@unit_dir=$(BUILD_DIR)/pnr/$*; \
+	PNR_THREADS=$(PNR_THREADS) PNR_EQUIV_BUDGET=$(PNR_EQUIV_BUDGET) \
+	  tools/equiv_unit.sh $* $(word 1,$($*.syn)) $$unit_dir/synth/$*.v $$unit_dir/synth/stages \
+	  $$unit_dir/results/asap7/$*/base/6_final.v $$unit_dir/eqcheck > $$unit_dir/equiv.txt; \
+	status=$$?; \
+	cat $$unit_dir/equiv.txt; \
 	exit $$status
