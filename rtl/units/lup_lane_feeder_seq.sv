@@ -130,22 +130,12 @@ module lup_lane_feeder_seq
     return item;
   endfunction
 
-  function automatic ctx_view_t view(job_ctx_t ctx);
-    ctx_view_t result;
-    result.last_group = ctx.groups - 1'b1;
-    result.last_mask  = ctx.last_mask;
-    result.last_index = ctx.nsym - 1'b1;
-    result.users      = ctx.users;
-    result.stride15   = ctx.stride15;
-    result.beamspace  = ctx.beamspace;
-    return result;
-  endfunction
-
   // segment queue
   logic                                              head_valid;
   logic                                              pop;
   seg_t                                              head;
   ctx_view_t                                         head_ctx;
+  ctx_view_t  [        Slots-1:0]                    ctx_d;
   ctx_view_t  [        Slots-1:0]                    ctx_q;
   logic                                              push;
   logic       [QueueCntWidth-1:0]                    queue_count;
@@ -210,13 +200,22 @@ module lup_lane_feeder_seq
   // The context view is registered to keep the context port off the decode
   // path. A slot's context changes only when its job starts, and the slot then
   // holds no segment, so the one-cycle lag is never seen.
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      ctx_d[s].last_group = job_ctx_i[s].groups - 1'b1;
+      ctx_d[s].last_mask  = job_ctx_i[s].last_mask;
+      ctx_d[s].last_index = job_ctx_i[s].nsym - 1'b1;
+      ctx_d[s].users      = job_ctx_i[s].users;
+      ctx_d[s].stride15   = job_ctx_i[s].stride15;
+      ctx_d[s].beamspace  = job_ctx_i[s].beamspace;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_q <= '0;
     end else begin
-      for (int s = 0; s < Slots; s++) begin
-        ctx_q[s] <= view(job_ctx_i[s]);
-      end
+      ctx_q <= ctx_d;
     end
   end
 
@@ -507,9 +506,7 @@ module lup_lane_feeder_seq
   else $error("job started in a slot that still holds segments");
 
   head_context_current_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid |-> head_ctx == view(
-      job_ctx_i[head.slot]
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid |-> head_ctx == ctx_d[head.slot])
   else $error("segment decoded against a context that changed in the cycle before");
 
   next_users_a :
