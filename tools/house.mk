@@ -56,7 +56,7 @@ synth-units:
 	@mkdir -p $(BUILD_DIR)/synth
 	@status=0; \
 	$(foreach unit,$(SYN_UNITS), \
-	  SYN_MEMORY_BITS=$(SYN_MEMORY_BITS) $(SYN) tools/synth_unit.tcl $(unit) $($(unit).syn) \
+	  $(SYN) tools/synth_unit.tcl $(unit) $($(unit).syn) \
 	    > $(BUILD_DIR)/synth/$(unit).log 2>&1 || status=1; \
 	  wns=$$(sed -n 's/^wns //p' $(BUILD_DIR)/synth/$(unit).log | tail -n 1); \
 	  area=$$(sed -n 's/^area //p' $(BUILD_DIR)/synth/$(unit).log | tail -n 1); \
@@ -69,9 +69,6 @@ synth-units:
 SYN_TOP_DIR = $(BUILD_DIR)/synth-top
 SYN_TOP_SDC := syn/lup_top.sdc
 SYN_THREADS ?= 4
-# Memories over 4,096 bits are refused as in the layout flow. A larger limit
-# builds them from registers, for a first timing only.
-SYN_MEMORY_BITS ?=
 
 syn_sources = $(shell sed -e 's@//.*@@' -e 's@\#.*@@' $(1) | grep -v -E '^[[:space:]]*([-+]|$$)')
 
@@ -83,7 +80,7 @@ $(SYN_TOP_DIR)/lup_$(1).v: rtl/lup_$(1).f $(call syn_sources,rtl/lup_$(1).f) $(S
 	@rm -f $$@
 	@sha256sum $(call syn_sources,rtl/lup_$(1).f) $(SYN_TOP_SDC) > $(SYN_TOP_DIR)/lup_$(1).sources
 	@$(SYN) tools/synth_top.tcl lup_$(1) rtl/lup_$(1).f $(SYN_TOP_SDC) $(SYN_TOP_DIR) \
-	  $(SYN_THREADS) $(SYN_MEMORY_BITS) > $(SYN_TOP_DIR)/lup_$(1).log 2>&1 || \
+	  $(SYN_THREADS) > $(SYN_TOP_DIR)/lup_$(1).log 2>&1 || \
 	  { rm -f $$@; grep -E '^ERROR' $(SYN_TOP_DIR)/lup_$(1).log; exit 1; }
 endef
 $(foreach build,$(BUILDS),$(eval $(call syn_top_rule,$(build))))
@@ -164,7 +161,6 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@$(syn_platform_check)
 	@echo "layout of $*, logs in $(BUILD_DIR)/pnr/$*"
 	@PNR_THREADS=$(PNR_THREADS) PNR_EQUIV_BUDGET=$(PNR_EQUIV_BUDGET) PNR_EQUIV=$($*.equiv) \
-	  SYN_MEMORY_BITS=$(SYN_MEMORY_BITS) \
 	  tools/pnr_unit.sh $* $(word 1,$($*.syn)) $(word 2,$($*.syn)) $(BUILD_DIR)/pnr/$* \
 	  $(word 4,$($*.syn)); \
 	status=$$?; \

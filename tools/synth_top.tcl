@@ -1,6 +1,6 @@
 # synthesis of one whole build at the slow corner, RAM macros as black boxes
-# usage: gatesyn tools/synth_top.tcl TOP FILELIST SDC OUTDIR THREADS [MEMORY_BITS]
-lassign $argv top filelist sdc outdir threads memory_bits
+# usage: gatesyn tools/synth_top.tcl TOP FILELIST SDC OUTDIR THREADS
+lassign $argv top filelist sdc outdir threads
 file mkdir $outdir
 
 set platform $::env(FLOW_HOME)/platforms/asap7
@@ -36,11 +36,6 @@ foreach macro $macros {
   lappend files $platform/verilog/$macro.sv
 }
 
-# Memories over the limit of the layout flow are refused, as they belong in
-# macros. A larger limit builds them from registers, for a first timing only.
-if {$memory_bits ne ""} {
-  set_memory_limit $memory_bits
-}
 read_rtl -top $top -ignore_assertions {*}$files
 link_design $top
 read_sdc $sdc

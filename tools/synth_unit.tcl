@@ -31,11 +31,6 @@ foreach macro $macros {
   lappend files $platform/verilog/$macro.sv
 }
 
-# Memories over the limit of the layout flow are refused, as in the synthesis
-# of a whole build. SYN_MEMORY_BITS builds larger ones from registers.
-if {[info exists ::env(SYN_MEMORY_BITS)] && $::env(SYN_MEMORY_BITS) ne ""} {
-  set_memory_limit $::env(SYN_MEMORY_BITS)
-}
 read_rtl -top $top -ignore_assertions {*}$files
 # keep: the unit holds copies of high-fanout control registers on purpose
 if {$keep eq "keep"} {
