@@ -119,7 +119,7 @@ module lup_eq
   ctl_t ctl_s1;
   vp_t [Lanes-1:0][Users-1:0] y_vp_s1;
   vp_t [Lanes-1:0][Users-1:0] w_vp_s1;
-  logic [Lanes-1:0][Users-1:0] gate_s1;
+  logic [Lanes-1:0][Users-1:0] skip_s1;
   logic [Lanes-1:0][Users-1:0] count_s1;
 
   logic [UserCntWidth-1:0] users_in;
@@ -128,6 +128,7 @@ module lup_eq
   logic [Users-1:0] user_active_in;
   vp_t [Lanes-1:0] y_vp_in;
   logic [Lanes-1:0][Users-1:0] gate_in;
+  logic [Lanes-1:0][Users-1:0] skip_in;
   logic [Lanes-1:0][Users-1:0] load_in;
 
   assign users_in      = job_ctx_i[in_i.tag.slot].users;
@@ -140,15 +141,19 @@ module lup_eq
     end
   end
 
-  // A gated MAC loads nothing, so its multipliers and adders keep their inputs. Its term is
-  // zeroed in stage 3. Without gating the load enable is the valid alone.
+  // A gated MAC, or one whose W entry is zero, loads nothing, so its multipliers and adders
+  // keep their inputs, and its term is zeroed in stage 3. Skipping zero entries leaves the
+  // result unchanged, and it keeps the operand copies of a lane apart in the build without
+  // gating, where equal copies would be joined into one register that drives all eight
+  // multipliers.
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
       y_vp_in[l] = to_vp(in_i.y[l]);
       for (int u = 0; u < Users; u++) begin
         gate_in[l][u] = Cfg.has_gating && ({1'b0, magnitude(in_i.y[l])} < thr_data_in) &&
             ({1'b0, magnitude(in_i.w[l][u])} < thr_matrix_in);
-        load_in[l][u] = in_i.valid && !gate_in[l][u];
+        skip_in[l][u] = gate_in[l][u] || in_i.w[l][u] == '0;
+        load_in[l][u] = in_i.valid && !skip_in[l][u];
       end
     end
   end
@@ -169,7 +174,7 @@ module lup_eq
     if (in_i.valid) begin
       for (int l = 0; l < Lanes; l++) begin
         for (int u = 0; u < Users; u++) begin
-          gate_s1[l][u]  <= gate_in[l][u];
+          skip_s1[l][u]  <= skip_in[l][u];
           count_s1[l][u] <= gate_in[l][u] & in_i.tag.lane_mask[l] & user_active_in[u];
         end
       end
@@ -191,11 +196,11 @@ module lup_eq
   ctl_t ctl_s2;
   prod_t [Lanes-1:0][Users-1:0] prod_s2;
   logic [Lanes-1:0][Users-1:0][ExpWidth:0] exp_s2;
-  logic [Lanes-1:0][Users-1:0] gate_s2;
+  logic [Lanes-1:0][Users-1:0] skip_s2;
   logic [Lanes-1:0][LanePopWidth-1:0] lane_count_s2;
   logic [Lanes-1:0][Users-1:0] load_s1;
 
-  assign load_s1 = {(Lanes * Users) {ctl_s1.valid}} & ~gate_s1;
+  assign load_s1 = {(Lanes * Users) {ctl_s1.valid}} & ~skip_s1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,7 +212,7 @@ module lup_eq
 
   always_ff @(posedge clk_i) begin
     if (ctl_s1.valid) begin
-      gate_s2 <= gate_s1;
+      skip_s2 <= skip_s1;
       for (int l = 0; l < Lanes; l++) begin
         lane_count_s2[l] <= LanePopWidth'($countones(count_s1[l]));
       end
@@ -252,7 +257,7 @@ module lup_eq
           logic signed [ShiftedWidth-1:0] sum_im;
           sum_re = ShiftedWidth'(prod_s2[l][u].rr) - ShiftedWidth'(prod_s2[l][u].ii);
           sum_im = ShiftedWidth'(prod_s2[l][u].ri) + ShiftedWidth'(prod_s2[l][u].ir);
-          if (gate_s2[l][u]) begin
+          if (skip_s2[l][u]) begin
             term_s3[l][u] <= '0;
           end else begin
             term_s3[l][u].re <= sum_re <<< exp_s2[l][u];
@@ -487,12 +492,12 @@ module lup_eq
     for (genvar u = 0; u < Users; u++) begin : g_user
       gated_operands_hold_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        in_i.valid && gate_in[l][u] |=> $stable({y_vp_s1[l][u], w_vp_s1[l][u]}))
+        in_i.valid && skip_in[l][u] |=> $stable({y_vp_s1[l][u], w_vp_s1[l][u]}))
       else $error("lup_eq: gated MAC of lane %0d user %0d changed its operands", l, u);
 
       gated_products_hold_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        ctl_s1.valid && gate_s1[l][u] |=> $stable({prod_s2[l][u], exp_s2[l][u]}))
+        ctl_s1.valid && skip_s1[l][u] |=> $stable({prod_s2[l][u], exp_s2[l][u]}))
       else $error("lup_eq: gated MAC of lane %0d user %0d changed its products", l, u);
     end
   end
