@@ -43,6 +43,11 @@ package lup_sb_pkg;
     bit              entry_lost;
     longint unsigned free_lo     [       $];
     longint unsigned free_hi     [       $];
+    int              other_status[       $];
+    int              entry_sequence;
+    longint unsigned entry_saturations;
+    longint unsigned entry_floors;
+    longint unsigned entry_gated;
 
     // bytes whose value the specification leaves free
     function void free_bytes(longint unsigned lo, longint unsigned len);
@@ -53,6 +58,23 @@ package lup_sb_pkg;
     function bit is_free(longint unsigned addr);
       foreach (free_lo[i]) if (addr >= free_lo[i] && addr < free_hi[i]) return 1'b1;
       return 1'b0;
+    endfunction
+
+    // another status that an event in flight can give the job, such as an abort
+    function void allow_status(int value);
+      if (value == status) return;
+      foreach (other_status[i]) if (other_status[i] == value) return;
+      other_status.push_back(value);
+    endfunction
+
+    function bit allows(int value);
+      if (value == status) return 1'b1;
+      foreach (other_status[i]) if (other_status[i] == value) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function bit killed();
+      return status == JobReadError || status == JobAborted || status == JobTimeout;
     endfunction
   endclass
 
@@ -124,9 +146,10 @@ package lup_sb_pkg;
       job.status = status;
       job.detail = detail;
       job.check_llrs = status == JobOk || full_check;
-      job.check_stats = status == JobOk || status == JobDescError || full_check;
+      job.check_stats = (status == JobOk || status == JobDescError || full_check) && !job.killed();
       job.have_bits = 1'b0;
       job.entry_lost = 1'b0;
+      job.entry_sequence = -1;
       if (job.check_llrs) begin
         ok_jobs++;
         job.result = model.run_job(desc, mem_cfg.mem);
@@ -197,7 +220,9 @@ package lup_sb_pkg;
       $fclose(fd);
     endfunction
 
-    function void check_llrs(lup_sb_job job);
+    // A killed job leaves its LLRs undefined. Every byte it wrote must still hold the
+    // model's value, and none may be written twice, so only the unwritten ones are let go.
+    function void check_llrs(lup_sb_job job, bit written_only = 1'b0);
       lup_job_desc desc = job.desc;
       int mismatches = 0;
       int user_mismatches[MaxUsers];
@@ -213,6 +238,8 @@ package lup_sb_pkg;
             int  index = n * desc.qm[u] + q;
             byte expected = job.result.llr[u][index];
             byte seen = byte'(mem_cfg.mem.read8(desc.llr_base[u] + longint'(index)));
+            if (written_only && (region == null || !region.seen[index])) continue;
+            if (written_only) llr_bytes_checked++;
             if (seen != expected && !job.is_free(desc.llr_base[u] + longint'(index))) begin
               mismatches++;
               user_mismatches[u]++;
@@ -240,10 +267,10 @@ package lup_sb_pkg;
           $display("scoreboard: job %0d user %0d: %0d LLR mismatches, per bit:%s", job.number, u,
                    user_mismatches[u], text);
         end
-        llr_bytes_checked += desc.llr_bytes(u);
+        if (!written_only) llr_bytes_checked += desc.llr_bytes(u);
         if (region == null)
           report.error($sformatf("job %0d user %0d has no shadow region", job.number, u));
-        else if (region.unwritten() != 0)
+        else if (region.unwritten() != 0 && !written_only)
           report.error($sformatf(
                        "job %0d user %0d: %0d LLR bytes never written, first 0x%012x",
                        job.number,
@@ -296,8 +323,9 @@ package lup_sb_pkg;
     endfunction
 
     protected function void retire_lost(lup_sb_job job);
-      if (job.check_llrs) check_llrs(job);
+      if (job.check_llrs) check_llrs(job, job.killed() || job.other_status.size() > 0);
       mem_cfg.shadow.remove_job(job.number);
+      job.entry_sequence = int'(next_sequence);
       next_sequence++;
       jobs_checked++;
     endfunction
@@ -316,6 +344,18 @@ package lup_sb_pkg;
         return null;
       end
       job = pending.pop_front();
+      begin
+        int seen_status = int'(field(addr + CplStatus, 1));
+        if (seen_status != job.status && job.allows(seen_status)) begin
+          job.status = seen_status;
+          if (seen_status != JobDescError) job.detail = 0;
+          if (job.killed()) job.check_stats = 1'b0;
+        end
+      end
+      job.entry_sequence = int'(next_sequence);
+      job.entry_saturations = field(addr + CplSaturations, 4);
+      job.entry_floors = field(addr + CplFloors, 4);
+      job.entry_gated = field(addr + CplGated, 4);
       compare_field(job, "cookie", field(addr + CplCookie, 8), job.desc.cookie);
       compare_field(job, "status", field(addr + CplStatus, 1), longint'(job.status));
       compare_field(job, "detail", field(addr + CplDetail, 1), longint'(job.detail));
@@ -346,7 +386,7 @@ package lup_sb_pkg;
         compare_field(job, "gated", field(addr + CplGated, 4),
                       gated > 64'hffff_ffff ? 64'hffff_ffff : gated);
       end
-      if (job.check_llrs) check_llrs(job);
+      if (job.check_llrs) check_llrs(job, job.killed());
       mem_cfg.shadow.remove_job(job.number);
       next_sequence++;
       jobs_checked++;

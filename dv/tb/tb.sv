@@ -980,6 +980,7 @@ module tb;
   endtask
 
   `include "tb_race_tests.svh"
+  `include "tb_random_test.svh"
 
   // reset, test selection and verdict
 
@@ -1000,6 +1001,7 @@ module tb;
     case (test_name)
       "fr2_carrier": timeout_cycles = 400000;
       "fr1_carrier": timeout_cycles = 1000000;
+      "random": timeout_cycles = 3000000;
       default: timeout_cycles = 200000;
     endcase
     if ($value$plusargs("timeout=%d", timeout_arg)) timeout_cycles = longint'(timeout_arg);
@@ -1043,6 +1045,7 @@ module tb;
       "desc_bounds": test_desc_bounds();
       "write_error_all": test_write_error_all();
       "regs_running": test_regs_running();
+      "random": test_random();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
