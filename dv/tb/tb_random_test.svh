@@ -535,7 +535,6 @@
       jobs_completed++;
       progress_cycle = cycle;
     end
-    sb.retire_lost_jobs();
     random_map_sequences();
     if (cq_room > 0) u_apb.write_ok(RegCqHead, 32'((cq_head + cq_room + 1) & RingMask));
     else u_apb.write_ok(RegCqHead, 32'(cq_head));
@@ -558,7 +557,15 @@
                 "IRQ_STATUS 0x%08x after a halt of cause %0d", value, cause));
     expect_true(!status[StatusBusy] && !status[StatusHung] && !status[2], $sformatf(
                 "STATUS 0x%08x when halted", status));
-    if (halt_armed == 2) reg_check(RegSqHead, 32'(halt_index), '1, "SQ_HEAD after a descriptor read error");
+    if (halt_armed == 2)
+      reg_check(RegSqHead, 32'(halt_index), '1, "SQ_HEAD after a descriptor read error");
+
+    // an entry lost to its error response is retired here when no entry followed it
+    if (halt_armed == 3) begin
+      random_service();
+      sb.retire_lost_jobs();
+      random_map_sequences();
+    end
     u_apb.write_ok(RegIrqStatus, 32'((1 << IrqHalt) | (1 << IrqWdog)));
     if (halt_armed == 4) begin
       u_apb.write_ok(RegWdogLimit, wdog_normal);
@@ -673,6 +680,7 @@
     longint unsigned start;
     bit hung = 1'b0;
     random_read_status(value);
+    $display("%s: watchdog test in cycle %0d, STATUS 0x%08x", test_name, cycle, value);
     if (!value[StatusBusy] || value[9:8] == 0) return;
     wdogs_left--;
     wdog_stalling = 1'b1;
@@ -816,7 +824,7 @@
     mem_cfg.drop_period = drop_periods[soft_rng.below(7)];
     wdog_normal = chance(soft_rng, 25) ? 0 : 32'(draw_range(soft_rng, RandomWdogMin, 40000));
     aborts_left = faults != 0 ? int'(soft_rng.below(3)) : 0;
-    wdogs_left = faults != 0 ? int'(soft_rng.below(2)) : 0;
+    wdogs_left = faults != 0 && chance(soft_rng, 70) ? 1 : 0;
     resets_left = faults != 0 && chance(soft_rng, 40) ? 1 : 0;
     $display("%s: read latency up to %0d, write latency up to %0d, drop period %0d, watchdog %0d",
              test_name, latency_read_max, latency_write_max, mem_cfg.drop_period, wdog_normal);
