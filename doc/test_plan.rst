@@ -303,6 +303,12 @@ The status is that of seed 1 on the current sources. Tests from
        fetched, no halt); the last-job registers read between two reads of
        LAST_SEQUENCE
      - passing in both builds
+   * - ``random``
+     - constrained-random jobs, bus behavior, register traffic and faults
+       drawn from the seed, see Random test; seeds 1 to 8 in each build
+       (``top_fr2_random_N``, ``fr1_random_N``)
+     - failing in both builds on the interrupt check alone, see Random
+       test
 
 Outside ``make test``, ``tb_selftest`` checks the bench components alone,
 ``check_nr_mapping.py`` checks the plant's constellations and the LLR bit
@@ -313,6 +319,123 @@ difference 0.05 dB). ``make study`` runs the NumPy study of the number format.
 At 30 dB SNR nearly every LLR saturates (all 49,152 LLRs of each
 ``tb_accuracy`` slot), so a comparison at that SNR checks little more than
 the signs. ``e2e_small`` runs at 10 dB for that reason.
+
+Random test
+~~~~~~~~~~~
+
+The random test draws a list of jobs, the behavior of the memory and of the
+software, and the faults of a run from ``+seed``. Three generators are seeded
+from it: one for the jobs and their faults, one for the software and one for
+the memory stalls. The jobs are drawn first and in full, so that
+``+jobs=N``, which keeps the first N jobs of the list, gives a shorter run of
+the same jobs for a reproduction. ``+faults=0`` or ``+faults=1`` sets whether
+faults are drawn, which is otherwise the case in two seeds out of three.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Descriptor field
+     - Draw
+   * - subcarriers N
+     - whole resource blocks: 1 to 8 in 70% of the jobs, 9 to 40 otherwise,
+       and in about half of the seeds one job of 41 to 275 (up to 3,300
+       subcarriers)
+   * - symbols S
+     - 1 to 13, 1 to 6 above 8 resource blocks, 1 or 2 in the long job
+   * - users U and Q
+     - 1 to 8 users (1 to 4 in the long job), each with Q of 2, 4, 6 or 8
+   * - stride and mode
+     - stride 5 or 15; beamspace mode in 35% of the FR2 jobs, and in 10% of
+       the FR1 jobs, which must complete with descriptor error 0x05
+   * - gating thresholds
+     - each zero in 45% of the jobs, else 1 to 2,048, or 0 to 65,535 in one
+       case out of five
+   * - noise variance
+     - from the plant's SNR of 0 to 35 dB, zero in 10% of the jobs, or any
+       u32 value in 20%
+   * - ``h_base``, ``y_base``, ``y_pitch``
+     - 128-byte steps above the job's region, the pitch padded by 0 to 3
+       steps
+   * - ``llr_base``
+     - any byte offset, each user in an area of its own or, in 30% of the
+       jobs, all users packed in a random order with gaps of 0 to 39 bytes
+   * - failing checks
+     - 5% of the descriptors fail one check from 0x01 to 0x0C
+   * - cookie
+     - 64 random bits
+
+The plant draws line-of-sight or multipath channels, estimation SNRs of 5 to
+40 dB, exact estimates in 5% of the jobs, input 20 dB above the nominal level
+in 5% and two users on one beam in 4%.
+
+The memory's read and write latencies are drawn below a maximum of 1 to 300
+cycles per seed and drawn again from time to time. Every channel drops its
+ready in one cycle out of 2 to 16, or never. Every 200 to 2,700 cycles one of
+AR, R, AW and W together, or B is held for 20 to 400 cycles. Software writes
+descriptors in batches of 1 to 6 and rings the doorbell once per batch or
+after each descriptor, at random times, with repeated tail writes. Before
+enabling the engine it places both rings through ``SQ_HEAD`` and
+``CQ_TAIL``, so that both wrap within the first half of the jobs. It takes
+the completions in order when irq rises or when it polls, leaves them for
+500 to 6,000 cycles at times, and at times places ``CQ_HEAD`` so that the
+completion ring is full after one to three more entries. Register traffic
+runs meanwhile: reads of every register, writes to read-only, locked,
+repositioning and unmapped addresses, strobed ``IRQ_ENABLE`` writes, and
+ignored address bits and ``PPROT``. The watchdog limit is 0 in a quarter of
+the seeds and 3,000 to 40,000 cycles otherwise.
+
+In a seed with faults, 7% of the jobs get a read error on one channel
+estimate or received vector, 7% a write error on 1 to 8 LLR bytes, and 4% each
+a descriptor read error or a completion entry write error. Only one halt is
+expected at a time. The seed aborts up to twice and lets the watchdog expire
+up to once, with the reads and write responses held, at random times while
+jobs run. In 40% of these seeds block and memory are reset together with
+bursts open, once both rings have wrapped, and an APB access is placed in the
+first cycle after reset.
+
+The checks are these:
+
+* a job that completes OK has every LLR byte, every entry field and the
+  statistics of the model, and the shadow map sees no stray or repeated
+  write;
+* a job in flight at an abort or a watchdog expiry may end with that status
+  or its own, and a killed job (read error, abort, timeout) writes each LLR
+  byte at most once and with the model's value, while its statistics are not
+  checked;
+* a job with a write error writes every byte once, and every byte outside
+  the bursts that can hold the failed range (160 bytes either side) equals
+  the model;
+* every halt shows its cause in ``HALT_CAUSE`` and ``IRQ_STATUS``, a
+  descriptor read error leaves ``SQ_HEAD`` on the failing entry, and the
+  engine restarts;
+* irq is high two cycles after each completion response without error while
+  DONE is enabled, and irq in the access cycle of an ``IRQ_STATUS`` read or
+  the cycle after it follows the value read and the enable;
+* the last-job registers read between two equal reads of ``LAST_SEQUENCE``
+  repeat the entry of that sequence, which must not be one that received an
+  error response;
+* ``SQ_HEAD`` never passes ``SQ_TAIL``, ``CQ_TAIL`` is never more entries
+  ahead than jobs are pending, the reset checks of ``reset_sweep`` hold after
+  the reset, and both rings wrap.
+
+Each seed ends with one line that gives its jobs (completed and lost to
+reset), groups, LLR bytes checked, the errors injected by kind and the
+cycles.
+
+The draw is sized by an estimate of the lane-path cycles: each group costs
+64 cycles per symbol plus 128, at least 600 (the basepoint units), and each
+job 1,500 more. Jobs are drawn until the estimate reaches 250,000 cycles,
+with at least 12 and at most 60 jobs, which gives 100,000 to 220,000
+simulated cycles and takes 1.2 to 2.5 minutes of wall time in the simulator
+with two seeds running at once. ``+budget=N`` sets another estimate.
+
+Every seed of both builds fails on the interrupt check and on no other
+check. irq rises in the fourth cycle after the completion response, where
+the interface specification gives the second (Rings, Interrupt), and reads
+of ``CQ_TAIL`` and ``IRQ_STATUS`` show the new entry from the fourth cycle
+too. The 16 tests are listed among the known issues of the test list until
+the RTL or the specification changes.
 
 Requirements
 ------------
@@ -408,6 +531,10 @@ Requirements
    * - reset of the block alone, ports in reset, first cycle after reset
      - ``reset_sweep``, port monitors in every test
      - passing
+   * - random descriptors, bus behavior, doorbells, ring wrap, register
+       traffic and faults against the model
+     - ``random``, 8 seeds in each build
+     - failing on the interrupt check, all other checks passing
    * - random initial state of the block
      - ``one_rb``, ``two_jobs`` and every test from ``reset_sweep`` on, from
        a two-state random start of ``lup_top``; unit tests from a random
