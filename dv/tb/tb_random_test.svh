@@ -658,14 +658,24 @@
     endcase
   endtask
 
+  // Only the jobs whose entries are written and the two after them can hold a slot, so
+  // only they may take the status of an abort or a watchdog expiry.
+  task automatic random_allow_kill(input int status);
+    logic [31:0] value;
+    int reach;
+    u_apb.read_ok(RegCqTail, value);
+    reach = ring_distance(cq_head, int'(value[5:0])) + 2;
+    foreach (sb.pending[i]) if (i < reach) sb.pending[i].allow_status(status);
+  endtask
+
   // abort with jobs in flight; each may end aborted, or with its own status if it had finished
   task automatic random_abort();
     logic [31:0] value;
-    foreach (sb.pending[i]) sb.pending[i].allow_status(JobAborted);
     halt_armed = 1;
     injected_abort++;
     aborts_left--;
     u_apb.write_ok(RegCtrl, chance(soft_rng, 30) ? 32'h3 : 32'(1 << CtrlAbort));
+    random_allow_kill(JobAborted);
     u_apb.read_ok(RegStatus, value);
     expect_true(!value[CtrlEnable], $sformatf("STATUS 0x%08x after an abort", value));
   endtask
@@ -709,7 +719,7 @@
       repeat (30) @(negedge clk);
     end
     if (hung) begin
-      foreach (sb.pending[i]) sb.pending[i].allow_status(JobTimeout);
+      random_allow_kill(JobTimeout);
       halt_armed = 4;
       injected_wdog++;
       random_read_irq_status(value);
