@@ -926,7 +926,8 @@
     if (jobs_cap == 0)
       expect_true(sq_wraps > 0 && cq_wraps > 0, $sformatf(
                 "the rings did not wrap: submission %0d, completion %0d times", sq_wraps, cq_wraps));
-    $display("%s: %0d completion responses raised irq in time", test_name, irq_b_checked);
+    $display("%s: %0d completion responses raised irq in time, %0d late", test_name,
+             irq_b_checked, irq_late);
     $display(
         "random seed %0d %s: %0d jobs (%0d completed, %0d lost to reset), %0d groups, %0d LLR bytes checked, errors injected: %0d read, %0d write, %0d descriptor read, %0d completion write, %0d abort, %0d watchdog, %0d reset; %0d cycles",
         seed, Fr1Build ? "FR1" : "FR2", random_plan.size(), jobs_completed, jobs_lost,
