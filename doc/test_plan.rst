@@ -399,8 +399,9 @@ The checks are these:
 * a job that completes OK has every LLR byte, every entry field and the
   statistics of the model, and the shadow map sees no stray or repeated
   write;
-* a job in flight at an abort or a watchdog expiry may end with that status
-  or its own, and a killed job (read error, abort, timeout) writes each LLR
+* at an abort or a watchdog expiry, the jobs that can hold a slot (those
+  whose entries are written and the two after them) may end with that status
+  or their own, and a killed job (read error, abort, timeout) writes each LLR
   byte at most once and with the model's value, while its statistics are not
   checked;
 * a job with a write error writes every byte once, and every byte outside
@@ -427,8 +428,9 @@ The draw is sized by an estimate of the lane-path cycles: each group costs
 64 cycles per symbol plus 128, at least 600 (the basepoint units), and each
 job 1,500 more. Jobs are drawn until the estimate reaches 250,000 cycles,
 with at least 12 and at most 60 jobs, which gives 100,000 to 220,000
-simulated cycles and takes 1.2 to 2.5 minutes of wall time in the simulator
-with two seeds running at once. ``+budget=N`` sets another estimate.
+simulated cycles and takes under a minute of wall time in the simulator
+alone, and 1.2 to 2.5 minutes with two seeds running at once.
+``+budget=N`` sets another estimate.
 
 Every seed of both builds fails on the interrupt check and on no other
 check. irq rises in the fourth cycle after the completion response, where
