@@ -1045,7 +1045,10 @@ module tb;
       "desc_bounds": test_desc_bounds();
       "write_error_all": test_write_error_all();
       "regs_running": test_regs_running();
-      "random": test_random();
+      "random": begin
+        random_go = 1'b1;
+        wait (random_finished);
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
