@@ -326,9 +326,10 @@ Random test
 The random test draws a list of jobs, the behavior of the memory and of the
 software, and the faults of a run from ``+seed``. Three generators are seeded
 from it: one for the jobs and their faults, one for the software and one for
-the memory stalls. The jobs are drawn first and in full, so that
-``+jobs=N``, which keeps the first N jobs of the list, gives a shorter run of
-the same jobs for a reproduction. ``+faults=0`` or ``+faults=1`` sets whether
+the memory stalls. The geometry and fault of every job are drawn before the
+run, and the rest of each job (addresses, thresholds, plant) from the same
+generator in job order, so that ``+jobs=N``, which keeps the first N jobs of
+the list, gives a shorter run of the same jobs for a reproduction. ``+faults=0`` or ``+faults=1`` sets whether
 faults are drawn, which is otherwise the case in two seeds out of three.
 
 .. list-table::
