@@ -205,6 +205,7 @@
   task automatic random_make_plan(bit faults, longint unsigned budget, int jobs_cap);
     longint unsigned spent = 0;
     int long_at = -1;
+    int widest = 0;
     random_plan.delete();
     if (chance(plan_rng, 50)) long_at = int'(plan_rng.below(RandomJobsMin));
     while (random_plan.size() < RandomJobsMax) begin
@@ -214,8 +215,9 @@
       random_plan.push_back(spec);
     end
     if (jobs_cap > 0 && random_plan.size() > jobs_cap) random_plan = random_plan[0:jobs_cap-1];
-    $display("%s: %0d jobs planned, about %0d cycles of lane path", test_name, random_plan.size(),
-             spent);
+    foreach (random_plan[i]) if (random_plan[i].nsc > widest) widest = random_plan[i].nsc;
+    $display("%s: %0d jobs planned, the widest of %0d subcarriers, about %0d cycles of lane path",
+             test_name, random_plan.size(), widest, spent);
   endtask
 
   // register access
