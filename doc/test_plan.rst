@@ -433,6 +433,70 @@ simulated cycles and takes under a minute of wall time in the simulator
 alone, and 1.2 to 2.5 minutes with two seeds running at once.
 ``+budget=N`` sets another estimate.
 
+The seeds of the test list draw these runs, measured by ``make test`` on the
+current sources (the widest job in subcarriers). A reset loses the jobs in
+flight (12 in FR2 and 7 in FR1 at seed 7), and a completion write error
+leaves one job without an entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 14 18 34 14
+
+   * - Seed
+     - Widest job
+     - Jobs (FR2 / FR1)
+     - LLR bytes checked (FR2 / FR1)
+     - Faults injected (FR2 / FR1 where different)
+     - Cycles (FR2 / FR1)
+   * - 1
+     - 1,308
+     - 31 / 31
+     - 327,744 / 299,448
+     - 3 read, 2 write, 1 completion write, 1 abort / 3 read, 2 write, 1 completion write
+     - 187,175 / 110,044
+   * - 2
+     - 456
+     - 41 / 41
+     - 470,280 / 441,768
+     - none
+     - 180,132 / 154,942
+   * - 3
+     - 1,080
+     - 31 / 31
+     - 346,440 / 344,280
+     - none
+     - 206,755 / 178,954
+   * - 4
+     - 2,904
+     - 23 / 23
+     - 212,704 / 204,752
+     - 4 read, 1 write, 1 abort, 1 watchdog / 2 read, 1 write, 1 abort, 1 watchdog
+     - 169,541 / 160,597
+   * - 5
+     - 2,880
+     - 23 / 23
+     - 312,008 / 245,104
+     - 1 read, 2 descriptor read, 1 watchdog / 1 read, 1 descriptor read, 1 abort, 1 watchdog
+     - 220,328 / 139,959
+   * - 6
+     - 732
+     - 29 / 29
+     - 239,544 / 238,488
+     - 2 read, 2 write, 1 descriptor read, 2 abort
+     - 168,985 / 143,855
+   * - 7
+     - 1,740
+     - 27 / 27
+     - 212,472 / 196,872
+     - 1 completion write, 1 abort, 1 reset
+     - 128,474 / 144,454
+   * - 8
+     - 432
+     - 40 / 40
+     - 459,040 / 314,896
+     - 3 read, 4 write, 1 completion write, 2 abort / 3 read, 4 write, 1 completion write, 2 abort, 1 watchdog
+     - 190,560 / 131,544
+
 Every seed of both builds fails on the interrupt check and on no other
 check. irq rises in the fourth cycle after the completion response, where
 the interface specification gives the second (Rings, Interrupt), and reads
