@@ -433,8 +433,8 @@ simulated cycles and takes under a minute of wall time in the simulator
 alone, and 1.2 to 2.5 minutes with two seeds running at once.
 ``+budget=N`` sets another estimate.
 
-The seeds of the test list draw these runs, measured by ``make test`` on the
-current sources (the widest job in subcarriers). A reset loses the jobs in
+The seeds of the test list draw these runs, each run alone from its entry in
+the test list on the current sources (the widest job in subcarriers). A reset loses the jobs in
 flight (12 in FR2 and 7 in FR1 at seed 7), and a completion write error
 leaves one job without an entry.
 
