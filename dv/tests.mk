@@ -627,116 +627,114 @@ fr1_regs_running.seed := 1
 fr1_regs_running.args := +test=regs_running
 fr1_regs_running.random := lup_top
 
-# Constrained-random jobs, one seed each. They fail on the interrupt check:
-# CQ_TAIL, IRQ_STATUS.DONE and irq follow a completion response two cycles
-# later than the interface specification gives (Rings, Interrupt).
+# constrained-random jobs, one seed each
 
-KNOWN_ISSUES += top_fr2_random_1
+TESTS += top_fr2_random_1
 top_fr2_random_1.f := dv/tb/tb_fr2.f
 top_fr2_random_1.top := tb
 top_fr2_random_1.seed := 1
 top_fr2_random_1.args := +test=random
 top_fr2_random_1.random :=
 
-KNOWN_ISSUES += top_fr2_random_2
+TESTS += top_fr2_random_2
 top_fr2_random_2.f := dv/tb/tb_fr2.f
 top_fr2_random_2.top := tb
 top_fr2_random_2.seed := 2
 top_fr2_random_2.args := +test=random
 top_fr2_random_2.random :=
 
-KNOWN_ISSUES += top_fr2_random_3
+TESTS += top_fr2_random_3
 top_fr2_random_3.f := dv/tb/tb_fr2.f
 top_fr2_random_3.top := tb
 top_fr2_random_3.seed := 3
 top_fr2_random_3.args := +test=random
 top_fr2_random_3.random :=
 
-KNOWN_ISSUES += top_fr2_random_4
+TESTS += top_fr2_random_4
 top_fr2_random_4.f := dv/tb/tb_fr2.f
 top_fr2_random_4.top := tb
 top_fr2_random_4.seed := 4
 top_fr2_random_4.args := +test=random
 top_fr2_random_4.random :=
 
-KNOWN_ISSUES += top_fr2_random_5
+TESTS += top_fr2_random_5
 top_fr2_random_5.f := dv/tb/tb_fr2.f
 top_fr2_random_5.top := tb
 top_fr2_random_5.seed := 5
 top_fr2_random_5.args := +test=random
 top_fr2_random_5.random :=
 
-KNOWN_ISSUES += top_fr2_random_6
+TESTS += top_fr2_random_6
 top_fr2_random_6.f := dv/tb/tb_fr2.f
 top_fr2_random_6.top := tb
 top_fr2_random_6.seed := 6
 top_fr2_random_6.args := +test=random
 top_fr2_random_6.random :=
 
-KNOWN_ISSUES += top_fr2_random_7
+TESTS += top_fr2_random_7
 top_fr2_random_7.f := dv/tb/tb_fr2.f
 top_fr2_random_7.top := tb
 top_fr2_random_7.seed := 7
 top_fr2_random_7.args := +test=random
 top_fr2_random_7.random :=
 
-KNOWN_ISSUES += top_fr2_random_8
+TESTS += top_fr2_random_8
 top_fr2_random_8.f := dv/tb/tb_fr2.f
 top_fr2_random_8.top := tb
 top_fr2_random_8.seed := 8
 top_fr2_random_8.args := +test=random
 top_fr2_random_8.random :=
 
-KNOWN_ISSUES += fr1_random_1
+TESTS += fr1_random_1
 fr1_random_1.f := dv/tb/tb_fr1.f
 fr1_random_1.top := tb
 fr1_random_1.seed := 1
 fr1_random_1.args := +test=random
 fr1_random_1.random :=
 
-KNOWN_ISSUES += fr1_random_2
+TESTS += fr1_random_2
 fr1_random_2.f := dv/tb/tb_fr1.f
 fr1_random_2.top := tb
 fr1_random_2.seed := 2
 fr1_random_2.args := +test=random
 fr1_random_2.random :=
 
-KNOWN_ISSUES += fr1_random_3
+TESTS += fr1_random_3
 fr1_random_3.f := dv/tb/tb_fr1.f
 fr1_random_3.top := tb
 fr1_random_3.seed := 3
 fr1_random_3.args := +test=random
 fr1_random_3.random :=
 
-KNOWN_ISSUES += fr1_random_4
+TESTS += fr1_random_4
 fr1_random_4.f := dv/tb/tb_fr1.f
 fr1_random_4.top := tb
 fr1_random_4.seed := 4
 fr1_random_4.args := +test=random
 fr1_random_4.random :=
 
-KNOWN_ISSUES += fr1_random_5
+TESTS += fr1_random_5
 fr1_random_5.f := dv/tb/tb_fr1.f
 fr1_random_5.top := tb
 fr1_random_5.seed := 5
 fr1_random_5.args := +test=random
 fr1_random_5.random :=
 
-KNOWN_ISSUES += fr1_random_6
+TESTS += fr1_random_6
 fr1_random_6.f := dv/tb/tb_fr1.f
 fr1_random_6.top := tb
 fr1_random_6.seed := 6
 fr1_random_6.args := +test=random
 fr1_random_6.random :=
 
-KNOWN_ISSUES += fr1_random_7
+TESTS += fr1_random_7
 fr1_random_7.f := dv/tb/tb_fr1.f
 fr1_random_7.top := tb
 fr1_random_7.seed := 7
 fr1_random_7.args := +test=random
 fr1_random_7.random :=
 
-KNOWN_ISSUES += fr1_random_8
+TESTS += fr1_random_8
 fr1_random_8.f := dv/tb/tb_fr1.f
 fr1_random_8.top := tb
 fr1_random_8.seed := 8

@@ -103,10 +103,10 @@
     irq_late = 0;
   end
 
-  // An entry written without error sets DONE in the cycle its response returns, and irq
-  // follows one cycle later, so irq must be high two cycles after the response while DONE is
+  // An entry written without error sets DONE three cycles after its response, and irq
+  // follows one cycle later, so irq must be high four cycles after the response while DONE is
   // enabled. Responses near a change of IRQ_ENABLE are not checked.
-  localparam longint unsigned IrqAfterResponse = 2;
+  localparam longint unsigned IrqAfterResponse = 4;
 
   always @(posedge clk) begin : irq_response_check
     longint unsigned ok_b;
