@@ -980,6 +980,7 @@ module tb;
   endtask
 
   `include "tb_race_tests.svh"
+  `include "tb_overlap_tests.svh"
 
   // reset, test selection and verdict
 
@@ -1043,6 +1044,8 @@ module tb;
       "desc_bounds": test_desc_bounds();
       "write_error_all": test_write_error_all();
       "regs_running": test_regs_running();
+      "overlap_halves": test_overlap_halves();
+      "cpl_backpressure": test_cpl_backpressure();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
