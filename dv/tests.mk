@@ -626,3 +626,33 @@ fr1_regs_running.top := tb
 fr1_regs_running.seed := 1
 fr1_regs_running.args := +test=regs_running
 fr1_regs_running.random := lup_top
+
+# handover between back-to-back jobs
+
+TESTS += top_overlap_halves
+top_overlap_halves.f := dv/tb/tb_fr2.f
+top_overlap_halves.top := tb
+top_overlap_halves.seed := 1
+top_overlap_halves.args := +test=overlap_halves
+top_overlap_halves.random := lup_top
+
+TESTS += top_cpl_backpressure
+top_cpl_backpressure.f := dv/tb/tb_fr2.f
+top_cpl_backpressure.top := tb
+top_cpl_backpressure.seed := 1
+top_cpl_backpressure.args := +test=cpl_backpressure
+top_cpl_backpressure.random := lup_top
+
+TESTS += fr1_overlap_halves
+fr1_overlap_halves.f := dv/tb/tb_fr1.f
+fr1_overlap_halves.top := tb
+fr1_overlap_halves.seed := 1
+fr1_overlap_halves.args := +test=overlap_halves
+fr1_overlap_halves.random := lup_top
+
+TESTS += fr1_cpl_backpressure
+fr1_cpl_backpressure.f := dv/tb/tb_fr1.f
+fr1_cpl_backpressure.top := tb
+fr1_cpl_backpressure.seed := 1
+fr1_cpl_backpressure.args := +test=cpl_backpressure
+fr1_cpl_backpressure.random := lup_top
