@@ -161,14 +161,17 @@ formal:
 
 # coverage: the tests in Verilator with line, branch and cover point counters,
 # reported for the RTL under rtl/ against the required minimum
-.PHONY: coverage coverage-builds coverage-results
+.PHONY: coverage coverage-results
 
 COVERAGE_DIR := $(BUILD_DIR)/coverage
-COVERAGE_MIN ?= 90
+COVERAGE_MIN := 90
 COVERAGE_SCRIPT := python3 dv/coverage/coverage.py
 COVERAGE_UNIVERSE := $(COVERAGE_DIR)/universe/universe.dat
-# set to fail on cover points that no test hits
-COVERAGE_REQUIRE_COVER ?=
+# a cover point that no test hits fails the report; empty to list it only
+COVERAGE_REQUIRE_COVER ?= 1
+# The FR1 carrier runs some 20 minutes in a coverage build on a loaded
+# machine, so the coverage runs get a longer limit than the simulator's.
+COVERAGE_TIMEOUT ?= 3600
 # C++ optimization of the coverage builds. The top-level bench compiles its
 # main process into one function of some 200,000 lines, which takes the
 # compiler minutes without optimization and far longer with it.
@@ -182,8 +185,8 @@ COVERAGE_VERILATOR = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lin
   -MAKEFLAGS "OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_OPT) OPT_GLOBAL=$(COVERAGE_OPT)"
 
 # Tests whose file list holds no RTL (the reference model's) add nothing and
-# are left out. The longest runs are listed first, so that they start first
-# once every build is done.
+# are left out. The longest runs are listed first, so that their builds start
+# first and each runs as soon as its own build is done.
 COVERAGE_LONG := top_fr2_carrier top_fr2_carrier_beamspace fr1_carrier
 COVERAGE_TESTS := $(shell $(COVERAGE_SCRIPT) tests $(foreach t,$(TESTS),$(t)=$($(t).f)))
 COVERAGE_TESTS := $(filter $(COVERAGE_LONG),$(COVERAGE_TESTS)) \
@@ -199,7 +202,8 @@ $(foreach t,$(COVERAGE_TESTS), \
 $(COVERAGE_DIR)/obj/%/sim:
 	@mkdir -p $(@D)
 	@list=$(subst +,/,$(firstword $(subst @, ,$*))); \
-	$(COVERAGE_VERILATOR) --Mdir $(@D) -o sim -f $$list $$($(COVERAGE_SCRIPT) bind $$list) \
+	bind=$$($(COVERAGE_SCRIPT) bind $$list) && \
+	$(COVERAGE_VERILATOR) --Mdir $(@D) -o sim -f $$list $$bind \
 	  --top-module $(lastword $(subst @, ,$*)) > $(@D)/build.log 2>&1 || \
 	  { echo "coverage build failed, see $(@D)/build.log"; exit 1; }
 
@@ -211,23 +215,21 @@ $(COVERAGE_DIR)/run/%.result: runner = run_coverage
 $(COVERAGE_DIR)/run/%.result:
 	$(test_recipe)
 
+# The report takes every test of the list with its file list and fails on a
+# test that holds RTL and has no passing result, whatever step lost it.
 coverage:
-	@start=$$(date +%s); \
+	@start=$$(date +%s); status=0; \
 	rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)/run; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(COVERAGE_DIR)/run coverage-builds; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(COVERAGE_DIR)/run coverage-results; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(COVERAGE_DIR)/run \
+	  TEST_TIMEOUT=$(COVERAGE_TIMEOUT) coverage-results || status=1; \
 	$(COVERAGE_SCRIPT) report --dir $(COVERAGE_DIR) --universe $(COVERAGE_UNIVERSE) \
-	  --tests $(COVERAGE_TESTS) --known-issues $(KNOWN_ISSUES) --threshold $(COVERAGE_MIN) \
-	  --no-rtl $(filter-out $(COVERAGE_TESTS),$(TESTS)) $(if $(COVERAGE_REQUIRE_COVER),--require-cover); \
-	status=$$?; \
+	  --lists $(foreach t,$(TESTS),$(t)=$($(t).f)) --known-issues $(KNOWN_ISSUES) \
+	  --threshold $(COVERAGE_MIN) $(if $(COVERAGE_REQUIRE_COVER),--require-cover) || status=1; \
 	echo "coverage took $$(($$(date +%s) - start)) s, report in $(COVERAGE_DIR)/report.txt"; \
 	exit $$status
 
-# the builds of the longest runs start first
-coverage-builds: $(sort $(foreach t,$(COVERAGE_LONG),$(call coverage_build,$(t))/sim)) \
-  $(COVERAGE_UNIVERSE) $(sort $(foreach t,$(COVERAGE_TESTS),$(call coverage_build,$(t))/sim))
-
-coverage-results: $(addprefix $(COVERAGE_DIR)/run/,$(addsuffix .result,$(COVERAGE_TESTS)))
+coverage-results: $(addprefix $(COVERAGE_DIR)/run/,$(addsuffix .result,$(COVERAGE_LONG))) \
+  $(COVERAGE_UNIVERSE) $(addprefix $(COVERAGE_DIR)/run/,$(addsuffix .result,$(COVERAGE_TESTS)))
 
 # both builds, stopped at time 0, so that units without a test count as missed
 $(COVERAGE_UNIVERSE):

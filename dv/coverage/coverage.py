@@ -5,10 +5,11 @@
       prints the cover point bind file when FILELIST holds the block's top
   coverage.py tests NAME=FILELIST...
       prints the names of the tests whose file list holds RTL
-  coverage.py report --dir DIR --universe FILE --tests NAME... [options]
-      sums the tests' points of the RTL under rtl/ over every instance and
-      parameter set, has verilator_coverage report them per unit, and checks
-      them against the threshold
+  coverage.py report --dir DIR --universe FILE --lists NAME=FILELIST... [options]
+      sums the points of the RTL under rtl/ over every instance and parameter
+      set, from every listed test whose file list holds RTL, has
+      verilator_coverage report them per unit, and checks them against the
+      threshold
 """
 
 import argparse
@@ -23,7 +24,9 @@ BIND_FILE = "dv/coverage/lup_cover_bind.sv"
 TOP_FILE = "rtl/lup_top.sv"
 HEADER = "# SystemC::Coverage-3"
 POINT_RE = re.compile(r"C '(.*)' (\d+)")
-SUMMARY_RE = re.compile(r"\s+(line|branch)\s*:\s*[\d.]+% \(\s*(\d+)/\s*(\d+)\)")
+SUMMARY_RE = re.compile(r"( +)(line|toggle|branch|expr|fsm_state|fsm_arc)\s*:\s*[\d.]+%"
+                        r" \(\s*(\d+)/\s*(\d+)\)")
+SECTIONS = ("Coverage Summary:", "Hierarchy Coverage Summary:", "Design Unit Coverage Summary:")
 
 # units of rtl/units/lup_<name>[_<part>].sv
 UNITS = ["bpu", "bias_engine", "eq", "fft", "ipu", "job_engine", "lane_feeder", "llr", "rd_dma",
@@ -145,8 +148,16 @@ def report(args):
         raise CoverageError(f"{args.universe}: holds no point of the RTL or no cover point")
     problems = [f"{e.where}: exclusion matches no point" for e in exclusions if not used[e.where]]
 
-    # a failed test stops early, so its points are left out
-    for test in args.tests:
+    # every test whose file list holds RTL counts, and a failed test stops early, so its
+    # points are left out and the report fails
+    tests = []
+    no_rtl = []
+    for name, _, filelist in (item.partition("=") for item in args.lists):
+        (tests if holds_rtl(filelist) else no_rtl).append(name)
+    if not tests:
+        raise CoverageError("no test of the list holds RTL")
+    outside = 0
+    for test in tests:
         result = directory / "run" / f"{test}.result"
         status = result.read_text().strip() if result.is_file() else "no result"
         if status != "PASS":
@@ -154,12 +165,15 @@ def report(args):
             continue
         for fields, count in read_points(directory / "run" / f"{test}.dat"):
             if fields["t"] == "user" and fields["f"] == BIND_FILE:
-                if fields["o"] in covers:
-                    covers[fields["o"]] += count
+                if fields["o"] not in covers:
+                    raise CoverageError(f"{test}: cover point {fields['o']} is not in the universe")
+                covers[fields["o"]] += count
             elif fields["f"].startswith("rtl/") and fields["t"] in ("line", "branch"):
                 key = rtl_key(fields)
                 if key in rtl:
                     rtl[key] += count
+                elif not excluded(exclusions, fields):
+                    outside += 1
 
     # figures of verilator_coverage, per unit and in total
     write_points(directory / "rtl.dat", rtl)
@@ -167,20 +181,22 @@ def report(args):
         [args.verilator_coverage, "--report", "summary,hier", str(directory / "rtl.dat")],
         check=True, capture_output=True, text=True).stdout
     (directory / "summary.txt").write_text(figures)
-    table = collections.defaultdict(dict)
-    name = None
-    for text in figures.splitlines():
-        match = SUMMARY_RE.fullmatch(text)
-        if not text.startswith(" "):
-            section = text
-            name = "total" if section == "Coverage Summary:" else None
-        elif section == "Hierarchy Coverage Summary:" and ":" not in text:
-            name = text.strip()
-        elif match and name:
-            table[name][match.group(1)] = (int(match.group(2)), int(match.group(3)))
-    units = sorted(name for name in table if name and "." not in name and name != "total")
-    if "total" not in table or not units:
-        raise CoverageError(f"no figures in the report of verilator_coverage:\n{figures}")
+    table = parse_summary(figures)
+    units = sorted(name for name in table if "." not in name and name != "total")
+
+    # the figures must agree with the points written, unit by unit
+    for kind in ("line", "branch"):
+        for unit in units + ["total"]:
+            points = [count for key, count in rtl.items()
+                      if f"\x01t\x02{kind}\x01" in key
+                      and (unit == "total" or f"\x01h\x02{unit}." in key)]
+            counted = (sum(1 for count in points if count), len(points))
+            if table[unit].get(kind, (0, 0)) != counted:
+                raise CoverageError(f"verilator_coverage gives {unit} {kind}"
+                                    f" {table[unit].get(kind)}, the points give {counted}")
+    expected_units = sorted({key.split("\x01h\x02", 1)[1].split(".", 1)[0] for key in rtl})
+    if units != expected_units:
+        raise CoverageError(f"verilator_coverage reports units {units}, the points {expected_units}")
 
     out.append(f"{'unit':<14}{'lines':>22}{'branches':>22}")
     below = []
@@ -199,7 +215,9 @@ def report(args):
     out.append(f"\ncover points: {len(hit)} of {len(covers)} hit")
     out.extend(f"  not hit: {name}" for name in missed)
     out.extend(f"not counted, known issue: {test}" for test in args.known_issues)
-    out.extend(f"not run, its file list holds no RTL: {test}" for test in args.no_rtl)
+    out.extend(f"not run, its file list holds no RTL: {test}" for test in no_rtl)
+    if outside:
+        out.append(f"points of rtl/ outside both builds, left out: {outside}")
 
     status = 0
     for kind in ("line", "branch"):
@@ -240,6 +258,36 @@ def report(args):
     return status
 
 
+def parse_summary(figures):
+    """Hit and total of every kind, for the total and every scope of the hierarchy. Every line
+    must be understood, and the summary must give the total lines and branches."""
+    table = collections.defaultdict(dict)
+    section = None
+    name = None
+    for number, text in enumerate(figures.splitlines(), 1):
+        match = SUMMARY_RE.fullmatch(text)
+        if text in SECTIONS:
+            section = text
+            name = "total" if section == SECTIONS[0] else None
+        elif match and name is not None and len(match.group(1)) == (2 if name == "total" else 4):
+            if section != SECTIONS[2]:
+                table[name][match.group(2)] = (int(match.group(3)), int(match.group(4)))
+        elif section in SECTIONS[1:] and re.fullmatch(r"  \S*", text):
+            name = text.strip()
+        else:
+            raise CoverageError(f"verilator_coverage report, line {number}: unparsed: {text!r}")
+    for kind in ("line", "branch"):
+        if kind not in table["total"]:
+            raise CoverageError(f"the report of verilator_coverage gives no total {kind} figure")
+    return table
+
+
+def holds_rtl(filelist):
+    """A test whose file list is missing counts, so that it runs and fails."""
+    return not pathlib.Path(filelist).is_file() or any(
+        path.startswith("rtl/") for path in listed(filelist))
+
+
 def missed_order(key):
     fields = dict(item.split("\x02", 1) for item in key.split("\x01") if item)
     return fields["f"], int(fields["l"]), int(fields.get("n", 0))
@@ -268,9 +316,8 @@ def main():
     run.add_argument("--dir", required=True)
     run.add_argument("--universe", required=True)
     run.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
-    run.add_argument("--tests", nargs="+", required=True)
+    run.add_argument("--lists", nargs="+", required=True, metavar="NAME=FILELIST")
     run.add_argument("--known-issues", nargs="*", default=[])
-    run.add_argument("--no-rtl", nargs="*", default=[])
     run.add_argument("--threshold", type=float, default=90.0)
     run.add_argument("--require-cover", action="store_true")
     run.add_argument("--verilator-coverage", default="verilator_coverage")
@@ -281,10 +328,8 @@ def main():
                 print(BIND_FILE)
             return 0
         if args.command == "tests":
-            # a test whose file list is missing is kept, so that it runs and fails
             for name, _, filelist in (item.partition("=") for item in args.lists):
-                if not pathlib.Path(filelist).is_file() or any(
-                        path.startswith("rtl/") for path in listed(filelist)):
+                if holds_rtl(filelist):
                     print(name)
             return 0
         return report(args)
