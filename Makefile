@@ -161,7 +161,7 @@ formal:
 
 # coverage: the tests in Verilator with line, branch and cover point counters,
 # reported for the RTL under rtl/ against the required minimum
-.PHONY: coverage coverage-results
+.PHONY: coverage coverage-builds coverage-results
 
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_MIN := 90
@@ -185,11 +185,12 @@ COVERAGE_VERILATOR = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lin
   -MAKEFLAGS "OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_OPT) OPT_GLOBAL=$(COVERAGE_OPT)"
 
 # Tests whose file list holds no RTL (the reference model's) add nothing and
-# are left out. The longest runs are listed first, so that their builds start
-# first and each runs as soon as its own build is done.
-COVERAGE_LONG := top_fr2_carrier top_fr2_carrier_beamspace fr1_carrier
+# are left out. The longest runs are listed first, so that they start first
+# once every build is done. Make starts a run whose build has just finished
+# after others that were waiting, so builds and runs are kept apart.
+COVERAGE_LONG := fr1_carrier top_fr2_carrier top_fr2_carrier_beamspace
 COVERAGE_TESTS := $(shell $(COVERAGE_SCRIPT) tests $(foreach t,$(TESTS),$(t)=$($(t).f)))
-COVERAGE_TESTS := $(filter $(COVERAGE_LONG),$(COVERAGE_TESTS)) \
+COVERAGE_TESTS := $(foreach t,$(COVERAGE_LONG),$(filter $(t),$(COVERAGE_TESTS))) \
   $(filter-out $(COVERAGE_LONG),$(COVERAGE_TESTS))
 
 # Tests with the same file list and top share one build, named by both, so
@@ -198,14 +199,16 @@ coverage_build = $(COVERAGE_DIR)/obj/$(subst /,+,$($(1).f))@$($(1).top)
 $(foreach t,$(COVERAGE_TESTS), \
   $(eval $(COVERAGE_DIR)/run/$(t).result: $(call coverage_build,$(t))/sim))
 
-# the cover points are added where the bench holds lup_top
+# The cover points are added where the bench holds lup_top. A failed build
+# leaves a mark, so that the runs do not build it again.
 $(COVERAGE_DIR)/obj/%/sim:
 	@mkdir -p $(@D)
+	@if [ -f $(@D)/build.failed ]; then echo "coverage build failed, see $(@D)/build.log"; exit 1; fi
 	@list=$(subst +,/,$(firstword $(subst @, ,$*))); \
 	bind=$$($(COVERAGE_SCRIPT) bind $$list) && \
 	$(COVERAGE_VERILATOR) --Mdir $(@D) -o sim -f $$list $$bind \
 	  --top-module $(lastword $(subst @, ,$*)) > $(@D)/build.log 2>&1 || \
-	  { echo "coverage build failed, see $(@D)/build.log"; exit 1; }
+	  { touch $(@D)/build.failed; echo "coverage build failed, see $(@D)/build.log"; exit 1; }
 
 run_coverage = $(call coverage_build,$(1))/sim +seed=$($(1).seed) +verilator+seed+$($(1).seed) \
   $(if $($(1).random),+verilator+rand+reset+2) $($(1).args) \
@@ -220,6 +223,7 @@ $(COVERAGE_DIR)/run/%.result:
 coverage:
 	@start=$$(date +%s); status=0; \
 	rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)/run; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(COVERAGE_DIR)/run coverage-builds || status=1; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(COVERAGE_DIR)/run \
 	  TEST_TIMEOUT=$(COVERAGE_TIMEOUT) coverage-results || status=1; \
 	$(COVERAGE_SCRIPT) report --dir $(COVERAGE_DIR) --universe $(COVERAGE_UNIVERSE) \
@@ -228,8 +232,12 @@ coverage:
 	echo "coverage took $$(($$(date +%s) - start)) s, report in $(COVERAGE_DIR)/report.txt"; \
 	exit $$status
 
-coverage-results: $(addprefix $(COVERAGE_DIR)/run/,$(addsuffix .result,$(COVERAGE_LONG))) \
-  $(COVERAGE_UNIVERSE) $(addprefix $(COVERAGE_DIR)/run/,$(addsuffix .result,$(COVERAGE_TESTS)))
+# the builds of the longest runs start first
+coverage-builds: $(sort $(foreach t,$(COVERAGE_LONG),$(call coverage_build,$(t))/sim)) \
+  $(COVERAGE_UNIVERSE) $(sort $(foreach t,$(COVERAGE_TESTS),$(call coverage_build,$(t))/sim))
+
+coverage-results: $(COVERAGE_UNIVERSE) \
+  $(addprefix $(COVERAGE_DIR)/run/,$(addsuffix .result,$(COVERAGE_TESTS)))
 
 # both builds, stopped at time 0, so that units without a test count as missed
 $(COVERAGE_UNIVERSE):
