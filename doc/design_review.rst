@@ -75,7 +75,7 @@ Findings
    * - The plan's carrier sum counted the first period's H frames twice.
      - low
      - Corrected to 49,980 cycles for the FR2 carrier.
-     - ``top_fr2_carrier`` measures 49,237 cycles, passing
+     - ``top_fr2_carrier`` measures 49,238 cycles in ``make test``, passing
 
 Budget watch items
 ------------------
@@ -91,14 +91,14 @@ margins are the thinnest and are watched by the tests named.
      - Watched by
    * - Write bursts outstanding with 200-cycle responses
      - about 27 of 32
-     - ``top_fr2_carrier``: a peak of 12 bursts outstanding
+     - ``top_fr2_carrier`` in ``make test``: a peak of 12 bursts outstanding
    * - Basepoint unit, first H row to last W row and terms
      - about 580 of 600 cycles without overlapped Cholesky columns
-     - ``bpu_1``, which fails over 600 cycles: 523 cycles
+     - ``bpu_1``, which fails over 600 cycles: 523 cycles in ``make test``
    * - Staging RAM bank conflicts
      - 0.875 writes and 0.5 reads per cycle need at least two banks
-     - ``top_fr2_carrier`` and ``top_fr2_carrier_beamspace``, 49,237 cycles
-       in both modes against the plan's 49,980
+     - ``top_fr2_carrier`` and ``top_fr2_carrier_beamspace``, 49,238
+       cycles in both modes in ``make test`` against the plan's 49,980
    * - LLR output queue written and read in the same cycles
      - needs two banks or flops
      - ``llr_1`` with random backpressure; the queue is built of flops

@@ -23,12 +23,16 @@ Testbench
        define ``LUP_FR1``), the memory model, the APB host, test selection by
        ``+test=NAME`` and a cycle watchdog. A test prints ``TEST PASSED`` only
        when every check ran and passed, and ends with a fatal error otherwise.
-       The tests that aim at single cycles are in ``dv/tb/tb_race_tests.svh``.
+       The tests that aim at single cycles are in ``dv/tb/tb_race_tests.svh``,
+       and those of the handover between back-to-back jobs in
+       ``dv/tb/tb_overlap_tests.svh``.
    * - Port monitors
      - Record at every falling clock edge the cycle of each APB completion,
        interrupt edge, descriptor read, completion entry address and response,
-       error beat and first channel-estimate read of every job. They also
-       check the reset rules of the ports in every test (see Bus rules
+       error beat and first channel-estimate read of every job, and per job
+       its Y reads, its first and last LLR write address and its last LLR
+       write response with the state of the write port in that cycle. They
+       also check the reset rules of the ports in every test (see Bus rules
        checked). A test can reset the block without the memory, and can hold
        the AW of completion entries by keeping AWREADY low for them.
    * - ``lup_axi_mem``
@@ -157,11 +161,11 @@ The status is that of seed 1 on the current sources. Tests from
        read latency, one ready cycle in eight dropped; prints the cycles from
        the doorbell write to the completion interrupt and fails above 52,000;
        ``+mode=1`` runs it in beamspace mode (``top_fr2_carrier_beamspace``)
-     - passing, 49,237 cycles in both modes
+     - passing, 49,238 cycles in both modes
    * - ``fr1_carrier``
      - FR1 build, 3,276 subcarriers, 8 users at 256-QAM, 13 symbols; fails
        above 212,000 cycles
-     - passing, 197,924 cycles
+     - passing, 197,925 cycles
    * - ``one_rb``
      - one resource block, one user, one symbol; in the FR2 build from a
        random initial state of ``lup_top``
@@ -272,6 +276,24 @@ The status is that of seed 1 on the current sources. Tests from
        job, while the job before it still writes, AW and W are stalled 300
        cycles in every 360, six times
      - passing in both builds
+   * - ``overlap_halves``
+     - three back-to-back jobs: 13 symbols at stride 5 in antenna mode, 13
+       symbols at stride 15 in beamspace mode (antenna mode in the FR1
+       build), then 2 symbols at stride 5, so that each next job's first
+       matrices are built while the last group of the job before is
+       equalized and one unit's two halves hold different jobs. From the
+       port events, each next job's first H read must precede the first Y
+       read of the last group before it, and its first LLR write must follow
+       the last write of the job before within the 600-cycle build budget
+     - passing in both builds
+   * - ``cpl_backpressure``
+     - two jobs of 13 symbols with 400-cycle write responses; AW and W are
+       held for 600 cycles from 16 cycles after the second job's first LLR
+       write, so that the first job's completion entry waits for the write
+       port behind the second job's chunks. The first job's last LLR
+       response must return while the port is held with an AW of the second
+       job waiting
+     - passing in both builds
    * - ``read_error_prefetch``
      - read error on symbol 6 of the last group of a 13-symbol job, after
        the next job's first H read (checked from the port events)
@@ -348,7 +370,8 @@ Requirements
      - shadow map in every test
      - passing
    * - no lane uses a matrix of another group or job
-     - LLR comparison of back-to-back jobs (``two_jobs``, ``read_error``)
+     - LLR comparison of back-to-back jobs (``two_jobs``, ``read_error``,
+       ``overlap_halves``)
      - passing
    * - positive Cholesky diagonal, every floored pivot counted
      - ``rank_deficient``, ``bpu_1``
@@ -361,10 +384,10 @@ Requirements
      - passing
    * - FR2 carrier within 52,000 cycles, both modes
      - ``fr2_carrier``, ``fr2_carrier`` with ``+mode=1``
-     - passing, 49,237 cycles
+     - passing, 49,238 cycles
    * - FR1 carrier within 212,000 cycles
      - ``fr1_carrier``
-     - passing, 197,924 cycles
+     - passing, 197,925 cycles
    * - SINR within 0.3 dB of floating point, 8 line-of-sight and 8
        non-line-of-sight sets at 30 dB
      - ``make study`` (bit-accurate NumPy model of the number format, both
@@ -441,6 +464,13 @@ Corner cases
    * - write backpressure while the stride changes between jobs
      - ``stride_backpressure`` (writes stalled from the next job's first H
        read), ``two_jobs``
+     - passing
+   * - matrix halves of two jobs in one unit's double buffer
+     - ``overlap_halves``
+     - passing
+   * - completion entry held behind the next job's chunks under write
+       backpressure
+     - ``cpl_backpressure``
      - passing
 
 Concurrent requests
@@ -538,6 +568,90 @@ must rise together with RREADY, both must stay high until the next reset, and
 the block must leave reset within 64 cycles of the release. The resets of
 ``reset_sweep`` are asserted between clock edges, and the ports are checked
 before the next edge.
+
+Coverage
+--------
+
+``make coverage`` runs every test of ``dv/tests.mk`` whose file list holds RTL
+in Verilator, with line and branch counters and the cover points of
+``dv/coverage/lup_cover_bind.sv``, which is bound into ``lup_top`` of the
+top-level benches. The counts of every instance and parameter set of a source
+line are added. Both builds are also elaborated alone and held in reset
+(``dv/coverage/lup_cover_universe.sv``), so that a unit no test reaches counts
+as missed. The reference model's tests hold no RTL and are not run. The
+report, with every missed point and the annotated sources, is written to
+``build/coverage/report.txt`` and ``build/coverage/annotated``.
+
+CI runs ``make coverage``, which fails when any of the following holds:
+
+* the lines or the branches of the RTL of both builds are below 90%;
+* a cover point is not hit;
+* a test that holds RTL does not pass or leaves no coverage file, or its
+  bench does not build;
+* a line of a coverage file, of the exclusions or of the summary of
+  ``verilator_coverage`` cannot be read, or the summary differs from the
+  points counted;
+* an exclusion matches no point.
+
+Points are left out only through ``dv/coverage/exclusions.txt``, each entry
+with its reason. It holds the simulation models of the SRAM macros, which
+synthesis replaces, and the default arms of case statements that list every
+state of their register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Required
+     - Result (``make coverage``)
+   * - lines of the RTL
+     - 90%
+     - 98.8% (633 of 641)
+   * - branches of the RTL
+     - 90%
+     - 97.8% (872 of 892)
+   * - cover points hit
+     - all
+     - 75 of 75
+
+The cover points fall into the groups below. Most are hit by the tests of
+their feature. Two need traffic of their own: ``completion_stall_c`` is hit
+by ``cpl_backpressure`` and ``halves_two_slots_c`` by ``overlap_halves``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Cover points
+   * - job modes
+     - both strides in both modes, 1 and 8 users, 1 and 13 symbols, a single
+       group, gating thresholds, zero noise variance, unaligned LLR buffer
+   * - back-to-back jobs
+     - a job starting while the other slot is in use, with a change of
+       stride or of mode
+   * - LLR chunks
+     - QPSK, 16-, 64- and 256-QAM written
+   * - frames
+     - Y frames of 4, 8, 12 and 16 lanes and in beamspace mode; H frames
+       with one and two basepoints, at stride 15, and while a unit builds
+   * - kills
+     - a kill while the job reads, feeds, builds, holds matrix halves and
+       writes, and while the other slot runs
+   * - errors
+     - descriptor fetch, read, write, completion write and APB errors, and a
+       read error while the other slot runs
+   * - completion entries
+     - every status, and every descriptor check code
+   * - reset
+     - reset with read bursts and with write bursts open
+   * - flow control
+     - segment, chunk and completion entry waiting, AR, AW and W stalls, and
+       a W stall while the jobs of both slots differ in stride
+   * - matrix double buffer
+     - both halves of a unit READY or IN USE, and holding two jobs
+   * - statistics and interrupt
+     - FFT and LLR saturations, floored pivots, gated MACs, the interrupt
 
 Known gaps
 ----------

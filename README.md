@@ -71,7 +71,9 @@ checks and top-level tests of both builds). `make test` ends with one line
 `N passed, N failed`, and logs go to `build/test`. CI runs `.ci/run`, which
 installs the Python packages and runs `make check`, `make mutants` (the
 mutation check of `dv/mutants`) and `make formal` (the proofs of
-`dv/formal`).
+`dv/formal`), with `make coverage` beside them on half of the cores. Coverage
+fails below 90% of the lines or branches of the RTL and on a cover point that
+no test hits (test plan, Coverage).
 
 Other targets:
 
@@ -96,9 +98,10 @@ and the steps they run, are described in [tools/README.rst](tools/README.rst).
 | The same in beamspace mode | 49,238 cycles | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
 | FR1 carrier, 3,276 subcarriers | 197,925 cycles | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
-| Tests | 88 passed, 0 failed | all pass | `make test` |
+| Tests | 92 passed, 0 failed | all pass | `make test` |
 | The same tests in Verilator | 88 passed, 0 failed | all pass | `make test-verilator` |
 | Line / branch coverage of the RTL, both builds, in Verilator | 98.8% / 97.8% | 90% | `make coverage` |
+| Cover points of the test plan hit | 75 of 75 | all | `make coverage` |
 | Mutants | 30 of 30: 28 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
 | Formal proofs | 19 passed (12 unbounded, 2 bounded, 5 covers) | all pass | `make formal` |
 | Worst negative slack at 2,220 ps, ASAP7 slow corner, unplaced netlist: basepoint unit, interpolator, one equalizer lane, one FFT lane | 0 ps each (areas 64,319, 28,847, 2,900 and 2,811 um2) | 0 ps | `make synth-units` |
@@ -124,7 +127,8 @@ bit for bit in every top-level test.
 | The LLR queue (32 words of 1,049 bits) is held in registers | Memories over 4,096 bits belong in macros behind the RAM wrapper. Until the queue moves, `make synth` stops at the memory limit unless `SYN_MEMORY_BITS=65536` is given, and `make gls` needs the same. |
 | The equivalence check of the routed basepoint unit gives no answer | It ran out of its time budget. The unit's placement, routing and timing pass. |
 | Only the clock-setting units are laid out | The job engine, the DMAs, the lane feeder, the LLR unit and the top have not been through layout, so the release's `make pnr` is incomplete. |
-| Coverage is not yet part of CI | `make coverage` takes about 18 to 24 minutes, which with the other CI steps passes the half-hour aim; two of its 75 cover points (`completion_stall_c`, `halves_two_slots_c`) are never hit, and Verilator counts no branch that ends in `return` inside a function, which accounts for 21 of its misses. |
+| CI takes about an hour, above the half-hour aim | `make coverage` runs beside the other checks and sets the time. In one CI run at 3 jobs on a machine shared with other work it took 57 minutes: about 26 for the Verilator builds of the two top-level benches, whose main process is one function of some 250,000 lines compiled without optimization, and 14 for the FR1 carrier, which started only after most of the other runs. |
+| Some branches are not counted | Verilator counts no branch that ends in `return` inside a function, which accounts for 21 of the coverage misses. |
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
 | The job engine holds about 630 lines of logic | Above the guide of about 600 lines per module; the watchdog is already split out. |
 | Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`). |
