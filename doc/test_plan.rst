@@ -666,6 +666,11 @@ Known gaps
 * The watchdog restart by frames on the lane path is not visible at the
   ports. ``wdog_limits`` stalls the data before the first frame, so that the
   expiry window follows from the R beats and reads alone.
+* A unit's two matrix halves holding different jobs, and a completion entry
+  waiting for the write port, are not visible at the ports.
+  ``overlap_halves`` and ``cpl_backpressure`` check the port events that lead
+  to them, and the cover points ``halves_two_slots_c`` and
+  ``completion_stall_c`` show in ``make coverage`` that they occur.
 * The block starts no AXI4 transfer of its own after reset, so the first
   cycle after reset is checked on RREADY, BREADY and APB, and the first
   burst follows as soon as software has programmed the engine.
