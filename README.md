@@ -127,7 +127,7 @@ bit for bit in every top-level test.
 | The LLR queue (32 words of 1,049 bits) is held in registers | Memories over 4,096 bits belong in macros behind the RAM wrapper. Until the queue moves, `make synth` stops at the memory limit unless `SYN_MEMORY_BITS=65536` is given, and `make gls` needs the same. |
 | The equivalence check of the routed basepoint unit gives no answer | It ran out of its time budget. The unit's placement, routing and timing pass. |
 | Only the clock-setting units are laid out | The job engine, the DMAs, the lane feeder, the LLR unit and the top have not been through layout, so the release's `make pnr` is incomplete. |
-| CI takes about an hour, above the half-hour aim | `make coverage` runs beside the other checks and sets the time. In one CI run at 3 jobs on a machine shared with other work it took 57 minutes: about 26 for the Verilator builds of the two top-level benches, whose main process is one function of some 250,000 lines compiled without optimization, and 14 for the FR1 carrier, which started only after most of the other runs. |
+| CI takes about an hour, above the half-hour aim | `make coverage` runs beside the other checks and sets the time. On a machine shared with other work, `make coverage JOBS=3` took 35 minutes: about 22 for the Verilator builds, led by the two top-level benches, whose main process is one function of some 250,000 lines compiled without optimization, and then 14 for the FR1 carrier. One CI run, with the carriers started after most other runs, took 57 minutes. |
 | Some branches are not counted | Verilator counts no branch that ends in `return` inside a function, which accounts for 21 of the coverage misses. |
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
 | The job engine holds about 630 lines of logic | Above the guide of about 600 lines per module; the watchdog is already split out. |
