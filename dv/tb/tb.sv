@@ -982,6 +982,7 @@ module tb;
 
   `include "tb_race_tests.svh"
   `include "tb_random_test.svh"
+  `include "tb_overlap_tests.svh"
 
   // reset, test selection and verdict
 
@@ -1050,6 +1051,8 @@ module tb;
         random_go = 1'b1;
         wait (random_finished);
       end
+      "overlap_halves": test_overlap_halves();
+      "cpl_backpressure": test_cpl_backpressure();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
