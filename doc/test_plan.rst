@@ -329,8 +329,7 @@ The status is that of seed 1 on the current sources. Tests from
      - constrained-random jobs, bus behavior, register traffic and faults
        drawn from the seed, see Random test; seeds 1 to 8 in each build
        (``top_fr2_random_N``, ``fr1_random_N``)
-     - failing in both builds on the interrupt check alone, see Random
-       test
+     - passing in both builds
 
 Outside ``make test``, ``tb_selftest`` checks the bench components alone,
 ``check_nr_mapping.py`` checks the plant's constellations and the LLR bit
@@ -433,7 +432,7 @@ The checks are these:
 * every halt shows its cause in ``HALT_CAUSE`` and ``IRQ_STATUS``, a
   descriptor read error leaves ``SQ_HEAD`` on the failing entry, and the
   engine restarts;
-* irq is high two cycles after each completion response without error while
+* irq is high four cycles after each completion response without error while
   DONE is enabled, and irq in the access cycle of an ``IRQ_STATUS`` read or
   the cycle after it follows the value read and the enable;
 * the last-job registers read between two equal reads of ``LAST_SEQUENCE``
@@ -519,12 +518,12 @@ leaves one job without an entry.
      - 3 read, 4 write, 1 completion write, 2 abort / 3 read, 4 write, 1 completion write, 2 abort, 1 watchdog
      - 190,560 / 131,544
 
-Every seed of both builds fails on the interrupt check and on no other
-check. irq rises in the fourth cycle after the completion response, where
-the interface specification gives the second (Rings, Interrupt), and reads
-of ``CQ_TAIL`` and ``IRQ_STATUS`` show the new entry from the fourth cycle
-too. The 16 tests are listed among the known issues of the test list until
-the RTL or the specification changes.
+Every seed of both builds passes in ``make test``. The first runs found irq
+rising four cycles after a completion response, where the interface
+specification then gave two. The registered response path of the write DMA
+was kept for its input timing, and the specification (Operation, Rings) now
+gives the new register values from the third cycle, with irq one cycle
+later.
 
 Requirements
 ------------
@@ -624,7 +623,7 @@ Requirements
    * - random descriptors, bus behavior, doorbells, ring wrap, register
        traffic and faults against the model
      - ``random``, 8 seeds in each build
-     - failing on the interrupt check, all other checks passing
+     - passing
    * - random initial state of the block
      - ``one_rb``, ``two_jobs`` and every test from ``reset_sweep`` on, from
        a two-state random start of ``lup_top``; unit tests from a random
