@@ -206,8 +206,12 @@ Each complex MAC has its own operand registers (its copy of the lane's sample
 and its W entry, in variable point) and product registers. The gating decision
 is taken as the sample arrives and is their load enable. A gated MAC therefore
 holds its operands and products, and its multipliers and adders do not toggle.
-Its term is replaced by zero before the accumulator. The FR1 build has no
-gating, and its registers load with every valid sample.
+Its term is replaced by zero before the accumulator. A MAC whose W entry is
+exactly zero is skipped in the same way, which leaves the sum unchanged and is
+not counted as gated. It also keeps the eight operand copies of a lane apart
+in synthesis, which would otherwise join equal copies into one register with
+the fan-out of all eight multipliers. The FR1 build has no gating, so there
+only zero W entries are skipped.
 
 The LLR unit walks each frame's results user by user, 8 cycles per user, and
 puts one chunk per active user (16 x Q bytes of valid lanes, in memory order)
