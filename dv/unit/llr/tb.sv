@@ -231,31 +231,13 @@ module tb;
   endtask
 
   // stimulus: jobs alternate between the slots, and a slot is reused only after its token left
-  initial begin
-    job_t jobs[NumJobs];
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    model = new(1'b0);
-    errors = 0;
-    cycle = 0;
-    credits = QueueEntries;
-    eq = '0;
-    job_ctx = '0;
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+  int first_job;
+  int min_credits;
+  int entries_at_reset;
 
-    foreach (jobs[j]) begin
-      jobs[j].slot  = j % Slots;
-      jobs[j].users = (pick(3) == 0) ? Users : 1 + pick(Users);
-      for (int u = 0; u < Users; u++) jobs[j].qm[u] = 2 * (1 + pick(4));
-      jobs[j].frames = (pick(5) == 0) ? 0 : 1 + pick(6);
-    end
-
-    last_done = -MinFrameSpacing;
-    for (int j = 0; j < NumJobs; j++) begin
-      if (j >= Slots) begin
+  task automatic run_jobs(ref job_t jobs[NumJobs], input int from, input int to);
+    for (int j = from; j < to; j++) begin
+      if (j >= from + Slots) begin
         while (!token_seen.exists(j - Slots)) @(posedge clk);
       end
       start_job(jobs[j]);
@@ -276,6 +258,56 @@ module tb;
       endcase
       send_token(jobs[j].slot, j);
     end
+  endtask
+
+  initial begin
+    job_t jobs[NumJobs];
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    model = new(1'b0);
+    errors = 0;
+    cycle = 0;
+    credits = QueueEntries;
+    min_credits = QueueEntries;
+    first_job = 0;
+    eq = '0;
+    job_ctx = '0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    foreach (jobs[j]) begin
+      jobs[j].slot  = j % Slots;
+      jobs[j].users = (pick(3) == 0) ? Users : 1 + pick(Users);
+      for (int u = 0; u < Users; u++) jobs[j].qm[u] = 2 * (1 + pick(4));
+      jobs[j].frames = (pick(5) == 0) ? 0 : 1 + pick(6);
+    end
+    last_done = -MinFrameSpacing;
+
+    // first half, cut by a reset while entries are in flight
+    fork
+      run_jobs(jobs, 0, NumJobs / 2);
+    join_none
+    while (frames_sent < NumJobs / 4 && cycle < TimeoutCycles / 4) @(posedge clk);
+    repeat (pick(64)) @(posedge clk);
+    for (int i = 0; i < 512 && expected.size() == 0; i++) @(posedge clk);
+    disable fork;
+    entries_at_reset = expected.size();
+    $display("reset at cycle %0d with %0d entries in flight", cycle, entries_at_reset);
+    rst_n <= 1'b0;
+    eq <= '0;
+    repeat (4) @(posedge clk);
+    expected.delete();
+    credits = QueueEntries;
+    foreach (stat_sum[s]) stat_sum[s] = 0;
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // second half from a clean state
+    first_job = NumJobs / 2;
+    tokens_checked = 0;
+    run_jobs(jobs, NumJobs / 2, NumJobs);
   end
 
   // write DMA side: random backpressure in phases
@@ -287,8 +319,13 @@ module tb;
         @(posedge clk);
       end
       case (pick(
-          4
+          5
       ))
+        4: begin
+          // a long stall fills the queue
+          chunk_ready <= 1'b0;
+          repeat (3000) @(posedge clk);
+        end
         0: ready_percent = 100;
         1: ready_percent = 50;
         2: ready_percent = 5;
@@ -299,6 +336,7 @@ module tb;
 
   // credits as the lane feeder keeps them
   always @(posedge clk) begin
+    if (credits < min_credits) min_credits = credits;
     if (rst_n && credit_valid) begin
       credits += int'(credit_entries);
       if (credits > QueueEntries) begin
@@ -374,11 +412,12 @@ module tb;
     foreach (modulation_seen[m]) modulation_seen[m] = 0;
     foreach (stat_sum[s]) stat_sum[s] = 0;
     wait (rst_n === 1'b1);
-    while (cycle < TimeoutCycles && tokens_checked < NumJobs) @(posedge clk);
+    wait (first_job != 0);
+    while (cycle < TimeoutCycles && tokens_checked < NumJobs - first_job) @(posedge clk);
     repeat (20) @(posedge clk);
-    if (tokens_checked != NumJobs || expected.size() != 0) begin
-      $error("timeout: %0d of %0d jobs, %0d entries outstanding", tokens_checked, NumJobs,
-             expected.size());
+    if (tokens_checked != NumJobs - first_job || expected.size() != 0) begin
+      $error("timeout: %0d of %0d jobs, %0d entries outstanding", tokens_checked,
+             NumJobs - first_job, expected.size());
       errors++;
     end
     if (credits != QueueEntries) begin
@@ -391,6 +430,10 @@ module tb;
         errors++;
       end
     end
+    if (entries_at_reset == 0) begin
+      $error("stimulus missed a case: no entry in flight at the reset");
+      errors++;
+    end
     if (saturating_frames == 0 || partial_frames == 0) begin
       $error("stimulus missed a case: %0d saturating, %0d partial frames", saturating_frames,
              partial_frames);
@@ -398,6 +441,11 @@ module tb;
     end
     $display("jobs %0d, frames %0d (saturating %0d, partial %0d), chunks %0d", tokens_checked,
              frames_sent, saturating_frames, partial_frames, chunks_checked);
+    $display("lowest credit count %0d", min_credits);
+    if (min_credits != 0) begin
+      $error("stimulus never filled the queue");
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
