@@ -75,7 +75,7 @@ Findings
    * - The plan's carrier sum counted the first period's H frames twice.
      - low
      - Corrected to 49,980 cycles for the FR2 carrier.
-     - ``top_fr2_carrier`` measures 49,238 cycles in ``make test``, passing
+     - ``top_fr2_carrier`` measures 49,242 cycles in ``make test``, passing
 
 Budget watch items
 ------------------
@@ -97,7 +97,7 @@ margins are the thinnest and are watched by the tests named.
      - ``bpu_1``, which fails over 600 cycles: 523 cycles in ``make test``
    * - Staging RAM bank conflicts
      - 0.875 writes and 0.5 reads per cycle need at least two banks
-     - ``top_fr2_carrier`` and ``top_fr2_carrier_beamspace``, 49,238
+     - ``top_fr2_carrier`` and ``top_fr2_carrier_beamspace``, 49,242
        cycles in both modes in ``make test`` against the plan's 49,980
    * - LLR output queue written and read in the same cycles
      - 0.5 writes and, to keep up, 0.5 reads per cycle at 256-QAM need at

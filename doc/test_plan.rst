@@ -161,11 +161,11 @@ The status is that of seed 1 on the current sources. Tests from
        read latency, one ready cycle in eight dropped; prints the cycles from
        the doorbell write to the completion interrupt and fails above 52,000;
        ``+mode=1`` runs it in beamspace mode (``top_fr2_carrier_beamspace``)
-     - passing, 49,238 cycles in both modes
+     - passing, 49,242 cycles in both modes
    * - ``fr1_carrier``
      - FR1 build, 3,276 subcarriers, 8 users at 256-QAM, 13 symbols; fails
        above 212,000 cycles
-     - passing, 197,925 cycles
+     - passing, 197,930 cycles
    * - ``one_rb``
      - one resource block, one user, one symbol; in the FR2 build from a
        random initial state of ``lup_top``
@@ -573,10 +573,10 @@ Requirements
      - passing
    * - FR2 carrier within 52,000 cycles, both modes
      - ``fr2_carrier``, ``fr2_carrier`` with ``+mode=1``
-     - passing, 49,238 cycles
+     - passing, 49,242 cycles
    * - FR1 carrier within 212,000 cycles
      - ``fr1_carrier``
-     - passing, 197,925 cycles
+     - passing, 197,930 cycles
    * - SINR within 0.3 dB of floating point, 8 line-of-sight and 8
        non-line-of-sight sets at 30 dB
      - ``make study`` (bit-accurate NumPy model of the number format, both
