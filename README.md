@@ -80,10 +80,10 @@ Other targets:
 | Target | What it runs |
 | --- | --- |
 | `make study` | accuracy and gating study of the number format against the float detector, about 8 minutes |
-| `make synth-units` | synthesis of the units that set the clock, each alone |
+| `make synth-units` | synthesis of every unit that is laid out, each alone |
 | `make synth` | synthesis of both builds whole, about 20 minutes and 9 GB each |
 | `make gls` | `top_e2e_small` on the synthesized FR2 netlist from unknown values, with a reset check |
-| `make pnr` | layout of the units that set the clock, each alone, with an equivalence check of each routed netlist, about two and a half hours |
+| `make pnr` | layout of every unit, each alone, with an equivalence check of each routed netlist and a table of their figures, about two and a half hours; `make pnr-UNIT` runs one unit |
 | `make test-verilator` | the test list in Verilator |
 | `make coverage` | line, branch and cover-point coverage of the test list in Verilator, report in `build/coverage/report.txt` |
 
@@ -92,27 +92,51 @@ and the steps they run, are described in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
+Release 1.0. The ID register reads 0x4C55_5010 (interface specification,
+Registers).
+
 | Result | Value | Target | Make target |
 | --- | --- | --- | --- |
-| FR2 carrier, 792 subcarriers, 8 users at 256-QAM, 13 symbols, stride 5, antenna mode, doorbell to completion | 49,238 cycles | 52,000 | `make test` (`top_fr2_carrier`) |
-| The same in beamspace mode | 49,238 cycles | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
-| FR1 carrier, 3,276 subcarriers | 197,925 cycles | 212,000 | `make test` (`fr1_carrier`) |
+| FR2 carrier, 792 subcarriers, 8 users at 256-QAM, 13 symbols, stride 5, antenna mode, doorbell to completion | 49,242 cycles | 52,000 | `make test` (`top_fr2_carrier`) |
+| The same in beamspace mode | 49,242 cycles | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
+| FR1 carrier, 3,276 subcarriers | 197,930 cycles | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
-| Tests | 92 passed, 0 failed | all pass | `make test` |
-| The same tests in Verilator | 88 passed, 0 failed | all pass | `make test-verilator` |
-| Line / branch coverage of the RTL, both builds, in Verilator | 98.8% / 97.8% | 90% | `make coverage` |
+| Tests, among them 8 constrained-random seeds of each build | 108 passed, 0 failed | all pass | `make test` |
+| The same tests in Verilator, with coverage counters | 103 passed, 0 failed (the 5 reference model tests hold no RTL) | all pass | `make coverage` |
+| Line / branch coverage of the RTL, both builds, in Verilator | 99.0% / 98.0% | 90% | `make coverage` |
 | Cover points of the test plan hit | 75 of 75 | all | `make coverage` |
 | Mutants | 30 of 30: 28 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
 | Formal proofs | 19 passed (12 unbounded, 2 bounded, 5 covers) | all pass | `make formal` |
-| Worst negative slack at 2,220 ps, ASAP7 slow corner, unplaced netlist: basepoint unit, interpolator, one equalizer lane, one FFT lane | 0 ps each (areas 64,319, 28,847, 3,028 and 2,811 um2) | 0 ps | `make synth-units` |
-| Worst negative slack of the whole FR2 / FR1 build, unplaced, LLR queue in registers | 0 / 0 ps (2,757,525 / 2,485,732 cells, 470,422 / 424,119 um2) | 0 ps | `make synth SYN_MEMORY_BITS=65536` |
-| FR2 netlist: `top_e2e_small` and control outputs known after reset | passed, 3,468 cycles as in RTL | pass | `make gls` |
-| Layout of one equalizer lane, one FFT lane and the interpolator: setup and hold slack at both corners, DRC, routing, equivalence | all pass (worst setup slack +368 ps, worst hold slack +2.2 ps) | pass | `make pnr` |
-| Layout of the basepoint unit (598,802 cells) | routed, no DRC violation, setup +352.8 / +910.7 ps and hold +32.1 / +5.8 ps at the slow / fast corner; equivalence undecided | pass | `make pnr` |
+| Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced | 0 / 0 ps (worst slack +101.8 / +45.6 ps; 2,642,203 / 2,361,278 cells, 457,154 / 409,281 um2) | 0 ps | `make synth` |
+| FR2 netlist: `top_e2e_small` and control outputs known after reset | passed, 3,470 cycles as in RTL | pass | `make gls` |
+| Layout of every unit at 2,220 ps: setup and hold slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | all 11 pass (table below) | pass | `make pnr-UNIT` for each unit |
 | Worst SINR difference to the float detector, 8 line-of-sight and 8 other sets, 30 dB, 8 users at 256-QAM, stride 5, antenna / beamspace mode | 0.157 / 0.238 dB | 0.3 dB | `make study` |
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
 | The same: least share of complex MACs gated | 0.2% | 40% (missed) | `make study` |
+| CI, `.ci/run` on 8 cores | 57 minutes, passed | half an hour (aim) | `.ci/run` |
+
+The whole block is far past what the layout flow takes in one piece, so it
+is laid out unit by unit from one configuration (`pnr/common.mk`) and one
+constraint file (`pnr/unit.sdc`), with separate minimum and maximum delays on
+every port. The equalizer and the FFT are laid out as one lane each, and the
+FR1 build's units are laid out only where they differ from the FR2 build's.
+Each unit was run with `make pnr-UNIT` (2 or 3 threads); `make pnr` runs them
+all in turn and prints the table that `pnr/summary.py` makes.
+
+| Unit | Cells | Area (um2) | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | DRC, unrouted, wiring faults | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- |
+| job engine | 42,805 | 5,225.7 | +410.7 / +828.3 | +30.2 / +6.3 | 0, 0, 0 | proved |
+| job engine, FR1 | 43,014 | 5,234.6 | +444.3 / +843.6 | +26.7 / +7.1 | 0, 0, 0 | proved |
+| read DMA | 25,566 | 2,898.2 | +210.6 / +907.7 | +33.0 / +9.2 | 0, 0, 0 | proved |
+| lane feeder, 16 staging macros | 196,703 | 50,876.5 | +488.6 / +1,140.0 | +33.4 / +9.6 | 0, 0, 0 | proved |
+| FFT lane | 24,666 | 3,469.2 | +385.2 / +1,020.0 | +40.7 / +8.7 | 0, 0, 0 | proved |
+| basepoint unit | 595,104 | 76,699.4 | +369.4 / +951.3 | +8.2 / +4.5 | 0, 0, 0 | proved in two chained checks |
+| interpolator | 253,015 | 42,297.8 | +368.4 / +1,004.2 | +53.7 / +2.2 | 0, 0, 0 | proved |
+| equalizer lane | 34,881 | 4,043.5 | +529.2 / +1,143.1 | +20.1 / +9.3 | 0, 0, 0 | proved |
+| equalizer lane, FR1 | 34,642 | 3,996.0 | +525.8 / +1,139.6 | +24.7 / +8.1 | 0, 0, 0 | proved |
+| LLR unit, 2 queue macros | 132,158 | 18,002.7 | +365.6 / +965.2 | +42.4 / +1.8 | 0, 0, 0 | proved |
+| write DMA | 41,688 | 4,852.9 | +437.4 / +863.4 | +15.3 / +8.6 | 0, 0, 0 | proved |
 
 The SINR and gating figures come from the bit-accurate NumPy model of the
 number format (`dv/py/lup_format.py`), which the reference model matches bit
@@ -124,11 +148,10 @@ bit for bit in every top-level test.
 | Issue | Reason |
 | --- | --- |
 | Gating skips far fewer MACs than the 40% target | The line-of-sight users' beams fall between FFT bins, so each user leaks into every beam with a sidelobe amplitude that falls only as the inverse of the beam distance, and eight users leave almost no beam near the noise level. At a post-equalization SINR near 40 dB, 0.1 dB allows the gated terms about 56 dB less power than the signal, so at most 2.5% of MACs can be gated within that cost, and 40% costs 12 dB (number format specification, Accuracy). |
-| The LLR queue (32 words of 1,049 bits) is held in registers | Memories over 4,096 bits belong in macros behind the RAM wrapper. Until the queue moves, `make synth` stops at the memory limit unless `SYN_MEMORY_BITS=65536` is given, and `make gls` needs the same. |
-| The equivalence check of the routed basepoint unit gives no answer | It ran out of its time budget. The unit's placement, routing and timing pass. |
-| Only the clock-setting units are laid out | The job engine, the DMAs, the lane feeder, the LLR unit and the top have not been through layout, so the release's `make pnr` is incomplete. |
-| CI takes about an hour, above the half-hour aim | `make coverage` runs beside the other checks and sets the time. On a machine shared with other work, `make coverage JOBS=3` took 35 minutes: about 22 for the Verilator builds, led by the two top-level benches, whose main process is one function of some 250,000 lines compiled without optimization, and then 14 for the FR1 carrier. One CI run, with the carriers started after most other runs, took 57 minutes. |
+| CI takes about an hour, above the half-hour aim | `make coverage` runs beside the other checks and sets the time. Most of it goes to the Verilator builds of the two top-level benches, whose main process is one function of some 250,000 lines compiled without optimization, and to the FR1 carrier and the random seeds in those builds. |
+| Parts of the block are not laid out | The FFT's stage control shared by the 16 lanes and the wiring of the top level between the units have no layout of their own, and `make pnr` was run unit by unit rather than in one call. The whole design is synthesized and timed by `make synth`. |
 | Some branches are not counted | Verilator counts no branch that ends in `return` inside a function, which accounts for 21 of the coverage misses. |
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
-| The job engine holds about 630 lines of logic | Above the guide of about 600 lines per module; the watchdog is already split out. |
 | Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`). |
+| `make test-verilator` was not run on this release | Its C++ builds of the top-level benches at the default optimization did not finish within the test time limit on a loaded machine. The same tests run in Verilator without optimization in `make coverage`, which CI runs. |
+| Thin hold margins at the fast corner | The LLR unit (+1.8 ps) and the interpolator (+2.2 ps) meet hold by little after layout. |
