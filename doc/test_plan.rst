@@ -799,10 +799,10 @@ state of their register.
      - Result (``make coverage``)
    * - lines of the RTL
      - 90%
-     - 98.8% (633 of 641)
+     - 99.0% (669 of 676)
    * - branches of the RTL
      - 90%
-     - 97.8% (872 of 892)
+     - 98.0% (909 of 928)
    * - cover points hit
      - all
      - 75 of 75
