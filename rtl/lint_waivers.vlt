@@ -7,9 +7,9 @@
 lint_off -rule SYNCASYNCNET -file "*" -match "*: 'rst_n*'"
 lint_off -rule SYNCASYNCNET -file "*" -match "*u_rst_sync.sync_q'"
 
-// Each build elaborates one of the two configurations, so the other one is
+// Each build elaborates one of the three configurations, so the others are
 // unused there.
-lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'CfgFr*'"
+lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'Cfg*'"
 
 // The error response code is part of the shared AXI definitions that the
 // testbenches use. The RTL tests only bit 1 of a response.

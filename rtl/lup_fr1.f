@@ -1,3 +1,5 @@
++define+LUP_USERS=8
++define+LUP_WR_DATA_WIDTH=256
 rtl/lup_pkg.sv
 rtl/units/lup_bpu_tables_pkg.sv
 rtl/units/lup_bpu_pkg.sv

@@ -1,3 +1,12 @@
+// The user count and the write data width are build-level constants, set by
+// each build's file list. Unit benches of the 8-user builds take the defaults.
+`ifndef LUP_USERS
+  `define LUP_USERS 8
+`endif
+`ifndef LUP_WR_DATA_WIDTH
+  `define LUP_WR_DATA_WIDTH 256
+`endif
+
 package lup_pkg;
 
   // build variants
@@ -22,23 +31,32 @@ package lup_pkg;
     logic [7:0]  wr_outstanding;
     logic [31:0] staging_bytes;
     logic [7:0]  llr_queue_entries;
+    logic        matrix_port;
+    logic [31:0] h_staging_bytes;
+    logic [15:0] wr_data_width;
   } cfg_t;
 
   // block dimensions, the same in every build
   localparam int unsigned Lanes = 16;
   localparam int unsigned Antennas = 64;
-  localparam int unsigned Users = 8;
+  localparam int unsigned Users = `LUP_USERS;
   localparam int unsigned Bpus = 4;
   localparam int unsigned Slots = 2;
   localparam int unsigned AddrWidth = 48;
   localparam int unsigned IdWidth = 4;
   localparam int unsigned RdDataWidth = 1024;
-  localparam int unsigned WrDataWidth = 256;
+  localparam int unsigned WrDataWidth = `LUP_WR_DATA_WIDTH;
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ApbDataWidth = 32;
   localparam int unsigned StagingBytes = 32768;
   localparam int unsigned StagingWords = StagingBytes / (RdDataWidth / 8);
-  localparam int unsigned LlrQueueEntries = 32;
+  localparam int unsigned LlrQueueEntries = Users > 8 ? 64 : 32;
+
+  // H staging ring of the 16-layer build, which feeds its matrix port
+  localparam int unsigned HStagingBytes = 16384;
+  localparam int unsigned HStagingWords = HStagingBytes / (RdDataWidth / 8);
+  localparam int unsigned WrOutstanding = Users > 8 ? 64 : 32;
+  localparam int unsigned CplWidth = 256;
 
   localparam cfg_t CfgFr2 = '{
       build: BuildFr2,
@@ -54,7 +72,10 @@ package lup_pkg;
       rd_outstanding: 8'd16,
       wr_outstanding: 8'd32,
       staging_bytes: 32'(StagingBytes),
-      llr_queue_entries: 8'(LlrQueueEntries)
+      llr_queue_entries: 8'(LlrQueueEntries),
+      matrix_port: 1'b0,
+      h_staging_bytes: 32'd0,
+      wr_data_width: 16'(WrDataWidth)
   };
 
   localparam cfg_t CfgFr1 = '{
@@ -71,7 +92,31 @@ package lup_pkg;
       rd_outstanding: 8'd16,
       wr_outstanding: 8'd32,
       staging_bytes: 32'(StagingBytes),
-      llr_queue_entries: 8'(LlrQueueEntries)
+      llr_queue_entries: 8'(LlrQueueEntries),
+      matrix_port: 1'b0,
+      h_staging_bytes: 32'd0,
+      wr_data_width: 16'(WrDataWidth)
+  };
+
+  // the 16-layer build has the FR1 build's options
+  localparam cfg_t CfgL16 = '{
+      build: BuildFr1,
+      has_fft: 1'b0,
+      has_gating: 1'b0,
+      lanes: 8'(Lanes),
+      antennas: 8'(Antennas),
+      users: 8'(Users),
+      bpus: 8'(Bpus),
+      addr_width: 8'(AddrWidth),
+      rd_id_width: 8'(IdWidth),
+      wr_id_width: 8'(IdWidth),
+      rd_outstanding: 8'd16,
+      wr_outstanding: 8'(WrOutstanding),
+      staging_bytes: 32'(StagingBytes),
+      llr_queue_entries: 8'(LlrQueueEntries),
+      matrix_port: 1'b1,
+      h_staging_bytes: 32'(HStagingBytes),
+      wr_data_width: 16'(WrDataWidth)
   };
 
   // widths of derived fields
@@ -88,6 +133,7 @@ package lup_pkg;
   localparam int unsigned ThrWidth = 16;
   localparam int unsigned NoiseWidth = 32;
   localparam int unsigned StgAddrWidth = $clog2(StagingWords);
+  localparam int unsigned HStgAddrWidth = $clog2(HStagingWords);
   localparam int unsigned StatWidth = 32;
   localparam int unsigned StatIncWidth = 16;
   localparam int unsigned RingIdxWidth = 6;
@@ -203,6 +249,18 @@ package lup_pkg;
     logic [SegBeatsWidth-1:0] beats;
   } seg_t;
 
+  // matrix port of the 16-layer build: one H row (every user at one antenna)
+  // a cycle, 64 rows a frame with no gap, to the basepoint unit named
+  typedef struct packed {
+    logic                   valid;
+    logic                   sof;
+    logic                   eof;
+    logic [BpuIdxWidth-1:0] bpu;
+    slot_t                  slot;
+    group_t                 group;
+    user_vec_t              row;
+  } mx_beat_t;
+
   // basepoint unit to interpolator: W rows, then the terms
   typedef struct packed {
     logic        row_valid;
@@ -269,8 +327,8 @@ package lup_pkg;
 
   // completion entry write request from the job engine to the write DMA
   typedef struct packed {
-    addr_t                  addr;
-    logic [WrDataWidth-1:0] data;
+    addr_t               addr;
+    logic [CplWidth-1:0] data;
   } cpl_req_t;
 
   // AXI4 and APB4 default channel types

@@ -40,16 +40,26 @@ module lup_top
   logic desc_rsp_valid;
   logic [RdDataWidth-1:0] desc_rsp_data;
   logic desc_rsp_err;
+  logic desc_rsp_last;
 
   // read DMA to lane feeder
   logic stg_wr_valid;
   logic [StgAddrWidth-1:0] stg_wr_addr;
   logic [RdDataWidth-1:0] stg_wr_data;
+  logic stg_wr_ring;
   logic stg_free_valid;
   logic [StgAddrWidth:0] stg_free_words;
+  logic hstg_free_valid;
+  logic [HStgAddrWidth:0] hstg_free_words;
   logic seg_valid;
   logic seg_ready;
   seg_t seg;
+  logic hseg_valid;
+  logic hseg_ready;
+  seg_t hseg;
+
+  // matrix port of the 16-layer build
+  mx_beat_t mx;
 
   // lane path
   lane_beat_t feeder_lane;
@@ -116,6 +126,7 @@ module lup_top
     .desc_rsp_valid_i(desc_rsp_valid),
     .desc_rsp_data_i (desc_rsp_data),
     .desc_rsp_err_i  (desc_rsp_err),
+    .desc_rsp_last_i (desc_rsp_last),
     .job_ctx_o       (job_ctx),
     .job_start_o     (job_start),
     .kill_o          (kill),
@@ -144,30 +155,37 @@ module lup_top
     .axi_rd_req_t(axi_rd_req_t),
     .axi_rd_rsp_t(axi_rd_rsp_t)
   ) u_rd_dma (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .axi_rd_req_o    (axi_rd_req_o),
-    .axi_rd_rsp_i    (axi_rd_rsp_i),
-    .desc_req_valid_i(desc_req_valid),
-    .desc_req_ready_o(desc_req_ready),
-    .desc_req_addr_i (desc_req_addr),
-    .desc_rsp_valid_o(desc_rsp_valid),
-    .desc_rsp_data_o (desc_rsp_data),
-    .desc_rsp_err_o  (desc_rsp_err),
-    .job_ctx_i       (job_ctx),
-    .job_start_i     (job_start),
-    .kill_i          (kill),
-    .stg_wr_valid_o  (stg_wr_valid),
-    .stg_wr_addr_o   (stg_wr_addr),
-    .stg_wr_data_o   (stg_wr_data),
-    .stg_free_valid_i(stg_free_valid),
-    .stg_free_words_i(stg_free_words),
-    .seg_valid_o     (seg_valid),
-    .seg_ready_i     (seg_ready),
-    .seg_o           (seg),
-    .busy_o          (rd_busy),
-    .rd_err_o        (rd_err),
-    .act_o           (act_rd)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .axi_rd_req_o     (axi_rd_req_o),
+    .axi_rd_rsp_i     (axi_rd_rsp_i),
+    .desc_req_valid_i (desc_req_valid),
+    .desc_req_ready_o (desc_req_ready),
+    .desc_req_addr_i  (desc_req_addr),
+    .desc_rsp_valid_o (desc_rsp_valid),
+    .desc_rsp_data_o  (desc_rsp_data),
+    .desc_rsp_err_o   (desc_rsp_err),
+    .desc_rsp_last_o  (desc_rsp_last),
+    .job_ctx_i        (job_ctx),
+    .job_start_i      (job_start),
+    .kill_i           (kill),
+    .stg_wr_valid_o   (stg_wr_valid),
+    .stg_wr_addr_o    (stg_wr_addr),
+    .stg_wr_data_o    (stg_wr_data),
+    .stg_wr_ring_o    (stg_wr_ring),
+    .stg_free_valid_i (stg_free_valid),
+    .stg_free_words_i (stg_free_words),
+    .hstg_free_valid_i(hstg_free_valid),
+    .hstg_free_words_i(hstg_free_words),
+    .seg_valid_o      (seg_valid),
+    .seg_ready_i      (seg_ready),
+    .seg_o            (seg),
+    .hseg_valid_o     (hseg_valid),
+    .hseg_ready_i     (hseg_ready),
+    .hseg_o           (hseg),
+    .busy_o           (rd_busy),
+    .rd_err_o         (rd_err),
+    .act_o            (act_rd)
   );
 
   // lane feeder
@@ -182,16 +200,23 @@ module lup_top
     .stg_wr_valid_i    (stg_wr_valid),
     .stg_wr_addr_i     (stg_wr_addr),
     .stg_wr_data_i     (stg_wr_data),
+    .stg_wr_ring_i     (stg_wr_ring),
     .stg_free_valid_o  (stg_free_valid),
     .stg_free_words_o  (stg_free_words),
+    .hstg_free_valid_o (hstg_free_valid),
+    .hstg_free_words_o (hstg_free_words),
     .seg_valid_i       (seg_valid),
     .seg_ready_o       (seg_ready),
     .seg_i             (seg),
+    .hseg_valid_i      (hseg_valid),
+    .hseg_ready_o      (hseg_ready),
+    .hseg_i            (hseg),
     .bpu_done_i        (bpu_done),
     .half_ready_i      (half_ready),
     .llr_credit_valid_i(llr_credit_valid),
     .llr_credit_i      (llr_credit_entries),
     .lane_o            (feeder_lane),
+    .mx_o              (mx),
     .busy_o            (feeder_busy),
     .act_o             (act_frame)
   );
@@ -222,6 +247,7 @@ module lup_top
       .rst_ni   (rst_n),
       .job_ctx_i(job_ctx),
       .lane_i   (fft_lane),
+      .mx_i     (mx),
       .w_free_i (w_free[k]),
       .out_o    (bpu_out[k]),
       .done_o   (bpu_done[k]),

@@ -9,6 +9,7 @@ module lup_bpu
   input  logic                       rst_ni,
   input  job_ctx_array_t             job_ctx_i,
   input  lane_beat_t                 lane_i,
+  input  mx_beat_t                   mx_i,
   input  logic                       w_free_i,
   output bpu_out_t                   out_o,
   output logic                       done_o,
@@ -412,6 +413,9 @@ module lup_bpu
     out_o.slot = slot_q;
     out_o.group = group_q;
   end
+
+  logic unused_mx;
+  assign unused_mx = ^mx_i;
 
   logic unused_lane;
   assign unused_lane = ^{lane_i.eoj, lane_i.eoj_slot};

@@ -17,6 +17,7 @@ module lup_job_engine
   input  logic                             desc_rsp_valid_i,
   input  logic           [RdDataWidth-1:0] desc_rsp_data_i,
   input  logic                             desc_rsp_err_i,
+  input  logic                             desc_rsp_last_i,
   output job_ctx_array_t                   job_ctx_o,
   output job_start_t                       job_start_o,
   output logic           [      Slots-1:0] kill_o,
@@ -653,5 +654,8 @@ module lup_job_engine
       job_ctx_o[s].valid |-> slot_state_q[s] inside {SlotRun, SlotFlush, SlotDone});
   end
   // verilog_format: on
+
+  logic unused_desc_last;
+  assign unused_desc_last = desc_rsp_last_i;
 
 endmodule

@@ -11,16 +11,23 @@ module lup_lane_feeder
   input  logic                              stg_wr_valid_i,
   input  logic           [StgAddrWidth-1:0] stg_wr_addr_i,
   input  logic           [ RdDataWidth-1:0] stg_wr_data_i,
+  input  logic                              stg_wr_ring_i,
   output logic                              stg_free_valid_o,
   output logic           [  StgAddrWidth:0] stg_free_words_o,
+  output logic                              hstg_free_valid_o,
+  output logic           [ HStgAddrWidth:0] hstg_free_words_o,
   input  logic                              seg_valid_i,
   output logic                              seg_ready_o,
   input  seg_t                              seg_i,
+  input  logic                              hseg_valid_i,
+  output logic                              hseg_ready_o,
+  input  seg_t                              hseg_i,
   input  logic           [        Bpus-1:0] bpu_done_i,
   input  bpu_halves_t    [        Bpus-1:0] half_ready_i,
   input  logic                              llr_credit_valid_i,
   input  logic           [UserCntWidth-1:0] llr_credit_i,
   output lane_beat_t                        lane_o,
+  output mx_beat_t                          mx_o,
   output logic           [       Slots-1:0] busy_o,
   output logic                              act_o
 );
@@ -232,5 +239,14 @@ module lup_lane_feeder
     stg_wr_valid_i |-> !written_q[stg_wr_addr_i] || freeing[stg_wr_addr_i])
   else $error("staging word written twice without being freed");
 `endif
+
+  // matrix port, not yet built
+  assign hstg_free_valid_o = 1'b0;
+  assign hstg_free_words_o = '0;
+  assign hseg_ready_o = 1'b0;
+  assign mx_o = '0;
+
+  logic unused_hseg;
+  assign unused_hseg = ^{stg_wr_ring_i, hseg_valid_i, hseg_i};
 
 endmodule

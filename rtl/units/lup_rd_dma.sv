@@ -15,17 +15,24 @@ module lup_rd_dma
   output logic                              desc_rsp_valid_o,
   output logic           [ RdDataWidth-1:0] desc_rsp_data_o,
   output logic                              desc_rsp_err_o,
+  output logic                              desc_rsp_last_o,
   input  job_ctx_array_t                    job_ctx_i,
   input  job_start_t                        job_start_i,
   input  logic           [       Slots-1:0] kill_i,
   output logic                              stg_wr_valid_o,
   output logic           [StgAddrWidth-1:0] stg_wr_addr_o,
   output logic           [ RdDataWidth-1:0] stg_wr_data_o,
+  output logic                              stg_wr_ring_o,
   input  logic                              stg_free_valid_i,
   input  logic           [  StgAddrWidth:0] stg_free_words_i,
+  input  logic                              hstg_free_valid_i,
+  input  logic           [ HStgAddrWidth:0] hstg_free_words_i,
   output logic                              seg_valid_o,
   input  logic                              seg_ready_i,
   output seg_t                              seg_o,
+  output logic                              hseg_valid_o,
+  input  logic                              hseg_ready_i,
+  output seg_t                              hseg_o,
   output logic           [       Slots-1:0] busy_o,
   output logic           [       Slots-1:0] rd_err_o,
   output logic                              act_o
@@ -519,5 +526,14 @@ module lup_rd_dma
       seg_valid_o && seg_seen_q |-> seg_o.base == seg_next_base_q)
   else $error("segment out of stream order");
 `endif
+
+  // matrix port streams, not yet built
+  assign desc_rsp_last_o = 1'b1;
+  assign stg_wr_ring_o = 1'b0;
+  assign hseg_valid_o = 1'b0;
+  assign hseg_o = '0;
+
+  logic unused_hstg;
+  assign unused_hstg = ^{hstg_free_valid_i, hstg_free_words_i, hseg_ready_i};
 
 endmodule
