@@ -258,3 +258,114 @@ Every unit that saturates, floors or gates reports increments tagged with the
 job slot through ``stat_inc_t``. The job engine adds them into the slot's
 counters. Every increment of a job arrives before its end-of-job token reaches
 the write DMA.
+
+16-layer build
+--------------
+
+The 16-layer build (``lup_l16``) detects up to 16 users with the FR1 build's
+options: no FFT, no gating, and beamspace descriptors rejected. It is built
+from the same sources. The user count and the write data width are set by the
+build's file list (``LUP_USERS`` and ``LUP_WR_DATA_WIDTH``), and the package
+derives every width from them, so the 8-user builds compile exactly as
+before. Its configuration ``CfgL16`` sets ``matrix_port``, 64 outstanding
+write bursts, a 64-entry LLR queue and a 16 KB H staging ring.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - 8-user builds
+     - 16-layer build
+   * - users, basepoint array
+     - 8, 36 PEs
+     - 16, 136 PEs
+   * - descriptor
+     - 128 bytes, one read beat
+     - 256 bytes, one burst of two read beats
+   * - write manager
+     - 256 bits, 32 bursts outstanding
+     - 512 bits, 64 bursts outstanding
+   * - H frames
+     - on the lane path, two basepoints a frame
+     - on the matrix port, one basepoint a frame
+   * - staging
+     - one ring, one segment stream
+     - a Y ring and an H ring, a segment stream each
+   * - LLR unit
+     - one LLR per lane and cycle, 32 queue entries
+     - two LLRs per lane and cycle, 64 queue entries
+   * - basepoint H and Z RAMs, matrix halves
+     - 64 x 256 bits
+     - 64 x 512 bits
+
+Matrix port
+~~~~~~~~~~~
+
+With 16 users an H frame carries one basepoint, so stride 5 needs four H
+frames a group. On the lane path they would make a period of 17 frames, which
+the FR1 carrier cannot afford, so this build sends H frames to the basepoint
+units on a port of their own (``mx``, type ``mx_beat_t``). A frame on the port
+is 64 consecutive cycles with ``valid`` high, ``sof`` in the first and ``eof``
+in the last, and in cycle b it carries row b of the basepoint's H: element u
+is user u at antenna b, and users at or above the job's user count carry
+zeros. ``bpu``, ``slot`` and ``group`` are constant over the frame. Frames go
+out one at a time, and a frame once started runs to its end. The lane path
+then carries only Y frames and end-of-job tokens.
+
+The H frame of basepoint unit k carries the basepoint at lane 5k, and a
+group has one for every basepoint within its valid lanes, as in the 8-user
+builds. The lane feeder issues an H frame when its segment is staged, the
+port is free and the target unit is idle, and marks the unit busy in the same
+cycle. The unit is idle again at its ``done`` pulse.
+
+Staging rings and segment streams
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The read DMA walks two segment streams. The Y stream carries a job's Y
+segments in group and symbol order, followed by its end-of-job marker, on
+``seg`` into the Y ring of ``StagingWords`` words. The H stream carries the H
+segments in group and basepoint order on ``hseg`` into the H ring of
+``HStagingWords`` words, with ``index`` naming the target unit. An H segment
+holds users 0 to U-1 of one basepoint, two staging words each. Each stream
+reserves its words in its own ring before the first burst and gets them back
+from the lane feeder in ring order (``stg_free_*`` for the Y ring,
+``hstg_free_*`` for the H ring). R beats carry the ring in ``stg_wr_ring``.
+
+The H stream runs ahead of the Y stream as far as its ring allows, and H
+bursts go first on the read port when both streams have one ready. The lane
+feeder issues H frames in H-ring order and Y frames in Y-ring order, each
+independently of the other, so the next group's H frames can pass Y frames
+that were read earlier. A read error or a kill stops both streams of the job,
+the job's staged segments in both rings are dropped, and the end-of-job marker
+follows the job's last Y segment.
+
+Descriptor fetch and completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The read DMA fetches a 256-byte descriptor as one burst of two beats and
+returns both on ``desc_rsp``, the second with ``desc_rsp_last`` set. SQ_BASE is
+256-byte aligned in this build, so the burst never crosses a 4 KB boundary.
+The completion entry stays 32 bytes and is written as one 512-bit beat with
+its 32 strobes.
+
+Budgets of the 16-layer build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Budget
+   * - basepoint unit period, first H row to the next frame's first row
+     - at most 900 cycles, about 880 of them to the terms
+   * - period, 16 users, 13 symbols, either stride
+     - at most 900 cycles (13 Y frames take 832)
+   * - doorbell to first Y frame
+     - at most 2,000 cycles
+   * - FR1 carrier, 16 users at 256-QAM, 13 symbols, stride 5
+     - 2,000 + 204 x 900 + 832 + 800 = 187,232 cycles, against the
+       212,000-cycle target
+   * - read port
+     - 16 KB of H and 53 KB of Y per 900 cycles, 77 bytes a cycle
+   * - write port
+     - 624 beats per 900 cycles, at most 3 beats a chunk
