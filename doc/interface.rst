@@ -2,7 +2,7 @@ Lupine-MUD interface
 ====================
 
 Lupine-MUD is controlled through an APB4 register file and works on jobs that
-software places in memory. Each job is described by a 128-byte descriptor on a
+software places in memory. Each job is described by a descriptor on a
 submission ring. The block fetches descriptors in ring order, reads the channel
 estimates and received vectors of the job through its AXI4 read manager, writes
 the LLRs of every user through its AXI4 write manager and finally writes a
@@ -12,6 +12,36 @@ start and complete in descriptor order.
 Every multi-byte field in memory and in the registers is little-endian.
 Addresses are 48 bits wide.
 
+The block is built in three forms from the same sources. The FR2 build
+(``lup_fr2``) and the FR1 build (``lup_fr1``), the 8-user builds, detect up
+to 8 users. The
+16-layer build (``lup_l16``) detects up to 16 users and has the options of the
+FR1 build. Where the builds differ, this specification gives the value of
+each. The 16-layer build differs from the FR1 build only in the items below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Item
+     - 8-user builds
+     - 16-layer build
+   * - users per job
+     - 1 to 8
+     - 1 to 16
+   * - descriptor
+     - 128 bytes, one read beat
+     - 256 bytes, one burst of two read beats
+   * - ``SQ_BASE`` alignment
+     - 128 bytes
+     - 256 bytes
+   * - write data width
+     - 256 bits, 32 strobes
+     - 512 bits, 64 strobes
+   * - write bursts outstanding
+     - at most 32
+     - at most 64
+
 Ports
 -----
 
@@ -19,6 +49,9 @@ The block has one clock and one reset. The request and response structs are
 type parameters of ``lup_top`` and default to the types of ``lup_pkg``. Their
 field names follow the AXI4 and APB4 signal names in lower case without the
 channel prefix (``ar.addr`` for ARADDR, ``r.last`` for RLAST, ``pready``).
+Every build has the ports below. The 16-layer build widens the write data to
+512 bits and the write strobes to 64 bits, and its other ports are those of
+the FR1 build.
 
 .. list-table::
    :header-rows: 1
@@ -56,7 +89,8 @@ channel prefix (``ar.addr`` for ARADDR, ``r.last`` for RLAST, ``pready``).
    * - ``axi_wr_req_o``
      - out
      - ``axi_wr_req_t``
-     - AXI4 write manager, AW and W channels and BREADY (256-bit data)
+     - AXI4 write manager, AW and W channels and BREADY (256-bit data, 512-bit
+       in the 16-layer build)
    * - ``axi_wr_rsp_i``
      - in
      - ``axi_wr_rsp_t``
@@ -91,7 +125,8 @@ The read manager issues only the AR channel and accepts R. Its properties:
 * RREADY is low in reset, rises in the first cycle after the block leaves
   reset and then stays high.
 
-A descriptor fetch is a single-beat burst. An R beat whose RRESP has bit 1 set
+A descriptor fetch is a single-beat burst in the 8-user builds and a two-beat
+burst (ARLEN 1) in the 16-layer build. An R beat whose RRESP has bit 1 set
 (SLVERR or DECERR) is an error.
 
 AXI4 write manager
@@ -100,12 +135,14 @@ AXI4 write manager
 The write manager issues AW and W and accepts B. Its properties:
 
 * every burst uses AWID 0;
-* AWSIZE is 5 (32 bytes), AWBURST is INCR, and a burst carries at most one
-  LLR chunk (at most 5 beats);
+* AWSIZE is 5 (32 bytes) in the 8-user builds and 6 (64 bytes) in the
+  16-layer build, AWBURST is INCR, and a burst carries at most one LLR chunk
+  (at most 5 beats in the 8-user builds, 3 in the 16-layer build);
 * no burst crosses a 4 KB boundary, and every address is 32-byte aligned;
 * WSTRB marks exactly the bytes the block writes, and bytes outside the LLR
   buffers and completion entries are never written;
-* at most 32 bursts are outstanding;
+* at most 32 bursts are outstanding in the 8-user builds, and at most 64 in
+  the 16-layer build;
 * AWLOCK, AWCACHE, AWPROT and AWQOS are zero;
 * BREADY is low in reset, rises in the first cycle after the block leaves
   reset and then stays high.
@@ -186,7 +223,8 @@ Registers
      - ``SQ_BASE_LO``
      - RW, locked
      - 0
-     - submission ring base, bits 31:7 (bits 6:0 read zero)
+     - submission ring base, bits 31:7 (bits 6:0 read zero), bits 31:8 in the
+       16-layer build (bits 7:0 read zero)
    * - 0x024
      - ``SQ_BASE_HI``
      - RW, locked
@@ -295,30 +333,40 @@ release 1.0.
      - Field
      - FR2 build
      - FR1 build
+     - 16-layer build
    * - 0
      - ``VARIANT`` (0 FR2, 1 FR1)
      - 0
+     - 1
      - 1
    * - 1
      - ``FFT``, beamspace mode available
      - 1
      - 0
+     - 0
    * - 2
      - ``GATING``, magnitude gating available
      - 1
      - 0
+     - 0
    * - 15:8
      - ``LANES``
+     - 16
      - 16
      - 16
    * - 23:16
      - ``ANTENNAS``
      - 64
      - 64
+     - 64
    * - 31:24
      - ``USERS``
      - 8
      - 8
+     - 16
+
+Software tells the 16-layer build by ``USERS``, because its ``VARIANT`` is
+that of the FR1 build.
 
 CTRL
 ~~~~
@@ -436,8 +484,9 @@ of them while jobs complete reads ``LAST_SEQUENCE`` before and after.
 Descriptor
 ----------
 
-A descriptor occupies 128 bytes of the submission ring. Entry i lies at
-``SQ_BASE + 128*i``.
+A descriptor occupies D bytes of the submission ring, where D is 128 in the
+8-user builds and 256 in the 16-layer build. Entry i lies at
+``SQ_BASE + D*i``. The first 64 bytes have the same layout in every build.
 
 .. list-table::
    :header-rows: 1
@@ -450,7 +499,7 @@ A descriptor occupies 128 bytes of the submission ring. Entry i lies at
    * - 0x00
      - u8
      - users U
-     - 1 to 8
+     - 1 to 8, or 1 to 16 in the 16-layer build
    * - 0x01
      - u8
      - symbols S
@@ -502,11 +551,16 @@ A descriptor occupies 128 bytes of the submission ring. Entry i lies at
      - any value, returned in the completion entry
    * - 0x30
      - u32
-     - bits per symbol Q
+     - bits per symbol Q of users 0 to 7
      - 4 bits per user, user u in bits 4u+3 to 4u: 2, 4, 6 or 8 for u < U, 0
        for u >= U
    * - 0x34
-     - 12 bytes
+     - u32
+     - bits per symbol Q of users 8 to 15
+     - 16-layer build: user u in bits 4(u-8)+3 to 4(u-8), with the values of
+       the field at 0x30. 8-user builds: reserved, 0
+   * - 0x38
+     - 8 bytes
      - reserved
      - 0
    * - 0x40
@@ -514,7 +568,27 @@ A descriptor occupies 128 bytes of the submission ring. Entry i lies at
      - ``llr_base[0..7]``
      - LLR buffer of user u, any byte alignment, ignored for u >= U
 
-Q of 2, 4, 6 and 8 selects QPSK, 16-QAM, 64-QAM and 256-QAM.
+In the 16-layer build the descriptor continues as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 24 56
+
+   * - Offset
+     - Type
+     - Field
+     - Values
+   * - 0x80
+     - 8 x u64
+     - ``llr_base[8..15]``
+     - LLR buffer of user u, any byte alignment, ignored for u >= U
+   * - 0xC0
+     - 64 bytes
+     - reserved
+     - 0
+
+Q of 2, 4, 6 and 8 selects QPSK, 16-QAM, 64-QAM and 256-QAM. The fields at
+0x30 and 0x34 together form a u64 with user u in bits 4u+3 to 4u.
 
 Memory layouts
 ~~~~~~~~~~~~~~
@@ -589,7 +663,7 @@ several checks fail, the smallest code is reported. A region "ends beyond
      - Fails when
    * - 0x01
      - users
-     - U is 0 or above 8
+     - U is 0 or above 8 (above 16 in the 16-layer build)
    * - 0x02
      - symbols
      - S is 0 or above 13
@@ -605,7 +679,8 @@ several checks fail, the smallest code is reported. A region "ends beyond
    * - 0x06
      - bits per symbol
      - a nibble of an active user is not 2, 4, 6 or 8, or a nibble of an
-       inactive user is not 0
+       inactive user is not 0 (users 0 to 7, or 0 to 15 in the 16-layer
+       build)
    * - 0x07
      - ``h_base``
      - ``h_base`` is not 128-byte aligned, or its region ends beyond 2^48
@@ -622,16 +697,20 @@ several checks fail, the smallest code is reported. A region "ends beyond
      - the LLR region of an active user ends beyond 2^48
    * - 0x0B
      - LLR overlap
-     - the LLR regions of two active users overlap
+     - the LLR regions of two active users overlap (every pair of active
+       users is checked, up to 120 pairs in the 16-layer build)
    * - 0x0C
      - reserved
-     - a reserved field (0x06, 0x34 to 0x3F) is not zero
+     - a reserved field is not zero: 0x06 and 0x34 to 0x3F in the 8-user
+       builds, 0x06, 0x38 to 0x3F and 0xC0 to 0xFF in the 16-layer build
 
 Completion entry
 ----------------
 
 A completion entry occupies 32 bytes of the completion ring and is written as
-one aligned beat. Entry i lies at ``CQ_BASE + 32*i``.
+one beat. Entry i lies at ``CQ_BASE + 32*i``. The entry keeps its size in
+every build. In the 16-layer build its beat is 512 bits wide, and exactly the
+32 strobes of the entry's bytes are set.
 
 .. list-table::
    :header-rows: 1
@@ -711,7 +790,9 @@ Operation
 Rings
 ~~~~~
 
-Both rings have 64 entries, and their indices wrap from 63 to 0. The
+Both rings have 64 entries, and their indices wrap from 63 to 0. The descriptors
+of a ring are contiguous from ``SQ_BASE``, which is aligned to the descriptor
+size, so no descriptor fetch crosses a 4 KB boundary. The
 submission ring holds ``(SQ_TAIL - SQ_HEAD) mod 64`` descriptors, so it is
 empty when the indices are equal and holds at most 63. Software writes
 descriptors at ``SQ_TAIL`` and then advances ``SQ_TAIL``. The block does not

@@ -97,6 +97,7 @@
 
 /* ring registers */
 #define LUP_SQ_BASE_LO_MASK   0xFFFFFF80u
+#define LUP_SQ_BASE_LO_MASK_L16 0xFFFFFF00u
 #define LUP_CQ_BASE_LO_MASK   0xFFFFFFE0u
 #define LUP_BASE_HI_MASK      0x0000FFFFu
 #define LUP_RING_INDEX_MASK   0x0000003Fu
@@ -137,6 +138,7 @@
 
 /* descriptor field values */
 #define LUP_MAX_USERS         8u
+#define LUP_MAX_USERS_L16     16u
 #define LUP_MAX_SYMBOLS       13u
 #define LUP_MIN_SUBCARRIERS   12u
 #define LUP_MAX_SUBCARRIERS   3300u
@@ -146,11 +148,20 @@
 #define LUP_MODE_BEAMSPACE    1u
 #define LUP_BASE_ALIGN        128u
 #define LUP_ADDR_LIMIT        (1ull << 48)
-#define LUP_BITS_SHIFT(u)     (4u * (u))
+
+/* Q of user u sits in word LUP_BITS_WORD(u) of the field at 0x30 (bits for
+   users 0 to 7, bits_hi for users 8 to 15 of the 16-layer build) */
+#define LUP_BITS_WORD(u)      ((u) / 8u)
+#define LUP_BITS_SHIFT(u)     (4u * ((u) % 8u))
 #define LUP_BITS_MASK(u)      (0xFu << LUP_BITS_SHIFT(u))
 
-/* descriptor, 128 bytes, little-endian */
+/* descriptor, 128 bytes in the 8-user builds and 256 bytes in the 16-layer
+   build, little-endian; SQ_BASE is aligned to the descriptor size */
 #define LUP_DESC_BYTES        128u
+#define LUP_DESC_BYTES_L16    256u
+#define LUP_DESC_BYTES_OF(users) ((users) > LUP_MAX_USERS ? LUP_DESC_BYTES_L16 : LUP_DESC_BYTES)
+#define LUP_SQ_BASE_ALIGN     LUP_DESC_BYTES
+#define LUP_SQ_BASE_ALIGN_L16 LUP_DESC_BYTES_L16
 #define LUP_DESC_OFF_USERS        0x00u
 #define LUP_DESC_OFF_SYMBOLS      0x01u
 #define LUP_DESC_OFF_STRIDE       0x02u
@@ -164,7 +175,10 @@
 #define LUP_DESC_OFF_Y_PITCH      0x20u
 #define LUP_DESC_OFF_COOKIE       0x28u
 #define LUP_DESC_OFF_BITS         0x30u
+#define LUP_DESC_OFF_BITS_HI      0x34u
 #define LUP_DESC_OFF_LLR_BASE     0x40u
+#define LUP_DESC_OFF_LLR_BASE_U(u) (LUP_DESC_OFF_LLR_BASE + 8u * (u))
+#define LUP_DESC_OFF_RESERVED_L16 0xC0u
 
 struct lup_desc {
   uint8_t  users;
@@ -183,6 +197,28 @@ struct lup_desc {
   uint32_t bits;
   uint8_t  reserved1[12];
   uint64_t llr_base[8];
+} __attribute__((packed));
+
+/* descriptor of the 16-layer build */
+struct lup_desc_l16 {
+  uint8_t  users;
+  uint8_t  symbols;
+  uint8_t  stride;
+  uint8_t  mode;
+  uint16_t subcarriers;
+  uint16_t reserved0;
+  uint32_t noise_var;
+  uint16_t thr_data;
+  uint16_t thr_matrix;
+  uint64_t h_base;
+  uint64_t y_base;
+  uint64_t y_pitch;
+  uint64_t cookie;
+  uint32_t bits;
+  uint32_t bits_hi;
+  uint8_t  reserved1[8];
+  uint64_t llr_base[16];
+  uint8_t  reserved2[64];
 } __attribute__((packed));
 
 /* completion entry, 32 bytes, little-endian */
@@ -211,6 +247,7 @@ struct lup_cpl {
 
 #if defined(__STDC_VERSION__) && __STDC_VERSION__ >= 201112L
 _Static_assert(sizeof(struct lup_desc) == LUP_DESC_BYTES, "descriptor size");
+_Static_assert(sizeof(struct lup_desc_l16) == LUP_DESC_BYTES_L16, "16-layer descriptor size");
 _Static_assert(sizeof(struct lup_cpl) == LUP_CPL_BYTES, "completion size");
 #endif
 
