@@ -22,6 +22,7 @@ sources=(
   rtl/units/lup_job_engine_regs.sv
   rtl/units/lup_job_engine_stats.sv
   rtl/units/lup_job_engine_wdog.sv
+  rtl/units/lup_job_engine_ring_addr.sv
   rtl/units/lup_job_engine_cpl.sv
   rtl/units/lup_lane_feeder_seq.sv
   rtl/units/lup_rd_dma.sv

@@ -43,8 +43,8 @@ module lup_job_engine
   localparam int unsigned WordWidth = ApbDataWidth;
   localparam int unsigned CookieWidth = 64;
   localparam int unsigned ByteWidth = 8;
-  localparam int unsigned DescAlign = 7;
-  localparam int unsigned DescSplit = DescAlign + RingIdxWidth;
+  localparam int unsigned DescAlign = $clog2(DescriptorBytes);
+  localparam int unsigned PageBytes = 4096;
 
   // interrupt bits
   localparam int unsigned IrqWidth = 3;
@@ -201,6 +201,7 @@ module lup_job_engine
   );
 
   // descriptor checks
+  logic        check_load;
   logic        check_start;
   logic        check_cancel;
   logic        check_busy;
@@ -213,6 +214,7 @@ module lup_job_engine
   ) u_check (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
+    .load_i  (check_load),
     .start_i (check_start),
     .desc_i  (desc_rsp_data_i),
     .cancel_i(check_cancel),
@@ -292,11 +294,24 @@ module lup_job_engine
     end
   end
 
-  assign busy = (fetch_state_q != FetchIdle) || !all_free;
+  assign busy   = (fetch_state_q != FetchIdle) || !all_free;
   assign locked = enable_q || busy;
 
-  assign fetch_error = (fetch_state_q == FetchWait) && desc_rsp_valid_i && desc_rsp_err_i &&
-      !drop_q;
+  // a descriptor arrives in DescBeats beats, and only the last one ends the wait
+  logic desc_beat;
+  logic desc_last;
+
+  assign desc_beat = (fetch_state_q == FetchWait) && desc_rsp_valid_i;
+  if (DescBeats > 1) begin : g_desc_burst
+    assign desc_last = desc_beat && desc_rsp_last_i;
+  end else begin : g_desc_beat
+    assign desc_last = desc_beat;
+
+    logic unused_desc_last;
+    assign unused_desc_last = desc_rsp_last_i;
+  end
+
+  assign fetch_error = desc_beat && desc_rsp_err_i && !drop_q;
 
   // watchdog
   assign wdog_armed = (any_run || (fetch_state_q == FetchReq) || (fetch_state_q == FetchWait) ||
@@ -328,37 +343,22 @@ module lup_job_engine
       (slot_state_q[alloc_slot_q] == SlotFree);
   assign allocate = (fetch_state_q == FetchCheck) && check_done && !drop_q && !stop;
   assign allocate_ok = allocate && (check_error == DescOk);
-  assign check_start = (fetch_state_q == FetchWait) && desc_rsp_valid_i && !desc_rsp_err_i &&
-      !drop_q && !stop;
+  assign check_load = desc_beat && !desc_rsp_err_i && !drop_q && !stop;
+  assign check_start = check_load && desc_last;
   assign check_cancel = (fetch_state_q == FetchCheck) && (drop_q || stop);
 
-  // Descriptor addresses add the head to the low base bits, and take the
-  // high base bits or their increment, prepared while the base is locked.
-  localparam int unsigned IncSplit = 30;
+  // descriptor address of the head
+  addr_t desc_addr;
 
-  logic  [AddrWidth-1:DescSplit] sq_base_high_inc_q;
-  logic  [   IncSplit:DescSplit] sq_base_mid_inc_q;
-  logic  [       RingIdxWidth:0] desc_low;
-  addr_t                         desc_addr;
-
-  // the increments take two cycles, well within the APB writes between a base
-  // write and the enable that lets the engine use it
-  always_ff @(posedge clk_i) begin
-    sq_base_mid_inc_q <= (IncSplit - DescSplit + 1)'(sq_base[IncSplit-1:DescSplit]) + 1'b1;
-    sq_base_high_inc_q <= {
-      sq_base[AddrWidth-1:IncSplit] + (AddrWidth - IncSplit)'(sq_base_mid_inc_q[IncSplit]),
-      sq_base_mid_inc_q[IncSplit-1:DescSplit]
-    };
-  end
-
-  always_comb begin
-    desc_low = (RingIdxWidth + 1)'(sq_base[DescSplit-1:DescAlign]) + (RingIdxWidth + 1)'(sq_head_q);
-    desc_addr = {
-      desc_low[RingIdxWidth] ? sq_base_high_inc_q : sq_base[AddrWidth-1:DescSplit],
-      desc_low[RingIdxWidth-1:0],
-      DescAlign'(0)
-    };
-  end
+  lup_job_engine_ring_addr #(
+    .EntryBytes(DescriptorBytes)
+  ) u_desc_addr (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .base_i (sq_base),
+    .index_i(sq_head_q),
+    .addr_o (desc_addr)
+  );
 
   // descriptor fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -380,7 +380,7 @@ module lup_job_engine
           end
         end
         FetchWait: begin
-          if (desc_rsp_valid_i) begin
+          if (desc_last) begin
             fetch_state_q <= check_start ? FetchCheck : FetchIdle;
           end
         end
@@ -617,6 +617,10 @@ module lup_job_engine
   desc_rsp_expected_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     desc_rsp_valid_i |-> fetch_state_q == FetchWait);
 
+  desc_in_page_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_req_valid_o |-> desc_req_addr_o[DescAlign-1:0] == '0 &&
+        desc_req_addr_o[$clog2(PageBytes)-1:0] <= ($clog2(PageBytes))'(PageBytes - DescriptorBytes));
+
   start_pulse_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_start_o.valid |-> job_ctx_o[job_start_o.slot].valid &&
         slot_state_q[job_start_o.slot] == SlotRun ##1 !job_start_o.valid);
@@ -654,8 +658,5 @@ module lup_job_engine
       job_ctx_o[s].valid |-> slot_state_q[s] inside {SlotRun, SlotFlush, SlotDone});
   end
   // verilog_format: on
-
-  logic unused_desc_last;
-  assign unused_desc_last = desc_rsp_last_i;
 
 endmodule

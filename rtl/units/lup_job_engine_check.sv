@@ -5,6 +5,7 @@ module lup_job_engine_check
 ) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
+  input  logic                          load_i,
   input  logic                          start_i,
   input  logic        [RdDataWidth-1:0] desc_i,
   input  logic                          cancel_i,
@@ -29,11 +30,14 @@ module lup_job_engine_check
   localparam int unsigned OffYPitch = 256;
   localparam int unsigned OffCookie = 320;
   localparam int unsigned OffBits = 384;
-  localparam int unsigned OffReserved1 = 416;
+  localparam int unsigned OffReserved1 = OffBits + Users * QmWidth;
   localparam int unsigned OffLlrBase = 512;
-  localparam int unsigned Reserved0Width = 16;
-  localparam int unsigned Reserved1Width = 96;
   localparam int unsigned FieldWidth = 64;
+  localparam int unsigned OffReserved2 = OffLlrBase + Users * FieldWidth;
+  localparam int unsigned DescWidth = DescriptorBytes * 8;
+  localparam int unsigned Reserved0Width = 16;
+  localparam int unsigned Reserved1Width = OffLlrBase - OffReserved1;
+  localparam int unsigned Reserved2Width = DescWidth - OffReserved2;
   localparam int unsigned ByteWidth = 8;
   localparam int unsigned HalfWidth = 16;
 
@@ -50,7 +54,6 @@ module lup_job_engine_check
   localparam int unsigned Stride5 = 5;
   localparam int unsigned Stride15 = 15;
   localparam int unsigned Pairs = Users * (Users - 1) / 2;
-  localparam int unsigned StepWidth = 6;
   localparam int unsigned SplitBits = 24;
   localparam int unsigned PitchUnitWidth = AddrWidth - 7;
   localparam int unsigned PitchSplit = 21;
@@ -60,24 +63,25 @@ module lup_job_engine_check
   // cycle enters a three-stage compare
   localparam int unsigned SweepStart = 5;
   localparam int unsigned DoneStep = SweepStart + Pairs + 3;
+  localparam int unsigned StepWidth = $clog2(DoneStep + 1);
 
   typedef logic [EndWidth-1:0] end_t;
 
-  logic                                   busy_q;
-  logic [  StepWidth-1:0]                 step_q;
-  logic [RdDataWidth-1:0]                 desc_q;
+  logic                                  busy_q;
+  logic [ StepWidth-1:0]                 step_q;
+  logic [ DescWidth-1:0]                 desc_q;
 
   // descriptor fields
-  logic [  ByteWidth-1:0]                 users;
-  logic [  ByteWidth-1:0]                 symbols;
-  logic [  ByteWidth-1:0]                 stride;
-  logic [  ByteWidth-1:0]                 mode;
-  logic [  HalfWidth-1:0]                 nsc;
-  logic [ FieldWidth-1:0]                 h_base;
-  logic [ FieldWidth-1:0]                 y_base;
-  logic [ FieldWidth-1:0]                 y_pitch;
-  logic [      Users-1:0][   QmWidth-1:0] qm;
-  logic [      Users-1:0][FieldWidth-1:0] llr_base;
+  logic [ ByteWidth-1:0]                 users;
+  logic [ ByteWidth-1:0]                 symbols;
+  logic [ ByteWidth-1:0]                 stride;
+  logic [ ByteWidth-1:0]                 mode;
+  logic [ HalfWidth-1:0]                 nsc;
+  logic [FieldWidth-1:0]                 h_base;
+  logic [FieldWidth-1:0]                 y_base;
+  logic [FieldWidth-1:0]                 y_pitch;
+  logic [     Users-1:0][   QmWidth-1:0] qm;
+  logic [     Users-1:0][FieldWidth-1:0] llr_base;
 
   assign users = desc_q[OffUsers+:ByteWidth];
   assign symbols = desc_q[OffSymbols+:ByteWidth];
@@ -122,13 +126,32 @@ module lup_job_engine_check
     end
   end
 
-  // the symbol count less one is taken at load, off the pitch product path
+  // Beats shift in from the top, so the first beat ends up lowest. The symbol
+  // count less one is taken with the last beat, off the pitch product path.
   logic [SymWidth-1:0] sym_minus_one;
+  logic [SymWidth-1:0] first_symbols;
+
+  if (DescBeats > 1) begin : g_burst
+    assign first_symbols = desc_q[RdDataWidth+OffSymbols+:SymWidth];
+
+    always_ff @(posedge clk_i) begin
+      if (load_i) begin
+        desc_q <= {desc_i, desc_q[DescWidth-1:RdDataWidth]};
+      end
+    end
+  end else begin : g_beat
+    assign first_symbols = desc_i[OffSymbols+:SymWidth];
+
+    always_ff @(posedge clk_i) begin
+      if (load_i) begin
+        desc_q <= desc_i;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      desc_q <= desc_i;
-      sym_minus_one <= desc_i[OffSymbols+:SymWidth] - 1'b1;
+      sym_minus_one <= first_symbols - 1'b1;
     end
   end
 
@@ -164,6 +187,14 @@ module lup_job_engine_check
   logic [     PartWidth-1:0] pitch_hi;
   logic [     SplitBits-1:0] y_size;
   logic                      nsc_third;
+  logic                      tail_reserved;
+
+  // reserved bytes after the LLR bases, only in the 256-byte descriptor
+  if (Reserved2Width > 0) begin : g_tail_reserved
+    assign tail_reserved = (desc_q[DescWidth-1:OffReserved2] != '0);
+  end else begin : g_no_tail_reserved
+    assign tail_reserved = 1'b0;
+  end
 
   always_comb begin
     for (int u = 0; u < Users; u++) begin
@@ -194,7 +225,7 @@ module lup_job_engine_check
       end
     end
     fail_reserved_q <= (desc_q[OffReserved0+:Reserved0Width] != '0) ||
-        (desc_q[OffReserved1+:Reserved1Width] != '0);
+        (desc_q[OffReserved1+:Reserved1Width] != '0) || tail_reserved;
     fail_h_align_q <= (h_base[AlignBits-1:0] != '0) || (h_base[FieldWidth-1:AddrWidth] != '0);
     fail_y_align_q <= (y_base[AlignBits-1:0] != '0) || (y_base[FieldWidth-1:AddrWidth] != '0);
     fail_pitch_align_q <= (y_pitch[AlignBits-1:0] != '0) || (y_pitch[FieldWidth-1:AddrWidth] != '0);
@@ -468,6 +499,12 @@ module lup_job_engine_check
   // verilog_format: off
   start_when_idle_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     start_i |-> !busy_q);
+
+  start_with_load_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_i |-> load_i);
+
+  load_when_idle_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_i |-> !busy_q);
 
   done_after_busy_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_q |-> $past(busy_q) && !busy_q);

@@ -44,9 +44,8 @@ module lup_job_engine_cpl
 );
 
   localparam int unsigned ByteWidth = 8;
-  localparam int unsigned CplAlign = 5;
-  localparam int unsigned CplSplit = CplAlign + RingIdxWidth;
-  localparam int unsigned IncSplit = 30;
+  localparam int unsigned CplBytes = 32;
+  localparam int unsigned CplAlign = $clog2(CplBytes);
   localparam int unsigned SequenceHalf = StatWidth / 2;
 
   // last status register fields
@@ -107,31 +106,18 @@ module lup_job_engine_cpl
   assign cpl_ok = cpl_response && !cpl_rsp_err_i;
   assign cpl_compose = (cpl_state_q == CplIdle) && head_done && !cq_full;
 
-  // Entry addresses add the tail to the low base bits, and take the high base
-  // bits or their increment, prepared while the base is locked.
-  logic  [AddrWidth-1:CplSplit] cq_base_high_inc_q;
-  logic  [   IncSplit:CplSplit] cq_base_mid_inc_q;
-  logic  [      RingIdxWidth:0] cpl_low;
-  addr_t                        cpl_addr;
+  // entry address of the tail
+  addr_t cpl_addr;
 
-  // the increment takes two cycles, well within the APB writes between a base
-  // write and the enable that lets the engine use it
-  always_ff @(posedge clk_i) begin
-    cq_base_mid_inc_q <= (IncSplit - CplSplit + 1)'(cq_base_i[IncSplit-1:CplSplit]) + 1'b1;
-    cq_base_high_inc_q <= {
-      cq_base_i[AddrWidth-1:IncSplit] + (AddrWidth - IncSplit)'(cq_base_mid_inc_q[IncSplit]),
-      cq_base_mid_inc_q[IncSplit-1:CplSplit]
-    };
-  end
-
-  always_comb begin
-    cpl_low = (RingIdxWidth + 1)'(cq_base_i[CplSplit-1:CplAlign]) + (RingIdxWidth + 1)'(cq_tail_q);
-    cpl_addr = {
-      cpl_low[RingIdxWidth] ? cq_base_high_inc_q : cq_base_i[AddrWidth-1:CplSplit],
-      cpl_low[RingIdxWidth-1:0],
-      CplAlign'(0)
-    };
-  end
+  lup_job_engine_ring_addr #(
+    .EntryBytes(CplBytes)
+  ) u_cpl_addr (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .base_i (cq_base_i),
+    .index_i(cq_tail_q),
+    .addr_o (cpl_addr)
+  );
 
   // The sequence increment is prepared over two cycles, and entries are
   // composed at least three cycles apart.

@@ -44,7 +44,7 @@ module lup_job_engine_regs
   localparam int unsigned WordAddrWidth = ApbAddrWidth - 2;
   localparam int unsigned StrbWidth = ApbDataWidth / 8;
   localparam int unsigned HighWidth = AddrWidth - ApbDataWidth;
-  localparam int unsigned SqAlign = 7;
+  localparam int unsigned SqAlign = $clog2(DescriptorBytes);
   localparam int unsigned CqAlign = 5;
   localparam logic [ApbDataWidth-1:0] SqBaseLoMask = ~ApbDataWidth'((1 << SqAlign) - 1);
   localparam logic [ApbDataWidth-1:0] CqBaseLoMask = ~ApbDataWidth'((1 << CqAlign) - 1);
