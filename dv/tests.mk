@@ -116,6 +116,13 @@ job_engine_fr1.seed := 3
 job_engine_fr1.args :=
 job_engine_fr1.random :=
 
+TESTS += job_engine_l16
+job_engine_l16.f := dv/unit/job_engine/test_l16.f
+job_engine_l16.top := tb_l16
+job_engine_l16.seed := 4
+job_engine_l16.args :=
+job_engine_l16.random := lup_job_engine
+
 TESTS += fft_1
 fft_1.f := dv/unit/fft/test.f
 fft_1.top := tb

@@ -4,8 +4,15 @@ module tb;
   import lup_pkg::*;
 
   parameter bit Fr1 = 1'b0;
+  parameter bit L16 = 1'b0;
 
-  localparam cfg_t Cfg = Fr1 ? CfgFr1 : CfgFr2;
+  localparam cfg_t Cfg = L16 ? CfgL16 : Fr1 ? CfgFr1 : CfgFr2;
+
+  // build figures of the interface specification
+  localparam int unsigned MaxU = L16 ? 16 : 8;
+  localparam int unsigned DescSize = L16 ? 256 : 128;
+  localparam int unsigned Beats = DescSize / 128;
+  localparam logic [31:0] SqLoMask = ~(DescSize - 1);
   localparam int unsigned NumStats = Bpus + 3;
   localparam longint unsigned AddrLimit = 64'd1 << 48;
 
@@ -62,6 +69,7 @@ module tb;
   logic                             desc_rsp_valid;
   logic           [RdDataWidth-1:0] desc_rsp_data;
   logic                             desc_rsp_err;
+  logic                             desc_rsp_last;
   job_ctx_array_t                   job_ctx;
   job_start_t                       job_start;
   logic           [      Slots-1:0] kill;
@@ -100,6 +108,7 @@ module tb;
     .desc_rsp_valid_i(desc_rsp_valid),
     .desc_rsp_data_i (desc_rsp_data),
     .desc_rsp_err_i  (desc_rsp_err),
+    .desc_rsp_last_i (desc_rsp_last),
     .job_ctx_o       (job_ctx),
     .job_start_o     (job_start),
     .kill_o          (kill),
@@ -154,13 +163,17 @@ module tb;
     longint unsigned y_base;
     longint unsigned y_pitch;
     longint unsigned cookie;
-    int unsigned     bits;
+    longint unsigned bits;
     logic [95:0]     reserved34;
-    longint unsigned llr[8];
+    longint unsigned llr[16];
+    logic [511:0]    reserved_c0;
   } desc_t;
 
-  function automatic logic [RdDataWidth-1:0] pack(input desc_t d);
-    logic [RdDataWidth-1:0] b;
+  // The reserved bytes after Q start at 0x34 with 8 users and at 0x38 with 16,
+  // and reserved34 holds them from its low byte on. reserved_c0 is 0xC0 to
+  // 0xFF of the 256-byte descriptor.
+  function automatic logic [DescSize*8-1:0] pack(input desc_t d);
+    logic [DescSize*8-1:0] b;
     b = '0;
     b[7:0] = d.users[7:0];
     b[15:8] = d.symbols[7:0];
@@ -175,14 +188,20 @@ module tb;
     b[255:192] = d.y_base;
     b[319:256] = d.y_pitch;
     b[383:320] = d.cookie;
-    b[415:384] = d.bits;
-    b[511:416] = d.reserved34;
-    for (int u = 0; u < 8; u++) b[512+64*u+:64] = d.llr[u];
+    if (L16) begin
+      b[447:384] = d.bits;
+      b[511:448] = d.reserved34[63:0];
+      b[DescSize*8-1-:512] = d.reserved_c0;
+    end else begin
+      b[415:384] = d.bits[31:0];
+      b[511:416] = d.reserved34;
+    end
+    for (int u = 0; u < MaxU; u++) b[512+64*u+:64] = d.llr[u];
     return b;
   endfunction
 
   function automatic int unsigned qm_of(input desc_t d, input int u);
-    return (d.bits >> (4 * u)) & 32'hf;
+    return int'((d.bits >> (4 * u)) & 64'hf);
   endfunction
 
   function automatic int unsigned groups_of(input desc_t d);
@@ -209,12 +228,12 @@ module tb;
     int unsigned q;
     longint unsigned h_size;
     longint unsigned y_size;
-    if (d.users == 0 || d.users > 8) return 1;
+    if (d.users == 0 || d.users > MaxU) return 1;
     if (d.symbols == 0 || d.symbols > 13) return 2;
     if (d.nsc % 12 != 0 || d.nsc < 12 || d.nsc > 3300) return 3;
     if (d.stride != 5 && d.stride != 15) return 4;
     if (d.mode > 1 || (d.mode == 1 && Fr1)) return 5;
-    for (int u = 0; u < 8; u++) begin
+    for (int u = 0; u < MaxU; u++) begin
       q = qm_of(d, u);
       if (u < d.users && !(q == 2 || q == 4 || q == 6 || q == 8)) return 6;
       if (u >= d.users && q != 0) return 6;
@@ -234,7 +253,8 @@ module tb;
         if (d.llr[u] < d.llr[v] + llr_len(d, v) && d.llr[v] < d.llr[u] + llr_len(d, u)) return 11;
       end
     end
-    if (d.reserved06 != 0 || d.reserved34 != '0) return 12;
+    if (d.reserved06 != 0 || d.reserved_c0 != '0) return 12;
+    if (L16 ? d.reserved34[63:0] != '0 : d.reserved34 != '0) return 12;
     return 0;
   endfunction
 
@@ -242,7 +262,7 @@ module tb;
     desc_t d;
     int unsigned qs[4] = '{2, 4, 6, 8};
     longint unsigned next;
-    d.users = 1 + $urandom_range(0, 7);
+    d.users = 1 + $urandom_range(0, MaxU - 1);
     d.symbols = 1 + $urandom_range(0, 12);
     d.stride = $urandom_range(0, 1) ? 5 : 15;
     d.mode = Fr1 ? 0 : $urandom_range(0, 1);
@@ -257,11 +277,12 @@ module tb;
     d.cookie = cookie;
     d.bits = 0;
     d.reserved34 = '0;
+    d.reserved_c0 = '0;
     next = {$urandom_range(0, 32'h3fff), $urandom};
-    for (int u = 0; u < 8; u++) begin
+    for (int u = 0; u < MaxU; u++) begin
       d.llr[u] = {$urandom, $urandom};
       if (u < d.users) begin
-        d.bits |= qs[$urandom_range(0, 3)] << (4 * u);
+        d.bits |= longint'(qs[$urandom_range(0, 3)]) << (4 * u);
         d.llr[u] = next + $urandom_range(0, 100);
         next = d.llr[u] + llr_len(d, u);
       end
@@ -279,12 +300,12 @@ module tb;
     bit          flood;
   } behaviour_t;
 
-  desc_t       ring                  [64];
-  behaviour_t  behaviour             [longint unsigned];
-  desc_t       by_cookie             [longint unsigned];
-  bit          desc_fault            [longint unsigned];
-  bit          cpl_fault_next = 1'b0;
-  int unsigned ready_percent = 70;
+  desc_t             ring                  [64];
+  behaviour_t        behaviour             [longint unsigned];
+  desc_t             by_cookie             [longint unsigned];
+  logic        [3:0] desc_fault            [longint unsigned];
+  bit                cpl_fault_next = 1'b0;
+  int unsigned       ready_percent = 70;
 
   // expected completion entries, in order
   typedef struct {
@@ -351,25 +372,52 @@ module tb;
     int unsigned     due;
   } fetch_t;
 
-  fetch_t      fetches   [$];
-  int unsigned cycle = 0;
+  fetch_t          fetches             [$];
+  int unsigned     cycle = 0;
+  int unsigned     beat = 0;
+  longint unsigned sq_base = SqBase;
+  longint unsigned last_fetch_addr = 0;
 
+  // the beats of a descriptor follow each other with random gaps, the last
+  // one flagged
   always @(negedge clk) begin
     cycle++;
     desc_rsp_valid = 1'b0;
     desc_rsp_err   = 1'b0;
+    desc_rsp_last  = 1'b0;
     desc_req_ready = ($urandom_range(1, 100) <= ready_percent);
     if (desc_req_valid && desc_req_ready) begin
       fetches.push_back('{addr: 64'(desc_req_addr), due: cycle + $urandom_range(2, 40)});
     end
     if (fetches.size() != 0 && fetches[0].due <= cycle) begin
-      automatic fetch_t f = fetches.pop_front();
-      automatic int unsigned index = int'((f.addr - SqBase) / 128) % 64;
-      expect_eq("descriptor address", f.addr, SqBase + 128 * index);
+      automatic fetch_t f = fetches[0];
+      automatic int unsigned index = int'((f.addr - sq_base) / DescSize) % 64;
+      automatic logic [DescSize*8-1:0] bytes = pack(ring[index]);
+      if (beat == 0) begin
+        expect_eq("descriptor address", f.addr, sq_base + DescSize * index);
+        last_fetch_addr = f.addr;
+      end
       desc_rsp_valid = 1'b1;
-      desc_rsp_data  = pack(ring[index]);
-      desc_rsp_err   = desc_fault.exists(f.addr);
+      desc_rsp_data  = bytes[beat*RdDataWidth+:RdDataWidth];
+      desc_rsp_err   = desc_fault.exists(f.addr) && desc_fault[f.addr][beat];
+      desc_rsp_last  = (beat == Beats - 1);
+      if (desc_rsp_last) begin
+        void'(fetches.pop_front());
+        beat = 0;
+      end else begin
+        beat++;
+        fetches[0].due = cycle + $urandom_range(1, 3);
+      end
     end
+  end
+
+  // a descriptor burst stays within its 4 KB page
+  desc_in_page_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_req_valid |-> (64'(desc_req_addr) % 4096) + DescSize <= 4096)
+  else begin
+    errors++;
+    $error("descriptor request at 0x%0h crosses a 4 KB boundary", desc_req_addr);
   end
 
   // completion responder
@@ -447,6 +495,8 @@ module tb;
     return (s > 64'hffff_ffff) ? 32'hffff_ffff : s[31:0];
   endfunction
 
+  bit started_users[int unsigned];
+
   task automatic check_context(input int s);
     job_ctx_t c = job_ctx[s];
     desc_t d;
@@ -475,6 +525,10 @@ module tb;
       expect_eq($sformatf("ctx qm[%0d]", u), c.qm[u], qm_of(d, u));
       expect_eq($sformatf("ctx llr_base[%0d]", u), c.llr_base[u], d.llr[u]);
     end
+    for (int u = d.users; u < MaxU; u++) begin
+      expect_eq($sformatf("ctx qm[%0d] of an inactive user", u), c.qm[u], 0);
+    end
+    started_users[d.users] = 1'b1;
   endtask
 
   always @(negedge clk) begin
@@ -645,8 +699,8 @@ module tb;
   endtask
 
   task automatic init_rings();
-    wr(RegSqBaseLo, SqBase[31:0]);
-    wr(RegSqBaseHi, SqBase[63:32]);
+    wr(RegSqBaseLo, sq_base[31:0]);
+    wr(RegSqBaseHi, sq_base[63:32]);
     wr(RegCqBaseLo, CqBase[31:0]);
     wr(RegCqBaseHi, CqBase[63:32]);
   endtask
@@ -656,7 +710,7 @@ module tb;
     logic [31:0] data;
     logic        err;
     logic [31:0] build;
-    build = (Fr1 ? 32'h1 : 32'h6) | (32'd16 << 8) | (32'd64 << 16) | (32'd8 << 24);
+    build = (Fr1 ? 32'h1 : 32'h6) | (32'd16 << 8) | (32'd64 << 16) | (32'(MaxU) << 24);
     check_reg(RegId, IdValue);
     check_reg(RegBuild, build);
     for (logic [11:0] a = RegCtrl; a <= RegLastCookieHi; a += 4) check_reg(a, 0);
@@ -673,7 +727,7 @@ module tb;
     check_reg(RegWdogLimit, 32'h0000_5600);
     wr(RegWdogLimit, 32'h0);
     wr(RegSqBaseLo, 32'hffff_ffff);
-    check_reg(RegSqBaseLo, 32'hffff_ff80);
+    check_reg(RegSqBaseLo, SqLoMask);
     wr(RegSqBaseHi, 32'hffff_ffff);
     check_reg(RegSqBaseHi, 32'h0000_ffff);
     wr(RegCqBaseLo, 32'hffff_ffff);
@@ -695,14 +749,14 @@ module tb;
     check_reg(RegStatus, StEnabled, 32'h3ff);
     check_reg(RegCtrl, 32'h1);
     wr(RegSqBaseLo, 32'h0);
-    check_reg(RegSqBaseLo, 32'hffff_ff80);
+    check_reg(RegSqBaseLo, SqLoMask);
     wr(RegSqHead, 32'h5);
     check_reg(RegSqHead, 32'h0);
     wr(RegCtrl, 32'h0);
     wr(RegIrqStatus, 32'h7);
     check_reg(RegIrqStatus, 32'h0);
     init_rings();
-    check_reg(RegSqBaseLo, SqBase[31:0]);
+    check_reg(RegSqBaseLo, sq_base[31:0]);
     check_reg(RegCqBaseHi, CqBase[63:32]);
   endtask
 
@@ -755,12 +809,12 @@ module tb;
     for (int c = 1; c <= 12; c++) begin
       d = random_desc(take_cookie());
       case (c)
-        1: d.users = $urandom_range(0, 1) ? 0 : 9 + $urandom_range(0, 200);
+        1: d.users = $urandom_range(0, 1) ? 0 : MaxU + 1 + $urandom_range(0, 200);
         2: d.symbols = $urandom_range(0, 1) ? 0 : 14;
         3: d.nsc = $urandom_range(0, 1) ? 3312 : 12 * d.users + 4;
         4: d.stride = 10;
         5: d.mode = Fr1 ? 1 : 2;
-        6: d.bits = d.bits | (32'h2 << (4 * 7)) | ((d.users == 8) ? 32'h1 : 32'h0);
+        6: d.bits = d.bits | (64'h2 << (4 * (MaxU - 1))) | ((d.users == MaxU) ? 64'h1 : 64'h0);
         7: d.h_base = AddrLimit - 128;
         8: d.y_base = d.y_base | 64'h40;
         9: begin
@@ -769,9 +823,9 @@ module tb;
         end
         10: d.llr[0] = AddrLimit - 1;
         11: begin
-          d.users = 2 + $urandom_range(0, 6);
+          d.users = 2 + $urandom_range(0, MaxU - 2);
           d.bits  = 0;
-          for (int u = 0; u < d.users; u++) d.bits |= 32'h4 << (4 * u);
+          for (int u = 0; u < d.users; u++) d.bits |= 64'h4 << (4 * u);
           for (int u = 1; u < d.users - 1; u++) d.llr[u] = d.llr[0] + u * 64'h10_0000;
           d.llr[d.users-1] = d.llr[0] + llr_len(d, 0) - 1;
         end
@@ -798,8 +852,10 @@ module tb;
       ))
         0: d.users = $urandom_range(0, 255);
         1: d.nsc = $urandom_range(0, 4000);
-        2: d.bits = $urandom;
-        3: d.llr[$urandom_range(0, 7)] = d.llr[$urandom_range(0, 7)] + $urandom_range(0, 5000);
+        2: d.bits = L16 ? {$urandom, $urandom} : $urandom;
+        3:
+        d.llr[$urandom_range(0, MaxU-1)] = d.llr[$urandom_range(0, MaxU-1)] +
+            $urandom_range(0, 5000);
         4: d.y_pitch = {$urandom_range(0, 32'h1ffff), $urandom};
         5: d.reserved06 = $urandom_range(0, 1);
         6: d.h_base = {$urandom, $urandom} & ~64'h7f;
@@ -929,17 +985,17 @@ module tb;
     wr(RegCtrl, 32'h1);
   endtask
 
-  task automatic test_fetch_error();
+  task automatic test_fetch_error(input logic [3:0] fault_beats = 4'b0001);
     int unsigned bad;
     submit(random_desc(take_cookie()), plain(2000));
     bad = sq_tail_model;
-    desc_fault[SqBase+128*bad] = 1'b1;
+    desc_fault[sq_base+DescSize*bad] = fault_beats;
     submit(random_desc(take_cookie()), plain(50), 1'b0);
     wait_status(StHalted, StHalted);
     check_reg(RegHaltCause, 2);
     check_reg(RegSqHead, bad);
     check_reg(RegIrqStatus, IrqDone | IrqHalt);
-    desc_fault.delete(SqBase + 128 * bad);
+    desc_fault.delete(sq_base + DescSize * bad);
     expected.push_back('{cookie: ring[bad].cookie, status: 0, detail: 0, index: bad});
     wr(RegIrqStatus, 32'h7);
     wr(RegCtrl, 32'h1);
@@ -954,7 +1010,9 @@ module tb;
     wait_status(StBusy, 0);
     tail = cq_tail_model;
     cpl_fault_next = 1'b1;
-    submit(random_desc(take_cookie()), plain(60));
+    // the first job must outlast the second one's check, which takes about
+    // 130 cycles with 16 users
+    submit(random_desc(take_cookie()), plain(L16 ? 300 : 60));
     submit(random_desc(take_cookie()), plain(2000));
     wait_status(StHalted, StHalted);
     check_reg(RegHaltCause, 3);
@@ -989,6 +1047,147 @@ module tb;
     expect_eq("irq after reset", irq, 0);
   endtask
 
+  // 16-layer build
+  function automatic desc_t spread(input desc_t d, input int unsigned users);
+    int unsigned qs[4] = '{2, 4, 6, 8};
+    longint unsigned next = {$urandom_range(0, 32'h3fff), $urandom};
+    d.users = users;
+    d.bits  = 0;
+    for (int u = 0; u < users && u < MaxU; u++) begin
+      d.bits |= longint'(qs[$urandom_range(0, 3)]) << (4 * u);
+    end
+    for (int u = 0; u < users && u < MaxU; u++) begin
+      d.llr[u] = next + $urandom_range(0, 100);
+      next = d.llr[u] + llr_len(d, u);
+    end
+    return d;
+  endfunction
+
+  task automatic submit_code(input desc_t d, input int unsigned code);
+    expect_eq("reference check code", ref_check(d), code);
+    submit(d, plain($urandom_range(20, 80)));
+  endtask
+
+  task automatic test_l16_sq_base();
+    wait_status(StBusy, 0);
+    wr(RegCtrl, 32'h0);
+    wr(RegSqBaseLo, 32'h0000_0080);
+    check_reg(RegSqBaseLo, 32'h0);
+    wr(RegSqBaseLo, 32'h89ab_cdff);
+    check_reg(RegSqBaseLo, 32'h89ab_cd00);
+    init_rings();
+    check_reg(RegSqBaseLo, sq_base[31:0]);
+    wr(RegCtrl, 32'h1);
+  endtask
+
+  task automatic test_l16_users();
+    desc_t d;
+    wr(RegCtrl, 32'h1);
+    // every user active, so every field of the context is checked at the start
+    for (int i = 0; i < 6; i++) begin
+      submit_code(spread(random_desc(take_cookie()), 16), 0);
+    end
+    for (int n = 9; n < 16; n++) begin
+      submit_code(spread(random_desc(take_cookie()), n), 0);
+    end
+    d = spread(random_desc(take_cookie()), 16);
+    d.users = 0;
+    submit_code(d, 1);
+    d = spread(random_desc(take_cookie()), 16);
+    d.users = 17;
+    submit_code(d, 1);
+    // Q of users 8 to 15
+    d = spread(random_desc(take_cookie()), 16);
+    d.bits = d.bits & ~(64'hf << 60);
+    submit_code(d, 6);
+    d = spread(random_desc(take_cookie()), 9);
+    d.bits = d.bits | (64'h2 << 36);
+    submit_code(d, 6);
+    d = spread(random_desc(take_cookie()), 8);
+    d.bits = d.bits | (64'h4 << 32);
+    submit_code(d, 6);
+    d = spread(random_desc(take_cookie()), 12);
+    d.bits = (d.bits & ~(64'hf << 40)) | (64'h3 << 40);
+    submit_code(d, 6);
+    wait_completions(expected.size());
+    wait_status(StBusy, 0);
+    if (!started_users.exists(16)) fail("no job with 16 users started");
+  endtask
+
+  // users 3 and 14 overlap, apart from the other users' regions
+  task automatic test_l16_overlap();
+    desc_t d;
+    for (int i = 0; i < 4; i++) begin
+      d = spread(random_desc(take_cookie()), 16);
+      d.llr[3] = 64'h0000_6000_0000_0000 + {$urandom_range(0, 32'hfff), $urandom};
+      if (i % 2 == 0) d.llr[14] = d.llr[3] + llr_len(d, 3) - 1;
+      else d.llr[14] = d.llr[3] - llr_len(d, 14) + 1;
+      submit_code(d, 11);
+      // the same pair touching is legal
+      if (i % 2 == 0) d.llr[14] = d.llr[3] + llr_len(d, 3);
+      else d.llr[14] = d.llr[3] - llr_len(d, 14);
+      d.cookie = take_cookie();
+      submit_code(d, 0);
+    end
+    // the smallest failing code is reported
+    d = spread(random_desc(take_cookie()), 16);
+    d.llr[3] = 64'h0000_6000_0000_0000;
+    d.llr[14] = d.llr[3] + 1;
+    d.reserved_c0[511-:8] = 8'h80;
+    submit_code(d, 11);
+    d = spread(random_desc(take_cookie()), 16);
+    d.llr[3] = 64'h0000_6000_0000_0000;
+    d.llr[14] = d.llr[3] + 1;
+    d.llr[15] = AddrLimit - 2;
+    submit_code(d, 10);
+    // an inactive user's base may overlap anything
+    d = spread(random_desc(take_cookie()), 14);
+    d.llr[14] = d.llr[3];
+    submit_code(d, 0);
+    wait_completions(expected.size());
+    wait_status(StBusy, 0);
+  endtask
+
+  task automatic test_l16_reserved();
+    desc_t d;
+    int unsigned position;
+    for (int i = 0; i < 8; i++) begin
+      d = spread(random_desc(take_cookie()), 1 + $urandom_range(0, 15));
+      position = (i == 0) ? 0 : (i == 1) ? 63 : $urandom_range(0, 63);
+      d.reserved_c0[8*position+:8] = 8'($urandom_range(1, 255));
+      submit_code(d, 12);
+    end
+    d = spread(random_desc(take_cookie()), 16);
+    d.reserved34[8*$urandom_range(0, 7)+:8] = 8'h01;
+    submit_code(d, 12);
+    wait_completions(expected.size());
+    wait_status(StBusy, 0);
+  endtask
+
+  // SQ_BASE 256 bytes below a 4 KB boundary, whose carry reaches bit 47
+  task automatic test_l16_ring_page();
+    int unsigned entries[4] = '{15, 31, 47, 63};
+    wait_status(StBusy, 0);
+    wr(RegCtrl, 32'h0);
+    sq_base = 64'h0000_7fff_ffff_ff00;
+    init_rings();
+    foreach (entries[i]) begin
+      wr(RegSqHead, entries[i]);
+      wr(RegSqTail, entries[i]);
+      sq_tail_model = entries[i];
+      wr(RegCtrl, 32'h1);
+      submit_code(spread(random_desc(take_cookie()), 16), 0);
+      wait_completions(1);
+      wait_status(StBusy, 0);
+      expect_eq($sformatf("address of entry %0d", entries[i]), last_fetch_addr,
+                sq_base + 256 * entries[i]);
+      wr(RegCtrl, 32'h0);
+    end
+    sq_base = SqBase;
+    init_rings();
+    wr(RegCtrl, 32'h1);
+  endtask
+
   initial begin
     // an edge on the reset, so that a random initial state is cleared as well
     apb_req = '0;
@@ -1002,17 +1201,28 @@ module tb;
     test_registers();
     test_normal(12);
     test_desc_errors();
+    if (L16) begin
+      test_l16_sq_base();
+      test_l16_users();
+      test_l16_overlap();
+      test_l16_reserved();
+      test_l16_ring_page();
+    end
     test_saturation();
     test_cq_full();
     test_abort();
     test_watchdog();
     test_fetch_error();
+    if (L16) begin
+      test_fetch_error(4'b0010);
+      test_fetch_error(4'b0011);
+    end
     test_cpl_error();
     test_hang_and_reset();
     if (expected.size() != 0)
       fail($sformatf("%0d expected entries never written", expected.size()));
     if (errors == 0) begin
-      $display("TEST PASSED (%s, %0d completions)", Fr1 ? "FR1" : "FR2", completions);
+      $display("TEST PASSED (%s, %0d completions)", L16 ? "L16" : Fr1 ? "FR1" : "FR2", completions);
     end else begin
       $display("TEST FAILED (%0d errors)", errors);
     end
