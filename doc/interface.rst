@@ -14,10 +14,10 @@ Addresses are 48 bits wide.
 
 The block is built in three forms from the same sources. The FR2 build
 (``lup_fr2``) and the FR1 build (``lup_fr1``), the 8-user builds, detect up
-to 8 users. The
-16-layer build (``lup_l16``) detects up to 16 users and has the options of the
-FR1 build. Where the builds differ, this specification gives the value of
-each. The 16-layer build differs from the FR1 build only in the items below.
+to 8 users. The 16-layer build (``lup_l16``) detects up to 16 users and has
+the options of the FR1 build. Where the builds differ, this specification
+gives the value of each. The 16-layer build differs from the FR1 build only in
+the items below.
 
 .. list-table::
    :header-rows: 1
@@ -127,7 +127,8 @@ The read manager issues only the AR channel and accepts R. Its properties:
 
 A descriptor fetch is a single-beat burst in the 8-user builds and a two-beat
 burst (ARLEN 1) in the 16-layer build. An R beat whose RRESP has bit 1 set
-(SLVERR or DECERR) is an error.
+(SLVERR or DECERR) is an error, and a descriptor fetch with an error on
+either beat fails as a whole.
 
 AXI4 write manager
 ~~~~~~~~~~~~~~~~~~
@@ -587,8 +588,9 @@ In the 16-layer build the descriptor continues as below.
      - reserved
      - 0
 
-Q of 2, 4, 6 and 8 selects QPSK, 16-QAM, 64-QAM and 256-QAM. The fields at
-0x30 and 0x34 together form a u64 with user u in bits 4u+3 to 4u.
+Q of 2, 4, 6 and 8 selects QPSK, 16-QAM, 64-QAM and 256-QAM. In the 16-layer
+build the fields at 0x30 and 0x34 together form a u64 with user u in bits
+4u+3 to 4u.
 
 Memory layouts
 ~~~~~~~~~~~~~~
@@ -790,9 +792,9 @@ Operation
 Rings
 ~~~~~
 
-Both rings have 64 entries, and their indices wrap from 63 to 0. The descriptors
-of a ring are contiguous from ``SQ_BASE``, which is aligned to the descriptor
-size, so no descriptor fetch crosses a 4 KB boundary. The
+Both rings have 64 entries, and their indices wrap from 63 to 0. The
+descriptors of a ring are contiguous from ``SQ_BASE``, which is aligned to the
+descriptor size, so no descriptor fetch crosses a 4 KB boundary. The
 submission ring holds ``(SQ_TAIL - SQ_HEAD) mod 64`` descriptors, so it is
 empty when the indices are equal and holds at most 63. Software writes
 descriptors at ``SQ_TAIL`` and then advances ``SQ_TAIL``. The block does not
