@@ -488,6 +488,7 @@ module tb;
 
   unit_job_t jobs[Slots];
   int unsigned submitted_before[longint unsigned];
+  int unsigned ring_index[longint unsigned];
   int unsigned submitted = 0;
 
   function automatic int unsigned sat_add(input int unsigned a, input int unsigned b);
@@ -508,6 +509,7 @@ module tb;
     // descriptors with errors take their slot in turn as well
     expect_eq("start slot", s, submitted_before[c.cookie] % Slots);
     expect_eq("ctx valid", c.valid, 1);
+    expect_eq("ctx descriptor index", c.desc_index, ring_index[c.cookie]);
     expect_eq("ctx users", c.users, d.users);
     expect_eq("ctx symbols", c.nsym, d.symbols);
     expect_eq("ctx nsc", c.nsc, d.nsc);
@@ -653,6 +655,7 @@ module tb;
     end
     ring[sq_tail_model] = d;
     submitted_before[d.cookie] = submitted++;
+    ring_index[d.cookie] = sq_tail_model;
     by_cookie[d.cookie] = d;
     behaviour[d.cookie] = b;
     if (expect_entry) begin
