@@ -51,6 +51,8 @@ package lup_pkg;
   localparam int unsigned StagingBytes = 32768;
   localparam int unsigned StagingWords = StagingBytes / (RdDataWidth / 8);
   localparam int unsigned LlrQueueEntries = Users > 8 ? 64 : 32;
+  localparam int unsigned DescriptorBytes = Users > 8 ? 256 : 128;
+  localparam int unsigned DescBeats = DescriptorBytes / (RdDataWidth / 8);
 
   // H staging ring of the 16-layer build, which feeds its matrix port
   localparam int unsigned HStagingBytes = 16384;
