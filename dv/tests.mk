@@ -67,6 +67,20 @@ rd_dma_2.seed := 2
 rd_dma_2.args :=
 rd_dma_2.random :=
 
+TESTS += rd_dma_l16
+rd_dma_l16.f := dv/unit/rd_dma/test_l16.f
+rd_dma_l16.top := tb_l16
+rd_dma_l16.seed := 1
+rd_dma_l16.args :=
+rd_dma_l16.random := lup_rd_dma
+
+TESTS += rd_dma_l16_2
+rd_dma_l16_2.f := dv/unit/rd_dma/test_l16.f
+rd_dma_l16_2.top := tb_l16
+rd_dma_l16_2.seed := 2
+rd_dma_l16_2.args :=
+rd_dma_l16_2.random :=
+
 TESTS += lane_feeder_1
 lane_feeder_1.f := dv/unit/lane_feeder/test.f
 lane_feeder_1.top := tb

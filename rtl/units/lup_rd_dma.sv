@@ -50,6 +50,11 @@ module lup_rd_dma
   localparam int unsigned WalkDepth = 2;
   localparam int unsigned SeqWidth = StgAddrWidth + 2;
   localparam logic [2:0] ArSize = 3'(BeatShift);
+  localparam int unsigned HSegCredits = 16;
+
+  // the matrix-port build keeps the ring of a data burst above its word address
+  localparam int unsigned RingBits = Cfg.matrix_port ? 1 : 0;
+  localparam int unsigned DestWidth = StgAddrWidth + RingBits;
 
   // segment as walked, with its staging reservation
   typedef struct packed {
@@ -79,7 +84,7 @@ module lup_rd_dma
     logic                    desc;
     slot_t                   slot;
     logic [LenWidth-1:0]     len;
-    logic [StgAddrWidth-1:0] stg;
+    logic [DestWidth-1:0]    stg;
   } track_t;
 
   typedef struct packed {
@@ -97,15 +102,18 @@ module lup_rd_dma
     end
   end
 
-  // segment walker
+  // segment walker, Y segments only when H has a stream of its own
   logic walk_valid;
   logic walk_ready;
   walk_seg_t walk_seg;
   logic seg_done;
+  logic [Slots-1:0] walk_busy;
+  logic [Slots-1:0] h_busy;
 
   lup_rd_dma_walk #(
     .walk_seg_t(walk_seg_t),
-    .SegCredits(SegCredits)
+    .SegCredits(SegCredits),
+    .WithH     (!Cfg.matrix_port)
   ) u_walk (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -119,8 +127,10 @@ module lup_rd_dma
     .out_valid_o     (walk_valid),
     .out_ready_i     (walk_ready),
     .out_o           (walk_seg),
-    .busy_o          (busy_o)
+    .busy_o          (walk_busy)
   );
+
+  assign busy_o = walk_busy | h_busy;
 
   logic split_in_valid;
   logic split_in_ready;
@@ -218,7 +228,14 @@ module lup_rd_dma
     end
   end
 
-  // AR issue, descriptor reads first
+  // AR issue, descriptor reads first, then H bursts
+  logic h_burst_valid;
+  logic h_burst_ready;
+  addr_t h_burst_addr;
+  logic [LenWidth-1:0] h_burst_len;
+  slot_t h_burst_slot;
+  logic [HStgAddrWidth-1:0] h_burst_stg;
+
   logic track_in_ready;
   logic track_out_valid;
   logic track_out_ready;
@@ -232,24 +249,33 @@ module lup_rd_dma
   burst_t ar_burst;
 
   assign desc_req_ready_o = track_in_ready && ar_in_ready;
-  assign burst_ready = track_in_ready && ar_in_ready && !desc_req_valid_i;
-  assign ar_push = track_in_ready && ar_in_ready && (desc_req_valid_i || burst_valid);
+  assign burst_ready = track_in_ready && ar_in_ready && !desc_req_valid_i && !h_burst_valid;
+  assign h_burst_ready = track_in_ready && ar_in_ready && !desc_req_valid_i;
+  assign ar_push = track_in_ready && ar_in_ready
+      && (desc_req_valid_i || h_burst_valid || burst_valid);
 
   always_comb begin
     if (desc_req_valid_i) begin
       ar_in.addr = desc_req_addr_i;
-      ar_in.len = '0;
+      ar_in.len = LenWidth'(DescBeats - 1);
       track_in.desc = 1'b1;
       track_in.slot = '0;
-      track_in.len = '0;
+      track_in.len = LenWidth'(DescBeats - 1);
       track_in.stg = '0;
+    end else if (h_burst_valid) begin
+      ar_in.addr = h_burst_addr;
+      ar_in.len = h_burst_len;
+      track_in.desc = 1'b0;
+      track_in.slot = h_burst_slot;
+      track_in.len = h_burst_len;
+      track_in.stg = DestWidth'(h_burst_stg) | (DestWidth'(RingBits) << StgAddrWidth);
     end else begin
       ar_in.addr = split_q.addr;
       ar_in.len = LenWidth'(burst_beats - BeatsWidth'(1));
       track_in.desc = 1'b0;
       track_in.slot = split_q.slot;
       track_in.len = LenWidth'(burst_beats - BeatsWidth'(1));
-      track_in.stg = split_stg_q;
+      track_in.stg = DestWidth'(split_stg_q);
     end
   end
 
@@ -309,6 +335,12 @@ module lup_rd_dma
   logic [StgAddrWidth-1:0] stg_wr_addr_q;
   logic desc_rsp_valid_q;
   logic desc_rsp_err_q;
+  logic desc_rsp_last_q;
+  logic head_ring;
+  logic [StgAddrWidth-1:0] head_stg;
+  logic stg_wr_ring_q;
+  logic h_beat;
+  logic err_mark;
   logic [RdDataWidth-1:0] r_data_q;
   logic act_q;
 
@@ -316,6 +348,24 @@ module lup_rd_dma
   assign r_is_err = axi_rd_rsp_i.r.resp != AxiRespOkay;
   assign r_last_beat = beat_q == track_head.len;
   assign track_out_ready = r_accept && r_last_beat;
+  assign err_mark = r_accept && !track_head.desc && r_is_err
+      && !err_seen_q[track_head.slot];
+
+  // the H ring is smaller, so its word addresses wrap at its own size
+  if (Cfg.matrix_port) begin : g_head_ring
+    logic [HStgAddrWidth-1:0] h_word;
+    logic [StgAddrWidth-1:0]  y_word;
+
+    assign h_word = track_head.stg[HStgAddrWidth-1:0] + HStgAddrWidth'(beat_q);
+    assign y_word = track_head.stg[StgAddrWidth-1:0] + StgAddrWidth'(beat_q);
+    assign head_ring = track_head.stg[DestWidth-1];
+    assign head_stg = head_ring ? StgAddrWidth'(h_word) : y_word;
+  end else begin : g_head_ring
+    assign head_ring = 1'b0;
+    assign head_stg  = track_head.stg + StgAddrWidth'(beat_q);
+  end
+
+  assign h_beat = r_accept && !track_head.desc && head_ring;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -327,6 +377,8 @@ module lup_rd_dma
       stg_wr_valid_q <= 1'b0;
       desc_rsp_valid_q <= 1'b0;
       desc_rsp_err_q <= 1'b0;
+      desc_rsp_last_q <= 1'b0;
+      stg_wr_ring_q <= 1'b0;
       act_q <= 1'b0;
     end else begin
       r_ready_q <= 1'b1;
@@ -337,7 +389,9 @@ module lup_rd_dma
       if (r_accept) begin
         beat_q <= r_last_beat ? '0 : beat_q + LenWidth'(1);
         desc_rsp_err_q <= r_is_err;
-        if (!track_head.desc) rx_seq_q <= rx_seq_q + SeqWidth'(1);
+        desc_rsp_last_q <= r_last_beat;
+        stg_wr_ring_q <= head_ring;
+        if (!track_head.desc && !head_ring) rx_seq_q <= rx_seq_q + SeqWidth'(1);
       end
 
       for (int s = 0; s < Slots; s++) begin
@@ -356,7 +410,7 @@ module lup_rd_dma
   always_ff @(posedge clk_i) begin
     if (r_accept) begin
       r_data_q <= axi_rd_rsp_i.r.data;
-      stg_wr_addr_q <= track_head.stg + StgAddrWidth'(beat_q);
+      stg_wr_addr_q <= head_stg;
     end
     for (int s = 0; s < Slots; s++) begin
       if (r_accept && !track_head.desc && r_is_err
@@ -372,6 +426,8 @@ module lup_rd_dma
   assign desc_rsp_valid_o = desc_rsp_valid_q;
   assign desc_rsp_data_o = r_data_q;
   assign desc_rsp_err_o = desc_rsp_err_q;
+  assign desc_rsp_last_o = desc_rsp_last_q;
+  assign stg_wr_ring_o = stg_wr_ring_q;
   assign rd_err_o = rd_err_q;
   assign act_o = act_q;
 
@@ -527,13 +583,47 @@ module lup_rd_dma
   else $error("segment out of stream order");
 `endif
 
-  // matrix port streams, not yet built
-  assign desc_rsp_last_o = 1'b1;
-  assign stg_wr_ring_o = 1'b0;
-  assign hseg_valid_o = 1'b0;
-  assign hseg_o = '0;
+  // H segment stream of the matrix-port build
+  if (Cfg.matrix_port) begin : g_hstream
+    lup_rd_dma_hstream #(
+      .SegCredits(HSegCredits),
+      .LenWidth  (LenWidth)
+    ) u_hstream (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_ctx_i        (job_ctx_i),
+      .job_start_i      (job_start_i),
+      .kill_i           (kill_q),
+      .hstg_free_valid_i(hstg_free_valid_i),
+      .hstg_free_words_i(hstg_free_words_i),
+      .burst_valid_o    (h_burst_valid),
+      .burst_ready_i    (h_burst_ready),
+      .burst_addr_o     (h_burst_addr),
+      .burst_len_o      (h_burst_len),
+      .burst_slot_o     (h_burst_slot),
+      .burst_stg_o      (h_burst_stg),
+      .beat_i           (h_beat),
+      .err_mark_i       (err_mark),
+      .err_slot_i       (track_head.slot),
+      .err_seen_i       (err_seen_q),
+      .seg_valid_o      (hseg_valid_o),
+      .seg_ready_i      (hseg_ready_i),
+      .seg_o            (hseg_o),
+      .busy_o           (h_busy)
+    );
+  end else begin : g_hstream
+    assign h_burst_valid = 1'b0;
+    assign h_burst_addr = '0;
+    assign h_burst_len = '0;
+    assign h_burst_slot = '0;
+    assign h_burst_stg = '0;
+    assign h_busy = '0;
+    assign hseg_valid_o = 1'b0;
+    assign hseg_o = '0;
 
-  logic unused_hstg;
-  assign unused_hstg = ^{hstg_free_valid_i, hstg_free_words_i, hseg_ready_i};
+    logic unused_hstg;
+    assign unused_hstg = ^{hstg_free_valid_i, hstg_free_words_i, hseg_ready_i, h_burst_ready,
+                           h_beat};
+  end
 
 endmodule

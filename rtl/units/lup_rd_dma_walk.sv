@@ -2,7 +2,8 @@ module lup_rd_dma_walk
   import lup_pkg::*;
 #(
   parameter type walk_seg_t = logic,
-  parameter int unsigned SegCredits = 32
+  parameter int unsigned SegCredits = 32,
+  parameter bit WithH = 1'b1
 ) (
   input  logic                            clk_i,
   input  logic                            rst_ni,
@@ -245,6 +246,7 @@ module lup_rd_dma_walk
           y_group_d = job_ctx_i[cur_slot_d].y_base;
           y_offset_d = '0;
           if (kill_i[cur_slot_d]) state_d = WalkEnd;
+          else if (!WithH) state_d = WalkData;
           else if (h0_done_q[cur_slot_d]) state_d = WalkLook;
           else state_d = WalkHead;
         end
@@ -291,7 +293,7 @@ module lup_rd_dma_walk
             end else begin
               group_d   = group_q + GroupWidth'(1);
               y_group_d = y_group_q + addr_t'(GroupStride);
-              state_d   = WalkLook;
+              state_d   = WithH ? WalkLook : WalkData;
             end
           end else begin
             sym_d = sym_q + SymWidth'(1);

@@ -1,0 +1,935 @@
+module tb_l16;
+  import lup_pkg::*;
+
+  localparam int unsigned BeatBytes = RdDataWidth / 8;
+  localparam int unsigned VectorBytes = 256;
+  localparam int unsigned MaxOutstanding = 16;
+  localparam int unsigned MaxBurstBeats = 16;
+  localparam int unsigned DescBytesL16 = 256;
+  localparam longint unsigned WindowBits = 24;
+  localparam longint unsigned DescWindow = 64'hF0 << WindowBits;
+  localparam longint unsigned YOffset = 64'h400000;
+  localparam int unsigned KillDelay = 3;
+  localparam int unsigned LateArLimit = 2;
+  localparam int unsigned BusyDropLimit = 8;
+  localparam longint ScenarioTimeout = 400000;
+
+  localparam int KindH = 0;
+  localparam int KindY = 1;
+  localparam int KindEoj = 2;
+
+  typedef struct {
+    int kind;
+    int group;
+    int index;
+    int beats;
+    longint unsigned addr;
+  } exp_seg_t;
+
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+    int beat;
+    longint ready;
+  } mem_burst_t;
+
+  typedef struct {
+    longint due;
+    int words;
+    int base;
+  } free_t;
+
+  class job_c;
+    int id;
+    int slot;
+    int users;
+    bit stride15;
+    int groups;
+    int last_lanes;
+    int nsym;
+    longint unsigned h_base;
+    longint unsigned y_base;
+    longint unsigned y_pitch;
+    longint start_cycle;
+    longint kill_cycle;
+    longint eoj_cycle;
+    longint last_seg_cycle;
+    longint first_h_cycle;
+    longint last_y_cycle;
+    bit killed;
+    bit aborted;
+    bit has_err;
+    bit eoj_seen;
+    bit done;
+    bit err_returned;
+    bit err_hit[2];
+    int err_pulses;
+    int total_y;
+    int late_ars;
+    int h_seen;
+    int y_seen;
+    longint h_first[int];
+    longint y_last[int];
+    exp_seg_t exp_h[$];
+    exp_seg_t exp_y[$];
+
+    // expectations from the memory layout, lane by lane
+    function void build();
+      int bp_lanes[$];
+      int p;
+      exp_h.delete();
+      exp_y.delete();
+      bp_lanes = stride15 ? '{0, 15} : '{0, 5, 10, 15};
+      p = 0;
+      for (int g = 0; g < groups; g++) begin
+        int lanes = (g == groups - 1) ? last_lanes : 16;
+        foreach (bp_lanes[i]) begin
+          if (bp_lanes[i] < lanes) begin
+            exp_seg_t e;
+            e.kind  = KindH;
+            e.group = g;
+            e.index = bp_lanes[i] / 5;
+            e.beats = 2 * users;
+            e.addr  = h_base + longint'(p * users) * VectorBytes;
+            exp_h.push_back(e);
+            p++;
+          end
+        end
+        for (int s = 0; s < nsym; s++) begin
+          exp_seg_t e;
+          e.kind  = KindY;
+          e.group = g;
+          e.index = s;
+          e.beats = 2 * lanes;
+          e.addr  = y_base + longint'(s) * y_pitch + longint'(g * 16) * VectorBytes;
+          exp_y.push_back(e);
+        end
+      end
+      total_y = exp_y.size();
+      begin
+        exp_seg_t e;
+        e = '{kind: KindEoj, group: 0, index: 0, beats: 0, addr: 0};
+        exp_y.push_back(e);
+      end
+    endfunction
+
+    function bit owns(longint unsigned addr);
+      return (addr >> WindowBits) == 64'(id + 1);
+    endfunction
+
+    function bit is_h(longint unsigned addr);
+      return owns(addr) && (addr & ((64'd1 << WindowBits) - 1)) < YOffset;
+    endfunction
+  endclass
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int errors;
+
+  axi_rd_req_t axi_req;
+  axi_rd_rsp_t axi_rsp;
+  logic desc_req_valid;
+  logic desc_req_ready;
+  addr_t desc_req_addr;
+  logic desc_rsp_valid;
+  logic [RdDataWidth-1:0] desc_rsp_data;
+  logic desc_rsp_err;
+  logic desc_rsp_last;
+  job_ctx_array_t job_ctx;
+  job_start_t job_start;
+  logic [Slots-1:0] kill;
+  logic stg_wr_valid;
+  logic [StgAddrWidth-1:0] stg_wr_addr;
+  logic [RdDataWidth-1:0] stg_wr_data;
+  logic stg_wr_ring;
+  logic stg_free_valid;
+  logic [StgAddrWidth:0] stg_free_words;
+  logic hstg_free_valid;
+  logic [HStgAddrWidth:0] hstg_free_words;
+  logic seg_valid;
+  logic seg_ready;
+  seg_t seg;
+  logic hseg_valid;
+  logic hseg_ready;
+  seg_t hseg;
+  logic [Slots-1:0] busy;
+  logic [Slots-1:0] rd_err;
+  logic act;
+
+  lup_rd_dma #(
+    .Cfg         (CfgL16),
+    .axi_rd_req_t(axi_rd_req_t),
+    .axi_rd_rsp_t(axi_rd_rsp_t)
+  ) dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .axi_rd_req_o     (axi_req),
+    .axi_rd_rsp_i     (axi_rsp),
+    .desc_req_valid_i (desc_req_valid),
+    .desc_req_ready_o (desc_req_ready),
+    .desc_req_addr_i  (desc_req_addr),
+    .desc_rsp_valid_o (desc_rsp_valid),
+    .desc_rsp_data_o  (desc_rsp_data),
+    .desc_rsp_err_o   (desc_rsp_err),
+    .desc_rsp_last_o  (desc_rsp_last),
+    .job_ctx_i        (job_ctx),
+    .job_start_i      (job_start),
+    .kill_i           (kill),
+    .stg_wr_valid_o   (stg_wr_valid),
+    .stg_wr_addr_o    (stg_wr_addr),
+    .stg_wr_data_o    (stg_wr_data),
+    .stg_wr_ring_o    (stg_wr_ring),
+    .stg_free_valid_i (stg_free_valid),
+    .stg_free_words_i (stg_free_words),
+    .hstg_free_valid_i(hstg_free_valid),
+    .hstg_free_words_i(hstg_free_words),
+    .seg_valid_o      (seg_valid),
+    .seg_ready_i      (seg_ready),
+    .seg_o            (seg),
+    .hseg_valid_o     (hseg_valid),
+    .hseg_ready_i     (hseg_ready),
+    .hseg_o           (hseg),
+    .busy_o           (busy),
+    .rd_err_o         (rd_err),
+    .act_o            (act)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+  endfunction
+
+  // address-derived beat contents
+  function automatic logic [RdDataWidth-1:0] pattern(longint unsigned addr);
+    logic [RdDataWidth-1:0] p;
+    for (int w = 0; w < RdDataWidth / 32; w++) begin
+      p[32*w+:32] = 32'(addr >> 7) ^ (32'(w) << 26) ^ (32'(addr >> 31) * 32'h9e3779b9);
+    end
+    return p;
+  endfunction
+
+  // memory and consumer settings
+  int latency;
+  longint ar_stall_until;
+  int ar_drop_every;
+  int r_gap_every;
+  int seg_ready_pct;
+  int hseg_ready_pct;
+  int free_delay_min;
+  int free_delay_max;
+  bit err_addr[longint unsigned];
+
+  job_c jobs[$];
+  job_c order_y[$];
+  job_c order_h[$];
+  job_c in_slot[Slots];
+  int next_slot;
+  int next_id;
+  longint kill_at[Slots];
+
+  // coverage of the run
+  int crossing_segs;
+  int partial_seen[2][17];
+  int both_ready_cycles;
+  int h_ahead_groups;
+  int jobs_overlapped;
+  longint r_beats;
+  longint act_count;
+
+  // ------------------------------------------------------------------
+  // AXI read memory
+  mem_burst_t mem_q[$];
+  int outstanding;
+  logic ar_ready;
+  logic ar_pending_q;
+  logic r_valid;
+  axi_r_t r_beat;
+  logic r_taken_q;
+
+  assign axi_rsp.ar_ready = ar_ready;
+  assign axi_rsp.r_valid = r_valid;
+  assign axi_rsp.r = r_beat;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_ready <= 1'b0;
+      ar_pending_q <= 1'b0;
+      r_valid <= 1'b0;
+      r_beat <= '0;
+      mem_q.delete();
+      outstanding = 0;
+    end else begin
+      if (axi_req.ar_valid && !ar_pending_q) check_new_ar(64'(axi_req.ar.addr));
+      if (axi_req.ar_valid && ar_ready) begin
+        mem_burst_t b;
+        if (axi_req.ar.id != '0) fail("ARID is not 0");
+        if (axi_req.ar.size != 3'd7) fail("ARSIZE is not 128 bytes");
+        if (axi_req.ar.burst != AxiBurstIncr) fail("ARBURST is not INCR");
+        if (axi_req.ar.len >= 8'(MaxBurstBeats))
+          fail($sformatf("ARLEN %0d too long", axi_req.ar.len));
+        if (axi_req.ar.addr[6:0] != '0) fail("unaligned AR address");
+        if ((axi_req.ar.addr >> 12) != ((axi_req.ar.addr + 48'(axi_req.ar.len) * 128) >> 12))
+          fail($sformatf("burst at %h crosses 4 KB", axi_req.ar.addr));
+        b.addr  = 64'(axi_req.ar.addr);
+        b.beats = int'(axi_req.ar.len) + 1;
+        b.beat  = 0;
+        b.ready = cycle + longint'(latency);
+        mem_q.push_back(b);
+        outstanding++;
+        if (outstanding > MaxOutstanding) fail($sformatf("%0d bursts outstanding", outstanding));
+      end
+      ar_pending_q <= axi_req.ar_valid && !ar_ready;
+      ar_ready <= ((ar_drop_every == 0) || ((cycle + 1) % 64'(ar_drop_every) != 0))
+          && cycle + 1 >= ar_stall_until;
+
+      r_valid <= 1'b0;
+      if (mem_q.size() > 0 && cycle + 1 >= mem_q[0].ready
+          && !(r_gap_every > 0 && $urandom_range(r_gap_every - 1) == 0)) begin
+        automatic longint unsigned a = mem_q[0].addr + longint'(mem_q[0].beat * BeatBytes);
+        r_valid <= 1'b1;
+        r_beat.id <= '0;
+        r_beat.data <= pattern(a);
+        r_beat.resp <= err_addr.exists(a) ? AxiRespSlverr : AxiRespOkay;
+        if (err_addr.exists(a)) foreach (jobs[i]) if (jobs[i].owns(a)) jobs[i].err_returned = 1'b1;
+        r_beat.last <= mem_q[0].beat == mem_q[0].beats - 1;
+        mem_q[0].beat++;
+        if (mem_q[0].beat == mem_q[0].beats) begin
+          void'(mem_q.pop_front());
+          outstanding--;
+        end
+      end
+      if (r_valid && !axi_req.r_ready) fail("R beat offered while RREADY is low");
+    end
+  end
+
+  // a killed job may present only what was already queued for the AR channel
+  function automatic void check_new_ar(longint unsigned addr);
+    foreach (jobs[i]) begin
+      if (jobs[i].owns(addr) && jobs[i].killed && !jobs[i].done
+          && cycle >= jobs[i].kill_cycle + 2) begin
+        jobs[i].late_ars++;
+        if (jobs[i].late_ars > LateArLimit)
+          fail($sformatf("job %0d issues bursts after its kill", jobs[i].id));
+      end
+    end
+  endfunction
+
+  // H first: a Y burst never enters the AR channel while an H burst is waiting
+  logic [1:0] push_ready_q;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.h_burst_valid && dut.burst_valid) both_ready_cycles++;
+      if (dut.ar_push && !desc_req_valid && dut.h_burst_valid) begin
+        automatic longint unsigned a = 64'(dut.ar_in.addr);
+        automatic bit h_addr = 1'b0;
+        foreach (jobs[i]) if (jobs[i].is_h(a)) h_addr = 1'b1;
+        if (!h_addr) fail($sformatf("burst at %h taken before a waiting H burst", a));
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // descriptor requester, two beats each
+  longint unsigned desc_exp_addr[$];
+  int desc_beat;
+  int desc_done;
+
+  task automatic desc_fetch(longint unsigned addr);
+    desc_req_valid <= 1'b1;
+    desc_req_addr  <= addr_t'(addr);
+    @(posedge clk);
+    while (!desc_req_ready) @(posedge clk);
+    desc_exp_addr.push_back(addr);
+    desc_req_valid <= 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && desc_rsp_valid) begin
+      if (desc_exp_addr.size() == 0) begin
+        fail("descriptor response without a request");
+      end else begin
+        automatic longint unsigned a = desc_exp_addr[0] + longint'(desc_beat * BeatBytes);
+        automatic bit last = desc_beat == DescBytesL16 / BeatBytes - 1;
+        if (desc_rsp_data !== pattern(a)) fail($sformatf("descriptor data of %h", a));
+        if (desc_rsp_err !== err_addr.exists(a)) fail($sformatf("descriptor error flag of %h", a));
+        if (desc_rsp_last !== last) fail($sformatf("descriptor last flag of %h", a));
+        if (last) begin
+          desc_beat = 0;
+          void'(desc_exp_addr.pop_front());
+          desc_done++;
+        end else begin
+          desc_beat++;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // staging rings and segment consumers
+  logic [RdDataWidth-1:0] y_mem[StagingWords];
+  logic [RdDataWidth-1:0] h_mem[HStagingWords];
+  bit y_owned[StagingWords];
+  bit h_owned[HStagingWords];
+  int y_held;
+  int h_held;
+  free_t y_free_q[$];
+  free_t h_free_q[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_ready <= 1'b0;
+      hseg_ready <= 1'b0;
+      stg_free_valid <= 1'b0;
+      stg_free_words <= '0;
+      hstg_free_valid <= 1'b0;
+      hstg_free_words <= '0;
+      y_free_q.delete();
+      h_free_q.delete();
+      y_held = 0;
+      h_held = 0;
+      foreach (y_owned[i]) y_owned[i] = 1'b0;
+      foreach (h_owned[i]) h_owned[i] = 1'b0;
+    end else begin
+      if (stg_wr_valid) begin
+        if (stg_wr_ring) begin
+          if (32'(stg_wr_addr) >= HStagingWords) fail("H ring write beyond its size");
+          else if (h_owned[stg_wr_addr])
+            fail($sformatf("H word %0d written while held", stg_wr_addr));
+          else h_mem[stg_wr_addr] = stg_wr_data;
+        end else begin
+          if (y_owned[stg_wr_addr]) fail($sformatf("Y word %0d written while held", stg_wr_addr));
+          y_mem[stg_wr_addr] = stg_wr_data;
+        end
+        r_beats++;
+      end
+
+      if (hseg_valid && hseg_ready) take_h(hseg);
+      if (seg_valid && seg_ready) take_y(seg);
+
+      begin
+        automatic int words = 0;
+        for (int i = y_free_q.size() - 1; i >= 0; i--) begin
+          if (y_free_q[i].due <= cycle) begin
+            for (int b = 0; b < y_free_q[i].words; b++)
+            y_owned[(y_free_q[i].base+b)%StagingWords] = 1'b0;
+            words += y_free_q[i].words;
+            y_free_q.delete(i);
+          end
+        end
+        y_held -= words;
+        stg_free_valid <= words != 0;
+        stg_free_words <= (StgAddrWidth + 1)'(words);
+      end
+      begin
+        automatic int words = 0;
+        for (int i = h_free_q.size() - 1; i >= 0; i--) begin
+          if (h_free_q[i].due <= cycle) begin
+            for (int b = 0; b < h_free_q[i].words; b++)
+            h_owned[(h_free_q[i].base+b)%HStagingWords] = 1'b0;
+            words += h_free_q[i].words;
+            h_free_q.delete(i);
+          end
+        end
+        h_held -= words;
+        hstg_free_valid <= words != 0;
+        hstg_free_words <= (HStgAddrWidth + 1)'(words);
+      end
+
+      seg_ready  <= $urandom_range(99) < seg_ready_pct;
+      hseg_ready <= $urandom_range(99) < hseg_ready_pct;
+    end
+  end
+
+  // common checks of a data segment against its expectation
+  function automatic void check_data(job_c job, seg_t s, exp_seg_t e, bit h_ring, string tag);
+    int size = h_ring ? HStagingWords : StagingWords;
+    bit hit = 1'b0;
+
+    if (e.kind != int'(s.kind) || e.group != int'(s.group) || e.index != int'(s.index)
+        || e.beats != int'(s.beats)) begin
+      fail($sformatf("%s beats %0d: expected kind %0d group %0d index %0d beats %0d", tag, s.beats,
+                     e.kind, e.group, e.index, e.beats));
+      return;
+    end
+    if (h_ring && 32'(s.base) >= HStagingWords) fail({tag, ": base beyond the H ring"});
+
+    if ((e.addr >> 12) != ((e.addr + longint'(e.beats * BeatBytes) - 1) >> 12)) crossing_segs++;
+
+    for (int b = 0; b < e.beats; b++) hit |= err_addr.exists(e.addr + longint'(b * BeatBytes));
+    // once a stream has handed over an errored segment, the job's later
+    // segments on that stream carry the flag as well
+    if (s.err) begin
+      if (!job.err_returned && !job.killed) fail({tag, ": error flag without a cause"});
+    end else begin
+      if (hit) fail({tag, ": errored beat in a segment without error flag"});
+      if (job.err_hit[h_ring]) fail({tag, ": segment after a read error without error flag"});
+      for (int b = 0; b < e.beats; b++) begin
+        longint unsigned a = e.addr + longint'(b * BeatBytes);
+        int w = (int'(s.base) + b) % size;
+        logic [RdDataWidth-1:0] got = h_ring ? h_mem[w] : y_mem[w];
+        if (got !== pattern(a))
+          fail($sformatf("%s: staged word %0d holds the wrong data for %h", tag, b, a));
+      end
+    end
+    if (hit) job.err_hit[h_ring] = 1'b1;
+
+    for (int b = 0; b < e.beats; b++) begin
+      int w = (int'(s.base) + b) % size;
+      if (h_ring ? h_owned[w] : y_owned[w]) fail({tag, ": segment overlaps a held word"});
+      if (h_ring) h_owned[w] = 1'b1;
+      else y_owned[w] = 1'b1;
+    end
+    if (h_ring) h_held += e.beats;
+    else y_held += e.beats;
+    if (y_held > StagingWords || h_held > HStagingWords) fail({tag, ": ring over-reserved"});
+    begin
+      free_t f;
+      f.due   = cycle + longint'($urandom_range(free_delay_max, free_delay_min));
+      f.words = e.beats;
+      f.base  = int'(s.base);
+      if (h_ring) h_free_q.push_back(f);
+      else y_free_q.push_back(f);
+    end
+  endfunction
+
+  function automatic string seg_tag(string stream, seg_t s);
+    return $sformatf("%s segment kind %0d slot %0d group %0d index %0d", stream, s.kind, s.slot,
+                     s.group, s.index);
+  endfunction
+
+  // H stream: jobs in start order, every job's basepoints in frequency order
+  function automatic void take_h(seg_t s);
+    job_c job;
+    exp_seg_t e;
+    string tag = seg_tag("H", s);
+
+    if (!busy[s.slot]) fail({tag, ": busy low while a segment is unpushed"});
+    job = in_slot[s.slot];
+    if (job == null) begin
+      fail({tag, ": no job in that slot"});
+      return;
+    end
+    if (s.kind != SegH) fail({tag, ": not an H segment"});
+
+    // a job whose H segments are all out leaves the head of the H order
+    while (order_h.size() > 0 && order_h[0] != job
+           && (order_h[0].exp_h.size() == 0 || order_h[0].killed))
+      void'(order_h.pop_front());
+    if (order_h.size() == 0 || order_h[0] != job) begin
+      fail({tag, ": H segment of a job out of order"});
+      return;
+    end
+    if (job.exp_h.size() == 0) begin
+      fail({tag, ": more H segments than expected"});
+      return;
+    end
+    e = job.exp_h.pop_front();
+    if (!job.h_first.exists(e.group)) job.h_first[e.group] = cycle;
+    job.h_seen++;
+    job.last_seg_cycle = cycle;
+    check_data(job, s, e, 1'b1, tag);
+    if (job.exp_h.size() == 0) void'(order_h.pop_front());
+  endfunction
+
+  // Y stream: each job's Y segments, then its end-of-job marker
+  function automatic void take_y(seg_t s);
+    job_c job;
+    exp_seg_t e;
+    string tag = seg_tag("Y", s);
+
+    if (!busy[s.slot]) fail({tag, ": busy low while a segment is unpushed"});
+    job = in_slot[s.slot];
+    if (job == null || order_y.size() == 0) begin
+      fail({tag, ": no job in that slot"});
+      return;
+    end
+    if (job != order_y[0]) begin
+      fail({tag, ": Y segment of a job out of order"});
+      return;
+    end
+    if (s.kind == SegH) begin
+      fail({tag, ": H segment on the Y stream"});
+      return;
+    end
+
+    if (s.kind == SegEoj) begin
+      if (!job.killed && !(job.exp_y.size() == 1 && job.exp_y[0].kind == KindEoj))
+        fail($sformatf("%s: end of job with %0d segments missing", tag, job.exp_y.size() - 1));
+      if (s.beats != '0) fail({tag, ": end of job carries beats"});
+      if (s.err) fail({tag, ": end of job carries an error flag"});
+      job.exp_y.delete();
+      job.eoj_seen  = 1'b1;
+      job.eoj_cycle = cycle;
+      job.last_seg_cycle = cycle;
+      void'(order_y.pop_front());
+      if (order_y.size() > 0 && order_y[0].h_seen > 0) jobs_overlapped++;
+      return;
+    end
+
+    if (job.exp_y.size() == 0 || job.exp_y[0].kind == KindEoj) begin
+      fail({tag, ": more Y segments than expected"});
+      return;
+    end
+    e = job.exp_y.pop_front();
+    job.y_seen++;
+    job.y_last[e.group] = cycle;
+    if (e.index == job.nsym - 1 && e.group + 1 < job.groups && job.h_first.exists(e.group + 1)
+        && job.h_first[e.group+1] < cycle)
+      h_ahead_groups++;
+    if (e.index == 0 && e.group == job.groups - 1) partial_seen[job.stride15][e.beats/2] = 1;
+    check_data(job, s, e, 1'b0, tag);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // job engine stub
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill <= '0;
+      r_taken_q <= 1'b0;
+      foreach (kill_at[s]) kill_at[s] = -1;
+    end else begin
+      if (act !== r_taken_q) fail("act does not follow R beats");
+      r_taken_q <= r_valid && axi_req.r_ready;
+      if (act) act_count++;
+
+      for (int s = 0; s < Slots; s++) begin
+        automatic job_c job = in_slot[s];
+        if (rd_err[s]) begin
+          if (job == null) begin
+            fail("read error pulse on an empty slot");
+          end else begin
+            job.err_pulses++;
+            if (job.err_pulses > 1)
+              fail($sformatf("job %0d: more than one read error pulse", job.id));
+            if (!job.has_err) fail($sformatf("job %0d: read error pulse without an error", job.id));
+            if (kill_at[s] < 0 && !job.killed) kill_at[s] = cycle + 64'(KillDelay);
+          end
+        end
+        if (kill_at[s] >= 0 && cycle >= kill_at[s]) begin
+          kill_at[s] = -1;
+          if (job != null && !job.killed) begin
+            kill[s] <= 1'b1;
+            job.killed = 1'b1;
+            job.kill_cycle = cycle + 1;
+          end
+        end
+        if (job != null && job.eoj_seen) begin
+          if (!busy[s]) begin
+            if (!job.killed && job.exp_h.size() != 0)
+              fail($sformatf("job %0d freed with H segments missing", job.id));
+            job.done   = 1'b1;
+            in_slot[s] = null;
+            kill[s] <= 1'b0;
+          end else if (cycle > job.last_seg_cycle + 64'(BusyDropLimit) && job.exp_h.size() == 0
+                       && !job.killed) begin
+            fail($sformatf("job %0d: busy stays high after its last segment", job.id));
+            job.last_seg_cycle = cycle;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic start_job(job_c job);
+    job_ctx_t ctx;
+    job.slot  = next_slot;
+    next_slot = (next_slot + 1) % Slots;
+    while (in_slot[job.slot] != null) @(posedge clk);
+    job.build();
+    ctx = '0;
+    ctx.valid = 1'b1;
+    ctx.nsc = NscWidth'((job.groups - 1) * 16 + job.last_lanes);
+    ctx.groups = GroupWidth'(job.groups);
+    ctx.last_mask = lane_mask_t'((1 << job.last_lanes) - 1);
+    ctx.nsym = SymWidth'(job.nsym);
+    ctx.users = UserCntWidth'(job.users);
+    ctx.stride15 = job.stride15;
+    ctx.h_base = addr_t'(job.h_base);
+    ctx.y_base = addr_t'(job.y_base);
+    ctx.y_pitch = addr_t'(job.y_pitch);
+    in_slot[job.slot] = job;
+    job_ctx[job.slot] <= ctx;
+    job_start.valid <= 1'b1;
+    job_start.slot <= slot_t'(job.slot);
+    job.start_cycle = cycle;
+    order_y.push_back(job);
+    order_h.push_back(job);
+    @(posedge clk);
+    job_start <= '0;
+  endtask
+
+  function automatic job_c new_job(int users, bit stride15, int groups, int last_lanes, int nsym,
+                                   longint unsigned h_offset = 0, longint unsigned y_offset = 0,
+                                   longint unsigned pitch_extra = 128);
+    job_c job = new();
+    longint unsigned window = 64'(next_id + 1) << WindowBits;
+    job.id = next_id++;
+    job.users = users;
+    job.stride15 = stride15;
+    job.groups = groups;
+    job.last_lanes = last_lanes;
+    job.nsym = nsym;
+    job.h_base = window + h_offset;
+    job.y_base = window + YOffset + y_offset;
+    job.y_pitch = longint'(groups * 16 * VectorBytes) + pitch_extra;
+    jobs.push_back(job);
+    return job;
+  endfunction
+
+  function automatic job_c random_job();
+    return new_job(int'($urandom_range(16, 1)), 1'($urandom_range(1)), int'($urandom_range(4, 1)),
+                   4 * int'($urandom_range(4, 1)), int'($urandom_range(13, 1)),
+                   128 * longint'($urandom_range(64)), 128 * longint'($urandom_range(64)),
+                   128 * longint'($urandom_range(40)));
+  endfunction
+
+  task automatic wait_done(string name);
+    longint limit = cycle + ScenarioTimeout;
+    forever begin
+      bit all_done = 1'b1;
+      foreach (jobs[i]) if (!jobs[i].done) all_done = 1'b0;
+      if (all_done && desc_req_valid == 1'b0 && desc_exp_addr.size() == 0) break;
+      if (cycle > limit) begin
+        fail({name, ": timed out"});
+        foreach (jobs[i])
+        if (!jobs[i].done)
+          $display("  job %0d slot %0d: %0d H and %0d Y seen, %0d H and %0d Y left, eoj %0d",
+                   jobs[i].id, jobs[i].slot, jobs[i].h_seen, jobs[i].y_seen, jobs[i].exp_h.size(),
+                   jobs[i].exp_y.size(), jobs[i].eoj_seen);
+        $fatal(1, "scenario did not finish");
+      end
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+    if (busy != '0) fail({name, ": busy after every job completed"});
+    if (outstanding != 0) fail({name, ": bursts outstanding after every job completed"});
+    foreach (jobs[i]) begin
+      if (jobs[i].killed && jobs[i].late_ars > LateArLimit)
+        fail($sformatf("job %0d issued %0d bursts after its kill", jobs[i].id, jobs[i].late_ars));
+      if (jobs[i].has_err && !jobs[i].aborted && jobs[i].err_pulses != 1)
+        fail($sformatf("job %0d: %0d read error pulses", jobs[i].id, jobs[i].err_pulses));
+    end
+    $display("[%0d] %s: done, %0d errors so far", cycle, name, errors);
+    jobs.delete();
+    order_h.delete();
+  endtask
+
+  task automatic set_memory(int lat, int drop, int gap, int ready_pct, int h_ready_pct, int fmin,
+                            int fmax);
+    latency = lat;
+    ar_drop_every = drop;
+    r_gap_every = gap;
+    seg_ready_pct = ready_pct;
+    hseg_ready_pct = h_ready_pct;
+    free_delay_min = fmin;
+    free_delay_max = fmax;
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ------------------------------------------------------------------
+  // scenarios
+  initial begin
+    job_c a;
+    job_c b;
+    job_c c;
+    int ahead0;
+
+    cycle = 0;
+    ar_stall_until = 0;
+    errors = 0;
+    next_slot = 0;
+    next_id = 0;
+    desc_beat = 0;
+    rst_n = 1'b0;
+    desc_req_valid = 1'b0;
+    desc_req_addr = '0;
+    job_ctx = '0;
+    job_start = '0;
+    set_memory(40, 8, 16, 80, 90, 5, 40);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // one job of 16 users, full groups, the H stream ahead of the Y stream
+    a = new_job(16, 1'b0, 3, 16, 4);
+    start_job(a);
+    wait_done("single job");
+    if (h_ahead_groups == 0) fail("H of the next group never arrived before the Y of the current");
+
+    // two jobs in flight, the second one's H walked during the first one's Y
+    a = new_job(16, 1'b1, 2, 12, 3);
+    b = new_job(5, 1'b0, 2, 4, 2);
+    fork
+      start_job(a);
+      begin
+        @(posedge clk);
+        start_job(b);
+      end
+    join
+    wait_done("back to back");
+    if (jobs_overlapped == 0) fail("the next job's H did not arrive before the end of a job");
+
+    // every partial group size at both strides, with descriptor reads in between
+    fork
+      begin
+        for (int st = 0; st < 2; st++) begin
+          for (int q = 1; q <= 4; q++) begin
+            a = new_job(int'($urandom_range(16, 1)), st[0], int'($urandom_range(3, 1)), 4 * q,
+                        int'($urandom_range(3, 1)));
+            start_job(a);
+            repeat ($urandom_range(30)) @(posedge clk);
+          end
+        end
+      end
+      begin
+        for (int i = 0; i < 12; i++) begin
+          repeat ($urandom_range(150, 20)) @(posedge clk);
+          desc_fetch(DescWindow + longint'(i * DescBytesL16));
+        end
+      end
+    join
+    wait_done("partial groups");
+    for (int st = 0; st < 2; st++)
+    for (int q = 1; q <= 4; q++)
+    if (partial_seen[st][4*q] == 0)
+      fail($sformatf("stride %0d, %0d lanes not covered", (st != 0) ? 15 : 5, 4 * q));
+    if (desc_done != 12) fail($sformatf("%0d of 12 descriptor fetches returned", desc_done));
+
+    // 4 KB crossings in H and Y, and an error on a descriptor's second beat
+    crossing_segs = 0;
+    err_addr[DescWindow+64'h1000+BeatBytes] = 1'b1;
+    a = new_job(16, 1'b0, 2, 16, 3, 64'h1000 - 64'h180, 64'hF80, 64'h80);
+    b = new_job(11, 1'b1, 3, 8, 2, 64'h2000 - 64'h80, 64'h3000 - 64'h100, 64'h180);
+    fork
+      begin
+        start_job(a);
+        start_job(b);
+      end
+      desc_fetch(DescWindow + 64'h1000);
+    join
+    wait_done("4 KB crossing");
+    if (crossing_segs < 8) fail($sformatf("only %0d segments crossed 4 KB", crossing_segs));
+    if (desc_done != 13) fail("descriptor responses missing");
+
+    // read error on an H burst of the first job, the second job in flight unaffected
+    set_memory(40, 8, 16, 40, 90, 10, 60);
+    a = new_job(16, 1'b0, 4, 12, 6);
+    b = new_job(9, 1'b1, 2, 16, 3);
+    a.has_err = 1'b1;
+    err_addr[a.h_base+longint'(5*16)*VectorBytes+3*BeatBytes] = 1'b1;
+    fork
+      start_job(a);
+      begin
+        @(posedge clk);
+        start_job(b);
+      end
+    join
+    wait_done("read error on H");
+    if (!a.killed || a.err_pulses != 1) fail("errored job was not killed by its H read error");
+    if (a.exp_h.size() == 0) fail("H stream did not stop at the error");
+    if (a.y_seen == a.total_y) fail("Y stream did not stop at the error");
+    if (b.killed || b.exp_h.size() != 0) fail("next job was not read cleanly");
+
+    // read error on a Y burst of the second job while the first one runs
+    set_memory(40, 8, 16, 80, 90, 5, 40);
+    a = new_job(8, 1'b1, 3, 16, 2);
+    b = new_job(13, 1'b0, 3, 8, 8);
+    c = new_job(1, 1'b0, 1, 4, 1);
+    b.has_err = 1'b1;
+    err_addr[b.y_base+b.y_pitch+64'h1000+64'h80] = 1'b1;
+    fork
+      start_job(a);
+      begin
+        @(posedge clk);
+        start_job(b);
+        start_job(c);
+      end
+    join
+    wait_done("read error on Y");
+    if (!b.killed || b.err_pulses != 1) fail("errored job was not killed by its Y read error");
+    if (a.killed || c.killed) fail("a job without an error was killed");
+    if (b.y_seen == b.total_y) fail("Y stream of the errored job was not cut short");
+
+    // abort in the middle of a job, the next job unaffected
+    set_memory(60, 8, 0, 60, 60, 20, 80);
+    a = new_job(16, 1'b0, 4, 16, 5);
+    b = new_job(4, 1'b0, 2, 12, 2);
+    fork
+      start_job(a);
+      begin
+        @(posedge clk);
+        start_job(b);
+      end
+      begin
+        repeat (500) @(posedge clk);
+        a.aborted = 1'b1;
+        kill_at[a.slot] = cycle;
+      end
+    join
+    wait_done("abort");
+    if (!a.killed) fail("aborted job was not killed");
+    if (a.y_seen == a.total_y) fail("abort did not cut the job short");
+
+    // abort of the second job before its Y stream has begun
+    set_memory(30, 0, 0, 30, 100, 60, 60);
+    a = new_job(16, 1'b0, 3, 16, 8);
+    b = new_job(16, 1'b0, 3, 16, 3);
+    fork
+      begin
+        start_job(a);
+        start_job(b);
+      end
+      begin
+        while (b.h_seen == 0) @(posedge clk);
+        b.aborted = 1'b1;
+        kill_at[b.slot] = cycle;
+      end
+    join
+    wait_done("abort of a job ahead");
+    if (b.y_seen != 0) fail("aborted job read Y data");
+
+    // H bursts first, against a stalled AR channel
+    set_memory(60, 0, 0, 100, 100, 2, 10);
+    both_ready_cycles = 0;
+    a = new_job(16, 1'b0, 3, 16, 2);
+    b = new_job(16, 1'b1, 3, 16, 2);
+    fork
+      begin
+        start_job(a);
+        start_job(b);
+      end
+      begin
+        repeat (200) @(posedge clk);
+        ar_stall_until = cycle + 60;
+      end
+    join
+    wait_done("H first");
+    if (both_ready_cycles == 0) fail("both streams never had a burst ready together");
+
+    // random jobs, back to back
+    set_memory(int'($urandom_range(120, 10)), 8, 8, 70, int'($urandom_range(100, 30)), 1, 60);
+    for (int i = 0; i < 12; i++) begin
+      a = random_job();
+      start_job(a);
+      repeat ($urandom_range(40)) @(posedge clk);
+    end
+    wait_done("random jobs");
+
+    $display("coverage: %0d crossing, %0d groups with H ahead, %0d overlapped jobs, %0d cycles with both ready",
+             crossing_segs, h_ahead_groups, jobs_overlapped, both_ready_cycles);
+    if (act_count != r_beats + longint'(2 * desc_done))
+      fail($sformatf("act pulses %0d for %0d beats", act_count, r_beats + 64'(2 * desc_done)));
+    if (errors != 0) $fatal(1, "FAILED with %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,11 @@
++define+LUP_USERS=16
++define+LUP_WR_DATA_WIDTH=512
+--timescale 1ns/1ps
+rtl/lup_pkg.sv
+rtl/common/lup_fifo.sv
+rtl/common/lup_skid.sv
+rtl/units/lup_rd_dma_walk.sv
+rtl/units/lup_rd_dma_hwalk.sv
+rtl/units/lup_rd_dma_hstream.sv
+rtl/units/lup_rd_dma.sv
+dv/unit/rd_dma/tb_l16.sv

@@ -1,0 +1,306 @@
+module lup_rd_dma_hwalk
+  import lup_pkg::*;
+#(
+  parameter type walk_seg_t = logic,
+  parameter int unsigned SegCredits = 16
+) (
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+  input  job_ctx_array_t                   job_ctx_i,
+  input  job_start_t                       job_start_i,
+  input  logic           [      Slots-1:0] kill_i,
+  input  logic                             hstg_free_valid_i,
+  input  logic           [HStgAddrWidth:0] hstg_free_words_i,
+  input  logic                             seg_done_i,
+  input  slot_t                            seg_done_slot_i,
+  output logic                             out_valid_o,
+  input  logic                             out_ready_i,
+  output walk_seg_t                        out_o,
+  output logic           [      Slots-1:0] busy_o
+);
+
+  localparam int unsigned VectorShift = $clog2(256);
+  localparam int unsigned BeatShift = $clog2(RdDataWidth / 8);
+  localparam int unsigned QuadLanes = Lanes / Bpus;
+  localparam int unsigned BeatsWidth = SegBeatsWidth;
+  localparam int unsigned CreditWidth = HStgAddrWidth + 1;
+  localparam int unsigned SegCreditWidth = $clog2(SegCredits + 1);
+  localparam logic [BpuIdxWidth-1:0] LastUnit = BpuIdxWidth'(Bpus - 1);
+
+  // the other slot is taken as the complement of the current one
+  if (Slots != 2) begin : g_bad_slots
+    $error("lup_rd_dma_hwalk: Slots must be 2, got %0d", Slots);
+  end
+
+  typedef enum logic [0:0] {
+    HWalkIdle,
+    HWalkRun
+  } hwalk_state_e;
+
+  hwalk_state_e state_q;
+  hwalk_state_e state_d;
+  slot_t cur_slot_q;
+  slot_t cur_slot_d;
+  slot_t other_slot;
+  group_t group_q;
+  group_t group_d;
+  logic [BpuIdxWidth-1:0] unit_q;
+  logic [BpuIdxWidth-1:0] unit_d;
+  logic [Slots-1:0] started_q;
+  logic [Slots-1:0] started_d;
+  addr_t h_ptr_q;
+  addr_t h_ptr_d;
+
+  logic [CreditWidth-1:0] stg_credit_q;
+  logic [CreditWidth-1:0] stg_credit_d;
+  logic [HStgAddrWidth-1:0] stg_wptr_q;
+  logic [SegCreditWidth-1:0] seg_credit_q;
+  logic [SegCreditWidth-1:0] seg_credit_d;
+  logic [Slots-1:0][SegCreditWidth-1:0] seg_count_q;
+
+  assign other_slot = ~cur_slot_q;
+
+  // basepoints of the current group
+  logic [2:0] cand_mask;
+  logic cand_last_group;
+  logic [BpuIdxWidth-1:0] cand_last_unit;
+  logic cand_stride15;
+  logic cand_group_done;
+  logic [BpuIdxWidth-1:0] cand_next_unit;
+  logic [BeatsWidth-1:0] cand_beats;
+  logic cand_abort;
+  logic fire;
+
+  always_comb begin
+    cand_mask = {
+      job_ctx_i[cur_slot_q].last_mask[4*QuadLanes-1],
+      job_ctx_i[cur_slot_q].last_mask[3*QuadLanes-1],
+      job_ctx_i[cur_slot_q].last_mask[2*QuadLanes-1]
+    };
+    cand_stride15 = job_ctx_i[cur_slot_q].stride15;
+    cand_last_group = group_q == job_ctx_i[cur_slot_q].groups - GroupWidth'(1);
+
+    // lanes 0, 5, 10 and 15 take one quad each, so unit k is the last one
+    // whose quad holds a valid lane
+    cand_last_unit = LastUnit;
+    if (cand_last_group) begin
+      if (cand_mask[2]) cand_last_unit = BpuIdxWidth'(3);
+      else if (cand_mask[1]) cand_last_unit = BpuIdxWidth'(2);
+      else if (cand_mask[0]) cand_last_unit = BpuIdxWidth'(1);
+      else cand_last_unit = BpuIdxWidth'(0);
+    end
+
+    // at stride 15 lane 15 is served by the last unit
+    if (cand_stride15) begin
+      cand_group_done = unit_q == LastUnit || cand_last_unit != LastUnit;
+      cand_next_unit  = LastUnit;
+    end else begin
+      cand_group_done = unit_q == cand_last_unit;
+      cand_next_unit  = unit_q + BpuIdxWidth'(1);
+    end
+
+    cand_beats = BeatsWidth'(job_ctx_i[cur_slot_q].users) << (VectorShift - BeatShift);
+  end
+
+  assign cand_abort = state_q == HWalkRun && kill_i[cur_slot_q];
+
+  assign fire = state_q == HWalkRun
+      && !kill_i[cur_slot_q]
+      && out_ready_i
+      && (seg_credit_q != '0)
+      && (stg_credit_q >= CreditWidth'(cand_beats));
+
+  assign out_valid_o = fire;
+
+  always_comb begin
+    out_o = '0;
+    out_o.kind = SegH;
+    out_o.slot = cur_slot_q;
+    out_o.group = group_q;
+    out_o.index = SymWidth'(unit_q);
+    out_o.addr = h_ptr_q;
+    out_o.beats = cand_beats;
+    out_o.base = stg_wptr_q;
+  end
+
+  // walk sequence
+  always_comb begin
+    state_d = state_q;
+    cur_slot_d = cur_slot_q;
+    group_d = group_q;
+    unit_d = unit_q;
+    started_d = started_q;
+    h_ptr_d = h_ptr_q;
+
+    unique case (state_q)
+      HWalkIdle: begin
+        if (started_q[other_slot] || started_q[cur_slot_q]) begin
+          if (started_q[other_slot]) cur_slot_d = other_slot;
+          group_d = '0;
+          unit_d  = '0;
+          h_ptr_d = job_ctx_i[cur_slot_d].h_base;
+          state_d = HWalkRun;
+        end
+      end
+
+      HWalkRun: begin
+        if (cand_abort) begin
+          started_d[cur_slot_q] = 1'b0;
+          state_d = HWalkIdle;
+        end else if (fire) begin
+          h_ptr_d = h_ptr_q + (addr_t'(cand_beats) << BeatShift);
+          if (!cand_group_done) begin
+            unit_d = cand_next_unit;
+          end else begin
+            unit_d = '0;
+            if (cand_last_group) begin
+              started_d[cur_slot_q] = 1'b0;
+              state_d = HWalkIdle;
+            end else begin
+              group_d = group_q + GroupWidth'(1);
+            end
+          end
+        end
+      end
+
+      default: state_d = HWalkIdle;
+    endcase
+
+    for (int s = 0; s < Slots; s++) begin
+      if (job_start_i.valid && job_start_i.slot == slot_t'(s)) started_d[s] = 1'b1;
+    end
+  end
+
+  // staging and segment credit
+  always_comb begin
+    stg_credit_d = stg_credit_q;
+    if (hstg_free_valid_i) stg_credit_d = stg_credit_d + hstg_free_words_i;
+    if (fire) stg_credit_d = stg_credit_d - CreditWidth'(cand_beats);
+
+    seg_credit_d = seg_credit_q;
+    if (seg_done_i) seg_credit_d = seg_credit_d + SegCreditWidth'(1);
+    if (fire) seg_credit_d = seg_credit_d - SegCreditWidth'(1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= HWalkIdle;
+      cur_slot_q <= slot_t'(Slots - 1);
+      group_q <= '0;
+      unit_q <= '0;
+      started_q <= '0;
+      stg_credit_q <= CreditWidth'(HStagingWords);
+      stg_wptr_q <= '0;
+      seg_credit_q <= SegCreditWidth'(SegCredits);
+    end else begin
+      state_q <= state_d;
+      cur_slot_q <= cur_slot_d;
+      group_q <= group_d;
+      unit_q <= unit_d;
+      started_q <= started_d;
+      stg_credit_q <= stg_credit_d;
+      seg_credit_q <= seg_credit_d;
+      if (fire) stg_wptr_q <= stg_wptr_q + HStgAddrWidth'(cand_beats);
+    end
+  end
+
+  // address pointer, qualified by the walk state
+  always_ff @(posedge clk_i) begin
+    h_ptr_q <= h_ptr_d;
+  end
+
+  // segments of each slot not yet handed to the feeder
+  logic [Slots-1:0] seg_add;
+  logic [Slots-1:0] seg_sub;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      seg_add[s] = fire && cur_slot_q == slot_t'(s);
+      seg_sub[s] = seg_done_i && seg_done_slot_i == slot_t'(s);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_count_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (seg_add[s] != seg_sub[s]) begin
+          seg_count_q[s] <= seg_add[s] ? seg_count_q[s] + SegCreditWidth'(1)
+                                       : seg_count_q[s] - SegCreditWidth'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      busy_o[s] = started_q[s] || (seg_count_q[s] != '0);
+    end
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < Slots; s++) begin : g_slot_assert
+    start_on_free_slot_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        job_start_i.valid && job_start_i.slot == slot_t'(s) |-> !started_q[s])
+    else $error("job start on a slot the H walker still holds");
+
+    seg_count_no_underflow_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        seg_done_i && seg_done_slot_i == slot_t'(s) |-> seg_count_q[s] != '0)
+    else $error("H segment count of a slot underflows");
+  end
+
+  stg_credit_return_bounded_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hstg_free_valid_i |-> 32'(stg_credit_q) + 32'(hstg_free_words_i) <= 32'(HStagingWords))
+  else $error("H staging credit returned beyond its size");
+
+  stg_credit_bounded_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stg_credit_q <= CreditWidth'(HStagingWords))
+  else $error("H staging credit out of range");
+
+  reserve_within_credit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fire |-> CreditWidth'(cand_beats) <= stg_credit_q)
+  else $error("H segment reserved beyond the free words");
+
+  seg_credit_bounded_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seg_credit_q <= SegCreditWidth'(SegCredits))
+  else $error("H segment credit out of range");
+
+  seg_not_empty_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fire |-> cand_beats != '0 && h_ptr_q[BeatShift-1:0] == '0)
+  else $error("H segment with no beats or an unaligned address");
+
+  // basepoint units rise within a group, and groups within a job
+  logic last_seen_q;
+  slot_t last_slot_q;
+  group_t last_group_q;
+  logic [BpuIdxWidth-1:0] last_unit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_seen_q <= 1'b0;
+    end else if (fire) begin
+      last_seen_q  <= 1'b1;
+      last_slot_q  <= cur_slot_q;
+      last_group_q <= group_q;
+      last_unit_q  <= unit_q;
+    end
+  end
+
+  group_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fire && last_seen_q && last_slot_q == cur_slot_q && (group_q != '0 || unit_q != '0)
+      |-> (group_q == last_group_q && unit_q > last_unit_q)
+          || (group_q == last_group_q + GroupWidth'(1) && unit_q == '0))
+  else $error("H segment out of group order");
+`endif
+
+endmodule
