@@ -223,6 +223,7 @@ module tb_l16;
   int hseg_ready_pct;
   int free_delay_min;
   int free_delay_max;
+  bit y_hold;
   bit err_addr[longint unsigned];
 
   job_c jobs[$];
@@ -442,7 +443,7 @@ module tb_l16;
         hstg_free_words <= (HStgAddrWidth + 1)'(words);
       end
 
-      seg_ready  <= $urandom_range(99) < seg_ready_pct;
+      seg_ready  <= !y_hold && $urandom_range(99) < seg_ready_pct;
       hseg_ready <= $urandom_range(99) < hseg_ready_pct;
     end
   end
@@ -748,6 +749,7 @@ module tb_l16;
     next_slot = 0;
     next_id = 0;
     desc_beat = 0;
+    y_hold = 1'b0;
     rst_n = 1'b0;
     desc_req_valid = 1'b0;
     desc_req_addr = '0;
@@ -762,7 +764,16 @@ module tb_l16;
     a = new_job(16, 1'b0, 3, 16, 4);
     start_job(a);
     wait_done("single job");
-    if (h_ahead_groups == 0) fail("H of the next group never arrived before the Y of the current");
+
+    // the H stream runs to the end of the job while the Y stream is held
+    y_hold = 1'b1;
+    a = new_job(16, 1'b0, 3, 16, 4);
+    start_job(a);
+    repeat (1500) @(posedge clk);
+    if (a.h_seen != 12 || a.y_seen != 0)
+      fail($sformatf("%0d H and %0d Y segments while the Y stream is held", a.h_seen, a.y_seen));
+    y_hold = 1'b0;
+    wait_done("Y stream held");
 
     // two jobs in flight, the second one's H walked during the first one's Y
     a = new_job(16, 1'b1, 2, 12, 3);
@@ -923,6 +934,7 @@ module tb_l16;
     end
     wait_done("random jobs");
 
+    if (h_ahead_groups == 0) fail("H of the next group never arrived before the Y of the current");
     $display("coverage: %0d crossing, %0d groups with H ahead, %0d overlapped jobs, %0d cycles with both ready",
              crossing_segs, h_ahead_groups, jobs_overlapped, both_ready_cycles);
     if (act_count != r_beats + longint'(2 * desc_done))
