@@ -26,6 +26,8 @@ sources=(
   rtl/units/lup_lane_feeder_seq.sv
   rtl/units/lup_rd_dma.sv
   rtl/units/lup_rd_dma_walk.sv
+  rtl/units/lup_rd_dma_hwalk.sv
+  rtl/units/lup_rd_dma_hstream.sv
   rtl/units/lup_wr_dma.sv
   rtl/units/lup_wr_dma_offset.sv
   rtl/units/lup_wr_dma_pack.sv

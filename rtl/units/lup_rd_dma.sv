@@ -81,10 +81,10 @@ module lup_rd_dma
 
   // one burst in flight, in AR order
   typedef struct packed {
-    logic                    desc;
-    slot_t                   slot;
-    logic [LenWidth-1:0]     len;
-    logic [DestWidth-1:0]    stg;
+    logic                 desc;
+    slot_t                slot;
+    logic [LenWidth-1:0]  len;
+    logic [DestWidth-1:0] stg;
   } track_t;
 
   typedef struct packed {
@@ -235,6 +235,7 @@ module lup_rd_dma
   logic [LenWidth-1:0] h_burst_len;
   slot_t h_burst_slot;
   logic [HStgAddrWidth-1:0] h_burst_stg;
+  logic [DestWidth-1:0] h_burst_dest;
 
   logic track_in_ready;
   logic track_out_valid;
@@ -268,7 +269,7 @@ module lup_rd_dma
       track_in.desc = 1'b0;
       track_in.slot = h_burst_slot;
       track_in.len = h_burst_len;
-      track_in.stg = DestWidth'(h_burst_stg) | (DestWidth'(RingBits) << StgAddrWidth);
+      track_in.stg = h_burst_dest;
     end else begin
       ar_in.addr = split_q.addr;
       ar_in.len = LenWidth'(burst_beats - BeatsWidth'(1));
@@ -348,13 +349,12 @@ module lup_rd_dma
   assign r_is_err = axi_rd_rsp_i.r.resp != AxiRespOkay;
   assign r_last_beat = beat_q == track_head.len;
   assign track_out_ready = r_accept && r_last_beat;
-  assign err_mark = r_accept && !track_head.desc && r_is_err
-      && !err_seen_q[track_head.slot];
+  assign err_mark = r_accept && !track_head.desc && r_is_err && !err_seen_q[track_head.slot];
 
   // the H ring is smaller, so its word addresses wrap at its own size
   if (Cfg.matrix_port) begin : g_head_ring
     logic [HStgAddrWidth-1:0] h_word;
-    logic [StgAddrWidth-1:0]  y_word;
+    logic [ StgAddrWidth-1:0] y_word;
 
     assign h_word = track_head.stg[HStgAddrWidth-1:0] + HStgAddrWidth'(beat_q);
     assign y_word = track_head.stg[StgAddrWidth-1:0] + StgAddrWidth'(beat_q);
@@ -490,6 +490,54 @@ module lup_rd_dma
 
   assign seg_done = seg_valid_o && seg_ready_i;
 
+  // H segment stream of the matrix-port build
+  if (Cfg.matrix_port) begin : g_hstream
+    lup_rd_dma_hstream #(
+      .SegCredits(HSegCredits),
+      .LenWidth  (LenWidth)
+    ) u_hstream (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_ctx_i        (job_ctx_i),
+      .job_start_i      (job_start_i),
+      .kill_i           (kill_q),
+      .hstg_free_valid_i(hstg_free_valid_i),
+      .hstg_free_words_i(hstg_free_words_i),
+      .burst_valid_o    (h_burst_valid),
+      .burst_ready_i    (h_burst_ready),
+      .burst_addr_o     (h_burst_addr),
+      .burst_len_o      (h_burst_len),
+      .burst_slot_o     (h_burst_slot),
+      .burst_stg_o      (h_burst_stg),
+      .beat_i           (h_beat),
+      .err_mark_i       (err_mark),
+      .err_slot_i       (track_head.slot),
+      .err_seen_i       (err_seen_q),
+      .seg_valid_o      (hseg_valid_o),
+      .seg_ready_i      (hseg_ready_i),
+      .seg_o            (hseg_o),
+      .busy_o           (h_busy)
+    );
+
+    assign h_burst_dest = {1'b1, StgAddrWidth'(h_burst_stg)};
+  end else begin : g_hstream
+    assign h_burst_valid = 1'b0;
+    assign h_burst_addr = '0;
+    assign h_burst_len = '0;
+    assign h_burst_slot = '0;
+    assign h_burst_stg = '0;
+    assign h_burst_dest = '0;
+    assign h_busy = '0;
+    assign hseg_valid_o = 1'b0;
+    assign hseg_o = '0;
+
+    logic unused_hstg;
+    assign unused_hstg = ^{
+      hstg_free_valid_i, hstg_free_words_i, hseg_ready_i, h_burst_ready, h_beat, err_mark, h_burst_stg
+    };
+  end
+
+
   // assertions
 `ifndef SYNTHESIS
   ar_held_a :
@@ -581,49 +629,42 @@ module lup_rd_dma
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       seg_valid_o && seg_seen_q |-> seg_o.base == seg_next_base_q)
   else $error("segment out of stream order");
-`endif
 
-  // H segment stream of the matrix-port build
-  if (Cfg.matrix_port) begin : g_hstream
-    lup_rd_dma_hstream #(
-      .SegCredits(HSegCredits),
-      .LenWidth  (LenWidth)
-    ) u_hstream (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .job_ctx_i        (job_ctx_i),
-      .job_start_i      (job_start_i),
-      .kill_i           (kill_q),
-      .hstg_free_valid_i(hstg_free_valid_i),
-      .hstg_free_words_i(hstg_free_words_i),
-      .burst_valid_o    (h_burst_valid),
-      .burst_ready_i    (h_burst_ready),
-      .burst_addr_o     (h_burst_addr),
-      .burst_len_o      (h_burst_len),
-      .burst_slot_o     (h_burst_slot),
-      .burst_stg_o      (h_burst_stg),
-      .beat_i           (h_beat),
-      .err_mark_i       (err_mark),
-      .err_slot_i       (track_head.slot),
-      .err_seen_i       (err_seen_q),
-      .seg_valid_o      (hseg_valid_o),
-      .seg_ready_i      (hseg_ready_i),
-      .seg_o            (hseg_o),
-      .busy_o           (h_busy)
-    );
-  end else begin : g_hstream
-    assign h_burst_valid = 1'b0;
-    assign h_burst_addr = '0;
-    assign h_burst_len = '0;
-    assign h_burst_slot = '0;
-    assign h_burst_stg = '0;
-    assign h_busy = '0;
-    assign hseg_valid_o = 1'b0;
-    assign hseg_o = '0;
+  // Y segments of a slot leave in group and symbol order
+  logic [Slots-1:0] y_seen_q;
+  group_t [Slots-1:0] y_group_q;
+  logic [Slots-1:0][SymWidth-1:0] y_index_q;
 
-    logic unused_hstg;
-    assign unused_hstg = ^{hstg_free_valid_i, hstg_free_words_i, hseg_ready_i, h_burst_ready,
-                           h_beat};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      y_seen_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (job_start_i.valid && job_start_i.slot == slot_t'(s)) begin
+          y_seen_q[s] <= 1'b0;
+        end else if (seg_done && seg_o.kind == SegY && seg_o.slot == slot_t'(s)) begin
+          y_seen_q[s]  <= 1'b1;
+          y_group_q[s] <= seg_o.group;
+          y_index_q[s] <= seg_o.index;
+        end
+      end
+    end
   end
+
+  y_group_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seg_valid_o && seg_o.kind == SegY
+      |-> y_seen_q[seg_o.slot]
+          ? (seg_o.group == y_group_q[seg_o.slot]
+             && seg_o.index == y_index_q[seg_o.slot] + SymWidth'(1))
+            || (seg_o.group == y_group_q[seg_o.slot] + GroupWidth'(1) && seg_o.index == '0)
+          : seg_o.group == '0 && seg_o.index == '0)
+  else $error("Y segment out of group order");
+
+  stg_ring_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stg_wr_valid_o && stg_wr_ring_o |-> 32'(stg_wr_addr_o) < HStagingWords)
+  else $error("staging write beyond the H ring");
+`endif
 
 endmodule

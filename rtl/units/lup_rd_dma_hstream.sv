@@ -2,29 +2,29 @@ module lup_rd_dma_hstream
   import lup_pkg::*;
 #(
   parameter int unsigned SegCredits = 16,
-  parameter int unsigned LenWidth = 4
+  parameter int unsigned LenWidth   = 4
 ) (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
-  input  job_ctx_array_t                      job_ctx_i,
-  input  job_start_t                          job_start_i,
-  input  logic           [         Slots-1:0] kill_i,
-  input  logic                                hstg_free_valid_i,
-  input  logic           [   HStgAddrWidth:0] hstg_free_words_i,
-  output logic                                burst_valid_o,
-  input  logic                                burst_ready_i,
-  output addr_t                               burst_addr_o,
-  output logic           [      LenWidth-1:0] burst_len_o,
-  output slot_t                               burst_slot_o,
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+  input  job_ctx_array_t                     job_ctx_i,
+  input  job_start_t                         job_start_i,
+  input  logic           [        Slots-1:0] kill_i,
+  input  logic                               hstg_free_valid_i,
+  input  logic           [  HStgAddrWidth:0] hstg_free_words_i,
+  output logic                               burst_valid_o,
+  input  logic                               burst_ready_i,
+  output addr_t                              burst_addr_o,
+  output logic           [     LenWidth-1:0] burst_len_o,
+  output slot_t                              burst_slot_o,
   output logic           [HStgAddrWidth-1:0] burst_stg_o,
-  input  logic                                beat_i,
-  input  logic                                err_mark_i,
-  input  slot_t                               err_slot_i,
-  input  logic           [         Slots-1:0] err_seen_i,
-  output logic                                seg_valid_o,
-  input  logic                                seg_ready_i,
-  output seg_t                                seg_o,
-  output logic           [         Slots-1:0] busy_o
+  input  logic                               beat_i,
+  input  logic                               err_mark_i,
+  input  slot_t                              err_slot_i,
+  input  logic           [        Slots-1:0] err_seen_i,
+  output logic                               seg_valid_o,
+  input  logic                               seg_ready_i,
+  output seg_t                               seg_o,
+  output logic           [        Slots-1:0] busy_o
 );
 
   localparam int unsigned BeatShift = $clog2(RdDataWidth / 8);
@@ -35,8 +35,8 @@ module lup_rd_dma_hstream
   localparam int unsigned WalkDepth = 2;
   localparam int unsigned SeqWidth = HStgAddrWidth + 2;
 
+  // every walked segment is an H segment, so the kind is left out
   typedef struct packed {
-    seg_kind_e                kind;
     slot_t                    slot;
     group_t                   group;
     logic [SymWidth-1:0]      index;
@@ -235,8 +235,7 @@ module lup_rd_dma_hstream
     retire.index = order_head.index;
     retire.base = StgAddrWidth'(order_head.base);
     retire.beats = order_head.beats;
-    retire.err = order_head.killed
-        || (err_seen_i[order_head.slot] && !order_err_dist[SeqWidth-1]);
+    retire.err = order_head.killed || (err_seen_i[order_head.slot] && !order_err_dist[SeqWidth-1]);
   end
 
   lup_skid #(

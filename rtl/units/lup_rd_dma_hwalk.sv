@@ -114,7 +114,6 @@ module lup_rd_dma_hwalk
 
   always_comb begin
     out_o = '0;
-    out_o.kind = SegH;
     out_o.slot = cur_slot_q;
     out_o.group = group_q;
     out_o.index = SymWidth'(unit_q);

@@ -428,6 +428,11 @@ module lup_rd_dma_walk
       stg_credit_q <= CreditWidth'(StagingWords))
   else $error("staging credit out of range");
 
+  reserve_within_credit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fire |-> CreditWidth'(cand_beats) <= stg_credit_q)
+  else $error("segment reserved beyond the free words");
+
   seg_credit_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       seg_credit_q <= SegCreditWidth'(SegCredits))

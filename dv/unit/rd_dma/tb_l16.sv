@@ -290,8 +290,9 @@ module tb_l16;
           && cycle + 1 >= ar_stall_until;
 
       r_valid <= 1'b0;
-      if (mem_q.size() > 0 && cycle + 1 >= mem_q[0].ready
-          && !(r_gap_every > 0 && $urandom_range(r_gap_every - 1) == 0)) begin
+      if (mem_q.size() > 0 && cycle + 1 >= mem_q[0].ready && !(r_gap_every > 0 && $urandom_range(
+              r_gap_every - 1
+          ) == 0)) begin
         automatic longint unsigned a = mem_q[0].addr + longint'(mem_q[0].beat * BeatBytes);
         r_valid <= 1'b1;
         r_beat.id <= '0;
@@ -312,8 +313,9 @@ module tb_l16;
   // a killed job may present only what was already queued for the AR channel
   function automatic void check_new_ar(longint unsigned addr);
     foreach (jobs[i]) begin
-      if (jobs[i].owns(addr) && jobs[i].killed && !jobs[i].done
-          && cycle >= jobs[i].kill_cycle + 2) begin
+      if (jobs[i].owns(
+              addr
+          ) && jobs[i].killed && !jobs[i].done && cycle >= jobs[i].kill_cycle + 2) begin
         jobs[i].late_ars++;
         if (jobs[i].late_ars > LateArLimit)
           fail($sformatf("job %0d issues bursts after its kill", jobs[i].id));
@@ -455,8 +457,15 @@ module tb_l16;
 
     if (e.kind != int'(s.kind) || e.group != int'(s.group) || e.index != int'(s.index)
         || e.beats != int'(s.beats)) begin
-      fail($sformatf("%s beats %0d: expected kind %0d group %0d index %0d beats %0d", tag, s.beats,
-                     e.kind, e.group, e.index, e.beats));
+      fail($sformatf(
+           "%s beats %0d: expected kind %0d group %0d index %0d beats %0d",
+           tag,
+           s.beats,
+           e.kind,
+           e.group,
+           e.index,
+           e.beats
+           ));
       return;
     end
     if (h_ring && 32'(s.base) >= HStagingWords) fail({tag, ": base beyond the H ring"});
@@ -522,7 +531,7 @@ module tb_l16;
     // a job whose H segments are all out leaves the head of the H order
     while (order_h.size() > 0 && order_h[0] != job
            && (order_h[0].exp_h.size() == 0 || order_h[0].killed))
-      void'(order_h.pop_front());
+    void'(order_h.pop_front());
     if (order_h.size() == 0 || order_h[0] != job) begin
       fail({tag, ": H segment of a job out of order"});
       return;
@@ -566,7 +575,7 @@ module tb_l16;
       if (s.beats != '0) fail({tag, ": end of job carries beats"});
       if (s.err) fail({tag, ": end of job carries an error flag"});
       job.exp_y.delete();
-      job.eoj_seen  = 1'b1;
+      job.eoj_seen = 1'b1;
       job.eoj_cycle = cycle;
       job.last_seg_cycle = cycle;
       void'(order_y.pop_front());
@@ -581,8 +590,9 @@ module tb_l16;
     e = job.exp_y.pop_front();
     job.y_seen++;
     job.y_last[e.group] = cycle;
-    if (e.index == job.nsym - 1 && e.group + 1 < job.groups && job.h_first.exists(e.group + 1)
-        && job.h_first[e.group+1] < cycle)
+    if (e.index == job.nsym - 1 && e.group + 1 < job.groups && job.h_first.exists(
+            e.group + 1
+        ) && job.h_first[e.group+1] < cycle)
       h_ahead_groups++;
     if (e.index == 0 && e.group == job.groups - 1) partial_seen[job.stride15][e.beats/2] = 1;
     check_data(job, s, e, 1'b0, tag);
@@ -685,10 +695,31 @@ module tb_l16;
   endfunction
 
   function automatic job_c random_job();
-    return new_job(int'($urandom_range(16, 1)), 1'($urandom_range(1)), int'($urandom_range(4, 1)),
-                   4 * int'($urandom_range(4, 1)), int'($urandom_range(13, 1)),
-                   128 * longint'($urandom_range(64)), 128 * longint'($urandom_range(64)),
-                   128 * longint'($urandom_range(40)));
+    return new_job(
+        int'($urandom_range(
+            16, 1
+        )),
+        1'($urandom_range(
+            1
+        )),
+        int'($urandom_range(
+            4, 1
+        )),
+        4 * int'($urandom_range(
+            4, 1
+        )),
+        int'($urandom_range(
+            13, 1
+        )),
+        128 * longint'($urandom_range(
+            64
+        )),
+        128 * longint'($urandom_range(
+            64
+        )),
+        128 * longint'($urandom_range(
+            40))
+    );
   endfunction
 
   task automatic wait_done(string name);
@@ -701,9 +732,16 @@ module tb_l16;
         fail({name, ": timed out"});
         foreach (jobs[i])
         if (!jobs[i].done)
-          $display("  job %0d slot %0d: %0d H and %0d Y seen, %0d H and %0d Y left, eoj %0d",
-                   jobs[i].id, jobs[i].slot, jobs[i].h_seen, jobs[i].y_seen, jobs[i].exp_h.size(),
-                   jobs[i].exp_y.size(), jobs[i].eoj_seen);
+          $display(
+              "  job %0d slot %0d: %0d H and %0d Y seen, %0d H and %0d Y left, eoj %0d",
+              jobs[i].id,
+              jobs[i].slot,
+              jobs[i].h_seen,
+              jobs[i].y_seen,
+              jobs[i].exp_h.size(),
+              jobs[i].exp_y.size(),
+              jobs[i].eoj_seen
+          );
         $fatal(1, "scenario did not finish");
       end
       @(posedge clk);
@@ -741,7 +779,7 @@ module tb_l16;
     job_c a;
     job_c b;
     job_c c;
-    int ahead0;
+    int   ahead0;
 
     cycle = 0;
     ar_stall_until = 0;
@@ -793,8 +831,18 @@ module tb_l16;
       begin
         for (int st = 0; st < 2; st++) begin
           for (int q = 1; q <= 4; q++) begin
-            a = new_job(int'($urandom_range(16, 1)), st[0], int'($urandom_range(3, 1)), 4 * q,
-                        int'($urandom_range(3, 1)));
+            a = new_job(
+                int'($urandom_range(
+                    16, 1
+                )),
+                st[0],
+                int'($urandom_range(
+                    3, 1
+                )),
+                4 * q,
+                int'($urandom_range(
+                    3, 1))
+            );
             start_job(a);
             repeat ($urandom_range(30)) @(posedge clk);
           end
@@ -935,8 +983,9 @@ module tb_l16;
     wait_done("random jobs");
 
     if (h_ahead_groups == 0) fail("H of the next group never arrived before the Y of the current");
-    $display("coverage: %0d crossing, %0d groups with H ahead, %0d overlapped jobs, %0d cycles with both ready",
-             crossing_segs, h_ahead_groups, jobs_overlapped, both_ready_cycles);
+    $display(
+        "coverage: %0d crossing, %0d groups with H ahead, %0d overlapped jobs, %0d cycles with both ready",
+        crossing_segs, h_ahead_groups, jobs_overlapped, both_ready_cycles);
     if (act_count != r_beats + longint'(2 * desc_done))
       fail($sformatf("act pulses %0d for %0d beats", act_count, r_beats + 64'(2 * desc_done)));
     if (errors != 0) $fatal(1, "FAILED with %0d errors", errors);
