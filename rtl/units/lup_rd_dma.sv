@@ -51,6 +51,7 @@ module lup_rd_dma
   localparam int unsigned SeqWidth = StgAddrWidth + 2;
   localparam logic [2:0] ArSize = 3'(BeatShift);
   localparam int unsigned HSegCredits = 16;
+  localparam int unsigned DescShift = $clog2(DescriptorBytes);
 
   // the matrix-port build keeps the ring of a data burst above its word address
   localparam int unsigned RingBits = Cfg.matrix_port ? 1 : 0;
@@ -608,7 +609,7 @@ module lup_rd_dma
 
   desc_req_aligned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      desc_req_valid_i |-> desc_req_addr_i[BeatShift-1:0] == '0)
+      desc_req_valid_i |-> desc_req_addr_i[DescShift-1:0] == '0)
   else $error("unaligned descriptor address");
 
   // segments leave in ring order
