@@ -427,7 +427,7 @@ module lup_rd_dma
   assign desc_rsp_valid_o = desc_rsp_valid_q;
   assign desc_rsp_data_o = r_data_q;
   assign desc_rsp_err_o = desc_rsp_err_q;
-  assign desc_rsp_last_o = desc_rsp_last_q;
+  assign desc_rsp_last_o = (DescBeats == 1) || desc_rsp_last_q;
   assign stg_wr_ring_o = stg_wr_ring_q;
   assign rd_err_o = rd_err_q;
   assign act_o = act_q;
