@@ -158,6 +158,24 @@ model_cross.seed := 1
 model_cross.args :=
 model_cross.random :=
 
+# the model's self-checks at the 16-layer build's user count
+TESTS += model_bpu_l16 model_llr_l16 model_job_l16
+model_bpu_l16.f := dv/model/tests/test_l16.f
+model_bpu_l16.top := lup_model_bpu_tb
+model_bpu_l16.seed := 1
+model_bpu_l16.args := +seed=1
+model_bpu_l16.random :=
+model_llr_l16.f := dv/model/tests/test_l16.f
+model_llr_l16.top := lup_model_llr_tb
+model_llr_l16.seed := 1
+model_llr_l16.args := +seed=1
+model_llr_l16.random :=
+model_job_l16.f := dv/model/tests/test_l16.f
+model_job_l16.top := lup_model_job_tb
+model_job_l16.seed := 1
+model_job_l16.args := +seed=1
+model_job_l16.random :=
+
 TESTS += bpu_1
 bpu_1.f := dv/unit/bpu/test.f
 bpu_1.top := tb

@@ -459,7 +459,7 @@ package lup_model_pkg;
       end
     endfunction
 
-    // Equalizer of one lane: x (LSB 2^-13) of all eight users from the lane's W rows and y
+    // Equalizer of one lane: x (LSB 2^-13) of every user slot from the lane's W rows and y
     // vector. Saturations and gated MACs are counted for users below `users` only. Gating is
     // off in the FR1 build.
     function void eq_lane(input int users, input int unsigned thr_data,

@@ -1,9 +1,14 @@
+`ifndef LUP_USERS
+`define LUP_USERS 8
+`endif
+
 package lup_dv_pkg;
 
   localparam int unsigned PageBits = 12;
   localparam int unsigned PageBytes = 1 << PageBits;
-  localparam int unsigned DescBytes = 128;
-  localparam int unsigned MaxUsers = 8;
+  localparam int unsigned MaxUsers = `LUP_USERS;
+  localparam int unsigned DescBytes = (MaxUsers > 8) ? 256 : 128;
+  localparam int unsigned QmWordUsers = 8;
   localparam int unsigned Lanes = 16;
   localparam int unsigned Antennas = 64;
   localparam int unsigned VectorBytes = Antennas * 4;
@@ -147,8 +152,7 @@ package lup_dv_pkg;
       return value;
     endfunction
 
-    function void pack(output byte unsigned b[128]);
-      longint unsigned qm_word = 0;
+    function void pack(output byte unsigned b[DescBytes]);
       foreach (raw[i]) raw[i] = 8'h00;
       put('h00, 1, longint'(users));
       put('h01, 1, longint'(symbols));
@@ -162,14 +166,18 @@ package lup_dv_pkg;
       put('h18, 8, y_base);
       put('h20, 8, y_pitch);
       put('h28, 8, cookie);
-      for (int u = 0; u < MaxUsers; u++) qm_word |= (longint'(qm[u]) & 64'hf) << (4 * u);
-      put('h30, 4, qm_word);
+      // eight users a word, the second word (users 8 to 15) at 0x34
+      for (int word = 0; word * QmWordUsers < MaxUsers; word++) begin
+        longint unsigned qm_word = 0;
+        for (int i = 0; i < QmWordUsers; i++)
+        qm_word |= (longint'(qm[word*QmWordUsers+i]) & 64'hf) << (4 * i);
+        put('h30 + 4 * word, 4, qm_word);
+      end
       for (int u = 0; u < MaxUsers; u++) put('h40 + 8 * u, 8, llr_base[u]);
       b = raw;
     endfunction
 
-    function void unpack(input byte unsigned b[128]);
-      longint unsigned qm_word;
+    function void unpack(input byte unsigned b[DescBytes]);
       raw = b;
       users = int'(get('h00, 1));
       symbols = int'(get('h01, 1));
@@ -183,19 +191,19 @@ package lup_dv_pkg;
       y_base = get('h18, 8);
       y_pitch = get('h20, 8);
       cookie = get('h28, 8);
-      qm_word = get('h30, 4);
-      for (int u = 0; u < MaxUsers; u++) qm[u] = int'((qm_word >> (4 * u)) & 'hf);
+      for (int u = 0; u < MaxUsers; u++)
+      qm[u] = int'((get('h30 + 4 * (u / QmWordUsers), 4) >> (4 * (u % QmWordUsers))) & 'hf);
       for (int u = 0; u < MaxUsers; u++) llr_base[u] = get('h40 + 8 * u, 8);
     endfunction
 
     function void write_to(lup_mem_image mem, longint unsigned addr);
-      byte unsigned b[128];
+      byte unsigned b[DescBytes];
       pack(b);
       foreach (b[i]) mem.write8(addr + longint'(i), b[i]);
     endfunction
 
     function void read_from(lup_mem_image mem, longint unsigned addr);
-      byte unsigned b[128];
+      byte unsigned b[DescBytes];
       foreach (b[i]) b[i] = mem.read8(addr + longint'(i));
       unpack(b);
     endfunction

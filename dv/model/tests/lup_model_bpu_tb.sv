@@ -12,7 +12,8 @@ module lup_model_bpu_tb;
   // Relative Frobenius error of W. A nominal W entry is about 2^7.5 LSB per part and z about
   // 2^9.5, so the stored rounding of W costs an RMS error of 2^-9.3 and that of z 2^-11.3,
   // which the back substitution amplifies by at most 1 / sqrt(lambda_min(A)), below 1.6 for 8
-  // random users on 64 antennas. Together about 2^-9.1, so 2^-8 leaves a margin of about two.
+  // random users on 64 antennas and about 2 for 16. Together about 2^-9.1 for 8 users, so 2^-8
+  // leaves a margin of about two, and somewhat less for 16 users.
   localparam real WTolerance = 1.0 / 256.0;
 
   // the specification bounds the relative error of the refined reciprocal by 2^-16
@@ -80,9 +81,11 @@ module lup_model_bpu_tb;
   // random channel at the nominal level, W against double-precision LMMSE
   task automatic check_channel(input int users, input int unsigned noise_var, input string label,
                                inout real worst_w);
-    shortint hr[64][8], hi[64][8], wr[64][8], wi[64][8];
-    real hr_real[64][8], hi_real[64][8], ref_wr[8][64], ref_wi[8][64];
-    int unsigned inv_bias[8], sinr[8];
+    shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
+    shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
+    real hr_real[Antennas][MaxUsers], hi_real[Antennas][MaxUsers];
+    real ref_wr[MaxUsers][Antennas], ref_wi[MaxUsers][Antennas];
+    int unsigned inv_bias[MaxUsers], sinr[MaxUsers];
     int sat, floors;
     real err_energy = 0.0;
     real ref_energy = 0.0;
@@ -102,8 +105,8 @@ module lup_model_bpu_tb;
     model.bpu(users, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
     lmmse(users, hr_real, hi_real, real'(noise_var) / 1073741824.0, ref_wr, ref_wi);
 
-    for (int u = 0; u < 8; u++) begin
-      for (int b = 0; b < 64; b++) begin
+    for (int u = 0; u < MaxUsers; u++) begin
+      for (int b = 0; b < Antennas; b++) begin
         real got_re = real'(wr[b][u]) / 256.0;
         real got_im = real'(wi[b][u]) / 256.0;
         err_energy += (got_re - ref_wr[u][b]) ** 2 + (got_im - ref_wi[u][b]) ** 2;
@@ -142,7 +145,7 @@ module lup_model_bpu_tb;
     end
 
     // terms against the double-precision mu of the W the unit produced
-    for (int u = 0; u < 8; u++) begin
+    for (int u = 0; u < MaxUsers; u++) begin
       real mu = 0.0;
       real mu_slack = 1.0 / 65536.0;
       real expected_inv_low, expected_inv_high, expected_sinr_low, expected_sinr_high;
@@ -154,7 +157,7 @@ module lup_model_bpu_tb;
         end
         continue;
       end
-      for (int b = 0; b < 64; b++) begin
+      for (int b = 0; b < Antennas; b++) begin
         int  ew = vp_exponent(int'(wr[b][u]), int'(wi[b][u]));
         int  eh = vp_exponent(int'(hr[b][u]), int'(hi[b][u]));
         real w_abs = $sqrt(real'(wr[b][u]) ** 2 + real'(wi[b][u]) ** 2);
@@ -191,14 +194,15 @@ module lup_model_bpu_tb;
 
   // two users on identical columns with zero noise variance
   task automatic check_rank_deficient(input int users, input int first, input int second);
-    shortint hr[64][8], hi[64][8], wr[64][8], wi[64][8];
-    int unsigned inv_bias[8], sinr[8];
+    shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
+    shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
+    int unsigned inv_bias[MaxUsers], sinr[MaxUsers];
     int sat, floors;
     foreach (hr[b, u]) begin
       hr[b][u] = (u < users) ? to_s16(gauss() * 362.0) : 16'sd0;
       hi[b][u] = (u < users) ? to_s16(gauss() * 362.0) : 16'sd0;
     end
-    for (int b = 0; b < 64; b++) begin
+    for (int b = 0; b < Antennas; b++) begin
       hr[b][second] = hr[b][first];
       hi[b][second] = hi[b][first];
     end
@@ -207,7 +211,7 @@ module lup_model_bpu_tb;
       $error("rank-deficient %0d users: %0d floored pivots, expected 1", users, floors);
       errors++;
     end
-    for (int j = 0; j < 8; j++) begin
+    for (int j = 0; j < MaxUsers; j++) begin
       if (model.last_pivot[j] < 64 || model.last_r[j] <= 0 ||
           model.last_r[j] > (longint'(1) << 24)) begin
         $error("rank-deficient %0d users: pivot %0d is %0d with r %0d", users, j,
@@ -215,8 +219,8 @@ module lup_model_bpu_tb;
         errors++;
       end
     end
-    for (int u = users; u < 8; u++) begin
-      for (int b = 0; b < 64; b++) begin
+    for (int u = users; u < MaxUsers; u++) begin
+      for (int b = 0; b < Antennas; b++) begin
         if (wr[b][u] != 0 || wi[b][u] != 0) begin
           $error("rank-deficient %0d users: padded user %0d has W entries", users, u);
           errors++;
@@ -234,8 +238,9 @@ module lup_model_bpu_tb;
 
   // a lone user with a zero channel has the pivot N0 / 16, floored below 2^6
   task automatic check_pivot_floor(input int unsigned noise_var, input int expected_floors);
-    shortint hr[64][8], hi[64][8], wr[64][8], wi[64][8];
-    int unsigned inv_bias[8], sinr[8];
+    shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
+    shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
+    int unsigned inv_bias[MaxUsers], sinr[MaxUsers];
     int sat, floors;
     foreach (hr[b, u]) begin
       hr[b][u] = 0;
@@ -272,7 +277,7 @@ module lup_model_bpu_tb;
       // N0 = 2^-12 / SNR, with LSB 2^-30
       int unsigned noise_var = 32'($rtoi($floor(262144.0 / $pow(10.0, SnrDb[level] / 10.0) + 0.5)));
       for (int trial = 0; trial < TrialsPerLevel; trial++) begin
-        int users = (trial % 4 == 0) ? 8 : random_range(1, 8);
+        int users = (trial % 4 == 0) ? MaxUsers : random_range(1, MaxUsers);
         check_channel(users, noise_var, $sformatf(
                       "%0.0f dB trial %0d users %0d", SnrDb[level], trial, users), worst_w);
       end
@@ -286,6 +291,10 @@ module lup_model_bpu_tb;
     check_rank_deficient(2, 0, 1);
     check_rank_deficient(8, 3, 5);
     check_rank_deficient(5, 0, 4);
+    if (MaxUsers > 8) begin
+      check_rank_deficient(MaxUsers, 9, 14);
+      check_rank_deficient(11, 2, 10);
+    end
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

@@ -2,6 +2,7 @@ module lup_model_job_tb;
 
   import lup_dv_pkg::lup_mem_image;
   import lup_dv_pkg::lup_job_desc;
+  import lup_dv_pkg::DescBytes;
   import lup_model_pkg::*;
   import lup_model_test_pkg::*;
 
@@ -17,14 +18,15 @@ module lup_model_job_tb;
   int errors = 0;
 
   task automatic run_plant(input lup_ref_model model, input string label, input int users,
-                           input int qm[8], input int stride, input int mode, input int nsc,
+                           input int qm[MaxUsers], input int stride, input int mode, input int nsc,
                            input int symbols, input int unsigned thr, input bit expect_gating);
     lup_mem_image  mem = new();
     lup_job_desc   d = new();
     lup_ref_result res;
-    real flat_re[64][8], flat_im[64][8], tilt_re[64][8], tilt_im[64][8], phase[64][8];
-    int sent[8][$];
-    real sent_re[8][$], sent_im[8][$];
+    real flat_re[Antennas][MaxUsers], flat_im[Antennas][MaxUsers];
+    real tilt_re[Antennas][MaxUsers], tilt_im[Antennas][MaxUsers], phase[Antennas][MaxUsers];
+    int sent[MaxUsers][$];
+    real sent_re[MaxUsers][$], sent_im[MaxUsers][$];
     int  basepoint = 0;
     int  bit_errors = 0;
     real worst_z = 0.0;
@@ -41,7 +43,7 @@ module lup_model_job_tb;
     d.h_base = 64'h0001_0000;
     d.y_base = 64'h0100_0000;
     d.y_pitch = longint'(nsc) * 256 + 128;
-    for (int u = 0; u < 8; u++) begin
+    for (int u = 0; u < MaxUsers; u++) begin
       d.qm[u] = (u < users) ? qm[u] : 0;
       d.llr_base[u] = 64'h0800_0000 + longint'(u) * 64'h1_0003;
     end
@@ -76,7 +78,7 @@ module lup_model_job_tb;
     // noiseless received vectors
     for (int s = 0; s < symbols; s++) begin
       for (int k = 0; k < nsc; k++) begin
-        real xr[8], xi[8];
+        real xr[MaxUsers], xi[MaxUsers];
         for (int u = 0; u < users; u++) begin
           int symbol_bits = int'($urandom % (32'(1) << qm[u]));
           nr_point(qm[u], symbol_bits, xr[u], xi[u]);
@@ -102,7 +104,7 @@ module lup_model_job_tb;
 
     res = model.run_job(d, mem);
 
-    for (int u = 0; u < 8; u++) begin
+    for (int u = 0; u < MaxUsers; u++) begin
       int expected_size = (u < users) ? symbols * nsc * qm[u] : 0;
       if (res.llr[u].size() != expected_size ||
           res.z_re[u].size() != ((u < users) ? symbols * nsc : 0)) begin
@@ -182,8 +184,10 @@ module lup_model_job_tb;
         956,
         1024
     };
-    shortint bwr[4][64][8], bwi[4][64][8], wr[64][8], wi[64][8];
-    int unsigned binv[4][8], bsinr[4][8], inv_bias[8], sinr[8];
+    shortint bwr[BasepointUnits][Antennas][MaxUsers], bwi[BasepointUnits][Antennas][MaxUsers];
+    shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
+    int unsigned binv[BasepointUnits][MaxUsers], bsinr[BasepointUnits][MaxUsers];
+    int unsigned inv_bias[MaxUsers], sinr[MaxUsers];
     int strides[2] = '{5, 15};
     foreach (weights5[n]) begin
       if (fr2_model.interp_weight(n, 5) != weights5[n]) begin
@@ -220,7 +224,7 @@ module lup_model_job_tb;
           real weight = real'(lane - lane_a) / real'(stride);
           fr2_model.interp(stride, valid_lanes, lane, bwr, bwi, binv, bsinr, wr, wi, inv_bias,
                            sinr);
-          for (int u = 0; u < 8; u++) begin
+          for (int u = 0; u < MaxUsers; u++) begin
             real low = real'(binv[unit_a][u]);
             real expected = hold ? low : low + weight * (real'(binv[unit_b][u]) - low);
             real slack = hold ? 0.0 : abs_real(real'(binv[unit_b][u]) - low) / 2048.0 + 0.5;
@@ -237,7 +241,7 @@ module lup_model_job_tb;
                      lane, sinr[u], expected);
               errors++;
             end
-            for (int b = 0; b < 64; b++) begin
+            for (int b = 0; b < Antennas; b++) begin
               low = real'(bwr[unit_a][b][u]);
               expected = hold ? low : low + weight * (real'(bwr[unit_b][b][u]) - low);
               slack = hold ? 0.0 : abs_real(real'(bwr[unit_b][b][u]) - low) / 2048.0 + 0.5;
@@ -261,11 +265,72 @@ module lup_model_job_tb;
     end
   endtask
 
+  // descriptor bytes of the layout, and the round trip
+  task automatic check_descriptor();
+    lup_job_desc d = new();
+    lup_job_desc copy = new();
+    byte unsigned raw[DescBytes];
+    d.users = MaxUsers;
+    d.symbols = 13;
+    d.stride = 15;
+    d.nsc = 3300;
+    d.noise_var = 32'hdead_beef;
+    d.h_base = 64'h0000_1234_5678_9a80;
+    d.cookie = 64'h0123_4567_89ab_cdef;
+    for (int u = 0; u < MaxUsers; u++) begin
+      d.qm[u] = 2 + 2 * (u % 4);
+      d.llr_base[u] = 64'h0000_7000_0000_0000 + longint'(u) * 64'h0101;
+    end
+    d.pack(raw);
+    if (raw['h00] != 8'(MaxUsers) || raw['h02] != 15 || raw['h04] != 8'he4 || raw['h05] != 8'h0c ||
+        raw['h08] != 8'hef || raw['h0b] != 8'hde || raw['h10] != 8'h80 || raw['h15] != 8'h12 ||
+        raw['h28] != 8'hef || raw['h2f] != 8'h01) begin
+      $error("descriptor header bytes differ from the layout");
+      errors++;
+    end
+    for (int i = 0; i < 8; i++) begin
+      byte unsigned expected = (2 * i + 1 < int'(MaxUsers)) ? 8'h42 + 8'h44 * 8'(i % 2) : 8'h00;
+      if (i < 4 || MaxUsers > 8) begin
+        if (raw['h30+i] != expected) begin
+          $error("descriptor byte 0x%02x is 0x%02x, expected 0x%02x", 'h30 + i, raw['h30+i],
+                 expected);
+          errors++;
+        end
+      end else if (raw['h30+i] != 0) begin
+        $error("descriptor reserved byte 0x%02x is 0x%02x", 'h30 + i, raw['h30+i]);
+        errors++;
+      end
+    end
+    for (int u = 0; u < MaxUsers; u++) begin
+      if (raw['h40+8*u] != 8'(u) || raw['h41+8*u] != 8'(u) || raw['h45+8*u] != 8'h70) begin
+        $error("descriptor llr_base of user %0d at the wrong bytes", u);
+        errors++;
+      end
+    end
+    for (int i = 'h40 + 8 * MaxUsers; i < DescBytes; i++) begin
+      if (raw[i] != 0) begin
+        $error("descriptor reserved byte 0x%02x is 0x%02x", i, raw[i]);
+        errors++;
+      end
+    end
+    copy.unpack(raw);
+    if (copy.sprint() != d.sprint() || copy.h_base != d.h_base || copy.cookie != d.cookie) begin
+      $error("descriptor round trip differs:\n%s\n%s", d.sprint(), copy.sprint());
+      errors++;
+    end
+  endtask
+
+  // a pattern of eight bits-per-symbol values, repeated over every user
+  function automatic void fill_qm(input int pattern[8], output int qm[MaxUsers]);
+    foreach (qm[u]) qm[u] = pattern[u%8];
+  endfunction
+
   task automatic run();
-    int mixed[8] = '{2, 4, 6, 8, 8, 6, 4, 2};
-    int dense[8] = '{8, 8, 8, 8, 8, 8, 8, 8};
-    int three[8] = '{8, 6, 4, 0, 0, 0, 0, 0};
-    int low  [8] = '{2, 4, 2, 4, 2, 4, 2, 4};
+    int mixed[MaxUsers], dense[MaxUsers], three[MaxUsers], low[MaxUsers];
+    fill_qm('{2, 4, 6, 8, 8, 6, 4, 2}, mixed);
+    fill_qm('{8, 8, 8, 8, 8, 8, 8, 8}, dense);
+    fill_qm('{8, 6, 4, 0, 0, 0, 0, 0}, three);
+    fill_qm('{2, 4, 2, 4, 2, 4, 2, 4}, low);
     seed_random();
     fr2_model = new(1'b0);
     fr1_model = new(1'b1);
@@ -278,6 +343,14 @@ module lup_model_job_tb;
     run_plant(fr2_model, "beamspace gating", 8, low, 5, 1, 12, 2, 400, 1'b1);
     run_plant(fr1_model, "FR1 antenna stride 5", 8, mixed, 5, 0, 24, 2, 400, 1'b0);
     run_plant(fr2_model, "antenna single user", 1, mixed, 5, 0, 12, 1, 0, 1'b0);
+    if (MaxUsers > 8) begin
+      run_plant(fr1_model, "FR1 stride 5 sixteen users", MaxUsers, dense, 5, 0, 36, 2, 0, 1'b0);
+      run_plant(fr1_model, "FR1 stride 15 sixteen users", MaxUsers, mixed, 15, 0, 48, 2, 0, 1'b0);
+      run_plant(fr1_model, "FR1 stride 5 eleven users", 11, mixed, 5, 0, 24, 1, 400, 1'b0);
+    end
+
+    // last, because objects made here would move the random sequence of the runs above
+    check_descriptor();
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

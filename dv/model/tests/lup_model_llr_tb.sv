@@ -6,6 +6,11 @@ module lup_model_llr_tb;
   lup_ref_model model;
   int errors = 0;
 
+  // a pattern of eight bits-per-symbol values, repeated over every user
+  function automatic void fill_qm(input int pattern[8], output int qm[MaxUsers]);
+    foreach (qm[u]) qm[u] = pattern[u%8];
+  endfunction
+
   // The specification's piecewise-linear LLR in double precision. The max-log LLR is
   // 4 SINR t / c^2 and the byte counts it in units of 1/4, so the byte is 16 SINR t / c^2.
   function automatic real expected_llr(int bits, real point_re, real point_im, int q, real snr);
@@ -18,20 +23,20 @@ module lup_model_llr_tb;
 
   // every point of each modulation: signs against the bit, values against the double form
   task automatic check_points(input int bits, input int unsigned sinr, input bit expect_clip);
-    int qm[8];
+    int qm[MaxUsers];
     int clipped = 0;
     real snr = real'(sinr) / 64.0;
-    for (int u = 0; u < 8; u++) qm[u] = bits;
+    for (int u = 0; u < MaxUsers; u++) qm[u] = bits;
     for (int symbol = 0; symbol < (1 << bits); symbol++) begin
-      shortint xr[8], xi[8], zr[8], zi[8];
-      int unsigned inv_bias[8], sinr_terms[8];
-      byte llr[8][8];
+      shortint xr[MaxUsers], xi[MaxUsers], zr[MaxUsers], zi[MaxUsers];
+      int unsigned inv_bias[MaxUsers], sinr_terms[MaxUsers];
+      byte llr[MaxUsers][MaxBitsPerSymbol];
       int sat;
       int expected_sat = 0;
       real grid_re, grid_im, re, im;
       nr_point_grid(bits, symbol, grid_re, grid_im);
       nr_point(bits, symbol, re, im);
-      for (int u = 0; u < 8; u++) begin
+      for (int u = 0; u < MaxUsers; u++) begin
         xr[u] = to_s16(re * 8192.0);
         xi[u] = to_s16(im * 8192.0);
         inv_bias[u] = 4096;
@@ -64,7 +69,7 @@ module lup_model_llr_tb;
                  expected);
           errors++;
         end
-        for (int u = 1; u < 8; u++) begin
+        for (int u = 1; u < MaxUsers; u++) begin
           if (llr[u][q] != llr[0][q]) begin
             $error("Q %0d symbol 0x%02x: user %0d differs from user 0", bits, symbol, u);
             errors++;
@@ -87,12 +92,14 @@ module lup_model_llr_tb;
 
   // bit order on a mixed lane: user u carries a one in bit u % Q only
   task automatic check_mixed_lane();
-    int qm[8] = '{2, 4, 6, 8, 8, 6, 4, 2};
-    shortint xr[8], xi[8], zr[8], zi[8];
-    int unsigned inv_bias[8], sinr_terms[8];
-    byte llr [8][8];
+    int mixed[8] = '{2, 4, 6, 8, 8, 6, 4, 2};
+    int qm[MaxUsers];
+    shortint xr[MaxUsers], xi[MaxUsers], zr[MaxUsers], zi[MaxUsers];
+    int unsigned inv_bias[MaxUsers], sinr_terms[MaxUsers];
+    byte llr [MaxUsers][MaxBitsPerSymbol];
     int  sat;
-    for (int u = 0; u < 8; u++) begin
+    fill_qm(mixed, qm);
+    for (int u = 0; u < MaxUsers; u++) begin
       real re, im;
       nr_point(qm[u], 1 << (u % qm[u]), re, im);
       xr[u] = to_s16(re * 8192.0);
@@ -100,17 +107,17 @@ module lup_model_llr_tb;
       inv_bias[u] = 4096;
       sinr_terms[u] = 32'(64 * int'(qam_energy(qm[u])) / 2);
     end
-    model.llr_lane(8, qm, xr, xi, inv_bias, sinr_terms, llr, zr, zi, sat);
+    model.llr_lane(MaxUsers, qm, xr, xi, inv_bias, sinr_terms, llr, zr, zi, sat);
     if (sat != 0) begin
       $error("mixed lane: %0d saturations", sat);
       errors++;
     end
-    for (int u = 0; u < 8; u++) begin
+    for (int u = 0; u < MaxUsers; u++) begin
       if (zr[u] != xr[u] || zi[u] != xi[u]) begin
         $error("mixed lane: user %0d z changed by a unit inverse bias", u);
         errors++;
       end
-      for (int q = 0; q < 8; q++) begin
+      for (int q = 0; q < MaxBitsPerSymbol; q++) begin
         bit one = (q == u % qm[u]);
         if (q >= qm[u]) begin
           if (llr[u][q] != 0) begin
@@ -127,25 +134,30 @@ module lup_model_llr_tb;
 
   // unbiasing: z = x * inv_bias, clipped at 16 bits
   task automatic check_unbias();
-    int qm[8] = '{2, 2, 2, 2, 2, 2, 2, 2};
-    shortint xr[8], xi[8], zr[8], zi[8];
-    int unsigned inv_bias[8], sinr_terms[8];
-    byte llr [8][8];
+    int qm[MaxUsers];
+    shortint xr[MaxUsers], xi[MaxUsers], zr[MaxUsers], zi[MaxUsers];
+    int unsigned inv_bias[MaxUsers], sinr_terms[MaxUsers];
+    byte llr [MaxUsers][MaxBitsPerSymbol];
     int  sat;
-    for (int u = 0; u < 8; u++) begin
-      xr[u] = shortint'(1000 * (u + 1));
-      xi[u] = shortint'(-1000 * (u + 1));
-      inv_bias[u] = 32'(4096 + 1024 * u);
+    // users 8 to 15 repeat users 0 to 7 with the sign turned
+    for (int u = 0; u < MaxUsers; u++) begin
+      int sign = (u < 8) ? 1 : -1;
+      qm[u] = 2;
+      xr[u] = shortint'(sign * 1000 * (u % 8 + 1));
+      xi[u] = shortint'(-sign * 1000 * (u % 8 + 1));
+      inv_bias[u] = 32'(4096 + 1024 * (u % 8));
       sinr_terms[u] = 0;
     end
-    model.llr_lane(8, qm, xr, xi, inv_bias, sinr_terms, llr, zr, zi, sat);
+    model.llr_lane(MaxUsers, qm, xr, xi, inv_bias, sinr_terms, llr, zr, zi, sat);
     if (sat != 0) begin
       $error("unbias: %0d saturations", sat);
       errors++;
     end
-    for (int u = 0; u < 8; u++) begin
-      real expected = $floor(real'(1000 * (u + 1)) * real'(4096 + 1024 * u) / 4096.0 + 0.5);
-      if (expected > 32767.0) expected = 32767.0;
+    for (int u = 0; u < MaxUsers; u++) begin
+      real sign = (u < 8) ? 1.0 : -1.0;
+      real expected = sign * $floor(
+          real'(1000 * (u % 8 + 1)) * real'(4096 + 1024 * (u % 8)) / 4096.0 + 0.5
+      );
       if (real'(zr[u]) != expected || real'(zi[u]) != -expected) begin
         $error("unbias user %0d: z (%0d, %0d), expected (%f, %f)", u, zr[u], zi[u], expected,
                -expected);

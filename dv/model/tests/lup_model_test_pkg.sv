@@ -1,7 +1,7 @@
 package lup_model_test_pkg;
 
-  localparam int unsigned Antennas = 64;
-  localparam int unsigned MaxUsers = 8;
+  localparam int unsigned Antennas = lup_dv_pkg::Antennas;
+  localparam int unsigned MaxUsers = lup_dv_pkg::MaxUsers;
   localparam real Pi = 3.14159265358979323846;
 
   function automatic void seed_random();
