@@ -176,6 +176,14 @@ model_job_l16.seed := 1
 model_job_l16.args := +seed=1
 model_job_l16.random :=
 
+# the SystemVerilog model against the NumPy model at 16 users
+TESTS += model_cross_l16
+model_cross_l16.f := dv/model/tests/test_l16.f
+model_cross_l16.top := lup_model_cross_tb
+model_cross_l16.seed := 1
+model_cross_l16.args := +cases=dv/tests/cases/l16
+model_cross_l16.random :=
+
 TESTS += bpu_1
 bpu_1.f := dv/unit/bpu/test.f
 bpu_1.top := tb

@@ -7,6 +7,7 @@ import numpy as np
 
 ANTENNAS = 64
 USERS = 8
+MAX_USERS = 16
 LANES = 16
 W_FRAC = 8
 VP_LIM = 2048
@@ -149,16 +150,19 @@ def recip(x):
 
 
 def bpu(hr, hi, users, noise_var, counter):
-    """hr, hi: [64][8] rows as they leave the FFT. Returns W (s16 pairs [64][8]), inv_bias, sinr."""
+    """hr, hi: [64][slots] rows as they leave the FFT, with 8 or 16 user slots.
+
+    Returns W (s16 pairs [64][slots]), inv_bias and sinr.
+    """
     hr = np.asarray(hr, dtype=np.int64)
     hi = np.asarray(hi, dtype=np.int64)
-    active = np.arange(USERS) < users
+    slots = hr.shape[1]
     # Gram, lower triangle
     g_r = np.einsum("bi,bj->ij", hr, hr) + np.einsum("bi,bj->ij", hi, hi)
     g_i = np.einsum("bi,bj->ij", hr, hi) - np.einsum("bi,bj->ij", hi, hr)
-    a_r = np.zeros((USERS, USERS), dtype=np.int64)
-    a_i = np.zeros((USERS, USERS), dtype=np.int64)
-    for i in range(USERS):
+    a_r = np.zeros((slots, slots), dtype=np.int64)
+    a_i = np.zeros((slots, slots), dtype=np.int64)
+    for i in range(slots):
         for j in range(i + 1):
             if i < users and j < users:
                 gr = g_r[i, j] + (noise_var if i == j else 0)
@@ -167,21 +171,21 @@ def bpu(hr, hi, users, noise_var, counter):
                 a_i[i, j] = sat_s(rs(gi, 4), 24, counter) if i != j else 0
         if i >= users:
             a_r[i, i] = 1 << 20
-    l_r = np.zeros((USERS, USERS), dtype=np.int64)
-    l_i = np.zeros((USERS, USERS), dtype=np.int64)
-    r = np.zeros(USERS, dtype=np.int64)
-    for j in range(USERS):
+    l_r = np.zeros((slots, slots), dtype=np.int64)
+    l_i = np.zeros((slots, slots), dtype=np.int64)
+    r = np.zeros(slots, dtype=np.int64)
+    for j in range(slots):
         d = int(a_r[j, j])
         if d < (1 << 6):
             d = 1 << 6
             if j < users:
                 counter.floors += 1
         r[j] = rsqrt(d)
-        for i in range(j + 1, USERS):
+        for i in range(j + 1, slots):
             cnt = counter if (i < users and j < users) else None
             l_r[i, j] = sat_s(rs(a_r[i, j] * r[j], 17), 24, cnt)
             l_i[i, j] = sat_s(rs(a_i[i, j] * r[j], 17), 24, cnt)
-        for i in range(j + 1, USERS):
+        for i in range(j + 1, slots):
             for k in range(j + 1, i + 1):
                 cnt = counter if i < users else None
                 p_r = l_r[i, j] * l_r[k, j] + l_i[i, j] * l_i[k, j]
@@ -189,12 +193,12 @@ def bpu(hr, hi, users, noise_var, counter):
                 if k != i:
                     p_i = l_i[i, j] * l_r[k, j] - l_r[i, j] * l_i[k, j]
                     a_i[i, k] = sat_s(a_i[i, k] - rs(p_i, 20), 24, cnt)
-    w_r = np.zeros((ANTENNAS, USERS), dtype=np.int64)
-    w_i = np.zeros((ANTENNAS, USERS), dtype=np.int64)
+    w_r = np.zeros((ANTENNAS, slots), dtype=np.int64)
+    w_i = np.zeros((ANTENNAS, slots), dtype=np.int64)
     for b in range(ANTENNAS):
-        z_r = np.zeros(USERS, dtype=np.int64)
-        z_i = np.zeros(USERS, dtype=np.int64)
-        for i in range(USERS):
+        z_r = np.zeros(slots, dtype=np.int64)
+        z_i = np.zeros(slots, dtype=np.int64)
+        for i in range(slots):
             cnt = counter if i < users else None
             acc_r = sat_s(hr[b, i] << 8, 24, cnt)
             acc_i = sat_s(-hi[b, i] << 8, 24, cnt)
@@ -205,13 +209,13 @@ def bpu(hr, hi, users, noise_var, counter):
                 acc_i = sat_s(acc_i - rs(p_i, 13), 24, cnt)
             z_r[i] = sat_s(rs(acc_r * r[i], 24), 16, cnt)
             z_i[i] = sat_s(rs(acc_i * r[i], 24), 16, cnt)
-        wa_r = np.zeros(USERS, dtype=np.int64)
-        wa_i = np.zeros(USERS, dtype=np.int64)
-        for i in range(USERS - 1, -1, -1):
+        wa_r = np.zeros(slots, dtype=np.int64)
+        wa_i = np.zeros(slots, dtype=np.int64)
+        for i in range(slots - 1, -1, -1):
             cnt = counter if i < users else None
             acc_r = z_r[i] << 4
             acc_i = z_i[i] << 4
-            for k in range(USERS - 1, i, -1):
+            for k in range(slots - 1, i, -1):
                 # conj(L[k][i]) * w[k]
                 p_r = l_r[k, i] * wa_r[k] + l_i[k, i] * wa_i[k]
                 p_i = l_r[k, i] * wa_i[k] - l_i[k, i] * wa_r[k]
@@ -222,8 +226,8 @@ def bpu(hr, hi, users, noise_var, counter):
             w_r[b, i] = sat_s(rs(wa_r[i], 14 - W_FRAC), 16, cnt)
             w_i[b, i] = sat_s(rs(wa_i[i], 14 - W_FRAC), 16, cnt)
     # bias engine
-    inv_bias = np.zeros(USERS, dtype=np.int64)
-    sinr = np.zeros(USERS, dtype=np.int64)
+    inv_bias = np.zeros(slots, dtype=np.int64)
+    sinr = np.zeros(slots, dtype=np.int64)
     for u in range(users):
         mw_r, mw_i, ew = vp(w_r[:, u], w_i[:, u])
         mh_r, mh_i, eh = vp(hr[:, u], hi[:, u])
@@ -263,7 +267,7 @@ def lane_sources(valid_lanes, stride):
 
 
 def equalize(w_r, w_i, y_r, y_i, users, thr_data, thr_matrix, counter, gating=True):
-    """One lane: W [64][8], y [64]. Returns x (s16 pairs [8]) and the gated count."""
+    """One lane: W [64][slots], y [64]. Returns x (s16 pairs [slots]) and the gated count."""
     my_r, my_i, ey = vp(y_r, y_i)
     mw_r, mw_i, ew = vp(w_r, w_i)
     prod_r = (mw_r * my_r[:, None] - mw_i * my_i[:, None]) << (ew + ey[:, None])
@@ -277,7 +281,7 @@ def equalize(w_r, w_i, y_r, y_i, users, thr_data, thr_matrix, counter, gating=Tr
     gate = np.zeros(prod_r.shape, dtype=bool)
     if gating:
         gate = (mag(y_r, y_i)[:, None] < thr_data) & (mag(w_r, w_i) < thr_matrix)
-    active = np.arange(USERS) < users
+    active = np.arange(w_r.shape[1]) < users
     counter.gated += int(np.count_nonzero(gate[:, active]))
     acc_r = np.sum(np.where(gate, 0, prod_r), axis=0)
     acc_i = np.sum(np.where(gate, 0, prod_i), axis=0)

@@ -106,13 +106,13 @@ def bpu_inputs(rng):
     shape = (ANTENNAS, USERS)
     cases = []
     for snr_db in (30.0, 10.0, 0.0, -10.0):
-        for users in (1, 3, 8):
+        for users in (1, 3, 8) if USERS == 8 else (1, 3, 8, 11, 16):
             hr, hi = gauss_pair(rng, shape, NOMINAL_RMS)
             hr, hi = zero_padded(hr, hi, users)
             cases.append((f"rayleigh_{int(snr_db)}db_u{users}", users, noise_for_snr(snr_db), hr, hi))
 
     # beamspace line of sight: each user on one or two beams
-    for users in (4, 8):
+    for users in (4, 8) if USERS == 8 else (4, 8, 16):
         hr = np.zeros(shape, dtype=np.int64)
         hi = np.zeros(shape, dtype=np.int64)
         for u in range(users):
@@ -136,7 +136,10 @@ def bpu_inputs(rng):
     cases.append(("near_collinear_u4", 4, 4, hr, hi))
 
     # rank-deficient pairs with zero noise: floored pivot
-    for users, first, second in ((2, 0, 1), (8, 3, 5), (5, 0, 4)):
+    pairs = ((2, 0, 1), (8, 3, 5), (5, 0, 4))
+    if USERS > 8:
+        pairs += ((16, 9, 14), (11, 2, 10))
+    for users, first, second in pairs:
         hr, hi = gauss_pair(rng, shape, NOMINAL_RMS)
         hr[:, second] = hr[:, first]
         hi[:, second] = hi[:, first]
@@ -170,7 +173,7 @@ def bpu_inputs(rng):
 
     # noiseless nominal channel: mu at the top of its range
     hr, hi = gauss_pair(rng, shape, NOMINAL_RMS)
-    cases.append(("noiseless_u8", 8, 0, hr, hi))
+    cases.append((f"noiseless_u{USERS}", USERS, 0, hr, hi))
     hr, hi = gauss_pair(rng, shape, 2048.0)
     hr, hi = zero_padded(hr, hi, 2)
     cases.append(("high_level_u2", 2, 1, hr, hi))
@@ -305,11 +308,19 @@ def check_variable_point():
 
 
 def main():
+    global USERS
     here = os.path.dirname(os.path.abspath(__file__))
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--out", default=os.path.join(here, "..", "tests", "cases"))
+    parser.add_argument("--users", type=int, choices=(8, fmt.MAX_USERS), default=8,
+                        help="user slots of the build; the 16-layer build's cases go to cases/l16")
+    parser.add_argument("--out")
     parser.add_argument("--seed", type=int, default=20240)
     args = parser.parse_args()
+    USERS = args.users
+    if args.out is None:
+        args.out = os.path.join(here, "..", "tests", "cases")
+        if USERS > 8:
+            args.out = os.path.join(args.out, "l16")
     check_variable_point()
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(args.seed)
