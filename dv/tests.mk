@@ -184,6 +184,14 @@ model_cross_l16.seed := 1
 model_cross_l16.args := +cases=dv/tests/cases/l16
 model_cross_l16.random :=
 
+# the top-level bench on the 16-layer build
+KNOWN_ISSUES += l16_e2e_small
+l16_e2e_small.f := dv/tb/tb_l16.f
+l16_e2e_small.top := tb
+l16_e2e_small.seed := 1
+l16_e2e_small.args := +test=e2e_small
+l16_e2e_small.random :=
+
 TESTS += bpu_1
 bpu_1.f := dv/unit/bpu/test.f
 bpu_1.top := tb

@@ -20,7 +20,10 @@ module lup_axi_mem
   localparam int unsigned RdSize = $clog2(RdBytes);
   localparam int unsigned WrSize = $clog2(WrBytes);
   localparam int unsigned RdMaxLen = 15;
-  localparam int unsigned WrMaxLen = 4;
+  // one LLR chunk of 128 bytes at any 32-byte offset: 5 beats of 32 bytes or 3 of 64
+  localparam int unsigned ChunkBytes = 128;
+  localparam int unsigned WrAlign = 32;
+  localparam int unsigned WrMaxLen = (ChunkBytes + WrAlign - 1) / WrBytes;
   localparam longint unsigned PageSize = 4096;
 
   typedef struct {
@@ -86,12 +89,22 @@ module lup_axi_mem
     else $error("axi mem: %s", text);
   endfunction
 
+  // last byte of a burst; a write may start above the bus alignment, in its first beat
+  function automatic longint unsigned burst_end(axi_ax_t ax, int unsigned size);
+    longint unsigned base = longint'(ax.addr) & ~((longint'(1) << size) - 1);
+    return base + ((longint'(ax.len) + 1) << size) - 1;
+  endfunction
+
+  function automatic bit crosses_page(axi_ax_t ax, int unsigned size);
+    return longint'(ax.addr) / PageSize != burst_end(ax, size) / PageSize;
+  endfunction
+
   // rules every address phase must keep
   function automatic void check_ax(axi_ax_t ax, bit is_write);
     string kind = is_write ? "AW" : "AR";
     int unsigned size = is_write ? WrSize : RdSize;
     int unsigned max_len = is_write ? WrMaxLen : RdMaxLen;
-    longint unsigned bytes = (longint'(ax.len) + 1) << size;
+    longint unsigned align = is_write ? longint'(WrAlign) : longint'(RdBytes);
     longint unsigned addr = longint'(ax.addr);
     if (ax.id != '0) fail($sformatf("%s id %0d is not 0", kind, ax.id), {kind, " id"});
     if (ax.size != 3'(size))
@@ -100,9 +113,9 @@ module lup_axi_mem
       fail($sformatf("%s burst type %0d is not INCR", kind, ax.burst), {kind, " burst"});
     if (int'(ax.len) > int'(max_len))
       fail($sformatf("%s len %0d above %0d", kind, ax.len, max_len), {kind, " len"});
-    if (addr % (longint'(1) << size) != 0)
+    if (addr % align != 0)
       fail($sformatf("%s addr 0x%012x unaligned", kind, addr), {kind, " unaligned"});
-    if (addr / PageSize != (addr + bytes - 1) / PageSize)
+    if (crosses_page(ax, size))
       fail($sformatf("%s addr 0x%012x len %0d crosses 4 KB", kind, addr, ax.len), {
            kind, " crosses 4 KB"});
     if (ax.lock != '0 || ax.cache != '0 || ax.prot != '0 || ax.qos != '0)
@@ -118,7 +131,8 @@ module lup_axi_mem
 
   function automatic logic [1:0] burst_resp(bit is_write, longint unsigned addr, int len);
     int unsigned size = is_write ? WrSize : RdSize;
-    logic [1:0] resp = cfg.range_resp(is_write, addr, (longint'(len) + 1) << size);
+    longint unsigned bytes = ((longint'(len) + 1) << size) - addr % (longint'(1) << size);
+    logic [1:0] resp = cfg.range_resp(is_write, addr, bytes);
     if (is_write) begin
       if (cfg.write_error_countdown == 0) resp = RespSlverr;
       if (cfg.write_error_countdown >= 0) cfg.write_error_countdown--;
@@ -142,8 +156,14 @@ module lup_axi_mem
   // write one W beat into the burst at the head of the AW queue
   function automatic void apply_w_beat(axi_w_t beat);
     burst_t burst = aw_queue[0];
-    longint unsigned addr = burst.addr + longint'(wr_beat * WrBytes);
+    int unsigned offset = int'(burst.addr % longint'(WrBytes));
+    longint unsigned addr = burst.addr - longint'(offset) + longint'(wr_beat * WrBytes);
     for (int i = 0; i < int'(WrBytes); i++) begin
+      if (beat.strb[i] && wr_beat == 0 && i < int'(offset)) begin
+        fail($sformatf("W strobe %0d below the start of the burst at 0x%012x", i, burst.addr),
+             "W strobe below the burst start");
+        continue;
+      end
       if (beat.strb[i]) begin
         cfg.shadow.note_write(addr + longint'(i));
         if (!burst.resp[1]) cfg.mem.write8(addr + longint'(i), beat.data[8*i+:8]);
@@ -334,5 +354,17 @@ module lup_axi_mem
   function automatic int open_bursts();
     return rd_queue.size() + wr_outstanding + w_queue.size();
   endfunction
+
+  ar_page_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i.ar_valid |-> !crosses_page(
+      rd_req_i.ar, RdSize
+  ))
+  else $error("axi mem: AR at 0x%012x len %0d crosses 4 KB", rd_req_i.ar.addr, rd_req_i.ar.len);
+
+  aw_page_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_req_i.aw_valid |-> !crosses_page(
+      wr_req_i.aw, WrSize
+  ))
+  else $error("axi mem: AW at 0x%012x len %0d crosses 4 KB", wr_req_i.aw.addr, wr_req_i.aw.len);
 
 endmodule

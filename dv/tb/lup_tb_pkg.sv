@@ -271,7 +271,7 @@ package lup_tb_pkg;
       read_error_countdown = -1;
       write_error_countdown = -1;
       max_read_outstanding = 16;
-      max_write_outstanding = 32;
+      max_write_outstanding = (MaxUsers > 8) ? 64 : 32;
       clear_counters();
     endfunction
 

@@ -9,6 +9,10 @@ module tb;
   localparam int unsigned ClockHalf = 5;
   localparam int unsigned ResetCycles = 10;
 
+  // The job patterns of the tests list eight users, and every build takes eight. The
+  // packages keep the build's own user count.
+  localparam int unsigned MaxUsers = 8;
+
   // register offsets
   localparam logic [ApbAddrWidth-1:0] RegId = 12'h000;
   localparam logic [ApbAddrWidth-1:0] RegBuild = 12'h004;
@@ -114,7 +118,19 @@ module tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   // design under test
-`ifdef LUP_FR1
+`ifdef LUP_L16
+  lup_l16 u_dut (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .apb_req_i   (apb_req),
+    .apb_rsp_o   (apb_rsp),
+    .axi_rd_req_o(rd_req),
+    .axi_rd_rsp_i(rd_rsp),
+    .axi_wr_req_o(wr_req),
+    .axi_wr_rsp_i(wr_rsp),
+    .irq_o       (irq)
+  );
+`elsif LUP_FR1
   lup_fr1 u_dut (
     .clk_i       (clk),
     .rst_ni      (rst_n),
@@ -384,8 +400,8 @@ module tb;
     u_apb.read_ok(RegBuild, build);
     expect_true(build[0] == Fr1Build && build[1] == !Fr1Build && build[2] == !Fr1Build, $sformatf(
                 "BUILD options 0x%08x", build));
-    expect_true(build[15:8] == 8'd16 && build[23:16] == 8'd64 && build[31:24] == 8'd8, $sformatf(
-                "BUILD dimensions 0x%08x", build));
+    expect_true(build[15:8] == 8'd16 && build[23:16] == 8'd64 && build[31:24] == 8'(Users),
+                $sformatf("BUILD dimensions 0x%08x", build));
     reg_check(RegStatus, 32'h0, '1, "STATUS after reset");
     u_apb.write_ok(RegSqBaseLo, SqBase[31:0]);
     u_apb.write_ok(RegSqBaseHi, {16'h0, SqBase[47:32]});

@@ -22,7 +22,7 @@
     int            stride;
     int            mode;
     int            nsc;
-    int            qm[MaxUsers];
+    int            qm[lup_dv_pkg::MaxUsers];
     int            bad_code;
     random_fault_e fault;
   } random_job_t;
