@@ -98,11 +98,12 @@ class ChannelSet:
                 if beamspace:
                     hr, hi = fx.fft64(hr.T, hi.T, counter)
                     hr, hi = hr.T, hi.T
-                hr8 = np.zeros((fx.ANTENNAS, fx.USERS), dtype=np.int64)
-                hi8 = np.zeros((fx.ANTENNAS, fx.USERS), dtype=np.int64)
-                hr8[:, :users] = hr
-                hi8[:, :users] = hi
-                fixed_terms[lane] = fx.bpu(hr8, hi8, users, noise_var, counter)
+                slots = fx.USERS if users <= fx.USERS else fx.MAX_USERS
+                hr_slots = np.zeros((fx.ANTENNAS, slots), dtype=np.int64)
+                hi_slots = np.zeros((fx.ANTENNAS, slots), dtype=np.int64)
+                hr_slots[:, :users] = hr
+                hi_slots[:, :users] = hi
+                fixed_terms[lane] = fx.bpu(hr_slots, hi_slots, users, noise_var, counter)
             for lane, (a, b, c) in enumerate(sources):
                 k = 16 * g + lane
                 wa, wb = fixed_terms[a], fixed_terms[b]
@@ -176,6 +177,9 @@ def main():
     parser.add_argument("--sweep", action="store_true", help="tabulate gating over a grid of thresholds")
     parser.add_argument("--groups", type=int, default=3)
     parser.add_argument("--symbols", type=int, default=2)
+    parser.add_argument("--users", type=int, choices=(8, fx.MAX_USERS), default=8,
+                        help="16 runs the 16-layer build, antenna mode without gating")
+    parser.add_argument("--verbose", action="store_true", help="print every set's differences")
     args = parser.parse_args()
 
     if args.sweep:
@@ -183,18 +187,24 @@ def main():
         return 0
 
     failed = False
-    for beamspace in (False, True):
+    modes = (False, True) if args.users <= fx.USERS else (False,)
+    prefix = "" if args.users <= fx.USERS else f"{args.users} users "
+    for beamspace in modes:
         for los in (True, False):
             worst = 0.0
             sets = []
             for seed in range(args.sets):
-                data = ChannelSet(set_seed(los, seed), los, beamspace, args.stride, groups=args.groups, symbols=args.symbols)
-                worst = max(worst, float(np.max(np.abs(data.sinr_fixed - data.sinr_float))))
+                data = ChannelSet(set_seed(los, seed), los, beamspace, args.stride, args.users, groups=args.groups,
+                                  symbols=args.symbols)
+                difference = data.sinr_fixed - data.sinr_float
+                worst = max(worst, float(np.max(np.abs(difference))))
+                if args.verbose:
+                    print(f"  set {seed}: " + " ".join(f"{d:+.3f}" for d in difference), flush=True)
                 sets.append(data)
-            name = f"stride {args.stride} {'beamspace' if beamspace else 'antenna'} {'los' if los else 'nlos'}"
+            name = f"{prefix}stride {args.stride} {'beamspace' if beamspace else 'antenna'} {'los' if los else 'nlos'}"
             verdict = "ok" if worst <= 0.3 else "MISSED"
             failed |= worst > 0.3
-            print(f"{name:26s} worst |SINR(format) - SINR(float)| = {worst:.3f} dB (target 0.3) {verdict}")
+            print(f"{name:26s} worst |SINR(format) - SINR(float)| = {worst:.3f} dB (target 0.3) {verdict}", flush=True)
             if beamspace:
                 cost, least, mean = gating_cost(sets, tuple(args.thresholds))
                 verdict = "ok" if (cost <= 0.1 and (least >= 0.4 or not los)) else "MISSED"
