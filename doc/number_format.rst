@@ -102,9 +102,10 @@ two original operands exactly.
 Basepoint unit
 --------------
 
-The basepoint unit works on the rows ``h_b`` (users 0 to 7 at antenna ``b``) of
-its H frames, as they leave the FFT. Users at or above the job's user count ``U``
-carry zero columns. The four phases are defined in the array's own scale,
+The basepoint unit works on the rows ``h_b`` (users 0 to ``M - 1`` at antenna
+``b``) of its H frames, as they leave the FFT. ``M`` is the build's number of
+user slots, 8 in the 8-user builds and 16 in the 16-layer build. Users at or
+above the job's user count ``U`` carry zero columns. The four phases are defined in the array's own scale,
 ``A = 64 G``, so that a nominal pivot is near 1.0.
 
 Gram and regularization
@@ -125,7 +126,7 @@ Cholesky
 ~~~~~~~~
 
 The lower factor ``L`` with ``A = L L^H`` is computed column by column, for
-``j = 0`` to ``7``:
+``j = 0`` to ``M - 1``:
 
 1. The pivot ``d`` is ``A[j][j]``. If ``d < 2^6`` (``2^-14``), ``d`` is set to
    ``2^6``, and the event is counted as a floored pivot when ``j < U``.
@@ -168,7 +169,7 @@ Forward substitution
 
 For every antenna row ``b``, with ``v[i] = conj(h_b[i])``, the unit solves
 ``L z = v``. The running sum ``acc`` is ``s24`` with LSB ``2^-23`` and ``z`` is
-``s16`` with LSB ``2^-16``. For ``i = 0`` to ``7``::
+``s16`` with LSB ``2^-16``. For ``i = 0`` to ``M - 1``::
 
    acc = sat_s(v[i] * 2^8, 24)               v[i] exact, so an imaginary part of -2^15 clips here
    for k = 0 .. i-1:  acc = sat_s(acc - rs(L[i][k] * z[k], 13), 24)
@@ -178,10 +179,10 @@ Back substitution
 ~~~~~~~~~~~~~~~~~
 
 For every antenna row ``b`` the unit solves ``L^H w = z``. The running sum and
-``w`` are ``s24`` with LSB ``2^-20``. For ``i = 7`` down to ``0``::
+``w`` are ``s24`` with LSB ``2^-20``. For ``i = M - 1`` down to ``0``::
 
    acc = z[i] * 2^4
-   for k = 7 .. i+1 (decreasing):  acc = sat_s(acc - rs(conj(L[k][i]) * w[k], 20), 24)
+   for k = M-1 .. i+1 (decreasing):  acc = sat_s(acc - rs(conj(L[k][i]) * w[k], 20), 24)
    w[i] = sat_s(rs(acc * r[i], 17), 24)
 
 ``w`` is in the array's scale, and ``W = G^-1 H^H = 64 A^-1 H^H``, so ``w`` with
@@ -336,6 +337,42 @@ floor. The floored-pivot count is the number of floored pivots of active users.
 The gated count is the number of gated complex MACs of valid lanes and active
 users.
 
+The 16-layer build
+------------------
+
+The 16-layer build uses every width, rounding and saturation point of this
+specification unchanged, and it has neither the beamspace FFT nor gating. Only
+the number of user slots ``M`` is 16, so the basepoint unit factors a 16 by 16
+matrix (136 entries in the lower triangle) and each substitution runs over 16
+users. No value of the datapath is a sum over users. The Cholesky update and
+both substitutions subtract up to 15 terms from a running value instead of 7,
+and each term is saturated to 24 bits as it is subtracted, so no width grows
+with ``M``.
+
+The quantities below follow the user count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - 8-user builds
+     - 16-layer build
+   * - user index
+     - 3 bits
+     - 4 bits
+   * - user count ``U``
+     - 4 bits, 1 to 8
+     - 5 bits, 1 to 16
+   * - bits per symbol Q of all users
+     - 32 bits
+     - 64 bits
+   * - saturation events of one frame in the LLR unit, at most
+     - 1,536
+     - 3,072
+
+The last row counts 16 lanes, every user and 12 saturation points a user
+(``z`` and ``v`` in both parts and up to 8 LLRs).
+
 Accuracy
 --------
 
@@ -364,6 +401,23 @@ compares each user's post-equalization SINR of the unbiased estimates.
    * - 15, beamspace
      - 0.241 dB
      - 0.018 dB
+
+The 16-layer build was studied in the same way with 16 users in antenna mode,
+with the seeds of the 8-user sets, at 30 dB SNR and 256-QAM. Every user is within 0.3 dB
+of the float detector at the same stride, so the build needs no widening.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stride, 16 users
+     - Worst difference, line of sight
+     - Worst difference, other sets
+   * - 5
+     - 0.188 dB
+     - 0.089 dB
+   * - 15
+     - 0.129 dB
+     - 0.011 dB
 
 The study set three choices of this specification. The FFT stages carry two
 guard bits, without which the beamspace difference reached 0.44 dB. The
