@@ -403,8 +403,9 @@ compares each user's post-equalization SINR of the unbiased estimates.
      - 0.018 dB
 
 The 16-layer build was studied in the same way with 16 users in antenna mode,
-with the seeds of the 8-user sets, at 30 dB SNR and 256-QAM. Every user is within 0.3 dB
-of the float detector at the same stride, so the build needs no widening.
+with the seeds of the 8-user sets, at 30 dB SNR and 256-QAM. Every user is
+within 0.3 dB of the float detector at the same stride, so the build needs no
+widening.
 
 .. list-table::
    :header-rows: 1
