@@ -184,6 +184,19 @@ model_cross_l16.seed := 1
 model_cross_l16.args := +cases=dv/tests/cases/l16
 model_cross_l16.random :=
 
+# plant, descriptor writer and scoreboard over every user slot, the block stood in for
+TESTS += bench_parts bench_parts_l16
+bench_parts.f := dv/model/tests/bench_parts.f
+bench_parts.top := lup_bench_parts_tb
+bench_parts.seed := 1
+bench_parts.args :=
+bench_parts.random :=
+bench_parts_l16.f := dv/model/tests/bench_parts_l16.f
+bench_parts_l16.top := lup_bench_parts_tb
+bench_parts_l16.seed := 1
+bench_parts_l16.args :=
+bench_parts_l16.random :=
+
 # the top-level bench on the 16-layer build
 KNOWN_ISSUES += l16_e2e_small
 l16_e2e_small.f := dv/tb/tb_l16.f
