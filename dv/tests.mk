@@ -205,6 +205,13 @@ l16_e2e_small.seed := 1
 l16_e2e_small.args := +test=e2e_small
 l16_e2e_small.random :=
 
+KNOWN_ISSUES += l16_e2e_all_users
+l16_e2e_all_users.f := dv/tb/tb_l16.f
+l16_e2e_all_users.top := tb
+l16_e2e_all_users.seed := 1
+l16_e2e_all_users.args := +test=e2e_small +all_users
+l16_e2e_all_users.random :=
+
 TESTS += bpu_1
 bpu_1.f := dv/unit/bpu/test.f
 bpu_1.top := tb

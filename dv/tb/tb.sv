@@ -9,8 +9,8 @@ module tb;
   localparam int unsigned ClockHalf = 5;
   localparam int unsigned ResetCycles = 10;
 
-  // The job patterns of the tests list eight users, and every build takes eight. The
-  // packages keep the build's own user count.
+  // The job patterns of the tests list eight users, and every build takes eight. A job with
+  // more users repeats its pattern, and the packages keep the build's own user count.
   localparam int unsigned MaxUsers = 8;
 
   // register offsets
@@ -434,8 +434,8 @@ module tb;
     desc.y_base = YRegion + base;
     desc.y_pitch = longint'(((nsc * 256 + 127) / 128) * 128 + 384);
     desc.cookie = 64'h1c00_0000_0000_0000 | (longint'(seed) << 16) | longint'(jobs_built);
-    for (int u = 0; u < int'(MaxUsers); u++) begin
-      desc.qm[u] = (u < users) ? qm[u] : 0;
+    for (int u = 0; u < int'(lup_dv_pkg::MaxUsers); u++) begin
+      desc.qm[u] = (u < users) ? qm[u%MaxUsers] : 0;
       desc.llr_base[u] = (u < users) ?
           LlrRegion + base + longint'(u) * UserStride + longint'(37 * u + 5) : 0;
     end
@@ -518,7 +518,8 @@ module tb;
 
   task automatic test_e2e_small();
     int qm[MaxUsers] = '{2, 4, 6, 8, 2, 4, 6, 8};
-    lup_job_desc desc = make_job(8, 2, 5, 60, 0, qm);
+    int users = $test$plusargs("all_users") ? int'(Users) : 8;
+    lup_job_desc desc = make_job(users, 2, 5, 60, 0, qm);
     lup_plant plant = draw(desc, 1);
     lup_sb_job job;
 
