@@ -8,6 +8,8 @@ reports the SINR cost and the share of gated MACs of the gating thresholds
 (the recommended pair unless --thresholds is given). Exits non-zero when a
 target of the requirements is missed. With --sweep it instead tabulates the
 gating cost and share over a grid of thresholds on the line-of-sight sets.
+With --users 16 it studies the 16-layer build instead, in antenna mode only,
+because that build has neither the FFT nor gating.
 """
 
 import argparse
