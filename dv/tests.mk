@@ -197,7 +197,7 @@ bench_parts_l16.seed := 1
 bench_parts_l16.args :=
 bench_parts_l16.random :=
 
-# the top-level bench on the 16-layer build
+# the top-level bench on the 16-layer build, which fails until the build's units are done
 KNOWN_ISSUES += l16_e2e_small
 l16_e2e_small.f := dv/tb/tb_l16.f
 l16_e2e_small.top := tb
