@@ -179,6 +179,60 @@ model_cross.seed := 1
 model_cross.args :=
 model_cross.random :=
 
+# the model's self-checks at the 16-layer build's user count
+TESTS += model_bpu_l16 model_llr_l16 model_job_l16
+model_bpu_l16.f := dv/model/tests/test_l16.f
+model_bpu_l16.top := lup_model_bpu_tb
+model_bpu_l16.seed := 1
+model_bpu_l16.args := +seed=1
+model_bpu_l16.random :=
+model_llr_l16.f := dv/model/tests/test_l16.f
+model_llr_l16.top := lup_model_llr_tb
+model_llr_l16.seed := 1
+model_llr_l16.args := +seed=1
+model_llr_l16.random :=
+model_job_l16.f := dv/model/tests/test_l16.f
+model_job_l16.top := lup_model_job_tb
+model_job_l16.seed := 1
+model_job_l16.args := +seed=1
+model_job_l16.random :=
+
+# the SystemVerilog model against the NumPy model at 16 users
+TESTS += model_cross_l16
+model_cross_l16.f := dv/model/tests/test_l16.f
+model_cross_l16.top := lup_model_cross_tb
+model_cross_l16.seed := 1
+model_cross_l16.args := +cases=dv/tests/cases/l16
+model_cross_l16.random :=
+
+# plant, descriptor writer and scoreboard over every user slot, the block stood in for
+TESTS += bench_parts bench_parts_l16
+bench_parts.f := dv/model/tests/bench_parts.f
+bench_parts.top := lup_bench_parts_tb
+bench_parts.seed := 1
+bench_parts.args :=
+bench_parts.random :=
+bench_parts_l16.f := dv/model/tests/bench_parts_l16.f
+bench_parts_l16.top := lup_bench_parts_tb
+bench_parts_l16.seed := 1
+bench_parts_l16.args :=
+bench_parts_l16.random :=
+
+# the top-level bench on the 16-layer build, which fails until the build's units are done
+KNOWN_ISSUES += l16_e2e_small
+l16_e2e_small.f := dv/tb/tb_l16.f
+l16_e2e_small.top := tb
+l16_e2e_small.seed := 1
+l16_e2e_small.args := +test=e2e_small
+l16_e2e_small.random :=
+
+KNOWN_ISSUES += l16_e2e_all_users
+l16_e2e_all_users.f := dv/tb/tb_l16.f
+l16_e2e_all_users.top := tb
+l16_e2e_all_users.seed := 1
+l16_e2e_all_users.args := +test=e2e_small +all_users
+l16_e2e_all_users.random :=
+
 TESTS += bpu_1
 bpu_1.f := dv/unit/bpu/test.f
 bpu_1.top := tb
