@@ -31,6 +31,7 @@ rtl/units/lup_bias_engine.sv
 rtl/units/lup_ipu.sv
 rtl/units/lup_eq.sv
 rtl/units/lup_llr_lane.sv
+rtl/units/lup_llr_queue.sv
 rtl/units/lup_llr.sv
 rtl/units/lup_wr_dma_offset.sv
 rtl/units/lup_wr_dma_pack.sv

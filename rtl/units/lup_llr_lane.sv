@@ -3,21 +3,22 @@ module lup_llr_lane
 #(
   parameter int unsigned LevelWidth  = 17,
   parameter int unsigned LoadStages  = 6,
-  parameter int unsigned BitIdxWidth = 3
+  parameter int unsigned BitIdxWidth = 3,
+  parameter int unsigned Llrs        = 1
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  cplx16_t                       x_i,
-  input  term_t                         term_i,
-  input  logic        [            1:0] modulation_i,
-  input  logic        [ LoadStages-1:0] load_i,
-  input  logic                          step_i,
-  input  logic        [BitIdxWidth-1:0] bit_i,
-  input  logic signed [ LevelWidth-1:0] level_i,
-  output logic        [            1:0] sat_z_o,
-  output logic        [            1:0] sat_v_o,
-  output logic signed [   LlrWidth-1:0] llr_o,
-  output logic                          sat_llr_o
+  input  logic                                        clk_i,
+  input  logic                                        rst_ni,
+  input  cplx16_t                                     x_i,
+  input  term_t                                       term_i,
+  input  logic        [            1:0]               modulation_i,
+  input  logic        [ LoadStages-1:0]               load_i,
+  input  logic                                        step_i,
+  input  logic        [BitIdxWidth-1:0]               bit_i,
+  input  logic signed [ LevelWidth-1:0]               level_i,
+  output logic        [            1:0]               sat_z_o,
+  output logic        [            1:0]               sat_v_o,
+  output logic        [       Llrs-1:0][LlrWidth-1:0] llr_o,
+  output logic        [       Llrs-1:0]               sat_llr_o
 );
 
   localparam int unsigned ConstWidth = 16;
@@ -147,63 +148,92 @@ module lup_llr_lane
   // piecewise-linear recursion, I axis on even bits and Q axis on odd bits
   logic signed [LevelWidth-1:0] t_re_q;
   logic signed [LevelWidth-1:0] t_im_q;
-  logic signed [LevelWidth-1:0] t_s6;
+  logic signed [LevelWidth-1:0] t_s6[Llrs];
   logic [GWidth-1:0] g_s6;
-  logic signed [LevelWidth-1:0] t_prev;
-  logic [AbsWidth-1:0] t_abs;
-  logic signed [AbsWidth-1:0] t_next;
+  logic [AbsWidth-1:0] re_abs;
+  logic [AbsWidth-1:0] im_abs;
+  logic signed [AbsWidth-1:0] re_next;
+  logic signed [AbsWidth-1:0] im_next;
 
-  assign t_prev = bit_i[0] ? t_im_q : t_re_q;
-  assign t_abs  = t_prev[LevelWidth-1] ? -AbsWidth'(t_prev) : AbsWidth'(t_prev);
-  assign t_next = AbsWidth'(level_i) - $signed(t_abs);
+  assign re_abs  = t_re_q[LevelWidth-1] ? -AbsWidth'(t_re_q) : AbsWidth'(t_re_q);
+  assign im_abs  = t_im_q[LevelWidth-1] ? -AbsWidth'(t_im_q) : AbsWidth'(t_im_q);
+  assign re_next = AbsWidth'(level_i) - $signed(re_abs);
+  assign im_next = AbsWidth'(level_i) - $signed(im_abs);
 
   always_ff @(posedge clk_i) begin
     if (load_i[5]) begin
-      t_re_q <= LevelWidth'(v_re_s5);
-      t_im_q <= LevelWidth'(v_im_s5);
-      t_s6   <= LevelWidth'(v_re_s5);
-      g_s6   <= g_s5;
-    end else if (bit_i == BitIdxWidth'(1)) begin
-      t_s6 <= t_im_q;
-    end else if (step_i) begin
-      t_s6 <= t_next[LevelWidth-1:0];
-      if (bit_i[0]) begin
-        t_im_q <= t_next[LevelWidth-1:0];
-      end else begin
-        t_re_q <= t_next[LevelWidth-1:0];
-      end
+      g_s6 <= g_s5;
     end
   end
 
-  // LLR product, split into two partial products
-  logic signed [PartWidth-1:0] part_lo_s7;
-  logic signed [PartWidth-1:0] part_hi_s7;
+  if (Llrs == 1) begin : g_serial
+    // one bit a cycle, the two axes in turn
+    always_ff @(posedge clk_i) begin
+      if (load_i[5]) begin
+        t_re_q  <= LevelWidth'(v_re_s5);
+        t_im_q  <= LevelWidth'(v_im_s5);
+        t_s6[0] <= LevelWidth'(v_re_s5);
+      end else if (bit_i == BitIdxWidth'(1)) begin
+        t_s6[0] <= t_im_q;
+      end else if (step_i) begin
+        if (bit_i[0]) begin
+          t_s6[0] <= im_next[LevelWidth-1:0];
+          t_im_q  <= im_next[LevelWidth-1:0];
+        end else begin
+          t_s6[0] <= re_next[LevelWidth-1:0];
+          t_re_q  <= re_next[LevelWidth-1:0];
+        end
+      end
+    end
+  end else begin : g_pair
+    // both axes of a bit pair in one cycle, so the recursion state is the operand
+    always_ff @(posedge clk_i) begin
+      if (load_i[5]) begin
+        t_re_q <= LevelWidth'(v_re_s5);
+        t_im_q <= LevelWidth'(v_im_s5);
+      end else if (step_i) begin
+        t_re_q <= re_next[LevelWidth-1:0];
+        t_im_q <= im_next[LevelWidth-1:0];
+      end
+    end
 
-  always_ff @(posedge clk_i) begin
-    part_lo_s7 <= t_s6 * $signed({1'b0, g_s6[GSplit-1:0]});
-    part_hi_s7 <= t_s6 * $signed({1'b0, g_s6[GWidth-1:GSplit]});
+    assign t_s6[0] = t_re_q;
+    assign t_s6[1] = t_im_q;
   end
 
-  logic signed [ShiftedWidth-1:0] shifted_s8;
-  logic signed [SumWidth-1:0] llr_sum;
+  for (genvar i = 0; i < Llrs; i++) begin : g_llr
+    // LLR product, split into two partial products
+    logic signed [PartWidth-1:0] part_lo_s7;
+    logic signed [PartWidth-1:0] part_hi_s7;
 
-  assign llr_sum = (SumWidth'(part_hi_s7) <<< GSplit) + SumWidth'(part_lo_s7) +
-      SumWidth'(2 ** (LlrShift - 1));
+    always_ff @(posedge clk_i) begin
+      part_lo_s7 <= t_s6[i] * $signed({1'b0, g_s6[GSplit-1:0]});
+      part_hi_s7 <= t_s6[i] * $signed({1'b0, g_s6[GWidth-1:GSplit]});
+    end
 
-  always_ff @(posedge clk_i) begin
-    shifted_s8 <= ShiftedWidth'(llr_sum >>> LlrShift);
-  end
+    logic signed [ShiftedWidth-1:0] shifted_s8;
+    logic signed [SumWidth-1:0] llr_sum;
 
-  always_ff @(posedge clk_i) begin
-    logic saturated;
-    llr_o     <= saturate8(shifted_s8, saturated);
-    sat_llr_o <= saturated;
+    assign llr_sum = (SumWidth'(part_hi_s7) <<< GSplit) + SumWidth'(part_lo_s7) +
+        SumWidth'(2 ** (LlrShift - 1));
+
+    always_ff @(posedge clk_i) begin
+      shifted_s8 <= ShiftedWidth'(llr_sum >>> LlrShift);
+    end
+
+    always_ff @(posedge clk_i) begin
+      logic saturated;
+      llr_o[i]     <= saturate8(shifted_s8, saturated);
+      sat_llr_o[i] <= saturated;
+    end
   end
 
   // assertions
   // verilog_format: off
   recursion_fits_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    step_i && bit_i > BitIdxWidth'(1) |-> t_next[AbsWidth-1] == t_next[AbsWidth-2])
+    step_i && bit_i >= BitIdxWidth'(3 - Llrs) |->
+      (Llrs == 1 && bit_i[0] || re_next[AbsWidth-1] == re_next[AbsWidth-2]) &&
+      (Llrs == 1 && !bit_i[0] || im_next[AbsWidth-1] == im_next[AbsWidth-2]))
   else $error("lup_llr_lane: recursion left %0d bits", LevelWidth);
 
   modulation_known_a : assert property (@(posedge clk_i) disable iff (!rst_ni)

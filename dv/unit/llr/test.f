@@ -4,6 +4,7 @@ rtl/common/macros/fakeram7_256x256.sv
 rtl/common/lup_fifo.sv
 rtl/common/lup_ram_sp.sv
 rtl/units/lup_llr_lane.sv
+rtl/units/lup_llr_queue.sv
 rtl/units/lup_llr.sv
 dv/tb/lup_dv_pkg.sv
 dv/model/lup_model_pkg.sv
