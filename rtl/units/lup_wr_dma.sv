@@ -40,6 +40,8 @@ module lup_wr_dma
   localparam int unsigned MaxSlotChunks = 3;
   localparam int unsigned SlotChunkWidth = $clog2(MaxSlotChunks + 2);
   localparam int unsigned MaxCredits = 4;
+  localparam int unsigned CplBytes = CplWidth / 8;
+  localparam int unsigned CplOffWidth = $clog2(CplBytes);
   localparam logic [2:0] AwSize = 3'(BeatOffWidth);
 
   typedef logic [BeatCntWidth-1:0] beat_cnt_t;
@@ -218,7 +220,7 @@ module lup_wr_dma
       issue_sent_q  <= '0;
       if (cpl_req_valid_i) begin
         issue_cpl_q    <= 1'b1;
-        issue_nbytes_q <= 8'(BeatBytes);
+        issue_nbytes_q <= 8'(CplBytes);
       end else if (addr_valid_q) begin
         issue_cpl_q    <= 1'b0;
         issue_slot_q   <= addr_slot_q;
@@ -546,12 +548,17 @@ module lup_wr_dma
 
   cpl_req_aligned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_req_valid_i |-> cpl_req_i.addr[BeatOffWidth-1:0] == '0)
+    cpl_req_valid_i |-> cpl_req_i.addr[CplOffWidth-1:0] == '0)
   else $error("unaligned completion entry");
+
+  cpl_one_beat_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_valid_q && issue_cpl_q |-> issue_beats == beat_cnt_t'(1))
+  else $error("completion entry spans more than one beat");
 
   issue_beats_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_valid_q |-> issue_beats != '0 && issue_beats <= beat_cnt_t'(MaxBeats))
+    issue_valid_q |-> issue_beats != '0 && 32'(issue_beats) <= MaxBeats)
   else $error("chunk spans too many beats");
 
 endmodule

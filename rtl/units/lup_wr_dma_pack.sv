@@ -148,7 +148,7 @@ module lup_wr_dma_pack
 
   beat_counts_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_i |-> beats_i != '0 && beats_i <= beat_cnt_t'(MaxBeats)
+    load_i |-> beats_i != '0 && 32'(beats_i) <= MaxBeats
               && first_beats_i != '0 && first_beats_i <= beats_i)
   else $error("beat counts out of range");
 

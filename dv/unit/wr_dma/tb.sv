@@ -1,12 +1,15 @@
 module tb;
   import lup_pkg::*;
 
+  localparam cfg_t Cfg = Users > 8 ? CfgL16 : CfgFr2;
   localparam int unsigned BeatBytes = WrDataWidth / 8;
-  localparam int unsigned MaxOutstanding = int'(CfgFr2.wr_outstanding);
+  localparam int unsigned CplBytes = CplWidth / 8;
+  localparam int unsigned MaxOutstanding = int'(Cfg.wr_outstanding);
   localparam int unsigned CplJob = 32'h4000_0000;
   localparam longint unsigned CplRegion = 64'h0000_7000_0000_0000;
   localparam int unsigned ThroughputWarmup = 32;
-  localparam real MinChunksPer64 = 8.0;
+  // one chunk of each user in every 64-cycle frame
+  localparam real MinChunksPer64 = Users;
   localparam longint unsigned TimeoutCycles = 400000;
 
   // one job as the bench sees it
@@ -52,7 +55,7 @@ module tb;
   logic act;
 
   lup_wr_dma #(
-      .Cfg         (CfgFr2),
+      .Cfg         (Cfg),
       .axi_wr_req_t(axi_wr_req_t),
       .axi_wr_rsp_t(axi_wr_rsp_t)
   ) dut (
@@ -168,15 +171,19 @@ module tb;
       return;
     end
     beat_addr = aw_addr_q[0] + longint'(w_beat) * BeatBytes;
-    if (err_beat.exists(beat_addr >> 5)) burst_err = 1'b1;
     for (int j = 0; j < BeatBytes; j++) begin
       if (!axi_req.w.strb[j]) continue;
       addr = beat_addr + longint'(j);
+      if (err_beat.exists(addr >> 5)) burst_err = 1'b1;
       if (!exp_owner.exists(addr)) begin
         fail($sformatf("byte %h written outside the expected buffers", addr));
         continue;
       end
       owner = exp_owner[addr];
+      if (owner >= CplJob && (aw_len_q[0] != 0 || $countones(axi_req.w.strb) != CplBytes)) begin
+        fail($sformatf("completion entry at %h not written as one beat of %0d strobes",
+                       aw_addr_q[0], CplBytes));
+      end
       if (burst_job < 0) burst_job = owner;
       else if (burst_job != owner) fail($sformatf("burst at %h writes two jobs", aw_addr_q[0]));
       if (written.exists(addr)) begin
@@ -222,7 +229,7 @@ module tb;
       w_beat = 0;
     end else begin
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
-        if (axi_req.aw.size != 3'd5 || axi_req.aw.burst != AxiBurstIncr
+        if (axi_req.aw.size != 3'($clog2(BeatBytes)) || axi_req.aw.burst != AxiBurstIncr
             || axi_req.aw.id != '0) begin
           fail("AW size, burst type or id");
         end
@@ -233,7 +240,9 @@ module tb;
         aw_len_q.push_back(int'(axi_req.aw.len));
         out_now++;
         if (out_now > out_peak) out_peak = out_now;
-        if (out_now > MaxOutstanding) fail("more than 32 bursts outstanding");
+        if (out_now > MaxOutstanding) begin
+          fail($sformatf("more than %0d bursts outstanding", MaxOutstanding));
+        end
       end
       if (axi_req.w_valid && axi_rsp.w_ready) model_beat();
       if (axi_rsp.b_valid && axi_req.b_ready) begin
@@ -282,7 +291,7 @@ module tb;
       alloc_next = (alloc_next + 4095) & ~64'hfff;
       alloc_next += 4096 - 64'($urandom_range(400, 40));
     end
-    addr = (alloc_next & ~64'h1f) + 64'(offset);
+    addr = (alloc_next & ~64'(BeatBytes - 1)) + 64'(offset);
     alloc_next = addr + 64'(nbytes);
     return addr;
   endfunction
@@ -321,7 +330,7 @@ module tb;
         err_beat[(job.base[u]+64'($urandom_range(job.nsym*job.nsc*job.qm[u]-1)))>>5] = 1'b1;
       end
     end
-    job.cpl_addr = CplRegion + 64'(BeatBytes * cpl_count);
+    job.cpl_addr = CplRegion + 64'(CplBytes * cpl_count);
     cpl_count++;
     if (with_err && $urandom_range(2) == 0) err_beat[job.cpl_addr>>5] = 1'b1;
     job.cpl_err_expected = err_beat.exists(job.cpl_addr >> 5);
@@ -362,7 +371,7 @@ module tb;
       end
     end
     job.num_chunks = chunk_addr.size() - job.first_chunk;
-    for (int i = 0; i < BeatBytes; i++) begin
+    for (int i = 0; i < CplBytes; i++) begin
       exp_owner[job.cpl_addr+64'(i)] = CplJob + job.index;
       exp_chunk[job.cpl_addr+64'(i)] = -1;
       exp_value[job.cpl_addr+64'(i)] = 8'($urandom);
@@ -508,7 +517,7 @@ module tb;
              "job %0d: chunk at %h has %0d of %0d bytes", job.index, addr, chunk_written[c], nbytes
              ));
       end else begin
-        cov_offset[qm_index(chunk_qm[c])][addr[4:0]]++;
+        cov_offset[qm_index(chunk_qm[c])][addr%BeatBytes]++;
         if ((addr >> 12) != ((addr + 64'(nbytes) - 1) >> 12)) cov_split++;
       end
     end
@@ -539,7 +548,7 @@ module tb;
       end while (!done);
       cpl_req_valid <= 1'b1;
       cpl_req.addr  <= addr_t'(job.cpl_addr);
-      for (int i = 0; i < BeatBytes; i++) begin
+      for (int i = 0; i < CplBytes; i++) begin
         cpl_req.data[8*i+:8] <= exp_value[job.cpl_addr+64'(i)];
       end
       do begin
@@ -559,7 +568,7 @@ module tb;
             fail($sformatf("job %0d: completion error %0b", job.index, cpl_rsp_err));
           end
           if (cpl_rsp_err) cov_cpl_err++;
-          for (int i = 0; i < BeatBytes; i++) begin
+          for (int i = 0; i < CplBytes; i++) begin
             if (!written.exists(job.cpl_addr + 64'(i))) fail("completion entry not written whole");
           end
           job_done[CplJob+job.index] = 1'b1;
@@ -630,10 +639,12 @@ module tb;
     t_first = chunk_accept[job.first_chunk+ThroughputWarmup];
     t_last  = chunk_accept[job.first_chunk+job.num_chunks-1];
     per64   = 64.0 * real'(job.num_chunks - 1 - ThroughputWarmup) / real'(t_last - t_first);
-    $display("throughput: %0.2f chunks of 5 beats per 64 cycles, peak outstanding %0d", per64,
-             out_peak);
+    $display("throughput: %0.2f chunks of %0d beats per 64 cycles, peak outstanding %0d", per64,
+             (128 + BeatBytes - 1) / BeatBytes + 1, out_peak);
     if (per64 < MinChunksPer64)
       fail($sformatf("throughput %0.2f below %0.1f", per64, MinChunksPer64));
+    if (out_peak != MaxOutstanding)
+      fail($sformatf("peak of %0d bursts outstanding, %0d allowed", out_peak, MaxOutstanding));
   endtask
 
   initial begin
