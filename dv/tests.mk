@@ -95,6 +95,20 @@ wr_dma_2.seed := 2
 wr_dma_2.args := +seed=2
 wr_dma_2.random :=
 
+TESTS += wr_dma_l16
+wr_dma_l16.f := dv/unit/wr_dma/test_l16.f
+wr_dma_l16.top := tb
+wr_dma_l16.seed := 1
+wr_dma_l16.args := +seed=1
+wr_dma_l16.random := lup_wr_dma
+
+TESTS += wr_dma_l16_2
+wr_dma_l16_2.f := dv/unit/wr_dma/test_l16.f
+wr_dma_l16_2.top := tb
+wr_dma_l16_2.seed := 2
+wr_dma_l16_2.args := +seed=2
+wr_dma_l16_2.random :=
+
 TESTS += job_engine_1
 job_engine_1.f := dv/unit/job_engine/test.f
 job_engine_1.top := tb
@@ -129,6 +143,20 @@ llr_1.top := tb
 llr_1.seed := 1
 llr_1.args := +seed=1
 llr_1.random := lup_llr
+
+TESTS += llr_l16
+llr_l16.f := dv/unit/llr/test_l16.f
+llr_l16.top := tb
+llr_l16.seed := 1
+llr_l16.args := +seed=1
+llr_l16.random := lup_llr
+
+TESTS += llr_l16_2
+llr_l16_2.f := dv/unit/llr/test_l16.f
+llr_l16_2.top := tb
+llr_l16_2.seed := 2
+llr_l16_2.args := +seed=2
+llr_l16_2.random :=
 
 # reference model self-checks and the cross-check against the NumPy model
 TESTS += model_fft model_bpu model_llr model_job model_cross
