@@ -28,6 +28,7 @@ module lup_llr
   localparam int unsigned StageZ = 3;
   localparam int unsigned StageV = 5;
   localparam int unsigned StageLlr = 9;
+  localparam int unsigned StagePush = Llrs == 2 ? StageLlr : Stages;
   localparam int unsigned LevelWidth = 17;
   localparam int unsigned LevelShift = 10;
   localparam int unsigned CountWidth = 8;
@@ -278,6 +279,7 @@ module lup_llr
 
   // output queue
   op_t done_op;
+  op_t push_op;
   logic chunk_push;
   logic push;
   bit_bytes_t [Llrs-1:0] llr_masked;
@@ -285,9 +287,12 @@ module lup_llr
   word_t wr_word;
   logic [WordIdxWidth-1:0] wr_word_idx;
 
+  // The 16-layer walk writes the next chunk's first word one stage after the
+  // last word of a chunk, so its header enters the queue a stage earlier.
   assign done_op = op[Stages];
-  assign chunk_push = done_op.valid && done_op.last;
-  assign push = chunk_push || done_op.token;
+  assign push_op = op[StagePush];
+  assign chunk_push = push_op.valid && push_op.last;
+  assign push = chunk_push || push_op.token;
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
@@ -323,13 +328,13 @@ module lup_llr
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .push_i          (push),
-    .push_eoj_i      (done_op.token),
-    .push_slot_i     (done_op.token ? done_op.token_slot : done_op.slot),
-    .push_group_i    (done_op.group),
-    .push_symbol_i   (done_op.symbol),
-    .push_user_i     (done_op.user),
-    .push_nbytes_i   (done_op.nbytes),
-    .push_bits_i     (done_op.bits),
+    .push_eoj_i      (push_op.token),
+    .push_slot_i     (push_op.token ? push_op.token_slot : push_op.slot),
+    .push_group_i    (push_op.group),
+    .push_symbol_i   (push_op.symbol),
+    .push_user_i     (push_op.user),
+    .push_nbytes_i   (push_op.nbytes),
+    .push_bits_i     (push_op.bits),
     .word_write_i    (word_write),
     .word_idx_i      (wr_word_idx),
     .word_i          (wr_word),
@@ -341,7 +346,7 @@ module lup_llr
   );
 
   logic unused_walk;
-  assign unused_walk = ^{done_op.step, done_op.lane_mask};
+  assign unused_walk = ^{done_op, push_op.step, push_op.lane_mask, push_op.count};
 
   // statistics, one increment per chunk
   logic [CountWidth-1:0] user_count_q;
@@ -405,7 +410,7 @@ module lup_llr
   else $error("lup_llr: user %0d has %0d bits per symbol", op[0].user, op[0].bits);
 
   one_push_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(done_op.valid && done_op.last && done_op.token))
+    !(push_op.valid && push_op.last && push_op.token))
   else $error("lup_llr: chunk and token completed in one cycle");
   // verilog_format: on
 

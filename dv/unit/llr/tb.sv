@@ -1,7 +1,7 @@
 module tb;
   import lup_pkg::*;
 
-  localparam cfg_t Cfg = CfgFr2;
+  localparam cfg_t Cfg = Users > 8 ? CfgL16 : CfgFr2;
   localparam int QueueEntries = int'(Cfg.llr_queue_entries);
   localparam int BitsPerUser = 8;
   localparam int NumJobs = 120;
@@ -77,6 +77,8 @@ module tb;
   int partial_frames;
   int ready_percent;
   longint last_done;
+  int full_mixed_jobs;
+  int full_rate_frames;
 
   initial begin
     clk = 1'b0;
@@ -154,6 +156,14 @@ module tb;
       end
       if (frame.tag.lane_mask[l]) frame_sat += sat;
     end
+    if (job.users == Users) begin
+      for (int u = 1; u < Users; u++) begin
+        if (job.qm[u] != job.qm[0]) begin
+          full_mixed_jobs++;
+          break;
+        end
+      end
+    end
     for (int u = 0; u < job.users; u++) begin
       entry_t e;
       e.eoj = 1'b0;
@@ -209,6 +219,7 @@ module tb;
     end
     predict(job, job_idx, frame);
     frames_sent++;
+    if (job.users == Users && cycle + 1 - last_done == MinFrameSpacing) full_rate_frames++;
     // the beat set now is sampled at cycle + 1
     last_done = cycle + 1;
     eq <= frame;
@@ -334,6 +345,18 @@ module tb;
     end
   end
 
+  // one credit in the cycle after each entry leaves
+  logic taken_q;
+
+  always @(posedge clk) begin
+    taken_q <= rst_n && chunk_valid && chunk_ready;
+    if (rst_n && (credit_valid !== taken_q || credit_valid && credit_entries != 1)) begin
+      $error("credit valid %0b with %0d entries, entry taken in the cycle before %0b",
+             credit_valid, credit_entries, taken_q);
+      errors++;
+    end
+  end
+
   // credits as the lane feeder keeps them
   always @(posedge clk) begin
     if (credits < min_credits) min_credits = credits;
@@ -409,6 +432,8 @@ module tb;
     frames_sent = 0;
     saturating_frames = 0;
     partial_frames = 0;
+    full_mixed_jobs = 0;
+    full_rate_frames = 0;
     foreach (modulation_seen[m]) modulation_seen[m] = 0;
     foreach (stat_sum[s]) stat_sum[s] = 0;
     wait (rst_n === 1'b1);
@@ -439,9 +464,15 @@ module tb;
              partial_frames);
       errors++;
     end
+    if (full_mixed_jobs == 0 || full_rate_frames == 0) begin
+      $error("stimulus missed a case: %0d full jobs of mixed orders, %0d full frames at full rate",
+             full_mixed_jobs, full_rate_frames);
+      errors++;
+    end
     $display("jobs %0d, frames %0d (saturating %0d, partial %0d), chunks %0d", tokens_checked,
              frames_sent, saturating_frames, partial_frames, chunks_checked);
-    $display("lowest credit count %0d", min_credits);
+    $display("lowest credit count %0d, %0d full jobs of mixed orders, %0d full frames at full rate",
+             min_credits, full_mixed_jobs, full_rate_frames);
     if (min_credits != 0) begin
       $error("stimulus never filled the queue");
       errors++;
