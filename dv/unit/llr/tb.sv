@@ -77,7 +77,7 @@ module tb;
   int partial_frames;
   int ready_percent;
   longint last_done;
-  int full_mixed_jobs;
+  int full_mixed_frames;
   int full_rate_frames;
 
   initial begin
@@ -159,7 +159,7 @@ module tb;
     if (job.users == Users) begin
       for (int u = 1; u < Users; u++) begin
         if (job.qm[u] != job.qm[0]) begin
-          full_mixed_jobs++;
+          full_mixed_frames++;
           break;
         end
       end
@@ -432,7 +432,7 @@ module tb;
     frames_sent = 0;
     saturating_frames = 0;
     partial_frames = 0;
-    full_mixed_jobs = 0;
+    full_mixed_frames = 0;
     full_rate_frames = 0;
     foreach (modulation_seen[m]) modulation_seen[m] = 0;
     foreach (stat_sum[s]) stat_sum[s] = 0;
@@ -464,15 +464,15 @@ module tb;
              partial_frames);
       errors++;
     end
-    if (full_mixed_jobs == 0 || full_rate_frames == 0) begin
-      $error("stimulus missed a case: %0d full jobs of mixed orders, %0d full frames at full rate",
-             full_mixed_jobs, full_rate_frames);
+    if (full_mixed_frames == 0 || full_rate_frames == 0) begin
+      $error("stimulus missed a case: %0d full frames of mixed orders, %0d at full rate",
+             full_mixed_frames, full_rate_frames);
       errors++;
     end
     $display("jobs %0d, frames %0d (saturating %0d, partial %0d), chunks %0d", tokens_checked,
              frames_sent, saturating_frames, partial_frames, chunks_checked);
-    $display("lowest credit count %0d, %0d full jobs of mixed orders, %0d full frames at full rate",
-             min_credits, full_mixed_jobs, full_rate_frames);
+    $display("lowest credit count %0d, %0d full frames of mixed orders, %0d at full rate",
+             min_credits, full_mixed_frames, full_rate_frames);
     if (min_credits != 0) begin
       $error("stimulus never filled the queue");
       errors++;
