@@ -55,7 +55,8 @@ Units
      - unbiasing, max-log LLRs, output chunk queue
    * - ``lup_wr_dma``
      - 1
-     - 256-bit write manager, unaligned per-user writes, completion entries
+     - 256-bit (512-bit with 16 users) write manager, unaligned per-user
+       writes, completion entries
 
 Shared wrappers live in ``rtl/common``: the single-port RAM (``lup_ram_sp``),
 which maps arrays over 4,096 bits to ASAP7 macros and keeps smaller ones in
@@ -213,30 +214,53 @@ in synthesis, which would otherwise join equal copies into one register with
 the fan-out of all eight multipliers. The FR1 build has no gating, so there
 only zero W entries are skipped.
 
-The LLR unit walks each frame's results user by user, 8 cycles per user, and
-puts one chunk per active user (16 x Q bytes of valid lanes, in memory order)
-into its output queue, followed by any end-of-job token in order. The queue
-feeds the write DMA through a valid-ready handshake, and each entry that
-leaves returns one credit to the lane feeder.
+The LLR unit walks each frame's results user by user and puts one chunk per
+active user (16 x Q bytes of valid lanes, in memory order) into its output
+queue (``lup_llr_queue``), followed by any end-of-job token in order. In the
+8-user builds every lane produces one LLR per cycle, so a user takes 8 cycles.
+With 16 users every lane produces the I-axis and Q-axis LLRs of one bit pair
+together, so a user takes 4 cycles and 16 users fit in the 64 cycles of a
+frame. The queue feeds the write DMA through a valid-ready handshake, and each
+entry that leaves returns one credit to the lane feeder.
 
-The queue holds ``llr_queue_entries`` (32) entries. Chunk data are kept in
-two single-port RAM banks of 64 words of 256 bits (``lup_ram_sp``, one ASAP7
-macro each), and chunk headers and end-of-job tokens in a register FIFO
-(``lup_fifo``). Each chunk has a data slot of four words. Word j holds bits 2j
-and 2j+1 of all 16 lanes and is placed in bank j mod 2, in the upper half of
-the slot's rows for j of 2 or 3. The words are written as the lanes produce
-them, at most one in every second cycle of the walk, and the two banks are
-written in turn. Lanes outside the lane mask are written as zeros. A chunk's
-header enters the FIFO in the cycle in which its last bit is done.
+The queue holds ``llr_queue_entries`` entries (32 with 8 users, 64 with 16).
+Chunk data are kept in single-port RAM banks of 64 words of 256 bits
+(``lup_ram_sp``, one ASAP7 macro each), and chunk headers and end-of-job tokens
+in a register FIFO (``lup_fifo``). Each chunk has a data slot of four words,
+and word j holds bits 2j and 2j+1 of all 16 lanes. Lanes outside the lane mask
+are written as zeros. The words are written as the lanes produce them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Banks
+     - Place of word j
+     - Word writes
+     - Header enters the FIFO
+   * - 8 users
+     - 2
+     - bank j mod 2, upper half of the slot's rows for j of 2 or 3
+     - at most one in every second cycle, the two banks in turn
+     - one cycle after the chunk's last step leaves the lanes
+   * - 16 users
+     - 4
+     - bank j, at the slot's row
+     - one in every cycle, the four banks in turn
+     - as the chunk's last step leaves the lanes, because the next chunk's
+       first word follows at once
 
 The output stage takes the entry at the head of the FIFO, reads the chunk's
 Q/2 words and places their bytes in memory order in a 1,024-bit register. A
 write always has priority on its bank because the walk cannot wait, and a
-read of that bank waits one cycle. Without such waits the entry is offered to
-the write DMA 2 cycles after it was taken for Q of 2 or 4, 3 cycles after for
-Q of 6 or 8, and 1 cycle after for a token. The entry leaves the queue, and
-returns its credit, when the write DMA takes it. Its data slot is freed once
-its last word has been read.
+read of that bank waits one cycle. The walk never writes one bank in two
+consecutive cycles, so the last word of a chunk is read at most 2 cycles
+after its header is taken with 8 users and at most 1 cycle after with 16.
+Without such waits the entry is offered to the write DMA 2 cycles after it was
+taken for Q of 2 or 4, 3 cycles after for Q of 6 or 8 with two banks, 2 cycles
+after for every Q with four banks, and 1 cycle after for a token. The entry
+leaves the queue, and returns its credit, when the write DMA takes it. Its
+data slot is freed once its last word has been read.
 
 Write DMA
 ---------
@@ -247,9 +271,13 @@ incrementally per user. It drops chunks of a killed job whose AW has not been
 issued. ``eoj[slot]`` rises when the end-of-job token of the slot is taken,
 ``idle[slot]`` is high while no chunk of the slot is in process and no write
 response is outstanding, and ``err[slot]`` records a write error response.
-All three are cleared by ``job_start`` of the slot. Completion entries
-(``cpl_req``) are written as single aligned 32-byte beats, and their response
-returns on ``cpl_rsp``.
+All three are cleared by ``job_start`` of the slot. A completion entry
+(``cpl_req``, 32 bytes at a 32-byte aligned address) is written as one beat
+with exactly its 32 strobes set, and its response returns on ``cpl_rsp``.
+
+With 16 users the write manager is 512 bits wide, so a chunk takes at most 3
+beats, and up to 64 bursts (``wr_outstanding``) are outstanding. A completion
+entry then fills one half of its beat.
 
 Statistics
 ----------
