@@ -287,8 +287,9 @@ module lup_llr
   word_t wr_word;
   logic [WordIdxWidth-1:0] wr_word_idx;
 
-  // The 16-layer walk writes the next chunk's first word one stage after the
-  // last word of a chunk, so its header enters the queue a stage earlier.
+  // With two LLRs a cycle the next chunk's first word follows a chunk's last
+  // word at once, so the header enters the queue with that last word to move
+  // the data slot on in time.
   assign done_op = op[Stages];
   assign push_op = op[StagePush];
   assign chunk_push = push_op.valid && push_op.last;
