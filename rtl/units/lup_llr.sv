@@ -347,7 +347,7 @@ module lup_llr
   );
 
   logic unused_walk;
-  assign unused_walk = ^{done_op, push_op.step, push_op.lane_mask, push_op.count};
+  assign unused_walk = ^{done_op, push_op};
 
   // statistics, one increment per chunk
   logic [CountWidth-1:0] user_count_q;

@@ -557,8 +557,15 @@ module lup_wr_dma
   else $error("completion entry spans more than one beat");
 
   issue_beats_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_valid_q |-> issue_beats != '0 && 32'(issue_beats) <= MaxBeats)
-  else $error("chunk spans too many beats");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_q |-> issue_beats != '0)
+  else $error("chunk spans no beat");
+
+  // a count as wide as MaxBeats needs no upper bound
+  if (2 ** BeatCntWidth - 1 > MaxBeats) begin : g_beats_bounded
+    issue_beats_bounded_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid_q |-> issue_beats <= beat_cnt_t'(MaxBeats))
+    else $error("chunk spans too many beats");
+  end
 
 endmodule

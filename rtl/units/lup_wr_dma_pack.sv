@@ -148,9 +148,16 @@ module lup_wr_dma_pack
 
   beat_counts_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_i |-> beats_i != '0 && 32'(beats_i) <= MaxBeats
-              && first_beats_i != '0 && first_beats_i <= beats_i)
+    load_i |-> beats_i != '0 && first_beats_i != '0 && first_beats_i <= beats_i)
   else $error("beat counts out of range");
+
+  // a count as wide as MaxBeats needs no upper bound
+  if (2 ** BeatCntWidth - 1 > MaxBeats) begin : g_beats_bounded
+    beats_bounded_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_i |-> beats_i <= beat_cnt_t'(MaxBeats))
+    else $error("chunk longer than %0d beats", MaxBeats);
+  end
 
   beats_match_span_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
