@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 .DEFAULT_GOAL := check
 
-BUILDS := fr2 fr1
+BUILDS := fr2 fr1 l16
 BUILD_DIR := build
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 1200
