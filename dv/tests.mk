@@ -546,6 +546,41 @@ formal_rd_dma_2.seed := 2
 formal_rd_dma_2.args :=
 formal_rd_dma_2.random :=
 
+TESTS += formal_rd_dma_l16_1
+formal_rd_dma_l16_1.f := dv/formal/lup_rd_dma_l16_sim.f
+formal_rd_dma_l16_1.top := tb_l16
+formal_rd_dma_l16_1.seed := 1
+formal_rd_dma_l16_1.args :=
+formal_rd_dma_l16_1.random := lup_rd_dma
+
+TESTS += formal_rd_dma_l16_2
+formal_rd_dma_l16_2.f := dv/formal/lup_rd_dma_l16_sim.f
+formal_rd_dma_l16_2.top := tb_l16
+formal_rd_dma_l16_2.seed := 2
+formal_rd_dma_l16_2.args :=
+formal_rd_dma_l16_2.random :=
+
+TESTS += formal_llr_queue_1
+formal_llr_queue_1.f := dv/formal/lup_llr_queue_sim.f
+formal_llr_queue_1.top := tb
+formal_llr_queue_1.seed := 1
+formal_llr_queue_1.args := +seed=1
+formal_llr_queue_1.random := lup_llr
+
+TESTS += formal_llr_queue_l16_1
+formal_llr_queue_l16_1.f := dv/formal/lup_llr_queue_l16_sim.f
+formal_llr_queue_l16_1.top := tb
+formal_llr_queue_l16_1.seed := 1
+formal_llr_queue_l16_1.args := +seed=1
+formal_llr_queue_l16_1.random := lup_llr
+
+TESTS += formal_llr_queue_l16_2
+formal_llr_queue_l16_2.f := dv/formal/lup_llr_queue_l16_sim.f
+formal_llr_queue_l16_2.top := tb
+formal_llr_queue_l16_2.seed := 2
+formal_llr_queue_l16_2.args := +seed=2
+formal_llr_queue_l16_2.random :=
+
 # top-level race, reset and error tests
 
 TESTS += top_reset_sweep

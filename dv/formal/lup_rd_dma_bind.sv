@@ -5,7 +5,9 @@ bind lup_rd_dma lup_rd_dma_props #(
   .WalkBits   ($bits(walk_seg)),
   .OrderBits  ($bits(order_in)),
   .TrackBits  ($bits(track_in)),
-  .BurstBits  ($bits(ar_in))
+  .BurstBits  ($bits(ar_in)),
+  .DestBits   ($bits(track_in.stg)),
+  .WalkWithH  (!Cfg.matrix_port)
 ) u_props (
   .clk_i           (clk_i),
   .rst_ni          (rst_ni),
@@ -22,6 +24,7 @@ bind lup_rd_dma lup_rd_dma_props #(
   .seg_ready_i     (seg_ready_i),
   .seg_o           (seg_o),
   .walk_started    (u_walk.started_q),
+  .walk_state      (u_walk.state_q),
   .stg_credit      (u_walk.stg_credit_q),
   .seg_credit      (u_walk.seg_credit_q),
   .walk_valid      (walk_valid),
@@ -39,6 +42,7 @@ bind lup_rd_dma lup_rd_dma_props #(
   .order_in_valid  (order_in_valid),
   .order_in        (order_in),
   .ar_push         (ar_push),
+  .ar_h            (h_burst_valid && !desc_req_valid_i),
   .track_in        (track_in),
   .track_mem       (u_tracker.mem_q),
   .track_rd_ptr    (u_tracker.rd_ptr_q),

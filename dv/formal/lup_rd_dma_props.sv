@@ -8,6 +8,8 @@ module lup_rd_dma_props
   parameter int unsigned OrderBits = 40,
   parameter int unsigned TrackBits = 14,
   parameter int unsigned BurstBits = 52,
+  parameter int unsigned DestBits = StgAddrWidth,
+  parameter bit WalkWithH = 1'b1,
   parameter int unsigned TrackPtrWidth = $clog2(Outstanding),
   parameter int unsigned OrderPtrWidth = $clog2(SegCredits),
   parameter int unsigned WalkPtrWidth = $clog2(WalkDepth)
@@ -29,6 +31,7 @@ module lup_rd_dma_props
   input logic                                       seg_ready_i,
   input seg_t                                       seg_o,
   input logic           [                Slots-1:0] walk_started,
+  input logic           [                      2:0] walk_state,
   input logic           [           StgAddrWidth:0] stg_credit,
   input logic           [ $clog2(SegCredits+1)-1:0] seg_credit,
   // walk queue
@@ -49,6 +52,7 @@ module lup_rd_dma_props
   input logic           [            OrderBits-1:0] order_in,
   // AR issue and tracker
   input logic                                       ar_push,
+  input logic                                       ar_h,
   input logic           [            TrackBits-1:0] track_in,
   input logic           [            TrackBits-1:0] track_mem       [Outstanding],
   input logic           [        TrackPtrWidth-1:0] track_rd_ptr,
@@ -110,10 +114,10 @@ module lup_rd_dma_props
   } order_view_t;
 
   typedef struct packed {
-    logic                    desc;
-    slot_t                   slot;
-    logic [LenWidth-1:0]     len;
-    logic [StgAddrWidth-1:0] stg;
+    logic                desc;
+    slot_t               slot;
+    logic [LenWidth-1:0] len;
+    logic [DestBits-1:0] stg;
   } track_view_t;
 
   typedef struct packed {
@@ -189,12 +193,14 @@ module lup_rd_dma_props
   logic ar_done;
   logic r_done;
   logic seg_done;
+  logic y_push;
   walk_view_t split_view;
   track_view_t track_in_view;
 
   assign ar_done = axi_rd_req_o.ar_valid && axi_rd_rsp_i.ar_ready;
   assign r_done = axi_rd_rsp_i.r_valid && axi_rd_req_o.r_ready;
   assign seg_done = seg_valid_o && seg_ready_i;
+  assign y_push = ar_push && !track_in_view.desc && !ar_h;
   assign split_view = walk_view_t'(split_seg);
   assign track_in_view = track_view_t'(track_in);
 
@@ -302,7 +308,7 @@ module lup_rd_dma_props
       && requested_q + burst_words <= words_t'(split_view.beats);
   assign closing = order_view_t'(order_in);
   assign close_complete = closing.killed || closing.kind == SegEoj
-      || requested_q + ((ar_push && !track_in_view.desc) ? burst_words : '0)
+      || requested_q + (y_push ? burst_words : '0)
          == words_t'(closing.beats);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -310,7 +316,7 @@ module lup_rd_dma_props
       requested_q <= '0;
     end else if (split_load) begin
       requested_q <= '0;
-    end else if (ar_push && !track_in_view.desc) begin
+    end else if (y_push) begin
       requested_q <= requested_q + burst_words;
     end
   end
@@ -394,7 +400,9 @@ module lup_rd_dma_props
       end
     end
 
-    segments_consistent = count_t'(seg_open_q) == count_t'(walk_count) + count_t'(split_active)
+    // without H the walker only reads Y, so it stays in idle, data and end (0, 5 and 6)
+    segments_consistent = (WalkWithH || walk_state inside {3'd0, 3'd5, 3'd6})
+        && count_t'(seg_open_q) == count_t'(walk_count) + count_t'(split_active)
         + count_t'(order_count) + seg_skid_count
         && count_t'(seg_credit) + count_t'(seg_open_q) == count_t'(SegCredits)
         && (!split_active || walk_entry_ok(split_view));
@@ -540,7 +548,7 @@ module lup_rd_dma_props
 `endif
 `ifdef PROVE_STAGING
       // the ARs of a segment fill its reservation in order, each word once
-      if (ar_push && !track_in_view.desc) begin
+      if (y_push) begin
         assert (split_active && burst_in_place);
       end
       if (order_in_valid) begin
@@ -556,7 +564,7 @@ module lup_rd_dma_props
     if (rst_ni) begin
       cover (seg_done && held_q && ahead_q == '0 && key_q.kind == SegY);
       cover (queue_count_q == QueueCntWidth'(2) && ar_skid_valid);
-      cover (ar_push && !track_in_view.desc && requested_q != '0);
+      cover (y_push && requested_q != '0);
     end
   end
 `else
@@ -580,7 +588,7 @@ module lup_rd_dma_props
     if (rst_ni && seg_done && held_q && ahead_q == '0) begin
       segments_checked <= segments_checked + 1;
     end
-    if (rst_ni && ar_push && !track_in_view.desc) begin
+    if (rst_ni && y_push) begin
       bursts_checked <= bursts_checked + 1;
     end
   end
@@ -620,7 +628,7 @@ module lup_rd_dma_props
     reserved_q - unfreed_q == inflight_words);
 
   burst_in_place_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_push && !track_in_view.desc |-> split_active && burst_in_place);
+    y_push |-> split_active && burst_in_place);
 
   close_complete_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     order_in_valid |-> close_complete);

@@ -1,0 +1,518 @@
+module lup_rd_dma_hstream_props
+  import lup_pkg::*;
+#(
+  parameter int unsigned SegCredits = 16,
+  parameter int unsigned WalkDepth = 2,
+  parameter int unsigned WalkBits = 79,
+  parameter int unsigned OrderBits = 41,
+  parameter int unsigned OrderPtrWidth = $clog2(SegCredits),
+  parameter int unsigned WalkPtrWidth = $clog2(WalkDepth)
+) (
+  input logic                                      clk_i,
+  input logic                                      rst_ni,
+  input job_ctx_array_t                            job_ctx_i,
+  input job_start_t                                job_start_i,
+  input logic           [               Slots-1:0] kill_i,
+  input logic                                      hstg_free_valid_i,
+  input logic           [         HStgAddrWidth:0] hstg_free_words_i,
+  input logic                                      seg_valid_o,
+  input logic                                      seg_ready_i,
+  input seg_t                                      seg_o,
+  // walker
+  input logic                                      walk_run,
+  input slot_t                                     walk_slot,
+  input group_t                                    walk_group,
+  input logic           [         BpuIdxWidth-1:0] walk_unit,
+  input logic                                      walk_unit_ok,
+  input logic           [               Slots-1:0] walk_started,
+  input logic           [         HStgAddrWidth:0] stg_credit,
+  input logic           [$clog2(SegCredits+1)-1:0] seg_credit,
+  input logic           [       SegBeatsWidth-1:0] cand_beats,
+  // walk queue
+  input logic                                      walk_valid,
+  input logic           [            WalkBits-1:0] walk_seg,
+  input logic           [            WalkBits-1:0] walk_mem         [ WalkDepth],
+  input logic           [        WalkPtrWidth-1:0] walk_rd_ptr,
+  input logic           [        WalkPtrWidth-1:0] walk_wr_ptr,
+  input logic           [ $clog2(WalkDepth+1)-1:0] walk_count,
+  input logic                                      walk_ready,
+  // splitter
+  input logic                                      split_active,
+  input logic           [            WalkBits-1:0] split_seg,
+  // order queue and segment output buffer
+  input logic           [           OrderBits-1:0] order_mem        [SegCredits],
+  input logic           [       OrderPtrWidth-1:0] order_rd_ptr,
+  input logic           [       OrderPtrWidth-1:0] order_wr_ptr,
+  input logic           [$clog2(SegCredits+1)-1:0] order_count,
+  input logic                                      order_ready,
+  input logic                                      seg_skid_valid,
+  input logic                                      seg_in_ready,
+  input seg_t                                      seg_skid_data
+);
+
+  localparam int unsigned BeatsWidth = SegBeatsWidth;
+  localparam int unsigned SeqWidth = HStgAddrWidth + 2;
+  localparam int unsigned OpenWidth = $clog2(SegCredits + 1) + 1;
+  localparam int unsigned CountWidth = 8;
+  localparam int unsigned WordsWidth = HStgAddrWidth + 4;
+
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [WordsWidth-1:0] words_t;
+
+  // views of the design's queue entries
+  typedef struct packed {
+    slot_t                    slot;
+    group_t                   group;
+    logic [SymWidth-1:0]      index;
+    addr_t                    addr;
+    logic [BeatsWidth-1:0]    beats;
+    logic [HStgAddrWidth-1:0] base;
+  } walk_view_t;
+
+  typedef struct packed {
+    slot_t                    slot;
+    group_t                   group;
+    logic [SymWidth-1:0]      index;
+    logic [HStgAddrWidth-1:0] base;
+    logic [BeatsWidth-1:0]    beats;
+    logic                     killed;
+    logic [SeqWidth-1:0]      end_seq;
+  } order_view_t;
+
+  // the fields an H segment keeps from the walker to the feeder
+  typedef struct packed {
+    slot_t                    slot;
+    group_t                   group;
+    logic [SymWidth-1:0]      index;
+    logic [HStgAddrWidth-1:0] base;
+    logic [BeatsWidth-1:0]    beats;
+  } seg_key_t;
+
+  if (SegCredits != 2 ** OrderPtrWidth || WalkDepth != 2 ** WalkPtrWidth) begin : g_depths
+    $error("lup_rd_dma_hstream_props: queue depths must be powers of two");
+  end
+
+  if ($bits(walk_view_t) != WalkBits || $bits(order_view_t) != OrderBits) begin : g_layout
+    $error("lup_rd_dma_hstream_props: queue entry layout differs from the design");
+  end
+
+  function automatic seg_key_t key_of_walk(logic [WalkBits-1:0] bits);
+    walk_view_t view;
+    view = walk_view_t'(bits);
+    return '{view.slot, view.group, view.index, view.base, view.beats};
+  endfunction
+
+  function automatic seg_key_t key_of_order(logic [OrderBits-1:0] bits);
+    order_view_t view;
+    view = order_view_t'(bits);
+    return '{view.slot, view.group, view.index, view.base, view.beats};
+  endfunction
+
+  function automatic seg_key_t key_of_seg(seg_t seg);
+    return '{seg.slot, seg.group, seg.index, HStgAddrWidth'(seg.base), seg.beats};
+  endfunction
+
+  function automatic words_t beats_of_walk(logic [WalkBits-1:0] bits);
+    walk_view_t view;
+    view = walk_view_t'(bits);
+    return words_t'(view.beats);
+  endfunction
+
+  function automatic words_t beats_of_order(logic [OrderBits-1:0] bits);
+    order_view_t view;
+    view = order_view_t'(bits);
+    return words_t'(view.beats);
+  endfunction
+
+  // the unit count of a segment is its users times two beats, at most 16 users
+  function automatic logic beats_ok(logic [BeatsWidth-1:0] beats);
+    return beats != '0 && beats <= BeatsWidth'(2 * Users);
+  endfunction
+
+  logic seg_done;
+  seg_key_t walk_key;
+  walk_view_t walk_view;
+
+  assign seg_done  = seg_valid_o && seg_ready_i;
+  assign walk_key  = key_of_walk(walk_seg);
+  assign walk_view = walk_view_t'(walk_seg);
+
+  // segments walked and not yet handed on, and ring words reserved and handed on
+  logic [OpenWidth-1:0] seg_open_q;
+  words_t reserved_q;
+  words_t unfreed_q;
+  logic settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q  <= 1'b0;
+      seg_open_q <= '0;
+      reserved_q <= '0;
+      unfreed_q  <= '0;
+    end else begin
+      settled_q <= 1'b1;
+      seg_open_q <= seg_open_q + OpenWidth'(walk_valid) - OpenWidth'(seg_done);
+      reserved_q <= reserved_q + (walk_valid ? words_t'(walk_key.beats) : '0)
+          - (hstg_free_valid_i ? words_t'(hstg_free_words_i) : '0);
+      unfreed_q <= unfreed_q + (seg_done ? words_t'(seg_o.beats) : '0)
+          - (hstg_free_valid_i ? words_t'(hstg_free_words_i) : '0);
+    end
+  end
+
+  // one tracked segment, from the walker to the feeder
+  logic pick;
+  logic held_q;
+  seg_key_t key_q;
+  logic [OpenWidth-1:0] ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q  <= 1'b0;
+      key_q   <= '0;
+      ahead_q <= '0;
+    end else if (held_q) begin
+      if (seg_done) begin
+        if (ahead_q == '0) begin
+          held_q <= 1'b0;
+        end else begin
+          ahead_q <= ahead_q - 1'b1;
+        end
+      end
+    end else if (walk_valid && pick) begin
+      held_q  <= 1'b1;
+      key_q   <= walk_key;
+      ahead_q <= seg_open_q - OpenWidth'(seg_done);
+    end
+  end
+
+  // walk order of each slot: basepoint units rise within a group, groups rise by one
+  logic [Slots-1:0] first_q;
+  group_t [Slots-1:0] last_group_q;
+  logic [Slots-1:0][BpuIdxWidth-1:0] last_unit_q;
+  job_ctx_array_t ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (job_start_i.valid && job_start_i.slot == slot_t'(s)) begin
+          first_q[s] <= 1'b1;
+        end else if (walk_valid && walk_view.slot == slot_t'(s)) begin
+          first_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ctx_q <= job_ctx_i;
+    if (walk_valid) begin
+      last_group_q[walk_view.slot] <= walk_view.group;
+      last_unit_q[walk_view.slot]  <= BpuIdxWidth'(walk_view.index);
+    end
+  end
+
+  function automatic logic follows(logic first, group_t last_group,
+                                   logic [BpuIdxWidth-1:0] last_unit, group_t group,
+                                   logic [BpuIdxWidth-1:0] unit);
+    return first ? group == '0 && unit == '0
+        : (group == last_group && unit > last_unit)
+          || (group == last_group + 1'b1 && unit == '0);
+  endfunction
+
+  logic walk_in_order;
+  logic walker_consistent;
+
+  assign walk_in_order = follows(
+      first_q[walk_view.slot],
+      last_group_q[walk_view.slot],
+      last_unit_q[walk_view.slot],
+      walk_view.group,
+      BpuIdxWidth'(walk_view.index)
+  ) && walk_view.index < SymWidth'(Bpus) && walk_view.group < job_ctx_i[walk_view.slot].groups;
+
+  // the walker's place agrees with the segments it walked; a started slot it
+  // does not serve has walked nothing yet
+  always_comb begin
+    walker_consistent = 1'b1;
+    if (walk_run) begin
+      walker_consistent &= walk_started[walk_slot] && walk_unit_ok &&
+          follows(first_q[walk_slot], last_group_q[walk_slot], last_unit_q[walk_slot], walk_group,
+                  walk_unit) && walk_group < job_ctx_i[walk_slot].groups;
+    end
+    for (int s = 0; s < Slots; s++) begin
+      if (walk_started[s] && !(walk_run && walk_slot == slot_t'(s))) begin
+        walker_consistent &= first_q[s];
+      end
+    end
+  end
+
+  // Accounting of every queue and buffer, and the place of the tracked segment, which make
+  // the properties inductive.
+  count_t seg_skid_count;
+  count_t seg_position;
+  words_t inflight_words;
+  walk_view_t split_view;
+  logic queues_consistent;
+  logic segments_consistent;
+  logic tracked_consistent;
+
+  assign split_view = walk_view_t'(split_seg);
+
+  function automatic logic fifo_ok(count_t count, logic ready, logic settled, count_t depth,
+                                   logic pointers_ok);
+    return count <= depth && pointers_ok
+        && (settled ? ready == (count != depth) : !ready && count == '0);
+  endfunction
+
+  always_comb begin
+    seg_skid_count = count_t'(seg_valid_o) + count_t'(seg_skid_valid);
+
+    queues_consistent = fifo_ok(
+      count_t'(walk_count),
+      walk_ready,
+      settled_q,
+      count_t'(WalkDepth),
+      walk_wr_ptr == WalkPtrWidth'(walk_rd_ptr + walk_count)
+    );
+    queues_consistent &= fifo_ok(
+        count_t'(order_count),
+        order_ready,
+        settled_q,
+        count_t'(SegCredits),
+        order_wr_ptr == OrderPtrWidth'(order_rd_ptr + order_count)
+    );
+    queues_consistent &= !seg_skid_valid || seg_valid_o;
+    queues_consistent &= (!seg_valid_o || seg_o.kind == SegH)
+        && (!seg_skid_valid || seg_skid_data.kind == SegH);
+    if (settled_q) begin
+      queues_consistent &= seg_in_ready == !seg_skid_valid;
+    end else begin
+      queues_consistent &= !seg_in_ready && !seg_valid_o && !split_active && seg_open_q == '0;
+      queues_consistent &= reserved_q == '0 && unfreed_q == '0;
+    end
+
+    inflight_words = split_active ? words_t'(split_view.beats) : '0;
+    if (seg_valid_o) begin
+      inflight_words += words_t'(seg_o.beats);
+    end
+    if (seg_skid_valid) begin
+      inflight_words += words_t'(seg_skid_data.beats);
+    end
+    for (int i = 0; i < SegCredits; i++) begin
+      if (count_t'(OrderPtrWidth'(i - order_rd_ptr)) < count_t'(order_count)) begin
+        inflight_words += beats_of_order(order_mem[i]);
+      end
+    end
+    for (int i = 0; i < WalkDepth; i++) begin
+      if (count_t'(WalkPtrWidth'(i - walk_rd_ptr)) < count_t'(walk_count)) begin
+        inflight_words += beats_of_walk(walk_mem[i]);
+      end
+    end
+
+    segments_consistent = count_t'(seg_open_q) == count_t'(walk_count) + count_t'(split_active)
+        + count_t'(order_count) + seg_skid_count
+        && count_t'(seg_credit) + count_t'(seg_open_q) == count_t'(SegCredits)
+        && (!split_active || beats_ok(split_view.beats));
+    for (int i = 0; i < WalkDepth; i++) begin
+      if (count_t'(WalkPtrWidth'(i - walk_rd_ptr)) < count_t'(walk_count)) begin
+        segments_consistent &= beats_ok(SegBeatsWidth'(beats_of_walk(walk_mem[i])));
+      end
+    end
+
+    // the tracked segment sits at its turn: output buffer, order queue, splitter, walk queue
+    tracked_consistent = ahead_q < seg_open_q;
+    seg_position = count_t'(ahead_q);
+    if (seg_position < seg_skid_count) begin
+      tracked_consistent &= key_of_seg(ahead_q == '0 ? seg_o : seg_skid_data) == key_q;
+    end else begin
+      seg_position -= seg_skid_count;
+      if (seg_position < count_t'(order_count)) begin
+        tracked_consistent &= key_of_order(order_mem[OrderPtrWidth'(order_rd_ptr+seg_position)]) ==
+            key_q;
+      end else begin
+        seg_position -= count_t'(order_count);
+        if (seg_position < count_t'(split_active)) begin
+          tracked_consistent &= key_of_walk(split_seg) == key_q;
+        end else begin
+          seg_position -= count_t'(split_active);
+          tracked_consistent &= key_of_walk(
+              walk_mem[WalkPtrWidth'(walk_rd_ptr+seg_position)]
+          ) == key_q;
+        end
+      end
+    end
+  end
+
+  function automatic logic ctx_in_range(job_ctx_t ctx);
+    return ctx.groups != '0 && ctx.nsym != '0 && ctx.users != '0
+        && ctx.users <= UserCntWidth'(Users);
+  endfunction
+
+  // the job engine holds a context while its slot is walked
+  logic ctx_held;
+
+  always_comb begin
+    ctx_held = 1'b1;
+    for (int s = 0; s < Slots; s++) begin
+      if (walk_started[s]) begin
+        ctx_held &= job_ctx_i[s] == ctx_q[s];
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // pick stays undriven, so the proof chooses the tracked segment freely
+  logic init_q = 1'b1;
+
+  always @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  // The engine starts only an idle slot with a context in range and holds it while the slot
+  // is walked, and the feeder frees only words of segments handed to it.
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end
+    if (rst_ni) begin
+      for (int s = 0; s < Slots; s++) begin
+        assume (ctx_in_range(job_ctx_i[s]));
+      end
+      if (settled_q) begin
+        assume (ctx_held);
+      end
+      if (job_start_i.valid) begin
+        assume (!walk_started[job_start_i.slot]);
+      end
+      if (hstg_free_valid_i) begin
+        assume (words_t'(hstg_free_words_i) <= unfreed_q);
+      end
+`ifdef PROVE_CREDIT
+      // taken from the order proof: only walked segments are handed on, with their own beats
+      assume (unfreed_q <= reserved_q);
+`endif
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (queues_consistent);
+`ifdef PROVE_ORDER
+      // segments leave in walk order, each exactly once and unchanged
+      if (seg_done) begin
+        assert (seg_open_q != '0 && seg_o.kind == SegH);
+      end
+      if (seg_done && held_q && ahead_q == '0) begin
+        assert (key_of_seg(seg_o) == key_q);
+      end
+      assert (segments_consistent);
+      if (held_q) begin
+        assert (tracked_consistent);
+      end
+`endif
+`ifdef PROVE_WALK
+      // each slot's segments are walked in group order, units rising within a group
+      if (walk_valid) begin
+        assert (walk_in_order);
+      end
+      assert (walker_consistent);
+`endif
+`ifdef PROVE_CREDIT
+      // the ring credit is the size less the words reserved and not yet freed
+      assert (words_t'(stg_credit) + reserved_q == words_t'(HStagingWords));
+      assert (reserved_q <= words_t'(HStagingWords));
+      if (walk_valid) begin
+        assert (words_t'(cand_beats) <= words_t'(stg_credit));
+      end
+`endif
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      cover (seg_done && held_q && ahead_q == '0 && key_q.group != '0);
+      cover (walk_valid && walk_view.index == SymWidth'(Bpus - 1));
+      cover (hstg_free_valid_i && reserved_q == words_t'(HStagingWords));
+    end
+  end
+`else
+  // a different segment is tracked every few segments in the simulator
+  logic [1:0] pick_count_q;
+  int unsigned segments_checked = 0;
+  int unsigned walked_checked = 0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_count_q <= '0;
+    end else begin
+      pick_count_q <= pick_count_q + 2'(walk_valid);
+    end
+  end
+
+  assign pick = pick_count_q == '0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && seg_done && held_q && ahead_q == '0) begin
+      segments_checked <= segments_checked + 1;
+    end
+    if (rst_ni && walk_valid && !first_q[walk_view.slot]) begin
+      walked_checked <= walked_checked + 1;
+    end
+  end
+
+  final begin
+    $display("H stream properties: %0d segments and %0d walk steps checked", segments_checked,
+             walked_checked);
+    if (segments_checked == 0 || walked_checked == 0) begin
+      $error("no tracked H segment or no H walk step reached");
+    end
+  end
+
+  // verilog_format: off
+  hseg_not_invented_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_done |-> seg_open_q != '0 && seg_o.kind == SegH);
+
+  hseg_in_order_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_done && held_q && ahead_q == '0 |-> key_of_seg(seg_o) == key_q);
+
+  hwalk_in_order_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_valid |-> walk_in_order);
+
+  hring_credit_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    words_t'(stg_credit) + reserved_q == words_t'(HStagingWords) && unfreed_q <= reserved_q
+    && reserved_q <= words_t'(HStagingWords));
+
+  hring_reserve_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_valid |-> words_t'(cand_beats) <= words_t'(stg_credit));
+
+  hwords_in_flight_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reserved_q - unfreed_q == inflight_words);
+
+  hqueues_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    queues_consistent);
+
+  hsegments_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    segments_consistent);
+
+  htracked_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_q |-> tracked_consistent);
+
+  hwalker_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walker_consistent);
+
+  // the bench must keep the assumptions of the proof
+  hctx_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    settled_q |-> ctx_held);
+
+  hstart_idle_slot_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_i.valid |-> !walk_started[job_start_i.slot]
+    && ctx_in_range(job_ctx_i[job_start_i.slot]));
+
+  hfree_after_hand_on_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hstg_free_valid_i |-> words_t'(hstg_free_words_i) <= unfreed_q);
+  // verilog_format: on
+`endif
+
+endmodule

@@ -1,0 +1,7 @@
+-f dv/unit/rd_dma/test_l16.f
+dv/formal/lup_rd_dma_props.sv
+dv/formal/lup_rd_dma_bind.sv
+dv/formal/lup_rd_dma_walk_props.sv
+dv/formal/lup_rd_dma_walk_bind.sv
+dv/formal/lup_rd_dma_hstream_props.sv
+dv/formal/lup_rd_dma_hstream_bind.sv
