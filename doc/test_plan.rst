@@ -846,6 +846,44 @@ by ``cpl_backpressure`` and ``halves_two_slots_c`` by ``overlap_halves``.
    * - statistics and interrupt
      - FFT and LLR saturations, floored pivots, gated MACs, the interrupt
 
+Formal proofs
+-------------
+
+``make formal`` proves with SymbiYosys, at small sizes, what simulation
+misses most easily: ordering, exclusive ownership, nothing lost or
+duplicated, and bounds on credits. Every property is also a concurrent
+assertion in a simulation test of the test list (``formal_*``), so a bench
+that reaches the property checks it as well, and each such test fails when
+it reached none. The proofs, their methods and assumptions are described in
+the formal proofs description (Formal proofs, Proofs and Assumptions).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Unit
+     - Properties
+     - Method
+   * - read DMA, 8-user builds
+     - segments leave in walk order, nothing lost or duplicated; at most 16
+       bursts on one ID; ARs fill each staging reservation in order; staging
+       credit
+     - k-induction
+   * - read DMA, 16-layer build
+     - the same for the Y stream; Y segments walked in group and symbol
+       order, the end-of-job marker right after the job's last Y segment;
+       H segments leave in walk order, basepoint units rising within a group;
+       H ring reservations never above its free words
+     - k-induction
+   * - LLR output queue, 8 and 16 users
+     - chunks and end-of-job tokens leave in push order, nothing lost or
+       duplicated; one credit per entry that leaves; a chunk read from its
+       own data slot (4 entries)
+     - k-induction
+   * - write DMA, job engine, lane feeder, interpolator, FIFO
+     - as listed in the formal proofs description
+     - PDR, k-induction, BMC
+
 Known gaps
 ----------
 

@@ -16,6 +16,7 @@ sources=(
   rtl/common/lup_skid.sv
   rtl/common/lup_ram_sp.sv
   rtl/common/macros/fakeram7_64x256.sv
+  rtl/common/macros/fakeram7_256x256.sv
   rtl/units/lup_ipu.sv
   rtl/units/lup_job_engine.sv
   rtl/units/lup_job_engine_check.sv
@@ -25,6 +26,7 @@ sources=(
   rtl/units/lup_job_engine_ring_addr.sv
   rtl/units/lup_job_engine_cpl.sv
   rtl/units/lup_lane_feeder_seq.sv
+  rtl/units/lup_llr_queue.sv
   rtl/units/lup_rd_dma.sv
   rtl/units/lup_rd_dma_walk.sv
   rtl/units/lup_rd_dma_hwalk.sv

@@ -6,7 +6,10 @@ only appends rows, so rows drawn before never change. Each round shuffles the
 candidate lines once with shuf and a byte stream fixed by the round number, and
 the fault of a line is chosen by a hash of its file and line number. A draw
 that replaces rows of one unit that left the table takes --unit, so that the
-unit keeps its share.
+unit keeps its share. A draw over the code added since a commit takes --since:
+it draws only from lines new or changed since that commit, counts the cap per
+unit within its own round, and names the unit's tests of the 16-layer build
+where the unit has them.
 """
 
 import argparse
@@ -370,6 +373,22 @@ def candidates():
     return rows
 
 
+def changed_lines(base):
+    """Lines of the working tree new or changed since commit base, by file."""
+    diff = subprocess.run(["git", "diff", "-U0", base, "--", "rtl/"], cwd=ROOT, check=True,
+                          capture_output=True, text=True).stdout
+    lines = {}
+    current = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            current = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and current:
+            m = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            start, count = int(m.group(1)), int(m.group(2) or "1")
+            lines.setdefault(current, set()).update(range(start, start + count))
+    return lines
+
+
 def random_source(round_number):
     """A fixed byte stream for shuf, generated the same way on every machine."""
     WORK.mkdir(parents=True, exist_ok=True)
@@ -400,6 +419,7 @@ def main():
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--datapath", type=int, default=15)
     parser.add_argument("--unit", help="draw from this unit's lines only, to replace its rows")
+    parser.add_argument("--since", help="draw from lines new or changed since this commit")
     parser.add_argument("--list", action="store_true", help="print the candidates only")
     args = parser.parse_args()
 
@@ -425,6 +445,11 @@ def main():
         pool = [r for r in pool if r["unit"] == args.unit]
         if not pool:
             sys.exit(f"no candidate lines of unit {args.unit}")
+    if args.since:
+        changed = changed_lines(args.since)
+        pool = [r for r in pool if int(r["line"]) in changed.get(r["file"], set())]
+        if not pool:
+            sys.exit(f"no candidate lines changed since {args.since}")
 
     source = random_source(args.round)
     order = subprocess.run(
@@ -434,7 +459,7 @@ def main():
     tests = read_tests()
     want = {"control": args.control, "datapath": args.datapath}
     per_unit = {}
-    for row in existing:
+    for row in [] if args.since else existing:
         key = (row["unit"], row["class"])
         per_unit[key] = per_unit.get(key, 0) + 1
     drawn = []
@@ -453,6 +478,8 @@ def main():
     lines = [] if existing else HEADER + ["\t".join(COLUMNS)]
     for offset, row in enumerate(sorted(drawn, key=lambda r: (r["file"], int(r["line"])))):
         own = [name for name, flist in tests if flist.startswith(test_dir(row["unit"]) + "/")]
+        if args.since and any("l16" in name for name in own):
+            own = [name for name in own if "l16" in name]
         status = "active" if own else "pending"
         test = ",".join(own) if own else f"{row['unit']}_1"
         fields = [f"m{next_id + offset:02d}", row["unit"], row["file"], row["line"],
