@@ -114,7 +114,7 @@ run_one() {
     return
   fi
 
-  local name list rtl_files rc result
+  local name list rtl_files defines rc result
   IFS=',' read -r -a names <<< "$tests"
   for name in "${names[@]}"; do
     list=$(test_var "$name" f)
@@ -133,10 +133,11 @@ run_one() {
     fi
   done
 
-  # a mutant that does not compile is no kill
+  # a mutant that does not compile, with the build's defines, is no kill
   rtl_files=$(flat "$dir/${names[0]}.f" | grep -E "^[[:space:]]*$dir/rtl/")
+  defines=$(flat "$dir/${names[0]}.f" | grep -o -E "^[[:space:]]*\+define\+[^[:space:]]+")
   # shellcheck disable=SC2086
-  if ! "$slang" --quiet $rtl_files > "$dir/build.log" 2>&1; then
+  if ! "$slang" --quiet $defines $rtl_files > "$dir/build.log" 2>&1; then
     report no-build "see $dir/build.log"
     return
   fi
