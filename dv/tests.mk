@@ -206,6 +206,13 @@ ipu_2.seed := 2
 ipu_2.args := +seed=2
 ipu_2.random :=
 
+TESTS += ipu_l16
+ipu_l16.f := dv/unit/ipu/test_l16.f
+ipu_l16.top := tb
+ipu_l16.seed := 1
+ipu_l16.args := +seed=1
+ipu_l16.random := lup_ipu
+
 TESTS += eq_1
 eq_1.f := dv/unit/eq/test.f
 eq_1.top := tb
@@ -219,6 +226,13 @@ eq_2.top := tb
 eq_2.seed := 2
 eq_2.args := +seed=2
 eq_2.random :=
+
+TESTS += eq_l16
+eq_l16.f := dv/unit/eq/test_l16.f
+eq_l16.top := tb
+eq_l16.seed := 1
+eq_l16.args := +seed=1
+eq_l16.random := lup_eq
 
 # formal property wrappers, run in the simulator
 TESTS += formal_fifo_1

@@ -6,7 +6,10 @@ module tb;
   // cycles from the input's eof to done, and from an input token to the output token
   localparam int EqLatency = 6;
   localparam int MaxExp = 4;
-  localparam int Builds = 2;
+  // the 8-user benches run the FR2 and FR1 builds side by side, the 16-user bench its own build
+  localparam bit Layers16 = Users > 8;
+  localparam int Builds = Layers16 ? 1 : 2;
+  // the 16-user bench keeps its build at the first index
   localparam int BuildIdxFr2 = 0;
   localparam int BuildIdxFr1 = 1;
 
@@ -50,27 +53,40 @@ module tb;
   eq_out_t out[Builds];
   stat_inc_t stat[Builds];
 
-  lup_eq #(
-    .Cfg(CfgFr2)
-  ) u_fr2 (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .job_ctx_i(job_ctx),
-    .in_i     (in),
-    .out_o    (out[BuildIdxFr2]),
-    .stat_o   (stat[BuildIdxFr2])
-  );
+  if (Layers16) begin : g_l16
+    lup_eq #(
+      .Cfg(CfgL16)
+    ) u_l16 (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .job_ctx_i(job_ctx),
+      .in_i     (in),
+      .out_o    (out[0]),
+      .stat_o   (stat[0])
+    );
+  end else begin : g_fr
+    lup_eq #(
+      .Cfg(CfgFr2)
+    ) u_fr2 (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .job_ctx_i(job_ctx),
+      .in_i     (in),
+      .out_o    (out[BuildIdxFr2]),
+      .stat_o   (stat[BuildIdxFr2])
+    );
 
-  lup_eq #(
-    .Cfg(CfgFr1)
-  ) u_fr1 (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .job_ctx_i(job_ctx),
-    .in_i     (in),
-    .out_o    (out[BuildIdxFr1]),
-    .stat_o   (stat[BuildIdxFr1])
-  );
+    lup_eq #(
+      .Cfg(CfgFr1)
+    ) u_fr1 (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .job_ctx_i(job_ctx),
+      .in_i     (in),
+      .out_o    (out[BuildIdxFr1]),
+      .stat_o   (stat[BuildIdxFr1])
+    );
+  end
 
   lup_model_pkg::lup_ref_model model[Builds];
   entry_t expected[$];
@@ -84,7 +100,7 @@ module tb;
   int gated_frames;
   int partial_frames;
   int back_to_back;
-  int stale_gated;
+  int stale_skipped;
   bit holds_product[Lanes][Users];
   int exp_seen[MaxExp+1];
   longint last_eof;
@@ -147,9 +163,10 @@ module tb;
     job_ctx[job.slot] <= ctx;
   endtask
 
-  // A gated MAC of the FR2 build keeps the operands of its last ungated beat. Gated beats over
-  // a nonzero held product are counted, because only they show that the stale term is dropped.
-  function automatic void count_stale_gated(
+  // A gated MAC of the FR2 build keeps the operands of its last ungated beat, and so does a MAC
+  // of the 16-layer build on a zero W entry. Such beats over a nonzero held product are counted,
+  // because only they show that the stale term is dropped.
+  function automatic void count_stale_skipped(
       job_t job, shortint yr[Lanes][Antennas], shortint yi[Lanes][Antennas],
       shortint wr[Lanes][Antennas][Users], shortint wi[Lanes][Antennas][Users]);
     for (int l = 0; l < Lanes; l++) begin
@@ -159,10 +176,14 @@ module tb;
             lup_model_pkg::max_value(lup_model_pkg::abs1(yr[l][b]), lup_model_pkg::abs1(yi[l][b]));
         for (int u = 0; u < Users; u++) begin
           longint mag_w;
+          bit gated;
+          bit zero_skip;
           mag_w = lup_model_pkg::max_value(lup_model_pkg::abs1(wr[l][b][u]),
                                            lup_model_pkg::abs1(wi[l][b][u]));
-          if (mag_y < job.thr_data && mag_w < job.thr_matrix) begin
-            if (holds_product[l][u]) stale_gated++;
+          gated = !Layers16 && mag_y < job.thr_data && mag_w < job.thr_matrix;
+          zero_skip = Layers16 && wr[l][b][u] == 0 && wi[l][b][u] == 0;
+          if (gated || zero_skip) begin
+            if (holds_product[l][u]) stale_skipped++;
           end else begin
             holds_product[l][u] = (yr[l][b] != 0 || yi[l][b] != 0) &&
                 (wr[l][b][u] != 0 || wi[l][b][u] != 0);
@@ -181,6 +202,7 @@ module tb;
     shortint wi[Lanes][lup_dv_pkg::Antennas][lup_dv_pkg::MaxUsers];
     entry_t e;
     frame_tag_t tag;
+    bit zero_padded;
 
     tag = frame_tag_t'({$urandom(), $urandom()});
     tag.kind = FrameY;
@@ -188,6 +210,7 @@ module tb;
     tag.index = SymWidth'(symbol);
     tag.lane_mask = lane_mask_t'((32'h1 << (4 * (1 + pick(4)))) - 1);
     if (tag.lane_mask != '1) partial_frames++;
+    zero_padded = Layers16 && pick(2) == 0;
 
     // invalid lanes carry zeros
     for (int l = 0; l < Lanes; l++) begin
@@ -197,6 +220,11 @@ module tb;
         for (int u = 0; u < Users; u++) begin
           wr[l][b][u] = tag.lane_mask[l] ? random_sample(kind) : 16'sd0;
           wi[l][b][u] = tag.lane_mask[l] ? random_sample(kind) : 16'sd0;
+          // padded users carry zero W from the basepoint units, and a few entries are zero
+          if (Layers16 && ((zero_padded && u >= job.users) || pick(16) == 0)) begin
+            wr[l][b][u] = 16'sd0;
+            wi[l][b][u] = 16'sd0;
+          end
           if (tag.lane_mask[l]) count_exp(wr[l][b][u], wi[l][b][u]);
         end
         if (tag.lane_mask[l]) count_exp(yr[l][b], yi[l][b]);
@@ -234,7 +262,7 @@ module tb;
     end
     if (e.sat[BuildIdxFr2] != 0) saturating_frames++;
     if (e.gated[BuildIdxFr2] != 0) gated_frames++;
-    count_stale_gated(job, yr, yi, wr, wi);
+    count_stale_skipped(job, yr, yi, wr, wi);
 
     // the idle beat after the frame reuses the data assignments, because Verilator commits the
     // nonblocking assignments of one time step in statement order, and a separate clear would
@@ -287,8 +315,8 @@ module tb;
     job_t jobs[NumJobs];
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    model[BuildIdxFr2] = new(1'b0);
-    model[BuildIdxFr1] = new(1'b1);
+    // the 16-layer build has no gating, as the FR1 build
+    for (int m = 0; m < Builds; m++) model[m] = new(Layers16 || m == BuildIdxFr1);
     errors = 0;
     cycle = 0;
     in = '0;
@@ -301,7 +329,7 @@ module tb;
 
     foreach (jobs[j]) begin
       jobs[j].slot = j % Slots;
-      jobs[j].users = 1 + pick(Users);
+      jobs[j].users = (Layers16 && j % 4 == 0) ? Users : 1 + pick(Users);
       jobs[j].thr_data = random_threshold();
       jobs[j].thr_matrix = random_threshold();
       jobs[j].frames = (pick(6) == 0) ? 0 : 1 + pick(5);
@@ -446,7 +474,7 @@ module tb;
     gated_frames = 0;
     partial_frames = 0;
     back_to_back = 0;
-    stale_gated = 0;
+    stale_skipped = 0;
     foreach (exp_seen[e]) exp_seen[e] = 0;
     wait (rst_n === 1'b1);
     while (cycle < TimeoutCycles && tokens_checked < NumJobs) @(posedge clk);
@@ -463,17 +491,17 @@ module tb;
         errors++;
       end
     end
-    if (saturating_frames == 0 || gated_frames == 0 || partial_frames == 0 || back_to_back == 0 ||
-        stale_gated == 0) begin
+    if (saturating_frames == 0 || (!Layers16 && gated_frames == 0) || partial_frames == 0 ||
+        back_to_back == 0 || stale_skipped == 0) begin
       $error(
-          "stimulus missed a case: %0d saturating, %0d gated, %0d partial, %0d back to back, %0d stale gated beats",
-          saturating_frames, gated_frames, partial_frames, back_to_back, stale_gated);
+          "stimulus missed a case: %0d saturating, %0d gated, %0d partial, %0d back to back, %0d stale skipped beats",
+          saturating_frames, gated_frames, partial_frames, back_to_back, stale_skipped);
       errors++;
     end
     $display(
-        "jobs %0d, frames %0d (saturating %0d, gated %0d, partial %0d, back to back %0d), %0d gated beats over a held product",
+        "jobs %0d, frames %0d (saturating %0d, gated %0d, partial %0d, back to back %0d), %0d skipped beats over a held product",
         tokens_checked, frames_checked, saturating_frames, gated_frames, partial_frames,
-        back_to_back, stale_gated);
+        back_to_back, stale_skipped);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

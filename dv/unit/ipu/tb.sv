@@ -8,6 +8,8 @@ module tb;
   // cycles from a beat at the input to the same beat at the output
   localparam int IpuLatency = 5;
   localparam int UnitLaneStep = 5;
+  // the 16-layer build takes H frames on a matrix port of its own, so its lane path has none
+  localparam cfg_t Cfg = (Users > 8) ? CfgL16 : CfgFr2;
 
   typedef enum int {
     JobNormal,
@@ -23,6 +25,7 @@ module tb;
     bit stride15;
     lane_mask_t lane_mask;
     int symbols;
+    int users;
     logic [Bpus-1:0] unit_mask;
     shortint bwr[Bpus][lup_dv_pkg::Antennas][lup_dv_pkg::MaxUsers];
     shortint bwi[Bpus][lup_dv_pkg::Antennas][lup_dv_pkg::MaxUsers];
@@ -83,6 +86,7 @@ module tb;
   int partial_groups;
   int killed_jobs;
   int early_jobs;
+  int fewer_users;
 
   initial begin
     clk = 1'b0;
@@ -117,13 +121,21 @@ module tb;
     if (g.stride15) stride15_groups++;
     if (valid_lanes != Lanes) partial_groups++;
     if ($countones(g.unit_mask) > 1) interpolated_groups++;
+
+    // padded users of the 16-layer build's smaller jobs carry zero matrices and terms
+    g.users = Users;
+    if (Cfg.matrix_port && pick(2) == 0) begin
+      g.users = 1 + pick(Users - 1);
+      fewer_users++;
+    end
     for (int k = 0; k < Bpus; k++) begin
       for (int u = 0; u < Users; u++) begin
-        g.binv[k][u]  = g.unit_mask[k] ? int'($urandom_range(65535, 0)) : 0;
-        g.bsinr[k][u] = g.unit_mask[k] ? int'($urandom_range((1 << SinrWidth) - 1, 0)) : 0;
+        bit active = g.unit_mask[k] && u < g.users;
+        g.binv[k][u]  = active ? int'($urandom_range(65535, 0)) : 0;
+        g.bsinr[k][u] = active ? int'($urandom_range((1 << SinrWidth) - 1, 0)) : 0;
         for (int b = 0; b < Antennas; b++) begin
-          g.bwr[k][b][u] = g.unit_mask[k] ? shortint'($urandom()) : 16'sd0;
-          g.bwi[k][b][u] = g.unit_mask[k] ? shortint'($urandom()) : 16'sd0;
+          g.bwr[k][b][u] = active ? shortint'($urandom()) : 16'sd0;
+          g.bwi[k][b][u] = active ? shortint'($urandom()) : 16'sd0;
         end
       end
     end
@@ -301,7 +313,7 @@ module tb;
         // an optional H frame, then the Y frame
         for (int s = 0; s < symbols; s++) begin
           for (int step = 0; step < 2; step++) begin
-            if (step == 0 && pick(4) != 0) continue;
+            if (step == 0 && (Cfg.matrix_port || pick(4) != 0)) continue;
             if (step == 1 && pick(2) == 0) repeat (pick(12)) @(posedge clk);
             send_frame(g, step == 0 ? FrameH : FrameY, s, step == 1 && !early && s == symbols - 1);
           end
@@ -394,6 +406,7 @@ module tb;
     partial_groups = 0;
     killed_jobs = 0;
     early_jobs = 0;
+    fewer_users = 0;
     wait (rst_n === 1'b1);
     while (cycle < TimeoutCycles && tokens_checked < NumJobs) @(posedge clk);
     repeat (20) @(posedge clk);
@@ -404,16 +417,19 @@ module tb;
       errors++;
     end
     if (stride15_groups == 0 || interpolated_groups == 0 || partial_groups == 0 ||
-        killed_jobs == 0 || early_jobs == 0 || h_frames == 0) begin
+        killed_jobs == 0 || early_jobs == 0 || (!Cfg.matrix_port && h_frames == 0) ||
+        (Cfg.matrix_port && fewer_users == 0)) begin
       $error(
-          "stimulus missed a case: %0d stride 15, %0d interpolated, %0d partial, %0d killed, %0d ended early, %0d H frames",
-          stride15_groups, interpolated_groups, partial_groups, killed_jobs, early_jobs, h_frames);
+          "stimulus missed a case: %0d stride 15, %0d interpolated, %0d partial, %0d killed, %0d ended early, %0d H frames, %0d with fewer users",
+          stride15_groups, interpolated_groups, partial_groups, killed_jobs, early_jobs, h_frames,
+          fewer_users);
       errors++;
     end
     $display(
         "jobs %0d, Y frames %0d, H frames %0d, groups: stride 15 %0d, interpolated %0d, partial %0d; killed %0d, ended early %0d",
         tokens_checked, frames_sent, h_frames, stride15_groups, interpolated_groups,
         partial_groups, killed_jobs, early_jobs);
+    if (Cfg.matrix_port) $display("%0d groups with fewer than %0d users", fewer_users, Users);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
