@@ -1,6 +1,8 @@
 module lup_ipu
   import lup_pkg::*;
-(
+#(
+  parameter cfg_t Cfg = CfgFr2
+) (
   input  logic                    clk_i,
   input  logic                    rst_ni,
   input  logic        [Slots-1:0] kill_i,
@@ -580,5 +582,13 @@ module lup_ipu
   frame_length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_q.valid && in_q.eof |-> row == LastRow)
   else $error("lup_ipu: frame not 64 samples long");
+
+  // H frames of a build with a matrix port never take the lane path
+  if (Cfg.matrix_port) begin : g_matrix_port_check
+    y_frames_only_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lane_i.valid |-> lane_i.tag.kind == FrameY)
+    else $error("lup_ipu: H frame on the lane path of a build with a matrix port");
+  end
 
 endmodule

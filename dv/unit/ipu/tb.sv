@@ -61,7 +61,9 @@ module tb;
   ipu_out_t out;
   logic [Slots-1:0] busy;
 
-  lup_ipu u_dut (
+  lup_ipu #(
+    .Cfg(Cfg)
+  ) u_dut (
     .clk_i       (clk),
     .rst_ni      (rst_n),
     .kill_i      (kill),
