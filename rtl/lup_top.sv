@@ -264,7 +264,9 @@ module lup_top
   end
 
   // interpolator and matrix double buffer
-  lup_ipu u_ipu (
+  lup_ipu #(
+    .Cfg(Cfg)
+  ) u_ipu (
     .clk_i       (clk_i),
     .rst_ni      (rst_n),
     .kill_i      (kill),
