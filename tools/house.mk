@@ -50,8 +50,9 @@ lup_llr.syn := syn/lup_llr.f syn/unit.sdc $(BUILD_DIR)/synth/lup_llr
 lup_job_engine_fr1.syn := syn/lup_job_engine_fr1.f syn/unit.sdc $(BUILD_DIR)/synth/lup_job_engine_fr1
 lup_eq_lane_fr1.syn := syn/lup_eq_fr1.f syn/unit.sdc $(BUILD_DIR)/synth/lup_eq_lane_fr1
 
-# the equalizer lane of the 16-layer build
-SYN_UNITS += lup_eq_lane_l16
+# the interpolator and the equalizer lane of the 16-layer build
+SYN_UNITS += lup_ipu_l16 lup_eq_lane_l16
+lup_ipu_l16.syn := syn/lup_ipu_l16.f syn/lup_ipu.sdc $(BUILD_DIR)/synth/lup_ipu_l16
 lup_eq_lane_l16.syn := syn/lup_eq_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_eq_lane_l16
 
 .PHONY: synth-units
