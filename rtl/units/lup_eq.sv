@@ -143,9 +143,9 @@ module lup_eq
 
   // A gated MAC, or one whose W entry is zero, loads nothing, so its multipliers and adders
   // keep their inputs, and its term is zeroed in stage 3. Skipping zero entries leaves the
-  // result unchanged, and it keeps the operand copies of a lane apart in the build without
-  // gating, where equal copies would be joined into one register that drives all eight
-  // multipliers.
+  // result unchanged, and it keeps the operand copies of a lane apart in the builds without
+  // gating, where equal copies would be joined into one register that drives every
+  // multiplier of the lane.
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
       y_vp_in[l] = to_vp(in_i.y[l]);
