@@ -184,6 +184,34 @@ model_cross_l16.seed := 1
 model_cross_l16.args := +cases=dv/tests/cases/l16
 model_cross_l16.random :=
 
+# plant, descriptor writer and scoreboard over every user slot, the block stood in for
+TESTS += bench_parts bench_parts_l16
+bench_parts.f := dv/model/tests/bench_parts.f
+bench_parts.top := lup_bench_parts_tb
+bench_parts.seed := 1
+bench_parts.args :=
+bench_parts.random :=
+bench_parts_l16.f := dv/model/tests/bench_parts_l16.f
+bench_parts_l16.top := lup_bench_parts_tb
+bench_parts_l16.seed := 1
+bench_parts_l16.args :=
+bench_parts_l16.random :=
+
+# the top-level bench on the 16-layer build, which fails until the build's units are done
+KNOWN_ISSUES += l16_e2e_small
+l16_e2e_small.f := dv/tb/tb_l16.f
+l16_e2e_small.top := tb
+l16_e2e_small.seed := 1
+l16_e2e_small.args := +test=e2e_small
+l16_e2e_small.random :=
+
+KNOWN_ISSUES += l16_e2e_all_users
+l16_e2e_all_users.f := dv/tb/tb_l16.f
+l16_e2e_all_users.top := tb
+l16_e2e_all_users.seed := 1
+l16_e2e_all_users.args := +test=e2e_small +all_users
+l16_e2e_all_users.random :=
+
 TESTS += bpu_1
 bpu_1.f := dv/unit/bpu/test.f
 bpu_1.top := tb
