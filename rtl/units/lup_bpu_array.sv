@@ -17,7 +17,6 @@ module lup_bpu_array
 );
 
   localparam int unsigned Last = Users - 1;
-  localparam int unsigned RowSatWidth = 5;
 
   // links, indexed [row][column]; only the lower triangle is driven
   logic acc_valid[Users][Users];

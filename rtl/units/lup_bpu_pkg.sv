@@ -14,13 +14,18 @@ package lup_bpu_pkg;
   localparam int unsigned SumWidth = XWidth + YWidth + 2;
   localparam int unsigned PivotFloor = 64;
   localparam int unsigned UnitDiag = 1 << 20;
-  localparam int unsigned SatCountWidth = 8;
 
   // saturation counts of one PE a cycle, a flag for each complex part, and in a
   // diagonal PE also those of its stored entry
   localparam int unsigned ComplexParts = 2;
   localparam int unsigned PeSatWidth = $clog2(ComplexParts + 1);
   localparam int unsigned DiagSatWidth = $clog2(2 * ComplexParts + 1);
+
+  // counts of one array row and of the whole array a cycle, at least 8 bits for the total
+  localparam int unsigned RowSatMax = ComplexParts * (Users - 1) + 2 * ComplexParts;
+  localparam int unsigned RowSatWidth = $clog2(RowSatMax + 1);
+  localparam int unsigned ArraySatMax = ComplexParts * Users * (Users - 1) / 2 + 2 * ComplexParts * Users;
+  localparam int unsigned SatCountWidth = $clog2(ArraySatMax + 1) > 8 ? $clog2(ArraySatMax + 1) : 8;
 
   // rounding shifts of the array's products
   localparam int unsigned ShiftGram = 4;
