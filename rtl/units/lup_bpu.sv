@@ -25,12 +25,18 @@ module lup_bpu
   localparam logic signed [SampleWidth-1:0] SampleMin = {1'b1, {(SampleWidth - 1) {1'b0}}};
   localparam logic signed [AccWidth-1:0] AccMax = {1'b0, {(AccWidth - 1) {1'b1}}};
 
-  // H frame intake
-  logic hit_lo;
-  logic hit_hi;
+  if (!Cfg.matrix_port && Users > HalfLanes) begin : g_bad_users
+    $error("lup_bpu: %0d users need the matrix port", Users);
+  end
+
+  // H frame intake, from the matrix port or from one half of the lanes
   logic frame_hit;
+  logic in_valid;
+  logic in_eof;
+  slot_t in_slot;
+  group_t in_group;
+  user_vec_t in_row;
   logic capture_q;
-  logic take_hi_q;
   logic [AntIdxWidth-1:0] row_index_q;
   logic take_row;
   logic building_q;
@@ -40,15 +46,53 @@ module lup_bpu
   logic [NoiseWidth-1:0] noise_q;
   logic [Users-1:0] active;
 
-  assign hit_lo = lane_i.tag.bpu_lo_valid && lane_i.tag.bpu_lo == BpuIdxWidth'(Index);
-  assign hit_hi = lane_i.tag.bpu_hi_valid && lane_i.tag.bpu_hi == BpuIdxWidth'(Index);
-  assign frame_hit = lane_i.valid && lane_i.sof && lane_i.tag.kind == FrameH && (hit_lo || hit_hi);
-  assign take_row = lane_i.valid && (capture_q || (frame_hit && !building_q));
+  if (Cfg.matrix_port) begin : g_matrix_port
+    assign frame_hit = mx_i.valid && mx_i.sof && mx_i.bpu == BpuIdxWidth'(Index);
+    assign in_valid = mx_i.valid;
+    assign in_eof = mx_i.eof;
+    assign in_slot = mx_i.slot;
+    assign in_group = mx_i.group;
+    assign in_row = mx_i.row;
+
+    logic unused_lane;
+    assign unused_lane = ^lane_i;
+  end else begin : g_lane_path
+    logic hit_lo;
+    logic hit_hi;
+    logic take_hi_q;
+    logic take_hi;
+
+    assign hit_lo = lane_i.tag.bpu_lo_valid && lane_i.tag.bpu_lo == BpuIdxWidth'(Index);
+    assign hit_hi = lane_i.tag.bpu_hi_valid && lane_i.tag.bpu_hi == BpuIdxWidth'(Index);
+    assign frame_hit = lane_i.valid && lane_i.sof && lane_i.tag.kind == FrameH && (hit_lo || hit_hi);
+    assign in_valid = lane_i.valid;
+    assign in_eof = lane_i.eof;
+    assign in_slot = lane_i.tag.slot;
+    assign in_group = lane_i.tag.group;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        take_hi_q <= 1'b0;
+      end else if (frame_hit && !building_q) begin
+        take_hi_q <= !hit_lo;
+      end
+    end
+
+    assign take_hi = capture_q ? take_hi_q : !hit_lo;
+    assign in_row = take_hi ? user_vec_t'(lane_i.data[Lanes-1:HalfLanes]) :
+        user_vec_t'(lane_i.data[HalfLanes-1:0]);
+
+    logic unused_mx;
+    logic unused_lane;
+    assign unused_mx   = ^mx_i;
+    assign unused_lane = ^{lane_i.eoj, lane_i.eoj_slot};
+  end
+
+  assign take_row = in_valid && (capture_q || (frame_hit && !building_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       capture_q <= 1'b0;
-      take_hi_q <= 1'b0;
       row_index_q <= '0;
       slot_q <= '0;
       group_q <= '0;
@@ -57,11 +101,10 @@ module lup_bpu
     end else begin
       if (frame_hit && !building_q) begin
         capture_q <= 1'b1;
-        take_hi_q <= !hit_lo;
-        slot_q <= lane_i.tag.slot;
-        group_q <= lane_i.tag.group;
-        users_q <= job_ctx_i[lane_i.tag.slot].users;
-        noise_q <= job_ctx_i[lane_i.tag.slot].noise_var;
+        slot_q <= in_slot;
+        group_q <= in_group;
+        users_q <= job_ctx_i[in_slot].users;
+        noise_q <= job_ctx_i[in_slot].noise_var;
       end
       if (take_row) begin
         row_index_q <= row_index_q + AntIdxWidth'(1);
@@ -82,9 +125,6 @@ module lup_bpu
   logic row_last_q;
   logic [AntIdxWidth-1:0] row_addr_q;
   user_vec_t row_q;
-  logic take_hi;
-
-  assign take_hi = capture_q ? take_hi_q : !hit_lo;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,7 +145,7 @@ module lup_bpu
 
   always_ff @(posedge clk_i) begin
     if (take_row) begin
-      row_q <= take_hi ? user_vec_t'(lane_i.data[Lanes-1:HalfLanes]) : user_vec_t'(lane_i.data[HalfLanes-1:0]);
+      row_q <= in_row;
     end
     gram_row_q <= row_q;
   end
@@ -385,7 +425,7 @@ module lup_bpu
         stat_o.floors <= floor_total_q;
       end
       if (frame_hit && !building_q) begin
-        busy_o[lane_i.tag.slot] <= 1'b1;
+        busy_o[in_slot] <= 1'b1;
         building_q <= 1'b1;
       end else if (done) begin
         busy_o <= '0;
@@ -414,22 +454,16 @@ module lup_bpu
     out_o.group = group_q;
   end
 
-  logic unused_mx;
-  assign unused_mx = ^mx_i;
-
-  logic unused_lane;
-  assign unused_lane = ^{lane_i.eoj, lane_i.eoj_slot};
-
   // assertions
   no_frame_while_building_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_hit |-> !building_q);
 
   frame_length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    capture_q && lane_i.valid && lane_i.eof |-> row_index_q == AntIdxWidth'(Antennas - 1));
+    capture_q && in_valid && in_eof |-> row_index_q == AntIdxWidth'(Antennas - 1));
 
   frame_unbroken_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) capture_q |-> lane_i.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) capture_q |-> in_valid);
 
   busy_one_slot_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(busy_o));

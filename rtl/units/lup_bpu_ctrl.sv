@@ -36,6 +36,10 @@ module lup_bpu_ctrl
 
   localparam int unsigned StepWidth = 8;
 
+  if (SolveLength > 2 ** StepWidth || ColumnLength > 2 ** StepWidth) begin : g_bad_step
+    $error("lup_bpu_ctrl: a phase of %0d cycles overflows the step counter", SolveLength);
+  end
+
   typedef enum logic [2:0] {
     StIdle    = 3'd0,
     StGram    = 3'd1,
