@@ -191,6 +191,14 @@ bpu_1.seed := 1
 bpu_1.args := +seed=1
 bpu_1.random := lup_bpu
 
+# the 136-PE unit of the 16-layer build, H frames on the matrix port
+TESTS += bpu_l16
+bpu_l16.f := dv/unit/bpu/test_l16.f
+bpu_l16.top := tb
+bpu_l16.seed := 1
+bpu_l16.args := +seed=1
+bpu_l16.random := lup_bpu
+
 # interpolator and equalizer against the reference model
 TESTS += ipu_1
 ipu_1.f := dv/unit/ipu/test.f
