@@ -28,20 +28,69 @@ module lup_bpu_array
   logic [Users-1:0] floored;
   cplx24_t [Users-1:0] lrow_q;
 
-  // the PEs register the command, so the Gram row and the row-bus column follow it
-  user_vec_t h_row_q;
-  logic [UserIdxWidth-1:0] column_q;
+  // inputs of the PEs, through the input stage where the build has one
+  array_cmd_t [Users-1:0] cmd_row;
+  user_vec_t h_row;
+  logic [Users-1:0] inj_valid;
+  acc_vec_t inj;
+  logic [Users-1:0][UserIdxWidth-1:0] column_row;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      column_q <= '0;
-    end else begin
-      column_q <= cmd_i.column;
+  if (ArrayInStages > 0) begin : g_in_stage
+    (* keep = "true" *) array_cmd_t [Users-1:0] cmd_row_q;
+    (* keep = "true" *) logic [Users-1:0][UserIdxWidth-1:0] column_row_q;
+    user_vec_t h_row_q;
+    logic [Users-1:0] inj_valid_q;
+    acc_vec_t inj_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int r = 0; r < Users; r++) begin
+          cmd_row_q[r] <= '{mul_op: MulNone, default: '0};
+        end
+        column_row_q <= '0;
+        inj_valid_q  <= '0;
+      end else begin
+        cmd_row_q <= {Users{cmd_i}};
+        for (int r = 0; r < Users; r++) begin
+          column_row_q[r] <= cmd_row_q[r].column;
+        end
+        inj_valid_q <= inj_valid_i;
+      end
     end
+
+    always_ff @(posedge clk_i) begin
+      h_row_q <= h_row_i;
+      inj_q   <= inj_i;
+    end
+
+    assign cmd_row = cmd_row_q;
+    assign h_row = h_row_q;
+    assign inj_valid = inj_valid_q;
+    assign inj = inj_q;
+    assign column_row = column_row_q;
+  end else begin : g_no_stage
+    logic [UserIdxWidth-1:0] column_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        column_q <= '0;
+      end else begin
+        column_q <= cmd_i.column;
+      end
+    end
+
+    assign cmd_row = {Users{cmd_i}};
+    assign h_row = h_row_i;
+    assign inj_valid = inj_valid_i;
+    assign inj = inj_i;
+    assign column_row = {Users{column_q}};
   end
 
+  // the PEs register the command, so the Gram row and the row-bus column follow it
+  user_vec_t h_row_q;
+
   always_ff @(posedge clk_i) begin
-    h_row_q <= h_row_i;
+    h_row_q <= h_row;
   end
 
   for (genvar r = 0; r < Users; r++) begin : g_row
@@ -52,15 +101,15 @@ module lup_bpu_array
         ) u_pe (
           .clk_i           (clk_i),
           .rst_ni          (rst_ni),
-          .cmd_i           (cmd_i),
+          .cmd_i           (cmd_row[r]),
           .active_i        (active_i[r]),
           .noise_i         (noise_i),
           .h_i             (h_row_q[r]),
           .lrow_i          (lrow_q[r]),
-          .acc_valid_fwd_i (r == 0 ? inj_valid_i[0] : acc_valid[r][(r+Last)%Users]),
-          .acc_fwd_i       (r == 0 ? inj_i[0] : acc[r][(r+Last)%Users]),
-          .acc_valid_back_i(r == Last ? inj_valid_i[0] : acc_valid[(r+1)%Users][r]),
-          .acc_back_i      (r == Last ? inj_i[0] : acc[(r+1)%Users][r]),
+          .acc_valid_fwd_i (r == 0 ? inj_valid[0] : acc_valid[r][(r+Last)%Users]),
+          .acc_fwd_i       (r == 0 ? inj[0] : acc[r][(r+Last)%Users]),
+          .acc_valid_back_i(r == Last ? inj_valid[0] : acc_valid[(r+1)%Users][r]),
+          .acc_back_i      (r == Last ? inj[0] : acc[(r+1)%Users][r]),
           .chain_o         (pass[r][c]),
           .out_valid_o     (out_valid_o[r]),
           .out_o           (out_o[r]),
@@ -78,17 +127,17 @@ module lup_bpu_array
         ) u_pe (
           .clk_i           (clk_i),
           .rst_ni          (rst_ni),
-          .cmd_i           (cmd_i),
+          .cmd_i           (cmd_row[r]),
           .active_i        (active_i[r]),
           .h_row_i         (h_row_q[r]),
           .h_col_i         (h_row_q[c]),
           .root_i          (root[c]),
           .lrow_self_i     (lrow_q[r]),
           .lrow_col_i      (lrow_q[c]),
-          .acc_valid_fwd_i (c == 0 ? inj_valid_i[r] : acc_valid[r][(c+Last)%Users]),
-          .acc_fwd_i       (c == 0 ? inj_i[r] : acc[r][(c+Last)%Users]),
-          .acc_valid_back_i(r == Last ? inj_valid_i[Last-c] : acc_valid[(r+1)%Users][c]),
-          .acc_back_i      (r == Last ? inj_i[Last-c] : acc[(r+1)%Users][c]),
+          .acc_valid_fwd_i (c == 0 ? inj_valid[r] : acc_valid[r][(c+Last)%Users]),
+          .acc_fwd_i       (c == 0 ? inj[r] : acc[r][(c+Last)%Users]),
+          .acc_valid_back_i(r == Last ? inj_valid[Last-c] : acc_valid[(r+1)%Users][c]),
+          .acc_back_i      (r == Last ? inj[Last-c] : acc[(r+1)%Users][c]),
           .pass_fwd_i      (pass[(r+Last)%Users][c]),
           .pass_back_i     (pass[r][(c+1)%Users]),
           .acc_valid_o     (acc_valid[r][c]),
@@ -111,7 +160,7 @@ module lup_bpu_array
   // row buses: column j of L, registered
   always_ff @(posedge clk_i) begin
     for (int r = 0; r < Users; r++) begin
-      lrow_q[r] <= entry[r][column_q];
+      lrow_q[r] <= entry[r][column_row[r]];
     end
   end
 

@@ -30,7 +30,8 @@ module lup_bpu_ctrl
   localparam int unsigned ColumnLength = UpdateAt + MulLatency;
 
   // substitution: RAM read, skew, chain of eight users and deskew
-  localparam int unsigned SolveLatency = 2 + ChainStep * (Users - 1) + MulLatency + OutLatency;
+  localparam int unsigned SolveLatency = 2 + ArrayInStages + ChainStep * (Users - 1) + MulLatency +
+      OutLatency;
   localparam int unsigned SolveLength = Antennas + SolveLatency + 1;
   localparam int unsigned BiasReadAt = SolveLatency - 1;
 
