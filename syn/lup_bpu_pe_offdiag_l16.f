@@ -1,0 +1,7 @@
+syn/lup_l16_defines.sv
+rtl/lup_pkg.sv
+rtl/units/lup_bpu_pkg.sv
+rtl/units/lup_bpu_tables_pkg.sv
+rtl/units/lup_bpu_rsqrt.sv
+rtl/units/lup_bpu_pe_offdiag.sv
+syn/lup_bpu_pe_offdiag_l16.sv
