@@ -39,6 +39,12 @@ lup_ipu.syn := syn/lup_ipu.f syn/lup_ipu.sdc $(BUILD_DIR)/synth/lup_ipu
 lup_eq_lane.syn := syn/lup_eq.f syn/lup_eq.sdc $(BUILD_DIR)/synth/lup_eq_lane
 lup_fft_lane.syn := syn/lup_fft_lane.f syn/lup_fft_lane.sdc $(BUILD_DIR)/synth/lup_fft_lane
 
+# the 16-layer build's basepoint unit, a PE of each kind and the controller
+SYN_UNITS += lup_bpu_pe_diag_l16 lup_bpu_pe_offdiag_l16 lup_bpu_ctrl_l16
+lup_bpu_pe_diag_l16.syn := syn/lup_bpu_pe_diag_l16.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu_pe_diag_l16 keep
+lup_bpu_pe_offdiag_l16.syn := syn/lup_bpu_pe_offdiag_l16.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu_pe_offdiag_l16 keep
+lup_bpu_ctrl_l16.syn := syn/lup_bpu_ctrl_l16.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu_ctrl_l16
+
 # the other units of the FR2 build, and the FR1 units that differ from them
 SYN_UNITS += lup_job_engine lup_rd_dma lup_lane_feeder lup_wr_dma lup_llr
 SYN_UNITS += lup_job_engine_fr1 lup_eq_lane_fr1
