@@ -486,6 +486,14 @@ module tb;
     end
     run_case("rank deficient among sixteen", Users, 0, hr, hi, 1, 0, 1'b0, 1'b0, first_row);
 
+    // a pair on one beam at half and full gain, with opposite signs
+    random_channel(Users, NominalRms, hr, hi);
+    for (int b = 0; b < Antennas; b++) begin
+      hr[b][2] = -(hr[b][14] >>> 1);
+      hi[b][2] = -(hi[b][14] >>> 1);
+    end
+    run_case("scaled pair among sixteen", Users, 0, hr, hi, 0, 0, 1'b0, 1'b0, first_row);
+
     // the same pair among nine users
     random_channel(9, NominalRms, hr, hi);
     for (int b = 0; b < Antennas; b++) begin
