@@ -244,7 +244,7 @@ module lup_bpu
     end
   end
 
-  // input skew: position p enters the array 5p cycles late
+  // input skew: position p enters the array SkewStep * p cycles late
   logic rd_valid_q;
   logic [Users-1:0] skew_valid;
   user_vec_t skew_row;
@@ -327,7 +327,7 @@ module lup_bpu
     .floor_count_o(array_floors)
   );
 
-  // output deskew: position p leaves the array 6p cycles early
+  // output deskew: position p leaves the array ChainStep * (Last - p) cycles ahead of the last
   logic [Users-1:0] deskew_valid;
   user_vec_t deskew_row;
 

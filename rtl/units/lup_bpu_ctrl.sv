@@ -29,7 +29,7 @@ module lup_bpu_ctrl
   localparam int unsigned UpdateAt = ScaleAt + MulLatency + 1;
   localparam int unsigned ColumnLength = UpdateAt + MulLatency;
 
-  // substitution: RAM read, skew, chain of eight users and deskew
+  // substitution: RAM read, input stage, skew, chain of every user and deskew
   localparam int unsigned SolveLatency = 2 + ArrayInStages + ChainStep * (Users - 1) + MulLatency +
       OutLatency;
   localparam int unsigned SolveLength = Antennas + SolveLatency + 1;
