@@ -38,12 +38,7 @@ if {$keep eq "keep"} {
 }
 link_design $top
 read_sdc $sdc
-# SYN_UNIT_THREADS caps the threads on a shared machine
-if {[info exists ::env(SYN_UNIT_THREADS)]} {
-  set_thread_count $::env(SYN_UNIT_THREADS)
-} else {
-  set_thread_count 8
-}
+set_thread_count 8
 
 # aim 15% under the clock, so that static timing of the unplaced netlist meets it too
 set_layout_estimate -figures {aim 0.85}
