@@ -67,6 +67,20 @@ rd_dma_2.seed := 2
 rd_dma_2.args :=
 rd_dma_2.random :=
 
+TESTS += rd_dma_l16
+rd_dma_l16.f := dv/unit/rd_dma/test_l16.f
+rd_dma_l16.top := tb_l16
+rd_dma_l16.seed := 1
+rd_dma_l16.args :=
+rd_dma_l16.random := lup_rd_dma
+
+TESTS += rd_dma_l16_2
+rd_dma_l16_2.f := dv/unit/rd_dma/test_l16.f
+rd_dma_l16_2.top := tb_l16
+rd_dma_l16_2.seed := 2
+rd_dma_l16_2.args :=
+rd_dma_l16_2.random :=
+
 TESTS += lane_feeder_1
 lane_feeder_1.f := dv/unit/lane_feeder/test.f
 lane_feeder_1.top := tb
@@ -95,6 +109,20 @@ wr_dma_2.seed := 2
 wr_dma_2.args := +seed=2
 wr_dma_2.random :=
 
+TESTS += wr_dma_l16
+wr_dma_l16.f := dv/unit/wr_dma/test_l16.f
+wr_dma_l16.top := tb
+wr_dma_l16.seed := 1
+wr_dma_l16.args := +seed=1
+wr_dma_l16.random := lup_wr_dma
+
+TESTS += wr_dma_l16_2
+wr_dma_l16_2.f := dv/unit/wr_dma/test_l16.f
+wr_dma_l16_2.top := tb
+wr_dma_l16_2.seed := 2
+wr_dma_l16_2.args := +seed=2
+wr_dma_l16_2.random :=
+
 TESTS += job_engine_1
 job_engine_1.f := dv/unit/job_engine/test.f
 job_engine_1.top := tb
@@ -116,6 +144,13 @@ job_engine_fr1.seed := 3
 job_engine_fr1.args :=
 job_engine_fr1.random :=
 
+TESTS += job_engine_l16
+job_engine_l16.f := dv/unit/job_engine/test_l16.f
+job_engine_l16.top := tb_l16
+job_engine_l16.seed := 4
+job_engine_l16.args :=
+job_engine_l16.random := lup_job_engine
+
 TESTS += fft_1
 fft_1.f := dv/unit/fft/test.f
 fft_1.top := tb
@@ -129,6 +164,20 @@ llr_1.top := tb
 llr_1.seed := 1
 llr_1.args := +seed=1
 llr_1.random := lup_llr
+
+TESTS += llr_l16
+llr_l16.f := dv/unit/llr/test_l16.f
+llr_l16.top := tb
+llr_l16.seed := 1
+llr_l16.args := +seed=1
+llr_l16.random := lup_llr
+
+TESTS += llr_l16_2
+llr_l16_2.f := dv/unit/llr/test_l16.f
+llr_l16_2.top := tb
+llr_l16_2.seed := 2
+llr_l16_2.args := +seed=2
+llr_l16_2.random :=
 
 # reference model self-checks and the cross-check against the NumPy model
 TESTS += model_fft model_bpu model_llr model_job model_cross
@@ -218,6 +267,14 @@ bpu_1.top := tb
 bpu_1.seed := 1
 bpu_1.args := +seed=1
 bpu_1.random := lup_bpu
+
+# the 136-PE unit of the 16-layer build, H frames on the matrix port
+TESTS += bpu_l16
+bpu_l16.f := dv/unit/bpu/test_l16.f
+bpu_l16.top := tb
+bpu_l16.seed := 1
+bpu_l16.args := +seed=1
+bpu_l16.random := lup_bpu
 
 # interpolator and equalizer against the reference model
 TESTS += ipu_1

@@ -12,9 +12,12 @@ rtl/units/lup_job_engine_check.sv
 rtl/units/lup_job_engine_regs.sv
 rtl/units/lup_job_engine_stats.sv
 rtl/units/lup_job_engine_wdog.sv
+rtl/units/lup_job_engine_ring_addr.sv
 rtl/units/lup_job_engine_cpl.sv
 rtl/units/lup_job_engine.sv
 rtl/units/lup_rd_dma_walk.sv
+rtl/units/lup_rd_dma_hwalk.sv
+rtl/units/lup_rd_dma_hstream.sv
 rtl/units/lup_rd_dma.sv
 rtl/units/lup_lane_feeder_load.sv
 rtl/units/lup_lane_feeder_seq.sv
@@ -35,6 +38,7 @@ rtl/units/lup_bias_engine.sv
 rtl/units/lup_ipu.sv
 rtl/units/lup_eq.sv
 rtl/units/lup_llr_lane.sv
+rtl/units/lup_llr_queue.sv
 rtl/units/lup_llr.sv
 rtl/units/lup_wr_dma_offset.sv
 rtl/units/lup_wr_dma_pack.sv

@@ -22,10 +22,13 @@ sources=(
   rtl/units/lup_job_engine_regs.sv
   rtl/units/lup_job_engine_stats.sv
   rtl/units/lup_job_engine_wdog.sv
+  rtl/units/lup_job_engine_ring_addr.sv
   rtl/units/lup_job_engine_cpl.sv
   rtl/units/lup_lane_feeder_seq.sv
   rtl/units/lup_rd_dma.sv
   rtl/units/lup_rd_dma_walk.sv
+  rtl/units/lup_rd_dma_hwalk.sv
+  rtl/units/lup_rd_dma_hstream.sv
   rtl/units/lup_wr_dma.sv
   rtl/units/lup_wr_dma_offset.sv
   rtl/units/lup_wr_dma_pack.sv

@@ -29,12 +29,17 @@ module lup_bpu_ctrl
   localparam int unsigned UpdateAt = ScaleAt + MulLatency + 1;
   localparam int unsigned ColumnLength = UpdateAt + MulLatency;
 
-  // substitution: RAM read, skew, chain of eight users and deskew
-  localparam int unsigned SolveLatency = 2 + ChainStep * (Users - 1) + MulLatency + OutLatency;
+  // substitution: RAM read, input stage, skew, chain of every user and deskew
+  localparam int unsigned SolveLatency = 2 + ArrayInStages + ChainStep * (Users - 1) + MulLatency +
+      OutLatency;
   localparam int unsigned SolveLength = Antennas + SolveLatency + 1;
   localparam int unsigned BiasReadAt = SolveLatency - 1;
 
   localparam int unsigned StepWidth = 8;
+
+  if (SolveLength > 2 ** StepWidth || ColumnLength > 2 ** StepWidth) begin : g_bad_step
+    $error("lup_bpu_ctrl: a phase of %0d cycles overflows the step counter", SolveLength);
+  end
 
   typedef enum logic [2:0] {
     StIdle    = 3'd0,
