@@ -1,5 +1,4 @@
-+define+LUP_USERS=16
-+define+LUP_WR_DATA_WIDTH=512
+syn/lup_l16_defines.sv
 rtl/lup_pkg.sv
 rtl/units/lup_eq.sv
 syn/lup_eq_lane.sv
