@@ -1,6 +1,5 @@
 # synthesis of one unit alone at the slow corner, RAM macros as black boxes
 # usage: gatesyn tools/synth_unit.tcl TOP FILELIST SDC OUTDIR [keep]
-# SYN_UNIT_THREADS sets the thread count (8 if unset)
 lassign $argv top filelist sdc outdir keep
 file mkdir $outdir
 
@@ -19,20 +18,10 @@ foreach macro $macros {
 
 # sources from the list; the macros enter as the platform's port-only declarations
 set files {}
-set defines {}
 set list_file [open $filelist]
 foreach line [split [read $list_file] "\n"] {
   set line [string trim $line]
   if {$line eq "" || [string match "#*" $line]} {
-    continue
-  }
-  # build constants of the list, such as +define+LUP_USERS=16
-  if {[string match "+define+*" $line]} {
-    foreach define [lrange [split $line +] 2 end] {
-      if {$define ne ""} {
-        lappend defines -define $define
-      }
-    }
     continue
   }
   lappend files $line
@@ -42,18 +31,14 @@ foreach macro $macros {
   lappend files $platform/verilog/$macro.sv
 }
 
-read_rtl -top $top -ignore_assertions {*}$defines {*}$files
+read_rtl -top $top -ignore_assertions {*}$files
 # keep: the unit holds copies of high-fanout control registers on purpose
 if {$keep eq "keep"} {
   set_keep_registers
 }
 link_design $top
 read_sdc $sdc
-if {[info exists ::env(SYN_UNIT_THREADS)]} {
-  set_thread_count $::env(SYN_UNIT_THREADS)
-} else {
-  set_thread_count 8
-}
+set_thread_count 8
 
 # aim 15% under the clock, so that static timing of the unplaced netlist meets it too
 set_layout_estimate -figures {aim 0.85}
