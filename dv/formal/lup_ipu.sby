@@ -1,18 +1,23 @@
 [tasks]
 own
+own16
 cover
 
 [options]
 own: mode prove
+own16: mode prove
 cover: mode cover
 cover: depth 8
 
 [engines]
 own: abc pdr
+own16: abc pdr
 cover: smtbmc boolector
 
 [script]
-read_slang -D FORMAL --top lup_ipu lup_pkg.sv fakeram7_64x256.sv lup_ram_sp.sv lup_ipu.sv lup_ipu_props.sv lup_ipu_bind.sv
+own: read_slang -D FORMAL --top lup_ipu lup_pkg.sv fakeram7_64x256.sv lup_ram_sp.sv lup_ipu.sv lup_ipu_props.sv lup_ipu_bind.sv
+own16: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 --top lup_ipu lup_pkg.sv fakeram7_64x256.sv lup_ram_sp.sv lup_ipu.sv lup_ipu_props.sv lup_ipu_bind.sv
+cover: read_slang -D FORMAL --top lup_ipu lup_pkg.sv fakeram7_64x256.sv lup_ram_sp.sv lup_ipu.sv lup_ipu_props.sv lup_ipu_bind.sv
 prep -top lup_ipu
 flatten
 delete -port lup_ipu/o:*
