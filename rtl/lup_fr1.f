@@ -18,6 +18,7 @@ rtl/units/lup_rd_dma_walk.sv
 rtl/units/lup_rd_dma.sv
 rtl/units/lup_lane_feeder_load.sv
 rtl/units/lup_lane_feeder_seq.sv
+rtl/units/lup_lane_feeder_hseq.sv
 rtl/units/lup_lane_feeder_staging.sv
 rtl/units/lup_lane_feeder_turn.sv
 rtl/units/lup_lane_feeder.sv

@@ -21,7 +21,6 @@ module lup_lane_feeder_load
 );
 
   localparam int unsigned StagingReadLatency = 2;
-  localparam int unsigned HalfLanes = Lanes / 2;
 
   typedef struct packed {
     logic [LaneIdxWidth-1:0] lane;
@@ -140,7 +139,7 @@ module lup_lane_feeder_load
 
   users_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i |-> start_users_i != '0 && start_users_i <= UserCntWidth'(HalfLanes));
+    start_i |-> start_users_i != '0 && start_users_i <= UserCntWidth'(Users));
 
   latency_matches_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i == turn_valid_o)

@@ -34,6 +34,9 @@ module lup_lane_feeder_seq
   output slot_t                             beat_eoj_slot_o,
   output logic                              free_valid_o,
   output logic           [  StgAddrWidth:0] free_words_o,
+  output logic                              wait_valid_o,
+  output slot_t                             wait_slot_o,
+  output group_t                            wait_group_o,
   output logic           [       Slots-1:0] busy_o,
   output logic                              act_o
 );
@@ -327,6 +330,11 @@ module lup_lane_feeder_seq
   assign beat_eoj_o      = tok_valid_q;
   assign beat_eoj_slot_o = tok_slot_q;
 
+  // Y frame waiting for issue
+  assign wait_valid_o    = nxt_valid_q && (nxt_q.kind == SegY);
+  assign wait_slot_o     = nxt_q.tag.slot;
+  assign wait_group_o    = nxt_q.tag.group;
+
   // basepoint units marked busy from H issue to done
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -511,7 +519,7 @@ module lup_lane_feeder_seq
 
   next_users_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    nxt_frame |-> nxt_q.users != '0 && nxt_q.users <= UserCntWidth'(HalfLanes));
+    nxt_frame |-> nxt_q.users != '0 && nxt_q.users <= UserCntWidth'(Users));
 `endif
 
 endmodule

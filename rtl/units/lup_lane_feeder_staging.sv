@@ -1,34 +1,47 @@
 module lup_lane_feeder_staging
   import lup_pkg::*;
 #(
-  parameter int unsigned Banks = 4
+  parameter int unsigned Banks     = 4,
+  parameter int unsigned Words     = StagingWords,
+  parameter int unsigned WordAddrWidth = StgAddrWidth,
+  parameter int unsigned BankLsb   = 0
 ) (
   input  logic                    clk_i,
   input  logic                    rst_ni,
   input  logic                    wr_valid_i,
-  input  logic [StgAddrWidth-1:0] wr_addr_i,
+  input  logic [WordAddrWidth-1:0] wr_addr_i,
   input  logic [ RdDataWidth-1:0] wr_data_i,
   input  logic                    rd_valid_i,
-  input  logic [StgAddrWidth-1:0] rd_addr_i,
+  input  logic [WordAddrWidth-1:0] rd_addr_i,
   output logic                    rd_valid_o,
   output logic [ RdDataWidth-1:0] rd_data_o
 );
 
   localparam int unsigned BankWidth = $clog2(Banks);
-  localparam int unsigned RowWidth = StgAddrWidth - BankWidth;
-  localparam int unsigned BankDepth = StagingWords / Banks;
+  localparam int unsigned RowWidth = WordAddrWidth - BankWidth;
+  localparam int unsigned BankDepth = Words / Banks;
+  localparam logic [WordAddrWidth-1:0] LowMask = WordAddrWidth'((1 << BankLsb) - 1);
 
   typedef logic [BankWidth-1:0] bank_t;
   typedef logic [RowWidth-1:0] row_t;
 
+  function automatic bank_t bank_of(logic [WordAddrWidth-1:0] addr);
+    return bank_t'(addr >> BankLsb);
+  endfunction
+
+  // the bank bits taken out of the word address
+  function automatic row_t row_of(logic [WordAddrWidth-1:0] addr);
+    return row_t'(((addr >> (BankLsb + BankWidth)) << BankLsb) | (addr & LowMask));
+  endfunction
+
   // incoming write stage
   logic                                      in_valid_q;
-  logic  [StgAddrWidth-1:0]                  in_addr_q;
+  logic  [WordAddrWidth-1:0]                  in_addr_q;
   logic  [ RdDataWidth-1:0]                  in_data_q;
 
   // write deferred by a read of its bank
   logic                                      hold_valid_q;
-  logic  [StgAddrWidth-1:0]                  hold_addr_q;
+  logic  [WordAddrWidth-1:0]                  hold_addr_q;
   logic  [ RdDataWidth-1:0]                  hold_data_q;
 
   logic  [       Banks-1:0]                  rd_hit;
@@ -69,15 +82,15 @@ module lup_lane_feeder_staging
   // again.
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      rd_hit[b] = rd_valid_i && (rd_addr_i[BankWidth-1:0] == bank_t'(b));
-      hold_hit[b] = hold_valid_q && (hold_addr_q[BankWidth-1:0] == bank_t'(b)) && !rd_hit[b];
-      in_hit[b]   = in_valid_q && (in_addr_q[BankWidth-1:0] == bank_t'(b)) && !rd_hit[b] &&
-                    !(hold_valid_q && (hold_addr_q[BankWidth-1:0] == bank_t'(b)));
+      rd_hit[b] = rd_valid_i && (bank_of(rd_addr_i) == bank_t'(b));
+      hold_hit[b] = hold_valid_q && (bank_of(hold_addr_q) == bank_t'(b)) && !rd_hit[b];
+      in_hit[b]   = in_valid_q && (bank_of(in_addr_q) == bank_t'(b)) && !rd_hit[b] &&
+                    !(hold_valid_q && (bank_of(hold_addr_q) == bank_t'(b)));
 
       bank_req[b] = rd_hit[b] || hold_hit[b] || in_hit[b];
       bank_we[b] = hold_hit[b] || in_hit[b];
-      bank_addr[b]  = rd_hit[b] ? rd_addr_i[StgAddrWidth-1:BankWidth] :
-                      hold_hit[b] ? hold_addr_q[StgAddrWidth-1:BankWidth] : in_addr_q[StgAddrWidth-1:BankWidth];
+      bank_addr[b]  = rd_hit[b] ? row_of(rd_addr_i) :
+                      hold_hit[b] ? row_of(hold_addr_q) : row_of(in_addr_q);
       bank_wdata[b] = hold_hit[b] ? hold_data_q : in_data_q;
     end
   end
@@ -127,7 +140,7 @@ module lup_lane_feeder_staging
       rd_valid_o <= 1'b0;
     end else begin
       rd_valid_q <= rd_valid_i;
-      rd_bank_q  <= rd_addr_i[BankWidth-1:0];
+      rd_bank_q  <= bank_of(rd_addr_i);
       rd_valid_o <= rd_valid_q;
     end
   end
@@ -153,8 +166,8 @@ module lup_lane_feeder_staging
 
   read_banks_alternate_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_valid_i ##1 rd_valid_i |-> rd_addr_i[BankWidth-1:0] != $past(
-      rd_addr_i[BankWidth-1:0]
+    rd_valid_i ##1 rd_valid_i |-> bank_of(rd_addr_i) != $past(
+      bank_of(rd_addr_i)
   ))
   else $error("read-out hit one bank in consecutive cycles");
 

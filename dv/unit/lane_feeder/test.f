@@ -7,5 +7,6 @@ rtl/units/lup_lane_feeder_staging.sv
 rtl/units/lup_lane_feeder_turn.sv
 rtl/units/lup_lane_feeder_load.sv
 rtl/units/lup_lane_feeder_seq.sv
+rtl/units/lup_lane_feeder_hseq.sv
 rtl/units/lup_lane_feeder.sv
 dv/unit/lane_feeder/tb.sv

@@ -1,0 +1,366 @@
+module lup_lane_feeder_hseq
+  import lup_pkg::*;
+#(
+  parameter int unsigned SegQueueDepth = 4
+) (
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+  input  job_ctx_array_t                     job_ctx_i,
+  input  job_start_t                         job_start_i,
+  input  logic           [        Slots-1:0] kill_i,
+  input  logic                               seg_valid_i,
+  output logic                               seg_ready_o,
+  input  seg_t                               seg_i,
+  input  logic           [         Bpus-1:0] bpu_done_i,
+  output logic                               load_start_o,
+  output logic                               load_word_o,
+  output logic           [HStgAddrWidth-1:0] load_base_o,
+  output logic           [ UserCntWidth-1:0] load_users_o,
+  output lane_mask_t                         load_mask_o,
+  input  logic                               load_busy_i,
+  input  logic                               load_done_i,
+  input  logic                               load_done_word_i,
+  output logic                               beat_valid_o,
+  output logic                               beat_sof_o,
+  output logic                               beat_eof_o,
+  output logic           [  AntIdxWidth-1:0] beat_index_o,
+  output logic           [  BpuIdxWidth-1:0] beat_bpu_o,
+  output slot_t                              beat_slot_o,
+  output group_t                             beat_group_o,
+  output lane_mask_t                         beat_mask_o,
+  output logic                               issue_o,
+  output slot_t                              issue_slot_o,
+  output group_t                             issue_group_o,
+  output logic                               free_valid_o,
+  output logic           [  HStgAddrWidth:0] free_words_o,
+  output logic           [        Slots-1:0] busy_o,
+  output logic                               act_o
+);
+
+  localparam int unsigned BeatsWidth = $bits(seg_i.beats);
+  localparam int unsigned QueueCntWidth = $clog2(SegQueueDepth + 1);
+  localparam logic [AntIdxWidth-1:0] LastIndex = AntIdxWidth'(Antennas - 1);
+  localparam logic [AntIdxWidth-1:0] HalfIndex = AntIdxWidth'(Antennas / 2);
+
+  // an H segment decoded against its job context
+  typedef struct packed {
+    logic                     err;
+    slot_t                    slot;
+    group_t                   group;
+    logic [BpuIdxWidth-1:0]   bpu;
+    logic [UserCntWidth-1:0]  users;
+    lane_mask_t               mask;
+    logic [HStgAddrWidth-1:0] base;
+    logic [BeatsWidth-1:0]    beats;
+  } item_t;
+
+  // segment queue
+  logic                                                head_valid;
+  logic                                                pop;
+  seg_t                                                head;
+  logic      [ UserCntWidth-1:0]                       head_users;
+  item_t                                               head_item;
+  logic                                                unused_head;
+  logic      [        Slots-1:0][UserCntWidth-1:0]     users_q;
+  logic                                                push;
+  logic      [QueueCntWidth-1:0]                       queue_count;
+  logic      [        Slots-1:0][QueueCntWidth-1:0]    queued_q;
+
+  // next frame, word 0 loaded ahead of issue
+  logic                                                nxt_valid_q;
+  item_t                                               nxt_q;
+  logic                                                nxt_loading_q;
+  logic                                                nxt_loaded_q;
+
+  // frame on the matrix port, word 1 loaded during its first half
+  logic                                                cur_valid_q;
+  logic      [  AntIdxWidth-1:0]                       cur_count_q;
+  item_t                                               cur_q;
+  logic                                                cur_loading_q;
+
+  logic      [         Bpus-1:0]                       unit_busy_q;
+
+  logic                                                drop_pending;
+  logic                                                port_free;
+  logic                                                region0_free;
+  logic                                                unit_idle;
+  logic                                                drop;
+  logic                                                issue;
+  logic                                                start_word0;
+  logic                                                done_word0;
+  logic                                                done_word1;
+  logic      [   BeatsWidth-1:0]                       free_cur;
+  logic      [   BeatsWidth-1:0]                       free_nxt;
+
+  assign push = seg_valid_i && seg_ready_o;
+
+  lup_fifo #(
+    .Depth (SegQueueDepth),
+    .data_t(seg_t)
+  ) u_seg_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (seg_valid_i),
+    .in_ready_o (seg_ready_o),
+    .in_data_i  (seg_i),
+    .out_valid_o(head_valid),
+    .out_ready_i(pop),
+    .out_data_o (head),
+    .count_o    (queue_count)
+  );
+
+  // user count of each slot, registered like the lane path's context view
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      users_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        users_q[s] <= job_ctx_i[s].users;
+      end
+    end
+  end
+
+  assign head_users = users_q[head.slot];
+
+  // decode against the job context
+  always_comb begin
+    head_item.err   = head.err;
+    head_item.slot  = head.slot;
+    head_item.group = head.group;
+    head_item.bpu   = head.index[BpuIdxWidth-1:0];
+    head_item.users = head_users;
+    head_item.base  = head.base[HStgAddrWidth-1:0];
+    head_item.beats = head.beats;
+    for (int l = 0; l < Lanes; l++) begin
+      head_item.mask[l] = UserCntWidth'(l) < head_users;
+    end
+  end
+
+  assign unused_head = ^{head.kind, head.index[SymWidth-1:BpuIdxWidth], head.base[StgAddrWidth-1:HStgAddrWidth]};
+
+  // issue conditions
+  assign drop_pending = nxt_valid_q && (nxt_q.err || kill_i[nxt_q.slot]);
+  assign port_free = !cur_valid_q || (cur_count_q == LastIndex);
+  assign region0_free = !cur_valid_q || (cur_count_q >= HalfIndex);
+  assign unit_idle = !unit_busy_q[nxt_q.bpu];
+
+  // Drops wait for the frame ahead to finish its reads so that words are freed in ring order.
+  assign drop = drop_pending && !nxt_loading_q && !cur_loading_q;
+
+  assign issue = nxt_valid_q && !drop_pending && nxt_loaded_q && port_free && unit_idle &&
+                 !cur_loading_q && !load_busy_i;
+
+  assign start_word0 = nxt_valid_q && !drop_pending && !nxt_loaded_q && !nxt_loading_q &&
+                       !cur_loading_q && !load_busy_i && region0_free;
+
+  assign pop = head_valid && (!nxt_valid_q || drop || issue);
+
+  assign done_word0 = load_done_i && !load_done_word_i;
+  assign done_word1 = load_done_i && load_done_word_i;
+
+  // word 0 ahead of issue, word 1 from the issue cycle on
+  assign load_start_o = start_word0 || issue;
+  assign load_word_o = issue;
+  assign load_base_o = nxt_q.base;
+  assign load_users_o = nxt_q.users;
+  assign load_mask_o = nxt_q.mask;
+
+  // next frame
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nxt_valid_q   <= 1'b0;
+      nxt_q         <= '0;
+      nxt_loading_q <= 1'b0;
+      nxt_loaded_q  <= 1'b0;
+    end else if (pop) begin
+      nxt_valid_q   <= 1'b1;
+      nxt_q         <= head_item;
+      nxt_loading_q <= 1'b0;
+      nxt_loaded_q  <= 1'b0;
+    end else if (drop || issue) begin
+      nxt_valid_q   <= 1'b0;
+      nxt_loading_q <= 1'b0;
+      nxt_loaded_q  <= 1'b0;
+    end else if (start_word0) begin
+      nxt_loading_q <= 1'b1;
+    end else if (done_word0) begin
+      nxt_loading_q <= 1'b0;
+      nxt_loaded_q  <= 1'b1;
+    end
+  end
+
+  // read-out
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q   <= 1'b0;
+      cur_count_q   <= '0;
+      cur_q         <= '0;
+      cur_loading_q <= 1'b0;
+    end else if (issue) begin
+      cur_valid_q   <= 1'b1;
+      cur_count_q   <= '0;
+      cur_q         <= nxt_q;
+      cur_loading_q <= 1'b1;
+    end else begin
+      if (cur_valid_q) begin
+        cur_count_q <= cur_count_q + 1'b1;
+        if (cur_count_q == LastIndex) begin
+          cur_valid_q <= 1'b0;
+        end
+      end
+      if (done_word1) begin
+        cur_loading_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_o <= 1'b0;
+    end else begin
+      act_o <= issue;
+    end
+  end
+
+  assign beat_valid_o  = cur_valid_q;
+  assign beat_sof_o    = cur_valid_q && (cur_count_q == '0);
+  assign beat_eof_o    = cur_valid_q && (cur_count_q == LastIndex);
+  assign beat_index_o  = cur_count_q;
+  assign beat_bpu_o    = cur_q.bpu;
+  assign beat_slot_o   = cur_q.slot;
+  assign beat_group_o  = cur_q.group;
+  assign beat_mask_o   = cur_q.mask;
+
+  assign issue_o       = issue;
+  assign issue_slot_o  = nxt_q.slot;
+  assign issue_group_o = nxt_q.group;
+
+  // basepoint units marked busy from H issue to done
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_busy_q <= '0;
+    end else begin
+      unit_busy_q <= (unit_busy_q & ~bpu_done_i) | (issue ? Bpus'(1) << nxt_q.bpu : '0);
+    end
+  end
+
+  // ring words back to the read DMA
+  assign free_cur = done_word1 ? cur_q.beats : '0;
+  assign free_nxt = drop ? nxt_q.beats : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_o <= 1'b0;
+      free_words_o <= '0;
+    end else begin
+      free_valid_o <= (free_cur != '0) || (free_nxt != '0);
+      free_words_o <= (HStgAddrWidth + 1)'(free_cur) + (HStgAddrWidth + 1)'(free_nxt);
+    end
+  end
+
+  // slot occupancy
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        queued_q[s] <= queued_q[s] + QueueCntWidth'(push && seg_i.slot == slot_t'(s)) -
+                       QueueCntWidth'(pop && head.slot == slot_t'(s));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      busy_o[s] = (queued_q[s] != '0) || (nxt_valid_q && nxt_q.slot == slot_t'(s)) ||
+                  (cur_valid_q && cur_q.slot == slot_t'(s));
+    end
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  logic [HStgAddrWidth-1:0] ring_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_next_q <= '0;
+    end else if (push) begin
+      ring_next_q <= seg_i.base[HStgAddrWidth-1:0] + HStgAddrWidth'(seg_i.beats);
+    end
+  end
+
+  seg_valid_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_valid_i && !seg_ready_o |=> seg_valid_i && $stable(
+      seg_i
+  ))
+  else $error("H segment withdrawn or changed before it was taken");
+
+  seg_kind_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_valid_i |-> seg_i.kind == SegH && seg_i.index < SymWidth'(Bpus));
+
+  seg_ring_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> seg_i.base[HStgAddrWidth-1:0] == ring_next_q)
+  else $error("H segment not contiguous with the one before it in the H ring");
+
+  seg_beats_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> seg_i.beats != '0 && seg_i.beats <= BeatsWidth'(2 * Users))
+  else $error("H segment larger than one column per user");
+
+  queue_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (queued_q[0] + queued_q[Slots-1]) == QueueCntWidth'(queue_count));
+
+  h_unit_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> !unit_busy_q[nxt_q.bpu])
+  else $error("H frame issued to a busy basepoint unit");
+
+  done_from_busy_unit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (bpu_done_i & ~unit_busy_q) == '0)
+  else $error("done from a basepoint unit that was given no H frame");
+
+  frame_contiguous_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cur_valid_q && cur_count_q != LastIndex |=>
+    cur_valid_q && cur_count_q == $past(
+      cur_count_q
+  ) + 1'b1 && $stable(
+      cur_q
+  ))
+  else $error("H frame interrupted");
+
+  one_frame_on_port_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> port_free)
+  else $error("H frame issued while another one holds the matrix port");
+
+  word1_in_time_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cur_valid_q && cur_count_q == HalfIndex |-> !cur_loading_q)
+  else $error("second staging word of a column not loaded by mid-frame");
+
+  frees_in_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_word1 && drop))
+  else $error("two H segments retired in one cycle");
+
+  slot_idle_at_start_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_i.valid |-> !busy_o[job_start_i.slot])
+  else $error("job started in a slot that still holds H segments");
+
+  head_context_current_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid |-> head_users == job_ctx_i[head.slot].users)
+  else $error("H segment decoded against a context that changed in the cycle before");
+
+  next_users_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    nxt_valid_q |-> nxt_q.users != '0 && nxt_q.users <= UserCntWidth'(Users) &&
+    nxt_q.beats == BeatsWidth'(2 * nxt_q.users))
+  else $error("H segment size does not match the job's user count");
+`endif
+
+endmodule
