@@ -81,6 +81,20 @@ lane_feeder_2.seed := 2
 lane_feeder_2.args :=
 lane_feeder_2.random :=
 
+TESTS += lane_feeder_l16_1
+lane_feeder_l16_1.f := dv/unit/lane_feeder/test_l16.f
+lane_feeder_l16_1.top := tb_l16
+lane_feeder_l16_1.seed := 1
+lane_feeder_l16_1.args :=
+lane_feeder_l16_1.random := lup_lane_feeder
+
+TESTS += lane_feeder_l16_2
+lane_feeder_l16_2.f := dv/unit/lane_feeder/test_l16.f
+lane_feeder_l16_2.top := tb_l16
+lane_feeder_l16_2.seed := 2
+lane_feeder_l16_2.args :=
+lane_feeder_l16_2.random :=
+
 TESTS += wr_dma_1
 wr_dma_1.f := dv/unit/wr_dma/test.f
 wr_dma_1.top := tb

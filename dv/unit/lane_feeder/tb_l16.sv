@@ -1,0 +1,1031 @@
+module tb_l16;
+  import lup_pkg::*;
+
+  localparam cfg_t Cfg = CfgL16;
+  localparam int YRingWords = StagingWords;
+  localparam int HRingWords = HStagingWords;
+  localparam int CreditStart = int'(Cfg.llr_queue_entries);
+  localparam int BpuLatencyMin = 200;
+  localparam int BpuLatencyMax = 560;
+  localparam int TimeoutCycles = 30000;
+  localparam int FrameBeats = Antennas;
+  localparam int SamplesPerWord = RdDataWidth / 32;
+  localparam int MaxCreditPerCycle = (1 << UserCntWidth) - 1;
+  localparam int KillSlack = 3;
+
+  typedef struct {
+    int slot;
+    int groups;
+    int last_lanes;
+    int nsym;
+    int users;
+    bit stride15;
+    bit beamspace;
+    int kill_after;
+    int err_seg;
+    bit prefetch_next;
+  } job_t;
+
+  typedef struct {
+    int        job;
+    seg_kind_e kind;
+    int        group;
+    int        index;
+    bit        err;
+    int        base;
+    int        beats;
+    longint    accept_time;
+  } seg_rec_t;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+
+  job_ctx_array_t job_ctx;
+  job_start_t job_start;
+  logic [Slots-1:0] kill;
+  logic stg_wr_valid;
+  logic [StgAddrWidth-1:0] stg_wr_addr;
+  logic [RdDataWidth-1:0] stg_wr_data;
+  logic stg_wr_ring;
+  logic stg_free_valid;
+  logic [StgAddrWidth:0] stg_free_words;
+  logic hstg_free_valid;
+  logic [HStgAddrWidth:0] hstg_free_words;
+  logic seg_valid;
+  logic seg_ready;
+  seg_t seg;
+  logic hseg_valid;
+  logic hseg_ready;
+  seg_t hseg;
+  logic [Bpus-1:0] bpu_done;
+  bpu_halves_t [Bpus-1:0] half_ready;
+  logic llr_credit_valid;
+  logic [UserCntWidth-1:0] llr_credit;
+  lane_beat_t lane;
+  mx_beat_t mx;
+  logic [Slots-1:0] busy;
+  logic act;
+
+  lup_lane_feeder #(
+    .Cfg(Cfg)
+  ) dut (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .job_ctx_i         (job_ctx),
+    .job_start_i       (job_start),
+    .kill_i            (kill),
+    .stg_wr_valid_i    (stg_wr_valid),
+    .stg_wr_addr_i     (stg_wr_addr),
+    .stg_wr_data_i     (stg_wr_data),
+    .stg_wr_ring_i     (stg_wr_ring),
+    .stg_free_valid_o  (stg_free_valid),
+    .stg_free_words_o  (stg_free_words),
+    .hstg_free_valid_o (hstg_free_valid),
+    .hstg_free_words_o (hstg_free_words),
+    .seg_valid_i       (seg_valid),
+    .seg_ready_o       (seg_ready),
+    .seg_i             (seg),
+    .hseg_valid_i      (hseg_valid),
+    .hseg_ready_o      (hseg_ready),
+    .hseg_i            (hseg),
+    .bpu_done_i        (bpu_done),
+    .half_ready_i      (half_ready),
+    .llr_credit_valid_i(llr_credit_valid),
+    .llr_credit_i      (llr_credit),
+    .lane_o            (lane),
+    .mx_o              (mx),
+    .busy_o            (busy),
+    .act_o             (act)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // scenario state
+  job_t     jobs         [$];
+  seg_rec_t segs         [$];
+  int       stream       [$];
+  int       y_expect     [$];
+  int       h_expect     [$];
+  int       y_push_q     [$];
+  int       h_push_q     [$];
+  longint   kill_time    [int];
+  bit       job_started  [int];
+  bit       job_ended    [int];
+  int       slot_job     [Slots];
+  int       errors;
+  int       frames_seen;
+  int       h_frames_seen;
+  int       tokens_seen;
+  int       y_drops_seen;
+  int       h_drops_seen;
+  int       back_to_back;
+  int       h_back_to_back;
+  int       cover_hits;
+  int       credit_stalls;
+  bit       writer_done;
+
+  // staged data patterns
+  function automatic logic [31:0] pattern(int id, int word, int sample);
+    logic [31:0] x;
+    x = 32'(id) * 32'h9e37_79b1 ^ 32'(word * SamplesPerWord + sample) * 32'h85eb_ca6b;
+    x = x ^ (x >> 15);
+    x = x * 32'h2c1b_3c6d;
+    x = x ^ (x >> 12);
+    return x;
+  endfunction
+
+  function automatic logic [RdDataWidth-1:0] word_data(int id, int word);
+    logic [RdDataWidth-1:0] data;
+    for (int b = 0; b < SamplesPerWord; b++) begin
+      data[32*b+:32] = pattern(id, word, b);
+    end
+    return data;
+  endfunction
+
+  // sample b of the vector that starts at staging word 2v of segment id
+  function automatic cplx16_t staged_sample(int id, int v, int b);
+    logic [31:0] x;
+    cplx16_t sample;
+    x = pattern(id, 2 * v + b / SamplesPerWord, b % SamplesPerWord);
+    sample.re = x[15:0];
+    sample.im = x[31:16];
+    return sample;
+  endfunction
+
+  function automatic int group_lanes(int j, int g);
+    return (g == jobs[j].groups - 1) ? jobs[j].last_lanes : Lanes;
+  endfunction
+
+  // basepoint unit k serves lane 5k, stride 15 uses units 0 and 3 only
+  function automatic bit unit_serves(int j, int g, int k);
+    if (jobs[j].stride15 && k != 0 && k != Bpus - 1) return 1'b0;
+    return 5 * k < group_lanes(j, g);
+  endfunction
+
+  function automatic frame_tag_t expected_tag(int id);
+    frame_tag_t tag;
+    seg_rec_t s;
+    int j;
+    s = segs[id];
+    j = s.job;
+    tag = '0;
+    tag.kind = FrameY;
+    tag.slot = slot_t'(jobs[j].slot);
+    tag.group = group_t'(s.group);
+    tag.index = SymWidth'(s.index);
+    tag.stride15 = jobs[j].stride15;
+    tag.beamspace = jobs[j].beamspace;
+    for (int l = 0; l < Lanes; l++) tag.lane_mask[l] = l < group_lanes(j, s.group);
+    tag.last = s.index == jobs[j].nsym - 1;
+    return tag;
+  endfunction
+
+  // segment streams in read DMA order, one H segment per basepoint
+  function automatic void add_seg(int j, seg_kind_e kind, int g, int index);
+    seg_rec_t s;
+    s = '{
+        job: j,
+        kind: kind,
+        group: g,
+        index: index,
+        err: 1'b0,
+        base: 0,
+        beats: 0,
+        accept_time: 0
+    };
+    if (kind == SegY) s.beats = 2 * group_lanes(j, g);
+    else if (kind == SegH) s.beats = 2 * jobs[j].users;
+    segs.push_back(s);
+    stream.push_back(segs.size() - 1);
+  endfunction
+
+  function automatic void add_h(int j, int g);
+    for (int k = 0; k < Bpus; k++) begin
+      if (unit_serves(j, g, k)) add_seg(j, SegH, g, k);
+    end
+  endfunction
+
+  function automatic void build_stream();
+    for (int j = 0; j < jobs.size(); j++) begin
+      if (j == 0 || !jobs[j-1].prefetch_next) add_h(j, 0);
+      for (int g = 0; g < jobs[j].groups; g++) begin
+        if (g + 1 < jobs[j].groups) add_h(j, g + 1);
+        else if (jobs[j].prefetch_next && j + 1 < jobs.size()) add_h(j + 1, 0);
+        for (int s = 0; s < jobs[j].nsym; s++) add_seg(j, SegY, g, s);
+      end
+      add_seg(j, SegEoj, 0, 0);
+    end
+  endfunction
+
+  function automatic bit job_killed(int j);
+    return kill_time.exists(j);
+  endfunction
+
+  function automatic bit droppable(int id);
+    return segs[id].kind != SegEoj && (segs[id].err || job_killed(segs[id].job));
+  endfunction
+
+  // read DMA model: reserve in the segment's ring, write one word a cycle at most, then push
+  int     y_alloc;
+  int     y_free;
+  int     h_alloc;
+  int     h_free;
+  longint y_freed_total;
+  longint y_alloc_total;
+  longint h_freed_total;
+  longint h_alloc_total;
+  int     write_gap_pct;
+  int     push_gap_pct;
+
+  task automatic start_job(int j);
+    int s;
+    s = jobs[j].slot;
+    while (slot_job[s] >= 0 && (!job_ended.exists(slot_job[s]) || busy[s])) @(negedge clk);
+    kill[s] = 1'b0;
+    job_ctx[s] = '0;
+    job_ctx[s].valid = 1'b1;
+    job_ctx[s].groups = group_t'(jobs[j].groups);
+    job_ctx[s].nsym = SymWidth'(jobs[j].nsym);
+    job_ctx[s].users = UserCntWidth'(jobs[j].users);
+    job_ctx[s].stride15 = jobs[j].stride15;
+    job_ctx[s].beamspace = jobs[j].beamspace;
+    job_ctx[s].nsc = NscWidth'(16 * (jobs[j].groups - 1) + jobs[j].last_lanes);
+    for (int l = 0; l < Lanes; l++) job_ctx[s].last_mask[l] = l < jobs[j].last_lanes;
+    job_start = '{valid: 1'b1, slot: slot_t'(s)};
+    @(negedge clk);
+    job_start = '0;
+    slot_job[s] = j;
+    job_started[j] = 1'b1;
+  endtask
+
+  task automatic write_segment(int id);
+    bit h_ring;
+    h_ring = segs[id].kind == SegH;
+    if (h_ring) begin
+      while (h_free < segs[id].beats) @(negedge clk);
+      h_free -= segs[id].beats;
+      h_alloc_total += segs[id].beats;
+      segs[id].base = h_alloc;
+    end else begin
+      while (y_free < segs[id].beats) @(negedge clk);
+      y_free -= segs[id].beats;
+      y_alloc_total += segs[id].beats;
+      segs[id].base = y_alloc;
+    end
+    for (int w = 0; w < segs[id].beats; w++) begin
+      while ($urandom_range(99) < write_gap_pct) @(negedge clk);
+      stg_wr_valid = 1'b1;
+      stg_wr_ring  = h_ring;
+      stg_wr_data  = word_data(id, w);
+      if (h_ring) begin
+        // the bits above the H ring's address are not used, so drive them with noise
+        stg_wr_addr = StgAddrWidth'(h_alloc) |
+                      (StgAddrWidth'($urandom_range(1)) << HStgAddrWidth);
+        h_alloc = (h_alloc + 1) % HRingWords;
+      end else begin
+        stg_wr_addr = StgAddrWidth'(y_alloc);
+        y_alloc = (y_alloc + 1) % YRingWords;
+      end
+      @(negedge clk);
+      stg_wr_valid = 1'b0;
+      stg_wr_ring  = 1'($urandom_range(1));
+    end
+  endtask
+
+  task automatic writer();
+    int pushed[int];
+    int after_kill[int];
+    foreach (stream[i]) begin
+      int id;
+      int j;
+      id = stream[i];
+      j  = segs[id].job;
+      if (!job_started.exists(j)) start_job(j);
+      if (!pushed.exists(j)) pushed[j] = 0;
+      if (segs[id].kind != SegEoj) begin
+        if (jobs[j].kill_after >= 0 && pushed[j] == jobs[j].kill_after && !job_killed(j)) begin
+          kill[jobs[j].slot] = 1'b1;
+          kill_time[j] = cycle;
+          after_kill[j] = 0;
+        end
+        // after a kill the read DMA still delivers what it had in flight, then stops
+        if (job_killed(j)) begin
+          if (after_kill[j] >= 2) continue;
+          after_kill[j]++;
+        end
+        if (pushed[j] == jobs[j].err_seg) segs[id].err = 1'b1;
+        pushed[j]++;
+      end
+      write_segment(id);
+      if (segs[id].kind == SegH) begin
+        h_expect.push_back(id);
+        h_push_q.push_back(id);
+      end else begin
+        y_expect.push_back(id);
+        y_push_q.push_back(id);
+      end
+      // a read error kills its job once the errored segment is on its way
+      if (segs[id].err && !job_killed(j)) begin
+        kill[jobs[j].slot] = 1'b1;
+        kill_time[j] = cycle;
+        after_kill[j] = 0;
+      end
+    end
+    writer_done = 1'b1;
+  endtask
+
+  function automatic seg_t seg_of(int id);
+    seg_t s;
+    s.kind  = segs[id].kind;
+    s.slot  = slot_t'(jobs[segs[id].job].slot);
+    s.group = group_t'(segs[id].group);
+    s.index = SymWidth'(segs[id].index);
+    s.err   = segs[id].err;
+    s.base  = StgAddrWidth'(segs[id].base);
+    s.beats = SegBeatsWidth'(segs[id].beats);
+    return s;
+  endfunction
+
+  task automatic y_pusher();
+    forever begin
+      int id;
+      while (y_push_q.size() == 0) @(negedge clk);
+      id = y_push_q.pop_front();
+      while ($urandom_range(99) < push_gap_pct) @(negedge clk);
+      seg_valid = 1'b1;
+      seg = seg_of(id);
+      // ready depends on registered state only, so its value at the negedge holds to the edge
+      while (!seg_ready) @(negedge clk);
+      @(negedge clk);
+      segs[id].accept_time = cycle;
+      seg_valid = 1'b0;
+      seg = '0;
+    end
+  endtask
+
+  task automatic h_pusher();
+    forever begin
+      int id;
+      while (h_push_q.size() == 0) @(negedge clk);
+      id = h_push_q.pop_front();
+      while ($urandom_range(99) < push_gap_pct) @(negedge clk);
+      hseg_valid = 1'b1;
+      hseg = seg_of(id);
+      while (!hseg_ready) @(negedge clk);
+      @(negedge clk);
+      segs[id].accept_time = cycle;
+      hseg_valid = 1'b0;
+      hseg = '0;
+    end
+  endtask
+
+  // ring words returned by the feeder
+  always @(negedge clk) begin
+    if (rst_n && stg_free_valid) begin
+      y_free += int'(stg_free_words);
+      y_freed_total += longint'(stg_free_words);
+      if (y_freed_total > y_alloc_total) begin
+        $error("feeder freed %0d Y ring words but only %0d were reserved", y_freed_total,
+               y_alloc_total);
+        errors++;
+      end
+    end
+    if (rst_n && hstg_free_valid) begin
+      h_free += int'(hstg_free_words);
+      h_freed_total += longint'(hstg_free_words);
+      if (h_freed_total > h_alloc_total) begin
+        $error("feeder freed %0d H ring words but only %0d were reserved", h_freed_total,
+               h_alloc_total);
+        errors++;
+      end
+    end
+  end
+
+  // basepoint units and matrix halves
+  bit     unit_busy      [Bpus];
+  longint unit_done_due  [Bpus];
+  int     unit_slot      [Bpus];
+  int     unit_group     [Bpus];
+  longint unit_free_since[Bpus];
+  bit     half_valid     [Bpus] [2];
+  int     half_slot      [Bpus] [2];
+  int     half_group     [Bpus] [2];
+  longint half_since     [Bpus] [2];
+
+  always_comb begin
+    for (int k = 0; k < Bpus; k++) begin
+      for (int h = 0; h < 2; h++) begin
+        half_ready[k][h].valid = half_valid[k][h];
+        half_ready[k][h].slot  = slot_t'(half_slot[k][h]);
+        half_ready[k][h].group = group_t'(half_group[k][h]);
+      end
+    end
+  end
+
+  function automatic void release_halves(int slot, int group, bit whole_slot);
+    for (int k = 0; k < Bpus; k++) begin
+      for (int h = 0; h < 2; h++) begin
+        if (half_valid[k][h] && half_slot[k][h] == slot && (whole_slot || half_group[k][h] == group))
+        begin
+          half_valid[k][h] = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit half_ready_for(int k, int slot, int group, longint limit);
+    for (int h = 0; h < 2; h++) begin
+      if (half_valid[k][h] && half_slot[k][h] == slot && half_group[k][h] == group &&
+          half_since[k][h] <= limit) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // a unit pulses done once its terms are out, which needs a free half
+  always @(negedge clk) begin
+    bpu_done = '0;
+    if (rst_n) begin
+      for (int s = 0; s < Slots; s++) begin
+        if (kill[s]) release_halves(s, 0, 1'b1);
+      end
+      for (int k = 0; k < Bpus; k++) begin
+        if (unit_busy[k] && cycle >= unit_done_due[k]) begin
+          for (int h = 0; h < 2; h++) begin
+            if (unit_busy[k] && !half_valid[k][h]) begin
+              half_valid[k][h] = 1'b1;
+              half_slot[k][h] = unit_slot[k];
+              half_group[k][h] = unit_group[k];
+              half_since[k][h] = cycle;
+              unit_busy[k] = 1'b0;
+              unit_free_since[k] = cycle;
+              bpu_done[k] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // LLR queue credit, returned after a random delay
+  longint credit_due         [$];
+  int     credit_outstanding;
+  int     credit_hist        [longint];
+  int     credit_delay_min;
+  int     credit_delay_max;
+
+  function automatic void take_credit(int n);
+    for (int i = 0; i < n; i++) begin
+      credit_due.push_back(cycle + longint'($urandom_range(credit_delay_max, credit_delay_min)));
+    end
+    credit_outstanding += n;
+    if (credit_outstanding > CreditStart) begin
+      $error("LLR queue overrun: %0d entries outstanding", credit_outstanding);
+      errors++;
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    int n;
+    llr_credit_valid = 1'b0;
+    llr_credit = '0;
+    if (rst_n) begin
+      n = 0;
+      for (int i = credit_due.size() - 1; i >= 0; i--) begin
+        if (credit_due[i] <= cycle && n < MaxCreditPerCycle) begin
+          credit_due.delete(i);
+          n++;
+        end
+      end
+      if (n > 0) begin
+        llr_credit_valid = 1'b1;
+        llr_credit = UserCntWidth'(n);
+        credit_outstanding -= n;
+      end
+      credit_hist[cycle] = CreditStart - credit_outstanding;
+    end
+  end
+
+  // pop expected items that the feeder may drop until the observed item is found
+  function automatic int match_y(bit is_token, frame_tag_t tag, int token_slot, output bit skipped);
+    skipped = 1'b0;
+    while (y_expect.size() > 0) begin
+      int id;
+      id = y_expect[0];
+      if (!is_token && segs[id].kind == SegY && !segs[id].err && expected_tag(id) == tag) begin
+        void'(y_expect.pop_front());
+        return id;
+      end
+      if (is_token && segs[id].kind == SegEoj && jobs[segs[id].job].slot == token_slot) begin
+        void'(y_expect.pop_front());
+        return id;
+      end
+      if (!droppable(id)) return -1;
+      void'(y_expect.pop_front());
+      skipped = 1'b1;
+      y_drops_seen++;
+    end
+    return -1;
+  endfunction
+
+  function automatic int match_h(int bpu, int slot, int group, output bit skipped);
+    skipped = 1'b0;
+    while (h_expect.size() > 0) begin
+      int id;
+      id = h_expect[0];
+      if (!segs[id].err && segs[id].index == bpu && jobs[segs[id].job].slot == slot &&
+          segs[id].group == group) begin
+        void'(h_expect.pop_front());
+        return id;
+      end
+      if (!droppable(id)) return -1;
+      void'(h_expect.pop_front());
+      skipped = 1'b1;
+      h_drops_seen++;
+    end
+    return -1;
+  endfunction
+
+  // lane monitor
+  int         y_id;
+  int         y_beat;
+  frame_tag_t y_tag;
+  longint     y_last_eof;
+  int         y_last_id;
+  longint     y_last_sof;
+
+  // an idle cycle between Y frames is only allowed when some issue condition was missing
+  task automatic check_y_gap(int id, longint sof);
+    longint decision;
+    int j;
+    bit ready;
+    decision = y_last_eof - 1;
+    j = segs[id].job;
+    ready = segs[id].accept_time <= y_last_sof + 8;
+    ready &= credit_hist.exists(decision - 2) && credit_hist[decision-2] >= jobs[j].users;
+    for (int k = 0; k < Bpus; k++) begin
+      if (unit_serves(j, segs[id].group, k)) begin
+        ready &= half_ready_for(k, jobs[j].slot, segs[id].group, decision - 2);
+      end
+    end
+    if (ready && sof != y_last_eof + 1) begin
+      $error("idle cycles before Y frame %0d: sof at %0d, previous eof at %0d", id, sof,
+             y_last_eof);
+      errors++;
+    end
+    if (sof == y_last_eof + 1) back_to_back++;
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (lane.eoj) begin
+        bit skipped;
+        int id;
+        id = match_y(1'b1, '0, int'(lane.eoj_slot), skipped);
+        if (id < 0) begin
+          $error("unexpected end-of-job token for slot %0d", lane.eoj_slot);
+          errors++;
+        end else begin
+          job_ended[segs[id].job] = 1'b1;
+          release_halves(int'(lane.eoj_slot), 0, 1'b1);
+          take_credit(1);
+          tokens_seen++;
+        end
+        y_last_id = -1;
+      end
+
+      if (lane.valid) begin
+        if (lane.sof) begin
+          bit skipped;
+          if (y_beat != 0) begin
+            $error("Y frame started after %0d beats of the previous one", y_beat);
+            errors++;
+          end
+          y_tag = lane.tag;
+          y_id  = match_y(1'b0, lane.tag, 0, skipped);
+          if (y_id < 0) begin
+            $error("unexpected lane frame: kind %0d slot %0d group %0d index %0d mask %h",
+                   lane.tag.kind, lane.tag.slot, lane.tag.group, lane.tag.index,
+                   lane.tag.lane_mask);
+            errors++;
+          end else begin
+            int j;
+            j = segs[y_id].job;
+            frames_seen++;
+            if (job_killed(j) && cycle > kill_time[j] + KillSlack) begin
+              $error("Y frame of killed job %0d issued %0d cycles after the kill", j,
+                     cycle - kill_time[j]);
+              errors++;
+            end
+            if (y_last_id >= 0 && !skipped) check_y_gap(y_id, cycle);
+            for (int k = 0; k < Bpus; k++) begin
+              if (unit_serves(
+                      j, segs[y_id].group, k
+                  ) && !half_ready_for(
+                      k, jobs[j].slot, segs[y_id].group, cycle
+                  )) begin
+                $error("Y frame of group %0d issued without the matrix of unit %0d",
+                       segs[y_id].group, k);
+                errors++;
+              end
+            end
+            if (credit_hist[cycle-3] < jobs[j].users) begin
+              $error("Y frame of %0d users issued with %0d credits", jobs[j].users,
+                     credit_hist[cycle-3]);
+              errors++;
+            end
+            take_credit(jobs[j].users);
+            y_last_sof = cycle;
+          end
+        end else if (y_beat == 0) begin
+          $error("Y frame without sof");
+          errors++;
+        end
+
+        if (lane.tag != y_tag) begin
+          $error("tag changed inside a Y frame at beat %0d", y_beat);
+          errors++;
+        end
+        if (lane.sof != (y_beat == 0) || lane.eof != (y_beat == FrameBeats - 1)) begin
+          $error("sof or eof misplaced at beat %0d of a Y frame", y_beat);
+          errors++;
+        end
+
+        if (y_id >= 0) begin
+          for (int l = 0; l < Lanes; l++) begin
+            cplx16_t exp_data;
+            exp_data = y_tag.lane_mask[l] ? staged_sample(y_id, l, y_beat) : '0;
+            if (lane.data[l] !== exp_data) begin
+              $error("Y frame %0d lane %0d antenna %0d: got %h expected %h", y_id, l, y_beat,
+                     lane.data[l], exp_data);
+              errors++;
+            end
+          end
+        end
+
+        y_beat++;
+        if (lane.eof) begin
+          if (y_id >= 0 && y_tag.last) begin
+            release_halves(jobs[segs[y_id].job].slot, segs[y_id].group, 1'b0);
+          end
+          y_beat = 0;
+          y_last_eof = cycle;
+          y_last_id = y_id;
+        end
+      end else if (y_beat != 0) begin
+        $error("Y frame interrupted after %0d beats", y_beat);
+        errors++;
+        y_beat = 0;
+      end
+    end
+  end
+
+  // matrix port monitor
+  int     h_id;
+  int     h_beat;
+  int     h_bpu;
+  int     h_slot;
+  int     h_group;
+  longint h_last_eof;
+  int     h_last_id;
+  longint h_last_sof;
+
+  // a Y frame of an earlier group of the same job taken by the feeder and not yet issued
+  function automatic bit y_waiting_before(int id, longint limit);
+    foreach (y_expect[i]) begin
+      int y;
+      y = y_expect[i];
+      if (segs[y].kind == SegY && !droppable(y) && segs[y].job == segs[id].job &&
+          segs[y].group < segs[id].group && segs[y].accept_time > 0 &&
+          segs[y].accept_time <= limit) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic check_h_gap(int id, longint sof);
+    longint decision;
+    bit ready;
+    int k;
+    decision = h_last_eof - 1;
+    k = segs[id].index;
+    ready = segs[id].accept_time <= h_last_sof + 8;
+    ready &= !unit_busy[k] && unit_free_since[k] <= decision - 2;
+    if (ready && sof != h_last_eof + 1) begin
+      $error("idle cycles before H frame %0d: sof at %0d, previous eof at %0d", id, sof,
+             h_last_eof);
+      errors++;
+    end
+    if (sof == h_last_eof + 1) h_back_to_back++;
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (mx.valid) begin
+        if (mx.sof) begin
+          bit skipped;
+          if (h_beat != 0) begin
+            $error("H frame started after %0d rows of the previous one", h_beat);
+            errors++;
+          end
+          h_bpu   = int'(mx.bpu);
+          h_slot  = int'(mx.slot);
+          h_group = int'(mx.group);
+          h_id    = match_h(h_bpu, h_slot, h_group, skipped);
+          if (h_id < 0) begin
+            $error("unexpected H frame: unit %0d slot %0d group %0d", mx.bpu, mx.slot, mx.group);
+            errors++;
+          end else begin
+            int j;
+            j = segs[h_id].job;
+            h_frames_seen++;
+            if (job_killed(j) && cycle > kill_time[j] + KillSlack) begin
+              $error("H frame of killed job %0d issued %0d cycles after the kill", j,
+                     cycle - kill_time[j]);
+              errors++;
+            end
+            if (h_last_id >= 0 && !skipped) check_h_gap(h_id, cycle);
+            if (unit_busy[h_bpu]) begin
+              $error("H frame issued to busy basepoint unit %0d", h_bpu);
+              errors++;
+            end
+            if (y_waiting_before(h_id, cycle - 3)) cover_hits++;
+            unit_busy[h_bpu] = 1'b1;
+            unit_done_due[h_bpu] = cycle + longint'($urandom_range(BpuLatencyMax, BpuLatencyMin));
+            unit_slot[h_bpu] = jobs[j].slot;
+            unit_group[h_bpu] = segs[h_id].group;
+            h_last_sof = cycle;
+          end
+        end else if (h_beat == 0) begin
+          $error("H frame without sof");
+          errors++;
+        end
+
+        if (int'(mx.bpu) != h_bpu || int'(mx.slot) != h_slot || int'(mx.group) != h_group) begin
+          $error("unit, slot or group changed inside an H frame at row %0d", h_beat);
+          errors++;
+        end
+        if (mx.sof != (h_beat == 0) || mx.eof != (h_beat == FrameBeats - 1)) begin
+          $error("sof or eof misplaced at row %0d of an H frame", h_beat);
+          errors++;
+        end
+
+        if (h_id >= 0) begin
+          for (int u = 0; u < Users; u++) begin
+            cplx16_t exp_data;
+            exp_data = (u < jobs[segs[h_id].job].users) ? staged_sample(h_id, u, h_beat) : '0;
+            if (mx.row[u] !== exp_data) begin
+              $error("H frame %0d user %0d antenna %0d: got %h expected %h", h_id, u, h_beat,
+                     mx.row[u], exp_data);
+              errors++;
+            end
+          end
+        end
+
+        h_beat++;
+        if (mx.eof) begin
+          h_beat = 0;
+          h_last_eof = cycle;
+          h_last_id = h_id;
+        end
+      end else begin
+        if (h_beat != 0) begin
+          $error("H frame interrupted after %0d rows", h_beat);
+          errors++;
+          h_beat = 0;
+        end
+        if (mx.sof || mx.eof || mx.row != '0) begin
+          $error("matrix port not quiet between frames");
+          errors++;
+        end
+      end
+    end
+  end
+
+  // a slot that holds a taken segment must show busy
+  always @(negedge clk) begin
+    if (rst_n) begin
+      bit [Slots-1:0] held;
+      held = '0;
+      foreach (y_expect[i]) begin
+        int id;
+        id = y_expect[i];
+        if (segs[id].kind == SegY && segs[id].accept_time > 0 &&
+            segs[id].accept_time < cycle - 1 && !droppable(id)) begin
+          held[jobs[segs[id].job].slot] = 1'b1;
+        end
+      end
+      foreach (h_expect[i]) begin
+        int id;
+        id = h_expect[i];
+        if (segs[id].accept_time > 0 && segs[id].accept_time < cycle - 1 && !droppable(id)) begin
+          held[jobs[segs[id].job].slot] = 1'b1;
+        end
+      end
+      if ((held & ~busy) != '0) begin
+        $error("slot busy %b while the feeder holds segments of slots %b", busy, held);
+        errors++;
+      end
+      if (y_expect.size() > 0) begin
+        int id;
+        id = y_expect[0];
+        if (segs[id].kind == SegY && segs[id].accept_time > 0 && !droppable(id) &&
+            credit_hist[cycle] < jobs[segs[id].job].users) begin
+          credit_stalls++;
+        end
+      end
+    end
+  end
+
+  // scenarios
+  function automatic void add_job(int slot, int groups, int last_lanes, int nsym, int users,
+                                  bit stride15, int kill_after, int err_seg, bit prefetch_next);
+    jobs.push_back('{slot: slot, groups: groups, last_lanes: last_lanes, nsym: nsym,
+                   users: users, stride15: stride15, beamspace: 1'b0, kill_after: kill_after,
+                   err_seg: err_seg, prefetch_next: prefetch_next});
+  endfunction
+
+  // Job 2 loses its first H segment to a read error, job 4 is killed with H and Y segments
+  // staged, job 5 before any, and job 6 loses a Y segment to a read error.
+  function automatic void directed_jobs();
+    add_job(0, 3, 16, 4, 16, 1'b0, -1, -1, 1'b1);
+    add_job(1, 2, 12, 3, 3, 1'b1, -1, -1, 1'b0);
+    add_job(0, 2, 12, 2, 5, 1'b0, -1, 0, 1'b0);
+    add_job(1, 1, 4, 13, 1, 1'b0, -1, -1, 1'b1);
+    add_job(0, 3, 16, 3, 16, 1'b1, 7, -1, 1'b0);
+    add_job(1, 2, 8, 2, 2, 1'b0, 0, -1, 1'b0);
+    add_job(0, 2, 8, 13, 9, 1'b1, -1, 3, 1'b1);
+    add_job(1, 2, 16, 13, 16, 1'b0, -1, -1, 1'b0);
+    add_job(0, 4, 16, 1, 12, 1'b0, -1, -1, 1'b0);
+  endfunction
+
+  function automatic void random_jobs(int count);
+    for (int i = 0; i < count; i++) begin
+      int groups;
+      int nsym;
+      int kill_after;
+      int err_seg;
+      groups = $urandom_range(4, 1);
+      nsym = $urandom_range(13, 1);
+      kill_after = ($urandom_range(9) == 0) ? $urandom_range(groups * (nsym + 4)) : -1;
+      err_seg = ($urandom_range(4) == 0) ? $urandom_range(groups * (nsym + 4)) : -1;
+      add_job(jobs.size() % Slots, groups, 4 * $urandom_range(4, 1), nsym, $urandom_range(16, 1),
+              1'($urandom_range(1)), kill_after, err_seg, 1'($urandom_range(1)));
+    end
+  endfunction
+
+  initial begin
+    int random_count;
+    longint idle_since;
+    int last_progress;
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    job_ctx = '0;
+    job_start = '0;
+    kill = '0;
+    stg_wr_valid = 1'b0;
+    stg_wr_addr = '0;
+    stg_wr_data = '0;
+    stg_wr_ring = 1'b0;
+    seg_valid = 1'b0;
+    seg = '0;
+    hseg_valid = 1'b0;
+    hseg = '0;
+    bpu_done = '0;
+    llr_credit_valid = 1'b0;
+    llr_credit = '0;
+    y_alloc = 0;
+    y_free = YRingWords;
+    h_alloc = 0;
+    h_free = HRingWords;
+    y_freed_total = 0;
+    y_alloc_total = 0;
+    h_freed_total = 0;
+    h_alloc_total = 0;
+    y_id = -1;
+    y_beat = 0;
+    y_last_id = -1;
+    y_last_eof = 0;
+    y_last_sof = 0;
+    h_id = -1;
+    h_beat = 0;
+    h_last_id = -1;
+    h_last_eof = 0;
+    h_last_sof = 0;
+    credit_outstanding = 0;
+    writer_done = 1'b0;
+    for (int s = 0; s < Slots; s++) slot_job[s] = -1;
+    for (int k = 0; k < Bpus; k++) begin
+      unit_busy[k] = 1'b0;
+      unit_free_since[k] = 0;
+      for (int h = 0; h < 2; h++) begin
+        half_valid[k][h] = 1'b0;
+        half_slot[k][h]  = 0;
+        half_group[k][h] = 0;
+      end
+    end
+    if (!$value$plusargs("jobs=%d", random_count)) random_count = 12;
+    write_gap_pct = 20;
+    push_gap_pct = 10;
+    credit_delay_min = 40;
+    credit_delay_max = 400;
+
+    directed_jobs();
+    random_jobs(random_count);
+    jobs[jobs.size()-1].prefetch_next = 1'b0;
+    build_stream();
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    fork
+      writer();
+      y_pusher();
+      h_pusher();
+    join_none
+
+    idle_since = cycle;
+    last_progress = 0;
+    while (!(writer_done && y_expect.size() == 0 && h_expect.size() == 0 &&
+             y_push_q.size() == 0 && h_push_q.size() == 0 && credit_outstanding == 0 &&
+             y_free == YRingWords && h_free == HRingWords && busy == '0)) begin
+      int progress;
+      @(negedge clk);
+      progress = frames_seen + h_frames_seen + tokens_seen + y_drops_seen + h_drops_seen;
+      if (progress != last_progress) begin
+        last_progress = progress;
+        idle_since = cycle;
+      end
+      if (cycle - idle_since > TimeoutCycles) begin
+        $error("no progress for %0d cycles: %0d Y and %0d H items expected, rings free %0d and %0d",
+               TimeoutCycles, y_expect.size(), h_expect.size(), y_free, h_free);
+        errors++;
+        if (y_expect.size() > 0) begin
+          seg_rec_t s;
+          s = segs[y_expect[0]];
+          $display("Y head: kind %0d job %0d slot %0d group %0d index %0d err %0d killed %0d",
+                   s.kind, s.job, jobs[s.job].slot, s.group, s.index, s.err, job_killed(s.job));
+        end
+        if (h_expect.size() > 0) begin
+          seg_rec_t s;
+          s = segs[h_expect[0]];
+          $display("H head: job %0d slot %0d group %0d unit %0d err %0d killed %0d", s.job,
+                   jobs[s.job].slot, s.group, s.index, s.err, job_killed(s.job));
+        end
+        $display("credit outstanding %0d, busy %b, kill %b", credit_outstanding, busy, kill);
+        for (int k = 0; k < Bpus; k++) begin
+          $display("unit %0d busy %0d: halves %0d(%0d,%0d) %0d(%0d,%0d)", k, unit_busy[k],
+                   half_valid[k][0], half_slot[k][0], half_group[k][0], half_valid[k][1],
+                   half_slot[k][1], half_group[k][1]);
+        end
+        break;
+      end
+    end
+
+    repeat (20) @(negedge clk);
+    if (tokens_seen != jobs.size()) begin
+      $error("%0d end-of-job tokens for %0d jobs", tokens_seen, jobs.size());
+      errors++;
+    end
+    if (y_freed_total != y_alloc_total || h_freed_total != h_alloc_total) begin
+      $error("ring words not all returned: Y %0d of %0d, H %0d of %0d", y_freed_total,
+             y_alloc_total, h_freed_total, h_alloc_total);
+      errors++;
+    end
+    if (h_drops_seen == 0 || y_drops_seen == 0) begin
+      $error("kills and read errors dropped %0d H and %0d Y segments, both must be exercised",
+             h_drops_seen, y_drops_seen);
+      errors++;
+    end
+    if (cover_hits == 0) begin
+      $error("no H frame was issued while Y frames of an earlier group waited");
+      errors++;
+    end
+    if (credit_stalls == 0) begin
+      $error("the LLR queue credit never ran short");
+      errors++;
+    end
+    $display({"lane feeder, 16 layers: %0d jobs, %0d segments, %0d Y frames, %0d H frames, ",
+              "%0d tokens, %0d Y and %0d H dropped, %0d and %0d back-to-back, ",
+              "%0d H frames ahead of earlier Y frames, %0d cycles"}, jobs.size(), segs.size(),
+             frames_seen, h_frames_seen, tokens_seen, y_drops_seen, h_drops_seen, back_to_back,
+             h_back_to_back, cover_hits, cycle);
+    if (errors != 0) begin
+      $error("FAIL: %0d errors", errors);
+    end else begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+endmodule
