@@ -280,43 +280,45 @@ module lup_lane_feeder
   if (Cfg.matrix_port) begin : g_matrix
     localparam int unsigned HStagingBanks = 2;
     localparam int unsigned HStagingBankLsb = 1;
+    localparam int unsigned MxTagWidth = BpuIdxWidth + SlotWidth + GroupWidth;
 
-    logic                            hload_start;
-    logic                            hload_word;
-    logic        [HStgAddrWidth-1:0] hload_base;
-    logic        [ UserCntWidth-1:0] hload_users;
-    lane_mask_t                      hload_mask;
-    logic                            hload_busy;
-    logic                            hload_done;
-    logic                            hload_done_word;
+    logic                           hload_start;
+    logic                           hload_word;
+    logic       [HStgAddrWidth-1:0] hload_base;
+    logic       [ UserCntWidth-1:0] hload_users;
+    lane_mask_t                     hload_mask;
+    logic                           hload_busy;
+    logic                           hload_done;
+    logic                           hload_done_word;
 
-    logic                            hrd_valid;
-    logic        [ StgAddrWidth-1:0] hrd_addr;
-    logic                            hrd_data_valid;
-    logic        [  RdDataWidth-1:0] hrd_data;
+    logic                           hrd_valid;
+    logic       [ StgAddrWidth-1:0] hrd_addr;
+    logic                           hrd_data_valid;
+    logic       [  RdDataWidth-1:0] hrd_data;
 
-    logic                            hturn_valid;
-    logic        [ LaneIdxWidth-1:0] hturn_lane;
-    logic                            hturn_word;
-    lane_vec_t                       hturn_data;
+    logic                           hturn_valid;
+    logic       [ LaneIdxWidth-1:0] hturn_lane;
+    logic                           hturn_word;
+    lane_vec_t                      hturn_data;
 
-    logic                            hbeat_valid;
-    logic                            hbeat_sof;
-    logic                            hbeat_eof;
-    logic        [  AntIdxWidth-1:0] hbeat_index;
-    logic        [  BpuIdxWidth-1:0] hbeat_bpu;
-    slot_t                           hbeat_slot;
-    group_t                          hbeat_group;
-    lane_mask_t                      hbeat_mask;
+    logic                           hbeat_valid;
+    logic                           hbeat_sof;
+    logic                           hbeat_eof;
+    logic       [  AntIdxWidth-1:0] hbeat_index;
+    logic       [  BpuIdxWidth-1:0] hbeat_bpu;
+    slot_t                          hbeat_slot;
+    group_t                         hbeat_group;
+    lane_mask_t                     hbeat_mask;
 
-    logic                            h_issue;
-    slot_t                           h_issue_slot;
-    group_t                          h_issue_group;
-    logic        [        Slots-1:0] h_busy;
-    logic                            h_act;
+    logic                           h_issue;
+    slot_t                          h_issue_slot;
+    group_t                         h_issue_group;
+    logic       [        Slots-1:0] h_busy;
+    logic                           h_act;
 
-    mx_beat_t                        mx_q;
-    user_vec_t                       mx_row_q;
+    mx_beat_t                       mx_q;
+    user_vec_t                      mx_row_q;
+    logic       [   MxTagWidth-1:0] mx_tag;
 
     if (Users > Lanes) begin : g_bad_users
       $error("lup_lane_feeder: %0d users do not fit the %0d columns of an H frame", Users, Lanes);
@@ -387,10 +389,10 @@ module lup_lane_feeder
     // Reads step by two words, so the bank is taken from address bit 1 to
     // alternate the two banks.
     lup_lane_feeder_staging #(
-      .Banks    (HStagingBanks),
-      .Words    (HStagingWords),
+      .Banks        (HStagingBanks),
+      .Words        (HStagingWords),
       .WordAddrWidth(HStgAddrWidth),
-      .BankLsb  (HStagingBankLsb)
+      .BankLsb      (HStagingBankLsb)
     ) u_hstaging (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -442,6 +444,8 @@ module lup_lane_feeder
       mx_o.row = mx_row_q;
     end
 
+    assign mx_tag = {mx_o.bpu, mx_o.slot, mx_o.group};
+
     assign busy_o = seq_busy | h_busy;
     assign act_o  = seq_act | h_act;
 
@@ -456,9 +460,13 @@ module lup_lane_feeder
 
     mx_frame_whole_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mx_o.sof |-> (mx_o.valid && !mx_o.eof) ##1 (mx_o.valid && !mx_o.sof && !mx_o.eof &&
-      $stable({mx_o.bpu, mx_o.slot, mx_o.group})) [* Antennas - 2] ##1
-      (mx_o.valid && !mx_o.sof && mx_o.eof && $stable({mx_o.bpu, mx_o.slot, mx_o.group})))
+      mx_o.sof |-> (mx_o.valid && !mx_o.eof) ##1
+      (mx_o.valid && !mx_o.sof && !mx_o.eof && $stable(
+        mx_tag
+    )) [* Antennas - 2] ##1
+      (mx_o.valid && !mx_o.sof && mx_o.eof && $stable(
+        mx_tag
+    )))
     else $error("H frame on the matrix port not 64 consecutive rows");
 
     mx_sof_starts_frame_a :

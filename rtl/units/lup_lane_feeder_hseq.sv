@@ -55,42 +55,42 @@ module lup_lane_feeder_hseq
   } item_t;
 
   // segment queue
-  logic                                                head_valid;
-  logic                                                pop;
-  seg_t                                                head;
-  logic      [ UserCntWidth-1:0]                       head_users;
-  item_t                                               head_item;
-  logic                                                unused_head;
-  logic      [        Slots-1:0][UserCntWidth-1:0]     users_q;
-  logic                                                push;
-  logic      [QueueCntWidth-1:0]                       queue_count;
-  logic      [        Slots-1:0][QueueCntWidth-1:0]    queued_q;
+  logic                                         head_valid;
+  logic                                         pop;
+  seg_t                                         head;
+  logic  [ UserCntWidth-1:0]                    head_users;
+  item_t                                        head_item;
+  logic                                         unused_head;
+  logic  [        Slots-1:0][ UserCntWidth-1:0] users_q;
+  logic                                         push;
+  logic  [QueueCntWidth-1:0]                    queue_count;
+  logic  [        Slots-1:0][QueueCntWidth-1:0] queued_q;
 
   // next frame, word 0 loaded ahead of issue
-  logic                                                nxt_valid_q;
-  item_t                                               nxt_q;
-  logic                                                nxt_loading_q;
-  logic                                                nxt_loaded_q;
+  logic                                         nxt_valid_q;
+  item_t                                        nxt_q;
+  logic                                         nxt_loading_q;
+  logic                                         nxt_loaded_q;
 
   // frame on the matrix port, word 1 loaded during its first half
-  logic                                                cur_valid_q;
-  logic      [  AntIdxWidth-1:0]                       cur_count_q;
-  item_t                                               cur_q;
-  logic                                                cur_loading_q;
+  logic                                         cur_valid_q;
+  logic  [  AntIdxWidth-1:0]                    cur_count_q;
+  item_t                                        cur_q;
+  logic                                         cur_loading_q;
 
-  logic      [         Bpus-1:0]                       unit_busy_q;
+  logic  [         Bpus-1:0]                    unit_busy_q;
 
-  logic                                                drop_pending;
-  logic                                                port_free;
-  logic                                                region0_free;
-  logic                                                unit_idle;
-  logic                                                drop;
-  logic                                                issue;
-  logic                                                start_word0;
-  logic                                                done_word0;
-  logic                                                done_word1;
-  logic      [   BeatsWidth-1:0]                       free_cur;
-  logic      [   BeatsWidth-1:0]                       free_nxt;
+  logic                                         drop_pending;
+  logic                                         port_free;
+  logic                                         region0_free;
+  logic                                         unit_idle;
+  logic                                         drop;
+  logic                                         issue;
+  logic                                         start_word0;
+  logic                                         done_word0;
+  logic                                         done_word1;
+  logic  [   BeatsWidth-1:0]                    free_cur;
+  logic  [   BeatsWidth-1:0]                    free_nxt;
 
   assign push = seg_valid_i && seg_ready_o;
 

@@ -1,20 +1,20 @@
 module lup_lane_feeder_staging
   import lup_pkg::*;
 #(
-  parameter int unsigned Banks     = 4,
-  parameter int unsigned Words     = StagingWords,
+  parameter int unsigned Banks         = 4,
+  parameter int unsigned Words         = StagingWords,
   parameter int unsigned WordAddrWidth = StgAddrWidth,
-  parameter int unsigned BankLsb   = 0
+  parameter int unsigned BankLsb       = 0
 ) (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
-  input  logic                    wr_valid_i,
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  logic                     wr_valid_i,
   input  logic [WordAddrWidth-1:0] wr_addr_i,
-  input  logic [ RdDataWidth-1:0] wr_data_i,
-  input  logic                    rd_valid_i,
+  input  logic [  RdDataWidth-1:0] wr_data_i,
+  input  logic                     rd_valid_i,
   input  logic [WordAddrWidth-1:0] rd_addr_i,
-  output logic                    rd_valid_o,
-  output logic [ RdDataWidth-1:0] rd_data_o
+  output logic                     rd_valid_o,
+  output logic [  RdDataWidth-1:0] rd_data_o
 );
 
   localparam int unsigned BankWidth = $clog2(Banks);
@@ -35,29 +35,29 @@ module lup_lane_feeder_staging
   endfunction
 
   // incoming write stage
-  logic                                      in_valid_q;
+  logic                                       in_valid_q;
   logic  [WordAddrWidth-1:0]                  in_addr_q;
-  logic  [ RdDataWidth-1:0]                  in_data_q;
+  logic  [  RdDataWidth-1:0]                  in_data_q;
 
   // write deferred by a read of its bank
-  logic                                      hold_valid_q;
+  logic                                       hold_valid_q;
   logic  [WordAddrWidth-1:0]                  hold_addr_q;
-  logic  [ RdDataWidth-1:0]                  hold_data_q;
+  logic  [  RdDataWidth-1:0]                  hold_data_q;
 
-  logic  [       Banks-1:0]                  rd_hit;
-  logic  [       Banks-1:0]                  hold_hit;
-  logic  [       Banks-1:0]                  in_hit;
-  logic                                      hold_written;
-  logic                                      in_written;
+  logic  [        Banks-1:0]                  rd_hit;
+  logic  [        Banks-1:0]                  hold_hit;
+  logic  [        Banks-1:0]                  in_hit;
+  logic                                       hold_written;
+  logic                                       in_written;
 
-  logic  [       Banks-1:0]                  bank_req;
-  logic  [       Banks-1:0]                  bank_we;
-  row_t  [       Banks-1:0]                  bank_addr;
-  logic  [       Banks-1:0][RdDataWidth-1:0] bank_wdata;
-  logic  [       Banks-1:0][RdDataWidth-1:0] bank_rdata;
+  logic  [        Banks-1:0]                  bank_req;
+  logic  [        Banks-1:0]                  bank_we;
+  row_t  [        Banks-1:0]                  bank_addr;
+  logic  [        Banks-1:0][RdDataWidth-1:0] bank_wdata;
+  logic  [        Banks-1:0][RdDataWidth-1:0] bank_rdata;
 
-  logic                                      rd_valid_q;
-  bank_t                                     rd_bank_q;
+  logic                                       rd_valid_q;
+  bank_t                                      rd_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -84,13 +84,13 @@ module lup_lane_feeder_staging
     for (int b = 0; b < Banks; b++) begin
       rd_hit[b] = rd_valid_i && (bank_of(rd_addr_i) == bank_t'(b));
       hold_hit[b] = hold_valid_q && (bank_of(hold_addr_q) == bank_t'(b)) && !rd_hit[b];
-      in_hit[b]   = in_valid_q && (bank_of(in_addr_q) == bank_t'(b)) && !rd_hit[b] &&
-                    !(hold_valid_q && (bank_of(hold_addr_q) == bank_t'(b)));
+      in_hit[b] = in_valid_q && (bank_of(in_addr_q) == bank_t'(b)) && !rd_hit[b] &&
+          !(hold_valid_q && (bank_of(hold_addr_q) == bank_t'(b)));
 
       bank_req[b] = rd_hit[b] || hold_hit[b] || in_hit[b];
       bank_we[b] = hold_hit[b] || in_hit[b];
-      bank_addr[b]  = rd_hit[b] ? row_of(rd_addr_i) :
-                      hold_hit[b] ? row_of(hold_addr_q) : row_of(in_addr_q);
+      bank_addr[b] = rd_hit[b] ? row_of(rd_addr_i) :
+          hold_hit[b] ? row_of(hold_addr_q) : row_of(in_addr_q);
       bank_wdata[b] = hold_hit[b] ? hold_data_q : in_data_q;
     end
   end
@@ -165,8 +165,9 @@ module lup_lane_feeder_staging
   else $error("staging read of a word whose write is still in flight");
 
   read_banks_alternate_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_valid_i ##1 rd_valid_i |-> bank_of(rd_addr_i) != $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i ##1 rd_valid_i |-> bank_of(
+      rd_addr_i
+  ) != $past(
       bank_of(rd_addr_i)
   ))
   else $error("read-out hit one bank in consecutive cycles");

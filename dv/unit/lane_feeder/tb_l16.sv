@@ -107,17 +107,17 @@ module tb_l16;
   always @(posedge clk) cycle <= cycle + 1;
 
   // scenario state
-  job_t     jobs         [$];
-  seg_rec_t segs         [$];
-  int       stream       [$];
-  int       y_expect     [$];
-  int       h_expect     [$];
-  int       y_push_q     [$];
-  int       h_push_q     [$];
-  longint   kill_time    [int];
-  bit       job_started  [int];
-  bit       job_ended    [int];
-  int       slot_job     [Slots];
+  job_t     jobs           [    $];
+  seg_rec_t segs           [    $];
+  int       stream         [    $];
+  int       y_expect       [    $];
+  int       h_expect       [    $];
+  int       y_push_q       [    $];
+  int       h_push_q       [    $];
+  longint   kill_time      [int];
+  bit       job_started    [int];
+  bit       job_ended      [int];
+  int       slot_job       [Slots];
   int       errors;
   int       frames_seen;
   int       h_frames_seen;
@@ -285,8 +285,7 @@ module tb_l16;
       stg_wr_data  = word_data(id, w);
       if (h_ring) begin
         // the bits above the H ring's address are not used, so drive them with noise
-        stg_wr_addr = StgAddrWidth'(h_alloc) |
-                      (StgAddrWidth'($urandom_range(1)) << HStgAddrWidth);
+        stg_wr_addr = StgAddrWidth'(h_alloc) | (StgAddrWidth'($urandom_range(1)) << HStgAddrWidth);
         h_alloc = (h_alloc + 1) % HRingWords;
       end else begin
         stg_wr_addr = StgAddrWidth'(y_alloc);
@@ -553,6 +552,13 @@ module tb_l16;
     return -1;
   endfunction
 
+  function automatic bit h_left_droppable();
+    foreach (h_expect[i]) begin
+      if (!droppable(h_expect[i])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // lane monitor
   int         y_id;
   int         y_beat;
@@ -702,9 +708,10 @@ module tb_l16;
     foreach (y_expect[i]) begin
       int y;
       y = y_expect[i];
-      if (segs[y].kind == SegY && !droppable(y) && segs[y].job == segs[id].job &&
-          segs[y].group < segs[id].group && segs[y].accept_time > 0 &&
-          segs[y].accept_time <= limit) begin
+      if (segs[y].kind == SegY && !droppable(
+              y
+          ) && segs[y].job == segs[id].job && segs[y].group < segs[id].group &&
+              segs[y].accept_time > 0 && segs[y].accept_time <= limit) begin
         return 1'b1;
       end
     end
@@ -810,6 +817,17 @@ module tb_l16;
     end
   end
 
+  // the design's own cover point, sampled at the clock edge
+  int rtl_cover_hits;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.g_matrix.h_issue && dut.seq_wait_valid &&
+        dut.seq_wait_slot == dut.g_matrix.h_issue_slot &&
+        dut.seq_wait_group < dut.g_matrix.h_issue_group) begin
+      rtl_cover_hits++;
+    end
+  end
+
   // a slot that holds a taken segment must show busy
   always @(negedge clk) begin
     if (rst_n) begin
@@ -819,7 +837,9 @@ module tb_l16;
         int id;
         id = y_expect[i];
         if (segs[id].kind == SegY && segs[id].accept_time > 0 &&
-            segs[id].accept_time < cycle - 1 && !droppable(id)) begin
+            segs[id].accept_time < cycle - 1 && !droppable(
+                id
+            )) begin
           held[jobs[segs[id].job].slot] = 1'b1;
         end
       end
@@ -837,8 +857,9 @@ module tb_l16;
       if (y_expect.size() > 0) begin
         int id;
         id = y_expect[0];
-        if (segs[id].kind == SegY && segs[id].accept_time > 0 && !droppable(id) &&
-            credit_hist[cycle] < jobs[segs[id].job].users) begin
+        if (segs[id].kind == SegY && segs[id].accept_time > 0 && !droppable(
+                id
+            ) && credit_hist[cycle] < jobs[segs[id].job].users) begin
           credit_stalls++;
         end
       end
@@ -922,6 +943,7 @@ module tb_l16;
     h_last_eof = 0;
     h_last_sof = 0;
     credit_outstanding = 0;
+    rtl_cover_hits = 0;
     writer_done = 1'b0;
     for (int s = 0; s < Slots; s++) slot_job[s] = -1;
     for (int k = 0; k < Bpus; k++) begin
@@ -956,7 +978,7 @@ module tb_l16;
 
     idle_since = cycle;
     last_progress = 0;
-    while (!(writer_done && y_expect.size() == 0 && h_expect.size() == 0 &&
+    while (!(writer_done && y_expect.size() == 0 && h_left_droppable() &&
              y_push_q.size() == 0 && h_push_q.size() == 0 && credit_outstanding == 0 &&
              y_free == YRingWords && h_free == HRingWords && busy == '0)) begin
       int progress;
@@ -993,6 +1015,18 @@ module tb_l16;
     end
 
     repeat (20) @(negedge clk);
+
+    // the H segments of a killed job that no later frame passed were dropped if their words came back
+    while (h_expect.size() > 0 && droppable(
+        h_expect[0]
+    )) begin
+      void'(h_expect.pop_front());
+      h_drops_seen++;
+    end
+    if (h_expect.size() > 0) begin
+      $error("%0d H segments never issued", h_expect.size());
+      errors++;
+    end
     if (tokens_seen != jobs.size()) begin
       $error("%0d end-of-job tokens for %0d jobs", tokens_seen, jobs.size());
       errors++;
@@ -1007,19 +1041,24 @@ module tb_l16;
              h_drops_seen, y_drops_seen);
       errors++;
     end
-    if (cover_hits == 0) begin
-      $error("no H frame was issued while Y frames of an earlier group waited");
+    if (cover_hits == 0 || rtl_cover_hits == 0) begin
+      $error(
+          "no H frame was issued while Y frames of an earlier group waited (%0d, %0d in the design)",
+          cover_hits, rtl_cover_hits);
       errors++;
     end
     if (credit_stalls == 0) begin
       $error("the LLR queue credit never ran short");
       errors++;
     end
-    $display({"lane feeder, 16 layers: %0d jobs, %0d segments, %0d Y frames, %0d H frames, ",
-              "%0d tokens, %0d Y and %0d H dropped, %0d and %0d back-to-back, ",
-              "%0d H frames ahead of earlier Y frames, %0d cycles"}, jobs.size(), segs.size(),
-             frames_seen, h_frames_seen, tokens_seen, y_drops_seen, h_drops_seen, back_to_back,
-             h_back_to_back, cover_hits, cycle);
+    $display(
+        "lane feeder, 16 layers: %0d jobs, %0d segments, %0d Y frames, %0d H frames, %0d tokens",
+        jobs.size(), segs.size(), frames_seen, h_frames_seen, tokens_seen);
+    $display("dropped %0d Y and %0d H segments, %0d Y and %0d H frames back-to-back", y_drops_seen,
+             h_drops_seen, back_to_back, h_back_to_back);
+    $display("%0d H frames ahead of earlier Y frames (%0d by the design's cover point)",
+             cover_hits, rtl_cover_hits);
+    $display("%0d cycles short of credit, %0d cycles", credit_stalls, cycle);
     if (errors != 0) begin
       $error("FAIL: %0d errors", errors);
     end else begin
