@@ -429,6 +429,13 @@ formal_lane_feeder_2.seed := 2
 formal_lane_feeder_2.args :=
 formal_lane_feeder_2.random :=
 
+TESTS += formal_lane_feeder_hseq
+formal_lane_feeder_hseq.f := dv/formal/lup_lane_feeder_hseq_sim.f
+formal_lane_feeder_hseq.top := tb_l16
+formal_lane_feeder_hseq.seed := 3
+formal_lane_feeder_hseq.args :=
+formal_lane_feeder_hseq.random :=
+
 TESTS += formal_job_engine_1
 formal_job_engine_1.f := dv/formal/lup_job_engine_sim.f
 formal_job_engine_1.top := tb

@@ -24,6 +24,7 @@ sources=(
   rtl/units/lup_job_engine_wdog.sv
   rtl/units/lup_job_engine_cpl.sv
   rtl/units/lup_lane_feeder_seq.sv
+  rtl/units/lup_lane_feeder_hseq.sv
   rtl/units/lup_rd_dma.sv
   rtl/units/lup_rd_dma_walk.sv
   rtl/units/lup_wr_dma.sv
