@@ -117,6 +117,7 @@ module tb_l16;
   longint   kill_time      [int];
   bit       job_started    [int];
   bit       job_ended      [int];
+  int       unpushed       [int];
   int       slot_job       [Slots];
   int       errors;
   int       frames_seen;
@@ -231,6 +232,15 @@ module tb_l16;
     return segs[id].kind != SegEoj && (segs[id].err || job_killed(segs[id].job));
   endfunction
 
+  // a segment that can no longer be issued, so a frame of a later job with the same tag is not
+  // taken for it
+  function automatic bit surely_dropped(int id);
+    if (segs[id].kind == SegEoj) return 1'b0;
+    return segs[id].err || (job_killed(
+        segs[id].job
+    ) && cycle > kill_time[segs[id].job] + KillSlack);
+  endfunction
+
   // read DMA model: reserve in the segment's ring, write one word a cycle at most, then push
   int     y_alloc;
   int     y_free;
@@ -243,10 +253,17 @@ module tb_l16;
   int     write_gap_pct;
   int     push_gap_pct;
 
+  function automatic bit slot_free(int s);
+    int j;
+    j = slot_job[s];
+    return job_ended.exists(j) && !busy[s] && unpushed[j] == 0;
+  endfunction
+
   task automatic start_job(int j);
     int s;
     s = jobs[j].slot;
-    while (slot_job[s] >= 0 && (!job_ended.exists(slot_job[s]) || busy[s])) @(negedge clk);
+    // the slot is freed once neither the read DMA nor the feeder holds a segment of its job
+    while (slot_job[s] >= 0 && !slot_free(s)) @(negedge clk);
     kill[s] = 1'b0;
     job_ctx[s] = '0;
     job_ctx[s].valid = 1'b1;
@@ -321,6 +338,8 @@ module tb_l16;
         if (pushed[j] == jobs[j].err_seg) segs[id].err = 1'b1;
         pushed[j]++;
       end
+      if (!unpushed.exists(j)) unpushed[j] = 0;
+      unpushed[j]++;
       write_segment(id);
       if (segs[id].kind == SegH) begin
         h_expect.push_back(id);
@@ -363,6 +382,7 @@ module tb_l16;
       while (!seg_ready) @(negedge clk);
       @(negedge clk);
       segs[id].accept_time = cycle;
+      unpushed[segs[id].job]--;
       seg_valid = 1'b0;
       seg = '0;
     end
@@ -379,6 +399,7 @@ module tb_l16;
       while (!hseg_ready) @(negedge clk);
       @(negedge clk);
       segs[id].accept_time = cycle;
+      unpushed[segs[id].job]--;
       hseg_valid = 1'b0;
       hseg = '0;
     end
@@ -518,7 +539,11 @@ module tb_l16;
     while (y_expect.size() > 0) begin
       int id;
       id = y_expect[0];
-      if (!is_token && segs[id].kind == SegY && !segs[id].err && expected_tag(id) == tag) begin
+      if (!is_token && segs[id].kind == SegY && !surely_dropped(
+              id
+          ) && expected_tag(
+              id
+          ) == tag) begin
         void'(y_expect.pop_front());
         return id;
       end
@@ -539,8 +564,10 @@ module tb_l16;
     while (h_expect.size() > 0) begin
       int id;
       id = h_expect[0];
-      if (!segs[id].err && segs[id].index == bpu && jobs[segs[id].job].slot == slot &&
-          segs[id].group == group) begin
+      if (!surely_dropped(
+              id
+          ) && segs[id].index == bpu && jobs[segs[id].job].slot == slot &&
+              segs[id].group == group) begin
         void'(h_expect.pop_front());
         return id;
       end
