@@ -450,7 +450,9 @@ module lup_lane_feeder
     assign act_o  = seq_act | h_act;
 
     logic unused_matrix;
-    assign unused_matrix = ^{hrd_addr[StgAddrWidth-1:HStgAddrWidth], stg_wr_addr_i[StgAddrWidth-1:HStgAddrWidth]};
+    assign unused_matrix = ^{
+      hrd_addr[StgAddrWidth-1:HStgAddrWidth], stg_wr_addr_i[StgAddrWidth-1:HStgAddrWidth]
+    };
 
     // assertions
     h_issued_ahead_of_y_c :
@@ -476,7 +478,8 @@ module lup_lane_feeder
     else $error("H frame on the matrix port without start");
 
     lane_path_y_only_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) lane_o.valid |-> lane_o.tag.kind == FrameY)
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lane_o.valid |-> lane_o.tag.kind == FrameY)
     else $error("H frame on the lane path of the 16-layer build");
 
     no_h_on_lane_stream_a :
@@ -555,7 +558,9 @@ module lup_lane_feeder
     assign mx_o              = '0;
 
     logic unused_hseg;
-    assign unused_hseg = ^{stg_wr_ring_i, hseg_valid_i, hseg_i, seq_wait_valid, seq_wait_slot, seq_wait_group};
+    assign unused_hseg = ^{
+      stg_wr_ring_i, hseg_valid_i, hseg_i, seq_wait_valid, seq_wait_slot, seq_wait_group
+    };
   end
 
 endmodule

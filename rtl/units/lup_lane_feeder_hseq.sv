@@ -137,7 +137,9 @@ module lup_lane_feeder_hseq
     end
   end
 
-  assign unused_head = ^{head.kind, head.index[SymWidth-1:BpuIdxWidth], head.base[StgAddrWidth-1:HStgAddrWidth]};
+  assign unused_head = ^{
+    head.kind, head.index[SymWidth-1:BpuIdxWidth], head.base[StgAddrWidth-1:HStgAddrWidth]
+  };
 
   // issue conditions
   assign drop_pending = nxt_valid_q && (nxt_q.err || kill_i[nxt_q.slot]);
