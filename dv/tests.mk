@@ -260,15 +260,15 @@ bench_parts_l16.seed := 1
 bench_parts_l16.args :=
 bench_parts_l16.random :=
 
-# the top-level bench on the 16-layer build, which fails until the build's units are done
-KNOWN_ISSUES += l16_e2e_small
+# the top-level bench on the 16-layer build
+TESTS += l16_e2e_small
 l16_e2e_small.f := dv/tb/tb_l16.f
 l16_e2e_small.top := tb
 l16_e2e_small.seed := 1
 l16_e2e_small.args := +test=e2e_small
 l16_e2e_small.random :=
 
-KNOWN_ISSUES += l16_e2e_all_users
+TESTS += l16_e2e_all_users
 l16_e2e_all_users.f := dv/tb/tb_l16.f
 l16_e2e_all_users.top := tb
 l16_e2e_all_users.seed := 1
