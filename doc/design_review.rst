@@ -77,6 +77,74 @@ Findings
      - Corrected to 49,980 cycles for the FR2 carrier.
      - ``top_fr2_carrier`` measures 49,242 cycles in ``make test``, passing
 
+16-layer build
+--------------
+
+The plan of the 16-layer build was reviewed in the same way by a reviewer who
+had no part in it, given the requirements, the plan and the documents of the
+8-user builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - SQ_BASE = 0x1000_0080, allowed with 128-byte alignment. Entry 15 lies
+       at 0x1000_0F80, so its two-beat burst crosses into the next 4 KB page,
+       and an interconnect that decodes the start address returns the second
+       beat from the wrong page (LLR bases of users 8 to 15 wrong, or a false
+       reserved-field error). 4 of 64 entries are hit.
+     - high
+     - SQ_BASE is 256-byte aligned in the 16-layer build, its bits 7:0 read
+       zero.
+     - ``job_engine_l16`` (SQ_BASE bit 7 reads back clear, entries 15, 31, 47
+       and 63 below a 4 KB boundary, assertion against a descriptor burst
+       across 4 KB) and ``l16_ring_4k`` at the top level; the memory model's
+       4 KB assertions in every top-level test
+   * - The plan let a Y frame reserve 16 LLR queue entries, while the LLR unit
+       returns one per active user. With 8 users and a credit of 64, the
+       eighth Y frame of the first group never issues and the job hangs until
+       the watchdog.
+     - high
+     - A Y frame reserves U entries, U being the job's user count, as in the
+       8-user builds.
+     - ``lane_feeder_l16_1`` and ``lane_feeder_l16_2`` (credit rule),
+       ``llr_l16`` (one credit per entry that leaves) and ``l16_users`` (1, 7,
+       8, 15 and 16 users, each job longer than the credit in frames)
+   * - Stride 5 with a unit period of about 860 cycles. With in-order frame
+       issue, the next group's H frames wait behind the last two Y frames of
+       the group before, and in one segment stream they are reserved only
+       after the group's last Y segment, so the period grows to 960 cycles.
+     - medium
+     - H and Y are two streams in the read DMA, each reserving in its own
+       staging ring with H first on the read port, and the lane feeder issues
+       H frames and Y frames independently, each in its own ring order.
+     - ``rd_dma_l16`` (H runs ahead while Y is held, H first on the port),
+       the lane feeder's cover point ``h_issued_ahead_of_y_c``, and
+       ``l16_carrier`` (cycles per group against the 900-cycle period)
+   * - A basepoint unit that meets 900 cycles to its terms still adds the
+       turnaround from ``done`` to the next frame's first row, so the period
+       passes 900.
+     - medium
+     - The budget is the unit's period, first row to the next frame's first
+       row, at most 900 cycles, about 880 of them to the terms.
+     - ``bpu_l16`` reports both figures at 16 users and fails above 880 or
+       900: 852 cycles to the terms and a period of 853 with back-to-back
+       frames
+   * - 16 users at 256-QAM. The walk writes one 256-bit word every cycle and
+       the output reads as many, so two single-port banks are fully used, and
+       with writes first every chunk loses a read cycle, a group takes 1,040
+       cycles and the queue fills.
+     - medium
+     - The LLR queue of the 16-layer build has four banks.
+     - ``llr_l16`` with backpressure that fills the queue, and the queue's
+       assertion ``read_delay_bounded_a`` (a chunk's last word is read at
+       most 1 cycle after its header is taken); ``l16_carrier`` with write
+       backpressure in ``l16_wr_backpressure_stride``
+
 Budget watch items
 ------------------
 
