@@ -95,6 +95,20 @@ lane_feeder_2.seed := 2
 lane_feeder_2.args :=
 lane_feeder_2.random :=
 
+TESTS += lane_feeder_l16_1
+lane_feeder_l16_1.f := dv/unit/lane_feeder/test_l16.f
+lane_feeder_l16_1.top := tb_l16
+lane_feeder_l16_1.seed := 1
+lane_feeder_l16_1.args :=
+lane_feeder_l16_1.random := lup_lane_feeder
+
+TESTS += lane_feeder_l16_2
+lane_feeder_l16_2.f := dv/unit/lane_feeder/test_l16.f
+lane_feeder_l16_2.top := tb_l16
+lane_feeder_l16_2.seed := 2
+lane_feeder_l16_2.args :=
+lane_feeder_l16_2.random :=
+
 TESTS += wr_dma_1
 wr_dma_1.f := dv/unit/wr_dma/test.f
 wr_dma_1.top := tb
@@ -246,15 +260,15 @@ bench_parts_l16.seed := 1
 bench_parts_l16.args :=
 bench_parts_l16.random :=
 
-# the top-level bench on the 16-layer build, which fails until the build's units are done
-KNOWN_ISSUES += l16_e2e_small
+# the top-level bench on the 16-layer build
+TESTS += l16_e2e_small
 l16_e2e_small.f := dv/tb/tb_l16.f
 l16_e2e_small.top := tb
 l16_e2e_small.seed := 1
 l16_e2e_small.args := +test=e2e_small
 l16_e2e_small.random :=
 
-KNOWN_ISSUES += l16_e2e_all_users
+TESTS += l16_e2e_all_users
 l16_e2e_all_users.f := dv/tb/tb_l16.f
 l16_e2e_all_users.top := tb
 l16_e2e_all_users.seed := 1
@@ -267,6 +281,14 @@ bpu_1.top := tb
 bpu_1.seed := 1
 bpu_1.args := +seed=1
 bpu_1.random := lup_bpu
+
+# the 136-PE unit of the 16-layer build, H frames on the matrix port
+TESTS += bpu_l16
+bpu_l16.f := dv/unit/bpu/test_l16.f
+bpu_l16.top := tb
+bpu_l16.seed := 1
+bpu_l16.args := +seed=1
+bpu_l16.random := lup_bpu
 
 # interpolator and equalizer against the reference model
 TESTS += ipu_1
@@ -283,6 +305,13 @@ ipu_2.seed := 2
 ipu_2.args := +seed=2
 ipu_2.random :=
 
+TESTS += ipu_l16
+ipu_l16.f := dv/unit/ipu/test_l16.f
+ipu_l16.top := tb
+ipu_l16.seed := 1
+ipu_l16.args := +seed=1
+ipu_l16.random := lup_ipu
+
 TESTS += eq_1
 eq_1.f := dv/unit/eq/test.f
 eq_1.top := tb
@@ -296,6 +325,13 @@ eq_2.top := tb
 eq_2.seed := 2
 eq_2.args := +seed=2
 eq_2.random :=
+
+TESTS += eq_l16
+eq_l16.f := dv/unit/eq/test_l16.f
+eq_l16.top := tb
+eq_l16.seed := 1
+eq_l16.args := +seed=1
+eq_l16.random := lup_eq
 
 # formal property wrappers, run in the simulator
 TESTS += formal_fifo_1
@@ -517,6 +553,13 @@ formal_lane_feeder_2.top := tb
 formal_lane_feeder_2.seed := 2
 formal_lane_feeder_2.args :=
 formal_lane_feeder_2.random :=
+
+TESTS += formal_lane_feeder_hseq
+formal_lane_feeder_hseq.f := dv/formal/lup_lane_feeder_hseq_sim.f
+formal_lane_feeder_hseq.top := tb_l16
+formal_lane_feeder_hseq.seed := 3
+formal_lane_feeder_hseq.args :=
+formal_lane_feeder_hseq.random :=
 
 TESTS += formal_job_engine_1
 formal_job_engine_1.f := dv/formal/lup_job_engine_sim.f
