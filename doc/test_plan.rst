@@ -875,6 +875,10 @@ the formal proofs description (Formal proofs, Proofs and Assumptions).
        H segments leave in walk order, basepoint units rising within a group;
        H ring reservations never above its free words
      - k-induction
+   * - lane feeder, 16-layer build
+     - H ring words returned in ring order, exactly the words of each
+       segment taken, never more than the ring holds
+     - k-induction
    * - LLR output queue, 8 and 16 users
      - chunks and end-of-job tokens leave in push order, nothing lost or
        duplicated; one credit per entry that leaves; a chunk read from its

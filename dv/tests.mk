@@ -624,6 +624,20 @@ formal_llr_queue_l16_2.seed := 2
 formal_llr_queue_l16_2.args := +seed=2
 formal_llr_queue_l16_2.random :=
 
+TESTS += formal_lane_feeder_hring_l16_1
+formal_lane_feeder_hring_l16_1.f := dv/formal/lup_lane_feeder_hring_sim.f
+formal_lane_feeder_hring_l16_1.top := tb_l16
+formal_lane_feeder_hring_l16_1.seed := 1
+formal_lane_feeder_hring_l16_1.args :=
+formal_lane_feeder_hring_l16_1.random := lup_lane_feeder
+
+TESTS += formal_lane_feeder_hring_l16_2
+formal_lane_feeder_hring_l16_2.f := dv/formal/lup_lane_feeder_hring_sim.f
+formal_lane_feeder_hring_l16_2.top := tb_l16
+formal_lane_feeder_hring_l16_2.seed := 2
+formal_lane_feeder_hring_l16_2.args :=
+formal_lane_feeder_hring_l16_2.random :=
+
 # top-level race, reset and error tests
 
 TESTS += top_reset_sweep

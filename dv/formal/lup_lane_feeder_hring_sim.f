@@ -1,0 +1,3 @@
+-f dv/unit/lane_feeder/test_l16.f
+dv/formal/lup_lane_feeder_hring_props.sv
+dv/formal/lup_lane_feeder_hring_bind.sv
