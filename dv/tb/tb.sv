@@ -984,6 +984,256 @@ module tb;
   `include "tb_random_test.svh"
   `include "tb_overlap_tests.svh"
 
+  // One process per test. Verilator compiles the tasks that a process calls into that
+  // process's own function, and one process holding every test is too large for the
+  // C++ compiler to optimize.
+  bit run_e2e_small = 1'b0;
+  bit run_fr2_carrier = 1'b0;
+  bit run_fr1_carrier = 1'b0;
+  bit run_one_rb = 1'b0;
+  bit run_stride15_idle = 1'b0;
+  bit run_beamspace_small = 1'b0;
+  bit run_gating = 1'b0;
+  bit run_two_jobs = 1'b0;
+  bit run_rank_deficient = 1'b0;
+  bit run_desc_errors = 1'b0;
+  bit run_read_error = 1'b0;
+  bit run_write_error = 1'b0;
+  bit run_abort = 1'b0;
+  bit run_reset_traffic = 1'b0;
+  bit run_cq_full = 1'b0;
+  bit run_wdog_stall = 1'b0;
+  bit run_regs = 1'b0;
+  bit run_reset_sweep = 1'b0;
+  bit run_w1c_race = 1'b0;
+  bit run_ring_full = 1'b0;
+  bit run_abort_idle = 1'b0;
+  bit run_abort_cpl = 1'b0;
+  bit run_cpl_write_error = 1'b0;
+  bit run_desc_read_error = 1'b0;
+  bit run_wdog_limits = 1'b0;
+  bit run_stride_backpressure = 1'b0;
+  bit run_read_error_prefetch = 1'b0;
+  bit run_fft_full_scale = 1'b0;
+  bit run_llr_overlap_jobs = 1'b0;
+  bit run_desc_bounds = 1'b0;
+  bit run_write_error_all = 1'b0;
+  bit run_regs_running = 1'b0;
+  bit run_random = 1'b0;
+  bit run_overlap_halves = 1'b0;
+  bit run_cpl_backpressure = 1'b0;
+  bit test_finished = 1'b0;
+
+  initial begin
+    wait (run_e2e_small);
+    test_e2e_small();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_fr2_carrier);
+    test_fr2_carrier();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_fr1_carrier);
+    test_fr1_carrier();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_one_rb);
+    test_one_rb();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_stride15_idle);
+    test_stride15_idle();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_beamspace_small);
+    test_beamspace_small();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_gating);
+    test_gating();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_two_jobs);
+    test_two_jobs();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_rank_deficient);
+    test_rank_deficient();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_desc_errors);
+    test_desc_errors();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_read_error);
+    test_read_error();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_write_error);
+    test_write_error();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_abort);
+    test_abort();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_reset_traffic);
+    test_reset_traffic();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_cq_full);
+    test_cq_full();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_wdog_stall);
+    test_wdog_stall();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_regs);
+    test_regs();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_reset_sweep);
+    test_reset_sweep();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_w1c_race);
+    test_w1c_race();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_ring_full);
+    test_ring_full();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_abort_idle);
+    test_abort_idle();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_abort_cpl);
+    test_abort_cpl();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_cpl_write_error);
+    test_cpl_write_error();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_desc_read_error);
+    test_desc_read_error();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_wdog_limits);
+    test_wdog_limits();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_stride_backpressure);
+    test_stride_backpressure();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_read_error_prefetch);
+    test_read_error_prefetch();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_fft_full_scale);
+    test_fft_full_scale();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_llr_overlap_jobs);
+    test_llr_overlap_jobs();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_desc_bounds);
+    test_desc_bounds();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_write_error_all);
+    test_write_error_all();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_regs_running);
+    test_regs_running();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_random);
+    test_random();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_overlap_halves);
+    test_overlap_halves();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_cpl_backpressure);
+    test_cpl_backpressure();
+    test_finished = 1'b1;
+  end
+
   // reset, test selection and verdict
 
   initial begin
@@ -1015,46 +1265,44 @@ module tb;
     repeat (ResetCycles) @(posedge clk);
 
     case (test_name)
-      "e2e_small": test_e2e_small();
-      "fr2_carrier": test_fr2_carrier();
-      "fr1_carrier": test_fr1_carrier();
-      "one_rb": test_one_rb();
-      "stride15_idle": test_stride15_idle();
-      "beamspace_small": test_beamspace_small();
-      "gating": test_gating();
-      "two_jobs": test_two_jobs();
-      "rank_deficient": test_rank_deficient();
-      "desc_errors": test_desc_errors();
-      "read_error": test_read_error();
-      "write_error": test_write_error();
-      "abort": test_abort();
-      "reset_traffic": test_reset_traffic();
-      "cq_full": test_cq_full();
-      "wdog_stall": test_wdog_stall();
-      "regs": test_regs();
-      "reset_sweep": test_reset_sweep();
-      "w1c_race": test_w1c_race();
-      "ring_full": test_ring_full();
-      "abort_idle": test_abort_idle();
-      "abort_cpl": test_abort_cpl();
-      "cpl_write_error": test_cpl_write_error();
-      "desc_read_error": test_desc_read_error();
-      "wdog_limits": test_wdog_limits();
-      "stride_backpressure": test_stride_backpressure();
-      "read_error_prefetch": test_read_error_prefetch();
-      "fft_full_scale": test_fft_full_scale();
-      "llr_overlap_jobs": test_llr_overlap_jobs();
-      "desc_bounds": test_desc_bounds();
-      "write_error_all": test_write_error_all();
-      "regs_running": test_regs_running();
-      "random": begin
-        random_go = 1'b1;
-        wait (random_finished);
-      end
-      "overlap_halves": test_overlap_halves();
-      "cpl_backpressure": test_cpl_backpressure();
+      "e2e_small": run_e2e_small = 1'b1;
+      "fr2_carrier": run_fr2_carrier = 1'b1;
+      "fr1_carrier": run_fr1_carrier = 1'b1;
+      "one_rb": run_one_rb = 1'b1;
+      "stride15_idle": run_stride15_idle = 1'b1;
+      "beamspace_small": run_beamspace_small = 1'b1;
+      "gating": run_gating = 1'b1;
+      "two_jobs": run_two_jobs = 1'b1;
+      "rank_deficient": run_rank_deficient = 1'b1;
+      "desc_errors": run_desc_errors = 1'b1;
+      "read_error": run_read_error = 1'b1;
+      "write_error": run_write_error = 1'b1;
+      "abort": run_abort = 1'b1;
+      "reset_traffic": run_reset_traffic = 1'b1;
+      "cq_full": run_cq_full = 1'b1;
+      "wdog_stall": run_wdog_stall = 1'b1;
+      "regs": run_regs = 1'b1;
+      "reset_sweep": run_reset_sweep = 1'b1;
+      "w1c_race": run_w1c_race = 1'b1;
+      "ring_full": run_ring_full = 1'b1;
+      "abort_idle": run_abort_idle = 1'b1;
+      "abort_cpl": run_abort_cpl = 1'b1;
+      "cpl_write_error": run_cpl_write_error = 1'b1;
+      "desc_read_error": run_desc_read_error = 1'b1;
+      "wdog_limits": run_wdog_limits = 1'b1;
+      "stride_backpressure": run_stride_backpressure = 1'b1;
+      "read_error_prefetch": run_read_error_prefetch = 1'b1;
+      "fft_full_scale": run_fft_full_scale = 1'b1;
+      "llr_overlap_jobs": run_llr_overlap_jobs = 1'b1;
+      "desc_bounds": run_desc_bounds = 1'b1;
+      "write_error_all": run_write_error_all = 1'b1;
+      "regs_running": run_regs_running = 1'b1;
+      "random": run_random = 1'b1;
+      "overlap_halves": run_overlap_halves = 1'b1;
+      "cpl_backpressure": run_cpl_backpressure = 1'b1;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
+    wait (test_finished);
 
     // verdict
     mem_cfg.report.summary();

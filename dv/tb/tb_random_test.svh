@@ -81,18 +81,6 @@
   longint unsigned irq_b_checked;
   int              irq_late;
 
-  // The test runs in a process of its own, because Verilator compiles every task called from
-  // one process into a single function, and the bench's main process is already too large
-  // for the C++ compiler to take much more within the test time limit.
-  bit random_go = 1'b0;
-  bit random_finished = 1'b0;
-
-  initial begin
-    wait (random_go);
-    test_random();
-    random_finished = 1'b1;
-  end
-
   initial begin
     random_irq_checks = 1'b0;
     irq_enable_now = '0;
