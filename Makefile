@@ -22,6 +22,9 @@ include dv/tests.mk
 
 ALL_TESTS := $(TESTS) $(KNOWN_ISSUES)
 
+# the longest runs, which start first
+LONG_TESTS := fr1_carrier top_fr2_carrier top_fr2_carrier_beamspace
+
 # fail with the names of missing files of a file list
 # usage: $(call check_list,FILELIST)
 check_list = test -f $(1) || { echo "$(1): file list is missing"; exit 1; }; \
@@ -63,12 +66,14 @@ elab-%:
 	@$(call syn_lint,lup_$*,rtl/lup_$*.f) > $(BUILD_DIR)/elab/lup_$*.log 2>&1 || \
 	  { cat $(BUILD_DIR)/elab/lup_$*.log; exit 1; }
 
-# tests in the simulator, or in Verilator for coverage
+# tests in the simulator, or in Verilator from one build of each bench
 test: TEST_DIR := $(BUILD_DIR)/test
 test-verilator: TEST_DIR := $(BUILD_DIR)/vtest
 
 test test-verilator:
 	@rm -rf $(TEST_DIR) && mkdir -p $(TEST_DIR)
+	@$(if $(filter test-verilator,$@),$(MAKE) --no-print-directory -k -j$(JOBS) \
+	  TEST_DIR=$(TEST_DIR) vtest-builds || true)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(TEST_DIR) test-results || true
 	@pass=0; fail=0; \
 	for t in $(TESTS); do \
@@ -83,16 +88,64 @@ test test-verilator:
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
 
-test-results: $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(ALL_TESTS)))
+# The longest runs are listed first, so that they start first.
+test-results: $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(filter $(ALL_TESTS),$(LONG_TESTS)) \
+  $(filter-out $(LONG_TESTS),$(ALL_TESTS))))
 
-# one test: the simulator or Verilator must exit 0 and the bench must print its pass line
+# Verilator builds, one for each bench (file list and top), which every test of
+# the bench runs. The C++ compiler takes its jobs from the calling make. Long
+# functions are split, because the compiler's optimization time grows faster
+# than their length. Only the top-level benches (dv/tb/tb_*.f) are compiled
+# with optimization: their runs take minutes, and those of the unit benches
+# take seconds, less than the optimization would cost.
+VERILATOR_FLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique --output-split 5000 --output-split-cfuncs 1000
+VERILATOR_OPT ?= -O1
+VERILATOR_UNIT_OPT ?= -O0
+bench_opt = $(if $(filter dv/tb/tb_%,$(1)),$(VERILATOR_OPT),$(VERILATOR_UNIT_OPT))
+
+bench_build = $(1)/obj/$(subst /,+,$($(2).f))@$($(2).top)
+bench_list = $(subst +,/,$(firstword $(subst @, ,$(1))))
+bench_top = $(lastword $(subst @, ,$(1)))
+
+# usage: $(call verilator_build,DIR,TOP,OPTIONS,C++ OPTIMIZATION)
+verilator_build = $(VERILATOR) $(VERILATOR_FLAGS) $(3) --cc --exe --main --Mdir $(1) -o sim \
+    --top-module $(2) && \
+  $(MAKE) --no-print-directory -C $(1) -f V$(2).mk OPT_FAST=$(strip $(4)) OPT_GLOBAL=$(strip $(4))
+
+# A failed build leaves a mark, so that the runs do not build it again. The
+# options are taken by the shell first, so that a failed command in them
+# fails the build.
+# usage: $(call bench_recipe,OPTIONS)
+define bench_recipe
+@mkdir -p $(@D)
+@if [ -f $(@D)/build.failed ]; then echo "build failed, see $(@D)/build.log"; exit 1; fi
+@echo "Verilator build of $(call bench_top,$*) from $(call bench_list,$*)"
+@{ ( $(call check_list,$(call bench_list,$*)) ) && options="$(1)" && \
+  $(call verilator_build,$(@D),$(call bench_top,$*),-f $(call bench_list,$*) $$options, \
+    $(call bench_opt,$(call bench_list,$*))); } \
+  > $(@D)/build.log 2>&1 || \
+  { touch $(@D)/build.failed; echo "build failed, see $(@D)/build.log"; exit 1; }
+endef
+
+VTEST_DIR := $(BUILD_DIR)/vtest
+$(foreach t,$(ALL_TESTS),$(eval $(VTEST_DIR)/$(t).result: $(call bench_build,$(VTEST_DIR),$(t))/sim))
+
+$(VTEST_DIR)/obj/%/sim:
+	$(call bench_recipe)
+
+# the builds of the longest runs start first
+.PHONY: vtest-builds
+vtest-builds: $(sort $(foreach t,$(filter $(ALL_TESTS),$(LONG_TESTS)), \
+    $(call bench_build,$(VTEST_DIR),$(t))/sim)) \
+  $(sort $(foreach t,$(ALL_TESTS),$(call bench_build,$(VTEST_DIR),$(t))/sim))
+
+# one test: the simulator or the bench's build must exit 0 and the bench must print its
+# pass line
 run_sim = $(call sim_test,$(1))
-run_verilator = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -j 2 --Mdir $(TEST_DIR)/$(1).obj -o sim \
-    -f $($(1).f) --top-module $($(1).top) && \
-  $(TEST_DIR)/$(1).obj/sim +seed=$($(1).seed) +verilator+seed+$($(1).seed) \
-    $(if $($(1).random),+verilator+rand+reset+2) $($(1).args)
-runner = $(if $(filter $(BUILD_DIR)/vtest,$(TEST_DIR)),run_verilator,run_sim)
+run_verilator = $(call bench_build,$(TEST_DIR),$(1))/sim +seed=$($(1).seed) \
+  +verilator+seed+$($(1).seed) $(if $($(1).random),+verilator+rand+reset+2) $($(1).args)
+runner = $(if $(filter $(VTEST_DIR),$(TEST_DIR)),run_verilator,run_sim)
 
 define test_recipe
 @log=$(TEST_DIR)/$*.log; \
@@ -112,7 +165,7 @@ endef
 $(BUILD_DIR)/test/%.result:
 	$(test_recipe)
 
-$(BUILD_DIR)/vtest/%.result:
+$(VTEST_DIR)/%.result:
 	$(test_recipe)
 
 # single tests in a folder of their own, in the simulator:
@@ -166,57 +219,48 @@ formal:
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_MIN := 90
 COVERAGE_SCRIPT := python3 dv/coverage/coverage.py
-COVERAGE_UNIVERSE := $(COVERAGE_DIR)/universe/universe.dat
 # a cover point that no test hits fails the report; empty to list it only
 COVERAGE_REQUIRE_COVER ?= 1
-# The FR1 carrier runs some 20 minutes in a coverage build on a loaded
-# machine, so the coverage runs get a longer limit than the simulator's.
+# The FR1 carrier is the longest run, so the coverage runs get a longer limit
+# than the simulator's.
 COVERAGE_TIMEOUT ?= 3600
-# C++ optimization of the coverage builds. The top-level bench compiles its
-# main process into one function of some 200,000 lines, which takes the
-# compiler minutes without optimization and far longer with it.
-COVERAGE_OPT ?= -O0
-
-# The options of run_verilator, with the counters. Without a -j of its own
-# the C++ build takes its jobs from JOBS, so that a large bench compiles on
-# every core that the other builds leave free.
-COVERAGE_VERILATOR = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --coverage-line --coverage-user \
-  -MAKEFLAGS "OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_OPT) OPT_GLOBAL=$(COVERAGE_OPT)"
+COVERAGE_FLAGS := --coverage-line --coverage-user
 
 # Tests whose file list holds no RTL (the reference model's) add nothing and
-# are left out. The longest runs are listed first, so that they start first
-# once every build is done. Make starts a run whose build has just finished
-# after others that were waiting, so builds and runs are kept apart.
-COVERAGE_LONG := fr1_carrier top_fr2_carrier top_fr2_carrier_beamspace
+# are left out. Every build runs before the runs, because make starts a run
+# whose build has just finished after others that were waiting, and the
+# longest runs must start first.
 COVERAGE_TESTS := $(shell $(COVERAGE_SCRIPT) tests $(foreach t,$(TESTS),$(t)=$($(t).f)))
-COVERAGE_TESTS := $(foreach t,$(COVERAGE_LONG),$(filter $(t),$(COVERAGE_TESTS))) \
-  $(filter-out $(COVERAGE_LONG),$(COVERAGE_TESTS))
+COVERAGE_TESTS := $(filter $(COVERAGE_TESTS),$(LONG_TESTS)) \
+  $(filter-out $(LONG_TESTS),$(COVERAGE_TESTS))
 
-# Tests with the same file list and top share one build, named by both, so
-# that each bench is compiled once.
-coverage_build = $(COVERAGE_DIR)/obj/$(subst /,+,$($(1).f))@$($(1).top)
 $(foreach t,$(COVERAGE_TESTS), \
-  $(eval $(COVERAGE_DIR)/run/$(t).result: $(call coverage_build,$(t))/sim))
+  $(eval $(COVERAGE_DIR)/run/$(t).result: $(call bench_build,$(COVERAGE_DIR),$(t))/sim))
 
-# The cover points are added where the bench holds lup_top. A failed build
-# leaves a mark, so that the runs do not build it again.
+# the cover points are added where the bench holds lup_top
 $(COVERAGE_DIR)/obj/%/sim:
-	@mkdir -p $(@D)
-	@if [ -f $(@D)/build.failed ]; then echo "coverage build failed, see $(@D)/build.log"; exit 1; fi
-	@list=$(subst +,/,$(firstword $(subst @, ,$*))); \
-	bind=$$($(COVERAGE_SCRIPT) bind $$list) && \
-	$(COVERAGE_VERILATOR) --Mdir $(@D) -o sim -f $$list $$bind \
-	  --top-module $(lastword $(subst @, ,$*)) > $(@D)/build.log 2>&1 || \
-	  { touch $(@D)/build.failed; echo "coverage build failed, see $(@D)/build.log"; exit 1; }
+	$(call bench_recipe,$(COVERAGE_FLAGS) $$($(COVERAGE_SCRIPT) bind $(call bench_list,$*)))
 
-run_coverage = $(call coverage_build,$(1))/sim +seed=$($(1).seed) +verilator+seed+$($(1).seed) \
-  $(if $($(1).random),+verilator+rand+reset+2) $($(1).args) \
+run_coverage = $(call bench_build,$(COVERAGE_DIR),$(1))/sim +seed=$($(1).seed) \
+  +verilator+seed+$($(1).seed) $(if $($(1).random),+verilator+rand+reset+2) $($(1).args) \
   +verilator+coverage+file+$(TEST_DIR)/$(1).dat
 
 $(COVERAGE_DIR)/run/%.result: runner = run_coverage
 $(COVERAGE_DIR)/run/%.result:
 	$(test_recipe)
+
+# Every build is elaborated alone, its inputs at zero and so held in reset,
+# so that a unit without a test counts as missed. Each universe counts the
+# tests whose file lists define the same package constants. It runs no clock
+# cycle, so it is compiled without optimization.
+COVERAGE_UNIVERSES := $(foreach build,$(BUILDS),$(COVERAGE_DIR)/universe/lup_$(build).dat)
+
+$(COVERAGE_DIR)/universe/%.dat:
+	@mkdir -p $(@D)/$*
+	@$(call verilator_build,$(@D)/$*,$*,$(COVERAGE_FLAGS) -f $(SIM_MACROS) -f rtl/$*.f \
+	  dv/coverage/lup_cover_bind.sv,-O0) > $(@D)/$*/build.log 2>&1 && \
+	$(@D)/$*/sim +verilator+coverage+file+$@ > $(@D)/$*/run.log 2>&1 || \
+	  { rm -f $@; echo "coverage universe of $* failed, see $(@D)/$*"; exit 1; }
 
 # The report takes every test of the list with its file list and fails on a
 # test that holds RTL and has no passing result, whatever step lost it.
@@ -226,25 +270,18 @@ coverage:
 	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(COVERAGE_DIR)/run coverage-builds || status=1; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(COVERAGE_DIR)/run \
 	  TEST_TIMEOUT=$(COVERAGE_TIMEOUT) coverage-results || status=1; \
-	$(COVERAGE_SCRIPT) report --dir $(COVERAGE_DIR) --universe $(COVERAGE_UNIVERSE) \
+	$(COVERAGE_SCRIPT) report --dir $(COVERAGE_DIR) \
+	  --universes $(foreach build,$(BUILDS),rtl/lup_$(build).f=$(COVERAGE_DIR)/universe/lup_$(build).dat) \
 	  --lists $(foreach t,$(TESTS),$(t)=$($(t).f)) --known-issues $(KNOWN_ISSUES) \
 	  --threshold $(COVERAGE_MIN) $(if $(COVERAGE_REQUIRE_COVER),--require-cover) || status=1; \
 	echo "coverage took $$(($$(date +%s) - start)) s, report in $(COVERAGE_DIR)/report.txt"; \
 	exit $$status
 
 # the builds of the longest runs start first
-coverage-builds: $(sort $(foreach t,$(COVERAGE_LONG),$(call coverage_build,$(t))/sim)) \
-  $(COVERAGE_UNIVERSE) $(sort $(foreach t,$(COVERAGE_TESTS),$(call coverage_build,$(t))/sim))
+coverage-builds: $(sort $(foreach t,$(filter $(COVERAGE_TESTS),$(LONG_TESTS)), \
+    $(call bench_build,$(COVERAGE_DIR),$(t))/sim)) \
+  $(sort $(foreach t,$(COVERAGE_TESTS),$(call bench_build,$(COVERAGE_DIR),$(t))/sim)) \
+  $(COVERAGE_UNIVERSES)
 
-coverage-results: $(COVERAGE_UNIVERSE) \
+coverage-results: $(COVERAGE_UNIVERSES) \
   $(addprefix $(COVERAGE_DIR)/run/,$(addsuffix .result,$(COVERAGE_TESTS)))
-
-# both builds, stopped at time 0, so that units without a test count as missed
-$(COVERAGE_UNIVERSE):
-	@mkdir -p $(@D)
-	@awk '!seen[$$0]++' rtl/lup_fr2.f rtl/lup_fr1.f > $(@D)/rtl.f
-	@$(COVERAGE_VERILATOR) --Mdir $(@D)/obj -o sim -f $(SIM_MACROS) -f $(@D)/rtl.f \
-	  dv/coverage/lup_cover_bind.sv dv/coverage/lup_cover_universe.sv \
-	  --top-module lup_cover_universe > $(@D)/build.log 2>&1 && \
-	$(@D)/obj/sim +verilator+coverage+file+$@ > $(@D)/run.log 2>&1 || \
-	  { rm -f $@; echo "coverage universe failed, see $(@D)"; exit 1; }

@@ -5,11 +5,16 @@
       prints the cover point bind file when FILELIST holds the block's top
   coverage.py tests NAME=FILELIST...
       prints the names of the tests whose file list holds RTL
-  coverage.py report --dir DIR --universe FILE --lists NAME=FILELIST... [options]
+  coverage.py report --dir DIR --universes BUILDLIST=FILE... --lists NAME=FILELIST... [options]
       sums the points of the RTL under rtl/ over every instance and parameter
       set, from every listed test whose file list holds RTL, has
       verilator_coverage report them per unit, and checks them against the
       threshold
+
+Builds whose file lists define other package constants (the user count) are
+compiled apart and counted apart: each test counts against the universe of the
+builds with its own constants, and their units are reported with the user
+count appended, such as bpu_u16.
 """
 
 import argparse
@@ -32,6 +37,13 @@ SECTIONS = ("Coverage Summary:", "Hierarchy Coverage Summary:", "Design Unit Cov
 UNITS = ["bpu", "bias_engine", "eq", "fft", "ipu", "job_engine", "lane_feeder", "llr", "rd_dma",
          "wr_dma"]
 UNIT_ALIASES = {"bias_engine": "bpu"}
+
+# package constant that sets a build apart, with the value that lup_pkg takes
+# when a file list defines none
+CONSTANT = "LUP_USERS"
+CONSTANT_DEFAULT = "8"
+CONSTANT_TAG = "_u"
+DEFINE_RE = re.compile(r"\+define\+(\w+)=(\S+)")
 
 
 class CoverageError(Exception):
@@ -71,11 +83,15 @@ def write_points(path, points):
             stream.write(f"C '{key}' {count}\n")
 
 
-def rtl_key(fields):
-    """The point with its unit and file as hierarchy, so that every instance adds to it."""
+def rtl_key(fields, constant=CONSTANT_DEFAULT):
+    """The point with its unit and file as hierarchy, so that every instance adds to it.
+    Points of builds with other constants get units of their own."""
     path = fields["f"]
+    unit = unit_of(path)
+    if constant != CONSTANT_DEFAULT:
+        unit += CONSTANT_TAG + constant
     kept = [(k, v) for k, v in fields.items() if k not in ("h", "page")]
-    kept.append(("h", f"{unit_of(path)}.{pathlib.PurePath(path).stem}"))
+    kept.append(("h", f"{unit}.{pathlib.PurePath(path).stem}"))
     return "".join(f"\x01{k}\x02{v}" for k, v in kept)
 
 
@@ -130,22 +146,28 @@ def report(args):
     out = []
     directory = pathlib.Path(args.dir)
 
-    # the universe names every point of both builds, at zero
+    # the universes name every point of every build, at zero
     exclusions = read_exclusions(args.exclusions)
     used = collections.Counter()
     rtl = {}
     covers = {}
-    for fields, _ in read_points(args.universe):
-        if fields["t"] == "user" and fields["f"] == BIND_FILE:
-            covers[fields["o"]] = 0
-        elif fields["t"] in ("line", "branch") and fields["f"].startswith("rtl/"):
-            exclusion = excluded(exclusions, fields)
-            if exclusion:
-                used[exclusion.where] += 1
-            else:
-                rtl[rtl_key(fields)] = 0
-    if not rtl or not covers:
-        raise CoverageError(f"{args.universe}: holds no point of the RTL or no cover point")
+    for buildlist, _, universe in (item.partition("=") for item in args.universes):
+        constant = constant_of(buildlist)
+        rtl_points = 0
+        for fields, _ in read_points(universe):
+            if fields["t"] == "user" and fields["f"] == BIND_FILE:
+                covers[cover_key(fields, constant)] = 0
+            elif fields["t"] in ("line", "branch") and fields["f"].startswith("rtl/"):
+                exclusion = excluded(exclusions, fields)
+                if exclusion:
+                    used[exclusion.where] += 1
+                else:
+                    rtl[rtl_key(fields, constant)] = 0
+                    rtl_points += 1
+        if not rtl_points:
+            raise CoverageError(f"{universe}: holds no point of the RTL")
+    if not covers:
+        raise CoverageError("the universes hold no cover point")
     problems = [f"{e.where}: exclusion matches no point" for e in exclusions if not used[e.where]]
 
     # every test whose file list holds RTL counts, and a failed test stops early, so its
@@ -153,23 +175,28 @@ def report(args):
     tests = []
     no_rtl = []
     for name, _, filelist in (item.partition("=") for item in args.lists):
-        (tests if holds_rtl(filelist) else no_rtl).append(name)
+        if holds_rtl(filelist):
+            tests.append((name, filelist))
+        else:
+            no_rtl.append(name)
     if not tests:
         raise CoverageError("no test of the list holds RTL")
     outside = 0
-    for test in tests:
+    for test, filelist in tests:
         result = directory / "run" / f"{test}.result"
         status = result.read_text().strip() if result.is_file() else "no result"
         if status != "PASS":
             problems.append(f"test {test} did not pass ({status}), see {directory}/run/{test}.log")
             continue
+        constant = constant_of(filelist)
         for fields, count in read_points(directory / "run" / f"{test}.dat"):
             if fields["t"] == "user" and fields["f"] == BIND_FILE:
-                if fields["o"] not in covers:
-                    raise CoverageError(f"{test}: cover point {fields['o']} is not in the universe")
-                covers[fields["o"]] += count
+                key = cover_key(fields, constant)
+                if key not in covers:
+                    raise CoverageError(f"{test}: cover point {key} is not in the universe")
+                covers[key] += count
             elif fields["f"].startswith("rtl/") and fields["t"] in ("line", "branch"):
-                key = rtl_key(fields)
+                key = rtl_key(fields, constant)
                 if key in rtl:
                     rtl[key] += count
                 elif not excluded(exclusions, fields):
@@ -217,7 +244,7 @@ def report(args):
     out.extend(f"not counted, known issue: {test}" for test in args.known_issues)
     out.extend(f"not run, its file list holds no RTL: {test}" for test in no_rtl)
     if outside:
-        out.append(f"points of rtl/ outside both builds, left out: {outside}")
+        out.append(f"points of rtl/ outside every build, left out: {outside}")
 
     status = 0
     for kind in ("line", "branch"):
@@ -282,6 +309,32 @@ def parse_summary(figures):
     return table
 
 
+def cover_key(fields, constant):
+    if constant == CONSTANT_DEFAULT:
+        return fields["o"]
+    return f"{fields['o']}{CONSTANT_TAG}{constant}"
+
+
+def constant_of(filelist):
+    """The constant that a file list defines, at any depth, or the package's default."""
+    values = {match.group(2) for match in DEFINE_RE.finditer("\n".join(defines(filelist)))
+              if match.group(1) == CONSTANT}
+    if len(values) > 1:
+        raise CoverageError(f"{filelist}: defines {CONSTANT} as {', '.join(sorted(values))}")
+    return values.pop() if values else CONSTANT_DEFAULT
+
+
+def defines(path, seen=()):
+    if path in seen or not pathlib.Path(path).is_file():
+        raise CoverageError(f"{path}: file list is missing or includes itself")
+    for text in pathlib.Path(path).read_text().splitlines():
+        text = re.sub(r"(//|#).*", "", text).strip()
+        if text.startswith("-f "):
+            yield from defines(text[3:].strip(), seen + (path, ))
+        elif text.startswith("+define+"):
+            yield text
+
+
 def holds_rtl(filelist):
     """A test whose file list is missing counts, so that it runs and fails."""
     return not pathlib.Path(filelist).is_file() or any(
@@ -314,7 +367,7 @@ def main():
     commands.add_parser("tests").add_argument("lists", nargs="*", metavar="NAME=FILELIST")
     run = commands.add_parser("report")
     run.add_argument("--dir", required=True)
-    run.add_argument("--universe", required=True)
+    run.add_argument("--universes", nargs="+", required=True, metavar="BUILDLIST=FILE")
     run.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     run.add_argument("--lists", nargs="+", required=True, metavar="NAME=FILELIST")
     run.add_argument("--known-issues", nargs="*", default=[])
