@@ -769,15 +769,20 @@ Coverage
 in Verilator, with line and branch counters and the cover points of
 ``dv/coverage/lup_cover_bind.sv``, which is bound into ``lup_top`` of the
 top-level benches. The counts of every instance and parameter set of a source
-line are added. Both builds are also elaborated alone and held in reset
-(``dv/coverage/lup_cover_universe.sv``), so that a unit no test reaches counts
-as missed. The reference model's tests hold no RTL and are not run. The
-report, with every missed point and the annotated sources, is written to
+line are added. Every build of the Makefile's ``BUILDS`` is also elaborated
+alone from its file list, its inputs held at zero and so in reset, and these
+universes list every point of the RTL, so that a unit no test reaches counts
+as missed. A build whose file list defines another user count
+(``LUP_USERS``) is compiled and counted apart: each test counts against the
+universe of the builds with its own user count, and the units and cover
+points of such a build are reported with the count appended (``bpu_u16``).
+The reference model's tests hold no RTL and are not run. The report, with
+every missed point and the annotated sources, is written to
 ``build/coverage/report.txt`` and ``build/coverage/annotated``.
 
 CI runs ``make coverage``, which fails when any of the following holds:
 
-* the lines or the branches of the RTL of both builds are below 90%;
+* the lines or the branches of the RTL of all builds together are below 90%;
 * a cover point is not hit;
 * a test that holds RTL does not pass or leaves no coverage file, or its
   bench does not build;
