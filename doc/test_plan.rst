@@ -851,6 +851,122 @@ by ``cpl_backpressure`` and ``halves_two_slots_c`` by ``overlap_halves``.
    * - statistics and interrupt
      - FFT and LLR saturations, floored pivots, gated MACs, the interrupt
 
+CI and run times
+----------------
+
+CI runs ``.ci/run`` on a clean clone. It installs the Python packages, then
+runs ``make check``, ``make mutants`` and ``make formal`` in turn, and
+``make coverage`` beside them. Coverage gets every core and the other checks
+half of them, so the cores are shared about one and a half times over. The
+requirements aim at half an hour on 8 cores, and CI must pass within 120
+minutes on 2 cores.
+
+Verilator builds each bench once, in ``make coverage`` and in
+``make test-verilator`` alike, and every test of the bench runs from that
+build. The top-level benches (``dv/tb/tb_*.f``) are compiled with ``-O1``,
+the unit benches without optimization, and the coverage universes, which
+run no cycle, without optimization as well. Functions are split at 1,000
+statements and files at 5,000 (``--output-split-cfuncs``,
+``--output-split``).
+
+The top-level bench starts each test in an initial block of its own, which
+waits for the test's start bit that the main process sets after reset.
+Verilator compiles every task that a process calls into the function of that
+process. With all tests called from the main process, that function was a
+coroutine of 210,891 lines of C++, which the compiler could optimize only in
+far more than the test time limit. With a process per test, the largest
+function is the random test's, with 21,445 lines. A new test adds its start
+bit, its initial block and its name in the main process's ``case``.
+
+The figures below were taken one at a time on the shared 8-core machine,
+each pinned to one core with ``taskset -c``, with ``/usr/bin/time -v``. CPU
+time is user and system time. The machine carried the builds of other
+users at the same time, so wall times are longer than on an idle machine.
+Verilator runs are without coverage counters unless stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Step
+     - Before
+     - After
+     - Unit
+   * - Verilation of the FR2 top-level bench
+     - 78
+     - 109
+     - s CPU
+   * - Largest C++ function of the FR2 top-level bench
+     - 210,891
+     - 21,445
+     - lines
+   * - C++ build of the FR2 top-level bench without optimization
+     - 256
+     - ---
+     - s CPU
+   * - The same with optimization (before ``-Os``, after ``-O1``)
+     - over 514 for the main process's file alone, stopped
+     - 907
+     - s CPU
+   * - ``top_fr2_carrier``, run only
+     - 203
+     - 23.4
+     - s CPU
+   * - ``top_fr2_random_1``, run only
+     - 618
+     - 72.6
+     - s CPU
+   * - ``top_reset_sweep``, ``top_cq_full``, ``top_desc_bounds``,
+       ``top_overlap_halves``, run only
+     - 55, 40, 28, 28
+     - 6.4, 4.8, 3.6, 3.3
+     - s CPU
+   * - ``top_e2e_small``, ``top_abort``, ``top_w1c_race``, ``top_regs``,
+       run only
+     - 11.1, 11.4, 3.8, 0.5
+     - 1.3, 1.3, 0.4, 0.07
+     - s CPU
+   * - Basepoint unit bench with coverage counters, build and ``bpu_1``
+       (build with ``-O1`` / without optimization)
+     - 739
+     - 304
+     - s CPU
+
+"Before" is the release's bench without optimization, the way
+``make coverage`` built it. The LLRs, statistics, cycle counts and summary
+lines of every run above are the same before and after in Verilator. The
+simulator prints the same lines with the new bench for ``top_e2e_small``
+(compared with the release's bench in the simulator as well),
+``top_fr2_carrier`` and ``top_fr2_random_1``.
+
+The other checks, from the same kind of single runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - CPU time
+   * - ``top_e2e_small`` in the simulator, compilation included
+     - 15 s
+   * - ``top_fr2_carrier`` in the simulator
+     - 25 s
+   * - ``fr1_carrier`` in the simulator
+     - 74 s
+   * - ``top_fr2_random_1`` / ``fr1_random_1`` in the simulator
+     - 51 / 39 s
+   * - two mutants (m04, m37) with the baselines of their tests
+     - 22 s
+
+From these, ``make test`` takes about 35 minutes of CPU time (16 random
+seeds of about 45 s, the three carriers 2 minutes, some 90 short tests of 5
+to 15 s) and ``make mutants`` about 5. ``make coverage`` takes about 100: the
+two top-level builds about 17 each, the unit benches and universes about 35,
+and the runs about 30, most of it the 16 random seeds. On 8 cores that
+gives some 20 to 25 minutes, set by the FR1 top-level build and the FR1
+carrier after it, and on 2 cores, where every step is serial, some 75 to 80
+minutes. These are estimates from single runs, not a run of ``.ci/run``.
+
 Known gaps
 ----------
 

@@ -71,9 +71,9 @@ checks and top-level tests of both builds). `make test` ends with one line
 `N passed, N failed`, and logs go to `build/test`. CI runs `.ci/run`, which
 installs the Python packages and runs `make check`, `make mutants` (the
 mutation check of `dv/mutants`) and `make formal` (the proofs of
-`dv/formal`), with `make coverage` beside them on half of the cores. Coverage
-fails below 90% of the lines or branches of the RTL and on a cover point that
-no test hits (test plan, Coverage).
+`dv/formal`), with `make coverage` beside them on every core and the others
+on half of them. Coverage fails below 90% of the lines or branches of the RTL
+and on a cover point that no test hits (test plan, Coverage).
 
 Other targets:
 
@@ -84,7 +84,7 @@ Other targets:
 | `make synth` | synthesis of both builds whole, about 20 minutes and 9 GB each |
 | `make gls` | `top_e2e_small` on the synthesized FR2 netlist from unknown values, with a reset check |
 | `make pnr` | layout of every unit, each alone, with an equivalence check of each routed netlist and a table of their figures, about two and a half hours; `make pnr-UNIT` runs one unit |
-| `make test-verilator` | the test list in Verilator |
+| `make test-verilator` | the test list in Verilator, each bench built once |
 | `make coverage` | line, branch and cover-point coverage of the test list in Verilator, report in `build/coverage/report.txt` |
 
 The simulator, synthesis, layout and equivalence tools, with their versions
@@ -148,10 +148,10 @@ bit for bit in every top-level test.
 | Issue | Reason |
 | --- | --- |
 | Gating skips far fewer MACs than the 40% target | The line-of-sight users' beams fall between FFT bins, so each user leaks into every beam with a sidelobe amplitude that falls only as the inverse of the beam distance, and eight users leave almost no beam near the noise level. At a post-equalization SINR near 40 dB, 0.1 dB allows the gated terms about 56 dB less power than the signal, so at most 2.5% of MACs can be gated within that cost, and 40% costs 12 dB (number format specification, Accuracy). |
-| CI takes about an hour, above the half-hour aim | `make coverage` runs beside the other checks and sets the time. Most of it goes to the Verilator builds of the two top-level benches, whose main process is one function of some 250,000 lines compiled without optimization, and to the FR1 carrier and the random seeds in those builds. |
+| CI took 57 minutes on the release, above the half-hour aim | `make coverage` sets the time. Its top-level benches were compiled without optimization, because their main process was one function of some 210,000 lines, and its random seeds and carriers ran about eight times slower than optimized. Each test now runs in a process of its own and these benches are optimized. From single builds and runs, CI is estimated at 20 to 25 minutes on 8 cores and 75 to 80 minutes on 2 (test plan, CI and run times). `.ci/run` has not been run whole on the present sources. |
 | Parts of the block are not laid out | The FFT's stage control shared by the 16 lanes and the wiring of the top level between the units have no layout of their own, and `make pnr` was run unit by unit rather than in one call. The whole design is synthesized and timed by `make synth`. |
 | Some branches are not counted | Verilator counts no branch that ends in `return` inside a function, which accounts for 21 of the coverage misses. |
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
 | Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`). |
-| `make test-verilator` was not run on this release | Its C++ builds of the top-level benches at the default optimization did not finish within the test time limit on a loaded machine. The same tests run in Verilator without optimization in `make coverage`, which CI runs. |
+| `make test-verilator` was not run on this release | Its C++ builds of the top-level benches at the default optimization did not finish within the test time limit on a loaded machine. It now builds each bench once, the top-level benches with `-O1` in about 15 minutes of CPU time, and has not been run whole on the present sources. |
 | Thin hold margins at the fast corner | The LLR unit (+1.8 ps) and the interpolator (+2.2 ps) meet hold by little after layout. |
