@@ -931,6 +931,19 @@ Verilator runs are without coverage counters unless stated.
      - 739
      - 304
      - s CPU
+   * - FR1 top-level bench with coverage counters, verilation and build
+     - ---
+     - 1,030
+     - s CPU
+   * - ``fr1_carrier`` / ``fr1_random_1`` with coverage counters, run only
+     - ---
+     - 101 / 54
+     - s CPU
+   * - Coverage universe of the FR2 build, verilation, build without
+       optimization and run
+     - ---
+     - 292
+     - s CPU
 
 "Before" is the release's bench without optimization, the way
 ``make coverage`` built it. The LLRs, statistics, cycle counts and summary
@@ -957,15 +970,19 @@ The other checks, from the same kind of single runs:
      - 51 / 39 s
    * - two mutants (m04, m37) with the baselines of their tests
      - 22 s
+   * - ``make formal``, all 19 proofs on one core
+     - 290 s
 
 From these, ``make test`` takes about 35 minutes of CPU time (16 random
 seeds of about 45 s, the three carriers 2 minutes, some 90 short tests of 5
-to 15 s) and ``make mutants`` about 5. ``make coverage`` takes about 100: the
-two top-level builds about 17 each, the unit benches and universes about 35,
-and the runs about 30, most of it the 16 random seeds. On 8 cores that
-gives some 20 to 25 minutes, set by the FR1 top-level build and the FR1
-carrier after it, and on 2 cores, where every step is serial, some 75 to 80
-minutes. These are estimates from single runs, not a run of ``.ci/run``.
+to 15 s), ``make mutants`` and ``make formal`` about 5 each, and lint and
+synthesis lint a few. ``make coverage`` takes about 95: the two top-level
+builds 17 each, the two universes 10, the unit benches about 25, and the
+runs about 25, most of it the 16 random seeds. On 8 cores that gives some 20
+to 25 minutes, set by the FR1 top-level build and the FR1 carrier after it,
+and on 2 cores, where every step is serial, some 75 to 80 minutes. These
+are estimates from single runs, not a run of ``.ci/run``, and the unit
+benches' builds, lint and synthesis lint were not measured.
 
 Known gaps
 ----------
