@@ -972,17 +972,19 @@ The other checks, from the same kind of single runs:
      - 22 s
    * - ``make formal``, all 19 proofs on one core
      - 290 s
+   * - ``make lint-fr2`` / ``make elab-fr2``
+     - 34 / 3 s
 
 From these, ``make test`` takes about 35 minutes of CPU time (16 random
 seeds of about 45 s, the three carriers 2 minutes, some 90 short tests of 5
 to 15 s), ``make mutants`` and ``make formal`` about 5 each, and lint and
-synthesis lint a few. ``make coverage`` takes about 95: the two top-level
+synthesis lint of both builds little more than one. ``make coverage`` takes about 95: the two top-level
 builds 17 each, the two universes 10, the unit benches about 25, and the
 runs about 25, most of it the 16 random seeds. On 8 cores that gives some 20
 to 25 minutes, set by the FR1 top-level build and the FR1 carrier after it,
 and on 2 cores, where every step is serial, some 75 to 80 minutes. These
-are estimates from single runs, not a run of ``.ci/run``, and the unit
-benches' builds, lint and synthesis lint were not measured.
+are estimates from single runs, not a run of ``.ci/run``, and the builds of
+the unit benches other than the basepoint unit's were not measured.
 
 Known gaps
 ----------
