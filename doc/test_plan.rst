@@ -931,6 +931,11 @@ Verilator runs are without coverage counters unless stated.
      - 739
      - 304
      - s CPU
+   * - Unit benches with coverage counters, without optimization, build
+       and one run: equalizer, interpolator, job engine, lane feeder, FIFO
+     - ---
+     - 150, 103, 93, 50, 16
+     - s CPU
    * - FR1 top-level bench with coverage counters, verilation and build
      - ---
      - 1,030
@@ -983,8 +988,8 @@ builds 17 each, the two universes 10, the unit benches about 25, and the
 runs about 25, most of it the 16 random seeds. On 8 cores that gives some 20
 to 25 minutes, set by the FR1 top-level build and the FR1 carrier after it,
 and on 2 cores, where every step is serial, some 75 to 80 minutes. These
-are estimates from single runs, not a run of ``.ci/run``, and the builds of
-the unit benches other than the basepoint unit's were not measured.
+are estimates from single runs, not a run of ``.ci/run``. Of the 20 unit
+benches, the 14 that were not measured are taken at a minute each.
 
 Known gaps
 ----------
