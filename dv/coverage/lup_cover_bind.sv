@@ -22,6 +22,7 @@ module lup_cover_bind
   input logic                          seg_ready_i,
   input seg_t                          seg_i,
   input lane_beat_t                    feeder_lane_i,
+  input mx_beat_t                      mx_i,
   input bpu_halves_t    [    Bpus-1:0] half_ready_i,
   input logic                          chunk_valid_i,
   input logic                          chunk_ready_i,
@@ -120,12 +121,8 @@ module lup_cover_bind
   // job modes
   job_stride5_antenna_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     job_start_i.valid && !start_ctx.stride15 && !start_ctx.beamspace);
-  job_stride5_beamspace_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    job_start_i.valid && !start_ctx.stride15 && start_ctx.beamspace);
   job_stride15_antenna_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     job_start_i.valid && start_ctx.stride15 && !start_ctx.beamspace);
-  job_stride15_beamspace_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    job_start_i.valid && start_ctx.stride15 && start_ctx.beamspace);
   job_one_user_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     job_start_i.valid && start_ctx.users == UserCntWidth'(1));
   job_eight_users_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -148,8 +145,6 @@ module lup_cover_bind
     job_start_i.valid && other_ctx.valid);
   job_stride_change_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     job_start_i.valid && other_ctx.valid && other_ctx.stride15 != start_ctx.stride15);
-  job_mode_change_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    job_start_i.valid && other_ctx.valid && other_ctx.beamspace != start_ctx.beamspace);
 
   // modulation of written LLR chunks
   chunk_qpsk_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -170,18 +165,7 @@ module lup_cover_bind
     y_sof && feeder_lane_i.tag.lane_mask == lane_mask_t'(16'h0fff));
   y_frame_lanes16_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     y_sof && feeder_lane_i.tag.lane_mask == lane_mask_t'(16'hffff));
-  y_frame_beamspace_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    y_sof && feeder_lane_i.tag.beamspace);
 
-  // H frames
-  h_frame_two_basepoints_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    h_sof && feeder_lane_i.tag.bpu_lo_valid && feeder_lane_i.tag.bpu_hi_valid);
-  h_frame_one_basepoint_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    h_sof && feeder_lane_i.tag.bpu_lo_valid && !feeder_lane_i.tag.bpu_hi_valid);
-  h_frame_stride15_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    h_sof && feeder_lane_i.tag.stride15);
-  h_frame_while_building_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    h_sof && (bpu_busy_i != '0));
 
   // kill of a job in every stage that holds it
   kill_reading_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -281,18 +265,49 @@ module lup_cover_bind
     halves_two_slots != '0);
 
   // statistics
-  stat_fft_saturation_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    stats_i[StatFft].valid && stats_i[StatFft].saturations != '0);
   stat_llr_saturation_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     stats_i[StatLlr].valid && stats_i[StatLlr].saturations != '0);
   stat_floor_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     bpu_floors != '0);
-  stat_gated_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    stats_i[StatEq].valid && stats_i[StatEq].gated != '0);
 
   // completion
   irq_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     irq_i);
+
+  // The 16-layer build has no FFT and no gating, rejects beamspace jobs and
+  // sends its H frames on the matrix port, so these points exist only in the
+  // 8-user builds, and the matrix port's only in the 16-layer build.
+  if (Users <= 8) begin : g_lane_path_h
+    job_stride5_beamspace_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      job_start_i.valid && !start_ctx.stride15 && start_ctx.beamspace);
+    job_stride15_beamspace_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      job_start_i.valid && start_ctx.stride15 && start_ctx.beamspace);
+    job_mode_change_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      job_start_i.valid && other_ctx.valid && other_ctx.beamspace != start_ctx.beamspace);
+    y_frame_beamspace_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      y_sof && feeder_lane_i.tag.beamspace);
+    h_frame_two_basepoints_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      h_sof && feeder_lane_i.tag.bpu_lo_valid && feeder_lane_i.tag.bpu_hi_valid);
+    h_frame_one_basepoint_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      h_sof && feeder_lane_i.tag.bpu_lo_valid && !feeder_lane_i.tag.bpu_hi_valid);
+    h_frame_stride15_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      h_sof && feeder_lane_i.tag.stride15);
+    h_frame_while_building_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      h_sof && (bpu_busy_i != '0));
+    stat_fft_saturation_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      stats_i[StatFft].valid && stats_i[StatFft].saturations != '0);
+    stat_gated_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      stats_i[StatEq].valid && stats_i[StatEq].gated != '0);
+  end else begin : g_matrix_port
+    h_matrix_frame_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      mx_i.valid && mx_i.sof);
+    h_matrix_frame_back_to_back_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      mx_i.valid && mx_i.eof ##1 mx_i.valid && mx_i.sof);
+    h_matrix_frame_while_building_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      mx_i.valid && mx_i.sof && (bpu_busy_i != '0));
+    job_more_than_eight_users_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      job_start_i.valid && start_ctx.users > UserCntWidth'(8));
+  end
   // verilog_format: on
 
 endmodule
@@ -317,6 +332,7 @@ bind lup_top lup_cover_bind u_cover (
   .seg_ready_i     (seg_ready),
   .seg_i           (seg),
   .feeder_lane_i   (feeder_lane),
+  .mx_i            (mx),
   .half_ready_i    (half_ready),
   .chunk_valid_i   (chunk_valid),
   .chunk_ready_i   (chunk_ready),
