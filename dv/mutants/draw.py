@@ -6,10 +6,10 @@ only appends rows, so rows drawn before never change. Each round shuffles the
 candidate lines once with shuf and a byte stream fixed by the round number, and
 the fault of a line is chosen by a hash of its file and line number. A draw
 that replaces rows of one unit that left the table takes --unit, so that the
-unit keeps its share. A draw over the code added since a commit takes --since:
-it draws only from lines new or changed since that commit, counts the cap per
-unit within its own round, and names the unit's tests of the 16-layer build
-where the unit has them.
+unit keeps its share, and a draw that covers one module takes --file. A draw
+over the code added since a commit takes --since: it draws only from lines new
+or changed since that commit, counts the cap per unit within its own round, and
+names the unit's tests of the 16-layer build first where the unit has them.
 """
 
 import argparse
@@ -420,6 +420,7 @@ def main():
     parser.add_argument("--datapath", type=int, default=15)
     parser.add_argument("--unit", help="draw from this unit's lines only, to replace its rows")
     parser.add_argument("--since", help="draw from lines new or changed since this commit")
+    parser.add_argument("--file", help="draw from this file's lines only, to cover a module")
     parser.add_argument("--list", action="store_true", help="print the candidates only")
     args = parser.parse_args()
 
@@ -445,6 +446,10 @@ def main():
         pool = [r for r in pool if r["unit"] == args.unit]
         if not pool:
             sys.exit(f"no candidate lines of unit {args.unit}")
+    if args.file:
+        pool = [r for r in pool if r["file"] == args.file]
+        if not pool:
+            sys.exit(f"no candidate lines in {args.file}")
     if args.since:
         changed = changed_lines(args.since)
         pool = [r for r in pool if int(r["line"]) in changed.get(r["file"], set())]
@@ -479,7 +484,11 @@ def main():
     for offset, row in enumerate(sorted(drawn, key=lambda r: (r["file"], int(r["line"])))):
         own = [name for name, flist in tests if flist.startswith(test_dir(row["unit"]) + "/")]
         if args.since and any("l16" in name for name in own):
-            own = [name for name in own if "l16" in name]
+            # a line the 8-user builds also compile keeps their tests as well
+            shared = any(row["file"] in (ROOT / "rtl" / build).read_text().split()
+                         for build in ("lup_fr2.f", "lup_fr1.f"))
+            own = [name for name in own if "l16" in name] + \
+                [name for name in own if shared and "l16" not in name]
         status = "active" if own else "pending"
         test = ",".join(own) if own else f"{row['unit']}_1"
         fields = [f"m{next_id + offset:02d}", row["unit"], row["file"], row["line"],
