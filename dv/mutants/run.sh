@@ -61,6 +61,24 @@ flat() {
   done
 }
 
+# list $1 copied to $2 with rtl/ pointing to the mutant copy in $dir, and the
+# lists it names outside rtl/ copied the same way under $dir/lists
+relist() {
+  local sub
+  mkdir -p "$(dirname "$2")"
+  sed -E "s@(^|[[:space:]+=])rtl/@\\1$dir/rtl/@g" "$1" > "$2"
+  sed -n -E 's@^[[:space:]]*-[fF][[:space:]]+([^[:space:]]+).*@\1@p' "$1" | while read -r sub; do
+    case $sub in
+      rtl/* | /*) ;;
+      *)
+        [ -f "$sub" ] || continue
+        relist "$sub" "$dir/lists/$sub"
+        sed -i -E "s@^([[:space:]]*-[fF][[:space:]]+)$sub([[:space:]]|\$)@\\1$dir/lists/$sub\\2@" "$2"
+        ;;
+    esac
+  done
+}
+
 row_of() {
   awk -F'\t' -v id="$1" '$1 == id' "$table"
 }
@@ -114,7 +132,7 @@ run_one() {
     return
   fi
 
-  local name list rtl_files defines rc result
+  local name list build_args rc result
   IFS=',' read -r -a names <<< "$tests"
   for name in "${names[@]}"; do
     list=$(test_var "$name" f)
@@ -126,18 +144,21 @@ run_one() {
       report error "$name fails on the unchanged RTL, see $work/baseline/$name.log"
       return
     fi
-    sed -E "s@(^|[[:space:]+=])rtl/@\\1$dir/rtl/@g" "$list" > "$dir/$name.f"
+    relist "$list" "$dir/$name.f"
     if ! flat "$dir/$name.f" | grep -q -E "(^|[[:space:]])$dir/$file([[:space:]]|\$)"; then
       report error "$name does not compile the copy of $file"
       return
     fi
   done
 
-  # a mutant that does not compile, with the build's defines, is no kill
-  rtl_files=$(flat "$dir/${names[0]}.f" | grep -E "^[[:space:]]*$dir/rtl/")
-  defines=$(flat "$dir/${names[0]}.f" | grep -o -E "^[[:space:]]*\+define\+[^[:space:]]+")
+  # A mutant that does not compile is no kill. It is elaborated under the bench of
+  # its first test, so that the unit takes the parameters and defines of that build.
+  build_args=$(flat "$dir/${names[0]}.f" | grep -v -E "^[[:space:]]*(-[fF][[:space:]]|$)" |
+    grep -E "^[[:space:]]*(\+define\+|\+incdir\+|--timescale|[^-+].*\.(sv|svh|v)[[:space:]]*$)")
+  grep -q -e "--timescale" <<< "$build_args" || build_args="--timescale 1ns/1ps $build_args"
   # shellcheck disable=SC2086
-  if ! "$slang" --quiet $defines $rtl_files > "$dir/build.log" 2>&1; then
+  if ! "$slang" --quiet --top "$(test_var "${names[0]}" top)" $build_args \
+    > "$dir/build.log" 2>&1; then
     report no-build "see $dir/build.log"
     return
   fi
