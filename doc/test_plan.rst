@@ -1033,6 +1033,121 @@ the formal proofs description (Formal proofs, Proofs and Assumptions).
      - as listed in the formal proofs description
      - PDR, k-induction, BMC
 
+Mutants
+-------
+
+``make mutants`` checks that the unit tests catch deliberate one-line faults.
+Each row of the mutant table gives the unit, file and line, whether the line
+is control logic or datapath, the fault as old and new text, and the tests
+that must fail on it. The lines are drawn with shuf from a byte stream fixed
+by the round number, so every draw can be repeated, with at most three rows
+per unit and class in a round and half of them in control logic. A row is
+committed before it is run and leaves the table only when its mutant does not
+build or its line is gone. A later draw only adds rows.
+
+Each row is applied to its own copy of the RTL and run against its tests in
+order. The row is killed when a test fails, which includes the bench's cycle
+watchdog. A mutant that does not compile under the bench of its first test,
+with that build's defines, and a run past the time limit (300 s) are no kill.
+A surviving row gets a new check in its unit test, or is proved equivalent
+with ``dv/mutants/prove.sh``. At most two rows of the table carry a waiver,
+each with its reason.
+
+Rounds 1 to 3 drew 30 rows across the units. Round 4 drew 10 rows from the
+lines new or changed for the 16-layer build (five control, five datapath),
+and round 5 drew two rows from the LLR output queue, which round 4 missed.
+These rows name the unit's 16-layer tests first, followed by its 8-user tests
+where the 8-user builds compile the line. Row m22 left the table, because its
+line in the LLR unit was joined with the next one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 18 18 12
+
+   * - Row
+     - Line
+     - Class
+     - Fault
+     - Killed by
+     - Result
+   * - m45
+     - basepoint unit, lane-path row select
+     - datapath
+     - ``take_hi_q`` held low
+     - ``bpu_1``
+     - killed
+   * - m46
+     - job engine, last descriptor beat
+     - control
+     - ``&&`` to ``||``
+     - ``job_engine_l16``
+     - killed
+   * - m47
+     - H sequencer, second word loaded
+     - control
+     - ``&&`` to ``||``
+     - ``lane_feeder_l16_1``
+     - killed
+   * - m48
+     - H sequencer, ring words returned
+     - control
+     - ``!=`` to ``==``
+     - ``lane_feeder_l16_1`` (watchdog)
+     - killed
+   * - m49
+     - LLR unit, last walk step
+     - control
+     - ``==`` to ``!=``
+     - ``llr_l16``
+     - killed
+   * - m50
+     - LLR lane, magnitude of the real part
+     - datapath
+     - branches swapped
+     - ``llr_l16``
+     - killed
+   * - m51
+     - LLR lane, next level
+     - datapath
+     - ``-`` to ``+``
+     - ``llr_l16``
+     - killed
+   * - m52
+     - LLR lane, rounding constant
+     - datapath
+     - rounding constant halved
+     - ``llr_l16``
+     - killed
+   * - m53
+     - H segment stream, H beats received
+     - datapath
+     - count step 1 to 0
+     - ``rd_dma_l16`` (watchdog)
+     - killed
+   * - m54
+     - H walker, start of a slot
+     - control
+     - ``||`` to ``&&``
+     - ``rd_dma_l16`` (watchdog)
+     - killed
+   * - m55
+     - LLR output queue, byte placement
+     - datapath
+     - ``==`` to ``!=``
+     - ``llr_l16``
+     - killed
+   * - m56
+     - LLR output queue, upper word of a bank
+     - control
+     - held low
+     - ``llr_1``
+     - killed
+
+The whole table, 41 rows, gives 39 killed and 2 waived (m31, proved
+equivalent, and m41). m45 lies in the basepoint unit's lane-path input, which
+only the 8-user builds use, and m56 changes nothing with 16 users, whose
+queue keeps one word per bank row, so both are caught by the 8-user tests.
+
 Known gaps
 ----------
 
