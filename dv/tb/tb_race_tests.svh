@@ -139,7 +139,7 @@
     u_apb.read_ok(RegBuild, build);
     expect_true(
         build[0] == Fr1Build && build[1] == !Fr1Build && build[2] == !Fr1Build &&
-                build[15:8] == 8'd16 && build[23:16] == 8'd64 && build[31:24] == 8'd8,
+                build[15:8] == 8'd16 && build[23:16] == 8'd64 && build[31:24] == 8'(Users),
         $sformatf("BUILD 0x%08x %s", build, when));
     foreach (zero_regs[i])
       reg_check(zero_regs[i], 32'h0, '1, $sformatf("register 0x%03x %s", zero_regs[i], when));
@@ -863,6 +863,16 @@
     lup_job_desc desc[4];
     lup_sb_job job;
 
+    // the 16-layer build runs its own user counts, with every nibble of the patterns set
+    if (Users > 8) begin
+      users = '{16, 11, 9, 14};
+      qm = '{
+          '{8, 2, 4, 6, 8, 2, 4, 6},
+          '{4, 6, 8, 2, 4, 6, 8, 2},
+          '{2, 8, 6, 4, 2, 8, 6, 4},
+          '{6, 4, 2, 8, 8, 6, 4, 2}
+      };
+    end
     mem_cfg.write_latency = 150;
     mem_cfg.drop_period   = 4;
     engine_init(0);
@@ -901,12 +911,22 @@
   // read error on symbol 6 of the last group of a job, after the next job's first H read
   task automatic test_read_error_prefetch();
     int qm[MaxUsers] = '{6, 4, 0, 0, 0, 0, 0, 0};
-    lup_job_desc first = make_job(2, 13, 5, 72, 0, qm);
-    lup_job_desc second = make_job(2, 2, 15, 36, 0, qm);
-    lup_plant plant = draw(second, 1000);
+    int users = 2;
+    lup_job_desc first;
+    lup_job_desc second;
+    lup_plant plant;
     lup_sb_job job;
-    int key = job_key(second);
+    int key;
 
+    // every user slot in the 16-layer build
+    if (Users > 8) begin
+      users = int'(Users);
+      qm = '{6, 4, 8, 2, 4, 6, 2, 8};
+    end
+    first = make_job(users, 13, 5, 72, 0, qm);
+    second = make_job(users, 2, 15, 36, 0, qm);
+    plant = draw(second, 1000);
+    key = job_key(second);
     mem_cfg.add_error_range(1'b0, first.y_addr(6, 64), 8 * VectorBytes);
     plant.build(second, mem_cfg.mem);
     engine_init(0);

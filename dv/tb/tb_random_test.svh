@@ -51,6 +51,8 @@
   longint unsigned groups_posted;
   longint unsigned progress_cycle;
   int              reset_latency;
+  bit              wide_forced;
+  bit              reset_forced;
 
   // injected events
   int              injected_read;
@@ -155,7 +157,8 @@
   function automatic longint unsigned random_cost(random_job_t spec);
     longint unsigned groups = longint'((spec.nsc + int'(lup_dv_pkg::Lanes) - 1) / int'(lup_dv_pkg::Lanes));
     longint unsigned per_group = longint'(spec.symbols * 64 + 128);
-    if (per_group < 600) per_group = 600;
+    longint unsigned build_floor = Users > 8 ? 900 : 600;
+    if (per_group < build_floor) per_group = build_floor;
     return groups * per_group + 1500;
   endfunction
 
@@ -164,10 +167,11 @@
     int size = int'(plan_rng.below(100));
     int rbs;
     if (long_job) rbs = draw_range(plan_rng, 41, 275);
+    if (long_job && wide_forced) rbs = int'(MaxSubcarriers) / 12;
     else if (size < 70) rbs = draw_range(plan_rng, 1, 8);
     else rbs = draw_range(plan_rng, 9, 40);
     spec.nsc = 12 * rbs;
-    spec.users = draw_range(plan_rng, 1, int'(MaxUsers));
+    spec.users = draw_range(plan_rng, 1, int'(Users));
     if (long_job) begin
       spec.symbols = draw_range(plan_rng, 1, 2);
       if (spec.users > 4) spec.users = draw_range(plan_rng, 1, 4);
@@ -178,7 +182,7 @@
     end
     spec.stride = chance(plan_rng, 50) ? 5 : 15;
     spec.mode = chance(plan_rng, Fr1Build ? 10 : 35) ? 1 : 0;
-    for (int u = 0; u < int'(MaxUsers); u++)
+    for (int u = 0; u < int'(Users); u++)
       spec.qm[u] = u < spec.users ? 2 * draw_range(plan_rng, 1, 4) : 0;
     spec.bad_code = 0;
     if (chance(plan_rng, 5)) begin
@@ -208,6 +212,7 @@
     int widest = 0;
     random_plan.delete();
     if (chance(plan_rng, 50)) long_at = int'(plan_rng.below(RandomJobsMin));
+    if (wide_forced && long_at < 0) long_at = int'(RandomJobsMin) / 2;
     while (random_plan.size() < RandomJobsMax) begin
       random_job_t spec = random_draw_job(random_plan.size() == long_at, faults);
       if (random_plan.size() >= RandomJobsMin && spent + random_cost(spec) > budget) break;
@@ -218,6 +223,9 @@
     foreach (random_plan[i]) if (random_plan[i].nsc > widest) widest = random_plan[i].nsc;
     $display("%s: %0d jobs planned, the widest of %0d subcarriers, about %0d cycles of lane path",
              test_name, random_plan.size(), widest, spent);
+    if (wide_forced)
+      expect_true(widest == int'(MaxSubcarriers), $sformatf(
+                  "the widest job has %0d subcarriers with +wide_job", widest));
   endtask
 
   // register access
@@ -341,7 +349,7 @@
     reg_check(RegId, IdValue, '1, "ID");
     u_apb.read_ok(RegBuild, value);
     expect_true(value[0] == Fr1Build && value[1] == !Fr1Build && value[2] == !Fr1Build &&
-                value[31:8] == 24'h08_40_10, $sformatf("BUILD 0x%08x", value));
+                value[31:8] == {8'(Users), 16'h40_10}, $sformatf("BUILD 0x%08x", value));
     u_apb.write_ok(RegSqBaseLo, SqBase[31:0]);
     u_apb.write_ok(RegSqBaseHi, {16'h0, SqBase[47:32]});
     u_apb.write_ok(RegCqBaseLo, CqBase[31:0]);
@@ -377,7 +385,7 @@
     lup_sb_job job;
     int status = JobOk;
     int detail = 0;
-    int order[MaxUsers];
+    int order[Users];
     jobs_built++;
 
     // geometry and addresses
@@ -398,7 +406,7 @@
 
     // unaligned LLR buffers, apart or packed in a random user order
     foreach (order[u]) order[u] = u;
-    for (int u = int'(MaxUsers) - 1; u > 0; u--) begin
+    for (int u = int'(Users) - 1; u > 0; u--) begin
       int other = int'(plan_rng.below(u + 1));
       int keep = order[u];
       order[u] = order[other];
@@ -479,7 +487,7 @@
 
     desc.write_to(mem_cfg.mem, SqBase + longint'(sq_tail) * DescBytes);
     if (spec.bad_code == int'(DescReserved))
-      mem_cfg.mem.write8(SqBase + longint'(sq_tail) * DescBytes + 64'h34 + plan_rng.below(12),
+      mem_cfg.mem.write8(SqBase + longint'(sq_tail) * DescBytes + reserved_offset(plan_rng),
                          8'h01 + 8'(plan_rng.below(255)));
     job = sb.expect_job(desc, sq_tail, status, detail, status != JobDescError);
     random_jobs.push_back(job);
@@ -497,6 +505,17 @@
     sq_tail = (sq_tail + 1) & RingMask;
     if (sq_tail == 0) sq_wraps++;
   endtask
+
+  // A reserved byte of the descriptor. In the 16-layer build 0x34 to 0x37 hold the bits per
+  // symbol of users 8 to 15, so its draw takes 0x06, 0x38 to 0x3F and the tail at 0xC0.
+  function automatic longint unsigned reserved_offset(lup_rng rng);
+    longint unsigned pick;
+    if (DescBytes == 128) return 64'h34 + rng.below(12);
+    pick = rng.below(74);
+    if (pick < 2) return 64'h06 + pick;
+    if (pick < 10) return 64'h38 + pick - 2;
+    return 64'hc0 + pick - 10;
+  endfunction
 
   // a batch of descriptors, rung once or one at a time
   task automatic random_post();
@@ -838,6 +857,8 @@
     void'($value$plusargs("faults=%d", faults));
     void'($value$plusargs("budget=%d", budget));
     void'($value$plusargs("jobs=%d", jobs_cap));
+    wide_forced = $test$plusargs("wide_job");
+    reset_forced = $test$plusargs("reset_in_traffic");
     reset_latency = int'(reset_leave_cycle - reset_release_cycle);
 
     // bus and software behavior of the seed
@@ -850,6 +871,7 @@
     aborts_left = faults != 0 ? int'(soft_rng.below(3)) : 0;
     wdogs_left = faults != 0 && chance(soft_rng, 70) ? 1 : 0;
     resets_left = faults != 0 && chance(soft_rng, 40) ? 1 : 0;
+    if (reset_forced) resets_left = 1;
     $display("%s: read latency up to %0d, write latency up to %0d, drop period %0d, watchdog %0d",
              test_name, latency_read_max, latency_write_max, mem_cfg.drop_period, wdog_normal);
 
@@ -940,11 +962,13 @@
     if (jobs_cap == 0)
       expect_true(sq_wraps > 0 && cq_wraps > 0, $sformatf(
                 "the rings did not wrap: submission %0d, completion %0d times", sq_wraps, cq_wraps));
+    if (reset_forced)
+      expect_true(injected_reset > 0, "no reset under traffic with +reset_in_traffic");
     $display("%s: %0d completion responses raised irq in time, %0d late", test_name,
              irq_b_checked, irq_late);
     $display(
         "random seed %0d %s: %0d jobs (%0d completed, %0d lost to reset), %0d groups, %0d LLR bytes checked, errors injected: %0d read, %0d write, %0d descriptor read, %0d completion write, %0d abort, %0d watchdog, %0d reset; %0d cycles",
-        seed, Fr1Build ? "FR1" : "FR2", random_plan.size(), jobs_completed, jobs_lost,
+        seed, Users > 8 ? "16-layer" : Fr1Build ? "FR1" : "FR2", random_plan.size(), jobs_completed, jobs_lost,
         groups_posted, sb.llr_bytes_checked, injected_read, injected_write, injected_desc_read,
         injected_cpl_write, injected_abort, injected_wdog, injected_reset, cycle);
   endtask
