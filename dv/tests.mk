@@ -219,6 +219,172 @@ l16_e2e_all_users.seed := 1
 l16_e2e_all_users.args := +test=e2e_small +all_users
 l16_e2e_all_users.random :=
 
+# top-level tests of the 16-layer build, known issues until its RTL is complete
+
+KNOWN_ISSUES += l16_carrier
+l16_carrier.f := dv/tb/tb_l16.f
+l16_carrier.top := tb
+l16_carrier.seed := 1
+l16_carrier.args := +test=l16_carrier +timeout=1000000
+l16_carrier.random := 
+
+KNOWN_ISSUES += l16_carrier_stride15
+l16_carrier_stride15.f := dv/tb/tb_l16.f
+l16_carrier_stride15.top := tb
+l16_carrier_stride15.seed := 1
+l16_carrier_stride15.args := +test=l16_carrier +stride=15 +timeout=1000000
+l16_carrier_stride15.random := 
+
+KNOWN_ISSUES += l16_users
+l16_users.f := dv/tb/tb_l16.f
+l16_users.top := tb
+l16_users.seed := 1
+l16_users.args := +test=l16_users
+l16_users.random := 
+
+KNOWN_ISSUES += l16_ring_4k
+l16_ring_4k.f := dv/tb/tb_l16.f
+l16_ring_4k.top := tb
+l16_ring_4k.seed := 1
+l16_ring_4k.args := +test=l16_ring_4k
+l16_ring_4k.random := 
+
+KNOWN_ISSUES += l16_rank_deficient
+l16_rank_deficient.f := dv/tb/tb_l16.f
+l16_rank_deficient.top := tb
+l16_rank_deficient.seed := 1
+l16_rank_deficient.args := +test=l16_rank_deficient
+l16_rank_deficient.random := 
+
+KNOWN_ISSUES += l16_one_rb
+l16_one_rb.f := dv/tb/tb_l16.f
+l16_one_rb.top := tb
+l16_one_rb.seed := 1
+l16_one_rb.args := +test=l16_one_rb
+l16_one_rb.random := lup_top
+
+KNOWN_ISSUES += l16_read_error
+l16_read_error.f := dv/tb/tb_l16.f
+l16_read_error.top := tb
+l16_read_error.seed := 1
+l16_read_error.args := +test=read_error_prefetch
+l16_read_error.random := lup_top
+
+KNOWN_ISSUES += l16_wr_backpressure_stride
+l16_wr_backpressure_stride.f := dv/tb/tb_l16.f
+l16_wr_backpressure_stride.top := tb
+l16_wr_backpressure_stride.seed := 1
+l16_wr_backpressure_stride.args := +test=stride_backpressure
+l16_wr_backpressure_stride.random := lup_top
+
+KNOWN_ISSUES += l16_desc_errors
+l16_desc_errors.f := dv/tb/tb_l16.f
+l16_desc_errors.top := tb
+l16_desc_errors.seed := 1
+l16_desc_errors.args := +test=l16_desc_errors
+l16_desc_errors.random := 
+
+KNOWN_ISSUES += l16_abort
+l16_abort.f := dv/tb/tb_l16.f
+l16_abort.top := tb
+l16_abort.seed := 1
+l16_abort.args := +test=abort_cpl
+l16_abort.random := lup_top
+
+KNOWN_ISSUES += l16_abort_idle
+l16_abort_idle.f := dv/tb/tb_l16.f
+l16_abort_idle.top := tb
+l16_abort_idle.seed := 1
+l16_abort_idle.args := +test=abort_idle
+l16_abort_idle.random := lup_top
+
+KNOWN_ISSUES += l16_wdog
+l16_wdog.f := dv/tb/tb_l16.f
+l16_wdog.top := tb
+l16_wdog.seed := 1
+l16_wdog.args := +test=wdog_limits
+l16_wdog.random := lup_top
+
+KNOWN_ISSUES += l16_read_write_errors
+l16_read_write_errors.f := dv/tb/tb_l16.f
+l16_read_write_errors.top := tb
+l16_read_write_errors.seed := 1
+l16_read_write_errors.args := +test=l16_read_write_errors
+l16_read_write_errors.random := 
+
+KNOWN_ISSUES += l16_regs
+l16_regs.f := dv/tb/tb_l16.f
+l16_regs.top := tb
+l16_regs.seed := 1
+l16_regs.args := +test=l16_regs
+l16_regs.random := 
+
+KNOWN_ISSUES += l16_reset_traffic
+l16_reset_traffic.f := dv/tb/tb_l16.f
+l16_reset_traffic.top := tb
+l16_reset_traffic.seed := 1
+l16_reset_traffic.args := +test=reset_sweep
+l16_reset_traffic.random := lup_top
+
+# constrained-random jobs of the 16-layer build; seeds 2 and 6 carry a job of
+# 3,300 subcarriers, seeds 3 and 7 reset block and memory under traffic
+
+KNOWN_ISSUES += l16_random_1
+l16_random_1.f := dv/tb/tb_l16.f
+l16_random_1.top := tb
+l16_random_1.seed := 1
+l16_random_1.args := +test=random
+l16_random_1.random :=
+
+KNOWN_ISSUES += l16_random_2
+l16_random_2.f := dv/tb/tb_l16.f
+l16_random_2.top := tb
+l16_random_2.seed := 2
+l16_random_2.args := +test=random +wide_job
+l16_random_2.random :=
+
+KNOWN_ISSUES += l16_random_3
+l16_random_3.f := dv/tb/tb_l16.f
+l16_random_3.top := tb
+l16_random_3.seed := 3
+l16_random_3.args := +test=random +reset_in_traffic
+l16_random_3.random :=
+
+KNOWN_ISSUES += l16_random_4
+l16_random_4.f := dv/tb/tb_l16.f
+l16_random_4.top := tb
+l16_random_4.seed := 4
+l16_random_4.args := +test=random
+l16_random_4.random :=
+
+KNOWN_ISSUES += l16_random_5
+l16_random_5.f := dv/tb/tb_l16.f
+l16_random_5.top := tb
+l16_random_5.seed := 5
+l16_random_5.args := +test=random
+l16_random_5.random :=
+
+KNOWN_ISSUES += l16_random_6
+l16_random_6.f := dv/tb/tb_l16.f
+l16_random_6.top := tb
+l16_random_6.seed := 6
+l16_random_6.args := +test=random +wide_job
+l16_random_6.random :=
+
+KNOWN_ISSUES += l16_random_7
+l16_random_7.f := dv/tb/tb_l16.f
+l16_random_7.top := tb
+l16_random_7.seed := 7
+l16_random_7.args := +test=random +reset_in_traffic
+l16_random_7.random :=
+
+KNOWN_ISSUES += l16_random_8
+l16_random_8.f := dv/tb/tb_l16.f
+l16_random_8.top := tb
+l16_random_8.seed := 8
+l16_random_8.args := +test=random
+l16_random_8.random :=
+
 TESTS += bpu_1
 bpu_1.f := dv/unit/bpu/test.f
 bpu_1.top := tb

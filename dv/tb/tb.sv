@@ -1000,6 +1000,7 @@ module tb;
   `include "tb_race_tests.svh"
   `include "tb_random_test.svh"
   `include "tb_overlap_tests.svh"
+  `include "tb_l16_tests.svh"
 
   // reset, test selection and verdict
 
@@ -1070,6 +1071,14 @@ module tb;
       end
       "overlap_halves": test_overlap_halves();
       "cpl_backpressure": test_cpl_backpressure();
+      "l16_carrier": test_l16_carrier();
+      "l16_users": test_l16_users();
+      "l16_ring_4k": test_l16_ring_4k();
+      "l16_rank_deficient": test_l16_rank_deficient();
+      "l16_one_rb": test_l16_one_rb();
+      "l16_desc_errors": test_l16_desc_errors();
+      "l16_regs": test_l16_regs();
+      "l16_read_write_errors": test_l16_read_write_errors();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
