@@ -854,7 +854,8 @@ fr1_regs_running.seed := 1
 fr1_regs_running.args := +test=regs_running
 fr1_regs_running.random := lup_top
 
-# constrained-random jobs, one seed each
+# constrained-random jobs, one seed each; seeds 3 and 6 of each build carry a job of
+# 3,300 subcarriers and reset block and memory under traffic
 
 TESTS += top_fr2_random_1
 top_fr2_random_1.f := dv/tb/tb_fr2.f
@@ -874,7 +875,7 @@ TESTS += top_fr2_random_3
 top_fr2_random_3.f := dv/tb/tb_fr2.f
 top_fr2_random_3.top := tb
 top_fr2_random_3.seed := 3
-top_fr2_random_3.args := +test=random
+top_fr2_random_3.args := +test=random +wide_job +reset_in_traffic
 top_fr2_random_3.random :=
 
 TESTS += top_fr2_random_4
@@ -895,7 +896,7 @@ TESTS += top_fr2_random_6
 top_fr2_random_6.f := dv/tb/tb_fr2.f
 top_fr2_random_6.top := tb
 top_fr2_random_6.seed := 6
-top_fr2_random_6.args := +test=random
+top_fr2_random_6.args := +test=random +wide_job +reset_in_traffic
 top_fr2_random_6.random :=
 
 TESTS += top_fr2_random_7
@@ -930,7 +931,7 @@ TESTS += fr1_random_3
 fr1_random_3.f := dv/tb/tb_fr1.f
 fr1_random_3.top := tb
 fr1_random_3.seed := 3
-fr1_random_3.args := +test=random
+fr1_random_3.args := +test=random +wide_job +reset_in_traffic
 fr1_random_3.random :=
 
 TESTS += fr1_random_4
@@ -951,7 +952,7 @@ TESTS += fr1_random_6
 fr1_random_6.f := dv/tb/tb_fr1.f
 fr1_random_6.top := tb
 fr1_random_6.seed := 6
-fr1_random_6.args := +test=random
+fr1_random_6.args := +test=random +wide_job +reset_in_traffic
 fr1_random_6.random :=
 
 TESTS += fr1_random_7

@@ -1,400 +1,402 @@
-// tests of the 16-layer build
+  // tests of the 16-layer build
 
-localparam int unsigned PeriodBudget = 900;
-localparam int unsigned LlrQueueCredit = 64;
-localparam longint unsigned BurstBoundary = 4096;
+  localparam int unsigned PeriodBudget = 900;
+  localparam int unsigned LlrQueueCredit = 64;
+  localparam longint unsigned BurstBoundary = 4096;
 
-// Y and H reads of one watched job, by group
-bit              group_watch;
-lup_job_desc     watched;
-int              watched_group_of_point[$];
-longint unsigned y_first_read          [int];
-longint unsigned y_bytes_read          [int];
-int              y_lowest_open;
-int              h_ahead_hits;
-logic            h_read_ahead_of_y;
+  // Y and H reads of one watched job, by group
+  bit              group_watch;
+  lup_job_desc     watched;
+  int              watched_group_of_point[$];
+  longint unsigned y_first_read          [int];
+  longint unsigned y_bytes_read          [int];
+  int              y_lowest_open;
+  int              h_ahead_hits;
+  logic            h_read_ahead_of_y;
 
-// descriptor fetches, address and length
-longint unsigned desc_fetch_addr       [$];
-int              desc_fetch_len        [$];
+  // descriptor fetches, address and length
+  longint unsigned desc_fetch_addr       [$];
+  int              desc_fetch_len        [$];
 
-initial begin
-  group_watch = 1'b0;
-  h_ahead_hits = 0;
-  h_read_ahead_of_y = 1'b0;
-end
+  initial begin
+    group_watch = 1'b0;
+    h_ahead_hits = 0;
+    h_read_ahead_of_y = 1'b0;
+  end
 
-function automatic void watch_groups(lup_job_desc desc);
-  watched = desc;
-  watched_group_of_point.delete();
-  for (int g = 0; g < desc.groups(); g++)
-  for (int i = 0; i < desc.group_basepoints(g); i++) watched_group_of_point.push_back(g);
-  y_first_read.delete();
-  y_bytes_read.delete();
-  y_lowest_open = 0;
-  h_ahead_hits  = 0;
-  group_watch   = 1'b1;
-endfunction
+  function automatic void watch_groups(lup_job_desc desc);
+    watched = desc;
+    watched_group_of_point.delete();
+    for (int g = 0; g < desc.groups(); g++)
+    for (int i = 0; i < desc.group_basepoints(g); i++) watched_group_of_point.push_back(g);
+    y_first_read.delete();
+    y_bytes_read.delete();
+    y_lowest_open = 0;
+    h_ahead_hits  = 0;
+    group_watch   = 1'b1;
+  endfunction
 
-function automatic longint unsigned group_y_bytes(int g);
-  return longint'(watched.symbols) * longint'(watched.group_lanes(g)) * longint'(VectorBytes);
-endfunction
+  function automatic longint unsigned group_y_bytes(int g);
+    return longint'(watched.symbols) * longint'(watched.group_lanes(g)) * longint'(VectorBytes);
+  endfunction
 
-// group of a read beat of the watched job, or -1
-function automatic int y_group(longint unsigned addr);
-  longint unsigned offset;
-  if (addr < watched.y_base) return -1;
-  offset = addr - watched.y_base;
-  if (offset / watched.y_pitch >= longint'(watched.symbols)) return -1;
-  offset = offset % watched.y_pitch;
-  if (offset >= longint'(watched.nsc) * VectorBytes) return -1;
-  return int'(offset / VectorBytes) / int'(lup_dv_pkg::Lanes);
-endfunction
+  function automatic bit group_read(int g);
+    if (g >= watched.groups() || !y_bytes_read.exists(g)) return 1'b0;
+    return y_bytes_read[g] >= group_y_bytes(g);
+  endfunction
 
-function automatic int h_group(longint unsigned addr);
-  longint unsigned point;
-  if (addr < watched.h_base) return -1;
-  point = (addr - watched.h_base) / (longint'(VectorBytes) * longint'(watched.users));
-  if (point >= longint'(watched_group_of_point.size())) return -1;
-  return watched_group_of_point[int'(point)];
-endfunction
+  // group of a read beat of the watched job, or -1
+  function automatic int y_group(longint unsigned addr);
+    longint unsigned offset;
+    if (addr < watched.y_base) return -1;
+    offset = addr - watched.y_base;
+    if (offset / watched.y_pitch >= longint'(watched.symbols)) return -1;
+    offset = offset % watched.y_pitch;
+    if (offset >= longint'(watched.nsc) * VectorBytes) return -1;
+    return int'(offset / VectorBytes) / int'(lup_dv_pkg::Lanes);
+  endfunction
 
-always @(negedge clk) begin : l16_read_monitor
-  h_read_ahead_of_y = 1'b0;
-  if (rst_n && rd_req.ar_valid && rd_rsp.ar_ready) begin
-    longint unsigned addr;
-    int h;
-    addr = longint'(rd_req.ar.addr);
-    if (in_sq_ring(addr)) begin
-      desc_fetch_addr.push_back(addr);
-      desc_fetch_len.push_back(int'(rd_req.ar.len));
-    end
-    if (group_watch) begin
-      h = h_group(addr);
-      for (int beat = 0; beat <= int'(rd_req.ar.len); beat++) begin
-        int g;
-        g = y_group(addr + longint'(beat) * (RdDataWidth / 8));
-        if (g < 0) continue;
-        if (!y_first_read.exists(g)) y_first_read[g] = cycle;
-        if (!y_bytes_read.exists(g)) y_bytes_read[g] = 0;
-        y_bytes_read[g] += RdDataWidth / 8;
+  function automatic int h_group(longint unsigned addr);
+    longint unsigned point;
+    if (addr < watched.h_base) return -1;
+    point = (addr - watched.h_base) / (longint'(VectorBytes) * longint'(watched.users));
+    if (point >= longint'(watched_group_of_point.size())) return -1;
+    return watched_group_of_point[int'(point)];
+  endfunction
+
+  always @(negedge clk) begin : l16_read_monitor
+    h_read_ahead_of_y = 1'b0;
+    if (rst_n && rd_req.ar_valid && rd_rsp.ar_ready) begin
+      longint unsigned addr;
+      int h;
+      addr = longint'(rd_req.ar.addr);
+      if (in_sq_ring(addr)) begin
+        desc_fetch_addr.push_back(addr);
+        desc_fetch_len.push_back(int'(rd_req.ar.len));
       end
-      while (y_lowest_open < watched.groups() && y_bytes_read.exists(
-          y_lowest_open
-      ) && y_bytes_read[y_lowest_open] >= group_y_bytes(
-          y_lowest_open
-      ))
-      y_lowest_open++;
+      if (group_watch) begin
+        h = h_group(addr);
+        for (int beat = 0; beat <= int'(rd_req.ar.len); beat++) begin
+          int g;
+          g = y_group(addr + longint'(beat) * (RdDataWidth / 8));
+          if (g < 0) continue;
+          if (!y_first_read.exists(g)) y_first_read[g] = cycle;
+          if (!y_bytes_read.exists(g)) y_bytes_read[g] = 0;
+          y_bytes_read[g] += RdDataWidth / 8;
+        end
+        while (group_read(y_lowest_open)) y_lowest_open++;
 
-      // matrices of a later group fetched while Y of an earlier group is still read
-      if (h > y_lowest_open && y_first_read.exists(y_lowest_open)) begin
-        h_read_ahead_of_y = 1'b1;
-        h_ahead_hits++;
+        // matrices of a later group fetched while Y of an earlier group is still read
+        if (h > y_lowest_open && y_first_read.exists(y_lowest_open)) begin
+          h_read_ahead_of_y = 1'b1;
+          h_ahead_hits++;
+        end
       end
     end
   end
-end
 
-l16_h_read_ahead_of_y_c :
-cover property (@(posedge clk) disable iff (!rst_n) h_read_ahead_of_y);
+  l16_h_read_ahead_of_y_c :
+  cover property (@(posedge clk) disable iff (!rst_n) h_read_ahead_of_y);
 
-// first Y read of each group, taken as the start of its period
-task automatic report_periods(longint unsigned elapsed);
-  int groups = watched.groups();
-  longint unsigned widest = 0;
-  int widest_at = 0;
-  real steady;
-  for (int g = 1; g < groups; g++) begin
-    longint unsigned gap;
-    if (!y_first_read.exists(g) || !y_first_read.exists(g - 1)) continue;
-    gap = y_first_read[g] - y_first_read[g-1];
-    if (gap > widest) begin
-      widest = gap;
-      widest_at = g;
+  // first Y read of each group, taken as the start of its period
+  task automatic report_periods(longint unsigned elapsed);
+    int groups = watched.groups();
+    longint unsigned widest = 0;
+    int widest_at = 0;
+    real steady;
+    for (int g = 1; g < groups; g++) begin
+      longint unsigned gap;
+      if (!y_first_read.exists(g) || !y_first_read.exists(g - 1)) continue;
+      gap = y_first_read[g] - y_first_read[g-1];
+      if (gap > widest) begin
+        widest = gap;
+        widest_at = g;
+      end
     end
-  end
-  if (groups < 3 || !y_first_read.exists(1) || !y_first_read.exists(groups - 1)) begin
-    expect_true(1'b0, "the Y reads of the job were not seen");
-    return;
-  end
-  steady = real'(y_first_read[groups-1] - y_first_read[1]) / real'(groups - 2);
-  $display("%s: %0d groups, %.1f cycles per group from the doorbell, budget %0d", test_name,
-           groups, real'(elapsed) / real'(groups), PeriodBudget);
-  $display("%s: %.1f cycles per group between the first Y reads of groups 1 and %0d, budget %0d",
-           test_name, steady, groups - 1, PeriodBudget);
-  $display(
-      "%s: longest gap %0d cycles before group %0d, first Y read %0d cycles after the doorbell",
-      test_name, widest, widest_at, y_first_read[0] - doorbell_cycle);
-  $display("%s: %0d H bursts of a later group read while Y of an earlier group was read",
-           test_name, h_ahead_hits);
-endtask
+    if (groups < 3 || !y_first_read.exists(1) || !y_first_read.exists(groups - 1)) begin
+      expect_true(1'b0, "the Y reads of the job were not seen");
+      return;
+    end
+    steady = real'(y_first_read[groups-1] - y_first_read[1]) / real'(groups - 2);
+    $display("%s: %0d groups, %.1f cycles per group from the doorbell, budget %0d", test_name,
+             groups, real'(elapsed) / real'(groups), PeriodBudget);
+    $display("%s: %.1f cycles per group between the first Y reads of groups 1 and %0d, budget %0d",
+             test_name, steady, groups - 1, PeriodBudget);
+    $display(
+        "%s: longest gap %0d cycles before group %0d, first Y read %0d cycles after the doorbell",
+        test_name, widest, widest_at, y_first_read[0] - doorbell_cycle);
+    $display("%s: %0d H bursts of a later group read while Y of an earlier group was read",
+             test_name, h_ahead_hits);
+  endtask
 
-// FR1 carrier with every user slot of the build, stride from +stride
-task automatic test_l16_carrier();
-  int qm[MaxUsers] = '{8, 8, 8, 8, 8, 8, 8, 8};
-  int stride = 5;
-  lup_job_desc desc;
-  lup_plant plant;
-  lup_sb_job job;
-  longint unsigned elapsed;
-  void'($value$plusargs("stride=%d", stride));
-  desc = make_job(int'(Users), 13, stride, 3276, 0, qm);
-  plant = draw(desc, 3);
-  plant.spacing_hz = 30.0e3;
-  plant.delay_spread_s = 100.0e-9;
-  plant.build(desc, mem_cfg.mem);
-  mem_cfg.read_latency = 200;
-  mem_cfg.drop_period  = 8;
-  watch_groups(desc);
-
-  engine_init(0);
-  submit(desc, plant, job);
-  doorbell();
-  drain(1);
-  check_idle(job, 0);
-  elapsed = first_irq_cycle - doorbell_cycle;
-  $display("%s: %0d cycles from doorbell to completion interrupt, limit %0d", test_name, elapsed,
-           Fr1CarrierLimit);
-  $display("%s: peak outstanding %0d reads, %0d writes", test_name, mem_cfg.peak_read_outstanding,
-           mem_cfg.peak_write_outstanding);
-  report_periods(elapsed);
-  expect_true(Users == 16, "the carrier runs on the 16-layer build");
-  expect_true(elapsed <= Fr1CarrierLimit, $sformatf("carrier took %0d cycles", elapsed));
-endtask
-
-// user counts back to back, each job longer than the LLR queue's credit in Y frames
-task automatic test_l16_users();
-  int counts[5] = '{1, 7, 8, 15, 16};
-  int symbols[5] = '{13, 5, 4, 3, 3};
-  int nsc[5] = '{96, 48, 48, 36, 36};
-  int pattern[MaxUsers] = '{2, 8, 4, 6, 8, 2, 6, 4};
-  lup_sb_job job;
-  engine_init(0);
-  for (int j = 0; j < 5; j++) begin
-    int qm[MaxUsers];
+  // FR1 carrier with every user slot of the build, stride from +stride
+  task automatic test_l16_carrier();
+    int qm[MaxUsers] = '{8, 8, 8, 8, 8, 8, 8, 8};
+    int stride = 5;
+    int nsc = 3276;
     lup_job_desc desc;
     lup_plant plant;
-    foreach (qm[u]) qm[u] = pattern[(u+j)%MaxUsers];
-    desc = make_job(counts[j], symbols[j], j % 2 == 0 ? 5 : 15, nsc[j], 0, qm);
-    expect_true(
-        desc.groups() * desc.symbols * desc.users > int'(LlrQueueCredit), $sformatf(
-        "job %0d of %0d users has only %0d Y frames", j, desc.users, desc.groups() * desc.symbols));
-    plant = draw(desc, 1600 + j);
-    plant.snr_db = 15.0;
-    plant.est_snr_db = 15.0;
+    lup_sb_job job;
+    longint unsigned elapsed;
+    void'($value$plusargs("stride=%d", stride));
+    void'($value$plusargs("nsc=%d", nsc));
+    desc = make_job(int'(Users), 13, stride, nsc, 0, qm);
+    plant = draw(desc, 3);
+    plant.spacing_hz = 30.0e3;
+    plant.delay_spread_s = 100.0e-9;
     plant.build(desc, mem_cfg.mem);
-    submit(desc, plant, job);
-  end
-  doorbell();
-  drain(5);
-  check_idle(job, 4);
-endtask
+    mem_cfg.read_latency = 200;
+    mem_cfg.drop_period  = 8;
+    watch_groups(desc);
 
-// Descriptors in the last 256 bytes below each 4 KB boundary of the ring, and SQ_BASE
-// written with bit 7 set, which the 256-byte alignment drops.
-task automatic test_l16_ring_4k();
-  int entries[4] = '{15, 31, 47, 63};
-  int users[5] = '{16, 9, 12, 16, 3};
-  int qm[MaxUsers] = '{4, 8, 2, 6, 6, 2, 8, 4};
-  lup_sb_job job;
-  logic [31:0] value;
-  expect_true(SqBase % BurstBoundary == 0, "the ring base is not on a 4 KB boundary");
-  engine_init(0);
-  u_apb.write_ok(RegCtrl, 32'h0);
-  u_apb.write_ok(RegSqBaseLo, SqBase[31:0] | 32'h80);
-  reg_check(RegSqBaseLo, SqBase[31:0], '1, "SQ_BASE_LO written with bit 7 set");
-  desc_fetch_addr.delete();
-  desc_fetch_len.delete();
-
-  for (int j = 0; j < 5; j++) begin
-    lup_job_desc desc = make_job(users[j], 2, j % 2 == 0 ? 5 : 15, 48, 0, qm);
-    lup_plant plant = draw(desc, 1700 + j);
-    plant.build(desc, mem_cfg.mem);
-
-    // the last job follows entry 63 after the wrap
-    if (j < 4) begin
-      u_apb.write_ok(RegCtrl, 32'h0);
-      wait_status(32'(1 << StatusBusy), 32'h0, 20000, "before the ring is placed");
-      u_apb.write_ok(RegSqTail, 32'(entries[j]));
-      u_apb.write_ok(RegSqHead, 32'(entries[j]));
-      reg_check(RegSqHead, 32'(entries[j]), '1, "SQ_HEAD placed while disabled");
-      sq_tail = entries[j];
-      u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
-    end
+    engine_init(0);
     submit(desc, plant, job);
     doorbell();
     drain(1);
-  end
-  check_idle(job, 4);
+    check_idle(job, 0);
+    elapsed = first_irq_cycle - doorbell_cycle;
+    $display("%s: %0d cycles from doorbell to completion interrupt, limit %0d", test_name, elapsed,
+             Fr1CarrierLimit);
+    $display("%s: peak outstanding %0d reads, %0d writes", test_name, mem_cfg.peak_read_outstanding,
+             mem_cfg.peak_write_outstanding);
+    report_periods(elapsed);
+    expect_true(Users == 16, "the carrier runs on the 16-layer build");
+    expect_true(elapsed <= Fr1CarrierLimit, $sformatf("carrier took %0d cycles", elapsed));
+  endtask
 
-  expect_true(desc_fetch_addr.size() == 5, $sformatf(
-              "%0d descriptor fetches for 5 jobs", desc_fetch_addr.size()));
-  foreach (desc_fetch_addr[i]) begin
-    longint unsigned expected = SqBase + longint'(i < 4 ? entries[i] : 0) * DescBytes;
-    expect_true(desc_fetch_addr[i] == expected && desc_fetch_len[i] == 1, $sformatf(
-                "descriptor fetch %0d at 0x%012x with ARLEN %0d, expected 0x%012x with ARLEN 1",
-                i,
-                desc_fetch_addr[i],
-                desc_fetch_len[i],
-                expected
+  // user counts back to back, each job longer than the LLR queue's credit in Y frames
+  task automatic test_l16_users();
+    int counts[5] = '{1, 7, 8, 15, 16};
+    int symbols[5] = '{13, 5, 4, 3, 3};
+    int nsc[5] = '{96, 48, 48, 36, 36};
+    int pattern[MaxUsers] = '{2, 8, 4, 6, 8, 2, 6, 4};
+    lup_sb_job job;
+    engine_init(0);
+    for (int j = 0; j < 5; j++) begin
+      int qm[MaxUsers];
+      lup_job_desc desc;
+      lup_plant plant;
+      foreach (qm[u]) qm[u] = pattern[(u+j)%MaxUsers];
+      desc = make_job(counts[j], symbols[j], j % 2 == 0 ? 5 : 15, nsc[j], 0, qm);
+      expect_true(
+          desc.groups() * desc.symbols * desc.users > int'(LlrQueueCredit), $sformatf(
+          "job %0d of %0d users has only %0d Y frames", j, desc.users, desc.groups() * desc.symbols));
+      plant = draw(desc, 1600 + j);
+      plant.snr_db = 15.0;
+      plant.est_snr_db = 15.0;
+      plant.build(desc, mem_cfg.mem);
+      submit(desc, plant, job);
+    end
+    doorbell();
+    drain(5);
+    check_idle(job, 4);
+  endtask
+
+  // Descriptors in the last 256 bytes below each 4 KB boundary of the ring, and SQ_BASE
+  // written with bit 7 set, which the 256-byte alignment drops.
+  task automatic test_l16_ring_4k();
+    int entries[4] = '{15, 31, 47, 63};
+    int users[5] = '{16, 9, 12, 16, 3};
+    int qm[MaxUsers] = '{4, 8, 2, 6, 6, 2, 8, 4};
+    lup_sb_job job;
+    logic [31:0] value;
+    expect_true(SqBase % BurstBoundary == 0, "the ring base is not on a 4 KB boundary");
+    engine_init(0);
+    u_apb.write_ok(RegCtrl, 32'h0);
+    u_apb.write_ok(RegSqBaseLo, SqBase[31:0] | 32'h80);
+    reg_check(RegSqBaseLo, SqBase[31:0], '1, "SQ_BASE_LO written with bit 7 set");
+    desc_fetch_addr.delete();
+    desc_fetch_len.delete();
+
+    for (int j = 0; j < 5; j++) begin
+      lup_job_desc desc = make_job(users[j], 2, j % 2 == 0 ? 5 : 15, 48, 0, qm);
+      lup_plant plant = draw(desc, 1700 + j);
+      plant.build(desc, mem_cfg.mem);
+
+      // the last job follows entry 63 after the wrap
+      if (j < 4) begin
+        u_apb.write_ok(RegCtrl, 32'h0);
+        wait_status(32'(1 << StatusBusy), 32'h0, 20000, "before the ring is placed");
+        u_apb.write_ok(RegSqTail, 32'(entries[j]));
+        u_apb.write_ok(RegSqHead, 32'(entries[j]));
+        reg_check(RegSqHead, 32'(entries[j]), '1, "SQ_HEAD placed while disabled");
+        sq_tail = entries[j];
+        u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+      end
+      submit(desc, plant, job);
+      doorbell();
+      drain(1);
+    end
+    check_idle(job, 4);
+
+    expect_true(desc_fetch_addr.size() == 5, $sformatf(
+                "%0d descriptor fetches for 5 jobs", desc_fetch_addr.size()));
+    foreach (desc_fetch_addr[i]) begin
+      longint unsigned expected = SqBase + longint'(i < 4 ? entries[i] : 0) * DescBytes;
+      expect_true(desc_fetch_addr[i] == expected && desc_fetch_len[i] == 1, $sformatf(
+                  "descriptor fetch %0d at 0x%012x with ARLEN %0d, expected 0x%012x with ARLEN 1",
+                  i,
+                  desc_fetch_addr[i],
+                  desc_fetch_len[i],
+                  expected
+                  ));
+      if (i < 4)
+        expect_true((desc_fetch_addr[i] + DescBytes) % BurstBoundary == 0, $sformatf(
+                    "entry %0d does not end on a 4 KB boundary", entries[i]));
+    end
+  endtask
+
+  // users 0 and 1 on one beam among every user slot, no noise, exact estimates
+  task automatic test_l16_rank_deficient();
+    int qm[MaxUsers] = '{4, 4, 2, 6, 8, 2, 4, 6};
+    lup_job_desc desc = make_job(int'(Users), 1, 5, 24, 0, qm);
+    lup_plant plant = draw(desc, 1800);
+    lup_sb_job job;
+    plant.same_beam_users = 1;
+    plant.noiseless = 1'b1;
+    plant.perfect_estimate = 1'b1;
+    plant.build(desc, mem_cfg.mem);
+    expect_true(desc.noise_var == 0, "noise variance is not zero");
+    engine_init(0);
+    submit(desc, null, job);
+    expect_true(job.result.floors > 0, "the model floors no pivot, so the case is not exercised");
+    doorbell();
+    drain(1);
+    check_idle(job, 0);
+  endtask
+
+  // one resource block with every user slot, then with one user at stride 15
+  task automatic test_l16_one_rb();
+    int qm[MaxUsers] = '{2, 4, 6, 8, 8, 6, 4, 2};
+    lup_job_desc full = make_job(int'(Users), 1, 5, 12, 0, qm);
+    lup_job_desc single = make_job(1, 13, 15, 12, 0, qm);
+    lup_plant plant = draw(full, 1900);
+    lup_sb_job job;
+    plant.build(full, mem_cfg.mem);
+    engine_init(0);
+    submit(full, plant, job);
+    plant = draw(single, 1901);
+    plant.build(single, mem_cfg.mem);
+    submit(single, plant, job);
+    doorbell();
+    drain(2);
+    check_idle(job, 1);
+  endtask
+
+  // the checks of every build, then the limits of the 16-layer descriptor
+  task automatic test_l16_desc_errors();
+    int qm[MaxUsers] = '{2, 4, 6, 8, 8, 6, 4, 2};
+    int first_sequence;
+    lup_job_desc desc;
+    lup_plant plant;
+    lup_sb_job job;
+    test_desc_errors();
+    first_sequence = int'(DescReserved) + 1;
+
+    desc = make_job(int'(Users) + 1, 1, 5, 24, 0, qm);
+    submit(desc, null, job, JobDescError, int'(DescUsers));
+
+    desc = make_job(int'(Users), 1, 5, 24, 1, qm);
+    submit(desc, null, job, JobDescError, int'(DescMode));
+
+    desc = make_job(9, 1, 5, 24, 0, qm);
+    desc.qm[12] = 2;
+    submit(desc, null, job, JobDescError, int'(DescQm));
+
+    desc = make_job(int'(Users), 1, 5, 24, 0, qm);
+    desc.qm[15] = 3;
+    submit(desc, null, job, JobDescError, int'(DescQm));
+
+    desc = make_job(int'(Users), 1, 5, 24, 0, qm);
+    desc.llr_base[14] = desc.llr_base[3] + desc.llr_bytes(3) - 1;
+    submit(desc, null, job, JobDescError, int'(DescLlrOverlap));
+
+    desc = make_job(int'(Users), 1, 5, 24, 0, qm);
+    submit_reserved(desc, job, JobDescError, int'(DescReserved), 64'hc0);
+
+    desc = make_job(int'(Users), 1, 5, 24, 0, qm);
+    submit_reserved(desc, job, JobDescError, int'(DescReserved), 64'hff);
+
+    // buffers of users 3 and 14 that touch without overlapping
+    desc = make_job(int'(Users), 1, 5, 24, 0, qm);
+    desc.llr_base[14] = desc.llr_base[3] + desc.llr_bytes(3);
+    plant = draw(desc, 2000);
+    plant.build(desc, mem_cfg.mem);
+    submit(desc, plant, job);
+    doorbell();
+    drain(8);
+    check_idle(job, first_sequence + 7);
+  endtask
+
+  // BUILD, SQ_BASE alignment and the reset values, then a job from a base written with bit 7
+  task automatic test_l16_regs();
+    logic [31:0] value;
+    logic slverr;
+    int qm[MaxUsers] = '{8, 6, 4, 2, 2, 4, 6, 8};
+    lup_job_desc desc;
+    lup_plant plant;
+    lup_sb_job job;
+
+    check_reset_values("after power-up");
+    u_apb.read_ok(RegBuild, value);
+    expect_true(value == 32'h1040_1001, $sformatf(
+                "BUILD reads 0x%08x, expected USERS 16, ANTENNAS 64, LANES 16 and VARIANT FR1", value
                 ));
-    if (i < 4)
-      expect_true((desc_fetch_addr[i] + DescBytes) % BurstBoundary == 0, $sformatf(
-                  "entry %0d does not end on a 4 KB boundary", entries[i]));
-  end
-endtask
+    u_apb.write_ok(RegBuild, 32'h0);
+    reg_check(RegBuild, 32'h1040_1001, '1, "BUILD after a write");
 
-// users 0 and 1 on one beam among every user slot, no noise, exact estimates
-task automatic test_l16_rank_deficient();
-  int qm[MaxUsers] = '{4, 4, 2, 6, 8, 2, 4, 6};
-  lup_job_desc desc = make_job(int'(Users), 1, 5, 24, 0, qm);
-  lup_plant plant = draw(desc, 1800);
-  lup_sb_job job;
-  plant.same_beam_users = 1;
-  plant.noiseless = 1'b1;
-  plant.perfect_estimate = 1'b1;
-  plant.build(desc, mem_cfg.mem);
-  expect_true(desc.noise_var == 0, "noise variance is not zero");
-  engine_init(0);
-  submit(desc, null, job);
-  expect_true(job.result.floors > 0, "the model floors no pivot, so the case is not exercised");
-  doorbell();
-  drain(1);
-  check_idle(job, 0);
-endtask
+    u_apb.write_ok(RegSqBaseLo, 32'hffff_ffff);
+    reg_check(RegSqBaseLo, 32'hffff_ff00, '1, "SQ_BASE_LO low bits");
+    u_apb.write_ok(RegSqBaseLo, 32'h0000_0080);
+    reg_check(RegSqBaseLo, 32'h0, '1, "SQ_BASE_LO with bit 7 alone");
+    u_apb.write_ok(RegCqBaseLo, 32'hffff_ffff);
+    reg_check(RegCqBaseLo, 32'hffff_ffe0, '1, "CQ_BASE_LO low bits");
+    u_apb.write_ok(RegSqBaseHi, 32'hffff_ffff);
+    reg_check(RegSqBaseHi, 32'h0000_ffff, '1, "SQ_BASE_HI upper bits");
+    u_apb.write_ok(RegSqTail, 32'hffff_ffff);
+    reg_check(RegSqTail, 32'h0000_003f, '1, "SQ_TAIL width");
+    u_apb.write_ok(RegSqTail, 32'h0);
+    u_apb.read(12'h05c, value, slverr);
+    expect_true(slverr && value == 0, "read of 0x05c did not fail with zero data");
 
-// one resource block with every user slot, then with one user at stride 15
-task automatic test_l16_one_rb();
-  int qm[MaxUsers] = '{2, 4, 6, 8, 8, 6, 4, 2};
-  lup_job_desc full = make_job(int'(Users), 1, 5, 12, 0, qm);
-  lup_job_desc single = make_job(1, 13, 15, 12, 0, qm);
-  lup_plant plant = draw(full, 1900);
-  lup_sb_job job;
-  plant.build(full, mem_cfg.mem);
-  engine_init(0);
-  submit(full, plant, job);
-  plant = draw(single, 1901);
-  plant.build(single, mem_cfg.mem);
-  submit(single, plant, job);
-  doorbell();
-  drain(2);
-  check_idle(job, 1);
-endtask
+    engine_init(0);
+    u_apb.write_ok(RegCtrl, 32'h0);
+    u_apb.write_ok(RegSqBaseLo, SqBase[31:0] | 32'h80);
+    reg_check(RegSqBaseLo, SqBase[31:0], '1, "SQ_BASE_LO written with bit 7 set");
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    desc  = make_job(int'(Users), 1, 5, 12, 0, qm);
+    plant = draw(desc, 2100);
+    plant.build(desc, mem_cfg.mem);
+    submit(desc, plant, job);
+    doorbell();
+    drain(1);
+    check_idle(job, 0);
+  endtask
 
-// the checks of every build, then the limits of the 16-layer descriptor
-task automatic test_l16_desc_errors();
-  int qm[MaxUsers] = '{2, 4, 6, 8, 8, 6, 4, 2};
-  int first_sequence;
-  lup_job_desc desc;
-  lup_plant plant;
-  lup_sb_job job;
-  test_desc_errors();
-  first_sequence = int'(DescReserved) + 1;
+  // block and memory reset between the parts of a test, as after power-up
+  task automatic restart_from_reset();
+    logic [31:0] value;
+    logic slverr;
+    longint unsigned access;
+    reset_block(1'b1, 1'b0, 4, 0, 0, 1'b0, value, slverr, access);
+    mem_cfg.error_ranges.delete();
+    mem_cfg.clear_counters();
+    mem_cfg.stall_read_data = 1'b0;
+    mem_cfg.stall_write_resp = 1'b0;
+    mem_cfg.read_latency = 200;
+    mem_cfg.write_latency = 50;
+    mem_cfg.drop_period = 8;
+    clear_port_events();
+    check_reset_values("between the parts");
+  endtask
 
-  desc = make_job(int'(Users) + 1, 1, 5, 24, 0, qm);
-  submit(desc, null, job, JobDescError, int'(DescUsers));
-
-  desc = make_job(int'(Users), 1, 5, 24, 1, qm);
-  submit(desc, null, job, JobDescError, int'(DescMode));
-
-  desc = make_job(9, 1, 5, 24, 0, qm);
-  desc.qm[12] = 2;
-  submit(desc, null, job, JobDescError, int'(DescQm));
-
-  desc = make_job(int'(Users), 1, 5, 24, 0, qm);
-  desc.qm[15] = 3;
-  submit(desc, null, job, JobDescError, int'(DescQm));
-
-  desc = make_job(int'(Users), 1, 5, 24, 0, qm);
-  desc.llr_base[14] = desc.llr_base[3] + desc.llr_bytes(3) - 1;
-  submit(desc, null, job, JobDescError, int'(DescLlrOverlap));
-
-  desc = make_job(int'(Users), 1, 5, 24, 0, qm);
-  submit_reserved(desc, job, JobDescError, int'(DescReserved), 64'hc0);
-
-  desc = make_job(int'(Users), 1, 5, 24, 0, qm);
-  submit_reserved(desc, job, JobDescError, int'(DescReserved), 64'hff);
-
-  // buffers of users 3 and 14 that touch without overlapping
-  desc = make_job(int'(Users), 1, 5, 24, 0, qm);
-  desc.llr_base[14] = desc.llr_base[3] + desc.llr_bytes(3);
-  plant = draw(desc, 2000);
-  plant.build(desc, mem_cfg.mem);
-  submit(desc, plant, job);
-  doorbell();
-  drain(8);
-  check_idle(job, first_sequence + 7);
-endtask
-
-// BUILD, SQ_BASE alignment and the reset values, then a job from a base written with bit 7
-task automatic test_l16_regs();
-  logic [31:0] value;
-  logic slverr;
-  int qm[MaxUsers] = '{8, 6, 4, 2, 2, 4, 6, 8};
-  lup_job_desc desc;
-  lup_plant plant;
-  lup_sb_job job;
-
-  check_reset_values("after power-up");
-  u_apb.read_ok(RegBuild, value);
-  expect_true(value == 32'h1040_1001, $sformatf(
-              "BUILD reads 0x%08x, expected USERS 16, ANTENNAS 64, LANES 16 and VARIANT FR1", value
-              ));
-  u_apb.write_ok(RegBuild, 32'h0);
-  reg_check(RegBuild, 32'h1040_1001, '1, "BUILD after a write");
-
-  u_apb.write_ok(RegSqBaseLo, 32'hffff_ffff);
-  reg_check(RegSqBaseLo, 32'hffff_ff00, '1, "SQ_BASE_LO low bits");
-  u_apb.write_ok(RegSqBaseLo, 32'h0000_0080);
-  reg_check(RegSqBaseLo, 32'h0, '1, "SQ_BASE_LO with bit 7 alone");
-  u_apb.write_ok(RegCqBaseLo, 32'hffff_ffff);
-  reg_check(RegCqBaseLo, 32'hffff_ffe0, '1, "CQ_BASE_LO low bits");
-  u_apb.write_ok(RegSqBaseHi, 32'hffff_ffff);
-  reg_check(RegSqBaseHi, 32'h0000_ffff, '1, "SQ_BASE_HI upper bits");
-  u_apb.write_ok(RegSqTail, 32'hffff_ffff);
-  reg_check(RegSqTail, 32'h0000_003f, '1, "SQ_TAIL width");
-  u_apb.write_ok(RegSqTail, 32'h0);
-  u_apb.read(12'h05c, value, slverr);
-  expect_true(slverr && value == 0, "read of 0x05c did not fail with zero data");
-
-  engine_init(0);
-  u_apb.write_ok(RegCtrl, 32'h0);
-  u_apb.write_ok(RegSqBaseLo, SqBase[31:0] | 32'h80);
-  reg_check(RegSqBaseLo, SqBase[31:0], '1, "SQ_BASE_LO written with bit 7 set");
-  u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
-  desc  = make_job(int'(Users), 1, 5, 12, 0, qm);
-  plant = draw(desc, 2100);
-  plant.build(desc, mem_cfg.mem);
-  submit(desc, plant, job);
-  doorbell();
-  drain(1);
-  check_idle(job, 0);
-endtask
-
-// block and memory reset between the parts of a test, as after power-up
-task automatic restart_from_reset();
-  logic [31:0] value;
-  logic slverr;
-  longint unsigned access;
-  reset_block(1'b1, 1'b0, 4, 0, 0, 1'b0, value, slverr, access);
-  mem_cfg.error_ranges.delete();
-  mem_cfg.clear_counters();
-  mem_cfg.stall_read_data = 1'b0;
-  mem_cfg.stall_write_resp = 1'b0;
-  mem_cfg.read_latency = 200;
-  mem_cfg.write_latency = 50;
-  mem_cfg.drop_period = 8;
-  clear_port_events();
-  check_reset_values("between the parts");
-endtask
-
-// the error tests of every build, each from reset
-task automatic test_l16_read_write_errors();
-  test_read_error();
-  restart_from_reset();
-  test_write_error_all();
-  restart_from_reset();
-  test_cpl_write_error();
-  restart_from_reset();
-  test_desc_read_error();
-endtask
+  // the error tests of every build, each from reset
+  task automatic test_l16_read_write_errors();
+    test_read_error();
+    restart_from_reset();
+    test_write_error_all();
+    restart_from_reset();
+    test_cpl_write_error();
+    restart_from_reset();
+    test_desc_read_error();
+  endtask

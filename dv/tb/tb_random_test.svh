@@ -167,9 +167,9 @@
     int size = int'(plan_rng.below(100));
     int rbs;
     if (long_job) rbs = draw_range(plan_rng, 41, 275);
-    if (long_job && wide_forced) rbs = int'(MaxSubcarriers) / 12;
     else if (size < 70) rbs = draw_range(plan_rng, 1, 8);
     else rbs = draw_range(plan_rng, 9, 40);
+    if (long_job && wide_forced) rbs = int'(MaxSubcarriers) / 12;
     spec.nsc = 12 * rbs;
     spec.users = draw_range(plan_rng, 1, int'(Users));
     if (long_job) begin
