@@ -326,8 +326,8 @@ l16_reset_traffic.seed := 1
 l16_reset_traffic.args := +test=reset_sweep
 l16_reset_traffic.random := lup_top
 
-# constrained-random jobs of the 16-layer build; seeds 2 and 6 carry a job of
-# 3,300 subcarriers, seeds 3 and 7 reset block and memory under traffic
+# constrained-random jobs of the 16-layer build; seeds 3 and 7 carry a job of
+# 3,300 subcarriers and reset block and memory under traffic
 
 KNOWN_ISSUES += l16_random_1
 l16_random_1.f := dv/tb/tb_l16.f
@@ -340,14 +340,14 @@ KNOWN_ISSUES += l16_random_2
 l16_random_2.f := dv/tb/tb_l16.f
 l16_random_2.top := tb
 l16_random_2.seed := 2
-l16_random_2.args := +test=random +wide_job
+l16_random_2.args := +test=random
 l16_random_2.random :=
 
 KNOWN_ISSUES += l16_random_3
 l16_random_3.f := dv/tb/tb_l16.f
 l16_random_3.top := tb
 l16_random_3.seed := 3
-l16_random_3.args := +test=random +reset_in_traffic
+l16_random_3.args := +test=random +wide_job +reset_in_traffic
 l16_random_3.random :=
 
 KNOWN_ISSUES += l16_random_4
@@ -368,14 +368,14 @@ KNOWN_ISSUES += l16_random_6
 l16_random_6.f := dv/tb/tb_l16.f
 l16_random_6.top := tb
 l16_random_6.seed := 6
-l16_random_6.args := +test=random +wide_job
+l16_random_6.args := +test=random
 l16_random_6.random :=
 
 KNOWN_ISSUES += l16_random_7
 l16_random_7.f := dv/tb/tb_l16.f
 l16_random_7.top := tb
 l16_random_7.seed := 7
-l16_random_7.args := +test=random +reset_in_traffic
+l16_random_7.args := +test=random +wide_job +reset_in_traffic
 l16_random_7.random :=
 
 KNOWN_ISSUES += l16_random_8
@@ -854,7 +854,7 @@ fr1_regs_running.seed := 1
 fr1_regs_running.args := +test=regs_running
 fr1_regs_running.random := lup_top
 
-# constrained-random jobs, one seed each; seeds 3 and 6 of each build carry a job of
+# constrained-random jobs, one seed each; seeds 3 and 7 of each build carry a job of
 # 3,300 subcarriers and reset block and memory under traffic
 
 TESTS += top_fr2_random_1
@@ -896,14 +896,14 @@ TESTS += top_fr2_random_6
 top_fr2_random_6.f := dv/tb/tb_fr2.f
 top_fr2_random_6.top := tb
 top_fr2_random_6.seed := 6
-top_fr2_random_6.args := +test=random +wide_job +reset_in_traffic
+top_fr2_random_6.args := +test=random
 top_fr2_random_6.random :=
 
 TESTS += top_fr2_random_7
 top_fr2_random_7.f := dv/tb/tb_fr2.f
 top_fr2_random_7.top := tb
 top_fr2_random_7.seed := 7
-top_fr2_random_7.args := +test=random
+top_fr2_random_7.args := +test=random +wide_job +reset_in_traffic
 top_fr2_random_7.random :=
 
 TESTS += top_fr2_random_8
@@ -952,14 +952,14 @@ TESTS += fr1_random_6
 fr1_random_6.f := dv/tb/tb_fr1.f
 fr1_random_6.top := tb
 fr1_random_6.seed := 6
-fr1_random_6.args := +test=random +wide_job +reset_in_traffic
+fr1_random_6.args := +test=random
 fr1_random_6.random :=
 
 TESTS += fr1_random_7
 fr1_random_7.f := dv/tb/tb_fr1.f
 fr1_random_7.top := tb
 fr1_random_7.seed := 7
-fr1_random_7.args := +test=random
+fr1_random_7.args := +test=random +wide_job +reset_in_traffic
 fr1_random_7.random :=
 
 TESTS += fr1_random_8

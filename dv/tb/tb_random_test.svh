@@ -53,6 +53,7 @@
   int              reset_latency;
   bit              wide_forced;
   bit              reset_forced;
+  int              wide_index;
 
   // injected events
   int              injected_read;
@@ -213,6 +214,7 @@
     random_plan.delete();
     if (chance(plan_rng, 50)) long_at = int'(plan_rng.below(RandomJobsMin));
     if (wide_forced && long_at < 0) long_at = int'(RandomJobsMin) / 2;
+    wide_index = wide_forced ? long_at : -1;
     while (random_plan.size() < RandomJobsMax) begin
       random_job_t spec = random_draw_job(random_plan.size() == long_at, faults);
       if (random_plan.size() >= RandomJobsMin && spent + random_cost(spec) > budget) break;
@@ -505,6 +507,29 @@
     sq_tail = (sq_tail + 1) & RingMask;
     if (sq_tail == 0) sq_wraps++;
   endtask
+
+  // A reset that an option asks for comes once half the jobs and the widest one are done, so
+  // that the seed keeps most of its checks.
+  function automatic bit forced_reset_ready();
+    if (jobs_completed < random_plan.size() / 2) return 1'b0;
+    if (wide_index < 0) return 1'b1;
+    return random_jobs.size() > wide_index && random_jobs[wide_index].entry_sequence >= 0;
+  endfunction
+
+  // Aborts and watchdog expiries wait while a job of +wide_job runs, so that it completes.
+  function automatic bit wide_job_running();
+    if (wide_index < 0 || random_jobs.size() <= wide_index) return 1'b0;
+    return random_jobs[wide_index].entry_sequence < 0;
+  endfunction
+
+  // the widest job completed OK, with its LLRs checked
+  function automatic bit wide_job_checked();
+    lup_sb_job job;
+    if (wide_index < 0 || random_jobs.size() <= wide_index) return 1'b0;
+    job = random_jobs[wide_index];
+    return job.entry_sequence >= 0 && job.status == JobOk && job.check_llrs &&
+        job.other_status.size() == 0;
+  endfunction
 
   // A reserved byte of the descriptor. In the 16-layer build 0x34 to 0x37 hold the bits per
   // symbol of users 8 to 15, so its draw takes 0x06, 0x38 to 0x3F and the tail at 0xC0.
@@ -914,12 +939,13 @@
       end
 
       // events in flight
-      if (halt_armed == 0 && sb.pending.size() > 0 && chance(soft_rng, 3)) begin
+      if (halt_armed == 0 && sb.pending.size() > 0 && !wide_job_running() && chance(soft_rng, 3))
+      begin
         if (aborts_left > 0 && chance(soft_rng, 50)) random_abort();
         else if (wdogs_left > 0) random_watchdog();
       end
       if (resets_left > 0 && sq_wraps > 0 && cq_wraps > 0 && sb.pending.size() > 0 &&
-          u_mem.open_bursts() > 0 && chance(soft_rng, 5))
+          u_mem.open_bursts() > 0 && (reset_forced ? forced_reset_ready() : chance(soft_rng, 5)))
         random_reset();
 
       // slow software, and a ring kept nearly full
@@ -964,6 +990,9 @@
                 "the rings did not wrap: submission %0d, completion %0d times", sq_wraps, cq_wraps));
     if (reset_forced)
       expect_true(injected_reset > 0, "no reset under traffic with +reset_in_traffic");
+    if (wide_forced && jobs_cap == 0)
+      expect_true(wide_job_checked(), $sformatf(
+                  "job %0d of 3,300 subcarriers did not complete with its LLRs checked", wide_index));
     $display("%s: %0d completion responses raised irq in time, %0d late", test_name,
              irq_b_checked, irq_late);
     $display(
