@@ -67,6 +67,20 @@ rd_dma_2.seed := 2
 rd_dma_2.args :=
 rd_dma_2.random :=
 
+TESTS += rd_dma_l16
+rd_dma_l16.f := dv/unit/rd_dma/test_l16.f
+rd_dma_l16.top := tb_l16
+rd_dma_l16.seed := 1
+rd_dma_l16.args :=
+rd_dma_l16.random := lup_rd_dma
+
+TESTS += rd_dma_l16_2
+rd_dma_l16_2.f := dv/unit/rd_dma/test_l16.f
+rd_dma_l16_2.top := tb_l16
+rd_dma_l16_2.seed := 2
+rd_dma_l16_2.args :=
+rd_dma_l16_2.random :=
+
 TESTS += lane_feeder_1
 lane_feeder_1.f := dv/unit/lane_feeder/test.f
 lane_feeder_1.top := tb
@@ -81,6 +95,20 @@ lane_feeder_2.seed := 2
 lane_feeder_2.args :=
 lane_feeder_2.random :=
 
+TESTS += lane_feeder_l16_1
+lane_feeder_l16_1.f := dv/unit/lane_feeder/test_l16.f
+lane_feeder_l16_1.top := tb_l16
+lane_feeder_l16_1.seed := 1
+lane_feeder_l16_1.args :=
+lane_feeder_l16_1.random := lup_lane_feeder
+
+TESTS += lane_feeder_l16_2
+lane_feeder_l16_2.f := dv/unit/lane_feeder/test_l16.f
+lane_feeder_l16_2.top := tb_l16
+lane_feeder_l16_2.seed := 2
+lane_feeder_l16_2.args :=
+lane_feeder_l16_2.random :=
+
 TESTS += wr_dma_1
 wr_dma_1.f := dv/unit/wr_dma/test.f
 wr_dma_1.top := tb
@@ -94,6 +122,20 @@ wr_dma_2.top := tb
 wr_dma_2.seed := 2
 wr_dma_2.args := +seed=2
 wr_dma_2.random :=
+
+TESTS += wr_dma_l16
+wr_dma_l16.f := dv/unit/wr_dma/test_l16.f
+wr_dma_l16.top := tb
+wr_dma_l16.seed := 1
+wr_dma_l16.args := +seed=1
+wr_dma_l16.random := lup_wr_dma
+
+TESTS += wr_dma_l16_2
+wr_dma_l16_2.f := dv/unit/wr_dma/test_l16.f
+wr_dma_l16_2.top := tb
+wr_dma_l16_2.seed := 2
+wr_dma_l16_2.args := +seed=2
+wr_dma_l16_2.random :=
 
 TESTS += job_engine_1
 job_engine_1.f := dv/unit/job_engine/test.f
@@ -136,6 +178,20 @@ llr_1.top := tb
 llr_1.seed := 1
 llr_1.args := +seed=1
 llr_1.random := lup_llr
+
+TESTS += llr_l16
+llr_l16.f := dv/unit/llr/test_l16.f
+llr_l16.top := tb
+llr_l16.seed := 1
+llr_l16.args := +seed=1
+llr_l16.random := lup_llr
+
+TESTS += llr_l16_2
+llr_l16_2.f := dv/unit/llr/test_l16.f
+llr_l16_2.top := tb
+llr_l16_2.seed := 2
+llr_l16_2.args := +seed=2
+llr_l16_2.random :=
 
 # reference model self-checks and the cross-check against the NumPy model
 TESTS += model_fft model_bpu model_llr model_job model_cross
@@ -204,7 +260,7 @@ bench_parts_l16.seed := 1
 bench_parts_l16.args :=
 bench_parts_l16.random :=
 
-# the top-level bench on the 16-layer build
+# the top-level bench on the 16-layer build, which fails until the build's units are done
 KNOWN_ISSUES += l16_e2e_small
 l16_e2e_small.f := dv/tb/tb_l16.f
 l16_e2e_small.top := tb
@@ -391,6 +447,14 @@ bpu_1.top := tb
 bpu_1.seed := 1
 bpu_1.args := +seed=1
 bpu_1.random := lup_bpu
+
+# the 136-PE unit of the 16-layer build, H frames on the matrix port
+TESTS += bpu_l16
+bpu_l16.f := dv/unit/bpu/test_l16.f
+bpu_l16.top := tb
+bpu_l16.seed := 1
+bpu_l16.args := +seed=1
+bpu_l16.random := lup_bpu
 
 # interpolator and equalizer against the reference model
 TESTS += ipu_1
@@ -641,6 +705,13 @@ formal_lane_feeder_2.top := tb
 formal_lane_feeder_2.seed := 2
 formal_lane_feeder_2.args :=
 formal_lane_feeder_2.random :=
+
+TESTS += formal_lane_feeder_hseq
+formal_lane_feeder_hseq.f := dv/formal/lup_lane_feeder_hseq_sim.f
+formal_lane_feeder_hseq.top := tb_l16
+formal_lane_feeder_hseq.seed := 3
+formal_lane_feeder_hseq.args :=
+formal_lane_feeder_hseq.random :=
 
 TESTS += formal_job_engine_1
 formal_job_engine_1.f := dv/formal/lup_job_engine_sim.f
