@@ -241,7 +241,9 @@
           // state away from reset: a finished job, an idle abort and nonzero registers
           engine_init(0);
           u_apb.write_ok(RegIrqEnable, 32'h7);
-          u_apb.write_ok(RegWdogLimit, 32'd777);
+          // The 16-layer build's basepoint units build for about 900 cycles with no bus
+          // activity and no lane path frame, so its limit must stay above that.
+          u_apb.write_ok(RegWdogLimit, Users > 8 ? 32'd7777 : 32'd777);
           submit_small(100 + offset, job);
           doorbell();
           drain(1);
@@ -738,7 +740,8 @@
 
   // the watchdog: expiry time, ENABLE and abort while hung, a limit of 0 and new limits
   task automatic test_wdog_limits();
-    localparam int unsigned Limit = 400;
+    // above the 16-layer build's basepoint build, in which nothing restarts the count
+    localparam int unsigned Limit = Users > 8 ? 1200 : 400;
     int qm[MaxUsers] = '{4, 2, 0, 0, 0, 0, 0, 0};
     lup_job_desc desc;
     lup_plant plant;
@@ -767,10 +770,11 @@
         submit(desc, null, job, JobTimeout);
       end
 
-      // no read data after the descriptor, so nothing restarts the count
+      // no read data after the descriptor, which takes two beats in the 16-layer build, so
+      // nothing restarts the count
       beats = mem_cfg.read_beats;
       doorbell();
-      while (mem_cfg.read_beats == beats) @(negedge clk);
+      while (mem_cfg.read_beats < beats + DescBytes / (RdDataWidth / 8)) @(negedge clk);
       mem_cfg.stall_read_data = 1'b1;
       quiet_from = last_r_cycle;
       repeat (Limit / 2) @(negedge clk);
