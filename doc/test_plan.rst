@@ -139,8 +139,10 @@ Tests
 -----
 
 Every test below is in ``dv/tests.mk`` and runs in ``make test``. A top-level
-test runs in the FR2 build from ``dv/tb/tb_fr2.f`` (name ``top_...``) or in
-the FR1 build from ``dv/tb/tb_fr1.f`` (name ``fr1_...``), with ``+test=NAME``.
+test runs in the FR2 build from ``dv/tb/tb_fr2.f`` (name ``top_...``), in
+the FR1 build from ``dv/tb/tb_fr1.f`` (name ``fr1_...``) or in the 16-layer
+build from ``dv/tb/tb_l16.f`` (name ``l16_...``, see 16-layer build), with
+``+test=NAME``.
 The status is that of seed 1 on the current sources. Tests from
 ``reset_sweep`` on start from a random initial state of ``lup_top``.
 
@@ -366,7 +368,8 @@ faults are drawn, which is otherwise the case in two seeds out of three.
    * - symbols S
      - 1 to 13, 1 to 6 above 8 resource blocks, 1 or 2 in the long job
    * - users U and Q
-     - 1 to 8 users (1 to 4 in the long job), each with Q of 2, 4, 6 or 8
+     - 1 to 8 users, 1 to 16 in the 16-layer build (1 to 4 in the long job),
+       each with Q of 2, 4, 6 or 8
    * - stride and mode
      - stride 5 or 15; beamspace mode in 35% of the FR2 jobs, and in 10% of
        the FR1 jobs, which must complete with descriptor error 0x05
@@ -383,7 +386,9 @@ faults are drawn, which is otherwise the case in two seeds out of three.
      - any byte offset, each user in an area of its own or, in 30% of the
        jobs, all users packed in a random order with gaps of 0 to 39 bytes
    * - failing checks
-     - 5% of the descriptors fail one check from 0x01 to 0x0C
+     - 5% of the descriptors fail one check from 0x01 to 0x0C; a reserved
+       byte is drawn from 0x34 to 0x3F, or in the 16-layer build from 0x06,
+       0x07, 0x38 to 0x3F and 0xC0 to 0xFF
    * - cookie
      - 64 random bits
 
@@ -415,6 +420,14 @@ up to once, with the reads and write responses held, at random times while
 jobs run. In 40% of these seeds block and memory are reset together with
 bursts open, once both rings have wrapped, and an APB access is placed in the
 first cycle after reset.
+
+Two options of the test list make sure of the widest job and of a reset in
+every build. ``+wide_job`` widens the long job, or job 6 where the seed has
+none, to 3,300 subcarriers, keeps aborts and watchdog expiries away while it
+runs, and fails unless it completes OK with its LLRs checked.
+``+reset_in_traffic`` resets block and memory once half the jobs and the wide
+job are done, with jobs pending and bursts open, and fails unless the reset
+took place. Seeds 3 and 7 of every build run with both.
 
 The checks are these:
 
@@ -455,9 +468,9 @@ alone, and 1.2 to 2.5 minutes with two seeds running at once.
 ``+budget=N`` sets another estimate.
 
 The seeds of the test list draw these runs, each run alone from its entry in
-the test list on the current sources (the widest job in subcarriers). A reset loses the jobs in
-flight (12 in FR2 and 7 in FR1 at seed 7), and a completion write error
-leaves one job without an entry.
+the test list on the current sources (the widest job in subcarriers). A reset
+loses the jobs in flight (10 of 20 at seed 3 in both builds), and a
+completion write error leaves one job without an entry.
 
 .. list-table::
    :header-rows: 1
@@ -482,11 +495,11 @@ leaves one job without an entry.
      - none
      - 180,132 / 154,942
    * - 3
-     - 1,080
-     - 31 / 31
-     - 346,440 / 344,280
-     - none
-     - 206,755 / 178,954
+     - 3,300
+     - 20 / 20
+     - 179,784 / 178,344
+     - 1 reset
+     - 179,733 / 156,262
    * - 4
      - 2,904
      - 23 / 23
@@ -506,11 +519,11 @@ leaves one job without an entry.
      - 2 read, 2 write, 1 descriptor read, 2 abort
      - 168,985 / 143,855
    * - 7
-     - 1,740
-     - 27 / 27
-     - 212,472 / 196,872
-     - 1 completion write, 1 abort, 1 reset
-     - 128,474 / 144,454
+     - 3,300
+     - 20 / 20
+     - 242,664 / 227,088
+     - 1 completion write, 1 reset
+     - 182,121 / 154,051
    * - 8
      - 432
      - 40 / 40
@@ -641,10 +654,10 @@ Corner cases
      - Test
      - Status
    * - two users on one beam with zero noise variance
-     - ``rank_deficient``
+     - ``rank_deficient``, ``l16_rank_deficient`` (among 16 users)
      - passing
    * - one resource block
-     - ``one_rb``
+     - ``one_rb``, ``l16_one_rb``
      - passing
    * - full-scale input that saturates the FFT
      - ``fft_full_scale``; ``fft_1`` (full-scale frames, saturation count
@@ -652,11 +665,11 @@ Corner cases
      - passing
    * - read error in mid-group while the next job prefetches
      - ``read_error_prefetch`` (error after the next job's first H read),
-       ``read_error``
+       ``read_error``, ``l16_read_error``
      - passing
    * - write backpressure while the stride changes between jobs
      - ``stride_backpressure`` (writes stalled from the next job's first H
-       read), ``two_jobs``
+       read), ``two_jobs``, ``l16_wr_backpressure_stride``
      - passing
    * - matrix halves of two jobs in one unit's double buffer
      - ``overlap_halves``

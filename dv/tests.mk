@@ -275,7 +275,7 @@ l16_e2e_all_users.seed := 1
 l16_e2e_all_users.args := +test=e2e_small +all_users
 l16_e2e_all_users.random :=
 
-# top-level tests of the 16-layer build, known issues until its RTL is complete
+# top-level tests of the 16-layer build
 
 KNOWN_ISSUES += l16_carrier
 l16_carrier.f := dv/tb/tb_l16.f
@@ -291,91 +291,91 @@ l16_carrier_stride15.seed := 1
 l16_carrier_stride15.args := +test=l16_carrier +stride=15 +timeout=1000000
 l16_carrier_stride15.random := 
 
-KNOWN_ISSUES += l16_users
+TESTS += l16_users
 l16_users.f := dv/tb/tb_l16.f
 l16_users.top := tb
 l16_users.seed := 1
 l16_users.args := +test=l16_users
 l16_users.random := 
 
-KNOWN_ISSUES += l16_ring_4k
+TESTS += l16_ring_4k
 l16_ring_4k.f := dv/tb/tb_l16.f
 l16_ring_4k.top := tb
 l16_ring_4k.seed := 1
 l16_ring_4k.args := +test=l16_ring_4k
 l16_ring_4k.random := 
 
-KNOWN_ISSUES += l16_rank_deficient
+TESTS += l16_rank_deficient
 l16_rank_deficient.f := dv/tb/tb_l16.f
 l16_rank_deficient.top := tb
 l16_rank_deficient.seed := 1
 l16_rank_deficient.args := +test=l16_rank_deficient
 l16_rank_deficient.random := 
 
-KNOWN_ISSUES += l16_one_rb
+TESTS += l16_one_rb
 l16_one_rb.f := dv/tb/tb_l16.f
 l16_one_rb.top := tb
 l16_one_rb.seed := 1
 l16_one_rb.args := +test=l16_one_rb
 l16_one_rb.random := lup_top
 
-KNOWN_ISSUES += l16_read_error
+TESTS += l16_read_error
 l16_read_error.f := dv/tb/tb_l16.f
 l16_read_error.top := tb
 l16_read_error.seed := 1
 l16_read_error.args := +test=read_error_prefetch
 l16_read_error.random := lup_top
 
-KNOWN_ISSUES += l16_wr_backpressure_stride
+TESTS += l16_wr_backpressure_stride
 l16_wr_backpressure_stride.f := dv/tb/tb_l16.f
 l16_wr_backpressure_stride.top := tb
 l16_wr_backpressure_stride.seed := 1
 l16_wr_backpressure_stride.args := +test=stride_backpressure
 l16_wr_backpressure_stride.random := lup_top
 
-KNOWN_ISSUES += l16_desc_errors
+TESTS += l16_desc_errors
 l16_desc_errors.f := dv/tb/tb_l16.f
 l16_desc_errors.top := tb
 l16_desc_errors.seed := 1
 l16_desc_errors.args := +test=l16_desc_errors
 l16_desc_errors.random := 
 
-KNOWN_ISSUES += l16_abort
+TESTS += l16_abort
 l16_abort.f := dv/tb/tb_l16.f
 l16_abort.top := tb
 l16_abort.seed := 1
 l16_abort.args := +test=abort_cpl
 l16_abort.random := lup_top
 
-KNOWN_ISSUES += l16_abort_idle
+TESTS += l16_abort_idle
 l16_abort_idle.f := dv/tb/tb_l16.f
 l16_abort_idle.top := tb
 l16_abort_idle.seed := 1
 l16_abort_idle.args := +test=abort_idle
 l16_abort_idle.random := lup_top
 
-KNOWN_ISSUES += l16_wdog
+TESTS += l16_wdog
 l16_wdog.f := dv/tb/tb_l16.f
 l16_wdog.top := tb
 l16_wdog.seed := 1
 l16_wdog.args := +test=wdog_limits
 l16_wdog.random := lup_top
 
-KNOWN_ISSUES += l16_read_write_errors
+TESTS += l16_read_write_errors
 l16_read_write_errors.f := dv/tb/tb_l16.f
 l16_read_write_errors.top := tb
 l16_read_write_errors.seed := 1
 l16_read_write_errors.args := +test=l16_read_write_errors
 l16_read_write_errors.random := 
 
-KNOWN_ISSUES += l16_regs
+TESTS += l16_regs
 l16_regs.f := dv/tb/tb_l16.f
 l16_regs.top := tb
 l16_regs.seed := 1
 l16_regs.args := +test=l16_regs
 l16_regs.random := 
 
-KNOWN_ISSUES += l16_reset_traffic
+TESTS += l16_reset_traffic
 l16_reset_traffic.f := dv/tb/tb_l16.f
 l16_reset_traffic.top := tb
 l16_reset_traffic.seed := 1
