@@ -277,14 +277,14 @@ l16_e2e_all_users.random :=
 
 # top-level tests of the 16-layer build
 
-KNOWN_ISSUES += l16_carrier
+TESTS += l16_carrier
 l16_carrier.f := dv/tb/tb_l16.f
 l16_carrier.top := tb
 l16_carrier.seed := 1
 l16_carrier.args := +test=l16_carrier +timeout=1000000
 l16_carrier.random := 
 
-KNOWN_ISSUES += l16_carrier_stride15
+TESTS += l16_carrier_stride15
 l16_carrier_stride15.f := dv/tb/tb_l16.f
 l16_carrier_stride15.top := tb
 l16_carrier_stride15.seed := 1
