@@ -333,6 +333,116 @@ The status is that of seed 1 on the current sources. Tests from
        (``top_fr2_random_N``, ``fr1_random_N``)
      - passing in both builds
 
+16-layer build
+~~~~~~~~~~~~~~
+
+The tests below run in the 16-layer build. Several are tests of the other
+builds run again in this build, with their user counts and limits taken from
+the build where it differs. Every job is checked against the reference model
+byte for byte, with the shadow map on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 44 16
+
+   * - Test
+     - Requirement
+     - Stimulus and checks
+     - Status
+   * - ``l16_carrier``
+     - FR1 carrier within 212,000 cycles, 16 users
+     - 3,276 subcarriers, 16 users at 256-QAM, 13 symbols, stride 5,
+       200-cycle reads, one ready cycle in eight dropped; fails above 212,000
+       cycles from the doorbell write to the completion interrupt. The
+       cycles per group are printed against the 900-cycle period budget in
+       two ways: the doorbell-to-interrupt time over the group count, and
+       the mean spacing of the first Y read of successive groups at the read
+       port, from group 1 to the last group (the Y ring holds less than one
+       group, so Y reads follow the lane path's pace). Cover points
+       ``l16_h_read_ahead_of_y_c`` (bench, an H burst of a later group
+       accepted while the Y reads of an earlier group are not done) and
+       ``h_issued_ahead_of_y_c`` (lane feeder, an H frame issued while Y
+       frames of an earlier group wait)
+     - passing, 177,096 cycles; 855 cycles per
+       group between first Y reads, 864 from the doorbell
+   * - ``l16_carrier_stride15``
+     - the same at stride 15
+     - ``l16_carrier`` with ``+stride=15``
+     - passing, 176,968 cycles; 855 and 863
+   * - ``l16_users``
+     - 1 to 16 users
+     - back-to-back jobs of 1, 7, 8, 15 and 16 users at mixed Q, each with
+       more Y frames than 64/U, the LLR queue's credit in frames
+     - passing
+   * - ``l16_ring_4k``
+     - 256-byte descriptors, SQ_BASE alignment
+     - SQ_BASE written with bit 7 set reads back with it clear; jobs from
+       ring entries 15, 31, 47 and 63, each in the last 256 bytes below a
+       4 KB boundary, then entry 0 after the wrap; every descriptor fetch is
+       one burst of two beats at the entry's address, and the memory model
+       fails any burst across 4 KB
+     - passing
+   * - ``l16_rank_deficient``
+     - two users on one beam among 16
+     - 16 users, users 0 and 1 on one beam, zero noise variance, exact
+       estimates; floored pivots in the entry and ``LAST_FLOORS`` equal the
+       model's
+     - passing
+   * - ``l16_one_rb``
+     - one resource block
+     - one resource block with 16 users, then with one user at stride 15
+     - passing
+   * - ``l16_read_error``
+     - read error in mid-group while the next job prefetches
+     - ``read_error_prefetch`` with 16 users: error on symbol 6 of the last
+       group, after the next job's first H read; the second job is exact
+     - passing
+   * - ``l16_wr_backpressure_stride``
+     - write backpressure while the stride changes
+     - ``stride_backpressure`` with 16, 11, 9 and 14 users
+     - passing
+   * - ``l16_desc_errors``
+     - descriptor checks of the 16-layer build
+     - ``desc_errors``, then users 17, beamspace mode, Q of inactive user 12,
+       Q of 3 for user 15, LLR buffers of users 3 and 14 overlapping by one
+       byte, a nonzero byte at 0xC0 and at 0xFF, and a good job whose buffers
+       of users 3 and 14 touch
+     - passing
+   * - ``l16_abort``, ``l16_abort_idle``
+     - abort
+     - ``abort_cpl`` and ``abort_idle``
+     - passing
+   * - ``l16_wdog``
+     - watchdog
+     - ``wdog_limits`` with a limit of 1,200 cycles
+     - passing
+   * - ``l16_read_write_errors``
+     - read and write errors
+     - ``read_error``, ``write_error_all``, ``cpl_write_error`` and
+       ``desc_read_error`` in turn, with block and memory reset between them
+     - passing
+   * - ``l16_regs``
+     - registers of the 16-layer build
+     - reset values, ``BUILD`` of 0x1040_1001 (USERS 16, VARIANT FR1, no FFT
+       or gating), ``SQ_BASE_LO`` bits 7:0 reading zero, then a job from a
+       base written with bit 7 set
+     - passing
+   * - ``l16_reset_traffic``
+     - reset in mid-traffic, access after reset
+     - ``reset_sweep``, with the memory reset with the block in traffic
+     - passing
+   * - ``l16_random_1`` to ``l16_random_8``
+     - random jobs of 1 to 16 users
+     - the random test; seeds 3 and 7 with ``+wide_job`` and
+       ``+reset_in_traffic``
+     - passing, see Random test
+
+A watchdog limit below about 900 cycles was seen to kill a small job of this
+build with a timeout. Its basepoint units build for about that long after the
+last read, and frames on the matrix port do not restart the count, as the
+interface specification defines it. The limits of ``l16_wdog`` (1,200) and
+``l16_reset_traffic`` (7,777) are set above it for that reason.
+
 Outside ``make test``, ``tb_selftest`` checks the bench components alone,
 ``check_nr_mapping.py`` checks the plant's constellations and the LLR bit
 order against py3gpp, and ``tb_accuracy`` with ``lmmse_sinr.py`` compares the
@@ -531,7 +641,74 @@ completion write error leaves one job without an entry.
      - 3 read, 4 write, 1 completion write, 2 abort / 3 read, 4 write, 1 completion write, 2 abort, 1 watchdog
      - 190,560 / 131,544
 
-Every seed of both builds passes in ``make test``. The first runs found irq
+The seeds of the 16-layer build draw these runs. A job of this build costs
+at least 900 cycles a group in the estimate, so the seeds hold fewer jobs. Its
+completion entries are written as 64-byte beats, and the memory model answers
+a write by the byte span of its beats, so the beat of an entry at an even
+index also spans the entry after it. Entry errors are therefore injected at
+even indices only, and none of these eight seeds draws one (the entry error
+of this build is tested by ``l16_read_write_errors``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 10 16 40 14
+
+   * - Seed
+     - Widest job
+     - Jobs
+     - LLR bytes checked
+     - Faults injected
+     - Cycles
+   * - 1
+     - 3,072
+     - 12
+     - 252,624
+     - 2 write, 1 abort
+     - 246,076
+   * - 2
+     - 468
+     - 27
+     - 673,152
+     - none
+     - 179,797
+   * - 3
+     - 3,300
+     - 12
+     - 262,584
+     - 1 reset (6 jobs lost)
+     - 243,684
+   * - 4
+     - 2,904
+     - 12
+     - 222,096
+     - 1 read, 1 descriptor read, 1 watchdog
+     - 228,637
+   * - 5
+     - 972
+     - 20
+     - 393,544
+     - 1 write, 1 descriptor read, 1 abort
+     - 161,949
+   * - 6
+     - 1,044
+     - 21
+     - 187,184
+     - 2 read, 2 abort
+     - 92,478
+   * - 7
+     - 3,300
+     - 12
+     - 78,632
+     - 1 read, 1 descriptor read, 1 reset (6 jobs lost)
+     - 195,340
+   * - 8
+     - 480
+     - 28
+     - 439,024
+     - 3 read, 3 write, 2 abort, 1 watchdog
+     - 180,671
+
+Every seed of the three builds passes in ``make test``. The first runs found irq
 rising four cycles after a completion response, where the interface
 specification then gave two. The registered response path of the write DMA
 was kept for its input timing, and the specification (Operation, Rings) now
@@ -590,6 +767,9 @@ Requirements
    * - FR1 carrier within 212,000 cycles
      - ``fr1_carrier``
      - passing, 197,930 cycles
+   * - FR1 carrier within 212,000 cycles with 16 users, both strides
+     - ``l16_carrier``, ``l16_carrier_stride15``
+     - passing, 177,096 and 176,968 cycles
    * - SINR within 0.3 dB of floating point, 8 line-of-sight and 8
        non-line-of-sight sets at 30 dB
      - ``make study`` (bit-accurate NumPy model of the number format, both
@@ -635,7 +815,8 @@ Requirements
      - passing
    * - random descriptors, bus behavior, doorbells, ring wrap, register
        traffic and faults against the model
-     - ``random``, 8 seeds in each build
+     - ``random``, 8 seeds in each build (``l16_random_N`` in the 16-layer
+       build)
      - passing
    * - random initial state of the block
      - ``one_rb``, ``two_jobs`` and every test from ``reset_sweep`` on, from

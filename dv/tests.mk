@@ -385,56 +385,56 @@ l16_reset_traffic.random := lup_top
 # constrained-random jobs of the 16-layer build; seeds 3 and 7 carry a job of
 # 3,300 subcarriers and reset block and memory under traffic
 
-KNOWN_ISSUES += l16_random_1
+TESTS += l16_random_1
 l16_random_1.f := dv/tb/tb_l16.f
 l16_random_1.top := tb
 l16_random_1.seed := 1
 l16_random_1.args := +test=random
 l16_random_1.random :=
 
-KNOWN_ISSUES += l16_random_2
+TESTS += l16_random_2
 l16_random_2.f := dv/tb/tb_l16.f
 l16_random_2.top := tb
 l16_random_2.seed := 2
 l16_random_2.args := +test=random
 l16_random_2.random :=
 
-KNOWN_ISSUES += l16_random_3
+TESTS += l16_random_3
 l16_random_3.f := dv/tb/tb_l16.f
 l16_random_3.top := tb
 l16_random_3.seed := 3
 l16_random_3.args := +test=random +wide_job +reset_in_traffic
 l16_random_3.random :=
 
-KNOWN_ISSUES += l16_random_4
+TESTS += l16_random_4
 l16_random_4.f := dv/tb/tb_l16.f
 l16_random_4.top := tb
 l16_random_4.seed := 4
 l16_random_4.args := +test=random
 l16_random_4.random :=
 
-KNOWN_ISSUES += l16_random_5
+TESTS += l16_random_5
 l16_random_5.f := dv/tb/tb_l16.f
 l16_random_5.top := tb
 l16_random_5.seed := 5
 l16_random_5.args := +test=random
 l16_random_5.random :=
 
-KNOWN_ISSUES += l16_random_6
+TESTS += l16_random_6
 l16_random_6.f := dv/tb/tb_l16.f
 l16_random_6.top := tb
 l16_random_6.seed := 6
 l16_random_6.args := +test=random
 l16_random_6.random :=
 
-KNOWN_ISSUES += l16_random_7
+TESTS += l16_random_7
 l16_random_7.f := dv/tb/tb_l16.f
 l16_random_7.top := tb
 l16_random_7.seed := 7
 l16_random_7.args := +test=random +wide_job +reset_in_traffic
 l16_random_7.random :=
 
-KNOWN_ISSUES += l16_random_8
+TESTS += l16_random_8
 l16_random_8.f := dv/tb/tb_l16.f
 l16_random_8.top := tb
 l16_random_8.seed := 8
