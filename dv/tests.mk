@@ -260,15 +260,15 @@ bench_parts_l16.seed := 1
 bench_parts_l16.args :=
 bench_parts_l16.random :=
 
-# the top-level bench on the 16-layer build, which fails until the build's units are done
-KNOWN_ISSUES += l16_e2e_small
+# the top-level bench on the 16-layer build
+TESTS += l16_e2e_small
 l16_e2e_small.f := dv/tb/tb_l16.f
 l16_e2e_small.top := tb
 l16_e2e_small.seed := 1
 l16_e2e_small.args := +test=e2e_small
 l16_e2e_small.random :=
 
-KNOWN_ISSUES += l16_e2e_all_users
+TESTS += l16_e2e_all_users
 l16_e2e_all_users.f := dv/tb/tb_l16.f
 l16_e2e_all_users.top := tb
 l16_e2e_all_users.seed := 1
@@ -471,6 +471,13 @@ ipu_2.seed := 2
 ipu_2.args := +seed=2
 ipu_2.random :=
 
+TESTS += ipu_l16
+ipu_l16.f := dv/unit/ipu/test_l16.f
+ipu_l16.top := tb
+ipu_l16.seed := 1
+ipu_l16.args := +seed=1
+ipu_l16.random := lup_ipu
+
 TESTS += eq_1
 eq_1.f := dv/unit/eq/test.f
 eq_1.top := tb
@@ -484,6 +491,13 @@ eq_2.top := tb
 eq_2.seed := 2
 eq_2.args := +seed=2
 eq_2.random :=
+
+TESTS += eq_l16
+eq_l16.f := dv/unit/eq/test_l16.f
+eq_l16.top := tb
+eq_l16.seed := 1
+eq_l16.args := +seed=1
+eq_l16.random := lup_eq
 
 # formal property wrappers, run in the simulator
 TESTS += formal_fifo_1

@@ -1,0 +1,5 @@
+syn/lup_l16_defines.sv
+rtl/lup_pkg.sv
+rtl/common/lup_ram_sp.sv
+rtl/units/lup_ipu.sv
+syn/lup_ipu_l16.sv
