@@ -1000,6 +1000,7 @@ module tb;
   `include "tb_race_tests.svh"
   `include "tb_random_test.svh"
   `include "tb_overlap_tests.svh"
+  `include "tb_l16_tests.svh"
 
   // One process per test. Verilator compiles the tasks that a process calls into that
   // process's own function, and one process holding every test is too large for the
@@ -1251,6 +1252,64 @@ module tb;
     test_finished = 1'b1;
   end
 
+  // tests of the 16-layer build
+  bit run_l16_carrier = 1'b0;
+  bit run_l16_users = 1'b0;
+  bit run_l16_ring_4k = 1'b0;
+  bit run_l16_rank_deficient = 1'b0;
+  bit run_l16_one_rb = 1'b0;
+  bit run_l16_desc_errors = 1'b0;
+  bit run_l16_regs = 1'b0;
+  bit run_l16_read_write_errors = 1'b0;
+
+  initial begin
+    wait (run_l16_carrier);
+    test_l16_carrier();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_l16_users);
+    test_l16_users();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_l16_ring_4k);
+    test_l16_ring_4k();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_l16_rank_deficient);
+    test_l16_rank_deficient();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_l16_one_rb);
+    test_l16_one_rb();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_l16_desc_errors);
+    test_l16_desc_errors();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_l16_regs);
+    test_l16_regs();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_l16_read_write_errors);
+    test_l16_read_write_errors();
+    test_finished = 1'b1;
+  end
+
   // reset, test selection and verdict
 
   initial begin
@@ -1317,6 +1376,14 @@ module tb;
       "random": run_random = 1'b1;
       "overlap_halves": run_overlap_halves = 1'b1;
       "cpl_backpressure": run_cpl_backpressure = 1'b1;
+      "l16_carrier": run_l16_carrier = 1'b1;
+      "l16_users": run_l16_users = 1'b1;
+      "l16_ring_4k": run_l16_ring_4k = 1'b1;
+      "l16_rank_deficient": run_l16_rank_deficient = 1'b1;
+      "l16_one_rb": run_l16_one_rb = 1'b1;
+      "l16_desc_errors": run_l16_desc_errors = 1'b1;
+      "l16_regs": run_l16_regs = 1'b1;
+      "l16_read_write_errors": run_l16_read_write_errors = 1'b1;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait (test_finished);
