@@ -29,31 +29,52 @@ module lup_bpu_array
   cplx24_t [Users-1:0] lrow_q;
 
   // inputs of the PEs, through the input stage where the build has one
-  array_cmd_t [Users-1:0] cmd_row;
+  array_cmd_t cmd_pe[Users][Users];
   user_vec_t h_row;
   logic [Users-1:0] inj_valid;
   acc_vec_t inj;
   logic [Users-1:0][UserIdxWidth-1:0] column_row;
 
   if (ArrayInStages > 0) begin : g_in_stage
-    (* keep = "true" *) array_cmd_t [Users-1:0] cmd_row_q;
-    (* keep = "true" *) logic [Users-1:0][UserIdxWidth-1:0] column_row_q;
     user_vec_t h_row_q;
     logic [Users-1:0] inj_valid_q;
     acc_vec_t inj_q;
 
+    // One command copy for each group of up to four PEs in a row. Every PE decodes its
+    // selects from the copy, and a copy per row left one gate driving about 90 registers.
+    for (genvar r = 0; r < Users; r++) begin : g_cmd_row
+      localparam int unsigned Groups = r / CmdGroupSize + 1;
+
+      (* keep = "true" *) array_cmd_t [Groups-1:0] cmd_group_q;
+      (* keep = "true" *) logic [UserIdxWidth-1:0] column_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          for (int g = 0; g < Groups; g++) begin
+            cmd_group_q[g] <= '{mul_op: MulNone, default: '0};
+          end
+          column_q <= '0;
+        end else begin
+          cmd_group_q <= {Groups{cmd_i}};
+          column_q <= cmd_group_q[0].column;
+        end
+      end
+
+      assign column_row[r] = column_q;
+
+      for (genvar c = 0; c < Users; c++) begin : g_cmd_col
+        if (c <= r) begin : g_used
+          assign cmd_pe[r][c] = cmd_group_q[c/CmdGroupSize];
+        end else begin : g_unused
+          assign cmd_pe[r][c] = '0;
+        end
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        for (int r = 0; r < Users; r++) begin
-          cmd_row_q[r] <= '{mul_op: MulNone, default: '0};
-        end
-        column_row_q <= '0;
-        inj_valid_q  <= '0;
+        inj_valid_q <= '0;
       end else begin
-        cmd_row_q <= {Users{cmd_i}};
-        for (int r = 0; r < Users; r++) begin
-          column_row_q[r] <= cmd_row_q[r].column;
-        end
         inj_valid_q <= inj_valid_i;
       end
     end
@@ -63,11 +84,9 @@ module lup_bpu_array
       inj_q   <= inj_i;
     end
 
-    assign cmd_row = cmd_row_q;
     assign h_row = h_row_q;
     assign inj_valid = inj_valid_q;
     assign inj = inj_q;
-    assign column_row = column_row_q;
   end else begin : g_no_stage
     logic [UserIdxWidth-1:0] column_q;
 
@@ -79,7 +98,12 @@ module lup_bpu_array
       end
     end
 
-    assign cmd_row = {Users{cmd_i}};
+    for (genvar r = 0; r < Users; r++) begin : g_cmd_row
+      for (genvar c = 0; c < Users; c++) begin : g_cmd_col
+        assign cmd_pe[r][c] = cmd_i;
+      end
+    end
+
     assign h_row = h_row_i;
     assign inj_valid = inj_valid_i;
     assign inj = inj_i;
@@ -101,7 +125,7 @@ module lup_bpu_array
         ) u_pe (
           .clk_i           (clk_i),
           .rst_ni          (rst_ni),
-          .cmd_i           (cmd_row[r]),
+          .cmd_i           (cmd_pe[r][c]),
           .active_i        (active_i[r]),
           .noise_i         (noise_i),
           .h_i             (h_row_q[r]),
@@ -127,7 +151,7 @@ module lup_bpu_array
         ) u_pe (
           .clk_i           (clk_i),
           .rst_ni          (rst_ni),
-          .cmd_i           (cmd_row[r]),
+          .cmd_i           (cmd_pe[r][c]),
           .active_i        (active_i[r]),
           .h_row_i         (h_row_q[r]),
           .h_col_i         (h_row_q[c]),

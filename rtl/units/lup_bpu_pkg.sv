@@ -48,9 +48,10 @@ package lup_bpu_pkg;
   localparam int unsigned ChainStep = 2 * MulLatency;
   localparam int unsigned OutLatency = 1;
 
-  // Register stage at the array's inputs of the 16-user build, with one command copy per row.
-  // The command would otherwise fan out to all 136 PEs from one register.
+  // Register stage at the array's inputs of the 16-user build, with one command copy for each
+  // group of PEs in a row. The command would otherwise fan out to all 136 PEs from one register.
   localparam int unsigned ArrayInStages = Users > 8 ? 1 : 0;
+  localparam int unsigned CmdGroupSize = 4;
 
   typedef struct packed {
     logic signed [AccWidth-1:0] re;
