@@ -58,10 +58,12 @@
 
   function automatic int h_group(longint unsigned addr);
     longint unsigned point;
+    int index;
     if (addr < watched.h_base) return -1;
     point = (addr - watched.h_base) / (longint'(VectorBytes) * longint'(watched.users));
     if (point >= longint'(watched_group_of_point.size())) return -1;
-    return watched_group_of_point[int'(point)];
+    index = int'(point);
+    return watched_group_of_point[index];
   endfunction
 
   always @(negedge clk) begin : l16_read_monitor
