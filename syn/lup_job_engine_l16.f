@@ -1,0 +1,10 @@
+syn/lup_l16_defines.sv
+rtl/lup_pkg.sv
+rtl/units/lup_job_engine_check.sv
+rtl/units/lup_job_engine_regs.sv
+rtl/units/lup_job_engine_stats.sv
+rtl/units/lup_job_engine_wdog.sv
+rtl/units/lup_job_engine_ring_addr.sv
+rtl/units/lup_job_engine_cpl.sv
+rtl/units/lup_job_engine.sv
+syn/lup_job_engine_l16.sv

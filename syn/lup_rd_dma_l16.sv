@@ -1,0 +1,73 @@
+module lup_rd_dma_l16
+  import lup_pkg::*;
+(
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  output axi_rd_req_t                       axi_rd_req_o,
+  input  axi_rd_rsp_t                       axi_rd_rsp_i,
+  input  logic                              desc_req_valid_i,
+  output logic                              desc_req_ready_o,
+  input  addr_t                             desc_req_addr_i,
+  output logic                              desc_rsp_valid_o,
+  output logic           [ RdDataWidth-1:0] desc_rsp_data_o,
+  output logic                              desc_rsp_err_o,
+  output logic                              desc_rsp_last_o,
+  input  job_ctx_array_t                    job_ctx_i,
+  input  job_start_t                        job_start_i,
+  input  logic           [       Slots-1:0] kill_i,
+  output logic                              stg_wr_valid_o,
+  output logic           [StgAddrWidth-1:0] stg_wr_addr_o,
+  output logic           [ RdDataWidth-1:0] stg_wr_data_o,
+  output logic                              stg_wr_ring_o,
+  input  logic                              stg_free_valid_i,
+  input  logic           [  StgAddrWidth:0] stg_free_words_i,
+  input  logic                              hstg_free_valid_i,
+  input  logic           [ HStgAddrWidth:0] hstg_free_words_i,
+  output logic                              seg_valid_o,
+  input  logic                              seg_ready_i,
+  output seg_t                              seg_o,
+  output logic                              hseg_valid_o,
+  input  logic                              hseg_ready_i,
+  output seg_t                              hseg_o,
+  output logic           [       Slots-1:0] busy_o,
+  output logic           [       Slots-1:0] rd_err_o,
+  output logic                              act_o
+);
+
+  lup_rd_dma #(
+    .Cfg(CfgL16)
+  ) u_rd_dma (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .axi_rd_req_o     (axi_rd_req_o),
+    .axi_rd_rsp_i     (axi_rd_rsp_i),
+    .desc_req_valid_i (desc_req_valid_i),
+    .desc_req_ready_o (desc_req_ready_o),
+    .desc_req_addr_i  (desc_req_addr_i),
+    .desc_rsp_valid_o (desc_rsp_valid_o),
+    .desc_rsp_data_o  (desc_rsp_data_o),
+    .desc_rsp_err_o   (desc_rsp_err_o),
+    .desc_rsp_last_o  (desc_rsp_last_o),
+    .job_ctx_i        (job_ctx_i),
+    .job_start_i      (job_start_i),
+    .kill_i           (kill_i),
+    .stg_wr_valid_o   (stg_wr_valid_o),
+    .stg_wr_addr_o    (stg_wr_addr_o),
+    .stg_wr_data_o    (stg_wr_data_o),
+    .stg_wr_ring_o    (stg_wr_ring_o),
+    .stg_free_valid_i (stg_free_valid_i),
+    .stg_free_words_i (stg_free_words_i),
+    .hstg_free_valid_i(hstg_free_valid_i),
+    .hstg_free_words_i(hstg_free_words_i),
+    .seg_valid_o      (seg_valid_o),
+    .seg_ready_i      (seg_ready_i),
+    .seg_o            (seg_o),
+    .hseg_valid_o     (hseg_valid_o),
+    .hseg_ready_i     (hseg_ready_i),
+    .hseg_o           (hseg_o),
+    .busy_o           (busy_o),
+    .rd_err_o         (rd_err_o),
+    .act_o            (act_o)
+  );
+
+endmodule

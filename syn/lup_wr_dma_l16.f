@@ -1,0 +1,8 @@
+syn/lup_l16_defines.sv
+rtl/lup_pkg.sv
+rtl/common/lup_skid.sv
+rtl/common/lup_fifo.sv
+rtl/units/lup_wr_dma_offset.sv
+rtl/units/lup_wr_dma_pack.sv
+rtl/units/lup_wr_dma.sv
+syn/lup_wr_dma_l16.sv
