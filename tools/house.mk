@@ -50,6 +50,13 @@ lup_llr.syn := syn/lup_llr.f syn/unit.sdc $(BUILD_DIR)/synth/lup_llr
 lup_job_engine_fr1.syn := syn/lup_job_engine_fr1.f syn/unit.sdc $(BUILD_DIR)/synth/lup_job_engine_fr1
 lup_eq_lane_fr1.syn := syn/lup_eq_fr1.f syn/unit.sdc $(BUILD_DIR)/synth/lup_eq_lane_fr1
 
+# the 16-layer build's units that differ from the FR1 ones
+SYN_UNITS += lup_job_engine_l16 lup_rd_dma_l16 lup_wr_dma_l16 lup_llr_l16
+lup_job_engine_l16.syn := syn/lup_job_engine_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_job_engine_l16
+lup_rd_dma_l16.syn := syn/lup_rd_dma_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_rd_dma_l16
+lup_wr_dma_l16.syn := syn/lup_wr_dma_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_wr_dma_l16
+lup_llr_l16.syn := syn/lup_llr_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_llr_l16
+
 .PHONY: synth-units
 synth-units:
 	@$(syn_platform_check)
@@ -138,6 +145,7 @@ gls: $(SYN_TOP_DIR)/lup_fr2.v
 PNR_UNITS := lup_eq_lane lup_fft_lane lup_ipu lup_bpu
 PNR_UNITS += lup_job_engine lup_rd_dma lup_lane_feeder lup_wr_dma lup_llr
 PNR_UNITS += lup_job_engine_fr1 lup_eq_lane_fr1
+PNR_UNITS += lup_job_engine_l16 lup_rd_dma_l16 lup_wr_dma_l16 lup_llr_l16
 PNR_THREADS ?= 3
 PNR_EQUIV_BUDGET ?= 7200
 
