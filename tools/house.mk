@@ -50,13 +50,6 @@ lup_llr.syn := syn/lup_llr.f syn/unit.sdc $(BUILD_DIR)/synth/lup_llr
 lup_job_engine_fr1.syn := syn/lup_job_engine_fr1.f syn/unit.sdc $(BUILD_DIR)/synth/lup_job_engine_fr1
 lup_eq_lane_fr1.syn := syn/lup_eq_fr1.f syn/unit.sdc $(BUILD_DIR)/synth/lup_eq_lane_fr1
 
-# the 16-layer build's units that differ from the FR1 ones
-SYN_UNITS += lup_job_engine_l16 lup_rd_dma_l16 lup_wr_dma_l16 lup_llr_l16
-lup_job_engine_l16.syn := syn/lup_job_engine_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_job_engine_l16
-lup_rd_dma_l16.syn := syn/lup_rd_dma_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_rd_dma_l16
-lup_wr_dma_l16.syn := syn/lup_wr_dma_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_wr_dma_l16
-lup_llr_l16.syn := syn/lup_llr_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_llr_l16
-
 .PHONY: synth-units
 synth-units:
 	@$(syn_platform_check)
@@ -70,6 +63,13 @@ synth-units:
 	  echo "$(unit): worst negative slack $${wns:-missing} ps, area $${area:-missing} um2"; \
 	  [ "$$wns" = 0.0000 ] || status=1;) \
 	exit $$status
+
+# the 16-layer build's units that differ from the FR1 ones
+SYN_UNITS += lup_job_engine_l16 lup_rd_dma_l16 lup_wr_dma_l16 lup_llr_l16
+lup_job_engine_l16.syn := syn/lup_job_engine_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_job_engine_l16
+lup_rd_dma_l16.syn := syn/lup_rd_dma_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_rd_dma_l16
+lup_wr_dma_l16.syn := syn/lup_wr_dma_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_wr_dma_l16
+lup_llr_l16.syn := syn/lup_llr_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_llr_l16
 
 # Synthesis of both builds whole at the slow corner, RAM macros as black boxes.
 # A netlist is made again when a file of its list, the SDC or the script changes.
