@@ -23,10 +23,20 @@ set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 
 # sources from the list; the macros enter as the platform's port-only declarations
 set files {}
+set defines {}
 set list_file [open $filelist]
 foreach line [split [read $list_file] "\n"] {
   set line [string trim $line]
   if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+    continue
+  }
+  # build constants of the list, such as +define+LUP_USERS=16
+  if {[string match "+define+*" $line]} {
+    foreach define [lrange [split $line +] 2 end] {
+      if {$define ne ""} {
+        lappend defines -define $define
+      }
+    }
     continue
   }
   lappend files $line
@@ -36,7 +46,7 @@ foreach macro $macros {
   lappend files $platform/verilog/$macro.sv
 }
 
-read_rtl -top $top -ignore_assertions {*}$files
+read_rtl -top $top -ignore_assertions {*}$defines {*}$files
 link_design $top
 read_sdc $sdc
 set_thread_count $threads
