@@ -83,6 +83,10 @@ SYN_TOP_DIR = $(BUILD_DIR)/synth-top
 SYN_TOP_SDC := syn/lup_top.sdc
 SYN_THREADS ?= 4
 
+# The 16-layer build is left out of make synth, because its estimate is past
+# the memory of a shared machine; SYN_BUILDS=l16 runs it on its own.
+SYN_BUILDS ?= fr2 fr1
+
 syn_sources = $(shell sed -e 's@//.*@@' -e 's@\#.*@@' $(1) | grep -v -E '^[[:space:]]*([-+]|$$)')
 
 define syn_top_rule
@@ -113,10 +117,10 @@ syn_top_summary = log=$(SYN_TOP_DIR)/lup_$(1).log; \
 .PHONY: synth
 synth:
 	@status=0; \
-	for build in $(BUILDS); do \
+	for build in $(SYN_BUILDS); do \
 	  $(MAKE) --no-print-directory $(SYN_TOP_DIR)/lup_$$build.v || status=1; \
 	done; \
-	$(foreach build,$(BUILDS),( $(call syn_top_summary,$(build)) ) || status=1;) \
+	$(foreach build,$(SYN_BUILDS),( $(call syn_top_summary,$(build)) ) || status=1;) \
 	exit $$status
 
 # Gate-level simulation of one top-level test on the FR2 netlist, from x, with
