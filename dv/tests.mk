@@ -95,6 +95,20 @@ lane_feeder_2.seed := 2
 lane_feeder_2.args :=
 lane_feeder_2.random :=
 
+TESTS += lane_feeder_l16_1
+lane_feeder_l16_1.f := dv/unit/lane_feeder/test_l16.f
+lane_feeder_l16_1.top := tb_l16
+lane_feeder_l16_1.seed := 1
+lane_feeder_l16_1.args :=
+lane_feeder_l16_1.random := lup_lane_feeder
+
+TESTS += lane_feeder_l16_2
+lane_feeder_l16_2.f := dv/unit/lane_feeder/test_l16.f
+lane_feeder_l16_2.top := tb_l16
+lane_feeder_l16_2.seed := 2
+lane_feeder_l16_2.args :=
+lane_feeder_l16_2.random :=
+
 TESTS += wr_dma_1
 wr_dma_1.f := dv/unit/wr_dma/test.f
 wr_dma_1.top := tb
@@ -525,6 +539,13 @@ formal_lane_feeder_2.top := tb
 formal_lane_feeder_2.seed := 2
 formal_lane_feeder_2.args :=
 formal_lane_feeder_2.random :=
+
+TESTS += formal_lane_feeder_hseq
+formal_lane_feeder_hseq.f := dv/formal/lup_lane_feeder_hseq_sim.f
+formal_lane_feeder_hseq.top := tb_l16
+formal_lane_feeder_hseq.seed := 3
+formal_lane_feeder_hseq.args :=
+formal_lane_feeder_hseq.random :=
 
 TESTS += formal_job_engine_1
 formal_job_engine_1.f := dv/formal/lup_job_engine_sim.f
