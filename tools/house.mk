@@ -76,6 +76,8 @@ lup_job_engine_l16.syn := syn/lup_job_engine_l16.f syn/unit.sdc $(BUILD_DIR)/syn
 lup_rd_dma_l16.syn := syn/lup_rd_dma_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_rd_dma_l16
 lup_wr_dma_l16.syn := syn/lup_wr_dma_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_wr_dma_l16
 lup_llr_l16.syn := syn/lup_llr_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_llr_l16
+SYN_UNITS += lup_lane_feeder_l16
+lup_lane_feeder_l16.syn := syn/lup_lane_feeder_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_lane_feeder_l16
 
 # Synthesis of both builds whole at the slow corner, RAM macros as black boxes.
 # A netlist is made again when a file of its list, the SDC or the script changes.
@@ -155,7 +157,7 @@ gls: $(SYN_TOP_DIR)/lup_fr2.v
 PNR_UNITS := lup_eq_lane lup_fft_lane lup_ipu lup_bpu
 PNR_UNITS += lup_job_engine lup_rd_dma lup_lane_feeder lup_wr_dma lup_llr
 PNR_UNITS += lup_job_engine_fr1 lup_eq_lane_fr1
-PNR_UNITS += lup_job_engine_l16 lup_rd_dma_l16 lup_wr_dma_l16 lup_llr_l16
+PNR_UNITS += lup_job_engine_l16 lup_rd_dma_l16 lup_wr_dma_l16 lup_llr_l16 lup_lane_feeder_l16
 PNR_THREADS ?= 3
 PNR_EQUIV_BUDGET ?= 7200
 
