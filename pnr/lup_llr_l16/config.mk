@@ -2,16 +2,15 @@ export DESIGN_NAME = lup_llr_l16
 MACROS := fakeram7_64x256
 
 # The unit has about 21,400 ports, most of them the equalizer results of
-# sixteen users. The die gives them a pin on about three tracks in five,
-# more than the other units, because on a die of 520 um the clock tree was
-# so deep that the outputs missed hold at the fast corner, where the ports'
-# virtual clock keeps the late latency of the slow one.
+# sixteen users, and the die gives them a pin on about three tracks in five.
 export DIE_AREA = 0 0 440 440
 export CORE_AREA = 2 2 438 438
 export PLACE_DENSITY = 0.55
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# repair hold past the usual margin, because routing takes some back
+# Hold is repaired to 30 ps rather than 10, because routing took up to 27 ps
+# back on the outputs, whose virtual clock keeps the slow corner's late
+# latency at the fast corner too.
 export HOLD_SLACK_MARGIN = 30
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
