@@ -122,7 +122,9 @@ constraint file (`pnr/unit.sdc`), with separate minimum and maximum delays on
 every port. The equalizer and the FFT are laid out as one lane each, and the
 FR1 build's units are laid out only where they differ from the FR2 build's.
 Each unit was run with `make pnr-UNIT` (2 or 3 threads); `make pnr` runs them
-all in turn and prints the table that `pnr/summary.py` makes.
+all in turn and prints the table that `pnr/summary.py` makes. The 16-layer
+build's units are laid out where they differ from the FR1 build's, each
+with `make pnr-UNIT` for its top module (such as `lup_llr_l16`).
 
 | Unit | Cells | Area (um2) | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | DRC, unrouted, wiring faults | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -137,6 +139,10 @@ all in turn and prints the table that `pnr/summary.py` makes.
 | equalizer lane, FR1 | 34,642 | 3,996.0 | +525.8 / +1,139.6 | +24.7 / +8.1 | 0, 0, 0 | proved |
 | LLR unit, 2 queue macros | 132,158 | 18,002.7 | +365.6 / +965.2 | +42.4 / +1.8 | 0, 0, 0 | proved |
 | write DMA | 41,688 | 4,852.9 | +437.4 / +863.4 | +15.3 / +8.6 | 0, 0, 0 | proved |
+| job engine, 16-layer | 58,425 | 7,185.6 | +418.5 / +834.0 | +25.8 / +7.0 | 0, 0, 0 | proved |
+| read DMA, 16-layer | 31,287 | 3,618.5 | +220.1 / +894.0 | +24.0 / +7.3 | 0, 0, 0 | proved |
+| write DMA, 16-layer, 64 outstanding bursts | 55,472 | 6,442.3 | +464.1 / +884.4 | +22.6 / +7.0 | 0, 0, 0 | proved |
+| LLR unit, 16-layer, 4 queue macros | 181,100 | 26,541.4 | +258.4 / +959.7 | +64.6 / +5.7 | 0, 0, 0 | proved |
 
 The SINR and gating figures come from the bit-accurate NumPy model of the
 number format (`dv/py/lup_format.py`), which the reference model matches bit
