@@ -139,8 +139,10 @@ Tests
 -----
 
 Every test below is in ``dv/tests.mk`` and runs in ``make test``. A top-level
-test runs in the FR2 build from ``dv/tb/tb_fr2.f`` (name ``top_...``) or in
-the FR1 build from ``dv/tb/tb_fr1.f`` (name ``fr1_...``), with ``+test=NAME``.
+test runs in the FR2 build from ``dv/tb/tb_fr2.f`` (name ``top_...``), in
+the FR1 build from ``dv/tb/tb_fr1.f`` (name ``fr1_...``) or in the 16-layer
+build from ``dv/tb/tb_l16.f`` (name ``l16_...``, see 16-layer build), with
+``+test=NAME``.
 The status is that of seed 1 on the current sources. Tests from
 ``reset_sweep`` on start from a random initial state of ``lup_top``.
 
@@ -331,6 +333,116 @@ The status is that of seed 1 on the current sources. Tests from
        (``top_fr2_random_N``, ``fr1_random_N``)
      - passing in both builds
 
+16-layer build
+~~~~~~~~~~~~~~
+
+The tests below run in the 16-layer build. Several are tests of the other
+builds run again in this build, with their user counts and limits taken from
+the build where it differs. Every job is checked against the reference model
+byte for byte, with the shadow map on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 44 16
+
+   * - Test
+     - Requirement
+     - Stimulus and checks
+     - Status
+   * - ``l16_carrier``
+     - FR1 carrier within 212,000 cycles, 16 users
+     - 3,276 subcarriers, 16 users at 256-QAM, 13 symbols, stride 5,
+       200-cycle reads, one ready cycle in eight dropped; fails above 212,000
+       cycles from the doorbell write to the completion interrupt. The
+       cycles per group are printed against the 900-cycle period budget in
+       two ways: the doorbell-to-interrupt time over the group count, and
+       the mean spacing of the first Y read of successive groups at the read
+       port, from group 1 to the last group (the Y ring holds less than one
+       group, so Y reads follow the lane path's pace). Cover points
+       ``l16_h_read_ahead_of_y_c`` (bench, an H burst of a later group
+       accepted while the Y reads of an earlier group are not done) and
+       ``h_issued_ahead_of_y_c`` (lane feeder, an H frame issued while Y
+       frames of an earlier group wait)
+     - passing, 177,096 cycles; 855 cycles per
+       group between first Y reads, 864 from the doorbell
+   * - ``l16_carrier_stride15``
+     - the same at stride 15
+     - ``l16_carrier`` with ``+stride=15``
+     - passing, 176,968 cycles; 855 and 863
+   * - ``l16_users``
+     - 1 to 16 users
+     - back-to-back jobs of 1, 7, 8, 15 and 16 users at mixed Q, each with
+       more Y frames than 64/U, the LLR queue's credit in frames
+     - passing
+   * - ``l16_ring_4k``
+     - 256-byte descriptors, SQ_BASE alignment
+     - SQ_BASE written with bit 7 set reads back with it clear; jobs from
+       ring entries 15, 31, 47 and 63, each in the last 256 bytes below a
+       4 KB boundary, then entry 0 after the wrap; every descriptor fetch is
+       one burst of two beats at the entry's address, and the memory model
+       fails any burst across 4 KB
+     - passing
+   * - ``l16_rank_deficient``
+     - two users on one beam among 16
+     - 16 users, users 0 and 1 on one beam, zero noise variance, exact
+       estimates; floored pivots in the entry and ``LAST_FLOORS`` equal the
+       model's
+     - passing
+   * - ``l16_one_rb``
+     - one resource block
+     - one resource block with 16 users, then with one user at stride 15
+     - passing
+   * - ``l16_read_error``
+     - read error in mid-group while the next job prefetches
+     - ``read_error_prefetch`` with 16 users: error on symbol 6 of the last
+       group, after the next job's first H read; the second job is exact
+     - passing
+   * - ``l16_wr_backpressure_stride``
+     - write backpressure while the stride changes
+     - ``stride_backpressure`` with 16, 11, 9 and 14 users
+     - passing
+   * - ``l16_desc_errors``
+     - descriptor checks of the 16-layer build
+     - ``desc_errors``, then users 17, beamspace mode, Q of inactive user 12,
+       Q of 3 for user 15, LLR buffers of users 3 and 14 overlapping by one
+       byte, a nonzero byte at 0xC0 and at 0xFF, and a good job whose buffers
+       of users 3 and 14 touch
+     - passing
+   * - ``l16_abort``, ``l16_abort_idle``
+     - abort
+     - ``abort_cpl`` and ``abort_idle``
+     - passing
+   * - ``l16_wdog``
+     - watchdog
+     - ``wdog_limits`` with a limit of 1,200 cycles
+     - passing
+   * - ``l16_read_write_errors``
+     - read and write errors
+     - ``read_error``, ``write_error_all``, ``cpl_write_error`` and
+       ``desc_read_error`` in turn, with block and memory reset between them
+     - passing
+   * - ``l16_regs``
+     - registers of the 16-layer build
+     - reset values, ``BUILD`` of 0x1040_1001 (USERS 16, VARIANT FR1, no FFT
+       or gating), ``SQ_BASE_LO`` bits 7:0 reading zero, then a job from a
+       base written with bit 7 set
+     - passing
+   * - ``l16_reset_traffic``
+     - reset in mid-traffic, access after reset
+     - ``reset_sweep``, with the memory reset with the block in traffic
+     - passing
+   * - ``l16_random_1`` to ``l16_random_8``
+     - random jobs of 1 to 16 users
+     - the random test; seeds 3 and 7 with ``+wide_job`` and
+       ``+reset_in_traffic``
+     - passing, see Random test
+
+A watchdog limit below about 900 cycles was seen to kill a small job of this
+build with a timeout. Its basepoint units build for about that long after the
+last read, and frames on the matrix port do not restart the count, as the
+interface specification defines it. The limits of ``l16_wdog`` (1,200) and
+``l16_reset_traffic`` (7,777) are set above it for that reason.
+
 Outside ``make test``, ``tb_selftest`` checks the bench components alone,
 ``check_nr_mapping.py`` checks the plant's constellations and the LLR bit
 order against py3gpp, and ``tb_accuracy`` with ``lmmse_sinr.py`` compares the
@@ -366,7 +478,8 @@ faults are drawn, which is otherwise the case in two seeds out of three.
    * - symbols S
      - 1 to 13, 1 to 6 above 8 resource blocks, 1 or 2 in the long job
    * - users U and Q
-     - 1 to 8 users (1 to 4 in the long job), each with Q of 2, 4, 6 or 8
+     - 1 to 8 users, 1 to 16 in the 16-layer build (1 to 4 in the long job),
+       each with Q of 2, 4, 6 or 8
    * - stride and mode
      - stride 5 or 15; beamspace mode in 35% of the FR2 jobs, and in 10% of
        the FR1 jobs, which must complete with descriptor error 0x05
@@ -383,7 +496,9 @@ faults are drawn, which is otherwise the case in two seeds out of three.
      - any byte offset, each user in an area of its own or, in 30% of the
        jobs, all users packed in a random order with gaps of 0 to 39 bytes
    * - failing checks
-     - 5% of the descriptors fail one check from 0x01 to 0x0C
+     - 5% of the descriptors fail one check from 0x01 to 0x0C; a reserved
+       byte is drawn from 0x34 to 0x3F, or in the 16-layer build from 0x06,
+       0x07, 0x38 to 0x3F and 0xC0 to 0xFF
    * - cookie
      - 64 random bits
 
@@ -415,6 +530,14 @@ up to once, with the reads and write responses held, at random times while
 jobs run. In 40% of these seeds block and memory are reset together with
 bursts open, once both rings have wrapped, and an APB access is placed in the
 first cycle after reset.
+
+Two options of the test list make sure of the widest job and of a reset in
+every build. ``+wide_job`` widens the long job, or job 6 where the seed has
+none, to 3,300 subcarriers, keeps aborts and watchdog expiries away while it
+runs, and fails unless it completes OK with its LLRs checked.
+``+reset_in_traffic`` resets block and memory once half the jobs and the wide
+job are done, with jobs pending and bursts open, and fails unless the reset
+took place. Seeds 3 and 7 of every build run with both.
 
 The checks are these:
 
@@ -455,9 +578,9 @@ alone, and 1.2 to 2.5 minutes with two seeds running at once.
 ``+budget=N`` sets another estimate.
 
 The seeds of the test list draw these runs, each run alone from its entry in
-the test list on the current sources (the widest job in subcarriers). A reset loses the jobs in
-flight (12 in FR2 and 7 in FR1 at seed 7), and a completion write error
-leaves one job without an entry.
+the test list on the current sources (the widest job in subcarriers). A reset
+loses the jobs in flight (10 of 20 at seed 3 in both builds), and a
+completion write error leaves one job without an entry.
 
 .. list-table::
    :header-rows: 1
@@ -482,11 +605,11 @@ leaves one job without an entry.
      - none
      - 180,132 / 154,942
    * - 3
-     - 1,080
-     - 31 / 31
-     - 346,440 / 344,280
-     - none
-     - 206,755 / 178,954
+     - 3,300
+     - 20 / 20
+     - 179,784 / 178,344
+     - 1 reset
+     - 179,733 / 156,262
    * - 4
      - 2,904
      - 23 / 23
@@ -506,11 +629,11 @@ leaves one job without an entry.
      - 2 read, 2 write, 1 descriptor read, 2 abort
      - 168,985 / 143,855
    * - 7
-     - 1,740
-     - 27 / 27
-     - 212,472 / 196,872
-     - 1 completion write, 1 abort, 1 reset
-     - 128,474 / 144,454
+     - 3,300
+     - 20 / 20
+     - 242,664 / 227,088
+     - 1 completion write, 1 reset
+     - 182,121 / 154,051
    * - 8
      - 432
      - 40 / 40
@@ -518,7 +641,74 @@ leaves one job without an entry.
      - 3 read, 4 write, 1 completion write, 2 abort / 3 read, 4 write, 1 completion write, 2 abort, 1 watchdog
      - 190,560 / 131,544
 
-Every seed of both builds passes in ``make test``. The first runs found irq
+The seeds of the 16-layer build draw these runs. A job of this build costs
+at least 900 cycles a group in the estimate, so the seeds hold fewer jobs. Its
+completion entries are written as 64-byte beats, and the memory model answers
+a write by the byte span of its beats, so the beat of an entry at an even
+index also spans the entry after it. Entry errors are therefore injected at
+even indices only, and none of these eight seeds draws one (the entry error
+of this build is tested by ``l16_read_write_errors``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 10 16 40 14
+
+   * - Seed
+     - Widest job
+     - Jobs
+     - LLR bytes checked
+     - Faults injected
+     - Cycles
+   * - 1
+     - 3,072
+     - 12
+     - 252,624
+     - 2 write, 1 abort
+     - 246,076
+   * - 2
+     - 468
+     - 27
+     - 673,152
+     - none
+     - 179,797
+   * - 3
+     - 3,300
+     - 12
+     - 262,584
+     - 1 reset (6 jobs lost)
+     - 243,684
+   * - 4
+     - 2,904
+     - 12
+     - 222,096
+     - 1 read, 1 descriptor read, 1 watchdog
+     - 228,637
+   * - 5
+     - 972
+     - 20
+     - 393,544
+     - 1 write, 1 descriptor read, 1 abort
+     - 161,949
+   * - 6
+     - 1,044
+     - 21
+     - 187,184
+     - 2 read, 2 abort
+     - 92,478
+   * - 7
+     - 3,300
+     - 12
+     - 78,632
+     - 1 read, 1 descriptor read, 1 reset (6 jobs lost)
+     - 195,340
+   * - 8
+     - 480
+     - 28
+     - 439,024
+     - 3 read, 3 write, 2 abort, 1 watchdog
+     - 180,671
+
+Every seed of the three builds passes in ``make test``. The first runs found irq
 rising four cycles after a completion response, where the interface
 specification then gave two. The registered response path of the write DMA
 was kept for its input timing, and the specification (Operation, Rings) now
@@ -577,6 +767,9 @@ Requirements
    * - FR1 carrier within 212,000 cycles
      - ``fr1_carrier``
      - passing, 197,930 cycles
+   * - FR1 carrier within 212,000 cycles with 16 users, both strides
+     - ``l16_carrier``, ``l16_carrier_stride15``
+     - passing, 177,096 and 176,968 cycles
    * - SINR within 0.3 dB of floating point, 8 line-of-sight and 8
        non-line-of-sight sets at 30 dB
      - ``make study`` (bit-accurate NumPy model of the number format, both
@@ -622,7 +815,8 @@ Requirements
      - passing
    * - random descriptors, bus behavior, doorbells, ring wrap, register
        traffic and faults against the model
-     - ``random``, 8 seeds in each build
+     - ``random``, 8 seeds in each build (``l16_random_N`` in the 16-layer
+       build)
      - passing
    * - random initial state of the block
      - ``one_rb``, ``two_jobs`` and every test from ``reset_sweep`` on, from
@@ -641,10 +835,10 @@ Corner cases
      - Test
      - Status
    * - two users on one beam with zero noise variance
-     - ``rank_deficient``
+     - ``rank_deficient``, ``l16_rank_deficient`` (among 16 users)
      - passing
    * - one resource block
-     - ``one_rb``
+     - ``one_rb``, ``l16_one_rb``
      - passing
    * - full-scale input that saturates the FFT
      - ``fft_full_scale``; ``fft_1`` (full-scale frames, saturation count
@@ -652,11 +846,11 @@ Corner cases
      - passing
    * - read error in mid-group while the next job prefetches
      - ``read_error_prefetch`` (error after the next job's first H read),
-       ``read_error``
+       ``read_error``, ``l16_read_error``
      - passing
    * - write backpressure while the stride changes between jobs
      - ``stride_backpressure`` (writes stalled from the next job's first H
-       read), ``two_jobs``
+       read), ``two_jobs``, ``l16_wr_backpressure_stride``
      - passing
    * - matrix halves of two jobs in one unit's double buffer
      - ``overlap_halves``
@@ -769,15 +963,20 @@ Coverage
 in Verilator, with line and branch counters and the cover points of
 ``dv/coverage/lup_cover_bind.sv``, which is bound into ``lup_top`` of the
 top-level benches. The counts of every instance and parameter set of a source
-line are added. Both builds are also elaborated alone and held in reset
-(``dv/coverage/lup_cover_universe.sv``), so that a unit no test reaches counts
-as missed. The reference model's tests hold no RTL and are not run. The
-report, with every missed point and the annotated sources, is written to
+line are added. Every build of the Makefile's ``BUILDS`` is also elaborated
+alone from its file list, its inputs held at zero and so in reset, and these
+universes list every point of the RTL, so that a unit no test reaches counts
+as missed. A build whose file list defines another user count
+(``LUP_USERS``) is compiled and counted apart: each test counts against the
+universe of the builds with its own user count, and the units and cover
+points of such a build are reported with the count appended (``bpu_u16``).
+The reference model's tests hold no RTL and are not run. The report, with
+every missed point and the annotated sources, is written to
 ``build/coverage/report.txt`` and ``build/coverage/annotated``.
 
 CI runs ``make coverage``, which fails when any of the following holds:
 
-* the lines or the branches of the RTL of both builds are below 90%;
+* the lines or the branches of the RTL of all builds together are below 90%;
 * a cover point is not hit;
 * a test that holds RTL does not pass or leaves no coverage file, or its
   bench does not build;
@@ -845,6 +1044,303 @@ by ``cpl_backpressure`` and ``halves_two_slots_c`` by ``overlap_halves``.
      - both halves of a unit READY or IN USE, and holding two jobs
    * - statistics and interrupt
      - FFT and LLR saturations, floored pivots, gated MACs, the interrupt
+
+CI and run times
+----------------
+
+CI runs ``.ci/run`` on a clean clone. It installs the Python packages, then
+runs ``make check``, ``make mutants`` and ``make formal`` in turn, and
+``make coverage`` beside them. Coverage gets every core and the other checks
+half of them, so the cores are shared about one and a half times over. The
+requirements aim at half an hour on 8 cores, and CI must pass within 120
+minutes on 2 cores.
+
+Verilator builds each bench once, in ``make coverage`` and in
+``make test-verilator`` alike, and every test of the bench runs from that
+build. The top-level benches (``dv/tb/tb_*.f``) are compiled with ``-O1``,
+the unit benches without optimization, and the coverage universes, which
+run no cycle, without optimization as well. Functions are split at 1,000
+statements and files at 5,000 (``--output-split-cfuncs``,
+``--output-split``).
+
+The top-level bench starts each test in an initial block of its own, which
+waits for the test's start bit that the main process sets after reset.
+Verilator compiles every task that a process calls into the function of that
+process. With all tests called from the main process, that function was a
+coroutine of 210,891 lines of C++, which the compiler could optimize only in
+far more than the test time limit. With a process per test, the largest
+function is the random test's, with 21,445 lines. A new test adds its start
+bit, its initial block and its name in the main process's ``case``.
+
+The figures below were taken one at a time on the shared 8-core machine,
+each pinned to one core with ``taskset -c``, with ``/usr/bin/time -v``. CPU
+time is user and system time. The machine carried the builds of other
+users at the same time, so wall times are longer than on an idle machine.
+Verilator runs are without coverage counters unless stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Step
+     - Before
+     - After
+     - Unit
+   * - Verilation of the FR2 top-level bench
+     - 78
+     - 109
+     - s CPU
+   * - Largest C++ function of the FR2 top-level bench
+     - 210,891
+     - 21,445
+     - lines
+   * - C++ build of the FR2 top-level bench without optimization
+     - 256
+     - ---
+     - s CPU
+   * - The same with optimization (before ``-Os``, after ``-O1``)
+     - over 514 for the main process's file alone, stopped
+     - 907
+     - s CPU
+   * - ``top_fr2_carrier``, run only
+     - 203
+     - 23.4
+     - s CPU
+   * - ``top_fr2_random_1``, run only
+     - 618
+     - 72.6
+     - s CPU
+   * - ``top_reset_sweep``, ``top_cq_full``, ``top_desc_bounds``,
+       ``top_overlap_halves``, run only
+     - 55, 40, 28, 28
+     - 6.4, 4.8, 3.6, 3.3
+     - s CPU
+   * - ``top_e2e_small``, ``top_abort``, ``top_w1c_race``, ``top_regs``,
+       run only
+     - 11.1, 11.4, 3.8, 0.5
+     - 1.3, 1.3, 0.4, 0.07
+     - s CPU
+   * - Basepoint unit bench with coverage counters, build and ``bpu_1``
+       (build with ``-O1`` / without optimization)
+     - 739
+     - 304
+     - s CPU
+   * - Unit benches with coverage counters, without optimization, build
+       and one run: equalizer, interpolator, job engine, lane feeder, FIFO
+     - ---
+     - 150, 103, 93, 50, 16
+     - s CPU
+   * - FR1 top-level bench with coverage counters, verilation and build
+     - ---
+     - 1,030
+     - s CPU
+   * - ``fr1_carrier`` / ``fr1_random_1`` with coverage counters, run only
+     - ---
+     - 101 / 54
+     - s CPU
+   * - Coverage universe of the FR2 build, verilation, build without
+       optimization and run
+     - ---
+     - 292
+     - s CPU
+
+"Before" is the release's bench without optimization, the way
+``make coverage`` built it. The LLRs, statistics, cycle counts and summary
+lines of every run above are the same before and after in Verilator. The
+simulator prints the same lines with the new bench for ``top_e2e_small``
+(compared with the release's bench in the simulator as well),
+``top_fr2_carrier`` and ``top_fr2_random_1``.
+
+The other checks, from the same kind of single runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - CPU time
+   * - ``top_e2e_small`` in the simulator, compilation included
+     - 15 s
+   * - ``top_fr2_carrier`` in the simulator
+     - 25 s
+   * - ``fr1_carrier`` in the simulator
+     - 74 s
+   * - ``top_fr2_random_1`` / ``fr1_random_1`` in the simulator
+     - 51 / 39 s
+   * - two mutants (m04, m37) with the baselines of their tests
+     - 22 s
+   * - ``make formal``, all 19 proofs on one core
+     - 290 s
+   * - ``make lint-fr2`` / ``make elab-fr2``
+     - 34 / 3 s
+
+From these, ``make test`` takes about 35 minutes of CPU time (16 random
+seeds of about 45 s, the three carriers 2 minutes, some 90 short tests of 5
+to 15 s), ``make mutants`` and ``make formal`` about 5 each, and lint and
+synthesis lint of both builds little more than one. ``make coverage`` takes about 95: the two top-level
+builds 17 each, the two universes 10, the unit benches about 25, and the
+runs about 25, most of it the 16 random seeds. On 8 cores that gives some 20
+to 25 minutes, set by the FR1 top-level build and the FR1 carrier after it,
+and on 2 cores, where every step is serial, some 75 to 80 minutes. These
+are estimates from single runs, not a run of ``.ci/run``. Of the 20 unit
+benches, the 14 that were not measured are taken at a minute each.
+
+Formal proofs
+-------------
+
+``make formal`` proves with SymbiYosys, at small sizes, what simulation
+misses most easily: ordering, exclusive ownership, nothing lost or
+duplicated, and bounds on credits. Every property is also a concurrent
+assertion in a simulation test of the test list (``formal_*``), so a bench
+that reaches the property checks it as well, and each such test fails when
+it reached none. The proofs, their methods and assumptions are described in
+the formal proofs description (Formal proofs, Proofs and Assumptions).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Unit
+     - Properties
+     - Method
+   * - read DMA, 8-user builds
+     - segments leave in walk order, nothing lost or duplicated; at most 16
+       bursts on one ID; ARs fill each staging reservation in order; staging
+       credit
+     - k-induction
+   * - read DMA, 16-layer build
+     - the same for the Y stream; Y segments walked in group and symbol
+       order, the end-of-job marker right after the job's last Y segment;
+       H segments leave in walk order, basepoint units rising within a group;
+       H ring reservations never above its free words
+     - k-induction
+   * - lane feeder, 16-layer build
+     - H ring words returned in ring order, exactly the words of each
+       segment taken, never more than the ring holds
+     - k-induction
+   * - LLR output queue, 8 and 16 users
+     - chunks and end-of-job tokens leave in push order, nothing lost or
+       duplicated; one credit per entry that leaves; a chunk read from its
+       own data slot (4 entries)
+     - k-induction
+   * - write DMA, job engine, lane feeder, interpolator, FIFO
+     - as listed in the formal proofs description
+     - PDR, k-induction, BMC
+
+Mutants
+-------
+
+``make mutants`` checks that the unit tests catch deliberate one-line faults.
+Each row of the mutant table gives the unit, file and line, whether the line
+is control logic or datapath, the fault as old and new text, and the tests
+that must fail on it. The lines are drawn with shuf from a byte stream fixed
+by the round number, so every draw can be repeated, with at most three rows
+per unit and class in a round and half of them in control logic. A row is
+committed before it is run and leaves the table only when its mutant does not
+build or its line is gone. A later draw only adds rows.
+
+Each row is applied to its own copy of the RTL and run against its tests in
+order. The row is killed when a test fails, which includes the bench's cycle
+watchdog. A mutant that does not compile under the bench of its first test,
+with that build's defines, and a run past the time limit (300 s) are no kill.
+A surviving row gets a new check in its unit test, or is proved equivalent
+with ``dv/mutants/prove.sh``. At most two rows of the table carry a waiver,
+each with its reason.
+
+Rounds 1 to 3 drew 30 rows across the units. Round 4 drew 10 rows from the
+lines new or changed for the 16-layer build (five control, five datapath),
+and round 5 drew two rows from the LLR output queue, which round 4 missed.
+These rows name the unit's 16-layer tests first, followed by its 8-user tests
+where the 8-user builds compile the line. Row m22 left the table, because its
+line in the LLR unit was joined with the next one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 18 18 12
+
+   * - Row
+     - Line
+     - Class
+     - Fault
+     - Killed by
+     - Result
+   * - m45
+     - basepoint unit, lane-path row select
+     - datapath
+     - ``take_hi_q`` held low
+     - ``bpu_1``
+     - killed
+   * - m46
+     - job engine, last descriptor beat
+     - control
+     - ``&&`` to ``||``
+     - ``job_engine_l16``
+     - killed
+   * - m47
+     - H sequencer, second word loaded
+     - control
+     - ``&&`` to ``||``
+     - ``lane_feeder_l16_1``
+     - killed
+   * - m48
+     - H sequencer, ring words returned
+     - control
+     - ``!=`` to ``==``
+     - ``lane_feeder_l16_1`` (watchdog)
+     - killed
+   * - m49
+     - LLR unit, last walk step
+     - control
+     - ``==`` to ``!=``
+     - ``llr_l16``
+     - killed
+   * - m50
+     - LLR lane, magnitude of the real part
+     - datapath
+     - branches swapped
+     - ``llr_l16``
+     - killed
+   * - m51
+     - LLR lane, next level
+     - datapath
+     - ``-`` to ``+``
+     - ``llr_l16``
+     - killed
+   * - m52
+     - LLR lane, rounding constant
+     - datapath
+     - rounding constant halved
+     - ``llr_l16``
+     - killed
+   * - m53
+     - H segment stream, H beats received
+     - datapath
+     - count step 1 to 0
+     - ``rd_dma_l16`` (watchdog)
+     - killed
+   * - m54
+     - H walker, start of a slot
+     - control
+     - ``||`` to ``&&``
+     - ``rd_dma_l16`` (watchdog)
+     - killed
+   * - m55
+     - LLR output queue, byte placement
+     - datapath
+     - ``==`` to ``!=``
+     - ``llr_l16``
+     - killed
+   * - m56
+     - LLR output queue, upper word of a bank
+     - control
+     - held low
+     - ``llr_1``
+     - killed
+
+The whole table, 41 rows, gives 39 killed and 2 waived (m31, proved
+equivalent, and m41). m45 lies in the basepoint unit's lane-path input, which
+only the 8-user builds use, and m56 changes nothing with 16 users, whose
+queue keeps one word per bank row, so both are caught by the 8-user tests.
 
 Known gaps
 ----------

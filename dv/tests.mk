@@ -260,20 +260,186 @@ bench_parts_l16.seed := 1
 bench_parts_l16.args :=
 bench_parts_l16.random :=
 
-# the top-level bench on the 16-layer build, which fails until the build's units are done
-KNOWN_ISSUES += l16_e2e_small
+# the top-level bench on the 16-layer build
+TESTS += l16_e2e_small
 l16_e2e_small.f := dv/tb/tb_l16.f
 l16_e2e_small.top := tb
 l16_e2e_small.seed := 1
 l16_e2e_small.args := +test=e2e_small
 l16_e2e_small.random :=
 
-KNOWN_ISSUES += l16_e2e_all_users
+TESTS += l16_e2e_all_users
 l16_e2e_all_users.f := dv/tb/tb_l16.f
 l16_e2e_all_users.top := tb
 l16_e2e_all_users.seed := 1
 l16_e2e_all_users.args := +test=e2e_small +all_users
 l16_e2e_all_users.random :=
+
+# top-level tests of the 16-layer build
+
+TESTS += l16_carrier
+l16_carrier.f := dv/tb/tb_l16.f
+l16_carrier.top := tb
+l16_carrier.seed := 1
+l16_carrier.args := +test=l16_carrier +timeout=1000000
+l16_carrier.random := 
+
+TESTS += l16_carrier_stride15
+l16_carrier_stride15.f := dv/tb/tb_l16.f
+l16_carrier_stride15.top := tb
+l16_carrier_stride15.seed := 1
+l16_carrier_stride15.args := +test=l16_carrier +stride=15 +timeout=1000000
+l16_carrier_stride15.random := 
+
+TESTS += l16_users
+l16_users.f := dv/tb/tb_l16.f
+l16_users.top := tb
+l16_users.seed := 1
+l16_users.args := +test=l16_users
+l16_users.random := 
+
+TESTS += l16_ring_4k
+l16_ring_4k.f := dv/tb/tb_l16.f
+l16_ring_4k.top := tb
+l16_ring_4k.seed := 1
+l16_ring_4k.args := +test=l16_ring_4k
+l16_ring_4k.random := 
+
+TESTS += l16_rank_deficient
+l16_rank_deficient.f := dv/tb/tb_l16.f
+l16_rank_deficient.top := tb
+l16_rank_deficient.seed := 1
+l16_rank_deficient.args := +test=l16_rank_deficient
+l16_rank_deficient.random := 
+
+TESTS += l16_one_rb
+l16_one_rb.f := dv/tb/tb_l16.f
+l16_one_rb.top := tb
+l16_one_rb.seed := 1
+l16_one_rb.args := +test=l16_one_rb
+l16_one_rb.random := lup_top
+
+TESTS += l16_read_error
+l16_read_error.f := dv/tb/tb_l16.f
+l16_read_error.top := tb
+l16_read_error.seed := 1
+l16_read_error.args := +test=read_error_prefetch
+l16_read_error.random := lup_top
+
+TESTS += l16_wr_backpressure_stride
+l16_wr_backpressure_stride.f := dv/tb/tb_l16.f
+l16_wr_backpressure_stride.top := tb
+l16_wr_backpressure_stride.seed := 1
+l16_wr_backpressure_stride.args := +test=stride_backpressure
+l16_wr_backpressure_stride.random := lup_top
+
+TESTS += l16_desc_errors
+l16_desc_errors.f := dv/tb/tb_l16.f
+l16_desc_errors.top := tb
+l16_desc_errors.seed := 1
+l16_desc_errors.args := +test=l16_desc_errors
+l16_desc_errors.random := 
+
+TESTS += l16_abort
+l16_abort.f := dv/tb/tb_l16.f
+l16_abort.top := tb
+l16_abort.seed := 1
+l16_abort.args := +test=abort_cpl
+l16_abort.random := lup_top
+
+TESTS += l16_abort_idle
+l16_abort_idle.f := dv/tb/tb_l16.f
+l16_abort_idle.top := tb
+l16_abort_idle.seed := 1
+l16_abort_idle.args := +test=abort_idle
+l16_abort_idle.random := lup_top
+
+TESTS += l16_wdog
+l16_wdog.f := dv/tb/tb_l16.f
+l16_wdog.top := tb
+l16_wdog.seed := 1
+l16_wdog.args := +test=wdog_limits
+l16_wdog.random := lup_top
+
+TESTS += l16_read_write_errors
+l16_read_write_errors.f := dv/tb/tb_l16.f
+l16_read_write_errors.top := tb
+l16_read_write_errors.seed := 1
+l16_read_write_errors.args := +test=l16_read_write_errors
+l16_read_write_errors.random := 
+
+TESTS += l16_regs
+l16_regs.f := dv/tb/tb_l16.f
+l16_regs.top := tb
+l16_regs.seed := 1
+l16_regs.args := +test=l16_regs
+l16_regs.random := 
+
+TESTS += l16_reset_traffic
+l16_reset_traffic.f := dv/tb/tb_l16.f
+l16_reset_traffic.top := tb
+l16_reset_traffic.seed := 1
+l16_reset_traffic.args := +test=reset_sweep
+l16_reset_traffic.random := lup_top
+
+# constrained-random jobs of the 16-layer build; seeds 3 and 7 carry a job of
+# 3,300 subcarriers and reset block and memory under traffic
+
+TESTS += l16_random_1
+l16_random_1.f := dv/tb/tb_l16.f
+l16_random_1.top := tb
+l16_random_1.seed := 1
+l16_random_1.args := +test=random
+l16_random_1.random :=
+
+TESTS += l16_random_2
+l16_random_2.f := dv/tb/tb_l16.f
+l16_random_2.top := tb
+l16_random_2.seed := 2
+l16_random_2.args := +test=random
+l16_random_2.random :=
+
+TESTS += l16_random_3
+l16_random_3.f := dv/tb/tb_l16.f
+l16_random_3.top := tb
+l16_random_3.seed := 3
+l16_random_3.args := +test=random +wide_job +reset_in_traffic
+l16_random_3.random :=
+
+TESTS += l16_random_4
+l16_random_4.f := dv/tb/tb_l16.f
+l16_random_4.top := tb
+l16_random_4.seed := 4
+l16_random_4.args := +test=random
+l16_random_4.random :=
+
+TESTS += l16_random_5
+l16_random_5.f := dv/tb/tb_l16.f
+l16_random_5.top := tb
+l16_random_5.seed := 5
+l16_random_5.args := +test=random
+l16_random_5.random :=
+
+TESTS += l16_random_6
+l16_random_6.f := dv/tb/tb_l16.f
+l16_random_6.top := tb
+l16_random_6.seed := 6
+l16_random_6.args := +test=random
+l16_random_6.random :=
+
+TESTS += l16_random_7
+l16_random_7.f := dv/tb/tb_l16.f
+l16_random_7.top := tb
+l16_random_7.seed := 7
+l16_random_7.args := +test=random +wide_job +reset_in_traffic
+l16_random_7.random :=
+
+TESTS += l16_random_8
+l16_random_8.f := dv/tb/tb_l16.f
+l16_random_8.top := tb
+l16_random_8.seed := 8
+l16_random_8.args := +test=random
+l16_random_8.random :=
 
 TESTS += bpu_1
 bpu_1.f := dv/unit/bpu/test.f
@@ -305,6 +471,13 @@ ipu_2.seed := 2
 ipu_2.args := +seed=2
 ipu_2.random :=
 
+TESTS += ipu_l16
+ipu_l16.f := dv/unit/ipu/test_l16.f
+ipu_l16.top := tb
+ipu_l16.seed := 1
+ipu_l16.args := +seed=1
+ipu_l16.random := lup_ipu
+
 TESTS += eq_1
 eq_1.f := dv/unit/eq/test.f
 eq_1.top := tb
@@ -318,6 +491,13 @@ eq_2.top := tb
 eq_2.seed := 2
 eq_2.args := +seed=2
 eq_2.random :=
+
+TESTS += eq_l16
+eq_l16.f := dv/unit/eq/test_l16.f
+eq_l16.top := tb
+eq_l16.seed := 1
+eq_l16.args := +seed=1
+eq_l16.random := lup_eq
 
 # formal property wrappers, run in the simulator
 TESTS += formal_fifo_1
@@ -575,6 +755,55 @@ formal_rd_dma_2.seed := 2
 formal_rd_dma_2.args :=
 formal_rd_dma_2.random :=
 
+TESTS += formal_rd_dma_l16_1
+formal_rd_dma_l16_1.f := dv/formal/lup_rd_dma_l16_sim.f
+formal_rd_dma_l16_1.top := tb_l16
+formal_rd_dma_l16_1.seed := 1
+formal_rd_dma_l16_1.args :=
+formal_rd_dma_l16_1.random := lup_rd_dma
+
+TESTS += formal_rd_dma_l16_2
+formal_rd_dma_l16_2.f := dv/formal/lup_rd_dma_l16_sim.f
+formal_rd_dma_l16_2.top := tb_l16
+formal_rd_dma_l16_2.seed := 2
+formal_rd_dma_l16_2.args :=
+formal_rd_dma_l16_2.random :=
+
+TESTS += formal_llr_queue_1
+formal_llr_queue_1.f := dv/formal/lup_llr_queue_sim.f
+formal_llr_queue_1.top := tb
+formal_llr_queue_1.seed := 1
+formal_llr_queue_1.args := +seed=1
+formal_llr_queue_1.random := lup_llr
+
+TESTS += formal_llr_queue_l16_1
+formal_llr_queue_l16_1.f := dv/formal/lup_llr_queue_l16_sim.f
+formal_llr_queue_l16_1.top := tb
+formal_llr_queue_l16_1.seed := 1
+formal_llr_queue_l16_1.args := +seed=1
+formal_llr_queue_l16_1.random := lup_llr
+
+TESTS += formal_llr_queue_l16_2
+formal_llr_queue_l16_2.f := dv/formal/lup_llr_queue_l16_sim.f
+formal_llr_queue_l16_2.top := tb
+formal_llr_queue_l16_2.seed := 2
+formal_llr_queue_l16_2.args := +seed=2
+formal_llr_queue_l16_2.random :=
+
+TESTS += formal_lane_feeder_hring_l16_1
+formal_lane_feeder_hring_l16_1.f := dv/formal/lup_lane_feeder_hring_sim.f
+formal_lane_feeder_hring_l16_1.top := tb_l16
+formal_lane_feeder_hring_l16_1.seed := 1
+formal_lane_feeder_hring_l16_1.args :=
+formal_lane_feeder_hring_l16_1.random := lup_lane_feeder
+
+TESTS += formal_lane_feeder_hring_l16_2
+formal_lane_feeder_hring_l16_2.f := dv/formal/lup_lane_feeder_hring_sim.f
+formal_lane_feeder_hring_l16_2.top := tb_l16
+formal_lane_feeder_hring_l16_2.seed := 2
+formal_lane_feeder_hring_l16_2.args :=
+formal_lane_feeder_hring_l16_2.random :=
+
 # top-level race, reset and error tests
 
 TESTS += top_reset_sweep
@@ -759,7 +988,8 @@ fr1_regs_running.seed := 1
 fr1_regs_running.args := +test=regs_running
 fr1_regs_running.random := lup_top
 
-# constrained-random jobs, one seed each
+# constrained-random jobs, one seed each; seeds 3 and 7 of each build carry a job of
+# 3,300 subcarriers and reset block and memory under traffic
 
 TESTS += top_fr2_random_1
 top_fr2_random_1.f := dv/tb/tb_fr2.f
@@ -817,6 +1047,21 @@ top_fr2_random_8.seed := 8
 top_fr2_random_8.args := +test=random
 top_fr2_random_8.random :=
 
+TESTS += top_fr2_random_9
+top_fr2_random_9.f := dv/tb/tb_fr2.f
+top_fr2_random_9.top := tb
+top_fr2_random_9.seed := 9
+top_fr2_random_9.args := +test=random +wide_job +reset_in_traffic
+top_fr2_random_9.random :=
+
+# fails: the 3,300-subcarrier job is not checked complete once the forced reset has come
+KNOWN_ISSUES += top_fr2_random_10
+top_fr2_random_10.f := dv/tb/tb_fr2.f
+top_fr2_random_10.top := tb
+top_fr2_random_10.seed := 10
+top_fr2_random_10.args := +test=random +wide_job +reset_in_traffic
+top_fr2_random_10.random :=
+
 TESTS += fr1_random_1
 fr1_random_1.f := dv/tb/tb_fr1.f
 fr1_random_1.top := tb
@@ -872,6 +1117,21 @@ fr1_random_8.top := tb
 fr1_random_8.seed := 8
 fr1_random_8.args := +test=random
 fr1_random_8.random :=
+
+TESTS += fr1_random_9
+fr1_random_9.f := dv/tb/tb_fr1.f
+fr1_random_9.top := tb
+fr1_random_9.seed := 9
+fr1_random_9.args := +test=random +wide_job +reset_in_traffic
+fr1_random_9.random :=
+
+# fails: the 3,300-subcarrier job is not checked complete once the forced reset has come
+KNOWN_ISSUES += fr1_random_10
+fr1_random_10.f := dv/tb/tb_fr1.f
+fr1_random_10.top := tb
+fr1_random_10.seed := 10
+fr1_random_10.args := +test=random +wide_job +reset_in_traffic
+fr1_random_10.random :=
 
 # handover between back-to-back jobs
 

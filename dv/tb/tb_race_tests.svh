@@ -139,7 +139,7 @@
     u_apb.read_ok(RegBuild, build);
     expect_true(
         build[0] == Fr1Build && build[1] == !Fr1Build && build[2] == !Fr1Build &&
-                build[15:8] == 8'd16 && build[23:16] == 8'd64 && build[31:24] == 8'd8,
+                build[15:8] == 8'd16 && build[23:16] == 8'd64 && build[31:24] == 8'(Users),
         $sformatf("BUILD 0x%08x %s", build, when));
     foreach (zero_regs[i])
       reg_check(zero_regs[i], 32'h0, '1, $sformatf("register 0x%03x %s", zero_regs[i], when));
@@ -241,7 +241,9 @@
           // state away from reset: a finished job, an idle abort and nonzero registers
           engine_init(0);
           u_apb.write_ok(RegIrqEnable, 32'h7);
-          u_apb.write_ok(RegWdogLimit, 32'd777);
+          // The 16-layer build's basepoint units build for about 900 cycles with no bus
+          // activity and no lane path frame, so its limit must stay above that.
+          u_apb.write_ok(RegWdogLimit, Users > 8 ? 32'd7777 : 32'd777);
           submit_small(100 + offset, job);
           doorbell();
           drain(1);
@@ -738,7 +740,8 @@
 
   // the watchdog: expiry time, ENABLE and abort while hung, a limit of 0 and new limits
   task automatic test_wdog_limits();
-    localparam int unsigned Limit = 400;
+    // above the 16-layer build's basepoint build, in which nothing restarts the count
+    localparam int unsigned Limit = Users > 8 ? 1200 : 400;
     int qm[MaxUsers] = '{4, 2, 0, 0, 0, 0, 0, 0};
     lup_job_desc desc;
     lup_plant plant;
@@ -767,10 +770,11 @@
         submit(desc, null, job, JobTimeout);
       end
 
-      // no read data after the descriptor, so nothing restarts the count
+      // no read data after the descriptor, which takes two beats in the 16-layer build, so
+      // nothing restarts the count
       beats = mem_cfg.read_beats;
       doorbell();
-      while (mem_cfg.read_beats == beats) @(negedge clk);
+      while (mem_cfg.read_beats < beats + DescBytes / (RdDataWidth / 8)) @(negedge clk);
       mem_cfg.stall_read_data = 1'b1;
       quiet_from = last_r_cycle;
       repeat (Limit / 2) @(negedge clk);
@@ -863,6 +867,16 @@
     lup_job_desc desc[4];
     lup_sb_job job;
 
+    // the 16-layer build runs its own user counts, with every nibble of the patterns set
+    if (Users > 8) begin
+      users = '{16, 11, 9, 14};
+      qm = '{
+          '{8, 2, 4, 6, 8, 2, 4, 6},
+          '{4, 6, 8, 2, 4, 6, 8, 2},
+          '{2, 8, 6, 4, 2, 8, 6, 4},
+          '{6, 4, 2, 8, 8, 6, 4, 2}
+      };
+    end
     mem_cfg.write_latency = 150;
     mem_cfg.drop_period   = 4;
     engine_init(0);
@@ -901,12 +915,22 @@
   // read error on symbol 6 of the last group of a job, after the next job's first H read
   task automatic test_read_error_prefetch();
     int qm[MaxUsers] = '{6, 4, 0, 0, 0, 0, 0, 0};
-    lup_job_desc first = make_job(2, 13, 5, 72, 0, qm);
-    lup_job_desc second = make_job(2, 2, 15, 36, 0, qm);
-    lup_plant plant = draw(second, 1000);
+    int users = 2;
+    lup_job_desc first;
+    lup_job_desc second;
+    lup_plant plant;
     lup_sb_job job;
-    int key = job_key(second);
+    int key;
 
+    // every user slot in the 16-layer build
+    if (Users > 8) begin
+      users = int'(Users);
+      qm = '{6, 4, 8, 2, 4, 6, 2, 8};
+    end
+    first = make_job(users, 13, 5, 72, 0, qm);
+    second = make_job(users, 2, 15, 36, 0, qm);
+    plant = draw(second, 1000);
+    key = job_key(second);
     mem_cfg.add_error_range(1'b0, first.y_addr(6, 64), 8 * VectorBytes);
     plant.build(second, mem_cfg.mem);
     engine_init(0);
