@@ -75,11 +75,24 @@ synth-units:
 	  [ "$$wns" = 0.0000 ] || status=1;) \
 	exit $$status
 
+# the 16-layer build's units that differ from the FR1 ones
+SYN_UNITS += lup_job_engine_l16 lup_rd_dma_l16 lup_wr_dma_l16 lup_llr_l16
+lup_job_engine_l16.syn := syn/lup_job_engine_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_job_engine_l16
+lup_rd_dma_l16.syn := syn/lup_rd_dma_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_rd_dma_l16
+lup_wr_dma_l16.syn := syn/lup_wr_dma_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_wr_dma_l16
+lup_llr_l16.syn := syn/lup_llr_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_llr_l16
+SYN_UNITS += lup_lane_feeder_l16
+lup_lane_feeder_l16.syn := syn/lup_lane_feeder_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_lane_feeder_l16
+
 # Synthesis of both builds whole at the slow corner, RAM macros as black boxes.
 # A netlist is made again when a file of its list, the SDC or the script changes.
 SYN_TOP_DIR = $(BUILD_DIR)/synth-top
 SYN_TOP_SDC := syn/lup_top.sdc
 SYN_THREADS ?= 4
+
+# The 16-layer build is left out of make synth, because its estimate is past
+# the memory of a shared machine; SYN_BUILDS=l16 runs it on its own.
+SYN_BUILDS ?= fr2 fr1
 
 syn_sources = $(shell sed -e 's@//.*@@' -e 's@\#.*@@' $(1) | grep -v -E '^[[:space:]]*([-+]|$$)')
 
@@ -111,10 +124,10 @@ syn_top_summary = log=$(SYN_TOP_DIR)/lup_$(1).log; \
 .PHONY: synth
 synth:
 	@status=0; \
-	for build in $(BUILDS); do \
+	for build in $(SYN_BUILDS); do \
 	  $(MAKE) --no-print-directory $(SYN_TOP_DIR)/lup_$$build.v || status=1; \
 	done; \
-	$(foreach build,$(BUILDS),( $(call syn_top_summary,$(build)) ) || status=1;) \
+	$(foreach build,$(SYN_BUILDS),( $(call syn_top_summary,$(build)) ) || status=1;) \
 	exit $$status
 
 # Gate-level simulation of one top-level test on the FR2 netlist, from x, with
@@ -149,6 +162,7 @@ gls: $(SYN_TOP_DIR)/lup_fr2.v
 PNR_UNITS := lup_eq_lane lup_fft_lane lup_ipu lup_bpu
 PNR_UNITS += lup_job_engine lup_rd_dma lup_lane_feeder lup_wr_dma lup_llr
 PNR_UNITS += lup_job_engine_fr1 lup_eq_lane_fr1
+PNR_UNITS += lup_job_engine_l16 lup_rd_dma_l16 lup_wr_dma_l16 lup_llr_l16 lup_lane_feeder_l16
 PNR_THREADS ?= 3
 PNR_EQUIV_BUDGET ?= 7200
 
