@@ -102,8 +102,8 @@ had no part in it, given the requirements, the plan and the documents of the
        zero.
      - ``job_engine_l16`` (SQ_BASE bit 7 reads back clear, entries 15, 31, 47
        and 63 below a 4 KB boundary, assertion against a descriptor burst
-       across 4 KB) and ``l16_ring_4k`` at the top level; the memory model's
-       4 KB assertions in every top-level test
+       across 4 KB) and ``l16_ring_4k`` at the top level, passing; the memory
+       model's 4 KB assertions in every top-level test
    * - The plan let a Y frame reserve 16 LLR queue entries, while the LLR unit
        returns one per active user. With 8 users and a credit of 64, the
        eighth Y frame of the first group never issues and the job hangs until
@@ -113,7 +113,8 @@ had no part in it, given the requirements, the plan and the documents of the
        8-user builds.
      - ``lane_feeder_l16_1`` and ``lane_feeder_l16_2`` (credit rule),
        ``llr_l16`` (one credit per entry that leaves) and ``l16_users`` (1, 7,
-       8, 15 and 16 users, each job longer than the credit in frames)
+       8, 15 and 16 users, each job longer than the credit in frames),
+       passing
    * - Stride 5 with a unit period of about 860 cycles. With in-order frame
        issue, the next group's H frames wait behind the last two Y frames of
        the group before, and in one segment stream they are reserved only
@@ -124,7 +125,8 @@ had no part in it, given the requirements, the plan and the documents of the
        H frames and Y frames independently, each in its own ring order.
      - ``rd_dma_l16`` (H runs ahead while Y is held, H first on the port),
        the lane feeder's cover point ``h_issued_ahead_of_y_c``, and
-       ``l16_carrier`` (cycles per group against the 900-cycle period)
+       ``l16_carrier``, passing with 855 cycles per group against the
+       900-cycle period
    * - A basepoint unit that meets 900 cycles to its terms still adds the
        turnaround from ``done`` to the next frame's first row, so the period
        passes 900.
@@ -132,8 +134,8 @@ had no part in it, given the requirements, the plan and the documents of the
      - The budget is the unit's period, first row to the next frame's first
        row, at most 900 cycles, about 880 of them to the terms.
      - ``bpu_l16`` reports both figures at 16 users and fails above 880 or
-       900: 852 cycles to the terms and a period of 853 with back-to-back
-       frames
+       900, passing with 852 cycles to the terms and a period of 853 with
+       back-to-back frames
    * - 16 users at 256-QAM. The walk writes one 256-bit word every cycle and
        the output reads as many, so two single-port banks are fully used, and
        with writes first every chunk loses a read cycle, a group takes 1,040
@@ -142,8 +144,9 @@ had no part in it, given the requirements, the plan and the documents of the
      - The LLR queue of the 16-layer build has four banks.
      - ``llr_l16`` with backpressure that fills the queue, and the queue's
        assertion ``read_delay_bounded_a`` (a chunk's last word is read at
-       most 1 cycle after its header is taken); ``l16_carrier`` with write
-       backpressure in ``l16_wr_backpressure_stride``
+       most 1 cycle after its header is taken), and
+       ``l16_wr_backpressure_stride`` (write backpressure while the stride
+       changes), passing
 
 Budget watch items
 ------------------

@@ -1,7 +1,8 @@
 # Lupine-MUD
 
 Lupine-MUD is a soft-output massive MU-MIMO-OFDM uplink detector IP block in
-SystemVerilog. It detects up to 8 users on 64 antennas, equalizes 16
+SystemVerilog. It detects up to 8 users (16 in the 16-layer build) on 64
+antennas, equalizes 16
 subcarriers in parallel with LMMSE matrices built at basepoints by a systolic
 array and interpolated between them, and writes max-log LLRs for QPSK to
 256-QAM. It has AXI4 and APB4 ports and one clock, and it targets ASAP7 at
@@ -31,8 +32,9 @@ array and interpolated between them, and writes max-log LLRs for QPSK to
 
 ## Features
 
-- 64 receive antennas, up to 8 users, 16 subcarriers per group, jobs of 12 to
-  3,300 subcarriers and 1 to 13 data symbols
+- 64 receive antennas, up to 8 users (16 in the 16-layer build), 16
+  subcarriers per group, jobs of 12 to 3,300 subcarriers and 1 to 13 data
+  symbols
 - four basepoint units, each a 36-PE triangular systolic array for the Gram,
   Cholesky (LUT-seeded Newton reciprocal square root, pivot floor), forward
   and back substitution phases, with a bias engine
@@ -44,8 +46,11 @@ array and interpolated between them, and writes max-log LLRs for QPSK to
 - variable-point multiplier operands, max-log LLRs in NR bit order
 - descriptor and completion rings, two jobs in flight, abort, watchdog,
   per-job statistics, level interrupt
-- two builds with the same ports: FR2 (`lup_fr2`, with the FFT and gating)
-  and FR1 (`lup_fr1`, without them)
+- three builds from the same sources: FR2 (`lup_fr2`, with the FFT and
+  gating) and FR1 (`lup_fr1`, without them) with the same ports, and the
+  16-layer build (`lup_l16`), which has the FR1 build's options, 16 users,
+  136-PE basepoint arrays, 256-byte descriptors, a 512-bit write manager and
+  its H frames on a matrix port of their own (architecture, 16-layer build)
 
 ## Documents
 
@@ -64,10 +69,10 @@ array and interpolated between them, and writes max-log LLRs for QPSK to
 make check
 ```
 
-runs `lint` (Verilator and slang on both builds), `elab` (synthesis lint:
+runs `lint` (Verilator and slang on each build), `elab` (synthesis lint:
 no latch, combinational loop, undriven or multiply driven net) and `test`
 (every test of `dv/tests.mk` in the simulator: unit tests, reference model
-checks and top-level tests of both builds). `make test` ends with one line
+checks and top-level tests of every build). `make test` ends with one line
 `N passed, N failed`, and logs go to `build/test`. CI runs `.ci/run`, which
 installs the Python packages and runs `make check`, `make mutants` (the
 mutation check of `dv/mutants`) and `make formal` (the proofs of
@@ -81,7 +86,7 @@ Other targets:
 | --- | --- |
 | `make study` | accuracy and gating study of the number format against the float detector, about 8 minutes |
 | `make synth-units` | synthesis of every unit that is laid out, each alone |
-| `make synth` | synthesis of both builds whole, about 20 minutes and 9 GB each |
+| `make synth` | synthesis of the FR2 and FR1 builds whole, about 20 minutes and 9 GB each |
 | `make gls` | `top_e2e_small` on the synthesized FR2 netlist from unknown values, with a reset check |
 | `make pnr` | layout of every unit, each alone, with an equivalence check of each routed netlist and a table of their figures, about two and a half hours; `make pnr-UNIT` runs one unit |
 | `make test-verilator` | the test list in Verilator, each bench built once |
@@ -144,6 +149,33 @@ with `make pnr-UNIT` for its top module (such as `lup_llr_l16`).
 | write DMA, 16-layer, 64 outstanding bursts | 55,472 | 6,442.3 | +464.1 / +884.4 | +22.6 / +7.0 | 0, 0, 0 | proved |
 | LLR unit, 16-layer, 4 queue macros | 181,100 | 26,541.4 | +258.4 / +959.7 | +64.6 / +5.7 | 0, 0, 0 | proved |
 
+Layouts and whole-build synthesis of the 8-user builds were measured on the
+release 1.0 sources. The 16-layer work has since changed the RTL of the job
+engine (a ring address module of its own), the read DMA, the lane feeder and
+the LLR unit (the output queue in a module of its own), the write DMA and the
+basepoint array's input for the 16-layer build only. The tests of the
+8-user builds give the same LLRs, statistics and cycle counts as before, but
+`make synth`, `make gls` and the layouts of these units were not rerun on
+the present sources.
+
+### 16-layer build
+
+| Result | Value | Target | Make target |
+| --- | --- | --- | --- |
+| FR1 carrier with 16 users at 256-QAM, 3,276 subcarriers, 13 symbols, stride 5, doorbell to completion | 177,096 cycles | 212,000 | `make test` (`l16_carrier`) |
+| The same at stride 15 | 176,968 cycles | 212,000 | `make test` (`l16_carrier_stride15`) |
+| Period per group of the stride-5 carrier, mean spacing of the first Y reads of successive groups / doorbell to completion over 205 groups | 855 / 864 cycles | 900 | `make test` (`l16_carrier`) |
+| Basepoint unit, 136 PEs, first H row to terms / first row to the next frame's first row | 852 / 853 cycles | 880 / 900 | `make test` (`bpu_l16`) |
+| Worst SINR difference to the float detector, 16 users at 256-QAM, 30 dB, 8 line-of-sight / 8 other sets, stride 5 | 0.188 / 0.089 dB | 0.3 dB | `make study` |
+| The same at stride 15 | 0.129 / 0.011 dB | 0.3 dB | `make study` |
+| Unit synthesis at 2,220 ps, ASAP7 slow corner, unplaced: job engine, read DMA, write DMA, LLR unit, lane feeder, equalizer lane, interpolator | worst negative slack 0 in each | 0 ps | `make synth-units` |
+| Unit synthesis of the 136-PE basepoint unit, same conditions | see Known issues | 0 ps | synthesis of `syn/lup_bpu_l16.f` with the unit script |
+| Layout of the job engine, read DMA, write DMA and LLR unit of the 16-layer build, as in the table below | all 4 pass | pass | `make pnr-UNIT` for each unit |
+
+The 16-layer unit synthesis figures are in the synthesis notes of
+`tools/README.rst`. Whole-build synthesis of `lup_l16` was not run (see Known
+issues), so the build is synthesized and timed unit by unit.
+
 The SINR and gating figures come from the bit-accurate NumPy model of the
 number format (`dv/py/lup_format.py`), which the reference model matches bit
 for bit (`make test`, `model_cross`), and the RTL matches the reference model
@@ -160,4 +192,10 @@ bit for bit in every top-level test.
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
 | Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`). |
 | `make test-verilator` was not run on this release | Its C++ builds of the top-level benches at the default optimization did not finish within the test time limit on a loaded machine. It now builds each bench once, the top-level benches with `-O1` in about 15 minutes of CPU time, and has not been run whole on the present sources. |
+| The 16-layer build's basepoint unit misses timing in unit synthesis | The 136-PE unit synthesizes to about 1.6 million cells in 8 GB. Its first run left a row's command decode driving about 90 registers (worst negative slack -436.8 ps, 525 endpoints). The command is now copied for each group of up to four PEs. Further rewrites of the PE, reciprocal square root and bias engine paths reached -64.7 ps on a side branch but were not taken, because they change the netlists of the 8-user builds, whose layouts are released. The synthesis note estimates that the layout meets the clock with over 300 ps to spare, but the unplaced figure must read 0. |
+| The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, some 25 GB at the FR1 build's memory per cell, beyond the machine's 24 GB. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
+| Some units of the 16-layer build are not laid out | The basepoint unit (1.6 million cells), the interpolator and the equalizer lane of the 16-layer build have no layout. The 16-layer lane feeder's layout misses hold at the fast corner by 8.6 ps, and by 3.2 ps with a wider hold margin, on a path into an H staging macro's write data. |
+| Release 1.1 is not cut | The 16-layer build runs its tests, but its closure (basepoint unit timing, whole-build synthesis, the layouts above) is not complete, so the ID register and the header still give version 1.0. |
+| Seed 10 of the FR2 and FR1 random tests fails | With a job of 3,300 subcarriers and a forced reset, the widest job is not checked complete once the reset has come (`top_fr2_random_10`, `fr1_random_10`, known issues in `dv/tests.mk`). It has not been found whether the testbench's reset timing or the block is at fault. Seed 9 runs the same options and passes in both builds. |
+| Completion entry errors land on even ring entries only in the 16-layer random test | The memory model matches an error range to the byte span of a write beat, and a 64-byte beat of an even entry spans the next entry too, so the test injects such errors at even entries only. The model should match by strobed bytes. |
 | Thin hold margins at the fast corner | The LLR unit (+1.8 ps) and the interpolator (+2.2 ps) meet hold by little after layout. |
