@@ -437,6 +437,62 @@ byte for byte, with the shadow map on.
        ``+reset_in_traffic``
      - passing, see Random test
 
+Each changed unit also has a bench of its own in the 16-layer configuration,
+built from a file list that sets the build's constants. Expected values come
+from the reference model or, for the data movers, from an expectation that
+the bench computes from the addresses and data it staged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 56 16
+
+   * - Test
+     - Stimulus and checks
+     - Status
+   * - ``job_engine_l16``
+     - two-beat descriptor fetches, job contexts of 16 users field by field,
+       users 0 and 17, an overlap of users 3 and 14, the reserved tail,
+       SQ_BASE bit 7 reading back clear, entries 15, 31, 47 and 63 below a
+       4 KB boundary, fetch errors on either beat
+     - passing
+   * - ``rd_dma_l16``, ``rd_dma_l16_2``
+     - both segment streams against the descriptor fields, both rings'
+       reservations, H first on the port, H running ahead while Y is held,
+       read errors on H and Y, kills, two jobs in flight, two-beat
+       descriptor fetches
+     - passing
+   * - ``lane_feeder_l16_1``, ``lane_feeder_l16_2``
+     - every matrix-port row and lane sample against the staged data, zero
+       rows of inactive users, the unit-busy, halves and credit rules, kills
+       and read errors in both rings, the cover point
+       ``h_issued_ahead_of_y_c``
+     - passing
+   * - ``bpu_l16``
+     - frames on the matrix port with 16, 9, 1 and random user counts, two
+       users on one beam with zero noise among 16 and among 9, full-scale
+       inputs; every W row, term and statistic against the model; fails
+       above 880 cycles to the terms or a 900-cycle period
+     - passing, 852 and 853 cycles
+   * - ``ipu_l16``, ``eq_l16``
+     - interpolated W rows, terms and equalizer outputs of 16 users and
+       fewer against the model, strides 5 and 15, partial groups
+     - passing
+   * - ``llr_l16``, ``llr_l16_2``
+     - chunks of 16 users at mixed orders against the model at two LLRs per
+       lane and cycle, backpressure that fills the 64-entry queue, one
+       credit per entry, token order, reset in traffic
+     - passing
+   * - ``wr_dma_l16``, ``wr_dma_l16_2``
+     - every byte and strobe of 512-bit beats, unaligned starts, 4 KB
+       splits, 64 bursts outstanding, the completion entry as one beat with
+       32 strobes, write errors and kills
+     - passing
+   * - ``model_bpu_l16``, ``model_llr_l16``, ``model_job_l16``,
+       ``model_cross_l16``, ``bench_parts_l16``
+     - the reference model's self-checks at 16 users, the model against the
+       NumPy model bit for bit, and the bench parts over every user slot
+     - passing
+
 A watchdog limit below about 900 cycles was seen to kill a small job of this
 build with a timeout. Its basepoint units build for about that long after the
 last read, and frames on the matrix port do not restart the count, as the
