@@ -182,6 +182,14 @@
         spec.qm[1] = 4;
       end
     end
+
+    // The job of +wide_job must complete OK with its LLRs checked, so a descriptor error drawn
+    // for it is dropped. The draws are still made, to keep the rest of the seed's plan.
+    if (long_job && wide_forced) begin
+      spec.bad_code = 0;
+      if (Fr1Build) spec.mode = 0;
+    end
+
     spec.fault = FaultNone;
     if (faults && !long_job) begin
       int pick = int'(plan_rng.below(100));
