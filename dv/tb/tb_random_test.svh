@@ -516,7 +516,8 @@
     return random_jobs.size() > wide_index && random_jobs[wide_index].entry_sequence >= 0;
   endfunction
 
-  // Aborts and watchdog expiries wait while a job of +wide_job runs, so that it completes.
+  // Aborts, watchdog expiries and resets wait while a job of +wide_job runs, so that it
+  // completes.
   function automatic bit wide_job_running();
     if (wide_index < 0 || random_jobs.size() <= wide_index) return 1'b0;
     return random_jobs[wide_index].entry_sequence < 0;
@@ -945,7 +946,8 @@
         else if (wdogs_left > 0) random_watchdog();
       end
       if (resets_left > 0 && sq_wraps > 0 && cq_wraps > 0 && sb.pending.size() > 0 &&
-          u_mem.open_bursts() > 0 && (reset_forced ? forced_reset_ready() : chance(soft_rng, 5)))
+          u_mem.open_bursts() > 0 &&
+          (reset_forced ? forced_reset_ready() : !wide_job_running() && chance(soft_rng, 5)))
         random_reset();
 
       // slow software, and a ring kept nearly full
