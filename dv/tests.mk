@@ -1054,8 +1054,7 @@ top_fr2_random_9.seed := 9
 top_fr2_random_9.args := +test=random +wide_job +reset_in_traffic
 top_fr2_random_9.random :=
 
-# fails: the 3,300-subcarrier job is not checked complete once the forced reset has come
-KNOWN_ISSUES += top_fr2_random_10
+TESTS += top_fr2_random_10
 top_fr2_random_10.f := dv/tb/tb_fr2.f
 top_fr2_random_10.top := tb
 top_fr2_random_10.seed := 10
@@ -1125,8 +1124,7 @@ fr1_random_9.seed := 9
 fr1_random_9.args := +test=random +wide_job +reset_in_traffic
 fr1_random_9.random :=
 
-# fails: the 3,300-subcarrier job is not checked complete once the forced reset has come
-KNOWN_ISSUES += fr1_random_10
+TESTS += fr1_random_10
 fr1_random_10.f := dv/tb/tb_fr1.f
 fr1_random_10.top := tb
 fr1_random_10.seed := 10
