@@ -533,11 +533,15 @@ first cycle after reset.
 
 Two options of the test list make sure of the widest job and of a reset in
 every build. ``+wide_job`` widens the long job, or job 6 where the seed has
-none, to 3,300 subcarriers, keeps aborts and watchdog expiries away while it
-runs, and fails unless it completes OK with its LLRs checked.
-``+reset_in_traffic`` resets block and memory once half the jobs and the wide
-job are done, with jobs pending and bursts open, and fails unless the reset
-took place. Seeds 3 and 7 of every build run with both.
+none, to 3,300 subcarriers, and fails unless it completes OK with its LLRs
+checked. Its descriptor therefore never fails a check, and in the FR1 build
+never asks for beamspace mode, although the draws for both are still made so
+that the other jobs of the seed stay the same. Aborts, watchdog expiries and
+chance resets wait while it runs. ``+reset_in_traffic`` resets block and
+memory once half the jobs are done and the completion entry of the wide job
+has been checked, with jobs pending and bursts open, and fails unless the
+reset took place. Seeds 9 and 10 of the FR2 and FR1 builds and seeds 3 and 7
+of the 16-layer build run with both.
 
 The checks are these:
 
@@ -579,7 +583,7 @@ alone, and 1.2 to 2.5 minutes with two seeds running at once.
 
 The seeds of the test list draw these runs, each run alone from its entry in
 the test list on the current sources (the widest job in subcarriers). A reset
-loses the jobs in flight (10 of 20 at seed 3 in both builds), and a
+loses the jobs in flight (10 of 19 at seed 9 in both builds), and a
 completion write error leaves one job without an entry.
 
 .. list-table::
@@ -595,51 +599,63 @@ completion write error leaves one job without an entry.
    * - 1
      - 1,308
      - 31 / 31
-     - 327,744 / 299,448
+     - 327,616 / 299,448
      - 3 read, 2 write, 1 completion write, 1 abort / 3 read, 2 write, 1 completion write
-     - 187,175 / 110,044
+     - 187,176 / 110,044
    * - 2
      - 456
      - 41 / 41
      - 470,280 / 441,768
      - none
-     - 180,132 / 154,942
+     - 180,137 / 154,918
    * - 3
-     - 3,300
-     - 20 / 20
-     - 179,784 / 178,344
-     - 1 reset
-     - 179,733 / 156,262
+     - 1,080
+     - 31 / 31
+     - 346,440 / 344,280
+     - none
+     - 206,756 / 178,954
    * - 4
      - 2,904
      - 23 / 23
      - 212,704 / 204,752
      - 4 read, 1 write, 1 abort, 1 watchdog / 2 read, 1 write, 1 abort, 1 watchdog
-     - 169,541 / 160,597
+     - 169,557 / 160,512
    * - 5
      - 2,880
      - 23 / 23
-     - 312,008 / 245,104
+     - 311,912 / 245,104
      - 1 read, 2 descriptor read, 1 watchdog / 1 read, 1 descriptor read, 1 abort, 1 watchdog
-     - 220,328 / 139,959
+     - 220,330 / 139,959
    * - 6
      - 732
      - 29 / 29
      - 239,544 / 238,488
      - 2 read, 2 write, 1 descriptor read, 2 abort
-     - 168,985 / 143,855
+     - 168,974 / 143,858
    * - 7
-     - 3,300
-     - 20 / 20
-     - 242,664 / 227,088
-     - 1 completion write, 1 reset
-     - 182,121 / 154,051
+     - 1,740
+     - 27 / 27
+     - 212,472 / 196,872
+     - 1 completion write, 1 abort, 1 reset
+     - 128,477 / 144,454
    * - 8
      - 432
      - 40 / 40
-     - 459,040 / 314,896
+     - 459,040 / 314,736
      - 3 read, 4 write, 1 completion write, 2 abort / 3 read, 4 write, 1 completion write, 2 abort, 1 watchdog
-     - 190,560 / 131,544
+     - 183,325 / 136,087
+   * - 9
+     - 3,300
+     - 19 / 19
+     - 155,880 / 155,160
+     - 1 read, 1 write, 1 reset
+     - 158,528 / 132,230
+   * - 10
+     - 3,300
+     - 18 / 18
+     - 86,088 / 81,768
+     - 1 reset
+     - 188,049 / 156,111
 
 The seeds of the 16-layer build draw these runs. A job of this build costs
 at least 900 cycles a group in the estimate, so the seeds hold fewer jobs. Its
