@@ -988,7 +988,7 @@ fr1_regs_running.seed := 1
 fr1_regs_running.args := +test=regs_running
 fr1_regs_running.random := lup_top
 
-# constrained-random jobs, one seed each; seeds 3 and 7 of each build carry a job of
+# constrained-random jobs, one seed each; seeds 9 and 10 of each build carry a job of
 # 3,300 subcarriers and reset block and memory under traffic
 
 TESTS += top_fr2_random_1
