@@ -329,8 +329,9 @@ The status is that of seed 1 on the current sources. Tests from
      - passing in both builds
    * - ``random``
      - constrained-random jobs, bus behavior, register traffic and faults
-       drawn from the seed, see Random test; seeds 1 to 8 in each build
-       (``top_fr2_random_N``, ``fr1_random_N``)
+       drawn from the seed, see Random test; seeds 1 to 10 in each build
+       (``top_fr2_random_N``, ``fr1_random_N``), 9 and 10 with a job of
+       3,300 subcarriers and a forced reset
      - passing in both builds
 
 16-layer build
@@ -887,8 +888,8 @@ Requirements
      - passing
    * - random descriptors, bus behavior, doorbells, ring wrap, register
        traffic and faults against the model
-     - ``random``, 8 seeds in each build (``l16_random_N`` in the 16-layer
-       build)
+     - ``random``, 10 seeds in the FR2 and FR1 builds and 8 in the 16-layer
+       build (``l16_random_N``)
      - passing
    * - random initial state of the block
      - ``one_rb``, ``two_jobs`` and every test from ``reset_sweep`` on, from
