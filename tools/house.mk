@@ -44,6 +44,8 @@ SYN_UNITS += lup_bpu_pe_diag_l16 lup_bpu_pe_offdiag_l16 lup_bpu_ctrl_l16
 lup_bpu_pe_diag_l16.syn := syn/lup_bpu_pe_diag_l16.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu_pe_diag_l16 keep
 lup_bpu_pe_offdiag_l16.syn := syn/lup_bpu_pe_offdiag_l16.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu_pe_offdiag_l16 keep
 lup_bpu_ctrl_l16.syn := syn/lup_bpu_ctrl_l16.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu_ctrl_l16
+SYN_UNITS += lup_bpu_l16
+lup_bpu_l16.syn := syn/lup_bpu_l16.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu_l16 keep
 
 # the other units of the FR2 build, and the FR1 units that differ from them
 SYN_UNITS += lup_job_engine lup_rd_dma lup_lane_feeder lup_wr_dma lup_llr
