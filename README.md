@@ -169,7 +169,7 @@ the present sources.
 | Worst SINR difference to the float detector, 16 users at 256-QAM, 30 dB, 8 line-of-sight / 8 other sets, stride 5 | 0.188 / 0.089 dB | 0.3 dB | `make study` |
 | The same at stride 15 | 0.129 / 0.011 dB | 0.3 dB | `make study` |
 | Unit synthesis at 2,220 ps, ASAP7 slow corner, unplaced: job engine, read DMA, write DMA, LLR unit, lane feeder, equalizer lane, interpolator | worst negative slack 0 in each | 0 ps | `make synth-units` |
-| Unit synthesis of the 136-PE basepoint unit, same conditions | -162.8 ps (missed, see Known issues) | 0 ps | synthesis of `syn/lup_bpu_l16.f` with the unit script |
+| Unit synthesis of the 136-PE basepoint unit, same conditions | -162.8 ps (missed, see Known issues) | 0 ps | `make synth-units` (`lup_bpu_l16`) |
 | Layout of the job engine, read DMA, write DMA and LLR unit of the 16-layer build, as in the table below | all 4 pass | pass | `make pnr-UNIT` for each unit |
 
 The 16-layer unit synthesis figures are in the synthesis notes of
