@@ -97,8 +97,9 @@ and the steps they run, are described in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-Release 1.0. The ID register reads 0x4C55_5010 (interface specification,
-Registers).
+Release 1.0 with the 16-layer build added. The ID register reads 0x4C55_5010
+(interface specification, Registers). The first table holds the results of
+the FR2 and FR1 builds and of the checks that cover all three builds.
 
 | Result | Value | Target | Make target |
 | --- | --- | --- | --- |
@@ -106,12 +107,12 @@ Registers).
 | The same in beamspace mode | 49,242 cycles | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
 | FR1 carrier, 3,276 subcarriers | 197,930 cycles | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
-| Tests, among them 8 constrained-random seeds of each build | 108 passed, 0 failed | all pass | `make test` |
+| Tests of all three builds, among them 10 constrained-random seeds of the FR2 and FR1 builds and 8 of the 16-layer build | 163 passed, 0 failed | all pass | `make test` |
 | The same tests in Verilator, with coverage counters | 103 passed, 0 failed (the 5 reference model tests hold no RTL) | all pass | `make coverage` |
 | Line / branch coverage of the RTL, both builds, in Verilator | 99.0% / 98.0% | 90% | `make coverage` |
 | Cover points of the test plan hit | 75 of 75 | all | `make coverage` |
-| Mutants | 30 of 30: 28 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
-| Formal proofs | 19 passed (12 unbounded, 2 bounded, 5 covers) | all pass | `make formal` |
+| Mutants | 41 of 41: 39 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
+| Formal proofs | 43 passed (31 unbounded, 2 bounded, 10 covers) | all pass | `make formal` |
 | Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced | 0 / 0 ps (worst slack +101.8 / +45.6 ps; 2,642,203 / 2,361,278 cells, 457,154 / 409,281 um2) | 0 ps | `make synth` |
 | FR2 netlist: `top_e2e_small` and control outputs known after reset | passed, 3,470 cycles as in RTL | pass | `make gls` |
 | Layout of every unit at 2,220 ps: setup and hold slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | all 11 pass (table below) | pass | `make pnr-UNIT` for each unit |
