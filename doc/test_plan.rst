@@ -432,6 +432,14 @@ byte for byte, with the shadow map on.
      - reset in mid-traffic, access after reset
      - ``reset_sweep``, with the memory reset with the block in traffic
      - passing
+   * - ``l16_cpl_backpressure``
+     - a completion entry waiting for the write port
+     - ``cpl_backpressure`` in this build
+     - passing
+   * - ``l16_reset_bursts``
+     - reset with bursts open
+     - ``reset_traffic`` in this build
+     - passing
    * - ``l16_random_1`` to ``l16_random_8``
      - random jobs of 1 to 16 users
      - the random test; seeds 3 and 7 with ``+wide_job`` and
@@ -1257,6 +1265,12 @@ to 25 minutes, set by the FR1 top-level build and the FR1 carrier after it,
 and on 2 cores, where every step is serial, some 75 to 80 minutes. These
 are estimates from single runs, not a run of ``.ci/run``. Of the 20 unit
 benches, the 14 that were not measured are taken at a minute each.
+
+With the 16-layer build, ``.ci/run`` on a clean clone on 8 cores took 41
+minutes: ``make check`` (163 tests), ``make mutants`` and ``make formal``
+finished in about 30 minutes on half of the cores, and ``make coverage``
+took 2,484 s on all of them. A synthesis of 2 threads ran beside it for
+its first half. It was not run on 2 cores.
 
 Formal proofs
 -------------
