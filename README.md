@@ -107,7 +107,7 @@ the FR2 and FR1 builds and of the checks that cover all three builds.
 | The same in beamspace mode | 49,242 cycles | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
 | FR1 carrier, 3,276 subcarriers | 197,930 cycles | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
-| Tests of all three builds, among them 10 constrained-random seeds of the FR2 and FR1 builds and 8 of the 16-layer build | 163 passed, 0 failed | all pass | `make test` |
+| Tests of all three builds, among them 10 constrained-random seeds of the FR2 and FR1 builds and 8 of the 16-layer build | 163 passed, 0 failed in the CI run; the 2 tests added after it (`l16_cpl_backpressure`, `l16_reset_bursts`) pass alone | all pass | `make test` |
 | The same tests in Verilator, with coverage counters | 152 passed, 0 failed (the 11 reference model and bench tests hold no RTL) | all pass | `make coverage` |
 | Line / branch coverage of the RTL, three builds, in Verilator | 97.9% / 97.4% | 90% | `make coverage` |
 | Cover points of the test plan hit | 142 of 144 (the 2 missed, in the 16-layer build, are now waived, see Known issues) | all | `make coverage` |
