@@ -183,7 +183,7 @@ Registers
    * - 0x000
      - ``ID``
      - RO
-     - 0x4C55_5010
+     - 0x4C55_5011
      - block identifier and version
    * - 0x004
      - ``BUILD``
@@ -306,8 +306,8 @@ otherwise.
 ID and BUILD
 ~~~~~~~~~~~~
 
-``ID`` identifies the block and its version, and reads 0x4C55_5010 in
-release 1.0.
+``ID`` identifies the block and its version, and reads 0x4C55_5011 in
+release 1.1.
 
 .. list-table::
    :header-rows: 1
@@ -323,7 +323,7 @@ release 1.0.
      - 1
    * - 3:0
      - ``MINOR``, minor version
-     - 0
+     - 1
 
 ``BUILD`` gives the options and dimensions of the build.
 
