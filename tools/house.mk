@@ -165,7 +165,7 @@ PNR_UNITS := lup_eq_lane lup_fft_lane lup_ipu lup_bpu
 PNR_UNITS += lup_job_engine lup_rd_dma lup_lane_feeder lup_wr_dma lup_llr
 PNR_UNITS += lup_job_engine_fr1 lup_eq_lane_fr1
 PNR_UNITS += lup_job_engine_l16 lup_rd_dma_l16 lup_wr_dma_l16 lup_llr_l16 lup_lane_feeder_l16
-PNR_UNITS += lup_eq_lane_l16
+PNR_UNITS += lup_eq_lane_l16 lup_ipu_l16
 PNR_THREADS ?= 3
 PNR_EQUIV_BUDGET ?= 7200
 
