@@ -39,11 +39,14 @@ lup_ipu.syn := syn/lup_ipu.f syn/lup_ipu.sdc $(BUILD_DIR)/synth/lup_ipu
 lup_eq_lane.syn := syn/lup_eq.f syn/lup_eq.sdc $(BUILD_DIR)/synth/lup_eq_lane
 lup_fft_lane.syn := syn/lup_fft_lane.f syn/lup_fft_lane.sdc $(BUILD_DIR)/synth/lup_fft_lane
 
-# the 16-layer build's basepoint unit, a PE of each kind and the controller
+# the 16-layer build's basepoint unit and its parts
 SYN_UNITS += lup_bpu_pe_diag_l16 lup_bpu_pe_offdiag_l16 lup_bpu_ctrl_l16
 lup_bpu_pe_diag_l16.syn := syn/lup_bpu_pe_diag_l16.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu_pe_diag_l16 keep
 lup_bpu_pe_offdiag_l16.syn := syn/lup_bpu_pe_offdiag_l16.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu_pe_offdiag_l16 keep
 lup_bpu_ctrl_l16.syn := syn/lup_bpu_ctrl_l16.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu_ctrl_l16
+SYN_UNITS += lup_bpu_rsqrt lup_bias_engine_l16
+lup_bpu_rsqrt.syn := syn/lup_bpu_rsqrt.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu_rsqrt
+lup_bias_engine_l16.syn := syn/lup_bias_engine_l16.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bias_engine_l16
 SYN_UNITS += lup_bpu_l16
 lup_bpu_l16.syn := syn/lup_bpu_l16.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu_l16 keep
 
@@ -166,6 +169,10 @@ PNR_UNITS += lup_job_engine lup_rd_dma lup_lane_feeder lup_wr_dma lup_llr
 PNR_UNITS += lup_job_engine_fr1 lup_eq_lane_fr1
 PNR_UNITS += lup_job_engine_l16 lup_rd_dma_l16 lup_wr_dma_l16 lup_llr_l16 lup_lane_feeder_l16
 PNR_UNITS += lup_eq_lane_l16 lup_ipu_l16
+
+# the 16-layer basepoint unit, too large for one layout, as its parts
+PNR_UNITS += lup_bpu_pe_diag_l16 lup_bpu_pe_offdiag_l16 lup_bpu_rsqrt lup_bpu_ctrl_l16
+PNR_UNITS += lup_bias_engine_l16
 PNR_THREADS ?= 3
 PNR_EQUIV_BUDGET ?= 7200
 
