@@ -149,6 +149,7 @@ with `make pnr-UNIT` for its top module (such as `lup_llr_l16`).
 | read DMA, 16-layer | 31,287 | 3,618.5 | +220.1 / +894.0 | +24.0 / +7.3 | 0, 0, 0 | proved |
 | write DMA, 16-layer, 64 outstanding bursts | 55,472 | 6,442.3 | +464.1 / +884.4 | +22.6 / +7.0 | 0, 0, 0 | proved |
 | LLR unit, 16-layer, 4 queue macros | 181,100 | 26,541.4 | +258.4 / +959.7 | +64.6 / +5.7 | 0, 0, 0 | proved |
+| equalizer lane, 16-layer | 69,053 | 7,954.0 | +510.5 / +1,071.4 | +6.6 / +7.7 | 0, 0, 0 | proved |
 
 Layouts and whole-build synthesis of the 8-user builds were measured on the
 release 1.0 sources. The 16-layer work has since changed the RTL of the job
