@@ -1,3 +1,4 @@
++incdir+dv/unit/bpu
 rtl/lup_pkg.sv
 rtl/units/lup_bpu_pkg.sv
 rtl/units/lup_bpu_tables_pkg.sv

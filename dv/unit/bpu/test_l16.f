@@ -1,5 +1,6 @@
 +define+LUP_USERS=16
 +define+LUP_WR_DATA_WIDTH=512
++incdir+dv/unit/bpu
 rtl/lup_pkg.sv
 rtl/units/lup_bpu_pkg.sv
 rtl/units/lup_bpu_tables_pkg.sv

@@ -1,0 +1,325 @@
+  localparam int unsigned UnitIndex = 2;
+  localparam int unsigned OtherIndex = 1;
+  localparam int unsigned TimeoutCycles = 5000;
+  localparam real NominalRms = 512.0;
+
+  // W (LSB 2^-8) against double-precision LMMSE, relative Frobenius error of a regular channel
+  localparam real WTolerance = 1.0 / 256.0;
+
+  typedef shortint plane_t[Antennas][Users];
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  job_ctx_array_t job_ctx;
+  lane_beat_t lane;
+  mx_beat_t mx;
+  logic w_free;
+  bpu_out_t out;
+  logic done;
+  logic [Slots-1:0] busy;
+  stat_inc_t stat;
+
+  lup_bpu #(
+    .Cfg  (Cfg),
+    .Index(UnitIndex)
+  ) dut (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .job_ctx_i(job_ctx),
+    .lane_i   (lane),
+    .mx_i     (mx),
+    .w_free_i (w_free),
+    .out_o    (out),
+    .done_o   (done),
+    .busy_o   (busy),
+    .stat_o   (stat)
+  );
+
+  always #1 clk = ~clk;
+
+  lup_ref_model model;
+  int errors = 0;
+  int checks = 0;
+  longint unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // outputs of the matrix in progress
+  shortint got_wr[Antennas][Users];
+  shortint got_wi[Antennas][Users];
+  int rows_seen;
+  bit terms_seen;
+  term_t got_terms[Users];
+  bit stat_seen;
+  stat_inc_t got_stat;
+  longint unsigned terms_cycle;
+  slot_t expect_slot;
+  group_t expect_group;
+  bit building;
+  bit busy_now;
+
+  // an H frame on the lane path for this unit, in either half
+  function automatic bit lane_frame_starts(lane_beat_t beat);
+    bit aimed;
+    aimed = beat.tag.bpu_lo_valid && beat.tag.bpu_lo == BpuIdxWidth'(UnitIndex)
+         || beat.tag.bpu_hi_valid && beat.tag.bpu_hi == BpuIdxWidth'(UnitIndex);
+    return beat.valid && beat.sof && beat.tag.kind == FrameH && aimed;
+  endfunction
+
+  function automatic bit mx_frame_starts(mx_beat_t beat);
+    return beat.valid && beat.sof && beat.bpu == BpuIdxWidth'(UnitIndex);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (out.row_valid) begin
+        if (rows_seen >= Antennas) begin
+          $error("more than %0d W rows", Antennas);
+          errors++;
+        end else begin
+          for (int u = 0; u < Users; u++) begin
+            got_wr[rows_seen][u] = out.row[u].re;
+            got_wi[rows_seen][u] = out.row[u].im;
+          end
+        end
+        if (out.slot != expect_slot || out.group != expect_group) begin
+          $error("row tagged slot %0d group %0d, expected %0d %0d", out.slot, out.group,
+                 expect_slot, expect_group);
+          errors++;
+        end
+        if (terms_seen) begin
+          $error("W row after the terms");
+          errors++;
+        end
+        rows_seen++;
+      end
+      if (out.terms_valid) begin
+        if (rows_seen != Antennas) begin
+          $error("terms after %0d rows", rows_seen);
+          errors++;
+        end
+        if (terms_seen) begin
+          $error("second terms pulse");
+          errors++;
+        end
+        terms_seen  = 1'b1;
+        terms_cycle = cycle;
+        for (int u = 0; u < Users; u++) got_terms[u] = out.terms[u];
+        if (!done) begin
+          $error("terms without done");
+          errors++;
+        end
+      end
+      if (done && !out.terms_valid) begin
+        $error("done without terms");
+        errors++;
+      end
+      if (stat.valid) begin
+        stat_seen = 1'b1;
+        got_stat  = stat;
+      end
+      // busy from the cycle after the first row up to done
+      busy_now = building && !done;
+      if (busy != (busy_now ? Slots'(1) << expect_slot : '0)) begin
+        $error("busy %b, expected %0d for slot %0d", busy, busy_now, expect_slot);
+        errors++;
+      end
+      if (done) building = 1'b0;
+      if (Cfg.matrix_port ? mx_frame_starts(mx) : lane_frame_starts(lane)) building = 1'b1;
+    end
+  end
+
+  // channel generation
+  function automatic real gauss();
+    real u1 = (real'($urandom) + 1.0) / 4294967297.0;
+    real u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * 3.14159265358979 * u2);
+  endfunction
+
+  function automatic shortint to_s16(real v);
+    if (v > 32767.0) return 16'sd32767;
+    if (v < -32768.0) return -16'sd32768;
+    return shortint'($rtoi(v < 0.0 ? v - 0.5 : v + 0.5));
+  endfunction
+
+  function automatic void random_channel(input int users, input real rms, output plane_t hr,
+                                         output plane_t hi);
+    for (int b = 0; b < Antennas; b++) begin
+      for (int u = 0; u < Users; u++) begin
+        hr[b][u] = u < users ? to_s16(gauss() * rms / $sqrt(2.0)) : 16'sd0;
+        hi[b][u] = u < users ? to_s16(gauss() * rms / $sqrt(2.0)) : 16'sd0;
+      end
+    end
+  endfunction
+
+  // N0 of a per-antenna SNR at the nominal level, LSB 2^-30
+  function automatic int unsigned noise_for(real snr_db);
+    return $unsigned($rtoi(NominalRms * NominalRms / (10.0 ** (snr_db / 10.0))));
+  endfunction
+
+  // double-precision LMMSE, W = (H^H H + N0 I)^-1 H^H, transposed to rows per antenna
+  task automatic lmmse(input int users, input plane_t hr, input plane_t hi, input real n0,
+                       output real wr[Antennas][Users], output real wi[Antennas][Users]);
+    real ar[Users][2*Users];
+    real ai[Users][2*Users];
+    for (int i = 0; i < users; i++) begin
+      for (int j = 0; j < 2 * users; j++) begin
+        ar[i][j] = 0.0;
+        ai[i][j] = 0.0;
+      end
+      for (int j = 0; j < users; j++) begin
+        for (int b = 0; b < Antennas; b++) begin
+          real xr = real'(hr[b][i]) / 32768.0;
+          real xi = -real'(hi[b][i]) / 32768.0;
+          real yr = real'(hr[b][j]) / 32768.0;
+          real yi = real'(hi[b][j]) / 32768.0;
+          ar[i][j] += xr * yr - xi * yi;
+          ai[i][j] += xr * yi + xi * yr;
+        end
+      end
+      ar[i][i] += n0;
+      ar[i][users+i] = 1.0;
+    end
+    // Gauss-Jordan on the Hermitian positive-definite matrix, no pivoting needed
+    for (int k = 0; k < users; k++) begin
+      real pr = ar[k][k];
+      real pi = ai[k][k];
+      real mag = pr * pr + pi * pi;
+      for (int j = 0; j < 2 * users; j++) begin
+        real vr = ar[k][j];
+        real vi = ai[k][j];
+        ar[k][j] = (vr * pr + vi * pi) / mag;
+        ai[k][j] = (vi * pr - vr * pi) / mag;
+      end
+      for (int i = 0; i < users; i++) begin
+        real fr;
+        real fi;
+        if (i == k) continue;
+        fr = ar[i][k];
+        fi = ai[i][k];
+        for (int j = 0; j < 2 * users; j++) begin
+          ar[i][j] -= fr * ar[k][j] - fi * ai[k][j];
+          ai[i][j] -= fr * ai[k][j] + fi * ar[k][j];
+        end
+      end
+    end
+    for (int b = 0; b < Antennas; b++) begin
+      for (int u = 0; u < Users; u++) begin
+        wr[b][u] = 0.0;
+        wi[b][u] = 0.0;
+        if (u >= users) continue;
+        for (int j = 0; j < users; j++) begin
+          real xr = real'(hr[b][j]) / 32768.0;
+          real xi = -real'(hi[b][j]) / 32768.0;
+          wr[b][u] += ar[u][users+j] * xr - ai[u][users+j] * xi;
+          wi[b][u] += ar[u][users+j] * xi + ai[u][users+j] * xr;
+        end
+      end
+    end
+  endtask
+
+  // one job context for the matrix, and noise in the other slot
+  function automatic void set_context(slot_t slot, int users, int unsigned noise_var,
+                                      int other_users);
+    job_ctx[slot].valid = 1'b1;
+    job_ctx[slot].users = UserCntWidth'(users);
+    job_ctx[slot].noise_var = noise_var;
+    job_ctx[slot^1].users = UserCntWidth'(other_users);
+    job_ctx[slot^1].noise_var = 32'($urandom);
+  endfunction
+
+  function automatic void expect_matrix(slot_t slot, group_t group);
+    rows_seen = 0;
+    terms_seen = 1'b0;
+    stat_seen = 1'b0;
+    expect_slot = slot;
+    expect_group = group;
+  endfunction
+
+  // every W row bit-exact against the reference model
+  function automatic void check_rows(string label, shortint wr[Antennas][Users],
+                                     shortint wi[Antennas][Users], inout int mismatches);
+    for (int b = 0; b < Antennas; b++) begin
+      for (int u = 0; u < Users; u++) begin
+        checks++;
+        if (got_wr[b][u] != wr[b][u] || got_wi[b][u] != wi[b][u]) begin
+          if (mismatches < 8) begin
+            $error("%s: W[%0d][%0d] = (%0d, %0d), model (%0d, %0d)", label, b, u, got_wr[b][u],
+                   got_wi[b][u], wr[b][u], wi[b][u]);
+          end
+          mismatches++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_terms(string label, int u, int unsigned inv_bias, int unsigned sinr,
+                                      inout int mismatches);
+    if (got_terms[u].inv_bias != TermWidth'(inv_bias) || got_terms[u].sinr != SinrWidth'(sinr)
+        || sinr >= (1 << SinrWidth)) begin
+      $error("%s: user %0d terms inv_bias %0d sinr %0d, model %0d %0d", label, u,
+             got_terms[u].inv_bias, got_terms[u].sinr, inv_bias, sinr);
+      mismatches++;
+    end
+  endfunction
+
+  function automatic void check_stat(string label, slot_t slot, int sat, int floors,
+                                     inout int mismatches);
+    checks += 2;
+    if (!stat_seen || got_stat.slot != slot || got_stat.saturations != StatIncWidth'(sat)
+        || got_stat.floors != StatIncWidth'(floors) || got_stat.gated != '0) begin
+      $error("%s: stat seen %0d slot %0d saturations %0d floors %0d, model %0d %0d", label,
+             stat_seen, got_stat.slot, got_stat.saturations, got_stat.floors, sat, floors);
+      mismatches++;
+    end
+  endfunction
+
+  function automatic void check_latency(string label, longint unsigned first_row, int limit,
+                                        int free_delay, inout int mismatches);
+    checks++;
+    if (terms_cycle - first_row > limit + free_delay) begin
+      $error("%s: %0d cycles from the first H row to the terms, limit %0d", label,
+             terms_cycle - first_row, limit);
+      mismatches++;
+    end
+  endfunction
+
+  // W against double precision, regular channels only
+  task automatic check_lmmse(string label, int users, int unsigned noise_var, plane_t hr,
+                             plane_t hi, inout int mismatches);
+    real ref_wr[Antennas][Users];
+    real ref_wi[Antennas][Users];
+    real err_energy = 0.0;
+    real ref_energy = 0.0;
+    lmmse(users, hr, hi, real'(noise_var) / 1073741824.0, ref_wr, ref_wi);
+    for (int b = 0; b < Antennas; b++) begin
+      for (int u = 0; u < Users; u++) begin
+        err_energy += (real'(got_wr[b][u]) / 256.0 - ref_wr[b][u]) ** 2
+                    + (real'(got_wi[b][u]) / 256.0 - ref_wi[b][u]) ** 2;
+        ref_energy += ref_wr[b][u] ** 2 + ref_wi[b][u] ** 2;
+      end
+    end
+    checks++;
+    if ($sqrt(err_energy / ref_energy) > WTolerance) begin
+      $error("%s: W off double-precision LMMSE by %e (tolerance %e)", label,
+             $sqrt(err_energy / ref_energy), WTolerance);
+      mismatches++;
+    end
+  endtask
+
+  task automatic reset_unit();
+    job_ctx = '0;
+    w_free = 1'b1;
+    building = 1'b0;
+    expect_slot = '0;
+    expect_group = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+  endtask
+
+  function automatic void report();
+    if (errors == 0) $display("TEST PASSED: %0d checks", checks);
+    else $fatal(1, "FAIL: %0d errors in %0d checks", errors, checks);
+  endfunction
