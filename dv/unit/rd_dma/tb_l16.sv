@@ -1,71 +1,18 @@
 module tb_l16;
   import lup_pkg::*;
 
-  localparam int unsigned BeatBytes = RdDataWidth / 8;
-  localparam int unsigned VectorBytes = 256;
-  localparam int unsigned MaxOutstanding = 16;
-  localparam int unsigned MaxBurstBeats = 16;
-  localparam int unsigned DescBytesL16 = 256;
-  localparam longint unsigned WindowBits = 24;
-  localparam longint unsigned DescWindow = 64'hF0 << WindowBits;
+  localparam cfg_t Cfg = CfgL16;
+  localparam int unsigned DescBytes = 256;
   localparam longint unsigned YOffset = 64'h400000;
-  localparam int unsigned KillDelay = 3;
-  localparam int unsigned LateArLimit = 2;
-  localparam int unsigned BusyDropLimit = 8;
   localparam longint ScenarioTimeout = 400000;
 
-  localparam int KindH = 0;
-  localparam int KindY = 1;
-  localparam int KindEoj = 2;
+  `include "rd_dma_memory.svh"
 
-  typedef struct {
-    int kind;
-    int group;
-    int index;
-    int beats;
-    longint unsigned addr;
-  } exp_seg_t;
-
-  typedef struct {
-    longint unsigned addr;
-    int beats;
-    int beat;
-    longint ready;
-  } mem_burst_t;
-
-  typedef struct {
-    longint due;
-    int words;
-    int base;
-  } free_t;
-
-  class job_c;
-    int id;
-    int slot;
-    int users;
-    bit stride15;
-    int groups;
-    int last_lanes;
-    int nsym;
-    longint unsigned h_base;
-    longint unsigned y_base;
-    longint unsigned y_pitch;
-    longint start_cycle;
-    longint kill_cycle;
-    longint eoj_cycle;
-    longint last_seg_cycle;
+  class job_c extends job_base_c;
     longint first_h_cycle;
     longint last_y_cycle;
-    bit killed;
-    bit aborted;
-    bit has_err;
-    bit eoj_seen;
-    bit done;
-    bit err_returned;
     bit err_hit[2];
-    int err_pulses;
     int total_y;
-    int late_ars;
     int h_seen;
     int y_seen;
     longint h_first[int];
@@ -113,215 +60,43 @@ module tb_l16;
       end
     endfunction
 
-    function bit owns(longint unsigned addr);
-      return (addr >> WindowBits) == 64'(id + 1);
-    endfunction
-
     function bit is_h(longint unsigned addr);
       return owns(addr) && (addr & ((64'd1 << WindowBits) - 1)) < YOffset;
     endfunction
+
+    function int h_left();
+      return exp_h.size();
+    endfunction
+
+    // a killed job's H stream stops short, and busy falls with the last H segment
+    function bit busy_must_fall();
+      return exp_h.size() == 0 && !killed;
+    endfunction
+
+    function string progress();
+      return $sformatf("%0d H and %0d Y seen, %0d H and %0d Y left", h_seen, y_seen, exp_h.size(),
+                       exp_y.size());
+    endfunction
   endclass
 
-  logic clk;
-  logic rst_n;
-  longint cycle;
-  int errors;
-
-  axi_rd_req_t axi_req;
-  axi_rd_rsp_t axi_rsp;
-  logic desc_req_valid;
-  logic desc_req_ready;
-  addr_t desc_req_addr;
-  logic desc_rsp_valid;
-  logic [RdDataWidth-1:0] desc_rsp_data;
-  logic desc_rsp_err;
-  logic desc_rsp_last;
-  job_ctx_array_t job_ctx;
-  job_start_t job_start;
-  logic [Slots-1:0] kill;
-  logic stg_wr_valid;
-  logic [StgAddrWidth-1:0] stg_wr_addr;
-  logic [RdDataWidth-1:0] stg_wr_data;
-  logic stg_wr_ring;
-  logic stg_free_valid;
-  logic [StgAddrWidth:0] stg_free_words;
-  logic hstg_free_valid;
-  logic [HStgAddrWidth:0] hstg_free_words;
-  logic seg_valid;
-  logic seg_ready;
-  seg_t seg;
-  logic hseg_valid;
-  logic hseg_ready;
-  seg_t hseg;
-  logic [Slots-1:0] busy;
-  logic [Slots-1:0] rd_err;
-  logic act;
-
-  lup_rd_dma #(
-    .Cfg         (CfgL16),
-    .axi_rd_req_t(axi_rd_req_t),
-    .axi_rd_rsp_t(axi_rd_rsp_t)
-  ) dut (
-    .clk_i            (clk),
-    .rst_ni           (rst_n),
-    .axi_rd_req_o     (axi_req),
-    .axi_rd_rsp_i     (axi_rsp),
-    .desc_req_valid_i (desc_req_valid),
-    .desc_req_ready_o (desc_req_ready),
-    .desc_req_addr_i  (desc_req_addr),
-    .desc_rsp_valid_o (desc_rsp_valid),
-    .desc_rsp_data_o  (desc_rsp_data),
-    .desc_rsp_err_o   (desc_rsp_err),
-    .desc_rsp_last_o  (desc_rsp_last),
-    .job_ctx_i        (job_ctx),
-    .job_start_i      (job_start),
-    .kill_i           (kill),
-    .stg_wr_valid_o   (stg_wr_valid),
-    .stg_wr_addr_o    (stg_wr_addr),
-    .stg_wr_data_o    (stg_wr_data),
-    .stg_wr_ring_o    (stg_wr_ring),
-    .stg_free_valid_i (stg_free_valid),
-    .stg_free_words_i (stg_free_words),
-    .hstg_free_valid_i(hstg_free_valid),
-    .hstg_free_words_i(hstg_free_words),
-    .seg_valid_o      (seg_valid),
-    .seg_ready_i      (seg_ready),
-    .seg_o            (seg),
-    .hseg_valid_o     (hseg_valid),
-    .hseg_ready_i     (hseg_ready),
-    .hseg_o           (hseg),
-    .busy_o           (busy),
-    .rd_err_o         (rd_err),
-    .act_o            (act)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  function automatic void fail(string msg);
-    errors++;
-    $error("[%0d] %s", cycle, msg);
-  endfunction
-
-  // address-derived beat contents
-  function automatic logic [RdDataWidth-1:0] pattern(longint unsigned addr);
-    logic [RdDataWidth-1:0] p;
-    for (int w = 0; w < RdDataWidth / 32; w++) begin
-      p[32*w+:32] = 32'(addr >> 7) ^ (32'(w) << 26) ^ (32'(addr >> 31) * 32'h9e3779b9);
-    end
-    return p;
-  endfunction
-
-  // memory and consumer settings
-  int latency;
-  longint ar_stall_until;
-  int ar_drop_every;
-  int r_gap_every;
-  int seg_ready_pct;
   int hseg_ready_pct;
-  int free_delay_min;
-  int free_delay_max;
   bit y_hold;
-  bit err_addr[longint unsigned];
 
-  job_c jobs[$];
   job_c order_y[$];
   job_c order_h[$];
-  job_c in_slot[Slots];
-  int next_slot;
-  int next_id;
-  longint kill_at[Slots];
 
-  // coverage of the run
-  int crossing_segs;
-  int partial_seen[2][17];
+  function automatic void queue_job(job_c job);
+    order_y.push_back(job);
+    order_h.push_back(job);
+  endfunction
+
+  function automatic void forget_jobs();
+    order_h.delete();
+  endfunction
+
   int both_ready_cycles;
   int h_ahead_groups;
   int jobs_overlapped;
-  longint r_beats;
-  longint act_count;
-
-  // ------------------------------------------------------------------
-  // AXI read memory
-  mem_burst_t mem_q[$];
-  int outstanding;
-  logic ar_ready;
-  logic ar_pending_q;
-  logic r_valid;
-  axi_r_t r_beat;
-  logic r_taken_q;
-
-  assign axi_rsp.ar_ready = ar_ready;
-  assign axi_rsp.r_valid = r_valid;
-  assign axi_rsp.r = r_beat;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_ready <= 1'b0;
-      ar_pending_q <= 1'b0;
-      r_valid <= 1'b0;
-      r_beat <= '0;
-      mem_q.delete();
-      outstanding = 0;
-    end else begin
-      if (axi_req.ar_valid && !ar_pending_q) check_new_ar(64'(axi_req.ar.addr));
-      if (axi_req.ar_valid && ar_ready) begin
-        mem_burst_t b;
-        if (axi_req.ar.id != '0) fail("ARID is not 0");
-        if (axi_req.ar.size != 3'd7) fail("ARSIZE is not 128 bytes");
-        if (axi_req.ar.burst != AxiBurstIncr) fail("ARBURST is not INCR");
-        if (axi_req.ar.len >= 8'(MaxBurstBeats))
-          fail($sformatf("ARLEN %0d too long", axi_req.ar.len));
-        if (axi_req.ar.addr[6:0] != '0) fail("unaligned AR address");
-        if ((axi_req.ar.addr >> 12) != ((axi_req.ar.addr + 48'(axi_req.ar.len) * 128) >> 12))
-          fail($sformatf("burst at %h crosses 4 KB", axi_req.ar.addr));
-        b.addr  = 64'(axi_req.ar.addr);
-        b.beats = int'(axi_req.ar.len) + 1;
-        b.beat  = 0;
-        b.ready = cycle + longint'(latency);
-        mem_q.push_back(b);
-        outstanding++;
-        if (outstanding > MaxOutstanding) fail($sformatf("%0d bursts outstanding", outstanding));
-      end
-      ar_pending_q <= axi_req.ar_valid && !ar_ready;
-      ar_ready <= ((ar_drop_every == 0) || ((cycle + 1) % 64'(ar_drop_every) != 0))
-          && cycle + 1 >= ar_stall_until;
-
-      r_valid <= 1'b0;
-      if (mem_q.size() > 0 && cycle + 1 >= mem_q[0].ready && !(r_gap_every > 0 && $urandom_range(
-              r_gap_every - 1
-          ) == 0)) begin
-        automatic longint unsigned a = mem_q[0].addr + longint'(mem_q[0].beat * BeatBytes);
-        r_valid <= 1'b1;
-        r_beat.id <= '0;
-        r_beat.data <= pattern(a);
-        r_beat.resp <= err_addr.exists(a) ? AxiRespSlverr : AxiRespOkay;
-        if (err_addr.exists(a)) foreach (jobs[i]) if (jobs[i].owns(a)) jobs[i].err_returned = 1'b1;
-        r_beat.last <= mem_q[0].beat == mem_q[0].beats - 1;
-        mem_q[0].beat++;
-        if (mem_q[0].beat == mem_q[0].beats) begin
-          void'(mem_q.pop_front());
-          outstanding--;
-        end
-      end
-      if (r_valid && !axi_req.r_ready) fail("R beat offered while RREADY is low");
-    end
-  end
-
-  // a killed job may present only what was already queued for the AR channel
-  function automatic void check_new_ar(longint unsigned addr);
-    foreach (jobs[i]) begin
-      if (jobs[i].owns(
-              addr
-          ) && jobs[i].killed && !jobs[i].done && cycle >= jobs[i].kill_cycle + 2) begin
-        jobs[i].late_ars++;
-        if (jobs[i].late_ars > LateArLimit)
-          fail($sformatf("job %0d issues bursts after its kill", jobs[i].id));
-      end
-    end
-  endfunction
 
   // H first: a Y burst never enters the AR channel while an H burst is waiting
   logic [1:0] push_ready_q;
@@ -338,43 +113,6 @@ module tb_l16;
     end
   end
 
-  // ------------------------------------------------------------------
-  // descriptor requester, two beats each
-  longint unsigned desc_exp_addr[$];
-  int desc_beat;
-  int desc_done;
-
-  task automatic desc_fetch(longint unsigned addr);
-    desc_req_valid <= 1'b1;
-    desc_req_addr  <= addr_t'(addr);
-    @(posedge clk);
-    while (!desc_req_ready) @(posedge clk);
-    desc_exp_addr.push_back(addr);
-    desc_req_valid <= 1'b0;
-  endtask
-
-  always @(posedge clk) begin
-    if (rst_n && desc_rsp_valid) begin
-      if (desc_exp_addr.size() == 0) begin
-        fail("descriptor response without a request");
-      end else begin
-        automatic longint unsigned a = desc_exp_addr[0] + longint'(desc_beat * BeatBytes);
-        automatic bit last = desc_beat == DescBytesL16 / BeatBytes - 1;
-        if (desc_rsp_data !== pattern(a)) fail($sformatf("descriptor data of %h", a));
-        if (desc_rsp_err !== err_addr.exists(a)) fail($sformatf("descriptor error flag of %h", a));
-        if (desc_rsp_last !== last) fail($sformatf("descriptor last flag of %h", a));
-        if (last) begin
-          desc_beat = 0;
-          void'(desc_exp_addr.pop_front());
-          desc_done++;
-        end else begin
-          desc_beat++;
-        end
-      end
-    end
-  end
-
-  // ------------------------------------------------------------------
   // staging rings and segment consumers
   logic [RdDataWidth-1:0] y_mem[StagingWords];
   logic [RdDataWidth-1:0] h_mem[HStagingWords];
@@ -598,167 +336,7 @@ module tb_l16;
     check_data(job, s, e, 1'b0, tag);
   endfunction
 
-  // ------------------------------------------------------------------
-  // job engine stub
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kill <= '0;
-      r_taken_q <= 1'b0;
-      foreach (kill_at[s]) kill_at[s] = -1;
-    end else begin
-      if (act !== r_taken_q) fail("act does not follow R beats");
-      r_taken_q <= r_valid && axi_req.r_ready;
-      if (act) act_count++;
-
-      for (int s = 0; s < Slots; s++) begin
-        automatic job_c job = in_slot[s];
-        if (rd_err[s]) begin
-          if (job == null) begin
-            fail("read error pulse on an empty slot");
-          end else begin
-            job.err_pulses++;
-            if (job.err_pulses > 1)
-              fail($sformatf("job %0d: more than one read error pulse", job.id));
-            if (!job.has_err) fail($sformatf("job %0d: read error pulse without an error", job.id));
-            if (kill_at[s] < 0 && !job.killed) kill_at[s] = cycle + 64'(KillDelay);
-          end
-        end
-        if (kill_at[s] >= 0 && cycle >= kill_at[s]) begin
-          kill_at[s] = -1;
-          if (job != null && !job.killed) begin
-            kill[s] <= 1'b1;
-            job.killed = 1'b1;
-            job.kill_cycle = cycle + 1;
-          end
-        end
-        if (job != null && job.eoj_seen) begin
-          if (!busy[s]) begin
-            if (!job.killed && job.exp_h.size() != 0)
-              fail($sformatf("job %0d freed with H segments missing", job.id));
-            job.done   = 1'b1;
-            in_slot[s] = null;
-            kill[s] <= 1'b0;
-          end else if (cycle > job.last_seg_cycle + 64'(BusyDropLimit) && job.exp_h.size() == 0
-                       && !job.killed) begin
-            fail($sformatf("job %0d: busy stays high after its last segment", job.id));
-            job.last_seg_cycle = cycle;
-          end
-        end
-      end
-    end
-  end
-
-  task automatic start_job(job_c job);
-    job_ctx_t ctx;
-    job.slot  = next_slot;
-    next_slot = (next_slot + 1) % Slots;
-    while (in_slot[job.slot] != null) @(posedge clk);
-    job.build();
-    ctx = '0;
-    ctx.valid = 1'b1;
-    ctx.nsc = NscWidth'((job.groups - 1) * 16 + job.last_lanes);
-    ctx.groups = GroupWidth'(job.groups);
-    ctx.last_mask = lane_mask_t'((1 << job.last_lanes) - 1);
-    ctx.nsym = SymWidth'(job.nsym);
-    ctx.users = UserCntWidth'(job.users);
-    ctx.stride15 = job.stride15;
-    ctx.h_base = addr_t'(job.h_base);
-    ctx.y_base = addr_t'(job.y_base);
-    ctx.y_pitch = addr_t'(job.y_pitch);
-    in_slot[job.slot] = job;
-    job_ctx[job.slot] <= ctx;
-    job_start.valid <= 1'b1;
-    job_start.slot <= slot_t'(job.slot);
-    job.start_cycle = cycle;
-    order_y.push_back(job);
-    order_h.push_back(job);
-    @(posedge clk);
-    job_start <= '0;
-  endtask
-
-  function automatic job_c new_job(int users, bit stride15, int groups, int last_lanes, int nsym,
-                                   longint unsigned h_offset = 0, longint unsigned y_offset = 0,
-                                   longint unsigned pitch_extra = 128);
-    job_c job = new();
-    longint unsigned window = 64'(next_id + 1) << WindowBits;
-    job.id = next_id++;
-    job.users = users;
-    job.stride15 = stride15;
-    job.groups = groups;
-    job.last_lanes = last_lanes;
-    job.nsym = nsym;
-    job.h_base = window + h_offset;
-    job.y_base = window + YOffset + y_offset;
-    job.y_pitch = longint'(groups * 16 * VectorBytes) + pitch_extra;
-    jobs.push_back(job);
-    return job;
-  endfunction
-
-  function automatic job_c random_job();
-    return new_job(
-        int'($urandom_range(
-            16, 1
-        )),
-        1'($urandom_range(
-            1
-        )),
-        int'($urandom_range(
-            4, 1
-        )),
-        4 * int'($urandom_range(
-            4, 1
-        )),
-        int'($urandom_range(
-            13, 1
-        )),
-        128 * longint'($urandom_range(
-            64
-        )),
-        128 * longint'($urandom_range(
-            64
-        )),
-        128 * longint'($urandom_range(
-            40))
-    );
-  endfunction
-
-  task automatic wait_done(string name);
-    longint limit = cycle + ScenarioTimeout;
-    forever begin
-      bit all_done = 1'b1;
-      foreach (jobs[i]) if (!jobs[i].done) all_done = 1'b0;
-      if (all_done && desc_req_valid == 1'b0 && desc_exp_addr.size() == 0) break;
-      if (cycle > limit) begin
-        fail({name, ": timed out"});
-        foreach (jobs[i])
-        if (!jobs[i].done)
-          $display(
-              "  job %0d slot %0d: %0d H and %0d Y seen, %0d H and %0d Y left, eoj %0d",
-              jobs[i].id,
-              jobs[i].slot,
-              jobs[i].h_seen,
-              jobs[i].y_seen,
-              jobs[i].exp_h.size(),
-              jobs[i].exp_y.size(),
-              jobs[i].eoj_seen
-          );
-        $fatal(1, "scenario did not finish");
-      end
-      @(posedge clk);
-    end
-    repeat (4) @(posedge clk);
-    if (busy != '0) fail({name, ": busy after every job completed"});
-    if (outstanding != 0) fail({name, ": bursts outstanding after every job completed"});
-    foreach (jobs[i]) begin
-      if (jobs[i].killed && jobs[i].late_ars > LateArLimit)
-        fail($sformatf("job %0d issued %0d bursts after its kill", jobs[i].id, jobs[i].late_ars));
-      if (jobs[i].has_err && !jobs[i].aborted && jobs[i].err_pulses != 1)
-        fail($sformatf("job %0d: %0d read error pulses", jobs[i].id, jobs[i].err_pulses));
-    end
-    $display("[%0d] %s: done, %0d errors so far", cycle, name, errors);
-    jobs.delete();
-    order_h.delete();
-  endtask
+  `include "rd_dma_jobs.svh"
 
   task automatic set_memory(int lat, int drop, int gap, int ready_pct, int h_ready_pct, int fmin,
                             int fmax);
@@ -771,9 +349,6 @@ module tb_l16;
     free_delay_max = fmax;
   endtask
 
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // ------------------------------------------------------------------
   // scenarios
   initial begin
     job_c a;
@@ -851,7 +426,7 @@ module tb_l16;
       begin
         for (int i = 0; i < 12; i++) begin
           repeat ($urandom_range(150, 20)) @(posedge clk);
-          desc_fetch(DescWindow + longint'(i * DescBytesL16));
+          desc_fetch(DescWindow + longint'(i * DescBytes));
         end
       end
     join
@@ -986,11 +561,7 @@ module tb_l16;
     $display(
         "coverage: %0d crossing, %0d groups with H ahead, %0d overlapped jobs, %0d cycles with both ready",
         crossing_segs, h_ahead_groups, jobs_overlapped, both_ready_cycles);
-    if (act_count != r_beats + longint'(2 * desc_done))
-      fail($sformatf("act pulses %0d for %0d beats", act_count, r_beats + 64'(2 * desc_done)));
-    if (errors != 0) $fatal(1, "FAILED with %0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    finish_test();
   end
 
 endmodule

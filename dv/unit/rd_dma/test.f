@@ -1,4 +1,5 @@
 --timescale 1ns/1ps
++incdir+dv/unit/rd_dma
 rtl/lup_pkg.sv
 rtl/common/lup_fifo.sv
 rtl/common/lup_skid.sv

@@ -1,0 +1,166 @@
+  // job engine stub
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill <= '0;
+      r_taken_q <= 1'b0;
+      foreach (kill_at[s]) kill_at[s] = -1;
+    end else begin
+      if (act !== r_taken_q) fail("act does not follow R beats");
+      r_taken_q <= r_valid && axi_req.r_ready;
+      if (act) act_count++;
+
+      for (int s = 0; s < Slots; s++) begin
+        automatic job_c job = in_slot[s];
+        if (rd_err[s]) begin
+          if (job == null) begin
+            fail("read error pulse on an empty slot");
+          end else begin
+            job.err_pulses++;
+            if (job.err_pulses > 1)
+              fail($sformatf("job %0d: more than one read error pulse", job.id));
+            if (!job.has_err) fail($sformatf("job %0d: read error pulse without an error", job.id));
+            if (kill_at[s] < 0 && !job.killed) kill_at[s] = cycle + 64'(KillDelay);
+          end
+        end
+        if (kill_at[s] >= 0 && cycle >= kill_at[s]) begin
+          kill_at[s] = -1;
+          if (job != null && !job.killed) begin
+            kill[s] <= 1'b1;
+            job.killed = 1'b1;
+            job.kill_cycle = cycle + 1;
+          end
+        end
+        if (job != null && job.eoj_seen) begin
+          if (!busy[s]) begin
+            if (!job.killed && job.h_left() != 0)
+              fail($sformatf("job %0d freed with H segments missing", job.id));
+            job.done   = 1'b1;
+            in_slot[s] = null;
+            kill[s] <= 1'b0;
+          end else if (cycle > job.last_seg_cycle + 64'(BusyDropLimit) && job.busy_must_fall()) begin
+            fail($sformatf("job %0d: busy stays high after its last segment", job.id));
+            job.last_seg_cycle = cycle;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic start_job(job_c job);
+    job_ctx_t ctx;
+    job.slot  = next_slot;
+    next_slot = (next_slot + 1) % Slots;
+    while (in_slot[job.slot] != null) @(posedge clk);
+    job.build();
+    ctx = '0;
+    ctx.valid = 1'b1;
+    ctx.nsc = NscWidth'((job.groups - 1) * 16 + job.last_lanes);
+    ctx.groups = GroupWidth'(job.groups);
+    ctx.last_mask = lane_mask_t'((1 << job.last_lanes) - 1);
+    ctx.nsym = SymWidth'(job.nsym);
+    ctx.users = UserCntWidth'(job.users);
+    ctx.stride15 = job.stride15;
+    ctx.h_base = addr_t'(job.h_base);
+    ctx.y_base = addr_t'(job.y_base);
+    ctx.y_pitch = addr_t'(job.y_pitch);
+    in_slot[job.slot] = job;
+    job_ctx[job.slot] <= ctx;
+    job_start.valid <= 1'b1;
+    job_start.slot <= slot_t'(job.slot);
+    job.start_cycle = cycle;
+    queue_job(job);
+    @(posedge clk);
+    job_start <= '0;
+  endtask
+
+  function automatic job_c new_job(int users, bit stride15, int groups, int last_lanes, int nsym,
+                                   longint unsigned h_offset = 0, longint unsigned y_offset = 0,
+                                   longint unsigned pitch_extra = 128);
+    job_c job = new();
+    longint unsigned window = 64'(next_id + 1) << WindowBits;
+    job.id = next_id++;
+    job.users = users;
+    job.stride15 = stride15;
+    job.groups = groups;
+    job.last_lanes = last_lanes;
+    job.nsym = nsym;
+    job.h_base = window + h_offset;
+    job.y_base = window + YOffset + y_offset;
+    job.y_pitch = longint'(groups * 16 * VectorBytes) + pitch_extra;
+    jobs.push_back(job);
+    return job;
+  endfunction
+
+  function automatic job_c random_job();
+    return new_job(
+        int'($urandom_range(
+            Users, 1
+        )),
+        1'($urandom_range(
+            1
+        )),
+        int'($urandom_range(
+            4, 1
+        )),
+        4 * int'($urandom_range(
+            4, 1
+        )),
+        int'($urandom_range(
+            13, 1
+        )),
+        128 * longint'($urandom_range(
+            64
+        )),
+        128 * longint'($urandom_range(
+            64
+        )),
+        128 * longint'($urandom_range(
+            40))
+    );
+  endfunction
+
+  task automatic wait_done(string name);
+    longint limit = cycle + ScenarioTimeout;
+    forever begin
+      bit all_done = 1'b1;
+      foreach (jobs[i]) if (!jobs[i].done) all_done = 1'b0;
+      if (all_done && desc_req_valid == 1'b0 && desc_exp_addr.size() == 0) break;
+      if (cycle > limit) begin
+        fail({name, ": timed out"});
+        foreach (jobs[i])
+        if (!jobs[i].done)
+          $display(
+              "  job %0d slot %0d: %s, eoj %0d",
+              jobs[i].id,
+              jobs[i].slot,
+              jobs[i].progress(),
+              jobs[i].eoj_seen
+          );
+        $fatal(1, "scenario did not finish");
+      end
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+    if (busy != '0) fail({name, ": busy after every job completed"});
+    if (outstanding != 0) fail({name, ": bursts outstanding after every job completed"});
+    foreach (jobs[i]) begin
+      if (jobs[i].killed && jobs[i].late_ars > LateArLimit)
+        fail($sformatf("job %0d issued %0d bursts after its kill", jobs[i].id, jobs[i].late_ars));
+      if (jobs[i].has_err && !jobs[i].aborted && jobs[i].err_pulses != 1)
+        fail($sformatf("job %0d: %0d read error pulses", jobs[i].id, jobs[i].err_pulses));
+    end
+    $display("[%0d] %s: done, %0d errors so far", cycle, name, errors);
+    jobs.delete();
+    forget_jobs();
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic finish_test();
+    if (act_count != r_beats + longint'(DescBeats * desc_done))
+      fail($sformatf("act pulses %0d for %0d beats", act_count, r_beats + 64'(DescBeats * desc_done)
+           ));
+    if (errors != 0) $fatal(1, "FAILED with %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  endtask
