@@ -2,137 +2,16 @@ module tb;
   import lup_pkg::*;
 
   localparam cfg_t Cfg = CfgFr2;
-  localparam int RingWords = StagingWords;
-  localparam int CreditStart = int'(Cfg.llr_queue_entries);
   localparam int BpuLatency = 240;
-  localparam int TimeoutCycles = 30000;
-  localparam int FrameBeats = Antennas;
-  localparam int SamplesPerWord = RdDataWidth / 32;
-  localparam int MaxCreditPerCycle = (1 << UserCntWidth) - 1;
-  localparam int HistoryCycles = 1 << 20;
+  localparam int HSegsPerGroup = 2;
 
-  typedef struct {
-    int slot;
-    int groups;
-    int last_lanes;
-    int nsym;
-    int users;
-    bit stride15;
-    bit beamspace;
-    int kill_after;
-    int err_seg;
-    bit prefetch_next;
-  } job_t;
+  `include "lane_feeder_bench.svh"
 
-  typedef struct {
-    int        job;
-    seg_kind_e kind;
-    int        group;
-    int        index;
-    bit        err;
-    int        base;
-    int        beats;
-    longint    accept_time;
-  } seg_rec_t;
+  int drops_seen;
 
-  logic clk;
-  logic rst_n;
-  longint cycle;
-
-  job_ctx_array_t job_ctx;
-  job_start_t job_start;
-  logic [Slots-1:0] kill;
-  logic stg_wr_valid;
-  logic [StgAddrWidth-1:0] stg_wr_addr;
-  logic [RdDataWidth-1:0] stg_wr_data;
-  logic stg_free_valid;
-  logic [StgAddrWidth:0] stg_free_words;
-  logic seg_valid;
-  logic seg_ready;
-  seg_t seg;
-  logic [Bpus-1:0] bpu_done;
-  bpu_halves_t [Bpus-1:0] half_ready;
-  logic llr_credit_valid;
-  logic [UserCntWidth-1:0] llr_credit;
-  lane_beat_t lane;
-  logic [Slots-1:0] busy;
-  logic act;
-
-  lup_lane_feeder #(
-    .Cfg(Cfg)
-  ) dut (
-    .clk_i             (clk),
-    .rst_ni            (rst_n),
-    .job_ctx_i         (job_ctx),
-    .job_start_i       (job_start),
-    .kill_i            (kill),
-    .stg_wr_valid_i    (stg_wr_valid),
-    .stg_wr_addr_i     (stg_wr_addr),
-    .stg_wr_data_i     (stg_wr_data),
-    .stg_free_valid_o  (stg_free_valid),
-    .stg_free_words_o  (stg_free_words),
-    .seg_valid_i       (seg_valid),
-    .seg_ready_o       (seg_ready),
-    .seg_i             (seg),
-    .bpu_done_i        (bpu_done),
-    .half_ready_i      (half_ready),
-    .llr_credit_valid_i(llr_credit_valid),
-    .llr_credit_i      (llr_credit),
-    .lane_o            (lane),
-    .busy_o            (busy),
-    .act_o             (act)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // scenario state
-  job_t     jobs         [    $];
-  seg_rec_t segs         [    $];
-  int       stream       [    $];
-  int       expect_q     [    $];
-  int       push_q       [    $];
-  longint   kill_time    [int];
-  bit       job_started  [int];
-  bit       job_ended    [int];
-  int       slot_job     [Slots];
-  int       errors;
-  int       frames_seen;
-  int       tokens_seen;
-  int       drops_seen;
-  int       back_to_back;
-  bit       writer_done;
-
-  // lane data patterns
-  function automatic logic [31:0] pattern(int id, int word, int sample);
-    logic [31:0] x;
-    x = 32'(id) * 32'h9e37_79b1 ^ 32'(word * SamplesPerWord + sample) * 32'h85eb_ca6b;
-    x = x ^ (x >> 15);
-    x = x * 32'h2c1b_3c6d;
-    x = x ^ (x >> 12);
-    return x;
-  endfunction
-
-  function automatic logic [RdDataWidth-1:0] word_data(int id, int word);
-    logic [RdDataWidth-1:0] data;
-    for (int b = 0; b < SamplesPerWord; b++) begin
-      data[32*b+:32] = pattern(id, word, b);
-    end
-    return data;
-  endfunction
-
-  function automatic int group_lanes(int j, int g);
-    return (g == jobs[j].groups - 1) ? jobs[j].last_lanes : Lanes;
-  endfunction
-
-  // basepoint unit k serves lane 5k; stride 15 uses units 0 and 3 only
-  function automatic bit unit_serves(int j, int g, int k);
-    if (jobs[j].stride15 && k != 0 && k != Bpus - 1) return 1'b0;
-    return 5 * k < group_lanes(j, g);
+  function automatic void queue_segment(int id);
+    y_expect.push_back(id);
+    y_push_q.push_back(id);
   endfunction
 
   function automatic int h_lo_unit(int j, int h);
@@ -230,244 +109,6 @@ module tb;
     for (int h = 0; h < h_frames(j, g); h++) add_seg(j, SegH, g, h);
   endfunction
 
-  function automatic void build_stream();
-    for (int j = 0; j < jobs.size(); j++) begin
-      if (j == 0 || !jobs[j-1].prefetch_next) add_h(j, 0);
-      for (int g = 0; g < jobs[j].groups; g++) begin
-        if (g + 1 < jobs[j].groups) add_h(j, g + 1);
-        else if (jobs[j].prefetch_next && j + 1 < jobs.size()) add_h(j + 1, 0);
-        for (int s = 0; s < jobs[j].nsym; s++) add_seg(j, SegY, g, s);
-      end
-      add_seg(j, SegEoj, 0, 0);
-    end
-  endfunction
-
-  function automatic bit job_killed(int j);
-    return kill_time.exists(j);
-  endfunction
-
-  // read DMA model: reserve, write at up to one word per cycle, then push
-  int     ring_alloc;
-  int     ring_free;
-  longint freed_total;
-  longint alloc_total;
-  int     write_gap_pct;
-  int     push_gap_pct;
-
-  task automatic start_job(int j);
-    int s;
-    s = jobs[j].slot;
-    while (slot_job[s] >= 0 && (!job_ended.exists(slot_job[s]) || busy[s])) @(negedge clk);
-    kill[s] = 1'b0;
-    job_ctx[s] = '0;
-    job_ctx[s].valid = 1'b1;
-    job_ctx[s].groups = group_t'(jobs[j].groups);
-    job_ctx[s].nsym = SymWidth'(jobs[j].nsym);
-    job_ctx[s].users = UserCntWidth'(jobs[j].users);
-    job_ctx[s].stride15 = jobs[j].stride15;
-    job_ctx[s].beamspace = jobs[j].beamspace;
-    job_ctx[s].nsc = NscWidth'(16 * (jobs[j].groups - 1) + jobs[j].last_lanes);
-    for (int l = 0; l < Lanes; l++) job_ctx[s].last_mask[l] = l < jobs[j].last_lanes;
-    job_start = '{valid: 1'b1, slot: slot_t'(s)};
-    @(negedge clk);
-    job_start = '0;
-    slot_job[s] = j;
-    job_started[j] = 1'b1;
-  endtask
-
-  task automatic write_segment(int id);
-    while (ring_free < segs[id].beats) @(negedge clk);
-    ring_free -= segs[id].beats;
-    alloc_total += segs[id].beats;
-    segs[id].base = ring_alloc;
-    for (int w = 0; w < segs[id].beats; w++) begin
-      while ($urandom_range(99) < write_gap_pct) @(negedge clk);
-      stg_wr_valid = 1'b1;
-      stg_wr_addr  = StgAddrWidth'(ring_alloc);
-      stg_wr_data  = word_data(id, w);
-      ring_alloc   = (ring_alloc + 1) % RingWords;
-      @(negedge clk);
-      stg_wr_valid = 1'b0;
-    end
-  endtask
-
-  task automatic writer();
-    int pushed[int];
-    int after_kill[int];
-    foreach (stream[i]) begin
-      int id;
-      int j;
-      id = stream[i];
-      j  = segs[id].job;
-      if (!job_started.exists(j)) start_job(j);
-      if (!pushed.exists(j)) pushed[j] = 0;
-      if (segs[id].kind != SegEoj) begin
-        if (jobs[j].kill_after >= 0 && pushed[j] == jobs[j].kill_after && !job_killed(j)) begin
-          kill[jobs[j].slot] = 1'b1;
-          kill_time[j] = cycle;
-          after_kill[j] = 0;
-        end
-        // after a kill the read DMA still delivers what it had in flight, then stops
-        if (job_killed(j)) begin
-          if (after_kill[j] >= 2) continue;
-          after_kill[j]++;
-        end
-        if (pushed[j] == jobs[j].err_seg) segs[id].err = 1'b1;
-        pushed[j]++;
-      end
-      write_segment(id);
-      expect_q.push_back(id);
-      push_q.push_back(id);
-      // a read error kills its job once the errored segment is on its way
-      if (segs[id].err && !job_killed(j)) begin
-        kill[jobs[j].slot] = 1'b1;
-        kill_time[j] = cycle;
-        after_kill[j] = 0;
-      end
-    end
-    writer_done = 1'b1;
-  endtask
-
-  task automatic pusher();
-    forever begin
-      int id;
-      while (push_q.size() == 0) @(negedge clk);
-      id = push_q.pop_front();
-      while ($urandom_range(99) < push_gap_pct) @(negedge clk);
-      seg_valid = 1'b1;
-      seg.kind  = segs[id].kind;
-      seg.slot  = slot_t'(jobs[segs[id].job].slot);
-      seg.group = group_t'(segs[id].group);
-      seg.index = SymWidth'(segs[id].index);
-      seg.err   = segs[id].err;
-      seg.base  = StgAddrWidth'(segs[id].base);
-      seg.beats = 6'(segs[id].beats);
-      // ready depends on registered state only, so its value at the negedge holds to the edge
-      while (!seg_ready) @(negedge clk);
-      @(negedge clk);
-      segs[id].accept_time = cycle;
-      seg_valid = 1'b0;
-      seg = '0;
-    end
-  endtask
-
-  // ring words returned by the feeder
-  always @(negedge clk) begin
-    if (rst_n && stg_free_valid) begin
-      ring_free += int'(stg_free_words);
-      freed_total += longint'(stg_free_words);
-      if (freed_total > alloc_total) begin
-        $error("feeder freed %0d words but only %0d were reserved", freed_total, alloc_total);
-        errors++;
-      end
-    end
-  end
-
-  // basepoint units and matrix halves
-  bit     unit_busy      [Bpus];
-  longint unit_done_due  [Bpus];
-  int     unit_slot      [Bpus];
-  int     unit_group     [Bpus];
-  longint unit_free_since[Bpus];
-  bit     half_valid     [Bpus] [2];
-  int     half_slot      [Bpus] [2];
-  int     half_group     [Bpus] [2];
-  longint half_since     [Bpus] [2];
-
-  always_comb begin
-    for (int k = 0; k < Bpus; k++) begin
-      for (int h = 0; h < 2; h++) begin
-        half_ready[k][h].valid = half_valid[k][h];
-        half_ready[k][h].slot  = slot_t'(half_slot[k][h]);
-        half_ready[k][h].group = group_t'(half_group[k][h]);
-      end
-    end
-  end
-
-  function automatic void release_halves(int slot, int group, bit whole_slot);
-    for (int k = 0; k < Bpus; k++) begin
-      for (int h = 0; h < 2; h++) begin
-        if (half_valid[k][h] && half_slot[k][h] == slot && (whole_slot || half_group[k][h] == group))
-        begin
-          half_valid[k][h] = 1'b0;
-        end
-      end
-    end
-  endfunction
-
-  function automatic bit half_ready_for(int k, int slot, int group, longint limit);
-    for (int h = 0; h < 2; h++) begin
-      if (half_valid[k][h] && half_slot[k][h] == slot && half_group[k][h] == group &&
-          half_since[k][h] <= limit) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  always @(negedge clk) begin
-    bpu_done = '0;
-    if (rst_n) begin
-      for (int s = 0; s < Slots; s++) begin
-        if (kill[s]) release_halves(s, 0, 1'b1);
-      end
-      for (int k = 0; k < Bpus; k++) begin
-        if (unit_busy[k] && cycle >= unit_done_due[k]) begin
-          for (int h = 0; h < 2; h++) begin
-            if (unit_busy[k] && !half_valid[k][h]) begin
-              half_valid[k][h] = 1'b1;
-              half_slot[k][h] = unit_slot[k];
-              half_group[k][h] = unit_group[k];
-              half_since[k][h] = cycle;
-              unit_busy[k] = 1'b0;
-              unit_free_since[k] = cycle;
-              bpu_done[k] = 1'b1;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // LLR queue credit, returned after a random delay
-  longint credit_due         [$];
-  int     credit_outstanding;
-  int     credit_hist        [longint];
-  int     credit_delay_min;
-  int     credit_delay_max;
-
-  function automatic void take_credit(int n);
-    for (int i = 0; i < n; i++) begin
-      credit_due.push_back(cycle + longint'($urandom_range(credit_delay_max, credit_delay_min)));
-    end
-    credit_outstanding += n;
-    if (credit_outstanding > CreditStart) begin
-      $error("LLR queue overrun: %0d entries outstanding", credit_outstanding);
-      errors++;
-    end
-  endfunction
-
-  always @(negedge clk) begin
-    int n;
-    llr_credit_valid = 1'b0;
-    llr_credit = '0;
-    if (rst_n) begin
-      n = 0;
-      for (int i = credit_due.size() - 1; i >= 0; i--) begin
-        if (credit_due[i] <= cycle && n < MaxCreditPerCycle) begin
-          credit_due.delete(i);
-          n++;
-        end
-      end
-      if (n > 0) begin
-        llr_credit_valid = 1'b1;
-        llr_credit = UserCntWidth'(n);
-        credit_outstanding -= n;
-      end
-      credit_hist[cycle] = CreditStart - credit_outstanding;
-    end
-  end
-
   // lane monitor
   int         cur_id;
   int         beat;
@@ -476,27 +117,23 @@ module tb;
   int         last_id;
   longint     last_sof;
 
-  function automatic bit droppable(int id);
-    return segs[id].kind != SegEoj && (segs[id].err || job_killed(segs[id].job));
-  endfunction
-
   // pop expected items that the feeder may drop until the observed item is found
   function automatic int match_expected(bit is_token, frame_tag_t tag, int token_slot,
                                         output bit skipped);
     skipped = 1'b0;
-    while (expect_q.size() > 0) begin
+    while (y_expect.size() > 0) begin
       int id;
-      id = expect_q[0];
+      id = y_expect[0];
       if (!is_token && segs[id].kind != SegEoj && !segs[id].err && expected_tag(id) == tag) begin
-        void'(expect_q.pop_front());
+        void'(y_expect.pop_front());
         return id;
       end
       if (is_token && segs[id].kind == SegEoj && jobs[segs[id].job].slot == token_slot) begin
-        void'(expect_q.pop_front());
+        void'(y_expect.pop_front());
         return id;
       end
       if (!droppable(id)) return -1;
-      void'(expect_q.pop_front());
+      void'(y_expect.pop_front());
       skipped = 1'b1;
       drops_seen++;
     end
@@ -652,8 +289,6 @@ module tb;
       end
     end
   end
-
-  // scenarios
   function automatic void add_job(int slot, int groups, int last_lanes, int nsym, int users,
                                   bit stride15, int kill_after, int err_seg, bit prefetch_next);
     jobs.push_back('{slot: slot, groups: groups, last_lanes: last_lanes, nsym: nsym,
@@ -672,65 +307,17 @@ module tb;
     add_job(1, 2, 16, 13, 8, 1'b0, -1, -1, 1'b0);
   endfunction
 
-  function automatic void random_jobs(int count);
-    for (int i = 0; i < count; i++) begin
-      int groups;
-      int nsym;
-      int kill_after;
-      int err_seg;
-      groups = $urandom_range(4, 1);
-      nsym = $urandom_range(13, 1);
-      kill_after = ($urandom_range(9) == 0) ? $urandom_range(groups * (nsym + 2)) : -1;
-      err_seg = ($urandom_range(4) == 0) ? $urandom_range(groups * (nsym + 2)) : -1;
-      add_job(jobs.size() % Slots, groups, 4 * $urandom_range(4, 1), nsym, $urandom_range(8, 1),
-              1'($urandom_range(1)), kill_after, err_seg, 1'($urandom_range(1)));
-    end
-  endfunction
-
   initial begin
     int random_count;
     longint idle_since;
     int last_progress;
-    errors = 0;
-    cycle = 0;
-    rst_n = 1'b0;
-    job_ctx = '0;
-    job_start = '0;
-    kill = '0;
-    stg_wr_valid = 1'b0;
-    stg_wr_addr = '0;
-    stg_wr_data = '0;
-    seg_valid = 1'b0;
-    seg = '0;
-    bpu_done = '0;
-    llr_credit_valid = 1'b0;
-    llr_credit = '0;
-    ring_alloc = 0;
-    ring_free = RingWords;
-    freed_total = 0;
-    alloc_total = 0;
+    init_bench();
     cur_id = -1;
     beat = 0;
     last_id = -1;
     last_eof = 0;
     last_sof = 0;
-    credit_outstanding = 0;
-    writer_done = 1'b0;
-    for (int s = 0; s < Slots; s++) slot_job[s] = -1;
-    for (int k = 0; k < Bpus; k++) begin
-      unit_busy[k] = 1'b0;
-      unit_free_since[k] = 0;
-      for (int h = 0; h < 2; h++) begin
-        half_valid[k][h] = 1'b0;
-        half_slot[k][h]  = 0;
-        half_group[k][h] = 0;
-      end
-    end
     if (!$value$plusargs("jobs=%d", random_count)) random_count = 12;
-    write_gap_pct = 20;
-    push_gap_pct = 10;
-    credit_delay_min = 40;
-    credit_delay_max = 400;
     if ($test$plusargs("fast")) begin
       write_gap_pct = 0;
       push_gap_pct = 0;
@@ -749,13 +336,13 @@ module tb;
 
     fork
       writer();
-      pusher();
+      y_pusher();
     join_none
 
     idle_since = cycle;
     last_progress = 0;
-    while (!(writer_done && expect_q.size() == 0 && push_q.size() == 0 &&
-             credit_outstanding == 0 && ring_free == RingWords && busy == '0)) begin
+    while (!(writer_done && y_expect.size() == 0 && y_push_q.size() == 0 &&
+             credit_outstanding == 0 && y_free == YRingWords && busy == '0)) begin
       @(negedge clk);
       if (frames_seen + tokens_seen + drops_seen != last_progress) begin
         last_progress = frames_seen + tokens_seen + drops_seen;
@@ -763,11 +350,11 @@ module tb;
       end
       if (cycle - idle_since > TimeoutCycles) begin
         $error("no progress for %0d cycles: %0d items expected, head %0d, ring free %0d",
-               TimeoutCycles, expect_q.size(), expect_q.size() > 0 ? expect_q[0] : -1, ring_free);
+               TimeoutCycles, y_expect.size(), y_expect.size() > 0 ? y_expect[0] : -1, y_free);
         errors++;
-        if (expect_q.size() > 0) begin
+        if (y_expect.size() > 0) begin
           seg_rec_t h;
-          h = segs[expect_q[0]];
+          h = segs[y_expect[0]];
           $display("head: kind %0d job %0d slot %0d group %0d index %0d err %0d killed %0d",
                    h.kind, h.job, jobs[h.job].slot, h.group, h.index, h.err, job_killed(h.job));
         end
