@@ -5,6 +5,7 @@
   localparam int FrameBeats = Antennas;
   localparam int SamplesPerWord = RdDataWidth / 32;
   localparam int MaxCreditPerCycle = (1 << UserCntWidth) - 1;
+  localparam int KillSlack = 3;
 
   typedef struct {
     int slot;
@@ -100,21 +101,29 @@
   always @(posedge clk) cycle <= cycle + 1;
 
   // scenario state
-  job_t     jobs         [    $];
-  seg_rec_t segs         [    $];
-  int       stream       [    $];
-  int       y_expect     [    $];
-  int       y_push_q     [    $];
-  longint   kill_time    [int];
-  bit       job_started  [int];
-  bit       job_ended    [int];
-  int       unpushed     [int];
-  int       slot_job     [Slots];
-  int       errors;
-  int       frames_seen;
-  int       tokens_seen;
-  int       back_to_back;
-  bit       writer_done;
+  job_t       jobs          [    $];
+  seg_rec_t   segs          [    $];
+  int         stream        [    $];
+  int         y_expect      [    $];
+  int         y_push_q      [    $];
+  longint     kill_time     [int];
+  bit         job_started   [int];
+  bit         job_ended     [int];
+  int         unpushed      [int];
+  int         slot_job      [Slots];
+  int         errors;
+  int         frames_seen;
+  int         tokens_seen;
+  int         back_to_back;
+  bit         writer_done;
+
+  // lane frame in progress
+  int         lane_id;
+  int         lane_beat;
+  frame_tag_t lane_tag;
+  longint     lane_last_eof;
+  int         lane_last_id;
+  longint     lane_last_sof;
 
   // staged data patterns
   function automatic logic [31:0] pattern(int id, int word, int sample);
@@ -476,6 +485,11 @@
     h_alloc_total = 0;
     credit_outstanding = 0;
     writer_done = 1'b0;
+    lane_id = -1;
+    lane_beat = 0;
+    lane_last_id = -1;
+    lane_last_eof = 0;
+    lane_last_sof = 0;
     for (int s = 0; s < Slots; s++) slot_job[s] = -1;
     for (int k = 0; k < Bpus; k++) begin
       unit_busy[k] = 1'b0;
@@ -491,3 +505,161 @@
     credit_delay_min = 40;
     credit_delay_max = 400;
   endfunction
+
+  // sample b of the vector that starts at staging word 2v of segment id
+  function automatic cplx16_t staged_sample(int id, int v, int b);
+    logic [31:0] x;
+    cplx16_t sample;
+    x = pattern(id, 2 * v + b / SamplesPerWord, b % SamplesPerWord);
+    sample.re = x[15:0];
+    sample.im = x[31:16];
+    return sample;
+  endfunction
+
+  function automatic bit unit_could_take(int k, longint decision);
+    return !unit_busy[k] && unit_free_since[k] <= decision - 2;
+  endfunction
+
+  function automatic bit y_could_issue(int id, longint decision);
+    int j;
+    bit ready;
+    j = segs[id].job;
+    ready = credit_hist.exists(decision - 2) && credit_hist[decision-2] >= jobs[j].users;
+    for (int k = 0; k < Bpus; k++) begin
+      if (unit_serves(j, segs[id].group, k)) begin
+        ready &= half_ready_for(k, jobs[j].slot, segs[id].group, decision - 2);
+      end
+    end
+    return ready;
+  endfunction
+
+  function automatic void issue_y(int id);
+    int j;
+    j = segs[id].job;
+    for (int k = 0; k < Bpus; k++) begin
+      if (unit_serves(
+              j, segs[id].group, k
+          ) && !half_ready_for(
+              k, jobs[j].slot, segs[id].group, cycle
+          )) begin
+        $error("Y frame of group %0d issued without the matrix of unit %0d", segs[id].group, k);
+        errors++;
+      end
+    end
+    take_credit(jobs[j].users);
+  endfunction
+
+  function automatic void issue_h(int k, int j, int group, longint latency);
+    if (unit_busy[k]) begin
+      $error("H frame issued to busy basepoint unit %0d", k);
+      errors++;
+    end
+    unit_busy[k] = 1'b1;
+    unit_done_due[k] = cycle + latency;
+    unit_slot[k] = jobs[j].slot;
+    unit_group[k] = group;
+  endfunction
+
+  // lane monitor
+  // an idle cycle between lane frames is only allowed when some issue condition was missing
+  task automatic check_lane_gap(int id, longint sof);
+    longint decision;
+    bit ready;
+    decision = lane_last_eof - 1;
+    ready = segs[id].accept_time <= lane_last_sof + 8 && lane_frame_ready(id, decision);
+    if (ready && sof != lane_last_eof + 1) begin
+      $error("idle cycles before lane frame %0d: sof at %0d, previous eof at %0d", id, sof,
+             lane_last_eof);
+      errors++;
+    end
+    if (sof == lane_last_eof + 1) back_to_back++;
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (lane.eoj) begin
+        bit skipped;
+        int id;
+        id = match_lane(1'b1, '0, int'(lane.eoj_slot), skipped);
+        if (id < 0) begin
+          $error("unexpected end-of-job token for slot %0d", lane.eoj_slot);
+          errors++;
+        end else begin
+          job_ended[segs[id].job] = 1'b1;
+          release_halves(int'(lane.eoj_slot), 0, 1'b1);
+          take_credit(1);
+          tokens_seen++;
+        end
+        lane_last_id = -1;
+      end
+
+      if (lane.valid) begin
+        if (lane.sof) begin
+          bit skipped;
+          if (lane_beat != 0) begin
+            $error("lane frame started after %0d beats of the previous one", lane_beat);
+            errors++;
+          end
+          lane_tag = lane.tag;
+          lane_id  = match_lane(1'b0, lane.tag, 0, skipped);
+          if (lane_id < 0) begin
+            $error("unexpected lane frame: kind %0d slot %0d group %0d index %0d mask %h",
+                   lane.tag.kind, lane.tag.slot, lane.tag.group, lane.tag.index,
+                   lane.tag.lane_mask);
+            errors++;
+          end else begin
+            int j;
+            j = segs[lane_id].job;
+            frames_seen++;
+            if (job_killed(j) && cycle > kill_time[j] + KillSlack) begin
+              $error("lane frame of killed job %0d issued %0d cycles after the kill", j,
+                     cycle - kill_time[j]);
+              errors++;
+            end
+            if (lane_last_id >= 0 && !skipped) check_lane_gap(lane_id, cycle);
+            lane_frame_issued(lane_id);
+            lane_last_sof = cycle;
+          end
+        end else if (lane_beat == 0) begin
+          $error("lane frame without sof");
+          errors++;
+        end
+
+        if (lane.tag != lane_tag) begin
+          $error("tag changed inside a lane frame at beat %0d", lane_beat);
+          errors++;
+        end
+        if (lane.sof != (lane_beat == 0) || lane.eof != (lane_beat == FrameBeats - 1)) begin
+          $error("sof or eof misplaced at beat %0d of a lane frame", lane_beat);
+          errors++;
+        end
+
+        if (lane_id >= 0) begin
+          for (int l = 0; l < Lanes; l++) begin
+            cplx16_t exp_data;
+            exp_data = lane_tag.lane_mask[l] ?
+                staged_sample(lane_id, lane_vector(lane_id, l), lane_beat) : '0;
+            if (lane.data[l] !== exp_data) begin
+              $error("lane frame %0d lane %0d antenna %0d: got %h expected %h", lane_id, l,
+                     lane_beat, lane.data[l], exp_data);
+              errors++;
+            end
+          end
+        end
+
+        lane_beat++;
+        if (lane.eof) begin
+          if (lane_id >= 0 && segs[lane_id].kind == SegY && lane_tag.last) begin
+            release_halves(jobs[segs[lane_id].job].slot, segs[lane_id].group, 1'b0);
+          end
+          lane_beat = 0;
+          lane_last_eof = cycle;
+          lane_last_id = lane_id;
+        end
+      end else if (lane_beat != 0) begin
+        $error("lane frame interrupted after %0d beats", lane_beat);
+        errors++;
+        lane_beat = 0;
+      end
+    end
+  end

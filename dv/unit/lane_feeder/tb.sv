@@ -57,11 +57,10 @@ module tb;
     return tag;
   endfunction
 
-  function automatic int lane_word(int id, int l);
-    if (segs[id].kind == SegH && l >= Lanes / 2) begin
-      return 2 * jobs[segs[id].job].users + 2 * (l - Lanes / 2);
-    end
-    return 2 * l;
+  // an H frame carries the low unit's users from lane 0 and the high unit's from lane 8
+  function automatic int lane_vector(int id, int l);
+    if (segs[id].kind == SegH && l >= Lanes / 2) return jobs[segs[id].job].users + l - Lanes / 2;
+    return l;
   endfunction
 
   function automatic int targets_of(int id);
@@ -109,17 +108,9 @@ module tb;
     for (int h = 0; h < h_frames(j, g); h++) add_seg(j, SegH, g, h);
   endfunction
 
-  // lane monitor
-  int         cur_id;
-  int         beat;
-  frame_tag_t cur_tag;
-  longint     last_eof;
-  int         last_id;
-  longint     last_sof;
-
   // pop expected items that the feeder may drop until the observed item is found
-  function automatic int match_expected(bit is_token, frame_tag_t tag, int token_slot,
-                                        output bit skipped);
+  function automatic int match_lane(bit is_token, frame_tag_t tag, int token_slot,
+                                    output bit skipped);
     skipped = 1'b0;
     while (y_expect.size() > 0) begin
       int id;
@@ -140,155 +131,26 @@ module tb;
     return -1;
   endfunction
 
-  // an idle cycle between frames is only allowed when some issue condition was missing
-  task automatic check_gap(int id, longint sof);
-    longint decision;
-    int j;
+  function automatic bit lane_frame_ready(int id, longint decision);
     bit ready;
-    decision = last_eof - 1;
-    j = segs[id].job;
-    ready = segs[id].accept_time <= last_sof + 8;
+    if (segs[id].kind == SegY) return y_could_issue(id, decision);
+    ready = 1'b1;
+    for (int k = 0; k < Bpus; k++) begin
+      if (targets_of(id) & (1 << k)) ready &= unit_could_take(k, decision);
+    end
+    return ready;
+  endfunction
+
+  function automatic void lane_frame_issued(int id);
     if (segs[id].kind == SegY) begin
-      ready &= credit_hist.exists(decision - 2) && credit_hist[decision-2] >= jobs[j].users;
-      for (int k = 0; k < Bpus; k++) begin
-        if (unit_serves(j, segs[id].group, k)) begin
-          ready &= half_ready_for(k, jobs[j].slot, segs[id].group, decision - 2);
-        end
-      end
+      issue_y(id);
     end else begin
       for (int k = 0; k < Bpus; k++) begin
-        if (targets_of(id) & (1 << k)) begin
-          ready &= !unit_busy[k] && unit_free_since[k] <= decision - 2;
-        end
+        if (targets_of(id) & (1 << k)) issue_h(k, segs[id].job, segs[id].group, BpuLatency);
       end
     end
-    if (ready && sof != last_eof + 1) begin
-      $error("idle cycles before frame %0d: sof at %0d, previous eof at %0d", id, sof, last_eof);
-      errors++;
-    end
-    if (sof == last_eof + 1) back_to_back++;
-  endtask
+  endfunction
 
-  always @(negedge clk) begin
-    if (rst_n) begin
-      if (lane.eoj) begin
-        bit skipped;
-        int id;
-        id = match_expected(1'b1, '0, int'(lane.eoj_slot), skipped);
-        if (id < 0) begin
-          $error("unexpected end-of-job token for slot %0d", lane.eoj_slot);
-          errors++;
-        end else begin
-          job_ended[segs[id].job] = 1'b1;
-          release_halves(int'(lane.eoj_slot), 0, 1'b1);
-          take_credit(1);
-          tokens_seen++;
-        end
-        last_id = -1;
-      end
-
-      if (lane.valid) begin
-        if (lane.sof) begin
-          bit skipped;
-          if (beat != 0) begin
-            $error("frame started after %0d beats of the previous one", beat);
-            errors++;
-          end
-          cur_tag = lane.tag;
-          cur_id  = match_expected(1'b0, lane.tag, 0, skipped);
-          if (cur_id < 0) begin
-            $error("unexpected frame: kind %0d slot %0d group %0d index %0d mask %h", lane.tag.kind,
-                   lane.tag.slot, lane.tag.group, lane.tag.index, lane.tag.lane_mask);
-            errors++;
-          end else begin
-            int j;
-            j = segs[cur_id].job;
-            frames_seen++;
-            if (job_killed(j) && cycle > kill_time[j] + 3) begin
-              $error("frame of killed job %0d issued %0d cycles after the kill", j,
-                     cycle - kill_time[j]);
-              errors++;
-            end
-            if (last_id >= 0 && !skipped) check_gap(cur_id, cycle);
-            if (segs[cur_id].kind == SegY) begin
-              for (int k = 0; k < Bpus; k++) begin
-                if (unit_serves(
-                        j, segs[cur_id].group, k
-                    ) && !half_ready_for(
-                        k, jobs[j].slot, segs[cur_id].group, cycle
-                    )) begin
-                  $error("Y frame of group %0d issued without the matrix of unit %0d",
-                         segs[cur_id].group, k);
-                  errors++;
-                end
-              end
-              take_credit(jobs[j].users);
-            end else begin
-              for (int k = 0; k < Bpus; k++) begin
-                if (targets_of(cur_id) & (1 << k)) begin
-                  if (unit_busy[k]) begin
-                    $error("H frame issued to busy basepoint unit %0d", k);
-                    errors++;
-                  end
-                  unit_busy[k] = 1'b1;
-                  unit_done_due[k] = cycle + BpuLatency;
-                  unit_slot[k] = jobs[j].slot;
-                  unit_group[k] = segs[cur_id].group;
-                end
-              end
-            end
-            last_sof = cycle;
-          end
-        end else if (beat == 0) begin
-          $error("frame without sof");
-          errors++;
-        end
-
-        if (lane.tag != cur_tag) begin
-          $error("tag changed inside a frame at beat %0d", beat);
-          errors++;
-        end
-        if (lane.sof != (beat == 0) || lane.eof != (beat == FrameBeats - 1)) begin
-          $error("sof or eof misplaced at beat %0d", beat);
-          errors++;
-        end
-
-        if (cur_id >= 0) begin
-          for (int l = 0; l < Lanes; l++) begin
-            logic [31:0] exp_sample;
-            cplx16_t exp_data;
-            if (cur_tag.lane_mask[l]) begin
-              exp_sample = pattern(cur_id, lane_word(cur_id, l) + beat / SamplesPerWord,
-                                   beat % SamplesPerWord);
-              exp_data.re = exp_sample[15:0];
-              exp_data.im = exp_sample[31:16];
-            end else begin
-              exp_data = '0;
-            end
-            if (lane.data[l] !== exp_data) begin
-              $error("frame %0d lane %0d antenna %0d: got %h expected %h", cur_id, l, beat,
-                     lane.data[l], exp_data);
-              errors++;
-            end
-          end
-        end
-
-        beat++;
-        if (lane.eof) begin
-          if (cur_id >= 0 && segs[cur_id].kind == SegY && cur_tag.last) begin
-            release_halves(jobs[segs[cur_id].job].slot, segs[cur_id].group, 1'b0);
-          end
-          beat = 0;
-          last_eof = cycle;
-          last_id = cur_id;
-        end
-      end else if (beat != 0) begin
-        $error("frame interrupted after %0d beats", beat);
-        errors++;
-        beat = 0;
-      end
-    end
-  end
   function automatic void add_job(int slot, int groups, int last_lanes, int nsym, int users,
                                   bit stride15, int kill_after, int err_seg, bit prefetch_next);
     jobs.push_back('{slot: slot, groups: groups, last_lanes: last_lanes, nsym: nsym,
@@ -312,11 +174,6 @@ module tb;
     longint idle_since;
     int last_progress;
     init_bench();
-    cur_id = -1;
-    beat = 0;
-    last_id = -1;
-    last_eof = 0;
-    last_sof = 0;
     if (!$value$plusargs("jobs=%d", random_count)) random_count = 12;
     if ($test$plusargs("fast")) begin
       write_gap_pct = 0;

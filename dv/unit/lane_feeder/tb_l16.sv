@@ -4,7 +4,6 @@ module tb_l16;
   localparam cfg_t Cfg = CfgL16;
   localparam int BpuLatencyMin = 200;
   localparam int BpuLatencyMax = 560;
-  localparam int KillSlack = 3;
   localparam int HSegsPerGroup = 4;
 
   `include "lane_feeder_bench.svh"
@@ -26,16 +25,6 @@ module tb_l16;
       y_expect.push_back(id);
       y_push_q.push_back(id);
     end
-  endfunction
-
-  // sample b of the vector that starts at staging word 2v of segment id
-  function automatic cplx16_t staged_sample(int id, int v, int b);
-    logic [31:0] x;
-    cplx16_t sample;
-    x = pattern(id, 2 * v + b / SamplesPerWord, b % SamplesPerWord);
-    sample.re = x[15:0];
-    sample.im = x[31:16];
-    return sample;
   endfunction
 
   function automatic frame_tag_t expected_tag(int id);
@@ -108,7 +97,8 @@ module tb_l16;
   endtask
 
   // pop expected items that the feeder may drop until the observed item is found
-  function automatic int match_y(bit is_token, frame_tag_t tag, int token_slot, output bit skipped);
+  function automatic int match_lane(bit is_token, frame_tag_t tag, int token_slot,
+                                    output bit skipped);
     skipped = 1'b0;
     while (y_expect.size() > 0) begin
       int id;
@@ -160,139 +150,23 @@ module tb_l16;
     return 1'b1;
   endfunction
 
-  // lane monitor
-  int         y_id;
-  int         y_beat;
-  frame_tag_t y_tag;
-  longint     y_last_eof;
-  int         y_last_id;
-  longint     y_last_sof;
+  function automatic bit lane_frame_ready(int id, longint decision);
+    return y_could_issue(id, decision);
+  endfunction
 
-  // an idle cycle between Y frames is only allowed when some issue condition was missing
-  task automatic check_y_gap(int id, longint sof);
-    longint decision;
-    int j;
-    bit ready;
-    decision = y_last_eof - 1;
-    j = segs[id].job;
-    ready = segs[id].accept_time <= y_last_sof + 8;
-    ready &= credit_hist.exists(decision - 2) && credit_hist[decision-2] >= jobs[j].users;
-    for (int k = 0; k < Bpus; k++) begin
-      if (unit_serves(j, segs[id].group, k)) begin
-        ready &= half_ready_for(k, jobs[j].slot, segs[id].group, decision - 2);
-      end
-    end
-    if (ready && sof != y_last_eof + 1) begin
-      $error("idle cycles before Y frame %0d: sof at %0d, previous eof at %0d", id, sof,
-             y_last_eof);
+  function automatic void lane_frame_issued(int id);
+    int users;
+    users = jobs[segs[id].job].users;
+    if (credit_hist[cycle-3] < users) begin
+      $error("Y frame of %0d users issued with %0d credits", users, credit_hist[cycle-3]);
       errors++;
     end
-    if (sof == y_last_eof + 1) back_to_back++;
-  endtask
+    issue_y(id);
+  endfunction
 
-  always @(negedge clk) begin
-    if (rst_n) begin
-      if (lane.eoj) begin
-        bit skipped;
-        int id;
-        id = match_y(1'b1, '0, int'(lane.eoj_slot), skipped);
-        if (id < 0) begin
-          $error("unexpected end-of-job token for slot %0d", lane.eoj_slot);
-          errors++;
-        end else begin
-          job_ended[segs[id].job] = 1'b1;
-          release_halves(int'(lane.eoj_slot), 0, 1'b1);
-          take_credit(1);
-          tokens_seen++;
-        end
-        y_last_id = -1;
-      end
-
-      if (lane.valid) begin
-        if (lane.sof) begin
-          bit skipped;
-          if (y_beat != 0) begin
-            $error("Y frame started after %0d beats of the previous one", y_beat);
-            errors++;
-          end
-          y_tag = lane.tag;
-          y_id  = match_y(1'b0, lane.tag, 0, skipped);
-          if (y_id < 0) begin
-            $error("unexpected lane frame: kind %0d slot %0d group %0d index %0d mask %h",
-                   lane.tag.kind, lane.tag.slot, lane.tag.group, lane.tag.index,
-                   lane.tag.lane_mask);
-            errors++;
-          end else begin
-            int j;
-            j = segs[y_id].job;
-            frames_seen++;
-            if (job_killed(j) && cycle > kill_time[j] + KillSlack) begin
-              $error("Y frame of killed job %0d issued %0d cycles after the kill", j,
-                     cycle - kill_time[j]);
-              errors++;
-            end
-            if (y_last_id >= 0 && !skipped) check_y_gap(y_id, cycle);
-            for (int k = 0; k < Bpus; k++) begin
-              if (unit_serves(
-                      j, segs[y_id].group, k
-                  ) && !half_ready_for(
-                      k, jobs[j].slot, segs[y_id].group, cycle
-                  )) begin
-                $error("Y frame of group %0d issued without the matrix of unit %0d",
-                       segs[y_id].group, k);
-                errors++;
-              end
-            end
-            if (credit_hist[cycle-3] < jobs[j].users) begin
-              $error("Y frame of %0d users issued with %0d credits", jobs[j].users,
-                     credit_hist[cycle-3]);
-              errors++;
-            end
-            take_credit(jobs[j].users);
-            y_last_sof = cycle;
-          end
-        end else if (y_beat == 0) begin
-          $error("Y frame without sof");
-          errors++;
-        end
-
-        if (lane.tag != y_tag) begin
-          $error("tag changed inside a Y frame at beat %0d", y_beat);
-          errors++;
-        end
-        if (lane.sof != (y_beat == 0) || lane.eof != (y_beat == FrameBeats - 1)) begin
-          $error("sof or eof misplaced at beat %0d of a Y frame", y_beat);
-          errors++;
-        end
-
-        if (y_id >= 0) begin
-          for (int l = 0; l < Lanes; l++) begin
-            cplx16_t exp_data;
-            exp_data = y_tag.lane_mask[l] ? staged_sample(y_id, l, y_beat) : '0;
-            if (lane.data[l] !== exp_data) begin
-              $error("Y frame %0d lane %0d antenna %0d: got %h expected %h", y_id, l, y_beat,
-                     lane.data[l], exp_data);
-              errors++;
-            end
-          end
-        end
-
-        y_beat++;
-        if (lane.eof) begin
-          if (y_id >= 0 && y_tag.last) begin
-            release_halves(jobs[segs[y_id].job].slot, segs[y_id].group, 1'b0);
-          end
-          y_beat = 0;
-          y_last_eof = cycle;
-          y_last_id = y_id;
-        end
-      end else if (y_beat != 0) begin
-        $error("Y frame interrupted after %0d beats", y_beat);
-        errors++;
-        y_beat = 0;
-      end
-    end
-  end
+  function automatic int lane_vector(int id, int l);
+    return l;
+  endfunction
 
   // matrix port monitor
   int     h_id;
@@ -325,8 +199,7 @@ module tb_l16;
     int k;
     decision = h_last_eof - 1;
     k = segs[id].index;
-    ready = segs[id].accept_time <= h_last_sof + 8;
-    ready &= !unit_busy[k] && unit_free_since[k] <= decision - 2;
+    ready = segs[id].accept_time <= h_last_sof + 8 && unit_could_take(k, decision);
     if (ready && sof != h_last_eof + 1) begin
       $error("idle cycles before H frame %0d: sof at %0d, previous eof at %0d", id, sof,
              h_last_eof);
@@ -361,15 +234,9 @@ module tb_l16;
               errors++;
             end
             if (h_last_id >= 0 && !skipped) check_h_gap(h_id, cycle);
-            if (unit_busy[h_bpu]) begin
-              $error("H frame issued to busy basepoint unit %0d", h_bpu);
-              errors++;
-            end
             if (y_waiting_before(h_id, cycle - 3)) cover_hits++;
-            unit_busy[h_bpu] = 1'b1;
-            unit_done_due[h_bpu] = cycle + longint'($urandom_range(BpuLatencyMax, BpuLatencyMin));
-            unit_slot[h_bpu] = jobs[j].slot;
-            unit_group[h_bpu] = segs[h_id].group;
+            issue_h(h_bpu, j, segs[h_id].group, longint'($urandom_range(BpuLatencyMax, BpuLatencyMin
+                    )));
             h_last_sof = cycle;
           end
         end else if (h_beat == 0) begin
@@ -494,17 +361,12 @@ module tb_l16;
     longint idle_since;
     int last_progress;
     init_bench();
-    y_id = -1;
-    y_beat = 0;
-    y_last_id = -1;
-    y_last_eof = 0;
-    y_last_sof = 0;
+    rtl_cover_hits = 0;
     h_id = -1;
     h_beat = 0;
     h_last_id = -1;
     h_last_eof = 0;
     h_last_sof = 0;
-    rtl_cover_hits = 0;
     if (!$value$plusargs("jobs=%d", random_count)) random_count = 12;
 
     directed_jobs();
