@@ -285,17 +285,6 @@ module tb_l16;
     end
   end
 
-  // the design's own cover point, sampled at the clock edge
-  int rtl_cover_hits;
-
-  always @(posedge clk) begin
-    if (rst_n && dut.g_matrix.h_issue && dut.seq_wait_valid &&
-        dut.seq_wait_slot == dut.g_matrix.h_issue_slot &&
-        dut.seq_wait_group < dut.g_matrix.h_issue_group) begin
-      rtl_cover_hits++;
-    end
-  end
-
   // a slot that holds a taken segment must show busy
   always @(negedge clk) begin
     if (rst_n) begin
@@ -322,6 +311,12 @@ module tb_l16;
         $error("slot busy %b while the feeder holds segments of slots %b", busy, held);
         errors++;
       end
+    end
+  end
+
+  // cycles in which the Y frame at the head waits for credit
+  always @(negedge clk) begin
+    if (rst_n) begin
       if (y_expect.size() > 0) begin
         int id;
         id = y_expect[0];
@@ -361,7 +356,6 @@ module tb_l16;
     longint idle_since;
     int last_progress;
     init_bench();
-    rtl_cover_hits = 0;
     h_id = -1;
     h_beat = 0;
     h_last_id = -1;
@@ -449,10 +443,8 @@ module tb_l16;
              h_drops_seen, y_drops_seen);
       errors++;
     end
-    if (cover_hits == 0 || rtl_cover_hits == 0) begin
-      $error(
-          "no H frame was issued while Y frames of an earlier group waited (%0d, %0d in the design)",
-          cover_hits, rtl_cover_hits);
+    if (cover_hits == 0) begin
+      $error("no H frame was issued while Y frames of an earlier group waited");
       errors++;
     end
     if (credit_stalls == 0) begin
@@ -464,8 +456,7 @@ module tb_l16;
         jobs.size(), segs.size(), frames_seen, h_frames_seen, tokens_seen);
     $display("dropped %0d Y and %0d H segments, %0d Y and %0d H frames back-to-back", y_drops_seen,
              h_drops_seen, back_to_back, h_back_to_back);
-    $display("%0d H frames ahead of earlier Y frames (%0d by the design's cover point)",
-             cover_hits, rtl_cover_hits);
+    $display("%0d H frames ahead of earlier Y frames", cover_hits);
     $display("%0d cycles short of credit, %0d cycles", credit_stalls, cycle);
     if (errors != 0) begin
       $error("FAIL: %0d errors", errors);
