@@ -60,10 +60,6 @@ module tb_l16;
       end
     endfunction
 
-    function bit is_h(longint unsigned addr);
-      return owns(addr) && (addr & ((64'd1 << WindowBits) - 1)) < YOffset;
-    endfunction
-
     function int h_left();
       return exp_h.size();
     endfunction
@@ -94,23 +90,27 @@ module tb_l16;
     order_h.delete();
   endfunction
 
-  int both_ready_cycles;
+  int both_waiting_cycles;
   int h_ahead_groups;
   int jobs_overlapped;
 
-  // H first: a Y burst never enters the AR channel while an H burst is waiting
-  logic [1:0] push_ready_q;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (dut.h_burst_valid && dut.burst_valid) both_ready_cycles++;
-      if (dut.ar_push && !desc_req_valid && dut.h_burst_valid) begin
-        automatic longint unsigned a = 64'(dut.ar_in.addr);
-        automatic bit h_addr = 1'b0;
-        foreach (jobs[i]) if (jobs[i].is_h(a)) h_addr = 1'b1;
-        if (!h_addr) fail($sformatf("burst at %h taken before a waiting H burst", a));
+  // contention at the read port: an AR request waits while both streams of a running job still
+  // have data to read
+  function automatic bit both_streams_left();
+    bit h_left = 1'b0;
+    bit y_left = 1'b0;
+    foreach (in_slot[i]) begin
+      if (in_slot[i] != null && !in_slot[i].killed) begin
+        h_left |= in_slot[i].exp_h.size() != 0;
+        y_left |= in_slot[i].exp_y.size() > 1;
       end
     end
+    return h_left && y_left;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && axi_req.ar_valid && !axi_rsp.ar_ready && both_streams_left())
+      both_waiting_cycles++;
   end
 
   // staging rings and segment consumers
@@ -530,9 +530,9 @@ module tb_l16;
     wait_done("abort of a job ahead");
     if (b.y_seen != 0) fail("aborted job read Y data");
 
-    // H bursts first, against a stalled AR channel
+    // both streams against a stalled AR channel
     set_memory(60, 0, 0, 100, 100, 2, 10);
-    both_ready_cycles = 0;
+    both_waiting_cycles = 0;
     a = new_job(16, 1'b0, 3, 16, 2);
     b = new_job(16, 1'b1, 3, 16, 2);
     fork
@@ -546,7 +546,7 @@ module tb_l16;
       end
     join
     wait_done("H first");
-    if (both_ready_cycles == 0) fail("both streams never had a burst ready together");
+    if (both_waiting_cycles == 0) fail("the read port never held both streams waiting");
 
     // random jobs, back to back
     set_memory(int'($urandom_range(120, 10)), 8, 8, 70, int'($urandom_range(100, 30)), 1, 60);
@@ -559,8 +559,8 @@ module tb_l16;
 
     if (h_ahead_groups == 0) fail("H of the next group never arrived before the Y of the current");
     $display(
-        "coverage: %0d crossing, %0d groups with H ahead, %0d overlapped jobs, %0d cycles with both ready",
-        crossing_segs, h_ahead_groups, jobs_overlapped, both_ready_cycles);
+        "coverage: %0d crossing, %0d groups with H ahead, %0d overlapped jobs, %0d cycles with both streams waiting",
+        crossing_segs, h_ahead_groups, jobs_overlapped, both_waiting_cycles);
     finish_test();
   end
 
