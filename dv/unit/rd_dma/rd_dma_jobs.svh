@@ -156,6 +156,66 @@
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  function automatic void init_bench();
+    cycle = 0;
+    ar_stall_until = 0;
+    errors = 0;
+    next_slot = 0;
+    next_id = 0;
+    desc_beat = 0;
+    rst_n = 1'b0;
+    desc_req_valid = 1'b0;
+    desc_req_addr = '0;
+    job_ctx = '0;
+    job_start = '0;
+  endfunction
+
+  task automatic release_reset();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // every partial group size at both strides, with descriptor reads in between
+  task automatic partial_groups();
+    job_c job;
+    fork
+      begin
+        for (int st = 0; st < 2; st++) begin
+          for (int q = 1; q <= 4; q++) begin
+            job = new_job(
+                int'($urandom_range(
+                    Users, 1
+                )),
+                st[0],
+                int'($urandom_range(
+                    3, 1
+                )),
+                4 * q,
+                int'($urandom_range(
+                    3, 1))
+            );
+            start_job(job);
+            repeat ($urandom_range(30)) @(posedge clk);
+          end
+        end
+      end
+      begin
+        for (int i = 0; i < 12; i++) begin
+          repeat ($urandom_range(150, 20)) @(posedge clk);
+          desc_fetch(DescWindow + longint'(i * DescBytes));
+        end
+      end
+    join
+    wait_done("partial groups");
+    for (int st = 0; st < 2; st++) begin
+      for (int q = 1; q <= 4; q++) begin
+        if (partial_seen[st][4*q] == 0)
+          fail($sformatf("stride %0d, %0d lanes not covered", (st != 0) ? 15 : 5, 4 * q));
+      end
+    end
+  endtask
+
   task automatic finish_test();
     if (act_count != r_beats + longint'(DescBeats * desc_done))
       fail($sformatf("act pulses %0d for %0d beats", act_count, r_beats + 64'(DescBeats * desc_done)

@@ -281,20 +281,9 @@ module tb;
     longint t0;
     longint beats0;
 
-    cycle = 0;
-    ar_stall_until = 0;
-    errors = 0;
-    next_slot = 0;
-    next_id = 0;
-    rst_n = 1'b0;
-    desc_req_valid = 1'b0;
-    desc_req_addr = '0;
-    job_ctx = '0;
-    job_start = '0;
+    init_bench();
     set_memory(40, 8, 16, 80, 5, 40);
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+    release_reset();
 
     // one job, full groups
     a = new_job(8, 1'b0, 3, 16, 2);
@@ -313,40 +302,7 @@ module tb;
     join
     wait_done("back to back");
 
-    // every partial group size at both strides, with descriptor reads in between
-    fork
-      begin
-        for (int st = 0; st < 2; st++) begin
-          for (int q = 1; q <= 4; q++) begin
-            a = new_job(
-                int'($urandom_range(
-                    8, 1
-                )),
-                st[0],
-                int'($urandom_range(
-                    3, 1
-                )),
-                4 * q,
-                int'($urandom_range(
-                    3, 1))
-            );
-            start_job(a);
-            repeat ($urandom_range(30)) @(posedge clk);
-          end
-        end
-      end
-      begin
-        for (int i = 0; i < 12; i++) begin
-          repeat ($urandom_range(150, 20)) @(posedge clk);
-          desc_fetch(DescWindow + longint'(i * 128));
-        end
-      end
-    join
-    wait_done("partial groups");
-    for (int st = 0; st < 2; st++)
-    for (int q = 1; q <= 4; q++)
-    if (partial_seen[st][4*q] == 0)
-      fail($sformatf("stride %0d, %0d lanes not covered", (st != 0) ? 15 : 5, 4 * q));
+    partial_groups();
 
     // 4 KB crossings in H and Y, and a descriptor read error
     crossing_segs = 0;

@@ -356,22 +356,10 @@ module tb_l16;
     job_c c;
     int   ahead0;
 
-    cycle = 0;
-    ar_stall_until = 0;
-    errors = 0;
-    next_slot = 0;
-    next_id = 0;
-    desc_beat = 0;
+    init_bench();
     y_hold = 1'b0;
-    rst_n = 1'b0;
-    desc_req_valid = 1'b0;
-    desc_req_addr = '0;
-    job_ctx = '0;
-    job_start = '0;
     set_memory(40, 8, 16, 80, 90, 5, 40);
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+    release_reset();
 
     // one job of 16 users, full groups, the H stream ahead of the Y stream
     a = new_job(16, 1'b0, 3, 16, 4);
@@ -401,40 +389,7 @@ module tb_l16;
     wait_done("back to back");
     if (jobs_overlapped == 0) fail("the next job's H did not arrive before the end of a job");
 
-    // every partial group size at both strides, with descriptor reads in between
-    fork
-      begin
-        for (int st = 0; st < 2; st++) begin
-          for (int q = 1; q <= 4; q++) begin
-            a = new_job(
-                int'($urandom_range(
-                    16, 1
-                )),
-                st[0],
-                int'($urandom_range(
-                    3, 1
-                )),
-                4 * q,
-                int'($urandom_range(
-                    3, 1))
-            );
-            start_job(a);
-            repeat ($urandom_range(30)) @(posedge clk);
-          end
-        end
-      end
-      begin
-        for (int i = 0; i < 12; i++) begin
-          repeat ($urandom_range(150, 20)) @(posedge clk);
-          desc_fetch(DescWindow + longint'(i * DescBytes));
-        end
-      end
-    join
-    wait_done("partial groups");
-    for (int st = 0; st < 2; st++)
-    for (int q = 1; q <= 4; q++)
-    if (partial_seen[st][4*q] == 0)
-      fail($sformatf("stride %0d, %0d lanes not covered", (st != 0) ? 15 : 5, 4 * q));
+    partial_groups();
     if (desc_done != 12) fail($sformatf("%0d of 12 descriptor fetches returned", desc_done));
 
     // 4 KB crossings in H and Y, and an error on a descriptor's second beat
