@@ -153,6 +153,25 @@
     return 5 * k < group_lanes(j, g);
   endfunction
 
+  // segment streams in read DMA order
+  function automatic void add_seg(int j, seg_kind_e kind, int g, int index);
+    seg_rec_t s;
+    s = '{
+        job: j,
+        kind: kind,
+        group: g,
+        index: index,
+        err: 1'b0,
+        base: 0,
+        beats: 0,
+        accept_time: 0
+    };
+    if (kind == SegY) s.beats = 2 * group_lanes(j, g);
+    else if (kind == SegH) s.beats = h_seg_beats(j, g, index);
+    segs.push_back(s);
+    stream.push_back(segs.size() - 1);
+  endfunction
+
   function automatic void build_stream();
     for (int j = 0; j < jobs.size(); j++) begin
       if (j == 0 || !jobs[j-1].prefetch_next) add_h(j, 0);
@@ -663,3 +682,33 @@
       end
     end
   end
+
+  task automatic release_reset();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  function automatic void dump_units();
+    $display("credit outstanding %0d, busy %b, kill %b", credit_outstanding, busy, kill);
+    for (int k = 0; k < Bpus; k++) begin
+      $display("unit %0d busy %0d: halves %0d(%0d,%0d) %0d(%0d,%0d)", k, unit_busy[k],
+               half_valid[k][0], half_slot[k][0], half_group[k][0], half_valid[k][1],
+               half_slot[k][1], half_group[k][1]);
+    end
+  endfunction
+
+  function automatic void check_tokens();
+    if (tokens_seen != jobs.size()) begin
+      $error("%0d end-of-job tokens for %0d jobs", tokens_seen, jobs.size());
+      errors++;
+    end
+  endfunction
+
+  function automatic void report();
+    if (errors != 0) begin
+      $error("FAIL: %0d errors", errors);
+    end else begin
+      $display("TEST PASSED");
+    end
+  endfunction

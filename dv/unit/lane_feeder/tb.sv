@@ -79,29 +79,11 @@ module tb;
     return targets;
   endfunction
 
-  // segment stream in read DMA order
-  function automatic void add_seg(int j, seg_kind_e kind, int g, int index);
-    seg_rec_t s;
-    int bps;
-    s = '{
-        job: j,
-        kind: kind,
-        group: g,
-        index: index,
-        err: 1'b0,
-        base: 0,
-        beats: 0,
-        accept_time: 0
-    };
-    if (kind == SegY) begin
-      s.beats = 2 * group_lanes(j, g);
-    end else if (kind == SegH) begin
-      bps = int'(unit_serves(j, g, h_lo_unit(j, index))) +
-          int'(unit_serves(j, g, h_hi_unit(j, index)));
-      s.beats = 2 * jobs[j].users * bps;
-    end
-    segs.push_back(s);
-    stream.push_back(segs.size() - 1);
+  // an H frame carries one or two units' matrices
+  function automatic int h_seg_beats(int j, int g, int h);
+    int served;
+    served = int'(unit_serves(j, g, h_lo_unit(j, h))) + int'(unit_serves(j, g, h_hi_unit(j, h)));
+    return 2 * jobs[j].users * served;
   endfunction
 
   function automatic void add_h(int j, int g);
@@ -187,9 +169,7 @@ module tb;
     jobs[jobs.size()-1].prefetch_next = 1'b0;
     build_stream();
 
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge clk);
+    release_reset();
 
     fork
       writer();
@@ -215,29 +195,17 @@ module tb;
           $display("head: kind %0d job %0d slot %0d group %0d index %0d err %0d killed %0d",
                    h.kind, h.job, jobs[h.job].slot, h.group, h.index, h.err, job_killed(h.job));
         end
-        $display("credit outstanding %0d, busy %b, kill %b", credit_outstanding, busy, kill);
-        for (int k = 0; k < Bpus; k++) begin
-          $display("unit %0d busy %0d: halves %0d(%0d,%0d) %0d(%0d,%0d)", k, unit_busy[k],
-                   half_valid[k][0], half_slot[k][0], half_group[k][0], half_valid[k][1],
-                   half_slot[k][1], half_group[k][1]);
-        end
+        dump_units();
         break;
       end
     end
 
     repeat (20) @(negedge clk);
-    if (tokens_seen != jobs.size()) begin
-      $error("%0d end-of-job tokens for %0d jobs", tokens_seen, jobs.size());
-      errors++;
-    end
+    check_tokens();
     $display(
         "lane feeder: %0d jobs, %0d segments, %0d frames, %0d tokens, %0d dropped, %0d back-to-back, %0d cycles",
         jobs.size(), segs.size(), frames_seen, tokens_seen, drops_seen, back_to_back, cycle);
-    if (errors != 0) begin
-      $error("FAIL: %0d errors", errors);
-    end else begin
-      $display("TEST PASSED");
-    end
+    report();
     $finish;
   end
 

@@ -45,23 +45,9 @@ module tb_l16;
     return tag;
   endfunction
 
-  // segment streams in read DMA order, one H segment per basepoint
-  function automatic void add_seg(int j, seg_kind_e kind, int g, int index);
-    seg_rec_t s;
-    s = '{
-        job: j,
-        kind: kind,
-        group: g,
-        index: index,
-        err: 1'b0,
-        base: 0,
-        beats: 0,
-        accept_time: 0
-    };
-    if (kind == SegY) s.beats = 2 * group_lanes(j, g);
-    else if (kind == SegH) s.beats = 2 * jobs[j].users;
-    segs.push_back(s);
-    stream.push_back(segs.size() - 1);
+  // one H segment a basepoint
+  function automatic int h_seg_beats(int j, int g, int k);
+    return 2 * jobs[j].users;
   endfunction
 
   function automatic void add_h(int j, int g);
@@ -368,9 +354,7 @@ module tb_l16;
     jobs[jobs.size()-1].prefetch_next = 1'b0;
     build_stream();
 
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge clk);
+    release_reset();
 
     fork
       writer();
@@ -406,12 +390,7 @@ module tb_l16;
           $display("H head: job %0d slot %0d group %0d unit %0d err %0d killed %0d", s.job,
                    jobs[s.job].slot, s.group, s.index, s.err, job_killed(s.job));
         end
-        $display("credit outstanding %0d, busy %b, kill %b", credit_outstanding, busy, kill);
-        for (int k = 0; k < Bpus; k++) begin
-          $display("unit %0d busy %0d: halves %0d(%0d,%0d) %0d(%0d,%0d)", k, unit_busy[k],
-                   half_valid[k][0], half_slot[k][0], half_group[k][0], half_valid[k][1],
-                   half_slot[k][1], half_group[k][1]);
-        end
+        dump_units();
         break;
       end
     end
@@ -429,10 +408,7 @@ module tb_l16;
       $error("%0d H segments never issued", h_expect.size());
       errors++;
     end
-    if (tokens_seen != jobs.size()) begin
-      $error("%0d end-of-job tokens for %0d jobs", tokens_seen, jobs.size());
-      errors++;
-    end
+    check_tokens();
     if (y_freed_total != y_alloc_total || h_freed_total != h_alloc_total) begin
       $error("ring words not all returned: Y %0d of %0d, H %0d of %0d", y_freed_total,
              y_alloc_total, h_freed_total, h_alloc_total);
@@ -458,11 +434,7 @@ module tb_l16;
              h_drops_seen, back_to_back, h_back_to_back);
     $display("%0d H frames ahead of earlier Y frames", cover_hits);
     $display("%0d cycles short of credit, %0d cycles", credit_stalls, cycle);
-    if (errors != 0) begin
-      $error("FAIL: %0d errors", errors);
-    end else begin
-      $display("TEST PASSED");
-    end
+    report();
     $finish;
   end
 
