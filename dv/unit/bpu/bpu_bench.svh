@@ -153,6 +153,42 @@
     end
   endfunction
 
+  // full-scale entries, including the most negative value
+  function automatic void full_scale_channel(output plane_t hr, output plane_t hi);
+    for (int b = 0; b < Antennas; b++) begin
+      for (int u = 0; u < Users; u++) begin
+        hr[b][u] = shortint'($urandom);
+        hi[b][u] = (b + u) % 7 == 0 ? -16'sd32768 : shortint'($urandom);
+      end
+    end
+  endfunction
+
+  // every entry saturates at the load
+  function automatic void constant_channel(output plane_t hr, output plane_t hi);
+    for (int b = 0; b < Antennas; b++) begin
+      for (int u = 0; u < Users; u++) begin
+        hr[b][u] = (u % 2) ? 16'sd32767 : -16'sd32768;
+        hi[b][u] = -16'sd32768;
+      end
+    end
+  endfunction
+
+  function automatic void zero_channel(output plane_t hr, output plane_t hi);
+    foreach (hr[b, u]) begin
+      hr[b][u] = 0;
+      hi[b][u] = 0;
+    end
+  endfunction
+
+  // user to on the same beam as user from
+  function automatic void same_beam(inout plane_t hr, inout plane_t hi, input int to,
+                                    input int from);
+    for (int b = 0; b < Antennas; b++) begin
+      hr[b][to] = hr[b][from];
+      hi[b][to] = hi[b][from];
+    end
+  endfunction
+
   // N0 of a per-antenna SNR at the nominal level, LSB 2^-30
   function automatic int unsigned noise_for(real snr_db);
     return $unsigned($rtoi(NominalRms * NominalRms / (10.0 ** (snr_db / 10.0))));

@@ -241,33 +241,17 @@ module tb;
 
     // two users on identical columns without noise: the second pivot floors
     random_channel(2, NominalRms, hr, hi);
-    for (int b = 0; b < Antennas; b++) begin
-      hr[b][1] = hr[b][0];
-      hi[b][1] = hi[b][0];
-    end
+    same_beam(hr, hi, 1, 0);
     run_case("rank deficient", 2, 0, hr, hi, 1'b0, 0, 0, 1'b0);
 
     // full-scale entries, including the most negative value
-    for (int b = 0; b < Antennas; b++) begin
-      for (int u = 0; u < Users; u++) begin
-        hr[b][u] = shortint'($urandom);
-        hi[b][u] = (b + u) % 7 == 0 ? -16'sd32768 : shortint'($urandom);
-      end
-    end
+    full_scale_channel(hr, hi);
     run_case("full scale", Users, 0, hr, hi, 1'b1, 1, 0, 1'b0);
-    for (int b = 0; b < Antennas; b++) begin
-      for (int u = 0; u < Users; u++) begin
-        hr[b][u] = (u % 2) ? 16'sd32767 : -16'sd32768;
-        hi[b][u] = -16'sd32768;
-      end
-    end
+    constant_channel(hr, hi);
     run_case("full scale constant", Users, 32'hffff_ffff, hr, hi, 1'b0, 0, 0, 1'b0);
 
     // zero channel with zero noise: every pivot floors
-    foreach (hr[b, u]) begin
-      hr[b][u] = 0;
-      hi[b][u] = 0;
-    end
+    zero_channel(hr, hi);
     run_case("zero channel", 3, 0, hr, hi, 1'b0, 1, 0, 1'b0);
 
     // a noise variance of 1024 puts the pivot exactly on the floor, which is not floored

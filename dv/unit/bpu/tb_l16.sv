@@ -213,10 +213,7 @@ module tb;
 
     // two users on one beam without noise among 16: a pivot floors and the pair clips
     random_channel(Users, NominalRms, hr, hi);
-    for (int b = 0; b < Antennas; b++) begin
-      hr[b][11] = hr[b][4];
-      hi[b][11] = hi[b][4];
-    end
+    same_beam(hr, hi, 11, 4);
     run_case("rank deficient among sixteen", Users, 0, hr, hi, 1, 0, 1'b0, 1'b0, first_row);
 
     // a pair on one beam at half and full gain, with opposite signs
@@ -229,28 +226,15 @@ module tb;
 
     // the same pair among nine users
     random_channel(9, NominalRms, hr, hi);
-    for (int b = 0; b < Antennas; b++) begin
-      hr[b][8] = hr[b][0];
-      hi[b][8] = hi[b][0];
-    end
+    same_beam(hr, hi, 8, 0);
     run_case("rank deficient among nine", 9, 0, hr, hi, 0, 0, 1'b0, 1'b0, first_row);
 
     // full-scale entries, including the most negative value
-    for (int b = 0; b < Antennas; b++) begin
-      for (int u = 0; u < Users; u++) begin
-        hr[b][u] = shortint'($urandom);
-        hi[b][u] = (b + u) % 7 == 0 ? -16'sd32768 : shortint'($urandom);
-      end
-    end
+    full_scale_channel(hr, hi);
     run_case("full scale", Users, 0, hr, hi, 1, 0, 1'b0, 1'b0, first_row);
 
     // every entry saturates at the load, more events in one cycle than 8 bits hold
-    for (int b = 0; b < Antennas; b++) begin
-      for (int u = 0; u < Users; u++) begin
-        hr[b][u] = (u % 2) ? 16'sd32767 : -16'sd32768;
-        hi[b][u] = -16'sd32768;
-      end
-    end
+    constant_channel(hr, hi);
     run_case("full scale constant", Users, 32'hffff_ffff, hr, hi, 0, 0, 1'b0, 1'b0, first_row);
 
     // Users 7 degrees apart in phase at full scale: both parts of every entry saturate at the
@@ -264,12 +248,7 @@ module tb;
     run_case("full scale, users apart in phase", Users, 0, hr, hi, 1, 0, 1'b0, 1'b0, first_row);
 
     // the constant entries with nine active users, whose padded users must not count
-    for (int b = 0; b < Antennas; b++) begin
-      for (int u = 0; u < Users; u++) begin
-        hr[b][u] = (u % 2) ? 16'sd32767 : -16'sd32768;
-        hi[b][u] = -16'sd32768;
-      end
-    end
+    constant_channel(hr, hi);
     for (int b = 0; b < Antennas; b++) begin
       for (int u = 9; u < Users; u++) begin
         hr[b][u] = 0;
@@ -280,10 +259,7 @@ module tb;
              first_row);
 
     // zero channel with zero noise: every pivot of an active user floors
-    foreach (hr[b, u]) begin
-      hr[b][u] = 0;
-      hi[b][u] = 0;
-    end
+    zero_channel(hr, hi);
     run_case("zero channel", 13, 0, hr, hi, 0, 0, 1'b0, 1'b0, first_row);
 
     // a noise variance of 1024 puts the pivot exactly on the floor, which is not floored
