@@ -119,6 +119,17 @@
     );
   endfunction
 
+  // the second job starts a cycle after the first
+  task automatic start_next(job_c first, job_c second);
+    fork
+      start_job(first);
+      begin
+        @(posedge clk);
+        start_job(second);
+      end
+    join
+  endtask
+
   task automatic wait_done(string name);
     longint limit = cycle + ScenarioTimeout;
     forever begin

@@ -297,3 +297,20 @@
       end
     end
   end
+
+  function automatic bit seg_matches(seg_t s, exp_seg_t e, string tag);
+    if (e.kind != int'(s.kind) || e.group != int'(s.group) || e.index != int'(s.index)
+        || e.beats != int'(s.beats)) begin
+      fail($sformatf(
+           "%s beats %0d: expected kind %0d group %0d index %0d beats %0d",
+           tag,
+           s.beats,
+           e.kind,
+           e.group,
+           e.index,
+           e.beats
+           ));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction

@@ -188,19 +188,7 @@ module tb;
       return;
     end
     e = job.exp.pop_front();
-    if (e.kind != int'(s.kind) || e.group != int'(s.group) || e.index != int'(s.index)
-        || e.beats != int'(s.beats)) begin
-      fail($sformatf(
-           "%s beats %0d: expected kind %0d group %0d index %0d beats %0d",
-           tag,
-           s.beats,
-           e.kind,
-           e.group,
-           e.index,
-           e.beats
-           ));
-      return;
-    end
+    if (!seg_matches(s, e, tag)) return;
 
     if ((e.addr >> 12) != ((e.addr + longint'(e.beats * BeatBytes) - 1) >> 12)) crossing_segs++;
     if (e.kind == KindY && e.group == job.groups - 1 && e.index == 0)
@@ -293,13 +281,7 @@ module tb;
     // two jobs back to back, the second prefetched
     a = new_job(3, 1'b1, 2, 12, 3);
     b = new_job(5, 1'b0, 2, 4, 2);
-    fork
-      start_job(a);
-      begin
-        @(posedge clk);
-        start_job(b);
-      end
-    join
+    start_next(a, b);
     wait_done("back to back");
 
     partial_groups();
@@ -325,13 +307,7 @@ module tb;
     b = new_job(2, 1'b1, 2, 16, 3);
     a.has_err = 1'b1;
     err_addr[a.y_base+2*16*VectorBytes+a.y_pitch+3*BeatBytes] = 1'b1;
-    fork
-      start_job(a);
-      begin
-        @(posedge clk);
-        start_job(b);
-      end
-    join
+    start_next(a, b);
     wait_done("read error");
     if (!a.killed || a.err_pulses != 1) fail("errored job was not killed by its read error");
     if (b.killed || b.prefetched == 0) fail("next job was not prefetched cleanly");

@@ -193,19 +193,7 @@ module tb_l16;
     int size = h_ring ? HStagingWords : StagingWords;
     bit hit = 1'b0;
 
-    if (e.kind != int'(s.kind) || e.group != int'(s.group) || e.index != int'(s.index)
-        || e.beats != int'(s.beats)) begin
-      fail($sformatf(
-           "%s beats %0d: expected kind %0d group %0d index %0d beats %0d",
-           tag,
-           s.beats,
-           e.kind,
-           e.group,
-           e.index,
-           e.beats
-           ));
-      return;
-    end
+    if (!seg_matches(s, e, tag)) return;
     if (h_ring && 32'(s.base) >= HStagingWords) fail({tag, ": base beyond the H ring"});
 
     if ((e.addr >> 12) != ((e.addr + longint'(e.beats * BeatBytes) - 1) >> 12)) crossing_segs++;
@@ -379,13 +367,7 @@ module tb_l16;
     // two jobs in flight, the second one's H walked during the first one's Y
     a = new_job(16, 1'b1, 2, 12, 3);
     b = new_job(5, 1'b0, 2, 4, 2);
-    fork
-      start_job(a);
-      begin
-        @(posedge clk);
-        start_job(b);
-      end
-    join
+    start_next(a, b);
     wait_done("back to back");
     if (jobs_overlapped == 0) fail("the next job's H did not arrive before the end of a job");
 
@@ -414,13 +396,7 @@ module tb_l16;
     b = new_job(9, 1'b1, 2, 16, 3);
     a.has_err = 1'b1;
     err_addr[a.h_base+longint'(5*16)*VectorBytes+3*BeatBytes] = 1'b1;
-    fork
-      start_job(a);
-      begin
-        @(posedge clk);
-        start_job(b);
-      end
-    join
+    start_next(a, b);
     wait_done("read error on H");
     if (!a.killed || a.err_pulses != 1) fail("errored job was not killed by its H read error");
     if (a.exp_h.size() == 0) fail("H stream did not stop at the error");
