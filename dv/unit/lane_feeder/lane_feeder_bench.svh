@@ -461,6 +461,15 @@
     end
   end
 
+  // beamspace jobs only in a build with the FFT
+  function automatic void add_job(int slot, int groups, int last_lanes, int nsym, int users,
+                                  bit stride15, int kill_after, int err_seg, bit prefetch_next);
+    jobs.push_back('{slot: slot, groups: groups, last_lanes: last_lanes, nsym: nsym,
+                   users: users, stride15: stride15,
+                   beamspace: Cfg.has_fft ? 1'($urandom_range(1)) : 1'b0, kill_after: kill_after,
+                   err_seg: err_seg, prefetch_next: prefetch_next});
+  endfunction
+
   function automatic void random_jobs(int count);
     for (int i = 0; i < count; i++) begin
       int groups;
@@ -711,4 +720,11 @@
     end else begin
       $display("TEST PASSED");
     end
+  endfunction
+
+  function automatic void prepare_jobs(int random_count);
+    directed_jobs();
+    random_jobs(random_count);
+    jobs[jobs.size()-1].prefetch_next = 1'b0;
+    build_stream();
   endfunction

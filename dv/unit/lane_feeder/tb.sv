@@ -133,13 +133,6 @@ module tb;
     end
   endfunction
 
-  function automatic void add_job(int slot, int groups, int last_lanes, int nsym, int users,
-                                  bit stride15, int kill_after, int err_seg, bit prefetch_next);
-    jobs.push_back('{slot: slot, groups: groups, last_lanes: last_lanes, nsym: nsym,
-                   users: users, stride15: stride15, beamspace: 1'($urandom_range(1)),
-                   kill_after: kill_after, err_seg: err_seg, prefetch_next: prefetch_next});
-  endfunction
-
   function automatic void directed_jobs();
     add_job(0, 3, 16, 4, 8, 1'b0, -1, -1, 1'b1);
     add_job(1, 2, 12, 3, 3, 1'b1, -1, -1, 1'b0);
@@ -164,10 +157,7 @@ module tb;
       credit_delay_max = 60;
     end
 
-    directed_jobs();
-    random_jobs(random_count);
-    jobs[jobs.size()-1].prefetch_next = 1'b0;
-    build_stream();
+    prepare_jobs(random_count);
 
     release_reset();
 

@@ -316,13 +316,6 @@ module tb_l16;
   end
 
   // scenarios
-  function automatic void add_job(int slot, int groups, int last_lanes, int nsym, int users,
-                                  bit stride15, int kill_after, int err_seg, bit prefetch_next);
-    jobs.push_back('{slot: slot, groups: groups, last_lanes: last_lanes, nsym: nsym,
-                   users: users, stride15: stride15, beamspace: 1'b0, kill_after: kill_after,
-                   err_seg: err_seg, prefetch_next: prefetch_next});
-  endfunction
-
   // Job 2 loses its first H segment to a read error, job 4 is killed with H and Y segments
   // staged, job 5 before any, and job 6 loses a Y segment to a read error.
   function automatic void directed_jobs();
@@ -349,10 +342,7 @@ module tb_l16;
     h_last_sof = 0;
     if (!$value$plusargs("jobs=%d", random_count)) random_count = 12;
 
-    directed_jobs();
-    random_jobs(random_count);
-    jobs[jobs.size()-1].prefetch_next = 1'b0;
-    build_stream();
+    prepare_jobs(random_count);
 
     release_reset();
 
