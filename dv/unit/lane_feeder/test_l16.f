@@ -1,6 +1,7 @@
 +define+LUP_USERS=16
 +define+LUP_WR_DATA_WIDTH=512
 +incdir+dv/unit/lane_feeder
++incdir+dv/unit/common
 rtl/lup_pkg.sv
 rtl/common/macros/fakeram7_64x256.sv
 rtl/common/macros/fakeram7_256x256.sv

@@ -80,23 +80,7 @@
   logic [RdDataWidth-1:0] desc_rsp_data;
   logic desc_rsp_err;
   logic desc_rsp_last;
-  job_ctx_array_t job_ctx;
-  job_start_t job_start;
-  logic [Slots-1:0] kill;
-  logic stg_wr_valid;
-  logic [StgAddrWidth-1:0] stg_wr_addr;
-  logic [RdDataWidth-1:0] stg_wr_data;
-  logic stg_wr_ring;
-  logic stg_free_valid;
-  logic [StgAddrWidth:0] stg_free_words;
-  logic hstg_free_valid;
-  logic [HStgAddrWidth:0] hstg_free_words;
-  logic seg_valid;
-  logic seg_ready;
-  seg_t seg;
-  logic hseg_valid;
-  logic hseg_ready;
-  seg_t hseg;
+  `include "staging_signals.svh"
   logic [Slots-1:0] busy;
   logic [Slots-1:0] rd_err;
   logic act;

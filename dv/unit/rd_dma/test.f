@@ -1,5 +1,6 @@
 --timescale 1ns/1ps
 +incdir+dv/unit/rd_dma
++incdir+dv/unit/common
 rtl/lup_pkg.sv
 rtl/common/lup_fifo.sv
 rtl/common/lup_skid.sv

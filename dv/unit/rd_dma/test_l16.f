@@ -2,6 +2,7 @@
 +define+LUP_WR_DATA_WIDTH=512
 --timescale 1ns/1ps
 +incdir+dv/unit/rd_dma
++incdir+dv/unit/common
 rtl/lup_pkg.sv
 rtl/common/lup_fifo.sv
 rtl/common/lup_skid.sv

@@ -1,0 +1,17 @@
+  job_ctx_array_t job_ctx;
+  job_start_t job_start;
+  logic [Slots-1:0] kill;
+  logic stg_wr_valid;
+  logic [StgAddrWidth-1:0] stg_wr_addr;
+  logic [RdDataWidth-1:0] stg_wr_data;
+  logic stg_wr_ring;
+  logic stg_free_valid;
+  logic [StgAddrWidth:0] stg_free_words;
+  logic hstg_free_valid;
+  logic [HStgAddrWidth:0] hstg_free_words;
+  logic seg_valid;
+  logic seg_ready;
+  seg_t seg;
+  logic hseg_valid;
+  logic hseg_ready;
+  seg_t hseg;
