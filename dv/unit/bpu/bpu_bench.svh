@@ -180,7 +180,7 @@
     end
   endfunction
 
-  // user to on the same beam as user from
+  // user to on the beam of user from
   function automatic void same_beam(inout plane_t hr, inout plane_t hi, input int to,
                                     input int from);
     for (int b = 0; b < Antennas; b++) begin

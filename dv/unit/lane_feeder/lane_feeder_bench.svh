@@ -572,7 +572,6 @@
     unit_group[k] = group;
   endfunction
 
-  // lane monitor
   // an idle cycle between lane frames is only allowed when some issue condition was missing
   task automatic check_lane_gap(int id, longint sof);
     longint decision;
@@ -587,6 +586,7 @@
     if (sof == lane_last_eof + 1) back_to_back++;
   endtask
 
+  // lane monitor
   always @(negedge clk) begin
     if (rst_n) begin
       if (lane.eoj) begin

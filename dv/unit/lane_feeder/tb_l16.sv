@@ -315,7 +315,6 @@ module tb_l16;
     end
   end
 
-  // scenarios
   // Job 2 loses its first H segment to a read error, job 4 is killed with H and Y segments
   // staged, job 5 before any, and job 6 loses a Y segment to a read error.
   function automatic void directed_jobs();

@@ -34,7 +34,7 @@
     int base;
   } free_t;
 
-  // what every job of either bench carries, the expectations are the bench's own
+  // job fields common to both benches
   class job_base_c;
     int id;
     int slot;
@@ -259,7 +259,8 @@
     desc_req_valid <= 1'b0;
   endtask
 
-  // The 8-user builds tie desc_rsp_last off, so its check waits for the matrix port build.
+  // The 8-user builds tie desc_rsp_last off, and it is checked only where the build has the
+  // matrix port.
   always @(posedge clk) begin
     if (rst_n && desc_rsp_valid) begin
       if (desc_exp_addr.size() == 0) begin
