@@ -17,6 +17,7 @@ rtl/units/lup_job_engine_cpl.sv
 rtl/units/lup_job_engine.sv
 rtl/units/lup_rd_dma_walk.sv
 rtl/units/lup_rd_dma_hwalk.sv
+rtl/units/lup_rd_dma_split.sv
 rtl/units/lup_rd_dma_hstream.sv
 rtl/units/lup_rd_dma.sv
 rtl/units/lup_lane_feeder_load.sv

@@ -3,5 +3,6 @@ rtl/common/lup_skid.sv
 rtl/common/lup_fifo.sv
 rtl/units/lup_rd_dma_walk.sv
 rtl/units/lup_rd_dma_hwalk.sv
+rtl/units/lup_rd_dma_split.sv
 rtl/units/lup_rd_dma_hstream.sv
 rtl/units/lup_rd_dma.sv

@@ -31,6 +31,7 @@ sources=(
   rtl/units/lup_rd_dma.sv
   rtl/units/lup_rd_dma_walk.sv
   rtl/units/lup_rd_dma_hwalk.sv
+  rtl/units/lup_rd_dma_split.sv
   rtl/units/lup_rd_dma_hstream.sv
   rtl/units/lup_wr_dma.sv
   rtl/units/lup_wr_dma_offset.sv

@@ -70,7 +70,6 @@ module lup_rd_dma
 
   // closed segment waiting for its last beat
   typedef struct packed {
-    seg_kind_e               kind;
     slot_t                   slot;
     group_t                  group;
     logic [SymWidth-1:0]     index;
@@ -78,6 +77,11 @@ module lup_rd_dma
     logic [BeatsWidth-1:0]   beats;
     logic                    killed;
     logic [SeqWidth-1:0]     end_seq;
+  } order_entry_t;
+
+  typedef struct packed {
+    seg_kind_e    kind;
+    order_entry_t entry;
   } order_t;
 
   // one burst in flight, in AR order
@@ -155,79 +159,56 @@ module lup_rd_dma
   );
 
   // burst splitter
-  logic split_active_q;
-  walk_seg_t split_q;
-  logic [BeatsWidth-1:0] split_rem_q;
-  logic [StgAddrWidth-1:0] split_stg_q;
-  logic [SeqWidth-1:0] tx_seq_q;
-
-  logic [BeatsWidth-1:0] page_beats;
-  logic [BeatsWidth-1:0] burst_beats;
+  walk_seg_t split_seg;
+  logic split_eoj;
   logic burst_valid;
   logic burst_ready;
-  logic burst_go;
-  logic burst_last;
-  logic split_kill;
-  logic split_eoj;
-  logic split_close;
+  addr_t burst_addr;
+  logic [LenWidth-1:0] burst_len;
+  slot_t burst_slot;
+  logic [StgAddrWidth-1:0] burst_stg;
 
   logic order_in_valid;
   logic order_in_ready;
+  order_entry_t order_entry;
   order_t order_in;
 
-  assign page_beats = BeatsWidth'(PageBeats) - BeatsWidth'(split_q.addr[PageShift-1:BeatShift]);
+  // an end-of-job marker reads nothing and closes as soon as it arrives
+  assign split_eoj = split_seg.kind == SegEoj;
+
+  lup_rd_dma_split #(
+    .walk_seg_t(walk_seg_t),
+    .order_t   (order_entry_t),
+    .StgWidth  (StgAddrWidth),
+    .SeqWidth  (SeqWidth),
+    .LenWidth  (LenWidth)
+  ) u_split (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .kill_i       (kill_q),
+    .in_valid_i   (split_in_valid),
+    .in_ready_o   (split_in_ready),
+    .in_i         (split_in),
+    .pass_i       (split_eoj),
+    .seg_o        (split_seg),
+    .burst_valid_o(burst_valid),
+    .burst_ready_i(burst_ready),
+    .burst_addr_o (burst_addr),
+    .burst_len_o  (burst_len),
+    .burst_slot_o (burst_slot),
+    .burst_stg_o  (burst_stg),
+    .order_valid_o(order_in_valid),
+    .order_o      (order_entry)
+  );
 
   always_comb begin
-    burst_beats = split_rem_q;
-    if (burst_beats > BeatsWidth'(MaxBurstBeats)) burst_beats = BeatsWidth'(MaxBurstBeats);
-    if (burst_beats > page_beats) burst_beats = page_beats;
+    order_in.kind  = split_seg.kind;
+    order_in.entry = order_entry;
   end
 
-  // A segment of a killed slot issues no further bursts and closes at once with
-  // err set. It still leaves through seg_o, so its reserved words come back
-  // through the feeder like those of any other segment.
-  assign split_eoj = split_active_q && split_q.kind == SegEoj;
-  assign split_kill = split_active_q && split_q.kind != SegEoj && kill_q[split_q.slot];
-  assign burst_valid = split_active_q && split_q.kind != SegEoj && !kill_q[split_q.slot];
-  assign burst_go = burst_valid && burst_ready;
-  assign burst_last = burst_beats == split_rem_q;
-  assign split_close = split_eoj || split_kill || (burst_go && burst_last);
-  assign split_in_ready = !split_active_q || split_close;
-
-  always_comb begin
-    order_in_valid = split_close;
-    order_in.kind = split_q.kind;
-    order_in.slot = split_q.slot;
-    order_in.group = split_q.group;
-    order_in.index = split_q.index;
-    order_in.base = split_q.base;
-    order_in.beats = split_q.beats;
-    order_in.killed = split_kill;
-    order_in.end_seq = tx_seq_q + (burst_go ? SeqWidth'(burst_beats) : '0);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      split_active_q <= 1'b0;
-      tx_seq_q <= '0;
-    end else begin
-      if (split_in_ready) split_active_q <= split_in_valid;
-      if (burst_go) tx_seq_q <= tx_seq_q + SeqWidth'(burst_beats);
-    end
-  end
-
-  // splitter datapath, qualified by split_active_q
-  always_ff @(posedge clk_i) begin
-    if (split_in_ready && split_in_valid) begin
-      split_q <= split_in;
-      split_rem_q <= split_in.beats;
-      split_stg_q <= split_in.base;
-    end else if (burst_go) begin
-      split_q.addr <= split_q.addr + (addr_t'(burst_beats) << BeatShift);
-      split_rem_q  <= split_rem_q - burst_beats;
-      split_stg_q  <= split_stg_q + StgAddrWidth'(burst_beats);
-    end
-  end
+  // only the kind of the held segment is read here
+  logic unused_split;
+  assign unused_split = ^split_seg;
 
   // AR issue, descriptor reads first, then H bursts
   logic h_burst_valid;
@@ -272,12 +253,12 @@ module lup_rd_dma
       track_in.len = h_burst_len;
       track_in.stg = h_burst_dest;
     end else begin
-      ar_in.addr = split_q.addr;
-      ar_in.len = LenWidth'(burst_beats - BeatsWidth'(1));
+      ar_in.addr = burst_addr;
+      ar_in.len = burst_len;
       track_in.desc = 1'b0;
-      track_in.slot = split_q.slot;
-      track_in.len = LenWidth'(burst_beats - BeatsWidth'(1));
-      track_in.stg = DestWidth'(split_stg_q);
+      track_in.slot = burst_slot;
+      track_in.len = burst_len;
+      track_in.stg = DestWidth'(burst_stg);
     end
   end
 
@@ -460,20 +441,20 @@ module lup_rd_dma
   );
 
   // sequence distances are taken modulo 2**SeqWidth, far above the beats in flight
-  assign order_wait = rx_seq_q - order_head.end_seq;
-  assign order_err_dist = order_head.end_seq - err_pos_q[order_head.slot];
+  assign order_wait = rx_seq_q - order_head.entry.end_seq;
+  assign order_err_dist = order_head.entry.end_seq - err_pos_q[order_head.entry.slot];
   assign order_done = order_out_valid && !order_wait[SeqWidth-1];
   assign order_out_ready = order_done && out_in_ready;
 
   always_comb begin
     retire.kind = order_head.kind;
-    retire.slot = order_head.slot;
-    retire.group = order_head.group;
-    retire.index = order_head.index;
-    retire.base = order_head.base;
-    retire.beats = order_head.beats;
-    retire.err = order_head.kind != SegEoj
-        && (order_head.killed || (err_seen_q[order_head.slot] && !order_err_dist[SeqWidth-1]));
+    retire.slot = order_head.entry.slot;
+    retire.group = order_head.entry.group;
+    retire.index = order_head.entry.index;
+    retire.base = order_head.entry.base;
+    retire.beats = order_head.entry.beats;
+    retire.err = order_head.kind != SegEoj && (order_head.entry.killed
+        || (err_seen_q[order_head.entry.slot] && !order_err_dist[SeqWidth-1]));
   end
 
   lup_skid #(
@@ -587,11 +568,6 @@ module lup_rd_dma
   r_ready_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_ready_q |=> r_ready_q)
   else $error("RREADY dropped");
-
-  burst_not_empty_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      burst_go |-> burst_beats != '0 && burst_beats <= split_rem_q)
-  else $error("empty burst");
 
   seg_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

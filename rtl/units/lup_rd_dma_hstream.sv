@@ -27,10 +27,6 @@ module lup_rd_dma_hstream
   output logic           [        Slots-1:0] busy_o
 );
 
-  localparam int unsigned BeatShift = $clog2(RdDataWidth / 8);
-  localparam int unsigned PageShift = 12;
-  localparam int unsigned PageBeats = (1 << PageShift) / (RdDataWidth / 8);
-  localparam int unsigned MaxBurstBeats = 1 << LenWidth;
   localparam int unsigned BeatsWidth = SegBeatsWidth;
   localparam int unsigned WalkDepth = 2;
   localparam int unsigned SeqWidth = HStgAddrWidth + 2;
@@ -102,78 +98,39 @@ module lup_rd_dma_hstream
   );
 
   // burst splitter
-  logic split_active_q;
-  walk_seg_t split_q;
-  logic [BeatsWidth-1:0] split_rem_q;
-  logic [HStgAddrWidth-1:0] split_stg_q;
-  logic [SeqWidth-1:0] tx_seq_q;
-
-  logic [BeatsWidth-1:0] page_beats;
-  logic [BeatsWidth-1:0] burst_beats;
-  logic burst_go;
-  logic burst_last;
-  logic split_kill;
-  logic split_close;
-
+  walk_seg_t split_seg;
   logic order_in_valid;
   logic order_in_ready;
   order_t order_in;
 
-  assign page_beats = BeatsWidth'(PageBeats) - BeatsWidth'(split_q.addr[PageShift-1:BeatShift]);
+  lup_rd_dma_split #(
+    .walk_seg_t(walk_seg_t),
+    .order_t   (order_t),
+    .StgWidth  (HStgAddrWidth),
+    .SeqWidth  (SeqWidth),
+    .LenWidth  (LenWidth)
+  ) u_split (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .kill_i       (kill_i),
+    .in_valid_i   (split_in_valid),
+    .in_ready_o   (split_in_ready),
+    .in_i         (split_in),
+    .pass_i       (1'b0),
+    .seg_o        (split_seg),
+    .burst_valid_o(burst_valid_o),
+    .burst_ready_i(burst_ready_i),
+    .burst_addr_o (burst_addr_o),
+    .burst_len_o  (burst_len_o),
+    .burst_slot_o (burst_slot_o),
+    .burst_stg_o  (burst_stg_o),
+    .order_valid_o(order_in_valid),
+    .order_o      (order_in)
+  );
 
-  always_comb begin
-    burst_beats = split_rem_q;
-    if (burst_beats > BeatsWidth'(MaxBurstBeats)) burst_beats = BeatsWidth'(MaxBurstBeats);
-    if (burst_beats > page_beats) burst_beats = page_beats;
-  end
-
-  // a segment of a killed slot closes at once with err set, so its words
-  // still come back through the feeder in ring order
-  assign split_kill = split_active_q && kill_i[split_q.slot];
-  assign burst_valid_o = split_active_q && !kill_i[split_q.slot];
-  assign burst_go = burst_valid_o && burst_ready_i;
-  assign burst_last = burst_beats == split_rem_q;
-  assign split_close = split_kill || (burst_go && burst_last);
-  assign split_in_ready = !split_active_q || split_close;
-
-  assign burst_addr_o = split_q.addr;
-  assign burst_len_o = LenWidth'(burst_beats - BeatsWidth'(1));
-  assign burst_slot_o = split_q.slot;
-  assign burst_stg_o = split_stg_q;
-
-  always_comb begin
-    order_in_valid = split_close;
-    order_in.slot = split_q.slot;
-    order_in.group = split_q.group;
-    order_in.index = split_q.index;
-    order_in.base = split_q.base;
-    order_in.beats = split_q.beats;
-    order_in.killed = split_kill;
-    order_in.end_seq = tx_seq_q + (burst_go ? SeqWidth'(burst_beats) : '0);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      split_active_q <= 1'b0;
-      tx_seq_q <= '0;
-    end else begin
-      if (split_in_ready) split_active_q <= split_in_valid;
-      if (burst_go) tx_seq_q <= tx_seq_q + SeqWidth'(burst_beats);
-    end
-  end
-
-  // splitter datapath, qualified by split_active_q
-  always_ff @(posedge clk_i) begin
-    if (split_in_ready && split_in_valid) begin
-      split_q <= split_in;
-      split_rem_q <= split_in.beats;
-      split_stg_q <= split_in.base;
-    end else if (burst_go) begin
-      split_q.addr <= split_q.addr + (addr_t'(burst_beats) << BeatShift);
-      split_rem_q  <= split_rem_q - burst_beats;
-      split_stg_q  <= split_stg_q + HStgAddrWidth'(burst_beats);
-    end
-  end
+  // every H segment reads its beats, so the held segment is not looked at here
+  logic unused_split;
+  assign unused_split = ^split_seg;
 
   // H beats received, and the first error position of each slot
   logic [SeqWidth-1:0] rx_seq_q;
@@ -263,16 +220,6 @@ module lup_rd_dma_hstream
   order_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_in_valid |-> order_in_ready)
   else $error("H segment order queue overflow");
-
-  burst_not_empty_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      burst_go |-> burst_beats != '0 && burst_beats <= split_rem_q)
-  else $error("empty H burst");
-
-  burst_inside_page_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      burst_valid_o |-> 32'(split_q.addr[PageShift-1:BeatShift]) + 32'(burst_beats) <= PageBeats)
-  else $error("H burst crosses a 4 KB boundary");
 
   seg_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
