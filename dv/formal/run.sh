@@ -29,6 +29,7 @@ sources=(
   rtl/units/lup_lane_feeder_hseq.sv
   rtl/units/lup_llr_queue.sv
   rtl/units/lup_rd_dma.sv
+  rtl/units/lup_rd_dma_credit.sv
   rtl/units/lup_rd_dma_walk.sv
   rtl/units/lup_rd_dma_hwalk.sv
   rtl/units/lup_rd_dma_split.sv

@@ -51,12 +51,9 @@ module lup_rd_dma_hwalk
   addr_t h_ptr_q;
   addr_t h_ptr_d;
 
-  logic [CreditWidth-1:0] stg_credit_q;
-  logic [CreditWidth-1:0] stg_credit_d;
-  logic [HStgAddrWidth-1:0] stg_wptr_q;
-  logic [SegCreditWidth-1:0] seg_credit_q;
-  logic [SegCreditWidth-1:0] seg_credit_d;
-  logic [Slots-1:0][SegCreditWidth-1:0] seg_count_q;
+  logic [CreditWidth-1:0] stg_credit;
+  logic [HStgAddrWidth-1:0] stg_wptr;
+  logic [SegCreditWidth-1:0] seg_credit;
 
   assign other_slot = ~cur_slot_q;
 
@@ -107,8 +104,8 @@ module lup_rd_dma_hwalk
   assign fire = state_q == HWalkRun
       && !kill_i[cur_slot_q]
       && out_ready_i
-      && (seg_credit_q != '0)
-      && (stg_credit_q >= CreditWidth'(cand_beats));
+      && (seg_credit != '0)
+      && (stg_credit >= CreditWidth'(cand_beats));
 
   assign out_valid_o = fire;
 
@@ -119,7 +116,7 @@ module lup_rd_dma_hwalk
     out_o.index = SymWidth'(unit_q);
     out_o.addr = h_ptr_q;
     out_o.beats = cand_beats;
-    out_o.base = stg_wptr_q;
+    out_o.base = stg_wptr;
   end
 
   // walk sequence
@@ -170,17 +167,6 @@ module lup_rd_dma_hwalk
     end
   end
 
-  // staging and segment credit
-  always_comb begin
-    stg_credit_d = stg_credit_q;
-    if (hstg_free_valid_i) stg_credit_d = stg_credit_d + hstg_free_words_i;
-    if (fire) stg_credit_d = stg_credit_d - CreditWidth'(cand_beats);
-
-    seg_credit_d = seg_credit_q;
-    if (seg_done_i) seg_credit_d = seg_credit_d + SegCreditWidth'(1);
-    if (fire) seg_credit_d = seg_credit_d - SegCreditWidth'(1);
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= HWalkIdle;
@@ -188,18 +174,12 @@ module lup_rd_dma_hwalk
       group_q <= '0;
       unit_q <= '0;
       started_q <= '0;
-      stg_credit_q <= CreditWidth'(HStagingWords);
-      stg_wptr_q <= '0;
-      seg_credit_q <= SegCreditWidth'(SegCredits);
     end else begin
       state_q <= state_d;
       cur_slot_q <= cur_slot_d;
       group_q <= group_d;
       unit_q <= unit_d;
       started_q <= started_d;
-      stg_credit_q <= stg_credit_d;
-      seg_credit_q <= seg_credit_d;
-      if (fire) stg_wptr_q <= stg_wptr_q + HStgAddrWidth'(cand_beats);
     end
   end
 
@@ -208,35 +188,27 @@ module lup_rd_dma_hwalk
     h_ptr_q <= h_ptr_d;
   end
 
-  // segments of each slot not yet handed to the feeder
-  logic [Slots-1:0] seg_add;
-  logic [Slots-1:0] seg_sub;
-
-  always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      seg_add[s] = fire && cur_slot_q == slot_t'(s);
-      seg_sub[s] = seg_done_i && seg_done_slot_i == slot_t'(s);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seg_count_q <= '0;
-    end else begin
-      for (int s = 0; s < Slots; s++) begin
-        if (seg_add[s] != seg_sub[s]) begin
-          seg_count_q[s] <= seg_add[s] ? seg_count_q[s] + SegCreditWidth'(1)
-                                       : seg_count_q[s] - SegCreditWidth'(1);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      busy_o[s] = started_q[s] || (seg_count_q[s] != '0);
-    end
-  end
+  // staging, segment and per-slot credit
+  lup_rd_dma_credit #(
+    .RingWords(HStagingWords),
+    .RingAddrWidth(HStgAddrWidth),
+    .SegCredits(SegCredits)
+  ) u_credit (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .free_valid_i(hstg_free_valid_i),
+    .free_words_i(hstg_free_words_i),
+    .take_i      (fire),
+    .take_beats_i(cand_beats),
+    .take_slot_i (cur_slot_q),
+    .done_i      (seg_done_i),
+    .done_slot_i (seg_done_slot_i),
+    .started_i   (started_q),
+    .words_o     (stg_credit),
+    .wptr_o      (stg_wptr),
+    .segs_o      (seg_credit),
+    .busy_o      (busy_o)
+  );
 
   // assertions
 `ifndef SYNTHESIS
@@ -245,32 +217,7 @@ module lup_rd_dma_hwalk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         job_start_i.valid && job_start_i.slot == slot_t'(s) |-> !started_q[s])
     else $error("job start on a slot the H walker still holds");
-
-    seg_count_no_underflow_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        seg_done_i && seg_done_slot_i == slot_t'(s) |-> seg_count_q[s] != '0)
-    else $error("H segment count of a slot underflows");
   end
-
-  stg_credit_return_bounded_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hstg_free_valid_i |-> 32'(stg_credit_q) + 32'(hstg_free_words_i) <= 32'(HStagingWords))
-  else $error("H staging credit returned beyond its size");
-
-  stg_credit_bounded_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stg_credit_q <= CreditWidth'(HStagingWords))
-  else $error("H staging credit out of range");
-
-  reserve_within_credit_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fire |-> CreditWidth'(cand_beats) <= stg_credit_q)
-  else $error("H segment reserved beyond the free words");
-
-  seg_credit_bounded_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seg_credit_q <= SegCreditWidth'(SegCredits))
-  else $error("H segment credit out of range");
 
   seg_not_empty_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -70,12 +70,9 @@ module lup_rd_dma_walk
   addr_t y_offset_q;
   addr_t y_offset_d;
 
-  logic [CreditWidth-1:0] stg_credit_q;
-  logic [CreditWidth-1:0] stg_credit_d;
-  logic [StgAddrWidth-1:0] stg_wptr_q;
-  logic [SegCreditWidth-1:0] seg_credit_q;
-  logic [SegCreditWidth-1:0] seg_credit_d;
-  logic [Slots-1:0][SegCreditWidth-1:0] seg_count_q;
+  logic [CreditWidth-1:0] stg_credit;
+  logic [StgAddrWidth-1:0] stg_wptr;
+  logic [SegCreditWidth-1:0] seg_credit;
 
   // candidate segment
   seg_kind_e cand_kind;
@@ -207,8 +204,8 @@ module lup_rd_dma_walk
   assign fire = cand_emits
       && !cand_abort
       && out_ready_i
-      && (seg_credit_q != '0)
-      && (stg_credit_q >= CreditWidth'(cand_beats));
+      && (seg_credit != '0)
+      && (stg_credit >= CreditWidth'(cand_beats));
 
   assign out_valid_o = fire;
 
@@ -220,7 +217,7 @@ module lup_rd_dma_walk
     out_o.index = (cand_kind == SegY) ? sym_q : SymWidth'(h_index_q);
     out_o.addr = cand_addr;
     out_o.beats = cand_beats;
-    out_o.base = stg_wptr_q;
+    out_o.base = stg_wptr;
   end
 
   // walk sequence
@@ -323,17 +320,6 @@ module lup_rd_dma_walk
     end
   end
 
-  // staging and segment credit
-  always_comb begin
-    stg_credit_d = stg_credit_q;
-    if (stg_free_valid_i) stg_credit_d = stg_credit_d + stg_free_words_i;
-    if (fire) stg_credit_d = stg_credit_d - CreditWidth'(cand_beats);
-
-    seg_credit_d = seg_credit_q;
-    if (seg_done_i) seg_credit_d = seg_credit_d + SegCreditWidth'(1);
-    if (fire) seg_credit_d = seg_credit_d - SegCreditWidth'(1);
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= WalkIdle;
@@ -343,9 +329,6 @@ module lup_rd_dma_walk
       h_index_q <= 1'b0;
       started_q <= '0;
       h0_done_q <= '0;
-      stg_credit_q <= CreditWidth'(StagingWords);
-      stg_wptr_q <= '0;
-      seg_credit_q <= SegCreditWidth'(SegCredits);
     end else begin
       state_q <= state_d;
       cur_slot_q <= cur_slot_d;
@@ -354,9 +337,6 @@ module lup_rd_dma_walk
       h_index_q <= h_index_d;
       started_q <= started_d;
       h0_done_q <= h0_done_d;
-      stg_credit_q <= stg_credit_d;
-      seg_credit_q <= seg_credit_d;
-      if (fire) stg_wptr_q <= stg_wptr_q + StgAddrWidth'(cand_beats);
     end
   end
 
@@ -367,35 +347,27 @@ module lup_rd_dma_walk
     y_offset_q <= y_offset_d;
   end
 
-  // segments of each slot not yet handed to the feeder
-  logic [Slots-1:0] seg_add;
-  logic [Slots-1:0] seg_sub;
-
-  always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      seg_add[s] = fire && cand_slot == slot_t'(s);
-      seg_sub[s] = seg_done_i && seg_done_slot_i == slot_t'(s);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seg_count_q <= '0;
-    end else begin
-      for (int s = 0; s < Slots; s++) begin
-        if (seg_add[s] != seg_sub[s]) begin
-          seg_count_q[s] <= seg_add[s] ? seg_count_q[s] + SegCreditWidth'(1)
-                                       : seg_count_q[s] - SegCreditWidth'(1);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      busy_o[s] = started_q[s] || (seg_count_q[s] != '0);
-    end
-  end
+  // staging, segment and per-slot credit
+  lup_rd_dma_credit #(
+    .RingWords(StagingWords),
+    .RingAddrWidth(StgAddrWidth),
+    .SegCredits(SegCredits)
+  ) u_credit (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .free_valid_i(stg_free_valid_i),
+    .free_words_i(stg_free_words_i),
+    .take_i      (fire),
+    .take_beats_i(cand_beats),
+    .take_slot_i (cand_slot),
+    .done_i      (seg_done_i),
+    .done_slot_i (seg_done_slot_i),
+    .started_i   (started_q),
+    .words_o     (stg_credit),
+    .wptr_o      (stg_wptr),
+    .segs_o      (seg_credit),
+    .busy_o      (busy_o)
+  );
 
   // assertions
 `ifndef SYNTHESIS
@@ -411,37 +383,7 @@ module lup_rd_dma_walk
         |-> job_ctx_i[s].groups != '0 && job_ctx_i[s].nsym != '0
             && job_ctx_i[s].users != '0 && job_ctx_i[s].users <= UserCntWidth'(Users))
     else $error("job context outside the walker's range");
-
-    seg_count_no_underflow_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        seg_done_i && seg_done_slot_i == slot_t'(s) |-> seg_count_q[s] != '0)
-    else $error("segment count of a slot underflows");
   end
-
-  stg_credit_return_bounded_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stg_free_valid_i |-> 32'(stg_credit_q) + 32'(stg_free_words_i) <= 32'(StagingWords))
-  else $error("staging credit returned beyond its size");
-
-  stg_credit_bounded_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stg_credit_q <= CreditWidth'(StagingWords))
-  else $error("staging credit out of range");
-
-  reserve_within_credit_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fire |-> CreditWidth'(cand_beats) <= stg_credit_q)
-  else $error("segment reserved beyond the free words");
-
-  seg_credit_bounded_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seg_credit_q <= SegCreditWidth'(SegCredits))
-  else $error("segment credit out of range");
-
-  seg_credit_return_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seg_done_i |-> seg_credit_q != SegCreditWidth'(SegCredits))
-  else $error("segment credit returned without a segment");
 
   seg_not_empty_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

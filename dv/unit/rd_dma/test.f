@@ -2,6 +2,7 @@
 rtl/lup_pkg.sv
 rtl/common/lup_fifo.sv
 rtl/common/lup_skid.sv
+rtl/units/lup_rd_dma_credit.sv
 rtl/units/lup_rd_dma_walk.sv
 rtl/units/lup_rd_dma_hwalk.sv
 rtl/units/lup_rd_dma_split.sv
