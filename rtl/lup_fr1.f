@@ -22,6 +22,7 @@ rtl/units/lup_rd_dma_split.sv
 rtl/units/lup_rd_dma_hstream.sv
 rtl/units/lup_rd_dma.sv
 rtl/units/lup_lane_feeder_load.sv
+rtl/units/lup_lane_feeder_occupancy.sv
 rtl/units/lup_lane_feeder_seq.sv
 rtl/units/lup_lane_feeder_hseq.sv
 rtl/units/lup_lane_feeder_staging.sv

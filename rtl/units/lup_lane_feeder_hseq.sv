@@ -64,7 +64,7 @@ module lup_lane_feeder_hseq
   logic  [        Slots-1:0][ UserCntWidth-1:0] users_q;
   logic                                         push;
   logic  [QueueCntWidth-1:0]                    queue_count;
-  logic  [        Slots-1:0][QueueCntWidth-1:0] queued_q;
+  logic  [        Slots-1:0][QueueCntWidth-1:0] queued;
 
   // next frame, word 0 loaded ahead of issue
   logic                                         nxt_valid_q;
@@ -251,31 +251,28 @@ module lup_lane_feeder_hseq
   assign free_cur = done_word1 ? cur_q.beats : '0;
   assign free_nxt = drop ? nxt_q.beats : '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_valid_o <= 1'b0;
-      free_words_o <= '0;
-    end else begin
-      free_valid_o <= (free_cur != '0) || (free_nxt != '0);
-      free_words_o <= (HStgAddrWidth + 1)'(free_cur) + (HStgAddrWidth + 1)'(free_nxt);
-    end
-  end
-
-  // slot occupancy
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queued_q <= '0;
-    end else begin
-      for (int s = 0; s < Slots; s++) begin
-        queued_q[s] <= queued_q[s] + QueueCntWidth'(push && seg_i.slot == slot_t'(s)) -
-                       QueueCntWidth'(pop && head.slot == slot_t'(s));
-      end
-    end
-  end
+  lup_lane_feeder_occupancy #(
+    .Depth     (SegQueueDepth),
+    .BeatsWidth(BeatsWidth),
+    .StgWidth  (HStgAddrWidth)
+  ) u_occupancy (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_i       (push),
+    .push_slot_i  (seg_i.slot),
+    .pop_i        (pop),
+    .pop_slot_i   (head.slot),
+    .queue_count_i(queue_count),
+    .cur_words_i  (free_cur),
+    .nxt_words_i  (free_nxt),
+    .free_valid_o (free_valid_o),
+    .free_words_o (free_words_o),
+    .queued_o     (queued)
+  );
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      busy_o[s] = (queued_q[s] != '0) || (nxt_valid_q && nxt_q.slot == slot_t'(s)) ||
+      busy_o[s] = (queued[s] != '0) || (nxt_valid_q && nxt_q.slot == slot_t'(s)) ||
                   (cur_valid_q && cur_q.slot == slot_t'(s));
     end
   end
@@ -312,10 +309,6 @@ module lup_lane_feeder_hseq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push |-> seg_i.beats != '0 && seg_i.beats <= BeatsWidth'(2 * Users))
   else $error("H segment larger than one column per user");
-
-  queue_count_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (queued_q[0] + queued_q[Slots-1]) == QueueCntWidth'(queue_count));
 
   h_unit_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> !unit_busy_q[nxt_q.bpu])

@@ -8,6 +8,7 @@ rtl/common/lup_fifo.sv
 rtl/units/lup_lane_feeder_staging.sv
 rtl/units/lup_lane_feeder_turn.sv
 rtl/units/lup_lane_feeder_load.sv
+rtl/units/lup_lane_feeder_occupancy.sv
 rtl/units/lup_lane_feeder_seq.sv
 rtl/units/lup_lane_feeder_hseq.sv
 rtl/units/lup_lane_feeder.sv
