@@ -1,4 +1,5 @@
 -f dv/unit/rd_dma/test_l16.f
+dv/formal/lup_rd_dma_order_props.sv
 dv/formal/lup_rd_dma_props.sv
 dv/formal/lup_rd_dma_bind.sv
 dv/formal/lup_rd_dma_walk_props.sv

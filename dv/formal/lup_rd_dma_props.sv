@@ -244,56 +244,44 @@ module lup_rd_dma_props
     end
   end
 
-  // segments walked and not yet handed on, and staging words reserved, handed on and freed
+  // segments walked and not yet handed on, ring words reserved and handed on, and one
+  // tracked segment
+  logic pick;
+  seg_key_t walk_key;
+  logic settled_q;
   logic [OpenWidth-1:0] seg_open_q;
   words_t reserved_q;
   words_t unfreed_q;
-  logic settled_q;
-  seg_key_t walk_key;
-
-  assign walk_key = key_of_walk(walk_seg);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settled_q  <= 1'b0;
-      seg_open_q <= '0;
-      reserved_q <= '0;
-      unfreed_q  <= '0;
-    end else begin
-      settled_q <= 1'b1;
-      seg_open_q <= seg_open_q + OpenWidth'(walk_valid) - OpenWidth'(seg_done);
-      reserved_q <= reserved_q + (walk_valid ? words_t'(walk_key.beats) : '0)
-          - (stg_free_valid_i ? words_t'(stg_free_words_i) : '0);
-      unfreed_q <= unfreed_q + (seg_done ? words_t'(seg_o.beats) : '0)
-          - (stg_free_valid_i ? words_t'(stg_free_words_i) : '0);
-    end
-  end
-
-  // one tracked segment, from the walker to the feeder
-  logic pick;
   logic held_q;
   seg_key_t key_q;
   logic [OpenWidth-1:0] ahead_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q  <= 1'b0;
-      key_q   <= '0;
-      ahead_q <= '0;
-    end else if (held_q) begin
-      if (seg_done) begin
-        if (ahead_q == '0) begin
-          held_q <= 1'b0;
-        end else begin
-          ahead_q <= ahead_q - 1'b1;
-        end
-      end
-    end else if (walk_valid && pick) begin
-      held_q  <= 1'b1;
-      key_q   <= walk_key;
-      ahead_q <= seg_open_q - OpenWidth'(seg_done);
-    end
-  end
+  lup_rd_dma_order_props #(
+    .key_t     (seg_key_t),
+    .SegCredits(SegCredits),
+    .WordsWidth(WordsWidth),
+    .FreeWidth (StgAddrWidth + 1)
+  ) u_order_props (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .walk_valid_i(walk_valid),
+    .walk_key_i  (walk_key),
+    .walk_words_i(words_t'(walk_key.beats)),
+    .pick_i      (pick),
+    .seg_done_i  (seg_done),
+    .seg_words_i (words_t'(seg_o.beats)),
+    .free_valid_i(stg_free_valid_i),
+    .free_words_i(stg_free_words_i),
+    .settled_o   (settled_q),
+    .seg_open_o  (seg_open_q),
+    .reserved_o  (reserved_q),
+    .unfreed_o   (unfreed_q),
+    .held_o      (held_q),
+    .key_o       (key_q),
+    .ahead_o     (ahead_q)
+  );
+
+  assign walk_key = key_of_walk(walk_seg);
 
   // words requested so far for the segment in the splitter; its bursts must tile its
   // reservation in order, and a segment closed without a kill must have requested all of it
