@@ -15,11 +15,14 @@ rtl/units/lup_job_engine_wdog.sv
 rtl/units/lup_job_engine_ring_addr.sv
 rtl/units/lup_job_engine_cpl.sv
 rtl/units/lup_job_engine.sv
+rtl/units/lup_rd_dma_credit.sv
 rtl/units/lup_rd_dma_walk.sv
 rtl/units/lup_rd_dma_hwalk.sv
+rtl/units/lup_rd_dma_split.sv
 rtl/units/lup_rd_dma_hstream.sv
 rtl/units/lup_rd_dma.sv
 rtl/units/lup_lane_feeder_load.sv
+rtl/units/lup_lane_feeder_occupancy.sv
 rtl/units/lup_lane_feeder_seq.sv
 rtl/units/lup_lane_feeder_hseq.sv
 rtl/units/lup_lane_feeder_staging.sv
