@@ -42,8 +42,12 @@ Testbench
        valid between beats, is dropped in one cycle out of ``drop_period``
        (default 8) from a seeded generator. Error responses are injected by
        address range, optionally for the first bursts of the range only, or by
-       burst count. Reads can be stalled on the address or the data channel,
-       writes on AW and W, and write responses can be held back.
+       burst count. A read burst takes the error of a range that its beats
+       span, and a write burst that of a range holding a byte its strobes
+       enable, as a subordinate that answers for a region would. A write burst
+       with an error response writes none of its bytes. Reads can be stalled on
+       the address or the data channel, writes on AW and W, and write responses
+       can be held back.
    * - Shadow map
      - The write regions a job may touch (its LLR buffers and its completion
        entry). A written byte outside every region, or written twice within

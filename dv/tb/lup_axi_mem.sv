@@ -57,6 +57,8 @@ module lup_axi_mem
   b_entry_t b_queue[$];
   int wr_beat;
   int wr_outstanding;
+  longint unsigned wr_addrs[$];
+  logic [7:0] wr_bytes[$];
   logic aw_ready_q;
   logic w_ready_q;
   logic b_valid_q;
@@ -129,14 +131,16 @@ module lup_axi_mem
            ), {kind, " lock-cache-prot-qos"});
   endfunction
 
+  // Reads match the error ranges by the byte span of the burst. Writes match them by their
+  // strobed bytes once the last beat is in, so only the burst count applies here.
   function automatic logic [1:0] burst_resp(bit is_write, longint unsigned addr, int len);
-    int unsigned size = is_write ? WrSize : RdSize;
-    longint unsigned bytes = ((longint'(len) + 1) << size) - addr % (longint'(1) << size);
-    logic [1:0] resp = cfg.range_resp(is_write, addr, bytes);
+    longint unsigned bytes = ((longint'(len) + 1) << RdSize) - addr % longint'(RdBytes);
+    logic [1:0] resp;
     if (is_write) begin
-      if (cfg.write_error_countdown == 0) resp = RespSlverr;
+      resp = cfg.write_error_countdown == 0 ? RespSlverr : RespOkay;
       if (cfg.write_error_countdown >= 0) cfg.write_error_countdown--;
     end else begin
+      resp = cfg.range_resp(1'b0, addr, bytes);
       if (cfg.read_error_countdown == 0) resp = RespSlverr;
       if (cfg.read_error_countdown >= 0) cfg.read_error_countdown--;
     end
@@ -151,9 +155,13 @@ module lup_axi_mem
     rd_beat = 0;
     wr_beat = 0;
     wr_outstanding = 0;
+    wr_addrs.delete();
+    wr_bytes.delete();
   endfunction
 
-  // write one W beat into the burst at the head of the AW queue
+  // Take one W beat into the burst at the head of the AW queue. Its strobed bytes are held
+  // until the last beat, because an error range anywhere in the burst keeps every byte of it
+  // out of the image.
   function automatic void apply_w_beat(axi_w_t beat);
     burst_t burst = aw_queue[0];
     int unsigned offset = int'(burst.addr % longint'(WrBytes));
@@ -166,7 +174,8 @@ module lup_axi_mem
       end
       if (beat.strb[i]) begin
         cfg.shadow.note_write(addr + longint'(i));
-        if (!burst.resp[1]) cfg.mem.write8(addr + longint'(i), beat.data[8*i+:8]);
+        wr_addrs.push_back(addr + longint'(i));
+        wr_bytes.push_back(beat.data[8*i+:8]);
       end
     end
     cfg.write_beats++;
@@ -180,6 +189,12 @@ module lup_axi_mem
            ));
     if (beat.last || wr_beat == burst.len) begin
       b_entry_t entry;
+      logic [1:0] strobed;
+      strobed = cfg.strobed_resp(wr_addrs);
+      if (!burst.resp[1]) burst.resp = strobed;
+      if (!burst.resp[1]) foreach (wr_addrs[i]) cfg.mem.write8(wr_addrs[i], wr_bytes[i]);
+      wr_addrs.delete();
+      wr_bytes.delete();
       entry.id   = burst.id;
       entry.resp = burst.resp;
       entry.due  = cycle + longint'(cfg.write_latency);

@@ -314,6 +314,20 @@ package lup_tb_pkg;
       end
       return RespOkay;
     endfunction
+
+    // the answer to a write burst, from the bytes its strobes enable
+    function logic [1:0] strobed_resp(const ref longint unsigned addrs[$]);
+      foreach (error_ranges[i]) begin
+        if (!error_ranges[i].is_write || error_ranges[i].hits_left == 0) continue;
+        foreach (addrs[j]) begin
+          if (addrs[j] >= error_ranges[i].lo && addrs[j] < error_ranges[i].hi) begin
+            if (error_ranges[i].hits_left > 0) error_ranges[i].hits_left--;
+            return error_ranges[i].resp;
+          end
+        end
+      end
+      return RespOkay;
+    endfunction
   endclass
 
   // transmitter, channel and front end of the uplink slot

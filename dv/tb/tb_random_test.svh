@@ -493,11 +493,7 @@
       lup_error_range range = mem_cfg.error_ranges[$];
       job.free_bytes(range.lo - LlrBurstBytes, range.hi - range.lo + 2 * LlrBurstBytes);
     end
-    // The memory model answers a write by the byte span of its beats, and in the 16-layer
-    // build the 64-byte beat of an entry at an even index spans the entry after it. That build
-    // takes entry errors at even indices only, so that no other entry takes the error.
-    if (spec.fault == FaultCplWrite && halt_armed == 0 &&
-        (DescBytes == 128 || (sb.cq_first + job.number) % 2 == 0)) begin
+    if (spec.fault == FaultCplWrite && halt_armed == 0) begin
       longint unsigned index = longint'((sb.cq_first + job.number) % int'(RingSize));
       mem_cfg.add_error_range(1'b1, CqBase + index * CplEntryBytes, CplEntryBytes, RespSlverr, 1);
       sb.lose_entry(job);

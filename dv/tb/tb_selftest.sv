@@ -211,6 +211,45 @@ module tb_selftest;
     cfg.report.clear();
   endtask
 
+  // error ranges against the strobed bytes of a write
+  task automatic test_write_strobes();
+    logic [WrDataWidth-1:0] data[$];
+    logic [WrDataWidth/8-1:0] strb[$];
+    logic [1:0] resp;
+    for (int b = 0; b < 2; b++) begin
+      logic [WrDataWidth-1:0] beat;
+      for (int i = 0; i < WrDataWidth / 8; i++) beat[8*i+:8] = 8'(b * 64 + i + 1);
+      data.push_back(beat);
+      strb.push_back('1);
+    end
+    cfg.shadow.enabled = 1'b0;
+
+    cfg.add_error_range(1'b1, LlrBase + 16384 + 16, 16);
+    strb[0] = '0;
+    strb[0][15:0] = '1;
+    write_burst(LlrBase + 16384, 0, data[0:0], strb[0:0], 1'b0, 1'b0, resp);
+    expect_true(resp == RespOkay, "write beside an error range in its beat answered an error");
+    expect_true(cfg.mem.written(LlrBase + 16384 + 15), "write beside an error range dropped");
+    cfg.error_ranges.delete();
+
+    cfg.add_error_range(1'b1, LlrBase + 20480 + 16, 16);
+    strb[0][16] = 1'b1;
+    write_burst(LlrBase + 20480, 0, data[0:0], strb[0:0], 1'b0, 1'b0, resp);
+    expect_true(resp == RespSlverr, "strobed byte of an error range answered OKAY");
+    expect_true(!cfg.mem.written(LlrBase + 20480), "burst with an error response written");
+    cfg.error_ranges.delete();
+
+    cfg.add_error_range(1'b1, LlrBase + 24576 + 4, 1);
+    strb[0] = '1;
+    strb[1] = '1;
+    write_burst(LlrBase + 24576, 1, data[0:1], strb[0:1], 1'b0, 1'b0, resp);
+    expect_true(resp == RespSlverr, "two-beat burst over an error range answered OKAY");
+    expect_true(!cfg.mem.written(LlrBase + 24576 + 32), "beat after an error range written");
+    cfg.error_ranges.delete();
+
+    cfg.shadow.enabled = 1'b1;
+  endtask
+
   task automatic test_descriptor();
     lup_job_desc desc = new();
     lup_job_desc copy = new();
@@ -426,6 +465,7 @@ module tb_selftest;
     test_mapping();
     test_reads();
     test_writes();
+    test_write_strobes();
     test_plant();
     test_scoreboard();
 
