@@ -382,9 +382,6 @@ l16_reset_traffic.seed := 1
 l16_reset_traffic.args := +test=reset_sweep
 l16_reset_traffic.random := lup_top
 
-# constrained-random jobs of the 16-layer build; seeds 3 and 7 carry a job of
-# 3,300 subcarriers and reset block and memory under traffic
-
 TESTS += l16_cpl_backpressure
 l16_cpl_backpressure.f := dv/tb/tb_l16.f
 l16_cpl_backpressure.top := tb
@@ -398,6 +395,9 @@ l16_reset_bursts.top := tb
 l16_reset_bursts.seed := 1
 l16_reset_bursts.args := +test=reset_traffic
 l16_reset_bursts.random :=
+
+# constrained-random jobs of the 16-layer build; seeds 3 and 7 carry a job of
+# 3,300 subcarriers and reset block and memory under traffic
 
 TESTS += l16_random_1
 l16_random_1.f := dv/tb/tb_l16.f
