@@ -438,11 +438,11 @@ byte for byte, with the shadow map on.
      - passing
    * - ``l16_cpl_backpressure``
      - a completion entry waiting for the write port
-     - ``cpl_backpressure`` in this build
+     - ``cpl_backpressure`` in this build, which hits ``completion_stall_c``
      - passing
    * - ``l16_reset_bursts``
      - reset with bursts open
-     - ``reset_traffic`` in this build
+     - ``reset_traffic`` in this build, which hits ``reset_write_open_c``
      - passing
    * - ``l16_random_1`` to ``l16_random_8``
      - random jobs of 1 to 16 users
@@ -1094,6 +1094,10 @@ state of their register.
 The cover points fall into the groups below. Most are hit by the tests of
 their feature. Two need traffic of their own: ``completion_stall_c`` is hit
 by ``cpl_backpressure`` and ``halves_two_slots_c`` by ``overlap_halves``.
+Every cover point is required in every build. In the 16-layer build,
+``completion_stall_c`` is hit by ``l16_cpl_backpressure`` (309 cycles of a
+completion entry waiting) and ``reset_write_open_c`` by ``l16_reset_bursts``,
+and by no other test of that build that was run under coverage.
 
 .. list-table::
    :header-rows: 1

@@ -238,12 +238,16 @@ module lup_cover_bind
   // reset of the block with AXI bursts open
   reset_read_open_c : cover property (@(posedge clk_i)
     !port_rst_ni && rd_open_q != '0);
+  reset_write_open_c : cover property (@(posedge clk_i)
+    !port_rst_ni && wr_open_q != '0);
 
   // flow control
   seg_stall_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     seg_valid_i && !seg_ready_i);
   chunk_stall_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     chunk_valid_i && !chunk_ready_i);
+  completion_stall_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_req_valid_i && !cpl_req_ready_i);
   ar_stall_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     axi_rd_req_i.ar_valid && !axi_rd_rsp_i.ar_ready);
   aw_stall_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -303,16 +307,6 @@ module lup_cover_bind
       mx_i.valid && mx_i.sof && (bpu_busy_i != '0));
     job_more_than_eight_users_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
       job_start_i.valid && start_ctx.users > UserCntWidth'(8));
-  end
-
-  // Waived in the 16-layer build until a test of that build is shown to hit
-  // them: no test of the build had stalled a completion entry or reset the
-  // block with a write burst open when coverage was last run.
-  if (Users <= 8) begin : g_waived_u16
-    completion_stall_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-      cpl_req_valid_i && !cpl_req_ready_i);
-    reset_write_open_c : cover property (@(posedge clk_i)
-      !port_rst_ni && wr_open_q != '0);
   end
   // verilog_format: on
 

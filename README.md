@@ -110,7 +110,7 @@ the FR2 and FR1 builds and of the checks that cover all three builds.
 | Tests of all three builds, among them 10 constrained-random seeds of the FR2 and FR1 builds and 8 of the 16-layer build | 163 passed, 0 failed in the CI run; the 2 tests added after it (`l16_cpl_backpressure`, `l16_reset_bursts`) pass alone | all pass | `make test` |
 | The same tests in Verilator, with coverage counters | 152 passed, 0 failed (the 11 reference model and bench tests hold no RTL) | all pass | `make coverage` |
 | Line / branch coverage of the RTL, three builds, in Verilator | 97.9% / 97.4% | 90% | `make coverage` |
-| Cover points of the test plan hit | 142 of 144 (the 2 missed, in the 16-layer build, are now waived, see Known issues) | all | `make coverage` |
+| Cover points of the test plan hit | 142 of 144 (the 2 missed, `completion_stall_c` and `reset_write_open_c` in the 16-layer build, were hit afterwards by `l16_cpl_backpressure` and `l16_reset_bursts` on a coverage build of their bench) | all | `make coverage` |
 | Mutants | 41 of 41: 39 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
 | Formal proofs | 43 passed (31 unbounded, 2 bounded, 10 covers) | all pass | `make formal` |
 | Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced | 0 / 0 ps (worst slack +101.8 / +45.6 ps; 2,642,203 / 2,361,278 cells, 457,154 / 409,281 um2) | 0 ps | `make synth` |
@@ -120,7 +120,7 @@ the FR2 and FR1 builds and of the checks that cover all three builds.
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
 | The same: least share of complex MACs gated | 0.2% | 40% (missed) | `make study` |
-| CI, `.ci/run` on a clean clone with an empty HOME, 8 cores | 41 minutes, `make check`, `make mutants` and `make formal` passed, `make coverage` failed on the 2 cover points now waived | half an hour (aim) | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME, 8 cores | 41 minutes, `make check`, `make mutants` and `make formal` passed, `make coverage` failed on the 2 cover points that the two tests added since then hit | half an hour (aim) | `.ci/run` |
 
 The whole block is far past what the layout flow takes in one piece, so it
 is laid out unit by unit from one configuration (`pnr/common.mk`) and one
@@ -187,7 +187,7 @@ bit for bit in every top-level test.
 | Issue | Reason |
 | --- | --- |
 | Gating skips far fewer MACs than the 40% target | The line-of-sight users' beams fall between FFT bins, so each user leaks into every beam with a sidelobe amplitude that falls only as the inverse of the beam distance, and eight users leave almost no beam near the noise level. At a post-equalization SINR near 40 dB, 0.1 dB allows the gated terms about 56 dB less power than the signal, so at most 2.5% of MACs can be gated within that cost, and 40% costs 12 dB (number format specification, Accuracy). |
-| CI takes about 41 minutes on 8 cores, above the half-hour aim, and was not run on 2 cores | `make coverage` sets the time: the three top-level benches are compiled with `-O1`, each test in a process of its own, and the 16-layer build adds its universe, benches and tests. The run on the present sources took 41 minutes on 8 cores while a synthesis ran beside it, and its coverage step failed on two cover points of the 16-layer build, which are now waived. The 2-core run that the 120-minute limit asks for was not made, and `make test-verilator` has not been run whole. |
+| CI takes about 41 minutes on 8 cores, above the half-hour aim, and was not run on 2 cores | `make coverage` sets the time: the three top-level benches are compiled with `-O1`, each test in a process of its own, and the 16-layer build adds its universe, benches and tests. The run on the present sources took 41 minutes on 8 cores while a synthesis ran beside it, and its coverage step failed on two cover points of the 16-layer build, which the tests added since then hit. The 2-core run that the 120-minute limit asks for was not made, and `make test-verilator` has not been run whole. |
 | Parts of the block are not laid out | The FFT's stage control shared by the 16 lanes and the wiring of the top level between the units have no layout of their own, and `make pnr` was run unit by unit rather than in one call. The whole design is synthesized and timed by `make synth`. |
 | Some branches are not counted | Verilator counts no branch that ends in `return` inside a function, which accounts for 21 of the coverage misses. |
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
@@ -198,5 +198,4 @@ bit for bit in every top-level test.
 | Some units of the 16-layer build are not laid out | The basepoint unit (1.6 million cells), the interpolator and the equalizer lane of the 16-layer build have no layout. The 16-layer lane feeder's layout misses hold at the fast corner by 8.6 ps, and by 3.2 ps with a wider hold margin, on a path into an H staging macro's write data. |
 | Release 1.1 is not cut | The 16-layer build runs its tests, but its closure (basepoint unit timing, whole-build synthesis, the layouts above) is not complete, so the ID register and the header still give version 1.0. |
 | Completion entry errors land on even ring entries only in the 16-layer random test | The memory model matches an error range to the byte span of a write beat, and a 64-byte beat of an even entry spans the next entry too, so the test injects such errors at even entries only. The model should match by strobed bytes. |
-| Two cover points are waived in the 16-layer build | `completion_stall_c` and `reset_write_open_c` were hit by no test of the 16-layer build in the last coverage run, so `dv/coverage/lup_cover_bind.sv` requires them in the 8-user builds only. `l16_cpl_backpressure` and `l16_reset_bursts` were added to reach them and pass in the simulator, but have not yet been run under coverage. |
 | Thin hold margins at the fast corner | The LLR unit (+1.8 ps) and the interpolator (+2.2 ps) meet hold by little after layout. |
