@@ -728,11 +728,15 @@ completion write error leaves one job without an entry.
 
 The seeds of the 16-layer build draw these runs. A job of this build costs
 at least 900 cycles a group in the estimate, so the seeds hold fewer jobs. Its
-completion entries are written as 64-byte beats, and the memory model answers
-a write by the byte span of its beats, so the beat of an entry at an even
-index also spans the entry after it. Entry errors are therefore injected at
-even indices only, and none of these eight seeds draws one (the entry error
-of this build is tested by ``l16_read_write_errors``).
+completion entries of 32 bytes are written in 64-byte beats, two entries to a
+beat. The memory model matches an entry error by the bytes that the beat's
+strobes enable, so an error can be injected at any ring index without
+touching the entry that shares its beat. Seeds 7 and 8 each draw one at an
+odd index, which the test skipped while the model matched by the byte span
+of a beat, so their runs differ from that job on. In seed 7 the entry error
+and an abort replace the descriptor read error of the earlier run. The other
+six seeds give the same runs as before. ``l16_read_write_errors`` tests the
+entry error of this build at index 0.
 
 .. list-table::
    :header-rows: 1
@@ -783,15 +787,15 @@ of this build is tested by ``l16_read_write_errors``).
    * - 7
      - 3,300
      - 12
-     - 78,632
-     - 1 read, 1 descriptor read, 1 reset (6 jobs lost)
-     - 195,340
+     - 82,152
+     - 1 read, 1 completion write, 1 abort, 1 reset (4 jobs lost)
+     - 214,040
    * - 8
      - 480
      - 28
-     - 439,024
-     - 3 read, 3 write, 2 abort, 1 watchdog
-     - 180,671
+     - 444,184
+     - 3 read, 3 write, 1 completion write, 2 abort, 1 watchdog
+     - 176,670
 
 Every seed of the three builds passes in ``make test``. The first runs found irq
 rising four cycles after a completion response, where the interface

@@ -197,5 +197,4 @@ bit for bit in every top-level test.
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, some 25 GB at the FR1 build's memory per cell, beyond the machine's 24 GB. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
 | Some units of the 16-layer build are not laid out | The basepoint unit (1.6 million cells), the interpolator and the equalizer lane of the 16-layer build have no layout. The 16-layer lane feeder's layout misses hold at the fast corner by 8.6 ps, and by 3.2 ps with a wider hold margin, on a path into an H staging macro's write data. |
 | Release 1.1 is not cut | The 16-layer build runs its tests, but its closure (basepoint unit timing, whole-build synthesis, the layouts above) is not complete, so the ID register and the header still give version 1.0. |
-| Completion entry errors land on even ring entries only in the 16-layer random test | The memory model matches an error range to the byte span of a write beat, and a 64-byte beat of an even entry spans the next entry too, so the test injects such errors at even entries only. The model should match by strobed bytes. |
 | Thin hold margins at the fast corner | The LLR unit (+1.8 ps) and the interpolator (+2.2 ps) meet hold by little after layout. |
