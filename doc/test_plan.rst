@@ -1100,8 +1100,8 @@ their feature. Two need traffic of their own: ``completion_stall_c`` is hit
 by ``cpl_backpressure`` and ``halves_two_slots_c`` by ``overlap_halves``.
 Every cover point is required in every build. In the 16-layer build,
 ``completion_stall_c`` is hit by ``l16_cpl_backpressure`` (309 cycles of a
-completion entry waiting) and ``reset_write_open_c`` by ``l16_reset_bursts``,
-and by no other test of that build that was run under coverage.
+completion entry waiting) and ``reset_write_open_c`` by ``l16_reset_bursts``.
+No other test of that build hit either point in the last full coverage run.
 
 .. list-table::
    :header-rows: 1
