@@ -129,6 +129,10 @@
         test_name, widest, widest_at, y_first_read[0] - doorbell_cycle);
     $display("%s: %0d H bursts of a later group read while Y of an earlier group was read",
              test_name, h_ahead_hits);
+    expect_true(steady <= real'(PeriodBudget),
+                $sformatf("steady period of %.1f cycles per group", steady));
+    expect_true(real'(elapsed) <= real'(PeriodBudget) * real'(groups),
+                $sformatf("%0d cycles for %0d groups", elapsed, groups));
   endtask
 
   // FR1 carrier with every user slot of the build, stride from +stride

@@ -1167,12 +1167,13 @@ module tb;
     wait_status(StBusy, 0);
   endtask
 
-  // SQ_BASE 256 bytes below a 4 KB boundary, whose carry reaches bit 47
+  // SQ_BASE on a 4 KB boundary, so that entries 15, 31, 47 and 63 fill the last
+  // 256 bytes of their pages, the last one ending where the address carries into bit 47
   task automatic test_l16_ring_page();
     int unsigned entries[4] = '{15, 31, 47, 63};
     wait_status(StBusy, 0);
     wr(RegCtrl, 32'h0);
-    sq_base = 64'h0000_7fff_ffff_ff00;
+    sq_base = 64'h0000_7fff_ffff_c000;
     init_rings();
     foreach (entries[i]) begin
       wr(RegSqHead, entries[i]);
