@@ -193,7 +193,7 @@ bit for bit in every top-level test.
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
 | Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`). |
 | `make test-verilator` was not run on this release | Its C++ builds of the top-level benches at the default optimization did not finish within the test time limit on a loaded machine. It now builds each bench once, the top-level benches with `-O1` in about 15 minutes of CPU time, and has not been run whole on the present sources. |
-| The 16-layer build's basepoint unit misses timing in unit synthesis | The 136-PE unit synthesizes to 1,628,468 cells (224,498 um2) in 7.7 GB and 29 minutes, with a worst negative slack of -162.8 ps (total -2,152.9 ps) on the unplaced netlist, on paths inside the off-diagonal PEs. Its first run had -436.8 ps, from a row's command decode driving about 90 registers, and the command is now copied for each group of up to four PEs. Further rewrites of the PE, reciprocal square root and bias engine paths reached -64.7 ps on a side branch but were not taken, because they change the netlists of the 8-user builds, whose layouts are released. The synthesis note estimates that the layout meets the clock with 327 ps to spare, but the unplaced figure must read 0. |
+| The 16-layer build's basepoint unit misses timing in unit synthesis | The 136-PE unit synthesizes to 1,628,468 cells (224,498 um2) in 7.7 GB and 29 minutes, with a worst negative slack of -162.8 ps (total -2,152.9 ps) on the unplaced netlist. Its first run had -436.8 ps, from a row's command decode driving about 90 registers, and the command is now copied for each group of up to four PEs. Two further attempts rewrote the PE, reciprocal square root and bias engine paths without adding cycles: one reached -64.7 ps, the other removed the bias engine's paths but read -142.3 ps (1,785,001 cells), with the worst paths moved into the off-diagonal PEs' new operand selects, and a run that differed from it in one connection met the clock. Runs of nearly the same RTL spread by about 150 ps, because synthesis times nets into register pins unbuffered and trades the slack it sees for area. The rewrites were not taken: they add 8% to the 8-user unit's area and cut its margin in unit synthesis from +16.2 to +3.0 ps without a dependable gain. The next step is a pipeline stage in the off-diagonal PE's product path in the 16-layer build only, whose schedule has 28 cycles left of its 880 (852 used). |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, some 25 GB at the FR1 build's memory per cell, beyond the machine's 24 GB. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
 | Some units of the 16-layer build are not laid out | The basepoint unit (1.6 million cells), the interpolator and the equalizer lane of the 16-layer build have no layout. The 16-layer lane feeder's layout misses hold at the fast corner by 8.6 ps, and by 3.2 ps with a wider hold margin, on a path into an H staging macro's write data. |
 | Release 1.1 is not cut | The 16-layer build runs its tests, but its closure (basepoint unit timing, whole-build synthesis, the layouts above) is not complete, so the ID register and the header still give version 1.0. |
