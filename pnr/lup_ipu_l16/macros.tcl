@@ -1,8 +1,11 @@
 # RAM columns of the 8-user interpolator's layout on its 292.6 um die, as
-# left edge, middle height, orientation and the RAMs from the bottom up
+# left edge, middle height, orientation and the RAMs from the bottom up.
+# The lower left column is moved to the edge and turned to face the core.
+# Left at 12 um with its pins to the edge, as there, it left four macros'
+# pins and the edge's ports a channel of 19 um, and global routing failed.
 set columns {
   {2.187 219.480 MY {{1 1}}}
-  {12.052 61.464 MX {{3 1} {3 0}}}
+  {2.187 61.464 MY {{3 1} {3 0}}}
   {55.437 230.736 R0 {{1 0} {0 0}}}
   {98.822 183.504 R0 {{2 0} {0 1}}}
   {142.207 169.560 R0 {{2 1}}}
