@@ -176,9 +176,11 @@ PNR_UNITS += lup_bias_engine_l16
 PNR_THREADS ?= 3
 PNR_EQUIV_BUDGET ?= 7200
 
-# The basepoint unit is proved in two chained jobs (equiv_unit.sh), since one
-# job from the RTL to its routed netlist ran out of time. The others take one.
+# The basepoint unit and the 16-layer interpolator are proved in two chained
+# jobs (equiv_unit.sh), since one job from the RTL to the routed netlist gave
+# no answer. The others take one.
 lup_bpu.equiv := split
+lup_ipu_l16.equiv := split
 
 # the figures of the units named, as one table
 pnr_summary = python3 pnr/summary.py $(BUILD_DIR)/pnr $(1)
