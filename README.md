@@ -130,7 +130,11 @@ FR1 build's units are laid out only where they differ from the FR2 build's.
 Each unit was run with `make pnr-UNIT` (2 or 3 threads); `make pnr` runs them
 all in turn and prints the table that `pnr/summary.py` makes. The 16-layer
 build's units are laid out where they differ from the FR1 build's, each
-with `make pnr-UNIT` for its top module (such as `lup_llr_l16`).
+with `make pnr-UNIT` for its top module (such as `lup_llr_l16`). Its
+basepoint unit of 1.6 million cells is too large for one layout on this
+machine, and is laid out as its parts: a diagonal PE, an off-diagonal PE, the
+reciprocal square root, the controller and the bias engine. The array's
+wiring between them has no layout.
 
 | Unit | Cells | Area (um2) | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | DRC, unrouted, wiring faults | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -150,6 +154,13 @@ with `make pnr-UNIT` for its top module (such as `lup_llr_l16`).
 | write DMA, 16-layer, 64 outstanding bursts | 55,472 | 6,442.3 | +464.1 / +884.4 | +22.6 / +7.0 | 0, 0, 0 | proved |
 | LLR unit, 16-layer, 4 queue macros | 181,100 | 26,541.4 | +258.4 / +959.7 | +64.6 / +5.7 | 0, 0, 0 | proved |
 | equalizer lane, 16-layer | 69,053 | 7,954.0 | +510.5 / +1,071.4 | +6.6 / +7.7 | 0, 0, 0 | proved |
+| lane feeder, 16-layer, 24 staging macros | 405,704 | 88,784.1 | +270.0 / +854.2 | +34.6 / +6.4 | 0, 0, 0 | proved |
+| interpolator, 16-layer, 16 macros (missed hold) | 518,099 | 84,504.5 | +236.6 / +824.5 | +23.1 / -2.0 | 0, 0, 0 | proved in two chained checks |
+| basepoint unit, 16-layer: diagonal PE | 13,506 | 1,626.9 | +363.1 / +1,008.0 | +26.4 / +7.7 | 0, 0, 0 | proved |
+| basepoint unit, 16-layer: off-diagonal PE | 13,044 | 1,579.3 | +293.7 / +974.8 | +23.1 / +7.0 | 0, 0, 0 | proved |
+| basepoint unit: reciprocal square root (all builds) | 6,035 | 756.3 | +496.2 / +1,352.0 | +21.7 / +9.8 | 0, 0, 0 | proved |
+| basepoint unit, 16-layer: controller | 287 | 29.4 | +982.5 / +1,180.8 | +20.6 / +10.3 | 0, 0, 0 | proved |
+| basepoint unit, 16-layer: bias engine | 168,921 | 20,380.9 | +430.6 / +1,229.1 | +48.1 / +8.7 | 0, 0, 0 | proved |
 
 Layouts and whole-build synthesis of the 8-user builds were measured on the
 release 1.0 sources. The 16-layer work has since changed the RTL of the job
@@ -172,7 +183,7 @@ the present sources.
 | The same at stride 15 | 0.129 / 0.011 dB | 0.3 dB | `make study` |
 | Unit synthesis at 2,220 ps, ASAP7 slow corner, unplaced: job engine, read DMA, write DMA, LLR unit, lane feeder, equalizer lane, interpolator | worst negative slack 0 in each | 0 ps | `make synth-units` |
 | Unit synthesis of the 136-PE basepoint unit, same conditions | -162.8 ps (missed, see Known issues) | 0 ps | `make synth-units` (`lup_bpu_l16`) |
-| Layout of the job engine, read DMA, write DMA and LLR unit of the 16-layer build, as in the table below | all 4 pass | pass | `make pnr-UNIT` for each unit |
+| Layout of the 16-layer build's units that differ from the FR1 build's, the basepoint unit as its parts, as in the table above | all but the interpolator pass, which misses hold at the fast corner by 2.0 ps | pass | `make pnr-UNIT` for each unit |
 
 The 16-layer unit synthesis figures are in the synthesis notes of
 `tools/README.rst`. Whole-build synthesis of `lup_l16` was not run (see Known
@@ -196,6 +207,6 @@ bit for bit in every top-level test.
 | `make test-verilator` was not run on this release | Its C++ builds of the top-level benches at the default optimization did not finish within the test time limit on a loaded machine. It now builds each bench once, the top-level benches with `-O1` in about 15 minutes of CPU time, and has not been run whole on the present sources. |
 | The 16-layer build's basepoint unit misses timing in unit synthesis | The 136-PE unit synthesizes to 1,628,468 cells (224,498 um2) in 7.7 GB and 29 minutes, with a worst negative slack of -162.8 ps (total -2,152.9 ps) on the unplaced netlist. Its first run had -436.8 ps, from a row's command decode driving about 90 registers, and the command is now copied for each group of up to four PEs. Two further attempts rewrote the PE, reciprocal square root and bias engine paths without adding cycles: one reached -64.7 ps, the other removed the bias engine's paths but read -142.3 ps (1,785,001 cells), with the worst paths moved into the off-diagonal PEs' new operand selects, and a run that differed from it in one connection met the clock. Runs of nearly the same RTL spread by about 150 ps, because synthesis times nets into register pins unbuffered and trades the slack it sees for area. The rewrites were not taken: they add 8% to the 8-user unit's area and cut its margin in unit synthesis from +16.2 to +3.0 ps without a dependable gain. The next step is a pipeline stage in the off-diagonal PE's product path in the 16-layer build only, whose schedule has 28 cycles left of its 880 (852 used). |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, some 25 GB at the FR1 build's memory per cell, beyond the machine's 24 GB. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
-| Some units of the 16-layer build are not laid out | The basepoint unit (1.6 million cells), the interpolator and the equalizer lane of the 16-layer build have no layout. The 16-layer lane feeder's layout misses hold at the fast corner by 8.6 ps, and by 3.2 ps with a wider hold margin, on a path into an H staging macro's write data. |
+| The 16-layer interpolator misses hold, and the 16-layer basepoint unit is laid out only as its parts | The interpolator's layout misses hold at the fast corner by 2.0 ps on one path between two registers, with hold repaired to 10 ps. The basepoint unit (1.6 million cells) is past one layout on this machine, so its PEs, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. |
 | Release 1.1 is not cut | The 16-layer build runs its tests, but its closure (basepoint unit timing, whole-build synthesis, the layouts above) is not complete, so the ID register and the header still give version 1.0. |
 | Thin hold margins at the fast corner | The LLR unit (+1.8 ps) and the interpolator (+2.2 ps) meet hold by little after layout. |
