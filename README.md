@@ -135,7 +135,7 @@ with `make pnr-UNIT` for its top module (such as `lup_llr_l16`).
 | Unit | Cells | Area (um2) | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | DRC, unrouted, wiring faults | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- |
 | job engine | 42,663 | 5,179.1 | +605.9 / +928.8 | +18.9 / +8.7 | 0, 0, 0 | proved |
-| job engine, FR1 | 43,014 | 5,234.6 | +444.3 / +843.6 | +26.7 / +7.1 | 0, 0, 0 | proved |
+| job engine, FR1 | 41,141 | 5,114.2 | +576.4 / +927.0 | +31.4 / +6.7 | 0, 0, 0 | proved |
 | read DMA | 25,566 | 2,898.2 | +210.6 / +907.7 | +33.0 / +9.2 | 0, 0, 0 | proved |
 | lane feeder, 16 staging macros | 196,703 | 50,876.5 | +488.6 / +1,140.0 | +33.4 / +9.6 | 0, 0, 0 | proved |
 | FFT lane | 24,666 | 3,469.2 | +385.2 / +1,020.0 | +40.7 / +8.7 | 0, 0, 0 | proved |
@@ -150,16 +150,16 @@ with `make pnr-UNIT` for its top module (such as `lup_llr_l16`).
 | write DMA, 16-layer, 64 outstanding bursts | 55,472 | 6,442.3 | +464.1 / +884.4 | +22.6 / +7.0 | 0, 0, 0 | proved |
 | LLR unit, 16-layer, 4 queue macros | 181,100 | 26,541.4 | +258.4 / +959.7 | +64.6 / +5.7 | 0, 0, 0 | proved |
 
-The job engine of the FR2 build, whose ring addresses are now a module of
-their own, was laid out again on the release 1.1 sources. The other layouts
-and whole-build synthesis of the 8-user builds were measured on the release
-1.0 sources. The 16-layer work has since changed the RTL of the FR1 job
-engine, the read DMA, the lane feeder, the LLR unit (the output queue in a
-module of its own), the write DMA and the basepoint array's input for the
-16-layer build only. The tests of the 8-user builds give the same LLRs,
-statistics and cycle counts as before, but `make synth`, `make gls` and the
-layouts of the FR1 job engine, the read DMA, the lane feeder, the LLR unit
-and the write DMA were not rerun on the present sources.
+The job engines of the FR2 and FR1 builds, whose ring addresses are now a
+module of their own, were laid out again on the release 1.1 sources. The
+other layouts and whole-build synthesis of the 8-user builds were measured
+on the release 1.0 sources. The 16-layer work has since changed the RTL of
+the read DMA, the lane feeder, the LLR unit (the output queue in a module of
+its own), the write DMA and the basepoint array's input for the 16-layer
+build only. The tests of the 8-user builds give the same LLRs, statistics
+and cycle counts as before, but `make synth`, `make gls` and the layouts of
+the read DMA, the lane feeder, the LLR unit and the write DMA were not rerun
+on the present sources.
 
 ### 16-layer build
 
