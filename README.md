@@ -145,14 +145,15 @@ with `make pnr-UNIT` for its top module (such as `lup_llr_l16`).
 | equalizer lane, FR1 | 34,642 | 3,996.0 | +525.8 / +1,139.6 | +24.7 / +8.1 | 0, 0, 0 | proved |
 | LLR unit, 2 queue macros | 132,158 | 18,002.7 | +365.6 / +965.2 | +42.4 / +1.8 | 0, 0, 0 | proved |
 | write DMA | 41,688 | 4,852.9 | +437.4 / +863.4 | +15.3 / +8.6 | 0, 0, 0 | proved |
-| job engine, 16-layer | 58,425 | 7,185.6 | +418.5 / +834.0 | +25.8 / +7.0 | 0, 0, 0 | proved |
+| job engine, 16-layer | 58,546 | 7,199.0 | +451.2 / +849.1 | +11.5 / +6.0 | 0, 0, 0 | proved |
 | read DMA, 16-layer | 31,287 | 3,618.5 | +220.1 / +894.0 | +24.0 / +7.3 | 0, 0, 0 | proved |
 | write DMA, 16-layer, 64 outstanding bursts | 55,472 | 6,442.3 | +464.1 / +884.4 | +22.6 / +7.0 | 0, 0, 0 | proved |
 | LLR unit, 16-layer, 4 queue macros | 181,100 | 26,541.4 | +258.4 / +959.7 | +64.6 / +5.7 | 0, 0, 0 | proved |
 
 The job engines of the FR2 and FR1 builds, whose ring addresses are now a
-module of their own, were laid out again on the release 1.1 sources. The
-other layouts and whole-build synthesis of the 8-user builds were measured
+module of their own, were laid out again on the release 1.1 sources, as was
+the 16-layer job engine, since the ID register of every build now reads
+release 1.1. The other layouts and whole-build synthesis of the 8-user builds were measured
 on the release 1.0 sources. The 16-layer work has since changed the RTL of
 the read DMA, the lane feeder, the LLR unit (the output queue in a module of
 its own), the write DMA and the basepoint array's input for the 16-layer
