@@ -153,14 +153,15 @@ with `make pnr-UNIT` for its top module (such as `lup_llr_l16`).
 The job engines of the FR2 and FR1 builds, whose ring addresses are now a
 module of their own, were laid out again on the release 1.1 sources, as was
 the 16-layer job engine, since the ID register of every build now reads
-release 1.1. The other layouts and whole-build synthesis of the 8-user builds were measured
-on the release 1.0 sources. The 16-layer work has since changed the RTL of
-the read DMA, the lane feeder, the LLR unit (the output queue in a module of
-its own), the write DMA and the basepoint array's input for the 16-layer
-build only. The tests of the 8-user builds give the same LLRs, statistics
-and cycle counts as before, but `make synth`, `make gls` and the layouts of
-the read DMA, the lane feeder, the LLR unit and the write DMA were not rerun
-on the present sources.
+release 1.1. The write DMA was laid out again too and gave the same figures
+as on the release 1.0 sources. The other layouts and whole-build synthesis of
+the 8-user builds were measured on the release 1.0 sources. The 16-layer work
+has since changed the RTL of the read DMA, the lane feeder, the LLR unit (the
+output queue in a module of its own) and the basepoint array's input for the
+16-layer build only. The tests of the 8-user builds give the same LLRs,
+statistics and cycle counts as before, but `make synth`, `make gls` and the
+layouts of the read DMA, the lane feeder and the LLR unit were not rerun on
+the present sources.
 
 ### 16-layer build
 
