@@ -143,7 +143,7 @@ with `make pnr-UNIT` for its top module (such as `lup_llr_l16`).
 | interpolator | 253,015 | 42,297.8 | +368.4 / +1,004.2 | +53.7 / +2.2 | 0, 0, 0 | proved |
 | equalizer lane | 34,881 | 4,043.5 | +529.2 / +1,143.1 | +20.1 / +9.3 | 0, 0, 0 | proved |
 | equalizer lane, FR1 | 34,642 | 3,996.0 | +525.8 / +1,139.6 | +24.7 / +8.1 | 0, 0, 0 | proved |
-| LLR unit, 2 queue macros | 132,158 | 18,002.7 | +365.6 / +965.2 | +42.4 / +1.8 | 0, 0, 0 | proved |
+| LLR unit, 2 queue macros | 132,319 | 18,060.3 | +368.4 / +1,050.0 | +61.4 / +2.3 | 0, 0, 0 | proved |
 | write DMA | 41,688 | 4,852.9 | +437.4 / +863.4 | +15.3 / +8.6 | 0, 0, 0 | proved |
 | job engine, 16-layer | 58,546 | 7,199.0 | +451.2 / +849.1 | +11.5 / +6.0 | 0, 0, 0 | proved |
 | read DMA, 16-layer | 31,287 | 3,618.5 | +220.1 / +894.0 | +24.0 / +7.3 | 0, 0, 0 | proved |
@@ -151,16 +151,16 @@ with `make pnr-UNIT` for its top module (such as `lup_llr_l16`).
 | LLR unit, 16-layer, 4 queue macros | 181,100 | 26,541.4 | +258.4 / +959.7 | +64.6 / +5.7 | 0, 0, 0 | proved |
 
 The job engines of the FR2 and FR1 builds, whose ring addresses are now a
-module of their own, were laid out again on the release 1.1 sources, as was
-the 16-layer job engine, since the ID register of every build now reads
-release 1.1. The write DMA was laid out again too and gave the same figures
-as on the release 1.0 sources. The other layouts and whole-build synthesis of
-the 8-user builds were measured on the release 1.0 sources. The 16-layer work
-has since changed the RTL of the read DMA, the lane feeder, the LLR unit (the
-output queue in a module of its own) and the basepoint array's input for the
-16-layer build only. The tests of the 8-user builds give the same LLRs,
-statistics and cycle counts as before, but `make synth`, `make gls` and the
-layouts of the read DMA, the lane feeder and the LLR unit were not rerun on
+module of their own, and the LLR unit, whose output queue is now a module of
+its own, were laid out again on the release 1.1 sources, as was the 16-layer
+job engine, since the ID register of every build now reads release 1.1. The
+write DMA was laid out again too and gave the same figures as on the release
+1.0 sources. The other layouts and whole-build synthesis of the 8-user builds
+were measured on the release 1.0 sources. The 16-layer work has since
+changed the RTL of the read DMA, the lane feeder and the basepoint array's
+input for the 16-layer build only. The tests of the 8-user builds give the
+same LLRs, statistics and cycle counts as before, but `make synth`, `make
+gls` and the layouts of the read DMA and the lane feeder were not rerun on
 the present sources.
 
 ### 16-layer build
@@ -203,4 +203,4 @@ bit for bit in every top-level test.
 | Release 1.1 is not cut | The 16-layer build runs its tests, but its closure (basepoint unit timing, whole-build synthesis, the layouts above) is not complete, so the ID register and the header still give version 1.0. |
 | Completion entry errors land on even ring entries only in the 16-layer random test | The memory model matches an error range to the byte span of a write beat, and a 64-byte beat of an even entry spans the next entry too, so the test injects such errors at even entries only. The model should match by strobed bytes. |
 | Two cover points are waived in the 16-layer build | `completion_stall_c` and `reset_write_open_c` were hit by no test of the 16-layer build in the last coverage run, so `dv/coverage/lup_cover_bind.sv` requires them in the 8-user builds only. `l16_cpl_backpressure` and `l16_reset_bursts` were added to reach them and pass in the simulator, but have not yet been run under coverage. |
-| Thin hold margins at the fast corner | The LLR unit (+1.8 ps) and the interpolator (+2.2 ps) meet hold by little after layout. |
+| Thin hold margins at the fast corner | The LLR unit (+2.3 ps) and the interpolator (+2.2 ps) meet hold by little after layout. |
