@@ -137,7 +137,7 @@ with `make pnr-UNIT` for its top module (such as `lup_llr_l16`).
 | job engine | 42,663 | 5,179.1 | +605.9 / +928.8 | +18.9 / +8.7 | 0, 0, 0 | proved |
 | job engine, FR1 | 41,141 | 5,114.2 | +576.4 / +927.0 | +31.4 / +6.7 | 0, 0, 0 | proved |
 | read DMA | 25,523 | 2,896.4 | +206.7 / +912.0 | +30.2 / +8.1 | 0, 0, 0 | proved |
-| lane feeder, 16 staging macros | 196,703 | 50,876.5 | +488.6 / +1,140.0 | +33.4 / +9.6 | 0, 0, 0 | proved |
+| lane feeder, 16 staging macros | 198,077 | 50,832.7 | +612.7 / +1,134.5 | +44.1 / +5.8 | 0, 0, 0 | proved |
 | FFT lane | 24,666 | 3,469.2 | +385.2 / +1,020.0 | +40.7 / +8.7 | 0, 0, 0 | proved |
 | basepoint unit | 595,104 | 76,699.4 | +369.4 / +951.3 | +8.2 / +4.5 | 0, 0, 0 | proved in two chained checks |
 | interpolator | 253,015 | 42,297.8 | +368.4 / +1,004.2 | +53.7 / +2.2 | 0, 0, 0 | proved |
@@ -146,22 +146,23 @@ with `make pnr-UNIT` for its top module (such as `lup_llr_l16`).
 | LLR unit, 2 queue macros | 132,319 | 18,060.3 | +368.4 / +1,050.0 | +61.4 / +2.3 | 0, 0, 0 | proved |
 | write DMA | 41,688 | 4,852.9 | +437.4 / +863.4 | +15.3 / +8.6 | 0, 0, 0 | proved |
 | job engine, 16-layer | 58,546 | 7,199.0 | +451.2 / +849.1 | +11.5 / +6.0 | 0, 0, 0 | proved |
-| read DMA, 16-layer | 31,287 | 3,618.5 | +220.1 / +894.0 | +24.0 / +7.3 | 0, 0, 0 | proved |
+| read DMA, 16-layer | 30,067 | 3,500.6 | +224.5 / +910.1 | +23.3 / +8.6 | 0, 0, 0 | proved |
 | write DMA, 16-layer, 64 outstanding bursts | 55,472 | 6,442.3 | +464.1 / +884.4 | +22.6 / +7.0 | 0, 0, 0 | proved |
 | LLR unit, 16-layer, 4 queue macros | 181,100 | 26,541.4 | +258.4 / +959.7 | +64.6 / +5.7 | 0, 0, 0 | proved |
 
-The job engines of the FR2 and FR1 builds, whose ring addresses are now a
-module of their own, the LLR unit, whose output queue is now a module of its
-own, and the read DMA, whose Y and H streams now share a burst splitter and
-credit module, were laid out again on the release 1.1 sources, as was the
-16-layer job engine, since the ID register of every build now reads release
-1.1. The write DMA was laid out again too and gave the same figures as on
-the release 1.0 sources. The other layouts and whole-build synthesis of the
-8-user builds were measured on the release 1.0 sources. The 16-layer work
-has since changed the RTL of the lane feeder and the basepoint array's input
-for the 16-layer build only. The tests of the 8-user builds give the same
-LLRs, statistics and cycle counts as before, but `make synth`, `make gls`
-and the layout of the lane feeder were not rerun on the present sources.
+The 8-user units whose RTL changed in the 16-layer work were laid out again
+on the release 1.1 sources: the job engines of the FR2 and FR1 builds (ring
+addresses in a module of their own), the read DMA and the lane feeder (a
+burst splitter, segment credit and free-word return shared by the Y and H
+streams), the LLR unit (the output queue in a module of its own) and the
+write DMA, which gave the same figures as before. The 16-layer job engine and
+read DMA were laid out again as well, since the ID register of every build
+now reads release 1.1 and the read DMA shares the new modules. The other
+layouts of the 8-user builds were measured on the release 1.0 sources, and
+their RTL has not changed since, except for the basepoint array's input in
+the 16-layer build only. The tests of the 8-user builds give the same LLRs,
+statistics and cycle counts as before, but `make synth` and `make gls` were
+not rerun on the present sources.
 
 ### 16-layer build
 
