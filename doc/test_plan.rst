@@ -42,8 +42,12 @@ Testbench
        valid between beats, is dropped in one cycle out of ``drop_period``
        (default 8) from a seeded generator. Error responses are injected by
        address range, optionally for the first bursts of the range only, or by
-       burst count. Reads can be stalled on the address or the data channel,
-       writes on AW and W, and write responses can be held back.
+       burst count. A read burst takes the error of a range that its beats
+       span, and a write burst that of a range holding a byte its strobes
+       enable, as a subordinate that answers for a region would. A write burst
+       with an error response writes none of its bytes. Reads can be stalled on
+       the address or the data channel, writes on AW and W, and write responses
+       can be held back.
    * - Shadow map
      - The write regions a job may touch (its LLR buffers and its completion
        entry). A written byte outside every region, or written twice within
@@ -434,11 +438,11 @@ byte for byte, with the shadow map on.
      - passing
    * - ``l16_cpl_backpressure``
      - a completion entry waiting for the write port
-     - ``cpl_backpressure`` in this build
+     - ``cpl_backpressure`` in this build, which hits ``completion_stall_c``
      - passing
    * - ``l16_reset_bursts``
      - reset with bursts open
-     - ``reset_traffic`` in this build
+     - ``reset_traffic`` in this build, which hits ``reset_write_open_c``
      - passing
    * - ``l16_random_1`` to ``l16_random_8``
      - random jobs of 1 to 16 users
@@ -724,11 +728,15 @@ completion write error leaves one job without an entry.
 
 The seeds of the 16-layer build draw these runs. A job of this build costs
 at least 900 cycles a group in the estimate, so the seeds hold fewer jobs. Its
-completion entries are written as 64-byte beats, and the memory model answers
-a write by the byte span of its beats, so the beat of an entry at an even
-index also spans the entry after it. Entry errors are therefore injected at
-even indices only, and none of these eight seeds draws one (the entry error
-of this build is tested by ``l16_read_write_errors``).
+completion entries of 32 bytes are written in 64-byte beats, two entries to a
+beat. The memory model matches an entry error by the bytes that the beat's
+strobes enable, so an error can be injected at any ring index without
+touching the entry that shares its beat. Seeds 7 and 8 each draw one at an
+odd index, which the test skipped while the model matched by the byte span
+of a beat, so their runs differ from that job on. In seed 7 the entry error
+and an abort replace the descriptor read error of the earlier run. The other
+six seeds give the same runs as before. ``l16_read_write_errors`` tests the
+entry error of this build at index 0.
 
 .. list-table::
    :header-rows: 1
@@ -779,15 +787,15 @@ of this build is tested by ``l16_read_write_errors``).
    * - 7
      - 3,300
      - 12
-     - 78,632
-     - 1 read, 1 descriptor read, 1 reset (6 jobs lost)
-     - 195,340
+     - 82,152
+     - 1 read, 1 completion write, 1 abort, 1 reset (4 jobs lost)
+     - 214,040
    * - 8
      - 480
      - 28
-     - 439,024
-     - 3 read, 3 write, 2 abort, 1 watchdog
-     - 180,671
+     - 444,184
+     - 3 read, 3 write, 1 completion write, 2 abort, 1 watchdog
+     - 176,670
 
 Every seed of the three builds passes in ``make test``. The first runs found irq
 rising four cycles after a completion response, where the interface
@@ -1090,6 +1098,10 @@ state of their register.
 The cover points fall into the groups below. Most are hit by the tests of
 their feature. Two need traffic of their own: ``completion_stall_c`` is hit
 by ``cpl_backpressure`` and ``halves_two_slots_c`` by ``overlap_halves``.
+Every cover point is required in every build. In the 16-layer build,
+``completion_stall_c`` is hit by ``l16_cpl_backpressure`` (309 cycles of a
+completion entry waiting) and ``reset_write_open_c`` by ``l16_reset_bursts``.
+No other test of that build hit either point in the last full coverage run.
 
 .. list-table::
    :header-rows: 1
