@@ -8,9 +8,18 @@ EQUIV := eqcheck
 
 # one test, named by its entry in the test list
 # usage: $(call sim_test,NAME)
-sim_test = $(SIM) sim -f $($(1).f) --top $($(1).top) --seed $($(1).seed) +seed=$($(1).seed) \
+sim_options = -f $($(1).f) --top $($(1).top) --seed $($(1).seed) +seed=$($(1).seed) \
   $(if $($(1).random),--two-state=random:$($(1).seed) --two-state-module $($(1).random)) \
   $($(1).args)
+sim_test = $(SIM) sim $(call sim_options,$(1))
+
+# Tests of the list as one batch, in which the simulator compiles a bench once
+# for all of its tests with the same compile options, and runs JOBS rows at a
+# time. Each test leaves DIR/NAME.log and DIR/NAME.result.
+# usage: $(call sim_batch,DIR,NAMES,JOBS,TIMEOUT)
+sim_batch = { $(foreach t,$(2),printf '%s\t%s\n' '$(t)' \
+    '$(if $($(t).f),$(if $($(t).top),$(strip $(call sim_options,$(t)))))';) } > $(1)/lanes.txt && \
+  SIM=$(SIM) tools/sim_batch.sh $(1) $(3) $(4)
 
 # The RAM macros enter synthesis as the platform's port-only declarations,
 # never as the simulation models.
