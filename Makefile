@@ -73,8 +73,9 @@ test-verilator: TEST_DIR := $(BUILD_DIR)/vtest
 test test-verilator:
 	@rm -rf $(TEST_DIR) && mkdir -p $(TEST_DIR)
 	@$(if $(filter test-verilator,$@),$(MAKE) --no-print-directory -k -j$(JOBS) \
-	  TEST_DIR=$(TEST_DIR) vtest-builds || true)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(TEST_DIR) test-results || true
+	  TEST_DIR=$(TEST_DIR) vtest-builds || true; \
+	  $(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(TEST_DIR) test-results || true, \
+	  $(call sim_batch,$(TEST_DIR),$(TEST_ORDER),$(JOBS),$(TEST_TIMEOUT)))
 	@pass=0; fail=0; \
 	for t in $(TESTS); do \
 	  if [ "$$(cat $(TEST_DIR)/$$t.result 2>/dev/null)" = PASS ]; then pass=$$((pass + 1)); \
@@ -89,8 +90,8 @@ test test-verilator:
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
 
 # The longest runs are listed first, so that they start first.
-test-results: $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(filter $(ALL_TESTS),$(LONG_TESTS)) \
-  $(filter-out $(LONG_TESTS),$(ALL_TESTS))))
+TEST_ORDER := $(filter $(ALL_TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(ALL_TESTS))
+test-results: $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TEST_ORDER)))
 
 # Verilator builds, one for each bench (file list and top), which every test of
 # the bench runs. The C++ compiler takes its jobs from the calling make. Long
