@@ -96,11 +96,14 @@ test-results: $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TEST_ORDER)))
 # Verilator builds, one for each bench (file list and top), which every test of
 # the bench runs. The C++ compiler takes its jobs from the calling make. Long
 # functions are split, because the compiler's optimization time grows faster
-# than their length. Only the top-level benches (dv/tb/tb_*.f) are compiled
-# with optimization: their runs take minutes, and those of the unit benches
-# take seconds, less than the optimization would cost.
+# than their length. Files are kept large, because every file loads the
+# precompiled header of the model first, which takes about a second. Only the
+# top-level benches (dv/tb/tb_*.f) are compiled with optimization: their runs
+# take minutes, and those of the unit benches take seconds, less than the
+# optimization would cost. Of a top-level bench, only the design's evaluation
+# and the classes are optimized (see below).
 VERILATOR_FLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --output-split 5000 --output-split-cfuncs 1000
+  --x-assign unique --x-initial unique --output-split 40000 --output-split-cfuncs 1000
 VERILATOR_OPT ?= -O1
 VERILATOR_UNIT_OPT ?= -O0
 bench_opt = $(if $(filter dv/tb/tb_%,$(1)),$(VERILATOR_OPT),$(VERILATOR_UNIT_OPT))
@@ -109,10 +112,41 @@ bench_build = $(1)/obj/$(subst /,+,$($(2).f))@$($(2).top)
 bench_list = $(subst +,/,$(firstword $(subst @, ,$(1))))
 bench_top = $(lastword $(subst @, ,$(1)))
 
-# usage: $(call verilator_build,DIR,TOP,OPTIONS,C++ OPTIMIZATION)
+# The files that hold only the bench's own processes (initial blocks that wait,
+# with the tasks they call inlined) go to the list of slow code, which is
+# compiled without optimization. They are a third of a top-level bench's C++
+# and took most of its optimization time, while the runs spend their time in
+# the design and in the model's classes. A file that also holds evaluation
+# code of the design stays in the fast list.
+# usage: $(call bench_slow,DIR,TOP)
+bench_slow = ( cd $(1) && \
+  slow=$$(grep -l -s -E '^VlCoroutine V$(2)___024root___eval_initial__TOP__Vtiming' \
+    V$(2)___024root__*.cpp | xargs -r grep -L -E '^void V$(2)___024root___(nba|act|ico|eval)' | \
+    sed 's/\.cpp$$//' | tr '\n' ' ') && \
+  printf '\nVM_CLASSES_FAST := $$(filter-out %s,$$(VM_CLASSES_FAST))\nVM_CLASSES_SLOW += %s\n' \
+    "$$slow" "$$slow" >> V$(2)_classes.mk )
+
+# Verilator's run-time library is the same for every build with the same
+# options. It is compiled once for the builds of a folder, with optimization,
+# from an empty module, and its objects are copied into each build before the
+# build's own compilation. The copies are newer than the build's makefile, so
+# they are not compiled again. A build whose library is missing compiles its
+# own.
+# usage: $(call verilator_build,DIR,TOP,OPTIONS,C++ OPTIMIZATION[,LIBRARY BUILD])
 verilator_build = $(VERILATOR) $(VERILATOR_FLAGS) $(3) --cc --exe --main --Mdir $(1) -o sim \
-    --top-module $(2) && \
+    --top-module $(2) && $(call bench_slow,$(1),$(2)) && \
+  $(if $(5),{ cp $(5)/verilated*.o $(1)/ 2> /dev/null || true; } &&) \
   $(MAKE) --no-print-directory -C $(1) -f V$(2).mk OPT_FAST=$(strip $(4)) OPT_GLOBAL=$(strip $(4))
+
+RUNTIME_TOP := lup_runtime
+
+# usage: $(call runtime_recipe,OPTIONS)
+define runtime_recipe
+@mkdir -p $(@D)
+@echo 'module $(RUNTIME_TOP); initial #1 $$finish; endmodule' > $(@D)/$(RUNTIME_TOP).sv
+@$(call verilator_build,$(@D),$(RUNTIME_TOP),$(1) $(@D)/$(RUNTIME_TOP).sv,$(VERILATOR_OPT)) \
+  > $(@D)/build.log 2>&1 || echo "Verilator's library failed to build, see $(@D)/build.log"
+endef
 
 # A failed build leaves a mark, so that the runs do not build it again. The
 # options are taken by the shell first, so that a failed command in them
@@ -124,7 +158,7 @@ define bench_recipe
 @echo "Verilator build of $(call bench_top,$*) from $(call bench_list,$*)"
 @{ ( $(call check_list,$(call bench_list,$*)) ) && options="$(1)" && \
   $(call verilator_build,$(@D),$(call bench_top,$*),-f $(call bench_list,$*) $$options, \
-    $(call bench_opt,$(call bench_list,$*))); } \
+    $(call bench_opt,$(call bench_list,$*)),$(2)); } \
   > $(@D)/build.log 2>&1 || \
   { touch $(@D)/build.failed; echo "build failed, see $(@D)/build.log"; exit 1; }
 endef
@@ -132,8 +166,11 @@ endef
 VTEST_DIR := $(BUILD_DIR)/vtest
 $(foreach t,$(ALL_TESTS),$(eval $(VTEST_DIR)/$(t).result: $(call bench_build,$(VTEST_DIR),$(t))/sim))
 
-$(VTEST_DIR)/obj/%/sim:
-	$(call bench_recipe)
+$(VTEST_DIR)/runtime/sim:
+	$(call runtime_recipe)
+
+$(VTEST_DIR)/obj/%/sim: | $(VTEST_DIR)/runtime/sim
+	$(call bench_recipe,,$(VTEST_DIR)/runtime)
 
 # the builds of the longest runs start first
 .PHONY: vtest-builds
@@ -240,9 +277,13 @@ COVERAGE_TESTS := $(filter $(COVERAGE_TESTS),$(LONG_TESTS)) \
 $(foreach t,$(COVERAGE_TESTS), \
   $(eval $(COVERAGE_DIR)/run/$(t).result: $(call bench_build,$(COVERAGE_DIR),$(t))/sim))
 
+$(COVERAGE_DIR)/runtime/sim:
+	$(call runtime_recipe,$(COVERAGE_FLAGS))
+
 # the cover points are added where the bench holds lup_top
-$(COVERAGE_DIR)/obj/%/sim:
-	$(call bench_recipe,$(COVERAGE_FLAGS) $$($(COVERAGE_SCRIPT) bind $(call bench_list,$*)))
+$(COVERAGE_DIR)/obj/%/sim: | $(COVERAGE_DIR)/runtime/sim
+	$(call bench_recipe,$(COVERAGE_FLAGS) $$($(COVERAGE_SCRIPT) bind $(call bench_list,$*)), \
+	  $(COVERAGE_DIR)/runtime)
 
 run_coverage = $(call bench_build,$(COVERAGE_DIR),$(1))/sim +seed=$($(1).seed) \
   +verilator+seed+$($(1).seed) $(if $($(1).random),+verilator+rand+reset+2) $($(1).args) \
@@ -258,10 +299,10 @@ $(COVERAGE_DIR)/run/%.result:
 # cycle, so it is compiled without optimization.
 COVERAGE_UNIVERSES := $(foreach build,$(BUILDS),$(COVERAGE_DIR)/universe/lup_$(build).dat)
 
-$(COVERAGE_DIR)/universe/%.dat:
+$(COVERAGE_DIR)/universe/%.dat: | $(COVERAGE_DIR)/runtime/sim
 	@mkdir -p $(@D)/$*
 	@$(call verilator_build,$(@D)/$*,$*,$(COVERAGE_FLAGS) -f $(SIM_MACROS) -f rtl/$*.f \
-	  dv/coverage/lup_cover_bind.sv,-O0) > $(@D)/$*/build.log 2>&1 && \
+	  dv/coverage/lup_cover_bind.sv,-O0,$(COVERAGE_DIR)/runtime) > $(@D)/$*/build.log 2>&1 && \
 	$(@D)/$*/sim +verilator+coverage+file+$@ > $(@D)/$*/run.log 2>&1 || \
 	  { rm -f $@; echo "coverage universe of $* failed, see $(@D)/$*"; exit 1; }
 
