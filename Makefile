@@ -117,11 +117,14 @@ bench_top = $(lastword $(subst @, ,$(1)))
 # compiled without optimization. They are a third of a top-level bench's C++
 # and took most of its optimization time, while the runs spend their time in
 # the design and in the model's classes. A file that also holds evaluation
-# code of the design stays in the fast list.
+# code of the design stays in the fast list. The parts of the initial blocks
+# that are split off as functions of their own (eval_initial) do not count as
+# evaluation code.
 # usage: $(call bench_slow,DIR,TOP)
 bench_slow = ( cd $(1) && \
   slow=$$(grep -l -s -E '^VlCoroutine V$(2)___024root___eval_initial__TOP__Vtiming' \
-    V$(2)___024root__*.cpp | xargs -r grep -L -E '^void V$(2)___024root___(nba|act|ico|eval)' | \
+    V$(2)___024root__*.cpp | \
+    xargs -r grep -L -E '^void V$(2)___024root___((nba|act|ico)_|eval_(body|triggers|phase)|eval\()' | \
     sed 's/\.cpp$$//' | tr '\n' ' ') && \
   printf '\nVM_CLASSES_FAST := $$(filter-out %s,$$(VM_CLASSES_FAST))\nVM_CLASSES_SLOW += %s\n' \
     "$$slow" "$$slow" >> V$(2)_classes.mk )
