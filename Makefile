@@ -23,7 +23,7 @@ include dv/tests.mk
 ALL_TESTS := $(TESTS) $(KNOWN_ISSUES)
 
 # the longest runs, which start first
-LONG_TESTS := fr1_carrier top_fr2_carrier top_fr2_carrier_beamspace
+LONG_TESTS := l16_carrier_stride15 l16_carrier fr1_carrier top_fr2_carrier top_fr2_carrier_beamspace
 
 # fail with the names of missing files of a file list
 # usage: $(call check_list,FILELIST)
