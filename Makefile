@@ -147,7 +147,7 @@ RUNTIME_TOP := lup_runtime
 define runtime_recipe
 @mkdir -p $(@D)
 @echo 'module $(RUNTIME_TOP); initial #1 $$finish; endmodule' > $(@D)/$(RUNTIME_TOP).sv
-@$(call verilator_build,$(@D),$(RUNTIME_TOP),$(1) $(@D)/$(RUNTIME_TOP).sv,$(VERILATOR_OPT)) \
+@{ $(call verilator_build,$(@D),$(RUNTIME_TOP),$(1) $(@D)/$(RUNTIME_TOP).sv,$(VERILATOR_OPT)); } \
   > $(@D)/build.log 2>&1 || echo "Verilator's library failed to build, see $(@D)/build.log"
 endef
 
