@@ -296,18 +296,17 @@ $(COVERAGE_DIR)/run/%.result: runner = run_coverage
 $(COVERAGE_DIR)/run/%.result:
 	$(test_recipe)
 
-# Every build is elaborated alone, its inputs at zero and so held in reset,
-# so that a unit without a test counts as missed. Each universe counts the
-# tests whose file lists define the same package constants. It runs no clock
-# cycle, so it is compiled without optimization.
-COVERAGE_UNIVERSES := $(foreach build,$(BUILDS),$(COVERAGE_DIR)/universe/lup_$(build).dat)
-
-$(COVERAGE_DIR)/universe/%.dat: | $(COVERAGE_DIR)/runtime/sim
-	@mkdir -p $(@D)/$*
-	@$(call verilator_build,$(@D)/$*,$*,$(COVERAGE_FLAGS) -f $(SIM_MACROS) -f rtl/$*.f \
-	  dv/coverage/lup_cover_bind.sv,-O0,$(COVERAGE_DIR)/runtime) > $(@D)/$*/build.log 2>&1 && \
-	$(@D)/$*/sim +verilator+coverage+file+$@ > $(@D)/$*/run.log 2>&1 || \
-	  { rm -f $@; echo "coverage universe of $* failed, see $(@D)/$*"; exit 1; }
+# The universe of a build, which names every point of its RTL so that a unit
+# without a test counts as missed, is the coverage file of the first test
+# whose file list names the build's list. Verilator writes every point of the
+# model, hit or not, and such a bench holds the whole build, so no build of
+# the design alone is needed. Each universe counts the tests whose file lists
+# define the same package constants. A build without such a test gets the
+# name of a file that does not exist, and the report fails on it.
+COVERAGE_UNIVERSES := $(foreach pair,$(shell $(COVERAGE_SCRIPT) universes \
+    --builds $(foreach build,$(BUILDS),rtl/lup_$(build).f) \
+    --lists $(foreach t,$(COVERAGE_TESTS),$(t)=$($(t).f))), \
+  $(firstword $(subst =, ,$(pair)))=$(COVERAGE_DIR)/run/$(word 2,$(subst =, ,$(pair))).dat)
 
 # The report takes every test of the list with its file list and fails on a
 # test that holds RTL and has no passing result, whatever step lost it.
@@ -318,7 +317,7 @@ coverage:
 	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(COVERAGE_DIR)/run \
 	  TEST_TIMEOUT=$(COVERAGE_TIMEOUT) coverage-results || status=1; \
 	$(COVERAGE_SCRIPT) report --dir $(COVERAGE_DIR) \
-	  --universes $(foreach build,$(BUILDS),rtl/lup_$(build).f=$(COVERAGE_DIR)/universe/lup_$(build).dat) \
+	  --universes $(COVERAGE_UNIVERSES) \
 	  --lists $(foreach t,$(TESTS),$(t)=$($(t).f)) --known-issues $(KNOWN_ISSUES) \
 	  --threshold $(COVERAGE_MIN) $(if $(COVERAGE_REQUIRE_COVER),--require-cover) || status=1; \
 	echo "coverage took $$(($$(date +%s) - start)) s, report in $(COVERAGE_DIR)/report.txt"; \
@@ -327,8 +326,6 @@ coverage:
 # the builds of the longest runs start first
 coverage-builds: $(sort $(foreach t,$(filter $(COVERAGE_TESTS),$(LONG_TESTS)), \
     $(call bench_build,$(COVERAGE_DIR),$(t))/sim)) \
-  $(sort $(foreach t,$(COVERAGE_TESTS),$(call bench_build,$(COVERAGE_DIR),$(t))/sim)) \
-  $(COVERAGE_UNIVERSES)
+  $(sort $(foreach t,$(COVERAGE_TESTS),$(call bench_build,$(COVERAGE_DIR),$(t))/sim))
 
-coverage-results: $(COVERAGE_UNIVERSES) \
-  $(addprefix $(COVERAGE_DIR)/run/,$(addsuffix .result,$(COVERAGE_TESTS)))
+coverage-results: $(addprefix $(COVERAGE_DIR)/run/,$(addsuffix .result,$(COVERAGE_TESTS)))

@@ -5,6 +5,9 @@
       prints the cover point bind file when FILELIST holds the block's top
   coverage.py tests NAME=FILELIST...
       prints the names of the tests whose file list holds RTL
+  coverage.py universes --builds BUILDLIST... --lists NAME=FILELIST...
+      prints BUILDLIST=NAME for each build, NAME being the first test whose file list
+      names the build's list, or nothing after = when no test does
   coverage.py report --dir DIR --universes BUILDLIST=FILE... --lists NAME=FILELIST... [options]
       sums the points of the RTL under rtl/ over every instance and parameter
       set, from every listed test whose file list holds RTL, has
@@ -365,6 +368,9 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     commands.add_parser("bind").add_argument("filelist")
     commands.add_parser("tests").add_argument("lists", nargs="*", metavar="NAME=FILELIST")
+    universes = commands.add_parser("universes")
+    universes.add_argument("--builds", nargs="+", required=True, metavar="BUILDLIST")
+    universes.add_argument("--lists", nargs="+", required=True, metavar="NAME=FILELIST")
     run = commands.add_parser("report")
     run.add_argument("--dir", required=True)
     run.add_argument("--universes", nargs="+", required=True, metavar="BUILDLIST=FILE")
@@ -379,6 +385,13 @@ def main():
         if args.command == "bind":
             if TOP_FILE in listed(args.filelist):
                 print(BIND_FILE)
+            return 0
+        if args.command == "universes":
+            lists = [item.partition("=")[::2] for item in args.lists]
+            for buildlist in args.builds:
+                names = [name for name, filelist in lists
+                         if pathlib.Path(filelist).is_file() and buildlist in listed(filelist)]
+                print(f"{buildlist}={names[0] if names else ''}")
             return 0
         if args.command == "tests":
             for name, _, filelist in (item.partition("=") for item in args.lists):
