@@ -149,7 +149,7 @@ def report(args):
     out = []
     directory = pathlib.Path(args.dir)
 
-    # the universes name every point of every build, at zero
+    # the universes name every point of every build, and their counts are not used
     exclusions = read_exclusions(args.exclusions)
     used = collections.Counter()
     rtl = {}
