@@ -1044,10 +1044,11 @@ Coverage
 in Verilator, with line and branch counters and the cover points of
 ``dv/coverage/lup_cover_bind.sv``, which is bound into ``lup_top`` of the
 top-level benches. The counts of every instance and parameter set of a source
-line are added. Every build of the Makefile's ``BUILDS`` is also elaborated
-alone from its file list, its inputs held at zero and so in reset, and these
-universes list every point of the RTL, so that a unit no test reaches counts
-as missed. A build whose file list defines another user count
+line are added. The universe of each build of the Makefile's ``BUILDS`` is
+the coverage file of the first test whose file list names the build's list.
+Verilator writes every point of the model, reached or not, and that bench
+holds the whole build, so the universe lists every point of the build's RTL
+and a unit that no test reaches counts as missed. A build whose file list defines another user count
 (``LUP_USERS``) is compiled and counted apart: each test counts against the
 universe of the builds with its own user count, and the units and cover
 points of such a build are reported with the count appended (``bpu_u16``).
@@ -1132,17 +1133,44 @@ CI and run times
 CI runs ``.ci/run`` on a clean clone. It installs the Python packages, then
 runs ``make check``, ``make mutants`` and ``make formal`` in turn, and
 ``make coverage`` beside them. Coverage gets every core and the other checks
-half of them, so the cores are shared about one and a half times over. The
-requirements aim at half an hour on 8 cores, and CI must pass within 120
-minutes on 2 cores.
+half of them (one on 2 cores), so the cores are shared about one and a half
+times over. ``nproc`` gives the core count, which is 2 under ``taskset -c
+0,1``. CI must pass within 120 minutes on 2 cores and aims at half an hour on
+8. On 2 cores every step waits for a core, so the run takes about half of
+the CPU time of all steps, and that total must stay under 190 minutes (95 of
+wall time) to leave a margin for slower machines.
 
-Verilator builds each bench once, in ``make coverage`` and in
-``make test-verilator`` alike, and every test of the bench runs from that
-build. The top-level benches (``dv/tb/tb_*.f``) are compiled with ``-O1``,
-the unit benches without optimization, and the coverage universes, which
-run no cycle, without optimization as well. Functions are split at 1,000
-statements and files at 5,000 (``--output-split-cfuncs``,
-``--output-split``).
+Simulator runs
+~~~~~~~~~~~~~~
+
+``make test`` hands the whole list to the simulator as one batch, the
+longest tests first (``LONG_TESTS``). The simulator compiles a bench once
+for every test with the same compile options (file list, top, and the
+module started from a random state with its seed) and runs ``JOBS`` tests at
+a time. Each test still leaves its log and result in ``build/test``, with
+the exit status at the end of the log, and passes on the same rule as
+before. A single test (``make TEST_DIR=DIR DIR/NAME.result``) and the
+mutants still compile on their own.
+
+Verilator builds
+~~~~~~~~~~~~~~~~
+
+Verilator builds each bench once, in ``make coverage`` and in ``make
+test-verilator`` alike, and every test of the bench runs from that build.
+
+* The top-level benches (``dv/tb/tb_*.f``) are compiled with ``-O1`` and the
+  unit benches without optimization.
+* The files of a top-level bench that hold only the bench's own processes
+  (its initial blocks, with the tasks they call) are moved to the slow list
+  after verilation and compiled without optimization. The design's
+  evaluation code and the classes of the model and the bench stay
+  optimized.
+* Functions are split at 1,000 statements (``--output-split-cfuncs``) and
+  files at 40,000 (``--output-split``). Every file loads the precompiled
+  header of the model, which takes about a second, so larger files save
+  that cost many times over.
+* Verilator's run-time library is compiled once for each folder, with
+  ``-O1``, and copied into every build of it.
 
 The top-level bench starts each test in an initial block of its own, which
 waits for the test's start bit that the main process sets after reset.
@@ -1153,13 +1181,20 @@ far more than the test time limit. With a process per test, the largest
 function is the random test's, with 21,445 lines. A new test adds its start
 bit, its initial block and its name in the main process's ``case``.
 
-The figures below were taken one at a time on the shared 8-core machine,
-each pinned to one core with ``taskset -c``, with ``/usr/bin/time -v``. CPU
-time is user and system time. The machine carried the builds of other
-users at the same time, so wall times are longer than on an idle machine.
-Verilator runs are without coverage counters unless stated.
+Measurements
+~~~~~~~~~~~~
 
-.. list-table::
+The figures below were taken on the shared 8-core machine under ``taskset
+-c 2-7`` with ``/usr/bin/time -v``, at most two processes at a time. CPU time
+is user and system time. Other users' builds kept the load average between
+14 and 40, and under such load the same run took up to 1.8 times the CPU
+time of an earlier measurement on a quieter machine (``top_fr2_carrier`` in
+the simulator, 45 s against 25 s), so the figures are upper bounds. The
+LLRs, statistics, cycle counts and summary lines of every run compared
+below are the same before and after the change, and so are the coverage
+files of the Verilator runs.
+
+.. list-table:: Verilator, FR2 top-level bench with coverage counters
    :header-rows: 1
    :widths: 52 16 16 16
 
@@ -1167,110 +1202,157 @@ Verilator runs are without coverage counters unless stated.
      - Before
      - After
      - Unit
-   * - Verilation of the FR2 top-level bench
-     - 78
-     - 109
+   * - Verilation
+     - 136
+     - 136
      - s CPU
-   * - Largest C++ function of the FR2 top-level bench
-     - 210,891
-     - 21,445
-     - lines
-   * - C++ build of the FR2 top-level bench without optimization
-     - 256
-     - ---
+   * - C++ files
+     - 431
+     - 124
+     - files
+   * - C++ build, run-time library included
+     - 1,160
+     - 597
      - s CPU
-   * - The same with optimization (before ``-Os``, after ``-O1``)
-     - over 514 for the main process's file alone, stopped
-     - 907
+   * - The bench's own processes (21 MB of C++), ``-O1`` / none
+     - 486
+     - 250
+     - s CPU
+   * - 32 generated files (11 MB) compiled one by one / as one file
+     - 72.4
+     - 43.4
+     - s CPU
+   * - ``top_e2e_small``, run only
+     - 2.8
+     - 2.6
+     - s CPU
+   * - ``top_two_jobs``, run only
+     - 5.4
+     - 6.1
      - s CPU
    * - ``top_fr2_carrier``, run only
-     - 203
-     - 23.4
+     - 34.9
+     - 33.4
      - s CPU
    * - ``top_fr2_random_1``, run only
-     - 618
-     - 72.6
-     - s CPU
-   * - ``top_reset_sweep``, ``top_cq_full``, ``top_desc_bounds``,
-       ``top_overlap_halves``, run only
-     - 55, 40, 28, 28
-     - 6.4, 4.8, 3.6, 3.3
-     - s CPU
-   * - ``top_e2e_small``, ``top_abort``, ``top_w1c_race``, ``top_regs``,
-       run only
-     - 11.1, 11.4, 3.8, 0.5
-     - 1.3, 1.3, 0.4, 0.07
-     - s CPU
-   * - Basepoint unit bench with coverage counters, build and ``bpu_1``
-       (build with ``-O1`` / without optimization)
-     - 739
-     - 304
-     - s CPU
-   * - Unit benches with coverage counters, without optimization, build
-       and one run: equalizer, interpolator, job engine, lane feeder, FIFO
-     - ---
-     - 150, 103, 93, 50, 16
-     - s CPU
-   * - FR1 top-level bench with coverage counters, verilation and build
-     - ---
-     - 1,030
-     - s CPU
-   * - ``fr1_carrier`` / ``fr1_random_1`` with coverage counters, run only
-     - ---
-     - 101 / 54
-     - s CPU
-   * - Coverage universe of the FR2 build, verilation, build without
-       optimization and run
-     - ---
-     - 292
+     - 107.5
+     - 102.3
      - s CPU
 
-"Before" is the release's bench without optimization, the way
-``make coverage`` built it. The LLRs, statistics, cycle counts and summary
-lines of every run above are the same before and after in Verilator. The
-simulator prints the same lines with the new bench for ``top_e2e_small``
-(compared with the release's bench in the simulator as well),
-``top_fr2_carrier`` and ``top_fr2_random_1``.
+"Before" is the build of the previous release (files split at 5,000
+statements, every fast file at ``-O1``, a run-time library of its own). Its
+C++ build is the sum of the files' compile times from two partial builds,
+one for the bench's processes at ``-O1`` and one for the rest. The middle
+row was measured with files split at 5,000. "After" is ``make`` of the
+build with the present Makefile, except that its run-time library (24.5 s)
+was still compiled in the build.
 
-The other checks, from the same kind of single runs:
-
-.. list-table::
+.. list-table:: Other steps
    :header-rows: 1
    :widths: 70 30
 
    * - Step
      - CPU time
+   * - Verilation of the top-level benches with coverage counters, FR1 / FR2
+       / 16-layer, from Verilator's own report in the build logs
+     - 125 / 132 / 221 s
+   * - FIFO unit bench with coverage counters, verilation and build, with a
+       run-time library of its own / with the shared one
+     - 26.0 / 7.9 s
+   * - Verilator's run-time library with coverage counters, once a folder
+     - 26 s
+   * - FR2 / FR1 / 16-layer top-level bench in the simulator, compilation
+       and a register test
+     - 3.9 / 3.8 / 10.9 s
    * - ``top_e2e_small`` in the simulator, compilation included
-     - 15 s
+     - 14 s
    * - ``top_fr2_carrier`` in the simulator
-     - 25 s
-   * - ``fr1_carrier`` in the simulator
-     - 74 s
-   * - ``top_fr2_random_1`` / ``fr1_random_1`` in the simulator
-     - 51 / 39 s
-   * - two mutants (m04, m37) with the baselines of their tests
-     - 22 s
-   * - ``make formal``, all 19 proofs on one core
-     - 290 s
-   * - ``make lint-fr2`` / ``make elab-fr2``
-     - 34 / 3 s
+     - 45 s
+   * - ``top_fr2_random_1`` in the simulator, default threads / one thread,
+       both at once
+     - 76 / 93 s
+   * - ``l16_random_1`` in the simulator, default threads / one thread, one
+       after the other
+     - 274 / 201 s
+   * - three mutants (m04, m37, m46) with the seven baselines of their tests,
+       one job
+     - 59 s
+   * - a unit test in the simulator (``rd_dma_2``), compilation included
+     - 0.8 s
+   * - eight tests as one batch of the simulator (two FIFO, two read DMA,
+       ``top_e2e_small``, ``top_regs``, ``fr1_e2e_small``, ``top_two_jobs``),
+       7 compilations
+     - 62 s
+   * - ``make formal``, 43 proofs, sum of the proofs' own times in the last
+       8-core CI run
+     - 603 s
+   * - ``make lint-fr2`` / ``lint-fr1`` / ``lint-l16``, Verilator's part
+     - 33 / 34 / 99 s
 
-From these, ``make test`` takes about 35 minutes of CPU time (16 random
-seeds of about 45 s, the three carriers 2 minutes, some 90 short tests of 5
-to 15 s), ``make mutants`` and ``make formal`` about 5 each, and lint and
-synthesis lint of both builds little more than one. ``make coverage`` takes about 95: the two top-level
-builds 17 each, the two universes 10, the unit benches about 25, and the
-runs about 25, most of it the 16 random seeds. On 8 cores that gives some 20
-to 25 minutes, set by the FR1 top-level build and the FR1 carrier after it,
-and on 2 cores, where every step is serial, some 75 to 80 minutes. These
-are estimates from single runs, not a run of ``.ci/run``. Of the 20 unit
-benches, the 14 that were not measured are taken at a minute each.
+The simulator threads its runs by default. One thread was measured as an
+option, but the two runs above point in opposite directions, so the default
+is kept.
 
-With the 16-layer build, ``.ci/run`` on a clean clone on 8 cores took 41
-minutes: ``make check`` (163 tests), ``make mutants`` and ``make formal``
-finished in about 30 minutes on half of the cores, and ``make coverage``
-took 2,484 s on all of them. A synthesis of 2 threads ran beside it for
-its first half. It was not run on 2 cores.
+Estimate on 2 cores
+~~~~~~~~~~~~~~~~~~~
+
+The lead's 2-core run of the previous release gives the simulator's share.
+Its lint and synthesis lint took 4.5 minutes, and ``make test`` 77 minutes
+of wall time beside coverage (16-layer tests 38, FR2 22, FR1 15, the rest 2).
+A stream beside coverage gets about 0.8 of a core, so ``make test`` took about
+60 minutes of CPU time, of which the batch saves the compilations of all but
+one test of each bench and options (10.9 s for each 16-layer test, 3.9 s for
+each other top-level test).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Part
+     - CPU time (min)
+     - Basis
+   * - lint and synthesis lint
+     - 4
+     - measured
+   * - ``make test``
+     - 50
+     - from the 2-core run
+   * - ``make mutants`` (41 rows, about 30 baselines)
+     - 7
+     - three rows measured
+   * - ``make formal``
+     - 10
+     - the proofs' own times
+   * - coverage, FR2 and FR1 top-level builds
+     - 24
+     - FR2 measured
+   * - coverage, 16-layer top-level build
+     - 23
+     - twice FR2's C++
+   * - coverage, 30 unit and formal benches
+     - 25 to 30
+     - FIFO measured
+   * - coverage, universes
+     - 0
+     - (FR2 alone took 175 s)
+   * - coverage runs, FR2 / FR1
+     - 21 / 13
+     - FR2 measured
+   * - coverage runs, 16-layer
+     - 40 to 55
+     - from the simulator's times
+   * - total
+     - 215 to 235
+     -
+
+On 2 cores that gives about 110 to 120 minutes, above the 95-minute aim and
+close to the limit. The 16-layer runs under coverage are the largest part
+and the least certain, because ``l16_carrier`` and the 16-layer random seeds
+were not run in Verilator with coverage counters, and are taken at the
+simulator's CPU time times 1.2, the ratio of ``top_fr2_random_1`` (102 s in
+Verilator with counters, 76 to 93 s in the simulator). On 8 cores the
+16-layer top-level build and its carrier and random runs after it set the
+length of ``make coverage``.
 
 Formal proofs
 -------------
