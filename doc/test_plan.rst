@@ -1296,10 +1296,11 @@ is kept.
 Estimate on 2 cores
 ~~~~~~~~~~~~~~~~~~~
 
-The lead's 2-core run of the previous release gives the simulator's share.
-Its lint and synthesis lint took 4.5 minutes, and ``make test`` 77 minutes
-of wall time beside coverage (16-layer tests 38, FR2 22, FR1 15, the rest 2).
-A stream beside coverage gets about 0.8 of a core, so ``make test`` took about
+A 2-core CI run of the previous release gives the share of the checks
+beside coverage. In wall time, lint and synthesis lint took 4.5 minutes,
+``make test`` 77 minutes (16-layer tests 38, FR2 22, FR1 15, the rest 2),
+``make mutants`` 287 s and ``make formal`` 15 minutes. A stream beside
+coverage gets about 0.8 of a core, so ``make test`` took about
 60 minutes of CPU time, of which the batch saves the compilations of all but
 one test of each bench and options (10.9 s for each 16-layer test, 3.9 s for
 each other top-level test).
@@ -1317,12 +1318,12 @@ each other top-level test).
    * - ``make test``
      - 50
      - from the 2-core run
-   * - ``make mutants`` (41 rows, about 30 baselines)
-     - 7
-     - three rows measured
-   * - ``make formal``
-     - 10
-     - the proofs' own times
+   * - ``make mutants`` (41 rows)
+     - 4
+     - 287 s in the 2-core run
+   * - ``make formal`` (43 proofs)
+     - 12
+     - 15 minutes in the 2-core run
    * - coverage, FR2 and FR1 top-level builds
      - 24
      - FR2 measured
@@ -1342,7 +1343,7 @@ each other top-level test).
      - 40 to 55
      - from the simulator's times
    * - total
-     - 215 to 235
+     - 214 to 234
      -
 
 On 2 cores that gives about 110 to 120 minutes, above the 95-minute aim and
