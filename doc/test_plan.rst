@@ -1434,7 +1434,11 @@ lines new or changed for the 16-layer build (five control, five datapath),
 and round 5 drew two rows from the LLR output queue, which round 4 missed.
 These rows name the unit's 16-layer tests first, followed by its 8-user tests
 where the 8-user builds compile the line. Row m22 left the table, because its
-line in the LLR unit was joined with the next one.
+line in the LLR unit was joined with the next one. Rows m42 and m48 left it
+when the Y and H sequencers of the lane feeder took their free-word return
+and queue counts from one shared module, in which neither line is left as it
+was. Rounds 6 to 8 drew two rows from each of the three modules that the read
+DMA's and lane feeder's two streams now share.
 
 .. list-table::
    :header-rows: 1
@@ -1463,12 +1467,6 @@ line in the LLR unit was joined with the next one.
      - control
      - ``&&`` to ``||``
      - ``lane_feeder_l16_1``
-     - killed
-   * - m48
-     - H sequencer, ring words returned
-     - control
-     - ``!=`` to ``==``
-     - ``lane_feeder_l16_1`` (watchdog)
      - killed
    * - m49
      - LLR unit, last walk step
@@ -1518,8 +1516,44 @@ line in the LLR unit was joined with the next one.
      - held low
      - ``llr_1``
      - killed
+   * - m57
+     - stream occupancy, free words returned
+     - control
+     - ``+`` to ``-``
+     - ``lane_feeder_l16_1``
+     - killed
+   * - m58
+     - stream occupancy, queued frames of a slot
+     - control
+     - ``+`` to ``-``
+     - ``lane_feeder_l16_1``
+     - killed
+   * - m59
+     - burst splitter, beats left in the page
+     - control
+     - ``-`` to ``+``
+     - ``rd_dma_l16``
+     - killed
+   * - m60
+     - burst splitter, input ready
+     - control
+     - ``||`` to ``&&``
+     - ``rd_dma_l16``
+     - killed
+   * - m61
+     - segment credit, count change
+     - datapath
+     - ``!=`` to ``==``
+     - ``rd_dma_l16``
+     - killed
+   * - m62
+     - segment credit, slot busy
+     - control
+     - ``'0`` to ``'1``
+     - ``rd_dma_l16``
+     - killed
 
-The whole table, 41 rows, gives 39 killed and 2 waived (m31, proved
+The whole table, 45 rows, gives 43 killed and 2 waived (m31, proved
 equivalent, and m41). m45 lies in the basepoint unit's lane-path input, which
 only the 8-user builds use, and m56 changes nothing with 16 users, whose
 queue keeps one word per bank row, so both are caught by the 8-user tests.
