@@ -97,7 +97,7 @@ and the steps they run, are described in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-Release 1.0 with the 16-layer build added. The ID register reads 0x4C55_5010
+Release 1.1, which adds the 16-layer build. The ID register reads 0x4C55_5011
 (interface specification, Registers). The first table holds the results of
 the FR2 and FR1 builds and of the checks that cover all three builds.
 
@@ -111,7 +111,8 @@ the FR2 and FR1 builds and of the checks that cover all three builds.
 | The same tests in Verilator, with coverage counters | 152 passed, 0 failed (the 11 reference model and bench tests hold no RTL) | all pass | `make coverage` |
 | Line / branch coverage of the RTL, three builds, in Verilator | 97.9% / 97.4% | 90% | `make coverage` |
 | Cover points of the test plan hit | 142 of 144 (the 2 missed, `completion_stall_c` and `reset_write_open_c` in the 16-layer build, were hit afterwards by `l16_cpl_backpressure` and `l16_reset_bursts` on a coverage build of their bench) | all | `make coverage` |
-| Mutants | 41 of 41: 39 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
+| Mutants | 45 of 45: 43 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
+| The test list in Verilator without coverage counters | 165 passed, 0 failed (run in two parts: 21 tests whose builds or results a full disk had cut off were run again) | all pass | `make test-verilator` |
 | Formal proofs | 43 passed (31 unbounded, 2 bounded, 10 covers) | all pass | `make formal` |
 | Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced | 0 / 0 ps (worst slack +101.8 / +45.6 ps; 2,642,203 / 2,361,278 cells, 457,154 / 409,281 um2) | 0 ps | `make synth` |
 | FR2 netlist: `top_e2e_small` and control outputs known after reset | passed, 3,470 cycles as in RTL | pass | `make gls` |
@@ -197,9 +198,9 @@ bit for bit in every top-level test.
 | Some branches are not counted | Verilator counts no branch that ends in `return` inside a function, which accounts for 21 of the coverage misses. |
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
 | Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`). |
-| `make test-verilator` was not run on this release | Its C++ builds of the top-level benches at the default optimization did not finish within the test time limit on a loaded machine. It now builds each bench once, the top-level benches with `-O1` in about 15 minutes of CPU time, and has not been run whole on the present sources. |
 | The 16-layer build's basepoint unit misses timing in unit synthesis | The 136-PE unit synthesizes to 1,628,468 cells (224,498 um2) in 7.7 GB and 29 minutes, with a worst negative slack of -162.8 ps (total -2,152.9 ps) on the unplaced netlist. Its first run had -436.8 ps, from a row's command decode driving about 90 registers, and the command is now copied for each group of up to four PEs. Two further attempts rewrote the PE, reciprocal square root and bias engine paths without adding cycles: one reached -64.7 ps, the other removed the bias engine's paths but read -142.3 ps (1,785,001 cells), with the worst paths moved into the off-diagonal PEs' new operand selects, and a run that differed from it in one connection met the clock. Runs of nearly the same RTL spread by about 150 ps, because synthesis times nets into register pins unbuffered and trades the slack it sees for area. The rewrites were not taken: they add 8% to the 8-user unit's area and cut its margin in unit synthesis from +16.2 to +3.0 ps without a dependable gain. The next step is a pipeline stage in the off-diagonal PE's product path in the 16-layer build only, whose schedule has 28 cycles left of its 880 (852 used). |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, some 25 GB at the FR1 build's memory per cell, beyond the machine's 24 GB. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
 | Some units of the 16-layer build are not laid out | The basepoint unit (1.6 million cells), the interpolator and the equalizer lane of the 16-layer build have no layout. The 16-layer lane feeder's layout misses hold at the fast corner by 8.6 ps, and by 3.2 ps with a wider hold margin, on a path into an H staging macro's write data. |
-| Release 1.1 is not cut | The 16-layer build runs its tests, but its closure (basepoint unit timing, whole-build synthesis, the layouts above) is not complete, so the ID register and the header still give version 1.0. |
+| A completion entry error at an odd ring entry of the 16-layer build has no directed test | The memory model now answers a write with an error by the bytes its strobes enable, so an error can hit either 32-byte entry of a 64-byte beat, and seeds 7 and 8 of the 16-layer random test inject such errors at any entry. The directed completion error tests still place the error at entry 0. |
+| One cover point of the 16-layer build is hit in a single cycle | `l16_reset_bursts` hits `reset_write_open_c` in one cycle, so a small change of the write DMA's timing could lose it, and coverage would then fail. |
 | Thin hold margins at the fast corner | The LLR unit (+2.3 ps) and the interpolator (+2.2 ps) meet hold by little after layout. |
