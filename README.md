@@ -97,7 +97,7 @@ and the steps they run, are described in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-Release 1.0 with the 16-layer build added. The ID register reads 0x4C55_5010
+Release 1.1, which adds the 16-layer build. The ID register reads 0x4C55_5011
 (interface specification, Registers). The first table holds the results of
 the FR2 and FR1 builds and of the checks that cover all three builds.
 
@@ -111,7 +111,8 @@ the FR2 and FR1 builds and of the checks that cover all three builds.
 | The same tests in Verilator, with coverage counters | 152 passed, 0 failed (the 11 reference model and bench tests hold no RTL) | all pass | `make coverage` |
 | Line / branch coverage of the RTL, three builds, in Verilator | 97.9% / 97.4% | 90% | `make coverage` |
 | Cover points of the test plan hit | 142 of 144 (the 2 missed, `completion_stall_c` and `reset_write_open_c` in the 16-layer build, were hit afterwards by `l16_cpl_backpressure` and `l16_reset_bursts` on a coverage build of their bench) | all | `make coverage` |
-| Mutants | 41 of 41: 39 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
+| Mutants | 45 of 45: 43 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
+| The test list in Verilator without coverage counters | 165 passed, 0 failed (run in two parts: 21 tests whose builds or results a full disk had cut off were run again) | all pass | `make test-verilator` |
 | Formal proofs | 43 passed (31 unbounded, 2 bounded, 10 covers) | all pass | `make formal` |
 | Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced | 0 / 0 ps (worst slack +101.8 / +45.6 ps; 2,642,203 / 2,361,278 cells, 457,154 / 409,281 um2) | 0 ps | `make synth` |
 | FR2 netlist: `top_e2e_small` and control outputs known after reset | passed, 3,470 cycles as in RTL | pass | `make gls` |
@@ -138,19 +139,19 @@ wiring between them has no layout.
 
 | Unit | Cells | Area (um2) | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | DRC, unrouted, wiring faults | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- |
-| job engine | 42,805 | 5,225.7 | +410.7 / +828.3 | +30.2 / +6.3 | 0, 0, 0 | proved |
-| job engine, FR1 | 43,014 | 5,234.6 | +444.3 / +843.6 | +26.7 / +7.1 | 0, 0, 0 | proved |
-| read DMA | 25,566 | 2,898.2 | +210.6 / +907.7 | +33.0 / +9.2 | 0, 0, 0 | proved |
-| lane feeder, 16 staging macros | 196,703 | 50,876.5 | +488.6 / +1,140.0 | +33.4 / +9.6 | 0, 0, 0 | proved |
+| job engine | 42,663 | 5,179.1 | +605.9 / +928.8 | +18.9 / +8.7 | 0, 0, 0 | proved |
+| job engine, FR1 | 41,141 | 5,114.2 | +576.4 / +927.0 | +31.4 / +6.7 | 0, 0, 0 | proved |
+| read DMA | 25,523 | 2,896.4 | +206.7 / +912.0 | +30.2 / +8.1 | 0, 0, 0 | proved |
+| lane feeder, 16 staging macros | 198,077 | 50,832.7 | +612.7 / +1,134.5 | +44.1 / +5.8 | 0, 0, 0 | proved |
 | FFT lane | 24,666 | 3,469.2 | +385.2 / +1,020.0 | +40.7 / +8.7 | 0, 0, 0 | proved |
 | basepoint unit | 595,104 | 76,699.4 | +369.4 / +951.3 | +8.2 / +4.5 | 0, 0, 0 | proved in two chained checks |
 | interpolator | 253,015 | 42,297.8 | +368.4 / +1,004.2 | +53.7 / +2.2 | 0, 0, 0 | proved |
 | equalizer lane | 34,881 | 4,043.5 | +529.2 / +1,143.1 | +20.1 / +9.3 | 0, 0, 0 | proved |
 | equalizer lane, FR1 | 34,642 | 3,996.0 | +525.8 / +1,139.6 | +24.7 / +8.1 | 0, 0, 0 | proved |
-| LLR unit, 2 queue macros | 132,158 | 18,002.7 | +365.6 / +965.2 | +42.4 / +1.8 | 0, 0, 0 | proved |
+| LLR unit, 2 queue macros | 132,319 | 18,060.3 | +368.4 / +1,050.0 | +61.4 / +2.3 | 0, 0, 0 | proved |
 | write DMA | 41,688 | 4,852.9 | +437.4 / +863.4 | +15.3 / +8.6 | 0, 0, 0 | proved |
-| job engine, 16-layer | 58,425 | 7,185.6 | +418.5 / +834.0 | +25.8 / +7.0 | 0, 0, 0 | proved |
-| read DMA, 16-layer | 31,287 | 3,618.5 | +220.1 / +894.0 | +24.0 / +7.3 | 0, 0, 0 | proved |
+| job engine, 16-layer | 58,546 | 7,199.0 | +451.2 / +849.1 | +11.5 / +6.0 | 0, 0, 0 | proved |
+| read DMA, 16-layer | 30,067 | 3,500.6 | +224.5 / +910.1 | +23.3 / +8.6 | 0, 0, 0 | proved |
 | write DMA, 16-layer, 64 outstanding bursts | 55,472 | 6,442.3 | +464.1 / +884.4 | +22.6 / +7.0 | 0, 0, 0 | proved |
 | LLR unit, 16-layer, 4 queue macros | 181,100 | 26,541.4 | +258.4 / +959.7 | +64.6 / +5.7 | 0, 0, 0 | proved |
 | equalizer lane, 16-layer | 69,053 | 7,954.0 | +510.5 / +1,071.4 | +6.6 / +7.7 | 0, 0, 0 | proved |
@@ -162,14 +163,19 @@ wiring between them has no layout.
 | basepoint unit, 16-layer: controller | 287 | 29.4 | +982.5 / +1,180.8 | +20.6 / +10.3 | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: bias engine | 168,921 | 20,380.9 | +430.6 / +1,229.1 | +48.1 / +8.7 | 0, 0, 0 | proved |
 
-Layouts and whole-build synthesis of the 8-user builds were measured on the
-release 1.0 sources. The 16-layer work has since changed the RTL of the job
-engine (a ring address module of its own), the read DMA, the lane feeder and
-the LLR unit (the output queue in a module of its own), the write DMA and the
-basepoint array's input for the 16-layer build only. The tests of the
-8-user builds give the same LLRs, statistics and cycle counts as before, but
-`make synth`, `make gls` and the layouts of these units were not rerun on
-the present sources.
+The 8-user units whose RTL changed in the 16-layer work were laid out again
+on the release 1.1 sources: the job engines of the FR2 and FR1 builds (ring
+addresses in a module of their own), the read DMA and the lane feeder (a
+burst splitter, segment credit and free-word return shared by the Y and H
+streams), the LLR unit (the output queue in a module of its own) and the
+write DMA, which gave the same figures as before. The 16-layer job engine and
+read DMA were laid out again as well, since the ID register of every build
+now reads release 1.1 and the read DMA shares the new modules. The other
+layouts of the 8-user builds were measured on the release 1.0 sources, and
+their RTL has not changed since, except for the basepoint array's input in
+the 16-layer build only. The tests of the 8-user builds give the same LLRs,
+statistics and cycle counts as before, but `make synth` and `make gls` were
+not rerun on the present sources.
 
 ### 16-layer build
 
@@ -204,9 +210,9 @@ bit for bit in every top-level test.
 | Some branches are not counted | Verilator counts no branch that ends in `return` inside a function, which accounts for 21 of the coverage misses. |
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
 | Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`). |
-| `make test-verilator` was not run on this release | Its C++ builds of the top-level benches at the default optimization did not finish within the test time limit on a loaded machine. It now builds each bench once, the top-level benches with `-O1` in about 15 minutes of CPU time, and has not been run whole on the present sources. |
 | The 16-layer build's basepoint unit misses timing in unit synthesis | The 136-PE unit synthesizes to 1,628,468 cells (224,498 um2) in 7.7 GB and 29 minutes, with a worst negative slack of -162.8 ps (total -2,152.9 ps) on the unplaced netlist. Its first run had -436.8 ps, from a row's command decode driving about 90 registers, and the command is now copied for each group of up to four PEs. Two further attempts rewrote the PE, reciprocal square root and bias engine paths without adding cycles: one reached -64.7 ps, the other removed the bias engine's paths but read -142.3 ps (1,785,001 cells), with the worst paths moved into the off-diagonal PEs' new operand selects, and a run that differed from it in one connection met the clock. Runs of nearly the same RTL spread by about 150 ps, because synthesis times nets into register pins unbuffered and trades the slack it sees for area. The rewrites were not taken: they add 8% to the 8-user unit's area and cut its margin in unit synthesis from +16.2 to +3.0 ps without a dependable gain. The next step is a pipeline stage in the off-diagonal PE's product path in the 16-layer build only, whose schedule has 28 cycles left of its 880 (852 used). |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, some 25 GB at the FR1 build's memory per cell, beyond the machine's 24 GB. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
 | The 16-layer interpolator misses hold, and the 16-layer basepoint unit is laid out only as its parts | The interpolator's layout misses hold at the fast corner by 2.0 ps on one path between two registers, with hold repaired to 10 ps. The basepoint unit (1.6 million cells) is past one layout on this machine, so its PEs, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. |
-| Release 1.1 is not cut | The 16-layer build runs its tests, but its closure (basepoint unit timing, whole-build synthesis, the layouts above) is not complete, so the ID register and the header still give version 1.0. |
-| Thin hold margins at the fast corner | The LLR unit (+1.8 ps) and the interpolator (+2.2 ps) meet hold by little after layout. |
+| A completion entry error at an odd ring entry of the 16-layer build has no directed test | The memory model now answers a write with an error by the bytes its strobes enable, so an error can hit either 32-byte entry of a 64-byte beat, and seeds 7 and 8 of the 16-layer random test inject such errors at any entry. The directed completion error tests still place the error at entry 0. |
+| One cover point of the 16-layer build is hit in a single cycle | `l16_reset_bursts` hits `reset_write_open_c` in one cycle, so a small change of the write DMA's timing could lose it, and coverage would then fail. |
+| Thin hold margins at the fast corner | The LLR unit (+2.3 ps) and the interpolator (+2.2 ps) meet hold by little after layout. |
