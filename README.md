@@ -212,7 +212,7 @@ bit for bit in every top-level test.
 | Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`). |
 | The 16-layer build's basepoint unit misses timing in unit synthesis | The 136-PE unit synthesizes to 1,628,468 cells (224,498 um2) in 7.7 GB and 29 minutes, with a worst negative slack of -162.8 ps (total -2,152.9 ps) on the unplaced netlist. Its first run had -436.8 ps, from a row's command decode driving about 90 registers, and the command is now copied for each group of up to four PEs. Two further attempts rewrote the PE, reciprocal square root and bias engine paths without adding cycles: one reached -64.7 ps, the other removed the bias engine's paths but read -142.3 ps (1,785,001 cells), with the worst paths moved into the off-diagonal PEs' new operand selects, and a run that differed from it in one connection met the clock. Runs of nearly the same RTL spread by about 150 ps, because synthesis times nets into register pins unbuffered and trades the slack it sees for area. The rewrites were not taken: they add 8% to the 8-user unit's area and cut its margin in unit synthesis from +16.2 to +3.0 ps without a dependable gain. The next step is a pipeline stage in the off-diagonal PE's product path in the 16-layer build only, whose schedule has 28 cycles left of its 880 (852 used). |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, some 25 GB at the FR1 build's memory per cell, beyond the machine's 24 GB. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
-| The 16-layer interpolator misses hold, and the 16-layer basepoint unit is laid out only as its parts | The interpolator's layout misses hold at the fast corner by 2.0 ps on one path between two registers, with hold repaired to 10 ps. The basepoint unit (1.6 million cells) is past one layout on this machine, so its PEs, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. |
+| The 16-layer interpolator misses hold, and the 16-layer basepoint unit is laid out only as its parts | The interpolator's layout misses hold at the fast corner by 2.0 ps on one path between two registers, with hold repaired to 10 ps. With hold repaired to 30 ps it missed by 43.5 ps on an output instead, which the global routing estimate had counted met. The basepoint unit (1.6 million cells) is past one layout on this machine, so its PEs, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. |
 | A completion entry error at an odd ring entry of the 16-layer build has no directed test | The memory model now answers a write with an error by the bytes its strobes enable, so an error can hit either 32-byte entry of a 64-byte beat, and seeds 7 and 8 of the 16-layer random test inject such errors at any entry. The directed completion error tests still place the error at entry 0. |
 | One cover point of the 16-layer build is hit in a single cycle | `l16_reset_bursts` hits `reset_write_open_c` in one cycle, so a small change of the write DMA's timing could lose it, and coverage would then fail. |
 | Thin hold margins at the fast corner | The LLR unit (+2.3 ps) and the interpolator (+2.2 ps) meet hold by little after layout. |
