@@ -1,8 +1,9 @@
 # The six macros of a 256-bit tile, four banks of the Y staging and two of the
 # H staging, share their write data and are placed together, one group on each
 # side. Spread round the edge, they had one register drive macros on opposite
-# sides, and the placement estimate of such a wire was up to 35 ps slower than
-# the routed wire, which left hold at the macros short at the fast corner.
+# sides, and on the worst path the placement estimate of such a wire was 35 ps
+# slower than the routed wire, which left hold at the macro short at the fast
+# corner.
 set banks {
   {u_lane_feeder.u_staging 0} {u_lane_feeder.u_staging 1}
   {u_lane_feeder.u_staging 2} {u_lane_feeder.u_staging 3}
