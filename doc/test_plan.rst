@@ -1367,6 +1367,18 @@ Verilator with counters, 76 to 93 s in the simulator). On 8 cores the
 16-layer top-level build and its carrier and random runs after it set the
 length of ``make coverage``.
 
+Measured run
+~~~~~~~~~~~~
+
+``.ci/run`` of the release on a clean clone with an empty HOME, under
+``taskset -c 2-7`` (6 cores, which layout runs of other work shared), passed
+every step in 70.8 minutes of wall time. It used 14,725 s of user and 830 s
+of system time, 259 minutes of CPU time in all, which is above what 2 cores
+give in 120 minutes. A run of the same sources on 2 cores (``taskset -c
+0,1``) had finished every coverage build and 163 of the simulator's 167 batch
+rows after 75 minutes, and had not ended when the figures above were
+taken.
+
 Formal proofs
 -------------
 

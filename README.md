@@ -107,10 +107,10 @@ the FR2 and FR1 builds and of the checks that cover all three builds.
 | The same in beamspace mode | 49,242 cycles | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
 | FR1 carrier, 3,276 subcarriers | 197,930 cycles | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
-| Tests of all three builds, among them 10 constrained-random seeds of the FR2 and FR1 builds and 8 of the 16-layer build | 163 passed, 0 failed in the CI run; the 2 tests added after it (`l16_cpl_backpressure`, `l16_reset_bursts`) pass alone | all pass | `make test` |
-| The same tests in Verilator, with coverage counters | 152 passed, 0 failed (the 11 reference model and bench tests hold no RTL) | all pass | `make coverage` |
+| Tests of all three builds, among them 10 constrained-random seeds of the FR2 and FR1 builds and 8 of the 16-layer build | 165 passed, 0 failed | all pass | `make test` |
+| The same tests in Verilator, with coverage counters | 154 passed, 0 failed (the 11 reference model and bench tests hold no RTL) | all pass | `make coverage` |
 | Line / branch coverage of the RTL, three builds, in Verilator | 97.9% / 97.4% | 90% | `make coverage` |
-| Cover points of the test plan hit | 142 of 144 (the 2 missed, `completion_stall_c` and `reset_write_open_c` in the 16-layer build, were hit afterwards by `l16_cpl_backpressure` and `l16_reset_bursts` on a coverage build of their bench) | all | `make coverage` |
+| Cover points of the test plan hit | 144 of 144 | all | `make coverage` |
 | Mutants | 45 of 45: 43 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
 | The test list in Verilator without coverage counters | 165 passed, 0 failed (run in two parts: 21 tests whose builds or results a full disk had cut off were run again) | all pass | `make test-verilator` |
 | Formal proofs | 43 passed (31 unbounded, 2 bounded, 10 covers) | all pass | `make formal` |
@@ -121,7 +121,7 @@ the FR2 and FR1 builds and of the checks that cover all three builds.
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
 | The same: least share of complex MACs gated | 0.2% | 40% (missed) | `make study` |
-| CI, `.ci/run` on a clean clone with an empty HOME, 8 cores | 41 minutes, `make check`, `make mutants` and `make formal` passed, `make coverage` failed on the 2 cover points that the two tests added since then hit | half an hour (aim) | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | 70.8 minutes of wall time and 259 minutes of CPU time on 6 of the 8 cores (`taskset -c 2-7`, beside layout runs on the same cores), every step passed; on 2 cores the run had not ended after 75 minutes (see Known issues) | half an hour on 8 cores (aim), 120 minutes on 2 | `.ci/run` |
 
 The whole block is far past what the layout flow takes in one piece, so it
 is laid out unit by unit from one configuration (`pnr/common.mk`) and one
@@ -205,7 +205,7 @@ bit for bit in every top-level test.
 | Issue | Reason |
 | --- | --- |
 | Gating skips far fewer MACs than the 40% target | The line-of-sight users' beams fall between FFT bins, so each user leaks into every beam with a sidelobe amplitude that falls only as the inverse of the beam distance, and eight users leave almost no beam near the noise level. At a post-equalization SINR near 40 dB, 0.1 dB allows the gated terms about 56 dB less power than the signal, so at most 2.5% of MACs can be gated within that cost, and 40% costs 12 dB (number format specification, Accuracy). |
-| CI takes about 41 minutes on 8 cores, above the half-hour aim, and was not run on 2 cores | `make coverage` sets the time: the three top-level benches are compiled with `-O1`, each test in a process of its own, and the 16-layer build adds its universe, benches and tests. The run on the present sources took 41 minutes on 8 cores while a synthesis ran beside it, and its coverage step failed on two cover points of the 16-layer build, which the tests added since then hit. The 2-core run that the 120-minute limit asks for was not made, and `make test-verilator` has not been run whole. |
+| CI is too slow for 2 cores | The CI run of the present sources on 6 cores shared with layout runs took 70.8 minutes and 259 minutes of CPU time, which is more than 2 cores give in 120 minutes. A 2-core run of the previous sources (`taskset -c 0,1`) had not finished after 161 minutes, when a full disk stopped it, and a 2-core run of the present sources had finished every coverage build and 163 of the simulator's 167 batch rows after 75 minutes, with the mutants, proofs and every coverage run still to come. The simulator now compiles each bench once for all its tests, Verilator's run-time library is built once, the benches' own processes are compiled without optimization and the coverage universes are taken from the top-level runs (test plan, CI and run times). The 16-layer runs take most of the remaining time, in both simulators. The 8-core figure was not measured on an idle machine. |
 | Parts of the block are not laid out | The FFT's stage control shared by the 16 lanes and the wiring of the top level between the units have no layout of their own, and `make pnr` was run unit by unit rather than in one call. The whole design is synthesized and timed by `make synth`. |
 | Some branches are not counted | Verilator counts no branch that ends in `return` inside a function, which accounts for 21 of the coverage misses. |
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
@@ -215,4 +215,5 @@ bit for bit in every top-level test.
 | The 16-layer interpolator misses hold, and the 16-layer basepoint unit is laid out only as its parts | The interpolator's layout misses hold at the fast corner by 2.0 ps on one path between two registers, with hold repaired to 10 ps. The basepoint unit (1.6 million cells) is past one layout on this machine, so its PEs, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. |
 | A completion entry error at an odd ring entry of the 16-layer build has no directed test | The memory model now answers a write with an error by the bytes its strobes enable, so an error can hit either 32-byte entry of a 64-byte beat, and seeds 7 and 8 of the 16-layer random test inject such errors at any entry. The directed completion error tests still place the error at entry 0. |
 | One cover point of the 16-layer build is hit in a single cycle | `l16_reset_bursts` hits `reset_write_open_c` in one cycle, so a small change of the write DMA's timing could lose it, and coverage would then fail. |
+| The 8-user builds' whole synthesis and netlist test were not rerun on the release 1.1 sources | `make synth` and `make gls` were measured on the release 1.0 sources. The job engine, read DMA, lane feeder, LLR unit and write DMA have changed since (each laid out again on the present sources), so the whole-build figures above are those of release 1.0. |
 | Thin hold margins at the fast corner | The LLR unit (+2.3 ps) and the interpolator (+2.2 ps) meet hold by little after layout. |
