@@ -159,11 +159,12 @@ streams), the LLR unit (the output queue in a module of its own) and the
 write DMA, which gave the same figures as before. The 16-layer job engine and
 read DMA were laid out again as well, since the ID register of every build
 now reads release 1.1 and the read DMA shares the new modules. The other
-layouts of the 8-user builds were measured on the release 1.0 sources, and
-their RTL has not changed since, except for the basepoint array's input in
-the 16-layer build only. The tests of the 8-user builds give the same LLRs,
-statistics and cycle counts as before, but `make synth` and `make gls` were
-not rerun on the present sources.
+layouts of the 8-user builds were measured on the release 1.0 sources. Of
+those units, only the basepoint unit has changed since, with an input stage
+and command copies that its RTL adds in the 16-layer build alone, and its
+layout was not rerun on the present sources. The tests of the 8-user builds
+give the same LLRs, statistics and cycle counts as before, but `make synth`
+and `make gls` were not rerun on the present sources either.
 
 ### 16-layer build
 
