@@ -116,7 +116,7 @@ the FR2 and FR1 builds and of the checks that cover all three builds.
 | Formal proofs | 43 passed (31 unbounded, 2 bounded, 10 covers) | all pass | `make formal` |
 | Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced | 0 / 0 ps (worst slack +101.8 / +45.6 ps; 2,642,203 / 2,361,278 cells, 457,154 / 409,281 um2) | 0 ps | `make synth` |
 | FR2 netlist: `top_e2e_small` and control outputs known after reset | passed, 3,470 cycles as in RTL | pass | `make gls` |
-| Layout of every unit at 2,220 ps: setup and hold slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | 10 of 11 pass, the basepoint unit meets every figure but its equivalence is not proved (table below) | pass | `make pnr-UNIT` for each unit |
+| Layout of every unit at 2,220 ps: setup and hold slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | all 11 pass (table below) | pass | `make pnr-UNIT` for each unit |
 | Worst SINR difference to the float detector, 8 line-of-sight and 8 other sets, 30 dB, 8 users at 256-QAM, stride 5, antenna / beamspace mode | 0.157 / 0.238 dB | 0.3 dB | `make study` |
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
@@ -140,7 +140,7 @@ with `make pnr-UNIT` for its top module (such as `lup_llr_l16`).
 | read DMA | 25,523 | 2,896.4 | +206.7 / +912.0 | +30.2 / +8.1 | 0, 0, 0 | proved |
 | lane feeder, 16 staging macros | 198,077 | 50,832.7 | +612.7 / +1,134.5 | +44.1 / +5.8 | 0, 0, 0 | proved |
 | FFT lane | 24,666 | 3,469.2 | +385.2 / +1,020.0 | +40.7 / +8.7 | 0, 0, 0 | proved |
-| basepoint unit | 617,374 | 78,031.6 | +406.3 / +880.7 | +49.2 / +6.7 | 0, 0, 0 | not proved (the layout with a 10 ps hold margin was proved in two chained checks) |
+| basepoint unit | 617,374 | 78,031.6 | +406.3 / +880.7 | +49.2 / +6.7 | 0, 0, 0 | proved in two chained checks |
 | interpolator | 253,015 | 42,297.8 | +368.4 / +1,004.2 | +53.7 / +2.2 | 0, 0, 0 | proved |
 | equalizer lane | 34,881 | 4,043.5 | +529.2 / +1,143.1 | +20.1 / +9.3 | 0, 0, 0 | proved |
 | equalizer lane, FR1 | 34,642 | 3,996.0 | +525.8 / +1,139.6 | +24.7 / +8.1 | 0, 0, 0 | proved |
@@ -165,8 +165,7 @@ the fast corner by 0.05 ps at one register of its row injection (`inj_q`),
 where the release 1.0 layout had met it with 4.5 ps to spare, though every
 other figure met its limit and the routed netlist was proved equal to the
 RTL. Hold is now repaired to 20 ps in that unit, and its second layout, in
-the table above, meets timing with no DRC, routing or wiring fault, but its
-equivalence check had not finished.
+the table above, passes, with its routed netlist proved equal to the RTL.
 The other layouts of the 8-user builds were measured on the release 1.0
 sources, and their logic has not changed since. The tests of the 8-user builds
 give the same LLRs, statistics and cycle counts as before, but `make synth`
@@ -210,5 +209,4 @@ bit for bit in every top-level test.
 | Some units of the 16-layer build are not laid out | The basepoint unit (1.6 million cells), the interpolator and the equalizer lane of the 16-layer build have no layout. The 16-layer lane feeder's layout misses hold at the fast corner by 8.6 ps, and by 3.2 ps with a wider hold margin, on a path into an H staging macro's write data. |
 | A completion entry error at an odd ring entry of the 16-layer build has no directed test | The memory model now answers a write with an error by the bytes its strobes enable, so an error can hit either 32-byte entry of a 64-byte beat, and seeds 7 and 8 of the 16-layer random test inject such errors at any entry. The directed completion error tests still place the error at entry 0. |
 | One cover point of the 16-layer build is hit in a single cycle | `l16_reset_bursts` hits `reset_write_open_c` in one cycle, so a small change of the write DMA's timing could lose it, and coverage would then fail. |
-| The basepoint unit's routed netlist with a 20 ps hold margin is not proved | Its layout with hold repaired to 20 ps (`HOLD_SLACK_MARGIN`) meets setup and hold at both corners, but its two chained equivalence checks had not finished. The layout with a 10 ps margin was proved equal to the RTL and missed hold at the fast corner by 0.05 ps. |
 | Thin hold margins at the fast corner | The LLR unit (+2.3 ps) and the interpolator (+2.2 ps) meet hold by little after layout. |
