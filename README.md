@@ -144,7 +144,7 @@ wiring between them has no layout.
 | read DMA | 25,523 | 2,896.4 | +206.7 / +912.0 | +30.2 / +8.1 | 0, 0, 0 | proved |
 | lane feeder, 16 staging macros | 198,077 | 50,832.7 | +612.7 / +1,134.5 | +44.1 / +5.8 | 0, 0, 0 | proved |
 | FFT lane | 24,666 | 3,469.2 | +385.2 / +1,020.0 | +40.7 / +8.7 | 0, 0, 0 | proved |
-| basepoint unit | 595,104 | 76,699.4 | +369.4 / +951.3 | +8.2 / +4.5 | 0, 0, 0 | proved in two chained checks |
+| basepoint unit | 617,374 | 78,031.6 | +406.3 / +880.7 | +49.2 / +6.7 | 0, 0, 0 | proved in two chained checks |
 | interpolator | 253,015 | 42,297.8 | +368.4 / +1,004.2 | +53.7 / +2.2 | 0, 0, 0 | proved |
 | equalizer lane | 34,881 | 4,043.5 | +529.2 / +1,143.1 | +20.1 / +9.3 | 0, 0, 0 | proved |
 | equalizer lane, FR1 | 34,642 | 3,996.0 | +525.8 / +1,139.6 | +24.7 / +8.1 | 0, 0, 0 | proved |
@@ -170,12 +170,18 @@ burst splitter, segment credit and free-word return shared by the Y and H
 streams), the LLR unit (the output queue in a module of its own) and the
 write DMA, which gave the same figures as before. The 16-layer job engine and
 read DMA were laid out again as well, since the ID register of every build
-now reads release 1.1 and the read DMA shares the new modules. The other
-layouts of the 8-user builds were measured on the release 1.0 sources, and
-their RTL has not changed since, except for the basepoint array's input in
-the 16-layer build only. The tests of the 8-user builds give the same LLRs,
-statistics and cycle counts as before, but `make synth` and `make gls` were
-not rerun on the present sources.
+now reads release 1.1 and the read DMA shares the new modules. The basepoint
+unit, whose RTL adds an input stage and command copies in the 16-layer build
+alone, was laid out again as well. With hold repaired to 10 ps it missed hold at
+the fast corner by 0.05 ps at one register of its row injection (`inj_q`),
+where the release 1.0 layout had met it with 4.5 ps to spare, though every
+other figure met its limit and the routed netlist was proved equal to the
+RTL. Hold is now repaired to 20 ps in that unit, and its second layout, in
+the table above, passes, with its routed netlist proved equal to the RTL.
+The other layouts of the 8-user builds were measured on the release 1.0
+sources, and their logic has not changed since. The tests of the 8-user builds
+give the same LLRs, statistics and cycle counts as before, but `make synth`
+and `make gls` were not rerun on the present sources either.
 
 ### 16-layer build
 
