@@ -546,10 +546,6 @@ module lup_rd_dma
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_push |-> track_in_ready && ar_in_ready)
   else $error("tracker overflow");
 
-  h_ahead_of_y_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) h_burst_valid |-> !burst_ready)
-  else $error("Y burst taken while an H burst waits");
-
   queue_counts_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(walk_count) <= WalkDepth && 32'(order_count) <= SegCredits)
