@@ -182,6 +182,7 @@ package lup_pkg;
     lane_mask_t                    last_mask;
     logic [SymWidth-1:0]           nsym;
     logic [UserCntWidth-1:0]       users;
+    logic [UserCntWidth-1:0]       columns;  // users and interference vectors
     logic [Users-1:0][QmWidth-1:0] qm;
     logic                          stride15;
     logic                          beamspace;

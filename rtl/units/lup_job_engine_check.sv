@@ -472,6 +472,7 @@ module lup_job_engine_check
     ctx_o.last_mask = last_mask_q;
     ctx_o.nsym = symbols[SymWidth-1:0];
     ctx_o.users = users[UserCntWidth-1:0];
+    ctx_o.columns = users[UserCntWidth-1:0];
     ctx_o.qm = qm;
     ctx_o.stride15 = (stride == ByteWidth'(Stride15));
     ctx_o.beamspace = mode[0];
