@@ -95,6 +95,53 @@ no chunk of it and no response outstanding (``wr_idle``). It then writes the
 completion entry through the write DMA and, after that write's response, sets
 the interrupt status.
 
+Users and matrix columns
+------------------------
+
+A job context holds two counts: the matrix columns ``C`` (``columns``, the
+users and the interference vectors, U + K) and the output users ``U``
+(``users``). The matrix units work on C columns and the lane path narrows back
+to U users.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Uses C
+     - Uses U
+   * - read DMA
+     - the H segment of a basepoint is C x 256 bytes
+     -
+   * - lane feeder
+     - H frames carry columns 0 to C-1
+     - a Y frame reserves U LLR queue entries
+   * - basepoint unit and bias engine
+     - the noise variance is added on the C active diagonals, columns at or
+       above C are padded with the unit diagonal, and floored pivots and
+       array saturations are counted for the C columns
+     - inverse bias and SINR term, and their statistics, for the users below
+       U only
+   * - interpolator, equalizer, LLR unit, write DMA
+     -
+     - W entries of columns at or above U are masked like those of padded
+       users: no MAC, no gating statistic, no LLR, no chunk
+
+The basepoint unit solves the joint LMMSE problem of the U users and the K
+interference streams, each of unit power. With ``A = [H G]`` its matrix is
+``W_all = (A^H A + N0 I)^-1 A^H``, and the first U rows of ``W_all`` equal
+``H^H (H H^H + G G^H + N0 I)^-1``, the IRC filter for the covariance
+``R = N0 I + G G^H``. The bias and SINR identities of the LMMSE detector hold
+for these rows as well, so the bias engine forms the users' terms exactly as
+without interference vectors. The rows of the interference streams are built
+but never used. A job with K = 0 has C = U, and its LLRs, statistics and cycle
+counts are those of the same job on a block without interference vectors.
+
+The array schedule does not depend on C, because every matrix is already
+padded to the build's user slots. The H read traffic grows with C but never
+exceeds the 256 bytes per basepoint and user slot that the budgets assume,
+and the write traffic follows U. The schedule, the cycle counts and every
+budget of this document hold unchanged for any K.
+
 Segment stream and staging
 --------------------------
 
@@ -107,10 +154,10 @@ last segment, or is appended at once when the job is killed. A group needs
 one H segment at stride 15 and two at stride 5, except a partial last group
 whose basepoints fit in one.
 
-An H segment holds, in memory order, the channel estimates of the users
-0 to U-1 of one basepoint, followed by those of the next basepoint when the
-frame carries two. A Y segment holds the received vectors of the group's
-valid lanes in subcarrier order. Every vector takes two staging words: word 0
+An H segment holds, in memory order, the C vectors of one basepoint (the
+users' channel estimates, then the interference vectors), followed by those
+of the next basepoint when the frame carries two. A Y segment holds the
+received vectors of the group's valid lanes in subcarrier order. Every vector takes two staging words: word 0
 holds antennas 0 to 31 and word 1 antennas 32 to 63, sample b in bits
 ``32*(b mod 32) +: 32`` with I in the low half.
 
@@ -140,12 +187,12 @@ frame already inside.
 
 A Y frame carries one data symbol of a group. Its lane mask marks the group's
 valid lanes (4, 8, 12 or 16 from lane 0), and ``last`` marks the group's last
-symbol. An H frame carries the channel estimates of one or two basepoints:
-lanes 0 to 7 carry users 0 to 7 of the basepoint served by unit ``bpu_lo`` and
-lanes 8 to 15 those of the basepoint served by unit ``bpu_hi``. At stride 5 the
+symbol. An H frame carries the vectors of one or two basepoints: lanes 0 to
+7 carry columns 0 to 7 of the basepoint served by unit ``bpu_lo`` and lanes 8
+to 15 those of the basepoint served by unit ``bpu_hi``. At stride 5 the
 first H frame of a group targets units 0 and 1 and the second units 2 and 3.
-At stride 15 the single H frame targets units 0 and 3. Lanes of unused users
-carry zeros and are not in the lane mask.
+At stride 15 the single H frame targets units 0 and 3. Lanes of columns at or
+above C carry zeros and are not in the lane mask.
 
 The end-of-job token is a cycle with ``valid`` low and ``eoj`` high, carrying
 the slot in ``eoj_slot``. The lane feeder issues it after the job's last frame,
@@ -170,9 +217,9 @@ Matrix path
 -----------
 
 A basepoint unit takes the rows of the H frames aimed at it (lanes 0 to 7 when
-``bpu_lo`` equals its index, lanes 8 to 15 when ``bpu_hi`` does), one row (all
-users at one antenna) per cycle. It builds the matrix on a fixed schedule, then
-waits for ``w_free`` before it emits the 64 W rows in arrival order on
+``bpu_lo`` equals its index, lanes 8 to 15 when ``bpu_hi`` does), one row
+(all columns at one antenna) per cycle. It builds the matrix on a fixed
+schedule, then waits for ``w_free`` before it emits the 64 W rows in arrival order on
 ``out.row_valid``, followed some cycles later (about 20 in the present design) by
 one cycle of ``out.terms_valid``, all tagged with the slot and group. The
 schedule takes 523 cycles from the first H row to the terms. It pulses ``done`` once the terms are out. ``busy[slot]``
@@ -334,10 +381,10 @@ frames a group. On the lane path they would make a period of 17 frames, which
 the FR1 carrier cannot afford, so this build sends H frames to the basepoint
 units on a port of their own (``mx``, type ``mx_beat_t``). A frame on the port
 is 64 consecutive cycles with ``valid`` high, ``sof`` in the first and ``eof``
-in the last, and in cycle b it carries row b of the basepoint's H: element u
-is user u at antenna b, and users at or above the job's user count carry
-zeros. ``bpu``, ``slot`` and ``group`` are constant over the frame. Frames go
-out one at a time, and a frame once started runs to its end. The lane path
+in the last, and in cycle b it carries row b of the basepoint's matrix:
+element c is column c at antenna b, and columns at or above C carry zeros.
+``bpu``, ``slot`` and ``group`` are constant over the frame. Frames go out one
+at a time, and a frame once started runs to its end. The lane path
 then carries only Y frames and end-of-job tokens.
 
 The H frame of basepoint unit k carries the basepoint at lane 5k, and a
@@ -354,7 +401,7 @@ segments in group and symbol order, followed by its end-of-job marker, on
 ``seg`` into the Y ring of ``StagingWords`` words. The H stream carries the H
 segments in group and basepoint order on ``hseg`` into the H ring of
 ``HStagingWords`` words, with ``index`` naming the target unit. An H segment
-holds users 0 to U-1 of one basepoint, two staging words each. Each stream
+holds columns 0 to C-1 of one basepoint, two staging words each. Each stream
 reserves its words in its own ring before the first burst and gets them back
 from the lane feeder in ring order (``stg_free_*`` for the Y ring,
 ``hstg_free_*`` for the H ring). R beats carry the ring in ``stg_wr_ring``.

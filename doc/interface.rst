@@ -29,6 +29,9 @@ the items below.
    * - users per job
      - 1 to 8
      - 1 to 16
+   * - users and interference vectors per job
+     - at most 8
+     - at most 16
    * - descriptor
      - 128 bytes, one read beat
      - 256 bytes, one burst of two read beats
@@ -350,6 +353,11 @@ release 1.1.
      - 1
      - 0
      - 0
+   * - 3
+     - ``IRC``, jobs may carry interference vectors
+     - 1
+     - 1
+     - 1
    * - 15:8
      - ``LANES``
      - 16
@@ -518,7 +526,11 @@ A descriptor occupies D bytes of the submission ring, where D is 128 in the
      - subcarriers N
      - multiple of 12, 12 to 3,300
    * - 0x06
-     - u16
+     - u8
+     - interference vectors K
+     - 0 to 8 - U, or 0 to 16 - U in the 16-layer build
+   * - 0x07
+     - u8
      - reserved
      - 0
    * - 0x08
@@ -592,6 +604,31 @@ Q of 2, 4, 6 and 8 selects QPSK, 16-QAM, 64-QAM and 256-QAM. In the 16-layer
 build the fields at 0x30 and 0x34 together form a u64 with user u in bits
 4u+3 to 4u.
 
+The users 0 to U-1 are the active users. The bits per symbol, the LLR
+buffers and the LLR overlap check concern them alone. An interference vector
+has no bits per symbol and no LLR buffer, so the nibbles from U on are zero
+whatever K is.
+
+Interference vectors
+~~~~~~~~~~~~~~~~~~~~
+
+A job may describe the interference it expects by K interference vectors at
+each basepoint. Each is a vector of the 64 antennas in the format and scaling
+of a channel estimate, and together they form a factor G of the interference
+covariance, so that the job asks for the noise and interference covariance
+``R = N0 I + G G^H``. For an interferer whose reference signal the front end
+estimates (a user of a neighbouring cell), the vector is that interferer's
+channel estimate at the basepoint. Software may instead pass the leading
+eigenvectors of a measured covariance, each scaled by the square root of its
+eigenvalue. The block then detects user u with row u of the
+interference-rejection combining (IRC) filter ``H^H (H H^H + R)^-1``, and it
+writes no LLRs for the interference vectors. With K = 0, R is ``N0 I`` and
+the filter is the plain LMMSE filter.
+
+The job's matrix has ``C = U + K`` columns: columns 0 to U-1 are the users'
+channel estimates and columns U to C-1 the interference vectors, in this order
+at every basepoint.
+
 Memory layouts
 ~~~~~~~~~~~~~~
 
@@ -618,10 +655,10 @@ in frequency order across groups, so a job has P basepoints:
      - 2 if V = 16, else 1
      - 2(G-1) + (2 if V = 16, else 1)
 
-Every channel estimate and received vector is a 256-byte vector of the 64
-antennas, antenna 0 first, each a 16-bit I sample followed by a 16-bit Q
-sample (two's complement). The number format specification gives their
-scaling.
+Every channel estimate, interference vector and received vector is a
+256-byte vector of the 64 antennas, antenna 0 first, each a 16-bit I sample
+followed by a 16-bit Q sample (two's complement). The number format
+specification gives their scaling.
 
 .. list-table::
    :header-rows: 1
@@ -629,9 +666,10 @@ scaling.
    * - Data
      - Address
      - Region read or written
-   * - channel estimate of basepoint p, user u
-     - ``h_base + (p*U + u)*256``
-     - ``P*U*256`` bytes from ``h_base``
+   * - channel estimate (c < U) or interference vector (c >= U) of
+       basepoint p, column c < C
+     - ``h_base + (p*C + c)*256``
+     - ``P*C*256`` bytes from ``h_base``
    * - received vector of symbol s, subcarrier k
      - ``y_base + s*y_pitch + k*256``
      - ``N*256`` bytes from ``y_base + s*y_pitch``, for s < S
@@ -665,7 +703,7 @@ several checks fail, the smallest code is reported. A region "ends beyond
      - Fails when
    * - 0x01
      - users
-     - U is 0 or above 8 (above 16 in the 16-layer build)
+     - U is 0, or U + K is above 8 (above 16 in the 16-layer build)
    * - 0x02
      - symbols
      - S is 0 or above 13
@@ -703,8 +741,8 @@ several checks fail, the smallest code is reported. A region "ends beyond
        users is checked, up to 120 pairs in the 16-layer build)
    * - 0x0C
      - reserved
-     - a reserved field is not zero: 0x06 and 0x34 to 0x3F in the 8-user
-       builds, 0x06, 0x38 to 0x3F and 0xC0 to 0xFF in the 16-layer build
+     - a reserved field is not zero: 0x07 and 0x34 to 0x3F in the 8-user
+       builds, 0x07, 0x38 to 0x3F and 0xC0 to 0xFF in the 16-layer build
 
 Completion entry
 ----------------
@@ -756,6 +794,13 @@ every build. In the 16-layer build its beat is 512 bits wide, and exactly the
 The three counters hold the events of the job and stop at 2^32-1. A job that
 fails its descriptor checks reports zero. A killed job reports the events
 counted until its units had drained it.
+
+The number format specification defines every event. An interference vector
+is counted like a user's channel estimate wherever the matrices are built:
+floored pivots and the saturations of the beamspace FFT's H frames and of the
+basepoint unit's array are counted for all C columns. The saturations of the
+bias engine, the equalizer and the LLR unit, and the gated complex MACs, are
+counted for the U users only.
 
 .. list-table::
    :header-rows: 1

@@ -56,6 +56,12 @@ The noise variance ``N0`` of the descriptor is ``u32`` with LSB ``2^-30``, in
 units of full-scale power per antenna. It is the same quantity as the Gram
 entries below, so it is added to the Gram diagonal without scaling.
 
+Interference vectors have the format and scaling of the channel estimates. An
+interferer received at a user's power therefore gives a vector at a user's
+level, which uses exactly the range of a channel estimate, and every rule of
+this specification for the nominal level holds for it. The section Strong
+interferers gives what a stronger one does.
+
 Beamspace FFT
 -------------
 
@@ -102,10 +108,12 @@ two original operands exactly.
 Basepoint unit
 --------------
 
-The basepoint unit works on the rows ``h_b`` (users 0 to ``M - 1`` at antenna
-``b``) of its H frames, as they leave the FFT. ``M`` is the build's number of
-user slots, 8 in the 8-user builds and 16 in the 16-layer build. Users at or
-above the job's user count ``U`` carry zero columns. The four phases are defined in the array's own scale,
+The basepoint unit works on the rows ``h_b`` (columns 0 to ``M - 1`` at
+antenna ``b``) of its H frames, as they leave the FFT. ``M`` is the build's
+number of user slots, 8 in the 8-user builds and 16 in the 16-layer build. A
+job has ``C = U + K`` active columns: the channel estimates of its ``U``
+users, then its ``K`` interference vectors. Columns at or above ``C`` are
+padded and carry zeros. The four phases are defined in the array's own scale,
 ``A = 64 G``, so that a nominal pivot is near 1.0.
 
 Gram and regularization
@@ -114,13 +122,13 @@ Gram and regularization
 For ``i >= j``::
 
    G[i][j] = sum over b of conj(h_b[i]) * h_b[j]        exact, LSB 2^-30
-   G[i][i] = G[i][i] + N0                               active users only
+   G[i][i] = G[i][i] + N0                               active columns only, i < C
 
 The sum cannot overflow 40 bits. The Cholesky input, ``s24`` with LSB ``2^-20``,
-is ``A[i][j] = sat_s(rs(G[i][j], 4), 24)`` for active users. For every padded
-user ``i >= U`` the row is replaced by a unit diagonal: ``A[i][i] = 2^20`` and
-``A[i][j] = 0``. The diagonal is real, and its imaginary part is neither stored
-nor updated.
+is ``A[i][j] = sat_s(rs(G[i][j], 4), 24)`` for active columns. For every padded
+column ``i >= C`` the row is replaced by a unit diagonal: ``A[i][i] = 2^20``
+and ``A[i][j] = 0``. The diagonal is real, and its imaginary part is neither
+stored nor updated.
 
 Cholesky
 ~~~~~~~~
@@ -129,7 +137,7 @@ The lower factor ``L`` with ``A = L L^H`` is computed column by column, for
 ``j = 0`` to ``M - 1``:
 
 1. The pivot ``d`` is ``A[j][j]``. If ``d < 2^6`` (``2^-14``), ``d`` is set to
-   ``2^6``, and the event is counted as a floored pivot when ``j < U``.
+   ``2^6``, and the event is counted as a floored pivot when ``j < C``.
 2. ``r[j] = rsqrt(d)``, ``u25`` with LSB ``2^-17``, as defined below.
 3. For ``i > j``: ``L[i][j] = sat_s(rs(A[i][j] * r[j], 17), 24)``, LSB
    ``2^-20``.
@@ -140,8 +148,9 @@ The lower factor ``L`` with ``A = L L^H`` is computed column by column, for
 Every pivot is at least ``2^-14``, so every ``r[j]`` is finite and the
 diagonal of ``L``, ``1 / r[j]``, stays positive. ``L[j][j]`` itself is never
 needed. The floor is far below the pivots of a regularized channel at the
-nominal level, so it acts only on rank-deficient matrices such as two users on
-one beam with zero noise variance.
+nominal level, so it acts only on rank-deficient matrices, such as two users on
+one beam or an interference vector equal to a user's channel estimate, with
+zero noise variance.
 
 Reciprocal square root
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -187,7 +196,7 @@ For every antenna row ``b`` the unit solves ``L^H w = z``. The running sum and
 
 ``w`` is in the array's scale, and ``W = G^-1 H^H = 64 A^-1 H^H``, so ``w`` with
 LSB ``2^-20`` is the W entry with LSB ``2^-14`` in true scale. The stored entry
-of antenna ``b`` and user ``u`` is ``W[b][u] = sat_s(rs(w[u], 6), 16)`` per
+of antenna ``b`` and column ``u`` is ``W[b][u] = sat_s(rs(w[u], 6), 16)`` per
 part, LSB ``2^-8``, range plus or minus 128. The range covers the entries of
 a regularized matrix at the nominal level unless two users differ in a single
 beam by about the noise amplitude, where a beamspace entry can reach
@@ -199,10 +208,16 @@ A rank-deficient matrix (two users on one beam with zero noise variance) is
 kept finite by the pivot floor, but the entries of the affected users clip,
 and the clips are counted.
 
+With interference vectors, ``W`` is the joint LMMSE matrix of the users and the
+interference streams. Its columns ``u < U`` are the IRC filter of the users,
+``Hu^H (Hu Hu^H + Hi Hi^H + N0 I)^-1`` in true scale, with ``Hu`` the users'
+channel estimates and ``Hi`` the interference vectors. Its columns ``U`` to
+``C - 1`` are formed like the others, and no later unit uses them.
+
 Bias engine
 -----------
 
-For each user ``u`` the bias engine accumulates, with half variable-point
+For each user ``u < U`` the bias engine accumulates, with half variable-point
 complex MACs on ``W[b][u]`` and ``h_b[u]``::
 
    mu_acc = sum over b of Re(vp(W[b][u]) * vp(h_b[u]))        exact, LSB 2^-23
@@ -233,7 +248,9 @@ with ``RECIP[i] = round(2^24 / (i + 256.5))`` for ``i`` from 0 to 255, so that
 ``sinr`` approximates ``mu / (1 - mu)``, the post-equalization SINR of the
 unbiased estimate. Its 22 bits hold every value the clamped ``mu`` can give
 (up to about 48 dB), so it never saturates. ``inv_bias`` saturates at and
-below a ``mu`` of 1/16, an SINR of about -12 dB. The terms of padded users are zero.
+below a ``mu`` of 1/16, an SINR of about -12 dB. The terms of padded users
+are zero. The terms of the interference columns ``U`` to ``C - 1`` are never
+used, and the bias engine counts no event for them.
 
 Interpolation
 -------------
@@ -264,7 +281,7 @@ basepoint's values.
 Equalizer
 ---------
 
-Each lane forms, for every user ``u``::
+Each lane forms, for every user ``u < U``::
 
    x_acc[u] = sum over b of vp(W_l[b][u]) * vp(y_b)             exact, LSB 2^-23
    x[u]     = sat_s(rs(x_acc[u], 10), 16)                       LSB 2^-13
@@ -278,6 +295,9 @@ the antennas does not matter. A term is gated, contributing zero, when both::
 hold, with ``mag(v) = max(abs1(re), abs1(im))`` on the 16-bit fixed-point
 values and the descriptor's ``u16`` thresholds in the same LSB as the value
 compared. Zero thresholds therefore gate nothing. The FR1 build has no gating.
+The W entries of columns at or above ``U``, interference columns included, are
+masked like those of padded users: their MACs are not performed, are not
+counted as gated and give no estimate.
 
 LLR unit
 --------
@@ -329,13 +349,63 @@ Statistics
 ----------
 
 A job's saturation count is the number of saturation events of its frames and
-matrices. Events are counted only for valid lanes and active users: in the FFT
-for the lanes of the frame's lane mask, in the basepoint unit for values whose
-users are all active, in the equalizer and LLR unit for valid lanes and active
-users. Padded users carry zeros and a unit diagonal, so they never saturate or
-floor. The floored-pivot count is the number of floored pivots of active users.
-The gated count is the number of gated complex MACs of valid lanes and active
-users.
+matrices. Events are counted only for valid lanes, active columns and active
+users. In the FFT they are counted for the lanes of the frame's lane mask,
+which in an H frame are the columns below ``C``. In the basepoint unit they
+are counted for values whose columns are all below ``C``, the stored ``W``
+entries included. In the bias engine, the equalizer and the LLR unit they are
+counted for valid lanes and users below ``U``. Padded columns carry zeros and
+a unit diagonal, so they never saturate or floor. The floored-pivot count is
+the number of floored pivots of the columns below ``C``, interference columns
+included. The gated count is the number of gated complex MACs of valid lanes
+and users below ``U``.
+
+Strong interferers
+------------------
+
+An interferer received 10 dB above a user's nominal power has an
+antenna-domain RMS of about ``2^-6 * sqrt(10)``, 0.05 of full scale. The
+widths and saturation points above treat it as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Point
+     - Limit
+     - Interferer 10 dB above a user
+   * - input samples ``h`` and ``y``
+     - full scale 1.0, 36 dB above the nominal RMS
+     - room, 26 dB
+   * - beamspace FFT output
+     - 1.0 in one part of a beam, which a single plane wave reaches at an
+       amplitude of 1/8 per antenna, 18 dB above the nominal RMS
+     - room, about 8 dB for a line-of-sight interferer alone on its beam and
+       less on a beam it shares with users, and any event is counted
+   * - Gram sum
+     - 40 bits, cannot overflow
+     - room
+   * - Cholesky input, diagonal
+     - 8.0 in the array scale, 9 dB above the nominal pivot of 1.0
+     - the interferer's diagonal, near 10, saturates at every basepoint, one
+       counted event per basepoint and interference vector
+   * - Cholesky input off the diagonal, ``L``
+     - 8.0, and ``|A[i][j]|`` is at most ``sqrt(A[i][i] A[j][j])``, about 3.2
+       for a user at 1.0 and the interferer at 10
+     - room
+   * - equalizer output ``x``
+     - 4.0, and only the users' estimates are formed
+     - room, also with the part of the interferer left in them (below)
+
+The saturated diagonal states the interferer's power too low while its
+coupling to the users is kept. In the block-inverse form of the IRC filter,
+the part of an interferer with unclipped diagonal ``d`` that is left in each
+user's estimate is then ``(d - 8) / 8`` times its coupling without any
+rejection, about a quarter for ``d = 10``. The interferer is therefore
+rejected only partly, and its pivot falls by the clipped amount (a pivot that
+falls below ``2^-14`` is floored and counted). The SINR that remains is
+measured by the study and reported in the section Accuracy (``make study``).
+An interferer received at a user's power never reaches these limits.
 
 The 16-layer build
 ------------------
@@ -361,6 +431,9 @@ The quantities below follow the user count.
      - 3 bits
      - 4 bits
    * - user count ``U``
+     - 4 bits, 1 to 8
+     - 5 bits, 1 to 16
+   * - column count ``C``
      - 4 bits, 1 to 8
      - 5 bits, 1 to 16
    * - bits per symbol Q of all users
