@@ -299,12 +299,15 @@ package lup_model_pkg;
       sat = events;
     endfunction
 
-    // basepoint unit: h rows as they leave the FFT, W rows in the same order (LSB 2^-8)
-    function void bpu(
-        input int users, input int unsigned noise_var, input shortint hr[Antennas][MaxUsers],
-        input shortint hi[Antennas][MaxUsers], output shortint wr[Antennas][MaxUsers],
-        output shortint wi[Antennas][MaxUsers], output int unsigned inv_bias[MaxUsers],
-        output int unsigned sinr[MaxUsers], output int sat, output int floors);
+    // Basepoint unit: h rows as they leave the FFT, W rows in the same order (LSB 2^-8). The
+    // matrix has `columns` active columns, the users followed by the interference vectors, and
+    // the bias engine serves the users only.
+    function void bpu(input int users, input int columns, input int unsigned noise_var,
+                      input shortint hr[Antennas][MaxUsers], input shortint hi[Antennas][MaxUsers],
+                      output shortint wr[Antennas][MaxUsers],
+                      output shortint wi[Antennas][MaxUsers],
+                      output int unsigned inv_bias[MaxUsers], output int unsigned sinr[MaxUsers],
+                      output int sat, output int floors);
       longint ar[MaxUsers][MaxUsers];
       longint ai[MaxUsers][MaxUsers];
       longint lr[MaxUsers][MaxUsers];
@@ -322,9 +325,9 @@ package lup_model_pkg;
 
       // gram and regularization
       for (int i = 0; i < MaxUsers; i++) begin
-        counting = (i < users);
+        counting = (i < columns);
         for (int j = 0; j <= i; j++) begin
-          if (i < users) begin
+          if (i < columns) begin
             longint g_re = 0;
             longint g_im = 0;
             for (int b = 0; b < Antennas; b++) begin
@@ -349,17 +352,17 @@ package lup_model_pkg;
         longint d = ar[j][j];
         if (d < 64) begin
           d = 64;
-          if (j < users) floors++;
+          if (j < columns) floors++;
         end
         last_pivot[j] = d;
         r[j] = rsqrt(d);
         for (int i = j + 1; i < MaxUsers; i++) begin
-          counting = (i < users);
+          counting = (i < columns);
           lr[i][j] = sat_s(rs(ar[i][j] * r[j], 17), 24);
           li[i][j] = sat_s(rs(ai[i][j] * r[j], 17), 24);
         end
         for (int i = j + 1; i < MaxUsers; i++) begin
-          counting = (i < users);
+          counting = (i < columns);
           for (int k = j + 1; k <= i; k++) begin
             if (k == i) begin
               ar[i][i] = sat_s(ar[i][i] - rs(lr[i][j] * lr[i][j] + li[i][j] * li[i][j], 20), 24);
@@ -382,7 +385,7 @@ package lup_model_pkg;
         longint w_im[MaxUsers];
         for (int i = 0; i < MaxUsers; i++) begin
           longint acc_re, acc_im;
-          counting = (i < users);
+          counting = (i < columns);
           acc_re   = sat_s(longint'(hr[b][i]) <<< 8, 24);
           acc_im   = sat_s((-longint'(hi[b][i])) <<< 8, 24);
           for (int k = 0; k < i; k++) begin
@@ -397,7 +400,7 @@ package lup_model_pkg;
         for (int i = MaxUsers - 1; i >= 0; i--) begin
           longint acc_re = zr[i] <<< 4;
           longint acc_im = zi[i] <<< 4;
-          counting = (i < users);
+          counting = (i < columns);
           for (int k = MaxUsers - 1; k > i; k--) begin
             longint p_re = lr[k][i] * w_re[k] + li[k][i] * w_im[k];
             longint p_im = lr[k][i] * w_im[k] - li[k][i] * w_re[k];
@@ -540,6 +543,7 @@ package lup_model_pkg;
     function lup_ref_result run_job(lup_job_desc d, lup_mem_image mem);
       lup_ref_result res = new();
       int users = d.users;
+      int columns = d.users + d.interferers;
       int nsc = d.nsc;
       int groups = (nsc + Lanes - 1) / Lanes;
       bit beamspace = !fr1 && d.mode == 1;
@@ -578,19 +582,19 @@ package lup_model_pkg;
             hr[b][u] = 0;
             hi[b][u] = 0;
           end
-          for (int u = 0; u < users; u++) begin
+          for (int c = 0; c < columns; c++) begin
             shortint xr[Antennas], xi[Antennas], yr[Antennas], yi[Antennas];
-            read_vector(mem, d.h_base + (longint'(basepoint) * users + longint'(u)) * VectorBytes,
+            read_vector(mem, d.h_base + (longint'(basepoint) * columns + longint'(c)) * VectorBytes,
                         xr, xi);
             fft64(beamspace, xr, xi, yr, yi, sat);
             res.fft_saturations += longint'(sat);
             for (int b = 0; b < Antennas; b++) begin
-              hr[b][u] = yr[b];
-              hi[b][u] = yi[b];
+              hr[b][c] = yr[b];
+              hi[b][c] = yi[b];
             end
           end
-          bpu(users, d.noise_var, hr, hi, bwr[unit], bwi[unit], binv[unit], bsinr[unit], sat,
-              floors);
+          bpu(users, columns, d.noise_var, hr, hi, bwr[unit], bwi[unit], binv[unit], bsinr[unit],
+              sat, floors);
           res.bpu_saturations += longint'(sat);
           res.floors += longint'(floors);
           basepoint++;

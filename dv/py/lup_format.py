@@ -149,11 +149,15 @@ def recip(x):
     return rs(t0 * d, 24), p
 
 
-def bpu(hr, hi, users, noise_var, counter):
+def bpu(hr, hi, users, noise_var, counter, columns=None):
     """hr, hi: [64][slots] rows as they leave the FFT, with 8 or 16 user slots.
 
+    The matrix has `columns` active columns (the users, then the interference
+    vectors, default the users alone), and the bias engine serves the users.
     Returns W (s16 pairs [64][slots]), inv_bias and sinr.
     """
+    if columns is None:
+        columns = users
     hr = np.asarray(hr, dtype=np.int64)
     hi = np.asarray(hi, dtype=np.int64)
     slots = hr.shape[1]
@@ -164,12 +168,12 @@ def bpu(hr, hi, users, noise_var, counter):
     a_i = np.zeros((slots, slots), dtype=np.int64)
     for i in range(slots):
         for j in range(i + 1):
-            if i < users and j < users:
+            if i < columns and j < columns:
                 gr = g_r[i, j] + (noise_var if i == j else 0)
                 gi = 0 if i == j else g_i[i, j]
                 a_r[i, j] = sat_s(rs(gr, 4), 24, counter)
                 a_i[i, j] = sat_s(rs(gi, 4), 24, counter) if i != j else 0
-        if i >= users:
+        if i >= columns:
             a_r[i, i] = 1 << 20
     l_r = np.zeros((slots, slots), dtype=np.int64)
     l_i = np.zeros((slots, slots), dtype=np.int64)
@@ -178,16 +182,16 @@ def bpu(hr, hi, users, noise_var, counter):
         d = int(a_r[j, j])
         if d < (1 << 6):
             d = 1 << 6
-            if j < users:
+            if j < columns:
                 counter.floors += 1
         r[j] = rsqrt(d)
         for i in range(j + 1, slots):
-            cnt = counter if (i < users and j < users) else None
+            cnt = counter if (i < columns and j < columns) else None
             l_r[i, j] = sat_s(rs(a_r[i, j] * r[j], 17), 24, cnt)
             l_i[i, j] = sat_s(rs(a_i[i, j] * r[j], 17), 24, cnt)
         for i in range(j + 1, slots):
             for k in range(j + 1, i + 1):
-                cnt = counter if i < users else None
+                cnt = counter if i < columns else None
                 p_r = l_r[i, j] * l_r[k, j] + l_i[i, j] * l_i[k, j]
                 a_r[i, k] = sat_s(a_r[i, k] - rs(p_r, 20), 24, cnt)
                 if k != i:
@@ -199,7 +203,7 @@ def bpu(hr, hi, users, noise_var, counter):
         z_r = np.zeros(slots, dtype=np.int64)
         z_i = np.zeros(slots, dtype=np.int64)
         for i in range(slots):
-            cnt = counter if i < users else None
+            cnt = counter if i < columns else None
             acc_r = sat_s(hr[b, i] << 8, 24, cnt)
             acc_i = sat_s(-hi[b, i] << 8, 24, cnt)
             for k in range(i):
@@ -212,7 +216,7 @@ def bpu(hr, hi, users, noise_var, counter):
         wa_r = np.zeros(slots, dtype=np.int64)
         wa_i = np.zeros(slots, dtype=np.int64)
         for i in range(slots - 1, -1, -1):
-            cnt = counter if i < users else None
+            cnt = counter if i < columns else None
             acc_r = z_r[i] << 4
             acc_i = z_i[i] << 4
             for k in range(slots - 1, i, -1):

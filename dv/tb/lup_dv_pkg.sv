@@ -109,6 +109,7 @@ package lup_dv_pkg;
   // one job descriptor
   class lup_job_desc;
     int              users;
+    int              interferers;
     int              symbols;
     int              stride;
     int              mode;
@@ -120,11 +121,12 @@ package lup_dv_pkg;
     longint unsigned y_base;
     longint unsigned y_pitch;
     longint unsigned cookie;
-    int              qm         [MaxUsers];
-    longint unsigned llr_base   [MaxUsers];
+    int              qm          [MaxUsers];
+    longint unsigned llr_base    [MaxUsers];
 
     function new();
       users = 1;
+      interferers = 0;
       symbols = 1;
       stride = 5;
       mode = 0;
@@ -159,6 +161,7 @@ package lup_dv_pkg;
       put('h02, 1, longint'(stride));
       put('h03, 1, longint'(mode));
       put('h04, 2, longint'(nsc));
+      put('h06, 1, longint'(interferers));
       put('h08, 4, longint'(noise_var));
       put('h0c, 2, longint'(thr_data));
       put('h0e, 2, longint'(thr_matrix));
@@ -184,6 +187,7 @@ package lup_dv_pkg;
       stride = int'(get('h02, 1));
       mode = int'(get('h03, 1));
       nsc = int'(get('h04, 2));
+      interferers = int'(get('h06, 1));
       noise_var = int'(get('h08, 4));
       thr_data = int'(get('h0c, 2));
       thr_matrix = int'(get('h0e, 2));
@@ -240,9 +244,14 @@ package lup_dv_pkg;
       return basepoint_index(groups(), 0);
     endfunction
 
-    // memory addresses
-    function longint unsigned h_addr(int p, int u);
-      return h_base + (longint'(p) * longint'(users) + longint'(u)) * longint'(VectorBytes);
+    // matrix columns: the users, then the interference vectors
+    function int columns();
+      return users + interferers;
+    endfunction
+
+    // memory addresses; column c of basepoint p, an interference vector for c >= users
+    function longint unsigned h_addr(int p, int c);
+      return h_base + (longint'(p) * longint'(columns()) + longint'(c)) * longint'(VectorBytes);
     endfunction
 
     function longint unsigned y_addr(int s, int k);
@@ -269,6 +278,7 @@ package lup_dv_pkg;
           noise_var
       );
       text = {text, $sformatf(" thr %0d/%0d cookie 0x%016x", thr_data, thr_matrix, cookie)};
+      if (interferers != 0) text = {text, $sformatf(" interferers %0d", interferers)};
       for (int u = 0; u < users; u++)
       text = {text, $sformatf("\n  user %0d qm %0d llr_base 0x%012x", u, qm[u], llr_base[u])};
       return text;

@@ -102,7 +102,7 @@ module lup_model_bpu_tb;
       hr_real[b][u] = real'(hr[b][u]) / 32768.0;
       hi_real[b][u] = real'(hi[b][u]) / 32768.0;
     end
-    model.bpu(users, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+    model.bpu(users, users, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
     lmmse(users, hr_real, hi_real, real'(noise_var) / 1073741824.0, ref_wr, ref_wi);
 
     for (int u = 0; u < MaxUsers; u++) begin
@@ -206,7 +206,7 @@ module lup_model_bpu_tb;
       hr[b][second] = hr[b][first];
       hi[b][second] = hi[b][first];
     end
-    model.bpu(users, 0, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+    model.bpu(users, users, 0, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
     if (floors != 1) begin
       $error("rank-deficient %0d users: %0d floored pivots, expected 1", users, floors);
       errors++;
@@ -246,7 +246,7 @@ module lup_model_bpu_tb;
       hr[b][u] = 0;
       hi[b][u] = 0;
     end
-    model.bpu(1, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+    model.bpu(1, 1, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
     if (floors != expected_floors || model.last_pivot[0] < 64) begin
       $error("zero channel with N0 %0d: %0d floored pivots, pivot %0d", noise_var, floors,
              model.last_pivot[0]);

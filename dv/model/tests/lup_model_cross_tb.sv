@@ -119,7 +119,7 @@ module lup_model_cross_tb;
       read_matrix(ewr, ewi);
       read_terms(einv);
       read_terms(esinr);
-      model.bpu(users, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+      model.bpu(users, users, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
       for (int b = 0; b < Antennas; b++) begin
         for (int u = 0; u < MaxUsers; u++) begin
           check($sformatf("bpu %s W[%0d][%0d] re", name, b, u), longint'(wr[b][u]),

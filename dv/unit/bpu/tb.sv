@@ -153,7 +153,7 @@ module tb;
     expect_matrix(slot, group);
     w_free <= free_delay == 0;
 
-    model.bpu(users, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+    model.bpu(users, users, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
     model.bias_engine(users, wr, wi, hr, hi, model_inv_bias, model_sinr, model_bias_sat);
     spec_terms(users, wr, wi, hr, hi, spec_inv_bias, spec_sinr, spec_sat);
     spec_sat += sat - model_bias_sat;
