@@ -332,6 +332,8 @@ package lup_tb_pkg;
 
   // transmitter, channel and front end of the uplink slot
   class lup_plant;
+    localparam int unsigned Sources = 2 * MaxUsers;
+
     bit               los;
     real              snr_db;
     real              est_snr_db;
@@ -344,6 +346,12 @@ package lup_tb_pkg;
     int               same_beam_users;
     string            dump_prefix;
 
+    // interferers of a second cell, one for each interference vector of the job
+    int               interferer_qm;
+    real              interferer_level_db;
+    int               interferer_user;
+    int               zero_vector;
+
     // drawn per slot
     real              gain             [MaxUsers];
     real              noise_var;
@@ -351,17 +359,22 @@ package lup_tb_pkg;
     byte unsigned     bits             [MaxUsers] [$];
     real              sym_re           [MaxUsers] [$];
     real              sym_im           [MaxUsers] [$];
+    real              interferer_gain  [MaxUsers];
+    real              interferer_re    [MaxUsers] [$];
+    real              interferer_im    [MaxUsers] [$];
 
     protected lup_rng rng;
-    protected int     path_count       [MaxUsers];
-    protected real    path_re          [MaxUsers] [$];
-    protected real    path_im          [MaxUsers] [$];
-    protected real    path_delay       [MaxUsers] [$];
-    protected real    steer_re         [MaxUsers] [$];
-    protected real    steer_im         [MaxUsers] [$];
+    protected longint unsigned interference_seed;
+    protected int     path_count       [Sources];
+    protected real    path_re          [Sources] [$];
+    protected real    path_im          [Sources] [$];
+    protected real    path_delay       [Sources] [$];
+    protected real    steer_re         [Sources] [$];
+    protected real    steer_im         [Sources] [$];
 
     function new(longint unsigned seed);
       rng = new(seed);
+      interference_seed = seed ^ 64'h6a09_e667_f3bc_c908;
       los = 1'b0;
       snr_db = 30.0;
       est_snr_db = 30.0;
@@ -373,6 +386,10 @@ package lup_tb_pkg;
       delay_spread_s = 30.0e-9;
       same_beam_users = 0;
       dump_prefix = "";
+      interferer_qm = 8;
+      interferer_level_db = 0.0;
+      interferer_user = -1;
+      zero_vector = -1;
     endfunction
 
     // NR constellation point of Q bits, unit average energy (TS 38.211 section 5.1)
@@ -415,58 +432,90 @@ package lup_tb_pkg;
       return shortint'($rtoi(scaled));
     endfunction
 
+    // paths of one source, users at 0 and interferers from MaxUsers on
+    protected function void draw_paths(int source, lup_rng gen);
+      real total = 0.0;
+      path_re[source].delete();
+      path_im[source].delete();
+      path_delay[source].delete();
+      steer_re[source].delete();
+      steer_im[source].delete();
+      path_count[source] = los ? 3 : 6;
+      for (int p = 0; p < path_count[source]; p++) begin
+        real angle = (2.0 * gen.uniform() - 1.0) * Pi / 3.0;
+        real phase = 2.0 * Pi * gen.uniform();
+        real power;
+        real delay;
+        if (los) begin
+          power = (p == 0) ? 1.0 : 0.05 * gen.uniform();
+          delay = (p == 0) ? 0.0 : 3.0 * delay_spread_s * gen.uniform();
+        end else begin
+          delay = 3.0 * delay_spread_s * gen.uniform();
+          power = $exp(-delay / delay_spread_s) * (0.5 + gen.uniform());
+        end
+        path_re[source].push_back($sqrt(power) * $cos(phase));
+        path_im[source].push_back($sqrt(power) * $sin(phase));
+        path_delay[source].push_back(delay);
+        total += power;
+        for (int m = 0; m < int'(Antennas); m++) begin
+          steer_re[source].push_back($cos(Pi * real'(m) * $sin(angle)));
+          steer_im[source].push_back($sin(Pi * real'(m) * $sin(angle)));
+        end
+      end
+      for (int p = 0; p < path_count[source]; p++) begin
+        path_re[source][p] = path_re[source][p] / $sqrt(total);
+        path_im[source][p] = path_im[source][p] / $sqrt(total);
+      end
+    endfunction
+
+    protected function void copy_paths(int to, int from);
+      path_count[to] = path_count[from];
+      path_re[to] = path_re[from];
+      path_im[to] = path_im[from];
+      path_delay[to] = path_delay[from];
+      steer_re[to] = steer_re[from];
+      steer_im[to] = steer_im[from];
+    endfunction
+
     protected function void draw_channels(int users);
       for (int u = 0; u < users; u++) begin
-        real total = 0.0;
-        path_re[u].delete();
-        path_im[u].delete();
-        path_delay[u].delete();
-        steer_re[u].delete();
-        steer_im[u].delete();
         gain[u] = $pow(10.0, (level_db + gain_spread_db * (2.0 * rng.uniform() - 1.0)) / 20.0) *
             $sqrt(NominalPower);
-        path_count[u] = los ? 3 : 6;
-        for (int p = 0; p < path_count[u]; p++) begin
-          real angle = (2.0 * rng.uniform() - 1.0) * Pi / 3.0;
-          real phase = 2.0 * Pi * rng.uniform();
-          real power;
-          real delay;
-          if (los) begin
-            power = (p == 0) ? 1.0 : 0.05 * rng.uniform();
-            delay = (p == 0) ? 0.0 : 3.0 * delay_spread_s * rng.uniform();
-          end else begin
-            delay = 3.0 * delay_spread_s * rng.uniform();
-            power = $exp(-delay / delay_spread_s) * (0.5 + rng.uniform());
-          end
-          path_re[u].push_back($sqrt(power) * $cos(phase));
-          path_im[u].push_back($sqrt(power) * $sin(phase));
-          path_delay[u].push_back(delay);
-          total += power;
-          for (int m = 0; m < int'(Antennas); m++) begin
-            steer_re[u].push_back($cos(Pi * real'(m) * $sin(angle)));
-            steer_im[u].push_back($sin(Pi * real'(m) * $sin(angle)));
-          end
-        end
-        for (int p = 0; p < path_count[u]; p++) begin
-          path_re[u][p] = path_re[u][p] / $sqrt(total);
-          path_im[u][p] = path_im[u][p] / $sqrt(total);
-        end
+        draw_paths(u, rng);
       end
 
       // users that share the beam of user 0
       for (int u = 1; u < users && u <= same_beam_users; u++) begin
-        path_count[u] = path_count[0];
-        path_re[u] = path_re[0];
-        path_im[u] = path_im[0];
-        path_delay[u] = path_delay[0];
-        steer_re[u] = steer_re[0];
-        steer_im[u] = steer_im[0];
+        copy_paths(u, 0);
         gain[u] = gain[0];
       end
     endfunction
 
-    // true channel of user u at subcarrier k
+    // Interferers draw from a generator of their own, so that the users' slot is the same
+    // with and without them.
+    protected function void draw_interferers(int count, int symbols, lup_rng gen);
+      for (int j = 0; j < count; j++) begin
+        interferer_gain[j] = $pow(10.0, (level_db + interferer_level_db) / 20.0) *
+            $sqrt(NominalPower);
+        draw_paths(int'(MaxUsers) + j, gen);
+        interferer_re[j].delete();
+        interferer_im[j].delete();
+        for (int n = 0; n < symbols; n++) begin
+          real re, im;
+          map_symbol(interferer_qm, 32'(gen.below(1 << interferer_qm)), re, im);
+          interferer_re[j].push_back(re);
+          interferer_im[j].push_back(im);
+        end
+      end
+      if (count > 0 && interferer_user >= 0) begin
+        copy_paths(int'(MaxUsers), interferer_user);
+        interferer_gain[0] = gain[interferer_user];
+      end
+    endfunction
+
+    // true channel of source u at subcarrier k
     protected function void channel(int u, int k, ref real h_re[Antennas], ref real h_im[Antennas]);
+      real scale = (u < int'(MaxUsers)) ? gain[u] : interferer_gain[u-int'(MaxUsers)];
       for (int m = 0; m < int'(Antennas); m++) begin
         h_re[m] = 0.0;
         h_im[m] = 0.0;
@@ -477,8 +526,8 @@ package lup_tb_pkg;
         real rot_im = path_re[u][p] * $sin(angle) + path_im[u][p] * $cos(angle);
         for (int m = 0; m < int'(Antennas); m++) begin
           int index = p * int'(Antennas) + m;
-          h_re[m] += gain[u] * (rot_re * steer_re[u][index] - rot_im * steer_im[u][index]);
-          h_im[m] += gain[u] * (rot_re * steer_im[u][index] + rot_im * steer_re[u][index]);
+          h_re[m] += scale * (rot_re * steer_re[u][index] - rot_im * steer_im[u][index]);
+          h_im[m] += scale * (rot_re * steer_im[u][index] + rot_im * steer_re[u][index]);
         end
       end
     endfunction
@@ -495,18 +544,26 @@ package lup_tb_pkg;
     function void build(lup_job_desc desc, lup_mem_image mem);
       real h_re[MaxUsers][Antennas];
       real h_im[MaxUsers][Antennas];
+      real g_re[MaxUsers][Antennas];
+      real g_im[MaxUsers][Antennas];
       real one_re[Antennas];
       real one_im[Antennas];
       real est_var;
       int basepoint_of[];
-      int fd_meta, fd_true, fd_est, fd_y, fd_x, fd_bits;
+      int fd_meta, fd_true, fd_est, fd_y, fd_x, fd_bits, fd_g_true, fd_g_est;
       int users = desc.users;
+      int interferers = desc.interferers;
+      lup_rng interference_rng;
 
       saturations = 0;
       noise_var = noiseless ? 0.0 : NominalPower * $pow(10.0, -snr_db / 10.0);
       est_var = perfect_estimate ? 0.0 : NominalPower * $pow(10.0, -est_snr_db / 10.0);
       desc.noise_var = int'($rtoi($floor(noise_var * NoiseLsbInv + 0.5)));
       draw_channels(users);
+      if (interferers > 0) begin
+        interference_rng = new(interference_seed);
+        draw_interferers(interferers, desc.symbols * desc.nsc, interference_rng);
+      end
 
       // basepoint number of every subcarrier, -1 elsewhere
       basepoint_of = new[desc.nsc];
@@ -538,6 +595,8 @@ package lup_tb_pkg;
       fd_y = open_dump("y.txt");
       fd_x = open_dump("x.txt");
       fd_bits = open_dump("bits.txt");
+      fd_g_true = interferers > 0 ? open_dump("g_true.txt") : 0;
+      fd_g_est = interferers > 0 ? open_dump("g_est.txt") : 0;
 
       for (int k = 0; k < desc.nsc; k++) begin
         for (int u = 0; u < users; u++) begin
@@ -549,6 +608,17 @@ package lup_tb_pkg;
             for (int m = 0; m < int'(Antennas); m++)
             $fwrite(fd_true, " %.9e %.9e", h_re[u][m], h_im[u][m]);
             $fwrite(fd_true, "\n");
+          end
+        end
+        for (int j = 0; j < interferers; j++) begin
+          channel(int'(MaxUsers) + j, k, one_re, one_im);
+          g_re[j] = one_re;
+          g_im[j] = one_im;
+          if (fd_g_true != 0) begin
+            $fwrite(fd_g_true, "%0d %0d", k, j);
+            for (int m = 0; m < int'(Antennas); m++)
+            $fwrite(fd_g_true, " %.9e %.9e", g_re[j][m], g_im[j][m]);
+            $fwrite(fd_g_true, "\n");
           end
         end
 
@@ -566,6 +636,24 @@ package lup_tb_pkg;
             end
             if (fd_est != 0) $fwrite(fd_est, "\n");
           end
+
+          // interference vectors in columns U to C-1, with the users' estimation error
+          for (int j = 0; j < interferers; j++) begin
+            longint unsigned addr = desc.h_addr(basepoint_of[k], users + j);
+            if (fd_g_est != 0) $fwrite(fd_g_est, "%0d %0d", basepoint_of[k], users + j);
+            for (int m = 0; m < int'(Antennas); m++) begin
+              real sigma = $sqrt(est_var / 2.0);
+              shortint re = quantize(g_re[j][m] + sigma * interference_rng.gauss(), saturations);
+              shortint im = quantize(g_im[j][m] + sigma * interference_rng.gauss(), saturations);
+              if (j == zero_vector) begin
+                re = 0;
+                im = 0;
+              end
+              mem.write_cplx(addr + longint'(4 * m), re, im);
+              if (fd_g_est != 0) $fwrite(fd_g_est, " %0d %0d", re, im);
+            end
+            if (fd_g_est != 0) $fwrite(fd_g_est, "\n");
+          end
         end
 
         // received vectors
@@ -581,6 +669,10 @@ package lup_tb_pkg;
             for (int u = 0; u < users; u++) begin
               acc_re += h_re[u][m] * sym_re[u][n] - h_im[u][m] * sym_im[u][n];
               acc_im += h_re[u][m] * sym_im[u][n] + h_im[u][m] * sym_re[u][n];
+            end
+            for (int j = 0; j < interferers; j++) begin
+              acc_re += g_re[j][m] * interferer_re[j][n] - g_im[j][m] * interferer_im[j][n];
+              acc_im += g_re[j][m] * interferer_im[j][n] + g_im[j][m] * interferer_re[j][n];
             end
             re = quantize(acc_re, saturations);
             im = quantize(acc_im, saturations);
@@ -611,6 +703,12 @@ package lup_tb_pkg;
         $fwrite(fd_meta, "est_var %.9e\nlos %0d\nsaturations %0d\n", est_var, los, saturations);
         for (int u = 0; u < users; u++) $fwrite(fd_meta, "qm%0d %0d\n", u, desc.qm[u]);
         for (int u = 0; u < users; u++) $fwrite(fd_meta, "gain%0d %.9e\n", u, gain[u]);
+        if (interferers > 0) begin
+          $fwrite(fd_meta, "interferers %0d\ninterferer_qm %0d\ninterferer_level_db %.3f\n",
+                  interferers, interferer_qm, interferer_level_db);
+          for (int j = 0; j < interferers; j++)
+          $fwrite(fd_meta, "interferer_gain%0d %.9e\n", j, interferer_gain[j]);
+        end
       end
       if (fd_meta != 0) $fclose(fd_meta);
       if (fd_true != 0) $fclose(fd_true);
@@ -618,6 +716,8 @@ package lup_tb_pkg;
       if (fd_y != 0) $fclose(fd_y);
       if (fd_x != 0) $fclose(fd_x);
       if (fd_bits != 0) $fclose(fd_bits);
+      if (fd_g_true != 0) $fclose(fd_g_true);
+      if (fd_g_est != 0) $fclose(fd_g_est);
     endfunction
   endclass
 
