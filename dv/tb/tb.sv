@@ -392,6 +392,12 @@ module tb;
                 "%s reads 0x%08x, expected 0x%08x under mask 0x%08x", name, value, expected, mask));
   endtask
 
+  // BUILD of the interface specification: USERS, ANTENNAS, LANES, then IRC, GATING, FFT and
+  // VARIANT
+  function automatic logic [31:0] build_value();
+    return {8'(Users), 8'd64, 8'd16, 4'h0, 1'b1, !Fr1Build, !Fr1Build, Fr1Build};
+  endfunction
+
   // engine bring-up
 
   task automatic engine_init(input int unsigned wdog_limit);
@@ -955,6 +961,7 @@ module tb;
         RegLastCookieHi
     };
     reg_check(RegId, IdValue, '1, "ID");
+    reg_check(RegBuild, build_value(), '1, "BUILD");
     foreach (zero_regs[i])
       reg_check(zero_regs[i], 32'h0, '1, $sformatf("register 0x%03x", zero_regs[i]));
 
