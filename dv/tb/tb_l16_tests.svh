@@ -60,7 +60,8 @@
     longint unsigned point;
     int index;
     if (addr < watched.h_base) return -1;
-    point = (addr - watched.h_base) / (longint'(VectorBytes) * longint'(watched.users));
+    point = (addr - watched.h_base) /
+        (longint'(VectorBytes) * longint'(watched.columns()));
     if (point >= longint'(watched_group_of_point.size())) return -1;
     index = int'(point);
     return watched_group_of_point[index];

@@ -1118,9 +1118,9 @@
           desc.llr_base[1] = desc.llr_base[0] - desc.llr_bytes(1) + 1;
           code = int'(DescLlrOverlap);
         end
-        24: begin
+        24: begin  // interference vectors up to the build's user count
+          desc.interferers = int'(Users) - desc.users;
           poke = 1'b1;
-          reserved = 64'h06;
         end
         25: begin
           poke = 1'b1;
