@@ -1008,6 +1008,7 @@ module tb;
   `include "tb_random_test.svh"
   `include "tb_overlap_tests.svh"
   `include "tb_l16_tests.svh"
+  `include "tb_irc_tests.svh"
 
   // One process per test. Verilator compiles the tasks that a process calls into that
   // process's own function, and one process holding every test is too large for the
@@ -1317,6 +1318,43 @@ module tb;
     test_finished = 1'b1;
   end
 
+  // tests of interference-rejection combining
+  bit run_irc_carrier = 1'b0;
+  bit run_irc_limits = 1'b0;
+  bit run_irc_rank_deficient = 1'b0;
+  bit run_irc_stride_backpressure = 1'b0;
+  bit run_irc_read_error = 1'b0;
+
+  initial begin
+    wait (run_irc_carrier);
+    test_irc_carrier();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_irc_limits);
+    test_irc_limits();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_irc_rank_deficient);
+    test_irc_rank_deficient();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_irc_stride_backpressure);
+    test_irc_stride_backpressure();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_irc_read_error);
+    test_irc_read_error();
+    test_finished = 1'b1;
+  end
+
   // reset, test selection and verdict
 
   initial begin
@@ -1336,6 +1374,7 @@ module tb;
     case (test_name)
       "fr2_carrier": timeout_cycles = 400000;
       "fr1_carrier": timeout_cycles = 1000000;
+      "irc_carrier": timeout_cycles = Fr1Build ? 1000000 : 400000;
       "random": timeout_cycles = 3000000;
       default: timeout_cycles = 200000;
     endcase
@@ -1391,6 +1430,11 @@ module tb;
       "l16_desc_errors": run_l16_desc_errors = 1'b1;
       "l16_regs": run_l16_regs = 1'b1;
       "l16_read_write_errors": run_l16_read_write_errors = 1'b1;
+      "irc_carrier": run_irc_carrier = 1'b1;
+      "irc_limits": run_irc_limits = 1'b1;
+      "irc_rank_deficient": run_irc_rank_deficient = 1'b1;
+      "irc_stride_backpressure": run_irc_stride_backpressure = 1'b1;
+      "irc_read_error": run_irc_read_error = 1'b1;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait (test_finished);

@@ -1,0 +1,316 @@
+  // interference-rejection combining
+
+  localparam int unsigned BuildIrc = 3;
+
+  // cycle of every completion response, and the spans of every burst
+  longint unsigned entry_cycles[$];
+  longint unsigned entries_seen;
+  longint unsigned read_lo[$];
+  longint unsigned read_hi[$];
+  longint unsigned write_lo[$];
+  longint unsigned write_hi[$];
+
+  initial entries_seen = 0;
+
+  always @(posedge clk) begin
+    if (cpl_b_count != entries_seen) begin
+      entries_seen = cpl_b_count;
+      entry_cycles.push_back(cycle);
+    end
+  end
+
+  always @(negedge clk) begin : irc_burst_monitor
+    if (rst_n && rd_req.ar_valid && rd_rsp.ar_ready) begin
+      read_lo.push_back(longint'(rd_req.ar.addr));
+      read_hi.push_back(longint'(rd_req.ar.addr) +
+                        (longint'(rd_req.ar.len) + 1) * longint'(RdDataWidth / 8));
+    end
+    if (rst_n && wr_req.aw_valid && wr_rsp.aw_ready) begin
+      write_lo.push_back(longint'(wr_req.aw.addr));
+      write_hi.push_back(longint'(wr_req.aw.addr) +
+                         (longint'(wr_req.aw.len) + 1) * longint'(WrDataWidth / 8));
+    end
+  end
+
+  function automatic bit read_meets(longint unsigned from, longint unsigned to);
+    foreach (read_lo[i]) if (read_lo[i] < to && read_hi[i] > from) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit write_meets(longint unsigned from, longint unsigned to);
+    foreach (write_lo[i]) if (write_lo[i] < to && write_hi[i] > from) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic lup_job_desc make_irc_job(int users, int interferers, int symbols,
+                                               int stride, int nsc, int mode,
+                                               input int qm[MaxUsers]);
+    lup_job_desc desc = make_job(users, symbols, stride, nsc, mode, qm);
+    desc.interferers = interferers;
+    return desc;
+  endfunction
+
+  // a plant slot with the channel of the build's carrier
+  function automatic lup_plant irc_plant(lup_job_desc desc, int salt);
+    lup_plant plant = draw(desc, salt);
+    if (Fr1Build) begin
+      plant.spacing_hz = 30.0e3;
+      plant.delay_spread_s = 100.0e-9;
+    end
+    return plant;
+  endfunction
+
+  task automatic check_irc_build();
+    logic [31:0] value;
+    u_apb.read_ok(RegBuild, value);
+    expect_true(value[BuildIrc], $sformatf("BUILD 0x%08x does not take interference vectors",
+                                           value));
+  endtask
+
+  // a job of a descriptor error reads no estimate or sample and writes no LLR
+  function automatic void expect_untouched(lup_job_desc desc, string what);
+    longint unsigned columns = longint'(desc.columns());
+    longint unsigned h_bytes = longint'(desc.basepoints()) * columns * longint'(VectorBytes);
+    bit touched = read_meets(desc.h_base, desc.h_base + h_bytes);
+    for (int s = 0; s < desc.symbols; s++)
+      touched |= read_meets(desc.y_addr(s, 0), desc.y_addr(s, desc.nsc));
+    for (int u = 0; u < desc.users; u++)
+      touched |= write_meets(desc.llr_base[u], desc.llr_base[u] + desc.llr_bytes(u));
+    expect_true(!touched, $sformatf("%s: the job read or wrote its buffers", what));
+  endfunction
+
+  // The carrier of the build with interference vectors: FR2 with 6 users and 2 vectors in
+  // either mode, FR1 with 6 and 2, the 16-layer build with 12 and 4.
+  task automatic test_irc_carrier();
+    int qm[MaxUsers] = '{8, 8, 8, 8, 8, 8, 8, 8};
+    int users = Users > 8 ? 12 : 6;
+    int interferers = Users > 8 ? 4 : 2;
+    int nsc = Fr1Build ? 3276 : 792;
+    longint unsigned limit = Fr1Build ? Fr1CarrierLimit : CarrierLimit;
+    int mode = 0;
+    lup_job_desc desc;
+    lup_plant plant;
+    lup_sb_job job;
+    longint unsigned elapsed;
+    void'($value$plusargs("mode=%d", mode));
+    desc  = make_irc_job(users, interferers, 13, 5, nsc, mode, qm);
+    plant = irc_plant(desc, 40);
+    plant.build(desc, mem_cfg.mem);
+    mem_cfg.read_latency = 200;
+    mem_cfg.drop_period  = 8;
+
+    engine_init(0);
+    check_irc_build();
+    submit(desc, plant, job);
+    doorbell();
+    drain(1);
+    check_idle(job, 0);
+    elapsed = first_irq_cycle - doorbell_cycle;
+    $display("%s: %0d users and %0d interference vectors, %0d cycles from doorbell to completion interrupt, limit %0d",
+             test_name, users, interferers, elapsed, limit);
+    $display("%s: peak outstanding %0d reads, %0d writes", test_name,
+             mem_cfg.peak_read_outstanding, mem_cfg.peak_write_outstanding);
+    expect_true(elapsed <= limit, $sformatf("carrier took %0d cycles", elapsed));
+  endtask
+
+  // Vectors up to the build's user count, one past it, a region that fits U columns but not
+  // C, an all-zero vector, and a job without vectors behind them.
+  task automatic test_irc_limits();
+    localparam longint unsigned Top = 64'h1 << AddrWidth;
+    int qm[MaxUsers] = '{4, 6, 2, 8, 8, 2, 6, 4};
+    int mid = int'(Users) / 2 - 1;
+    lup_job_desc desc;
+    lup_job_desc untouched[$];
+    lup_plant plant;
+    lup_sb_job job;
+    int jobs = 0;
+
+    engine_init(0);
+    check_irc_build();
+
+    // K = Umax - U
+    desc  = make_irc_job(1, int'(Users) - 1, 2, 5, 36, 0, qm);
+    plant = irc_plant(desc, 41);
+    plant.build(desc, mem_cfg.mem);
+    submit(desc, plant, job);
+    jobs++;
+    desc  = make_irc_job(mid, int'(Users) - mid, 3, 15, 48, 0, qm);
+    plant = irc_plant(desc, 42);
+    plant.los = 1'b1;
+    plant.build(desc, mem_cfg.mem);
+    submit(desc, plant, job);
+    jobs++;
+
+    // U + K = Umax + 1, then no users with vectors
+    desc = make_irc_job(mid, int'(Users) - mid + 1, 1, 5, 24, 0, qm);
+    submit(desc, null, job, JobDescError, int'(DescUsers));
+    untouched.push_back(desc);
+    jobs++;
+    desc = make_irc_job(int'(Users), 1, 1, 5, 24, 0, qm);
+    submit(desc, null, job, JobDescError, int'(DescUsers));
+    untouched.push_back(desc);
+    jobs++;
+    desc = make_irc_job(0, 2, 1, 5, 24, 0, qm);
+    submit(desc, null, job, JobDescError, int'(DescUsers));
+    untouched.push_back(desc);
+    jobs++;
+
+    // the estimates region of P x C vectors ends on the last byte below 2^48, or one past it
+    desc = make_irc_job(2, 3, 1, 5, 24, 0, qm);
+    desc.h_base = Top - longint'(desc.basepoints() * 2 * VectorBytes);
+    submit(desc, null, job, JobDescError, int'(DescHBase));
+    untouched.push_back(desc);
+    jobs++;
+    desc = make_irc_job(2, 3, 1, 5, 24, 0, qm);
+    desc.h_base = Top - longint'(desc.basepoints() * 5 * VectorBytes);
+    submit_reserved(desc, job, JobDescError, int'(DescReserved));
+    untouched.push_back(desc);
+    jobs++;
+
+    // an all-zero interference vector beside one of an interferer
+    // The interferer of the zeroed vector is not rejected, so its job has no bit error check.
+    desc  = make_irc_job(4, 2, 2, 5, 60, 0, qm);
+    plant = irc_plant(desc, 43);
+    plant.zero_vector = 1;
+    plant.build(desc, mem_cfg.mem);
+    submit(desc, null, job);
+    jobs++;
+
+    // no vectors
+    desc  = make_irc_job(3, 0, 2, 5, 36, 0, qm);
+    plant = irc_plant(desc, 44);
+    plant.build(desc, mem_cfg.mem);
+    submit(desc, plant, job);
+    jobs++;
+
+    doorbell();
+    drain(jobs);
+    check_idle(job, jobs - 1);
+    foreach (untouched[i]) expect_untouched(untouched[i], $sformatf("rejected job %0d", i));
+  endtask
+
+  // An interference vector equal to the channel of user 0, exact estimates and zero noise
+  // variance, so that the matrix is singular and pivots are floored.
+  task automatic test_irc_rank_deficient();
+    int qm[MaxUsers] = '{4, 4, 2, 6, 8, 2, 4, 6};
+    int users = Users > 8 ? 6 : 2;
+    lup_job_desc desc = make_irc_job(users, 2, 1, 5, 24, 0, qm);
+    lup_plant plant = irc_plant(desc, 45);
+    lup_sb_job job;
+    plant.interferer_user = 0;
+    plant.noiseless = 1'b1;
+    plant.perfect_estimate = 1'b1;
+    plant.build(desc, mem_cfg.mem);
+    expect_true(desc.noise_var == 0, "noise variance is not zero");
+    expect_true(mem_cfg.mem.read32(desc.h_addr(0, 0)) == mem_cfg.mem.read32(desc.h_addr(0, users))
+                && mem_cfg.mem.read32(desc.h_addr(1, 0) + 252) ==
+                mem_cfg.mem.read32(desc.h_addr(1, users) + 252),
+                "the interference vector differs from the estimate of user 0");
+    engine_init(0);
+    check_irc_build();
+    submit(desc, null, job);
+    expect_true(job.result.floors > 0, "the model floors no pivot, so the case is not exercised");
+    doorbell();
+    drain(1);
+    check_idle(job, 0);
+  endtask
+
+  // Back-to-back jobs whose vector counts differ while the stride (and in the FR2 build the
+  // mode, to beamspace for the job of most vectors) changes, with the writes stalled from the
+  // first H read of each next job.
+  task automatic test_irc_stride_backpressure();
+    int qm[4][MaxUsers] = '{
+        '{8, 2, 4, 6, 8, 2, 4, 6},
+        '{4, 6, 8, 2, 4, 6, 8, 2},
+        '{2, 8, 6, 4, 2, 8, 6, 4},
+        '{6, 4, 2, 8, 8, 6, 4, 2}
+    };
+    int users[4] = '{6, 3, 3, 5};
+    int interferers[4] = '{2, 0, 5, 1};
+    int symbols[4] = '{3, 3, 2, 2};
+    int stride[4] = '{5, 15, 5, 15};
+    int nsc[4] = '{60, 48, 36, 72};
+    lup_job_desc desc[4];
+    lup_sb_job job;
+    if (Users > 8) begin
+      users = '{12, 9, 7, 14};
+      interferers = '{4, 0, 9, 2};
+    end
+    mem_cfg.write_latency = 150;
+    mem_cfg.drop_period   = 4;
+    engine_init(0);
+    check_irc_build();
+    for (int j = 0; j < 4; j++) begin
+      lup_plant plant;
+      desc[j] = make_irc_job(users[j], interferers[j], symbols[j], stride[j], nsc[j],
+                             (j == 2 && !Fr1Build) ? 1 : 0, qm[j]);
+      plant = irc_plant(desc[j], 46 + j);
+      plant.build(desc[j], mem_cfg.mem);
+      submit(desc[j], plant, job);
+    end
+    doorbell();
+    fork
+      drain(4);
+      for (int j = 1; j < 4; j++) begin
+        int key = job_key(desc[j]);
+        while (!first_h_read.exists(key)) @(negedge clk);
+        for (int burst = 0; burst < 6; burst++) begin
+          mem_cfg.stall_writes = 1'b1;
+          repeat (300) @(negedge clk);
+          mem_cfg.stall_writes = 1'b0;
+          repeat (60) @(negedge clk);
+        end
+      end
+    join
+    for (int j = 1; j < 4; j++) begin
+      int key = job_key(desc[j]);
+      $display("%s: job %0d (%0d vectors) first H read in cycle %0d with %0d entries written",
+               test_name, j, interferers[j], first_h_read[key], entries_at_h_read[key]);
+      expect_true(entries_at_h_read[key] < longint'(j), $sformatf(
+                  "job %0d was done before the H reads of job %0d began", j - 1, j));
+    end
+    check_idle(job, 3);
+  endtask
+
+  // A read error on an interference vector of the next job while it prefetches behind a job
+  // of 13 symbols, then a job with another vector count.
+  task automatic test_irc_read_error();
+    int qm[MaxUsers] = '{6, 4, 8, 2, 4, 6, 2, 8};
+    int users = Users > 8 ? 12 : 6;
+    int interferers = Users > 8 ? 4 : 2;
+    lup_job_desc first;
+    lup_job_desc second;
+    lup_job_desc third;
+    lup_plant plant;
+    lup_plant first_plant;
+    lup_sb_job job;
+    int key;
+
+    first = make_irc_job(users, interferers, 13, 5, 72, 0, qm);
+    second = make_irc_job(users, interferers, 2, 5, 48, 0, qm);
+    third = make_irc_job(users - 1, interferers - 1, 2, 15, 36, 0, qm);
+    key = job_key(second);
+    first_plant = irc_plant(first, 50);
+    first_plant.build(first, mem_cfg.mem);
+    plant = irc_plant(second, 51);
+    plant.build(second, mem_cfg.mem);
+    mem_cfg.add_error_range(1'b0, second.h_addr(1, users + interferers - 1), VectorBytes);
+
+    engine_init(0);
+    check_irc_build();
+    submit(first, first_plant, job);
+    submit(second, null, job, JobReadError);
+    plant = irc_plant(third, 52);
+    plant.build(third, mem_cfg.mem);
+    submit(third, plant, job);
+    doorbell();
+    drain(3);
+    check_idle(job, 2);
+    $display("%s: next job's first H read in cycle %0d, error beat in %0d, first entry in %0d",
+             test_name, first_h_read.exists(key) ? first_h_read[key] : 0, read_error_cycle,
+             entry_cycles.size() > 0 ? entry_cycles[0] : 0);
+    expect_true(mem_cfg.read_errors_sent > 0, "no read error was sent");
+    expect_true(read_error_cycle != 0 && entry_cycles.size() > 0 &&
+                    read_error_cycle < entry_cycles[0],
+                "the error did not come while the job before was running");
+  endtask
