@@ -25,6 +25,7 @@
     int            qm[lup_dv_pkg::MaxUsers];
     int            bad_code;
     random_fault_e fault;
+    int            interferers;
   } random_job_t;
 
   lup_rng          plan_rng;
@@ -54,6 +55,9 @@
   bit              wide_forced;
   bit              reset_forced;
   int              wide_index;
+  bit              irc_draws;
+  int              irc_jobs;
+  int              irc_rejected;
 
   // injected events
   int              injected_read;
@@ -197,6 +201,15 @@
       else if (pick < 14) spec.fault = FaultWrite;
       else if (pick < 18) spec.fault = FaultDescRead;
       else if (pick < 22) spec.fault = FaultCplWrite;
+    end
+
+    // Interference vectors are drawn last, and only with +irc, so that the seeds drawn
+    // without it keep their jobs. Half the users check failures then come from U + K.
+    spec.interferers = 0;
+    if (irc_draws) begin
+      spec.interferers = draw_range(plan_rng, 0, int'(Users) - spec.users);
+      if (spec.bad_code == int'(DescUsers) && chance(plan_rng, 50))
+        spec.interferers = int'(Users) - spec.users + 1;
     end
     return spec;
   endfunction
@@ -393,6 +406,7 @@
     desc.mode = spec.mode;
     desc.nsc = spec.nsc;
     desc.qm = spec.qm;
+    desc.interferers = spec.interferers;
     desc.h_base = HRegion + base + 128 * longint'(plan_rng.below(32));
     desc.y_base = YRegion + base + 128 * longint'(plan_rng.below(32));
     desc.y_pitch = longint'(desc.nsc * VectorBytes) + 128 * longint'(plan_rng.below(4));
@@ -423,7 +437,8 @@
     end
 
     if (spec.bad_code != 0) begin
-      break_check(desc, spec.bad_code);
+      if (desc.users + desc.interferers <= int'(Users)) break_check(desc, spec.bad_code);
+      else irc_rejected++;
       if (spec.bad_code == int'(DescLlrBase))
         desc.llr_base[1] = AddrTop - desc.llr_bytes(1) + 1 + plan_rng.below(64);
       status = JobDescError;
@@ -439,6 +454,11 @@
       plant.perfect_estimate = chance(plan_rng, 5);
       plant.level_db = chance(plan_rng, 5) ? 20.0 : real'(plan_rng.below(10)) - 6.0;
       if (desc.users > 1 && chance(plan_rng, 4)) plant.same_beam_users = 1;
+      if (desc.interferers > 0) begin
+        plant.interferer_qm = 2 * draw_range(plan_rng, 1, 4);
+        plant.interferer_level_db = real'(plan_rng.below(21)) - 10.0;
+        irc_jobs++;
+      end
       if (Fr1Build) begin
         plant.spacing_hz = 30.0e3;
         plant.delay_spread_s = 100.0e-9;
@@ -455,8 +475,8 @@
       if (status == JobOk) begin
         if (chance(plan_rng, 30)) begin
           int point = int'(plan_rng.below(desc.basepoints()));
-          mem_cfg.add_error_range(1'b0, desc.h_addr(point, int'(plan_rng.below(desc.users))),
-                                  VectorBytes);
+          mem_cfg.add_error_range(1'b0, desc.h_addr(point, int'(plan_rng.below(
+                                  desc.users + desc.interferers))), VectorBytes);
         end else begin
           mem_cfg.add_error_range(1'b0, desc.y_addr(int'(plan_rng.below(desc.symbols)), int'(
                                   plan_rng.below(desc.nsc))), VectorBytes);
@@ -882,6 +902,9 @@
     void'($value$plusargs("budget=%d", budget));
     void'($value$plusargs("jobs=%d", jobs_cap));
     wide_forced = $test$plusargs("wide_job");
+    irc_draws = $test$plusargs("irc");
+    irc_jobs = 0;
+    irc_rejected = 0;
     reset_forced = $test$plusargs("reset_in_traffic");
     reset_latency = int'(reset_leave_cycle - reset_release_cycle);
 
@@ -995,6 +1018,11 @@
                   "job %0d of 3,300 subcarriers did not complete with its LLRs checked", wide_index));
     $display("%s: %0d completion responses raised irq in time, %0d late", test_name,
              irq_b_checked, irq_late);
+    if (irc_draws) begin
+      $display("%s: %0d jobs with interference vectors run, %0d rejected for U + K", test_name,
+               irc_jobs, irc_rejected);
+      expect_true(irc_jobs > 0, "no job with interference vectors ran with +irc");
+    end
     $display(
         "random seed %0d %s: %0d jobs (%0d completed, %0d lost to reset), %0d groups, %0d LLR bytes checked, errors injected: %0d read, %0d write, %0d descriptor read, %0d completion write, %0d abort, %0d watchdog, %0d reset; %0d cycles",
         seed, Users > 8 ? "16-layer" : Fr1Build ? "FR1" : "FR2", random_plan.size(), jobs_completed, jobs_lost,
