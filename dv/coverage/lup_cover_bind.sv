@@ -93,6 +93,12 @@ module lup_cover_bind
   logic both_slots_valid;
   assign both_slots_valid = job_ctx_i[0].valid && job_ctx_i[1].valid;
 
+  // interference vectors of the job that starts, and of the other slot
+  logic [UserCntWidth-1:0] start_vectors;
+  logic [UserCntWidth-1:0] other_vectors;
+  assign start_vectors = start_ctx.columns - start_ctx.users;
+  assign other_vectors = other_ctx.columns - other_ctx.users;
+
   // AXI bursts between address and last response, counted at the ports
   logic ar_fire;
   logic r_last_fire;
@@ -145,6 +151,14 @@ module lup_cover_bind
     job_start_i.valid && other_ctx.valid);
   job_stride_change_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     job_start_i.valid && other_ctx.valid && other_ctx.stride15 != start_ctx.stride15);
+
+  // interference vectors
+  job_irc_antenna_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_i.valid && start_vectors != '0 && !start_ctx.beamspace);
+  job_irc_all_columns_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_i.valid && start_vectors != '0 && start_ctx.columns == UserCntWidth'(Users));
+  job_irc_change_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_i.valid && other_ctx.valid && other_vectors != start_vectors);
 
   // modulation of written LLR chunks
   chunk_qpsk_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -284,6 +298,8 @@ module lup_cover_bind
       job_start_i.valid && start_ctx.stride15 && start_ctx.beamspace);
     job_mode_change_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
       job_start_i.valid && other_ctx.valid && other_ctx.beamspace != start_ctx.beamspace);
+    job_irc_beamspace_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      job_start_i.valid && start_vectors != '0 && start_ctx.beamspace);
     y_frame_beamspace_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
       y_sof && feeder_lane_i.tag.beamspace);
     h_frame_two_basepoints_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
