@@ -197,15 +197,17 @@
     lup_job_desc desc = make_irc_job(users, 2, 1, 5, 24, 0, qm);
     lup_plant plant = irc_plant(desc, 45);
     lup_sb_job job;
+    bit same = 1'b1;
     plant.interferer_user = 0;
     plant.noiseless = 1'b1;
     plant.perfect_estimate = 1'b1;
     plant.build(desc, mem_cfg.mem);
     expect_true(desc.noise_var == 0, "noise variance is not zero");
-    expect_true(mem_cfg.mem.read32(desc.h_addr(0, 0)) == mem_cfg.mem.read32(desc.h_addr(0, users))
-                && mem_cfg.mem.read32(desc.h_addr(1, 0) + 252) ==
-                mem_cfg.mem.read32(desc.h_addr(1, users) + 252),
-                "the interference vector differs from the estimate of user 0");
+    for (int p = 0; p < desc.basepoints(); p++)
+      for (int m = 0; m < int'(lup_dv_pkg::Antennas); m++)
+        same &= mem_cfg.mem.read32(desc.h_addr(p, 0) + 4 * m) ==
+            mem_cfg.mem.read32(desc.h_addr(p, users) + 4 * m);
+    expect_true(same, "the interference vector differs from the estimate of user 0");
     engine_init(0);
     check_irc_build();
     submit(desc, null, job);
@@ -253,7 +255,8 @@
       drain(4);
       for (int j = 1; j < 4; j++) begin
         int key = job_key(desc[j]);
-        while (!first_h_read.exists(key)) @(negedge clk);
+        while (!first_h_read.exists(key) && sb.pending.size() > 0) @(negedge clk);
+        if (!first_h_read.exists(key)) break;
         for (int burst = 0; burst < 6; burst++) begin
           mem_cfg.stall_writes = 1'b1;
           repeat (300) @(negedge clk);
@@ -264,6 +267,10 @@
     join
     for (int j = 1; j < 4; j++) begin
       int key = job_key(desc[j]);
+      if (!first_h_read.exists(key)) begin
+        expect_true(1'b0, $sformatf("job %0d read no channel estimate", j));
+        continue;
+      end
       $display("%s: job %0d (%0d vectors) first H read in cycle %0d with %0d entries written",
                test_name, j, interferers[j], first_h_read[key], entries_at_h_read[key]);
       expect_true(entries_at_h_read[key] < longint'(j), $sformatf(
