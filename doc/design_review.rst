@@ -148,6 +148,41 @@ had no part in it, given the requirements, the plan and the documents of the
        ``l16_wr_backpressure_stride`` (write backpressure while the stride
        changes), passing
 
+Interference-rejection combining
+--------------------------------
+
+The plan of interference vectors was reviewed in the same way, given the
+requirements, the plan and the documents of release 1.1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - IRC.1. An FR1 job with U = 6 and K = 2. The number format
+       specification, from which the reference model is written, added the
+       noise variance on the active users' diagonals only, replaced every
+       row at or above U with a unit diagonal and counted floors and array
+       saturations for users below U. A model written from it solves a plain
+       6-user LMMSE problem while the block solves the 8-column IRC matrix,
+       so every LLR and the floor and saturation counts of every job with
+       interference vectors differ. The plan also reused the name M, which
+       that specification gives to the build's user slots.
+     - medium
+     - The job's matrix column count is named C = U + K. The number format
+       specification keys the regularization, the padding and the counted
+       floors and saturations of the basepoint unit on column < C, and
+       keeps U for the bias terms, the equalizer, the LLR unit and their
+       statistics.
+     - ``top_irc_carrier``, ``top_irc_carrier_beamspace``,
+       ``fr1_irc_carrier`` and ``l16_irc_carrier`` (LLRs, floors and
+       saturations against the model, which keys them on C), and
+       ``irc_rank_deficient`` in every build (floors of an interference
+       column), failing, see the test plan
+
 Budget watch items
 ------------------
 

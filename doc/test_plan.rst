@@ -24,8 +24,9 @@ Testbench
        ``+test=NAME`` and a cycle watchdog. A test prints ``TEST PASSED`` only
        when every check ran and passed, and ends with a fatal error otherwise.
        The tests that aim at single cycles are in ``dv/tb/tb_race_tests.svh``,
-       and those of the handover between back-to-back jobs in
-       ``dv/tb/tb_overlap_tests.svh``.
+       those of the handover between back-to-back jobs in
+       ``dv/tb/tb_overlap_tests.svh``, and those of interference vectors in
+       ``dv/tb/tb_irc_tests.svh``.
    * - Port monitors
      - Record at every falling clock edge the cycle of each APB completion,
        interrupt edge, descriptor read, completion entry address and response,
@@ -63,7 +64,9 @@ Testbench
        section 5.1, unit average energy), builds seeded multipath channels
        over a 64-element half-wavelength uniform linear array, adds noise and
        channel-estimation error, and writes the slot in the memory layout of
-       the interface specification.
+       the interface specification. For a job with interference vectors it
+       adds the interferers of a second cell and writes their channel
+       estimates as the vectors.
    * - ``lup_scoreboard``
      - Runs the reference model on each job when it is submitted, then checks
        the completion entry, every LLR byte, the statistics, the write
@@ -93,6 +96,20 @@ over the noise variance per antenna, and the descriptor's noise variance is
 same SNR unless a test sets another. Samples are rounded and saturated to
 16 bits, and the plant counts its own saturations.
 
+A job with K interference vectors gets K interferers of a second cell. Each
+has a channel of its own, drawn like a user's (line of sight or six paths),
+is received at a stated power relative to the nominal user power (0 dB
+unless a test sets another, with no per-interferer spread) and sends random
+symbols of a stated order (256-QAM unless a test sets another). Its signal
+is added to the received vectors, and its channel estimate, with the users'
+estimation error, is written as column U + j of every basepoint. The
+interferers draw from a generator of their own, seeded from the slot's seed,
+so a slot has the same users, symbols, estimation error and noise with or
+without them, and a job with K = 0 draws exactly what it drew before the
+interferers were added. A test can give interferer 0 the channel of a user,
+so that with exact estimates its vector equals that user's estimate, or can
+write one vector as zeros while its interferer still transmits.
+
 Plant files
 ~~~~~~~~~~~
 
@@ -117,6 +134,15 @@ text files for the Python checks. Each line starts with its indices.
    * - ``z_model_J.txt``, ``llr_model_J.txt``
      - user, symbol, subcarrier, then the model's unbiased estimate or its
        LLRs for job J
+   * - ``g_true.txt``
+     - subcarrier, interferer, 64 complex true channel values
+   * - ``g_est.txt``
+     - basepoint, column (U and above), 64 complex interference vector
+       samples as written to memory (integers)
+
+The last two files, and the keys ``interferers``, ``interferer_qm``,
+``interferer_level_db`` and ``interferer_gainJ`` of ``meta.txt``, are written
+only for a job with interference vectors.
 
 Python checks
 ~~~~~~~~~~~~~
@@ -221,9 +247,11 @@ The status is that of seed 1 on the current sources. Tests from
        status, halt, restart
      - passing
    * - ``regs``
-     - reset values, unmapped addresses, read-only and reserved bits, byte
-       strobes, locked registers, abort while idle
-     - passing
+     - reset values, ``BUILD`` against the interface specification (bit 3,
+       IRC, set), unmapped addresses, read-only and reserved bits, byte
+       strobes, locked registers, abort while idle; also in the FR1 build
+       (``fr1_regs``)
+     - failing until the block sets ``BUILD`` bit 3
    * - ``reset_sweep``
      - 24 resets, asserted between clock edges: of the block alone while idle
        with every register away from its reset value, and of block and memory
@@ -316,8 +344,8 @@ The status is that of seed 1 on the current sources. Tests from
      - 31 descriptors at the limits of the checks: several failing checks at
        once, largest and smallest values, regions ending on the last byte below
        2^48 and one byte beyond, unaligned and adjacent LLR buffers, inactive
-       users' fields, every reserved field. A passing case carries a nonzero
-       reserved byte and must report 0x0C
+       users' fields, every reserved field, and 8 - U interference vectors. A
+       passing case carries a nonzero reserved byte and must report 0x0C
      - passing in both builds
    * - ``write_error_all``
      - error response to one LLR write; the job still writes every byte of its
@@ -335,8 +363,9 @@ The status is that of seed 1 on the current sources. Tests from
      - constrained-random jobs, bus behavior, register traffic and faults
        drawn from the seed, see Random test; seeds 1 to 10 in each build
        (``top_fr2_random_N``, ``fr1_random_N``), 9 and 10 with a job of
-       3,300 subcarriers and a forced reset
-     - passing in both builds
+       3,300 subcarriers and a forced reset; seeds 11 and 12 with
+       interference vectors (see Interference-rejection combining)
+     - passing in both builds (seeds 1 to 10)
 
 16-layer build
 ~~~~~~~~~~~~~~
@@ -428,10 +457,10 @@ byte for byte, with the shadow map on.
      - passing
    * - ``l16_regs``
      - registers of the 16-layer build
-     - reset values, ``BUILD`` of 0x1040_1001 (USERS 16, VARIANT FR1, no FFT
-       or gating), ``SQ_BASE_LO`` bits 7:0 reading zero, then a job from a
+     - reset values, ``BUILD`` of 0x1040_1009 (USERS 16, VARIANT FR1, IRC, no
+       FFT or gating), ``SQ_BASE_LO`` bits 7:0 reading zero, then a job from a
        base written with bit 7 set
-     - passing
+     - failing until the block sets ``BUILD`` bit 3
    * - ``l16_reset_traffic``
      - reset in mid-traffic, access after reset
      - ``reset_sweep``, with the memory reset with the block in traffic
@@ -522,6 +551,91 @@ At 30 dB SNR nearly every LLR saturates (all 49,152 LLRs of each
 ``tb_accuracy`` slot), so a comparison at that SNR checks little more than
 the signs. ``e2e_small`` runs at 10 dB for that reason.
 
+Interference-rejection combining
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below give jobs interference vectors (interface specification,
+Interference vectors) in every build, with the build's prefix (``top_``,
+``fr1_``, ``l16_``). Umax is the build's user count, 8 or 16. Every job that
+completes OK has its LLRs, statistics and completion entry compared with the
+reference model, which builds the matrix of the C = U + K columns, and every
+test first checks that ``BUILD`` bit 3 (IRC) is set. The plant's
+interferers are received at a user's nominal power unless stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 42 16
+
+   * - Test
+     - Requirement or finding
+     - Stimulus and checks
+     - Status
+   * - ``irc_carrier``
+     - carriers with interference vectors: FR2 within 52,000 cycles in both
+       modes, FR1 and 16-layer within 212,000; review finding IRC.1
+     - 13 symbols at 256-QAM, stride 5, 200-cycle reads, one ready cycle in
+       eight dropped. FR2: 792 subcarriers, 6 users and 2 vectors, antenna
+       mode (``top_irc_carrier``) and beamspace mode
+       (``top_irc_carrier_beamspace``). FR1: 3,276 subcarriers, 6 users and
+       2 vectors. 16-layer: 3,276 subcarriers, 12 users and 4 vectors.
+       Prints the cycles from the doorbell write to the completion interrupt
+       and fails above the limit
+     - failing, see below
+   * - ``irc_limits``
+     - K = Umax - U; U + K = Umax + 1; an all-zero vector; the H region of
+       P x C vectors
+     - U = 1 with K = Umax - 1, and U = Umax/2 - 1 with K = Umax/2 + 1 at
+       stride 15; descriptors with U = Umax/2 - 1 and K = Umax/2 + 2, with U
+       = Umax and K = 1 and with U = 0 and K = 2 complete with error 0x01,
+       and neither they nor the two region cases read an estimate or a
+       received vector or write an LLR (from the bursts seen at the ports);
+       with U = 2 and K = 3, an H region ending on the last byte below 2^48
+       passes the check (a reserved byte then gives 0x0C), and one that
+       holds only P x U vectors there fails with 0x07; an all-zero vector
+       beside the vector of an interferer that transmits; a job without
+       vectors behind them
+     - failing, see below
+   * - ``irc_rank_deficient``
+     - a vector equal to a user's channel with zero noise variance
+     - 2 users and 2 vectors (6 users in the 16-layer build), interferer 0 on
+       the channel of user 0, exact estimates, zero noise variance; the
+       vector must equal the estimate of user 0 in memory and the model must
+       floor pivots; floored pivots, LLRs and ``LAST_FLOORS`` against the
+       model, and the job must complete
+     - failing, see below
+   * - ``irc_stride_backpressure``
+     - back-to-back jobs whose K differs while the stride changes under
+       write backpressure
+     - four jobs with U and K of 6 and 2, 3 and 0, 3 and 5, 5 and 1 (12 and
+       4, 9 and 0, 7 and 9, 14 and 2 in the 16-layer build) at strides 5,
+       15, 5, 15, the third in beamspace mode in the FR2 build; writes are
+       stalled as in ``stride_backpressure`` from the first H read of each
+       next job, which must come before the job ahead has completed; from a
+       random initial state of ``lup_top``
+     - failing, see below
+   * - ``irc_read_error``
+     - a read error on an interference vector's burst while the next job
+       prefetches
+     - a job of 13 symbols, then a job whose last vector of basepoint 1
+       answers with an error response, then a job with one user and one
+       vector fewer at stride 15; the error beat must come before the first
+       job's completion response; first and third job exact, the second
+       with status 0x02; from a random initial state of ``lup_top``
+     - failing, see below
+   * - ``random`` with ``+irc``
+     - random jobs with interference vectors
+     - seeds 11 and 12 of the FR2 and FR1 builds (``top_fr2_random_11``,
+       ``fr1_random_11`` and so on) and seeds 9 and 10 of the 16-layer
+       build, see Random test
+     - failing, see below
+
+The cover points of interference vectors are ``job_irc_antenna_c`` and
+``job_irc_beamspace_c`` (a job with K above 0 starts in antenna mode or in
+beamspace mode, the latter in the 8-user builds only), ``job_irc_all_columns_c``
+(a job with K above 0 and U + K = Umax) and ``job_irc_change_c`` (a job
+starts while the other slot holds a job with another K). ``irc_carrier``,
+``irc_limits`` and ``irc_stride_backpressure`` hit them in every build.
+
 Random test
 ~~~~~~~~~~~
 
@@ -566,14 +680,25 @@ faults are drawn, which is otherwise the case in two seeds out of three.
        jobs, all users packed in a random order with gaps of 0 to 39 bytes
    * - failing checks
      - 5% of the descriptors fail one check from 0x01 to 0x0C; a reserved
-       byte is drawn from 0x34 to 0x3F, or in the 16-layer build from 0x06,
-       0x07, 0x38 to 0x3F and 0xC0 to 0xFF
+       byte is drawn from 0x34 to 0x3F, or in the 16-layer build from 0x07,
+       0x38 to 0x3F and 0xC0 to 0xFF (0x07 in two draws of 74, the two that
+       named 0x06 and 0x07 before byte 0x06 held K)
+   * - interference vectors K
+     - with ``+irc`` only: 0 to Umax - U, drawn after every other field of
+       the job; for half the jobs that fail the users check, U + K =
+       Umax + 1 instead of U = 0
    * - cookie
      - 64 random bits
 
 The plant draws line-of-sight or multipath channels, estimation SNRs of 5 to
 40 dB, exact estimates in 5% of the jobs, input 20 dB above the nominal level
-in 5% and two users on one beam in 4%.
+in 5% and two users on one beam in 4%. With ``+irc``, a job with vectors also
+draws its interferers' order (QPSK to 256-QAM) and power (-10 to +10 dB
+relative to a user), and a read fault on a channel estimate picks any of the
+C columns. The option draws nothing for the seeds that run without it, whose
+jobs are those of the table below, and a seed run with it fails unless a job
+with vectors ran. Seeds 11 and 12 of the FR2 and FR1 builds and seeds 9 and
+10 of the 16-layer build run with it.
 
 The memory's read and write latencies are drawn below a maximum of 1 to 300
 cycles per seed and drawn again from time to time. Every channel drops its
@@ -912,6 +1037,26 @@ Requirements
        a two-state random start of ``lup_top``; unit tests from a random
        start of their unit
      - passing
+   * - LLRs and statistics of jobs with interference vectors equal the
+       model's, every build and mode
+     - every test of Interference-rejection combining
+     - failing, see there
+   * - FR2 carrier with 6 users and 2 interference vectors within 52,000
+       cycles, both modes
+     - ``top_irc_carrier``, ``top_irc_carrier_beamspace``
+     - failing, see Interference-rejection combining
+   * - FR1 and 16-layer carriers with interference vectors within 212,000
+       cycles
+     - ``fr1_irc_carrier``, ``l16_irc_carrier``
+     - failing, see Interference-rejection combining
+   * - ``BUILD`` bit 3 (IRC) set in every build
+     - ``regs``, ``fr1_regs``, ``l16_regs`` and every test of
+       Interference-rejection combining
+     - failing until the block sets the bit
+   * - a job without interference vectors gives the results it gave before
+       they were specified
+     - every other test, whose plant draws are unchanged for K = 0
+     - passing
 
 Corner cases
 ------------
@@ -948,6 +1093,23 @@ Corner cases
        backpressure
      - ``cpl_backpressure``
      - passing
+   * - K = Umax - U; U + K = Umax + 1 (error 0x01, nothing read or written);
+       an all-zero interference vector
+     - ``irc_limits`` in every build; U + K = Umax + 1 also in the random
+       seeds with ``+irc``
+     - failing, see Interference-rejection combining
+   * - an interference vector equal to a user's channel with zero noise
+       variance
+     - ``irc_rank_deficient`` in every build
+     - failing, see Interference-rejection combining
+   * - back-to-back jobs whose K differs while the stride changes under
+       write backpressure
+     - ``irc_stride_backpressure`` in every build
+     - failing, see Interference-rejection combining
+   * - a read error on an interference vector's burst while the next job
+       prefetches
+     - ``irc_read_error`` in every build
+     - failing, see Interference-rejection combining
 
 Concurrent requests
 -------------------
@@ -1022,6 +1184,12 @@ Design review findings
      - ``rank_deficient`` (floors equal the model's, which counts active
        users only)
      - passing
+   * - IRC.1, the number format keyed its basepoint rules on U instead of
+       the column count C
+     - the ``irc_carrier`` test of every build (LLRs and statistics against
+       the model, which keys them on C), ``irc_rank_deficient`` (floors of
+       an interference column)
+     - failing, see Interference-rejection combining
 
 Bus rules checked
 -----------------
