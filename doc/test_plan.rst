@@ -124,9 +124,11 @@ text files for the Python checks. Each line starts with its indices.
    * - ``meta.txt``
      - one ``key value`` pair (geometry, noise variance, Q and gain per user)
    * - ``h_true.txt``
-     - subcarrier, user, 64 complex true channel values
+     - subcarrier, column, 64 complex true channel values (users, then
+       interferers at their received level)
    * - ``h_est.txt``
-     - basepoint, user, 64 complex estimates as written to memory (integers)
+     - basepoint, column, 64 complex estimates and interference vectors as
+       written to memory (integers)
    * - ``y.txt``
      - symbol, subcarrier, 64 complex received samples (integers)
    * - ``x.txt``, ``bits.txt``
@@ -134,15 +136,11 @@ text files for the Python checks. Each line starts with its indices.
    * - ``z_model_J.txt``, ``llr_model_J.txt``
      - user, symbol, subcarrier, then the model's unbiased estimate or its
        LLRs for job J
-   * - ``g_true.txt``
-     - subcarrier, interferer, 64 complex true channel values
-   * - ``g_est.txt``
-     - basepoint, column (U and above), 64 complex interference vector
-       samples as written to memory (integers)
 
-The last two files, and the keys ``interferers``, ``interferer_qm``,
-``interferer_level_db`` and ``interferer_gainJ`` of ``meta.txt``, are written
-only for a job with interference vectors.
+Columns U to C-1 of ``h_true.txt`` and ``h_est.txt``, and the keys
+``interferers``, ``interferer_qm``, ``interferer_level_db`` and
+``interferer_gainJ`` of ``meta.txt``, are written only for a job with
+interference vectors.
 
 Python checks
 ~~~~~~~~~~~~~

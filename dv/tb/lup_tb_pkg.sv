@@ -550,7 +550,7 @@ package lup_tb_pkg;
       real one_im[Antennas];
       real est_var;
       int basepoint_of[];
-      int fd_meta, fd_true, fd_est, fd_y, fd_x, fd_bits, fd_g_true, fd_g_est;
+      int fd_meta, fd_true, fd_est, fd_y, fd_x, fd_bits;
       int users = desc.users;
       int interferers = desc.interferers;
       lup_rng interference_rng;
@@ -595,8 +595,6 @@ package lup_tb_pkg;
       fd_y = open_dump("y.txt");
       fd_x = open_dump("x.txt");
       fd_bits = open_dump("bits.txt");
-      fd_g_true = interferers > 0 ? open_dump("g_true.txt") : 0;
-      fd_g_est = interferers > 0 ? open_dump("g_est.txt") : 0;
 
       for (int k = 0; k < desc.nsc; k++) begin
         for (int u = 0; u < users; u++) begin
@@ -614,11 +612,11 @@ package lup_tb_pkg;
           channel(int'(MaxUsers) + j, k, one_re, one_im);
           g_re[j] = one_re;
           g_im[j] = one_im;
-          if (fd_g_true != 0) begin
-            $fwrite(fd_g_true, "%0d %0d", k, j);
+          if (fd_true != 0) begin
+            $fwrite(fd_true, "%0d %0d", k, users + j);
             for (int m = 0; m < int'(Antennas); m++)
-            $fwrite(fd_g_true, " %.9e %.9e", g_re[j][m], g_im[j][m]);
-            $fwrite(fd_g_true, "\n");
+            $fwrite(fd_true, " %.9e %.9e", g_re[j][m], g_im[j][m]);
+            $fwrite(fd_true, "\n");
           end
         end
 
@@ -640,7 +638,7 @@ package lup_tb_pkg;
           // interference vectors in columns U to C-1, with the users' estimation error
           for (int j = 0; j < interferers; j++) begin
             longint unsigned addr = desc.h_addr(basepoint_of[k], users + j);
-            if (fd_g_est != 0) $fwrite(fd_g_est, "%0d %0d", basepoint_of[k], users + j);
+            if (fd_est != 0) $fwrite(fd_est, "%0d %0d", basepoint_of[k], users + j);
             for (int m = 0; m < int'(Antennas); m++) begin
               real sigma = $sqrt(est_var / 2.0);
               shortint re = quantize(g_re[j][m] + sigma * interference_rng.gauss(), saturations);
@@ -650,9 +648,9 @@ package lup_tb_pkg;
                 im = 0;
               end
               mem.write_cplx(addr + longint'(4 * m), re, im);
-              if (fd_g_est != 0) $fwrite(fd_g_est, " %0d %0d", re, im);
+              if (fd_est != 0) $fwrite(fd_est, " %0d %0d", re, im);
             end
-            if (fd_g_est != 0) $fwrite(fd_g_est, "\n");
+            if (fd_est != 0) $fwrite(fd_est, "\n");
           end
         end
 
@@ -716,8 +714,6 @@ package lup_tb_pkg;
       if (fd_y != 0) $fclose(fd_y);
       if (fd_x != 0) $fclose(fd_x);
       if (fd_bits != 0) $fclose(fd_bits);
-      if (fd_g_true != 0) $fclose(fd_g_true);
-      if (fd_g_est != 0) $fclose(fd_g_est);
     endfunction
   endclass
 
