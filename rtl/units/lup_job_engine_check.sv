@@ -21,7 +21,8 @@ module lup_job_engine_check
   localparam int unsigned OffStride = 16;
   localparam int unsigned OffMode = 24;
   localparam int unsigned OffNsc = 32;
-  localparam int unsigned OffReserved0 = 48;
+  localparam int unsigned OffInterference = 48;
+  localparam int unsigned OffReserved0 = 56;
   localparam int unsigned OffNoise = 64;
   localparam int unsigned OffThrData = 96;
   localparam int unsigned OffThrMatrix = 112;
@@ -35,7 +36,7 @@ module lup_job_engine_check
   localparam int unsigned FieldWidth = 64;
   localparam int unsigned OffReserved2 = OffLlrBase + Users * FieldWidth;
   localparam int unsigned DescWidth = DescriptorBytes * 8;
-  localparam int unsigned Reserved0Width = 16;
+  localparam int unsigned Reserved0Width = 8;
   localparam int unsigned Reserved1Width = OffLlrBase - OffReserved1;
   localparam int unsigned Reserved2Width = DescWidth - OffReserved2;
   localparam int unsigned ByteWidth = 8;
@@ -48,6 +49,7 @@ module lup_job_engine_check
   localparam int unsigned YEndWidth = AddrWidth + SymWidth + 1;
   localparam int unsigned BasepointWidth = GroupWidth + 2;
   localparam int unsigned HUnitsWidth = BasepointWidth + UserCntWidth;
+  localparam int unsigned ColumnSumWidth = ByteWidth + 1;
   localparam int unsigned SymNscWidth = SymWidth + NscWidth;
   localparam int unsigned LlrLenWidth = SymNscWidth + QmWidth;
   localparam int unsigned MinNsc = 12;
@@ -77,6 +79,7 @@ module lup_job_engine_check
   logic [ ByteWidth-1:0]                 stride;
   logic [ ByteWidth-1:0]                 mode;
   logic [ HalfWidth-1:0]                 nsc;
+  logic [ ByteWidth-1:0]                 interference;
   logic [FieldWidth-1:0]                 h_base;
   logic [FieldWidth-1:0]                 y_base;
   logic [FieldWidth-1:0]                 y_pitch;
@@ -88,6 +91,7 @@ module lup_job_engine_check
   assign stride = desc_q[OffStride+:ByteWidth];
   assign mode = desc_q[OffMode+:ByteWidth];
   assign nsc = desc_q[OffNsc+:HalfWidth];
+  assign interference = desc_q[OffInterference+:ByteWidth];
   assign h_base = desc_q[OffHBase+:FieldWidth];
   assign y_base = desc_q[OffYBase+:FieldWidth];
   assign y_pitch = desc_q[OffYPitch+:FieldWidth];
@@ -171,6 +175,7 @@ module lup_job_engine_check
   logic                      fail_pitch_align_q;
   logic                      fail_llr_high_q;
   logic [         Users-1:0] active_q;
+  logic [  UserCntWidth-1:0] columns_q;
   logic [    GroupWidth-1:0] groups_q;
   logic [  LaneIdxWidth-1:0] tail_q;
   logic                      stride5_q;
@@ -182,6 +187,7 @@ module lup_job_engine_check
   logic [       SplitBits:0] y_first_lo_q;
 
   logic [         Users-1:0] active;
+  logic [ColumnSumWidth-1:0] columns;
   logic [PitchUnitWidth-1:0] pitch_units;
   logic [     PartWidth-1:0] pitch_lo;
   logic [     PartWidth-1:0] pitch_hi;
@@ -200,6 +206,7 @@ module lup_job_engine_check
     for (int u = 0; u < Users; u++) begin
       active[u] = (ByteWidth'(u) < users);
     end
+    columns = ColumnSumWidth'(users) + ColumnSumWidth'(interference);
     pitch_units = y_pitch[AddrWidth-1:AlignBits];
     pitch_lo = PartWidth'(pitch_units[PitchSplit-1:0]);
     pitch_hi = PartWidth'(pitch_units[PitchUnitWidth-1:PitchSplit]);
@@ -208,7 +215,7 @@ module lup_job_engine_check
   end
 
   always_ff @(posedge clk_i) begin
-    fail_users_q <= (users == '0) || (users > Cfg.users);
+    fail_users_q <= (users == '0) || (columns > ColumnSumWidth'(Cfg.users));
     fail_symbols_q <= (symbols == '0) || (symbols > ByteWidth'(MaxSymbols));
     fail_nsc_q <= (nsc < HalfWidth'(MinNsc)) || (nsc > HalfWidth'(MaxSubcarriers)) ||
         (nsc[1:0] != 2'b00) || !nsc_third;
@@ -224,7 +231,7 @@ module lup_job_engine_check
         fail_qm_q <= 1'b1;
       end
     end
-    fail_reserved_q <= (desc_q[OffReserved0+:Reserved0Width] != '0) ||
+    fail_reserved_q <= (interference != '0) || (desc_q[OffReserved0+:Reserved0Width] != '0) ||
         (desc_q[OffReserved1+:Reserved1Width] != '0) || tail_reserved;
     fail_h_align_q <= (h_base[AlignBits-1:0] != '0) || (h_base[FieldWidth-1:AddrWidth] != '0);
     fail_y_align_q <= (y_base[AlignBits-1:0] != '0) || (y_base[FieldWidth-1:AddrWidth] != '0);
@@ -236,6 +243,7 @@ module lup_job_engine_check
       end
     end
     active_q <= active;
+    columns_q <= columns[UserCntWidth-1:0];
     groups_q <= GroupWidth'((nsc[NscWidth-1:0] + NscWidth'(Lanes - 1)) >> LaneIdxWidth);
     tail_q <= nsc[LaneIdxWidth-1:0];
     stride5_q <= (stride == ByteWidth'(Stride5));
@@ -289,7 +297,7 @@ module lup_job_engine_check
   logic                                fail_y_first_q;
 
   always_ff @(posedge clk_i) begin
-    h_units_q <= HUnitsWidth'(basepoints_q) * HUnitsWidth'(users[UserCntWidth-1:0]);
+    h_units_q <= HUnitsWidth'(basepoints_q) * HUnitsWidth'(columns_q);
     pitch_bytes_q <= YEndWidth'({PartWidth'(pitch_hi_q + (pitch_lo_q >> PitchSplit)),
                                  pitch_lo_q[PitchSplit-1:0]}) << AlignBits;
     for (int u = 0; u < Users; u++) begin
@@ -472,7 +480,7 @@ module lup_job_engine_check
     ctx_o.last_mask = last_mask_q;
     ctx_o.nsym = symbols[SymWidth-1:0];
     ctx_o.users = users[UserCntWidth-1:0];
-    ctx_o.columns = users[UserCntWidth-1:0];
+    ctx_o.columns = columns_q;
     ctx_o.qm = qm;
     ctx_o.stride15 = (stride == ByteWidth'(Stride15));
     ctx_o.beamspace = mode[0];
@@ -518,6 +526,10 @@ module lup_job_engine_check
 
   sweep_ends_before_done_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     busy_q && step_q == StepWidth'(DoneStep) |-> !sweep_q && !pair_valid_q && !compare_valid_q);
+
+  columns_of_passed_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_q && error_q == DescOk |->
+    ctx_o.users != '0 && ctx_o.users <= ctx_o.columns && ctx_o.columns <= UserCntWidth'(Users));
   // verilog_format: on
 
 endmodule

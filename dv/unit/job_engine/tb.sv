@@ -155,7 +155,8 @@ module tb;
     int unsigned     stride;
     int unsigned     mode;
     int unsigned     nsc;
-    int unsigned     reserved06;
+    int unsigned     interference;
+    int unsigned     reserved07;
     int unsigned     noise;
     int unsigned     thr_data;
     int unsigned     thr_matrix;
@@ -180,7 +181,8 @@ module tb;
     b[23:16] = d.stride[7:0];
     b[31:24] = d.mode[7:0];
     b[47:32] = d.nsc[15:0];
-    b[63:48] = d.reserved06[15:0];
+    b[55:48] = d.interference[7:0];
+    b[63:56] = d.reserved07[7:0];
     b[95:64] = d.noise;
     b[111:96] = d.thr_data[15:0];
     b[127:112] = d.thr_matrix[15:0];
@@ -219,6 +221,10 @@ module tb;
     return 2 * (g - 1) + ((v == 16) ? 2 : 1);
   endfunction
 
+  function automatic int unsigned columns_of(input desc_t d);
+    return d.users + d.interference;
+  endfunction
+
   function automatic longint unsigned llr_len(input desc_t d, input int u);
     return longint'(d.symbols) * d.nsc * qm_of(d, u);
   endfunction
@@ -228,7 +234,7 @@ module tb;
     int unsigned q;
     longint unsigned h_size;
     longint unsigned y_size;
-    if (d.users == 0 || d.users > MaxU) return 1;
+    if (d.users == 0 || d.users + d.interference > MaxU) return 1;
     if (d.symbols == 0 || d.symbols > 13) return 2;
     if (d.nsc % 12 != 0 || d.nsc < 12 || d.nsc > 3300) return 3;
     if (d.stride != 5 && d.stride != 15) return 4;
@@ -238,7 +244,7 @@ module tb;
       if (u < d.users && !(q == 2 || q == 4 || q == 6 || q == 8)) return 6;
       if (u >= d.users && q != 0) return 6;
     end
-    h_size = basepoints_of(d) * d.users * 256;
+    h_size = basepoints_of(d) * columns_of(d) * 256;
     if (d.h_base % 128 != 0 || d.h_base >= AddrLimit || d.h_base + h_size > AddrLimit) return 7;
     y_size = longint'(d.nsc) * 256;
     if (d.y_base % 128 != 0 || d.y_base >= AddrLimit || d.y_base + y_size > AddrLimit) return 8;
@@ -253,7 +259,7 @@ module tb;
         if (d.llr[u] < d.llr[v] + llr_len(d, v) && d.llr[v] < d.llr[u] + llr_len(d, u)) return 11;
       end
     end
-    if (d.reserved06 != 0 || d.reserved_c0 != '0) return 12;
+    if (d.interference != 0 || d.reserved07 != 0 || d.reserved_c0 != '0) return 12;
     if (L16 ? d.reserved34[63:0] != '0 : d.reserved34 != '0) return 12;
     return 0;
   endfunction
@@ -267,7 +273,8 @@ module tb;
     d.stride = $urandom_range(0, 1) ? 5 : 15;
     d.mode = Fr1 ? 0 : $urandom_range(0, 1);
     d.nsc = 12 * (1 + $urandom_range(0, 274));
-    d.reserved06 = 0;
+    d.interference = 0;
+    d.reserved07 = 0;
     d.noise = $urandom;
     d.thr_data = $urandom_range(0, 65535);
     d.thr_matrix = $urandom_range(0, 65535);
@@ -497,6 +504,7 @@ module tb;
   endfunction
 
   bit started_users[int unsigned];
+  bit started_interference[int unsigned];
 
   task automatic check_context(input int s);
     job_ctx_t c = job_ctx[s];
@@ -511,6 +519,8 @@ module tb;
     expect_eq("ctx valid", c.valid, 1);
     expect_eq("ctx descriptor index", c.desc_index, ring_index[c.cookie]);
     expect_eq("ctx users", c.users, d.users);
+    expect_eq("ctx columns", c.columns, columns_of(d));
+    expect_eq("check code of a started job", ref_check(d), 0);
     expect_eq("ctx symbols", c.nsym, d.symbols);
     expect_eq("ctx nsc", c.nsc, d.nsc);
     expect_eq("ctx groups", c.groups, groups_of(d));
@@ -531,6 +541,7 @@ module tb;
       expect_eq($sformatf("ctx qm[%0d] of an inactive user", u), c.qm[u], 0);
     end
     started_users[d.users] = 1'b1;
+    if (d.interference != 0) started_interference[columns_of(d)] = 1'b1;
   endtask
 
   always @(negedge clk) begin
@@ -860,7 +871,7 @@ module tb;
         d.llr[$urandom_range(0, MaxU-1)] = d.llr[$urandom_range(0, MaxU-1)] +
             $urandom_range(0, 5000);
         4: d.y_pitch = {$urandom_range(0, 32'h1ffff), $urandom};
-        5: d.reserved06 = $urandom_range(0, 1);
+        5: d.reserved07 = $urandom_range(0, 1);
         6: d.h_base = {$urandom, $urandom} & ~64'h7f;
         default: d.symbols = $urandom_range(0, 20);
       endcase
@@ -1050,6 +1061,56 @@ module tb;
     expect_eq("irq after reset", irq, 0);
   endtask
 
+  // interference vectors: U + K up to the build's user count, and the H region over U + K
+  // vectors per basepoint
+  task automatic test_interference();
+    desc_t d;
+    longint unsigned h_size;
+    wr(RegCtrl, 32'h1);
+    for (int u = 1; u <= MaxU; u++) begin
+      d = spread(random_desc(take_cookie()), u);
+      d.interference = MaxU - u;
+      submit(d, plain($urandom_range(20, 80)));
+      d = spread(random_desc(take_cookie()), u);
+      d.interference = MaxU - u + 1;
+      submit_code(d, 1);
+    end
+    d = random_desc(take_cookie());
+    d.users = 0;
+    d.bits = 0;
+    d.interference = 1;
+    submit_code(d, 1);
+    d = spread(random_desc(take_cookie()), 1);
+    d.interference = 255;
+    submit_code(d, 1);
+    // the users code ranks before every other, reserved byte 0x07 is still checked
+    d = spread(random_desc(take_cookie()), MaxU);
+    d.interference = 1;
+    d.symbols = 0;
+    d.reserved07 = 8'h40;
+    submit_code(d, 1);
+    d = spread(random_desc(take_cookie()), 1 + $urandom_range(0, MaxU - 2));
+    d.reserved07 = 8'h01;
+    submit_code(d, 12);
+    // H regions that end at 2^48 or 128 bytes beyond, also where U vectors would still fit
+    for (int i = 0; i < 8; i++) begin
+      d = spread(random_desc(take_cookie()), 1 + $urandom_range(0, MaxU - 2));
+      d.interference = 1 + $urandom_range(0, MaxU - d.users - 1);
+      h_size = basepoints_of(d) * columns_of(d) * 256;
+      d.h_base = AddrLimit - h_size + ((i % 2 == 0) ? 0 : 128);
+      submit(d, plain($urandom_range(20, 80)));
+    end
+    // random counts, in and out of range
+    for (int i = 0; i < 24; i++) begin
+      d = spread(random_desc(take_cookie()), 1 + $urandom_range(0, MaxU - 1));
+      if (i % 3 == 0) d.interference = $urandom_range(0, 255);
+      else d.interference = $urandom_range(0, MaxU - d.users);
+      submit(d, plain($urandom_range(20, 120)));
+    end
+    wait_completions(expected.size());
+    wait_status(StBusy, 0);
+  endtask
+
   // 16-layer build
   function automatic desc_t spread(input desc_t d, input int unsigned users);
     int unsigned qs[4] = '{2, 4, 6, 8};
@@ -1212,6 +1273,7 @@ module tb;
       test_l16_reserved();
       test_l16_ring_page();
     end
+    test_interference();
     test_saturation();
     test_cq_full();
     test_abort();
