@@ -724,7 +724,7 @@ module tb;
     logic [31:0] data;
     logic        err;
     logic [31:0] build;
-    build = (Fr1 ? 32'h1 : 32'h6) | (32'd16 << 8) | (32'd64 << 16) | (32'(MaxU) << 24);
+    build = (Fr1 ? 32'h1 : 32'h6) | 32'h8 | (32'd16 << 8) | (32'd64 << 16) | (32'(MaxU) << 24);
     check_reg(RegId, IdValue);
     check_reg(RegBuild, build);
     for (logic [11:0] a = RegCtrl; a <= RegLastCookieHi; a += 4) check_reg(a, 0);
