@@ -49,6 +49,8 @@
 #define LUP_BUILD_FFT_SHIFT      1
 #define LUP_BUILD_GATING_MASK    0x00000004u
 #define LUP_BUILD_GATING_SHIFT   2
+#define LUP_BUILD_IRC_MASK       0x00000008u
+#define LUP_BUILD_IRC_SHIFT      3
 #define LUP_BUILD_LANES_MASK     0x0000FF00u
 #define LUP_BUILD_LANES_SHIFT    8
 #define LUP_BUILD_ANTENNAS_MASK  0x00FF0000u
@@ -147,6 +149,18 @@
 #define LUP_MODE_ANTENNA      0u
 #define LUP_MODE_BEAMSPACE    1u
 #define LUP_BASE_ALIGN        128u
+#define LUP_VECTOR_BYTES      256u
+
+/* U users and K interference vectors share the build's user count: K may be
+   0 to LUP_MAX_INTERFERENCE(max_users, U), and U + K above it fails the users
+   check */
+#define LUP_MAX_INTERFERENCE(max_users, users) ((max_users) - (users))
+
+/* channel estimate or interference vector c of basepoint p, with C = U + K
+   vectors per basepoint, c below U for a user and from U on for an
+   interference vector */
+#define LUP_H_OFFSET(columns, p, c) \
+  (((uint64_t)(p) * (columns) + (c)) * LUP_VECTOR_BYTES)
 #define LUP_ADDR_LIMIT        (1ull << 48)
 
 /* Q of user u sits in word LUP_BITS_WORD(u) of the field at 0x30 (bits for
@@ -167,6 +181,7 @@
 #define LUP_DESC_OFF_STRIDE       0x02u
 #define LUP_DESC_OFF_MODE         0x03u
 #define LUP_DESC_OFF_SUBCARRIERS  0x04u
+#define LUP_DESC_OFF_INTERFERENCE 0x06u
 #define LUP_DESC_OFF_NOISE_VAR    0x08u
 #define LUP_DESC_OFF_THR_DATA     0x0Cu
 #define LUP_DESC_OFF_THR_MATRIX   0x0Eu
@@ -186,7 +201,8 @@ struct lup_desc {
   uint8_t  stride;
   uint8_t  mode;
   uint16_t subcarriers;
-  uint16_t reserved0;
+  uint8_t  interference;
+  uint8_t  reserved0;
   uint32_t noise_var;
   uint16_t thr_data;
   uint16_t thr_matrix;
@@ -206,7 +222,8 @@ struct lup_desc_l16 {
   uint8_t  stride;
   uint8_t  mode;
   uint16_t subcarriers;
-  uint16_t reserved0;
+  uint8_t  interference;
+  uint8_t  reserved0;
   uint32_t noise_var;
   uint16_t thr_data;
   uint16_t thr_matrix;
