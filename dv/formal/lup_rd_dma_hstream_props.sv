@@ -124,7 +124,7 @@ module lup_rd_dma_hstream_props
     return words_t'(view.beats);
   endfunction
 
-  // the unit count of a segment is its users times two beats, at most 16 users
+  // a segment holds two beats for each of its columns, at most 16 columns
   function automatic logic beats_ok(logic [BeatsWidth-1:0] beats);
     return beats != '0 && beats <= BeatsWidth'(2 * Users);
   endfunction
@@ -335,7 +335,7 @@ module lup_rd_dma_hstream_props
 
   function automatic logic ctx_in_range(job_ctx_t ctx);
     return ctx.groups != '0 && ctx.nsym != '0 && ctx.users != '0
-        && ctx.users <= UserCntWidth'(Users);
+        && ctx.users <= ctx.columns && ctx.columns <= UserCntWidth'(Users);
   endfunction
 
   // the job engine holds a context while its slot is walked

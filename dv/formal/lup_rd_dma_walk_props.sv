@@ -149,7 +149,7 @@ module lup_rd_dma_walk_props
 
   function automatic logic ctx_in_range(job_ctx_t ctx);
     return ctx.groups != '0 && ctx.nsym != '0 && ctx.users != '0
-        && ctx.users <= UserCntWidth'(Users);
+        && ctx.users <= ctx.columns && ctx.columns <= UserCntWidth'(Users);
   endfunction
 
 `ifdef FORMAL

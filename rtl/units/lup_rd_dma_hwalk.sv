@@ -96,7 +96,7 @@ module lup_rd_dma_hwalk
       cand_next_unit  = unit_q + BpuIdxWidth'(1);
     end
 
-    cand_beats = BeatsWidth'(job_ctx_i[cur_slot_q].users) << (VectorShift - BeatShift);
+    cand_beats = BeatsWidth'(job_ctx_i[cur_slot_q].columns) << (VectorShift - BeatShift);
   end
 
   assign cand_abort = state_q == HWalkRun && kill_i[cur_slot_q];

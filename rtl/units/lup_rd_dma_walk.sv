@@ -81,7 +81,7 @@ module lup_rd_dma_walk
   group_t cand_groups;
   logic [QuadWidth-1:0] cand_mask;
   logic cand_stride15;
-  logic [UserCntWidth-1:0] cand_users;
+  logic [UserCntWidth-1:0] cand_columns;
   logic cand_last_group;
   logic [QuadWidth-1:0] cand_quads;
   logic [BasepointWidth-1:0] cand_basepoints;
@@ -150,7 +150,7 @@ module lup_rd_dma_walk
       job_ctx_i[cand_slot].last_mask[2*QuadLanes-1]
     };
     cand_stride15 = job_ctx_i[cand_slot].stride15;
-    cand_users = job_ctx_i[cand_slot].users;
+    cand_columns = job_ctx_i[cand_slot].columns;
     cand_last_group = cand_group == cand_groups - GroupWidth'(1);
     cand_quads = QuadWidth'(4);
     if (cand_last_group) begin
@@ -174,8 +174,11 @@ module lup_rd_dma_walk
 
     unique case (cand_kind)
       SegH: begin
-        if (seg_basepoints == BasepointWidth'(2)) cand_beats = BeatsWidth'(cand_users) << PairShift;
-        else cand_beats = BeatsWidth'(cand_users) << VectorShift;
+        if (seg_basepoints == BasepointWidth'(2)) begin
+          cand_beats = BeatsWidth'(cand_columns) << PairShift;
+        end else begin
+          cand_beats = BeatsWidth'(cand_columns) << VectorShift;
+        end
         cand_addr = h_ptr_q[cand_slot];
       end
       SegY: begin
@@ -381,7 +384,8 @@ module lup_rd_dma_walk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         job_start_i.valid && job_start_i.slot == slot_t'(s)
         |-> job_ctx_i[s].groups != '0 && job_ctx_i[s].nsym != '0
-            && job_ctx_i[s].users != '0 && job_ctx_i[s].users <= UserCntWidth'(Users))
+            && job_ctx_i[s].users != '0 && job_ctx_i[s].users <= job_ctx_i[s].columns
+            && job_ctx_i[s].columns <= UserCntWidth'(Users))
     else $error("job context outside the walker's range");
   end
 

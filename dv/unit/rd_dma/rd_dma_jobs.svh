@@ -59,6 +59,7 @@
     ctx.last_mask = lane_mask_t'((1 << job.last_lanes) - 1);
     ctx.nsym = SymWidth'(job.nsym);
     ctx.users = UserCntWidth'(job.users);
+    ctx.columns = UserCntWidth'(job.columns);
     ctx.stride15 = job.stride15;
     ctx.h_base = addr_t'(job.h_base);
     ctx.y_base = addr_t'(job.y_base);
@@ -80,6 +81,7 @@
     longint unsigned window = 64'(next_id + 1) << WindowBits;
     job.id = next_id++;
     job.users = users;
+    job.columns = users;
     job.stride15 = stride15;
     job.groups = groups;
     job.last_lanes = last_lanes;
@@ -117,6 +119,27 @@
         128 * longint'($urandom_range(
             40))
     );
+  endfunction
+
+  // a job whose H segments hold interference vectors after the users' channel estimates
+  function automatic job_c new_irc_job(int users, int interference, bit stride15, int groups,
+                                       int last_lanes, int nsym);
+    longint unsigned h_offset = 128 * longint'($urandom_range(64));
+    longint unsigned y_offset = 128 * longint'($urandom_range(64));
+    longint unsigned pitch_extra = 128 * longint'($urandom_range(40));
+    job_c job = new_job(users, stride15, groups, last_lanes, nsym, h_offset, y_offset, pitch_extra);
+    job.columns = users + interference;
+    return job;
+  endfunction
+
+  function automatic job_c random_irc_job();
+    int users = int'($urandom_range(Users, 1));
+    int interference = int'($urandom_range(Users - users));
+    bit stride15 = 1'($urandom_range(1));
+    int groups = int'($urandom_range(4, 1));
+    int last_lanes = 4 * int'($urandom_range(4, 1));
+    int nsym = int'($urandom_range(13, 1));
+    return new_irc_job(users, interference, stride15, groups, last_lanes, nsym);
   endfunction
 
   // the second job starts a cycle after the first

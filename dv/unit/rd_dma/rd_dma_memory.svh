@@ -39,6 +39,7 @@
     int id;
     int slot;
     int users;
+    int columns;
     bit stride15;
     int groups;
     int last_lanes;

@@ -41,8 +41,8 @@ module tb;
             e.kind  = KindH;
             e.group = g;
             e.index = h;
-            e.beats = 2 * users * seg_bps[h];
-            e.addr  = h_base + longint'(first_bp * users * VectorBytes);
+            e.beats = 2 * columns * seg_bps[h];
+            e.addr  = h_base + longint'(first_bp * columns * VectorBytes);
             first_bp += seg_bps[h];
             exp.push_back(e);
           end
@@ -394,6 +394,46 @@ module tb;
       repeat ($urandom_range(40)) @(posedge clk);
     end
     wait_done("random jobs");
+
+    // interference vectors behind the users' estimates, U + K at the build's user count and
+    // below it, the second job prefetched and the third one without interference vectors
+    set_memory(40, 8, 16, 80, 5, 40);
+    a = new_irc_job(6, 2, 1'b0, 3, 12, 2);
+    b = new_irc_job(1, 7, 1'b1, 2, 16, 3);
+    start_next(a, b);
+    wait_done("interference vectors");
+    if (b.prefetched == 0) fail("job with interference vectors was not prefetched");
+    a = new_irc_job(3, 2, 1'b0, 2, 8, 2);
+    b = new_irc_job(4, 0, 1'b0, 2, 16, 2);
+    c = new_irc_job(2, 6, 1'b1, 1, 16, 1);
+    fork
+      start_job(a);
+      begin
+        @(posedge clk);
+        start_job(b);
+        start_job(c);
+      end
+    join
+    wait_done("column counts changing between jobs");
+
+    // read error on an interference vector of the last group while the next job is prefetched
+    a = new_irc_job(5, 3, 1'b0, 3, 16, 4);
+    b = new_irc_job(2, 4, 1'b1, 2, 16, 3);
+    a.has_err = 1'b1;
+    err_addr[a.h_base+longint'((8*8+6)*VectorBytes)+BeatBytes] = 1'b1;
+    start_next(a, b);
+    wait_done("read error on an interference vector");
+    if (!a.killed || a.err_pulses != 1) fail("errored job was not killed by its read error");
+    if (b.killed) fail("next job was killed by the error of the job ahead");
+
+    // random jobs with interference vectors, back to back
+    set_memory(int'($urandom_range(120, 10)), 8, 8, 70, 1, 60);
+    for (int i = 0; i < 10; i++) begin
+      a = random_irc_job();
+      start_job(a);
+      repeat ($urandom_range(40)) @(posedge clk);
+    end
+    wait_done("random jobs with interference vectors");
 
     finish_test();
   end

@@ -36,8 +36,8 @@ module tb_l16;
             e.kind  = KindH;
             e.group = g;
             e.index = bp_lanes[i] / 5;
-            e.beats = 2 * users;
-            e.addr  = h_base + longint'(p * users) * VectorBytes;
+            e.beats = 2 * columns;
+            e.addr  = h_base + longint'(p * columns) * VectorBytes;
             exp_h.push_back(e);
             p++;
           end
@@ -487,6 +487,47 @@ module tb_l16;
       repeat ($urandom_range(40)) @(posedge clk);
     end
     wait_done("random jobs");
+
+    // interference vectors behind the users' estimates, U + K at the build's user count and
+    // below it, the column count changing from job to job
+    set_memory(40, 8, 16, 80, 90, 5, 40);
+    a = new_irc_job(12, 4, 1'b0, 3, 16, 3);
+    b = new_irc_job(3, 13, 1'b1, 2, 12, 2);
+    c = new_irc_job(6, 0, 1'b0, 2, 8, 2);
+    fork
+      start_job(a);
+      begin
+        @(posedge clk);
+        start_job(b);
+        start_job(c);
+      end
+    join
+    wait_done("interference vectors");
+    a = new_irc_job(1, 15, 1'b0, 2, 4, 1);
+    b = new_irc_job(9, 2, 1'b0, 2, 16, 2);
+    start_next(a, b);
+    wait_done("column counts changing between jobs");
+
+    // read error on an interference vector while the second job is in flight
+    set_memory(40, 8, 16, 40, 90, 10, 60);
+    a = new_irc_job(10, 6, 1'b0, 4, 12, 6);
+    b = new_irc_job(5, 3, 1'b1, 2, 16, 3);
+    a.has_err = 1'b1;
+    err_addr[a.h_base+longint'(5*16+12)*VectorBytes+BeatBytes] = 1'b1;
+    start_next(a, b);
+    wait_done("read error on an interference vector");
+    if (!a.killed || a.err_pulses != 1) fail("errored job was not killed by its H read error");
+    if (a.exp_h.size() == 0) fail("H stream did not stop at the error");
+    if (b.killed || b.exp_h.size() != 0) fail("next job was not read cleanly");
+
+    // random jobs with interference vectors, back to back
+    set_memory(int'($urandom_range(120, 10)), 8, 8, 70, int'($urandom_range(100, 30)), 1, 60);
+    for (int i = 0; i < 10; i++) begin
+      a = random_irc_job();
+      start_job(a);
+      repeat ($urandom_range(40)) @(posedge clk);
+    end
+    wait_done("random jobs with interference vectors");
 
     if (h_ahead_groups == 0) fail("H of the next group never arrived before the Y of the current");
     $display(
