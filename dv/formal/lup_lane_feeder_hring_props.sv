@@ -184,7 +184,7 @@ module lup_lane_feeder_hring_props
     init_q <= 1'b0;
   end
 
-  // The read DMA hands on H segments of one column of 1 to 16 users each, in ring order and
+  // The read DMA hands on H segments of one basepoint of 1 to 16 columns each, in ring order and
   // within the ring, and the loader reports a word only for the load that waits for it.
   always_comb begin
     if (init_q) begin

@@ -102,7 +102,7 @@ module lup_lane_feeder_hseq_props
     seg_q       <= seg_i;
   end
 
-  // Segments are held until taken and hold one column of 1 to 16 users, a basepoint unit is
+  // Segments are held until taken and hold one basepoint of 1 to 16 columns, a basepoint unit is
   // done only while busy, and the loader reports a word only for the load that waits for it.
   always_comb begin
     if (init_q) begin

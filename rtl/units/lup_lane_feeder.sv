@@ -40,7 +40,7 @@ module lup_lane_feeder
   logic                           load_word;
   frame_kind_e                    load_kind;
   logic        [StgAddrWidth-1:0] load_base;
-  logic        [UserCntWidth-1:0] load_users;
+  logic        [UserCntWidth-1:0] load_columns;
   lane_mask_t                     load_mask;
   logic                           load_busy;
   logic                           load_done;
@@ -100,7 +100,7 @@ module lup_lane_feeder
     .load_word_o       (load_word),
     .load_kind_o       (load_kind),
     .load_base_o       (load_base),
-    .load_users_o      (load_users),
+    .load_columns_o    (load_columns),
     .load_mask_o       (load_mask),
     .load_busy_i       (load_busy),
     .load_done_i       (load_done),
@@ -122,23 +122,23 @@ module lup_lane_feeder
   );
 
   lup_lane_feeder_load u_load (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .start_i      (load_start),
-    .start_word_i (load_word),
-    .start_kind_i (load_kind),
-    .start_base_i (load_base),
-    .start_users_i(load_users),
-    .start_mask_i (load_mask),
-    .busy_o       (load_busy),
-    .rd_valid_o   (rd_valid),
-    .rd_addr_o    (rd_addr),
-    .rd_valid_i   (rd_data_valid),
-    .turn_valid_o (turn_valid),
-    .turn_lane_o  (turn_lane),
-    .turn_word_o  (turn_word),
-    .done_o       (load_done),
-    .done_word_o  (load_done_word)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_i        (load_start),
+    .start_word_i   (load_word),
+    .start_kind_i   (load_kind),
+    .start_base_i   (load_base),
+    .start_columns_i(load_columns),
+    .start_mask_i   (load_mask),
+    .busy_o         (load_busy),
+    .rd_valid_o     (rd_valid),
+    .rd_addr_o      (rd_addr),
+    .rd_valid_i     (rd_data_valid),
+    .turn_valid_o   (turn_valid),
+    .turn_lane_o    (turn_lane),
+    .turn_word_o    (turn_word),
+    .done_o         (load_done),
+    .done_word_o    (load_done_word)
   );
 
   lup_lane_feeder_staging #(
@@ -285,7 +285,7 @@ module lup_lane_feeder
     logic                           hload_start;
     logic                           hload_word;
     logic       [HStgAddrWidth-1:0] hload_base;
-    logic       [ UserCntWidth-1:0] hload_users;
+    logic       [ UserCntWidth-1:0] hload_columns;
     lane_mask_t                     hload_mask;
     logic                           hload_busy;
     logic                           hload_done;
@@ -342,7 +342,7 @@ module lup_lane_feeder
       .load_start_o    (hload_start),
       .load_word_o     (hload_word),
       .load_base_o     (hload_base),
-      .load_users_o    (hload_users),
+      .load_columns_o  (hload_columns),
       .load_mask_o     (hload_mask),
       .load_busy_i     (hload_busy),
       .load_done_i     (hload_done),
@@ -364,26 +364,26 @@ module lup_lane_feeder
       .act_o           (h_act)
     );
 
-    // User u's column sits at word 2u like lane u of a Y frame. The walk's
+    // Column c sits at word 2c like lane c of a Y frame. The walk's
     // addresses wrap at the H ring's size through the dropped top bit.
     lup_lane_feeder_load u_hload (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (hload_start),
-      .start_word_i (hload_word),
-      .start_kind_i (FrameY),
-      .start_base_i (StgAddrWidth'(hload_base)),
-      .start_users_i(hload_users),
-      .start_mask_i (hload_mask),
-      .busy_o       (hload_busy),
-      .rd_valid_o   (hrd_valid),
-      .rd_addr_o    (hrd_addr),
-      .rd_valid_i   (hrd_data_valid),
-      .turn_valid_o (hturn_valid),
-      .turn_lane_o  (hturn_lane),
-      .turn_word_o  (hturn_word),
-      .done_o       (hload_done),
-      .done_word_o  (hload_done_word)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (hload_start),
+      .start_word_i   (hload_word),
+      .start_kind_i   (FrameY),
+      .start_base_i   (StgAddrWidth'(hload_base)),
+      .start_columns_i(hload_columns),
+      .start_mask_i   (hload_mask),
+      .busy_o         (hload_busy),
+      .rd_valid_o     (hrd_valid),
+      .rd_addr_o      (hrd_addr),
+      .rd_valid_i     (hrd_data_valid),
+      .turn_valid_o   (hturn_valid),
+      .turn_lane_o    (hturn_lane),
+      .turn_word_o    (hturn_word),
+      .done_o         (hload_done),
+      .done_word_o    (hload_done_word)
     );
 
     // Reads step by two words, so the bank is taken from address bit 1 to

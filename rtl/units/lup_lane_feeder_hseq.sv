@@ -15,7 +15,7 @@ module lup_lane_feeder_hseq
   output logic                               load_start_o,
   output logic                               load_word_o,
   output logic           [HStgAddrWidth-1:0] load_base_o,
-  output logic           [ UserCntWidth-1:0] load_users_o,
+  output logic           [ UserCntWidth-1:0] load_columns_o,
   output lane_mask_t                         load_mask_o,
   input  logic                               load_busy_i,
   input  logic                               load_done_i,
@@ -48,7 +48,7 @@ module lup_lane_feeder_hseq
     slot_t                    slot;
     group_t                   group;
     logic [BpuIdxWidth-1:0]   bpu;
-    logic [UserCntWidth-1:0]  users;
+    logic [UserCntWidth-1:0]  columns;
     lane_mask_t               mask;
     logic [HStgAddrWidth-1:0] base;
     logic [BeatsWidth-1:0]    beats;
@@ -58,10 +58,10 @@ module lup_lane_feeder_hseq
   logic                                         head_valid;
   logic                                         pop;
   seg_t                                         head;
-  logic  [ UserCntWidth-1:0]                    head_users;
+  logic  [ UserCntWidth-1:0]                    head_columns;
   item_t                                        head_item;
   logic                                         unused_head;
-  logic  [        Slots-1:0][ UserCntWidth-1:0] users_q;
+  logic  [        Slots-1:0][ UserCntWidth-1:0] columns_q;
   logic                                         push;
   logic  [QueueCntWidth-1:0]                    queue_count;
   logic  [        Slots-1:0][QueueCntWidth-1:0] queued;
@@ -110,30 +110,30 @@ module lup_lane_feeder_hseq
     .count_o    (queue_count)
   );
 
-  // user count of each slot, registered like the lane path's context view
+  // column count of each slot, registered like the lane path's context view
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      users_q <= '0;
+      columns_q <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
-        users_q[s] <= job_ctx_i[s].users;
+        columns_q[s] <= job_ctx_i[s].columns;
       end
     end
   end
 
-  assign head_users = users_q[head.slot];
+  assign head_columns = columns_q[head.slot];
 
   // decode against the job context
   always_comb begin
-    head_item.err   = head.err;
-    head_item.slot  = head.slot;
+    head_item.err = head.err;
+    head_item.slot = head.slot;
     head_item.group = head.group;
-    head_item.bpu   = head.index[BpuIdxWidth-1:0];
-    head_item.users = head_users;
-    head_item.base  = head.base[HStgAddrWidth-1:0];
+    head_item.bpu = head.index[BpuIdxWidth-1:0];
+    head_item.columns = head_columns;
+    head_item.base = head.base[HStgAddrWidth-1:0];
     head_item.beats = head.beats;
     for (int l = 0; l < Lanes; l++) begin
-      head_item.mask[l] = UserCntWidth'(l) < head_users;
+      head_item.mask[l] = UserCntWidth'(l) < head_columns;
     end
   end
 
@@ -165,7 +165,7 @@ module lup_lane_feeder_hseq
   assign load_start_o = start_word0 || issue;
   assign load_word_o = issue;
   assign load_base_o = nxt_q.base;
-  assign load_users_o = nxt_q.users;
+  assign load_columns_o = nxt_q.columns;
   assign load_mask_o = nxt_q.mask;
 
   // next frame
@@ -348,14 +348,14 @@ module lup_lane_feeder_hseq
 
   head_context_current_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    head_valid |-> head_users == job_ctx_i[head.slot].users)
+    head_valid |-> head_columns == job_ctx_i[head.slot].columns)
   else $error("H segment decoded against a context that changed in the cycle before");
 
-  next_users_a :
+  next_columns_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    nxt_valid_q |-> nxt_q.users != '0 && nxt_q.users <= UserCntWidth'(Users) &&
-    nxt_q.beats == BeatsWidth'(2 * nxt_q.users))
-  else $error("H segment size does not match the job's user count");
+    nxt_valid_q |-> nxt_q.columns != '0 && nxt_q.columns <= UserCntWidth'(Users) &&
+    nxt_q.beats == BeatsWidth'(2 * nxt_q.columns))
+  else $error("H segment size does not match the job's column count");
 `endif
 
 endmodule

@@ -7,7 +7,7 @@ module lup_lane_feeder_load
   input  logic                           start_word_i,
   input  frame_kind_e                    start_kind_i,
   input  logic        [StgAddrWidth-1:0] start_base_i,
-  input  logic        [UserCntWidth-1:0] start_users_i,
+  input  logic        [UserCntWidth-1:0] start_columns_i,
   input  lane_mask_t                     start_mask_i,
   output logic                           busy_o,
   output logic                           rd_valid_o,
@@ -33,7 +33,7 @@ module lup_lane_feeder_load
   logic                                 word_q;
   frame_kind_e                          kind_q;
   logic        [      StgAddrWidth-1:0] base_q;
-  logic        [      UserCntWidth-1:0] users_q;
+  logic        [      UserCntWidth-1:0] columns_q;
   lane_mask_t                           mask_q;
   logic        [      LaneIdxWidth-1:0] lane_q;
 
@@ -50,20 +50,20 @@ module lup_lane_feeder_load
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
-      word_q   <= 1'b0;
-      kind_q   <= FrameH;
-      base_q   <= '0;
-      users_q  <= '0;
-      mask_q   <= '0;
-      lane_q   <= '0;
+      word_q <= 1'b0;
+      kind_q <= FrameH;
+      base_q <= '0;
+      columns_q <= '0;
+      mask_q <= '0;
+      lane_q <= '0;
     end else if (start_i) begin
       active_q <= 1'b1;
-      word_q   <= start_word_i;
-      kind_q   <= start_kind_i;
-      base_q   <= start_base_i;
-      users_q  <= start_users_i;
-      mask_q   <= start_mask_i;
-      lane_q   <= '0;
+      word_q <= start_word_i;
+      kind_q <= start_kind_i;
+      base_q <= start_base_i;
+      columns_q <= start_columns_i;
+      mask_q <= start_mask_i;
+      lane_q <= '0;
     end else if (active_q) begin
       lane_q <= lane_q + 1'b1;
       if (step_last) begin
@@ -72,10 +72,10 @@ module lup_lane_feeder_load
     end
   end
 
-  // word offset of the lane, with the low basepoint's users first in an H segment
+  // word offset of the lane, with the low basepoint's columns first in an H segment
   always_comb begin
     if (kind_q == FrameH && lane_q[LaneIdxWidth-1]) begin
-      step_offset = StgAddrWidth'(2 * users_q) + StgAddrWidth'({lane_q[LaneIdxWidth-2:0], 1'b0});
+      step_offset = StgAddrWidth'(2 * columns_q) + StgAddrWidth'({lane_q[LaneIdxWidth-2:0], 1'b0});
     end else begin
       step_offset = StgAddrWidth'({lane_q, 1'b0});
     end
@@ -137,9 +137,9 @@ module lup_lane_feeder_load
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> start_mask_i != '0)
   else $error("load started for a frame without valid lanes");
 
-  users_range_a :
+  columns_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i |-> start_users_i != '0 && start_users_i <= UserCntWidth'(Users));
+    start_i |-> start_columns_i != '0 && start_columns_i <= UserCntWidth'(Users));
 
   latency_matches_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i == turn_valid_o)

@@ -20,7 +20,7 @@ module lup_lane_feeder_seq
   output logic                              load_word_o,
   output frame_kind_e                       load_kind_o,
   output logic           [StgAddrWidth-1:0] load_base_o,
-  output logic           [UserCntWidth-1:0] load_users_o,
+  output logic           [UserCntWidth-1:0] load_columns_o,
   output lane_mask_t                        load_mask_o,
   input  logic                              load_busy_i,
   input  logic                              load_done_i,
@@ -58,6 +58,7 @@ module lup_lane_feeder_seq
     logic                    err;
     frame_tag_t              tag;
     logic [UserCntWidth-1:0] users;
+    logic [UserCntWidth-1:0] columns;
     logic [StgAddrWidth-1:0] base;
     logic [BeatsWidth-1:0]   beats;
     logic [Bpus-1:0]         targets;
@@ -69,6 +70,7 @@ module lup_lane_feeder_seq
     lane_mask_t              last_mask;
     logic [SymWidth-1:0]     last_index;
     logic [UserCntWidth-1:0] users;
+    logic [UserCntWidth-1:0] columns;
     logic                    stride15;
     logic                    beamspace;
   } ctx_view_t;
@@ -77,7 +79,7 @@ module lup_lane_feeder_seq
     item_t                        item;
     lane_mask_t                   group_mask;
     logic       [       Bpus-1:0] served;
-    logic       [  HalfLanes-1:0] user_mask;
+    logic       [  HalfLanes-1:0] column_mask;
     logic       [BpuIdxWidth-1:0] lo;
     logic       [BpuIdxWidth-1:0] hi;
     logic                         lo_valid;
@@ -90,8 +92,8 @@ module lup_lane_feeder_seq
       served[k] = group_mask[BasepointStride*k] && (!ctx.stride15 || k == 0 || k == Bpus - 1);
     end
 
-    for (int u = 0; u < HalfLanes; u++) begin
-      user_mask[u] = UserCntWidth'(u) < ctx.users;
+    for (int c = 0; c < HalfLanes; c++) begin
+      column_mask[c] = UserCntWidth'(c) < ctx.columns;
     end
 
     if (ctx.stride15) begin
@@ -108,6 +110,7 @@ module lup_lane_feeder_seq
     item.kind          = seg.kind;
     item.err           = seg.err;
     item.users         = ctx.users;
+    item.columns       = ctx.columns;
     item.base          = seg.base;
     item.beats         = seg.beats;
     item.tag.slot      = seg.slot;
@@ -123,7 +126,7 @@ module lup_lane_feeder_seq
       item.targets       = served;
     end else begin
       item.tag.kind         = FrameH;
-      item.tag.lane_mask    = {hi_valid ? user_mask : '0, lo_valid ? user_mask : '0};
+      item.tag.lane_mask    = {hi_valid ? column_mask : '0, lo_valid ? column_mask : '0};
       item.tag.bpu_lo       = lo;
       item.tag.bpu_lo_valid = lo_valid;
       item.tag.bpu_hi       = hi;
@@ -209,6 +212,7 @@ module lup_lane_feeder_seq
       ctx_d[s].last_mask  = job_ctx_i[s].last_mask;
       ctx_d[s].last_index = job_ctx_i[s].nsym - 1'b1;
       ctx_d[s].users      = job_ctx_i[s].users;
+      ctx_d[s].columns    = job_ctx_i[s].columns;
       ctx_d[s].stride15   = job_ctx_i[s].stride15;
       ctx_d[s].beamspace  = job_ctx_i[s].beamspace;
     end
@@ -256,7 +260,7 @@ module lup_lane_feeder_seq
   assign load_word_o = issue_frame;
   assign load_kind_o = nxt_q.tag.kind;
   assign load_base_o = nxt_q.base;
-  assign load_users_o = nxt_q.users;
+  assign load_columns_o = nxt_q.columns;
   assign load_mask_o = nxt_q.tag.lane_mask;
 
   // next item
@@ -512,7 +516,8 @@ module lup_lane_feeder_seq
 
   next_users_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    nxt_frame |-> nxt_q.users != '0 && nxt_q.users <= UserCntWidth'(Users));
+    nxt_frame |-> nxt_q.users != '0 && nxt_q.users <= nxt_q.columns &&
+    nxt_q.columns <= UserCntWidth'(Users));
 `endif
 
 endmodule

@@ -13,6 +13,7 @@
     int last_lanes;
     int nsym;
     int users;
+    int columns;
     bit stride15;
     bit beamspace;
     int kill_after;
@@ -205,6 +206,7 @@
     job_ctx[s].groups = group_t'(jobs[j].groups);
     job_ctx[s].nsym = SymWidth'(jobs[j].nsym);
     job_ctx[s].users = UserCntWidth'(jobs[j].users);
+    job_ctx[s].columns = UserCntWidth'(jobs[j].columns);
     job_ctx[s].stride15 = jobs[j].stride15;
     job_ctx[s].beamspace = jobs[j].beamspace;
     job_ctx[s].nsc = NscWidth'(16 * (jobs[j].groups - 1) + jobs[j].last_lanes);
@@ -447,9 +449,10 @@
 
   // beamspace jobs only in a build with the FFT
   function automatic void add_job(int slot, int groups, int last_lanes, int nsym, int users,
-                                  bit stride15, int kill_after, int err_seg, bit prefetch_next);
+                                  bit stride15, int kill_after, int err_seg, bit prefetch_next,
+                                  int interference = 0);
     jobs.push_back('{slot: slot, groups: groups, last_lanes: last_lanes, nsym: nsym,
-                   users: users, stride15: stride15,
+                   users: users, columns: users + interference, stride15: stride15,
                    beamspace: Cfg.has_fft ? 1'($urandom_range(1)) : 1'b0, kill_after: kill_after,
                    err_seg: err_seg, prefetch_next: prefetch_next});
   endfunction
@@ -466,6 +469,27 @@
       err_seg = ($urandom_range(4) == 0) ? $urandom_range(groups * (nsym + HSegsPerGroup)) : -1;
       add_job(jobs.size() % Slots, groups, 4 * $urandom_range(4, 1), nsym, $urandom_range(Users, 1),
               1'($urandom_range(1)), kill_after, err_seg, 1'($urandom_range(1)));
+    end
+  endfunction
+
+  // jobs whose H segments carry interference vectors behind the users' channel estimates: U + K
+  // at the build's user count, below it, with a read error and with a kill, then random ones
+  function automatic void irc_jobs(int count);
+    add_job(jobs.size() % Slots, 3, 16, 3, Users - 2, 1'b0, -1, -1, 1'b1, 2);
+    add_job(jobs.size() % Slots, 2, 12, 2, 1, 1'b1, -1, -1, 1'b1, Users - 1);
+    add_job(jobs.size() % Slots, 2, 8, 4, 3, 1'b0, -1, 2, 1'b0, 1);
+    add_job(jobs.size() % Slots, 2, 16, 2, Users / 2, 1'b0, 3, -1, 1'b1, Users / 2);
+    add_job(jobs.size() % Slots, 1, 16, 5, Users, 1'b0, -1, -1, 1'b1, 0);
+    for (int i = 0; i < count; i++) begin
+      int users;
+      int groups;
+      int nsym;
+      users = $urandom_range(Users, 1);
+      groups = $urandom_range(4, 1);
+      nsym = $urandom_range(13, 1);
+      add_job(jobs.size() % Slots, groups, 4 * $urandom_range(4, 1), nsym, users,
+              1'($urandom_range(1)), -1, -1, 1'($urandom_range(1)),
+              $urandom_range(Users - users));
     end
   endfunction
 
@@ -709,6 +733,7 @@
   function automatic void prepare_jobs(int random_count);
     directed_jobs();
     random_jobs(random_count);
+    irc_jobs(random_count / 2);
     jobs[jobs.size()-1].prefetch_next = 1'b0;
     build_stream();
   endfunction

@@ -49,17 +49,17 @@ module tb;
       tag.bpu_hi = BpuIdxWidth'(h_hi_unit(j, s.index));
       tag.bpu_lo_valid = unit_serves(j, s.group, h_lo_unit(j, s.index));
       tag.bpu_hi_valid = unit_serves(j, s.group, h_hi_unit(j, s.index));
-      for (int u = 0; u < jobs[j].users; u++) begin
-        tag.lane_mask[u] = tag.bpu_lo_valid;
-        tag.lane_mask[Lanes/2+u] = tag.bpu_hi_valid;
+      for (int c = 0; c < jobs[j].columns; c++) begin
+        tag.lane_mask[c] = tag.bpu_lo_valid;
+        tag.lane_mask[Lanes/2+c] = tag.bpu_hi_valid;
       end
     end
     return tag;
   endfunction
 
-  // an H frame carries the low unit's users from lane 0 and the high unit's from lane 8
+  // an H frame carries the low unit's columns from lane 0 and the high unit's from lane 8
   function automatic int lane_vector(int id, int l);
-    if (segs[id].kind == SegH && l >= Lanes / 2) return jobs[segs[id].job].users + l - Lanes / 2;
+    if (segs[id].kind == SegH && l >= Lanes / 2) return jobs[segs[id].job].columns + l - Lanes / 2;
     return l;
   endfunction
 
@@ -83,7 +83,7 @@ module tb;
   function automatic int h_seg_beats(int j, int g, int h);
     int served;
     served = int'(unit_serves(j, g, h_lo_unit(j, h))) + int'(unit_serves(j, g, h_hi_unit(j, h)));
-    return 2 * jobs[j].users * served;
+    return 2 * jobs[j].columns * served;
   endfunction
 
   function automatic void add_h(int j, int g);

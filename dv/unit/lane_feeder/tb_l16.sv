@@ -47,7 +47,7 @@ module tb_l16;
 
   // one H segment a basepoint
   function automatic int h_seg_beats(int j, int g, int k);
-    return 2 * jobs[j].users;
+    return 2 * jobs[j].columns;
   endfunction
 
   function automatic void add_h(int j, int g);
@@ -240,12 +240,12 @@ module tb_l16;
         end
 
         if (h_id >= 0) begin
-          for (int u = 0; u < Users; u++) begin
+          for (int c = 0; c < Users; c++) begin
             cplx16_t exp_data;
-            exp_data = (u < jobs[segs[h_id].job].users) ? staged_sample(h_id, u, h_beat) : '0;
-            if (mx.row[u] !== exp_data) begin
-              $error("H frame %0d user %0d antenna %0d: got %h expected %h", h_id, u, h_beat,
-                     mx.row[u], exp_data);
+            exp_data = (c < jobs[segs[h_id].job].columns) ? staged_sample(h_id, c, h_beat) : '0;
+            if (mx.row[c] !== exp_data) begin
+              $error("H frame %0d column %0d antenna %0d: got %h expected %h", h_id, c, h_beat,
+                     mx.row[c], exp_data);
               errors++;
             end
           end
