@@ -1024,9 +1024,9 @@ module tb;
     wait_status(StBusy, 0);
     tail = cq_tail_model;
     cpl_fault_next = 1'b1;
-    // the first job must outlast the second one's check, which takes about
-    // 130 cycles with 16 users
-    submit(random_desc(take_cookie()), plain(L16 ? 300 : 60));
+    // The first job must outlast the second one's fetch and check, which take up to
+    // 80 cycles with 8 users and about 170 with 16.
+    submit(random_desc(take_cookie()), plain(L16 ? 300 : 150));
     submit(random_desc(take_cookie()), plain(2000));
     wait_status(StHalted, StHalted);
     check_reg(RegHaltCause, 3);
