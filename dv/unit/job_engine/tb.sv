@@ -1074,6 +1074,11 @@ module tb;
       d = spread(random_desc(take_cookie()), u);
       d.interference = MaxU - u + 1;
       submit_code(d, 1);
+      if (u < MaxU) begin
+        d = spread(random_desc(take_cookie()), u);
+        d.interference = 1;
+        submit(d, plain($urandom_range(20, 80)));
+      end
     end
     d = random_desc(take_cookie());
     d.users = 0;
