@@ -231,7 +231,7 @@ module lup_job_engine_check
         fail_qm_q <= 1'b1;
       end
     end
-    fail_reserved_q <= (interference != '0) || (desc_q[OffReserved0+:Reserved0Width] != '0) ||
+    fail_reserved_q <= (desc_q[OffReserved0+:Reserved0Width] != '0) ||
         (desc_q[OffReserved1+:Reserved1Width] != '0) || tail_reserved;
     fail_h_align_q <= (h_base[AlignBits-1:0] != '0) || (h_base[FieldWidth-1:AddrWidth] != '0);
     fail_y_align_q <= (y_base[AlignBits-1:0] != '0) || (y_base[FieldWidth-1:AddrWidth] != '0);

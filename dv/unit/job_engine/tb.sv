@@ -259,7 +259,7 @@ module tb;
         if (d.llr[u] < d.llr[v] + llr_len(d, v) && d.llr[v] < d.llr[u] + llr_len(d, u)) return 11;
       end
     end
-    if (d.interference != 0 || d.reserved07 != 0 || d.reserved_c0 != '0) return 12;
+    if (d.reserved07 != 0 || d.reserved_c0 != '0) return 12;
     if (L16 ? d.reserved34[63:0] != '0 : d.reserved34 != '0) return 12;
     return 0;
   endfunction
@@ -1114,6 +1114,10 @@ module tb;
     end
     wait_completions(expected.size());
     wait_status(StBusy, 0);
+    for (int c = 2; c <= MaxU; c++) begin
+      if (!started_interference.exists(c))
+        fail($sformatf("no job with interference vectors and %0d columns started", c));
+    end
   endtask
 
   // 16-layer build
