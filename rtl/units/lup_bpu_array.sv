@@ -27,6 +27,10 @@ module lup_bpu_array
   logic [RootWidth-1:0] root[Users];
   logic [Users-1:0] floored;
   cplx24_t [Users-1:0] lrow_q;
+  cplx24_t [Users-1:0] lrow_next;
+  cplx24_t chain[Users];
+  cplx24_t chain_next[Users];
+  logic [RootWidth-1:0] root_next[Users];
 
   // inputs of the PEs, through the input stage where the build has one
   array_cmd_t cmd_pe[Users][Users];
@@ -117,6 +121,33 @@ module lup_bpu_array
     h_row_q <= h_row;
   end
 
+  // Operands of the off-diagonal PEs, a cycle ahead where they have operand registers: the
+  // Gram row before its register, the row buses before theirs, and the diagonal's chain
+  // output and root before theirs.
+  user_vec_t h_row_offdiag;
+  cplx24_t [Users-1:0] lrow_offdiag;
+  logic [RootWidth-1:0] root_offdiag[Users];
+
+  for (genvar r = 0; r < Users; r++) begin : g_offdiag_operands
+    if (OperandStage) begin : g_ahead
+      logic unused_current;
+
+      assign h_row_offdiag[r] = h_row[r];
+      assign lrow_offdiag[r] = lrow_next[r];
+      assign root_offdiag[r] = root_next[r];
+      assign pass[r][r] = chain_next[r];
+      assign unused_current = ^{chain[r], root[r]};
+    end else begin : g_current
+      logic unused_next;
+
+      assign h_row_offdiag[r] = h_row_q[r];
+      assign lrow_offdiag[r] = lrow_q[r];
+      assign root_offdiag[r] = root[r];
+      assign pass[r][r] = chain[r];
+      assign unused_next = ^{chain_next[r], root_next[r]};
+    end
+  end
+
   for (genvar r = 0; r < Users; r++) begin : g_row
     for (genvar c = 0; c < Users; c++) begin : g_col
       if (r == c) begin : g_diag
@@ -134,10 +165,12 @@ module lup_bpu_array
           .acc_fwd_i       (r == 0 ? inj[0] : acc[r][(r+Last)%Users]),
           .acc_valid_back_i(r == Last ? inj_valid[0] : acc_valid[(r+1)%Users][r]),
           .acc_back_i      (r == Last ? inj[0] : acc[(r+1)%Users][r]),
-          .chain_o         (pass[r][c]),
+          .chain_o         (chain[r]),
+          .chain_next_o    (chain_next[r]),
           .out_valid_o     (out_valid_o[r]),
           .out_o           (out_o[r]),
           .root_o          (root[r]),
+          .root_next_o     (root_next[r]),
           .sat_o           (sat[r][c]),
           .floor_o         (floored[r])
         );
@@ -153,11 +186,11 @@ module lup_bpu_array
           .rst_ni          (rst_ni),
           .cmd_i           (cmd_pe[r][c]),
           .active_i        (active_i[r]),
-          .h_row_i         (h_row_q[r]),
-          .h_col_i         (h_row_q[c]),
-          .root_i          (root[c]),
-          .lrow_self_i     (lrow_q[r]),
-          .lrow_col_i      (lrow_q[c]),
+          .h_row_i         (h_row_offdiag[r]),
+          .h_col_i         (h_row_offdiag[c]),
+          .root_i          (root_offdiag[c]),
+          .lrow_self_i     (lrow_offdiag[r]),
+          .lrow_col_i      (lrow_offdiag[c]),
           .acc_valid_fwd_i (c == 0 ? inj_valid[r] : acc_valid[r][(c+Last)%Users]),
           .acc_fwd_i       (c == 0 ? inj[r] : acc[r][(c+Last)%Users]),
           .acc_valid_back_i(r == Last ? inj_valid[Last-c] : acc_valid[(r+1)%Users][c]),
@@ -182,10 +215,14 @@ module lup_bpu_array
   end
 
   // row buses: column j of L, registered
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int r = 0; r < Users; r++) begin
-      lrow_q[r] <= entry[r][column_row[r]];
+      lrow_next[r] = entry[r][column_row[r]];
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lrow_q <= lrow_next;
   end
 
   // event counts

@@ -16,9 +16,11 @@ module lup_bpu_pe_diag
   input  logic                          acc_valid_back_i,
   input  cplx24_t                       acc_back_i,
   output cplx24_t                       chain_o,
+  output cplx24_t                       chain_next_o,
   output logic                          out_valid_o,
   output cplx16_t                       out_o,
   output logic       [   RootWidth-1:0] root_o,
+  output logic       [   RootWidth-1:0] root_next_o,
   output logic       [DiagSatWidth-1:0] sat_o,
   output logic                          floor_o
 );
@@ -290,6 +292,9 @@ module lup_bpu_pe_diag
     end
   end
 
+  // the root a cycle ahead, for operand registers outside the PE
+  assign root_next_o = root_valid ? root : root_o;
+
   // solve: z = sat_s(rs(acc r, 24), 16) forward, w = sat_s(rs(acc r, 17), 24) back
   logic [Stages-1:0] solve_valid_q;
   logic solve_en;
@@ -306,9 +311,11 @@ module lup_bpu_pe_diag
   assign w_sat_re = acc_sat(sum_a_q >>> ShiftRootBack);
   assign w_sat_im = acc_sat(sum_b_q >>> ShiftRootBack);
 
+  assign chain_next_o.re = chain_sel_q[0] ? w_sat_re.value : AccWidth'(z_sat_re.value);
+  assign chain_next_o.im = chain_sel_q[1] ? w_sat_im.value : AccWidth'(z_sat_im.value);
+
   always_ff @(posedge clk_i) begin
-    chain_o.re <= chain_sel_q[0] ? w_sat_re.value : AccWidth'(z_sat_re.value);
-    chain_o.im <= chain_sel_q[1] ? w_sat_im.value : AccWidth'(z_sat_im.value);
+    chain_o <= chain_next_o;
   end
 
   // stored entry, W = sat_s(rs(w, 6), 16) back, z as it is forward

@@ -40,8 +40,7 @@ module lup_bpu_pe_offdiag
   typedef logic signed [PartLoWidth-1:0] part_lo_t;
   typedef logic signed [PartHiWidth-1:0] part_hi_t;
 
-  // Own copy of the command, with its decoded selects registered once per operand or word.
-  // The copies are kept apart in synthesis, so no select net fans out across the PE.
+  // copies of the consumers' selects
   localparam int unsigned Halves = 2;
   localparam int unsigned HalfGram = GramWidth / Halves;
   localparam int unsigned SelBaseRe = 0;
@@ -50,36 +49,16 @@ module lup_bpu_pe_offdiag
   localparam int unsigned SelShiftIm = 3;
   localparam int unsigned SelCopies = 4;
 
+  // own copy of the command
   array_cmd_t cmd;
-  (* keep = "true" *) logic [Parts-1:0] x_gram_q;
-  (* keep = "true" *) logic [Parts-1:0] x_update_q;
-  (* keep = "true" *) logic [Parts-1:0] y_gram_q;
-  (* keep = "true" *) logic [Parts-1:0] y_scale_q;
-  (* keep = "true" *) logic [Parts-1:0] y_update_q;
-  (* keep = "true" *) logic [Parts-1:0] y_back_q;
-  (* keep = "true" *) logic [1:0] pass_back_q;
   (* keep = "true" *) logic [1:0] load_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd <= '{mul_op: MulNone, default: '0};
-      x_gram_q <= '0;
-      x_update_q <= '0;
-      y_gram_q <= '0;
-      y_scale_q <= '0;
-      y_update_q <= '0;
-      y_back_q <= '0;
-      pass_back_q <= '0;
       load_q <= '0;
     end else begin
       cmd <= cmd_i;
-      x_gram_q <= {Parts{cmd_i.mul_op == MulGram}};
-      x_update_q <= {Parts{cmd_i.mul_op == MulUpdate}};
-      y_gram_q <= {Parts{cmd_i.mul_op == MulGram}};
-      y_scale_q <= {Parts{cmd_i.mul_op == MulScale}};
-      y_update_q <= {Parts{cmd_i.mul_op == MulUpdate}};
-      y_back_q <= {Parts{cmd_i.back}};
-      pass_back_q <= {2{cmd_i.back}};
       load_q <= {2{cmd_i.load}};
     end
   end
@@ -90,7 +69,6 @@ module lup_bpu_pe_offdiag
   logic [Parts-1:0] neg;
   sum_t rnd_re;
   sum_t rnd_im;
-  cplx24_t pass_in;
   logic own_column;
   logic later_column;
   logic unused_cmd;
@@ -108,32 +86,133 @@ module lup_bpu_pe_offdiag
     assign later_column = cmd.column < UserIdxWidth'(Col);
   end
 
-  // parts Rr and Ri take the real part of x, Rr and Ir the real part of y
-  always_comb begin
-    for (int p = 0; p < Parts; p++) begin
-      logic x_real;
-      logic y_real;
-      x_real = p == PartRr || p == PartRi;
-      y_real = p == PartRr || p == PartIr;
-      if (x_gram_q[p]) begin
-        x_part[p] = XWidth'(x_real ? h_row_i.re : h_row_i.im);
-      end else if (x_update_q[p]) begin
-        x_part[p] = XWidth'(x_real ? lrow_self_i.re : lrow_self_i.im);
-      end else begin
-        x_part[p] = XWidth'(x_real ? a_o.re : a_o.im);
-      end
-      if (y_gram_q[p]) begin
-        y_part[p] = YWidth'(y_real ? h_col_i.re : h_col_i.im);
-      end else if (y_update_q[p]) begin
-        y_part[p] = YWidth'(y_real ? lrow_col_i.re : lrow_col_i.im);
-      end else if (y_scale_q[p]) begin
-        y_part[p] = y_real ? YWidth'({1'b0, root_i}) : '0;
-      end else if (y_back_q[p]) begin
-        y_part[p] = YWidth'(y_real ? pass_back_i.re : pass_back_i.im);
-      end else begin
-        y_part[p] = YWidth'(y_real ? pass_fwd_i.re : pass_fwd_i.im);
+  if (OperandStage) begin : g_operand_stage
+    // The operands and the command arrive a cycle ahead of the multiply, and every part has its
+    // own operand registers, kept apart so that no register bit drives two multipliers. The
+    // entry itself does not change in the cycle before a scale or a solve reads it.
+    (* keep = "true" *) x_t [Parts-1:0] x_q;
+    (* keep = "true" *) y_t [Parts-1:0] y_q;
+    logic take_gram;
+    logic take_update;
+    logic take_scale;
+
+    assign take_gram   = cmd_i.mul_op == MulGram;
+    assign take_update = cmd_i.mul_op == MulUpdate;
+    assign take_scale  = cmd_i.mul_op == MulScale;
+
+    // parts Rr and Ri take the real part of x, Rr and Ir the real part of y
+    always_ff @(posedge clk_i) begin
+      for (int p = 0; p < Parts; p++) begin
+        logic x_real;
+        logic y_real;
+        x_real = p == PartRr || p == PartRi;
+        y_real = p == PartRr || p == PartIr;
+        if (take_gram) begin
+          x_q[p] <= XWidth'(x_real ? h_row_i.re : h_row_i.im);
+          y_q[p] <= YWidth'(y_real ? h_col_i.re : h_col_i.im);
+        end else if (take_update) begin
+          x_q[p] <= XWidth'(x_real ? lrow_self_i.re : lrow_self_i.im);
+          y_q[p] <= YWidth'(y_real ? lrow_col_i.re : lrow_col_i.im);
+        end else begin
+          x_q[p] <= XWidth'(x_real ? a_o.re : a_o.im);
+          if (take_scale) begin
+            y_q[p] <= y_real ? YWidth'({1'b0, root_i}) : '0;
+          end else if (cmd_i.back) begin
+            y_q[p] <= YWidth'(y_real ? pass_back_i.re : pass_back_i.im);
+          end else begin
+            y_q[p] <= YWidth'(y_real ? pass_fwd_i.re : pass_fwd_i.im);
+          end
+        end
       end
     end
+
+    assign x_part = x_q;
+    assign y_part = y_q;
+
+    // In a solve the y operand holds the passed value, so it is the first register of the
+    // pass-through, and the output leaves a cycle ahead like every operand of the array.
+    cplx24_t [PassDelay-2:0] pass_q;
+    cplx24_t pass_in;
+
+    assign pass_in.re = AccWidth'(y_q[PartRr]);
+    assign pass_in.im = AccWidth'(y_q[PartIi]);
+
+    always_ff @(posedge clk_i) begin
+      pass_q <= {pass_q[PassDelay-3:0], pass_in};
+    end
+
+    assign pass_o = pass_q[PassDelay-2];
+  end else begin : g_operand_select
+    // Own copy of the command, with its decoded selects registered once per operand or word.
+    // The copies are kept apart in synthesis, so no select net fans out across the PE.
+    (* keep = "true" *) logic [Parts-1:0] x_gram_q;
+    (* keep = "true" *) logic [Parts-1:0] x_update_q;
+    (* keep = "true" *) logic [Parts-1:0] y_gram_q;
+    (* keep = "true" *) logic [Parts-1:0] y_scale_q;
+    (* keep = "true" *) logic [Parts-1:0] y_update_q;
+    (* keep = "true" *) logic [Parts-1:0] y_back_q;
+    (* keep = "true" *) logic [1:0] pass_back_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        x_gram_q <= '0;
+        x_update_q <= '0;
+        y_gram_q <= '0;
+        y_scale_q <= '0;
+        y_update_q <= '0;
+        y_back_q <= '0;
+        pass_back_q <= '0;
+      end else begin
+        x_gram_q <= {Parts{cmd_i.mul_op == MulGram}};
+        x_update_q <= {Parts{cmd_i.mul_op == MulUpdate}};
+        y_gram_q <= {Parts{cmd_i.mul_op == MulGram}};
+        y_scale_q <= {Parts{cmd_i.mul_op == MulScale}};
+        y_update_q <= {Parts{cmd_i.mul_op == MulUpdate}};
+        y_back_q <= {Parts{cmd_i.back}};
+        pass_back_q <= {2{cmd_i.back}};
+      end
+    end
+
+    // parts Rr and Ri take the real part of x, Rr and Ir the real part of y
+    always_comb begin
+      for (int p = 0; p < Parts; p++) begin
+        logic x_real;
+        logic y_real;
+        x_real = p == PartRr || p == PartRi;
+        y_real = p == PartRr || p == PartIr;
+        if (x_gram_q[p]) begin
+          x_part[p] = XWidth'(x_real ? h_row_i.re : h_row_i.im);
+        end else if (x_update_q[p]) begin
+          x_part[p] = XWidth'(x_real ? lrow_self_i.re : lrow_self_i.im);
+        end else begin
+          x_part[p] = XWidth'(x_real ? a_o.re : a_o.im);
+        end
+        if (y_gram_q[p]) begin
+          y_part[p] = YWidth'(y_real ? h_col_i.re : h_col_i.im);
+        end else if (y_update_q[p]) begin
+          y_part[p] = YWidth'(y_real ? lrow_col_i.re : lrow_col_i.im);
+        end else if (y_scale_q[p]) begin
+          y_part[p] = y_real ? YWidth'({1'b0, root_i}) : '0;
+        end else if (y_back_q[p]) begin
+          y_part[p] = YWidth'(y_real ? pass_back_i.re : pass_back_i.im);
+        end else begin
+          y_part[p] = YWidth'(y_real ? pass_fwd_i.re : pass_fwd_i.im);
+        end
+      end
+    end
+
+    // solve pass-through
+    cplx24_t [PassDelay-1:0] pass_q;
+    cplx24_t pass_in;
+
+    assign pass_in.re = pass_back_q[0] ? pass_back_i.re : pass_fwd_i.re;
+    assign pass_in.im = pass_back_q[1] ? pass_back_i.im : pass_fwd_i.im;
+
+    always_ff @(posedge clk_i) begin
+      pass_q <= {pass_q[PassDelay-2:0], pass_in};
+    end
+
+    assign pass_o = pass_q[PassDelay-1];
   end
 
   // negated parts enter complemented, so their carries join the rounding constants
@@ -379,8 +458,36 @@ module lup_bpu_pe_offdiag
     load_sat_im <= acc_sat(load_im);
   end
 
-  assign diff_sat_re = acc_sat(diff_re);
-  assign diff_sat_im = acc_sat(diff_im);
+  // The 16-user build subtracts on 26 bits, enough for every shifted value of 25 bits, and
+  // saturates a larger one at once, which keeps the carry chain short.
+  if (OperandStage) begin : g_short_diff
+    localparam int unsigned ShortWidth = AccWidth + 2;
+
+    function automatic acc_sat_t short_diff_sat(input logic signed [DiffWidth-1:0] base,
+                                                input logic signed [DiffWidth-1:0] shifted);
+      logic fits;
+      logic signed [ShortWidth-1:0] diff;
+      acc_sat_t result;
+      fits = &shifted[DiffWidth-1:AccWidth] || !(|shifted[DiffWidth-1:AccWidth]);
+      diff = ShortWidth'(base) - ShortWidth'(shifted);
+      result = acc_sat(sum_t'(diff));
+      if (!fits) begin
+        result.event_flag = 1'b1;
+        result.value = shifted[DiffWidth-1] ? {1'b0, {(AccWidth - 1) {1'b1}}} :
+            {1'b1, {(AccWidth - 1) {1'b0}}};
+      end
+      return result;
+    endfunction
+
+    logic unused_diff;
+
+    assign diff_sat_re = short_diff_sat(base_re, shifted_re);
+    assign diff_sat_im = short_diff_sat(base_im, shifted_im);
+    assign unused_diff = ^{diff_re, diff_im};
+  end else begin : g_diff
+    assign diff_sat_re = acc_sat(diff_re);
+    assign diff_sat_im = acc_sat(diff_im);
+  end
 
   // matrix entry, A then L
   logic acc_valid;
@@ -414,18 +521,7 @@ module lup_bpu_pe_offdiag
     end
   end
 
-  // solve pass-through and counters
-  cplx24_t [PassDelay-1:0] pass_q;
-
-  assign pass_in.re = pass_back_q[0] ? pass_back_i.re : pass_fwd_i.re;
-  assign pass_in.im = pass_back_q[1] ? pass_back_i.im : pass_fwd_i.im;
-
-  always_ff @(posedge clk_i) begin
-    pass_q <= {pass_q[PassDelay-2:0], pass_in};
-  end
-
-  assign pass_o = pass_q[PassDelay-1];
-
+  // counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_valid_o <= 1'b0;
@@ -442,10 +538,17 @@ module lup_bpu_pe_offdiag
 
   copies_equal_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (&x_gram_q || !(|x_gram_q)) && (&y_back_q || !(|y_back_q)) && (&scale_q || !(|scale_q)) &&
-    (&solve_back_q || !(|solve_back_q)) && (&gram_add_re_q || !(|gram_add_re_q)) &&
-    load_q[0] == cmd.load && pass_back_q[0] == cmd.back &&
+    (&scale_q || !(|scale_q)) && (&solve_back_q || !(|solve_back_q)) &&
+    (&gram_add_re_q || !(|gram_add_re_q)) && load_q[0] == cmd.load &&
     write_q[0] == ((op_q[Stages-1] == MulScale && own_q[Stages-1]) || update_en));
+
+  if (!OperandStage) begin : g_select_checks
+    select_copies_equal_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (&g_operand_select.x_gram_q || !(|g_operand_select.x_gram_q)) &&
+      (&g_operand_select.y_back_q || !(|g_operand_select.y_back_q)) &&
+      g_operand_select.pass_back_q[0] == cmd.back);
+  end
 
   solve_back_current_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

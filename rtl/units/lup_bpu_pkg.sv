@@ -53,6 +53,11 @@ package lup_bpu_pkg;
   localparam int unsigned ArrayInStages = Users > 8 ? 1 : 0;
   localparam int unsigned CmdGroupSize = 4;
 
+  // Operand registers in front of the off-diagonal PE's multipliers in the 16-user build. Every
+  // operand reaches the PE a cycle ahead of its command and is selected into the register, so
+  // the schedule keeps its latencies.
+  localparam bit OperandStage = Users > 8;
+
   typedef struct packed {
     logic signed [AccWidth-1:0] re;
     logic signed [AccWidth-1:0] im;
