@@ -96,6 +96,10 @@ module lup_bias_engine
     h_q <= h_i;
   end
 
+  // Each accumulator starts at the rounding constant of mu, which keeps an add out of the
+  // path into mu_round_q.
+  localparam logic signed [MuAccWidth-1:0] MuRound = MuAccWidth'(1 << (MuShift - 1));
+
   // variable point, products, accumulation
   user_vec_t w_raw_q;
   user_vec_t h_raw_q;
@@ -124,7 +128,7 @@ module lup_bias_engine
       term_q[u] <= term_valid_q[u]
                  ? (MuAccWidth'(signed'(prod_re_q[u])) - MuAccWidth'(signed'(prod_im_q[u]))) <<< exp_q[u]
                  : '0;
-      mu_acc_q[u] <= (acc_first_q[u] ? '0 : signed'(mu_acc_q[u])) + signed'(term_q[u]);
+      mu_acc_q[u] <= (acc_first_q[u] ? MuRound : signed'(mu_acc_q[u])) + signed'(term_q[u]);
     end
   end
 
@@ -154,14 +158,14 @@ module lup_bias_engine
   logic [Users-1:0][1:0][MuWidth-1:0] seed_ddd_q;
   logic [Users-1:0][1:0][RecipWidth-1:0] recip_q;
   logic [Users-1:0][InvWideWidth-1:0] inv_shift_q;
-  logic [Users-1:0] inv_round_q;
   logic [Users-1:0][InvWideWidth-1:0] inv_wide_q;
   logic [Users-1:0][MuWidth-1:0] inv_bias_q;
   logic [Users-1:0] inv_bias_sat_q;
   logic [Users-1:0][MuWidth+SinrSplit-1:0] sinr_lo_q;
   logic [Users-1:0][MuWidth+RecipWidth-SinrSplit-1:0] sinr_hi_q;
+  logic [Users-1:0][SinrProdWidth-1:0] sinr_round_q;
   logic [Users-1:0][SinrProdWidth-1:0] sinr_prod_q;
-  logic [Users-1:0][SinrWidth:0] sinr_shift_q;
+  logic [Users-1:0][SinrWidth-1:0] sinr_shift_q;
   logic [Users-1:0][MuWidth-1:0] mu_hold_q[HoldDepth];
   logic [Users-1:0][MsbWidth-1:0] msb_hold_q[HoldDepth];
   logic [Users-1:0][MsbWidth-1:0] rest_msb_hold_q[HoldDepth];
@@ -171,8 +175,7 @@ module lup_bias_engine
       logic [MsbWidth-1:0] p;
 
       // mu = rs(mu_acc, 7) clamped to [1, 2^16 - 1], never counted as an event
-      mu_round_q[u] <= (MuAccWidth - MuShift)'((signed'(mu_acc_q[u]) +
-                                                MuAccWidth'(1 << (MuShift - 1))) >>> MuShift);
+      mu_round_q[u] <= (MuAccWidth - MuShift)'(signed'(mu_acc_q[u]) >>> MuShift);
       if (signed'(mu_round_q[u]) < (MuAccWidth - MuShift)'(1)) begin
         mu_q[u] <= MuWidth'(1);
       end else if (signed'(mu_round_q[u]) > (MuAccWidth - MuShift)'((1 << MuWidth) - 1)) begin
@@ -218,27 +221,23 @@ module lup_bias_engine
                                       + (RefineWidth'(1) << (RecipShiftOut - 1))) >> RecipShiftOut);
       end
 
-      // inv_bias = sat_u(rs(T, p - 5), 16): all but the last shift, then round and clamp
+      // inv_bias = sat_u(rs(T, p - 5), 16), as rs(T 2^6 >> p, 1) with the last shift in the round
       p = msb_hold_q[AtRecip][u];
-      if (p > MsbWidth'(InvBiasShift)) begin
-        inv_shift_q[u] <= InvWideWidth'(recip_q[u][0] >> (p - MsbWidth'(InvBiasShift + 1)));
-        inv_round_q[u] <= 1'b1;
-      end else begin
-        inv_shift_q[u] <= InvWideWidth'(recip_q[u][0]) << (MsbWidth'(InvBiasShift) - p);
-        inv_round_q[u] <= 1'b0;
-      end
-      inv_wide_q[u] <= inv_round_q[u] ? (inv_shift_q[u] + InvWideWidth'(1)) >> 1 : inv_shift_q[u];
+      inv_shift_q[u] <= (InvWideWidth'(recip_q[u][0]) << (InvBiasShift + 1)) >> p;
+      inv_wide_q[u] <= (inv_shift_q[u] + InvWideWidth'(1)) >> 1;
       inv_bias_sat_q[u] <= |inv_wide_q[u][InvWideWidth-1:MuWidth];
       inv_bias_q[u] <= |inv_wide_q[u][InvWideWidth-1:MuWidth] ? '1 : inv_wide_q[u][MuWidth-1:0];
 
-      // sinr = rs(mu Tq, 17 + pq): product over two stages, all but the last shift, then round
+      // sinr = rs(mu Tq, 17 + pq): product over two stages with the rounding constant, then shift
       sinr_lo_q[u] <= mu_hold_q[AtRecip][u] * recip_q[u][1][SinrSplit-1:0];
       sinr_hi_q[u] <= mu_hold_q[AtRecip][u] * recip_q[u][1][RecipWidth-1:SinrSplit];
-      sinr_prod_q[u] <= SinrProdWidth'(sinr_lo_q[u]) + (SinrProdWidth'(sinr_hi_q[u]) << SinrSplit);
-      sinr_shift_q[u] <= (SinrWidth + 1)'(sinr_prod_q[u] >> (SinrShiftWidth'(SinrShift - 1) + SinrShiftWidth'(rest_msb_hold_q[AtSinr][u])));
+      sinr_round_q[u] <= SinrProdWidth'(1) << (SinrShift - 1 + int'(rest_msb_hold_q[AtSinr-2][u]));
+      sinr_prod_q[u] <= SinrProdWidth'(sinr_lo_q[u]) + (SinrProdWidth'(sinr_hi_q[u]) << SinrSplit)
+          + sinr_round_q[u];
+      sinr_shift_q[u] <= SinrWidth'(sinr_prod_q[u] >> (SinrShiftWidth'(SinrShift) + SinrShiftWidth'(rest_msb_hold_q[AtSinr][u])));
       if (done_q[TermsLatency-1]) begin
         terms_o[u].inv_bias <= active_i[u] ? inv_bias_q[u] : '0;
-        terms_o[u].sinr <= active_i[u] ? SinrWidth'((sinr_shift_q[u] + (SinrWidth + 1)'(1)) >> 1) : '0;
+        terms_o[u].sinr <= active_i[u] ? sinr_shift_q[u] : '0;
       end
     end
   end
