@@ -21,11 +21,10 @@ module lup_bpu_rsqrt
   localparam int unsigned YWidth = 17;
   localparam int unsigned SquareWidth = 2 * YWidth;
   localparam int unsigned AWidth = 18;
-  localparam int unsigned ALoWidth = 9;
-  localparam int unsigned AHiWidth = AWidth - ALoWidth;
+  localparam int unsigned ASlices = 3;
+  localparam int unsigned ASliceWidth = AWidth / ASlices;
   localparam int unsigned CWidth = 19;
-  localparam int unsigned ProdLoWidth = MantWidth + ALoWidth;
-  localparam int unsigned ProdHiWidth = MantWidth + AHiWidth;
+  localparam int unsigned ProdWidth = MantWidth + ASliceWidth;
   localparam int unsigned CSumWidth = MantWidth + AWidth + 2;
   localparam int unsigned YcWidth = YWidth + CWidth;
   localparam int unsigned SeedShift = 18;
@@ -90,8 +89,7 @@ module lup_bpu_rsqrt
   for (genvar n = 0; n < Steps; n++) begin : g_step
     logic [SquareWidth-1:0] square_q;
     logic [AWidth-1:0] a_q;
-    logic [ProdLoWidth-1:0] prod_lo_q;
-    logic [ProdHiWidth-1:0] prod_hi_q;
+    logic [ASlices-1:0][ProdWidth-1:0] prod_q;
     logic signed [CWidth-1:0] c_q;
     logic signed [YcWidth-1:0] yc_q;
     logic [YWidth-1:0] y_q;
@@ -100,7 +98,8 @@ module lup_bpu_rsqrt
     logic [CSumWidth-1:0] c_sum;
     logic [YcWidth-1:0] y_round;
 
-    assign c_sum   = CFold - CSumWidth'(prod_lo_q) - (CSumWidth'(prod_hi_q) << ALoWidth);
+    assign c_sum = CFold - CSumWidth'(prod_q[0]) - (CSumWidth'(prod_q[1]) << ASliceWidth) -
+        (CSumWidth'(prod_q[2]) << (2 * ASliceWidth));
     assign y_round = YcWidth'(yc_q) + (YcWidth'(1) << (StepShift - 1));
 
     always_ff @(posedge clk_i) begin
@@ -113,8 +112,9 @@ module lup_bpu_rsqrt
       m_hold_q[1] <= m_hold_q[0];
 
       // m * a over two stages, then c
-      prod_lo_q <= ProdLoWidth'(m_hold_q[1]) * ProdLoWidth'(a_q[ALoWidth-1:0]);
-      prod_hi_q <= ProdHiWidth'(m_hold_q[1]) * ProdHiWidth'(a_q[AWidth-1:ALoWidth]);
+      for (int k = 0; k < ASlices; k++) begin
+        prod_q[k] <= ProdWidth'(m_hold_q[1]) * ProdWidth'(a_q[k*ASliceWidth+:ASliceWidth]);
+      end
       y_hold_q[2] <= y_hold_q[1];
       m_hold_q[2] <= m_hold_q[1];
       c_q <= CWidth'(signed'(c_sum) >>> ProductShift);
