@@ -43,8 +43,10 @@ module lup_bpu
   slot_t slot_q;
   group_t group_q;
   logic [UserCntWidth-1:0] users_q;
+  logic [UserCntWidth-1:0] columns_q;
   logic [NoiseWidth-1:0] noise_q;
-  logic [Users-1:0] active;
+  logic [Users-1:0] user_active;
+  logic [Users-1:0] column_active;
 
   if (Cfg.matrix_port) begin : g_matrix_port
     assign frame_hit = mx_i.valid && mx_i.sof && mx_i.bpu == BpuIdxWidth'(Index);
@@ -97,6 +99,7 @@ module lup_bpu
       slot_q <= '0;
       group_q <= '0;
       users_q <= '0;
+      columns_q <= '0;
       noise_q <= '0;
     end else begin
       if (frame_hit && !building_q) begin
@@ -104,6 +107,7 @@ module lup_bpu
         slot_q <= in_slot;
         group_q <= in_group;
         users_q <= job_ctx_i[in_slot].users;
+        columns_q <= job_ctx_i[in_slot].columns;
         noise_q <= job_ctx_i[in_slot].noise_var;
       end
       if (take_row) begin
@@ -115,8 +119,11 @@ module lup_bpu
     end
   end
 
+  // The matrix takes the users' columns and the interference vectors behind them, and the
+  // bias terms are those of the users alone.
   for (genvar u = 0; u < Users; u++) begin : g_active
-    assign active[u] = UserCntWidth'(u) < users_q;
+    assign user_active[u] = UserCntWidth'(u) < users_q;
+    assign column_active[u] = UserCntWidth'(u) < columns_q;
   end
 
   // registered row, feeding the Gram and the H RAM
@@ -287,7 +294,8 @@ module lup_bpu
     end else begin
       inj_valid_q <= skew_valid;
       for (int p = 0; p < Users; p++) begin
-        inj_sat_q[p] <= skew_valid[p] && !inj_back_q[p] && active[p] && skew_row[p].im == SampleMin;
+        inj_sat_q[p] <= skew_valid[p] && !inj_back_q[p] && column_active[p] &&
+            skew_row[p].im == SampleMin;
       end
     end
   end
@@ -316,7 +324,7 @@ module lup_bpu
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .cmd_i        (cmd),
-    .active_i     (active),
+    .active_i     (column_active),
     .noise_i      (noise_q),
     .h_row_i      (gram_row_q),
     .inj_valid_i  (inj_valid_q),
@@ -371,7 +379,7 @@ module lup_bpu
   lup_bias_engine u_bias (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .active_i     (active),
+    .active_i     (user_active),
     .row_valid_i  (solved_valid && back),
     .row_first_i  (w_index_q == '0),
     .row_last_i   (w_index_q == AntIdxWidth'(Antennas - 1)),
@@ -461,6 +469,10 @@ module lup_bpu
   frame_length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     capture_q && in_valid && in_eof |-> row_index_q == AntIdxWidth'(Antennas - 1));
+
+  columns_cover_users_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    frame_hit && !building_q |-> job_ctx_i[in_slot].columns >= job_ctx_i[in_slot].users);
 
   frame_unbroken_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) capture_q |-> in_valid);

@@ -256,12 +256,14 @@
   endtask
 
   // one job context for the matrix, and noise in the other slot
-  function automatic void set_context(slot_t slot, int users, int unsigned noise_var,
+  function automatic void set_context(slot_t slot, int users, int columns, int unsigned noise_var,
                                       int other_users);
     job_ctx[slot].valid = 1'b1;
     job_ctx[slot].users = UserCntWidth'(users);
+    job_ctx[slot].columns = UserCntWidth'(columns);
     job_ctx[slot].noise_var = noise_var;
     job_ctx[slot^1].users = UserCntWidth'(other_users);
+    job_ctx[slot^1].columns = UserCntWidth'(other_users);
     job_ctx[slot^1].noise_var = 32'($urandom);
   endfunction
 

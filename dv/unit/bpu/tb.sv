@@ -149,7 +149,7 @@ module tb;
     group_t group = group_t'($urandom);
 
     for (int s = 0; s < Slots; s++) job_ctx[s] = '0;
-    set_context(slot, users, noise_var, Users);
+    set_context(slot, users, users, noise_var, Users);
     expect_matrix(slot, group);
     w_free <= free_delay == 0;
 

@@ -85,7 +85,7 @@ module tb;
     group_t group = group_t'($urandom);
 
     job_ctx[slot] = '0;
-    set_context(slot, users, noise_var, $urandom_range(Users));
+    set_context(slot, users, users, noise_var, $urandom_range(Users));
 
     model.bpu(users, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
     model.bias_engine(users, wr, wi, hr, hi, model_inv_bias, model_sinr, model_bias_sat);
