@@ -189,6 +189,21 @@
     end
   endfunction
 
+  function automatic void zero_column(inout plane_t hr, inout plane_t hi, input int column);
+    for (int b = 0; b < Antennas; b++) begin
+      hr[b][column] = 0;
+      hi[b][column] = 0;
+    end
+  endfunction
+
+  function automatic void scale_column(inout plane_t hr, inout plane_t hi, input int column,
+                                       input real gain);
+    for (int b = 0; b < Antennas; b++) begin
+      hr[b][column] = to_s16(real'(hr[b][column]) * gain);
+      hi[b][column] = to_s16(real'(hi[b][column]) * gain);
+    end
+  endfunction
+
   // N0 of a per-antenna SNR at the nominal level, LSB 2^-30
   function automatic int unsigned noise_for(real snr_db);
     return $unsigned($rtoi(NominalRms * NominalRms / (10.0 ** (snr_db / 10.0))));

@@ -129,9 +129,12 @@ module tb;
     lane <= '0;
   endtask
 
-  task automatic run_case(input string label, input int users, input int unsigned noise_var,
-                          input plane_t hr, input plane_t hi, input bit use_hi, input slot_t slot,
-                          input int free_delay, input bit regular);
+  // A matrix of columns columns, the users followed by the interference vectors. The bias terms
+  // and their events are those of the users alone.
+  task automatic run_irc_case(input string label, input int users, input int columns,
+                              input int unsigned noise_var, input plane_t hr, input plane_t hi,
+                              input bit use_hi, input slot_t slot, input int free_delay,
+                              input bit regular);
     shortint wr[Antennas][Users];
     shortint wi[Antennas][Users];
     int unsigned inv_bias[Users];
@@ -149,11 +152,11 @@ module tb;
     group_t group = group_t'($urandom);
 
     for (int s = 0; s < Slots; s++) job_ctx[s] = '0;
-    set_context(slot, users, users, noise_var, Users);
+    set_context(slot, users, columns, noise_var, Users);
     expect_matrix(slot, group);
     w_free <= free_delay == 0;
 
-    model.bpu(users, users, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+    model.bpu(users, columns, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
     model.bias_engine(users, wr, wi, hr, hi, model_inv_bias, model_sinr, model_bias_sat);
     spec_terms(users, wr, wi, hr, hi, spec_inv_bias, spec_sinr, spec_sat);
     spec_sat += sat - model_bias_sat;
@@ -196,12 +199,19 @@ module tb;
       mismatches++;
     end
     check_latency(label, first_row_cycle, MaxCycles, free_delay, mismatches);
-    if (regular) check_lmmse(label, users, noise_var, hr, hi, mismatches);
+    if (regular) check_lmmse(label, columns, noise_var, hr, hi, mismatches);
 
-    $display("%s: users %0d N0 %0d, %0d cycles, %0d saturations, %0d floors, %0d mismatches",
-             label, users, noise_var, terms_cycle - first_row_cycle, got_stat.saturations,
-             got_stat.floors, mismatches);
+    $display(
+        "%s: users %0d columns %0d N0 %0d, %0d cycles, %0d saturations, %0d floors, %0d mismatches",
+        label, users, columns, noise_var, terms_cycle - first_row_cycle, got_stat.saturations,
+        got_stat.floors, mismatches);
     errors += mismatches;
+  endtask
+
+  task automatic run_case(input string label, input int users, input int unsigned noise_var,
+                          input plane_t hr, input plane_t hi, input bit use_hi, input slot_t slot,
+                          input int free_delay, input bit regular);
+    run_irc_case(label, users, users, noise_var, hr, hi, use_hi, slot, free_delay, regular);
   endtask
 
   initial begin
@@ -256,6 +266,30 @@ module tb;
 
     // a noise variance of 1024 puts the pivot exactly on the floor, which is not floored
     run_case("pivot on the floor", 1, 1024, hr, hi, 1'b0, 0, 0, 1'b0);
+
+    // interference vectors up to the build's columns, and fewer than that
+    random_channel(Users, NominalRms, hr, hi);
+    run_irc_case("six users, two interferers", 6, 8, noise_for(20.0), hr, hi, 1'b0, 1, 0, 1'b1);
+    random_channel(Users, NominalRms, hr, hi);
+    run_irc_case("one user, seven interferers", 1, 8, noise_for(25.0), hr, hi, 1'b1, 0, 0, 1'b1);
+    random_channel(5, NominalRms, hr, hi);
+    run_irc_case("three users, two interferers", 3, 5, noise_for(15.0), hr, hi, 1'b0, 0, 0, 1'b1);
+
+    // an interference vector equal to a user's channel without noise: its pivot floors
+    random_channel(5, NominalRms, hr, hi);
+    same_beam(hr, hi, 4, 1);
+    run_irc_case("interferer on a user's channel", 4, 5, 0, hr, hi, 1'b1, 1, 0, 1'b0);
+
+    // an all-zero interference vector, with noise and without
+    random_channel(7, NominalRms, hr, hi);
+    zero_column(hr, hi, 6);
+    run_irc_case("zero interference vector", 5, 7, noise_for(20.0), hr, hi, 1'b0, 0, 0, 1'b1);
+    run_irc_case("zero interference vector without noise", 5, 7, 0, hr, hi, 1'b1, 1, 0, 1'b0);
+
+    // an interferer 10 dB above the users, whose diagonal saturates at the load
+    random_channel(Users, NominalRms, hr, hi);
+    scale_column(hr, hi, 7, $sqrt(10.0));
+    run_irc_case("strong interferer", 7, 8, noise_for(30.0), hr, hi, 1'b0, 1, 0, 1'b0);
 
     repeat (8) @(posedge clk);
     report();

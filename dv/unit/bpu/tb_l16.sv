@@ -67,10 +67,12 @@ module tb;
   // One matrix: the frame goes out at once, the outputs are checked as soon as the terms are
   // out, and the task returns in the cycle after done, so the next call follows back to back.
   // With foreign set, a frame for another unit passes on the port while the unit builds.
-  task automatic run_case(input string label, input int users, input int unsigned noise_var,
-                          input plane_t hr, input plane_t hi, input slot_t slot,
-                          input int free_delay, input bit regular, input bit foreign,
-                          output longint unsigned first_row);
+  // The matrix has columns columns, the users followed by the interference vectors, and the bias
+  // terms and their events are those of the users alone.
+  task automatic run_irc_case(input string label, input int users, input int columns,
+                              input int unsigned noise_var, input plane_t hr, input plane_t hi,
+                              input slot_t slot, input int free_delay, input bit regular,
+                              input bit foreign, output longint unsigned first_row);
     shortint wr[Antennas][Users];
     shortint wi[Antennas][Users];
     int unsigned inv_bias[Users];
@@ -85,9 +87,9 @@ module tb;
     group_t group = group_t'($urandom);
 
     job_ctx[slot] = '0;
-    set_context(slot, users, users, noise_var, $urandom_range(Users));
+    set_context(slot, users, columns, noise_var, $urandom_range(Users));
 
-    model.bpu(users, users, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+    model.bpu(users, columns, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
     model.bias_engine(users, wr, wi, hr, hi, model_inv_bias, model_sinr, model_bias_sat);
 
     expect_matrix(slot, group);
@@ -140,13 +142,21 @@ module tb;
     end
     check_stat(label, slot, sat, floors, mismatches);
     check_latency(label, sof_cycle, TermsBudget, free_delay, mismatches);
-    if (regular) check_lmmse(label, users, noise_var, hr, hi, mismatches);
+    if (regular) check_lmmse(label, columns, noise_var, hr, hi, mismatches);
 
-    $display(
-        "%s: users %0d N0 %0d, %0d cycles to the terms, %0d saturations, %0d floors, %0d mismatches",
-        label, users, noise_var, terms_cycle - sof_cycle, got_stat.saturations, got_stat.floors,
-        mismatches);
+    $display("%s: users %0d columns %0d N0 %0d, %0d cycles to the terms, %s", label, users,
+             columns, noise_var, terms_cycle - sof_cycle,
+             $sformatf("%0d saturations, %0d floors, %0d mismatches", got_stat.saturations,
+                       got_stat.floors, mismatches));
     errors += mismatches;
+  endtask
+
+  task automatic run_case(input string label, input int users, input int unsigned noise_var,
+                          input plane_t hr, input plane_t hi, input slot_t slot,
+                          input int free_delay, input bit regular, input bit foreign,
+                          output longint unsigned first_row);
+    run_irc_case(label, users, users, noise_var, hr, hi, slot, free_delay, regular, foreign,
+                 first_row);
   endtask
 
   initial begin
@@ -264,6 +274,36 @@ module tb;
 
     // a noise variance of 1024 puts the pivot exactly on the floor, which is not floored
     run_case("pivot on the floor", Users, 1024, hr, hi, 1, 0, 1'b0, 1'b0, first_row);
+
+    // interference vectors up to the build's columns, and fewer than that, back to back
+    random_channel(Users, NominalRms, hr, hi);
+    run_irc_case("twelve users, four interferers", 12, 16, noise_for(20.0), hr, hi, 0, 0, 1'b1,
+                 1'b1, first_row);
+    random_channel(Users, NominalRms, hr, hi);
+    run_irc_case("three users, thirteen interferers", 3, 16, noise_for(25.0), hr, hi, 1, 0, 1'b1,
+                 1'b0, first_row);
+    random_channel(12, NominalRms, hr, hi);
+    run_irc_case("nine users, three interferers", 9, 12, noise_for(15.0), hr, hi, 0, 0, 1'b1, 1'b0,
+                 first_row);
+
+    // an interference vector equal to a user's channel without noise: its pivot floors
+    random_channel(12, NominalRms, hr, hi);
+    same_beam(hr, hi, 11, 3);
+    run_irc_case("interferer on a user's channel", 10, 12, 0, hr, hi, 1, 0, 1'b0, 1'b0, first_row);
+
+    // an all-zero interference vector, with noise and without
+    random_channel(Users, NominalRms, hr, hi);
+    zero_column(hr, hi, 13);
+    run_irc_case("zero interference vector", 12, 16, noise_for(20.0), hr, hi, 0, 0, 1'b1, 1'b0,
+                 first_row);
+    run_irc_case("zero interference vector without noise", 12, 16, 0, hr, hi, 1, 0, 1'b0, 1'b0,
+                 first_row);
+
+    // an interferer 10 dB above the users, whose diagonal saturates at the load
+    random_channel(Users, NominalRms, hr, hi);
+    scale_column(hr, hi, 15, $sqrt(10.0));
+    run_irc_case("strong interferer", 12, 16, noise_for(30.0), hr, hi, 0, 0, 1'b0, 1'b0,
+                 first_row);
 
     repeat (8) @(posedge clk);
     report();
