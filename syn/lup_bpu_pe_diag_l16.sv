@@ -14,9 +14,11 @@ module lup_bpu_pe_diag_l16
   input  logic                          acc_valid_back_i,
   input  cplx24_t                       acc_back_i,
   output cplx24_t                       chain_o,
+  output cplx24_t                       chain_next_o,
   output logic                          out_valid_o,
   output cplx16_t                       out_o,
   output logic       [   RootWidth-1:0] root_o,
+  output logic       [   RootWidth-1:0] root_next_o,
   output logic       [DiagSatWidth-1:0] sat_o,
   output logic                          floor_o
 );
@@ -37,9 +39,11 @@ module lup_bpu_pe_diag_l16
     .acc_valid_back_i(acc_valid_back_i),
     .acc_back_i      (acc_back_i),
     .chain_o         (chain_o),
+    .chain_next_o    (chain_next_o),
     .out_valid_o     (out_valid_o),
     .out_o           (out_o),
     .root_o          (root_o),
+    .root_next_o     (root_next_o),
     .sat_o           (sat_o),
     .floor_o         (floor_o)
   );
