@@ -26,6 +26,7 @@ module tb;
     lane_mask_t lane_mask;
     int symbols;
     int users;
+    int columns;
     logic [Bpus-1:0] unit_mask;
     shortint bwr[Bpus][lup_dv_pkg::Antennas][lup_dv_pkg::MaxUsers];
     shortint bwi[Bpus][lup_dv_pkg::Antennas][lup_dv_pkg::MaxUsers];
@@ -89,6 +90,7 @@ module tb;
   int killed_jobs;
   int early_jobs;
   int fewer_users;
+  int interference_groups;
 
   initial begin
     clk = 1'b0;
@@ -99,6 +101,17 @@ module tb;
 
   function automatic int pick(int n);
     return int'($urandom_range(n - 1, 0));
+  endfunction
+
+  // half of the interference entries at full scale, of either sign
+  function automatic shortint interference_sample();
+    case (pick(
+        4
+    ))
+      0: return 16'sh7fff;
+      1: return 16'sh8000;
+      default: return shortint'($urandom());
+    endcase
   endfunction
 
   // units with a basepoint among the valid lanes, one every stride lanes from lane 0
@@ -130,14 +143,33 @@ module tb;
       g.users = 1 + pick(Users - 1);
       fewer_users++;
     end
+
+    // The interference columns of an IRC job carry nonzero matrices and terms, which the
+    // interpolator carries like a user's and the equalizer drops.
+    g.columns = g.users;
+    if (pick(3) == 0) begin
+      g.users   = 1 + pick(Users - 1);
+      g.columns = g.users + 1 + pick(Users - g.users);
+      interference_groups++;
+    end
     for (int k = 0; k < Bpus; k++) begin
       for (int u = 0; u < Users; u++) begin
         bit active = g.unit_mask[k] && u < g.users;
+        bit interference = g.unit_mask[k] && u >= g.users && u < g.columns;
         g.binv[k][u]  = active ? int'($urandom_range(65535, 0)) : 0;
         g.bsinr[k][u] = active ? int'($urandom_range((1 << SinrWidth) - 1, 0)) : 0;
+        if (interference) begin
+          g.binv[k][u] = pick(2) == 0 ? (1 << TermWidth) - 1 : int'($urandom_range(65535, 0));
+          g.bsinr[k][u] = pick(2) == 0 ? (1 << SinrWidth) - 1 :
+              int'($urandom_range((1 << SinrWidth) - 1, 0));
+        end
         for (int b = 0; b < Antennas; b++) begin
           g.bwr[k][b][u] = active ? shortint'($urandom()) : 16'sd0;
           g.bwi[k][b][u] = active ? shortint'($urandom()) : 16'sd0;
+          if (interference) begin
+            g.bwr[k][b][u] = interference_sample();
+            g.bwi[k][b][u] = interference_sample();
+          end
         end
       end
     end
@@ -409,6 +441,7 @@ module tb;
     killed_jobs = 0;
     early_jobs = 0;
     fewer_users = 0;
+    interference_groups = 0;
     wait (rst_n === 1'b1);
     while (cycle < TimeoutCycles && tokens_checked < NumJobs) @(posedge clk);
     repeat (20) @(posedge clk);
@@ -420,11 +453,11 @@ module tb;
     end
     if (stride15_groups == 0 || interpolated_groups == 0 || partial_groups == 0 ||
         killed_jobs == 0 || early_jobs == 0 || (!Cfg.matrix_port && h_frames == 0) ||
-        (Cfg.matrix_port && fewer_users == 0)) begin
+        (Cfg.matrix_port && fewer_users == 0) || interference_groups == 0) begin
       $error(
-          "stimulus missed a case: %0d stride 15, %0d interpolated, %0d partial, %0d killed, %0d ended early, %0d H frames, %0d with fewer users",
+          "stimulus missed a case: %0d stride 15, %0d interpolated, %0d partial, %0d killed, %0d ended early, %0d H frames, %0d with fewer users, %0d with interference columns",
           stride15_groups, interpolated_groups, partial_groups, killed_jobs, early_jobs, h_frames,
-          fewer_users);
+          fewer_users, interference_groups);
       errors++;
     end
     $display(
@@ -432,6 +465,7 @@ module tb;
         tokens_checked, frames_sent, h_frames, stride15_groups, interpolated_groups,
         partial_groups, killed_jobs, early_jobs);
     if (Cfg.matrix_port) $display("%0d groups with fewer than %0d users", fewer_users, Users);
+    $display("%0d groups with interference columns", interference_groups);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
