@@ -18,6 +18,7 @@ module tb;
   typedef struct {
     int slot;
     int users;
+    int columns;
     int qm[Users];
     int frames;
   } job_t;
@@ -79,6 +80,7 @@ module tb;
   longint last_done;
   int full_mixed_frames;
   int full_rate_frames;
+  int interference_frames;
 
   initial begin
     clk = 1'b0;
@@ -124,6 +126,7 @@ module tb;
     ctx = job_ctx_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     ctx.valid = 1'b1;
     ctx.users = UserCntWidth'(job.users);
+    ctx.columns = UserCntWidth'(job.columns);
     for (int u = 0; u < Users; u++) ctx.qm[u] = QmWidth'(job.qm[u]);
     job_ctx[job.slot] <= ctx;
   endtask
@@ -215,8 +218,15 @@ module tb;
         frame.x[l][u].re  = random_x(kind);
         frame.x[l][u].im  = random_x(kind);
         frame.terms[l][u] = random_term(kind);
+        // interference columns at full scale, which would saturate every LLR of theirs
+        if (u >= job.users && u < job.columns) begin
+          frame.x[l][u].re  = pick(2) == 0 ? 16'sh7fff : 16'sh8000;
+          frame.x[l][u].im  = pick(2) == 0 ? 16'sh7fff : 16'sh8000;
+          frame.terms[l][u] = '1;
+        end
       end
     end
+    if (job.columns > job.users) interference_frames++;
     predict(job, job_idx, frame);
     frames_sent++;
     if (job.users == Users && cycle + 1 - last_done == MinFrameSpacing) full_rate_frames++;
@@ -292,7 +302,13 @@ module tb;
       jobs[j].slot  = j % Slots;
       jobs[j].users = (pick(3) == 0) ? Users : 1 + pick(Users);
       for (int u = 0; u < Users; u++) jobs[j].qm[u] = 2 * (1 + pick(4));
-      jobs[j].frames = (pick(5) == 0) ? 0 : 1 + pick(6);
+      jobs[j].frames  = (pick(5) == 0) ? 0 : 1 + pick(6);
+      // every fourth job of fewer users carries interference vectors
+      jobs[j].columns = jobs[j].users;
+      if (j % 4 == 1 && jobs[j].users < Users) begin
+        jobs[j].columns = jobs[j].users + 1 + pick(Users - jobs[j].users);
+        for (int u = jobs[j].users; u < jobs[j].columns; u++) jobs[j].qm[u] = 8;
+      end
     end
     last_done = -MinFrameSpacing;
 
@@ -434,6 +450,7 @@ module tb;
     partial_frames = 0;
     full_mixed_frames = 0;
     full_rate_frames = 0;
+    interference_frames = 0;
     foreach (modulation_seen[m]) modulation_seen[m] = 0;
     foreach (stat_sum[s]) stat_sum[s] = 0;
     wait (rst_n === 1'b1);
@@ -459,9 +476,9 @@ module tb;
       $error("stimulus missed a case: no entry in flight at the reset");
       errors++;
     end
-    if (saturating_frames == 0 || partial_frames == 0) begin
-      $error("stimulus missed a case: %0d saturating, %0d partial frames", saturating_frames,
-             partial_frames);
+    if (saturating_frames == 0 || partial_frames == 0 || interference_frames == 0) begin
+      $error("stimulus missed a case: %0d saturating, %0d partial, %0d interference frames",
+             saturating_frames, partial_frames, interference_frames);
       errors++;
     end
     if (full_mixed_frames == 0 || full_rate_frames == 0) begin
@@ -469,8 +486,9 @@ module tb;
              full_mixed_frames, full_rate_frames);
       errors++;
     end
-    $display("jobs %0d, frames %0d (saturating %0d, partial %0d), chunks %0d", tokens_checked,
-             frames_sent, saturating_frames, partial_frames, chunks_checked);
+    $display("jobs %0d, frames %0d (saturating %0d, partial %0d, interference %0d), chunks %0d",
+             tokens_checked, frames_sent, saturating_frames, partial_frames, interference_frames,
+             chunks_checked);
     $display("lowest credit count %0d, %0d full frames of mixed orders, %0d at full rate",
              min_credits, full_mixed_frames, full_rate_frames);
     if (min_credits != 0) begin
