@@ -17,6 +17,7 @@ module tb;
     int              index;
     int              slot;
     int              users;
+    int              columns;
     int              nsc;
     int              nsym;
     int              groups;
@@ -106,6 +107,7 @@ module tb;
   int unsigned                 b_lat_min = 200;
   int unsigned                 b_lat_max = 200;
   int unsigned                 gap_percent = 0;
+  int unsigned                 interference_percent = 0;
 
   // expected bytes and what was written
   int                          exp_owner                            [longint unsigned];
@@ -139,6 +141,7 @@ module tb;
   int unsigned                 cov_err_jobs = 0;
   int unsigned                 cov_cpl_err = 0;
   int unsigned                 cov_both_slots_busy = 0;
+  int unsigned                 cov_interference = 0;
   int unsigned                 b_count = 0;
   int unsigned                 act_count = 0;
   int unsigned                 out_now = 0;
@@ -330,6 +333,17 @@ module tb;
         err_beat[(job.base[u]+64'($urandom_range(job.nsym*job.nsc*job.qm[u]-1)))>>5] = 1'b1;
       end
     end
+    // Interference columns get a modulation order and a buffer that no chunk may reach, so
+    // a write for one of them lands outside the expected buffers.
+    job.columns = job.users;
+    if (interference_percent != 0 && $urandom_range(99) < interference_percent) begin
+      job.columns = job.users + 1 + $urandom_range(Users - job.users - 1);
+      for (int u = job.users; u < job.columns; u++) begin
+        job.qm[u]   = 8;
+        job.base[u] = place(job.nsym * job.nsc * 8, $urandom_range(BeatBytes - 1), near_page);
+      end
+      cov_interference++;
+    end
     job.cpl_addr = CplRegion + 64'(CplBytes * cpl_count);
     cpl_count++;
     if (with_err && $urandom_range(2) == 0) err_beat[job.cpl_addr>>5] = 1'b1;
@@ -393,6 +407,7 @@ module tb;
       job_ctx[slot].groups <= GroupWidth'(job.groups);
       job_ctx[slot].nsym <= SymWidth'(job.nsym);
       job_ctx[slot].users <= UserCntWidth'(job.users);
+      job_ctx[slot].columns <= UserCntWidth'(job.columns);
       for (int u = 0; u < Users; u++) begin
         job_ctx[slot].qm[u] <= QmWidth'(job.qm[u]);
         job_ctx[slot].llr_base[u] <= addr_t'(job.base[u]);
@@ -620,6 +635,7 @@ module tb;
     gap_percent = 0;
     job = make_job(first, -1, 1'b0, 1'b0);
     job.users = Users;
+    job.columns = Users;
     job.nsc = 192;
     job.nsym = 4;
     job.groups = 12;
@@ -689,6 +705,11 @@ module tb;
     gap_percent = 20;
     run_phase("errors", 10, -1, 1'b1, 1'b1, 0);
 
+    gap_percent = 10;
+    interference_percent = 100;
+    run_phase("interference", 8, -1, 1'b0, 1'b0, 0);
+    interference_percent = 0;
+
     throughput();
 
     repeat (400) step();
@@ -707,6 +728,7 @@ module tb;
     if (cov_err_jobs == 0) fail("no job saw an error response");
     if (cov_cpl_err == 0) fail("no completion entry saw an error response");
     if (cov_both_slots_busy == 0) fail("the two slots never overlapped");
+    if (cov_interference == 0) fail("no job carried interference columns");
     $display(
         "coverage: %0d chunks across 4 KB, killed chunks %0d dropped and %0d written, %0d error jobs, %0d completion errors",
         cov_split, cov_killed_dropped, cov_killed_written, cov_err_jobs, cov_cpl_err);
