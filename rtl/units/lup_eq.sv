@@ -145,14 +145,15 @@ module lup_eq
   // keep their inputs, and its term is zeroed in stage 3. Skipping zero entries leaves the
   // result unchanged, and it keeps the operand copies of a lane apart in the builds without
   // gating, where equal copies would be joined into one register that drives every
-  // multiplier of the lane.
+  // multiplier of the lane. Columns at or above the job's user count are skipped as well,
+  // because the interference columns of an IRC job carry nonzero W there.
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
       y_vp_in[l] = to_vp(in_i.y[l]);
       for (int u = 0; u < Users; u++) begin
         gate_in[l][u] = Cfg.has_gating && ({1'b0, magnitude(in_i.y[l])} < thr_data_in) &&
             ({1'b0, magnitude(in_i.w[l][u])} < thr_matrix_in);
-        skip_in[l][u] = gate_in[l][u] || in_i.w[l][u] == '0;
+        skip_in[l][u] = gate_in[l][u] || in_i.w[l][u] == '0 || !user_active_in[u];
         load_in[l][u] = in_i.valid && !skip_in[l][u];
       end
     end

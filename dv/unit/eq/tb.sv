@@ -24,6 +24,7 @@ module tb;
   typedef struct {
     int slot;
     int users;
+    int columns;
     int thr_data;
     int thr_matrix;
     int frames;
@@ -101,6 +102,7 @@ module tb;
   int partial_frames;
   int back_to_back;
   int stale_skipped;
+  int interference_frames;
   bit holds_product[Lanes][Users];
   int exp_seen[MaxExp+1];
   longint last_eof;
@@ -132,6 +134,10 @@ module tb;
     endcase
   endfunction
 
+  function automatic shortint full_scale();
+    return pick(2) == 0 ? 16'sh7fff : 16'sh8000;
+  endfunction
+
   function automatic int random_threshold();
     case (pick(
         5
@@ -158,14 +164,16 @@ module tb;
     ctx = job_ctx_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
     ctx.valid = 1'b1;
     ctx.users = UserCntWidth'(job.users);
+    ctx.columns = UserCntWidth'(job.columns);
     ctx.thr_data = ThrWidth'(job.thr_data);
     ctx.thr_matrix = ThrWidth'(job.thr_matrix);
     job_ctx[job.slot] <= ctx;
   endtask
 
   // A gated MAC of the FR2 build keeps the operands of its last ungated beat, and so does a MAC
-  // of the 16-layer build on a zero W entry. Such beats over a nonzero held product are counted,
-  // because only they show that the stale term is dropped.
+  // of the 16-layer build on a zero W entry and a MAC of a column at or above the user count.
+  // Such beats over a nonzero held product are counted, because only they show that the stale
+  // term is dropped.
   function automatic void count_stale_skipped(
       job_t job, shortint yr[Lanes][Antennas], shortint yi[Lanes][Antennas],
       shortint wr[Lanes][Antennas][Users], shortint wi[Lanes][Antennas][Users]);
@@ -181,7 +189,7 @@ module tb;
           mag_w = lup_model_pkg::max_value(lup_model_pkg::abs1(wr[l][b][u]),
                                            lup_model_pkg::abs1(wi[l][b][u]));
           gated = !Layers16 && mag_y < job.thr_data && mag_w < job.thr_matrix;
-          zero_skip = Layers16 && wr[l][b][u] == 0 && wi[l][b][u] == 0;
+          zero_skip = (Layers16 && wr[l][b][u] == 0 && wi[l][b][u] == 0) || u >= job.users;
           if (gated || zero_skip) begin
             if (holds_product[l][u]) stale_skipped++;
           end else begin
@@ -200,6 +208,8 @@ module tb;
     shortint yi[Lanes][lup_dv_pkg::Antennas];
     shortint wr[Lanes][lup_dv_pkg::Antennas][lup_dv_pkg::MaxUsers];
     shortint wi[Lanes][lup_dv_pkg::Antennas][lup_dv_pkg::MaxUsers];
+    shortint mwr[Lanes][lup_dv_pkg::Antennas][lup_dv_pkg::MaxUsers];
+    shortint mwi[Lanes][lup_dv_pkg::Antennas][lup_dv_pkg::MaxUsers];
     entry_t e;
     frame_tag_t tag;
     bit zero_padded;
@@ -225,6 +235,11 @@ module tb;
             wr[l][b][u] = 16'sd0;
             wi[l][b][u] = 16'sd0;
           end
+          // interference columns carry full-scale W, and the columns past them zero
+          if (job.columns > job.users && u >= job.users) begin
+            wr[l][b][u] = (u < job.columns && tag.lane_mask[l]) ? full_scale() : 16'sd0;
+            wi[l][b][u] = (u < job.columns && tag.lane_mask[l]) ? full_scale() : 16'sd0;
+          end
           if (tag.lane_mask[l]) count_exp(wr[l][b][u], wi[l][b][u]);
         end
         if (tag.lane_mask[l]) count_exp(yr[l][b], yi[l][b]);
@@ -240,6 +255,16 @@ module tb;
         e.terms[l][u] = term_t'({$urandom(), $urandom()});
       end
     end
+    // The columns at or above the user count are masked like those of padded users, so the
+    // model sees them as the zero W entries of padded users.
+    for (int l = 0; l < Lanes; l++) begin
+      for (int b = 0; b < Antennas; b++) begin
+        for (int u = 0; u < Users; u++) begin
+          mwr[l][b][u] = (u < job.users) ? wr[l][b][u] : 16'sd0;
+          mwi[l][b][u] = (u < job.users) ? wi[l][b][u] : 16'sd0;
+        end
+      end
+    end
     for (int m = 0; m < Builds; m++) begin
       e.sat[m]   = 0;
       e.gated[m] = 0;
@@ -248,7 +273,7 @@ module tb;
         shortint xi[lup_dv_pkg::MaxUsers];
         int sat;
         int gated;
-        model[m].eq_lane(job.users, job.thr_data, job.thr_matrix, yr[l], yi[l], wr[l], wi[l], xr,
+        model[m].eq_lane(job.users, job.thr_data, job.thr_matrix, yr[l], yi[l], mwr[l], mwi[l], xr,
                          xi, sat, gated);
         for (int u = 0; u < Users; u++) begin
           e.xr[m][l][u] = xr[u];
@@ -261,6 +286,7 @@ module tb;
       end
     end
     if (e.sat[BuildIdxFr2] != 0) saturating_frames++;
+    if (job.columns > job.users) interference_frames++;
     if (e.gated[BuildIdxFr2] != 0) gated_frames++;
     count_stale_skipped(job, yr, yi, wr, wi);
 
@@ -330,6 +356,11 @@ module tb;
     foreach (jobs[j]) begin
       jobs[j].slot = j % Slots;
       jobs[j].users = (Layers16 && j % 4 == 0) ? Users : 1 + pick(Users);
+      // one job in five carries interference vectors if it has fewer users than the build
+      jobs[j].columns = jobs[j].users;
+      if (j % 5 == 2 && jobs[j].users < Users) begin
+        jobs[j].columns = jobs[j].users + 1 + pick(Users - jobs[j].users);
+      end
       jobs[j].thr_data = random_threshold();
       jobs[j].thr_matrix = random_threshold();
       jobs[j].frames = (pick(6) == 0) ? 0 : 1 + pick(5);
@@ -475,6 +506,7 @@ module tb;
     partial_frames = 0;
     back_to_back = 0;
     stale_skipped = 0;
+    interference_frames = 0;
     foreach (exp_seen[e]) exp_seen[e] = 0;
     wait (rst_n === 1'b1);
     while (cycle < TimeoutCycles && tokens_checked < NumJobs) @(posedge clk);
@@ -492,16 +524,17 @@ module tb;
       end
     end
     if (saturating_frames == 0 || (!Layers16 && gated_frames == 0) || partial_frames == 0 ||
-        back_to_back == 0 || stale_skipped == 0) begin
+        back_to_back == 0 || stale_skipped == 0 || interference_frames == 0) begin
       $error(
-          "stimulus missed a case: %0d saturating, %0d gated, %0d partial, %0d back to back, %0d stale skipped beats",
-          saturating_frames, gated_frames, partial_frames, back_to_back, stale_skipped);
+          "stimulus missed a case: %0d saturating, %0d gated, %0d partial, %0d back to back, %0d stale skipped beats, %0d with interference columns",
+          saturating_frames, gated_frames, partial_frames, back_to_back, stale_skipped,
+          interference_frames);
       errors++;
     end
     $display(
-        "jobs %0d, frames %0d (saturating %0d, gated %0d, partial %0d, back to back %0d), %0d skipped beats over a held product",
+        "jobs %0d, frames %0d (saturating %0d, gated %0d, partial %0d, back to back %0d, interference %0d), %0d skipped beats over a held product",
         tokens_checked, frames_checked, saturating_frames, gated_frames, partial_frames,
-        back_to_back, stale_skipped);
+        back_to_back, interference_frames, stale_skipped);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
