@@ -10,9 +10,4 @@ export PLACE_DENSITY = 0.55
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/macros.tcl
 
-# Hold is repaired to 20 ps rather than 10, the margin of the 8-user
-# basepoint unit. With 10 ps one register path missed hold at the fast corner
-# by 2.0 ps, and with 30 ps an output missed by 43.5 ps.
-export HOLD_SLACK_MARGIN = 20
-
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
