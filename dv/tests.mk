@@ -1174,3 +1174,17 @@ fr1_cpl_backpressure.top := tb
 fr1_cpl_backpressure.seed := 1
 fr1_cpl_backpressure.args := +test=cpl_backpressure
 fr1_cpl_backpressure.random := lup_top
+
+# interference vectors
+
+TESTS += model_cross_irc model_cross_l16_irc
+model_cross_irc.f := dv/model/tests/test.f
+model_cross_irc.top := lup_model_cross_tb
+model_cross_irc.seed := 1
+model_cross_irc.args := +irc +cases=dv/tests/cases/irc
+model_cross_irc.random :=
+model_cross_l16_irc.f := dv/model/tests/test_l16.f
+model_cross_l16_irc.top := lup_model_cross_tb
+model_cross_l16_irc.seed := 1
+model_cross_l16_irc.args := +irc +cases=dv/tests/cases/l16_irc
+model_cross_l16_irc.random :=

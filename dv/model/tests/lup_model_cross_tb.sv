@@ -29,11 +29,17 @@ module lup_model_cross_tb;
 
   function automatic int open_cases(string stage);
     string title;
+    string line;
     int cases;
     file_name = {case_dir, "/model_", stage, ".txt"};
     fd = $fopen(file_name, "r");
     if (fd == 0) $fatal(1, "cannot open %s", file_name);
     title = read_word();
+    // a note line ahead of the title
+    while (title == "#") begin
+      void'($fgets(line, fd));
+      title = read_word();
+    end
     cases = int'(read_value());
     if (title != stage || cases <= 0) $fatal(1, "%s: bad title %s %0d", file_name, title, cases);
     return cases;
@@ -51,15 +57,22 @@ module lup_model_cross_tb;
     $fclose(fd);
   endfunction
 
+  // a value outside s16 would wrap here but not in the NumPy model
+  function automatic shortint read_s16();
+    longint value = read_value();
+    if (value < -32768 || value > 32767) $fatal(1, "%s: %0d is not an s16 value", file_name, value);
+    return shortint'(value);
+  endfunction
+
   function automatic void read_vector(output shortint re[Antennas], output shortint im[Antennas]);
-    foreach (re[b]) re[b] = shortint'(read_value());
-    foreach (im[b]) im[b] = shortint'(read_value());
+    foreach (re[b]) re[b] = read_s16();
+    foreach (im[b]) im[b] = read_s16();
   endfunction
 
   function automatic void read_matrix(output shortint re[Antennas][MaxUsers],
                                       output shortint im[Antennas][MaxUsers]);
-    foreach (re[b, u]) re[b][u] = shortint'(read_value());
-    foreach (im[b, u]) im[b][u] = shortint'(read_value());
+    foreach (re[b, u]) re[b][u] = read_s16();
+    foreach (im[b, u]) im[b][u] = read_s16();
   endfunction
 
   function automatic void read_terms(output int unsigned terms[MaxUsers]);
@@ -138,6 +151,52 @@ module lup_model_cross_tb;
     end
     close_cases();
     $display("bpu: %0d cases", cases);
+  endtask
+
+  // basepoint unit with interference vectors in the columns from `users` to `columns` - 1
+  task automatic run_irc();
+    int cases = open_cases("irc");
+    for (int c = 0; c < cases; c++) begin
+      string name;
+      int users, columns;
+      int unsigned noise_var;
+      shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
+      shortint ewr[Antennas][MaxUsers], ewi[Antennas][MaxUsers];
+      shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
+      int unsigned einv[MaxUsers], esinr[MaxUsers], inv_bias[MaxUsers], sinr[MaxUsers];
+      int sat, floors;
+      expect_word("case");
+      name = read_word();
+      users = int'(read_value());
+      columns = int'(read_value());
+      noise_var = 32'(read_value());
+      if (users < 1 || columns <= users || columns > MaxUsers)
+        $fatal(1, "%s: case %s has %0d users in %0d columns", file_name, name, users, columns);
+      read_matrix(hr, hi);
+      read_matrix(ewr, ewi);
+      read_terms(einv);
+      read_terms(esinr);
+      model.bpu(users, columns, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+      for (int b = 0; b < Antennas; b++) begin
+        for (int u = 0; u < MaxUsers; u++) begin
+          check($sformatf("irc %s W[%0d][%0d] re", name, b, u), longint'(wr[b][u]),
+                longint'(ewr[b][u]));
+          check($sformatf("irc %s W[%0d][%0d] im", name, b, u), longint'(wi[b][u]),
+                longint'(ewi[b][u]));
+        end
+      end
+      for (int u = 0; u < MaxUsers; u++) begin
+        check($sformatf("irc %s user %0d inv_bias", name, u), longint'(inv_bias[u]),
+              longint'(einv[u]));
+        check($sformatf("irc %s user %0d sinr", name, u), longint'(sinr[u]), longint'(esinr[u]));
+      end
+      check($sformatf("irc %s saturations", name), longint'(sat), read_value());
+      check($sformatf("irc %s floors", name), longint'(floors), read_value());
+      $display("irc %s: %0d users, %0d columns, %0d saturations, %0d floors", name, users, columns,
+               sat, floors);
+    end
+    close_cases();
+    $display("irc: %0d cases", cases);
   endtask
 
   task automatic run_eq();
@@ -268,10 +327,14 @@ module lup_model_cross_tb;
     model = new(1'b0);
     model_ungated = new(1'b1);
     run_fft();
-    run_bpu();
-    run_eq();
-    run_llr();
-    run_interp();
+    if ($test$plusargs("irc")) begin
+      run_irc();
+    end else begin
+      run_bpu();
+      run_eq();
+      run_llr();
+      run_interp();
+    end
     if (mismatches == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches", mismatches);
     $finish;
