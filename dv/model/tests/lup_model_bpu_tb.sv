@@ -23,6 +23,9 @@ module lup_model_bpu_tb;
   // the roundings of y to 2^-16 on a value above 0.5 add up to about 2^-15
   localparam real RsqrtTolerance = 1.0 / 16384.0;
 
+  // N0 of 30 dB SNR at the nominal level, LSB 2^-30
+  localparam int unsigned NoiseVar30dB = 262;
+
   lup_ref_model model;
   int errors = 0;
 
@@ -79,8 +82,9 @@ module lup_model_bpu_tb;
   endtask
 
   // random channel at the nominal level, W against double-precision LMMSE
-  task automatic check_channel(input int users, input int unsigned noise_var, input string label,
-                               inout real worst_w);
+  // columns from `users` on are interference vectors, which get W entries but no terms
+  task automatic check_channel(input int users, input int columns, input int unsigned noise_var,
+                               input string label, inout real worst_w);
     shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
     shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
     real hr_real[Antennas][MaxUsers], hi_real[Antennas][MaxUsers];
@@ -92,7 +96,7 @@ module lup_model_bpu_tb;
     real rel;
 
     foreach (hr[b, u]) begin
-      if (u < users) begin
+      if (u < columns) begin
         hr[b][u] = to_s16(gauss() * 512.0 / $sqrt(2.0));
         hi[b][u] = to_s16(gauss() * 512.0 / $sqrt(2.0));
       end else begin
@@ -102,8 +106,8 @@ module lup_model_bpu_tb;
       hr_real[b][u] = real'(hr[b][u]) / 32768.0;
       hi_real[b][u] = real'(hi[b][u]) / 32768.0;
     end
-    model.bpu(users, users, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
-    lmmse(users, hr_real, hi_real, real'(noise_var) / 1073741824.0, ref_wr, ref_wi);
+    model.bpu(users, columns, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+    lmmse(columns, hr_real, hi_real, real'(noise_var) / 1073741824.0, ref_wr, ref_wi);
 
     for (int u = 0; u < MaxUsers; u++) begin
       for (int b = 0; b < Antennas; b++) begin
@@ -111,7 +115,7 @@ module lup_model_bpu_tb;
         real got_im = real'(wi[b][u]) / 256.0;
         err_energy += (got_re - ref_wr[u][b]) ** 2 + (got_im - ref_wi[u][b]) ** 2;
         ref_energy += ref_wr[u][b] ** 2 + ref_wi[u][b] ** 2;
-        if (u >= users && (wr[b][u] != 0 || wi[b][u] != 0)) begin
+        if (u >= columns && (wr[b][u] != 0 || wi[b][u] != 0)) begin
           $error("%s: padded user %0d has W entry at antenna %0d", label, u, b);
           errors++;
         end
@@ -266,6 +270,160 @@ module lup_model_bpu_tb;
     end
   endtask
 
+  // every slot's pivot floored no lower than 2^6 and its rsqrt finite and positive
+  function automatic int check_pivots(string label);
+    int bad = 0;
+    for (int j = 0; j < MaxUsers; j++) begin
+      if (model.last_pivot[j] < 64 || model.last_r[j] <= 0 ||
+          model.last_r[j] > (longint'(1) << 24)) begin
+        $error("%s: pivot %0d is %0d with r %0d", label, j, model.last_pivot[j], model.last_r[j]);
+        bad++;
+      end
+    end
+    return bad;
+  endfunction
+
+  // W entries of padded slots and terms of every column that is not a user
+  function automatic int check_padding(
+      string label, int users, int columns, shortint wr[Antennas][MaxUsers],
+      shortint wi[Antennas][MaxUsers], int unsigned inv_bias[MaxUsers],
+      int unsigned sinr[MaxUsers]);
+    int bad = 0;
+    for (int u = users; u < MaxUsers; u++) begin
+      if (inv_bias[u] != 0 || sinr[u] != 0) begin
+        $error("%s: column %0d has terms", label, u);
+        bad++;
+      end
+      if (u < columns) continue;
+      for (int b = 0; b < Antennas; b++) begin
+        if (wr[b][u] != 0 || wi[b][u] != 0) begin
+          $error("%s: padded slot %0d has W entries", label, u);
+          bad++;
+          break;
+        end
+      end
+    end
+    return bad;
+  endfunction
+
+  // an interference vector equal to a column before it, with zero noise variance
+  task automatic check_irc_rank_deficient(input int users, input int columns, input int first,
+                                          input int second);
+    shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
+    shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
+    int unsigned inv_bias[MaxUsers], sinr[MaxUsers];
+    int sat, floors;
+    string label = $sformatf(
+        "%0d users, %0d columns, column %0d = %0d", users, columns, second, first
+    );
+    foreach (hr[b, u]) begin
+      hr[b][u] = (u < columns) ? to_s16(gauss() * 362.0) : 16'sd0;
+      hi[b][u] = (u < columns) ? to_s16(gauss() * 362.0) : 16'sd0;
+    end
+    for (int b = 0; b < Antennas; b++) begin
+      hr[b][second] = hr[b][first];
+      hi[b][second] = hi[b][first];
+    end
+    model.bpu(users, columns, 0, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+    if (floors != 1) begin
+      $error("%s: %0d floored pivots, expected 1", label, floors);
+      errors++;
+    end
+    if (model.last_pivot[second] != 64) begin
+      $error("%s: pivot of column %0d is %0d, not the floor", label, second,
+             model.last_pivot[second]);
+      errors++;
+    end
+    errors += check_pivots(label);
+    errors += check_padding(label, users, columns, wr, wi, inv_bias, sinr);
+    $display("%s: pivot %0d r %0d, %0d saturations", label, model.last_pivot[second],
+             model.last_r[second], sat);
+  endtask
+
+  // All-zero interference vectors leave the users' W, terms and saturations of the same
+  // users without them, and each zero column has the pivot N0 / 16.
+  task automatic check_zero_vectors(input int users, input int columns,
+                                    input int unsigned noise_var);
+    shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
+    shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
+    shortint plain_wr[Antennas][MaxUsers], plain_wi[Antennas][MaxUsers];
+    int unsigned inv_bias[MaxUsers], sinr[MaxUsers], plain_inv[MaxUsers], plain_sinr[MaxUsers];
+    int sat, floors, plain_sat, plain_floors;
+    longint pivot = (longint'(noise_var) + 8) >>> 4;
+    int expected_floors = (pivot < 64) ? columns - users : 0;
+    string label = $sformatf(
+        "%0d users, %0d zero vectors, N0 %0d", users, columns - users, noise_var
+    );
+    foreach (hr[b, u]) begin
+      hr[b][u] = (u < users) ? to_s16(gauss() * 362.0) : 16'sd0;
+      hi[b][u] = (u < users) ? to_s16(gauss() * 362.0) : 16'sd0;
+    end
+    model.bpu(users, users, noise_var, hr, hi, plain_wr, plain_wi, plain_inv, plain_sinr, plain_sat,
+              plain_floors);
+    model.bpu(users, columns, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+    if (sat != plain_sat || floors != plain_floors + expected_floors) begin
+      $error("%s: %0d saturations and %0d floors, expected %0d and %0d", label, sat, floors,
+             plain_sat, plain_floors + expected_floors);
+      errors++;
+    end
+    for (int u = users; u < columns; u++) begin
+      longint expected_pivot = (pivot < 64) ? 64 : pivot;
+      if (model.last_pivot[u] != expected_pivot) begin
+        $error("%s: pivot of zero column %0d is %0d, expected %0d", label, u, model.last_pivot[u],
+               expected_pivot);
+        errors++;
+      end
+    end
+    for (int u = 0; u < MaxUsers; u++) begin
+      if (inv_bias[u] != plain_inv[u] || sinr[u] != plain_sinr[u]) begin
+        $error("%s: user %0d terms %0d %0d, without the vectors %0d %0d", label, u, inv_bias[u],
+               sinr[u], plain_inv[u], plain_sinr[u]);
+        errors++;
+      end
+      for (int b = 0; b < Antennas; b++) begin
+        if (wr[b][u] != plain_wr[b][u] || wi[b][u] != plain_wi[b][u]) begin
+          $error("%s: W[%0d][%0d] differs from the run without the vectors", label, b, u);
+          errors++;
+          break;
+        end
+      end
+    end
+    errors += check_pivots(label);
+  endtask
+
+  // Interferers `above_db` over a user's power. Every Gram diagonal past the s24 range of the
+  // array must be counted, and the pivots stay finite.
+  task automatic check_strong_interferers(input int users, input int columns, input real above_db);
+    shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
+    shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
+    int unsigned inv_bias[MaxUsers], sinr[MaxUsers];
+    int sat, floors;
+    int clipped = 0;
+    real gain = $pow(10.0, above_db / 20.0);
+    string label = $sformatf(
+        "%0d users, %0d interferers %0.0f dB above", users, columns - users, above_db
+    );
+    foreach (hr[b, u]) begin
+      real rms = (u < users) ? 362.0 : 362.0 * gain;
+      hr[b][u] = (u < columns) ? to_s16(gauss() * rms) : 16'sd0;
+      hi[b][u] = (u < columns) ? to_s16(gauss() * rms) : 16'sd0;
+    end
+    for (int u = 0; u < columns; u++) begin
+      longint diagonal = NoiseVar30dB;
+      for (int b = 0; b < Antennas; b++)
+      diagonal += longint'(hr[b][u]) * hr[b][u] + longint'(hi[b][u]) * hi[b][u];
+      if (((diagonal + 8) >>> 4) >= (longint'(1) << 23)) clipped++;
+    end
+    model.bpu(users, columns, NoiseVar30dB, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+    if (sat < clipped) begin
+      $error("%s: %0d saturations, below the %0d clipped diagonals", label, sat, clipped);
+      errors++;
+    end
+    errors += check_pivots(label);
+    errors += check_padding(label, users, columns, wr, wi, inv_bias, sinr);
+    $display("%s: %0d clipped diagonals, %0d saturations, %0d floors", label, clipped, sat, floors);
+  endtask
+
   task automatic run();
     real worst_w = 0.0;
     seed_random();
@@ -278,7 +436,7 @@ module lup_model_bpu_tb;
       int unsigned noise_var = 32'($rtoi($floor(262144.0 / $pow(10.0, SnrDb[level] / 10.0) + 0.5)));
       for (int trial = 0; trial < TrialsPerLevel; trial++) begin
         int users = (trial % 4 == 0) ? MaxUsers : random_range(1, MaxUsers);
-        check_channel(users, noise_var, $sformatf(
+        check_channel(users, users, noise_var, $sformatf(
                       "%0.0f dB trial %0d users %0d", SnrDb[level], trial, users), worst_w);
       end
     end
@@ -295,6 +453,31 @@ module lup_model_bpu_tb;
       check_rank_deficient(MaxUsers, 9, 14);
       check_rank_deficient(11, 2, 10);
     end
+
+
+    // interference vectors, after every check above so that its random sequence is kept
+    worst_w = 0.0;
+    for (int trial = 0; trial < TrialsPerLevel; trial++) begin
+      int columns = (trial % 3 == 2) ? random_range(2, MaxUsers) : MaxUsers;
+      int users = random_range(1, columns - 1);
+      int unsigned noise_var = (trial % 2 == 0) ? NoiseVar30dB : 26214;
+      check_channel(users, columns, noise_var, $sformatf(
+                    "N0 %0d trial %0d users %0d columns %0d", noise_var, trial, users, columns),
+                    worst_w);
+    end
+    $display("largest W relative error with interference vectors %e", worst_w);
+    check_irc_rank_deficient(MaxUsers - 2, MaxUsers, 2, MaxUsers - 1);
+    check_irc_rank_deficient(1, 2, 0, 1);
+    check_irc_rank_deficient(MaxUsers - 3, MaxUsers, MaxUsers - 2, MaxUsers - 1);
+    check_irc_rank_deficient(MaxUsers / 2, MaxUsers / 2 + 2, 0, MaxUsers / 2 + 1);
+    check_zero_vectors(MaxUsers - 2, MaxUsers, 0);
+    check_zero_vectors(MaxUsers - 2, MaxUsers, NoiseVar30dB);
+    check_zero_vectors(MaxUsers / 2, MaxUsers, 1015);
+    check_zero_vectors(MaxUsers / 2, MaxUsers, 1016);
+    check_zero_vectors(1, 3, NoiseVar30dB);
+    check_strong_interferers(MaxUsers - 2, MaxUsers, 10.0);
+    check_strong_interferers(MaxUsers / 2, MaxUsers, 10.0);
+    check_strong_interferers(MaxUsers - 2, MaxUsers, 20.0);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

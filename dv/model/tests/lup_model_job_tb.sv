@@ -163,6 +163,171 @@ module lup_model_job_tb;
              res.llr_saturations, res.floors, res.gated);
   endtask
 
+  // Users and interferers with channels of the same kind and level in noiseless received
+  // vectors. The job with the interferers' estimates as interference vectors must decode every
+  // bit, and its error must lie well below that of the same job without them, which treats the
+  // interference as noise.
+  task automatic run_irc_plant(input lup_ref_model model, input string label, input int users,
+                               input int interferers, input int qm[MaxUsers], input int stride,
+                               input int mode, input int nsc, input int symbols);
+    localparam longint unsigned PlainHBase = 64'h0040_0000;
+    lup_mem_image mem = new();
+    lup_job_desc d = new();
+    lup_job_desc plain = new();
+    byte unsigned raw[DescBytes];
+    lup_ref_result res;
+    lup_ref_result plain_res;
+    int columns = users + interferers;
+    real flat_re[Antennas][MaxUsers], flat_im[Antennas][MaxUsers];
+    real tilt_re[Antennas][MaxUsers], tilt_im[Antennas][MaxUsers], phase[Antennas][MaxUsers];
+    int sent[MaxUsers][$];
+    real sent_re[MaxUsers][$], sent_im[MaxUsers][$];
+    int  basepoint = 0;
+    int  bit_errors = 0;
+    int  plain_bit_errors = 0;
+    real error_energy = 0.0;
+    real plain_error_energy = 0.0;
+    real irc_db, plain_db;
+    real scale = EntryRms / $sqrt(2.0 * (1.0 + Tilt * Tilt));
+
+    d.users = users;
+    d.interferers = interferers;
+    d.symbols = symbols;
+    d.stride = stride;
+    d.mode = mode;
+    d.nsc = nsc;
+    d.noise_var = NoiseVar30dB;
+    d.h_base = 64'h0001_0000;
+    d.y_base = 64'h0100_0000;
+    d.y_pitch = longint'(nsc) * 256 + 128;
+    for (int u = 0; u < MaxUsers; u++) begin
+      d.qm[u] = (u < users) ? qm[u] : 0;
+      d.llr_base[u] = 64'h0800_0000 + longint'(u) * 64'h1_0003;
+    end
+
+    foreach (flat_re[b, c]) begin
+      flat_re[b][c] = gauss() * scale;
+      flat_im[b][c] = gauss() * scale;
+      tilt_re[b][c] = gauss() * scale * Tilt;
+      tilt_im[b][c] = gauss() * scale * Tilt;
+      phase[b][c]   = 2.0 * Pi * uniform();
+    end
+
+    // estimates of every column with interference vectors, and of the users alone
+    for (int g = 0; g * 16 < nsc; g++) begin
+      int valid_lanes = (nsc - 16 * g < 16) ? nsc - 16 * g : 16;
+      for (int lane = 0; lane < valid_lanes; lane += stride) begin
+        int k = 16 * g + lane;
+        for (int c = 0; c < columns; c++) begin
+          for (int b = 0; b < 64; b++) begin
+            real angle = 2.0 * Pi * real'(k) / ChannelPeriod + phase[b][c];
+            real hr = flat_re[b][c] + tilt_re[b][c] * $cos(angle) - tilt_im[b][c] * $sin(angle);
+            real hi = flat_im[b][c] + tilt_re[b][c] * $sin(angle) + tilt_im[b][c] * $cos(angle);
+            mem.write_cplx(d.h_addr(basepoint, c) + longint'(4 * b), to_s16(hr), to_s16(hi));
+            if (c < users)
+              mem.write_cplx(
+                  PlainHBase + (longint'(basepoint) * users + longint'(c)) * 256 + longint'(4 * b),
+                  to_s16(hr), to_s16(hi));
+          end
+        end
+        basepoint++;
+      end
+    end
+
+    for (int s = 0; s < symbols; s++) begin
+      for (int k = 0; k < nsc; k++) begin
+        real xr[MaxUsers], xi[MaxUsers];
+        for (int c = 0; c < columns; c++) begin
+          int bits = (c < users) ? qm[c] : 8;
+          int symbol_bits = int'($urandom % (32'(1) << bits));
+          nr_point(bits, symbol_bits, xr[c], xi[c]);
+          if (c < users) begin
+            sent[c].push_back(symbol_bits);
+            sent_re[c].push_back(xr[c]);
+            sent_im[c].push_back(xi[c]);
+          end
+        end
+        for (int b = 0; b < 64; b++) begin
+          real yr = 0.0;
+          real yi = 0.0;
+          for (int c = 0; c < columns; c++) begin
+            real angle = 2.0 * Pi * real'(k) / ChannelPeriod + phase[b][c];
+            real hr = flat_re[b][c] + tilt_re[b][c] * $cos(angle) - tilt_im[b][c] * $sin(angle);
+            real hi = flat_im[b][c] + tilt_re[b][c] * $sin(angle) + tilt_im[b][c] * $cos(angle);
+            yr += hr * xr[c] - hi * xi[c];
+            yi += hr * xi[c] + hi * xr[c];
+          end
+          mem.write_cplx(d.y_addr(s, k) + longint'(4 * b), to_s16(yr), to_s16(yi));
+        end
+      end
+    end
+
+    res = model.run_job(d, mem);
+    d.pack(raw);
+    plain.unpack(raw);
+    plain.interferers = 0;
+    plain.h_base = PlainHBase;
+    plain_res = model.run_job(plain, mem);
+
+    for (int u = 0; u < users; u++) begin
+      if (res.llr[u].size() != symbols * nsc * qm[u] ||
+          plain_res.llr[u].size() != symbols * nsc * qm[u]) begin
+        $error("%s: user %0d has %0d and %0d LLRs, expected %0d", label, u, res.llr[u].size(),
+               plain_res.llr[u].size(), symbols * nsc * qm[u]);
+        errors++;
+        continue;
+      end
+      for (int i = 0; i < symbols * nsc; i++) begin
+        error_energy += (res.z_re[u][i] - sent_re[u][i]) ** 2 +
+            (res.z_im[u][i] - sent_im[u][i]) ** 2;
+        plain_error_energy += (plain_res.z_re[u][i] - sent_re[u][i]) ** 2 +
+            (plain_res.z_im[u][i] - sent_im[u][i]) ** 2;
+        for (int q = 0; q < qm[u]; q++) begin
+          byte value = res.llr[u][i*qm[u]+q];
+          byte plain_value = plain_res.llr[u][i*qm[u]+q];
+          bit  sent_bit = sent[u][i][q];
+          if (value == 0 || (value > 0) == sent_bit) begin
+            if (bit_errors < 10)
+              $error(
+                  "%s: user %0d symbol %0d subcarrier %0d bit %0d sent %0d, LLR %0d",
+                  label,
+                  u,
+                  i / nsc,
+                  i % nsc,
+                  q,
+                  sent_bit,
+                  value
+              );
+            bit_errors++;
+          end
+          if (plain_value == 0 || (plain_value > 0) == sent_bit) plain_bit_errors++;
+        end
+      end
+    end
+    irc_db   = 10.0 * $log10(error_energy / real'(users * symbols * nsc));
+    plain_db = 10.0 * $log10(plain_error_energy / real'(users * symbols * nsc));
+
+    if (bit_errors != 0) begin
+      $error("%s: %0d bit errors", label, bit_errors);
+      errors++;
+    end
+    if (res.floors != 0) begin
+      $error("%s: %0d floored pivots", label, res.floors);
+      errors++;
+    end
+    // interferers at a user's power leave an error near -15 dB without IRC
+    if (irc_db > plain_db - 10.0) begin
+      $error("%s: error %.1f dB with the interference vectors, %.1f dB without", label, irc_db,
+             plain_db);
+      errors++;
+    end
+    $display("%s: %0d bit errors, error %.1f dB; without the vectors %0d bit errors, %.1f dB",
+             label, bit_errors, irc_db, plain_bit_errors, plain_db);
+    $display("  saturations %0d (FFT %0d, BPU %0d, EQ %0d, LLR %0d), %0d floors, %0d gated",
+             res.saturations, res.fft_saturations, res.bpu_saturations, res.eq_saturations,
+             res.llr_saturations, res.floors, res.gated);
+  endtask
+
   // weights against the specification's table, then random basepoint values
   task automatic check_interpolation();
     int weights5[6] = '{0, 205, 410, 614, 819, 1024};
@@ -271,6 +436,7 @@ module lup_model_job_tb;
     lup_job_desc copy = new();
     byte unsigned raw[DescBytes];
     d.users = MaxUsers;
+    d.interferers = 5;
     d.symbols = 13;
     d.stride = 15;
     d.nsc = 3300;
@@ -283,6 +449,7 @@ module lup_model_job_tb;
     end
     d.pack(raw);
     if (raw['h00] != 8'(MaxUsers) || raw['h02] != 15 || raw['h04] != 8'he4 || raw['h05] != 8'h0c ||
+        raw['h06] != 5 || raw['h07] != 0 ||
         raw['h08] != 8'hef || raw['h0b] != 8'hde || raw['h10] != 8'h80 || raw['h15] != 8'h12 ||
         raw['h28] != 8'hef || raw['h2f] != 8'h01) begin
       $error("descriptor header bytes differ from the layout");
@@ -349,8 +516,14 @@ module lup_model_job_tb;
       run_plant(fr1_model, "FR1 stride 5 eleven users", 11, mixed, 5, 0, 24, 1, 400, 1'b0);
     end
 
-    // last, because objects made here would move the random sequence of the runs above
+    // after the runs above, because objects made here would move their random sequence
     check_descriptor();
+
+    run_irc_plant(fr2_model, "IRC antenna stride 5", MaxUsers - 2, 2, dense, 5, 0, 36, 2);
+    run_irc_plant(fr2_model, "IRC beamspace stride 15", MaxUsers - 2, 2, mixed, 15, 1, 48, 1);
+    run_irc_plant(fr1_model, "IRC FR1 stride 5 one user", 1, MaxUsers - 1, dense, 5, 0, 24, 1);
+    run_irc_plant(fr2_model, "IRC partial columns", MaxUsers / 2, MaxUsers / 4, mixed, 5, 1, 28, 1);
+    if (MaxUsers > 8) run_irc_plant(fr1_model, "IRC FR1 twelve users", 12, 4, dense, 15, 0, 36, 2);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
