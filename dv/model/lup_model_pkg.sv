@@ -16,6 +16,25 @@ package lup_model_pkg;
   localparam int unsigned SinrBits = 22;
   localparam longint MuMax = 65535;
 
+  // descriptor limits and check codes
+  localparam int unsigned JobMaxSymbols = 13;
+  localparam int unsigned SubcarrierStep = 12;
+  localparam int unsigned JobMaxSubcarriers = 3300;
+  localparam int unsigned AddressBits = 48;
+  localparam int unsigned RegionAlign = 128;
+  localparam int CheckUsers = 'h01;
+  localparam int CheckSymbols = 'h02;
+  localparam int CheckSubcarriers = 'h03;
+  localparam int CheckStride = 'h04;
+  localparam int CheckMode = 'h05;
+  localparam int CheckBitsPerSymbol = 'h06;
+  localparam int CheckHBase = 'h07;
+  localparam int CheckYBase = 'h08;
+  localparam int CheckYPitch = 'h09;
+  localparam int CheckLlrBase = 'h0a;
+  localparam int CheckLlrOverlap = 'h0b;
+  localparam int CheckReserved = 'h0c;
+
   // number format operators
 
   function automatic longint rs(longint x, int k);
@@ -538,6 +557,60 @@ package lup_model_pkg;
     protected function void read_vector(input lup_mem_image mem, input longint unsigned addr,
                                         output shortint vr[Antennas], output shortint vi[Antennas]);
       for (int b = 0; b < Antennas; b++) mem.read_cplx(addr + longint'(4 * b), vr[b], vi[b]);
+    endfunction
+
+    // a region of `length` bytes from `base` ends at or above 2^48
+    protected function bit beyond_limit(bit [127:0] base, bit [127:0] length);
+      return base + length - 1 >= (128'(1) << AddressBits);
+    endfunction
+
+    // Checks of the descriptor at `addr`, in the order of their codes: the smallest failing
+    // code, or 0 when the job may start.
+    function int desc_error(lup_mem_image mem, longint unsigned addr);
+      byte unsigned raw[DescBytes];
+      lup_job_desc d = new();
+      bit [127:0] h_bytes;
+      bit [127:0] symbol_bytes;
+      bit [127:0] last_symbol;
+      foreach (raw[i]) raw[i] = mem.read8(addr + longint'(i));
+      d.unpack(raw);
+
+      if (d.users == 0 || d.users + d.interferers > int'(MaxUsers)) return CheckUsers;
+      if (d.symbols == 0 || d.symbols > int'(JobMaxSymbols)) return CheckSymbols;
+      if (d.nsc % SubcarrierStep != 0 || d.nsc < int'(SubcarrierStep) ||
+          d.nsc > int'(JobMaxSubcarriers))
+        return CheckSubcarriers;
+      if (d.stride != 5 && d.stride != 15) return CheckStride;
+      if (d.mode > 1 || (d.mode == 1 && fr1)) return CheckMode;
+      for (int u = 0; u < int'(MaxUsers); u++) begin
+        bit known = d.qm[u] == 2 || d.qm[u] == 4 || d.qm[u] == 6 || d.qm[u] == 8;
+        if ((u < d.users) ? !known : d.qm[u] != 0) return CheckBitsPerSymbol;
+      end
+
+      // regions, the matrix region covering every column of every basepoint
+      h_bytes = 128'(d.basepoints()) * 128'(d.columns()) * VectorBytes;
+      symbol_bytes = 128'(d.nsc) * VectorBytes;
+      last_symbol = 128'(d.y_base) + 128'(d.symbols - 1) * 128'(d.y_pitch);
+      if (d.h_base % RegionAlign != 0 || beyond_limit(d.h_base, h_bytes)) return CheckHBase;
+      if (d.y_base % RegionAlign != 0 || beyond_limit(d.y_base, symbol_bytes)) return CheckYBase;
+      if (d.y_pitch % RegionAlign != 0 || beyond_limit(last_symbol, symbol_bytes))
+        return CheckYPitch;
+      for (int u = 0; u < d.users; u++)
+      if (beyond_limit(d.llr_base[u], 128'(d.llr_bytes(u)))) return CheckLlrBase;
+      for (int u = 0; u < d.users; u++) begin
+        longint unsigned end_u = d.llr_base[u] + d.llr_bytes(u);
+        for (int v = u + 1; v < d.users; v++) begin
+          longint unsigned end_v = d.llr_base[v] + d.llr_bytes(v);
+          if (d.llr_base[u] < end_v && d.llr_base[v] < end_u) return CheckLlrOverlap;
+        end
+      end
+
+      // byte 0x07, the second word of bits per symbol in the 8-user builds, and the tails
+      if (raw['h07] != 0) return CheckReserved;
+      for (int i = (MaxUsers > QmWordUsers) ? 'h38 : 'h34; i < 'h40; i++)
+      if (raw[i] != 0) return CheckReserved;
+      for (int i = 'h40 + 8 * MaxUsers; i < DescBytes; i++) if (raw[i] != 0) return CheckReserved;
+      return 0;
     endfunction
 
     function lup_ref_result run_job(lup_job_desc d, lup_mem_image mem);

@@ -3,6 +3,7 @@ module lup_model_job_tb;
   import lup_dv_pkg::lup_mem_image;
   import lup_dv_pkg::lup_job_desc;
   import lup_dv_pkg::DescBytes;
+  import lup_dv_pkg::VectorBytes;
   import lup_model_pkg::*;
   import lup_model_test_pkg::*;
 
@@ -487,6 +488,121 @@ module lup_model_job_tb;
     end
   endtask
 
+  // a descriptor that passes every check, with interference vectors in the free slots
+  function automatic lup_job_desc valid_desc();
+    lup_job_desc d = new();
+    d.users = MaxUsers - 2;
+    d.interferers = 2;
+    d.symbols = 13;
+    d.stride = 5;
+    d.nsc = 3300;
+    d.h_base = 64'h0000_1000_0000_0000;
+    d.y_base = 64'h0000_2000_0000_0000;
+    d.y_pitch = 64'h0000_0000_0010_0000;
+    for (int u = 0; u < MaxUsers; u++) begin
+      d.qm[u] = (u < d.users) ? 2 + 2 * (u % 4) : 0;
+      d.llr_base[u] = 64'h0000_3000_0000_0000 + longint'(u) * 64'h0100_0000;
+    end
+    return d;
+  endfunction
+
+  task automatic expect_desc_error(input lup_ref_model model, input lup_job_desc d,
+                                   input string label, input int expected, input int poke = -1);
+    localparam longint unsigned DescAddr = 64'h0000_0400_0000_0080;
+    lup_mem_image mem = new();
+    int code;
+    d.write_to(mem, DescAddr);
+    if (poke >= 0) mem.write8(DescAddr + longint'(poke), 8'h01);
+    code = model.desc_error(mem, DescAddr);
+    if (code != expected) begin
+      $error("descriptor %s: code 0x%02x, expected 0x%02x", label, code, expected);
+      errors++;
+    end
+  endtask
+
+  // every check code, and the users check and matrix region with interference vectors
+  task automatic check_desc_errors();
+    lup_job_desc d;
+    longint unsigned h_bytes;
+    expect_desc_error(fr2_model, valid_desc(), "valid", 0);
+    d = valid_desc();
+    d.interferers = 0;
+    expect_desc_error(fr2_model, d, "without interference vectors", 0);
+    d = valid_desc();
+    d.users = 1;
+    d.interferers = MaxUsers - 1;
+    for (int u = 1; u < MaxUsers; u++) d.qm[u] = 0;
+    expect_desc_error(fr2_model, d, "one user, every other slot interference", 0);
+    d.interferers = MaxUsers;
+    expect_desc_error(fr2_model, d, "U + K one above the user slots", CheckUsers);
+    d.interferers = 255;
+    expect_desc_error(fr2_model, d, "K of 255", CheckUsers);
+    d = valid_desc();
+    d.interferers = 3;
+    expect_desc_error(fr2_model, d, "U + K = Umax + 1", CheckUsers);
+    d.stride = 7;
+    expect_desc_error(fr2_model, d, "U + K = Umax + 1 and a bad stride", CheckUsers);
+    d = valid_desc();
+    d.users = 0;
+    for (int u = 0; u < MaxUsers; u++) d.qm[u] = 0;
+    expect_desc_error(fr2_model, d, "no user", CheckUsers);
+    d = valid_desc();
+    d.symbols = JobMaxSymbols + 1;
+    expect_desc_error(fr2_model, d, "symbols", CheckSymbols);
+    d = valid_desc();
+    d.nsc = 3300 - 6;
+    expect_desc_error(fr2_model, d, "subcarriers", CheckSubcarriers);
+    d = valid_desc();
+    d.stride = 10;
+    expect_desc_error(fr2_model, d, "stride", CheckStride);
+    d = valid_desc();
+    d.mode = 1;
+    expect_desc_error(fr2_model, d, "beamspace in the FR2 build", 0);
+    expect_desc_error(fr1_model, d, "beamspace in the FR1 build", CheckMode);
+    d = valid_desc();
+    d.qm[d.users] = 2;
+    expect_desc_error(fr2_model, d, "bits per symbol of an interference column",
+                      CheckBitsPerSymbol);
+    d = valid_desc();
+    d.qm[0] = 3;
+    expect_desc_error(fr2_model, d, "bits per symbol 3", CheckBitsPerSymbol);
+
+    // the matrix region ends at 2^48 with U + K columns, inside it with U
+    d = valid_desc();
+    h_bytes = longint'(d.basepoints()) * longint'(d.columns()) * VectorBytes;
+    d.h_base = (64'(1) << 48) - h_bytes;
+    expect_desc_error(fr2_model, d, "matrix region up to 2^48", 0);
+    d.h_base += 128;
+    expect_desc_error(fr2_model, d, "matrix region past 2^48", CheckHBase);
+    d.interferers = 0;
+    expect_desc_error(fr2_model, d, "same base without interference vectors", 0);
+    d = valid_desc();
+    d.h_base += 64;
+    expect_desc_error(fr2_model, d, "h_base alignment", CheckHBase);
+
+    d = valid_desc();
+    d.y_base = (64'(1) << 48) - 128;
+    expect_desc_error(fr2_model, d, "y_base", CheckYBase);
+    d = valid_desc();
+    d.y_pitch = 64'h0000_4000_0000_0000;
+    expect_desc_error(fr2_model, d, "y_pitch", CheckYPitch);
+    d = valid_desc();
+    d.llr_base[1] = (64'(1) << 48) - 16;
+    expect_desc_error(fr2_model, d, "LLR base", CheckLlrBase);
+    d = valid_desc();
+    d.llr_base[2] = d.llr_base[1] + d.llr_bytes(1) - 1;
+    expect_desc_error(fr2_model, d, "LLR overlap", CheckLlrOverlap);
+    d.llr_base[2] += 1;
+    expect_desc_error(fr2_model, d, "LLR regions that touch", 0);
+    expect_desc_error(fr2_model, valid_desc(), "byte 0x07", CheckReserved, 'h07);
+    expect_desc_error(fr2_model, valid_desc(), "byte 0x3f", CheckReserved, 'h3f);
+    expect_desc_error(fr2_model, valid_desc(), "LLR base of the last slot, inactive", 0,
+                      'h40 + 8 * MaxUsers - 1);
+    if (DescBytes > 'h40 + 8 * MaxUsers)
+      expect_desc_error(fr2_model, valid_desc(), "last byte", CheckReserved, DescBytes - 1);
+    if (MaxUsers == 8) expect_desc_error(fr2_model, valid_desc(), "byte 0x34", CheckReserved, 'h34);
+  endtask
+
   // a pattern of eight bits-per-symbol values, repeated over every user
   function automatic void fill_qm(input int pattern[8], output int qm[MaxUsers]);
     foreach (qm[u]) qm[u] = pattern[u%8];
@@ -518,6 +634,7 @@ module lup_model_job_tb;
 
     // after the runs above, because objects made here would move their random sequence
     check_descriptor();
+    check_desc_errors();
 
     run_irc_plant(fr2_model, "IRC antenna stride 5", MaxUsers - 2, 2, dense, 5, 0, 36, 2);
     run_irc_plant(fr2_model, "IRC beamspace stride 15", MaxUsers - 2, 2, mixed, 15, 1, 48, 1);
