@@ -481,26 +481,31 @@ package lup_model_pkg;
       end
     endfunction
 
-    // Equalizer of one lane: x (LSB 2^-13) of every user slot from the lane's W rows and y
-    // vector. Saturations and gated MACs are counted for users below `users` only. Gating is
-    // off in the FR1 build.
+    // Equalizer of one lane: x (LSB 2^-13) of the users from the lane's W rows and y vector.
+    // Columns from `users` on, interference columns included, are masked and give x = 0 with
+    // no MAC, no gated count and no event. Gating is off in the FR1 build.
     function void eq_lane(input int users, input int unsigned thr_data,
                           input int unsigned thr_matrix, input shortint yr[Antennas],
                           input shortint yi[Antennas], input shortint wr[Antennas][MaxUsers],
                           input shortint wi[Antennas][MaxUsers], output shortint xr[MaxUsers],
                           output shortint xi[MaxUsers], output int sat, output int gated);
-      events = 0;
-      gated  = 0;
+      events   = 0;
+      gated    = 0;
+      counting = 1'b1;
       for (int u = 0; u < MaxUsers; u++) begin
         longint acc_re = 0;
         longint acc_im = 0;
-        counting = (u < users);
+        if (u >= users) begin
+          xr[u] = 0;
+          xi[u] = 0;
+          continue;
+        end
         for (int b = 0; b < Antennas; b++) begin
           longint p_re, p_im;
           longint mag_y = max_value(abs1(longint'(yr[b])), abs1(longint'(yi[b])));
           longint mag_w = max_value(abs1(longint'(wr[b][u])), abs1(longint'(wi[b][u])));
           if (!fr1 && mag_y < longint'(thr_data) && mag_w < longint'(thr_matrix)) begin
-            if (u < users) gated++;
+            gated++;
             continue;
           end
           vp_mul(longint'(wr[b][u]), longint'(wi[b][u]), longint'(yr[b]), longint'(yi[b]), p_re,
@@ -511,7 +516,6 @@ package lup_model_pkg;
         xr[u] = shortint'(sat_s(rs(acc_re, 10), 16));
         xi[u] = shortint'(sat_s(rs(acc_im, 10), 16));
       end
-      counting = 1'b1;
       sat = events;
     endfunction
 

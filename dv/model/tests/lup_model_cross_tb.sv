@@ -230,9 +230,12 @@ module lup_model_cross_tb;
         else
           model_ungated.eq_lane(users, thr_data, thr_matrix, yr, yi, mwr[index], mwi[index], xr, xi,
                                 sat, gated);
+        // the NumPy model forms every column, and columns from `users` on have no estimate
         for (int u = 0; u < MaxUsers; u++) begin
-          check($sformatf("eq %s user %0d re", name, u), longint'(xr[u]), longint'(exr[u]));
-          check($sformatf("eq %s user %0d im", name, u), longint'(xi[u]), longint'(exi[u]));
+          check($sformatf("eq %s user %0d re", name, u), longint'(xr[u]),
+                (u < users) ? longint'(exr[u]) : 0);
+          check($sformatf("eq %s user %0d im", name, u), longint'(xi[u]),
+                (u < users) ? longint'(exi[u]) : 0);
         end
         check($sformatf("eq %s saturations", name), longint'(sat), read_value());
         check($sformatf("eq %s gated", name), longint'(gated), read_value());
