@@ -84,7 +84,7 @@ module lup_model_bpu_tb;
   // random channel at the nominal level, W against double-precision LMMSE
   // columns from `users` on are interference vectors, which get W entries but no terms
   task automatic check_channel(input int users, input int columns, input int unsigned noise_var,
-                               input string label, inout real worst_w);
+                               input string label, inout real worst_w, inout real worst_irc);
     shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
     shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
     real hr_real[Antennas][MaxUsers], hi_real[Antennas][MaxUsers];
@@ -126,6 +126,28 @@ module lup_model_bpu_tb;
     if (rel > WTolerance) begin
       $error("%s: W relative error %e above %e", label, rel, WTolerance);
       errors++;
+    end
+
+    // the users' columns against the IRC filter in its covariance form
+    if (columns > users) begin
+      real irc_wr[MaxUsers][Antennas], irc_wi[MaxUsers][Antennas];
+      real irc_error = 0.0;
+      real irc_energy = 0.0;
+      irc_filter(users, columns, hr_real, hi_real, real'(noise_var) / 1073741824.0, irc_wr, irc_wi);
+      for (int u = 0; u < users; u++) begin
+        for (int b = 0; b < Antennas; b++) begin
+          irc_error += (real'(wr[b][u]) / 256.0 - irc_wr[u][b]) ** 2 +
+              (real'(wi[b][u]) / 256.0 - irc_wi[u][b]) ** 2;
+          irc_energy += irc_wr[u][b] ** 2 + irc_wi[u][b] ** 2;
+        end
+      end
+      rel = $sqrt(irc_error / irc_energy);
+      if (rel > worst_irc) worst_irc = rel;
+      if (rel > WTolerance) begin
+        $error("%s: users' W relative error %e from the IRC filter, above %e", label, rel,
+               WTolerance);
+        errors++;
+      end
     end
     if (floors != 0) begin
       $error("%s: %0d floored pivots on a regular channel", label, floors);
@@ -426,6 +448,7 @@ module lup_model_bpu_tb;
 
   task automatic run();
     real worst_w = 0.0;
+    real worst_irc = 0.0;
     seed_random();
     model = new(1'b0);
     check_rsqrt();
@@ -437,7 +460,8 @@ module lup_model_bpu_tb;
       for (int trial = 0; trial < TrialsPerLevel; trial++) begin
         int users = (trial % 4 == 0) ? MaxUsers : random_range(1, MaxUsers);
         check_channel(users, users, noise_var, $sformatf(
-                      "%0.0f dB trial %0d users %0d", SnrDb[level], trial, users), worst_w);
+                      "%0.0f dB trial %0d users %0d", SnrDb[level], trial, users), worst_w,
+                      worst_irc);
       end
     end
     $display("largest W relative error %e", worst_w);
@@ -463,9 +487,10 @@ module lup_model_bpu_tb;
       int unsigned noise_var = (trial % 2 == 0) ? NoiseVar30dB : 26214;
       check_channel(users, columns, noise_var, $sformatf(
                     "N0 %0d trial %0d users %0d columns %0d", noise_var, trial, users, columns),
-                    worst_w);
+                    worst_w, worst_irc);
     end
     $display("largest W relative error with interference vectors %e", worst_w);
+    $display("largest relative error of the users' W from the IRC filter %e", worst_irc);
     check_irc_rank_deficient(MaxUsers - 2, MaxUsers, 2, MaxUsers - 1);
     check_irc_rank_deficient(1, 2, 0, 1);
     check_irc_rank_deficient(MaxUsers - 3, MaxUsers, MaxUsers - 2, MaxUsers - 1);

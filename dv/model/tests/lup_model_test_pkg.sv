@@ -146,4 +146,62 @@ package lup_model_test_pkg;
     end
   endfunction
 
+  // IRC filter from its definition, W = Hu^H (Hu Hu^H + Hi Hi^H + n0 I)^-1 with the users in
+  // columns 0 to users - 1 and the interference vectors up to columns - 1, w[u][b]
+  function automatic void irc_filter(
+      input int users, input int columns, input real hr[Antennas][MaxUsers],
+      input real hi[Antennas][MaxUsers], input real n0, output real wr[MaxUsers][Antennas],
+      output real wi[MaxUsers][Antennas]);
+    // augmented system [R | Hu], antennas x (antennas + users)
+    real mr[Antennas][Antennas+MaxUsers];
+    real mi[Antennas][Antennas+MaxUsers];
+    int width = Antennas + MaxUsers;
+    foreach (mr[a, j]) begin
+      mr[a][j] = 0.0;
+      mi[a][j] = 0.0;
+    end
+    for (int a = 0; a < Antennas; a++) begin
+      for (int b = 0; b < Antennas; b++) begin
+        for (int c = 0; c < columns; c++) begin
+          mr[a][b] += hr[a][c] * hr[b][c] + hi[a][c] * hi[b][c];
+          mi[a][b] += hi[a][c] * hr[b][c] - hr[a][c] * hi[b][c];
+        end
+      end
+      mr[a][a] += n0;
+      for (int u = 0; u < users; u++) begin
+        mr[a][Antennas+u] = hr[a][u];
+        mi[a][Antennas+u] = hi[a][u];
+      end
+    end
+
+    // Gauss-Jordan; R is Hermitian positive definite, so no pivoting is needed
+    for (int col = 0; col < Antennas; col++) begin
+      real den = mr[col][col] ** 2 + mi[col][col] ** 2;
+      real pr = mr[col][col] / den;
+      real pi = -mi[col][col] / den;
+      for (int j = 0; j < width; j++) begin
+        real tr = mr[col][j] * pr - mi[col][j] * pi;
+        real ti = mr[col][j] * pi + mi[col][j] * pr;
+        mr[col][j] = tr;
+        mi[col][j] = ti;
+      end
+      for (int a = 0; a < Antennas; a++) begin
+        real fr, fi;
+        if (a == col) continue;
+        fr = mr[a][col];
+        fi = mi[a][col];
+        for (int j = 0; j < width; j++) begin
+          mr[a][j] -= fr * mr[col][j] - fi * mi[col][j];
+          mi[a][j] -= fr * mi[col][j] + fi * mr[col][j];
+        end
+      end
+    end
+
+    // R^-1 Hu is W^H
+    foreach (wr[u, b]) begin
+      wr[u][b] = (u < users) ? mr[b][Antennas+u] : 0.0;
+      wi[u][b] = (u < users) ? -mi[b][Antennas+u] : 0.0;
+    end
+  endfunction
+
 endpackage
