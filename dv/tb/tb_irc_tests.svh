@@ -79,6 +79,18 @@
     expect_true(!touched, $sformatf("%s: the job read or wrote its buffers", what));
   endfunction
 
+  // The status that a test expects of each descriptor, against the model's own checks of the
+  // bytes in the ring.
+  function automatic void expect_codes(lup_sb_job jobs[$]);
+    foreach (jobs[i]) begin
+      int code = sb.model.desc_error(mem_cfg.mem, SqBase + longint'(jobs[i].ring_index) * DescBytes);
+      int expected = jobs[i].status == JobDescError ? jobs[i].detail : 0;
+      expect_true(code == expected, $sformatf(
+                  "job %0d: the model's descriptor check gives 0x%02x, the test expects 0x%02x",
+                  jobs[i].number, code, expected));
+    end
+  endfunction
+
   // The carrier of the build with interference vectors: FR2 with 6 users and 2 vectors in
   // either mode, FR1 with 6 and 2, the 16-layer build with 12 and 4.
   task automatic test_irc_carrier();
@@ -123,6 +135,7 @@
     lup_job_desc untouched[$];
     lup_plant plant;
     lup_sb_job job;
+    lup_sb_job submitted[$];
     int jobs = 0;
 
     engine_init(0);
@@ -133,26 +146,31 @@
     plant = irc_plant(desc, 41);
     plant.build(desc, mem_cfg.mem);
     submit(desc, plant, job);
+    submitted.push_back(job);
     jobs++;
     desc  = make_irc_job(mid, int'(Users) - mid, 3, 15, 48, 0, qm);
     plant = irc_plant(desc, 42);
     plant.los = 1'b1;
     plant.build(desc, mem_cfg.mem);
     submit(desc, plant, job);
+    submitted.push_back(job);
     jobs++;
 
     // U + K = Umax + 1, then no users with vectors
     desc = make_irc_job(mid, int'(Users) - mid + 1, 1, 5, 24, 0, qm);
     submit(desc, null, job, JobDescError, int'(DescUsers));
     untouched.push_back(desc);
+    submitted.push_back(job);
     jobs++;
     desc = make_irc_job(int'(Users), 1, 1, 5, 24, 0, qm);
     submit(desc, null, job, JobDescError, int'(DescUsers));
     untouched.push_back(desc);
+    submitted.push_back(job);
     jobs++;
     desc = make_irc_job(0, 2, 1, 5, 24, 0, qm);
     submit(desc, null, job, JobDescError, int'(DescUsers));
     untouched.push_back(desc);
+    submitted.push_back(job);
     jobs++;
 
     // the estimates region of P x C vectors ends on the last byte below 2^48, or one past it
@@ -160,11 +178,13 @@
     desc.h_base = Top - longint'(desc.basepoints() * 2 * VectorBytes);
     submit(desc, null, job, JobDescError, int'(DescHBase));
     untouched.push_back(desc);
+    submitted.push_back(job);
     jobs++;
     desc = make_irc_job(2, 3, 1, 5, 24, 0, qm);
     desc.h_base = Top - longint'(desc.basepoints() * 5 * VectorBytes);
     submit_reserved(desc, job, JobDescError, int'(DescReserved));
     untouched.push_back(desc);
+    submitted.push_back(job);
     jobs++;
 
     // an all-zero interference vector beside one of an interferer
@@ -174,6 +194,7 @@
     plant.zero_vector = 1;
     plant.build(desc, mem_cfg.mem);
     submit(desc, null, job);
+    submitted.push_back(job);
     jobs++;
 
     // no vectors
@@ -181,8 +202,10 @@
     plant = irc_plant(desc, 44);
     plant.build(desc, mem_cfg.mem);
     submit(desc, plant, job);
+    submitted.push_back(job);
     jobs++;
 
+    expect_codes(submitted);
     doorbell();
     drain(jobs);
     check_idle(job, jobs - 1);
