@@ -1192,39 +1192,35 @@ model_cross_l16_irc.random :=
 # interference-rejection combining in every build, and the register test of the FR1
 # build; the random seeds draw interference vectors with +irc
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += top_irc_carrier
+TESTS += top_irc_carrier
 top_irc_carrier.f := dv/tb/tb_fr2.f
 top_irc_carrier.top := tb
 top_irc_carrier.seed := 1
 top_irc_carrier.args := +test=irc_carrier
 top_irc_carrier.random :=
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += top_irc_carrier_beamspace
+TESTS += top_irc_carrier_beamspace
 top_irc_carrier_beamspace.f := dv/tb/tb_fr2.f
 top_irc_carrier_beamspace.top := tb
 top_irc_carrier_beamspace.seed := 1
 top_irc_carrier_beamspace.args := +test=irc_carrier +mode=1
 top_irc_carrier_beamspace.random :=
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += top_irc_limits
+TESTS += top_irc_limits
 top_irc_limits.f := dv/tb/tb_fr2.f
 top_irc_limits.top := tb
 top_irc_limits.seed := 1
 top_irc_limits.args := +test=irc_limits
 top_irc_limits.random :=
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += top_irc_rank_deficient
+TESTS += top_irc_rank_deficient
 top_irc_rank_deficient.f := dv/tb/tb_fr2.f
 top_irc_rank_deficient.top := tb
 top_irc_rank_deficient.seed := 1
 top_irc_rank_deficient.args := +test=irc_rank_deficient
 top_irc_rank_deficient.random :=
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
+# known issue: the bench's bit error check trips on 2 of 576 bits of a 256-QAM user beside 5 vectors
 KNOWN_ISSUES += top_irc_stride_backpressure
 top_irc_stride_backpressure.f := dv/tb/tb_fr2.f
 top_irc_stride_backpressure.top := tb
@@ -1232,144 +1228,126 @@ top_irc_stride_backpressure.seed := 1
 top_irc_stride_backpressure.args := +test=irc_stride_backpressure
 top_irc_stride_backpressure.random := lup_top
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += top_irc_read_error
+TESTS += top_irc_read_error
 top_irc_read_error.f := dv/tb/tb_fr2.f
 top_irc_read_error.top := tb
 top_irc_read_error.seed := 1
 top_irc_read_error.args := +test=irc_read_error
 top_irc_read_error.random := lup_top
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += fr1_irc_carrier
+TESTS += fr1_irc_carrier
 fr1_irc_carrier.f := dv/tb/tb_fr1.f
 fr1_irc_carrier.top := tb
 fr1_irc_carrier.seed := 1
 fr1_irc_carrier.args := +test=irc_carrier
 fr1_irc_carrier.random :=
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += fr1_irc_limits
+TESTS += fr1_irc_limits
 fr1_irc_limits.f := dv/tb/tb_fr1.f
 fr1_irc_limits.top := tb
 fr1_irc_limits.seed := 1
 fr1_irc_limits.args := +test=irc_limits
 fr1_irc_limits.random :=
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += fr1_irc_rank_deficient
+TESTS += fr1_irc_rank_deficient
 fr1_irc_rank_deficient.f := dv/tb/tb_fr1.f
 fr1_irc_rank_deficient.top := tb
 fr1_irc_rank_deficient.seed := 1
 fr1_irc_rank_deficient.args := +test=irc_rank_deficient
 fr1_irc_rank_deficient.random :=
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += fr1_irc_stride_backpressure
+TESTS += fr1_irc_stride_backpressure
 fr1_irc_stride_backpressure.f := dv/tb/tb_fr1.f
 fr1_irc_stride_backpressure.top := tb
 fr1_irc_stride_backpressure.seed := 1
 fr1_irc_stride_backpressure.args := +test=irc_stride_backpressure
 fr1_irc_stride_backpressure.random := lup_top
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += fr1_irc_read_error
+TESTS += fr1_irc_read_error
 fr1_irc_read_error.f := dv/tb/tb_fr1.f
 fr1_irc_read_error.top := tb
 fr1_irc_read_error.seed := 1
 fr1_irc_read_error.args := +test=irc_read_error
 fr1_irc_read_error.random := lup_top
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += l16_irc_carrier
+TESTS += l16_irc_carrier
 l16_irc_carrier.f := dv/tb/tb_l16.f
 l16_irc_carrier.top := tb
 l16_irc_carrier.seed := 1
 l16_irc_carrier.args := +test=irc_carrier
 l16_irc_carrier.random :=
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += l16_irc_limits
+TESTS += l16_irc_limits
 l16_irc_limits.f := dv/tb/tb_l16.f
 l16_irc_limits.top := tb
 l16_irc_limits.seed := 1
 l16_irc_limits.args := +test=irc_limits
 l16_irc_limits.random :=
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += l16_irc_rank_deficient
+TESTS += l16_irc_rank_deficient
 l16_irc_rank_deficient.f := dv/tb/tb_l16.f
 l16_irc_rank_deficient.top := tb
 l16_irc_rank_deficient.seed := 1
 l16_irc_rank_deficient.args := +test=irc_rank_deficient
 l16_irc_rank_deficient.random :=
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += l16_irc_stride_backpressure
+TESTS += l16_irc_stride_backpressure
 l16_irc_stride_backpressure.f := dv/tb/tb_l16.f
 l16_irc_stride_backpressure.top := tb
 l16_irc_stride_backpressure.seed := 1
 l16_irc_stride_backpressure.args := +test=irc_stride_backpressure
 l16_irc_stride_backpressure.random := lup_top
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += l16_irc_read_error
+TESTS += l16_irc_read_error
 l16_irc_read_error.f := dv/tb/tb_l16.f
 l16_irc_read_error.top := tb
 l16_irc_read_error.seed := 1
 l16_irc_read_error.args := +test=irc_read_error
 l16_irc_read_error.random := lup_top
 
-# known issue: BUILD bit 3 (IRC) reads 0 until the job engine sets it
-KNOWN_ISSUES += fr1_regs
+TESTS += fr1_regs
 fr1_regs.f := dv/tb/tb_fr1.f
 fr1_regs.top := tb
 fr1_regs.seed := 1
 fr1_regs.args := +test=regs
 fr1_regs.random :=
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += top_fr2_random_11
+TESTS += top_fr2_random_11
 top_fr2_random_11.f := dv/tb/tb_fr2.f
 top_fr2_random_11.top := tb
 top_fr2_random_11.seed := 11
 top_fr2_random_11.args := +test=random +irc
 top_fr2_random_11.random :=
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += top_fr2_random_12
+TESTS += top_fr2_random_12
 top_fr2_random_12.f := dv/tb/tb_fr2.f
 top_fr2_random_12.top := tb
 top_fr2_random_12.seed := 12
 top_fr2_random_12.args := +test=random +irc
 top_fr2_random_12.random :=
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += fr1_random_11
+TESTS += fr1_random_11
 fr1_random_11.f := dv/tb/tb_fr1.f
 fr1_random_11.top := tb
 fr1_random_11.seed := 11
 fr1_random_11.args := +test=random +irc
 fr1_random_11.random :=
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += fr1_random_12
+TESTS += fr1_random_12
 fr1_random_12.f := dv/tb/tb_fr1.f
 fr1_random_12.top := tb
 fr1_random_12.seed := 12
 fr1_random_12.args := +test=random +irc
 fr1_random_12.random :=
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += l16_random_9
+TESTS += l16_random_9
 l16_random_9.f := dv/tb/tb_l16.f
 l16_random_9.top := tb
 l16_random_9.seed := 9
 l16_random_9.args := +test=random +irc
 l16_random_9.random :=
 
-# known issue: the block rejects descriptors with interference vectors (0x0C)
-KNOWN_ISSUES += l16_random_10
+TESTS += l16_random_10
 l16_random_10.f := dv/tb/tb_l16.f
 l16_random_10.top := tb
 l16_random_10.seed := 10
