@@ -181,7 +181,7 @@ requirements, the plan and the documents of release 1.1.
        ``fr1_irc_carrier`` and ``l16_irc_carrier`` (LLRs, floors and
        saturations against the model, which keys them on C), and
        ``irc_rank_deficient`` in every build (floors of an interference
-       column), failing, see the test plan
+       column), passing
 
 Budget watch items
 ------------------

@@ -249,7 +249,7 @@ The status is that of seed 1 on the current sources. Tests from
        IRC, set), unmapped addresses, read-only and reserved bits, byte
        strobes, locked registers, abort while idle; also in the FR1 build
        (``fr1_regs``)
-     - failing until the block sets ``BUILD`` bit 3
+     - passing in both builds
    * - ``reset_sweep``
      - 24 resets, asserted between clock edges: of the block alone while idle
        with every register away from its reset value, and of block and memory
@@ -363,7 +363,7 @@ The status is that of seed 1 on the current sources. Tests from
        (``top_fr2_random_N``, ``fr1_random_N``), 9 and 10 with a job of
        3,300 subcarriers and a forced reset; seeds 11 and 12 with
        interference vectors (see Interference-rejection combining)
-     - passing in both builds (seeds 1 to 10)
+     - passing in both builds
 
 16-layer build
 ~~~~~~~~~~~~~~
@@ -458,7 +458,7 @@ byte for byte, with the shadow map on.
      - reset values, ``BUILD`` of 0x1040_1009 (USERS 16, VARIANT FR1, IRC, no
        FFT or gating), ``SQ_BASE_LO`` bits 7:0 reading zero, then a job from a
        base written with bit 7 set
-     - failing until the block sets ``BUILD`` bit 3
+     - passing
    * - ``l16_reset_traffic``
      - reset in mid-traffic, access after reset
      - ``reset_sweep``, with the memory reset with the block in traffic
@@ -578,7 +578,8 @@ interferers are received at a user's nominal power unless stated.
        2 vectors. 16-layer: 3,276 subcarriers, 12 users and 4 vectors.
        Prints the cycles from the doorbell write to the completion interrupt
        and fails above the limit
-     - failing, see below
+     - passing: FR2 49,231 cycles in both modes, FR1 197,922, 16-layer
+       177,081
    * - ``irc_limits``
      - K = Umax - U; U + K = Umax + 1; an all-zero vector; the H region of
        P x C vectors
@@ -591,8 +592,9 @@ interferers are received at a user's nominal power unless stated.
        passes the check (a reserved byte then gives 0x0C), and one that
        holds only P x U vectors there fails with 0x07; an all-zero vector
        beside the vector of an interferer that transmits; a job without
-       vectors behind them
-     - failing, see below
+       vectors behind them. The expected codes must equal the reference
+       model's own descriptor checks
+     - passing in every build
    * - ``irc_rank_deficient``
      - a vector equal to a user's channel with zero noise variance
      - 2 users and 2 vectors (6 users in the 16-layer build), interferer 0 on
@@ -600,7 +602,7 @@ interferers are received at a user's nominal power unless stated.
        vector must equal the estimate of user 0 in memory and the model must
        floor pivots; floored pivots, LLRs and ``LAST_FLOORS`` against the
        model, and the job must complete
-     - failing, see below
+     - passing in every build
    * - ``irc_stride_backpressure``
      - back-to-back jobs whose K differs while the stride changes under
        write backpressure
@@ -610,7 +612,8 @@ interferers are received at a user's nominal power unless stated.
        stalled as in ``stride_backpressure`` from the first H read of each
        next job, which must come before the job ahead has completed; from a
        random initial state of ``lup_top``
-     - failing, see below
+     - passing in the FR1 and 16-layer builds; failing in the FR2 build,
+       see below
    * - ``irc_read_error``
      - a read error on an interference vector's burst while the next job
        prefetches
@@ -619,13 +622,13 @@ interferers are received at a user's nominal power unless stated.
        vector fewer at stride 15; the error beat must come before the first
        job's completion response; first and third job exact, the second
        with status 0x02; from a random initial state of ``lup_top``
-     - failing, see below
+     - passing in every build
    * - ``random`` with ``+irc``
      - random jobs with interference vectors
      - seeds 11 and 12 of the FR2 and FR1 builds (``top_fr2_random_11``,
        ``fr1_random_11`` and so on) and seeds 9 and 10 of the 16-layer
        build, see Random test
-     - failing, see below
+     - passing
 
 The cover points of interference vectors are ``job_irc_antenna_c`` and
 ``job_irc_beamspace_c`` (a job with K above 0 starts in antenna mode or in
@@ -633,6 +636,19 @@ beamspace mode, the latter in the 8-user builds only), ``job_irc_all_columns_c``
 (a job with K above 0 and U + K = Umax) and ``job_irc_change_c`` (a job
 starts while the other slot holds a job with another K). ``irc_carrier``,
 ``irc_limits`` and ``irc_stride_backpressure`` hit them in every build.
+
+``top_irc_stride_backpressure`` is a known issue of the bench, not of the
+block. Every LLR, statistic and completion entry of its four jobs equals the
+model's, but the scoreboard's hard-decision check fails the third job. Its
+256-QAM user beside five interference vectors makes 2 bit errors in 576
+(3.5e-3, above the check's 1e-3), at a floating-point IRC SINR of 31.5 dB
+that the model meets within 0.02 dB (``lmmse_sinr.py`` on the job's plant
+files). One bit error in a job of 576 bits exceeds that limit.
+
+With ``+dump``, the plant files of ``top_irc_carrier`` give to
+``lmmse_sinr.py`` a model SINR within 0.02 dB of the floating-point IRC
+detector for each of the 6 users (36.4 to 40.9 dB), and those of the first
+job of ``top_irc_limits`` (1 user beside 7 vectors) within 0.03 dB.
 
 Random test
 ~~~~~~~~~~~
@@ -920,6 +936,65 @@ entry error of this build at index 0.
      - 3 read, 3 write, 1 completion write, 2 abort, 1 watchdog
      - 176,670
 
+The seeds with ``+irc`` draw these runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 16 16 14 16 14
+
+   * - Seed
+     - Widest job
+     - Jobs (with vectors)
+     - LLR bytes checked
+     - Faults injected
+     - Cycles
+     - Test
+   * - FR2 11
+     - 480
+     - 48 (27)
+     - 567,960
+     - none
+     - 181,519
+     - ``top_fr2_random_11``
+   * - FR2 12
+     - 456
+     - 39 (25)
+     - 399,168
+     - 5 read, 3 write, 1 descriptor read, 1 abort
+     - 182,822
+     - ``top_fr2_random_12``
+   * - FR1 11
+     - 480
+     - 48 (25)
+     - 450,408
+     - none
+     - 168,617
+     - ``fr1_random_11``
+   * - FR1 12
+     - 456
+     - 39 (24), 23 lost to reset
+     - 166,704
+     - 5 read, 2 write, 1 descriptor read, 1 reset
+     - 83,952
+     - ``fr1_random_12``
+   * - 16-layer 9
+     - 852
+     - 24 (13), 18 lost to reset
+     - 64,272
+     - 1 write, 2 descriptor read, 1 reset
+     - 93,125
+     - ``l16_random_9``
+   * - 16-layer 10
+     - 1,044
+     - 19 (13)
+     - 344,664
+     - none
+     - 108,480
+     - ``l16_random_10``
+
+None of these seeds drew a descriptor with U + K = Umax + 1, which
+``irc_limits`` tests in every build.
+
 Every seed of the three builds passes in ``make test``. The first runs found irq
 rising four cycles after a completion response, where the interface
 specification then gave two. The registered response path of the write DMA
@@ -1038,19 +1113,19 @@ Requirements
    * - LLRs and statistics of jobs with interference vectors equal the
        model's, every build and mode
      - every test of Interference-rejection combining
-     - failing, see there
+     - passing
    * - FR2 carrier with 6 users and 2 interference vectors within 52,000
        cycles, both modes
      - ``top_irc_carrier``, ``top_irc_carrier_beamspace``
-     - failing, see Interference-rejection combining
+     - passing, 49,231 cycles in both modes
    * - FR1 and 16-layer carriers with interference vectors within 212,000
        cycles
      - ``fr1_irc_carrier``, ``l16_irc_carrier``
-     - failing, see Interference-rejection combining
+     - passing, 197,922 and 177,081 cycles
    * - ``BUILD`` bit 3 (IRC) set in every build
      - ``regs``, ``fr1_regs``, ``l16_regs`` and every test of
        Interference-rejection combining
-     - failing until the block sets the bit
+     - passing
    * - a job without interference vectors gives the results it gave before
        they were specified
      - every other test, whose plant draws are unchanged for K = 0
@@ -1093,21 +1168,23 @@ Corner cases
      - passing
    * - K = Umax - U; U + K = Umax + 1 (error 0x01, nothing read or written);
        an all-zero interference vector
-     - ``irc_limits`` in every build; U + K = Umax + 1 also in the random
-       seeds with ``+irc``
-     - failing, see Interference-rejection combining
+     - ``irc_limits`` in every build; U + K = Umax + 1 can also be drawn by
+       the random seeds with ``+irc``
+     - passing
    * - an interference vector equal to a user's channel with zero noise
        variance
      - ``irc_rank_deficient`` in every build
-     - failing, see Interference-rejection combining
+     - passing
    * - back-to-back jobs whose K differs while the stride changes under
        write backpressure
      - ``irc_stride_backpressure`` in every build
-     - failing, see Interference-rejection combining
+     - passing in the FR1 and 16-layer builds; the FR2 build's run fails
+       the bench's bit error check only, see Interference-rejection
+       combining
    * - a read error on an interference vector's burst while the next job
        prefetches
      - ``irc_read_error`` in every build
-     - failing, see Interference-rejection combining
+     - passing
 
 Concurrent requests
 -------------------
@@ -1187,7 +1264,7 @@ Design review findings
      - the ``irc_carrier`` test of every build (LLRs and statistics against
        the model, which keys them on C), ``irc_rank_deficient`` (floors of
        an interference column)
-     - failing, see Interference-rejection combining
+     - passing
 
 Bus rules checked
 -----------------
