@@ -22,8 +22,11 @@ include dv/tests.mk
 
 ALL_TESTS := $(TESTS) $(KNOWN_ISSUES)
 
-# the longest runs, which start first
-LONG_TESTS := l16_carrier_stride15 l16_carrier fr1_carrier top_fr2_carrier top_fr2_carrier_beamspace
+# the longest runs, which start first: the carriers, then the random seeds, which
+# are the longest runs that CI's coverage keeps
+LONG_TESTS := l16_carrier_stride15 l16_carrier fr1_carrier top_fr2_carrier top_fr2_carrier_beamspace \
+  $(filter l16_random_%,$(ALL_TESTS)) $(filter top_fr2_random_%,$(ALL_TESTS)) \
+  $(filter fr1_random_%,$(ALL_TESTS))
 
 # fail with the names of missing files of a file list
 # usage: $(call check_list,FILELIST)
@@ -256,8 +259,10 @@ formal:
 	@FORMAL_JOBS=$(JOBS) dv/formal/run.sh $(BUILD_DIR)/formal
 
 # coverage: the tests in Verilator with line, branch and cover point counters,
-# reported for the RTL under rtl/ against the required minimum
-.PHONY: coverage coverage-builds coverage-results
+# reported for the RTL under rtl/ against the required minimum. make coverage,
+# which CI runs, leaves out the tests of COVERAGE_FULL_ONLY (dv/tests.mk), and
+# make coverage-full runs every test. Both pass on the same rules.
+.PHONY: coverage coverage-full coverage-builds coverage-results
 
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_MIN := 90
@@ -269,11 +274,16 @@ COVERAGE_REQUIRE_COVER ?= 1
 COVERAGE_TIMEOUT ?= 3600
 COVERAGE_FLAGS := --coverage-line --coverage-user
 
+# ci or full, as the target sets it for the runs of the recursive make
+COVERAGE_SCOPE ?= ci
+COVERAGE_LEFT_OUT := $(if $(filter full,$(COVERAGE_SCOPE)),,$(COVERAGE_FULL_ONLY))
+
 # Tests whose file list holds no RTL (the reference model's) add nothing and
 # are left out. Every build runs before the runs, because make starts a run
 # whose build has just finished after others that were waiting, and the
 # longest runs must start first.
-COVERAGE_TESTS := $(shell $(COVERAGE_SCRIPT) tests $(foreach t,$(TESTS),$(t)=$($(t).f)))
+COVERAGE_TESTS := $(shell $(COVERAGE_SCRIPT) tests \
+  $(foreach t,$(filter-out $(COVERAGE_LEFT_OUT),$(TESTS)),$(t)=$($(t).f)))
 COVERAGE_TESTS := $(filter $(COVERAGE_TESTS),$(LONG_TESTS)) \
   $(filter-out $(LONG_TESTS),$(COVERAGE_TESTS))
 
@@ -308,20 +318,29 @@ COVERAGE_UNIVERSES := $(foreach pair,$(shell $(COVERAGE_SCRIPT) universes \
     --lists $(foreach t,$(COVERAGE_TESTS),$(t)=$($(t).f))), \
   $(firstword $(subst =, ,$(pair)))=$(COVERAGE_DIR)/run/$(word 2,$(subst =, ,$(pair))).dat)
 
-# The report takes every test of the list with its file list and fails on a
-# test that holds RTL and has no passing result, whatever step lost it.
+# The report takes every test of the list with its file list, names the tests
+# it ran and those left out, and fails on a test that holds RTL, is not left
+# out and has no passing result, whatever step lost it, and on a name left out
+# that is not in the list.
 coverage:
 	@start=$$(date +%s); status=0; \
 	rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)/run; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(COVERAGE_DIR)/run coverage-builds || status=1; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(COVERAGE_DIR)/run \
-	  TEST_TIMEOUT=$(COVERAGE_TIMEOUT) coverage-results || status=1; \
+	  COVERAGE_SCOPE=$(COVERAGE_SCOPE) coverage-builds || status=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(COVERAGE_DIR)/run \
+	  COVERAGE_SCOPE=$(COVERAGE_SCOPE) TEST_TIMEOUT=$(COVERAGE_TIMEOUT) coverage-results || status=1; \
 	$(COVERAGE_SCRIPT) report --dir $(COVERAGE_DIR) \
 	  --universes $(COVERAGE_UNIVERSES) \
 	  --lists $(foreach t,$(TESTS),$(t)=$($(t).f)) --known-issues $(KNOWN_ISSUES) \
+	  --left-out $(COVERAGE_LEFT_OUT) \
 	  --threshold $(COVERAGE_MIN) $(if $(COVERAGE_REQUIRE_COVER),--require-cover) || status=1; \
-	echo "coverage took $$(($$(date +%s) - start)) s, report in $(COVERAGE_DIR)/report.txt"; \
+	echo "$(if $(filter full,$(COVERAGE_SCOPE)),coverage-full,coverage) took" \
+	  "$$(($$(date +%s) - start)) s, report in $(COVERAGE_DIR)/report.txt"; \
 	exit $$status
+
+# every test of the list, outside CI
+coverage-full:
+	@$(MAKE) --no-print-directory COVERAGE_SCOPE=full coverage
 
 # the builds of the longest runs start first
 coverage-builds: $(sort $(foreach t,$(filter $(COVERAGE_TESTS),$(LONG_TESTS)), \

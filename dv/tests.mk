@@ -1174,3 +1174,41 @@ fr1_cpl_backpressure.top := tb
 fr1_cpl_backpressure.seed := 1
 fr1_cpl_backpressure.args := +test=cpl_backpressure
 fr1_cpl_backpressure.random := lup_top
+
+# coverage in CI
+
+# make coverage, which CI runs, leaves out the tests named below, and make
+# coverage-full runs them too. A test that no group names joins both. The
+# tests left out add CPU time but few lines and branches and no cover point
+# (test plan, Coverage), and each still runs in make test and make
+# test-verilator.
+COVERAGE_FULL_ONLY :=
+
+# full-carrier runs, the longest runs of each build
+COVERAGE_FULL_ONLY += top_fr2_carrier top_fr2_carrier_beamspace fr1_carrier
+COVERAGE_FULL_ONLY += l16_carrier l16_carrier_stride15
+
+# random seeds beyond the first seed and the first wide-job seed of each build
+COVERAGE_FULL_ONLY += top_fr2_random_2 top_fr2_random_3 top_fr2_random_4 top_fr2_random_5
+COVERAGE_FULL_ONLY += top_fr2_random_6 top_fr2_random_7 top_fr2_random_8 top_fr2_random_10
+COVERAGE_FULL_ONLY += fr1_random_2 fr1_random_3 fr1_random_4 fr1_random_5 fr1_random_6
+COVERAGE_FULL_ONLY += fr1_random_7 fr1_random_8 fr1_random_10
+COVERAGE_FULL_ONLY += l16_random_2 l16_random_4 l16_random_5 l16_random_6 l16_random_7
+COVERAGE_FULL_ONLY += l16_random_8
+
+# unit benches whose lines the top-level tests reach, each a Verilator build of its own
+COVERAGE_FULL_ONLY += common_skid_1 common_skid_2 common_ram_sp common_rst_sync
+COVERAGE_FULL_ONLY += lane_feeder_1 lane_feeder_2 lane_feeder_l16_1 lane_feeder_l16_2
+COVERAGE_FULL_ONLY += wr_dma_1 wr_dma_2 wr_dma_l16 wr_dma_l16_2 job_engine_fr1
+COVERAGE_FULL_ONLY += fft_1 llr_1 llr_l16 llr_l16_2 bpu_1 bpu_l16 ipu_1 ipu_2 ipu_l16
+COVERAGE_FULL_ONLY += eq_1 eq_2 eq_l16
+
+# formal property wrappers run in the simulator, whose lines the top-level tests and the
+# unit benches above reach
+COVERAGE_FULL_ONLY += formal_fifo_1 formal_fifo_2 formal_ipu_1 formal_ipu_2
+COVERAGE_FULL_ONLY += formal_wr_dma_1 formal_wr_dma_2 formal_lane_feeder_1
+COVERAGE_FULL_ONLY += formal_lane_feeder_2 formal_lane_feeder_hseq formal_job_engine_1
+COVERAGE_FULL_ONLY += formal_job_engine_2 formal_rd_dma_1 formal_rd_dma_2
+COVERAGE_FULL_ONLY += formal_rd_dma_l16_1 formal_rd_dma_l16_2 formal_llr_queue_1
+COVERAGE_FULL_ONLY += formal_llr_queue_l16_1 formal_llr_queue_l16_2
+COVERAGE_FULL_ONLY += formal_lane_feeder_hring_l16_1 formal_lane_feeder_hring_l16_2

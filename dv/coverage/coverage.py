@@ -10,9 +10,9 @@
       names the build's list, or nothing after = when no test does
   coverage.py report --dir DIR --universes BUILDLIST=FILE... --lists NAME=FILELIST... [options]
       sums the points of the RTL under rtl/ over every instance and parameter
-      set, from every listed test whose file list holds RTL, has
-      verilator_coverage report them per unit, and checks them against the
-      threshold
+      set, from every listed test whose file list holds RTL and that --left-out
+      does not name, has verilator_coverage report them per unit, and checks
+      them against the threshold
 
 Builds whose file lists define other package constants (the user count) are
 compiled apart and counted apart: each test counts against the universe of the
@@ -27,6 +27,7 @@ import pathlib
 import re
 import subprocess
 import sys
+import textwrap
 
 BIND_FILE = "dv/coverage/lup_cover_bind.sv"
 TOP_FILE = "rtl/lup_top.sv"
@@ -173,15 +174,22 @@ def report(args):
         raise CoverageError("the universes hold no cover point")
     problems = [f"{e.where}: exclusion matches no point" for e in exclusions if not used[e.where]]
 
-    # every test whose file list holds RTL counts, and a failed test stops early, so its
-    # points are left out and the report fails
+    # every test whose file list holds RTL counts unless it is left out, and a failed test
+    # stops early, so its points are left out and the report fails
     tests = []
     no_rtl = []
+    left_out = []
+    names = set(args.known_issues)
     for name, _, filelist in (item.partition("=") for item in args.lists):
-        if holds_rtl(filelist):
-            tests.append((name, filelist))
-        else:
+        names.add(name)
+        if not holds_rtl(filelist):
             no_rtl.append(name)
+        elif name in args.left_out:
+            left_out.append(name)
+        else:
+            tests.append((name, filelist))
+    problems.extend(f"{name} is left out, but it is not in the test list"
+                    for name in sorted(set(args.left_out) - names))
     if not tests:
         raise CoverageError("no test of the list holds RTL")
     outside = 0
@@ -244,6 +252,10 @@ def report(args):
     missed = sorted(name for name, count in covers.items() if not count)
     out.append(f"\ncover points: {len(hit)} of {len(covers)} hit")
     out.extend(f"  not hit: {name}" for name in missed)
+    out.append(f"\ntests run: {len(tests)}")
+    out.extend(wrapped(test for test, _ in tests))
+    out.append(f"tests left out of this run: {len(left_out)}")
+    out.extend(wrapped(left_out))
     out.extend(f"not counted, known issue: {test}" for test in args.known_issues)
     out.extend(f"not run, its file list holds no RTL: {test}" for test in no_rtl)
     if outside:
@@ -286,6 +298,11 @@ def report(args):
         str(directory / "rtl.dat")
     ], check=True, stdout=subprocess.DEVNULL)
     return status
+
+
+def wrapped(names):
+    return textwrap.wrap(" ".join(names), width=96, initial_indent="  ", subsequent_indent="  ",
+                         break_on_hyphens=False)
 
 
 def parse_summary(figures):
@@ -377,6 +394,8 @@ def main():
     run.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     run.add_argument("--lists", nargs="+", required=True, metavar="NAME=FILELIST")
     run.add_argument("--known-issues", nargs="*", default=[])
+    run.add_argument("--left-out", nargs="*", default=[], metavar="NAME",
+                     help="tests of the list that this run leaves out")
     run.add_argument("--threshold", type=float, default=90.0)
     run.add_argument("--require-cover", action="store_true")
     run.add_argument("--verilator-coverage", default="verilator_coverage")
