@@ -178,10 +178,11 @@ $(VTEST_DIR)/runtime/sim:
 $(VTEST_DIR)/obj/%/sim: | $(VTEST_DIR)/runtime/sim
 	$(call bench_recipe,,$(VTEST_DIR)/runtime)
 
-# the builds of the longest runs start first
+# the builds of the longest runs start first, in the order of their runs, and
+# make builds a bench that is named twice once
 .PHONY: vtest-builds
-vtest-builds: $(sort $(foreach t,$(filter $(ALL_TESTS),$(LONG_TESTS)), \
-    $(call bench_build,$(VTEST_DIR),$(t))/sim)) \
+vtest-builds: $(foreach t,$(filter $(ALL_TESTS),$(LONG_TESTS)), \
+    $(call bench_build,$(VTEST_DIR),$(t))/sim) \
   $(sort $(foreach t,$(ALL_TESTS),$(call bench_build,$(VTEST_DIR),$(t))/sim))
 
 # one test: the simulator or the bench's build must exit 0 and the bench must print its
@@ -342,9 +343,9 @@ coverage:
 coverage-full:
 	@$(MAKE) --no-print-directory COVERAGE_SCOPE=full coverage
 
-# the builds of the longest runs start first
-coverage-builds: $(sort $(foreach t,$(filter $(COVERAGE_TESTS),$(LONG_TESTS)), \
-    $(call bench_build,$(COVERAGE_DIR),$(t))/sim)) \
+# the builds of the longest runs start first, in the order of their runs
+coverage-builds: $(foreach t,$(filter $(COVERAGE_TESTS),$(LONG_TESTS)), \
+    $(call bench_build,$(COVERAGE_DIR),$(t))/sim) \
   $(sort $(foreach t,$(COVERAGE_TESTS),$(call bench_build,$(COVERAGE_DIR),$(t))/sim))
 
 coverage-results: $(addprefix $(COVERAGE_DIR)/run/,$(addsuffix .result,$(COVERAGE_TESTS)))
