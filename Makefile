@@ -240,13 +240,15 @@ mutant-sim:
 	@$(call sim_test,$(MUTANT_TEST)); status=$$?; echo "exit status $$status"; exit $$status
 
 # accuracy and gating study of the number format against the float detector, for the
-# 8-user builds and for the 16-layer build
+# 8-user builds and for the 16-layer build, without and with interference vectors
 .PHONY: study
 
 study:
 	@status=0; \
 	for stride in 5 15; do python3 dv/py/format_study.py --stride $$stride || status=1; done; \
 	for stride in 5 15; do python3 dv/py/format_study.py --users 16 --stride $$stride || status=1; done; \
+	for stride in 5 15; do python3 dv/py/format_study.py --irc --stride $$stride || status=1; done; \
+	for stride in 5 15; do python3 dv/py/format_study.py --irc --users 16 --stride $$stride || status=1; done; \
 	exit $$status
 
 # formal proofs of dv/formal/proofs.txt, one result line each

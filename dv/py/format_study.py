@@ -10,6 +10,14 @@ target of the requirements is missed. With --sweep it instead tabulates the
 gating cost and share over a grid of thresholds on the line-of-sight sets.
 With --users 16 it studies the 16-layer build instead, in antenna mode only,
 because that build has neither the FFT nor gating.
+
+With --irc it studies interference-rejection combining: 6 users and 2
+interferers of a second cell (12 and 4 with --users 16), each interferer with
+its own seeded channel and 256-QAM symbols, received at a user's nominal power
+and again 10 dB above it. Their channel estimates, with the users' estimation
+error, are the interference vectors. It reports each user's SINR of the format
+against the float IRC detector, and each set's mean SINR of the format with and
+without the interference vectors on the same received data.
 """
 
 import argparse
@@ -18,30 +26,40 @@ import sys
 import numpy as np
 
 import lup_format as fx
+from lmmse_sinr import lmmse
 
 SPACING_HZ = 120e3
 ENTRY_RMS = 2.0**-6
 DEFAULT_THRESHOLDS = (64, 16)
+IRC_SHAPES = {8: (6, 2), fx.MAX_USERS: (12, 4)}
+IRC_POWERS_DB = (0.0, 10.0)
 SWEEP_DATA = (16, 23, 32, 45, 64, 91, 128, 181, 256, 362, 512, 724, 1024, 2048, 32768)
 SWEEP_MATRIX = (2, 4, 8, 16, 32, 64, 128, 256, 512, 1024, 2048, 32768)
 
 
-def channel(rng, los, nsc, users):
+def paths(rng, los, nsc):
+    """One geometric channel of unit mean entry power over [subcarrier][antenna]."""
     k = np.arange(nsc)[:, None]
     b = np.arange(fx.ANTENNAS)[None, :]
+    if los:
+        gains = np.array([1.0])
+        delays = rng.uniform(0, 50e-9, 1)
+    else:
+        gains = (rng.standard_normal(6) + 1j * rng.standard_normal(6)) / np.sqrt(12)
+        delays = rng.uniform(0, 300e-9, 6)
+    angles = rng.uniform(-np.pi / 3, np.pi / 3, len(gains))
+    h = np.zeros((nsc, fx.ANTENNAS), dtype=complex)
+    for gain, angle, delay in zip(gains, angles, delays):
+        steering = np.exp(1j * np.pi * b * np.sin(angle))
+        h += gain * steering * np.exp(-2j * np.pi * k * SPACING_HZ * delay)
+    return h
+
+
+def channel(rng, los, nsc, users):
     h = np.zeros((nsc, fx.ANTENNAS, users), dtype=complex)
     for u in range(users):
-        if los:
-            gains = np.array([1.0])
-            delays = rng.uniform(0, 50e-9, 1)
-        else:
-            gains = (rng.standard_normal(6) + 1j * rng.standard_normal(6)) / np.sqrt(12)
-            delays = rng.uniform(0, 300e-9, 6)
-        angles = rng.uniform(-np.pi / 3, np.pi / 3, len(gains))
+        h[:, :, u] = paths(rng, los, nsc)
         spread = 10 ** (rng.uniform(-3, 3) / 20)
-        for gain, angle, delay in zip(gains, angles, delays):
-            steering = np.exp(1j * np.pi * b * np.sin(angle))
-            h[:, :, u] += gain * steering * np.exp(-2j * np.pi * k * SPACING_HZ * delay)
         h[:, :, u] *= spread * ENTRY_RMS
     return h
 
@@ -138,6 +156,152 @@ class ChannelSet:
         return sinr_db(z_fix.reshape(-1, self.users), self.s), counter.gated
 
 
+class IrcSet:
+    """One IRC set: users and interferers of a second cell, detected at each interferer power."""
+
+    def __init__(self, seed, los, beamspace, stride, users, interferers, groups=3, symbols=2, snr_db=30.0):
+        rng = np.random.default_rng(seed)
+        nsc = 16 * groups
+        h = channel(rng, los, nsc, users)
+        n0 = ENTRY_RMS**2 * 10 ** (-snr_db / 10)
+        noise_var = int(round(n0 * 2**30))
+        s = qam256(rng, (symbols, nsc, users))
+        noise = np.sqrt(n0 / 2) * (rng.standard_normal((symbols, nsc, fx.ANTENNAS)) + 1j * rng.standard_normal((symbols, nsc, fx.ANTENNAS)))
+        est_err = np.sqrt(n0 / 2) * (rng.standard_normal(h.shape) + 1j * rng.standard_normal(h.shape))
+        h_est = h + est_err
+
+        # interferers, each from a generator of its own
+        g_unit = np.zeros((nsc, fx.ANTENNAS, interferers), dtype=complex)
+        g_err = np.zeros_like(g_unit)
+        t = np.zeros((symbols, nsc, interferers), dtype=complex)
+        for i in range(interferers):
+            rng_i = np.random.default_rng([seed, i + 1])
+            g_unit[:, :, i] = paths(rng_i, los, nsc) * ENTRY_RMS
+            t[:, :, i] = qam256(rng_i, (symbols, nsc))
+            g_err[:, :, i] = np.sqrt(n0 / 2) * (rng_i.standard_normal((nsc, fx.ANTENNAS)) + 1j * rng_i.standard_normal((nsc, fx.ANTENNAS)))
+        y_users = np.einsum("kbu,sku->skb", h, s) + noise
+
+        self.users = users
+        self.columns = users + interferers
+        self.slots = fx.USERS if self.columns <= fx.USERS else fx.MAX_USERS
+        self.beamspace = beamspace
+        self.noise_var = noise_var
+        self.s = s.reshape(-1, users)
+        self.results = {}
+        reference = {}
+        for power_db in IRC_POWERS_DB:
+            g = g_unit * 10 ** (power_db / 20)
+            y = y_users + np.einsum("kbi,ski->skb", g, t)
+            self.results[power_db] = self.detect(stride, h_est, g + g_err, y, n0, reference)
+
+    def basepoint(self, columns, counter_fft, counter_bpu, users_only=False):
+        """Fixed-point terms of one basepoint from the vectors [antenna][column] as written to memory."""
+        hr, hi = quantize(columns)
+        if self.beamspace:
+            hr, hi = fx.fft64(hr.T, hi.T, counter_fft)
+            hr, hi = hr.T, hi.T
+        hr_slots = np.zeros((fx.ANTENNAS, self.slots), dtype=np.int64)
+        hi_slots = np.zeros((fx.ANTENNAS, self.slots), dtype=np.int64)
+        hr_slots[:, : hr.shape[1]] = hr
+        hi_slots[:, : hi.shape[1]] = hi
+        if users_only:
+            return fx.bpu(hr_slots, hi_slots, self.users, self.noise_var, counter_bpu)
+        return fx.bpu(hr_slots, hi_slots, self.users, self.noise_var, counter_bpu, columns=self.columns)
+
+    def detect(self, stride, h_est, g_est, y, n0, reference):
+        symbols, nsc = y.shape[:2]
+        users = self.users
+        shape = (symbols, nsc, users)
+        z_irc = np.zeros(shape, dtype=complex)
+        z_plain = np.zeros(shape, dtype=complex)
+        z_float = np.zeros(shape, dtype=complex)
+        counters = {name: fx.Counter() for name in ("fft_h", "bpu", "fft_y", "lanes")}
+        scratch = fx.Counter()
+        basepoints = 0
+        for g in range(nsc // 16):
+            bps, sources = fx.lane_sources(16, stride)
+            fixed_terms = {}
+            float_terms = {}
+            for lane in bps:
+                k = 16 * g + lane
+                both = np.concatenate([h_est[k], g_est[k]], axis=1)
+                w_f = lmmse(both.T, n0, users)
+                float_terms[lane] = (w_f, 1.0 / np.real(np.diag(w_f @ h_est[k])))
+                fixed_terms[lane] = self.basepoint(both, counters["fft_h"], counters["bpu"])
+                basepoints += 1
+                # the users alone do not depend on the interferers' power
+                if k not in reference:
+                    reference[k] = self.basepoint(h_est[k], scratch, scratch, users_only=True)
+            for lane, (a, b, c) in enumerate(sources):
+                k = 16 * g + lane
+                frac = 0.0 if a == b else (lane - a) / (b - a)
+                w_f = (1 - frac) * float_terms[a][0] + frac * float_terms[b][0]
+                inv_mu_f = (1 - frac) * float_terms[a][1] + frac * float_terms[b][1]
+                lane_terms = []
+                for terms in (fixed_terms, {a: reference[16 * g + a], b: reference[16 * g + b]}):
+                    lane_terms.append(tuple(fx.interp(terms[a][i], terms[b][i], c) for i in range(3)))
+                for sym in range(symbols):
+                    yr, yi = quantize(y[sym, k])
+                    if self.beamspace:
+                        yr, yi = fx.fft64(yr, yi, counters["fft_y"])
+                    for (w_r, w_i, inv_bias), z, counter in zip(lane_terms, (z_irc, z_plain), (counters["lanes"], scratch)):
+                        x_r, x_i = fx.equalize(w_r, w_i, yr, yi, users, 0, 0, counter)
+                        z_r, z_i = fx.unbias(x_r, x_i, inv_bias, counter)
+                        z[sym, k] = (z_r[:users] + 1j * z_i[:users]) * 2.0**-13
+                    z_float[sym, k] = (w_f @ y[sym, k]) * inv_mu_f
+        return {
+            "irc": sinr_db(z_irc.reshape(-1, users), self.s),
+            "float": sinr_db(z_float.reshape(-1, users), self.s),
+            "plain": sinr_db(z_plain.reshape(-1, users), self.s),
+            "counters": counters,
+            "basepoints": basepoints,
+        }
+
+
+def irc_study(args):
+    users, interferers = IRC_SHAPES[args.users]
+    failed = False
+    modes = (False, True) if args.users <= fx.USERS else (False,)
+    for beamspace in modes:
+        for los in (True, False):
+            sets = [IrcSet(set_seed(los, seed), los, beamspace, args.stride, users, interferers, groups=args.groups,
+                           symbols=args.symbols) for seed in range(args.sets)]
+            name = f"IRC {users}+{interferers} stride {args.stride} {'beamspace' if beamspace else 'antenna'} {'los' if los else 'nlos'}"
+            for power_db in IRC_POWERS_DB:
+                target = power_db == 0.0
+                label = f"{name} interferers {power_db:+.0f} dB"
+                worst = 0.0
+                least_gain = None
+                saturations = floors = fft_saturations = lane_saturations = basepoints = 0
+                for seed, data in enumerate(sets):
+                    result = data.results[power_db]
+                    difference = result["irc"] - result["float"]
+                    worst = max(worst, float(np.max(np.abs(difference))))
+                    gain = float(np.mean(result["irc"]) - np.mean(result["plain"]))
+                    least_gain = gain if least_gain is None else min(least_gain, gain)
+                    counters = result["counters"]
+                    saturations += counters["bpu"].saturations
+                    floors += counters["bpu"].floors
+                    fft_saturations += counters["fft_h"].saturations + counters["fft_y"].saturations
+                    lane_saturations += counters["lanes"].saturations
+                    basepoints += result["basepoints"]
+                    print(f"  {label} set {seed}: mean SINR IRC {np.mean(result['irc']):6.2f} dB "
+                          f"(float {np.mean(result['float']):6.2f}), K=0 {np.mean(result['plain']):6.2f} dB, "
+                          f"worst |difference| {np.max(np.abs(difference)):.3f} dB", flush=True)
+                if target:
+                    verdict = "ok" if worst <= 0.3 else "MISSED"
+                    raised = "ok" if least_gain > 0 else "MISSED"
+                    failed |= verdict != "ok" or raised != "ok"
+                    print(f"{label} worst |SINR(format) - SINR(float IRC)| = {worst:.3f} dB (target 0.3) {verdict}")
+                    print(f"{label} mean SINR raised over K=0 by at least {least_gain:.2f} dB (target above 0) {raised}")
+                else:
+                    print(f"{label} worst |SINR(format) - SINR(float IRC)| = {worst:.3f} dB (no target)")
+                    print(f"{label} mean SINR raised over K=0 by at least {least_gain:.2f} dB (no target)")
+                print(f"{label} basepoint saturations {saturations / basepoints:.2f} and floors {floors / basepoints:.2f} "
+                      f"a basepoint, FFT saturations {fft_saturations}, lane saturations {lane_saturations}", flush=True)
+    return 1 if failed else 0
+
+
 def gating_cost(sets, thresholds):
     """Worst per-user SINR cost and least gated share of the thresholds over the sets."""
     cost = []
@@ -182,11 +346,14 @@ def main():
     parser.add_argument("--users", type=int, choices=(8, fx.MAX_USERS), default=8,
                         help="16 runs the 16-layer build, antenna mode without gating")
     parser.add_argument("--verbose", action="store_true", help="print every set's differences")
+    parser.add_argument("--irc", action="store_true", help="study interference-rejection combining")
     args = parser.parse_args()
 
     if args.sweep:
         sweep(args)
         return 0
+    if args.irc:
+        return irc_study(args)
 
     failed = False
     modes = (False, True) if args.users <= fx.USERS else (False,)

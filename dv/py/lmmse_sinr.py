@@ -3,8 +3,10 @@
 
 Reads a plant slot, builds the LMMSE matrix at every basepoint from the estimated
 channels, interpolates it across the group's lanes, and reports each user's
-post-equalization SINR. Given the reference model's unbiased estimates, it also
-checks that the model's SINR is within the tolerance of the floating-point one.
+post-equalization SINR. When the slot carries interference vectors, the matrix is
+the IRC filter H^H (H H^H + G G^H + N0 I)^-1 and the SINR counts the interferers.
+Given the reference model's unbiased estimates, it also checks that the model's
+SINR is within the tolerance of the floating-point one.
 """
 
 import argparse
@@ -15,10 +17,17 @@ import numpy as np
 from lup_plant_files import LANES, Slot, load_model_z
 
 
-def lmmse(h, noise_var):
-    """W = (H^H H + N0 I)^-1 H^H for h of shape [users, antennas]."""
-    gram = h.conj() @ h.T + noise_var * np.eye(h.shape[0])
-    return np.linalg.solve(gram, h.conj())
+def lmmse(h, noise_var, users=None):
+    """IRC filter of the first `users` rows of h [columns, antennas], the rest being interference vectors.
+
+    Without interference vectors this is W = (H^H H + N0 I)^-1 H^H. With them it is
+    H^H (H H^H + G G^H + N0 I)^-1, formed in the antenna domain from the covariance.
+    """
+    users = h.shape[0] if users is None else users
+    users_h = h[:users]
+    interference = h[users:]
+    covariance = users_h.T @ users_h.conj() + interference.T @ interference.conj() + noise_var * np.eye(h.shape[1])
+    return np.linalg.solve(covariance.T, users_h.conj().T).T
 
 
 def lane_weights(slot, g, spec_weights):
@@ -47,8 +56,8 @@ def detect(slot, spec_weights=False):
     p = 0
     for g in range(slot.groups()):
         count = len(slot.basepoint_lanes(g))
-        w_bp = [lmmse(slot.h_est[p + i], slot.noise_var) for i in range(count)]
-        mu_bp = [np.real(np.sum(w * slot.h_est[p + i], axis=1)) for i, w in enumerate(w_bp)]
+        w_bp = [lmmse(slot.h_est[p + i], slot.noise_var, users) for i in range(count)]
+        mu_bp = [np.real(np.sum(w * slot.h_est[p + i, :users], axis=1)) for i, w in enumerate(w_bp)]
         p += count
         for lane, (a, b, c) in enumerate(lane_weights(slot, g, spec_weights)):
             k = LANES * g + lane
@@ -57,10 +66,10 @@ def detect(slot, spec_weights=False):
             x_hat = w @ slot.y[:, k, :].T
             z[:, :, k] = x_hat / mu[:, None]
 
-            # true channel at the lane
+            # true channels of the users and interferers at the lane
             cross = w @ slot.h_true[k].T
             power = np.abs(cross) ** 2
-            signal[:, k] = np.diag(power)
+            signal[:, k] = np.diag(power[:, :users])
             noise = slot.noise_var * np.sum(np.abs(w) ** 2, axis=1)
             disturbance[:, k] = power.sum(axis=1) - np.diag(power) + noise
     return z, signal, disturbance
@@ -87,7 +96,7 @@ def main():
         model_z = load_model_z(args.model_z, slot.users, slot.symbols, slot.nsc)
 
     failures = 0
-    print(f"{slot.users} users, {slot.nsc} subcarriers, {slot.symbols} symbols, "
+    print(f"{slot.users} users, {slot.interferers} interferers, {slot.nsc} subcarriers, {slot.symbols} symbols, "
           f"stride {slot.stride}, N0 {slot.noise_var:.3e}")
     print("user  Q  analytic dB  float dB  model dB  difference dB")
     for u in range(slot.users):

@@ -10,7 +10,12 @@ LANES = 16
 
 
 class Slot:
-    """One plant slot: geometry, channels, received vectors and transmitted data."""
+    """One plant slot: geometry, channels, received vectors and transmitted data.
+
+    With interferers, h_true and h_est hold the users' columns first and then the
+    interferers' (true channels at their received level, and the interference
+    vectors as written to memory).
+    """
 
     def __init__(self, folder):
         self.folder = Path(folder)
@@ -21,6 +26,8 @@ class Slot:
                 meta[key] = value
         self.meta = meta
         self.users = int(meta["users"])
+        self.interferers = int(meta.get("interferers", 0))
+        self.columns = self.users + self.interferers
         self.symbols = int(meta["symbols"])
         self.nsc = int(meta["nsc"])
         self.stride = int(meta["stride"])
@@ -29,14 +36,14 @@ class Slot:
         self.gain = [float(meta[f"gain{u}"]) for u in range(self.users)]
 
         rows = np.loadtxt(self.folder / "h_true.txt", ndmin=2)
-        self.h_true = np.zeros((self.nsc, self.users, ANTENNAS), complex)
+        self.h_true = np.zeros((self.nsc, self.columns, ANTENNAS), complex)
         k = rows[:, 0].astype(int)
         u = rows[:, 1].astype(int)
         self.h_true[k, u] = rows[:, 2::2] + 1j * rows[:, 3::2]
 
         rows = np.loadtxt(self.folder / "h_est.txt", ndmin=2)
         count = int(rows[:, 0].max()) + 1
-        self.h_est = np.zeros((count, self.users, ANTENNAS), complex)
+        self.h_est = np.zeros((count, self.columns, ANTENNAS), complex)
         p = rows[:, 0].astype(int)
         u = rows[:, 1].astype(int)
         self.h_est[p, u] = (rows[:, 2::2] + 1j * rows[:, 3::2]) / FULL_SCALE
