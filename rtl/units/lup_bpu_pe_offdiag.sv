@@ -63,8 +63,9 @@ module lup_bpu_pe_offdiag
     end
   end
 
-  // operand select
+  // operand select, with the x operand of the high half of y apart where it is registered
   x_t [Parts-1:0] x_part;
+  x_t [Parts-1:0] x_part_hi;
   y_t [Parts-1:0] y_part;
   logic [Parts-1:0] neg;
   sum_t rnd_re;
@@ -87,10 +88,11 @@ module lup_bpu_pe_offdiag
   end
 
   if (OperandStage) begin : g_operand_stage
-    // The operands and the command arrive a cycle ahead of the multiply, and every part has its
-    // own operand registers, kept apart so that no register bit drives two multipliers. The
+    // The operands and the command arrive a cycle ahead of the multiply, and every multiplier
+    // has its own operand registers, kept apart so that no register bit drives two of them. The
     // entry itself does not change in the cycle before a scale or a solve reads it.
     (* keep = "true" *) x_t [Parts-1:0] x_q;
+    (* keep = "true" *) x_t [Parts-1:0] x_hi_q;
     (* keep = "true" *) y_t [Parts-1:0] y_q;
     logic take_gram;
     logic take_update;
@@ -109,12 +111,15 @@ module lup_bpu_pe_offdiag
         y_real = p == PartRr || p == PartIr;
         if (take_gram) begin
           x_q[p] <= XWidth'(x_real ? h_row_i.re : h_row_i.im);
+          x_hi_q[p] <= XWidth'(x_real ? h_row_i.re : h_row_i.im);
           y_q[p] <= YWidth'(y_real ? h_col_i.re : h_col_i.im);
         end else if (take_update) begin
           x_q[p] <= XWidth'(x_real ? lrow_self_i.re : lrow_self_i.im);
+          x_hi_q[p] <= XWidth'(x_real ? lrow_self_i.re : lrow_self_i.im);
           y_q[p] <= YWidth'(y_real ? lrow_col_i.re : lrow_col_i.im);
         end else begin
           x_q[p] <= XWidth'(x_real ? a_o.re : a_o.im);
+          x_hi_q[p] <= XWidth'(x_real ? a_o.re : a_o.im);
           if (take_scale) begin
             y_q[p] <= y_real ? YWidth'({1'b0, root_i}) : '0;
           end else if (cmd_i.back) begin
@@ -127,6 +132,7 @@ module lup_bpu_pe_offdiag
     end
 
     assign x_part = x_q;
+    assign x_part_hi = x_hi_q;
     assign y_part = y_q;
 
     // In a solve the y operand holds the passed value, so it is the first register of the
@@ -201,6 +207,8 @@ module lup_bpu_pe_offdiag
       end
     end
 
+    assign x_part_hi = x_part;
+
     // solve pass-through
     cplx24_t [PassDelay-1:0] pass_q;
     cplx24_t pass_in;
@@ -262,7 +270,7 @@ module lup_bpu_pe_offdiag
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < Parts; p++) begin
       part_lo_q[p] <= signed'(x_part[p]) * signed'({1'b0, y_part[p][SplitWidth-1:0]});
-      part_hi_q[p] <= signed'(x_part[p]) * signed'(y_part[p][YWidth-1:SplitWidth]);
+      part_hi_q[p] <= signed'(x_part_hi[p]) * signed'(y_part[p][YWidth-1:SplitWidth]);
     end
     neg_q <= neg;
     rnd_re_q <= rnd_re;
@@ -463,7 +471,7 @@ module lup_bpu_pe_offdiag
   if (OperandStage) begin : g_short_diff
     localparam int unsigned ShortWidth = AccWidth + 2;
 
-    function automatic acc_sat_t short_diff_sat(input logic signed [DiffWidth-1:0] base,
+    function automatic acc_sat_t short_diff_sat(input logic signed [AccWidth-1:0] base,
                                                 input logic signed [DiffWidth-1:0] shifted);
       logic fits;
       logic signed [ShortWidth-1:0] diff;
@@ -481,8 +489,8 @@ module lup_bpu_pe_offdiag
 
     logic unused_diff;
 
-    assign diff_sat_re = short_diff_sat(base_re, shifted_re);
-    assign diff_sat_im = short_diff_sat(base_im, shifted_im);
+    assign diff_sat_re = short_diff_sat(base_re[AccWidth-1:0], shifted_re);
+    assign diff_sat_im = short_diff_sat(base_im[AccWidth-1:0], shifted_im);
     assign unused_diff = ^{diff_re, diff_im};
   end else begin : g_diff
     assign diff_sat_re = acc_sat(diff_re);
