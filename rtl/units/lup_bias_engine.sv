@@ -35,6 +35,7 @@ module lup_bias_engine
   localparam int unsigned TermsLatency = 13;
   localparam int unsigned RefineWidth = MuWidth + ResidualWidth + 1;
   localparam int unsigned InvWideWidth = RecipWidth + InvBiasShift + 1;
+  localparam int unsigned InvLowWidth = MuWidth + 1;
   localparam int unsigned CheckSplit = 8;
 
   typedef struct packed {
@@ -158,7 +159,8 @@ module lup_bias_engine
   logic [Users-1:0][1:0][MuWidth-1:0] seed_ddd_q;
   logic [Users-1:0][1:0][RecipWidth-1:0] recip_q;
   logic [Users-1:0][InvWideWidth-1:0] inv_shift_q;
-  logic [Users-1:0][InvWideWidth-1:0] inv_wide_q;
+  logic [Users-1:0] inv_high_q;
+  logic [Users-1:0][InvLowWidth-1:0] inv_low_q;
   logic [Users-1:0][MuWidth-1:0] inv_bias_q;
   logic [Users-1:0] inv_bias_sat_q;
   logic [Users-1:0][MuWidth+SinrSplit-1:0] sinr_lo_q;
@@ -224,9 +226,11 @@ module lup_bias_engine
       // inv_bias = sat_u(rs(T, p - 5), 16), as rs(T 2^6 >> p, 1) with the last shift in the round
       p = msb_hold_q[AtRecip][u];
       inv_shift_q[u] <= (InvWideWidth'(recip_q[u][0]) << (InvBiasShift + 1)) >> p;
-      inv_wide_q[u] <= (inv_shift_q[u] + InvWideWidth'(1)) >> 1;
-      inv_bias_sat_q[u] <= |inv_wide_q[u][InvWideWidth-1:MuWidth];
-      inv_bias_q[u] <= |inv_wide_q[u][InvWideWidth-1:MuWidth] ? '1 : inv_wide_q[u][MuWidth-1:0];
+      // the round adds one to the low 17 bits only, since any higher bit saturates
+      inv_high_q[u] <= |inv_shift_q[u][InvWideWidth-1:InvLowWidth];
+      inv_low_q[u] <= InvLowWidth'(({1'b0, inv_shift_q[u][InvLowWidth-1:0]} + (InvLowWidth + 1)'(1)) >> 1);
+      inv_bias_sat_q[u] <= inv_high_q[u] || inv_low_q[u][MuWidth];
+      inv_bias_q[u] <= inv_high_q[u] || inv_low_q[u][MuWidth] ? '1 : inv_low_q[u][MuWidth-1:0];
 
       // sinr = rs(mu Tq, 17 + pq): product over two stages with the rounding constant, then shift
       sinr_lo_q[u] <= mu_hold_q[AtRecip][u] * recip_q[u][1][SinrSplit-1:0];
