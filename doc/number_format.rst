@@ -152,6 +152,12 @@ nominal level, so it acts only on rank-deficient matrices, such as two users on
 one beam or an interference vector equal to a user's channel estimate, with
 zero noise variance.
 
+An all-zero interference vector leaves the pivot ``rs(N0, 4)`` alone, which is
+floored and counted when ``N0`` is below 1016 (in its LSB of ``2^-30``), as at
+30 dB SNR. Every other entry of its row and column is zero, so the users' W
+entries, terms and saturation events are exactly those of the same job
+without that vector.
+
 Reciprocal square root
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -402,10 +408,22 @@ coupling to the users is kept. In the block-inverse form of the IRC filter,
 the part of an interferer with unclipped diagonal ``d`` that is left in each
 user's estimate is then ``(d - 8) / 8`` times its coupling without any
 rejection, about a quarter for ``d = 10``. The interferer is therefore
-rejected only partly, and its pivot falls by the clipped amount (a pivot that
-falls below ``2^-14`` is floored and counted). The SINR that remains is
-measured by the study and reported in the section Accuracy (``make study``).
-An interferer received at a user's power never reaches these limits.
+rejected only partly. Its pivot also falls by the clipped amount. When much
+of the interferer's channel lies in the span of the columns before it (an
+interferer near the direction of a user or of another clipped interferer, on
+a user's beam in beamspace mode, or among the many columns of the 16-layer
+build), the pivot can fall below ``2^-14`` and is floored and counted. The
+back substitution then carries the error into every user, and the W entries
+and terms of users far from the interferer can saturate as well. The
+SINR that remains is measured by the study and reported in the section
+Accuracy (``make study``).
+
+An interferer received at a user's power never reaches these limits. Nor does
+a stronger one when the front end's gain control holds every column,
+interference vectors included, within the 6 dB of the nominal level that the
+formats are designed for. An interferer 10 dB above the users then places the
+users about 6 dB below the nominal level and the interferer about 4 dB above
+it, where its diagonal is near 2.5.
 
 The 16-layer build
 ------------------
@@ -499,6 +517,173 @@ reciprocal is refined by a Newton step, because a 0.2% error of the inverse
 bias alone costs about 0.2 dB at the 40 dB SINR of line-of-sight users. W is
 stored with LSB ``2^-8``, because two users on almost the same beam drove W
 past plus or minus 32 and cost 4 dB at LSB ``2^-10``.
+
+Interference-rejection combining
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The study also runs jobs with interference vectors: 6 users and 2 interferers
+in the 8-user builds, in both modes, and 12 users and 4 interferers in the
+16-layer build, in antenna mode. The users are drawn as above, with the seeds
+of the sets above, at 256-QAM and 30 dB SNR. Each interferer belongs to a
+second cell. It has its own seeded channel of the set's kind (one dominant
+path, or six spread paths), sends 256-QAM symbols and is received at the
+users' nominal power (entry power ``2^-12``), and in a second run 10 dB above
+it. Its channel estimate, with the users' estimation error, is its
+interference vector. The float detector forms
+``H^H (H H^H + G G^H + N0 I)^-1`` at the same basepoints and interpolates it
+and the inverse bias as above. The format is also run without the
+interference vectors (K = 0) on the same received data, and the gain is the
+least, over the sets, of the rise of a set's mean SINR over that run.
+
+With each interferer at a user's power, every user is within 0.3 dB of the
+float IRC detector, and the interference vectors raise the mean SINR of
+every set. No value saturates and no pivot is floored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, mode, stride
+     - Worst difference, line of sight
+     - Worst difference, other sets
+     - Gain, line of sight
+     - Gain, other sets
+   * - 8 users, antenna, 5
+     - 0.168 dB
+     - 0.064 dB
+     - 8.26 dB
+     - 8.54 dB
+   * - 8 users, beamspace, 5
+     - 0.171 dB
+     - 0.077 dB
+     - 8.33 dB
+     - 8.53 dB
+   * - 8 users, antenna, 15
+     - 0.127 dB
+     - 0.009 dB
+     - 5.53 dB
+     - 0.30 dB
+   * - 8 users, beamspace, 15
+     - 0.198 dB
+     - 0.009 dB
+     - 5.54 dB
+     - 0.30 dB
+   * - 16 users, antenna, 5
+     - 0.157 dB
+     - 0.068 dB
+     - 10.90 dB
+     - 13.21 dB
+   * - 16 users, antenna, 15
+     - 0.243 dB
+     - 0.019 dB
+     - 10.72 dB
+     - 1.69 dB
+
+The other sets gain least at stride 15, where the interpolation error of
+their multipath channels limits the SINR of both detectors to about 10 dB.
+The sets' mean SINR of the format lies in the ranges below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, mode, stride
+     - IRC, line of sight
+     - K = 0, line of sight
+     - IRC, other sets
+     - K = 0, other sets
+   * - 8 users, antenna, 5
+     - 30.1 to 40.7 dB
+     - 18.7 to 32.4 dB
+     - 26.5 to 28.8 dB
+     - 13.3 to 18.2 dB
+   * - 8 users, beamspace, 5
+     - 30.1 to 40.7 dB
+     - 18.7 to 32.4 dB
+     - 26.5 to 28.8 dB
+     - 13.3 to 18.2 dB
+   * - 8 users, antenna, 15
+     - 27.8 to 38.4 dB
+     - 18.7 to 30.5 dB
+     - 9.4 to 12.0 dB
+     - 8.1 to 10.0 dB
+   * - 8 users, beamspace, 15
+     - 27.8 to 38.3 dB
+     - 18.7 to 30.5 dB
+     - 9.4 to 12.0 dB
+     - 8.1 to 10.0 dB
+   * - 16 users, antenna, 5
+     - 29.3 to 36.7 dB
+     - 14.8 to 21.8 dB
+     - 25.9 to 28.7 dB
+     - 10.7 to 12.9 dB
+   * - 16 users, antenna, 15
+     - 28.9 to 34.6 dB
+     - 15.0 to 21.5 dB
+     - 9.2 to 12.8 dB
+     - 7.5 to 8.8 dB
+
+With each interferer 10 dB above a user's power, the figures below have no
+target. The column of saturations gives the basepoint unit's events a
+basepoint, averaged over the line-of-sight and the other sets. The beamspace
+FFT saturated no value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, mode, stride
+     - Worst difference, line of sight
+     - Worst difference, other sets
+     - Gain, line of sight
+     - Gain, other sets
+     - Saturations a basepoint
+   * - 8 users, antenna, 5
+     - 33.7 dB
+     - 30.7 dB
+     - 7.41 dB
+     - 0.66 dB
+     - 2.00 and 1.32
+   * - 8 users, beamspace, 5
+     - 33.7 dB
+     - 30.7 dB
+     - 7.40 dB
+     - 0.67 dB
+     - 2.00 and 1.32
+   * - 8 users, antenna, 15
+     - 29.9 dB
+     - 13.4 dB
+     - 7.38 dB
+     - -0.22 dB
+     - 2.00 and 1.31
+   * - 8 users, beamspace, 15
+     - 30.0 dB
+     - 13.4 dB
+     - 7.44 dB
+     - -0.21 dB
+     - 2.00 and 1.31
+   * - 16 users, antenna, 5
+     - 54.7 dB
+     - 36.8 dB
+     - -26.20 dB
+     - -8.29 dB
+     - 1,501 and 2.45
+   * - 16 users, antenna, 15
+     - 54.7 dB
+     - 21.8 dB
+     - -25.95 dB
+     - -11.13 dB
+     - 1,498 and 2.42
+
+Each interferer's diagonal clips at 8.0, as the section Strong interferers
+gives. That is two events a basepoint in the line-of-sight sets of the 8-user
+builds, whose interferers arrive at exactly their stated power, and fewer in
+the other sets, whose interferers fade with their paths. The part of each
+interferer left in the users' estimates costs users up to 34 dB against the
+float detector in the 8-user builds, although the interference vectors still
+raise the mean SINR of every line-of-sight set. In the 16-layer build the four
+clipped interferers drive a pivot to the floor at most basepoints of the
+line-of-sight sets (one floored pivot a basepoint on average), the errors
+spread to every user, and a set's mean SINR falls up to 26 dB below that of
+the same job without interference vectors. Interferers well above the users
+therefore need the gain control of the section Strong interferers.
 
 Gating thresholds
 ~~~~~~~~~~~~~~~~~
