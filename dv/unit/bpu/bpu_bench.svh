@@ -189,6 +189,21 @@
     end
   endfunction
 
+  function automatic void zero_column(inout plane_t hr, inout plane_t hi, input int column);
+    for (int b = 0; b < Antennas; b++) begin
+      hr[b][column] = 0;
+      hi[b][column] = 0;
+    end
+  endfunction
+
+  function automatic void scale_column(inout plane_t hr, inout plane_t hi, input int column,
+                                       input real gain);
+    for (int b = 0; b < Antennas; b++) begin
+      hr[b][column] = to_s16(real'(hr[b][column]) * gain);
+      hi[b][column] = to_s16(real'(hi[b][column]) * gain);
+    end
+  endfunction
+
   // N0 of a per-antenna SNR at the nominal level, LSB 2^-30
   function automatic int unsigned noise_for(real snr_db);
     return $unsigned($rtoi(NominalRms * NominalRms / (10.0 ** (snr_db / 10.0))));
@@ -256,12 +271,14 @@
   endtask
 
   // one job context for the matrix, and noise in the other slot
-  function automatic void set_context(slot_t slot, int users, int unsigned noise_var,
+  function automatic void set_context(slot_t slot, int users, int columns, int unsigned noise_var,
                                       int other_users);
     job_ctx[slot].valid = 1'b1;
     job_ctx[slot].users = UserCntWidth'(users);
+    job_ctx[slot].columns = UserCntWidth'(columns);
     job_ctx[slot].noise_var = noise_var;
     job_ctx[slot^1].users = UserCntWidth'(other_users);
+    job_ctx[slot^1].columns = UserCntWidth'(other_users);
     job_ctx[slot^1].noise_var = 32'($urandom);
   endfunction
 
