@@ -179,9 +179,11 @@ requirements, the plan and the documents of release 1.1.
        statistics.
      - ``top_irc_carrier``, ``top_irc_carrier_beamspace``,
        ``fr1_irc_carrier`` and ``l16_irc_carrier`` (LLRs, floors and
-       saturations against the model, which keys them on C), and
+       saturations against the model, which keys them on C),
        ``irc_rank_deficient`` in every build (floors of an interference
-       column), passing
+       column), and ``model_cross_irc`` and ``model_cross_l16_irc`` (the
+       reference model against the bit-accurate NumPy model of the number
+       format with interference vectors), passing
 
 Budget watch items
 ------------------

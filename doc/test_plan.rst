@@ -630,6 +630,28 @@ interferers are received at a user's nominal power unless stated.
        build, see Random test
      - passing
 
+The reference model is checked with interference vectors against the
+bit-accurate NumPy model of the number format, from the cases that
+``dv/py/make_model_cases.py --irc`` writes to ``dv/tests/cases/irc`` and
+``dv/tests/cases/l16_irc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Test
+     - Stimulus and checks
+     - Status
+   * - ``model_cross_irc``, ``model_cross_l16_irc``
+     - the basepoint unit's W, inverse bias, SINR terms, saturations and
+       floors of 28 cases with C = U + K columns, bit for bit, at 8 and 16
+       user slots: K = Umax - U and U + K = Umax at 0, 10 and 30 dB, a
+       line-of-sight set, a vector equal to a user's column with zero and
+       nonzero noise variance, all-zero vectors, and interferers 10 and
+       20 dB above a user; and the FFT of 18 H frames that carry
+       interference vectors
+     - passing
+
 The cover points of interference vectors are ``job_irc_antenna_c`` and
 ``job_irc_beamspace_c`` (a job with K above 0 starts in antenna mode or in
 beamspace mode, the latter in the 8-user builds only), ``job_irc_all_columns_c``
