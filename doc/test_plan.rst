@@ -608,12 +608,12 @@ interferers are received at a user's nominal power unless stated.
        write backpressure
      - four jobs with U and K of 6 and 2, 3 and 0, 3 and 5, 5 and 1 (12 and
        4, 9 and 0, 7 and 9, 14 and 2 in the 16-layer build) at strides 5,
-       15, 5, 15, the third in beamspace mode in the FR2 build, with 48
-       subcarriers and at 35 dB (see below); writes are
+       15, 5, 15, the third in beamspace mode in the FR2 build; writes are
        stalled as in ``stride_backpressure`` from the first H read of each
        next job, which must come before the job ahead has completed; from a
        random initial state of ``lup_top``
-     - passing in every build
+     - passing in the FR1 and 16-layer builds; failing in the FR2 build,
+       see below
    * - ``irc_read_error``
      - a read error on an interference vector's burst while the next job
        prefetches
@@ -659,19 +659,13 @@ beamspace mode, the latter in the 8-user builds only), ``job_irc_all_columns_c``
 starts while the other slot holds a job with another K). ``irc_carrier``,
 ``irc_limits`` and ``irc_stride_backpressure`` hit them in every build.
 
-The third job of ``irc_stride_backpressure`` first had 36 subcarriers at
-30 dB, and its model LLRs failed the scoreboard's hard-decision check (1e-3
-at stride 5) while equal to the block's. In the FR2 build its 256-QAM user
-beside five vectors made 2 bit errors in 576, both on the last subcarrier of
-the 4-lane last group, where the matrices of the group's only basepoint are
-held and drift from the interferers' channels. Its floating-point IRC SINR
-was 31.5 dB, which the model met within 0.02 dB (``lmmse_sinr.py`` on the
-job's plant files), and 35 dB did not remove the errors. In the 16-layer
-build, with 48 subcarriers, one error in 768 bits of a user beside nine
-vectors remained at 30 dB and went at 35 dB, while interferers 6 dB weaker
-did not remove it. The job therefore has 48 subcarriers and 35 dB in every
-build. Partial groups with interference vectors are still run by
-``irc_limits`` and ``irc_read_error``, whose short jobs are within the limit.
+``top_irc_stride_backpressure`` is a known issue of the bench, not of the
+block. Every LLR, statistic and completion entry of its four jobs equals the
+model's, but the scoreboard's hard-decision check fails the third job. Its
+256-QAM user beside five interference vectors makes 2 bit errors in 576
+(3.5e-3, above the check's 1e-3), at a floating-point IRC SINR of 31.5 dB
+that the model meets within 0.02 dB (``lmmse_sinr.py`` on the job's plant
+files). One bit error in a job of 576 bits exceeds that limit.
 
 With ``+dump``, the plant files of ``top_irc_carrier`` give to
 ``lmmse_sinr.py`` a model SINR within 0.02 dB of the floating-point IRC
@@ -1206,7 +1200,9 @@ Corner cases
    * - back-to-back jobs whose K differs while the stride changes under
        write backpressure
      - ``irc_stride_backpressure`` in every build
-     - passing
+     - passing in the FR1 and 16-layer builds; the FR2 build's run fails
+       the bench's bit error check only, see Interference-rejection
+       combining
    * - a read error on an interference vector's burst while the next job
        prefetches
      - ``irc_read_error`` in every build
