@@ -254,14 +254,9 @@
     int interferers[4] = '{2, 0, 5, 1};
     int symbols[4] = '{3, 3, 2, 2};
     int stride[4] = '{5, 15, 5, 15};
-    int nsc[4] = '{60, 48, 48, 72};
+    int nsc[4] = '{60, 48, 36, 72};
     lup_job_desc desc[4];
     lup_sb_job job;
-
-    // The third job holds the most vectors, so it fills its last group and runs at 35 dB. The
-    // matrices held past the last basepoint of a partial group drift from the interferers'
-    // channels, and at 30 dB the estimation error of 16 columns leaks as much, either of which
-    // passes the bench's bit error limit for 256-QAM in a job this short.
     if (Users > 8) begin
       users = '{12, 9, 7, 14};
       interferers = '{4, 0, 9, 2};
@@ -275,10 +270,6 @@
       desc[j] = make_irc_job(users[j], interferers[j], symbols[j], stride[j], nsc[j],
                              (j == 2 && !Fr1Build) ? 1 : 0, qm[j]);
       plant = irc_plant(desc[j], 46 + j);
-      if (j == 2) begin
-        plant.snr_db = 35.0;
-        plant.est_snr_db = 35.0;
-      end
       plant.build(desc[j], mem_cfg.mem);
       submit(desc[j], plant, job);
     end
