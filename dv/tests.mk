@@ -1220,7 +1220,7 @@ top_irc_rank_deficient.seed := 1
 top_irc_rank_deficient.args := +test=irc_rank_deficient
 top_irc_rank_deficient.random :=
 
-# known issue: the bench's bit error check trips on 2 of 576 bits of a 256-QAM user beside 5 vectors
+# known issue: bit error check, 2 of 576 bits of a 256-QAM user beside 5 vectors on a held lane
 KNOWN_ISSUES += top_irc_stride_backpressure
 top_irc_stride_backpressure.f := dv/tb/tb_fr2.f
 top_irc_stride_backpressure.top := tb
