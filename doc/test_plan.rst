@@ -659,13 +659,18 @@ beamspace mode, the latter in the 8-user builds only), ``job_irc_all_columns_c``
 starts while the other slot holds a job with another K). ``irc_carrier``,
 ``irc_limits`` and ``irc_stride_backpressure`` hit them in every build.
 
-``top_irc_stride_backpressure`` is a known issue of the bench, not of the
-block. Every LLR, statistic and completion entry of its four jobs equals the
-model's, but the scoreboard's hard-decision check fails the third job. Its
-256-QAM user beside five interference vectors makes 2 bit errors in 576
-(3.5e-3, above the check's 1e-3), at a floating-point IRC SINR of 31.5 dB
-that the model meets within 0.02 dB (``lmmse_sinr.py`` on the job's plant
-files). One bit error in a job of 576 bits exceeds that limit.
+``top_irc_stride_backpressure`` is a known issue. Every LLR, statistic and
+completion entry of its four jobs equals the model's, but the scoreboard's
+hard-decision check fails the third job (3 users and 5 vectors, 36
+subcarriers, stride 5, beamspace mode, 30 dB). Its 256-QAM user makes 2 bit
+errors in 576 (3.5e-3, above the check's 1e-3 at stride 5), both on
+subcarrier 35, the last lane of the 4-lane last group. The lanes past the
+last basepoint of a partial group hold that basepoint's matrix, whose nulls
+drift from the interferers' channels, and the model's error on that user
+rises from about -30 dB of the symbol energy to -19 dB there. The user's
+mean floating-point IRC SINR is 31.5 dB, which the model meets within
+0.02 dB (``lmmse_sinr.py`` on the job's plant files, which hold the matrices
+past the last basepoint in the same way).
 
 With ``+dump``, the plant files of ``top_irc_carrier`` give to
 ``lmmse_sinr.py`` a model SINR within 0.02 dB of the floating-point IRC
@@ -1201,8 +1206,8 @@ Corner cases
        write backpressure
      - ``irc_stride_backpressure`` in every build
      - passing in the FR1 and 16-layer builds; the FR2 build's run fails
-       the bench's bit error check only, see Interference-rejection
-       combining
+       the bench's bit error check only (known issue), see
+       Interference-rejection combining
    * - a read error on an interference vector's burst while the next job
        prefetches
      - ``irc_read_error`` in every build
@@ -1856,3 +1861,11 @@ Known gaps
 * The block starts no AXI4 transfer of its own after reset, so the first
   cycle after reset is checked on RREADY, BREADY and APB, and the first
   burst follows as soon as software has programmed the engine.
+* With interference vectors, the lanes past the last basepoint of a partial
+  group hold that basepoint's matrix, whose nulls drift from the
+  interferers' channels. In ``top_irc_stride_backpressure`` a 256-QAM user
+  beside 5 vectors at 30 dB makes 2 bit errors in 576 (3.5e-3) there, above
+  the scoreboard's 1e-3 limit, while its LLRs, statistics and entry equal the
+  model's. The test is a known issue for that reason. The floating-point
+  IRC detector of the accuracy target holds these matrices in the same way,
+  so the target does not bound the error of these lanes.
