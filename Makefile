@@ -22,11 +22,13 @@ include dv/tests.mk
 
 ALL_TESTS := $(TESTS) $(KNOWN_ISSUES)
 
-# the longest runs, which start first: the carriers, then the random seeds, which
-# are the longest runs that CI's coverage keeps
-LONG_TESTS := l16_carrier_stride15 l16_carrier fr1_carrier top_fr2_carrier top_fr2_carrier_beamspace \
-  $(filter l16_random_%,$(ALL_TESTS)) $(filter top_fr2_random_%,$(ALL_TESTS)) \
-  $(filter fr1_random_%,$(ALL_TESTS))
+# the longest runs, which start first, longest first: the 16-layer carriers and
+# random seeds, the FR1 carriers, the FR2 and FR1 random seeds, then the FR2
+# carriers
+LONG_TESTS := l16_carrier_stride15 l16_carrier l16_irc_carrier $(filter l16_random_%,$(ALL_TESTS)) \
+  fr1_carrier fr1_irc_carrier $(filter top_fr2_random_%,$(ALL_TESTS)) \
+  $(filter fr1_random_%,$(ALL_TESTS)) \
+  top_fr2_carrier top_fr2_carrier_beamspace top_irc_carrier top_irc_carrier_beamspace
 
 # fail with the names of missing files of a file list
 # usage: $(call check_list,FILELIST)
