@@ -122,7 +122,7 @@ module lup_bpu
   // The matrix takes the users' columns and the interference vectors behind them, and the
   // bias terms are those of the users alone.
   for (genvar u = 0; u < Users; u++) begin : g_active
-    assign user_active[u] = UserCntWidth'(u) < users_q;
+    assign user_active[u]   = UserCntWidth'(u) < users_q;
     assign column_active[u] = UserCntWidth'(u) < columns_q;
   end
 

@@ -302,8 +302,7 @@ module tb;
     // an interferer 10 dB above the users, whose diagonal saturates at the load
     random_channel(Users, NominalRms, hr, hi);
     scale_column(hr, hi, 15, $sqrt(10.0));
-    run_irc_case("strong interferer", 12, 16, noise_for(30.0), hr, hi, 0, 0, 1'b0, 1'b0,
-                 first_row);
+    run_irc_case("strong interferer", 12, 16, noise_for(30.0), hr, hi, 0, 0, 1'b0, 1'b0, first_row);
 
     repeat (8) @(posedge clk);
     report();
