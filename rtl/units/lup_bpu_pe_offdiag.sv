@@ -63,10 +63,49 @@ module lup_bpu_pe_offdiag
     end
   end
 
-  // operand select, with the x operand of the high half of y apart where it is registered
-  x_t [Parts-1:0] x_part;
-  x_t [Parts-1:0] x_part_hi;
-  y_t [Parts-1:0] y_part;
+  // radix-4 Booth digits of a half of y, from the lowest
+  localparam int unsigned HalfWidth = SplitWidth + 1;
+  localparam int unsigned BoothDigits = HalfWidth / 2;
+  localparam int unsigned PickWidth = XWidth + 2;
+
+  typedef struct packed {
+    logic neg;
+    logic one;
+    logic two;
+  } booth_t;
+
+  function automatic booth_t [BoothDigits-1:0] booth_digits(input logic [HalfWidth-1:0] half);
+    booth_t [BoothDigits-1:0] digits;
+    logic [HalfWidth:0] bits;
+    bits = {half, 1'b0};
+    for (int k = 0; k < BoothDigits; k++) begin
+      logic [2:0] group;
+      group = bits[2*k+:3];
+      digits[k].neg = group[2] && !(group[1] && group[0]);
+      digits[k].one = group[1] ^ group[0];
+      digits[k].two = group == 3'b100 || group == 3'b011;
+    end
+    return digits;
+  endfunction
+
+  // the sum of the digits' multiples of x, each complemented and corrected where negative
+  function automatic part_lo_t booth_product(input x_t x, input booth_t [BoothDigits-1:0] digits);
+    part_lo_t total;
+    total = '0;
+    for (int k = 0; k < BoothDigits; k++) begin
+      logic signed [PickWidth-1:0] pick;
+      pick = digits[k].one ? PickWidth'(x) : digits[k].two ? PickWidth'(x) <<< 1 : '0;
+      if (digits[k].neg) begin
+        pick = ~pick;
+      end
+      total += (part_lo_t'(pick) <<< (2 * k)) + (part_lo_t'(digits[k].neg) << (2 * k));
+    end
+    return total;
+  endfunction
+
+  // operand select and partial products
+  part_lo_t [Parts-1:0] part_lo_q;
+  part_hi_t [Parts-1:0] part_hi_q;
   logic [Parts-1:0] neg;
   sum_t rnd_re;
   sum_t rnd_im;
@@ -88,12 +127,16 @@ module lup_bpu_pe_offdiag
   end
 
   if (OperandStage) begin : g_operand_stage
-    // The operands and the command arrive a cycle ahead of the multiply, and every multiplier
-    // has its own operand registers, kept apart so that no register bit drives two of them. The
-    // entry itself does not change in the cycle before a scale or a solve reads it.
+    // The operands and the command arrive a cycle ahead of the multiply. x is registered once
+    // for each multiplier, and y as the radix-4 Booth digits of its two halves, so that the
+    // multiply starts from registers that drive few pins each. The entry itself does not
+    // change in the cycle before a scale or a solve reads it.
     (* keep = "true" *) x_t [Parts-1:0] x_q;
     (* keep = "true" *) x_t [Parts-1:0] x_hi_q;
-    (* keep = "true" *) y_t [Parts-1:0] y_q;
+    (* keep = "true" *) booth_t [Parts-1:0][BoothDigits-1:0] digit_lo_q;
+    (* keep = "true" *) booth_t [Parts-1:0][BoothDigits-1:0] digit_hi_q;
+    y_t [Parts-1:0] y_sel;
+    cplx24_t pass_in;
     logic take_gram;
     logic take_update;
     logic take_scale;
@@ -103,52 +146,66 @@ module lup_bpu_pe_offdiag
     assign take_scale  = cmd_i.mul_op == MulScale;
 
     // parts Rr and Ri take the real part of x, Rr and Ir the real part of y
-    always_ff @(posedge clk_i) begin
+    always_comb begin
       for (int p = 0; p < Parts; p++) begin
-        logic x_real;
         logic y_real;
-        x_real = p == PartRr || p == PartRi;
         y_real = p == PartRr || p == PartIr;
         if (take_gram) begin
-          x_q[p] <= XWidth'(x_real ? h_row_i.re : h_row_i.im);
-          x_hi_q[p] <= XWidth'(x_real ? h_row_i.re : h_row_i.im);
-          y_q[p] <= YWidth'(y_real ? h_col_i.re : h_col_i.im);
+          y_sel[p] = YWidth'(y_real ? h_col_i.re : h_col_i.im);
         end else if (take_update) begin
-          x_q[p] <= XWidth'(x_real ? lrow_self_i.re : lrow_self_i.im);
-          x_hi_q[p] <= XWidth'(x_real ? lrow_self_i.re : lrow_self_i.im);
-          y_q[p] <= YWidth'(y_real ? lrow_col_i.re : lrow_col_i.im);
+          y_sel[p] = YWidth'(y_real ? lrow_col_i.re : lrow_col_i.im);
+        end else if (take_scale) begin
+          y_sel[p] = y_real ? YWidth'({1'b0, root_i}) : '0;
+        end else if (cmd_i.back) begin
+          y_sel[p] = YWidth'(y_real ? pass_back_i.re : pass_back_i.im);
         end else begin
-          x_q[p] <= XWidth'(x_real ? a_o.re : a_o.im);
-          x_hi_q[p] <= XWidth'(x_real ? a_o.re : a_o.im);
-          if (take_scale) begin
-            y_q[p] <= y_real ? YWidth'({1'b0, root_i}) : '0;
-          end else if (cmd_i.back) begin
-            y_q[p] <= YWidth'(y_real ? pass_back_i.re : pass_back_i.im);
-          end else begin
-            y_q[p] <= YWidth'(y_real ? pass_fwd_i.re : pass_fwd_i.im);
-          end
+          y_sel[p] = YWidth'(y_real ? pass_fwd_i.re : pass_fwd_i.im);
         end
       end
     end
 
-    assign x_part = x_q;
-    assign x_part_hi = x_hi_q;
-    assign y_part = y_q;
-
-    // In a solve the y operand holds the passed value, so it is the first register of the
-    // pass-through, and the output leaves a cycle ahead like every operand of the array.
-    cplx24_t [PassDelay-2:0] pass_q;
-    cplx24_t pass_in;
-
-    assign pass_in.re = AccWidth'(y_q[PartRr]);
-    assign pass_in.im = AccWidth'(y_q[PartIi]);
-
     always_ff @(posedge clk_i) begin
-      pass_q <= {pass_q[PassDelay-3:0], pass_in};
+      for (int p = 0; p < Parts; p++) begin
+        logic x_real;
+        x_real = p == PartRr || p == PartRi;
+        if (take_gram) begin
+          x_q[p] <= XWidth'(x_real ? h_row_i.re : h_row_i.im);
+          x_hi_q[p] <= XWidth'(x_real ? h_row_i.re : h_row_i.im);
+        end else if (take_update) begin
+          x_q[p] <= XWidth'(x_real ? lrow_self_i.re : lrow_self_i.im);
+          x_hi_q[p] <= XWidth'(x_real ? lrow_self_i.re : lrow_self_i.im);
+        end else begin
+          x_q[p] <= XWidth'(x_real ? a_o.re : a_o.im);
+          x_hi_q[p] <= XWidth'(x_real ? a_o.re : a_o.im);
+        end
+        digit_lo_q[p] <= booth_digits({1'b0, y_sel[p][SplitWidth-1:0]});
+        digit_hi_q[p] <= booth_digits({y_sel[p][YWidth-1], y_sel[p][YWidth-1:SplitWidth]});
+      end
     end
 
-    assign pass_o = pass_q[PassDelay-2];
+    always_ff @(posedge clk_i) begin
+      for (int p = 0; p < Parts; p++) begin
+        part_lo_q[p] <= booth_product(x_q[p], digit_lo_q[p]);
+        part_hi_q[p] <= booth_product(x_hi_q[p], digit_hi_q[p]);
+      end
+    end
+
+    // In a solve the selected y is the passed value, and the output leaves a cycle ahead like
+    // every operand of the array.
+    cplx24_t [PassDelay-1:0] pass_q;
+
+    assign pass_in.re = AccWidth'(y_sel[PartRr]);
+    assign pass_in.im = AccWidth'(y_sel[PartIi]);
+
+    always_ff @(posedge clk_i) begin
+      pass_q <= {pass_q[PassDelay-2:0], pass_in};
+    end
+
+    assign pass_o = pass_q[PassDelay-1];
   end else begin : g_operand_select
+    x_t [Parts-1:0] x_part;
+    y_t [Parts-1:0] y_part;
+
     // Own copy of the command, with its decoded selects registered once per operand or word.
     // The copies are kept apart in synthesis, so no select net fans out across the PE.
     (* keep = "true" *) logic [Parts-1:0] x_gram_q;
@@ -207,7 +264,12 @@ module lup_bpu_pe_offdiag
       end
     end
 
-    assign x_part_hi = x_part;
+    always_ff @(posedge clk_i) begin
+      for (int p = 0; p < Parts; p++) begin
+        part_lo_q[p] <= signed'(x_part[p]) * signed'({1'b0, y_part[p][SplitWidth-1:0]});
+        part_hi_q[p] <= signed'(x_part[p]) * signed'(y_part[p][YWidth-1:SplitWidth]);
+      end
+    end
 
     // solve pass-through
     cplx24_t [PassDelay-1:0] pass_q;
@@ -260,18 +322,12 @@ module lup_bpu_pe_offdiag
     endcase
   end
 
-  // partial products
-  part_lo_t [Parts-1:0] part_lo_q;
-  part_hi_t [Parts-1:0] part_hi_q;
+  // command of the products
   logic [Parts-1:0] neg_q;
   sum_t rnd_re_q;
   sum_t rnd_im_q;
 
   always_ff @(posedge clk_i) begin
-    for (int p = 0; p < Parts; p++) begin
-      part_lo_q[p] <= signed'(x_part[p]) * signed'({1'b0, y_part[p][SplitWidth-1:0]});
-      part_hi_q[p] <= signed'(x_part_hi[p]) * signed'(y_part[p][YWidth-1:SplitWidth]);
-    end
     neg_q <= neg;
     rnd_re_q <= rnd_re;
     rnd_im_q <= rnd_im;
@@ -476,8 +532,8 @@ module lup_bpu_pe_offdiag
       logic fits;
       logic signed [ShortWidth-1:0] diff;
       acc_sat_t result;
-      fits = &shifted[DiffWidth-1:AccWidth] || !(|shifted[DiffWidth-1:AccWidth]);
-      diff = ShortWidth'(base) - ShortWidth'(shifted);
+      fits   = &shifted[DiffWidth-1:AccWidth] || !(|shifted[DiffWidth-1:AccWidth]);
+      diff   = ShortWidth'(base) - ShortWidth'(shifted);
       result = acc_sat(sum_t'(diff));
       if (!fits) begin
         result.event_flag = 1'b1;
