@@ -133,6 +133,48 @@ module lup_bias_engine
     end
   end
 
+  // T0 is registered beside its radix-4 Booth digits for each product it enters, so that
+  // every product starts from registers that drive few pins each.
+  localparam int unsigned DigitCount = MuWidth / 2 + 1;
+  localparam int unsigned PickWidth = MuWidth + 2;
+
+  typedef struct packed {
+    logic neg;
+    logic one;
+    logic two;
+  } booth_t;
+
+  typedef booth_t [DigitCount-1:0] digits_t;
+
+  function automatic digits_t booth_digits(input logic [MuWidth-1:0] value);
+    digits_t digits;
+    logic [2*DigitCount:0] bits;
+    bits = {1'b0, value, 1'b0};
+    for (int k = 0; k < DigitCount; k++) begin
+      logic [2:0] group;
+      group = bits[2*k+:3];
+      digits[k].neg = group[2] && !(group[1] && group[0]);
+      digits[k].one = group[1] ^ group[0];
+      digits[k].two = group == 3'b100 || group == 3'b011;
+    end
+    return digits;
+  endfunction
+
+  function automatic logic [2*MuWidth-1:0] booth_product(input logic [MuWidth-1:0] x,
+                                                         input digits_t digits);
+    logic [2*MuWidth-1:0] total;
+    total = '0;
+    for (int k = 0; k < DigitCount; k++) begin
+      logic [PickWidth-1:0] pick;
+      pick = digits[k].one ? PickWidth'(x) : digits[k].two ? PickWidth'(x) << 1 : '0;
+      if (digits[k].neg) begin
+        pick = ~pick;
+      end
+      total += ((2 * MuWidth)'(signed'(pick)) << (2 * k)) + ((2 * MuWidth)'(digits[k].neg) << (2 * k));
+    end
+    return total;
+  endfunction
+
   // mu, then both reciprocals: table seed and one Newton step
   localparam int unsigned HoldDepth = 9;
   localparam int unsigned AtRecip = 6;
@@ -153,6 +195,10 @@ module lup_bias_engine
   logic [Users-1:0][1:0][MuWidth+CheckSplit-1:0] check_lo_q;
   logic [Users-1:0][1:0][2*MuWidth-CheckSplit-1:0] check_hi_q;
   logic [Users-1:0][1:0][MuWidth-1:0] seed_dd_q;
+  logic [Users-1:0][1:0][2*MuWidth-1:0] check_lo;
+  logic [Users-1:0][1:0][2*MuWidth-1:0] check_hi;
+  logic [Users-1:0][1:0][2*MuWidth-1:0] refine_lo;
+  logic [Users-1:0][1:0][2*MuWidth-1:0] refine_hi;
   logic [Users-1:0][1:0][ResidualWidth-1:0] residual_q;
   logic [Users-1:0][1:0][2*MuWidth-1:0] refine_lo_q;
   logic [Users-1:0][1:0][2*MuWidth-1:0] refine_hi_q;
@@ -171,6 +217,37 @@ module lup_bias_engine
   logic [Users-1:0][MuWidth-1:0] mu_hold_q[HoldDepth];
   logic [Users-1:0][MsbWidth-1:0] msb_hold_q[HoldDepth];
   logic [Users-1:0][MsbWidth-1:0] rest_msb_hold_q[HoldDepth];
+
+  // products of the residual check and the Newton step
+  (* keep = "true" *) digits_t [Users-1:0][1:0] seed_lo_digits_q;
+  (* keep = "true" *) digits_t [Users-1:0][1:0] seed_hi_digits_q;
+  digits_t [Users-1:0][1:0] check_lo_digits_q;
+  digits_t [Users-1:0][1:0] check_hi_digits_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int u = 0; u < Users; u++) begin
+      for (int k = 0; k < 2; k++) begin
+        logic [MuWidth-1:0] seed;
+        seed = Recip[norm_q[u][k][RecipShift+:RecipIndexWidth]];
+        check_lo_digits_q[u][k] <= booth_digits(MuWidth'(seed[CheckSplit-1:0]));
+        check_hi_digits_q[u][k] <= booth_digits(MuWidth'(seed[MuWidth-1:CheckSplit]));
+        seed_lo_digits_q[u][k]  <= booth_digits(seed_d_q[u][k]);
+        seed_hi_digits_q[u][k]  <= booth_digits(seed_d_q[u][k]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int u = 0; u < Users; u++) begin
+      for (int k = 0; k < 2; k++) begin
+        check_lo[u][k] = booth_product(norm_d_q[u][k], check_lo_digits_q[u][k]);
+        check_hi[u][k] = booth_product(norm_d_q[u][k], check_hi_digits_q[u][k]);
+        refine_lo[u][k] = booth_product(residual_q[u][k][MuWidth-1:0], seed_lo_digits_q[u][k]);
+        refine_hi[u][k] =
+            booth_product(residual_q[u][k][ResidualWidth-1:MuWidth], seed_hi_digits_q[u][k]);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int u = 0; u < Users; u++) begin
@@ -207,16 +284,16 @@ module lup_bias_engine
         seed_q[u][k] <= Recip[norm_q[u][k][RecipShift+:RecipIndexWidth]];
 
         // d = 2^32 - n T0 = ~(n T0) + 1 because n T0 < 2^32, and the one is added as T0 below
-        check_lo_q[u][k] <= norm_d_q[u][k] * seed_q[u][k][CheckSplit-1:0];
-        check_hi_q[u][k] <= norm_d_q[u][k] * seed_q[u][k][MuWidth-1:CheckSplit];
+        check_lo_q[u][k] <= (MuWidth + CheckSplit)'(check_lo[u][k]);
+        check_hi_q[u][k] <= (2 * MuWidth - CheckSplit)'(check_hi[u][k]);
         seed_d_q[u][k] <= seed_q[u][k];
         residual_q[u][k] <= ~(ResidualWidth'(check_lo_q[u][k]) +
                               (ResidualWidth'(check_hi_q[u][k]) << CheckSplit));
         seed_dd_q[u][k] <= seed_d_q[u][k];
 
         // T = rs(T0 d, 24) = rs(T0 ~(n T0) + T0, 24), the product over two stages
-        refine_lo_q[u][k] <= seed_dd_q[u][k] * residual_q[u][k][MuWidth-1:0];
-        refine_hi_q[u][k] <= seed_dd_q[u][k] * residual_q[u][k][ResidualWidth-1:MuWidth];
+        refine_lo_q[u][k] <= refine_lo[u][k];
+        refine_hi_q[u][k] <= refine_hi[u][k];
         seed_ddd_q[u][k] <= seed_dd_q[u][k];
         recip_q[u][k] <= RecipWidth'((RefineWidth'(refine_lo_q[u][k]) + (RefineWidth'(refine_hi_q[u][k]) << MuWidth)
                                       + RefineWidth'(seed_ddd_q[u][k])
