@@ -149,7 +149,7 @@ module lup_bias_engine
   function automatic digits_t booth_digits(input logic [MuWidth-1:0] value);
     digits_t digits;
     logic [2*DigitCount:0] bits;
-    bits = {1'b0, value, 1'b0};
+    bits = {2'b00, value, 1'b0};
     for (int k = 0; k < DigitCount; k++) begin
       logic [2:0] group;
       group = bits[2*k+:3];

@@ -186,7 +186,7 @@ module lup_bpu_pe_offdiag
     always_ff @(posedge clk_i) begin
       for (int p = 0; p < Parts; p++) begin
         part_lo_q[p] <= booth_product(x_q[p], digit_lo_q[p]);
-        part_hi_q[p] <= booth_product(x_hi_q[p], digit_hi_q[p]);
+        part_hi_q[p] <= PartHiWidth'(booth_product(x_hi_q[p], digit_hi_q[p]));
       end
     end
 
