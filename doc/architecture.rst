@@ -121,7 +121,10 @@ to U users.
        array saturations are counted for the C columns
      - inverse bias and SINR term, and their statistics, for the users below
        U only
-   * - interpolator, equalizer, LLR unit, write DMA
+   * - interpolator
+     - neither count: every column of the build is interpolated
+     -
+   * - equalizer, LLR unit, write DMA
      -
      - W entries of columns at or above U are masked like those of padded
        users: no MAC, no gating statistic, no LLR, no chunk
