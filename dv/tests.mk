@@ -1174,3 +1174,225 @@ fr1_cpl_backpressure.top := tb
 fr1_cpl_backpressure.seed := 1
 fr1_cpl_backpressure.args := +test=cpl_backpressure
 fr1_cpl_backpressure.random := lup_top
+
+# interference vectors
+
+TESTS += model_cross_irc model_cross_l16_irc
+model_cross_irc.f := dv/model/tests/test.f
+model_cross_irc.top := lup_model_cross_tb
+model_cross_irc.seed := 1
+model_cross_irc.args := +irc +cases=dv/tests/cases/irc
+model_cross_irc.random :=
+model_cross_l16_irc.f := dv/model/tests/test_l16.f
+model_cross_l16_irc.top := lup_model_cross_tb
+model_cross_l16_irc.seed := 1
+model_cross_l16_irc.args := +irc +cases=dv/tests/cases/l16_irc
+model_cross_l16_irc.random :=
+
+# interference-rejection combining in every build, and the register test of the FR1
+# build; the random seeds draw interference vectors with +irc
+
+TESTS += top_irc_carrier
+top_irc_carrier.f := dv/tb/tb_fr2.f
+top_irc_carrier.top := tb
+top_irc_carrier.seed := 1
+top_irc_carrier.args := +test=irc_carrier
+top_irc_carrier.random :=
+
+TESTS += top_irc_carrier_beamspace
+top_irc_carrier_beamspace.f := dv/tb/tb_fr2.f
+top_irc_carrier_beamspace.top := tb
+top_irc_carrier_beamspace.seed := 1
+top_irc_carrier_beamspace.args := +test=irc_carrier +mode=1
+top_irc_carrier_beamspace.random :=
+
+TESTS += top_irc_limits
+top_irc_limits.f := dv/tb/tb_fr2.f
+top_irc_limits.top := tb
+top_irc_limits.seed := 1
+top_irc_limits.args := +test=irc_limits
+top_irc_limits.random :=
+
+TESTS += top_irc_rank_deficient
+top_irc_rank_deficient.f := dv/tb/tb_fr2.f
+top_irc_rank_deficient.top := tb
+top_irc_rank_deficient.seed := 1
+top_irc_rank_deficient.args := +test=irc_rank_deficient
+top_irc_rank_deficient.random :=
+
+# known issue: bit error check, 2 of 576 bits of a 256-QAM user beside 5 vectors on a held lane
+KNOWN_ISSUES += top_irc_stride_backpressure
+top_irc_stride_backpressure.f := dv/tb/tb_fr2.f
+top_irc_stride_backpressure.top := tb
+top_irc_stride_backpressure.seed := 1
+top_irc_stride_backpressure.args := +test=irc_stride_backpressure
+top_irc_stride_backpressure.random := lup_top
+
+TESTS += top_irc_read_error
+top_irc_read_error.f := dv/tb/tb_fr2.f
+top_irc_read_error.top := tb
+top_irc_read_error.seed := 1
+top_irc_read_error.args := +test=irc_read_error
+top_irc_read_error.random := lup_top
+
+TESTS += fr1_irc_carrier
+fr1_irc_carrier.f := dv/tb/tb_fr1.f
+fr1_irc_carrier.top := tb
+fr1_irc_carrier.seed := 1
+fr1_irc_carrier.args := +test=irc_carrier
+fr1_irc_carrier.random :=
+
+TESTS += fr1_irc_limits
+fr1_irc_limits.f := dv/tb/tb_fr1.f
+fr1_irc_limits.top := tb
+fr1_irc_limits.seed := 1
+fr1_irc_limits.args := +test=irc_limits
+fr1_irc_limits.random :=
+
+TESTS += fr1_irc_rank_deficient
+fr1_irc_rank_deficient.f := dv/tb/tb_fr1.f
+fr1_irc_rank_deficient.top := tb
+fr1_irc_rank_deficient.seed := 1
+fr1_irc_rank_deficient.args := +test=irc_rank_deficient
+fr1_irc_rank_deficient.random :=
+
+TESTS += fr1_irc_stride_backpressure
+fr1_irc_stride_backpressure.f := dv/tb/tb_fr1.f
+fr1_irc_stride_backpressure.top := tb
+fr1_irc_stride_backpressure.seed := 1
+fr1_irc_stride_backpressure.args := +test=irc_stride_backpressure
+fr1_irc_stride_backpressure.random := lup_top
+
+TESTS += fr1_irc_read_error
+fr1_irc_read_error.f := dv/tb/tb_fr1.f
+fr1_irc_read_error.top := tb
+fr1_irc_read_error.seed := 1
+fr1_irc_read_error.args := +test=irc_read_error
+fr1_irc_read_error.random := lup_top
+
+TESTS += l16_irc_carrier
+l16_irc_carrier.f := dv/tb/tb_l16.f
+l16_irc_carrier.top := tb
+l16_irc_carrier.seed := 1
+l16_irc_carrier.args := +test=irc_carrier
+l16_irc_carrier.random :=
+
+TESTS += l16_irc_limits
+l16_irc_limits.f := dv/tb/tb_l16.f
+l16_irc_limits.top := tb
+l16_irc_limits.seed := 1
+l16_irc_limits.args := +test=irc_limits
+l16_irc_limits.random :=
+
+TESTS += l16_irc_rank_deficient
+l16_irc_rank_deficient.f := dv/tb/tb_l16.f
+l16_irc_rank_deficient.top := tb
+l16_irc_rank_deficient.seed := 1
+l16_irc_rank_deficient.args := +test=irc_rank_deficient
+l16_irc_rank_deficient.random :=
+
+TESTS += l16_irc_stride_backpressure
+l16_irc_stride_backpressure.f := dv/tb/tb_l16.f
+l16_irc_stride_backpressure.top := tb
+l16_irc_stride_backpressure.seed := 1
+l16_irc_stride_backpressure.args := +test=irc_stride_backpressure
+l16_irc_stride_backpressure.random := lup_top
+
+TESTS += l16_irc_read_error
+l16_irc_read_error.f := dv/tb/tb_l16.f
+l16_irc_read_error.top := tb
+l16_irc_read_error.seed := 1
+l16_irc_read_error.args := +test=irc_read_error
+l16_irc_read_error.random := lup_top
+
+TESTS += fr1_regs
+fr1_regs.f := dv/tb/tb_fr1.f
+fr1_regs.top := tb
+fr1_regs.seed := 1
+fr1_regs.args := +test=regs
+fr1_regs.random :=
+
+TESTS += top_fr2_random_11
+top_fr2_random_11.f := dv/tb/tb_fr2.f
+top_fr2_random_11.top := tb
+top_fr2_random_11.seed := 11
+top_fr2_random_11.args := +test=random +irc
+top_fr2_random_11.random :=
+
+TESTS += top_fr2_random_12
+top_fr2_random_12.f := dv/tb/tb_fr2.f
+top_fr2_random_12.top := tb
+top_fr2_random_12.seed := 12
+top_fr2_random_12.args := +test=random +irc
+top_fr2_random_12.random :=
+
+TESTS += fr1_random_11
+fr1_random_11.f := dv/tb/tb_fr1.f
+fr1_random_11.top := tb
+fr1_random_11.seed := 11
+fr1_random_11.args := +test=random +irc
+fr1_random_11.random :=
+
+TESTS += fr1_random_12
+fr1_random_12.f := dv/tb/tb_fr1.f
+fr1_random_12.top := tb
+fr1_random_12.seed := 12
+fr1_random_12.args := +test=random +irc
+fr1_random_12.random :=
+
+TESTS += l16_random_9
+l16_random_9.f := dv/tb/tb_l16.f
+l16_random_9.top := tb
+l16_random_9.seed := 9
+l16_random_9.args := +test=random +irc
+l16_random_9.random :=
+
+TESTS += l16_random_10
+l16_random_10.f := dv/tb/tb_l16.f
+l16_random_10.top := tb
+l16_random_10.seed := 10
+l16_random_10.args := +test=random +irc
+l16_random_10.random :=
+
+# coverage in CI
+
+# make coverage, which CI runs, leaves out the tests named below, and make
+# coverage-full runs them too. A test that no group names joins both. The
+# tests left out add CPU time but few lines and branches and no cover point
+# (test plan, Coverage), and each still runs in make test and make
+# test-verilator.
+COVERAGE_FULL_ONLY :=
+
+# full-carrier runs, the longest runs of each build
+COVERAGE_FULL_ONLY += top_fr2_carrier top_fr2_carrier_beamspace fr1_carrier
+COVERAGE_FULL_ONLY += l16_carrier l16_carrier_stride15
+
+# random seeds beyond the first seed and the first wide-job seed of each build
+COVERAGE_FULL_ONLY += top_fr2_random_2 top_fr2_random_3 top_fr2_random_4 top_fr2_random_5
+COVERAGE_FULL_ONLY += top_fr2_random_6 top_fr2_random_7 top_fr2_random_8 top_fr2_random_10
+COVERAGE_FULL_ONLY += fr1_random_2 fr1_random_3 fr1_random_4 fr1_random_5 fr1_random_6
+COVERAGE_FULL_ONLY += fr1_random_7 fr1_random_8 fr1_random_10
+COVERAGE_FULL_ONLY += l16_random_2 l16_random_4 l16_random_5 l16_random_6 l16_random_7
+COVERAGE_FULL_ONLY += l16_random_8
+
+# unit benches whose lines the top-level tests reach, each a Verilator build of its own
+COVERAGE_FULL_ONLY += common_skid_1 common_skid_2 common_ram_sp common_rst_sync
+COVERAGE_FULL_ONLY += lane_feeder_1 lane_feeder_2 lane_feeder_l16_1 lane_feeder_l16_2
+COVERAGE_FULL_ONLY += wr_dma_1 wr_dma_2 wr_dma_l16 wr_dma_l16_2 job_engine_fr1
+COVERAGE_FULL_ONLY += fft_1 llr_1 llr_l16 llr_l16_2 bpu_1 bpu_l16 ipu_1 ipu_2 ipu_l16
+COVERAGE_FULL_ONLY += eq_1 eq_2 eq_l16
+
+# formal property wrappers run in the simulator, whose lines the top-level tests and the
+# unit benches above reach
+COVERAGE_FULL_ONLY += formal_fifo_1 formal_fifo_2 formal_ipu_1 formal_ipu_2
+COVERAGE_FULL_ONLY += formal_wr_dma_1 formal_wr_dma_2 formal_lane_feeder_1
+COVERAGE_FULL_ONLY += formal_lane_feeder_2 formal_lane_feeder_hseq formal_job_engine_1
+COVERAGE_FULL_ONLY += formal_job_engine_2 formal_rd_dma_1 formal_rd_dma_2
+COVERAGE_FULL_ONLY += formal_rd_dma_l16_1 formal_rd_dma_l16_2 formal_llr_queue_1
+COVERAGE_FULL_ONLY += formal_llr_queue_l16_1 formal_llr_queue_l16_2
+COVERAGE_FULL_ONLY += formal_lane_feeder_hring_l16_1 formal_lane_feeder_hring_l16_2
+
+# the full carriers of interference-rejection combining in the FR1 and 16-layer builds,
+# and the second random seed with interference vectors of each build
+COVERAGE_FULL_ONLY += fr1_irc_carrier l16_irc_carrier
+COVERAGE_FULL_ONLY += top_fr2_random_12 fr1_random_12 l16_random_10

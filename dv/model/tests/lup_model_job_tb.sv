@@ -3,6 +3,7 @@ module lup_model_job_tb;
   import lup_dv_pkg::lup_mem_image;
   import lup_dv_pkg::lup_job_desc;
   import lup_dv_pkg::DescBytes;
+  import lup_dv_pkg::VectorBytes;
   import lup_model_pkg::*;
   import lup_model_test_pkg::*;
 
@@ -163,6 +164,171 @@ module lup_model_job_tb;
              res.llr_saturations, res.floors, res.gated);
   endtask
 
+  // Users and interferers with channels of the same kind and level in noiseless received
+  // vectors. The job with the interferers' estimates as interference vectors must decode every
+  // bit, and its error must lie well below that of the same job without them, which treats the
+  // interference as noise.
+  task automatic run_irc_plant(input lup_ref_model model, input string label, input int users,
+                               input int interferers, input int qm[MaxUsers], input int stride,
+                               input int mode, input int nsc, input int symbols);
+    localparam longint unsigned PlainHBase = 64'h0040_0000;
+    lup_mem_image mem = new();
+    lup_job_desc d = new();
+    lup_job_desc plain = new();
+    byte unsigned raw[DescBytes];
+    lup_ref_result res;
+    lup_ref_result plain_res;
+    int columns = users + interferers;
+    real flat_re[Antennas][MaxUsers], flat_im[Antennas][MaxUsers];
+    real tilt_re[Antennas][MaxUsers], tilt_im[Antennas][MaxUsers], phase[Antennas][MaxUsers];
+    int sent[MaxUsers][$];
+    real sent_re[MaxUsers][$], sent_im[MaxUsers][$];
+    int  basepoint = 0;
+    int  bit_errors = 0;
+    int  plain_bit_errors = 0;
+    real error_energy = 0.0;
+    real plain_error_energy = 0.0;
+    real irc_db, plain_db;
+    real scale = EntryRms / $sqrt(2.0 * (1.0 + Tilt * Tilt));
+
+    d.users = users;
+    d.interferers = interferers;
+    d.symbols = symbols;
+    d.stride = stride;
+    d.mode = mode;
+    d.nsc = nsc;
+    d.noise_var = NoiseVar30dB;
+    d.h_base = 64'h0001_0000;
+    d.y_base = 64'h0100_0000;
+    d.y_pitch = longint'(nsc) * 256 + 128;
+    for (int u = 0; u < MaxUsers; u++) begin
+      d.qm[u] = (u < users) ? qm[u] : 0;
+      d.llr_base[u] = 64'h0800_0000 + longint'(u) * 64'h1_0003;
+    end
+
+    foreach (flat_re[b, c]) begin
+      flat_re[b][c] = gauss() * scale;
+      flat_im[b][c] = gauss() * scale;
+      tilt_re[b][c] = gauss() * scale * Tilt;
+      tilt_im[b][c] = gauss() * scale * Tilt;
+      phase[b][c]   = 2.0 * Pi * uniform();
+    end
+
+    // estimates of every column with interference vectors, and of the users alone
+    for (int g = 0; g * 16 < nsc; g++) begin
+      int valid_lanes = (nsc - 16 * g < 16) ? nsc - 16 * g : 16;
+      for (int lane = 0; lane < valid_lanes; lane += stride) begin
+        int k = 16 * g + lane;
+        for (int c = 0; c < columns; c++) begin
+          for (int b = 0; b < 64; b++) begin
+            real angle = 2.0 * Pi * real'(k) / ChannelPeriod + phase[b][c];
+            real hr = flat_re[b][c] + tilt_re[b][c] * $cos(angle) - tilt_im[b][c] * $sin(angle);
+            real hi = flat_im[b][c] + tilt_re[b][c] * $sin(angle) + tilt_im[b][c] * $cos(angle);
+            mem.write_cplx(d.h_addr(basepoint, c) + longint'(4 * b), to_s16(hr), to_s16(hi));
+            if (c < users)
+              mem.write_cplx(
+                  PlainHBase + (longint'(basepoint) * users + longint'(c)) * 256 + longint'(4 * b),
+                  to_s16(hr), to_s16(hi));
+          end
+        end
+        basepoint++;
+      end
+    end
+
+    for (int s = 0; s < symbols; s++) begin
+      for (int k = 0; k < nsc; k++) begin
+        real xr[MaxUsers], xi[MaxUsers];
+        for (int c = 0; c < columns; c++) begin
+          int bits = (c < users) ? qm[c] : 8;
+          int symbol_bits = int'($urandom % (32'(1) << bits));
+          nr_point(bits, symbol_bits, xr[c], xi[c]);
+          if (c < users) begin
+            sent[c].push_back(symbol_bits);
+            sent_re[c].push_back(xr[c]);
+            sent_im[c].push_back(xi[c]);
+          end
+        end
+        for (int b = 0; b < 64; b++) begin
+          real yr = 0.0;
+          real yi = 0.0;
+          for (int c = 0; c < columns; c++) begin
+            real angle = 2.0 * Pi * real'(k) / ChannelPeriod + phase[b][c];
+            real hr = flat_re[b][c] + tilt_re[b][c] * $cos(angle) - tilt_im[b][c] * $sin(angle);
+            real hi = flat_im[b][c] + tilt_re[b][c] * $sin(angle) + tilt_im[b][c] * $cos(angle);
+            yr += hr * xr[c] - hi * xi[c];
+            yi += hr * xi[c] + hi * xr[c];
+          end
+          mem.write_cplx(d.y_addr(s, k) + longint'(4 * b), to_s16(yr), to_s16(yi));
+        end
+      end
+    end
+
+    res = model.run_job(d, mem);
+    d.pack(raw);
+    plain.unpack(raw);
+    plain.interferers = 0;
+    plain.h_base = PlainHBase;
+    plain_res = model.run_job(plain, mem);
+
+    for (int u = 0; u < users; u++) begin
+      if (res.llr[u].size() != symbols * nsc * qm[u] ||
+          plain_res.llr[u].size() != symbols * nsc * qm[u]) begin
+        $error("%s: user %0d has %0d and %0d LLRs, expected %0d", label, u, res.llr[u].size(),
+               plain_res.llr[u].size(), symbols * nsc * qm[u]);
+        errors++;
+        continue;
+      end
+      for (int i = 0; i < symbols * nsc; i++) begin
+        error_energy += (res.z_re[u][i] - sent_re[u][i]) ** 2 +
+            (res.z_im[u][i] - sent_im[u][i]) ** 2;
+        plain_error_energy += (plain_res.z_re[u][i] - sent_re[u][i]) ** 2 +
+            (plain_res.z_im[u][i] - sent_im[u][i]) ** 2;
+        for (int q = 0; q < qm[u]; q++) begin
+          byte value = res.llr[u][i*qm[u]+q];
+          byte plain_value = plain_res.llr[u][i*qm[u]+q];
+          bit  sent_bit = sent[u][i][q];
+          if (value == 0 || (value > 0) == sent_bit) begin
+            if (bit_errors < 10)
+              $error(
+                  "%s: user %0d symbol %0d subcarrier %0d bit %0d sent %0d, LLR %0d",
+                  label,
+                  u,
+                  i / nsc,
+                  i % nsc,
+                  q,
+                  sent_bit,
+                  value
+              );
+            bit_errors++;
+          end
+          if (plain_value == 0 || (plain_value > 0) == sent_bit) plain_bit_errors++;
+        end
+      end
+    end
+    irc_db   = 10.0 * $log10(error_energy / real'(users * symbols * nsc));
+    plain_db = 10.0 * $log10(plain_error_energy / real'(users * symbols * nsc));
+
+    if (bit_errors != 0) begin
+      $error("%s: %0d bit errors", label, bit_errors);
+      errors++;
+    end
+    if (res.floors != 0) begin
+      $error("%s: %0d floored pivots", label, res.floors);
+      errors++;
+    end
+    // interferers at a user's power leave an error near -15 dB without IRC
+    if (irc_db > plain_db - 10.0) begin
+      $error("%s: error %.1f dB with the interference vectors, %.1f dB without", label, irc_db,
+             plain_db);
+      errors++;
+    end
+    $display("%s: %0d bit errors, error %.1f dB; without the vectors %0d bit errors, %.1f dB",
+             label, bit_errors, irc_db, plain_bit_errors, plain_db);
+    $display("  saturations %0d (FFT %0d, BPU %0d, EQ %0d, LLR %0d), %0d floors, %0d gated",
+             res.saturations, res.fft_saturations, res.bpu_saturations, res.eq_saturations,
+             res.llr_saturations, res.floors, res.gated);
+  endtask
+
   // weights against the specification's table, then random basepoint values
   task automatic check_interpolation();
     int weights5[6] = '{0, 205, 410, 614, 819, 1024};
@@ -271,6 +437,7 @@ module lup_model_job_tb;
     lup_job_desc copy = new();
     byte unsigned raw[DescBytes];
     d.users = MaxUsers;
+    d.interferers = 5;
     d.symbols = 13;
     d.stride = 15;
     d.nsc = 3300;
@@ -283,6 +450,7 @@ module lup_model_job_tb;
     end
     d.pack(raw);
     if (raw['h00] != 8'(MaxUsers) || raw['h02] != 15 || raw['h04] != 8'he4 || raw['h05] != 8'h0c ||
+        raw['h06] != 5 || raw['h07] != 0 ||
         raw['h08] != 8'hef || raw['h0b] != 8'hde || raw['h10] != 8'h80 || raw['h15] != 8'h12 ||
         raw['h28] != 8'hef || raw['h2f] != 8'h01) begin
       $error("descriptor header bytes differ from the layout");
@@ -320,6 +488,121 @@ module lup_model_job_tb;
     end
   endtask
 
+  // a descriptor that passes every check, with interference vectors in the free slots
+  function automatic lup_job_desc valid_desc();
+    lup_job_desc d = new();
+    d.users = MaxUsers - 2;
+    d.interferers = 2;
+    d.symbols = 13;
+    d.stride = 5;
+    d.nsc = 3300;
+    d.h_base = 64'h0000_1000_0000_0000;
+    d.y_base = 64'h0000_2000_0000_0000;
+    d.y_pitch = 64'h0000_0000_0010_0000;
+    for (int u = 0; u < MaxUsers; u++) begin
+      d.qm[u] = (u < d.users) ? 2 + 2 * (u % 4) : 0;
+      d.llr_base[u] = 64'h0000_3000_0000_0000 + longint'(u) * 64'h0100_0000;
+    end
+    return d;
+  endfunction
+
+  task automatic expect_desc_error(input lup_ref_model model, input lup_job_desc d,
+                                   input string label, input int expected, input int poke = -1);
+    localparam longint unsigned DescAddr = 64'h0000_0400_0000_0080;
+    lup_mem_image mem = new();
+    int code;
+    d.write_to(mem, DescAddr);
+    if (poke >= 0) mem.write8(DescAddr + longint'(poke), 8'h01);
+    code = model.desc_error(mem, DescAddr);
+    if (code != expected) begin
+      $error("descriptor %s: code 0x%02x, expected 0x%02x", label, code, expected);
+      errors++;
+    end
+  endtask
+
+  // every check code, and the users check and matrix region with interference vectors
+  task automatic check_desc_errors();
+    lup_job_desc d;
+    longint unsigned h_bytes;
+    expect_desc_error(fr2_model, valid_desc(), "valid", 0);
+    d = valid_desc();
+    d.interferers = 0;
+    expect_desc_error(fr2_model, d, "without interference vectors", 0);
+    d = valid_desc();
+    d.users = 1;
+    d.interferers = MaxUsers - 1;
+    for (int u = 1; u < MaxUsers; u++) d.qm[u] = 0;
+    expect_desc_error(fr2_model, d, "one user, every other slot interference", 0);
+    d.interferers = MaxUsers;
+    expect_desc_error(fr2_model, d, "U + K one above the user slots", CheckUsers);
+    d.interferers = 255;
+    expect_desc_error(fr2_model, d, "K of 255", CheckUsers);
+    d = valid_desc();
+    d.interferers = 3;
+    expect_desc_error(fr2_model, d, "U + K = Umax + 1", CheckUsers);
+    d.stride = 7;
+    expect_desc_error(fr2_model, d, "U + K = Umax + 1 and a bad stride", CheckUsers);
+    d = valid_desc();
+    d.users = 0;
+    for (int u = 0; u < MaxUsers; u++) d.qm[u] = 0;
+    expect_desc_error(fr2_model, d, "no user", CheckUsers);
+    d = valid_desc();
+    d.symbols = JobMaxSymbols + 1;
+    expect_desc_error(fr2_model, d, "symbols", CheckSymbols);
+    d = valid_desc();
+    d.nsc = 3300 - 6;
+    expect_desc_error(fr2_model, d, "subcarriers", CheckSubcarriers);
+    d = valid_desc();
+    d.stride = 10;
+    expect_desc_error(fr2_model, d, "stride", CheckStride);
+    d = valid_desc();
+    d.mode = 1;
+    expect_desc_error(fr2_model, d, "beamspace in the FR2 build", 0);
+    expect_desc_error(fr1_model, d, "beamspace in the FR1 build", CheckMode);
+    d = valid_desc();
+    d.qm[d.users] = 2;
+    expect_desc_error(fr2_model, d, "bits per symbol of an interference column",
+                      CheckBitsPerSymbol);
+    d = valid_desc();
+    d.qm[0] = 3;
+    expect_desc_error(fr2_model, d, "bits per symbol 3", CheckBitsPerSymbol);
+
+    // the matrix region ends at 2^48 with U + K columns, inside it with U
+    d = valid_desc();
+    h_bytes = longint'(d.basepoints()) * longint'(d.columns()) * VectorBytes;
+    d.h_base = (64'(1) << 48) - h_bytes;
+    expect_desc_error(fr2_model, d, "matrix region up to 2^48", 0);
+    d.h_base += 128;
+    expect_desc_error(fr2_model, d, "matrix region past 2^48", CheckHBase);
+    d.interferers = 0;
+    expect_desc_error(fr2_model, d, "same base without interference vectors", 0);
+    d = valid_desc();
+    d.h_base += 64;
+    expect_desc_error(fr2_model, d, "h_base alignment", CheckHBase);
+
+    d = valid_desc();
+    d.y_base = (64'(1) << 48) - 128;
+    expect_desc_error(fr2_model, d, "y_base", CheckYBase);
+    d = valid_desc();
+    d.y_pitch = 64'h0000_4000_0000_0000;
+    expect_desc_error(fr2_model, d, "y_pitch", CheckYPitch);
+    d = valid_desc();
+    d.llr_base[1] = (64'(1) << 48) - 16;
+    expect_desc_error(fr2_model, d, "LLR base", CheckLlrBase);
+    d = valid_desc();
+    d.llr_base[2] = d.llr_base[1] + d.llr_bytes(1) - 1;
+    expect_desc_error(fr2_model, d, "LLR overlap", CheckLlrOverlap);
+    d.llr_base[2] += 1;
+    expect_desc_error(fr2_model, d, "LLR regions that touch", 0);
+    expect_desc_error(fr2_model, valid_desc(), "byte 0x07", CheckReserved, 'h07);
+    expect_desc_error(fr2_model, valid_desc(), "byte 0x3f", CheckReserved, 'h3f);
+    expect_desc_error(fr2_model, valid_desc(), "LLR base of the last slot, inactive", 0,
+                      'h40 + 8 * MaxUsers - 1);
+    if (DescBytes > 'h40 + 8 * MaxUsers)
+      expect_desc_error(fr2_model, valid_desc(), "last byte", CheckReserved, DescBytes - 1);
+    if (MaxUsers == 8) expect_desc_error(fr2_model, valid_desc(), "byte 0x34", CheckReserved, 'h34);
+  endtask
+
   // a pattern of eight bits-per-symbol values, repeated over every user
   function automatic void fill_qm(input int pattern[8], output int qm[MaxUsers]);
     foreach (qm[u]) qm[u] = pattern[u%8];
@@ -349,8 +632,15 @@ module lup_model_job_tb;
       run_plant(fr1_model, "FR1 stride 5 eleven users", 11, mixed, 5, 0, 24, 1, 400, 1'b0);
     end
 
-    // last, because objects made here would move the random sequence of the runs above
+    // after the runs above, because objects made here would move their random sequence
     check_descriptor();
+    check_desc_errors();
+
+    run_irc_plant(fr2_model, "IRC antenna stride 5", MaxUsers - 2, 2, dense, 5, 0, 36, 2);
+    run_irc_plant(fr2_model, "IRC beamspace stride 15", MaxUsers - 2, 2, mixed, 15, 1, 48, 1);
+    run_irc_plant(fr1_model, "IRC FR1 stride 5 one user", 1, MaxUsers - 1, dense, 5, 0, 24, 1);
+    run_irc_plant(fr2_model, "IRC partial columns", MaxUsers / 2, MaxUsers / 4, mixed, 5, 1, 28, 1);
+    if (MaxUsers > 8) run_irc_plant(fr1_model, "IRC FR1 twelve users", 12, 4, dense, 15, 0, 36, 2);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
