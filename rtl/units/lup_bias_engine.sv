@@ -35,7 +35,6 @@ module lup_bias_engine
   localparam int unsigned TermsLatency = 13;
   localparam int unsigned RefineWidth = MuWidth + ResidualWidth + 1;
   localparam int unsigned InvWideWidth = RecipWidth + InvBiasShift + 1;
-  localparam int unsigned InvLowWidth = MuWidth + 1;
   localparam int unsigned CheckSplit = 8;
 
   typedef struct packed {
@@ -133,48 +132,6 @@ module lup_bias_engine
     end
   end
 
-  // T0 is registered beside its radix-4 Booth digits for each product it enters, so that
-  // every product starts from registers that drive few pins each.
-  localparam int unsigned DigitCount = MuWidth / 2 + 1;
-  localparam int unsigned PickWidth = MuWidth + 2;
-
-  typedef struct packed {
-    logic neg;
-    logic one;
-    logic two;
-  } booth_t;
-
-  typedef booth_t [DigitCount-1:0] digits_t;
-
-  function automatic digits_t booth_digits(input logic [MuWidth-1:0] value);
-    digits_t digits;
-    logic [2*DigitCount:0] bits;
-    bits = {2'b00, value, 1'b0};
-    for (int k = 0; k < DigitCount; k++) begin
-      logic [2:0] group;
-      group = bits[2*k+:3];
-      digits[k].neg = group[2] && !(group[1] && group[0]);
-      digits[k].one = group[1] ^ group[0];
-      digits[k].two = group == 3'b100 || group == 3'b011;
-    end
-    return digits;
-  endfunction
-
-  function automatic logic [2*MuWidth-1:0] booth_product(input logic [MuWidth-1:0] x,
-                                                         input digits_t digits);
-    logic [2*MuWidth-1:0] total;
-    total = '0;
-    for (int k = 0; k < DigitCount; k++) begin
-      logic [PickWidth-1:0] pick;
-      pick = digits[k].one ? PickWidth'(x) : digits[k].two ? PickWidth'(x) << 1 : '0;
-      if (digits[k].neg) begin
-        pick = ~pick;
-      end
-      total += ((2 * MuWidth)'(signed'(pick)) << (2 * k)) + ((2 * MuWidth)'(digits[k].neg) << (2 * k));
-    end
-    return total;
-  endfunction
-
   // mu, then both reciprocals: table seed and one Newton step
   localparam int unsigned HoldDepth = 9;
   localparam int unsigned AtRecip = 6;
@@ -195,18 +152,13 @@ module lup_bias_engine
   logic [Users-1:0][1:0][MuWidth+CheckSplit-1:0] check_lo_q;
   logic [Users-1:0][1:0][2*MuWidth-CheckSplit-1:0] check_hi_q;
   logic [Users-1:0][1:0][MuWidth-1:0] seed_dd_q;
-  logic [Users-1:0][1:0][2*MuWidth-1:0] check_lo;
-  logic [Users-1:0][1:0][2*MuWidth-1:0] check_hi;
-  logic [Users-1:0][1:0][2*MuWidth-1:0] refine_lo;
-  logic [Users-1:0][1:0][2*MuWidth-1:0] refine_hi;
   logic [Users-1:0][1:0][ResidualWidth-1:0] residual_q;
   logic [Users-1:0][1:0][2*MuWidth-1:0] refine_lo_q;
   logic [Users-1:0][1:0][2*MuWidth-1:0] refine_hi_q;
   logic [Users-1:0][1:0][MuWidth-1:0] seed_ddd_q;
   logic [Users-1:0][1:0][RecipWidth-1:0] recip_q;
   logic [Users-1:0][InvWideWidth-1:0] inv_shift_q;
-  logic [Users-1:0] inv_high_q;
-  logic [Users-1:0][InvLowWidth-1:0] inv_low_q;
+  logic [Users-1:0][InvWideWidth-1:0] inv_wide_q;
   logic [Users-1:0][MuWidth-1:0] inv_bias_q;
   logic [Users-1:0] inv_bias_sat_q;
   logic [Users-1:0][MuWidth+SinrSplit-1:0] sinr_lo_q;
@@ -217,37 +169,6 @@ module lup_bias_engine
   logic [Users-1:0][MuWidth-1:0] mu_hold_q[HoldDepth];
   logic [Users-1:0][MsbWidth-1:0] msb_hold_q[HoldDepth];
   logic [Users-1:0][MsbWidth-1:0] rest_msb_hold_q[HoldDepth];
-
-  // products of the residual check and the Newton step
-  (* keep = "true" *) digits_t [Users-1:0][1:0] seed_lo_digits_q;
-  (* keep = "true" *) digits_t [Users-1:0][1:0] seed_hi_digits_q;
-  digits_t [Users-1:0][1:0] check_lo_digits_q;
-  digits_t [Users-1:0][1:0] check_hi_digits_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int u = 0; u < Users; u++) begin
-      for (int k = 0; k < 2; k++) begin
-        logic [MuWidth-1:0] seed;
-        seed = Recip[norm_q[u][k][RecipShift+:RecipIndexWidth]];
-        check_lo_digits_q[u][k] <= booth_digits(MuWidth'(seed[CheckSplit-1:0]));
-        check_hi_digits_q[u][k] <= booth_digits(MuWidth'(seed[MuWidth-1:CheckSplit]));
-        seed_lo_digits_q[u][k]  <= booth_digits(seed_d_q[u][k]);
-        seed_hi_digits_q[u][k]  <= booth_digits(seed_d_q[u][k]);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int u = 0; u < Users; u++) begin
-      for (int k = 0; k < 2; k++) begin
-        check_lo[u][k] = booth_product(norm_d_q[u][k], check_lo_digits_q[u][k]);
-        check_hi[u][k] = booth_product(norm_d_q[u][k], check_hi_digits_q[u][k]);
-        refine_lo[u][k] = booth_product(residual_q[u][k][MuWidth-1:0], seed_lo_digits_q[u][k]);
-        refine_hi[u][k] =
-            booth_product(residual_q[u][k][ResidualWidth-1:MuWidth], seed_hi_digits_q[u][k]);
-      end
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     for (int u = 0; u < Users; u++) begin
@@ -284,16 +205,16 @@ module lup_bias_engine
         seed_q[u][k] <= Recip[norm_q[u][k][RecipShift+:RecipIndexWidth]];
 
         // d = 2^32 - n T0 = ~(n T0) + 1 because n T0 < 2^32, and the one is added as T0 below
-        check_lo_q[u][k] <= (MuWidth + CheckSplit)'(check_lo[u][k]);
-        check_hi_q[u][k] <= (2 * MuWidth - CheckSplit)'(check_hi[u][k]);
+        check_lo_q[u][k] <= norm_d_q[u][k] * seed_q[u][k][CheckSplit-1:0];
+        check_hi_q[u][k] <= norm_d_q[u][k] * seed_q[u][k][MuWidth-1:CheckSplit];
         seed_d_q[u][k] <= seed_q[u][k];
         residual_q[u][k] <= ~(ResidualWidth'(check_lo_q[u][k]) +
                               (ResidualWidth'(check_hi_q[u][k]) << CheckSplit));
         seed_dd_q[u][k] <= seed_d_q[u][k];
 
         // T = rs(T0 d, 24) = rs(T0 ~(n T0) + T0, 24), the product over two stages
-        refine_lo_q[u][k] <= refine_lo[u][k];
-        refine_hi_q[u][k] <= refine_hi[u][k];
+        refine_lo_q[u][k] <= seed_dd_q[u][k] * residual_q[u][k][MuWidth-1:0];
+        refine_hi_q[u][k] <= seed_dd_q[u][k] * residual_q[u][k][ResidualWidth-1:MuWidth];
         seed_ddd_q[u][k] <= seed_dd_q[u][k];
         recip_q[u][k] <= RecipWidth'((RefineWidth'(refine_lo_q[u][k]) + (RefineWidth'(refine_hi_q[u][k]) << MuWidth)
                                       + RefineWidth'(seed_ddd_q[u][k])
@@ -303,11 +224,9 @@ module lup_bias_engine
       // inv_bias = sat_u(rs(T, p - 5), 16), as rs(T 2^6 >> p, 1) with the last shift in the round
       p = msb_hold_q[AtRecip][u];
       inv_shift_q[u] <= (InvWideWidth'(recip_q[u][0]) << (InvBiasShift + 1)) >> p;
-      // the round adds one to the low 17 bits only, since any higher bit saturates
-      inv_high_q[u] <= |inv_shift_q[u][InvWideWidth-1:InvLowWidth];
-      inv_low_q[u] <= InvLowWidth'(({1'b0, inv_shift_q[u][InvLowWidth-1:0]} + (InvLowWidth + 1)'(1)) >> 1);
-      inv_bias_sat_q[u] <= inv_high_q[u] || inv_low_q[u][MuWidth];
-      inv_bias_q[u] <= inv_high_q[u] || inv_low_q[u][MuWidth] ? '1 : inv_low_q[u][MuWidth-1:0];
+      inv_wide_q[u] <= (inv_shift_q[u] + InvWideWidth'(1)) >> 1;
+      inv_bias_sat_q[u] <= |inv_wide_q[u][InvWideWidth-1:MuWidth];
+      inv_bias_q[u] <= |inv_wide_q[u][InvWideWidth-1:MuWidth] ? '1 : inv_wide_q[u][MuWidth-1:0];
 
       // sinr = rs(mu Tq, 17 + pq): product over two stages with the rounding constant, then shift
       sinr_lo_q[u] <= mu_hold_q[AtRecip][u] * recip_q[u][1][SinrSplit-1:0];

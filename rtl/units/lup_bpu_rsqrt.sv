@@ -34,48 +34,6 @@ module lup_bpu_rsqrt
   localparam int unsigned ProductShift = 22;
   localparam int unsigned StepShift = 17;
 
-  // radix-4 Booth digits of a slice of a, registered in place of a, so that each product
-  // starts from registers that drive few pins each
-  localparam int unsigned SliceDigits = ASliceWidth / 2 + 1;
-  localparam int unsigned PickWidth = MantWidth + 2;
-
-  typedef struct packed {
-    logic neg;
-    logic one;
-    logic two;
-  } booth_t;
-
-  typedef booth_t [SliceDigits-1:0] digits_t;
-
-  function automatic digits_t booth_digits(input logic [ASliceWidth-1:0] value);
-    digits_t digits;
-    logic [2*SliceDigits:0] bits;
-    bits = {2'b00, value, 1'b0};
-    for (int k = 0; k < SliceDigits; k++) begin
-      logic [2:0] group;
-      group = bits[2*k+:3];
-      digits[k].neg = group[2] && !(group[1] && group[0]);
-      digits[k].one = group[1] ^ group[0];
-      digits[k].two = group == 3'b100 || group == 3'b011;
-    end
-    return digits;
-  endfunction
-
-  function automatic logic [ProdWidth-1:0] booth_product(input logic [MantWidth-1:0] x,
-                                                         input digits_t digits);
-    logic [ProdWidth-1:0] total;
-    total = '0;
-    for (int k = 0; k < SliceDigits; k++) begin
-      logic [PickWidth-1:0] pick;
-      pick = digits[k].one ? PickWidth'(x) : digits[k].two ? PickWidth'(x) << 1 : '0;
-      if (digits[k].neg) begin
-        pick = ~pick;
-      end
-      total += (ProdWidth'(signed'(pick)) << (2 * k)) + (ProdWidth'(digits[k].neg) << (2 * k));
-    end
-    return total;
-  endfunction
-
   // c = 3 * 2^16 - rs(m * a, 22), folded into one sum
   localparam logic [CSumWidth-1:0] CFold = CSumWidth'((64'd3 << 38) + (64'd1 << 21) - 64'd1);
 
@@ -130,8 +88,7 @@ module lup_bpu_rsqrt
 
   for (genvar n = 0; n < Steps; n++) begin : g_step
     logic [SquareWidth-1:0] square_q;
-    logic [AWidth-1:0] a_next;
-    digits_t [ASlices-1:0] a_digits_q;
+    logic [AWidth-1:0] a_q;
     logic [ASlices-1:0][ProdWidth-1:0] prod_q;
     logic signed [CWidth-1:0] c_q;
     logic signed [YcWidth-1:0] yc_q;
@@ -144,22 +101,19 @@ module lup_bpu_rsqrt
     assign c_sum = CFold - CSumWidth'(prod_q[0]) - (CSumWidth'(prod_q[1]) << ASliceWidth) -
         (CSumWidth'(prod_q[2]) << (2 * ASliceWidth));
     assign y_round = YcWidth'(yc_q) + (YcWidth'(1) << (StepShift - 1));
-    assign a_next = AWidth'((square_q + (SquareWidth'(1) << (SquareShift - 1))) >> SquareShift);
 
     always_ff @(posedge clk_i) begin
       // a = rs(y * y, 16)
       square_q <= SquareWidth'(y_step[n]) * SquareWidth'(y_step[n]);
       y_hold_q[0] <= y_step[n];
       m_hold_q[0] <= m_step[n];
-      for (int k = 0; k < ASlices; k++) begin
-        a_digits_q[k] <= booth_digits(a_next[k*ASliceWidth+:ASliceWidth]);
-      end
+      a_q <= AWidth'((square_q + (SquareWidth'(1) << (SquareShift - 1))) >> SquareShift);
       y_hold_q[1] <= y_hold_q[0];
       m_hold_q[1] <= m_hold_q[0];
 
       // m * a over two stages, then c
       for (int k = 0; k < ASlices; k++) begin
-        prod_q[k] <= booth_product(m_hold_q[1], a_digits_q[k]);
+        prod_q[k] <= ProdWidth'(m_hold_q[1]) * ProdWidth'(a_q[k*ASliceWidth+:ASliceWidth]);
       end
       y_hold_q[2] <= y_hold_q[1];
       m_hold_q[2] <= m_hold_q[1];
