@@ -1291,10 +1291,12 @@ before the next edge.
 Coverage
 --------
 
-``make coverage`` runs every test of ``dv/tests.mk`` whose file list holds RTL
-in Verilator, with line and branch counters and the cover points of
+``make coverage-full`` runs every test of ``dv/tests.mk`` whose file list
+holds RTL in Verilator, with line and branch counters and the cover points of
 ``dv/coverage/lup_cover_bind.sv``, which is bound into ``lup_top`` of the
-top-level benches. The counts of every instance and parameter set of a source
+top-level benches. ``make coverage``, which CI runs, leaves out the tests that
+``COVERAGE_FULL_ONLY`` of the test list names (see Tests left out of CI's
+coverage below) and otherwise works the same way. The counts of every instance and parameter set of a source
 line are added. The universe of each build of the Makefile's ``BUILDS`` is
 the coverage file of the first test whose file list names the build's list.
 Verilator writes every point of the model, reached or not, and that bench
@@ -1304,15 +1306,18 @@ and a unit that no test reaches counts as missed. A build whose file list define
 universe of the builds with its own user count, and the units and cover
 points of such a build are reported with the count appended (``bpu_u16``).
 The reference model's tests hold no RTL and are not run. The report, with
-every missed point and the annotated sources, is written to
-``build/coverage/report.txt`` and ``build/coverage/annotated``.
+the tests that it ran and those left out, every missed point and the
+annotated sources, is written to ``build/coverage/report.txt`` and
+``build/coverage/annotated`` by both targets.
 
-CI runs ``make coverage``, which fails when any of the following holds:
+``make coverage`` and ``make coverage-full`` fail when any of the following
+holds:
 
 * the lines or the branches of the RTL of all builds together are below 90%;
 * a cover point is not hit;
-* a test that holds RTL does not pass or leaves no coverage file, or its
-  bench does not build;
+* a test that holds RTL and that the target runs does not pass or leaves no
+  coverage file, or its bench does not build;
+* a name of ``COVERAGE_FULL_ONLY`` is not in the test list;
 * a line of a coverage file, of the exclusions or of the summary of
   ``verilator_coverage`` cannot be read, or the summary differs from the
   points counted;
@@ -1328,16 +1333,33 @@ state of their register.
 
    * - Measure
      - Required
-     - Result (``make coverage``)
+     - ``make coverage``
+     - ``make coverage-full``
    * - lines of the RTL
      - 90%
-     - 99.0% (669 of 676)
+     - 97.8% (1,373 of 1,404)
+     - 97.9% (1,374 of 1,404)
    * - branches of the RTL
      - 90%
-     - 98.0% (909 of 928)
+     - 97.3% (1,827 of 1,878)
+     - 97.4% (1,829 of 1,878)
    * - cover points hit
      - all
-     - 75 of 75
+     - 144 of 144
+     - 144 of 144
+   * - tests run
+     - all pass
+     - 82 of 82 pass
+     - 154 of 154 pass
+
+The figures are those of the sources before interference-rejection
+combining, from one ``make coverage-full`` run. The ``make coverage`` column
+counts the coverage files of the same run less the tests that
+``make coverage`` leaves out, as its report does. The tests left out add one
+line, a condition of the read DMA's walk that four random seeds reach, and two
+branches, the ``else`` of line 105 of the basepoint controller in the 8-user
+and the 16-layer build, which only the basepoint unit benches reach. Every
+cover point is hit by a test that ``make coverage`` runs.
 
 The cover points fall into the groups below. Most are hit by the tests of
 their feature. Two need traffic of their own: ``completion_stall_c`` is hit
@@ -1346,6 +1368,8 @@ Every cover point is required in every build. In the 16-layer build,
 ``completion_stall_c`` is hit by ``l16_cpl_backpressure`` (309 cycles of a
 completion entry waiting) and ``reset_write_open_c`` by ``l16_reset_bursts``.
 No other test of that build hit either point in the last full coverage run.
+That build has no directed gating test, so ``job_gating_c`` is hit there only
+by the random seeds (``l16_random_1`` in ``make coverage``).
 
 .. list-table::
    :header-rows: 1
@@ -1381,19 +1405,83 @@ No other test of that build hit either point in the last full coverage run.
      - both halves of a unit READY or IN USE, and holding two jobs
    * - statistics and interrupt
      - FFT and LLR saturations, floored pivots, gated MACs, the interrupt
+   * - interference vectors
+     - a job with vectors in antenna mode and, in the 8-user builds, in
+       beamspace mode, a job with U + K = Umax, and a job starting while the
+       other slot holds a job with another K
+
+Tests left out of CI's coverage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` leaves out the tests below, which add CPU time but few
+lines and branches and no cover point. They were chosen from the coverage
+file of every test of a ``make coverage-full`` run. Each of them still runs
+in ``make test`` (in CI) and in ``make test-verilator``, but a test left out
+of ``make coverage`` counts as covered only by ``make coverage-full``. A new
+test joins both targets unless ``COVERAGE_FULL_ONLY`` names it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Group
+     - Tests
+     - Reason
+   * - full carriers
+     - ``top_fr2_carrier``, ``top_fr2_carrier_beamspace``, ``fr1_carrier``,
+       ``l16_carrier``, ``l16_carrier_stride15``, ``fr1_irc_carrier``,
+       ``l16_irc_carrier``
+     - the longest runs of each build (804 s of CPU time for the five before
+       interference-rejection combining, of which 628 s are the 16-layer
+       carriers); no line, branch or cover point that the other tests miss
+   * - random seeds
+     - every seed but seed 1, the first seed with a wide job (9 in the FR2
+       and FR1 builds, 3 in the 16-layer build) and the first seed with
+       ``+irc`` (11 in the FR2 and FR1 builds, 9 in the 16-layer build)
+     - 4,246 s of CPU time for the 28 seeds before interference-rejection
+       combining, of which ``make coverage`` keeps 1,128 s; the seeds left
+       out add no cover point and one line
+   * - unit benches
+     - the skid buffer, RAM, reset synchronizer, lane feeder, write DMA,
+       FFT, LLR, basepoint unit, interpolator and equalizer benches, and the
+       job engine's FR1 bench
+     - each a Verilator build of its own (29, 42, 107 and 329 s of CPU
+       time for the lane feeder, write DMA, equalizer and 16-layer
+       basepoint unit benches); the top-level tests reach all of their lines
+       and all but 2 of their branches
+   * - formal property wrappers
+     - every ``formal_...`` test
+     - 11 Verilator builds of their own (377 s of CPU time in all, 6 to 59 s
+       each); no line or branch that the other tests miss
+
+The FIFO, read DMA and job engine benches (the FR2 and 16-layer ones) stay
+in ``make coverage``, because they reach 6 lines and 11 branches that no
+top-level test reaches: the FIFO's flush, the read DMA's prefetch and abort
+paths, and the job engine's descriptor handshake, strobed register writes and
+counter saturation.
 
 CI and run times
 ----------------
 
 CI runs ``.ci/run`` on a clean clone. It installs the Python packages, then
 runs ``make check``, ``make mutants`` and ``make formal`` in turn, and
-``make coverage`` beside them. Coverage gets every core and the other checks
-half of them (one on 2 cores), so the cores are shared about one and a half
-times over. ``nproc`` gives the core count, which is 2 under ``taskset -c
-0,1``. CI must pass within 120 minutes on 2 cores and aims at half an hour on
-8. On 2 cores every step waits for a core, so the run takes about half of
-the CPU time of all steps, and that total must stay under 190 minutes (95 of
-wall time) to leave a margin for slower machines.
+``make coverage`` beside them. Both sides get every core, so the cores are
+shared twice over and no core idles while one side waits for its last jobs
+or has finished. ``nproc`` gives the core count, which is 2 under ``taskset
+-c 0,1``. CI must pass within 120 minutes on 2 cores. It aims at 90 minutes
+there, which leaves room for the tests of later features and for slower
+machines, and at half an hour on 8. On 2 cores every step waits for a core,
+so the run takes about half of the CPU time of all steps, and that total
+should stay near 180 minutes.
+
+CI's coverage leaves out the tests of Tests left out of CI's coverage (see
+Coverage), which took most of the CPU time of coverage and added almost
+nothing to it. The longest runs (``LONG_TESTS``) start first, in
+``make test`` and in both coverage targets, ordered by length: the 16-layer
+carriers and random seeds, the FR1 carriers, the FR2 and FR1 random seeds,
+then the FR2 carriers. The Verilator builds of their benches start first in
+the same order, so the 16-layer bench, the longest build, starts before the
+others.
 
 Simulator runs
 ~~~~~~~~~~~~~~
@@ -1546,69 +1634,88 @@ was still compiled in the build.
 
 The simulator threads its runs by default. One thread was measured as an
 option, but the two runs above point in opposite directions, so the default
-is kept.
+is kept. A second measurement, one run at a time on two cores of a loaded
+machine, pointed both ways again: default threads against one thread took
+135 / 114 s of CPU time for ``l16_random_1``, 60 / 79 s for
+``top_fr2_random_1`` and 25 / 19 s for ``l16_e2e_small``, with the same
+logs.
 
 Estimate on 2 cores
 ~~~~~~~~~~~~~~~~~~~
 
-A 2-core CI run of the previous release gives the share of the checks
-beside coverage. In wall time, lint and synthesis lint took 4.5 minutes,
-``make test`` 77 minutes (16-layer tests 38, FR2 22, FR1 15, the rest 2),
-``make mutants`` 287 s and ``make formal`` 15 minutes. A stream beside
-coverage gets about 0.8 of a core, so ``make test`` took about
-60 minutes of CPU time, of which the batch saves the compilations of all but
-one test of each bench and options (10.9 s for each 16-layer test, 3.9 s for
-each other top-level test).
+A 2-core CI run of the release before the coverage subset gives the share of
+the checks beside coverage. In wall time, lint and synthesis lint took 4.5
+minutes, ``make test`` 77 minutes (16-layer tests 38, FR2 22, FR1 15, the
+rest 2), ``make mutants`` 287 s and ``make formal`` 15 minutes. A stream
+beside coverage gets about 0.8 of a core, so ``make test`` took about 60
+minutes of CPU time, of which the batch saves the compilations of all but one
+test of each bench and options. The coverage rows below come from a
+``make coverage-full`` run of the sources before interference-rejection
+combining: the run time of every test from ``/usr/bin/time``, and the builds
+of the formal property wrappers one bench at a time. The machine was shared
+(load average 20 to 45 on 8 cores), so they are upper bounds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 52 16 16 16
 
    * - Part
-     - CPU time (min)
+     - ``make coverage``
+     - ``make coverage-full``
      - Basis
    * - lint and synthesis lint
      - 4
+     - 
      - measured
    * - ``make test``
      - 50
+     - 
      - from the 2-core run
    * - ``make mutants`` (41 rows)
      - 4
+     - 
      - 287 s in the 2-core run
    * - ``make formal`` (43 proofs)
      - 12
+     - 
      - 15 minutes in the 2-core run
-   * - coverage, FR2 and FR1 top-level builds
-     - 24
-     - FR2 measured
-   * - coverage, 16-layer top-level build
-     - 23
-     - twice FR2's C++
-   * - coverage, 30 unit and formal benches
-     - 25 to 30
-     - FIFO measured
-   * - coverage, universes
+   * - coverage, run-time library and the three top-level builds
+     - 47
+     - 47
+     - FR2 measured, 16-layer twice FR2's C++
+   * - coverage, unit and formal benches
+     - about 3 (5 benches)
+     - about 29 (33 benches)
+     - 15 of the 33 builds measured
+   * - coverage runs, full carriers
      - 0
-     - (FR2 alone took 175 s)
-   * - coverage runs, FR2 / FR1
-     - 21 / 13
-     - FR2 measured
-   * - coverage runs, 16-layer
-     - 40 to 55
-     - from the simulator's times
+     - 13
+     - measured
+   * - coverage runs, random seeds
+     - 19 (6 seeds)
+     - 71 (28 seeds)
+     - measured
+   * - coverage runs, other top-level tests
+     - 10
+     - 10
+     - measured
+   * - coverage runs, unit benches and formal wrappers
+     - 0
+     - 3
+     - measured
    * - total
-     - 214 to 234
-     -
+     - 149
+     - 
+     - 
 
-On 2 cores that gives about 110 to 120 minutes, above the 95-minute aim and
-close to the limit. The 16-layer runs under coverage are the largest part
-and the least certain, because ``l16_carrier`` and the 16-layer random seeds
-were not run in Verilator with coverage counters, and are taken at the
-simulator's CPU time times 1.2, the ratio of ``top_fr2_random_1`` (102 s in
-Verilator with counters, 76 to 93 s in the simulator). On 8 cores the
-16-layer top-level build and its carrier and random runs after it set the
-length of ``make coverage``.
+On 2 cores that gives about 75 minutes for the sources before
+interference-rejection combining, against 110 to 120 with the whole list in
+CI's coverage. ``make coverage-full`` takes about 173 minutes of CPU time on
+its own. The tests of interference-rejection combining add about 17 minutes
+of CPU time to ``make test`` and, less their two long carriers and one random
+seed per build, a similar share to ``make coverage``, which brings the
+estimate near the 90-minute aim. On 8 cores the 16-layer top-level build and
+the 16-layer random seeds after it set the length of ``make coverage``.
 
 Measured run
 ~~~~~~~~~~~~
@@ -1620,7 +1727,8 @@ of system time, 259 minutes of CPU time in all, which is above what 2 cores
 give in 120 minutes. A run of the same sources on 2 cores (``taskset -c
 0,1``) had finished every coverage build and 163 of the simulator's 167 batch
 rows after 75 minutes, and had not ended when the figures above were
-taken.
+taken. That run led to the coverage subset. No 8-core figure of the present
+sources was taken, because the machine was shared by other work throughout.
 
 Formal proofs
 -------------
