@@ -1380,9 +1380,10 @@ state of their register.
      - 154 of 154 pass
 
 The figures are those of the sources before interference-rejection
-combining, from one ``make coverage-full`` run. The ``make coverage`` column
-counts the coverage files of the same run less the tests that
-``make coverage`` leaves out, as its report does. The tests left out add one
+combining, from one ``make coverage-full`` run, which passed. The
+``make coverage`` column is the report of ``dv/coverage/coverage.py`` on the
+coverage files of the same run with the tests of ``COVERAGE_FULL_ONLY`` left
+out, as ``make coverage`` runs it, and it passed too. The tests left out add one
 line, a condition of the read DMA's walk that four random seeds reach, and two
 branches, the ``else`` of line 105 of the basepoint controller in the 8-user
 and the 16-layer build, which only the basepoint unit benches reach. Every
@@ -1737,8 +1738,9 @@ of the formal property wrappers one bench at a time. The machine was shared
 
 On 2 cores that gives about 75 minutes for the sources before
 interference-rejection combining, against 110 to 120 with the whole list in
-CI's coverage. ``make coverage-full`` takes about 173 minutes of CPU time on
-its own. The tests of interference-rejection combining add about 17 minutes
+CI's coverage. ``make coverage-full`` with ``JOBS=4`` on the shared machine
+took 102 minutes of wall time and 161 minutes of CPU time (9,340 s user and
+309 s system). The tests of interference-rejection combining add about 17 minutes
 of CPU time to ``make test`` and, less their two long carriers and one random
 seed per build, a similar share to ``make coverage``, which brings the
 estimate near the 90-minute aim. On 8 cores the 16-layer top-level build and
