@@ -1463,12 +1463,15 @@ test joins both targets unless ``COVERAGE_FULL_ONLY`` names it.
        interference-rejection combining, of which 628 s are the 16-layer
        carriers); no line, branch or cover point that the other tests miss
    * - random seeds
-     - every seed but seed 1, the first seed with a wide job (9 in the FR2
-       and FR1 builds, 3 in the 16-layer build) and the first seed with
-       ``+irc`` (11 in the FR2 and FR1 builds, 9 in the 16-layer build)
+     - every seed but seed 1 and the first seed with ``+irc`` (11 in the
+       FR2 and FR1 builds, 9 in the 16-layer build)
      - 4,246 s of CPU time for the 28 seeds before interference-rejection
-       combining, of which ``make coverage`` keeps 1,128 s; the seeds left
-       out add no cover point and one line
+       combining; the seeds left out add no cover point and one line. The
+       first seeds with a wide job (9 in the FR2 and FR1 builds, 3 in the
+       16-layer build) were left out after a 2-core CI run had spent about
+       12 minutes of CPU time on the 16-layer one, since the report of the
+       same coverage files without them gave the same lines, branches and
+       cover points
    * - unit benches
      - the skid buffer, RAM, reset synchronizer, lane feeder, write DMA,
        FFT, LLR, basepoint unit, interpolator and equalizer benches, and the

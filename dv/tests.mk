@@ -1367,13 +1367,15 @@ COVERAGE_FULL_ONLY :=
 COVERAGE_FULL_ONLY += top_fr2_carrier top_fr2_carrier_beamspace fr1_carrier
 COVERAGE_FULL_ONLY += l16_carrier l16_carrier_stride15
 
-# random seeds beyond the first seed and the first wide-job seed of each build
+# random seeds beyond the first seed of each build, and the first with
+# interference vectors
 COVERAGE_FULL_ONLY += top_fr2_random_2 top_fr2_random_3 top_fr2_random_4 top_fr2_random_5
-COVERAGE_FULL_ONLY += top_fr2_random_6 top_fr2_random_7 top_fr2_random_8 top_fr2_random_10
+COVERAGE_FULL_ONLY += top_fr2_random_6 top_fr2_random_7 top_fr2_random_8 top_fr2_random_9
+COVERAGE_FULL_ONLY += top_fr2_random_10
 COVERAGE_FULL_ONLY += fr1_random_2 fr1_random_3 fr1_random_4 fr1_random_5 fr1_random_6
-COVERAGE_FULL_ONLY += fr1_random_7 fr1_random_8 fr1_random_10
-COVERAGE_FULL_ONLY += l16_random_2 l16_random_4 l16_random_5 l16_random_6 l16_random_7
-COVERAGE_FULL_ONLY += l16_random_8
+COVERAGE_FULL_ONLY += fr1_random_7 fr1_random_8 fr1_random_9 fr1_random_10
+COVERAGE_FULL_ONLY += l16_random_2 l16_random_3 l16_random_4 l16_random_5 l16_random_6
+COVERAGE_FULL_ONLY += l16_random_7 l16_random_8
 
 # unit benches whose lines the top-level tests reach, each a Verilator build of its own
 COVERAGE_FULL_ONLY += common_skid_1 common_skid_2 common_ram_sp common_rst_sync
