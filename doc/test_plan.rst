@@ -1768,8 +1768,15 @@ left out of CI's coverage (Tests left out of CI's coverage), so the present
 sources were not timed on 2 cores. The machine's other cores were busy
 throughout, and a stray ``make check`` ran on all eight cores for the first
 14 minutes, so the figure is an upper bound. The release 1.1 run on 6 shared
-cores took 70.8 minutes and 259 minutes of CPU time. No 8-core figure of the
-present sources was taken.
+cores took 70.8 minutes and 259 minutes of CPU time.
+
+On the landed sources, ``.ci/run`` on a clean clone with an empty HOME on all
+8 cores passed every step in 39.6 minutes of wall time and 11,663 s of user
+and 518 s of system time, 203 minutes of CPU time: ``make test`` 189 passed,
+0 failed, ``make mutants`` 45 rows as above, ``make formal`` 43 passed, and
+``make coverage`` 96 tests with 97.6% of the lines (1,388 of 1,422), 97.0% of
+the branches (1,837 of 1,894) and 151 of 151 cover points. The coverage run
+of ``l16_random_1``, about 20 minutes of CPU time, was the last step to end.
 
 Formal proofs
 -------------

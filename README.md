@@ -117,8 +117,8 @@ the FR2 and FR1 builds and of the checks that cover all three builds.
 | FR1 carrier, 3,276 subcarriers | 197,930 cycles | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
 | Tests of all three builds, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 189 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing | all pass | `make test` |
-| CI's coverage run: its subset of the test list in Verilator, with coverage counters | 98 of 99 passed in the measured CI run below; `rd_dma_l16` failed in a new phase of random jobs with interference vectors, which now runs as the known issue `rd_dma_l16_irc_random` (see Known issues) | all pass | `make coverage` |
-| Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 97.6% / 97.2% (1,374 of 1,408 lines, 1,829 of 1,882 branches) | 90% | `make coverage` |
+| CI's coverage run: its subset of the test list in Verilator, with coverage counters | 96 passed, 0 failed | all pass | `make coverage` |
+| Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 97.6% / 97.0% (1,388 of 1,422 lines, 1,837 of 1,894 branches) | 90% | `make coverage` |
 | Cover points of the test plan hit, CI's subset | 151 of 151 | all | `make coverage` |
 | Every test of the list with coverage counters, on the sources before interference vectors: tests, lines / branches, cover points | 154 passed, 0 failed; 97.9% / 97.4%; 144 of 144 (the subset of CI, 82 tests, 97.8% / 97.3% and 144 of 144 from the same run) | 90%, all | `make coverage-full` |
 | Mutants | 45 of 45: 43 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
@@ -131,7 +131,7 @@ the FR2 and FR1 builds and of the checks that cover all three builds.
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
 | The same: least share of complex MACs gated | 0.2% | 40% (missed) | `make study` |
-| CI, `.ci/run` on a clean clone with an empty HOME, 2 cores (`taskset -c 0,1`) | 101.2 minutes of wall time and 189 minutes of CPU time; `make check`, `make mutants` and `make formal` passed, and `make coverage` failed on one test (row above), since split out; the 8-core figure was not measured | 120 minutes on 2 (aim 90), half an hour on 8 (aim) | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | 39.6 minutes of wall time and 203 minutes of CPU time on the 8 cores, every step passed; on 2 cores (`taskset -c 0,1`), before the last changes of the basepoint unit and of CI's coverage subset, 101.2 minutes and 189 minutes of CPU time, with the coverage step failing on one test since split out (see Known issues) | 120 minutes on 2 (aim 90), half an hour on 8 (aim) | `.ci/run` |
 
 The whole block is far past what the layout flow takes in one piece, so it
 is laid out unit by unit from one configuration (`pnr/common.mk`) and one
@@ -258,7 +258,7 @@ bit for bit in every top-level test.
 | Issue | Reason |
 | --- | --- |
 | Gating skips far fewer MACs than the 40% target | The line-of-sight users' beams fall between FFT bins, so each user leaks into every beam with a sidelobe amplitude that falls only as the inverse of the beam distance, and eight users leave almost no beam near the noise level. At a post-equalization SINR near 40 dB, 0.1 dB allows the gated terms about 56 dB less power than the signal, so at most 2.5% of MACs can be gated within that cost, and 40% costs 12 dB (number format specification, Accuracy). |
-| CI on 2 cores is above its 90-minute aim | `.ci/run` took 101.2 minutes and 189 minutes of CPU time on 2 cores, within the 120-minute limit, on the sources with every test of interference-rejection combining. Its coverage step failed on `rd_dma_l16`, whose failing phase has since been split out, and CI's coverage has since left out the three wide-job random seeds (about 12 minutes of CPU time in the 16-layer build), so the present sources were not timed on 2 cores. The other cores of the machine were busy throughout, and a stray check ran on all eight for the first 14 minutes. The 8-core figure was not measured (test plan, CI and run times). |
+| CI on 2 cores is above its 90-minute aim | `.ci/run` took 101.2 minutes and 189 minutes of CPU time on 2 cores, within the 120-minute limit, on the sources with every test of interference-rejection combining. Its coverage step failed on `rd_dma_l16`, whose failing phase has since been split out, and CI's coverage has since left out the three wide-job random seeds (about 12 minutes of CPU time in the 16-layer build), so the present sources were not timed on 2 cores. The other cores of the machine were busy throughout, and a stray check ran on all eight for the first 14 minutes. On 8 cores the present sources took 39.6 minutes and 203 minutes of CPU time, every step passing, and the coverage run of `l16_random_1` (about 20 minutes of CPU time) set their length (test plan, CI and run times). |
 | Parts of the block are not laid out | The FFT's stage control shared by the 16 lanes and the wiring of the top level between the units have no layout of their own, and `make pnr` was run unit by unit rather than in one call. The whole design is synthesized and timed by `make synth`. |
 | Some branches are not counted | Verilator counts no branch that ends in `return` inside a function, which accounts for 21 of the coverage misses. |
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
