@@ -113,41 +113,48 @@ module lup_model_cross_tb;
     $display("fft: %0d cases", cases);
   endtask
 
+  // one basepoint case from its H rows on: W, terms and event counts against the file
+  task automatic check_bpu_case(string label, string name, int users, int columns,
+                                int unsigned noise_var, output int sat, output int floors);
+    shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
+    shortint ewr[Antennas][MaxUsers], ewi[Antennas][MaxUsers];
+    shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
+    int unsigned einv[MaxUsers], esinr[MaxUsers], inv_bias[MaxUsers], sinr[MaxUsers];
+    read_matrix(hr, hi);
+    read_matrix(ewr, ewi);
+    read_terms(einv);
+    read_terms(esinr);
+    model.bpu(users, columns, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+    for (int b = 0; b < Antennas; b++) begin
+      for (int u = 0; u < MaxUsers; u++) begin
+        check($sformatf("%s %s W[%0d][%0d] re", label, name, b, u), longint'(wr[b][u]),
+              longint'(ewr[b][u]));
+        check($sformatf("%s %s W[%0d][%0d] im", label, name, b, u), longint'(wi[b][u]),
+              longint'(ewi[b][u]));
+      end
+    end
+    for (int u = 0; u < MaxUsers; u++) begin
+      check($sformatf("%s %s user %0d inv_bias", label, name, u), longint'(inv_bias[u]),
+            longint'(einv[u]));
+      check($sformatf("%s %s user %0d sinr", label, name, u), longint'(sinr[u]),
+            longint'(esinr[u]));
+    end
+    check($sformatf("%s %s saturations", label, name), longint'(sat), read_value());
+    check($sformatf("%s %s floors", label, name), longint'(floors), read_value());
+  endtask
+
   task automatic run_bpu();
     int cases = open_cases("bpu");
     for (int c = 0; c < cases; c++) begin
       string name;
       int users;
       int unsigned noise_var;
-      shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
-      shortint ewr[Antennas][MaxUsers], ewi[Antennas][MaxUsers];
-      shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
-      int unsigned einv[MaxUsers], esinr[MaxUsers], inv_bias[MaxUsers], sinr[MaxUsers];
       int sat, floors;
       expect_word("case");
       name = read_word();
       users = int'(read_value());
       noise_var = 32'(read_value());
-      read_matrix(hr, hi);
-      read_matrix(ewr, ewi);
-      read_terms(einv);
-      read_terms(esinr);
-      model.bpu(users, users, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
-      for (int b = 0; b < Antennas; b++) begin
-        for (int u = 0; u < MaxUsers; u++) begin
-          check($sformatf("bpu %s W[%0d][%0d] re", name, b, u), longint'(wr[b][u]),
-                longint'(ewr[b][u]));
-          check($sformatf("bpu %s W[%0d][%0d] im", name, b, u), longint'(wi[b][u]),
-                longint'(ewi[b][u]));
-        end
-      end
-      for (int u = 0; u < MaxUsers; u++) begin
-        check($sformatf("bpu %s user %0d inv_bias", name, u), longint'(inv_bias[u]),
-              longint'(einv[u]));
-        check($sformatf("bpu %s user %0d sinr", name, u), longint'(sinr[u]), longint'(esinr[u]));
-      end
-      check($sformatf("bpu %s saturations", name), longint'(sat), read_value());
-      check($sformatf("bpu %s floors", name), longint'(floors), read_value());
+      check_bpu_case("bpu", name, users, users, noise_var, sat, floors);
     end
     close_cases();
     $display("bpu: %0d cases", cases);
@@ -160,10 +167,6 @@ module lup_model_cross_tb;
       string name;
       int users, columns;
       int unsigned noise_var;
-      shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
-      shortint ewr[Antennas][MaxUsers], ewi[Antennas][MaxUsers];
-      shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
-      int unsigned einv[MaxUsers], esinr[MaxUsers], inv_bias[MaxUsers], sinr[MaxUsers];
       int sat, floors;
       expect_word("case");
       name = read_word();
@@ -172,26 +175,7 @@ module lup_model_cross_tb;
       noise_var = 32'(read_value());
       if (users < 1 || columns <= users || columns > MaxUsers)
         $fatal(1, "%s: case %s has %0d users in %0d columns", file_name, name, users, columns);
-      read_matrix(hr, hi);
-      read_matrix(ewr, ewi);
-      read_terms(einv);
-      read_terms(esinr);
-      model.bpu(users, columns, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
-      for (int b = 0; b < Antennas; b++) begin
-        for (int u = 0; u < MaxUsers; u++) begin
-          check($sformatf("irc %s W[%0d][%0d] re", name, b, u), longint'(wr[b][u]),
-                longint'(ewr[b][u]));
-          check($sformatf("irc %s W[%0d][%0d] im", name, b, u), longint'(wi[b][u]),
-                longint'(ewi[b][u]));
-        end
-      end
-      for (int u = 0; u < MaxUsers; u++) begin
-        check($sformatf("irc %s user %0d inv_bias", name, u), longint'(inv_bias[u]),
-              longint'(einv[u]));
-        check($sformatf("irc %s user %0d sinr", name, u), longint'(sinr[u]), longint'(esinr[u]));
-      end
-      check($sformatf("irc %s saturations", name), longint'(sat), read_value());
-      check($sformatf("irc %s floors", name), longint'(floors), read_value());
+      check_bpu_case("irc", name, users, columns, noise_var, sat, floors);
       $display("irc %s: %0d users, %0d columns, %0d saturations, %0d floors", name, users, columns,
                sat, floors);
     end
