@@ -186,7 +186,7 @@ Registers
    * - 0x000
      - ``ID``
      - RO
-     - 0x4C55_5011
+     - 0x4C55_5012
      - block identifier and version
    * - 0x004
      - ``BUILD``
@@ -309,8 +309,8 @@ otherwise.
 ID and BUILD
 ~~~~~~~~~~~~
 
-``ID`` identifies the block and its version, and reads 0x4C55_5011 in
-release 1.1.
+``ID`` identifies the block and its version, and reads 0x4C55_5012 in
+release 1.2.
 
 .. list-table::
    :header-rows: 1

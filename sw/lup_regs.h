@@ -29,7 +29,7 @@
 #define LUP_LAST_COOKIE_HI    0x058u
 
 /* ID */
-#define LUP_ID_VALUE          0x4C555011u
+#define LUP_ID_VALUE          0x4C555012u
 #define LUP_ID_BLOCK_MASK     0xFFFFFF00u
 #define LUP_ID_BLOCK_SHIFT    8
 #define LUP_ID_BLOCK          0x4C5550u

@@ -39,7 +39,7 @@ module tb;
   localparam logic [ApbAddrWidth-1:0] RegLastCookieHi = 12'h058;
 
   // block "LUP", version 1.0
-  localparam logic [31:0] IdValue = {"LUP", 4'd1, 4'd1};
+  localparam logic [31:0] IdValue = {"LUP", 4'd1, 4'd2};
   localparam int unsigned CtrlEnable = 0;
   localparam int unsigned CtrlAbort = 1;
   localparam int unsigned StatusBusy = 1;
