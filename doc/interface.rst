@@ -326,7 +326,7 @@ release 1.2.
      - 1
    * - 3:0
      - ``MINOR``, minor version
-     - 1
+     - 2
 
 ``BUILD`` gives the options and dimensions of the build.
 

@@ -38,7 +38,7 @@
 #define LUP_ID_MINOR_MASK     0x0000000Fu
 #define LUP_ID_MINOR_SHIFT    0
 #define LUP_VERSION_MAJOR     1u
-#define LUP_VERSION_MINOR     1u
+#define LUP_VERSION_MINOR     2u
 
 /* BUILD */
 #define LUP_BUILD_VARIANT_MASK   0x00000001u
