@@ -35,6 +35,7 @@ module lup_bias_engine
   localparam int unsigned TermsLatency = 13;
   localparam int unsigned RefineWidth = MuWidth + ResidualWidth + 1;
   localparam int unsigned InvWideWidth = RecipWidth + InvBiasShift + 1;
+  localparam int unsigned InvLowWidth = MuWidth + 1;
   localparam int unsigned CheckSplit = 8;
 
   typedef struct packed {
@@ -132,6 +133,49 @@ module lup_bias_engine
     end
   end
 
+  // radix-4 Booth digits of a half of T0, both halves of CheckSplit bits
+  localparam int unsigned DigitCount = CheckSplit / 2 + 1;
+  localparam int unsigned PickWidth = MuWidth + 2;
+  localparam int unsigned CheckWidth = MuWidth + CheckSplit;
+
+  typedef struct packed {
+    logic neg;
+    logic one;
+    logic two;
+  } booth_t;
+
+  typedef booth_t [DigitCount-1:0] digits_t;
+
+  function automatic digits_t booth_digits(input logic [CheckSplit-1:0] value);
+    digits_t digits;
+    logic [2*DigitCount:0] bits;
+    bits = {2'b00, value, 1'b0};
+    for (int k = 0; k < DigitCount; k++) begin
+      logic [2:0] group;
+      group = bits[2*k+:3];
+      digits[k].neg = group[2] && !(group[1] && group[0]);
+      digits[k].one = group[1] ^ group[0];
+      digits[k].two = group == 3'b100 || group == 3'b011;
+    end
+    return digits;
+  endfunction
+
+  // the sum of the digits' multiples of x, each complemented and corrected where negative
+  function automatic logic [CheckWidth-1:0] booth_product(input logic [MuWidth-1:0] x,
+                                                          input digits_t digits);
+    logic [CheckWidth-1:0] total;
+    total = '0;
+    for (int k = 0; k < DigitCount; k++) begin
+      logic [PickWidth-1:0] pick;
+      pick = digits[k].one ? PickWidth'(x) : digits[k].two ? PickWidth'(x) << 1 : '0;
+      if (digits[k].neg) begin
+        pick = ~pick;
+      end
+      total += (CheckWidth'(signed'(pick)) << (2 * k)) + (CheckWidth'(digits[k].neg) << (2 * k));
+    end
+    return total;
+  endfunction
+
   // mu, then both reciprocals: table seed and one Newton step
   localparam int unsigned HoldDepth = 9;
   localparam int unsigned AtRecip = 6;
@@ -152,13 +196,14 @@ module lup_bias_engine
   logic [Users-1:0][1:0][MuWidth+CheckSplit-1:0] check_lo_q;
   logic [Users-1:0][1:0][2*MuWidth-CheckSplit-1:0] check_hi_q;
   logic [Users-1:0][1:0][MuWidth-1:0] seed_dd_q;
+  logic [Users-1:0][1:0][MuWidth+CheckSplit-1:0] check_lo;
+  logic [Users-1:0][1:0][2*MuWidth-CheckSplit-1:0] check_hi;
   logic [Users-1:0][1:0][ResidualWidth-1:0] residual_q;
   logic [Users-1:0][1:0][2*MuWidth-1:0] refine_lo_q;
   logic [Users-1:0][1:0][2*MuWidth-1:0] refine_hi_q;
   logic [Users-1:0][1:0][MuWidth-1:0] seed_ddd_q;
   logic [Users-1:0][1:0][RecipWidth-1:0] recip_q;
   logic [Users-1:0][InvWideWidth-1:0] inv_shift_q;
-  logic [Users-1:0][InvWideWidth-1:0] inv_wide_q;
   logic [Users-1:0][MuWidth-1:0] inv_bias_q;
   logic [Users-1:0] inv_bias_sat_q;
   logic [Users-1:0][MuWidth+SinrSplit-1:0] sinr_lo_q;
@@ -205,8 +250,8 @@ module lup_bias_engine
         seed_q[u][k] <= Recip[norm_q[u][k][RecipShift+:RecipIndexWidth]];
 
         // d = 2^32 - n T0 = ~(n T0) + 1 because n T0 < 2^32, and the one is added as T0 below
-        check_lo_q[u][k] <= norm_d_q[u][k] * seed_q[u][k][CheckSplit-1:0];
-        check_hi_q[u][k] <= norm_d_q[u][k] * seed_q[u][k][MuWidth-1:CheckSplit];
+        check_lo_q[u][k] <= check_lo[u][k];
+        check_hi_q[u][k] <= check_hi[u][k];
         seed_d_q[u][k] <= seed_q[u][k];
         residual_q[u][k] <= ~(ResidualWidth'(check_lo_q[u][k]) +
                               (ResidualWidth'(check_hi_q[u][k]) << CheckSplit));
@@ -224,9 +269,6 @@ module lup_bias_engine
       // inv_bias = sat_u(rs(T, p - 5), 16), as rs(T 2^6 >> p, 1) with the last shift in the round
       p = msb_hold_q[AtRecip][u];
       inv_shift_q[u] <= (InvWideWidth'(recip_q[u][0]) << (InvBiasShift + 1)) >> p;
-      inv_wide_q[u] <= (inv_shift_q[u] + InvWideWidth'(1)) >> 1;
-      inv_bias_sat_q[u] <= |inv_wide_q[u][InvWideWidth-1:MuWidth];
-      inv_bias_q[u] <= |inv_wide_q[u][InvWideWidth-1:MuWidth] ? '1 : inv_wide_q[u][MuWidth-1:0];
 
       // sinr = rs(mu Tq, 17 + pq): product over two stages with the rounding constant, then shift
       sinr_lo_q[u] <= mu_hold_q[AtRecip][u] * recip_q[u][1][SinrSplit-1:0];
@@ -234,10 +276,72 @@ module lup_bias_engine
       sinr_round_q[u] <= SinrProdWidth'(1) << (SinrShift - 1 + int'(rest_msb_hold_q[AtSinr-2][u]));
       sinr_prod_q[u] <= SinrProdWidth'(sinr_lo_q[u]) + (SinrProdWidth'(sinr_hi_q[u]) << SinrSplit)
           + sinr_round_q[u];
-      sinr_shift_q[u] <= SinrWidth'(sinr_prod_q[u] >> (SinrShiftWidth'(SinrShift) + SinrShiftWidth'(rest_msb_hold_q[AtSinr][u])));
       if (done_q[TermsLatency-1]) begin
         terms_o[u].inv_bias <= active_i[u] ? inv_bias_q[u] : '0;
         terms_o[u].sinr <= active_i[u] ? sinr_shift_q[u] : '0;
+      end
+    end
+  end
+
+  if (lup_bpu_pkg::SeedDigits) begin : g_digits
+    // T0 is registered beside the Booth digits of its halves for the check products, so that
+    // each product starts from registers that drive few pins each. The Newton products stay
+    // plain, since synthesis met the clock there by a wider margin than from digits.
+    digits_t [Users-1:0][1:0] check_lo_digits_q;
+    digits_t [Users-1:0][1:0] check_hi_digits_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int u = 0; u < Users; u++) begin
+        for (int k = 0; k < 2; k++) begin
+          logic [MuWidth-1:0] seed;
+          seed = Recip[norm_q[u][k][RecipShift+:RecipIndexWidth]];
+          check_lo_digits_q[u][k] <= booth_digits(seed[CheckSplit-1:0]);
+          check_hi_digits_q[u][k] <= booth_digits(seed[MuWidth-1:CheckSplit]);
+        end
+      end
+    end
+
+    always_comb begin
+      for (int u = 0; u < Users; u++) begin
+        for (int k = 0; k < 2; k++) begin
+          check_lo[u][k] = booth_product(norm_d_q[u][k], check_lo_digits_q[u][k]);
+          check_hi[u][k] = booth_product(norm_d_q[u][k], check_hi_digits_q[u][k]);
+        end
+      end
+    end
+
+    // The round adds one to the low 17 bits only, since any higher bit saturates, and the SINR
+    // shift takes its constant part apart from the shift by the leading one.
+    logic [Users-1:0] inv_high_q;
+    logic [Users-1:0][InvLowWidth-1:0] inv_low_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int u = 0; u < Users; u++) begin
+        inv_high_q[u] <= |inv_shift_q[u][InvWideWidth-1:InvLowWidth];
+        inv_low_q[u] <= InvLowWidth'(({1'b0, inv_shift_q[u][InvLowWidth-1:0]} + (InvLowWidth + 1)'(1)) >> 1);
+        inv_bias_sat_q[u] <= inv_high_q[u] || inv_low_q[u][MuWidth];
+        inv_bias_q[u] <= inv_high_q[u] || inv_low_q[u][MuWidth] ? '1 : inv_low_q[u][MuWidth-1:0];
+        sinr_shift_q[u] <= SinrWidth'((sinr_prod_q[u] >> SinrShift) >> rest_msb_hold_q[AtSinr][u]);
+      end
+    end
+  end else begin : g_values
+    logic [Users-1:0][InvWideWidth-1:0] inv_wide_q;
+
+    always_comb begin
+      for (int u = 0; u < Users; u++) begin
+        for (int k = 0; k < 2; k++) begin
+          check_lo[u][k] = norm_d_q[u][k] * seed_q[u][k][CheckSplit-1:0];
+          check_hi[u][k] = norm_d_q[u][k] * seed_q[u][k][MuWidth-1:CheckSplit];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      for (int u = 0; u < Users; u++) begin
+        inv_wide_q[u] <= (inv_shift_q[u] + InvWideWidth'(1)) >> 1;
+        inv_bias_sat_q[u] <= |inv_wide_q[u][InvWideWidth-1:MuWidth];
+        inv_bias_q[u] <= |inv_wide_q[u][InvWideWidth-1:MuWidth] ? '1 : inv_wide_q[u][MuWidth-1:0];
+        sinr_shift_q[u] <= SinrWidth'(sinr_prod_q[u] >> (SinrShiftWidth'(SinrShift) + SinrShiftWidth'(rest_msb_hold_q[AtSinr][u])));
       end
     end
   end

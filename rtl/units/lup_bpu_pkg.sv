@@ -58,6 +58,11 @@ package lup_bpu_pkg;
   // the schedule keeps its latencies.
   localparam bit OperandStage = Users > 8;
 
+  // Radix-4 Booth digits of the bias engine's reciprocal seed in the 16-user build, registered
+  // beside the seed for its check products. They take the seed's own stage, so the schedule
+  // keeps its latencies.
+  localparam bit SeedDigits = Users > 8;
+
   typedef struct packed {
     logic signed [AccWidth-1:0] re;
     logic signed [AccWidth-1:0] im;
