@@ -495,11 +495,13 @@ the bench computes from the addresses and data it staged.
        SQ_BASE bit 7 reading back clear, entries 15, 31, 47 and 63 below a
        4 KB boundary, fetch errors on either beat
      - passing
-   * - ``rd_dma_l16``, ``rd_dma_l16_2``
+   * - ``rd_dma_l16``, ``rd_dma_l16_2``, ``rd_dma_l16_irc_random``
      - both segment streams against the descriptor fields, both rings'
        reservations, H first on the port, H running ahead while Y is held,
        read errors on H and Y, kills, two jobs in flight, two-beat
-       descriptor fetches
+       descriptor fetches, H segments of U + K vectors with the column count
+       changing between jobs, and with ``+irc_random`` (seeds 1 and 2)
+       random jobs with interference vectors
      - passing
    * - ``lane_feeder_l16_1``, ``lane_feeder_l16_2``
      - every matrix-port row and lane sample against the staged data, zero

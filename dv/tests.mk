@@ -81,9 +81,7 @@ rd_dma_l16_2.seed := 2
 rd_dma_l16_2.args := +irc_random
 rd_dma_l16_2.random :=
 
-# known issue: the phase of random jobs with interference vectors fails its H order check at
-# seed 1 in Verilator, and passes in the simulator; the cause is not known
-KNOWN_ISSUES += rd_dma_l16_irc_random
+TESTS += rd_dma_l16_irc_random
 rd_dma_l16_irc_random.f := dv/unit/rd_dma/test_l16.f
 rd_dma_l16_irc_random.top := tb_l16
 rd_dma_l16_irc_random.seed := 1

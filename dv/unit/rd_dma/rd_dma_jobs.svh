@@ -46,6 +46,12 @@
     end
   end
 
+  // Starts go through the one driver of job_start (rd_dma_start.svh). Written from here, a
+  // start asked for in the cycle in which the previous one ends would be a second write of
+  // job_start in one time step, and Verilator applies such writes in code order rather than in
+  // the order they ran, which drops the later start.
+  slot_t start_q[$];
+
   task automatic start_job(job_c job);
     job_ctx_t ctx;
     job.slot  = next_slot;
@@ -66,12 +72,10 @@
     ctx.y_pitch = addr_t'(job.y_pitch);
     in_slot[job.slot] = job;
     job_ctx[job.slot] <= ctx;
-    job_start.valid <= 1'b1;
-    job_start.slot <= slot_t'(job.slot);
+    start_q.push_back(slot_t'(job.slot));
     job.start_cycle = cycle;
     queue_job(job);
     @(posedge clk);
-    job_start <= '0;
   endtask
 
   function automatic job_c new_job(int users, bit stride15, int groups, int last_lanes, int nsym,

@@ -251,7 +251,10 @@
   int desc_beat;
   int desc_done;
 
+  // a fetch asked for in the cycle in which the previous one ends would lose its request to the
+  // same hazard as a job start (rd_dma_jobs.svh), so it fails instead
   task automatic desc_fetch(longint unsigned addr);
+    if (desc_req_valid === 1'b1) fail("descriptor fetch asked for while one is presented");
     desc_req_valid <= 1'b1;
     desc_req_addr  <= addr_t'(addr);
     @(posedge clk);

@@ -438,4 +438,6 @@ module tb;
     finish_test();
   end
 
+  `include "rd_dma_start.svh"
+
 endmodule

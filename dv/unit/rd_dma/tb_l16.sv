@@ -520,8 +520,7 @@ module tb_l16;
     if (a.exp_h.size() == 0) fail("H stream did not stop at the error");
     if (b.killed || b.exp_h.size() != 0) fail("next job was not read cleanly");
 
-    // Random jobs with interference vectors, back to back. Seed 1 of this phase fails its H
-    // order check in Verilator and passes in the simulator, so it runs only where asked.
+    // random jobs with interference vectors, back to back, where asked
     if ($test$plusargs("irc_random")) begin
       set_memory(int'($urandom_range(120, 10)), 8, 8, 70, int'($urandom_range(100, 30)), 1, 60);
       for (int i = 0; i < 10; i++) begin
@@ -538,5 +537,7 @@ module tb_l16;
         crossing_segs, h_ahead_groups, jobs_overlapped, both_waiting_cycles);
     finish_test();
   end
+
+  `include "rd_dma_start.svh"
 
 endmodule
