@@ -146,6 +146,18 @@
     return new_irc_job(users, interference, stride15, groups, last_lanes, nsym);
   endfunction
 
+  // random jobs back to back, with interference vectors where asked
+  task automatic random_jobs(string name, int count, bit interference);
+    job_c job;
+    random_memory();
+    for (int i = 0; i < count; i++) begin
+      job = interference ? random_irc_job() : random_job();
+      start_job(job);
+      repeat ($urandom_range(40)) @(posedge clk);
+    end
+    wait_done(name);
+  endtask
+
   // the second job starts a cycle after the first
   task automatic start_next(job_c first, job_c second);
     fork

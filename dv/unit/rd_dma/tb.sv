@@ -261,6 +261,10 @@ module tb;
     free_delay_max = fmax;
   endtask
 
+  task automatic random_memory();
+    set_memory(int'($urandom_range(120, 10)), 8, 8, 70, 1, 60);
+  endtask
+
   // scenarios
   initial begin
     job_c   a;
@@ -386,14 +390,7 @@ module tb;
     end
     wait_done("throughput");
 
-    // random jobs, back to back
-    set_memory(int'($urandom_range(120, 10)), 8, 8, 70, 1, 60);
-    for (int i = 0; i < 10; i++) begin
-      a = random_job();
-      start_job(a);
-      repeat ($urandom_range(40)) @(posedge clk);
-    end
-    wait_done("random jobs");
+    random_jobs("random jobs", 10, 1'b0);
 
     // interference vectors behind the users' estimates, U + K at the build's user count and
     // below it, the second job prefetched and the third one without interference vectors
@@ -426,14 +423,7 @@ module tb;
     if (!a.killed || a.err_pulses != 1) fail("errored job was not killed by its read error");
     if (b.killed) fail("next job was killed by the error of the job ahead");
 
-    // random jobs with interference vectors, back to back
-    set_memory(int'($urandom_range(120, 10)), 8, 8, 70, 1, 60);
-    for (int i = 0; i < 10; i++) begin
-      a = random_irc_job();
-      start_job(a);
-      repeat ($urandom_range(40)) @(posedge clk);
-    end
-    wait_done("random jobs with interference vectors");
+    random_jobs("random jobs with interference vectors", 10, 1'b1);
 
     finish_test();
   end

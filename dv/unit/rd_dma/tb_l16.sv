@@ -337,6 +337,10 @@ module tb_l16;
     free_delay_max = fmax;
   endtask
 
+  task automatic random_memory();
+    set_memory(int'($urandom_range(120, 10)), 8, 8, 70, int'($urandom_range(100, 30)), 1, 60);
+  endtask
+
   // scenarios
   initial begin
     job_c a;
@@ -479,14 +483,7 @@ module tb_l16;
     wait_done("H first");
     if (both_waiting_cycles == 0) fail("the read port never held both streams waiting");
 
-    // random jobs, back to back
-    set_memory(int'($urandom_range(120, 10)), 8, 8, 70, int'($urandom_range(100, 30)), 1, 60);
-    for (int i = 0; i < 12; i++) begin
-      a = random_job();
-      start_job(a);
-      repeat ($urandom_range(40)) @(posedge clk);
-    end
-    wait_done("random jobs");
+    random_jobs("random jobs", 12, 1'b0);
 
     // interference vectors behind the users' estimates, U + K at the build's user count and
     // below it, the column count changing from job to job
@@ -520,16 +517,9 @@ module tb_l16;
     if (a.exp_h.size() == 0) fail("H stream did not stop at the error");
     if (b.killed || b.exp_h.size() != 0) fail("next job was not read cleanly");
 
-    // random jobs with interference vectors, back to back, where asked
-    if ($test$plusargs("irc_random")) begin
-      set_memory(int'($urandom_range(120, 10)), 8, 8, 70, int'($urandom_range(100, 30)), 1, 60);
-      for (int i = 0; i < 10; i++) begin
-        a = random_irc_job();
-        start_job(a);
-        repeat ($urandom_range(40)) @(posedge clk);
-      end
-      wait_done("random jobs with interference vectors");
-    end
+    // random jobs with interference vectors, where asked
+    if ($test$plusargs("irc_random"))
+      random_jobs("random jobs with interference vectors", 10, 1'b1);
 
     if (h_ahead_groups == 0) fail("H of the next group never arrived before the Y of the current");
     $display(
