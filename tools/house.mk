@@ -100,9 +100,13 @@ lup_lane_feeder_l16.syn := syn/lup_lane_feeder_l16.f syn/unit.sdc $(BUILD_DIR)/s
 
 # Synthesis of both builds whole at the slow corner, RAM macros as black boxes.
 # A netlist is made again when a file of its list, the SDC or the script changes.
-SYN_TOP_DIR = $(BUILD_DIR)/synth-top
 SYN_TOP_SDC := syn/lup_top.sdc
 SYN_THREADS ?= 4
+
+# Another draw of the cells' order, in a folder of its own; 0 is the default
+# build and gives the same netlist as a build without a seed.
+SYN_SEED ?= 0
+SYN_TOP_DIR = $(BUILD_DIR)/synth-top$(if $(filter-out 0,$(SYN_SEED)),-seed$(SYN_SEED))
 
 # The 16-layer build is left out of make synth, because its estimate is past
 # the memory of a shared machine; SYN_BUILDS=l16 runs it on its own.
@@ -118,7 +122,7 @@ $(SYN_TOP_DIR)/lup_$(1).v: rtl/lup_$(1).f $(call syn_sources,rtl/lup_$(1).f) $(S
 	@rm -f $$@
 	@sha256sum $(call syn_sources,rtl/lup_$(1).f) $(SYN_TOP_SDC) > $(SYN_TOP_DIR)/lup_$(1).sources
 	@$(SYN) tools/synth_top.tcl lup_$(1) rtl/lup_$(1).f $(SYN_TOP_SDC) $(SYN_TOP_DIR) \
-	  $(SYN_THREADS) > $(SYN_TOP_DIR)/lup_$(1).log 2>&1 || \
+	  $(SYN_THREADS) $(SYN_SEED) > $(SYN_TOP_DIR)/lup_$(1).log 2>&1 || \
 	  { rm -f $$@; grep -E '^ERROR' $(SYN_TOP_DIR)/lup_$(1).log; exit 1; }
 endef
 $(foreach build,$(BUILDS),$(eval $(call syn_top_rule,$(build))))

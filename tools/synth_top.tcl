@@ -1,6 +1,6 @@
 # synthesis of one whole build at the slow corner, RAM macros as black boxes
-# usage: gatesyn tools/synth_top.tcl TOP FILELIST SDC OUTDIR THREADS
-lassign $argv top filelist sdc outdir threads
+# usage: gatesyn tools/synth_top.tcl TOP FILELIST SDC OUTDIR THREADS [SEED]
+lassign $argv top filelist sdc outdir threads seed
 file mkdir $outdir
 
 set platform $::env(FLOW_HOME)/platforms/asap7
@@ -53,7 +53,11 @@ set_thread_count $threads
 
 # aim 15% under the clock, as for the units alone
 set_layout_estimate -figures {aim 0.85}
-synthesize
+if {$seed ne "" && $seed != 0} {
+  synthesize -seed $seed
+} else {
+  synthesize
+}
 write_verilog $outdir/$top.v
 
 report_results
