@@ -471,6 +471,11 @@ byte for byte, with the shadow map on.
      - reset with bursts open
      - ``reset_traffic`` in this build, which hits ``reset_write_open_c``
      - passing
+   * - ``l16_gating``
+     - gating thresholds ignored
+     - ``gating`` in this build, which hits ``job_gating_c``; the gated count
+       and the LLRs equal the model's, which gates nothing in this build
+     - passing
    * - ``l16_random_1`` to ``l16_random_8``
      - random jobs of 1 to 16 users
      - the random test; seeds 3 and 7 with ``+wide_job`` and
@@ -1396,8 +1401,8 @@ Every cover point is required in every build. In the 16-layer build,
 ``completion_stall_c`` is hit by ``l16_cpl_backpressure`` (309 cycles of a
 completion entry waiting) and ``reset_write_open_c`` by ``l16_reset_bursts``.
 No other test of that build hit either point in the last full coverage run.
-That build has no directed gating test, so ``job_gating_c`` is hit there only
-by the random seeds (``l16_random_1`` in ``make coverage``).
+There ``job_gating_c`` is hit by ``l16_gating``, whose thresholds the build
+ignores, and by random seeds.
 
 .. list-table::
    :header-rows: 1

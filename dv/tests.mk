@@ -405,6 +405,14 @@ l16_reset_bursts.seed := 1
 l16_reset_bursts.args := +test=reset_traffic
 l16_reset_bursts.random :=
 
+# nonzero gating thresholds, which the 16-layer build ignores
+TESTS += l16_gating
+l16_gating.f := dv/tb/tb_l16.f
+l16_gating.top := tb
+l16_gating.seed := 1
+l16_gating.args := +test=gating
+l16_gating.random :=
+
 # constrained-random jobs of the 16-layer build; seeds 3 and 7 carry a job of
 # 3,300 subcarriers and reset block and memory under traffic
 
