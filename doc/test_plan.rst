@@ -1468,15 +1468,26 @@ test joins both targets unless ``COVERAGE_FULL_ONLY`` names it.
        interference-rejection combining, of which 628 s are the 16-layer
        carriers); no line, branch or cover point that the other tests miss
    * - random seeds
-     - every seed but seed 1 and the first seed with ``+irc`` (11 in the
-       FR2 and FR1 builds, 9 in the 16-layer build)
+     - every seed but seed 1 of the FR1 build
      - 4,246 s of CPU time for the 28 seeds before interference-rejection
        combining; the seeds left out add no cover point and one line. The
        first seeds with a wide job (9 in the FR2 and FR1 builds, 3 in the
        16-layer build) were left out after a 2-core CI run had spent about
        12 minutes of CPU time on the 16-layer one, since the report of the
        same coverage files without them gave the same lines, branches and
-       cover points
+       cover points. Seeds 1 and 9 of the 16-layer build (1,717 s of CPU
+       time in the last 8-core CI run, seed 1 the last step to end) add two
+       branches of that build, the ``cond_then`` of line 311 of the basepoint
+       unit and the ``else`` of line 178 of the job engine's registers. Their
+       one cover point, ``job_gating_c`` of that build, is hit by
+       ``l16_gating``. Seeds 1 and 11 of the FR2 build and seed 11 of the FR1
+       build (358 s) add nothing
+   * - directed top-level tests
+     - ``top_irc_carrier``, ``l16_users``, ``l16_ring_4k``,
+       ``l16_read_error``, ``l16_abort``, ``l16_wr_backpressure_stride``,
+       ``l16_reset_traffic``, ``l16_irc_limits``, ``l16_irc_read_error``
+     - 627 s of CPU time in the last 8-core CI run; every line, branch and
+       cover point that they reach is reached by the tests kept
    * - unit benches
      - the skid buffer, RAM, reset synchronizer, lane feeder, write DMA,
        FFT, LLR, basepoint unit, interpolator and equalizer benches, and the

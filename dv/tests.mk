@@ -1384,8 +1384,11 @@ COVERAGE_FULL_ONLY :=
 COVERAGE_FULL_ONLY += top_fr2_carrier top_fr2_carrier_beamspace fr1_carrier
 COVERAGE_FULL_ONLY += l16_carrier l16_carrier_stride15
 
-# random seeds beyond the first seed of each build, and the first with
-# interference vectors
+# random seeds, except the first of the FR1 build. The 16-layer seeds are the
+# longest runs, and two branches of the 16-layer build are reached by no other
+# test. The cover point of gating thresholds in the 16-layer build is hit by
+# l16_gating.
+COVERAGE_FULL_ONLY += top_fr2_random_1 top_fr2_random_11 fr1_random_11 l16_random_1 l16_random_9
 COVERAGE_FULL_ONLY += top_fr2_random_2 top_fr2_random_3 top_fr2_random_4 top_fr2_random_5
 COVERAGE_FULL_ONLY += top_fr2_random_6 top_fr2_random_7 top_fr2_random_8 top_fr2_random_9
 COVERAGE_FULL_ONLY += top_fr2_random_10
@@ -1393,6 +1396,11 @@ COVERAGE_FULL_ONLY += fr1_random_2 fr1_random_3 fr1_random_4 fr1_random_5 fr1_ra
 COVERAGE_FULL_ONLY += fr1_random_7 fr1_random_8 fr1_random_9 fr1_random_10
 COVERAGE_FULL_ONLY += l16_random_2 l16_random_3 l16_random_4 l16_random_5 l16_random_6
 COVERAGE_FULL_ONLY += l16_random_7 l16_random_8
+
+# directed tests of the top-level bench whose points the tests kept reach too
+COVERAGE_FULL_ONLY += top_irc_carrier l16_users l16_ring_4k l16_read_error l16_abort
+COVERAGE_FULL_ONLY += l16_wr_backpressure_stride l16_reset_traffic l16_irc_limits
+COVERAGE_FULL_ONLY += l16_irc_read_error
 
 # unit benches whose lines the top-level tests reach, each a Verilator build of its own
 COVERAGE_FULL_ONLY += common_skid_1 common_skid_2 common_ram_sp common_rst_sync
