@@ -24,9 +24,10 @@ ALL_TESTS := $(TESTS) $(KNOWN_ISSUES)
 
 # the longest runs, which start first, longest first: the 16-layer carriers and
 # random seeds, the FR1 carriers, the FR2 and FR1 random seeds, then the FR2
-# carriers
+# carriers. The 16-layer error sequence, the longest run of make coverage, comes
+# before the FR1 carriers, so that coverage builds the 16-layer bench first.
 LONG_TESTS := l16_carrier_stride15 l16_carrier l16_irc_carrier $(filter l16_random_%,$(ALL_TESTS)) \
-  fr1_carrier fr1_irc_carrier $(filter top_fr2_random_%,$(ALL_TESTS)) \
+  l16_read_write_errors fr1_carrier fr1_irc_carrier $(filter top_fr2_random_%,$(ALL_TESTS)) \
   $(filter fr1_random_%,$(ALL_TESTS)) \
   top_fr2_carrier top_fr2_carrier_beamspace top_irc_carrier top_irc_carrier_beamspace
 
@@ -39,11 +40,12 @@ check_list = test -f $(1) || { echo "$(1): file list is missing"; exit 1; }; \
 
 .PHONY: check lint elab test test-verilator test-results format-check
 
-# every step runs, so one report shows all failures
+# every step runs, so one report shows all failures; the builds are linted side
+# by side, each with its output in one piece
 check:
 	@status=0; \
-	$(MAKE) --no-print-directory -k lint || status=1; \
-	$(MAKE) --no-print-directory -k elab || status=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target lint || status=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target elab || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
 	exit $$status
 

@@ -1526,9 +1526,12 @@ Coverage), which took most of the CPU time of coverage and added almost
 nothing to it. The longest runs (``LONG_TESTS``) start first, in
 ``make test`` and in both coverage targets, ordered by length: the 16-layer
 carriers and random seeds, the FR1 carriers, the FR2 and FR1 random seeds,
-then the FR2 carriers. The Verilator builds of their benches start first in
-the same order, so the 16-layer bench, the longest build, starts before the
-others.
+then the FR2 carriers. ``l16_read_write_errors``, the longest run of
+``make coverage``, comes before the FR1 carriers. The Verilator builds of
+their benches start first in the same order, so the 16-layer bench, the
+longest build, starts before the others. ``make check`` lints the three
+builds side by side, ``JOBS`` at a time, and prints the output of each
+build in one piece.
 
 Simulator runs
 ~~~~~~~~~~~~~~
