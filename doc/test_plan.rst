@@ -1507,6 +1507,11 @@ top-level test reaches: the FIFO's flush, the read DMA's prefetch and abort
 paths, and the job engine's descriptor handshake, strobed register writes and
 counter saturation.
 
+With these tests left out, ``make coverage`` ran 83 tests, all passing, and
+reached 97.6% of the lines (1,388 of 1,422), 96.8% of the branches (1,834 of
+1,894) and 151 of 151 cover points, in 3,876 s of CPU time (861 s of it in
+the runs and the rest in the builds) with ``JOBS=2`` on the shared machine.
+
 CI and run times
 ----------------
 
