@@ -1799,15 +1799,18 @@ the formal proofs description (Formal proofs, Proofs and Assumptions).
      - Properties
      - Method
    * - read DMA, 8-user builds
-     - segments leave in walk order, nothing lost or duplicated; at most 16
-       bursts on one ID; ARs fill each staging reservation in order; staging
-       credit
+     - segments leave in walk order, nothing lost or duplicated, for any
+       column count C = U + K; at most 16 bursts on one ID; ARs fill each
+       staging reservation in order; staging credit; H segments walked in
+       group order, each of C vectors per basepoint and starting where the
+       job's previous one ended
      - k-induction
    * - read DMA, 16-layer build
      - the same for the Y stream; Y segments walked in group and symbol
        order, the end-of-job marker right after the job's last Y segment;
-       H segments leave in walk order, basepoint units rising within a group;
-       H ring reservations never above its free words
+       H segments leave in walk order, basepoint units rising within a group,
+       each of the basepoint's C = U + K vectors and starting where the job's
+       previous one ended; H ring reservations never above its free words
      - k-induction
    * - lane feeder, 16-layer build
      - H ring words returned in ring order, exactly the words of each

@@ -1,6 +1,7 @@
 [tasks]
 order
 walk
+layout
 credit
 cover
 
@@ -9,6 +10,8 @@ order: mode prove
 order: depth 2
 walk: mode prove
 walk: depth 1
+layout: mode prove
+layout: depth 1
 credit: mode prove
 credit: depth 1
 cover: mode cover
@@ -17,12 +20,14 @@ cover: depth 12
 [engines]
 order: smtbmc yices
 walk: smtbmc yices
+layout: smtbmc yices
 credit: smtbmc yices
 cover: smtbmc boolector
 
 [script]
 order: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_ORDER --top lup_rd_dma_hstream lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma_order_props.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
 walk: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_WALK --top lup_rd_dma_hstream lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma_order_props.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
+layout: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_LAYOUT --top lup_rd_dma_hstream lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma_order_props.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
 credit: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_CREDIT --top lup_rd_dma_hstream lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma_order_props.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
 cover: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 --top lup_rd_dma_hstream lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma_order_props.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
 prep -top lup_rd_dma_hstream

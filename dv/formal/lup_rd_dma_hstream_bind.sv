@@ -20,6 +20,7 @@ bind lup_rd_dma_hstream lup_rd_dma_hstream_props #(
   .walk_unit        (u_hwalk.unit_q),
   .walk_unit_ok     (u_hwalk.unit_q <= u_hwalk.cand_last_unit),
   .walk_started     (u_hwalk.started_q),
+  .walk_h_ptr       (u_hwalk.h_ptr_q),
   .stg_credit       (u_hwalk.u_credit.words_o),
   .seg_credit       (u_hwalk.u_credit.segs_o),
   .cand_beats       (u_hwalk.cand_beats),

@@ -25,6 +25,7 @@ module lup_rd_dma_hstream_props
   input logic           [         BpuIdxWidth-1:0] walk_unit,
   input logic                                      walk_unit_ok,
   input logic           [               Slots-1:0] walk_started,
+  input addr_t                                     walk_h_ptr,
   input logic           [         HStgAddrWidth:0] stg_credit,
   input logic           [$clog2(SegCredits+1)-1:0] seg_credit,
   input logic           [       SegBeatsWidth-1:0] cand_beats,
@@ -193,13 +194,33 @@ module lup_rd_dma_hstream_props
     end
   end
 
+  // where the last H segment of each slot ended
+  addr_t [Slots-1:0] end_q;
+
   always_ff @(posedge clk_i) begin
     ctx_q <= job_ctx_i;
     if (walk_valid) begin
       last_group_q[walk_view.slot] <= walk_view.group;
-      last_unit_q[walk_view.slot]  <= BpuIdxWidth'(walk_view.index);
+      last_unit_q[walk_view.slot] <= BpuIdxWidth'(walk_view.index);
+      end_q[walk_view.slot] <= walk_view.addr + addr_t'(walk_view.beats) * addr_t'(RdDataWidth / 8);
     end
   end
+
+  function automatic addr_t next_addr(slot_t slot);
+    return first_q[slot] ? job_ctx_i[slot].h_base : end_q[slot];
+  endfunction
+
+  // an H segment holds two staging words for each of the C = U + K vectors of its basepoint,
+  // and starts where the slot's last one ended
+  logic walk_size_ok;
+  logic walk_addr_ok;
+  logic walker_addr_ok;
+
+  assign walk_size_ok = walk_view.beats == BeatsWidth'(2) * BeatsWidth'(
+      job_ctx_i[walk_view.slot].columns
+  );
+  assign walk_addr_ok = walk_view.addr == next_addr(walk_view.slot);
+  assign walker_addr_ok = !walk_run || walk_h_ptr == next_addr(walk_slot);
 
   function automatic logic follows(logic first, group_t last_group,
                                    logic [BpuIdxWidth-1:0] last_unit, group_t group,
@@ -407,6 +428,15 @@ module lup_rd_dma_hstream_props
       end
       assert (walker_consistent);
 `endif
+`ifdef PROVE_LAYOUT
+      // each slot's segments hold C vectors and tile its H region in walk order
+      if (walk_valid) begin
+        assert (walk_size_ok);
+        assert (walk_addr_ok);
+      end
+      assert (walker_addr_ok);
+      assert (walker_consistent);
+`endif
 `ifdef PROVE_CREDIT
       // the ring credit is the size less the words reserved and not yet freed
       assert (words_t'(stg_credit) + reserved_q == words_t'(HStagingWords));
@@ -423,6 +453,8 @@ module lup_rd_dma_hstream_props
       cover (seg_done && held_q && ahead_q == '0 && key_q.group != '0);
       cover (walk_valid && walk_view.index == SymWidth'(Bpus - 1));
       cover (hstg_free_valid_i && reserved_q == words_t'(HStagingWords));
+      cover (seg_done && held_q && ahead_q == '0 && key_q.group != '0
+             && job_ctx_i[key_q.slot].columns > job_ctx_i[key_q.slot].users);
     end
   end
 `else
@@ -467,6 +499,15 @@ module lup_rd_dma_hstream_props
 
   hwalk_in_order_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_valid |-> walk_in_order);
+
+  hwalk_size_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_valid |-> walk_size_ok);
+
+  hwalk_addr_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_valid |-> walk_addr_ok);
+
+  hwalker_addr_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walker_addr_ok);
 
   hring_credit_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     words_t'(stg_credit) + reserved_q == words_t'(HStagingWords) && unfreed_q <= reserved_q

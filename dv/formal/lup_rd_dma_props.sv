@@ -555,6 +555,16 @@ module lup_rd_dma_props
       cover (y_push && requested_q != '0);
     end
   end
+
+  // an H segment with interference vectors handed on, where H shares the stream
+  if (WalkWithH) begin : g_h_cover
+    always_comb begin
+      if (rst_ni) begin
+        cover (seg_done && held_q && ahead_q == '0 && key_q.kind == SegH
+               && job_ctx_i[key_q.slot].columns > job_ctx_i[key_q.slot].users);
+      end
+    end
+  end
 `else
   // a different segment is tracked every few segments in the simulator
   logic [1:0] pick_count_q;

@@ -2,3 +2,5 @@
 dv/formal/lup_rd_dma_order_props.sv
 dv/formal/lup_rd_dma_props.sv
 dv/formal/lup_rd_dma_bind.sv
+dv/formal/lup_rd_dma_hlayout_props.sv
+dv/formal/lup_rd_dma_hlayout_bind.sv
