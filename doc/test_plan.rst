@@ -500,11 +500,13 @@ the bench computes from the addresses and data it staged.
        SQ_BASE bit 7 reading back clear, entries 15, 31, 47 and 63 below a
        4 KB boundary, fetch errors on either beat
      - passing
-   * - ``rd_dma_l16``, ``rd_dma_l16_2``
+   * - ``rd_dma_l16``, ``rd_dma_l16_2``, ``rd_dma_l16_irc_random``
      - both segment streams against the descriptor fields, both rings'
        reservations, H first on the port, H running ahead while Y is held,
        read errors on H and Y, kills, two jobs in flight, two-beat
-       descriptor fetches
+       descriptor fetches, H segments of U + K vectors with the column count
+       changing between jobs, and with ``+irc_random`` (seeds 1 and 2)
+       random jobs with interference vectors
      - passing
    * - ``lane_feeder_l16_1``, ``lane_feeder_l16_2``
      - every matrix-port row and lane sample against the staged data, zero
@@ -1821,15 +1823,18 @@ the formal proofs description (Formal proofs, Proofs and Assumptions).
      - Properties
      - Method
    * - read DMA, 8-user builds
-     - segments leave in walk order, nothing lost or duplicated; at most 16
-       bursts on one ID; ARs fill each staging reservation in order; staging
-       credit
+     - segments leave in walk order, nothing lost or duplicated, for any
+       column count C = U + K; at most 16 bursts on one ID; ARs fill each
+       staging reservation in order; staging credit; H segments walked in
+       group order, each of C vectors per basepoint and starting where the
+       job's previous one ended
      - k-induction
    * - read DMA, 16-layer build
      - the same for the Y stream; Y segments walked in group and symbol
        order, the end-of-job marker right after the job's last Y segment;
-       H segments leave in walk order, basepoint units rising within a group;
-       H ring reservations never above its free words
+       H segments leave in walk order, basepoint units rising within a group,
+       each of the basepoint's C = U + K vectors and starting where the job's
+       previous one ended; H ring reservations never above its free words
      - k-induction
    * - lane feeder, 16-layer build
      - H ring words returned in ring order, exactly the words of each
