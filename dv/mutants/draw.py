@@ -10,6 +10,9 @@ unit keeps its share, and a draw that covers one module takes --file. A draw
 over the code added since a commit takes --since: it draws only from lines new
 or changed since that commit, counts the cap per unit within its own round, and
 names the unit's tests of the 16-layer build first where the unit has them.
+A draw over a chosen set of lines takes --lines, a file of candidate lines as
+FILE:LINE, one a line, which --changed prints for the logic lines new or
+changed since a commit. Its cap too counts within its own round.
 """
 
 import argparse
@@ -389,6 +392,20 @@ def changed_lines(base):
     return lines
 
 
+def read_lines(path):
+    """(file, line) pairs of a candidate list, FILE:LINE one a line, # starts a comment."""
+    pairs = set()
+    for text in Path(path).read_text().splitlines():
+        text = text.split("#")[0].strip()
+        if not text:
+            continue
+        name, _, number = text.rpartition(":")
+        if not name or not number.isdigit():
+            sys.exit(f"{path}: {text} is not FILE:LINE")
+        pairs.add((name, number))
+    return pairs
+
+
 def random_source(round_number):
     """A fixed byte stream for shuf, generated the same way on every machine."""
     WORK.mkdir(parents=True, exist_ok=True)
@@ -421,6 +438,9 @@ def main():
     parser.add_argument("--unit", help="draw from this unit's lines only, to replace its rows")
     parser.add_argument("--since", help="draw from lines new or changed since this commit")
     parser.add_argument("--file", help="draw from this file's lines only, to cover a module")
+    parser.add_argument("--lines", help="draw from the FILE:LINE lines of this file only")
+    parser.add_argument("--changed", metavar="COMMIT",
+                        help="print the candidate lines new or changed since COMMIT as FILE:LINE")
     parser.add_argument("--list", action="store_true", help="print the candidates only")
     args = parser.parse_args()
 
@@ -434,12 +454,26 @@ def main():
     if args.list:
         sys.stdout.write(listing.read_text())
         return 0
+    if args.changed:
+        changed = changed_lines(args.changed)
+        for row in pool:
+            if int(row["line"]) in changed.get(row["file"], set()):
+                print(f"{row['file']}:{row['line']}")
+        return 0
 
     existing = read_table()
     if args.round == 1 and existing:
         sys.exit("mutants.tsv exists; a later draw only adds rows, give --round 2 or more")
     if args.round > 1 and not existing:
         sys.exit("mutants.tsv is missing; the first draw is --round 1")
+    if args.lines:
+        # a list made on other sources would draw other lines than it names
+        chosen = read_lines(args.lines)
+        known = {(r["file"], r["line"]) for r in pool}
+        stale = sorted(f"{name}:{number}" for name, number in chosen - known)
+        if stale:
+            sys.exit(f"not candidate lines of the present sources: {' '.join(stale)}")
+        pool = [r for r in pool if (r["file"], r["line"]) in chosen]
     taken = {(r["file"], r["old"]) for r in existing}
     pool = [r for r in pool if (r["file"], r["old"]) not in taken]
     if args.unit:
@@ -464,7 +498,7 @@ def main():
     tests = read_tests()
     want = {"control": args.control, "datapath": args.datapath}
     per_unit = {}
-    for row in [] if args.since else existing:
+    for row in [] if args.since or args.lines else existing:
         key = (row["unit"], row["class"])
         per_unit[key] = per_unit.get(key, 0) + 1
     drawn = []
