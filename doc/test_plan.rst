@@ -1851,6 +1851,16 @@ and queue counts from one shared module, in which neither line is left as it
 was. Rounds 6 to 8 drew two rows from each of the three modules that the read
 DMA's and lane feeder's two streams now share.
 
+Round 9 drew from the logic lines added or changed since release 1.1, which
+brought interference-rejection combining. Its candidates are listed as file
+and line in ``dv/mutants/round9_lines.txt``, which ``dv/mutants/draw.py
+--changed`` wrote and ``--lines`` reads. The list leaves out the bias engine,
+the basepoint unit's PEs and reciprocal square root and the read DMA, whose
+lines were still being changed when it was drawn. Eleven lines remained, all
+of them control logic, and the cap of three rows per unit and class took nine.
+Every build compiles these lines, so the rows name the unit's tests in the
+order of the test list, the 8-user tests first.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 34 10 18 18 12
@@ -1963,11 +1973,69 @@ DMA's and lane feeder's two streams now share.
      - ``'0`` to ``'1``
      - ``rd_dma_l16``
      - killed
+   * - m63
+     - basepoint unit, active users
+     - control
+     - held low
+     - ``bpu_1``
+     - killed
+   * - m64
+     - basepoint unit, saturation at the forward injection
+     - control
+     - ``!`` dropped
+     - ``bpu_1``
+     - killed
+   * - m65
+     - basepoint unit, injected sample at its minimum
+     - control
+     - ``==`` to ``!=``
+     - ``bpu_1``
+     - killed
+   * - m66
+     - equalizer, skip of a zero weight
+     - control
+     - ``==`` to ``!=``
+     - ``eq_1``
+     - killed
+   * - m67
+     - descriptor check, column count
+     - control
+     - ``+`` to ``-``
+     - ``job_engine_1``
+     - killed
+   * - m68
+     - descriptor check, user count fault
+     - control
+     - held high
+     - ``job_engine_1``
+     - killed
+   * - m69
+     - H sequencer, lane mask of a frame
+     - control
+     - held high
+     - ``lane_feeder_l16_1``
+     - killed
+   * - m70
+     - lane feeder load, offset of a high lane in H
+     - control
+     - ``1'b0`` to ``1'b1``
+     - ``lane_feeder_1``
+     - killed
+   * - m71
+     - Y sequencer, column mask
+     - control
+     - ``<`` to ``<=``
+     - ``lane_feeder_1``
+     - killed
 
-The whole table, 45 rows, gives 43 killed and 2 waived (m31, proved
-equivalent, and m41). m45 lies in the basepoint unit's lane-path input, which
-only the 8-user builds use, and m56 changes nothing with 16 users, whose
-queue keeps one word per bank row, so both are caught by the 8-user tests.
+The whole table, 54 rows, gives 52 killed and 2 waived (m31, proved
+equivalent, and m41). ``make mutants`` with two jobs took 271 s of wall time
+and 336 s of CPU time on the shared machine. Round 9 adds 63 s of one job for
+its nine rows and 8 s for the baseline of ``eq_l16``, which no row named
+before. m45 lies in the basepoint unit's lane-path input, which only the
+8-user builds use, and m56 changes nothing with 16 users, whose queue keeps
+one word per bank row, so both are caught by the 8-user tests. m69 passes the
+8-user lane feeder tests and is caught by the 16-layer bench's H frame check.
 
 Known gaps
 ----------
