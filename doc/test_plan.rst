@@ -2031,8 +2031,8 @@ order of the test list, the 8-user tests first.
      - killed
 
 The whole table, 54 rows, gives 52 killed and 2 waived (m31, proved
-equivalent, and m41). ``make mutants`` with two jobs took 271 s of wall time
-and 336 s of CPU time on the shared machine. Round 9 adds 63 s of one job for
+equivalent, and m41). ``make mutants`` with two jobs took 342 s of wall time
+and 331 s of CPU time on the shared machine. Round 9 adds 63 s of one job for
 its nine rows and 8 s for the baseline of ``eq_l16``, which no row named
 before. m45 lies in the basepoint unit's lane-path input, which only the
 8-user builds use, and m56 changes nothing with 16 users, whose queue keeps
