@@ -1890,6 +1890,14 @@ of them control logic, and the cap of three rows per unit and class took nine.
 Every build compiles these lines, so the rows name the unit's tests in the
 order of the test list, the 8-user tests first.
 
+Round 10 drew from the lines that round 9 left out, once those modules were
+frozen. Its candidates, listed in ``dv/mutants/round10_lines.txt``, are the
+70 logic lines added or changed since release 1.1 in the bias engine, the
+basepoint unit's PEs and reciprocal square root and the read DMA (none in the
+basepoint unit's array). The draw took three control and three datapath rows,
+four of them in the off-diagonal PE. m72 to m74 lie in its registered operand
+select, which only the 16-layer build uses, and are caught by ``bpu_l16``.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 34 10 18 18 12
@@ -2056,6 +2064,42 @@ order of the test list, the 8-user tests first.
      - ``<`` to ``<=``
      - ``lane_feeder_1``
      - killed
+   * - m72
+     - off-diagonal PE, Booth digit complement
+     - datapath
+     - ``~`` dropped
+     - ``bpu_l16``
+     - killed
+   * - m73
+     - off-diagonal PE, Gram operand select
+     - control
+     - held low
+     - ``bpu_l16``
+     - killed
+   * - m74
+     - off-diagonal PE, registered x of an update
+     - datapath
+     - branches swapped
+     - ``bpu_l16``
+     - killed
+   * - m75
+     - off-diagonal PE, x of a scale or solve
+     - datapath
+     - branches swapped
+     - ``bpu_1``
+     - killed
+   * - m76
+     - H walker, beats of an H segment
+     - control
+     - ``-`` to ``+``
+     - ``rd_dma_l16``
+     - killed
+   * - m77
+     - read walker, H segment of two basepoints
+     - control
+     - ``2`` to ``3``
+     - none
+     - time-out
 
 The whole table, 54 rows, gives 52 killed and 2 waived (m31, proved
 equivalent, and m41). ``make mutants`` with two jobs took 342 s of wall time
@@ -2065,6 +2109,19 @@ before. m45 lies in the basepoint unit's lane-path input, which only the
 8-user builds use, and m56 changes nothing with 16 users, whose queue keeps
 one word per bank row, so both are caught by the 8-user tests. m69 passes the
 8-user lane feeder tests and is caught by the 16-layer bench's H frame check.
+
+Round 10 (``dv/mutants/run.sh m72 m73 m74 m75 m76 m77``, two jobs) took 362 s
+of wall time: 18 s for the baselines of its tests, of which only
+``rd_dma_l16_irc_random`` is new to the table, 45 s for m72 to m76, and the
+300 s time limit of m77. m77 is not killed. It changes the beat count of an H
+segment of two basepoints in the read walker, and ``rd_dma_1`` reports the
+wrong beat counts and staged data from the first scenario on, but in its
+third scenario the simulator prints nothing more and runs into the time
+limit, which is no kill. ``rd_dma_2``, run on its own with a 60 s limit,
+stalls the same way, and ``rd_dma_l16`` passes the mutant. The row stays in
+the table as a failure of ``make mutants`` until the bench ends a run that
+has stalled in this way, and it carries no waiver. The whole table, 60 rows,
+now gives 57 killed, 2 waived and m77 timed out.
 
 Known gaps
 ----------
