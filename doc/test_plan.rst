@@ -2098,8 +2098,8 @@ select, which only the 16-layer build uses, and are caught by ``bpu_l16``.
      - read walker, H segment of two basepoints
      - control
      - ``2`` to ``3``
-     - none
-     - time-out
+     - ``rd_dma_1``
+     - killed
 
 The whole table, 54 rows, gives 52 killed and 2 waived (m31, proved
 equivalent, and m41). ``make mutants`` with two jobs took 342 s of wall time
@@ -2111,17 +2111,19 @@ one word per bank row, so both are caught by the 8-user tests. m69 passes the
 8-user lane feeder tests and is caught by the 16-layer bench's H frame check.
 
 Round 10 (``dv/mutants/run.sh m72 m73 m74 m75 m76 m77``, two jobs) took 362 s
-of wall time: 18 s for the baselines of its tests, of which only
+of wall time at first: 18 s for the baselines of its tests, of which only
 ``rd_dma_l16_irc_random`` is new to the table, 45 s for m72 to m76, and the
-300 s time limit of m77. m77 is not killed. It changes the beat count of an H
-segment of two basepoints in the read walker, and ``rd_dma_1`` reports the
-wrong beat counts and staged data from the first scenario on, but in its
-third scenario the simulator prints nothing more and runs into the time
-limit, which is no kill. ``rd_dma_2``, run on its own with a 60 s limit,
-stalls the same way, and ``rd_dma_l16`` passes the mutant. The row stays in
-the table as a failure of ``make mutants`` until the bench ends a run that
-has stalled in this way, and it carries no waiver. The whole table, 60 rows,
-now gives 57 killed, 2 waived and m77 timed out.
+300 s time limit of m77. m77 changes the beat count of an H segment of two
+basepoints in the read walker. ``rd_dma_1`` reported the wrong beat counts and
+staged data from its first scenario on, but a job then held its slot for
+good, and the next job's start waited for that slot without a limit, so the
+run went on past the time limit, which is no kill. The read DMA benches now
+end a run with a fatal error when a job holds its slot for a whole scenario's
+time limit (200,000 cycles in the 8-user bench, 400,000 in the 16-layer
+bench), and ``dv/mutants/run.sh m77`` then gave killed by ``rd_dma_1`` in
+14 s. The logs of every read DMA test are unchanged by that watchdog. The
+whole table, 60 rows, gives 58 killed and 2 waived (m31, proved equivalent,
+and m41).
 
 Known gaps
 ----------
