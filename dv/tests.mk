@@ -1314,6 +1314,41 @@ l16_irc_read_error.seed := 1
 l16_irc_read_error.args := +test=irc_read_error
 l16_irc_read_error.random := lup_top
 
+TESTS += top_irc_desc_checks
+top_irc_desc_checks.f := dv/tb/tb_fr2.f
+top_irc_desc_checks.top := tb
+top_irc_desc_checks.seed := 1
+top_irc_desc_checks.args := +test=irc_desc_checks
+top_irc_desc_checks.random :=
+
+TESTS += l16_irc_desc_checks
+l16_irc_desc_checks.f := dv/tb/tb_l16.f
+l16_irc_desc_checks.top := tb
+l16_irc_desc_checks.seed := 1
+l16_irc_desc_checks.args := +test=irc_desc_checks
+l16_irc_desc_checks.random :=
+
+TESTS += top_irc_statistics
+top_irc_statistics.f := dv/tb/tb_fr2.f
+top_irc_statistics.top := tb
+top_irc_statistics.seed := 1
+top_irc_statistics.args := +test=irc_statistics
+top_irc_statistics.random :=
+
+TESTS += fr1_irc_statistics
+fr1_irc_statistics.f := dv/tb/tb_fr1.f
+fr1_irc_statistics.top := tb
+fr1_irc_statistics.seed := 1
+fr1_irc_statistics.args := +test=irc_statistics
+fr1_irc_statistics.random :=
+
+TESTS += l16_irc_statistics
+l16_irc_statistics.f := dv/tb/tb_l16.f
+l16_irc_statistics.top := tb
+l16_irc_statistics.seed := 1
+l16_irc_statistics.args := +test=irc_statistics
+l16_irc_statistics.random :=
+
 TESTS += fr1_regs
 fr1_regs.f := dv/tb/tb_fr1.f
 fr1_regs.top := tb

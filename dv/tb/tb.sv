@@ -461,11 +461,14 @@ module tb;
     sq_tail = (sq_tail + 1) & RingMask;
   endtask
 
-  // a plant slot for the job; the first job of a test dumps its files when asked
+  // a plant slot for the job; the first job of a test, or the one of +dump_job, dumps its
+  // files when asked
   function automatic lup_plant draw(lup_job_desc desc, int salt);
     lup_plant plant = new(longint'(seed) * 1009 + longint'(salt));
     string prefix;
-    if (jobs_built == 1 && $value$plusargs("dump=%s", prefix)) plant.dump_prefix = prefix;
+    int dump_job = 1;
+    void'($value$plusargs("dump_job=%d", dump_job));
+    if (jobs_built == dump_job && $value$plusargs("dump=%s", prefix)) plant.dump_prefix = prefix;
     return plant;
   endfunction
 
@@ -1324,6 +1327,8 @@ module tb;
   bit run_irc_rank_deficient = 1'b0;
   bit run_irc_stride_backpressure = 1'b0;
   bit run_irc_read_error = 1'b0;
+  bit run_irc_desc_checks = 1'b0;
+  bit run_irc_statistics = 1'b0;
 
   initial begin
     wait (run_irc_carrier);
@@ -1352,6 +1357,18 @@ module tb;
   initial begin
     wait (run_irc_read_error);
     test_irc_read_error();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_irc_desc_checks);
+    test_irc_desc_checks();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_irc_statistics);
+    test_irc_statistics();
     test_finished = 1'b1;
   end
 
@@ -1435,6 +1452,8 @@ module tb;
       "irc_rank_deficient": run_irc_rank_deficient = 1'b1;
       "irc_stride_backpressure": run_irc_stride_backpressure = 1'b1;
       "irc_read_error": run_irc_read_error = 1'b1;
+      "irc_desc_checks": run_irc_desc_checks = 1'b1;
+      "irc_statistics": run_irc_statistics = 1'b1;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait (test_finished);

@@ -344,3 +344,202 @@
                     read_error_cycle < entry_cycles[0],
                 "the error did not come while the job before was running");
   endtask
+
+  // The users check on U + K over the whole K byte (sums that wrap in 4, 5 and 8 bits), the
+  // bits per symbol of the interference columns, and the LLR bases of the interference
+  // columns, which are neither checked nor written.
+  task automatic test_irc_desc_checks();
+    int qm[MaxUsers] = '{8, 4, 6, 2, 2, 6, 4, 8};
+    int wrap_users[4] = '{2, 2, 2, 1};
+    int wrap_vectors[4] = '{15, 31, 255, 255};
+    lup_job_desc desc;
+    lup_job_desc untouched[$];
+    lup_plant plant;
+    lup_sb_job job;
+    lup_sb_job submitted[$];
+    int jobs = 0;
+
+    engine_init(0);
+    check_irc_build();
+
+    foreach (wrap_users[i]) begin
+      desc = make_irc_job(wrap_users[i], wrap_vectors[i], 1, 5, 24, 0, qm);
+      submit(desc, null, job, JobDescError, int'(DescUsers));
+      untouched.push_back(desc);
+      submitted.push_back(job);
+      jobs++;
+    end
+
+    // the users check comes before a reserved byte and an H region beyond 2^48
+    desc = make_irc_job(2, 255, 1, 5, 24, 0, qm);
+    submit_reserved(desc, job, JobDescError, int'(DescUsers), 64'h07);
+    untouched.push_back(desc);
+    submitted.push_back(job);
+    jobs++;
+    desc = make_irc_job(3, 14, 1, 5, 24, 0, qm);
+    desc.h_base = (64'h1 << AddrWidth) - 64'h80;
+    submit(desc, null, job, JobDescError, int'(DescUsers));
+    untouched.push_back(desc);
+    submitted.push_back(job);
+    jobs++;
+
+    // a nibble of an interference column is not zero
+    desc = make_irc_job(3, 2, 1, 5, 24, 0, qm);
+    desc.qm[3] = 8;
+    submit(desc, null, job, JobDescError, int'(DescQm));
+    untouched.push_back(desc);
+    submitted.push_back(job);
+    jobs++;
+    desc = make_irc_job(3, 2, 1, 5, 24, 0, qm);
+    desc.qm[4] = 2;
+    submit(desc, null, job, JobDescError, int'(DescQm));
+    untouched.push_back(desc);
+    submitted.push_back(job);
+    jobs++;
+
+    // LLR bases of the interference columns on user 0's buffer and beyond 2^48
+    desc  = make_irc_job(2, 2, 2, 5, 36, 0, qm);
+    desc.llr_base[2] = desc.llr_base[0];
+    desc.llr_base[3] = 64'hffff_ffff_ffff_ff00;
+    plant = irc_plant(desc, 53);
+    plant.build(desc, mem_cfg.mem);
+    submit(desc, plant, job);
+    submitted.push_back(job);
+    jobs++;
+
+    expect_codes(submitted);
+    doorbell();
+    drain(jobs);
+    check_idle(job, jobs - 1);
+    foreach (untouched[i]) expect_untouched(untouched[i], $sformatf("rejected job %0d", i));
+  endtask
+
+  // The model's results of the job with its interference vectors taken as users, which is
+  // what a block that did not narrow back to U users would count.
+  function automatic lup_ref_result as_users(lup_job_desc desc);
+    lup_job_desc wide = new();
+    byte unsigned raw[DescBytes];
+    desc.pack(raw);
+    wide.unpack(raw);
+    for (int c = desc.users; c < desc.columns(); c++) wide.qm[c] = 2;
+    wide.users = desc.columns();
+    wide.interferers = 0;
+    return sb.model.run_job(wide, mem_cfg.mem);
+  endfunction
+
+  // saturated Cholesky diagonals of the interference columns, from the estimates in memory
+  // (antenna mode only, where the H frames are the vectors themselves)
+  function automatic int vector_diagonal_clips(lup_job_desc desc);
+    int clips = 0;
+    for (int p = 0; p < desc.basepoints(); p++)
+      for (int c = desc.users; c < desc.columns(); c++) begin
+        longint unsigned gram = longint'(desc.noise_var);
+        for (int m = 0; m < int'(lup_dv_pkg::Antennas); m++) begin
+          shortint re, im;
+          mem_cfg.mem.read_cplx(desc.h_addr(p, c) + 4 * m, re, im);
+          gram += longint'(longint'(re) * re + longint'(im) * im);
+        end
+        clips += (gram + 8) >> 27 != 0;
+      end
+    return clips;
+  endfunction
+
+  // FFT saturations of the interference vectors' H frames
+  function automatic int vector_fft_clips(lup_job_desc desc);
+    int clips = 0;
+    for (int p = 0; p < desc.basepoints(); p++)
+      for (int c = desc.users; c < desc.columns(); c++) begin
+        shortint xr[lup_dv_pkg::Antennas], xi[lup_dv_pkg::Antennas];
+        shortint yr[lup_dv_pkg::Antennas], yi[lup_dv_pkg::Antennas];
+        int sat;
+        for (int m = 0; m < int'(lup_dv_pkg::Antennas); m++)
+          mem_cfg.mem.read_cplx(desc.h_addr(p, c) + 4 * m, xr[m], xi[m]);
+        sb.model.fft64(1'b1, xr, xi, yr, yi, sat);
+        clips += sat;
+      end
+    return clips;
+  endfunction
+
+  // Statistics of the interference columns: saturated diagonals of interferers 10 dB above
+  // a user, FFT saturations of a strong vector in beamspace mode, and the gated MACs and
+  // equalizer saturations that the interference columns must not add. Each job must give
+  // counts that differ from those of a block that got the rule wrong.
+  task automatic test_irc_statistics();
+    int qm[MaxUsers] = '{6, 8, 4, 2, 8, 6, 2, 4};
+    int users = Users > 8 ? 6 : 2;
+    lup_job_desc desc;
+    lup_plant plant;
+    lup_sb_job job;
+    lup_ref_result wide;
+    int jobs = 0;
+
+    engine_init(0);
+    check_irc_build();
+
+    // the array's diagonals of two interferers 10 dB above a user
+    desc  = make_irc_job(users, 2, 1, 5, 24, 0, qm);
+    plant = irc_plant(desc, 54);
+    plant.los = 1'b1;
+    plant.interferer_level_db = 10.0;
+    plant.build(desc, mem_cfg.mem);
+    submit(desc, null, job);
+    $display("%s: job %0d, %0d saturated diagonals of interference vectors", test_name, jobs,
+             vector_diagonal_clips(desc));
+    expect_true(vector_diagonal_clips(desc) > 0, "no diagonal of an interference vector saturates");
+    jobs++;
+
+    // an interference vector at 1/16 of its interferer's level, whose equalizer output would
+    // saturate if its MACs were performed, and an all-zero one, whose inverse bias would
+    desc  = make_irc_job(3, 2, 1, 5, 24, 0, qm);
+    plant = irc_plant(desc, 55);
+    plant.zero_vector = 1;
+    plant.build(desc, mem_cfg.mem);
+    for (int p = 0; p < desc.basepoints(); p++)
+      for (int m = 0; m < int'(lup_dv_pkg::Antennas); m++) begin
+        shortint re, im;
+        mem_cfg.mem.read_cplx(desc.h_addr(p, 3) + 4 * m, re, im);
+        mem_cfg.mem.write16(desc.h_addr(p, 3) + 4 * m, shortint'(re >>> 4));
+        mem_cfg.mem.write16(desc.h_addr(p, 3) + 4 * m + 2, shortint'(im >>> 4));
+      end
+    submit(desc, null, job);
+    wide = as_users(desc);
+    $display("%s: job %0d, equalizer saturations %0d, %0d with the vectors as users", test_name,
+             jobs, job.result.eq_saturations, wide.eq_saturations);
+    $display("%s: job %0d, basepoint unit saturations %0d, %0d with the vectors as users",
+             test_name, jobs, job.result.bpu_saturations, wide.bpu_saturations);
+    expect_true(wide.eq_saturations > job.result.eq_saturations,
+                "the equalizer would not saturate on the interference column");
+    expect_true(wide.bpu_saturations > job.result.bpu_saturations,
+                "the bias engine would not saturate on the interference column");
+    jobs++;
+
+    if (!Fr1Build) begin
+      // every MAC of the users gated, and none of the vectors counted
+      desc = make_irc_job(3, 2, 1, 5, 24, 0, qm);
+      desc.thr_data = 16'hffff;
+      desc.thr_matrix = 16'hffff;
+      plant = irc_plant(desc, 56);
+      plant.build(desc, mem_cfg.mem);
+      submit(desc, null, job);
+      expect_true(job.result.gated == 64 * 3 * 24,
+                  $sformatf("the model gates %0d MACs, the specification %0d", job.result.gated,
+                            64 * 3 * 24));
+      jobs++;
+
+      // a line-of-sight interferer 24 dB above a user in beamspace mode
+      desc  = make_irc_job(2, 1, 1, 5, 24, 1, qm);
+      plant = irc_plant(desc, 57);
+      plant.los = 1'b1;
+      plant.interferer_level_db = 24.0;
+      plant.build(desc, mem_cfg.mem);
+      submit(desc, null, job);
+      $display("%s: job %0d, %0d FFT saturations of the interference vector", test_name, jobs,
+               vector_fft_clips(desc));
+      expect_true(vector_fft_clips(desc) > 0, "the FFT saturates no part of the interference vector");
+      jobs++;
+    end
+
+    doorbell();
+    drain(jobs);
+    check_idle(job, jobs - 1);
+  endtask
