@@ -18,22 +18,34 @@ module lup_model_job_tb;
   lup_ref_model fr1_model;
   int errors = 0;
 
-  task automatic run_plant(input lup_ref_model model, input string label, input int users,
-                           input int qm[MaxUsers], input int stride, input int mode, input int nsc,
-                           input int symbols, input int unsigned thr, input bit expect_gating);
-    lup_mem_image  mem = new();
-    lup_job_desc   d = new();
-    lup_ref_result res;
-    real flat_re[Antennas][MaxUsers], flat_im[Antennas][MaxUsers];
-    real tilt_re[Antennas][MaxUsers], tilt_im[Antennas][MaxUsers], phase[Antennas][MaxUsers];
-    int sent[MaxUsers][$];
-    real sent_re[MaxUsers][$], sent_im[MaxUsers][$];
-    int  basepoint = 0;
-    int  bit_errors = 0;
-    real worst_z = 0.0;
-    real scale = EntryRms / $sqrt(2.0 * (1.0 + Tilt * Tilt));
+  // channel terms of every column, drawn in the same order for every job
+  real flat_re[Antennas][MaxUsers], flat_im[Antennas][MaxUsers];
+  real tilt_re[Antennas][MaxUsers], tilt_im[Antennas][MaxUsers], phase[Antennas][MaxUsers];
 
+  function automatic void draw_channel();
+    real scale = EntryRms / $sqrt(2.0 * (1.0 + Tilt * Tilt));
+    foreach (flat_re[b, c]) begin
+      flat_re[b][c] = gauss() * scale;
+      flat_im[b][c] = gauss() * scale;
+      tilt_re[b][c] = gauss() * scale * Tilt;
+      tilt_im[b][c] = gauss() * scale * Tilt;
+      phase[b][c]   = 2.0 * Pi * uniform();
+    end
+  endfunction
+
+  function automatic void channel(input int k, input int b, input int c, output real hr,
+                                  output real hi);
+    real angle = 2.0 * Pi * real'(k) / ChannelPeriod + phase[b][c];
+    hr = flat_re[b][c] + tilt_re[b][c] * $cos(angle) - tilt_im[b][c] * $sin(angle);
+    hi = flat_im[b][c] + tilt_re[b][c] * $sin(angle) + tilt_im[b][c] * $cos(angle);
+  endfunction
+
+  function automatic lup_job_desc job_desc(
+      input int users, input int interferers, input int qm[MaxUsers], input int stride,
+      input int mode, input int nsc, input int symbols, input int unsigned thr);
+    lup_job_desc d = new();
     d.users = users;
+    d.interferers = interferers;
     d.symbols = symbols;
     d.stride = stride;
     d.mode = mode;
@@ -48,33 +60,98 @@ module lup_model_job_tb;
       d.qm[u] = (u < users) ? qm[u] : 0;
       d.llr_base[u] = 64'h0800_0000 + longint'(u) * 64'h1_0003;
     end
+    return d;
+  endfunction
 
-    foreach (flat_re[b, u]) begin
-      flat_re[b][u] = gauss() * scale;
-      flat_im[b][u] = gauss() * scale;
-      tilt_re[b][u] = gauss() * scale * Tilt;
-      tilt_im[b][u] = gauss() * scale * Tilt;
-      phase[b][u]   = 2.0 * Pi * uniform();
-    end
-
-    // channel estimates at the basepoints, in frequency order
-    for (int g = 0; g * 16 < nsc; g++) begin
-      int valid_lanes = (nsc - 16 * g < 16) ? nsc - 16 * g : 16;
-      for (int lane = 0; lane < valid_lanes; lane += stride) begin
+  // channel estimates of every column at the basepoints, in frequency order
+  function automatic void write_estimates(input lup_mem_image mem, input lup_job_desc d);
+    int basepoint = 0;
+    for (int g = 0; g * 16 < d.nsc; g++) begin
+      int valid_lanes = (d.nsc - 16 * g < 16) ? d.nsc - 16 * g : 16;
+      for (int lane = 0; lane < valid_lanes; lane += d.stride) begin
         int k = 16 * g + lane;
-        for (int u = 0; u < users; u++) begin
+        for (int c = 0; c < d.columns(); c++) begin
           for (int b = 0; b < 64; b++) begin
-            real angle = 2.0 * Pi * real'(k) / ChannelPeriod + phase[b][u];
-            real hr = flat_re[b][u] + tilt_re[b][u] * $cos(angle) - tilt_im[b][u] * $sin(angle);
-            real hi = flat_im[b][u] + tilt_re[b][u] * $sin(angle) + tilt_im[b][u] * $cos(angle);
-            mem.write_cplx(
-                d.h_base + (longint'(basepoint) * users + longint'(u)) * 256 + longint'(4 * b),
-                to_s16(hr), to_s16(hi));
+            real hr, hi;
+            channel(k, b, c, hr, hi);
+            mem.write_cplx(d.h_addr(basepoint, c) + longint'(4 * b), to_s16(hr), to_s16(hi));
           end
         end
         basepoint++;
       end
     end
+  endfunction
+
+  // the noiseless received vector of symbol s, subcarrier k, from the first `columns` sources
+  function automatic void write_received(input lup_mem_image mem, input lup_job_desc d, input int s,
+                                         input int k, input int columns, input real xr[MaxUsers],
+                                         input real xi[MaxUsers]);
+    for (int b = 0; b < 64; b++) begin
+      real yr = 0.0;
+      real yi = 0.0;
+      for (int c = 0; c < columns; c++) begin
+        real hr, hi;
+        channel(k, b, c, hr, hi);
+        yr += hr * xr[c] - hi * xi[c];
+        yi += hr * xi[c] + hi * xr[c];
+      end
+      mem.write_cplx(d.y_addr(s, k) + longint'(4 * b), to_s16(yr), to_s16(yi));
+    end
+  endfunction
+
+  // a decoded bit whose LLR has the wrong sign or is zero
+  function automatic void check_bit(input string label, input int u, input int i, input int nsc,
+                                    input int q, input bit sent_bit, input byte value,
+                                    inout int bit_errors);
+    if (value == 0 || (value > 0) == sent_bit) begin
+      if (bit_errors < 10)
+        $error(
+            "%s: user %0d symbol %0d subcarrier %0d bit %0d sent %0d, LLR %0d",
+            label,
+            u,
+            i / nsc,
+            i % nsc,
+            q,
+            sent_bit,
+            value
+        );
+      bit_errors++;
+    end
+  endfunction
+
+  // a noiseless job must decode every bit without a floored pivot
+  function automatic void check_clean(input string label, input lup_ref_result res,
+                                      input int bit_errors);
+    if (bit_errors != 0) begin
+      $error("%s: %0d bit errors", label, bit_errors);
+      errors++;
+    end
+    if (res.floors != 0) begin
+      $error("%s: %0d floored pivots", label, res.floors);
+      errors++;
+    end
+  endfunction
+
+  function automatic void show_counts(input lup_ref_result res);
+    $display("  saturations %0d (FFT %0d, BPU %0d, EQ %0d, LLR %0d), %0d floors, %0d gated",
+             res.saturations, res.fft_saturations, res.bpu_saturations, res.eq_saturations,
+             res.llr_saturations, res.floors, res.gated);
+  endfunction
+
+  task automatic run_plant(input lup_ref_model model, input string label, input int users,
+                           input int qm[MaxUsers], input int stride, input int mode, input int nsc,
+                           input int symbols, input int unsigned thr, input bit expect_gating);
+    lup_mem_image mem = new();
+    lup_job_desc d = job_desc(users, 0, qm, stride, mode, nsc, symbols, thr);
+    lup_ref_result res;
+    int sent[MaxUsers][$];
+    real sent_re[MaxUsers][$], sent_im[MaxUsers][$];
+    int  bit_errors = 0;
+    real worst_z = 0.0;
+
+    draw_channel();
+
+    write_estimates(mem, d);
 
     // noiseless received vectors
     for (int s = 0; s < symbols; s++) begin
@@ -87,19 +164,7 @@ module lup_model_job_tb;
           sent_re[u].push_back(xr[u]);
           sent_im[u].push_back(xi[u]);
         end
-        for (int b = 0; b < 64; b++) begin
-          real yr = 0.0;
-          real yi = 0.0;
-          for (int u = 0; u < users; u++) begin
-            real angle = 2.0 * Pi * real'(k) / ChannelPeriod + phase[b][u];
-            real hr = flat_re[b][u] + tilt_re[b][u] * $cos(angle) - tilt_im[b][u] * $sin(angle);
-            real hi = flat_im[b][u] + tilt_re[b][u] * $sin(angle) + tilt_im[b][u] * $cos(angle);
-            yr += hr * xr[u] - hi * xi[u];
-            yi += hr * xi[u] + hi * xr[u];
-          end
-          mem.write_cplx(d.y_base + longint'(s) * d.y_pitch + longint'(k) * 256 + longint'(4 * b),
-                         to_s16(yr), to_s16(yi));
-        end
+        write_received(mem, d, s, k, users, xr, xi);
       end
     end
 
@@ -123,32 +188,12 @@ module lup_model_job_tb;
         for (int q = 0; q < qm[u]; q++) begin
           byte value = res.llr[u][i*qm[u]+q];
           bit  sent_bit = sent[u][i][q];
-          if (value == 0 || (value > 0) == sent_bit) begin
-            if (bit_errors < 10)
-              $error(
-                  "%s: user %0d symbol %0d subcarrier %0d bit %0d sent %0d, LLR %0d",
-                  label,
-                  u,
-                  i / nsc,
-                  i % nsc,
-                  q,
-                  sent_bit,
-                  value
-              );
-            bit_errors++;
-          end
+          check_bit(label, u, i, nsc, q, sent_bit, value, bit_errors);
         end
       end
     end
 
-    if (bit_errors != 0) begin
-      $error("%s: %0d bit errors", label, bit_errors);
-      errors++;
-    end
-    if (res.floors != 0) begin
-      $error("%s: %0d floored pivots", label, res.floors);
-      errors++;
-    end
+    check_clean(label, res, bit_errors);
     if (expect_gating && res.gated == 0) begin
       $error("%s: no gated MAC with thresholds %0d", label, thr);
       errors++;
@@ -159,9 +204,7 @@ module lup_model_job_tb;
     end
     $display("%s: %0d bit errors, largest |z - x| %.3f of the half distance", label, bit_errors,
              worst_z);
-    $display("  saturations %0d (FFT %0d, BPU %0d, EQ %0d, LLR %0d), %0d floors, %0d gated",
-             res.saturations, res.fft_saturations, res.bpu_saturations, res.eq_saturations,
-             res.llr_saturations, res.floors, res.gated);
+    show_counts(res);
   endtask
 
   // Users and interferers with channels of the same kind and level in noiseless received
@@ -173,67 +216,29 @@ module lup_model_job_tb;
                                input int mode, input int nsc, input int symbols);
     localparam longint unsigned PlainHBase = 64'h0040_0000;
     lup_mem_image mem = new();
-    lup_job_desc d = new();
+    lup_job_desc d = job_desc(users, interferers, qm, stride, mode, nsc, symbols, 0);
     lup_job_desc plain = new();
     byte unsigned raw[DescBytes];
     lup_ref_result res;
     lup_ref_result plain_res;
     int columns = users + interferers;
-    real flat_re[Antennas][MaxUsers], flat_im[Antennas][MaxUsers];
-    real tilt_re[Antennas][MaxUsers], tilt_im[Antennas][MaxUsers], phase[Antennas][MaxUsers];
     int sent[MaxUsers][$];
     real sent_re[MaxUsers][$], sent_im[MaxUsers][$];
-    int  basepoint = 0;
     int  bit_errors = 0;
     int  plain_bit_errors = 0;
     real error_energy = 0.0;
     real plain_error_energy = 0.0;
     real irc_db, plain_db;
-    real scale = EntryRms / $sqrt(2.0 * (1.0 + Tilt * Tilt));
 
-    d.users = users;
-    d.interferers = interferers;
-    d.symbols = symbols;
-    d.stride = stride;
-    d.mode = mode;
-    d.nsc = nsc;
-    d.noise_var = NoiseVar30dB;
-    d.h_base = 64'h0001_0000;
-    d.y_base = 64'h0100_0000;
-    d.y_pitch = longint'(nsc) * 256 + 128;
-    for (int u = 0; u < MaxUsers; u++) begin
-      d.qm[u] = (u < users) ? qm[u] : 0;
-      d.llr_base[u] = 64'h0800_0000 + longint'(u) * 64'h1_0003;
-    end
-
-    foreach (flat_re[b, c]) begin
-      flat_re[b][c] = gauss() * scale;
-      flat_im[b][c] = gauss() * scale;
-      tilt_re[b][c] = gauss() * scale * Tilt;
-      tilt_im[b][c] = gauss() * scale * Tilt;
-      phase[b][c]   = 2.0 * Pi * uniform();
-    end
+    draw_channel();
 
     // estimates of every column with interference vectors, and of the users alone
-    for (int g = 0; g * 16 < nsc; g++) begin
-      int valid_lanes = (nsc - 16 * g < 16) ? nsc - 16 * g : 16;
-      for (int lane = 0; lane < valid_lanes; lane += stride) begin
-        int k = 16 * g + lane;
-        for (int c = 0; c < columns; c++) begin
-          for (int b = 0; b < 64; b++) begin
-            real angle = 2.0 * Pi * real'(k) / ChannelPeriod + phase[b][c];
-            real hr = flat_re[b][c] + tilt_re[b][c] * $cos(angle) - tilt_im[b][c] * $sin(angle);
-            real hi = flat_im[b][c] + tilt_re[b][c] * $sin(angle) + tilt_im[b][c] * $cos(angle);
-            mem.write_cplx(d.h_addr(basepoint, c) + longint'(4 * b), to_s16(hr), to_s16(hi));
-            if (c < users)
-              mem.write_cplx(
-                  PlainHBase + (longint'(basepoint) * users + longint'(c)) * 256 + longint'(4 * b),
-                  to_s16(hr), to_s16(hi));
-          end
-        end
-        basepoint++;
-      end
-    end
+    d.pack(raw);
+    plain.unpack(raw);
+    plain.interferers = 0;
+    plain.h_base = PlainHBase;
+    write_estimates(mem, d);
+    write_estimates(mem, plain);
 
     for (int s = 0; s < symbols; s++) begin
       for (int k = 0; k < nsc; k++) begin
@@ -248,26 +253,11 @@ module lup_model_job_tb;
             sent_im[c].push_back(xi[c]);
           end
         end
-        for (int b = 0; b < 64; b++) begin
-          real yr = 0.0;
-          real yi = 0.0;
-          for (int c = 0; c < columns; c++) begin
-            real angle = 2.0 * Pi * real'(k) / ChannelPeriod + phase[b][c];
-            real hr = flat_re[b][c] + tilt_re[b][c] * $cos(angle) - tilt_im[b][c] * $sin(angle);
-            real hi = flat_im[b][c] + tilt_re[b][c] * $sin(angle) + tilt_im[b][c] * $cos(angle);
-            yr += hr * xr[c] - hi * xi[c];
-            yi += hr * xi[c] + hi * xr[c];
-          end
-          mem.write_cplx(d.y_addr(s, k) + longint'(4 * b), to_s16(yr), to_s16(yi));
-        end
+        write_received(mem, d, s, k, columns, xr, xi);
       end
     end
 
     res = model.run_job(d, mem);
-    d.pack(raw);
-    plain.unpack(raw);
-    plain.interferers = 0;
-    plain.h_base = PlainHBase;
     plain_res = model.run_job(plain, mem);
 
     for (int u = 0; u < users; u++) begin
@@ -287,20 +277,7 @@ module lup_model_job_tb;
           byte value = res.llr[u][i*qm[u]+q];
           byte plain_value = plain_res.llr[u][i*qm[u]+q];
           bit  sent_bit = sent[u][i][q];
-          if (value == 0 || (value > 0) == sent_bit) begin
-            if (bit_errors < 10)
-              $error(
-                  "%s: user %0d symbol %0d subcarrier %0d bit %0d sent %0d, LLR %0d",
-                  label,
-                  u,
-                  i / nsc,
-                  i % nsc,
-                  q,
-                  sent_bit,
-                  value
-              );
-            bit_errors++;
-          end
+          check_bit(label, u, i, nsc, q, sent_bit, value, bit_errors);
           if (plain_value == 0 || (plain_value > 0) == sent_bit) plain_bit_errors++;
         end
       end
@@ -308,14 +285,7 @@ module lup_model_job_tb;
     irc_db   = 10.0 * $log10(error_energy / real'(users * symbols * nsc));
     plain_db = 10.0 * $log10(plain_error_energy / real'(users * symbols * nsc));
 
-    if (bit_errors != 0) begin
-      $error("%s: %0d bit errors", label, bit_errors);
-      errors++;
-    end
-    if (res.floors != 0) begin
-      $error("%s: %0d floored pivots", label, res.floors);
-      errors++;
-    end
+    check_clean(label, res, bit_errors);
     // interferers at a user's power leave an error near -15 dB without IRC
     if (irc_db > plain_db - 10.0) begin
       $error("%s: error %.1f dB with the interference vectors, %.1f dB without", label, irc_db,
@@ -324,9 +294,7 @@ module lup_model_job_tb;
     end
     $display("%s: %0d bit errors, error %.1f dB; without the vectors %0d bit errors, %.1f dB",
              label, bit_errors, irc_db, plain_bit_errors, plain_db);
-    $display("  saturations %0d (FFT %0d, BPU %0d, EQ %0d, LLR %0d), %0d floors, %0d gated",
-             res.saturations, res.fft_saturations, res.bpu_saturations, res.eq_saturations,
-             res.llr_saturations, res.floors, res.gated);
+    show_counts(res);
   endtask
 
   // weights against the specification's table, then random basepoint values
