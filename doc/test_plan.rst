@@ -113,8 +113,9 @@ write one vector as zeros while its interferer still transmits.
 Plant files
 ~~~~~~~~~~~
 
-With ``+dump=DIR/`` (the folder must exist) the first job of a test writes
-text files for the Python checks. Each line starts with its indices.
+With ``+dump=DIR/`` (the folder must exist) the first job of a test, or job
+N with ``+dump_job=N`` (counted from 1 in the order the test builds them),
+writes text files for the Python checks. Each line starts with its indices.
 
 .. list-table::
    :header-rows: 1
@@ -623,6 +624,40 @@ interferers are received at a user's nominal power unless stated.
        job's completion response; first and third job exact, the second
        with status 0x02; from a random initial state of ``lup_top``
      - passing in every build
+   * - ``irc_desc_checks``
+     - the users check on U + K over the whole K byte; the bits per symbol
+       and LLR bases of the interference columns
+     - descriptors with U and K of 2 and 15, 2 and 31, 2 and 255, and 1 and
+       255 (sums that wrap in 4, 5 and 8 bits), 2 and 255 with byte 0x07
+       set, and 3 and 14 with an H region beyond 2^48 complete with error
+       0x01; 3 users and 2 vectors with a nonzero nibble of column 3 or of
+       column 4 complete with 0x06; none of them reads an estimate or a
+       received vector or writes an LLR; then a job of 2 users and 2
+       vectors whose LLR bases of columns 2 and 3 are user 0's base and
+       0xFFFF_FFFF_FFFF_FF00 must complete OK and exact, with no byte
+       written outside the users' buffers. The expected codes must equal
+       the reference model's own descriptor checks
+     - passing in the FR2 and 16-layer builds (``top_irc_desc_checks``,
+       ``l16_irc_desc_checks``), 17 and 21 s of CPU time in the simulator
+   * - ``irc_statistics``
+     - the statistics of the interference columns (interface specification,
+       Completion entry)
+     - each job must give counts that a block counting the wrong columns
+       would miss: two line-of-sight interferers 10 dB above a user beside
+       2 users (6 in the 16-layer build), whose saturated Cholesky
+       diagonals the bench counts from memory and requires (12); 3 users
+       beside a vector written at 1/16 of its interferer's level and an
+       all-zero vector, for which the model run with the vectors taken as
+       users must count more equalizer saturations (33) and more basepoint
+       unit saturations (6, the inverse bias of the all-zero vector) than
+       the job. The FR2 build adds a job
+       with both gating thresholds at 0xFFFF, whose gated count must be
+       64 U N (4,608) in the model, and a beamspace job with a
+       line-of-sight interferer 24 dB above a user, whose vector's H frames
+       the model's FFT must saturate (6 events). Statistics and LLRs
+       against the model
+     - passing in every build, 15, 10 and 31 s of CPU time in the simulator
+       (FR2, FR1, 16-layer)
    * - ``random`` with ``+irc``
      - random jobs with interference vectors
      - seeds 11 and 12 of the FR2 and FR1 builds (``top_fr2_random_11``,
@@ -659,18 +694,101 @@ beamspace mode, the latter in the 8-user builds only), ``job_irc_all_columns_c``
 starts while the other slot holds a job with another K). ``irc_carrier``,
 ``irc_limits`` and ``irc_stride_backpressure`` hit them in every build.
 
+Each rule of interference vectors in the interface specification is checked
+at the ports as below. The last column says why a block that breaks the rule
+fails the check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 26 44
+
+   * - Rule
+     - Test
+     - Why the check fails on a broken rule
+   * - K is byte 0x06, 0 to Umax - U; byte 0x07 is reserved
+     - ``irc_limits``, ``desc_bounds`` (K = 8 - U with byte 0x07 set)
+     - a job with U + K = Umax would complete with 0x01 or other LLRs, and
+       byte 0x07 must give 0x0C
+   * - users check 0x01 when U is 0 or U + K is above Umax
+     - ``irc_limits`` (Umax + 1, U = Umax with K = 1, U = 0 with K = 2),
+       ``irc_desc_checks`` (sums of 17, 33, 256 and 257)
+     - a check that ignores K, or adds U and K in 4, 5 or 8 bits, lets one
+       of the jobs run, which reads its buffers and reports status 0
+   * - bits per symbol zero from user U on, whatever K
+     - ``irc_desc_checks``
+     - a check over the C columns takes the nibble of column 3 or 4 and
+       reports 0 instead of 0x06
+   * - LLR base and overlap checks, and the LLR buffers, for the U users only
+     - ``irc_desc_checks``
+     - a check over the C columns rejects the job with 0x0A or 0x0B, and an
+       LLR written for column 2 or 3 lands in user 0's buffer (a byte
+       written twice) or outside every region
+   * - column c of basepoint p at ``h_base + (p*C + c)*256``, users first
+     - every test of this section
+     - the model reads the layout of the specification, so another layout
+       gives other matrices and LLRs (``irc_rank_deficient`` also checks
+       that the vector in memory equals user 0's estimate)
+   * - ``h_base`` check 0x07 over P x C vectors
+     - ``irc_limits``
+     - a region of P x U vectors passes the job, and a larger one rejects the
+       region that ends on the last byte below 2^48
+   * - filter of the covariance ``N0 I + G G^H``, no LLR for a vector
+     - every test of this section, against the model's C-column matrix
+     - other W entries give other LLRs; the shadow map fails any byte
+       written outside the users' buffers
+   * - floored pivots counted for the C columns
+     - ``irc_rank_deficient``, ``irc_limits`` (all-zero vector)
+     - the model must floor a pivot of an interference column, which a
+       count over the U users misses
+   * - saturations of the basepoint unit's array counted for the C columns
+     - ``irc_statistics``
+     - 12 saturated diagonals of the vectors, counted by the bench from
+       memory, must be in the model's count
+   * - saturations of the FFT's H frames counted for the C columns
+     - ``irc_statistics`` (FR2 build)
+     - 6 saturations of the vector's H frames, counted by the model's FFT
+   * - bias engine, equalizer and gating events for the U users only
+     - ``irc_statistics``, ``irc_limits`` (all-zero vector)
+     - with the vectors taken as users the model counts 6 more bias engine
+       and 33 more equalizer saturations, and 64 x 2 x 24 more gated
+       MACs in the FR2 build
+   * - LLR unit saturations for the U users only
+     - none aimed at
+     - an interference column has no bits per symbol, so a block cannot
+       form its LLRs without breaking the rule above it
+   * - ``BUILD`` bit 3 set, ``ID`` 0x4C55_5012
+     - ``ID`` at the bring-up of every top-level test; ``BUILD`` whole in
+       ``regs``, ``fr1_regs`` and ``l16_regs``, and bit 3 in every test of
+       this section
+     - a cleared bit 3 or another ID fails the comparison
+   * - a job with K = 0 gives the results it gave before
+     - every other test
+     - LLRs and statistics against the model; cycle counts only against
+       the limits of the carrier tests, not exactly
+   * - back-to-back jobs with another K, and a read error on a vector
+     - ``irc_stride_backpressure``, ``irc_read_error``
+     - LLRs and statistics of every job against the model, status 0x02
+
 ``top_irc_stride_backpressure`` is a known issue. Every LLR, statistic and
 completion entry of its four jobs equals the model's, but the scoreboard's
 hard-decision check fails the third job (3 users and 5 vectors, 36
 subcarriers, stride 5, beamspace mode, 30 dB). Its 256-QAM user makes 2 bit
-errors in 576 (3.5e-3, above the check's 1e-3 at stride 5), both on
-subcarrier 35, the last lane of the 4-lane last group. The lanes past the
-last basepoint of a partial group hold that basepoint's matrix, whose nulls
-drift from the interferers' channels, and the model's error on that user
-rises from about -30 dB of the symbol energy to -19 dB there. The user's
-mean floating-point IRC SINR is 31.5 dB, which the model meets within
-0.02 dB (``lmmse_sinr.py`` on the job's plant files, which hold the matrices
-past the last basepoint in the same way).
+errors in 576 (3.5e-3, above the check's 1e-3 at stride 5), one in each
+symbol on subcarrier 35, the last lane of the 4-lane last group. That lane
+holds the matrix of the basepoint on subcarrier 32, and over those three
+subcarriers the channel turns the user's effective gain by 6 degrees, which
+moves the outer 256-QAM points by more than half their spacing. The
+floating-point IRC detector of the accuracy target (``lmmse_sinr.py`` on the
+job's plant files, written with ``+dump=DIR/ +dump_job=3``) holds the matrix
+in the same way and makes the same 2 bit errors on the same subcarrier. The
+model's SINR of that user is 31.51 dB against 31.52 dB for the float
+detector, well within the 0.3 dB of the accuracy target. The errors are
+therefore those of the specified basepoints and held lanes on this channel,
+not a loss of the number format and not a fault of the block. The accuracy
+target bounds the difference to the float detector only, so it does not
+bound the bit error rate of such lanes, and the bench's 1e-3 limit is
+stricter than what the specified algorithm gives here. The check and the
+stimulus are kept as they are.
 
 With ``+dump``, the plant files of ``top_irc_carrier`` give to
 ``lmmse_sinr.py`` a model SINR within 0.02 dB of the floating-point IRC
@@ -1149,6 +1267,15 @@ Requirements
        cycles
      - ``fr1_irc_carrier``, ``l16_irc_carrier``
      - passing, 197,922 and 177,081 cycles
+   * - statistics of jobs with interference vectors: floors and the
+       saturations of the FFT's H frames and of the array over the C
+       columns, the other events over the U users
+     - ``irc_statistics``, ``irc_rank_deficient``, ``irc_limits``
+     - passing
+   * - the users check on U + K over the whole K byte, and the bits per
+       symbol and LLR bases of the interference columns
+     - ``irc_desc_checks``
+     - passing
    * - ``BUILD`` bit 3 (IRC) set in every build
      - ``regs``, ``fr1_regs``, ``l16_regs`` and every test of
        Interference-rejection combining
@@ -1991,10 +2118,11 @@ Known gaps
   cycle after reset is checked on RREADY, BREADY and APB, and the first
   burst follows as soon as software has programmed the engine.
 * With interference vectors, the lanes past the last basepoint of a partial
-  group hold that basepoint's matrix, whose nulls drift from the
-  interferers' channels. In ``top_irc_stride_backpressure`` a 256-QAM user
-  beside 5 vectors at 30 dB makes 2 bit errors in 576 (3.5e-3) there, above
-  the scoreboard's 1e-3 limit, while its LLRs, statistics and entry equal the
-  model's. The test is a known issue for that reason. The floating-point
-  IRC detector of the accuracy target holds these matrices in the same way,
-  so the target does not bound the error of these lanes.
+  group hold that basepoint's matrix, whose nulls and gains drift from the
+  channels. In ``top_irc_stride_backpressure`` a 256-QAM user beside 5
+  vectors at 30 dB makes 2 bit errors in 576 (3.5e-3) there, above the
+  scoreboard's 1e-3 limit, while its LLRs, statistics and entry equal the
+  model's. The floating-point IRC detector of the accuracy target makes the
+  same 2 errors on the same data (see Interference-rejection combining), so
+  the target, which bounds only the difference to that detector, does not
+  bound the error of these lanes. The test is a known issue for that reason.
