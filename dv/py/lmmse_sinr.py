@@ -6,7 +6,8 @@ channels, interpolates it across the group's lanes, and reports each user's
 post-equalization SINR. When the slot carries interference vectors, the matrix is
 the IRC filter H^H (H H^H + G G^H + N0 I)^-1 and the SINR counts the interferers.
 Given the reference model's unbiased estimates, it also checks that the model's
-SINR is within the tolerance of the floating-point one.
+SINR is within the tolerance of the floating-point one, and with --bit-errors it
+counts the hard-decision bit errors of both detectors against the plant's bits.
 """
 
 import argparse
@@ -48,9 +49,11 @@ def lane_weights(slot, g, spec_weights):
 
 
 def detect(slot, spec_weights=False):
-    """Unbiased estimates z[user, symbol, subcarrier] and per-lane analytic SINR terms."""
+    """Unbiased estimates z[user, symbol, subcarrier], per-lane analytic SINR terms, and the
+    gain of each user's unbiased estimate on the true channel at each lane."""
     users = slot.users
     z = np.zeros((users, slot.symbols, slot.nsc), complex)
+    gain = np.zeros((users, slot.nsc), complex)
     signal = np.zeros((users, slot.nsc))
     disturbance = np.zeros((users, slot.nsc))
     p = 0
@@ -68,16 +71,29 @@ def detect(slot, spec_weights=False):
 
             # true channels of the users and interferers at the lane
             cross = w @ slot.h_true[k].T
+            gain[:, k] = np.diag(cross[:, :users]) / mu
             power = np.abs(cross) ** 2
             signal[:, k] = np.diag(power[:, :users])
             noise = slot.noise_var * np.sum(np.abs(w) ** 2, axis=1)
             disturbance[:, k] = power.sum(axis=1) - np.diag(power) + noise
-    return z, signal, disturbance
+    return z, signal, disturbance, gain
 
 
 def sinr_db(estimate, truth):
     error = np.mean(np.abs(estimate - truth) ** 2)
     return 10 * np.log10(np.mean(np.abs(truth) ** 2) / error)
+
+
+def bit_errors(slot, u, z):
+    """Hard decisions of user u's estimates z[symbol, subcarrier] against the plant's bits:
+    the error count and the (symbol, subcarrier) of every symbol with an error."""
+    # imported here, so that the study does not need py3gpp
+    from check_nr_mapping import spec_llr
+
+    decided = spec_llr(z.reshape(-1), slot.qm[u]) < 0
+    wrong = decided != slot.bits[u].reshape(-1, slot.qm[u]).astype(bool)
+    places = [divmod(int(n), slot.nsc) for n in np.flatnonzero(wrong.any(axis=1))]
+    return int(wrong.sum()), places
 
 
 def main():
@@ -87,10 +103,12 @@ def main():
     parser.add_argument("--tolerance-db", type=float, default=0.3)
     parser.add_argument("--spec-weights", action="store_true",
                         help="round the interpolation weights to 1/1024 as the block does")
+    parser.add_argument("--bit-errors", action="store_true",
+                        help="count the hard-decision bit errors of each user")
     args = parser.parse_args()
 
     slot = Slot(args.slot)
-    z, signal, disturbance = detect(slot, args.spec_weights)
+    z, signal, disturbance, gain = detect(slot, args.spec_weights)
     model_z = None
     if args.model_z:
         model_z = load_model_z(args.model_z, slot.users, slot.symbols, slot.nsc)
@@ -110,6 +128,18 @@ def main():
             failures += verdict != "ok"
             line += f" {fixed:9.2f} {difference:14.2f}  {verdict}"
         print(line)
+
+    if args.bit_errors:
+        for u in range(slot.users):
+            count, places = bit_errors(slot, u, z[u])
+            line = f"user {u}: float {count} bit errors of {slot.bits[u].size} at {places}"
+            if model_z is not None:
+                count, places = bit_errors(slot, u, model_z[u])
+                line += f", model {count} at {places}"
+            print(line)
+            for k in sorted({k for _, k in places}):
+                print(f"  subcarrier {k}: gain {abs(gain[u, k]):.4f} at "
+                      f"{np.degrees(np.angle(gain[u, k])):.2f} degrees")
 
     if model_z is not None:
         print(f"{failures} failed, {slot.users - failures} passed "
