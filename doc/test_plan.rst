@@ -152,7 +152,9 @@ held values past the last basepoint of a partial group. It reports each
 user's post-equalization SINR, analytic from the true channel and measured
 from the unbiased estimates. Given ``--model-z`` it fails when the model's
 measured SINR of any user differs from the floating-point one by more than
-0.3 dB.
+0.3 dB. With ``--bit-errors`` it also counts each user's hard-decision bit
+errors of both detectors against the plant's bits, and gives the gain of the
+unbiased estimate on the true channel at every subcarrier with an error.
 
 ``dv/py/check_nr_mapping.py`` checks against py3gpp 0.6.0 that the plant's
 symbols equal ``nrSymbolModulate`` of their bits, that the LLR rule of the
@@ -778,9 +780,10 @@ symbol on subcarrier 35, the last lane of the 4-lane last group. That lane
 holds the matrix of the basepoint on subcarrier 32, and over those three
 subcarriers the channel turns the user's effective gain by 6 degrees, which
 moves the outer 256-QAM points by more than half their spacing. The
-floating-point IRC detector of the accuracy target (``lmmse_sinr.py`` on the
-job's plant files, written with ``+dump=DIR/ +dump_job=3``) holds the matrix
-in the same way and makes the same 2 bit errors on the same subcarrier. The
+floating-point IRC detector of the accuracy target (``lmmse_sinr.py --spec-weights
+--bit-errors`` on the job's plant files and the model's estimates, written
+with ``+dump=DIR/ +dump_job=3``) holds the matrix in the same way and makes
+the same 2 bit errors on the same subcarrier. The
 model's SINR of that user is 31.51 dB against 31.52 dB for the float
 detector, well within the 0.3 dB of the accuracy target. The errors are
 therefore those of the specified basepoints and held lanes on this channel,
