@@ -708,7 +708,8 @@ fails the check.
      - Test
      - Why the check fails on a broken rule
    * - K is byte 0x06, 0 to Umax - U; byte 0x07 is reserved
-     - ``irc_limits``, ``desc_bounds`` (K = 8 - U with byte 0x07 set)
+     - ``irc_limits``, ``desc_bounds`` (K = 8 - U, and a case with byte
+       0x07 set)
      - a job with U + K = Umax would complete with 0x01 or other LLRs, and
        byte 0x07 must give 0x0C
    * - users check 0x01 when U is 0 or U + K is above Umax
