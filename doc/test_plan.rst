@@ -113,8 +113,9 @@ write one vector as zeros while its interferer still transmits.
 Plant files
 ~~~~~~~~~~~
 
-With ``+dump=DIR/`` (the folder must exist) the first job of a test writes
-text files for the Python checks. Each line starts with its indices.
+With ``+dump=DIR/`` (the folder must exist) the first job of a test, or job
+N with ``+dump_job=N`` (counted from 1 in the order the test builds them),
+writes text files for the Python checks. Each line starts with its indices.
 
 .. list-table::
    :header-rows: 1
@@ -151,7 +152,9 @@ held values past the last basepoint of a partial group. It reports each
 user's post-equalization SINR, analytic from the true channel and measured
 from the unbiased estimates. Given ``--model-z`` it fails when the model's
 measured SINR of any user differs from the floating-point one by more than
-0.3 dB.
+0.3 dB. With ``--bit-errors`` it also counts each user's hard-decision bit
+errors of both detectors against the plant's bits, and gives the gain of the
+unbiased estimate on the true channel at every subcarrier with an error.
 
 ``dv/py/check_nr_mapping.py`` checks against py3gpp 0.6.0 that the plant's
 symbols equal ``nrSymbolModulate`` of their bits, that the LLR rule of the
@@ -471,6 +474,11 @@ byte for byte, with the shadow map on.
      - reset with bursts open
      - ``reset_traffic`` in this build, which hits ``reset_write_open_c``
      - passing
+   * - ``l16_gating``
+     - gating thresholds ignored
+     - ``gating`` in this build, which hits ``job_gating_c``; the gated count
+       and the LLRs equal the model's, which gates nothing in this build
+     - passing
    * - ``l16_random_1`` to ``l16_random_8``
      - random jobs of 1 to 16 users
      - the random test; seeds 3 and 7 with ``+wide_job`` and
@@ -625,6 +633,40 @@ interferers are received at a user's nominal power unless stated.
        job's completion response; first and third job exact, the second
        with status 0x02; from a random initial state of ``lup_top``
      - passing in every build
+   * - ``irc_desc_checks``
+     - the users check on U + K over the whole K byte; the bits per symbol
+       and LLR bases of the interference columns
+     - descriptors with U and K of 2 and 15, 2 and 31, 2 and 255, and 1 and
+       255 (sums that wrap in 4, 5 and 8 bits), 2 and 255 with byte 0x07
+       set, and 3 and 14 with an H region beyond 2^48 complete with error
+       0x01; 3 users and 2 vectors with a nonzero nibble of column 3 or of
+       column 4 complete with 0x06; none of them reads an estimate or a
+       received vector or writes an LLR; then a job of 2 users and 2
+       vectors whose LLR bases of columns 2 and 3 are user 0's base and
+       0xFFFF_FFFF_FFFF_FF00 must complete OK and exact, with no byte
+       written outside the users' buffers. The expected codes must equal
+       the reference model's own descriptor checks
+     - passing in the FR2 and 16-layer builds (``top_irc_desc_checks``,
+       ``l16_irc_desc_checks``), 17 and 21 s of CPU time in the simulator
+   * - ``irc_statistics``
+     - the statistics of the interference columns (interface specification,
+       Completion entry)
+     - each job must give counts that a block counting the wrong columns
+       would miss: two line-of-sight interferers 10 dB above a user beside
+       2 users (6 in the 16-layer build), whose saturated Cholesky
+       diagonals the bench counts from memory and requires (12); 3 users
+       beside a vector written at 1/16 of its interferer's level and an
+       all-zero vector, for which the model run with the vectors taken as
+       users must count more equalizer saturations (33) and more basepoint
+       unit saturations (6, the inverse bias of the all-zero vector) than
+       the job. The FR2 build adds a job
+       with both gating thresholds at 0xFFFF, whose gated count must be
+       64 U N (4,608) in the model, and a beamspace job with a
+       line-of-sight interferer 24 dB above a user, whose vector's H frames
+       the model's FFT must saturate (6 events). Statistics and LLRs
+       against the model
+     - passing in every build, 15, 10 and 31 s of CPU time in the simulator
+       (FR2, FR1, 16-layer)
    * - ``random`` with ``+irc``
      - random jobs with interference vectors
      - seeds 11 and 12 of the FR2 and FR1 builds (``top_fr2_random_11``,
@@ -661,18 +703,103 @@ beamspace mode, the latter in the 8-user builds only), ``job_irc_all_columns_c``
 starts while the other slot holds a job with another K). ``irc_carrier``,
 ``irc_limits`` and ``irc_stride_backpressure`` hit them in every build.
 
+Each rule of interference vectors in the interface specification is checked
+at the ports as below. The last column says why a block that breaks the rule
+fails the check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 26 44
+
+   * - Rule
+     - Test
+     - Why the check fails on a broken rule
+   * - K is byte 0x06, 0 to Umax - U; byte 0x07 is reserved
+     - ``irc_limits``, ``desc_bounds`` (K = 8 - U, and a case with byte
+       0x07 set)
+     - a job with U + K = Umax would complete with 0x01 or other LLRs, and
+       byte 0x07 must give 0x0C
+   * - users check 0x01 when U is 0 or U + K is above Umax
+     - ``irc_limits`` (Umax + 1, U = Umax with K = 1, U = 0 with K = 2),
+       ``irc_desc_checks`` (sums of 17, 33, 256 and 257)
+     - a check that ignores K, or adds U and K in 4, 5 or 8 bits, lets one
+       of the jobs run, which reads its buffers and reports status 0
+   * - bits per symbol zero from user U on, whatever K
+     - ``irc_desc_checks``
+     - a check over the C columns takes the nibble of column 3 or 4 and
+       reports 0 instead of 0x06
+   * - LLR base and overlap checks, and the LLR buffers, for the U users only
+     - ``irc_desc_checks``
+     - a check over the C columns rejects the job with 0x0A or 0x0B, and an
+       LLR written for column 2 or 3 lands in user 0's buffer (a byte
+       written twice) or outside every region
+   * - column c of basepoint p at ``h_base + (p*C + c)*256``, users first
+     - every test of this section
+     - the model reads the layout of the specification, so another layout
+       gives other matrices and LLRs (``irc_rank_deficient`` also checks
+       that the vector in memory equals user 0's estimate)
+   * - ``h_base`` check 0x07 over P x C vectors
+     - ``irc_limits``
+     - a region of P x U vectors passes the job, and a larger one rejects the
+       region that ends on the last byte below 2^48
+   * - filter of the covariance ``N0 I + G G^H``, no LLR for a vector
+     - every test of this section, against the model's C-column matrix
+     - other W entries give other LLRs; the shadow map fails any byte
+       written outside the users' buffers
+   * - floored pivots counted for the C columns
+     - ``irc_rank_deficient``, ``irc_limits`` (all-zero vector)
+     - the model must floor a pivot of an interference column, which a
+       count over the U users misses
+   * - saturations of the basepoint unit's array counted for the C columns
+     - ``irc_statistics``
+     - 12 saturated diagonals of the vectors, counted by the bench from
+       memory, must be in the model's count
+   * - saturations of the FFT's H frames counted for the C columns
+     - ``irc_statistics`` (FR2 build)
+     - 6 saturations of the vector's H frames, counted by the model's FFT
+   * - bias engine, equalizer and gating events for the U users only
+     - ``irc_statistics``, ``irc_limits`` (all-zero vector)
+     - with the vectors taken as users the model counts 6 more bias engine
+       and 33 more equalizer saturations, and 64 x 2 x 24 more gated
+       MACs in the FR2 build
+   * - LLR unit saturations for the U users only
+     - none aimed at
+     - an interference column has no bits per symbol, so a block cannot
+       form its LLRs without breaking the rule above it
+   * - ``BUILD`` bit 3 set, ``ID`` 0x4C55_5012
+     - ``ID`` at the bring-up of every top-level test; ``BUILD`` whole in
+       ``regs``, ``fr1_regs`` and ``l16_regs``, and bit 3 in every test of
+       this section
+     - a cleared bit 3 or another ID fails the comparison
+   * - a job with K = 0 gives the results it gave before
+     - every other test
+     - LLRs and statistics against the model; cycle counts only against
+       the limits of the carrier tests, not exactly
+   * - back-to-back jobs with another K, and a read error on a vector
+     - ``irc_stride_backpressure``, ``irc_read_error``
+     - LLRs and statistics of every job against the model, status 0x02
+
 ``top_irc_stride_backpressure`` is a known issue. Every LLR, statistic and
 completion entry of its four jobs equals the model's, but the scoreboard's
 hard-decision check fails the third job (3 users and 5 vectors, 36
 subcarriers, stride 5, beamspace mode, 30 dB). Its 256-QAM user makes 2 bit
-errors in 576 (3.5e-3, above the check's 1e-3 at stride 5), both on
-subcarrier 35, the last lane of the 4-lane last group. The lanes past the
-last basepoint of a partial group hold that basepoint's matrix, whose nulls
-drift from the interferers' channels, and the model's error on that user
-rises from about -30 dB of the symbol energy to -19 dB there. The user's
-mean floating-point IRC SINR is 31.5 dB, which the model meets within
-0.02 dB (``lmmse_sinr.py`` on the job's plant files, which hold the matrices
-past the last basepoint in the same way).
+errors in 576 (3.5e-3, above the check's 1e-3 at stride 5), one in each
+symbol on subcarrier 35, the last lane of the 4-lane last group. That lane
+holds the matrix of the basepoint on subcarrier 32, and over those three
+subcarriers the channel turns the user's effective gain by 6 degrees, which
+moves the outer 256-QAM points by more than half their spacing. The
+floating-point IRC detector of the accuracy target (``lmmse_sinr.py --spec-weights
+--bit-errors`` on the job's plant files and the model's estimates, written
+with ``+dump=DIR/ +dump_job=3``) holds the matrix in the same way and makes
+the same 2 bit errors on the same subcarrier. The
+model's SINR of that user is 31.51 dB against 31.52 dB for the float
+detector, well within the 0.3 dB of the accuracy target. The errors are
+therefore those of the specified basepoints and held lanes on this channel,
+not a loss of the number format and not a fault of the block. The accuracy
+target bounds the difference to the float detector only, so it does not
+bound the bit error rate of such lanes, and the bench's 1e-3 limit is
+stricter than what the specified algorithm gives here. The check and the
+stimulus are kept as they are.
 
 With ``+dump``, the plant files of ``top_irc_carrier`` give to
 ``lmmse_sinr.py`` a model SINR within 0.02 dB of the floating-point IRC
@@ -1151,6 +1278,15 @@ Requirements
        cycles
      - ``fr1_irc_carrier``, ``l16_irc_carrier``
      - passing, 197,922 and 177,081 cycles
+   * - statistics of jobs with interference vectors: floors and the
+       saturations of the FFT's H frames and of the array over the C
+       columns, the other events over the U users
+     - ``irc_statistics``, ``irc_rank_deficient``, ``irc_limits``
+     - passing
+   * - the users check on U + K over the whole K byte, and the bits per
+       symbol and LLR bases of the interference columns
+     - ``irc_desc_checks``
+     - passing
    * - ``BUILD`` bit 3 (IRC) set in every build
      - ``regs``, ``fr1_regs``, ``l16_regs`` and every test of
        Interference-rejection combining
@@ -1398,8 +1534,8 @@ Every cover point is required in every build. In the 16-layer build,
 ``completion_stall_c`` is hit by ``l16_cpl_backpressure`` (309 cycles of a
 completion entry waiting) and ``reset_write_open_c`` by ``l16_reset_bursts``.
 No other test of that build hit either point in the last full coverage run.
-That build has no directed gating test, so ``job_gating_c`` is hit there only
-by the random seeds (``l16_random_1`` in ``make coverage``).
+There ``job_gating_c`` is hit by ``l16_gating``, whose thresholds the build
+ignores, and by random seeds.
 
 .. list-table::
    :header-rows: 1
@@ -1465,15 +1601,26 @@ test joins both targets unless ``COVERAGE_FULL_ONLY`` names it.
        interference-rejection combining, of which 628 s are the 16-layer
        carriers); no line, branch or cover point that the other tests miss
    * - random seeds
-     - every seed but seed 1 and the first seed with ``+irc`` (11 in the
-       FR2 and FR1 builds, 9 in the 16-layer build)
+     - every seed but seed 1 of the FR1 build
      - 4,246 s of CPU time for the 28 seeds before interference-rejection
        combining; the seeds left out add no cover point and one line. The
        first seeds with a wide job (9 in the FR2 and FR1 builds, 3 in the
        16-layer build) were left out after a 2-core CI run had spent about
        12 minutes of CPU time on the 16-layer one, since the report of the
        same coverage files without them gave the same lines, branches and
-       cover points
+       cover points. Seeds 1 and 9 of the 16-layer build (1,717 s of CPU
+       time in the last 8-core CI run, seed 1 the last step to end) add two
+       branches of that build, the ``cond_then`` of line 311 of the basepoint
+       unit and the ``else`` of line 178 of the job engine's registers. Their
+       one cover point, ``job_gating_c`` of that build, is hit by
+       ``l16_gating``. Seeds 1 and 11 of the FR2 build and seed 11 of the FR1
+       build (358 s) add nothing
+   * - directed top-level tests
+     - ``top_irc_carrier``, ``l16_users``, ``l16_ring_4k``,
+       ``l16_read_error``, ``l16_abort``, ``l16_wr_backpressure_stride``,
+       ``l16_reset_traffic``, ``l16_irc_limits``, ``l16_irc_read_error``
+     - 627 s of CPU time in the last 8-core CI run; every line, branch and
+       cover point that they reach is reached by the tests kept
    * - unit benches
      - the skid buffer, RAM, reset synchronizer, lane feeder, write DMA,
        FFT, LLR, basepoint unit, interpolator and equalizer benches, and the
@@ -1492,6 +1639,11 @@ in ``make coverage``, because they reach 6 lines and 11 branches that no
 top-level test reaches: the FIFO's flush, the read DMA's prefetch and abort
 paths, and the job engine's descriptor handshake, strobed register writes and
 counter saturation.
+
+With these tests left out, ``make coverage`` ran 83 tests, all passing, and
+reached 97.6% of the lines (1,388 of 1,422), 96.8% of the branches (1,834 of
+1,894) and 151 of 151 cover points, in 3,876 s of CPU time (861 s of it in
+the runs and the rest in the builds) with ``JOBS=2`` on the shared machine.
 
 CI and run times
 ----------------
@@ -1512,9 +1664,12 @@ Coverage), which took most of the CPU time of coverage and added almost
 nothing to it. The longest runs (``LONG_TESTS``) start first, in
 ``make test`` and in both coverage targets, ordered by length: the 16-layer
 carriers and random seeds, the FR1 carriers, the FR2 and FR1 random seeds,
-then the FR2 carriers. The Verilator builds of their benches start first in
-the same order, so the 16-layer bench, the longest build, starts before the
-others.
+then the FR2 carriers. ``l16_read_write_errors``, the longest run of
+``make coverage``, comes before the FR1 carriers. The Verilator builds of
+their benches start first in the same order, so the 16-layer bench, the
+longest build, starts before the others. ``make check`` lints the three
+builds side by side, ``JOBS`` at a time, and prints the output of each
+build in one piece.
 
 Simulator runs
 ~~~~~~~~~~~~~~
@@ -1799,15 +1954,18 @@ the formal proofs description (Formal proofs, Proofs and Assumptions).
      - Properties
      - Method
    * - read DMA, 8-user builds
-     - segments leave in walk order, nothing lost or duplicated; at most 16
-       bursts on one ID; ARs fill each staging reservation in order; staging
-       credit
+     - segments leave in walk order, nothing lost or duplicated, for any
+       column count C = U + K; at most 16 bursts on one ID; ARs fill each
+       staging reservation in order; staging credit; H segments walked in
+       group order, each of C vectors per basepoint and starting where the
+       job's previous one ended
      - k-induction
    * - read DMA, 16-layer build
      - the same for the Y stream; Y segments walked in group and symbol
        order, the end-of-job marker right after the job's last Y segment;
-       H segments leave in walk order, basepoint units rising within a group;
-       H ring reservations never above its free words
+       H segments leave in walk order, basepoint units rising within a group,
+       each of the basepoint's C = U + K vectors and starting where the job's
+       previous one ended; H ring reservations never above its free words
      - k-induction
    * - lane feeder, 16-layer build
      - H ring words returned in ring order, exactly the words of each
@@ -1852,6 +2010,24 @@ when the Y and H sequencers of the lane feeder took their free-word return
 and queue counts from one shared module, in which neither line is left as it
 was. Rounds 6 to 8 drew two rows from each of the three modules that the read
 DMA's and lane feeder's two streams now share.
+
+Round 9 drew from the logic lines added or changed since release 1.1, which
+brought interference-rejection combining. Its candidates are listed as file
+and line in ``dv/mutants/round9_lines.txt``, which ``dv/mutants/draw.py
+--changed`` wrote and ``--lines`` reads. The list leaves out the bias engine,
+the basepoint unit's PEs and reciprocal square root and the read DMA, whose
+lines were still being changed when it was drawn. Eleven lines remained, all
+of them control logic, and the cap of three rows per unit and class took nine.
+Every build compiles these lines, so the rows name the unit's tests in the
+order of the test list, the 8-user tests first.
+
+Round 10 drew from the lines that round 9 left out, once those modules were
+frozen. Its candidates, listed in ``dv/mutants/round10_lines.txt``, are the
+70 logic lines added or changed since release 1.1 in the bias engine, the
+basepoint unit's PEs and reciprocal square root and the read DMA (none in the
+basepoint unit's array). The draw took three control and three datapath rows,
+four of them in the off-diagonal PE. m72 to m74 lie in its registered operand
+select, which only the 16-layer build uses, and are caught by ``bpu_l16``.
 
 .. list-table::
    :header-rows: 1
@@ -1965,11 +2141,120 @@ DMA's and lane feeder's two streams now share.
      - ``'0`` to ``'1``
      - ``rd_dma_l16``
      - killed
+   * - m63
+     - basepoint unit, active users
+     - control
+     - held low
+     - ``bpu_1``
+     - killed
+   * - m64
+     - basepoint unit, saturation at the forward injection
+     - control
+     - ``!`` dropped
+     - ``bpu_1``
+     - killed
+   * - m65
+     - basepoint unit, injected sample at its minimum
+     - control
+     - ``==`` to ``!=``
+     - ``bpu_1``
+     - killed
+   * - m66
+     - equalizer, skip of a zero weight
+     - control
+     - ``==`` to ``!=``
+     - ``eq_1``
+     - killed
+   * - m67
+     - descriptor check, column count
+     - control
+     - ``+`` to ``-``
+     - ``job_engine_1``
+     - killed
+   * - m68
+     - descriptor check, user count fault
+     - control
+     - held high
+     - ``job_engine_1``
+     - killed
+   * - m69
+     - H sequencer, lane mask of a frame
+     - control
+     - held high
+     - ``lane_feeder_l16_1``
+     - killed
+   * - m70
+     - lane feeder load, offset of a high lane in H
+     - control
+     - ``1'b0`` to ``1'b1``
+     - ``lane_feeder_1``
+     - killed
+   * - m71
+     - Y sequencer, column mask
+     - control
+     - ``<`` to ``<=``
+     - ``lane_feeder_1``
+     - killed
+   * - m72
+     - off-diagonal PE, Booth digit complement
+     - datapath
+     - ``~`` dropped
+     - ``bpu_l16``
+     - killed
+   * - m73
+     - off-diagonal PE, Gram operand select
+     - control
+     - held low
+     - ``bpu_l16``
+     - killed
+   * - m74
+     - off-diagonal PE, registered x of an update
+     - datapath
+     - branches swapped
+     - ``bpu_l16``
+     - killed
+   * - m75
+     - off-diagonal PE, x of a scale or solve
+     - datapath
+     - branches swapped
+     - ``bpu_1``
+     - killed
+   * - m76
+     - H walker, beats of an H segment
+     - control
+     - ``-`` to ``+``
+     - ``rd_dma_l16``
+     - killed
+   * - m77
+     - read walker, H segment of two basepoints
+     - control
+     - ``2`` to ``3``
+     - ``rd_dma_1``
+     - killed
 
-The whole table, 45 rows, gives 43 killed and 2 waived (m31, proved
-equivalent, and m41). m45 lies in the basepoint unit's lane-path input, which
-only the 8-user builds use, and m56 changes nothing with 16 users, whose
-queue keeps one word per bank row, so both are caught by the 8-user tests.
+The whole table, 54 rows, gives 52 killed and 2 waived (m31, proved
+equivalent, and m41). ``make mutants`` with two jobs took 342 s of wall time
+and 331 s of CPU time on the shared machine. Round 9 adds 63 s of one job for
+its nine rows and 8 s for the baseline of ``eq_l16``, which no row named
+before. m45 lies in the basepoint unit's lane-path input, which only the
+8-user builds use, and m56 changes nothing with 16 users, whose queue keeps
+one word per bank row, so both are caught by the 8-user tests. m69 passes the
+8-user lane feeder tests and is caught by the 16-layer bench's H frame check.
+
+Round 10 (``dv/mutants/run.sh m72 m73 m74 m75 m76 m77``, two jobs) took 362 s
+of wall time at first: 18 s for the baselines of its tests, of which only
+``rd_dma_l16_irc_random`` is new to the table, 45 s for m72 to m76, and the
+300 s time limit of m77. m77 changes the beat count of an H segment of two
+basepoints in the read walker. ``rd_dma_1`` reported the wrong beat counts and
+staged data from its first scenario on, but a job then held its slot for
+good, and the next job's start waited for that slot without a limit, so the
+run went on past the time limit, which is no kill. The read DMA benches now
+end a run with a fatal error when a job holds its slot for a whole scenario's
+time limit (200,000 cycles in the 8-user bench, 400,000 in the 16-layer
+bench), and ``dv/mutants/run.sh m77`` then gave killed by ``rd_dma_1`` in
+14 s. The logs of every read DMA test are unchanged by that watchdog. The
+whole table, 60 rows, gives 58 killed and 2 waived (m31, proved equivalent,
+and m41).
 
 Known gaps
 ----------
@@ -1993,10 +2278,11 @@ Known gaps
   cycle after reset is checked on RREADY, BREADY and APB, and the first
   burst follows as soon as software has programmed the engine.
 * With interference vectors, the lanes past the last basepoint of a partial
-  group hold that basepoint's matrix, whose nulls drift from the
-  interferers' channels. In ``top_irc_stride_backpressure`` a 256-QAM user
-  beside 5 vectors at 30 dB makes 2 bit errors in 576 (3.5e-3) there, above
-  the scoreboard's 1e-3 limit, while its LLRs, statistics and entry equal the
-  model's. The test is a known issue for that reason. The floating-point
-  IRC detector of the accuracy target holds these matrices in the same way,
-  so the target does not bound the error of these lanes.
+  group hold that basepoint's matrix, whose nulls and gains drift from the
+  channels. In ``top_irc_stride_backpressure`` a 256-QAM user beside 5
+  vectors at 30 dB makes 2 bit errors in 576 (3.5e-3) there, above the
+  scoreboard's 1e-3 limit, while its LLRs, statistics and entry equal the
+  model's. The floating-point IRC detector of the accuracy target makes the
+  same 2 errors on the same data (see Interference-rejection combining), so
+  the target, which bounds only the difference to that detector, does not
+  bound the error of these lanes. The test is a known issue for that reason.

@@ -403,6 +403,14 @@ l16_reset_bursts.seed := 1
 l16_reset_bursts.args := +test=reset_traffic
 l16_reset_bursts.random :=
 
+# nonzero gating thresholds, which the 16-layer build ignores
+TESTS += l16_gating
+l16_gating.f := dv/tb/tb_l16.f
+l16_gating.top := tb
+l16_gating.seed := 1
+l16_gating.args := +test=gating
+l16_gating.random :=
+
 # constrained-random jobs of the 16-layer build; seeds 3 and 7 carry a job of
 # 3,300 subcarriers and reset block and memory under traffic
 
@@ -1312,6 +1320,41 @@ l16_irc_read_error.seed := 1
 l16_irc_read_error.args := +test=irc_read_error
 l16_irc_read_error.random := lup_top
 
+TESTS += top_irc_desc_checks
+top_irc_desc_checks.f := dv/tb/tb_fr2.f
+top_irc_desc_checks.top := tb
+top_irc_desc_checks.seed := 1
+top_irc_desc_checks.args := +test=irc_desc_checks
+top_irc_desc_checks.random :=
+
+TESTS += l16_irc_desc_checks
+l16_irc_desc_checks.f := dv/tb/tb_l16.f
+l16_irc_desc_checks.top := tb
+l16_irc_desc_checks.seed := 1
+l16_irc_desc_checks.args := +test=irc_desc_checks
+l16_irc_desc_checks.random :=
+
+TESTS += top_irc_statistics
+top_irc_statistics.f := dv/tb/tb_fr2.f
+top_irc_statistics.top := tb
+top_irc_statistics.seed := 1
+top_irc_statistics.args := +test=irc_statistics
+top_irc_statistics.random :=
+
+TESTS += fr1_irc_statistics
+fr1_irc_statistics.f := dv/tb/tb_fr1.f
+fr1_irc_statistics.top := tb
+fr1_irc_statistics.seed := 1
+fr1_irc_statistics.args := +test=irc_statistics
+fr1_irc_statistics.random :=
+
+TESTS += l16_irc_statistics
+l16_irc_statistics.f := dv/tb/tb_l16.f
+l16_irc_statistics.top := tb
+l16_irc_statistics.seed := 1
+l16_irc_statistics.args := +test=irc_statistics
+l16_irc_statistics.random :=
+
 TESTS += fr1_regs
 fr1_regs.f := dv/tb/tb_fr1.f
 fr1_regs.top := tb
@@ -1374,8 +1417,11 @@ COVERAGE_FULL_ONLY :=
 COVERAGE_FULL_ONLY += top_fr2_carrier top_fr2_carrier_beamspace fr1_carrier
 COVERAGE_FULL_ONLY += l16_carrier l16_carrier_stride15
 
-# random seeds beyond the first seed of each build, and the first with
-# interference vectors
+# random seeds, except the first of the FR1 build. The 16-layer seeds are the
+# longest runs, and two branches of the 16-layer build are reached by no other
+# test. The cover point of gating thresholds in the 16-layer build is hit by
+# l16_gating.
+COVERAGE_FULL_ONLY += top_fr2_random_1 top_fr2_random_11 fr1_random_11 l16_random_1 l16_random_9
 COVERAGE_FULL_ONLY += top_fr2_random_2 top_fr2_random_3 top_fr2_random_4 top_fr2_random_5
 COVERAGE_FULL_ONLY += top_fr2_random_6 top_fr2_random_7 top_fr2_random_8 top_fr2_random_9
 COVERAGE_FULL_ONLY += top_fr2_random_10
@@ -1383,6 +1429,11 @@ COVERAGE_FULL_ONLY += fr1_random_2 fr1_random_3 fr1_random_4 fr1_random_5 fr1_ra
 COVERAGE_FULL_ONLY += fr1_random_7 fr1_random_8 fr1_random_9 fr1_random_10
 COVERAGE_FULL_ONLY += l16_random_2 l16_random_3 l16_random_4 l16_random_5 l16_random_6
 COVERAGE_FULL_ONLY += l16_random_7 l16_random_8
+
+# directed tests of the top-level bench whose points the tests kept reach too
+COVERAGE_FULL_ONLY += top_irc_carrier l16_users l16_ring_4k l16_read_error l16_abort
+COVERAGE_FULL_ONLY += l16_wr_backpressure_stride l16_reset_traffic l16_irc_limits
+COVERAGE_FULL_ONLY += l16_irc_read_error
 
 # unit benches whose lines the top-level tests reach, each a Verilator build of its own
 COVERAGE_FULL_ONLY += common_skid_1 common_skid_2 common_ram_sp common_rst_sync
