@@ -1909,31 +1909,33 @@ the 16-layer random seeds after it set the length of ``make coverage``.
 Measured run
 ~~~~~~~~~~~~
 
-``.ci/run`` on a clean clone with an empty HOME under ``taskset -c 0,1``,
-on the sources with every test of interference-rejection combining in the
-list, took 101.2 minutes of wall time and 10,556 s of user and 782 s of
-system time, 189 minutes of CPU time in all. ``make test`` gave 189 passed, 0
-failed, with the known issue ``top_irc_stride_backpressure`` failing, ``make
-mutants`` 45 rows (43 killed, m31 proved equivalent, m41 waived) and ``make
-formal`` 43 passed. ``make coverage`` ran 99 tests, with 97.6% of the lines
-(1,374 of 1,408), 97.2% of the branches (1,829 of 1,882) and 151 of 151
-cover points, and failed because ``rd_dma_l16`` failed in Verilator in its
-phase of random jobs with interference vectors, which the simulator passes.
-That phase now runs only with ``+irc_random``, in ``rd_dma_l16_2`` and in the
-known issue ``rd_dma_l16_irc_random``. The wide-job random seeds were then
-left out of CI's coverage (Tests left out of CI's coverage), so the present
-sources were not timed on 2 cores. The machine's other cores were busy
-throughout, and a stray ``make check`` ran on all eight cores for the first
-14 minutes, so the figure is an upper bound. The release 1.1 run on 6 shared
-cores took 70.8 minutes and 259 minutes of CPU time.
+``.ci/run`` of the release 1.2 sources on a clean clone with an empty HOME
+under ``taskset -c 0,1`` passed every step in 97.6 minutes of wall time and
+10,736 s of user and 911 s of system time, 194 minutes of CPU time in all.
+``make test`` gave 196 passed, 0 failed, with the known issue
+``top_irc_stride_backpressure`` failing, ``make mutants`` 60 rows (58 killed,
+m31 proved equivalent, m41 waived) in 366 s, ``make formal`` 46 passed, and
+``make coverage`` 89 tests with 97.4% of the lines (1,405 of 1,443), 96.5%
+of the branches (1,840 of 1,906) and 151 of 151 cover points in 5,733 s, the
+last step to end. The coverage builds of the three top-level benches took
+the first 69 minutes beside ``make test``. The machine's other six cores ran
+layouts and synthesis for the first hour and ``make coverage-full`` for the
+last 25 minutes, so the figure is an upper bound. It is within the
+120-minute limit and above the 90-minute aim.
 
-On the landed sources, ``.ci/run`` on a clean clone with an empty HOME on all
-8 cores passed every step in 39.6 minutes of wall time and 11,663 s of user
-and 518 s of system time, 203 minutes of CPU time: ``make test`` 189 passed,
-0 failed, ``make mutants`` 45 rows as above, ``make formal`` 43 passed, and
-``make coverage`` 96 tests with 97.6% of the lines (1,388 of 1,422), 97.0% of
-the branches (1,837 of 1,894) and 151 of 151 cover points. The coverage run
-of ``l16_random_1``, about 20 minutes of CPU time, was the last step to end.
+An earlier 2-core run of the sources before the smaller coverage subset,
+with the other cores as busy, had finished ``make check``, ``make mutants``
+and ``make formal`` after 106 minutes but only 23 of 96 coverage runs, and
+was stopped. The run before that, on the sources with every test of
+interference-rejection combining in CI's coverage, took 101.2 minutes and
+189 minutes of CPU time, and its coverage step failed on a read DMA bench
+fault since fixed.
+
+The 8-core figure was not measured on the release 1.2 sources. On the
+sources of the previous landing, ``.ci/run`` on all 8 cores passed in 39.6
+minutes of wall time and 203 minutes of CPU time, and the coverage run of
+``l16_random_1`` (about 20 minutes of CPU time), which CI's coverage now
+leaves out, was the last step to end.
 
 Formal proofs
 -------------
