@@ -646,8 +646,9 @@ interferers are received at a user's nominal power unless stated.
        0xFFFF_FFFF_FFFF_FF00 must complete OK and exact, with no byte
        written outside the users' buffers. The expected codes must equal
        the reference model's own descriptor checks
-     - passing in the FR2 and 16-layer builds (``top_irc_desc_checks``,
-       ``l16_irc_desc_checks``), 17 and 21 s of CPU time in the simulator
+     - passing in every build (``top_irc_desc_checks``,
+       ``fr1_irc_desc_checks``, ``l16_irc_desc_checks``), 17, 13 and 21 s
+       of CPU time in the simulator
    * - ``irc_statistics``
      - the statistics of the interference columns (interface specification,
        Completion entry)

@@ -1327,6 +1327,13 @@ top_irc_desc_checks.seed := 1
 top_irc_desc_checks.args := +test=irc_desc_checks
 top_irc_desc_checks.random :=
 
+TESTS += fr1_irc_desc_checks
+fr1_irc_desc_checks.f := dv/tb/tb_fr1.f
+fr1_irc_desc_checks.top := tb
+fr1_irc_desc_checks.seed := 1
+fr1_irc_desc_checks.args := +test=irc_desc_checks
+fr1_irc_desc_checks.random :=
+
 TESTS += l16_irc_desc_checks
 l16_irc_desc_checks.f := dv/tb/tb_l16.f
 l16_irc_desc_checks.top := tb
