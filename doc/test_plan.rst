@@ -668,6 +668,23 @@ interferers are received at a user's nominal power unless stated.
        against the model
      - passing in every build, 15, 10 and 31 s of CPU time in the simulator
        (FR2, FR1, 16-layer)
+   * - ``irc_llr_saturations``
+     - the LLR unit's saturations counted for the U users only (interface
+       specification, Completion entry)
+     - 4 users and 2 vectors (8 and 4 in the 16-layer build), 48
+       subcarriers, 2 symbols, stride 5, users at QPSK and 256-QAM in turn,
+       0 dB SNR, where the QPSK users' LLRs saturate and the 256-QAM users'
+       mostly do not; the model must count no FFT, basepoint unit or
+       equalizer saturation, so that the job's count is the LLR unit's
+       alone, and must count more LLR unit saturations with the vectors
+       taken as QPSK users (FR2: 389 against 722; 16-layer: 768 against
+       1,381). The completion entry and ``LAST_SATURATIONS`` must equal the
+       model's count over the U users. Then the same slot without vectors,
+       whose count must equal the model's (392 in the FR2 build, 768 in
+       the 16-layer build). FR2 and 16-layer builds
+       (``top_irc_llr_saturations``, ``l16_irc_llr_saturations``)
+     - passing in both builds, 17 and 37 s of CPU time
+       in the simulator
    * - ``random`` with ``+irc``
      - random jobs with interference vectors
      - seeds 11 and 12 of the FR2 and FR1 builds (``top_fr2_random_11``,
@@ -764,9 +781,9 @@ fails the check.
        and 33 more equalizer saturations, and 64 x 2 x 24 more gated
        MACs in the FR2 build
    * - LLR unit saturations for the U users only
-     - none aimed at
-     - an interference column has no bits per symbol, so a block cannot
-       form its LLRs without breaking the rule above it
+     - ``irc_llr_saturations``
+     - the job's count is the LLR unit's alone, and with the vectors taken
+       as users the model counts 333 more (613 more in the 16-layer build)
    * - ``BUILD`` bit 3 set, ``ID`` 0x4C55_5012
      - ``ID`` at the bring-up of every top-level test; ``BUILD`` whole in
        ``regs``, ``fr1_regs`` and ``l16_regs``, and bit 3 in every test of

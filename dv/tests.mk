@@ -1362,6 +1362,20 @@ l16_irc_statistics.seed := 1
 l16_irc_statistics.args := +test=irc_statistics
 l16_irc_statistics.random :=
 
+TESTS += top_irc_llr_saturations
+top_irc_llr_saturations.f := dv/tb/tb_fr2.f
+top_irc_llr_saturations.top := tb
+top_irc_llr_saturations.seed := 1
+top_irc_llr_saturations.args := +test=irc_llr_saturations
+top_irc_llr_saturations.random :=
+
+TESTS += l16_irc_llr_saturations
+l16_irc_llr_saturations.f := dv/tb/tb_l16.f
+l16_irc_llr_saturations.top := tb
+l16_irc_llr_saturations.seed := 1
+l16_irc_llr_saturations.args := +test=irc_llr_saturations
+l16_irc_llr_saturations.random :=
+
 TESTS += fr1_regs
 fr1_regs.f := dv/tb/tb_fr1.f
 fr1_regs.top := tb

@@ -1329,6 +1329,7 @@ module tb;
   bit run_irc_read_error = 1'b0;
   bit run_irc_desc_checks = 1'b0;
   bit run_irc_statistics = 1'b0;
+  bit run_irc_llr_saturations = 1'b0;
 
   initial begin
     wait (run_irc_carrier);
@@ -1369,6 +1370,12 @@ module tb;
   initial begin
     wait (run_irc_statistics);
     test_irc_statistics();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_irc_llr_saturations);
+    test_irc_llr_saturations();
     test_finished = 1'b1;
   end
 
@@ -1454,6 +1461,7 @@ module tb;
       "irc_read_error": run_irc_read_error = 1'b1;
       "irc_desc_checks": run_irc_desc_checks = 1'b1;
       "irc_statistics": run_irc_statistics = 1'b1;
+      "irc_llr_saturations": run_irc_llr_saturations = 1'b1;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait (test_finished);

@@ -2,6 +2,9 @@
 
   localparam int unsigned BuildIrc = 3;
 
+  // QPSK LLRs saturate and 256-QAM ones mostly not at this SNR
+  localparam real LlrSaturationSnr = 0.0;
+
   // cycle of every completion response, and the spans of every burst
   longint unsigned entry_cycles[$];
   longint unsigned entries_seen;
@@ -542,4 +545,56 @@
     doorbell();
     drain(jobs);
     check_idle(job, jobs - 1);
+  endtask
+
+  // LLR unit saturations of the users beside interference vectors. The QPSK users saturate
+  // their LLRs and the 256-QAM users mostly do not, and no other unit saturates, so the
+  // counter holds the LLR unit's events alone. The same slot without vectors follows.
+  task automatic test_irc_llr_saturations();
+    int qm[MaxUsers] = '{2, 8, 2, 8, 2, 8, 2, 8};
+    int users = Users > 8 ? 8 : 4;
+    int interferers = Users > 8 ? 4 : 2;
+
+    engine_init(0);
+    check_irc_build();
+    for (int j = 0; j < 2; j++) begin
+      lup_job_desc desc = make_irc_job(users, j == 0 ? interferers : 0, 2, 5, 48, 0, qm);
+      lup_plant plant = irc_plant(desc, 58);
+      lup_sb_job job;
+      plant.snr_db = LlrSaturationSnr;
+      plant.build(desc, mem_cfg.mem);
+      submit(desc, plant, job);
+      for (int u = 0; u < users; u++) begin
+        int rails = 0;
+        foreach (job.result.llr[u][i]) rails += job.result.llr[u][i] inside {-128, 127};
+        $display("%s: job %0d user %0d Q %0d, %0d of %0d model LLRs at full scale", test_name, j,
+                 u, desc.qm[u], rails, job.result.llr[u].size());
+      end
+      expect_true(
+          job.result.fft_saturations + job.result.bpu_saturations + job.result.eq_saturations == 0,
+          $sformatf("job %0d: units other than the LLR unit saturate in the model", j));
+      expect_true(job.result.llr_saturations > 0, $sformatf(
+                  "job %0d: the model's LLR unit does not saturate", j));
+
+      // the same job with its vectors taken as QPSK users
+      if (j == 0) begin
+        lup_ref_result wide = as_users(desc);
+        $display("%s: job 0, LLR unit saturations %0d, %0d with the vectors as users", test_name,
+                 job.result.llr_saturations, wide.llr_saturations);
+        expect_true(wide.llr_saturations > job.result.llr_saturations,
+                    "the interference columns would add no LLR unit saturation");
+      end
+
+      doorbell();
+      drain(1);
+      check_idle(job, j);
+      $display("%s: job %0d (%0d vectors), %0d saturations in the entry, %0d in the model",
+               test_name, j, desc.interferers, job.entry_saturations, job.result.llr_saturations);
+      expect_true(job.entry_saturations == job.result.llr_saturations, $sformatf(
+                  "job %0d: %0d saturations in the entry, the model's LLR unit counts %0d",
+                  j,
+                  job.entry_saturations,
+                  job.result.llr_saturations
+                  ));
+    end
   endtask
