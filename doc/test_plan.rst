@@ -683,8 +683,21 @@ interferers are received at a user's nominal power unless stated.
        whose count must equal the model's (392 in the FR2 build, 768 in
        the 16-layer build). FR2 and 16-layer builds
        (``top_irc_llr_saturations``, ``l16_irc_llr_saturations``)
-     - passing in both builds, 17 and 37 s of CPU time
-       in the simulator
+     - passing in both builds, 17 and 37 s of CPU time in the simulator
+   * - ``l16_k0_budget``
+     - the budgets of the 16-layer build (architecture specification,
+       Budgets of the 16-layer build) for jobs without interference vectors
+     - one job at stride 5, then one at stride 15, each of 16 users at
+       256-QAM, 13 symbols and 96 subcarriers (6 groups), 200-cycle reads,
+       one ready cycle in eight dropped; the cycles from the doorbell write
+       to the completion interrupt must stay within the carrier's sum taken
+       over the job's G groups, 2,000 + (G - 1) x 900 + 832 + 800 = 8,132,
+       and the mean spacing of the first Y reads of groups 1 to G - 1
+       within the 900-cycle period. The specification gives only these
+       bounds, and none for the 8-user builds, so no exact cycle count is
+       checked
+     - passing, 6,977 and 6,851 cycles, 855.2 and 855.0 cycles per group,
+       40 s of CPU time in the simulator
    * - ``random`` with ``+irc``
      - random jobs with interference vectors
      - seeds 11 and 12 of the FR2 and FR1 builds (``top_fr2_random_11``,
@@ -792,7 +805,9 @@ fails the check.
    * - a job with K = 0 gives the results it gave before
      - every other test
      - LLRs and statistics against the model; cycle counts only against
-       the limits of the carrier tests, not exactly
+       the limits of the carrier tests and, in the 16-layer build, the
+       budgets of ``l16_k0_budget``, not exactly, because the specification
+       gives no exact cycle count of a job
    * - back-to-back jobs with another K, and a read error on a vector
      - ``irc_stride_backpressure``, ``irc_read_error``
      - LLRs and statistics of every job against the model, status 0x02

@@ -1376,6 +1376,13 @@ l16_irc_llr_saturations.seed := 1
 l16_irc_llr_saturations.args := +test=irc_llr_saturations
 l16_irc_llr_saturations.random :=
 
+TESTS += l16_k0_budget
+l16_k0_budget.f := dv/tb/tb_l16.f
+l16_k0_budget.top := tb
+l16_k0_budget.seed := 1
+l16_k0_budget.args := +test=l16_k0_budget
+l16_k0_budget.random :=
+
 TESTS += fr1_regs
 fr1_regs.f := dv/tb/tb_fr1.f
 fr1_regs.top := tb

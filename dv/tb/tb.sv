@@ -1330,6 +1330,7 @@ module tb;
   bit run_irc_desc_checks = 1'b0;
   bit run_irc_statistics = 1'b0;
   bit run_irc_llr_saturations = 1'b0;
+  bit run_l16_k0_budget = 1'b0;
 
   initial begin
     wait (run_irc_carrier);
@@ -1376,6 +1377,12 @@ module tb;
   initial begin
     wait (run_irc_llr_saturations);
     test_irc_llr_saturations();
+    test_finished = 1'b1;
+  end
+
+  initial begin
+    wait (run_l16_k0_budget);
+    test_l16_k0_budget();
     test_finished = 1'b1;
   end
 
@@ -1462,6 +1469,7 @@ module tb;
       "irc_desc_checks": run_irc_desc_checks = 1'b1;
       "irc_statistics": run_irc_statistics = 1'b1;
       "irc_llr_saturations": run_irc_llr_saturations = 1'b1;
+      "l16_k0_budget": run_l16_k0_budget = 1'b1;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait (test_finished);

@@ -5,6 +5,12 @@
   // QPSK LLRs saturate and 256-QAM ones mostly not at this SNR
   localparam real LlrSaturationSnr = 0.0;
 
+  // budgets of the 16-layer build: doorbell to the first Y frame, and the carrier's cycles
+  // after its last group's Y frames
+  localparam longint unsigned StartBudget = 2000;
+  localparam longint unsigned TailBudget = 800;
+  localparam longint unsigned FrameCycles = 64;
+
   // cycle of every completion response, and the spans of every burst
   longint unsigned entry_cycles[$];
   longint unsigned entries_seen;
@@ -597,4 +603,51 @@
                   job.result.llr_saturations
                   ));
     end
+  endtask
+
+  // Budgets of the 16-layer build for jobs without interference vectors, 16 users and 13
+  // symbols at either stride: the carrier's sum over the job's G groups (2,000 cycles to the
+  // first Y frame, G - 1 periods of 900, 13 Y frames and 800 cycles), and the period between
+  // the first Y reads of groups 1 and G - 1. The 8-user builds specify no such budget.
+  task automatic test_l16_k0_budget();
+    int qm[MaxUsers] = '{8, 8, 8, 8, 8, 8, 8, 8};
+    int strides[2] = '{5, 15};
+    lup_sb_job job;
+
+    expect_true(Users > 8, "the budgets are those of the 16-layer build");
+    if (Users <= 8) return;
+    mem_cfg.read_latency = 200;
+    mem_cfg.drop_period  = 8;
+    engine_init(0);
+    foreach (strides[i]) begin
+      lup_job_desc desc = make_job(int'(Users), 13, strides[i], 96, 0, qm);
+      lup_plant plant = irc_plant(desc, 59 + i);
+      int groups = desc.groups();
+      longint unsigned limit = StartBudget + longint'(groups - 1) * PeriodBudget +
+          longint'(desc.symbols) * FrameCycles + TailBudget;
+      longint unsigned elapsed;
+      real steady;
+      plant.build(desc, mem_cfg.mem);
+      watch_groups(desc);
+      submit(desc, plant, job);
+      doorbell();
+      drain(1);
+      elapsed = first_irq_cycle - doorbell_cycle;
+      expect_true(y_first_read.exists(1) && y_first_read.exists(groups - 1),
+                  "the Y reads of the job were not seen");
+      if (!y_first_read.exists(1) || !y_first_read.exists(groups - 1)) continue;
+      steady = real'(y_first_read[groups-1] - y_first_read[1]) / real'(groups - 2);
+      $display(
+          "%s: stride %0d, %0d groups, %0d cycles from doorbell to completion interrupt, budget %0d",
+          test_name, strides[i], groups, elapsed, limit);
+      $display(
+          "%s: stride %0d, %.1f cycles per group between the first Y reads of groups 1 and %0d, budget %0d",
+          test_name, strides[i], steady, groups - 1, PeriodBudget);
+      expect_true(elapsed <= limit, $sformatf(
+                  "stride %0d: %0d cycles, budget %0d", strides[i], elapsed, limit));
+      expect_true(steady <= real'(PeriodBudget), $sformatf(
+                  "stride %0d: period of %.1f cycles, budget %0d", strides[i], steady, PeriodBudget
+                  ));
+    end
+    check_idle(job, 1);
   endtask
