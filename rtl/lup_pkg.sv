@@ -1,10 +1,10 @@
 // The user count and the write data width are build-level constants, set by
 // each build's file list. Unit benches of the 8-user builds take the defaults.
 `ifndef LUP_USERS
-  `define LUP_USERS 8
+`define LUP_USERS 8
 `endif
 `ifndef LUP_WR_DATA_WIDTH
-  `define LUP_WR_DATA_WIDTH 256
+`define LUP_WR_DATA_WIDTH 256
 `endif
 
 package lup_pkg;
@@ -182,7 +182,7 @@ package lup_pkg;
     lane_mask_t                    last_mask;
     logic [SymWidth-1:0]           nsym;
     logic [UserCntWidth-1:0]       users;
-    logic [UserCntWidth-1:0]       columns;  // users and interference vectors
+    logic [UserCntWidth-1:0]       columns;     // users and interference vectors
     logic [Users-1:0][QmWidth-1:0] qm;
     logic                          stride15;
     logic                          beamspace;
