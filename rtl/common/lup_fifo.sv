@@ -52,7 +52,7 @@ module lup_fifo #(
     end
   end
 
-  // pointers and count; a transfer in a flush cycle is dropped
+  // pointers and count, dropping a transfer in a flush cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q <= '0;

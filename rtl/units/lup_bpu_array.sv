@@ -18,7 +18,7 @@ module lup_bpu_array
 
   localparam int unsigned Last = Users - 1;
 
-  // links, indexed [row][column]; only the lower triangle is driven
+  // links, indexed [row][column], driven in the lower triangle only
   logic acc_valid[Users][Users];
   cplx24_t acc[Users][Users];
   cplx24_t pass[Users][Users];
@@ -45,7 +45,7 @@ module lup_bpu_array
     acc_vec_t inj_q;
 
     // One command copy for each group of up to four PEs in a row. Every PE decodes its
-    // selects from the copy, and a copy per row left one gate driving about 90 registers.
+    // selects from the copy, and a copy per row would leave one gate driving about 90 registers.
     for (genvar r = 0; r < Users; r++) begin : g_cmd_row
       localparam int unsigned Groups = r / CmdGroupSize + 1;
 

@@ -53,7 +53,7 @@ module lup_eq
     logic signed [AccWidth-1:0] im;
   } acc_t;
 
-  // accumulator half words; the carry of the low half enters the high half one cycle later
+  // accumulator half words, the carry of the low half entering the high half one cycle later
   typedef struct packed {
     logic [AccHighWidth-1:0] high;
     logic                    carry;

@@ -15,9 +15,9 @@ module lup_job_engine_ring_addr
   localparam int unsigned IncSplit = 30;
 
   // An entry address adds the index to the low base bits, and takes the high
-  // base bits or their increment. The increment takes two cycles, well within
-  // the APB writes between a base write and the enable that lets the engine
-  // use it.
+  // base bits or their increment. The increment takes two cycles, which the
+  // APB write of the enable that must follow a base write before the engine
+  // uses it just covers.
   logic [AddrWidth-1:Split] high_inc_q;
   logic [   IncSplit:Split] mid_inc_q;
   logic [   RingIdxWidth:0] low;

@@ -182,7 +182,7 @@ module lup_lane_feeder
     end
   end
 
-  // Lane data is not reset. Its valid is, and the data register is zeroed between frames.
+  // lane data, zeroed between frames
   always_ff @(posedge clk_i) begin
     lane_data_q <= beat_valid ? turn_data : '0;
   end
@@ -432,7 +432,7 @@ module lup_lane_feeder
       end
     end
 
-    // row data is not reset, and is zeroed between frames
+    // row data, zeroed between frames
     always_ff @(posedge clk_i) begin
       for (int u = 0; u < Users; u++) begin
         mx_row_q[u] <= hbeat_valid ? hturn_data[u] : '0;
