@@ -15,9 +15,9 @@ module lup_job_engine_ring_addr
   localparam int unsigned IncSplit = 30;
 
   // An entry address adds the index to the low base bits, and takes the high
-  // base bits or their increment. The increment takes two cycles, which the
-  // APB write of the enable that must follow a base write before the engine
-  // uses it just covers.
+  // base bits or their increment. The increment takes two cycles, and the
+  // enable write that must follow a base write takes exactly as long, so an
+  // extra register stage on the APB side would need a fetch hold-off here.
   logic [AddrWidth-1:Split] high_inc_q;
   logic [   IncSplit:Split] mid_inc_q;
   logic [   RingIdxWidth:0] low;
