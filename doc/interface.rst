@@ -461,7 +461,9 @@ HALT_CAUSE
 ~~~~~~~~~~
 
 Bits 7:0 hold the cause of the latest halt and keep it until the next halt.
-When several causes arise during one halt, the first one is kept.
+When several causes arise during one halt, the first one is kept. Of causes
+that arise in the same cycle, a watchdog expiry is kept first, then a
+descriptor read error, a completion write error and an abort.
 
 .. list-table::
    :header-rows: 1
@@ -899,7 +901,8 @@ Errors and stops
      - ``CTRL.ENABLE`` is cleared, ``CQ_TAIL`` does not advance, and neither
        ``IRQ_STATUS.DONE`` nor the last-job registers change. The job in the
        other slot completes normally and its entry takes the same ring index.
-       The engine then halts (``HALT_CAUSE`` 3, ``IRQ_STATUS.HALT``).
+       A descriptor being fetched or checked is dropped and ``SQ_HEAD`` stays
+       on it. The engine then halts (``HALT_CAUSE`` 3, ``IRQ_STATUS.HALT``).
    * - abort
      - ``CTRL.ENABLE`` is cleared, and every job in flight that has not yet
        finished is killed and completes with status 0x04. A job that had
@@ -910,7 +913,9 @@ Errors and stops
        writes no entry.
    * - watchdog expiry
      - ``CTRL.ENABLE`` is cleared, ``STATUS.HUNG`` and ``IRQ_STATUS.WDOG`` are
-       set, both jobs in flight are killed, and nothing new is issued. W beats
+       set, both jobs in flight are killed, and nothing new is issued. A
+       descriptor being fetched or checked is dropped and ``SQ_HEAD`` stays on
+       it. W beats
        of bursts already addressed are still sent, and every response is
        accepted. When all reads and write responses arrive, the jobs complete
        with status 0x05, ``STATUS.HUNG`` clears and the engine halts
