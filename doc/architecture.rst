@@ -62,9 +62,9 @@ Shared wrappers live in ``rtl/common``: the single-port RAM (``lup_ram_sp``),
 which maps arrays over 4,096 bits to ASAP7 macros and keeps smaller ones in
 flops, the FIFO (``lup_fifo``), the skid buffer (``lup_skid``), a delay line
 with a reset valid bit (``lup_delay``) and the reset synchronizer
-(``lup_rst_sync``). The package ``lup_pkg`` holds the
-configuration struct ``cfg_t`` with its builds ``CfgFr2``, ``CfgFr1`` and ``CfgL16``
-and every type that crosses a unit boundary.
+(``lup_rst_sync``). The package ``lup_pkg`` holds the configuration struct
+``cfg_t`` with its builds ``CfgFr2``, ``CfgFr1`` and ``CfgL16`` and every type
+that crosses a unit boundary.
 
 Jobs and slots
 --------------
