@@ -138,24 +138,14 @@ module lup_bias_engine
   localparam int unsigned PickWidth = MuWidth + 2;
   localparam int unsigned CheckWidth = MuWidth + CheckSplit;
 
-  typedef struct packed {
-    logic neg;
-    logic one;
-    logic two;
-  } booth_t;
-
-  typedef booth_t [DigitCount-1:0] digits_t;
+  typedef lup_bpu_pkg::booth_t [DigitCount-1:0] digits_t;
 
   function automatic digits_t booth_digits(input logic [CheckSplit-1:0] value);
     digits_t digits;
     logic [2*DigitCount:0] bits;
     bits = {2'b00, value, 1'b0};
     for (int k = 0; k < DigitCount; k++) begin
-      logic [2:0] group;
-      group = bits[2*k+:3];
-      digits[k].neg = group[2] && !(group[1] && group[0]);
-      digits[k].one = group[1] ^ group[0];
-      digits[k].two = group == 3'b100 || group == 3'b011;
+      digits[k] = lup_bpu_pkg::booth_digit(bits[2*k+:3]);
     end
     return digits;
   endfunction

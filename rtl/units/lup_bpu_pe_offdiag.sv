@@ -68,22 +68,12 @@ module lup_bpu_pe_offdiag
   localparam int unsigned BoothDigits = HalfWidth / 2;
   localparam int unsigned PickWidth = XWidth + 2;
 
-  typedef struct packed {
-    logic neg;
-    logic one;
-    logic two;
-  } booth_t;
-
   function automatic booth_t [BoothDigits-1:0] booth_digits(input logic [HalfWidth-1:0] half);
     booth_t [BoothDigits-1:0] digits;
     logic [HalfWidth:0] bits;
     bits = {half, 1'b0};
     for (int k = 0; k < BoothDigits; k++) begin
-      logic [2:0] group;
-      group = bits[2*k+:3];
-      digits[k].neg = group[2] && !(group[1] && group[0]);
-      digits[k].one = group[1] ^ group[0];
-      digits[k].two = group == 3'b100 || group == 3'b011;
+      digits[k] = booth_digit(bits[2*k+:3]);
     end
     return digits;
   endfunction

@@ -68,6 +68,21 @@ package lup_bpu_pkg;
     logic signed [AccWidth-1:0] im;
   } cplx24_t;
 
+  // radix-4 Booth digit of one group of three bits
+  typedef struct packed {
+    logic neg;
+    logic one;
+    logic two;
+  } booth_t;
+
+  function automatic booth_t booth_digit(input logic [2:0] group);
+    booth_t digit;
+    digit.neg = group[2] && !(group[1] && group[0]);
+    digit.one = group[1] ^ group[0];
+    digit.two = group == 3'b100 || group == 3'b011;
+    return digit;
+  endfunction
+
   typedef cplx24_t [Users-1:0] acc_vec_t;
 
   // multiplier use, issued with the operands
