@@ -292,6 +292,13 @@ The status is that of seed 1 on the current sources. Tests from
        until the second entry takes ring index 0 with sequence 1; halt cause
        3; the first job's LLRs are still checked
      - passing in both builds
+   * - ``cpl_error_fetch``
+     - error response to the first completion entry while the next
+       descriptor's read data is held: ENABLE clears, the descriptor is
+       dropped with SQ_HEAD on it, no entry is written for it, CQ_TAIL holds,
+       halt cause 3 with only IRQ_STATUS.HALT; the restart fetches it again
+       and its entry takes ring index 0 with sequence 1
+     - passing in the FR2, FR1 and 16-layer builds
    * - ``desc_read_error``
      - error response to the second descriptor while the first job runs: the
        first completes, SQ_HEAD stays on the failing entry, halt cause 2, and

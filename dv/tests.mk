@@ -361,6 +361,13 @@ l16_abort_idle.seed := 1
 l16_abort_idle.args := +test=abort_idle
 l16_abort_idle.random := lup_top
 
+TESTS += l16_cpl_error_fetch
+l16_cpl_error_fetch.f := dv/tb/tb_l16.f
+l16_cpl_error_fetch.top := tb
+l16_cpl_error_fetch.seed := 1
+l16_cpl_error_fetch.args := +test=cpl_error_fetch
+l16_cpl_error_fetch.random := lup_top
+
 TESTS += l16_wdog
 l16_wdog.f := dv/tb/tb_l16.f
 l16_wdog.top := tb
@@ -877,6 +884,13 @@ top_cpl_write_error.seed := 1
 top_cpl_write_error.args := +test=cpl_write_error
 top_cpl_write_error.random := lup_top
 
+TESTS += top_cpl_error_fetch
+top_cpl_error_fetch.f := dv/tb/tb_fr2.f
+top_cpl_error_fetch.top := tb
+top_cpl_error_fetch.seed := 1
+top_cpl_error_fetch.args := +test=cpl_error_fetch
+top_cpl_error_fetch.random := lup_top
+
 TESTS += top_desc_read_error
 top_desc_read_error.f := dv/tb/tb_fr2.f
 top_desc_read_error.top := tb
@@ -1002,6 +1016,13 @@ fr1_cpl_write_error.top := tb
 fr1_cpl_write_error.seed := 1
 fr1_cpl_write_error.args := +test=cpl_write_error
 fr1_cpl_write_error.random := lup_top
+
+TESTS += fr1_cpl_error_fetch
+fr1_cpl_error_fetch.f := dv/tb/tb_fr1.f
+fr1_cpl_error_fetch.top := tb
+fr1_cpl_error_fetch.seed := 1
+fr1_cpl_error_fetch.args := +test=cpl_error_fetch
+fr1_cpl_error_fetch.random := lup_top
 
 TESTS += fr1_desc_read_error
 fr1_desc_read_error.f := dv/tb/tb_fr1.f

@@ -1012,6 +1012,7 @@ module tb;
   `include "tb_overlap_tests.svh"
   `include "tb_l16_tests.svh"
   `include "tb_irc_tests.svh"
+  `include "tb_halt_tests.svh"
 
   // One process per test. Verilator compiles the tasks that a process calls into that
   // process's own function, and one process holding every test is too large for the
@@ -1051,6 +1052,7 @@ module tb;
   bit run_random = 1'b0;
   bit run_overlap_halves = 1'b0;
   bit run_cpl_backpressure = 1'b0;
+  bit run_cpl_error_fetch = 1'b0;
   bit test_finished = 1'b0;
 
   initial begin
@@ -1263,6 +1265,12 @@ module tb;
     test_finished = 1'b1;
   end
 
+  initial begin
+    wait (run_cpl_error_fetch);
+    test_cpl_error_fetch();
+    test_finished = 1'b1;
+  end
+
   // tests of the 16-layer build
   bit run_l16_carrier = 1'b0;
   bit run_l16_users = 1'b0;
@@ -1453,6 +1461,7 @@ module tb;
       "random": run_random = 1'b1;
       "overlap_halves": run_overlap_halves = 1'b1;
       "cpl_backpressure": run_cpl_backpressure = 1'b1;
+      "cpl_error_fetch": run_cpl_error_fetch = 1'b1;
       "l16_carrier": run_l16_carrier = 1'b1;
       "l16_users": run_l16_users = 1'b1;
       "l16_ring_4k": run_l16_ring_4k = 1'b1;
