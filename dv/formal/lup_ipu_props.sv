@@ -53,7 +53,6 @@ module lup_ipu_props
   // previous cycle and the events that may end a half
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      settled_q  <= 1'b0;
       state_q    <= '0;
       tag_q      <= '0;
       eoj_hit_q  <= '0;
@@ -64,9 +63,8 @@ module lup_ipu_props
       building_q <= '0;
       rows_q     <= '0;
     end else begin
-      settled_q <= 1'b1;
-      state_q   <= state;
-      tag_q     <= tag;
+      state_q <= state;
+      tag_q   <= tag;
       for (int k = 0; k < Bpus; k++) begin
         row_q[k]   <= bpu_i[k].row_valid;
         terms_q[k] <= bpu_i[k].terms_valid;
@@ -87,18 +85,16 @@ module lup_ipu_props
     end
   end
 
-`ifdef FORMAL
-  logic init_q = 1'b1;
+  lup_reset_props u_reset (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .settled_o(settled_q)
+  );
 
-  always @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
+`ifdef FORMAL
 
   // basepoint unit protocol: a free half before the first row, 64 rows, then the terms
   always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
     for (int k = 0; k < Bpus; k++) begin
       assume (!(bpu_i[k].row_valid && bpu_i[k].terms_valid));
       if (bpu_i[k].row_valid) begin
@@ -186,7 +182,6 @@ module lup_ipu_props
 
     building_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
       building_q[k] == (state[k][0] == Filling || state[k][1] == Filling));
-
 
     row_written_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
       bpu_i[k].row_valid |-> ram_we[k][0] != ram_we[k][1]);

@@ -28,44 +28,47 @@ module lup_job_engine_props
 
   typedef logic [OpenWidth-1:0] open_t;
 
-  // jobs allocated and not yet composed into a completion entry, and entries composed
-  open_t open_q;
-  logic [StatWidth-1:0] composed_q;
-
   // one tracked job, whose completion must come at its turn with its own slot and index
+  typedef struct packed {
+    slot_t                   slot;
+    logic [RingIdxWidth-1:0] index;
+  } job_key_t;
+
   logic pick;
+  open_t open_q;
   logic held_q;
+  job_key_t key_q;
   slot_t slot_q;
   logic [RingIdxWidth-1:0] index_q;
   open_t ahead_q;
 
+  lup_track_props #(
+    .key_t    (job_key_t),
+    .OpenWidth(OpenWidth)
+  ) u_track (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .in_i    (allocate),
+    .in_key_i(job_key_t'{alloc_slot, sq_head}),
+    .out_i   (cpl_compose),
+    .pick_i  (pick),
+    .open_o  (open_q),
+    .held_o  (held_q),
+    .key_o   (key_q),
+    .ahead_o (ahead_q)
+  );
+
+  assign slot_q  = key_q.slot;
+  assign index_q = key_q.index;
+
+  // entries composed
+  logic [StatWidth-1:0] composed_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q     <= '0;
       composed_q <= '0;
-      held_q     <= 1'b0;
-      slot_q     <= '0;
-      index_q    <= '0;
-      ahead_q    <= '0;
-    end else begin
-      open_q <= open_q + open_t'(allocate) - open_t'(cpl_compose);
-      if (cpl_compose) begin
-        composed_q <= composed_q + 1'b1;
-      end
-      if (held_q) begin
-        if (cpl_compose) begin
-          if (ahead_q == '0) begin
-            held_q <= 1'b0;
-          end else begin
-            ahead_q <= ahead_q - 1'b1;
-          end
-        end
-      end else if (allocate && pick) begin
-        held_q  <= 1'b1;
-        slot_q  <= alloc_slot;
-        index_q <= sq_head;
-        ahead_q <= open_q - open_t'(cpl_compose);
-      end
+    end else if (cpl_compose) begin
+      composed_q <= composed_q + 1'b1;
     end
   end
 
@@ -97,19 +100,17 @@ module lup_job_engine_props
         && slot_index[slot_q] == index_q;
   end
 
+  lup_reset_props u_reset (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .settled_o()
+  );
+
 `ifdef FORMAL
   // pick stays undriven, so the proof chooses the tracked job freely
-  logic init_q = 1'b1;
-
-  always @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
 
   // descriptor and completion responses answer a request
   always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
     if (rst_ni) begin
       if (desc_rsp_valid_i) begin
         assume (fetch_wait);

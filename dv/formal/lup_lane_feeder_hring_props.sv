@@ -50,22 +50,17 @@ module lup_lane_feeder_hring_props
 
   // Segments taken and not yet freed, their words, and the ring places where the next segment
   // starts and where the next free must start.
-  logic settled_q;
-  logic [OpenWidth-1:0] open_q;
+  logic   settled_q;
   words_t held_q;
-  ring_t push_ptr_q;
-  ring_t free_ptr_q;
+  ring_t  push_ptr_q;
+  ring_t  free_ptr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      settled_q  <= 1'b0;
-      open_q     <= '0;
       held_q     <= '0;
       push_ptr_q <= '0;
       free_ptr_q <= '0;
     end else begin
-      settled_q <= 1'b1;
-      open_q <= open_q + OpenWidth'(push) - OpenWidth'(free_valid_o);
       held_q <= held_q + (push ? words_t'(seg_i.beats) : '0)
           - (free_valid_o ? words_t'(free_words_o) : '0);
       if (push) begin
@@ -78,30 +73,27 @@ module lup_lane_feeder_hring_props
   end
 
   // one tracked segment, from its push to the free of its words
-  logic pick;
+  logic [OpenWidth-1:0] open_q;
   logic tracked_q;
   seg_key_t key_q;
   logic [OpenWidth-1:0] ahead_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tracked_q <= 1'b0;
-      key_q     <= '0;
-      ahead_q   <= '0;
-    end else if (tracked_q) begin
-      if (free_valid_o) begin
-        if (ahead_q == '0) begin
-          tracked_q <= 1'b0;
-        end else begin
-          ahead_q <= ahead_q - 1'b1;
-        end
-      end
-    end else if (push && pick) begin
-      tracked_q <= 1'b1;
-      key_q     <= push_key;
-      ahead_q   <= open_q - OpenWidth'(free_valid_o);
-    end
-  end
+  lup_track_props #(
+    .key_t    (seg_key_t),
+    .OpenWidth(OpenWidth),
+    .PickEvery(4)
+  ) u_track (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .in_i    (push),
+    .in_key_i(push_key),
+    .out_i   (free_valid_o),
+    .pick_i  (),
+    .open_o  (open_q),
+    .held_o  (tracked_q),
+    .key_o   (key_q),
+    .ahead_o (ahead_q)
+  );
 
   // Segments not yet freed, oldest first: the free in flight, the frame whose second word
   // still loads, the next frame and the queue. Each starts where the one before it ends, and
@@ -176,20 +168,16 @@ module lup_lane_feeder_hring_props
     end
   end
 
+  lup_reset_props u_reset (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .settled_o(settled_q)
+  );
+
 `ifdef FORMAL
-  // pick stays undriven, so the proof chooses the tracked segment freely
-  logic init_q = 1'b1;
-
-  always @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
   // The read DMA hands on H segments of one basepoint of 1 to 16 columns each, in ring order and
   // within the ring, and the loader reports a word only for the load that waits for it.
   always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
     if (rst_ni) begin
       if (push) begin
         assume (seg_i.beats != '0 && seg_i.beats <= BeatsWidth'(2 * Users));
@@ -226,19 +214,7 @@ module lup_lane_feeder_hring_props
     end
   end
 `else
-  // a different segment is tracked every few segments in the simulator
-  logic [1:0] pick_count_q;
   int unsigned frees_checked = 0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_count_q <= '0;
-    end else begin
-      pick_count_q <= pick_count_q + 2'(push);
-    end
-  end
-
-  assign pick = pick_count_q == '0;
 
   always @(posedge clk_i) begin
     if (rst_ni && free_valid_o && tracked_q && ahead_q == '0) begin

@@ -13,7 +13,7 @@ prove: smtbmc yices
 cover: smtbmc boolector
 
 [script]
-read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 --top lup_lane_feeder_hseq lup_pkg.sv lup_fifo.sv lup_lane_feeder_occupancy.sv lup_lane_feeder_hseq.sv lup_lane_feeder_hseq_props.sv lup_lane_feeder_hseq_bind.sv
+read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 --top lup_lane_feeder_hseq lup_pkg.sv lup_fifo.sv lup_lane_feeder_occupancy.sv lup_lane_feeder_hseq.sv lup_reset_props.sv lup_stream_props.sv lup_bpu_busy_props.sv lup_lane_feeder_hseq_props.sv lup_lane_feeder_hseq_bind.sv
 prep -top lup_lane_feeder_hseq
 flatten
 delete -port lup_lane_feeder_hseq/o:*
@@ -26,5 +26,8 @@ build/formal/src/lup_pkg.sv
 build/formal/src/lup_fifo.sv
 build/formal/src/lup_lane_feeder_occupancy.sv
 build/formal/src/lup_lane_feeder_hseq.sv
+dv/formal/lup_reset_props.sv
+dv/formal/lup_stream_props.sv
+dv/formal/lup_bpu_busy_props.sv
 dv/formal/lup_lane_feeder_hseq_props.sv
 dv/formal/lup_lane_feeder_hseq_bind.sv

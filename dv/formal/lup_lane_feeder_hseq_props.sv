@@ -54,6 +54,15 @@ module lup_lane_feeder_hseq_props
   assign freed  = free_valid_o ? held_t'(free_words_o) : '0;
   assign aimed  = issue ? Bpus'(1) << issue_bpu : '0;
 
+  // units given an H frame and not yet done
+  lup_bpu_busy_props u_busy (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .aimed_i(aimed),
+    .done_i (bpu_done_i),
+    .busy_o (unit_busy_q)
+  );
+
   // words of every segment in the queue, the next frame, the frame still loading and the return
   // in flight
   logic queue_legal;
@@ -80,42 +89,40 @@ module lup_lane_feeder_hseq_props
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q      <= '0;
-      unit_busy_q <= '0;
       mid_frame_q <= 1'b0;
       count_q     <= '0;
     end else begin
       held_q      <= held_q + pushed - freed;
-      unit_busy_q <= (unit_busy_q & ~bpu_done_i) | aimed;
       mid_frame_q <= cur_valid && cur_count != LastIndex;
       count_q     <= cur_count;
     end
   end
 
+  // segments are held until taken
+  lup_stream_props #(
+    .data_t(seg_t)
+  ) u_seg_stream (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(seg_valid_i),
+    .ready_i(seg_ready_o),
+    .data_i (seg_i)
+  );
+
+  lup_reset_props u_reset (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .settled_o()
+  );
+
 `ifdef FORMAL
-  logic init_q = 1'b1;
-  logic seg_stall_q;
-  seg_t seg_q;
-
-  always @(posedge clk_i) begin
-    init_q      <= 1'b0;
-    seg_stall_q <= rst_ni && seg_valid_i && !seg_ready_o;
-    seg_q       <= seg_i;
-  end
-
-  // Segments are held until taken and hold one basepoint of 1 to 16 columns, a basepoint unit is
-  // done only while busy, and the loader reports a word only for the load that waits for it.
+  // Segments hold one basepoint of 1 to 16 columns, and the loader reports a word only for the
+  // load that waits for it.
   always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
     if (rst_ni) begin
-      if (seg_stall_q) begin
-        assume (seg_valid_i && seg_i == seg_q);
-      end
       if (seg_valid_i) begin
         assume (seg_i.beats != '0 && seg_i.beats <= BeatsWidth'(2 * Lanes));
       end
-      assume ((bpu_done_i & ~unit_busy_q) == '0);
       if (load_done_i) begin
         assume (load_done_word_i ? cur_loading : nxt_loading);
       end
@@ -126,8 +133,7 @@ module lup_lane_feeder_hseq_props
     if (rst_ni) begin
       assert (queue_legal);
 
-      // no H frame reaches a busy unit, and the design's busy units are those of the model
-      assert ((aimed & unit_busy_q) == '0);
+      // the design's busy units are those of the model
       assert (design_busy == unit_busy_q);
 
       // a frame holds the port for 64 consecutive rows, and the next one starts after its last
@@ -169,8 +175,8 @@ module lup_lane_feeder_hseq_props
   held_balanced_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     held_q == held_in_design && freed <= held_q);
 
-  h_to_idle_unit_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (aimed & unit_busy_q) == '0 && design_busy == unit_busy_q);
+  busy_matches_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    design_busy == unit_busy_q);
 
   frame_whole_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     mid_frame_q |-> cur_valid && cur_count == count_q + 1'b1);
@@ -179,11 +185,6 @@ module lup_lane_feeder_hseq_props
     issue |-> !cur_valid || cur_count == LastIndex);
 
   // the bench must keep the assumptions of the proof
-  seg_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seg_valid_i && !seg_ready_o |=> seg_valid_i && $stable(seg_i));
-
-  done_after_h_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (bpu_done_i & ~unit_busy_q) == '0);
 
   load_done_awaited_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_done_i |-> (load_done_word_i ? cur_loading : nxt_loading));

@@ -40,7 +40,7 @@ module lup_lane_feeder_props
 
   assign give = llr_credit_valid_i ? llr_credit_i : '0;
 
-  // units that took an H frame and have not signalled done
+  // H frames aimed at basepoint units, and the units still busy with one
   logic [Bpus-1:0] aimed;
   logic [Bpus-1:0] unit_busy_q;
 
@@ -60,11 +60,19 @@ module lup_lane_feeder_props
       beat_tag_o
   ) : '0;
 
+  // units that took an H frame and have not signalled done
+  lup_bpu_busy_props u_busy (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .aimed_i(aimed),
+    .done_i (bpu_done_i),
+    .busy_o (unit_busy_q)
+  );
+
   // The design marks a unit busy at the issue, one cycle before the first beat, and the next
   // item carries the units of its tag. These make the property inductive.
   logic busy_consistent;
   logic kinds_legal;
-
 
   always_comb begin
     kinds_legal = !nxt_valid || nxt_kind inside {SegH, SegY, SegEoj};
@@ -87,40 +95,37 @@ module lup_lane_feeder_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_q      <= '0;
-      unit_busy_q <= '0;
+      owed_q <= '0;
     end else begin
-      owed_q      <= owed_q + owed_t'(credit_take) - owed_t'(give);
-      unit_busy_q <= (unit_busy_q & ~bpu_done_i) | aimed;
+      owed_q <= owed_q + owed_t'(credit_take) - owed_t'(give);
     end
   end
+
+  // segments are held until taken
+  lup_stream_props #(
+    .data_t(seg_t)
+  ) u_seg_stream (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(seg_valid_i),
+    .ready_i(seg_ready_o),
+    .data_i (seg_i)
+  );
+
+  lup_reset_props u_reset (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .settled_o()
+  );
 
 `ifdef FORMAL
-  logic init_q = 1'b1;
-  logic seg_stall_q;
-  seg_t seg_q;
-
-  always @(posedge clk_i) begin
-    init_q      <= 1'b0;
-    seg_stall_q <= rst_ni && seg_valid_i && !seg_ready_o;
-    seg_q       <= seg_i;
-  end
-
-  // segments are held until taken, the LLR unit returns only entries it holds,
-  // and a basepoint unit is done only after an H frame
+  // segments have a legal kind, and the LLR unit returns only entries it holds
   always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
     if (rst_ni) begin
-      if (seg_stall_q) begin
-        assume (seg_valid_i && seg_i == seg_q);
-      end
       if (seg_valid_i) begin
         assume (seg_i.kind inside {SegH, SegY, SegEoj});
       end
       assume (owed_t'(give) <= owed_q);
-      assume ((bpu_done_i & ~unit_busy_q) == '0);
     end
   end
 
@@ -131,8 +136,7 @@ module lup_lane_feeder_props
       assert (owed_q <= owed_t'(CreditStart));
       assert (credit_take <= credit_q);
 
-      // no H frame reaches a basepoint unit that is still busy
-      assert ((aimed & unit_busy_q) == '0);
+      // the design's busy units are those of the model
       assert (busy_consistent);
     end
   end
@@ -172,24 +176,16 @@ module lup_lane_feeder_props
   credit_not_negative_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     credit_take <= credit_q);
 
-  h_to_idle_unit_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (aimed & unit_busy_q) == '0);
-
   busy_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     busy_consistent);
 
   // the bench must keep the assumptions of the proof
-  seg_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seg_valid_i && !seg_ready_o |=> seg_valid_i && $stable(seg_i));
-
   seg_kind_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     seg_valid_i |-> seg_i.kind inside {SegH, SegY, SegEoj});
 
   credit_returned_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     owed_t'(give) <= owed_q);
 
-  done_after_h_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (bpu_done_i & ~unit_busy_q) == '0);
   // verilog_format: on
 `endif
 

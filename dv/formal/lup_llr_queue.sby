@@ -33,13 +33,13 @@ data16: smtbmc yices
 cover: smtbmc boolector
 
 [script]
-order: read_slang -D FORMAL -D PROVE_ORDER --top lup_llr_queue lup_pkg.sv lup_fifo.sv fakeram7_64x256.sv fakeram7_256x256.sv lup_ram_sp.sv lup_llr_queue.sv lup_llr_queue_props.sv lup_llr_queue_bind.sv
-credit: read_slang -D FORMAL -D PROVE_CREDIT --top lup_llr_queue lup_pkg.sv lup_fifo.sv fakeram7_64x256.sv fakeram7_256x256.sv lup_ram_sp.sv lup_llr_queue.sv lup_llr_queue_props.sv lup_llr_queue_bind.sv
-credit16: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_CREDIT -G Cfg=lup_pkg::CfgL16 --top lup_llr_queue lup_pkg.sv lup_fifo.sv fakeram7_64x256.sv fakeram7_256x256.sv lup_ram_sp.sv lup_llr_queue.sv lup_llr_queue_props.sv lup_llr_queue_bind.sv
-order16: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_ORDER -G Cfg=lup_pkg::CfgL16 --top lup_llr_queue lup_pkg.sv lup_fifo.sv fakeram7_64x256.sv fakeram7_256x256.sv lup_ram_sp.sv lup_llr_queue.sv lup_llr_queue_props.sv lup_llr_queue_bind.sv
-data: read_slang -D FORMAL -D PROVE_ORDER -D PROVE_CREDIT -D PROVE_DATA --top lup_llr_queue_formal lup_pkg.sv lup_fifo.sv fakeram7_64x256.sv fakeram7_256x256.sv lup_ram_sp.sv lup_llr_queue.sv lup_llr_queue_props.sv lup_llr_queue_bind.sv lup_llr_queue_formal.sv
-data16: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_ORDER -D PROVE_CREDIT -D PROVE_DATA --top lup_llr_queue_formal lup_pkg.sv lup_fifo.sv fakeram7_64x256.sv fakeram7_256x256.sv lup_ram_sp.sv lup_llr_queue.sv lup_llr_queue_props.sv lup_llr_queue_bind.sv lup_llr_queue_formal.sv
-cover: read_slang -D FORMAL --top lup_llr_queue_formal lup_pkg.sv lup_fifo.sv fakeram7_64x256.sv fakeram7_256x256.sv lup_ram_sp.sv lup_llr_queue.sv lup_llr_queue_props.sv lup_llr_queue_bind.sv lup_llr_queue_formal.sv
+order: read_slang -D FORMAL -D PROVE_ORDER --top lup_llr_queue lup_pkg.sv lup_fifo.sv fakeram7_64x256.sv fakeram7_256x256.sv lup_ram_sp.sv lup_llr_queue.sv lup_reset_props.sv lup_track_props.sv lup_llr_queue_props.sv lup_llr_queue_bind.sv
+credit: read_slang -D FORMAL -D PROVE_CREDIT --top lup_llr_queue lup_pkg.sv lup_fifo.sv fakeram7_64x256.sv fakeram7_256x256.sv lup_ram_sp.sv lup_llr_queue.sv lup_reset_props.sv lup_track_props.sv lup_llr_queue_props.sv lup_llr_queue_bind.sv
+credit16: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_CREDIT -G Cfg=lup_pkg::CfgL16 --top lup_llr_queue lup_pkg.sv lup_fifo.sv fakeram7_64x256.sv fakeram7_256x256.sv lup_ram_sp.sv lup_llr_queue.sv lup_reset_props.sv lup_track_props.sv lup_llr_queue_props.sv lup_llr_queue_bind.sv
+order16: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_ORDER -G Cfg=lup_pkg::CfgL16 --top lup_llr_queue lup_pkg.sv lup_fifo.sv fakeram7_64x256.sv fakeram7_256x256.sv lup_ram_sp.sv lup_llr_queue.sv lup_reset_props.sv lup_track_props.sv lup_llr_queue_props.sv lup_llr_queue_bind.sv
+data: read_slang -D FORMAL -D PROVE_ORDER -D PROVE_CREDIT -D PROVE_DATA --top lup_llr_queue_formal lup_pkg.sv lup_fifo.sv fakeram7_64x256.sv fakeram7_256x256.sv lup_ram_sp.sv lup_llr_queue.sv lup_reset_props.sv lup_track_props.sv lup_llr_queue_props.sv lup_llr_queue_bind.sv lup_llr_queue_formal.sv
+data16: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_ORDER -D PROVE_CREDIT -D PROVE_DATA --top lup_llr_queue_formal lup_pkg.sv lup_fifo.sv fakeram7_64x256.sv fakeram7_256x256.sv lup_ram_sp.sv lup_llr_queue.sv lup_reset_props.sv lup_track_props.sv lup_llr_queue_props.sv lup_llr_queue_bind.sv lup_llr_queue_formal.sv
+cover: read_slang -D FORMAL --top lup_llr_queue_formal lup_pkg.sv lup_fifo.sv fakeram7_64x256.sv fakeram7_256x256.sv lup_ram_sp.sv lup_llr_queue.sv lup_reset_props.sv lup_track_props.sv lup_llr_queue_props.sv lup_llr_queue_bind.sv lup_llr_queue_formal.sv
 order: prep -top lup_llr_queue
 credit: prep -top lup_llr_queue
 credit16: prep -top lup_llr_queue
@@ -63,6 +63,8 @@ build/formal/src/fakeram7_64x256.sv
 build/formal/src/fakeram7_256x256.sv
 build/formal/src/lup_ram_sp.sv
 build/formal/src/lup_llr_queue.sv
+dv/formal/lup_reset_props.sv
+dv/formal/lup_track_props.sv
 dv/formal/lup_llr_queue_props.sv
 dv/formal/lup_llr_queue_bind.sv
 dv/formal/lup_llr_queue_formal.sv

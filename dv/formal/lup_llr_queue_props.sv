@@ -118,52 +118,51 @@ module lup_llr_queue_props
 
   // entries pushed and not yet out, and the feeder's view: pushed less credits returned
   logic settled_q;
-  logic [OpenWidth-1:0] open_q;
   logic [OpenWidth-1:0] held_q;
   logic left_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      settled_q <= 1'b0;
-      open_q    <= '0;
-      held_q    <= '0;
-      left_q    <= 1'b0;
+      held_q <= '0;
+      left_q <= 1'b0;
     end else begin
-      settled_q <= 1'b1;
-      open_q <= open_q + OpenWidth'(push_i) - OpenWidth'(leave);
       held_q <= held_q + OpenWidth'(push_i) - (credit_valid_o ? OpenWidth'(credit_entries_o) : '0);
       left_q <= leave;
     end
   end
 
-  // one tracked entry, from the push to the output
-  logic pick;
+  // one tracked entry, from the push to the output, with the data slot written for it
+  typedef struct packed {
+    entry_key_t            key;
+    logic [EntryWidth-1:0] entry;
+  } track_key_t;
+
+  logic [OpenWidth-1:0] open_q;
   logic tracked_q;
+  track_key_t track_q;
   entry_key_t key_q;
   logic [OpenWidth-1:0] ahead_q;
   logic [EntryWidth-1:0] entry_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tracked_q <= 1'b0;
-      key_q     <= '0;
-      ahead_q   <= '0;
-      entry_q   <= '0;
-    end else if (tracked_q) begin
-      if (leave) begin
-        if (ahead_q == '0) begin
-          tracked_q <= 1'b0;
-        end else begin
-          ahead_q <= ahead_q - 1'b1;
-        end
-      end
-    end else if (push_i && pick) begin
-      tracked_q <= 1'b1;
-      key_q     <= push_key;
-      ahead_q   <= open_q - OpenWidth'(leave);
-      entry_q   <= wr_entry;
-    end
-  end
+  lup_track_props #(
+    .key_t    (track_key_t),
+    .OpenWidth(OpenWidth),
+    .PickEvery(4)
+  ) u_track (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .in_i    (push_i),
+    .in_key_i(track_key_t'{push_key, wr_entry}),
+    .out_i   (leave),
+    .pick_i  (),
+    .open_o  (open_q),
+    .held_o  (tracked_q),
+    .key_o   (track_q),
+    .ahead_o (ahead_q)
+  );
+
+  assign key_q   = track_q.key;
+  assign entry_q = track_q.entry;
 
   // the tracked chunk is the one whose words are read now
   logic tracked_read;
@@ -241,21 +240,17 @@ module lup_llr_queue_props
     end
   end
 
+  lup_reset_props u_reset (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .settled_o(settled_q)
+  );
+
 `ifdef FORMAL
-  // pick stays undriven, so the proof chooses the tracked entry freely
-  logic init_q = 1'b1;
-
-  always @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
   // The LLR walk pushes an entry, or writes the words of its next chunk, only with a
   // credit in hand, and its pipeline is empty in the first cycle out of reset. A chunk
   // carries 2, 4, 6 or 8 bits of each LLR.
   always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
     if (rst_ni) begin
       if (push_i || word_write_i) begin
         assume (settled_q && held_q < OpenWidth'(QueueEntries));
@@ -313,21 +308,9 @@ module lup_llr_queue_props
     end
   end
 `else
-  // a different entry is tracked every few entries in the simulator
-  logic [1:0] pick_count_q;
   int unsigned entries_checked = 0;
   int unsigned tokens_checked = 0;
   int unsigned reads_checked = 0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_count_q <= '0;
-    end else begin
-      pick_count_q <= pick_count_q + 2'(push_i);
-    end
-  end
-
-  assign pick = pick_count_q == '0;
 
   always @(posedge clk_i) begin
     if (rst_ni && leave && tracked_q && ahead_q == '0) begin

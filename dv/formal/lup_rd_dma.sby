@@ -25,11 +25,11 @@ credit: smtbmc yices
 cover: smtbmc boolector
 
 [script]
-order: read_slang -D FORMAL -D PROVE_ORDER --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
-limit: read_slang -D FORMAL -D PROVE_LIMIT --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
-staging: read_slang -D FORMAL -D PROVE_STAGING --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
-credit: read_slang -D FORMAL -D PROVE_CREDIT --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
-cover: read_slang -D FORMAL --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
+order: read_slang -D FORMAL -D PROVE_ORDER --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_reset_props.sv lup_stream_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
+limit: read_slang -D FORMAL -D PROVE_LIMIT --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_reset_props.sv lup_stream_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
+staging: read_slang -D FORMAL -D PROVE_STAGING --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_reset_props.sv lup_stream_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
+credit: read_slang -D FORMAL -D PROVE_CREDIT --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_reset_props.sv lup_stream_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
+cover: read_slang -D FORMAL --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_reset_props.sv lup_stream_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
 prep -top lup_rd_dma
 flatten
 delete -port lup_rd_dma/o:*
@@ -47,6 +47,10 @@ build/formal/src/lup_rd_dma_hwalk.sv
 build/formal/src/lup_rd_dma_split.sv
 build/formal/src/lup_rd_dma_hstream.sv
 build/formal/src/lup_rd_dma.sv
+dv/formal/lup_reset_props.sv
+dv/formal/lup_stream_props.sv
+dv/formal/lup_track_props.sv
+dv/formal/lup_rd_dma_job_props.sv
 dv/formal/lup_rd_dma_order_props.sv
 dv/formal/lup_rd_dma_props.sv
 dv/formal/lup_rd_dma_bind.sv

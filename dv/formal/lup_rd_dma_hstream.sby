@@ -25,11 +25,11 @@ credit: smtbmc yices
 cover: smtbmc boolector
 
 [script]
-order: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_ORDER --top lup_rd_dma_hstream lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma_order_props.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
-walk: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_WALK --top lup_rd_dma_hstream lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma_order_props.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
-layout: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_LAYOUT --top lup_rd_dma_hstream lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma_order_props.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
-credit: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_CREDIT --top lup_rd_dma_hstream lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma_order_props.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
-cover: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 --top lup_rd_dma_hstream lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma_order_props.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
+order: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_ORDER --top lup_rd_dma_hstream lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_reset_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
+walk: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_WALK --top lup_rd_dma_hstream lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_reset_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
+layout: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_LAYOUT --top lup_rd_dma_hstream lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_reset_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
+credit: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_CREDIT --top lup_rd_dma_hstream lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_reset_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
+cover: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 --top lup_rd_dma_hstream lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_reset_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
 prep -top lup_rd_dma_hstream
 flatten
 delete -port lup_rd_dma_hstream/o:*
@@ -45,6 +45,9 @@ build/formal/src/lup_rd_dma_credit.sv
 build/formal/src/lup_rd_dma_hwalk.sv
 build/formal/src/lup_rd_dma_split.sv
 build/formal/src/lup_rd_dma_hstream.sv
+dv/formal/lup_reset_props.sv
+dv/formal/lup_track_props.sv
+dv/formal/lup_rd_dma_job_props.sv
 dv/formal/lup_rd_dma_order_props.sv
 dv/formal/lup_rd_dma_hstream_props.sv
 dv/formal/lup_rd_dma_hstream_bind.sv

@@ -54,10 +54,8 @@ module lup_rd_dma_hstream_props
   localparam int unsigned BeatsWidth = SegBeatsWidth;
   localparam int unsigned SeqWidth = HStgAddrWidth + 2;
   localparam int unsigned OpenWidth = $clog2(SegCredits + 1) + 1;
-  localparam int unsigned CountWidth = 8;
   localparam int unsigned WordsWidth = HStgAddrWidth + 4;
 
-  typedef logic [CountWidth-1:0] count_t;
   typedef logic [WordsWidth-1:0] words_t;
 
   // views of the design's queue entries
@@ -119,12 +117,6 @@ module lup_rd_dma_hstream_props
     return words_t'(view.beats);
   endfunction
 
-  function automatic words_t beats_of_order(logic [OrderBits-1:0] bits);
-    order_view_t view;
-    view = order_view_t'(bits);
-    return words_t'(view.beats);
-  endfunction
-
   // a segment holds two beats for each of its columns, at most 16 columns
   function automatic logic beats_ok(logic [BeatsWidth-1:0] beats);
     return beats != '0 && beats <= BeatsWidth'(2 * Users);
@@ -138,9 +130,8 @@ module lup_rd_dma_hstream_props
   assign walk_key  = key_of_walk(walk_seg);
   assign walk_view = walk_view_t'(walk_seg);
 
-  // segments walked and not yet handed on, ring words reserved and handed on, and one
-  // tracked segment
-  logic pick;
+  // Segments walked and not yet handed on, ring words reserved and handed on, one tracked
+  // segment, and the accounting of the walk queue, splitter, order queue and output buffer.
   logic settled_q;
   logic [OpenWidth-1:0] seg_open_q;
   words_t reserved_q;
@@ -148,37 +139,77 @@ module lup_rd_dma_hstream_props
   logic held_q;
   seg_key_t key_q;
   logic [OpenWidth-1:0] ahead_q;
+  words_t inflight_words;
+  logic stream_consistent;
+  logic segments_consistent;
+  logic tracked_consistent;
+  walk_view_t split_view;
+  seg_key_t walk_keys[WalkDepth];
+  logic walk_ok[WalkDepth];
+  seg_key_t order_keys[SegCredits];
+
+  assign split_view = walk_view_t'(split_seg);
+
+  for (genvar i = 0; i < WalkDepth; i++) begin : g_walk_keys
+    assign walk_keys[i] = key_of_walk(walk_mem[i]);
+    assign walk_ok[i]   = beats_ok(SegBeatsWidth'(beats_of_walk(walk_mem[i])));
+  end
+
+  for (genvar i = 0; i < SegCredits; i++) begin : g_order_keys
+    assign order_keys[i] = key_of_order(order_mem[i]);
+  end
 
   lup_rd_dma_order_props #(
     .key_t     (seg_key_t),
     .SegCredits(SegCredits),
+    .WalkDepth (WalkDepth),
     .WordsWidth(WordsWidth),
     .FreeWidth (HStgAddrWidth + 1)
   ) u_order_props (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .walk_valid_i(walk_valid),
-    .walk_key_i  (walk_key),
-    .walk_words_i(words_t'(walk_key.beats)),
-    .pick_i      (pick),
-    .seg_done_i  (seg_done),
-    .seg_words_i (words_t'(seg_o.beats)),
-    .free_valid_i(hstg_free_valid_i),
-    .free_words_i(hstg_free_words_i),
-    .settled_o   (settled_q),
-    .seg_open_o  (seg_open_q),
-    .reserved_o  (reserved_q),
-    .unfreed_o   (unfreed_q),
-    .held_o      (held_q),
-    .key_o       (key_q),
-    .ahead_o     (ahead_q)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .walk_valid_i         (walk_valid),
+    .walk_key_i           (walk_key),
+    .seg_done_i           (seg_done),
+    .free_valid_i         (hstg_free_valid_i),
+    .free_words_i         (hstg_free_words_i),
+    .seg_credit_i         (seg_credit),
+    .walk_mem_i           (walk_keys),
+    .walk_ok_i            (walk_ok),
+    .walk_rd_ptr_i        (walk_rd_ptr),
+    .walk_wr_ptr_i        (walk_wr_ptr),
+    .walk_count_i         (walk_count),
+    .walk_ready_i         (walk_ready),
+    .split_active_i       (split_active),
+    .split_key_i          (key_of_walk(split_seg)),
+    .split_ok_i           (beats_ok(split_view.beats)),
+    .order_mem_i          (order_keys),
+    .order_rd_ptr_i       (order_rd_ptr),
+    .order_wr_ptr_i       (order_wr_ptr),
+    .order_count_i        (order_count),
+    .order_ready_i        (order_ready),
+    .seg_out_valid_i      (seg_valid_o),
+    .seg_skid_valid_i     (seg_skid_valid),
+    .seg_in_ready_i       (seg_in_ready),
+    .seg_out_key_i        (key_of_seg(seg_o)),
+    .seg_skid_key_i       (key_of_seg(seg_skid_data)),
+    .settled_o            (settled_q),
+    .seg_open_o           (seg_open_q),
+    .reserved_o           (reserved_q),
+    .unfreed_o            (unfreed_q),
+    .held_o               (held_q),
+    .key_o                (key_q),
+    .ahead_o              (ahead_q),
+    .inflight_words_o     (inflight_words),
+    .queues_consistent_o  (stream_consistent),
+    .segments_consistent_o(segments_consistent),
+    .tracked_consistent_o (tracked_consistent)
   );
 
   // walk order of each slot: basepoint units rise within a group, groups rise by one
   logic [Slots-1:0] first_q;
   group_t [Slots-1:0] last_group_q;
   logic [Slots-1:0][BpuIdxWidth-1:0] last_unit_q;
-  job_ctx_array_t ctx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,7 +229,6 @@ module lup_rd_dma_hstream_props
   addr_t [Slots-1:0] end_q;
 
   always_ff @(posedge clk_i) begin
-    ctx_q <= job_ctx_i;
     if (walk_valid) begin
       last_group_q[walk_view.slot] <= walk_view.group;
       last_unit_q[walk_view.slot] <= BpuIdxWidth'(walk_view.index);
@@ -257,144 +287,32 @@ module lup_rd_dma_hstream_props
     end
   end
 
-  // Accounting of every queue and buffer, and the place of the tracked segment, which make
-  // the properties inductive.
-  count_t seg_skid_count;
-  count_t seg_position;
-  words_t inflight_words;
-  walk_view_t split_view;
+  // only H segments in the output buffer
   logic queues_consistent;
-  logic segments_consistent;
-  logic tracked_consistent;
 
-  assign split_view = walk_view_t'(split_seg);
+  assign queues_consistent = stream_consistent && (!seg_valid_o || seg_o.kind == SegH)
+      && (!seg_skid_valid || seg_skid_data.kind == SegH);
 
-  function automatic logic fifo_ok(count_t count, logic ready, logic settled, count_t depth,
-                                   logic pointers_ok);
-    return count <= depth && pointers_ok
-        && (settled ? ready == (count != depth) : !ready && count == '0);
-  endfunction
-
-  always_comb begin
-    seg_skid_count = count_t'(seg_valid_o) + count_t'(seg_skid_valid);
-
-    queues_consistent = fifo_ok(
-      count_t'(walk_count),
-      walk_ready,
-      settled_q,
-      count_t'(WalkDepth),
-      walk_wr_ptr == WalkPtrWidth'(walk_rd_ptr + walk_count)
-    );
-    queues_consistent &= fifo_ok(
-        count_t'(order_count),
-        order_ready,
-        settled_q,
-        count_t'(SegCredits),
-        order_wr_ptr == OrderPtrWidth'(order_rd_ptr + order_count)
-    );
-    queues_consistent &= !seg_skid_valid || seg_valid_o;
-    queues_consistent &= (!seg_valid_o || seg_o.kind == SegH)
-        && (!seg_skid_valid || seg_skid_data.kind == SegH);
-    if (settled_q) begin
-      queues_consistent &= seg_in_ready == !seg_skid_valid;
-    end else begin
-      queues_consistent &= !seg_in_ready && !seg_valid_o && !split_active && seg_open_q == '0;
-      queues_consistent &= reserved_q == '0 && unfreed_q == '0;
-    end
-
-    inflight_words = split_active ? words_t'(split_view.beats) : '0;
-    if (seg_valid_o) begin
-      inflight_words += words_t'(seg_o.beats);
-    end
-    if (seg_skid_valid) begin
-      inflight_words += words_t'(seg_skid_data.beats);
-    end
-    for (int i = 0; i < SegCredits; i++) begin
-      if (count_t'(OrderPtrWidth'(i - order_rd_ptr)) < count_t'(order_count)) begin
-        inflight_words += beats_of_order(order_mem[i]);
-      end
-    end
-    for (int i = 0; i < WalkDepth; i++) begin
-      if (count_t'(WalkPtrWidth'(i - walk_rd_ptr)) < count_t'(walk_count)) begin
-        inflight_words += beats_of_walk(walk_mem[i]);
-      end
-    end
-
-    segments_consistent = count_t'(seg_open_q) == count_t'(walk_count) + count_t'(split_active)
-        + count_t'(order_count) + seg_skid_count
-        && count_t'(seg_credit) + count_t'(seg_open_q) == count_t'(SegCredits)
-        && (!split_active || beats_ok(split_view.beats));
-    for (int i = 0; i < WalkDepth; i++) begin
-      if (count_t'(WalkPtrWidth'(i - walk_rd_ptr)) < count_t'(walk_count)) begin
-        segments_consistent &= beats_ok(SegBeatsWidth'(beats_of_walk(walk_mem[i])));
-      end
-    end
-
-    // the tracked segment sits at its turn: output buffer, order queue, splitter, walk queue
-    tracked_consistent = ahead_q < seg_open_q;
-    seg_position = count_t'(ahead_q);
-    if (seg_position < seg_skid_count) begin
-      tracked_consistent &= key_of_seg(ahead_q == '0 ? seg_o : seg_skid_data) == key_q;
-    end else begin
-      seg_position -= seg_skid_count;
-      if (seg_position < count_t'(order_count)) begin
-        tracked_consistent &= key_of_order(order_mem[OrderPtrWidth'(order_rd_ptr+seg_position)]) ==
-            key_q;
-      end else begin
-        seg_position -= count_t'(order_count);
-        if (seg_position < count_t'(split_active)) begin
-          tracked_consistent &= key_of_walk(split_seg) == key_q;
-        end else begin
-          seg_position -= count_t'(split_active);
-          tracked_consistent &= key_of_walk(
-              walk_mem[WalkPtrWidth'(walk_rd_ptr+seg_position)]
-          ) == key_q;
-        end
-      end
-    end
-  end
-
-  function automatic logic ctx_in_range(job_ctx_t ctx);
-    return ctx.groups != '0 && ctx.nsym != '0 && ctx.users != '0
-        && ctx.users <= ctx.columns && ctx.columns <= UserCntWidth'(Users);
-  endfunction
-
-  // the job engine holds a context while its slot is walked
-  logic ctx_held;
-
-  always_comb begin
-    ctx_held = 1'b1;
-    for (int s = 0; s < Slots; s++) begin
-      if (walk_started[s]) begin
-        ctx_held &= job_ctx_i[s] == ctx_q[s];
-      end
-    end
-  end
+  // the engine starts only an idle slot with a context in range and holds it while the slot
+  // is walked
+  lup_rd_dma_job_props #(
+    .HoldCtx(1'b1),
+    .WithH  (1'b0)
+  ) u_job (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .settled_i  (settled_q),
+    .job_ctx_i  (job_ctx_i),
+    .job_start_i(job_start_i),
+    .kill_i     (kill_i),
+    .started_i  (walk_started),
+    .last_kill_o()
+  );
 
 `ifdef FORMAL
-  // pick stays undriven, so the proof chooses the tracked segment freely
-  logic init_q = 1'b1;
-
-  always @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
-  // The engine starts only an idle slot with a context in range and holds it while the slot
-  // is walked, and the feeder frees only words of segments handed to it.
+  // the feeder frees only words of segments handed to it
   always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
     if (rst_ni) begin
-      for (int s = 0; s < Slots; s++) begin
-        assume (ctx_in_range(job_ctx_i[s]));
-      end
-      if (settled_q) begin
-        assume (ctx_held);
-      end
-      if (job_start_i.valid) begin
-        assume (!walk_started[job_start_i.slot]);
-      end
       if (hstg_free_valid_i) begin
         assume (words_t'(hstg_free_words_i) <= unfreed_q);
       end
@@ -458,20 +376,8 @@ module lup_rd_dma_hstream_props
     end
   end
 `else
-  // a different segment is tracked every few segments in the simulator
-  logic [1:0] pick_count_q;
   int unsigned segments_checked = 0;
   int unsigned walked_checked = 0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_count_q <= '0;
-    end else begin
-      pick_count_q <= pick_count_q + 2'(walk_valid);
-    end
-  end
-
-  assign pick = pick_count_q == '0;
 
   always @(posedge clk_i) begin
     if (rst_ni && seg_done && held_q && ahead_q == '0) begin
@@ -532,13 +438,6 @@ module lup_rd_dma_hstream_props
     walker_consistent);
 
   // the bench must keep the assumptions of the proof
-  hctx_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    settled_q |-> ctx_held);
-
-  hstart_idle_slot_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_start_i.valid |-> !walk_started[job_start_i.slot]
-    && ctx_in_range(job_ctx_i[job_start_i.slot]));
-
   hfree_after_hand_on_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     hstg_free_valid_i |-> words_t'(hstg_free_words_i) <= unfreed_q);
   // verilog_format: on

@@ -29,12 +29,12 @@ ywalk: smtbmc yices
 cover: smtbmc boolector
 
 [script]
-order: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_ORDER -G Cfg=lup_pkg::CfgL16 --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
-limit: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_LIMIT -G Cfg=lup_pkg::CfgL16 --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
-staging: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_STAGING -G Cfg=lup_pkg::CfgL16 --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
-credit: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_CREDIT -G Cfg=lup_pkg::CfgL16 --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
-ywalk: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_YWALK -G Cfg=lup_pkg::CfgL16 --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_rd_dma_walk_props.sv lup_rd_dma_walk_bind.sv
-cover: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -G Cfg=lup_pkg::CfgL16 --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv lup_rd_dma_walk_props.sv lup_rd_dma_walk_bind.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
+order: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_ORDER -G Cfg=lup_pkg::CfgL16 --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_reset_props.sv lup_stream_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
+limit: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_LIMIT -G Cfg=lup_pkg::CfgL16 --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_reset_props.sv lup_stream_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
+staging: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_STAGING -G Cfg=lup_pkg::CfgL16 --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_reset_props.sv lup_stream_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
+credit: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_CREDIT -G Cfg=lup_pkg::CfgL16 --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_reset_props.sv lup_stream_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
+ywalk: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_YWALK -G Cfg=lup_pkg::CfgL16 --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_reset_props.sv lup_rd_dma_job_props.sv lup_rd_dma_walk_props.sv lup_rd_dma_walk_bind.sv
+cover: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -G Cfg=lup_pkg::CfgL16 --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_reset_props.sv lup_stream_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv lup_rd_dma_walk_props.sv lup_rd_dma_walk_bind.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
 prep -top lup_rd_dma
 flatten
 delete -port lup_rd_dma/o:*
@@ -52,6 +52,10 @@ build/formal/src/lup_rd_dma_hwalk.sv
 build/formal/src/lup_rd_dma_split.sv
 build/formal/src/lup_rd_dma_hstream.sv
 build/formal/src/lup_rd_dma.sv
+dv/formal/lup_reset_props.sv
+dv/formal/lup_stream_props.sv
+dv/formal/lup_track_props.sv
+dv/formal/lup_rd_dma_job_props.sv
 dv/formal/lup_rd_dma_order_props.sv
 dv/formal/lup_rd_dma_props.sv
 dv/formal/lup_rd_dma_bind.sv

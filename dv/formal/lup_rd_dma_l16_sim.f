@@ -1,4 +1,8 @@
 -f dv/unit/rd_dma/test_l16.f
+dv/formal/lup_reset_props.sv
+dv/formal/lup_stream_props.sv
+dv/formal/lup_track_props.sv
+dv/formal/lup_rd_dma_job_props.sv
 dv/formal/lup_rd_dma_order_props.sv
 dv/formal/lup_rd_dma_props.sv
 dv/formal/lup_rd_dma_bind.sv

@@ -162,18 +162,6 @@ module lup_rd_dma_props
     return '{view.kind, view.slot, view.group, view.index, view.base, view.beats};
   endfunction
 
-  function automatic words_t beats_of_order(logic [OrderBits-1:0] bits);
-    order_view_t view;
-    view = order_view_t'(bits);
-    return words_t'(view.beats);
-  endfunction
-
-  function automatic words_t beats_of_walk(logic [WalkBits-1:0] bits);
-    walk_view_t view;
-    view = walk_view_t'(bits);
-    return words_t'(view.beats);
-  endfunction
-
   function automatic logic [LenWidth-1:0] len_of_track(logic [TrackBits-1:0] bits);
     track_view_t view;
     view = track_view_t'(bits);
@@ -244,9 +232,8 @@ module lup_rd_dma_props
     end
   end
 
-  // segments walked and not yet handed on, ring words reserved and handed on, and one
-  // tracked segment
-  logic pick;
+  // Segments walked and not yet handed on, ring words reserved and handed on, one tracked
+  // segment, and the accounting of the walk queue, splitter, order queue and output buffer.
   seg_key_t walk_key;
   logic settled_q;
   logic [OpenWidth-1:0] seg_open_q;
@@ -255,30 +242,73 @@ module lup_rd_dma_props
   logic held_q;
   seg_key_t key_q;
   logic [OpenWidth-1:0] ahead_q;
+  words_t inflight_words;
+  logic stream_consistent;
+  logic stream_segments_consistent;
+  logic tracked_consistent;
+  seg_key_t walk_keys[WalkDepth];
+  logic walk_ok[WalkDepth];
+  seg_key_t order_keys[SegCredits];
+
+  function automatic logic walk_entry_ok(walk_view_t view);
+    return view.kind inside {SegH, SegY, SegEoj}
+        && (view.kind == SegEoj || (view.beats != '0 && view.beats <= BeatsWidth'(32)));
+  endfunction
+
+  for (genvar i = 0; i < WalkDepth; i++) begin : g_walk_keys
+    assign walk_keys[i] = key_of_walk(walk_mem[i]);
+    assign walk_ok[i]   = walk_entry_ok(walk_view_t'(walk_mem[i]));
+  end
+
+  for (genvar i = 0; i < SegCredits; i++) begin : g_order_keys
+    assign order_keys[i] = key_of_order(order_mem[i]);
+  end
 
   lup_rd_dma_order_props #(
     .key_t     (seg_key_t),
     .SegCredits(SegCredits),
+    .WalkDepth (WalkDepth),
     .WordsWidth(WordsWidth),
     .FreeWidth (StgAddrWidth + 1)
   ) u_order_props (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .walk_valid_i(walk_valid),
-    .walk_key_i  (walk_key),
-    .walk_words_i(words_t'(walk_key.beats)),
-    .pick_i      (pick),
-    .seg_done_i  (seg_done),
-    .seg_words_i (words_t'(seg_o.beats)),
-    .free_valid_i(stg_free_valid_i),
-    .free_words_i(stg_free_words_i),
-    .settled_o   (settled_q),
-    .seg_open_o  (seg_open_q),
-    .reserved_o  (reserved_q),
-    .unfreed_o   (unfreed_q),
-    .held_o      (held_q),
-    .key_o       (key_q),
-    .ahead_o     (ahead_q)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .walk_valid_i         (walk_valid),
+    .walk_key_i           (walk_key),
+    .seg_done_i           (seg_done),
+    .free_valid_i         (stg_free_valid_i),
+    .free_words_i         (stg_free_words_i),
+    .seg_credit_i         (seg_credit),
+    .walk_mem_i           (walk_keys),
+    .walk_ok_i            (walk_ok),
+    .walk_rd_ptr_i        (walk_rd_ptr),
+    .walk_wr_ptr_i        (walk_wr_ptr),
+    .walk_count_i         (walk_count),
+    .walk_ready_i         (walk_ready),
+    .split_active_i       (split_active),
+    .split_key_i          (key_of_walk(split_seg)),
+    .split_ok_i           (walk_entry_ok(split_view)),
+    .order_mem_i          (order_keys),
+    .order_rd_ptr_i       (order_rd_ptr),
+    .order_wr_ptr_i       (order_wr_ptr),
+    .order_count_i        (order_count),
+    .order_ready_i        (order_ready),
+    .seg_out_valid_i      (seg_out_valid),
+    .seg_skid_valid_i     (seg_skid_valid),
+    .seg_in_ready_i       (seg_in_ready),
+    .seg_out_key_i        (key_of_seg(seg_out_data)),
+    .seg_skid_key_i       (key_of_seg(seg_skid_data)),
+    .settled_o            (settled_q),
+    .seg_open_o           (seg_open_q),
+    .reserved_o           (reserved_q),
+    .unfreed_o            (unfreed_q),
+    .held_o               (held_q),
+    .key_o                (key_q),
+    .ahead_o              (ahead_q),
+    .inflight_words_o     (inflight_words),
+    .queues_consistent_o  (stream_consistent),
+    .segments_consistent_o(stream_segments_consistent),
+    .tracked_consistent_o (tracked_consistent)
   );
 
   assign walk_key = key_of_walk(walk_seg);
@@ -309,15 +339,11 @@ module lup_rd_dma_props
     end
   end
 
-  // Accounting of every queue and buffer, and the place of the tracked segment and of the
-  // bursts, which make the properties inductive.
-  count_t seg_skid_count;
+  // Accounting of the tracker, the memory model and the AR buffer, which with that of the
+  // segment stream makes the properties inductive.
   count_t ar_skid_count;
-  count_t seg_position;
-  words_t inflight_words;
   logic   queues_consistent;
   logic   segments_consistent;
-  logic   tracked_consistent;
   logic   bursts_consistent;
   logic   splitter_consistent;
 
@@ -328,77 +354,28 @@ module lup_rd_dma_props
         && (settled ? ready == (count != depth) : !ready && count == '0);
   endfunction
 
-  function automatic logic walk_entry_ok(walk_view_t view);
-    return view.kind inside {SegH, SegY, SegEoj}
-        && (view.kind == SegEoj || (view.beats != '0 && view.beats <= BeatsWidth'(32)));
-  endfunction
-
   always_comb begin
-    seg_skid_count = count_t'(seg_out_valid) + count_t'(seg_skid_valid);
     ar_skid_count = count_t'(ar_out_valid) + count_t'(ar_skid_valid);
 
-    queues_consistent = fifo_ok(
-      count_t'(walk_count),
-      walk_ready,
+    queues_consistent = stream_consistent && fifo_ok(
+      count_t'(track_count),
+      track_ready,
       settled_q,
-      count_t'(WalkDepth),
-      walk_wr_ptr == WalkPtrWidth'(walk_rd_ptr + walk_count)
-    );
-    queues_consistent &= fifo_ok(
-        count_t'(order_count),
-        order_ready,
-        settled_q,
-        count_t'(SegCredits),
-        order_wr_ptr == OrderPtrWidth'(order_rd_ptr + order_count)
-    );
-    queues_consistent &= fifo_ok(
-        count_t'(track_count),
-        track_ready,
-        settled_q,
-        count_t'(Outstanding),
-        track_wr_ptr == TrackPtrWidth'(track_rd_ptr + track_count)
+      count_t'(Outstanding),
+      track_wr_ptr == TrackPtrWidth'(track_rd_ptr + track_count)
     );
     queues_consistent &= count_t'(queue_count_q) <= count_t'(QueueDepth)
         && queue_wr_q == QueuePtrWidth'(queue_rd_q + queue_count_q);
-    queues_consistent &= (!seg_skid_valid || seg_out_valid) && (!ar_skid_valid || ar_out_valid);
+    queues_consistent &= !ar_skid_valid || ar_out_valid;
     if (settled_q) begin
-      queues_consistent &= seg_in_ready == !seg_skid_valid && ar_in_ready == !ar_skid_valid;
+      queues_consistent &= ar_in_ready == !ar_skid_valid;
     end else begin
-      queues_consistent &= !seg_in_ready && !ar_in_ready && !seg_out_valid && !ar_out_valid;
-      queues_consistent &= !split_active && seg_open_q == '0;
-      queues_consistent &= reserved_q == '0 && unfreed_q == '0;
-    end
-
-    inflight_words = split_active ? words_t'(split_view.beats) : '0;
-    if (seg_out_valid) begin
-      inflight_words += words_t'(seg_out_data.beats);
-    end
-    if (seg_skid_valid) begin
-      inflight_words += words_t'(seg_skid_data.beats);
-    end
-    // summed by storage place, so that no entry is selected through a pointer
-    for (int i = 0; i < SegCredits; i++) begin
-      if (count_t'(OrderPtrWidth'(i - order_rd_ptr)) < count_t'(order_count)) begin
-        inflight_words += beats_of_order(order_mem[i]);
-      end
-    end
-    for (int i = 0; i < WalkDepth; i++) begin
-      if (count_t'(WalkPtrWidth'(i - walk_rd_ptr)) < count_t'(walk_count)) begin
-        inflight_words += beats_of_walk(walk_mem[i]);
-      end
+      queues_consistent &= !ar_in_ready && !ar_out_valid;
     end
 
     // without H the walker only reads Y, so it stays in idle, data and end (0, 5 and 6)
     segments_consistent = (WalkWithH || walk_state inside {3'd0, 3'd5, 3'd6})
-        && count_t'(seg_open_q) == count_t'(walk_count) + count_t'(split_active)
-        + count_t'(order_count) + seg_skid_count
-        && count_t'(seg_credit) + count_t'(seg_open_q) == count_t'(SegCredits)
-        && (!split_active || walk_entry_ok(split_view));
-    for (int i = 0; i < WalkDepth; i++) begin
-      if (count_t'(WalkPtrWidth'(i - walk_rd_ptr)) < count_t'(walk_count)) begin
-        segments_consistent &= walk_entry_ok(walk_view_t'(walk_mem[i]));
-      end
-    end
+        && stream_segments_consistent;
 
     splitter_consistent = !split_active || split_view.kind == SegEoj
         || (split_rem != '0 && requested_q < words_t'(split_view.beats)
@@ -422,65 +399,39 @@ module lup_rd_dma_props
       bursts_consistent &= len_of_burst(ar_skid_data) ==
           len_of_track(track_mem[TrackPtrWidth'(track_rd_ptr+queue_count_q+1'b1)]);
     end
-
-    // the tracked segment sits at its turn: output buffer, order queue, splitter, walk queue
-    tracked_consistent = ahead_q < seg_open_q;
-    seg_position = count_t'(ahead_q);
-    if (seg_position < seg_skid_count) begin
-      tracked_consistent &= key_of_seg(ahead_q == '0 ? seg_out_data : seg_skid_data) == key_q;
-    end else begin
-      seg_position -= seg_skid_count;
-      if (seg_position < count_t'(order_count)) begin
-        tracked_consistent &= key_of_order(order_mem[OrderPtrWidth'(order_rd_ptr+seg_position)]) ==
-            key_q;
-      end else begin
-        seg_position -= count_t'(order_count);
-        if (seg_position < count_t'(split_active)) begin
-          tracked_consistent &= key_of_walk(split_seg) == key_q;
-        end else begin
-          seg_position -= count_t'(split_active);
-          tracked_consistent &= key_of_walk(
-              walk_mem[WalkPtrWidth'(walk_rd_ptr+seg_position)]
-          ) == key_q;
-        end
-      end
-    end
   end
 
-  function automatic logic ctx_in_range(job_ctx_t ctx);
-    return ctx.groups != '0 && ctx.nsym != '0 && ctx.users != '0
-        && ctx.users <= ctx.columns && ctx.columns <= UserCntWidth'(Users);
-  endfunction
+  // the engine starts only an idle slot with a context in range
+  lup_rd_dma_job_props #(
+    .HoldCtx(1'b0),
+    .WithH  (1'b0)
+  ) u_job (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .settled_i  (settled_q),
+    .job_ctx_i  (job_ctx_i),
+    .job_start_i(job_start_i),
+    .kill_i     ('0),
+    .started_i  (walk_started),
+    .last_kill_o()
+  );
+
+  // descriptor requests are held until taken
+  lup_stream_props #(
+    .data_t(addr_t)
+  ) u_desc_stream (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(desc_req_valid_i),
+    .ready_i(desc_req_ready_o),
+    .data_i (desc_req_addr_i)
+  );
 
 `ifdef FORMAL
-  // pick stays undriven, so the proof chooses the tracked segment freely
-  logic  init_q = 1'b1;
-  logic  desc_stall_q;
-  addr_t desc_addr_q;
-
-  always @(posedge clk_i) begin
-    init_q       <= 1'b0;
-    desc_stall_q <= rst_ni && desc_req_valid_i && !desc_req_ready_o;
-    desc_addr_q  <= desc_req_addr_i;
-  end
-
-  // The engine holds descriptor requests and starts only an idle slot with a context in range,
-  // the memory answers in order with correct last flags, and the feeder frees only words of
+  // The memory answers in order with correct last flags, and the feeder frees only words of
   // segments handed to it.
   always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
     if (rst_ni) begin
-      if (desc_stall_q) begin
-        assume (desc_req_valid_i && desc_req_addr_i == desc_addr_q);
-      end
-      for (int s = 0; s < Slots; s++) begin
-        assume (ctx_in_range(job_ctx_i[s]));
-      end
-      if (job_start_i.valid) begin
-        assume (!walk_started[job_start_i.slot]);
-      end
       if (axi_rd_rsp_i.r_valid) begin
         assume (queue_count_q != '0);
         assume (axi_rd_rsp_i.r.last == r_last && axi_rd_rsp_i.r.id == '0);
@@ -566,20 +517,8 @@ module lup_rd_dma_props
     end
   end
 `else
-  // a different segment is tracked every few segments in the simulator
-  logic [1:0] pick_count_q;
   int unsigned segments_checked = 0;
   int unsigned bursts_checked = 0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_count_q <= '0;
-    end else begin
-      pick_count_q <= pick_count_q + 2'(walk_valid);
-    end
-  end
-
-  assign pick = pick_count_q == '0;
 
   // counted across resets, for the report at the end
   always @(posedge clk_i) begin
@@ -647,13 +586,6 @@ module lup_rd_dma_props
     held_q |-> tracked_consistent);
 
   // the bench must keep the assumptions of the proof
-  desc_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    desc_req_valid_i && !desc_req_ready_o |=> desc_req_valid_i && $stable(desc_req_addr_i));
-
-  start_idle_slot_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_start_i.valid |-> !walk_started[job_start_i.slot]
-    && ctx_in_range(job_ctx_i[job_start_i.slot]));
-
   r_expected_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_rd_rsp_i.r_valid |-> queue_count_q != '0 && axi_rd_rsp_i.r.last == r_last &&
     axi_rd_rsp_i.r.id == '0);

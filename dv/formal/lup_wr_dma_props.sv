@@ -49,79 +49,74 @@ module lup_wr_dma_props
   assign w_last_done = w_done && axi_wr_req_o.w.last;
   assign b_done      = axi_wr_rsp_i.b_valid && axi_wr_req_o.b_ready;
 
-  // port-level counts: AWs without a response, AWs without their W burst, W bursts without a response
+  // port-level counts: AWs without a response, W bursts without a response
   open_t aw_open_q;
-  open_t w_owed_q;
   open_t wb_open_q;
-  open_t loads_open_q;
   logic [1:0] aw_pend_q;
   logic [7:0] beat_q;
 
-  // one tracked AW, whose W burst must carry len + 1 beats
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_open_q <= '0;
+      wb_open_q <= '0;
+      aw_pend_q <= '0;
+      beat_q    <= '0;
+    end else begin
+      aw_open_q <= aw_open_q + open_t'(aw_done) - open_t'(b_done);
+      wb_open_q <= wb_open_q + open_t'(w_last_done) - open_t'(b_done);
+      aw_pend_q <= aw_pend_q + 2'(aw_load) - 2'(aw_done);
+      if (w_done) begin
+        beat_q <= w_last_done ? '0 : beat_q + 1'b1;
+      end
+    end
+  end
+
+  // AWs without their W burst, and one tracked AW, whose W burst must carry len + 1 beats
   logic pick_len;
+  open_t w_owed_q;
   logic len_held_q;
   logic [7:0] len_q;
   open_t len_ahead_q;
 
-  // one tracked burst, whose response must be routed with its own slot and kind
+  lup_track_props #(
+    .key_t    (logic [7:0]),
+    .OpenWidth(OpenWidth)
+  ) u_len_track (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .in_i    (aw_done),
+    .in_key_i(axi_wr_req_o.aw.len),
+    .out_i   (w_last_done),
+    .pick_i  (pick_len),
+    .open_o  (w_owed_q),
+    .held_o  (len_held_q),
+    .key_o   (len_q),
+    .ahead_o (len_ahead_q)
+  );
+
+  // burst information loaded and not yet answered, and one tracked burst, whose response must
+  // be routed with its own slot and kind
   logic pick_info;
+  open_t loads_open_q;
   logic info_held_q;
   logic [InfoWidth-1:0] info_q;
   open_t info_ahead_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_open_q    <= '0;
-      w_owed_q     <= '0;
-      wb_open_q    <= '0;
-      loads_open_q <= '0;
-      aw_pend_q    <= '0;
-      beat_q       <= '0;
-      len_held_q   <= 1'b0;
-      len_q        <= '0;
-      len_ahead_q  <= '0;
-      info_held_q  <= 1'b0;
-      info_q       <= '0;
-      info_ahead_q <= '0;
-    end else begin
-      aw_open_q    <= aw_open_q + open_t'(aw_done) - open_t'(b_done);
-      w_owed_q     <= w_owed_q + open_t'(aw_done) - open_t'(w_last_done);
-      wb_open_q    <= wb_open_q + open_t'(w_last_done) - open_t'(b_done);
-      loads_open_q <= loads_open_q + open_t'(aw_load) - open_t'(b_valid_q);
-      aw_pend_q    <= aw_pend_q + 2'(aw_load) - 2'(aw_done);
-      if (w_done) begin
-        beat_q <= w_last_done ? '0 : beat_q + 1'b1;
-      end
-
-      if (len_held_q) begin
-        if (w_last_done) begin
-          if (len_ahead_q == '0) begin
-            len_held_q <= 1'b0;
-          end else begin
-            len_ahead_q <= len_ahead_q - 1'b1;
-          end
-        end
-      end else if (aw_done && pick_len) begin
-        len_held_q  <= 1'b1;
-        len_q       <= axi_wr_req_o.aw.len;
-        len_ahead_q <= w_owed_q - open_t'(w_last_done);
-      end
-
-      if (info_held_q) begin
-        if (b_valid_q) begin
-          if (info_ahead_q == '0) begin
-            info_held_q <= 1'b0;
-          end else begin
-            info_ahead_q <= info_ahead_q - 1'b1;
-          end
-        end
-      end else if (aw_load && pick_info) begin
-        info_held_q  <= 1'b1;
-        info_q       <= info_in;
-        info_ahead_q <= loads_open_q - open_t'(b_valid_q);
-      end
-    end
-  end
+  lup_track_props #(
+    .key_t    (logic [InfoWidth-1:0]),
+    .OpenWidth(OpenWidth)
+  ) u_info_track (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .in_i    (aw_load),
+    .in_key_i(info_in),
+    .out_i   (b_valid_q),
+    .pick_i  (pick_info),
+    .open_o  (loads_open_q),
+    .held_o  (info_held_q),
+    .key_o   (info_q),
+    .ahead_o (info_ahead_q)
+  );
 
   // burst information of the tracked burst in the queue, and the queue and AW buffer accounting
   // that makes the routing properties inductive
@@ -146,18 +141,22 @@ module lup_wr_dma_props
         && (!aw_skid_valid || !aw_in_ready);
   end
 
+  lup_reset_props u_reset (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .settled_o()
+  );
+
 `ifdef FORMAL
   localparam int unsigned PageOffsetWidth = 12;
 
   // pick_len and pick_info stay undriven, so the proof chooses the tracked bursts freely
-  logic init_q = 1'b1;
   logic chunk_stall_q;
   logic cpl_stall_q;
   logic [$bits(chunk_t)-ChunkBytes*8-1:0] chunk_head_q;
   logic [PageOffsetWidth-1:0] cpl_offset_q;
 
   always @(posedge clk_i) begin
-    init_q        <= 1'b0;
     chunk_stall_q <= rst_ni && chunk_valid_i && !chunk_ready_o;
     cpl_stall_q   <= rst_ni && cpl_req_valid_i && !cpl_req_ready_o;
     chunk_head_q  <= chunk_i[$bits(chunk_t)-1:ChunkBytes*8];
@@ -166,9 +165,6 @@ module lup_wr_dma_props
 
   // sources hold their requests, and the memory answers only a burst whose data it has taken
   always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end
     if (rst_ni) begin
       if (chunk_stall_q) begin
         assume (chunk_valid_i && chunk_i[$bits(chunk_t)-1:ChunkBytes*8] == chunk_head_q);
