@@ -12,8 +12,6 @@ module lup_llr_queue_formal
   endfunction
 
   // the queue's ports are left open, so the proof drives every input freely
-  lup_llr_queue #(
-    .Cfg(formal_cfg())
-  ) u_queue ();
+  lup_llr_queue #(.Cfg(formal_cfg())) u_queue ();
 
 endmodule
