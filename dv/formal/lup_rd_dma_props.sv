@@ -347,23 +347,14 @@ module lup_rd_dma_props
   logic   bursts_consistent;
   logic   splitter_consistent;
 
-  // ready is low in the first cycle out of reset
-  function automatic logic fifo_ok(count_t count, logic ready, logic settled, count_t depth,
-                                   logic pointers_ok);
-    return count <= depth && pointers_ok
-        && (settled ? ready == (count != depth) : !ready && count == '0);
-  endfunction
-
   always_comb begin
     ar_skid_count = count_t'(ar_out_valid) + count_t'(ar_skid_valid);
 
-    queues_consistent = stream_consistent && fifo_ok(
-      count_t'(track_count),
-      track_ready,
-      settled_q,
-      count_t'(Outstanding),
-      track_wr_ptr == TrackPtrWidth'(track_rd_ptr + track_count)
-    );
+    // the tracker's ready is low in the first cycle out of reset
+    queues_consistent = stream_consistent && count_t'(track_count) <= count_t'(Outstanding)
+        && track_wr_ptr == TrackPtrWidth'(track_rd_ptr + track_count)
+        && (settled_q ? track_ready == (count_t'(track_count) != count_t'(Outstanding))
+                      : !track_ready && count_t'(track_count) == '0);
     queues_consistent &= count_t'(queue_count_q) <= count_t'(QueueDepth)
         && queue_wr_q == QueuePtrWidth'(queue_rd_q + queue_count_q);
     queues_consistent &= !ar_skid_valid || ar_out_valid;
