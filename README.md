@@ -168,7 +168,7 @@ wiring between them has no layout.
 | LLR unit, 16-layer, 4 queue macros | 181,100 | 26,541.4 | +258.4 / +959.7 | +64.6 / +5.7 | 0, 0, 0 | proved |
 | equalizer lane, 16-layer | 68,219 | 7,906.5 | +508.5 / +1,090.1 | +19.1 / +8.8 | 0, 0, 0 | proved |
 | lane feeder, 16-layer, 24 staging macros | 405,276 | 88,661.8 | +398.5 / +901.6 | +24.4 / +7.3 | 0, 0, 0 | proved |
-| interpolator, 16-layer, 16 macros (missed hold) | 518,099 | 84,504.5 | +236.6 / +824.5 | +23.1 / -2.0 | 0, 0, 0 | proved in two chained checks |
+| interpolator, 16-layer, 16 macros | 552,167 | 88,001.0 | +95.2 / +806.4 | +38.4 / +4.9 | 0, 0, 0 | proved in two chained checks |
 | basepoint unit, 16-layer: diagonal PE | 14,025 | 1,686.5 | +395.8 / +1,014.8 | +20.5 / +9.7 | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: off-diagonal PE | 14,736 | 1,822.8 | +282.4 / +966.8 | +17.4 / +10.2 | 0, 0, 0 | proved |
 | basepoint unit: reciprocal square root (all builds) | 6,233 | 786.4 | +479.7 / +1,347.1 | +18.8 / +7.7 | 0, 0, 0 | proved |
@@ -179,6 +179,8 @@ Every unit whose RTL changed for interference-rejection combining, or in the
 16-layer build's retiming, was laid out again on the release 1.2 sources: the
 job engines and read DMAs of every build, the lane feeders and equalizer lanes
 of every build, the 8-user basepoint unit (hold repaired to 20 ps) and every part of the 16-layer basepoint unit. The
+16-layer interpolator was laid out again on those sources with a slew limit on
+its outputs and hold repaired to 20 ps, and passed. The
 interpolator, FFT lane, LLR units and write DMAs have not changed in logic
 since their rows were measured (the interpolator and FFT lane on the release
 1.0 sources, the others on the release 1.1 sources). The layout figures and
@@ -199,7 +201,7 @@ the synthesis figures of each unit are in the synthesis and layout notes of
 | Unit synthesis of the 136-PE basepoint unit, same conditions | worst negative slack 0 (worst slack +1.5 ps; 1,780,414 cells, 249,352.1 um2; release 1.1 -162.8 ps) | 0 ps | `make synth-units` (`lup_bpu_l16`) |
 | Unit synthesis of the 16-layer bias engine alone, same conditions | worst negative slack 0 (worst slack +56.6 ps; release 1.1 -24.4 ps) | 0 ps | synthesis step of `make pnr-lup_bias_engine_l16` |
 | Unit synthesis of the 8-user basepoint unit, same conditions | worst negative slack 0 (worst slack +63.8 ps) | 0 ps | `make synth-units` (`lup_bpu`) |
-| Layout of the 16-layer build's units that differ from the FR1 build's, the basepoint unit as its parts, as in the table above | all but the interpolator pass, which misses hold at the fast corner by 2.0 ps | pass | `make pnr-UNIT` for each unit |
+| Layout of the 16-layer build's units that differ from the FR1 build's, the basepoint unit as its parts, as in the table above | all pass | pass | `make pnr-UNIT` for each unit |
 
 Each off-diagonal PE of the 16-layer build registers its operands in the
 cycle before the multiply (an x copy for each multiplier and y as radix-4
@@ -252,11 +254,11 @@ bit for bit in every top-level test.
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
 | Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`).. The 8-user read DMA's proof of its H segment layout runs on the walker alone and assumes that the last group's lane mask marks 4, 8, 12 or 16 lanes, that the job context is held while the walker holds the slot, and that a kill stays high until the slot is freed. |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, some 25 GB at the FR1 build's memory per cell, beyond the machine's 24 GB. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
-| The 16-layer interpolator misses hold, and the 16-layer basepoint unit is laid out only as its parts | The interpolator's layout misses hold at the fast corner by 2.0 ps on one path between two registers, with hold repaired to 10 ps, its best of four layouts. With hold repaired to 30 ps it missed by 43.5 ps on an output instead, which the global routing estimate had counted met, and with 20 ps by 5.4 ps on the same output (`out_o[11077]`), the one output port that hold repair left with neither a buffer nor a slew limit. A slew limit on the outputs was not tried. The basepoint unit (1.8 million cells) is past one layout on this machine, so its PEs, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. |
+| The 16-layer basepoint unit is laid out only as its parts | The basepoint unit (1.8 million cells) is past one layout on this machine, so its PEs, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. |
 | A completion entry error at an odd ring entry of the 16-layer build has no directed test | The memory model now answers a write with an error by the bytes its strobes enable, so an error can hit either 32-byte entry of a 64-byte beat, and seeds 7 and 8 of the 16-layer random test inject such errors at any entry. The directed completion error tests still place the error at entry 0. |
 | One cover point of the 16-layer build is hit in a single cycle | `l16_reset_bursts` hits `reset_write_open_c` in one cycle, so a small change of the write DMA's timing could lose it, and coverage would then fail. |
 | The FR1 build misses the clock by 4.2 ps in whole-build synthesis at the default draw | At the default draw of the cells' order, `make synth` gives the FR1 build -4.2 ps (total -27.7 ps) at an entry (`a_o`) of an off-diagonal PE of the 8-user basepoint unit, fed by its select copy (`scale_q`), the endpoint closest to the clock in that unit's own synthesis. The second draw (`make synth SYN_SEED=1`) meets the clock in both builds. The unit's RTL was not changed for it. |
-| Thin hold margins at the fast corner | The LLR unit (+2.3 ps) and the interpolator (+2.2 ps) meet hold by little after layout. |
+| Thin hold margins at the fast corner | The LLR unit (+2.3 ps), the interpolator (+2.2 ps) and the 16-layer interpolator (+4.9 ps) meet hold by little after layout. |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries, but its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it, so the errors are those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
 | Strong interferers overflow the Cholesky input | The array's Cholesky input clips at 8.0 in its own scale, 9 dB above a nominal user. An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and about a quarter of it stays in the users' estimates: `make study` gives the users of the 8-user builds up to 34 dB below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors. The front end must keep every column, interference vectors included, within 6 dB of the nominal level (number format specification, Strong interferers). |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis gives +1.5 ps at the bias engine's check product, and the whole unit has no layout, so its timing rests on synthesis alone and on the layouts of its parts. |
