@@ -392,30 +392,42 @@ module tb;
     end
   endtask
 
+  // Contexts and starts are queued for the falling-edge drivers at the end of the module. The
+  // starter can set a slot's context in the time step in which the completer clears it, and two
+  // such writes are applied by Verilator in code order rather than in the order they ran.
+  typedef struct {
+    slot_t    slot;
+    job_ctx_t ctx;
+  } ctx_request_t;
+
+  ctx_request_t ctx_q[$];
+  slot_t start_q[$];
+
   // job engine: start jobs in alternate slots as slots free up
   task automatic starter(int first, int count);
     for (int k = first; k < first + count; k++) begin
       tb_job job = jobs[k];
       int slot = slot_next % Slots;
+      ctx_request_t request;
       slot_next++;
       while (slot_busy[slot]) step();
       job.slot = slot;
       slot_busy[slot] = 1'b1;
-      job_ctx[slot] <= '0;
-      job_ctx[slot].valid <= 1'b1;
-      job_ctx[slot].nsc <= NscWidth'(job.nsc);
-      job_ctx[slot].groups <= GroupWidth'(job.groups);
-      job_ctx[slot].nsym <= SymWidth'(job.nsym);
-      job_ctx[slot].users <= UserCntWidth'(job.users);
-      job_ctx[slot].columns <= UserCntWidth'(job.columns);
+      request.slot = slot_t'(slot);
+      request.ctx = '0;
+      request.ctx.valid = 1'b1;
+      request.ctx.nsc = NscWidth'(job.nsc);
+      request.ctx.groups = GroupWidth'(job.groups);
+      request.ctx.nsym = SymWidth'(job.nsym);
+      request.ctx.users = UserCntWidth'(job.users);
+      request.ctx.columns = UserCntWidth'(job.columns);
       for (int u = 0; u < Users; u++) begin
-        job_ctx[slot].qm[u] <= QmWidth'(job.qm[u]);
-        job_ctx[slot].llr_base[u] <= addr_t'(job.base[u]);
+        request.ctx.qm[u] = QmWidth'(job.qm[u]);
+        request.ctx.llr_base[u] = addr_t'(job.base[u]);
       end
-      job_start.valid <= 1'b1;
-      job_start.slot  <= slot_t'(slot);
+      ctx_q.push_back(request);
+      start_q.push_back(slot_t'(slot));
       step();
-      job_start.valid <= 1'b0;
       @(negedge clk);
       if (eoj[slot] || err[slot]) fail($sformatf("slot %0d flags not cleared by job_start", slot));
       @(posedge clk);
@@ -548,6 +560,7 @@ module tb;
       tb_job job;
       longint unsigned start;
       bit done;
+      ctx_request_t request;
       while (active_q.size() == 0) step();
       job   = jobs[active_q.pop_front()];
       start = cycle;
@@ -591,7 +604,10 @@ module tb;
         @(posedge clk);
       end while (!done);
       kill[job.slot] <= 1'b0;
-      job_ctx[job.slot].valid <= 1'b0;
+      request.slot = slot_t'(job.slot);
+      request.ctx = job_ctx[job.slot];
+      request.ctx.valid = 1'b0;
+      ctx_q.push_back(request);
       slot_busy[job.slot] = 1'b0;
     end
   endtask
@@ -736,5 +752,19 @@ module tb;
     $display("TEST PASSED");
     $finish;
   end
+
+  // slot contexts, driven like the starts
+  always @(negedge clk) begin
+    job_ctx_array_t next;
+    next = job_ctx;
+    while (ctx_q.size() != 0) begin
+      ctx_request_t request;
+      request = ctx_q.pop_front();
+      next[request.slot] = request.ctx;
+    end
+    if (next != job_ctx) job_ctx <= next;
+  end
+
+  `include "job_start_driver.svh"
 
 endmodule

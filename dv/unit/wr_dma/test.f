@@ -1,3 +1,4 @@
++incdir+dv/unit/common
 rtl/lup_pkg.sv
 rtl/common/lup_skid.sv
 rtl/common/lup_fifo.sv
