@@ -187,6 +187,24 @@ module tb;
     if (frame_sat != 0) saturating_frames++;
   endfunction
 
+  // The equalizer port is driven by one process on the falling edge, at the end of the module,
+  // from requests queued in the order they are made. The reset in the middle of the run is asked
+  // for in the time step in which the stopped job process may have sent a frame or a token, and
+  // two such writes are applied by Verilator in code order rather than in the order they ran.
+  typedef enum int {
+    EqFrame,
+    EqToken,
+    EqClear
+  } eq_request_e;
+
+  typedef struct {
+    eq_request_e kind;
+    eq_out_t     frame;
+    slot_t       slot;
+  } eq_request_t;
+
+  eq_request_t eq_q[$];
+
   task automatic wait_credit(int needed);
     while (credits < needed) @(posedge clk);
   endtask
@@ -232,9 +250,8 @@ module tb;
     if (job.users == Users && cycle + 1 - last_done == MinFrameSpacing) full_rate_frames++;
     // the beat set now is sampled at cycle + 1
     last_done = cycle + 1;
-    eq <= frame;
+    eq_q.push_back('{kind: EqFrame, frame: frame, slot: '0});
     @(posedge clk);
-    eq.done <= 1'b0;
   endtask
 
   task automatic send_token(int slot, int job_idx);
@@ -245,10 +262,8 @@ module tb;
     e.slot = slot;
     e.job  = job_idx;
     expected.push_back(e);
-    eq.eoj <= 1'b1;
-    eq.eoj_slot <= slot_t'(slot);
+    eq_q.push_back('{kind: EqToken, frame: '0, slot: slot_t'(slot)});
     @(posedge clk);
-    eq.eoj <= 1'b0;
   endtask
 
   // stimulus: jobs alternate between the slots, and a slot is reused only after its token left
@@ -323,7 +338,7 @@ module tb;
     entries_at_reset = expected.size();
     $display("reset at cycle %0d with %0d entries in flight", cycle, entries_at_reset);
     rst_n <= 1'b0;
-    eq <= '0;
+    eq_q.push_back('{kind: EqClear, frame: '0, slot: '0});
     repeat (4) @(posedge clk);
     expected.delete();
     credits = QueueEntries;
@@ -498,6 +513,27 @@ module tb;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
+  end
+
+  // a frame or a token for one cycle, with the results held until the next frame
+  always @(negedge clk) begin
+    eq_out_t next;
+    next = eq;
+    next.done = 1'b0;
+    next.eoj = 1'b0;
+    while (eq_q.size() != 0) begin
+      eq_request_t request;
+      request = eq_q.pop_front();
+      case (request.kind)
+        EqFrame: next = request.frame;
+        EqToken: begin
+          next.eoj = 1'b1;
+          next.eoj_slot = request.slot;
+        end
+        default: next = '0;
+      endcase
+    end
+    eq <= next;
   end
 
 endmodule
