@@ -43,12 +43,9 @@ module tb;
     int          job;
   } entry_t;
 
-  logic clk;
-  logic rst_n;
-  longint cycle;
-  int errors;
-  int seed;
+  `include "unit_bench.svh"
 
+  // design ports
   job_ctx_array_t job_ctx;
   ipu_out_t in;
   eq_out_t out[Builds];
@@ -106,17 +103,6 @@ module tb;
   bit holds_product[Lanes][Users];
   int exp_seen[MaxExp+1];
   longint last_eof;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  function automatic int pick(int n);
-    return int'($urandom_range(n - 1, 0));
-  endfunction
 
   function automatic shortint random_sample(data_kind_e kind);
     case (kind)
@@ -348,10 +334,7 @@ module tb;
     in = '0;
     job_ctx = '0;
     last_eof = -100;
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+    apply_reset();
 
     foreach (jobs[j]) begin
       jobs[j].slot = j % Slots;
@@ -535,9 +518,7 @@ module tb;
         "jobs %0d, frames %0d (saturating %0d, gated %0d, partial %0d, back to back %0d, interference %0d), %0d skipped beats over a held product",
         tokens_checked, frames_checked, saturating_frames, gated_frames, partial_frames,
         back_to_back, interference_frames, stale_skipped);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

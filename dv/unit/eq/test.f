@@ -1,3 +1,4 @@
++incdir+dv/unit/common
 rtl/lup_pkg.sv
 rtl/units/lup_eq.sv
 dv/tb/lup_dv_pkg.sv

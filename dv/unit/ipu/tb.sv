@@ -48,11 +48,7 @@ module tb;
     lane_terms_t terms;
   } beat_t;
 
-  logic clk;
-  logic rst_n;
-  longint cycle;
-  int errors;
-  int seed;
+  `include "unit_bench.svh"
 
   logic [Slots-1:0] kill;
   lane_beat_t lane;
@@ -91,17 +87,6 @@ module tb;
   int early_jobs;
   int fewer_users;
   int interference_groups;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  function automatic int pick(int n);
-    return int'($urandom_range(n - 1, 0));
-  endfunction
 
   // half of the interference entries at full scale, of either sign
   function automatic shortint interference_sample();
@@ -367,10 +352,7 @@ module tb;
     cycle  = 0;
     kill   = '0;
     lane   = '0;
-    rst_n  = 1'b0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+    apply_reset();
     for (int j = 0; j < NumJobs; j++) begin
       run_job(j);
       while (tokens_checked <= j && cycle < TimeoutCycles) @(posedge clk);
@@ -466,9 +448,7 @@ module tb;
         partial_groups, killed_jobs, early_jobs);
     if (Cfg.matrix_port) $display("%0d groups with fewer than %0d users", fewer_users, Users);
     $display("%0d groups with interference columns", interference_groups);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

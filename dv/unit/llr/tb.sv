@@ -34,12 +34,9 @@ module tb;
     int  job;
   } entry_t;
 
-  logic clk;
-  logic rst_n;
-  longint cycle;
-  int errors;
-  int seed;
+  `include "unit_bench.svh"
 
+  // design ports
   job_ctx_array_t job_ctx;
   eq_out_t eq;
   logic chunk_valid;
@@ -81,17 +78,6 @@ module tb;
   int full_mixed_frames;
   int full_rate_frames;
   int interference_frames;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  function automatic int pick(int n);
-    return int'($urandom_range(n - 1, 0));
-  endfunction
 
   function automatic shortint random_x(data_kind_e kind);
     case (kind)
@@ -308,10 +294,7 @@ module tb;
     first_job = 0;
     eq = '0;
     job_ctx = '0;
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+    apply_reset();
 
     foreach (jobs[j]) begin
       jobs[j].slot  = j % Slots;
@@ -510,9 +493,7 @@ module tb;
       $error("stimulus never filled the queue");
       errors++;
     end
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
   // a frame or a token for one cycle, with the results held until the next frame

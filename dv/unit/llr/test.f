@@ -1,3 +1,4 @@
++incdir+dv/unit/common
 rtl/lup_pkg.sv
 rtl/common/macros/fakeram7_64x256.sv
 rtl/common/macros/fakeram7_256x256.sv
