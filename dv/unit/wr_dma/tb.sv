@@ -334,15 +334,18 @@ module tb;
       end
     end
     // Interference columns get a modulation order and a buffer that no chunk may reach, so
-    // a write for one of them lands outside the expected buffers.
+    // a write for one of them lands outside the expected buffers. A job of the build's full user
+    // count has no room for them.
     job.columns = job.users;
-    if (interference_percent != 0 && $urandom_range(99) < interference_percent) begin
-      job.columns = job.users + 1 + $urandom_range(Users - job.users - 1);
-      for (int u = job.users; u < job.columns; u++) begin
-        job.qm[u]   = 8;
-        job.base[u] = place(job.nsym * job.nsc * 8, $urandom_range(BeatBytes - 1), near_page);
+    if (interference_percent != 0 && job.users < Users) begin
+      if ($urandom_range(99) < interference_percent) begin
+        job.columns = job.users + 1 + $urandom_range(Users - job.users - 1);
+        for (int u = job.users; u < job.columns; u++) begin
+          job.qm[u]   = 8;
+          job.base[u] = place(job.nsym * job.nsc * 8, $urandom_range(BeatBytes - 1), near_page);
+        end
+        cov_interference++;
       end
-      cov_interference++;
     end
     job.cpl_addr = CplRegion + 64'(CplBytes * cpl_count);
     cpl_count++;
