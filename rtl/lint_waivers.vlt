@@ -11,6 +11,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*u_rst_sync.sync_q'"
 // unused there.
 lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'Cfg*'"
 
-// The error response code is part of the shared AXI definitions that the
+// The response codes are part of the shared AXI definitions that the
 // testbenches use. The RTL tests only bit 1 of a response.
+lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'AxiRespOkay'"
 lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'AxiRespSlverr'"

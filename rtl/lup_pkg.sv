@@ -410,6 +410,8 @@ package lup_pkg;
 
   localparam logic [1:0] AxiRespOkay = 2'b00;
   localparam logic [1:0] AxiRespSlverr = 2'b10;
+  // set in SLVERR and DECERR, clear in OKAY and EXOKAY
+  localparam int unsigned AxiRespErrorBit = 1;
   localparam logic [1:0] AxiBurstIncr = 2'b01;
 
   // job status codes of the completion entry

@@ -328,7 +328,7 @@ module lup_rd_dma
   logic act_q;
 
   assign r_accept = axi_rd_rsp_i.r_valid && r_ready_q;
-  assign r_is_err = axi_rd_rsp_i.r.resp != AxiRespOkay;
+  assign r_is_err = axi_rd_rsp_i.r.resp[AxiRespErrorBit];
   assign r_last_beat = beat_q == track_head.len;
   assign track_out_ready = r_accept && r_last_beat;
   assign err_mark = r_accept && !track_head.desc && r_is_err && !err_seen_q[track_head.slot];

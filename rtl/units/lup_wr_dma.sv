@@ -375,7 +375,7 @@ module lup_wr_dma
       b_err_q   <= 1'b0;
     end else begin
       b_valid_q <= b_done;
-      b_err_q   <= b_done && axi_wr_rsp_i.b.resp[1];
+      b_err_q   <= b_done && axi_wr_rsp_i.b.resp[AxiRespErrorBit];
     end
   end
 
