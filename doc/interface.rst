@@ -131,7 +131,7 @@ The read manager issues only the AR channel and accepts R. Its properties:
 A descriptor fetch is a single-beat burst in the 8-user builds and a two-beat
 burst (ARLEN 1) in the 16-layer build. An R beat whose RRESP has bit 1 set
 (SLVERR or DECERR) is an error, and a descriptor fetch with an error on
-either beat fails as a whole.
+either beat fails as a whole. An EXOKAY beat is taken as OKAY.
 
 AXI4 write manager
 ~~~~~~~~~~~~~~~~~~
