@@ -88,6 +88,20 @@ rd_dma_l16_irc_random.seed := 1
 rd_dma_l16_irc_random.args := +irc_random
 rd_dma_l16_irc_random.random := lup_rd_dma
 
+TESTS += rd_dma_exokay
+rd_dma_exokay.f := dv/unit/rd_dma/test.f
+rd_dma_exokay.top := tb
+rd_dma_exokay.seed := 1
+rd_dma_exokay.args := +exokay
+rd_dma_exokay.random := lup_rd_dma
+
+TESTS += rd_dma_l16_exokay
+rd_dma_l16_exokay.f := dv/unit/rd_dma/test_l16.f
+rd_dma_l16_exokay.top := tb_l16
+rd_dma_l16_exokay.seed := 1
+rd_dma_l16_exokay.args := +exokay
+rd_dma_l16_exokay.random := lup_rd_dma
+
 TESTS += lane_feeder_1
 lane_feeder_1.f := dv/unit/lane_feeder/test.f
 lane_feeder_1.top := tb

@@ -266,6 +266,26 @@
     end
   endtask
 
+  // EXOKAY on a descriptor beat, an H beat and a Y beat, none of which is an error
+  task automatic exokay_beats();
+    job_c job;
+    longint unsigned desc = DescWindow + 64'h2000;
+    exokay_sent = 0;
+    job = new_job(4, 1'b0, 2, 16, 3);
+    exokay_addr[desc+longint'((DescBeats-1)*BeatBytes)] = 1'b1;
+    exokay_addr[job.h_base+BeatBytes] = 1'b1;
+    exokay_addr[job.y_base+job.y_pitch+2*BeatBytes] = 1'b1;
+    fork
+      start_job(job);
+      desc_fetch(desc);
+    join
+    wait_done("EXOKAY beats");
+    if (exokay_sent != 3) fail($sformatf("%0d of 3 EXOKAY beats sent", exokay_sent));
+    if (job.killed || job.err_pulses != 0 || !job.eoj_seen)
+      fail("job with EXOKAY beats did not complete without error");
+    if (desc_done != 1) fail("descriptor fetch with an EXOKAY beat did not complete");
+  endtask
+
   task automatic finish_test();
     if (act_count != r_beats + longint'(DescBeats * desc_done))
       fail($sformatf("act pulses %0d for %0d beats", act_count, r_beats + 64'(DescBeats * desc_done)

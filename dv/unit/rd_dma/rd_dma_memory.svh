@@ -12,6 +12,7 @@
   localparam int KindH = 0;
   localparam int KindY = 1;
   localparam int KindEoj = 2;
+  localparam logic [1:0] RespExokay = 2'b01;
 
   typedef struct {
     int kind;
@@ -152,6 +153,8 @@
   int free_delay_min;
   int free_delay_max;
   bit err_addr[longint unsigned];
+  bit exokay_addr[longint unsigned];
+  int exokay_sent;
 
   job_c jobs[$];
   job_c in_slot[Slots];
@@ -220,7 +223,9 @@
         r_valid <= 1'b1;
         r_beat.id <= '0;
         r_beat.data <= pattern(a);
-        r_beat.resp <= err_addr.exists(a) ? AxiRespSlverr : AxiRespOkay;
+        r_beat.resp <= err_addr.exists(a) ? AxiRespSlverr
+            : exokay_addr.exists(a) ? RespExokay : AxiRespOkay;
+        if (exokay_addr.exists(a) && !err_addr.exists(a)) exokay_sent++;
         if (err_addr.exists(a)) foreach (jobs[i]) if (jobs[i].owns(a)) jobs[i].err_returned = 1'b1;
         r_beat.last <= mem_q[0].beat == mem_q[0].beats - 1;
         mem_q[0].beat++;

@@ -276,6 +276,10 @@ module tb;
     init_bench();
     set_memory(40, 8, 16, 80, 5, 40);
     release_reset();
+    if ($test$plusargs("exokay")) begin
+      exokay_beats();
+      finish_test();
+    end
 
     // one job, full groups
     a = new_job(8, 1'b0, 3, 16, 2);

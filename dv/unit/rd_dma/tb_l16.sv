@@ -352,6 +352,10 @@ module tb_l16;
     y_hold = 1'b0;
     set_memory(40, 8, 16, 80, 90, 5, 40);
     release_reset();
+    if ($test$plusargs("exokay")) begin
+      exokay_beats();
+      finish_test();
+    end
 
     // one job of 16 users, full groups, the H stream ahead of the Y stream
     a = new_job(16, 1'b0, 3, 16, 4);
