@@ -347,6 +347,13 @@ l16_read_error.seed := 1
 l16_read_error.args := +test=read_error_prefetch
 l16_read_error.random := lup_top
 
+TESTS += l16_read_exokay
+l16_read_exokay.f := dv/tb/tb_l16.f
+l16_read_exokay.top := tb
+l16_read_exokay.seed := 1
+l16_read_exokay.args := +test=e2e_small +read_exokay_every=7
+l16_read_exokay.random := lup_top
+
 TESTS += l16_wr_backpressure_stride
 l16_wr_backpressure_stride.f := dv/tb/tb_l16.f
 l16_wr_backpressure_stride.top := tb
@@ -634,6 +641,13 @@ top_read_error.top := tb
 top_read_error.seed := 1
 top_read_error.args := +test=read_error
 top_read_error.random := 
+
+TESTS += top_read_exokay
+top_read_exokay.f := dv/tb/tb_fr2.f
+top_read_exokay.top := tb
+top_read_exokay.seed := 1
+top_read_exokay.args := +test=e2e_small +read_exokay_every=7
+top_read_exokay.random := 
 
 TESTS += top_write_error
 top_write_error.f := dv/tb/tb_fr2.f

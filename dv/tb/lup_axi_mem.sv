@@ -25,6 +25,7 @@ module lup_axi_mem
   localparam int unsigned WrAlign = 32;
   localparam int unsigned WrMaxLen = (ChunkBytes + WrAlign - 1) / WrBytes;
   localparam longint unsigned PageSize = 4096;
+  localparam logic [1:0] RespExokay = 2'b01;
 
   typedef struct {
     logic [IdWidth-1:0] id;
@@ -209,6 +210,16 @@ module lup_axi_mem
 
   int unsigned reset_edges = 0;
 
+  // +read_exokay_every=N answers EXOKAY on every Nth R beat of an OKAY burst, the first beat
+  // included, which is a descriptor beat
+  int unsigned read_exokay_every = 0;
+  longint unsigned read_beats_sent = 0;
+  longint unsigned read_exokay_sent = 0;
+
+  initial void'($value$plusargs("read_exokay_every=%d", read_exokay_every));
+
+  final if (read_exokay_every != 0) $display("axi mem: %0d EXOKAY beats", read_exokay_sent);
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reset_state();
@@ -308,6 +319,12 @@ module lup_axi_mem
         addr = rd_queue[0].addr + longint'(rd_beat * RdBytes);
         r_next.id = rd_queue[0].id;
         r_next.resp = rd_queue[0].resp;
+        if (read_exokay_every != 0 && r_next.resp == RespOkay &&
+            read_beats_sent % read_exokay_every == 0) begin
+          r_next.resp = RespExokay;
+          read_exokay_sent++;
+        end
+        read_beats_sent++;
         r_next.last = rd_beat == rd_queue[0].len;
         for (int i = 0; i < int'(RdBytes); i++)
         r_next.data[8*i+:8] = cfg.mem.read8(addr + longint'(i));
