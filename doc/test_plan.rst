@@ -1383,6 +1383,14 @@ Corner cases
        prefetches
      - ``irc_read_error`` in every build
      - passing
+   * - EXOKAY on R beats of descriptor fetches and of H and Y reads, which
+       is no error
+     - ``top_read_exokay``, ``l16_read_exokay`` (``e2e_small`` with
+       ``+read_exokay_every=7``, EXOKAY on every seventh R beat from the
+       first descriptor beat on, LLRs exact); ``rd_dma_exokay``,
+       ``rd_dma_l16_exokay`` (one descriptor, H and Y beat each, no error
+       flag or pulse, staged data exact)
+     - passing
 
 Concurrent requests
 -------------------
