@@ -153,7 +153,7 @@ wiring between them has no layout.
 | --- | --- | --- | --- | --- | --- | --- |
 | job engine | 41,228 | 5,111.3 | +574.3 / +927.4 | +20.4 / +9.1 | 0, 0, 0 | proved |
 | job engine, FR1 | 41,212 | 5,122.1 | +588.2 / +923.0 | +20.7 / +5.3 | 0, 0, 0 | proved |
-| read DMA | 25,034 | 2,803.5 | +183.2 / +900.9 | +22.0 / +7.6 | 0, 0, 0 | proved |
+| read DMA | 24,753 | 2,807.6 | +266.2 / +934.5 | +27.6 / +7.2 | 0, 0, 0 | proved |
 | lane feeder, 16 staging macros | 201,135 | 50,972.6 | +717.8 / +1,111.4 | +15.0 / +9.2 | 0, 0, 0 | proved |
 | FFT lane | 24,666 | 3,469.2 | +385.2 / +1,020.0 | +40.7 / +8.7 | 0, 0, 0 | proved |
 | basepoint unit | 617,699 | 78,292.7 | +384.8 / +938.5 | +61.4 / +12.1 | 0, 0, 0 | proved in two chained checks |
@@ -163,7 +163,7 @@ wiring between them has no layout.
 | LLR unit, 2 queue macros | 132,319 | 18,060.3 | +368.4 / +1,050.0 | +61.4 / +2.3 | 0, 0, 0 | proved |
 | write DMA | 41,688 | 4,852.9 | +437.4 / +863.4 | +15.3 / +8.6 | 0, 0, 0 | proved |
 | job engine, 16-layer | 60,702 | 7,362.6 | +556.8 / +903.3 | +23.4 / +6.2 | 0, 0, 0 | proved |
-| read DMA, 16-layer | 30,725 | 3,568.2 | +214.2 / +899.7 | +26.9 / +8.1 | 0, 0, 0 | proved |
+| read DMA, 16-layer | 30,270 | 3,475.8 | +234.9 / +919.2 | +22.2 / +8.3 | 0, 0, 0 | proved |
 | write DMA, 16-layer, 64 outstanding bursts | 55,472 | 6,442.3 | +464.1 / +884.4 | +22.6 / +7.0 | 0, 0, 0 | proved |
 | LLR unit, 16-layer, 4 queue macros | 181,100 | 26,541.4 | +258.4 / +959.7 | +64.6 / +5.7 | 0, 0, 0 | proved |
 | equalizer lane, 16-layer | 68,219 | 7,906.5 | +508.5 / +1,090.1 | +19.1 / +8.8 | 0, 0, 0 | proved |
