@@ -88,6 +88,20 @@ rd_dma_l16_irc_random.seed := 1
 rd_dma_l16_irc_random.args := +irc_random
 rd_dma_l16_irc_random.random := lup_rd_dma
 
+TESTS += rd_dma_exokay
+rd_dma_exokay.f := dv/unit/rd_dma/test.f
+rd_dma_exokay.top := tb
+rd_dma_exokay.seed := 1
+rd_dma_exokay.args := +exokay
+rd_dma_exokay.random := lup_rd_dma
+
+TESTS += rd_dma_l16_exokay
+rd_dma_l16_exokay.f := dv/unit/rd_dma/test_l16.f
+rd_dma_l16_exokay.top := tb_l16
+rd_dma_l16_exokay.seed := 1
+rd_dma_l16_exokay.args := +exokay
+rd_dma_l16_exokay.random := lup_rd_dma
+
 TESTS += lane_feeder_1
 lane_feeder_1.f := dv/unit/lane_feeder/test.f
 lane_feeder_1.top := tb
@@ -332,6 +346,13 @@ l16_read_error.top := tb
 l16_read_error.seed := 1
 l16_read_error.args := +test=read_error_prefetch
 l16_read_error.random := lup_top
+
+TESTS += l16_read_exokay
+l16_read_exokay.f := dv/tb/tb_l16.f
+l16_read_exokay.top := tb
+l16_read_exokay.seed := 1
+l16_read_exokay.args := +test=e2e_small +read_exokay_every=7
+l16_read_exokay.random := lup_top
 
 TESTS += l16_wr_backpressure_stride
 l16_wr_backpressure_stride.f := dv/tb/tb_l16.f
@@ -627,6 +648,13 @@ top_read_error.top := tb
 top_read_error.seed := 1
 top_read_error.args := +test=read_error
 top_read_error.random := 
+
+TESTS += top_read_exokay
+top_read_exokay.f := dv/tb/tb_fr2.f
+top_read_exokay.top := tb
+top_read_exokay.seed := 1
+top_read_exokay.args := +test=e2e_small +read_exokay_every=7
+top_read_exokay.random := 
 
 TESTS += top_write_error
 top_write_error.f := dv/tb/tb_fr2.f
