@@ -192,90 +192,6 @@ module lup_lane_feeder
     lane_o.data = lane_data_q;
   end
 
-  // assertions
-  lane_frame_contiguous_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lane_o.valid && !lane_o.eof |=> lane_o.valid && !lane_o.sof && $stable(
-      lane_o.tag
-  ))
-  else $error("frame on the lane path interrupted");
-
-  lane_sof_starts_frame_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_o.valid && !$past(
-      lane_o.valid && !lane_o.eof
-  ) |-> lane_o.sof)
-  else $error("frame without start");
-
-  lane_token_outside_frame_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_o.eoj |-> !lane_o.valid);
-
-  free_not_more_than_ring_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stg_free_valid_o |-> stg_free_words_o <= (StgAddrWidth + 1)'(StagingWords));
-
-`ifndef SYNTHESIS
-  // staging words written by the read DMA and not yet returned, in ring order from free_ptr_q
-  logic [StagingWords-1:0] written_q;
-  logic [StagingWords-1:0] freeing;
-  logic [StgAddrWidth-1:0] free_ptr_q;
-
-  always_comb begin
-    for (int w = 0; w < StagingWords; w++) begin
-      logic [StgAddrWidth-1:0] distance;
-      distance   = StgAddrWidth'(w) - free_ptr_q;
-      freeing[w] = stg_free_valid_o && ({1'b0, distance} < stg_free_words_o);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written_q  <= '0;
-      free_ptr_q <= '0;
-    end else begin
-      written_q <= written_q & ~freeing;
-      if (stg_wr_y) begin
-        written_q[stg_wr_addr_i] <= 1'b1;
-      end
-      if (stg_free_valid_o) begin
-        free_ptr_q <= free_ptr_q + StgAddrWidth'(stg_free_words_o);
-      end
-    end
-  end
-
-  read_of_written_word_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid |-> written_q[rd_addr])
-  else $error("staging read of a word that was not written");
-
-  write_of_free_word_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stg_wr_y |-> !written_q[stg_wr_addr_i] || freeing[stg_wr_addr_i])
-  else $error("staging word written twice without being freed");
-`endif
-
-  // words of pushed Y segments not yet returned
-`ifndef SYNTHESIS
-  logic [StgAddrWidth+1:0] y_held_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      y_held_q <= '0;
-    end else begin
-      y_held_q <= y_held_q + ((seg_valid_i && seg_ready_o) ? (StgAddrWidth + 2)'(seg_i.beats) : '0) -
-                  (stg_free_valid_o ? (StgAddrWidth + 2)'(stg_free_words_o) : '0);
-    end
-  end
-
-  y_ring_free_of_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stg_free_valid_o |-> (StgAddrWidth + 2)'(stg_free_words_o) <= y_held_q)
-  else $error("Y ring words returned that were never pushed");
-
-  y_ring_balanced_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seq_busy == '0 && !stg_free_valid_o |-> y_held_q == '0)
-  else $error("Y ring words kept after every segment left");
-`endif
-
   // H frames on the matrix port, or the lane path alone
   if (Cfg.matrix_port) begin : g_matrix
     localparam int unsigned HStagingBanks = 2;
@@ -562,5 +478,89 @@ module lup_lane_feeder
       stg_wr_ring_i, hseg_valid_i, hseg_i, seq_wait_valid, seq_wait_slot, seq_wait_group
     };
   end
+
+  // assertions
+  lane_frame_contiguous_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lane_o.valid && !lane_o.eof |=> lane_o.valid && !lane_o.sof && $stable(
+      lane_o.tag
+  ))
+  else $error("frame on the lane path interrupted");
+
+  lane_sof_starts_frame_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_o.valid && !$past(
+      lane_o.valid && !lane_o.eof
+  ) |-> lane_o.sof)
+  else $error("frame without start");
+
+  lane_token_outside_frame_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_o.eoj |-> !lane_o.valid);
+
+  free_not_more_than_ring_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stg_free_valid_o |-> stg_free_words_o <= (StgAddrWidth + 1)'(StagingWords));
+
+`ifndef SYNTHESIS
+  // staging words written by the read DMA and not yet returned, in ring order from free_ptr_q
+  logic [StagingWords-1:0] written_q;
+  logic [StagingWords-1:0] freeing;
+  logic [StgAddrWidth-1:0] free_ptr_q;
+
+  always_comb begin
+    for (int w = 0; w < StagingWords; w++) begin
+      logic [StgAddrWidth-1:0] distance;
+      distance   = StgAddrWidth'(w) - free_ptr_q;
+      freeing[w] = stg_free_valid_o && ({1'b0, distance} < stg_free_words_o);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q  <= '0;
+      free_ptr_q <= '0;
+    end else begin
+      written_q <= written_q & ~freeing;
+      if (stg_wr_y) begin
+        written_q[stg_wr_addr_i] <= 1'b1;
+      end
+      if (stg_free_valid_o) begin
+        free_ptr_q <= free_ptr_q + StgAddrWidth'(stg_free_words_o);
+      end
+    end
+  end
+
+  read_of_written_word_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid |-> written_q[rd_addr])
+  else $error("staging read of a word that was not written");
+
+  write_of_free_word_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stg_wr_y |-> !written_q[stg_wr_addr_i] || freeing[stg_wr_addr_i])
+  else $error("staging word written twice without being freed");
+`endif
+
+  // words of pushed Y segments not yet returned
+`ifndef SYNTHESIS
+  logic [StgAddrWidth+1:0] y_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      y_held_q <= '0;
+    end else begin
+      y_held_q <= y_held_q + ((seg_valid_i && seg_ready_o) ? (StgAddrWidth + 2)'(seg_i.beats) : '0) -
+                  (stg_free_valid_o ? (StgAddrWidth + 2)'(stg_free_words_o) : '0);
+    end
+  end
+
+  y_ring_free_of_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stg_free_valid_o |-> (StgAddrWidth + 2)'(stg_free_words_o) <= y_held_q)
+  else $error("Y ring words returned that were never pushed");
+
+  y_ring_balanced_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_busy == '0 && !stg_free_valid_o |-> y_held_q == '0)
+  else $error("Y ring words kept after every segment left");
+`endif
 
 endmodule
