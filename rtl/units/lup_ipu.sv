@@ -540,11 +540,11 @@ module lup_ipu
   assign out_o.eoj_slot = out_ctl_q.eoj_slot;
 
   // assertions
+  // verilog_format: off
   for (genvar k = 0; k < Bpus; k++) begin : g_check
     one_half_matched_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) y_frame && needed[k] |-> $onehot(
-        match[k]
-    ))
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      y_frame && needed[k] |-> $onehot(match[k]))
     else $error("lup_ipu: Y frame without exactly one matching half of unit %0d", k);
 
     fill_into_free_half_a :
@@ -590,5 +590,6 @@ module lup_ipu
       lane_i.valid |-> lane_i.tag.kind == FrameY)
     else $error("lup_ipu: H frame on the lane path of a build with a matrix port");
   end
+  // verilog_format: on
 
 endmodule

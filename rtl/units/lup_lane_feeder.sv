@@ -480,25 +480,21 @@ module lup_lane_feeder
   end
 
   // assertions
-  lane_frame_contiguous_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lane_o.valid && !lane_o.eof |=> lane_o.valid && !lane_o.sof && $stable(
-      lane_o.tag
-  ))
+  // verilog_format: off
+  lane_frame_contiguous_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lane_o.valid && !lane_o.eof |=> lane_o.valid && !lane_o.sof && $stable(lane_o.tag))
   else $error("frame on the lane path interrupted");
 
-  lane_sof_starts_frame_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_o.valid && !$past(
-      lane_o.valid && !lane_o.eof
-  ) |-> lane_o.sof)
+  lane_sof_starts_frame_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lane_o.valid && !$past(lane_o.valid && !lane_o.eof) |-> lane_o.sof)
   else $error("frame without start");
 
-  lane_token_outside_frame_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_o.eoj |-> !lane_o.valid);
+  lane_token_outside_frame_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lane_o.eoj |-> !lane_o.valid);
 
-  free_not_more_than_ring_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  free_not_more_than_ring_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     stg_free_valid_o |-> stg_free_words_o <= (StgAddrWidth + 1)'(StagingWords));
+  // verilog_format: on
 
 `ifndef SYNTHESIS
   // staging words written by the read DMA and not yet returned, in ring order from free_ptr_q

@@ -266,7 +266,6 @@ module lup_wr_dma
     aw_in       = '0;
     aw_in.size  = AwSize;
     aw_in.burst = AxiBurstIncr;
-    aw_in.cache = '0;
     if (issue_sent_q == '0) begin
       aw_in.addr = {issue_addr_q[AddrWidth-1:BeatOffWidth], BeatOffWidth'(0)};
       aw_in.len  = 8'(issue_first_beats - beat_cnt_t'(1));
@@ -458,20 +457,17 @@ module lup_wr_dma
   assign unused_chunk = ^{chunk_i.group, info_count};
 
   // assertions
+  // verilog_format: off
   aw_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_wr_req_o.aw_valid && !axi_wr_rsp_i.aw_ready |=>
-      axi_wr_req_o.aw_valid && $stable(
-      axi_wr_req_o.aw
-  ))
+      axi_wr_req_o.aw_valid && $stable(axi_wr_req_o.aw))
   else $error("AW dropped or changed before its handshake");
 
   w_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_wr_req_o.w_valid && !axi_wr_rsp_i.w_ready |=>
-      axi_wr_req_o.w_valid && $stable(
-      axi_wr_req_o.w
-  ))
+      axi_wr_req_o.w_valid && $stable(axi_wr_req_o.w))
   else $error("W dropped or changed before its handshake");
 
   aw_inside_page_a :
@@ -528,9 +524,7 @@ module lup_wr_dma
 
   chunk_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    chunk_valid_i && !chunk_ready_o |=> chunk_valid_i && $stable(
-      chunk_i
-  ))
+    chunk_valid_i && !chunk_ready_o |=> chunk_valid_i && $stable(chunk_i))
   else $error("chunk dropped or changed before its handshake");
 
   chunk_size_range_a :
@@ -541,9 +535,7 @@ module lup_wr_dma
 
   cpl_req_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_req_valid_i && !cpl_req_ready_o |=> cpl_req_valid_i && $stable(
-      cpl_req_i
-  ))
+    cpl_req_valid_i && !cpl_req_ready_o |=> cpl_req_valid_i && $stable(cpl_req_i))
   else $error("completion request dropped or changed before its handshake");
 
   cpl_req_aligned_a :
@@ -567,5 +559,6 @@ module lup_wr_dma
       issue_valid_q |-> issue_beats <= beat_cnt_t'(MaxBeats))
     else $error("chunk spans too many beats");
   end
+  // verilog_format: on
 
 endmodule
