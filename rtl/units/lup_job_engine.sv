@@ -656,6 +656,19 @@ module lup_job_engine
 
     context_valid_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_ctx_o[s].valid |-> slot_state_q[s] inside {SlotRun, SlotFlush, SlotDone});
+
+    // A completion entry may be composed in the first cycle of SlotDone, so
+    // the flush must outlast the units' last increments through the pipeline.
+    stats_final_in_done_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_state_q[s] == SlotDone |=>
+          $stable(saturations[s]) && $stable(floors[s]) && $stable(gated[s]))
+    else $error("statistics of slot %0d changed after its job had finished", s);
+  end
+
+  for (genvar k = 0; k < NumStats; k++) begin : g_stat_assert
+    stat_of_live_slot_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stats_i[k].valid |-> slot_state_q[stats_i[k].slot] inside {SlotRun, SlotFlush})
+    else $error("statistics increment %0d for a slot that is not running", k);
   end
   // verilog_format: on
 
