@@ -26,4 +26,9 @@ module lup_fr1
     .irq_o       (irq_o)
   );
 
+  // the build defines of the file list
+  if (Users != 8 || WrDataWidth != 256) begin : g_bad_build
+    $error("lup_fr1: built with %0d users and %0d-bit write data", Users, WrDataWidth);
+  end
+
 endmodule

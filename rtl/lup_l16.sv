@@ -26,4 +26,9 @@ module lup_l16
     .irq_o       (irq_o)
   );
 
+  // the build defines of the file list
+  if (Users != 16 || WrDataWidth != 512) begin : g_bad_build
+    $error("lup_l16: built with %0d users and %0d-bit write data", Users, WrDataWidth);
+  end
+
 endmodule

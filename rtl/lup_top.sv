@@ -333,4 +333,21 @@ module lup_top
     .act_o          (act_wr)
   );
 
+  // The hardware takes these sizes from the package and the build defines, so
+  // a configuration that disagrees with them would go unnoticed.
+  if (int'(Cfg.users) != Users || int'(Cfg.bpus) != Bpus || int'(Cfg.lanes) != Lanes ||
+      int'(Cfg.antennas) != Antennas) begin : g_bad_cfg_sizes
+    $error("lup_top: Cfg sizes differ from the package");
+  end
+
+  if (int'(Cfg.addr_width) != AddrWidth || int'(Cfg.rd_id_width) != IdWidth ||
+      int'(Cfg.wr_id_width) != IdWidth || int'(Cfg.wr_data_width) != WrDataWidth) begin : g_bad_cfg_ports
+    $error("lup_top: Cfg port widths differ from the package");
+  end
+
+  if (int'(Cfg.staging_bytes) != StagingBytes ||
+      int'(Cfg.h_staging_bytes) != (Cfg.matrix_port ? HStagingBytes : 0)) begin : g_bad_cfg_staging
+    $error("lup_top: Cfg staging sizes differ from the package");
+  end
+
 endmodule
