@@ -350,4 +350,20 @@ module lup_top
     $error("lup_top: Cfg staging sizes differ from the package");
   end
 
+  // assertions
+`ifndef SYNTHESIS
+  // verilog_format: off
+  // No port takes or starts a transfer while the block is in reset. It is
+  // checked from the second edge in reset on, because a random start state can
+  // leave the synchronized reset low from time zero. The units' flops then see
+  // no falling edge and clear only at the first clock edge in simulation,
+  // where silicon clears them as soon as reset is low.
+  quiet_in_reset_a : assert property (@(posedge clk_i)
+    (!rst_ni || !rst_n) ##1 (!rst_ni || !rst_n) |->
+        !apb_rsp_o.pready && !axi_rd_req_o.ar_valid && !axi_rd_req_o.r_ready &&
+        !axi_wr_req_o.aw_valid && !axi_wr_req_o.w_valid && !axi_wr_req_o.b_ready && !irq_o)
+  else $error("lup_top: port active in reset");
+  // verilog_format: on
+`endif
+
 endmodule
