@@ -14,3 +14,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'Cfg*'"
 // The error response code is part of the shared AXI definitions that the
 // testbenches use. The RTL tests only bit 1 of a response.
 lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'AxiRespSlverr'"
+
+// A delay of depth 0 is a wire, which leaves its clock and reset unused.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lup_delay.sv" -match "*: 'clk_i'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lup_delay.sv" -match "*: 'rst_ni'"

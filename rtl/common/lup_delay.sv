@@ -11,11 +11,8 @@ module lup_delay #(
 );
 
   if (Depth == 0) begin : g_direct
-    logic unused_clock;
-
-    assign unused_clock = clk_i ^ rst_ni;
     assign valid_o = valid_i;
-    assign data_o = data_i;
+    assign data_o  = data_i;
   end else begin : g_delay
     logic  [Depth-1:0] valid_q;
     data_t [Depth-1:0] data_q;
@@ -41,5 +38,20 @@ module lup_delay #(
     assign valid_o = valid_q[Depth-1];
     assign data_o  = data_q[Depth-1];
   end
+
+  // assertions
+`ifndef SYNTHESIS
+  if (Depth > 0) begin : g_assert
+    // verilog_format: off
+    valid_delayed_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i |-> ##Depth valid_o)
+    else $error("lup_delay: valid lost on its way through %0d stages", Depth);
+
+    no_valid_added_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !valid_i |-> ##Depth !valid_o)
+    else $error("lup_delay: valid out of nothing after %0d stages", Depth);
+    // verilog_format: on
+  end
+`endif
 
 endmodule
