@@ -78,4 +78,17 @@ module lup_fft_lane
     $error("lup_fft_lane: DataWidth %0d leaves no headroom above the samples", DataWidth);
   end
 
+  // assertions
+`ifndef SYNTHESIS
+  // verilog_format: off
+  saturated_re_at_rail_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sat_out_q[1] |-> sample_o.re == SampleMax || sample_o.re == SampleMin)
+  else $error("lup_fft_lane: real part flagged as saturated inside the range");
+
+  saturated_im_at_rail_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sat_out_q[0] |-> sample_o.im == SampleMax || sample_o.im == SampleMin)
+  else $error("lup_fft_lane: imaginary part flagged as saturated inside the range");
+  // verilog_format: on
+`endif
+
 endmodule
