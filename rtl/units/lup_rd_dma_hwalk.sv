@@ -107,6 +107,9 @@ module lup_rd_dma_hwalk
       && (seg_credit != '0)
       && (stg_credit >= CreditWidth'(cand_beats));
 
+  // The segment output is a push interface. Valid is raised only with the
+  // consumer's ready, which must be its registered room, as a FIFO gives,
+  // or a loop forms through the walker.
   assign out_valid_o = fire;
 
   always_comb begin
@@ -247,6 +250,16 @@ module lup_rd_dma_hwalk
       |-> (group_q == last_group_q && unit_q > last_unit_q)
           || (group_q == last_group_q + GroupWidth'(1) && unit_q == '0))
   else $error("H segment out of group order");
+
+  // verilog_format: off
+  push_only_with_room_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o |-> out_ready_i)
+  else $error("segment pushed into a full consumer");
+
+  room_lost_only_by_push_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $fell(out_ready_i) |-> $past(out_valid_o))
+  else $error("consumer room lost without a push, its ready is not its room");
+  // verilog_format: on
 `endif
 
 endmodule

@@ -210,6 +210,9 @@ module lup_rd_dma_walk
       && (seg_credit != '0)
       && (stg_credit >= CreditWidth'(cand_beats));
 
+  // The segment output is a push interface. Valid is raised only with the
+  // consumer's ready, which must be its registered room, as a FIFO gives,
+  // or a loop forms through the walker.
   assign out_valid_o = fire;
 
   always_comb begin
@@ -393,6 +396,16 @@ module lup_rd_dma_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fire && cand_kind != SegEoj |-> cand_beats != '0 && cand_addr[BeatShift-1:0] == '0)
   else $error("segment with no beats or an unaligned address");
+
+  // verilog_format: off
+  push_only_with_room_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o |-> out_ready_i)
+  else $error("segment pushed into a full consumer");
+
+  room_lost_only_by_push_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $fell(out_ready_i) |-> $past(out_valid_o))
+  else $error("consumer room lost without a push, its ready is not its room");
+  // verilog_format: on
 `endif
 
 endmodule
