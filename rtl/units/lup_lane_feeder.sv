@@ -371,40 +371,33 @@ module lup_lane_feeder
     };
 
     // assertions
-    h_issued_ahead_of_y_c :
-    cover property (@(posedge clk_i) disable iff (!rst_ni)
+    // verilog_format: off
+    h_issued_ahead_of_y_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
       h_issue && seq_wait_valid && seq_wait_slot == h_issue_slot &&
-      seq_wait_group < h_issue_group);
+          seq_wait_group < h_issue_group);
 
-    mx_frame_whole_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mx_o.sof |-> (mx_o.valid && !mx_o.eof) ##1
-      (mx_o.valid && !mx_o.sof && !mx_o.eof && $stable(
-        mx_tag
-    )) [* Antennas - 2] ##1
-      (mx_o.valid && !mx_o.sof && mx_o.eof && $stable(
-        mx_tag
-    )))
+    mx_frame_whole_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mx_o.sof |->
+          (mx_o.valid && !mx_o.eof)
+          ##1 (mx_o.valid && !mx_o.sof && !mx_o.eof && $stable(mx_tag)) [* Antennas - 2]
+          ##1 (mx_o.valid && !mx_o.sof && mx_o.eof && $stable(mx_tag)))
     else $error("H frame on the matrix port not 64 consecutive rows");
 
-    mx_sof_starts_frame_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) mx_o.valid && !$past(
-        mx_o.valid && !mx_o.eof
-    ) |-> mx_o.sof)
+    mx_sof_starts_frame_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mx_o.valid && !$past(mx_o.valid && !mx_o.eof) |-> mx_o.sof)
     else $error("H frame on the matrix port without start");
 
-    lane_path_y_only_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lane_path_y_only_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
       lane_o.valid |-> lane_o.tag.kind == FrameY)
     else $error("H frame on the lane path of the 16-layer build");
 
-    no_h_on_lane_stream_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) seg_valid_i |-> seg_i.kind != SegH)
+    no_h_on_lane_stream_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seg_valid_i |-> seg_i.kind != SegH)
     else $error("H segment on the Y segment stream");
 
-    h_free_not_more_than_ring_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    h_free_not_more_than_ring_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
       hstg_free_valid_o |-> hstg_free_words_o <= (HStgAddrWidth + 1)'(HStagingWords));
+    // verilog_format: on
 
 `ifndef SYNTHESIS
     // words of pushed H segments not yet returned, and words written and not yet returned
