@@ -333,4 +333,37 @@ module lup_top
     .act_o          (act_wr)
   );
 
+  // The hardware takes these sizes from the package and the build defines, so
+  // a configuration that disagrees with them would go unnoticed.
+  if (int'(Cfg.users) != Users || int'(Cfg.bpus) != Bpus || int'(Cfg.lanes) != Lanes ||
+      int'(Cfg.antennas) != Antennas) begin : g_bad_cfg_sizes
+    $error("lup_top: Cfg sizes differ from the package");
+  end
+
+  if (int'(Cfg.addr_width) != AddrWidth || int'(Cfg.rd_id_width) != IdWidth ||
+      int'(Cfg.wr_id_width) != IdWidth || int'(Cfg.wr_data_width) != WrDataWidth) begin : g_bad_cfg_ports
+    $error("lup_top: Cfg port widths differ from the package");
+  end
+
+  if (int'(Cfg.staging_bytes) != StagingBytes ||
+      int'(Cfg.h_staging_bytes) != (Cfg.matrix_port ? HStagingBytes : 0)) begin : g_bad_cfg_staging
+    $error("lup_top: Cfg staging sizes differ from the package");
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  // verilog_format: off
+  // No port takes or starts a transfer while the block is in reset. It is
+  // checked from the second edge in reset on, because a random start state can
+  // leave the synchronized reset low from time zero. The units' flops then see
+  // no falling edge and clear only at the first clock edge in simulation,
+  // where silicon clears them as soon as reset is low.
+  quiet_in_reset_a : assert property (@(posedge clk_i)
+    (!rst_ni || !rst_n) ##1 (!rst_ni || !rst_n) |->
+        !apb_rsp_o.pready && !axi_rd_req_o.ar_valid && !axi_rd_req_o.r_ready &&
+        !axi_wr_req_o.aw_valid && !axi_wr_req_o.w_valid && !axi_wr_req_o.b_ready && !irq_o)
+  else $error("lup_top: port active in reset");
+  // verilog_format: on
+`endif
+
 endmodule
