@@ -1,2 +1,3 @@
++incdir+dv/unit/common
 rtl/common/lup_fifo.sv
 dv/unit/common/fifo/tb.sv

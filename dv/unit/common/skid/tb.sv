@@ -1,30 +1,10 @@
 module tb;
 
   localparam int unsigned Capacity = 2;
-  localparam int unsigned Cycles = 20000;
-  localparam int unsigned MinTransfers = 5000;
 
   typedef logic [35:0] item_t;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  logic in_valid = 1'b0;
-  logic in_ready;
-  item_t in_data = '0;
-  logic out_valid;
-  logic out_ready = 1'b0;
-  item_t out_data;
-
-  item_t model[$];
-  int unsigned seed = 1;
-  int unsigned errors = 0;
-  int unsigned transfers = 0;
-  int unsigned in_percent = 50;
-  int unsigned out_percent = 50;
-  int unsigned streak = 0;
-  bit full_rate = 1'b0;
-  bit streak_seen = 1'b0;
-  bit in_taken = 1'b0;
+  `include "stream_bench.svh"
 
   lup_skid #(
     .data_t(item_t)
@@ -38,13 +18,6 @@ module tb;
     .out_ready_i(out_ready),
     .out_data_o (out_data)
   );
-
-  always #5 clk = ~clk;
-
-  task automatic fail(input string what);
-    errors++;
-    $error("%s", what);
-  endtask
 
   // scoreboard, sampled before the edge updates the design
   always @(posedge clk) begin
@@ -69,49 +42,14 @@ module tb;
     end
   end
 
-  // stimulus, driven away from the sampling edge
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+  function automatic void drive_inputs();
+    out_ready = $urandom_range(1, 100) <= out_percent;
 
-    // reset from an edge, because an initializer does not trigger the flops
-    #1 rst_n = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-
-    for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
-      @(negedge clk);
-      if (cycle % 1000 == 0) begin
-        in_percent  = $urandom_range(10, 100);
-        out_percent = $urandom_range(10, 100);
-        full_rate   = cycle % 4000 == 0;
-        if (full_rate) begin
-          in_percent  = 100;
-          out_percent = 100;
-        end
-      end
-
-      out_ready = $urandom_range(1, 100) <= out_percent;
-
-      // hold an offered item until taken
-      if (!in_valid || in_taken) begin
-        in_valid = $urandom_range(1, 100) <= in_percent;
-        in_data  = {$urandom(), $urandom()};
-      end
-
-      // reset in mid-traffic once
-      if (cycle == Cycles / 2) begin
-        rst_n = 1'b0;
-        @(negedge clk);
-        rst_n = 1'b1;
-      end
+    // hold an offered item until taken
+    if (!in_valid || in_taken) begin
+      in_valid = $urandom_range(1, 100) <= in_percent;
+      in_data  = {$urandom(), $urandom()};
     end
-
-    if (transfers < MinTransfers) fail($sformatf("only %0d transfers", transfers));
-    if (!streak_seen) fail("no full-throughput streak of 200 cycles");
-    if (errors == 0) $display("TEST PASSED (%0d transfers)", transfers);
-    else $display("TEST FAILED (%0d errors)", errors);
-    $finish;
-  end
+  endfunction
 
 endmodule
