@@ -99,6 +99,7 @@
   int         errors;
   int         frames_seen;
   int         tokens_seen;
+  int         y_drops_seen;
   int         back_to_back;
   bit         writer_done;
 
@@ -609,6 +610,49 @@
     end
     if (sof == lane_last_eof + 1) back_to_back++;
   endtask
+
+  // waits until the bench has drained, or stops the run after TimeoutCycles without progress
+  task automatic run_to_end();
+    longint idle_since = cycle;
+    int last_progress = 0;
+    while (!drained()) begin
+      @(negedge clk);
+      if (progress() != last_progress) begin
+        last_progress = progress();
+        idle_since = cycle;
+      end
+      if (cycle - idle_since > TimeoutCycles) begin
+        report_stall();
+        errors++;
+        dump_units();
+        break;
+      end
+    end
+    repeat (20) @(negedge clk);
+  endtask
+
+  // pop expected items that the feeder may drop until the observed item is found
+  function automatic int match_lane(bit is_token, frame_tag_t tag, int token_slot,
+                                    output bit skipped);
+    skipped = 1'b0;
+    while (y_expect.size() > 0) begin
+      int id;
+      id = y_expect[0];
+      if (!is_token && lane_candidate(id) && expected_tag(id) == tag) begin
+        void'(y_expect.pop_front());
+        return id;
+      end
+      if (is_token && segs[id].kind == SegEoj && jobs[segs[id].job].slot == token_slot) begin
+        void'(y_expect.pop_front());
+        return id;
+      end
+      if (!droppable(id)) return -1;
+      void'(y_expect.pop_front());
+      skipped = 1'b1;
+      y_drops_seen++;
+    end
+    return -1;
+  endfunction
 
   // lane monitor
   always @(negedge clk) begin

@@ -7,8 +7,6 @@ module tb;
 
   `include "lane_feeder_bench.svh"
 
-  int drops_seen;
-
   function automatic void queue_segment(int id);
     y_expect.push_back(id);
     y_push_q.push_back(id);
@@ -90,27 +88,9 @@ module tb;
     for (int h = 0; h < h_frames(j, g); h++) add_seg(j, SegH, g, h);
   endfunction
 
-  // pop expected items that the feeder may drop until the observed item is found
-  function automatic int match_lane(bit is_token, frame_tag_t tag, int token_slot,
-                                    output bit skipped);
-    skipped = 1'b0;
-    while (y_expect.size() > 0) begin
-      int id;
-      id = y_expect[0];
-      if (!is_token && segs[id].kind != SegEoj && !segs[id].err && expected_tag(id) == tag) begin
-        void'(y_expect.pop_front());
-        return id;
-      end
-      if (is_token && segs[id].kind == SegEoj && jobs[segs[id].job].slot == token_slot) begin
-        void'(y_expect.pop_front());
-        return id;
-      end
-      if (!droppable(id)) return -1;
-      void'(y_expect.pop_front());
-      skipped = 1'b1;
-      drops_seen++;
-    end
-    return -1;
+  // a segment that a lane frame can still stand for
+  function automatic bit lane_candidate(int id);
+    return segs[id].kind != SegEoj && !segs[id].err;
   endfunction
 
   function automatic bit lane_frame_ready(int id, longint decision);
@@ -144,10 +124,28 @@ module tb;
     add_job(1, 2, 16, 13, 8, 1'b0, -1, -1, 1'b0);
   endfunction
 
+  function automatic bit drained();
+    return writer_done && y_expect.size() == 0 && y_push_q.size() == 0 &&
+        credit_outstanding == 0 && y_free == YRingWords && busy == '0;
+  endfunction
+
+  function automatic int progress();
+    return frames_seen + tokens_seen + y_drops_seen;
+  endfunction
+
+  function automatic void report_stall();
+    $error("no progress for %0d cycles: %0d items expected, head %0d, ring free %0d",
+           TimeoutCycles, y_expect.size(), y_expect.size() > 0 ? y_expect[0] : -1, y_free);
+    if (y_expect.size() > 0) begin
+      seg_rec_t h;
+      h = segs[y_expect[0]];
+      $display("head: kind %0d job %0d slot %0d group %0d index %0d err %0d killed %0d",
+               h.kind, h.job, jobs[h.job].slot, h.group, h.index, h.err, job_killed(h.job));
+    end
+  endfunction
+
   initial begin
     int random_count;
-    longint idle_since;
-    int last_progress;
     init_bench();
     if (!$value$plusargs("jobs=%d", random_count)) random_count = 12;
     if ($test$plusargs("fast")) begin
@@ -166,35 +164,11 @@ module tb;
       y_pusher();
     join_none
 
-    idle_since = cycle;
-    last_progress = 0;
-    while (!(writer_done && y_expect.size() == 0 && y_push_q.size() == 0 &&
-             credit_outstanding == 0 && y_free == YRingWords && busy == '0)) begin
-      @(negedge clk);
-      if (frames_seen + tokens_seen + drops_seen != last_progress) begin
-        last_progress = frames_seen + tokens_seen + drops_seen;
-        idle_since = cycle;
-      end
-      if (cycle - idle_since > TimeoutCycles) begin
-        $error("no progress for %0d cycles: %0d items expected, head %0d, ring free %0d",
-               TimeoutCycles, y_expect.size(), y_expect.size() > 0 ? y_expect[0] : -1, y_free);
-        errors++;
-        if (y_expect.size() > 0) begin
-          seg_rec_t h;
-          h = segs[y_expect[0]];
-          $display("head: kind %0d job %0d slot %0d group %0d index %0d err %0d killed %0d",
-                   h.kind, h.job, jobs[h.job].slot, h.group, h.index, h.err, job_killed(h.job));
-        end
-        dump_units();
-        break;
-      end
-    end
-
-    repeat (20) @(negedge clk);
+    run_to_end();
     check_tokens();
     $display(
         "lane feeder: %0d jobs, %0d segments, %0d frames, %0d tokens, %0d dropped, %0d back-to-back, %0d cycles",
-        jobs.size(), segs.size(), frames_seen, tokens_seen, drops_seen, back_to_back, cycle);
+        jobs.size(), segs.size(), frames_seen, tokens_seen, y_drops_seen, back_to_back, cycle);
     report();
     $finish;
   end

@@ -11,7 +11,6 @@ module tb_l16;
   int h_expect       [$];
   int h_push_q       [$];
   int h_frames_seen;
-  int y_drops_seen;
   int h_drops_seen;
   int h_back_to_back;
   int cover_hits;
@@ -82,31 +81,9 @@ module tb_l16;
     end
   endtask
 
-  // pop expected items that the feeder may drop until the observed item is found
-  function automatic int match_lane(bit is_token, frame_tag_t tag, int token_slot,
-                                    output bit skipped);
-    skipped = 1'b0;
-    while (y_expect.size() > 0) begin
-      int id;
-      id = y_expect[0];
-      if (!is_token && segs[id].kind == SegY && !surely_dropped(
-              id
-          ) && expected_tag(
-              id
-          ) == tag) begin
-        void'(y_expect.pop_front());
-        return id;
-      end
-      if (is_token && segs[id].kind == SegEoj && jobs[segs[id].job].slot == token_slot) begin
-        void'(y_expect.pop_front());
-        return id;
-      end
-      if (!droppable(id)) return -1;
-      void'(y_expect.pop_front());
-      skipped = 1'b1;
-      y_drops_seen++;
-    end
-    return -1;
+  // a segment that a lane frame can still stand for
+  function automatic bit lane_candidate(int id);
+    return segs[id].kind == SegY && !surely_dropped(id);
   endfunction
 
   function automatic int match_h(int bpu, int slot, int group, output bit skipped);
@@ -329,10 +306,35 @@ module tb_l16;
     add_job(0, 4, 16, 1, 12, 1'b0, -1, -1, 1'b0);
   endfunction
 
+  function automatic bit drained();
+    return writer_done && y_expect.size() == 0 && h_left_droppable() && y_push_q.size() == 0 &&
+        h_push_q.size() == 0 && credit_outstanding == 0 && y_free == YRingWords &&
+        h_free == HRingWords && busy == '0;
+  endfunction
+
+  function automatic int progress();
+    return frames_seen + h_frames_seen + tokens_seen + y_drops_seen + h_drops_seen;
+  endfunction
+
+  function automatic void report_stall();
+    $error("no progress for %0d cycles: %0d Y and %0d H items expected, rings free %0d and %0d",
+           TimeoutCycles, y_expect.size(), h_expect.size(), y_free, h_free);
+    if (y_expect.size() > 0) begin
+      seg_rec_t s;
+      s = segs[y_expect[0]];
+      $display("Y head: kind %0d job %0d slot %0d group %0d index %0d err %0d killed %0d",
+               s.kind, s.job, jobs[s.job].slot, s.group, s.index, s.err, job_killed(s.job));
+    end
+    if (h_expect.size() > 0) begin
+      seg_rec_t s;
+      s = segs[h_expect[0]];
+      $display("H head: job %0d slot %0d group %0d unit %0d err %0d killed %0d", s.job,
+               jobs[s.job].slot, s.group, s.index, s.err, job_killed(s.job));
+    end
+  endfunction
+
   initial begin
     int random_count;
-    longint idle_since;
-    int last_progress;
     init_bench();
     h_id = -1;
     h_beat = 0;
@@ -351,40 +353,7 @@ module tb_l16;
       h_pusher();
     join_none
 
-    idle_since = cycle;
-    last_progress = 0;
-    while (!(writer_done && y_expect.size() == 0 && h_left_droppable() &&
-             y_push_q.size() == 0 && h_push_q.size() == 0 && credit_outstanding == 0 &&
-             y_free == YRingWords && h_free == HRingWords && busy == '0)) begin
-      int progress;
-      @(negedge clk);
-      progress = frames_seen + h_frames_seen + tokens_seen + y_drops_seen + h_drops_seen;
-      if (progress != last_progress) begin
-        last_progress = progress;
-        idle_since = cycle;
-      end
-      if (cycle - idle_since > TimeoutCycles) begin
-        $error("no progress for %0d cycles: %0d Y and %0d H items expected, rings free %0d and %0d",
-               TimeoutCycles, y_expect.size(), h_expect.size(), y_free, h_free);
-        errors++;
-        if (y_expect.size() > 0) begin
-          seg_rec_t s;
-          s = segs[y_expect[0]];
-          $display("Y head: kind %0d job %0d slot %0d group %0d index %0d err %0d killed %0d",
-                   s.kind, s.job, jobs[s.job].slot, s.group, s.index, s.err, job_killed(s.job));
-        end
-        if (h_expect.size() > 0) begin
-          seg_rec_t s;
-          s = segs[h_expect[0]];
-          $display("H head: job %0d slot %0d group %0d unit %0d err %0d killed %0d", s.job,
-                   jobs[s.job].slot, s.group, s.index, s.err, job_killed(s.job));
-        end
-        dump_units();
-        break;
-      end
-    end
-
-    repeat (20) @(negedge clk);
+    run_to_end();
 
     // the H segments of a killed job that no later frame passed were dropped if their words came back
     while (h_expect.size() > 0 && droppable(
