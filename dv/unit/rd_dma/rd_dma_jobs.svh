@@ -158,15 +158,57 @@
     wait_done(name);
   endtask
 
-  // the second job starts a cycle after the first
-  task automatic start_next(job_c first, job_c second);
+  // the second job, and the third one if given, start a cycle after the first
+  task automatic start_next(job_c first, job_c second, job_c third = null);
+    fork
+      start_job(first);
+      begin
+        @(posedge clk);
+        start_job(second);
+        if (third != null) start_job(third);
+      end
+    join
+  endtask
+
+  // two jobs whose H and Y bursts cross 4 KB boundaries, beside a descriptor fetch whose beat
+  // at error_offset answers with an error
+  task automatic crossing_jobs(int first_users, int second_users, longint unsigned error_offset);
+    job_c first;
+    job_c second;
+    crossing_segs = 0;
+    err_addr[DescWindow+64'h1000+error_offset] = 1'b1;
+    first = new_job(first_users, 1'b0, 2, 16, 3, 64'h1000 - 64'h180, 64'hF80, 64'h80);
+    second = new_job(second_users, 1'b1, 3, 8, 2, 64'h2000 - 64'h80, 64'h3000 - 64'h100, 64'h180);
+    fork
+      begin
+        start_job(first);
+        start_job(second);
+      end
+      desc_fetch(DescWindow + 64'h1000);
+    join
+    wait_done("4 KB crossing");
+  endtask
+
+  function automatic void abort_job(job_c job);
+    job.aborted = 1'b1;
+    kill_at[job.slot] = cycle;
+  endfunction
+
+  // an abort of the first job after delay cycles, the second one started a cycle after it
+  task automatic abort_first(job_c first, job_c second, int delay);
     fork
       start_job(first);
       begin
         @(posedge clk);
         start_job(second);
       end
+      begin
+        repeat (delay) @(posedge clk);
+        abort_job(first);
+      end
     join
+    wait_done("abort");
+    if (!first.killed) fail("aborted job was not killed");
   endtask
 
   task automatic wait_done(string name);

@@ -134,6 +134,20 @@
     $error("[%0d] %s", cycle, msg);
   endfunction
 
+  // words of the staging reservations that are due, released from their ring
+  function automatic int release_due(ref free_t free_q[$], ref bit owned[]);
+    int words = 0;
+    for (int i = free_q.size() - 1; i >= 0; i--) begin
+      if (free_q[i].due <= cycle) begin
+        for (int b = 0; b < free_q[i].words; b++)
+        owned[(free_q[i].base+b)%owned.size()] = 1'b0;
+        words += free_q[i].words;
+        free_q.delete(i);
+      end
+    end
+    return words;
+  endfunction
+
   // address-derived beat contents
   function automatic logic [RdDataWidth-1:0] pattern(longint unsigned addr);
     logic [RdDataWidth-1:0] p;

@@ -97,7 +97,7 @@ module tb;
 
   // staging consumer, with the H ring's inputs held quiet
   logic [RdDataWidth-1:0] stg_mem[StagingWords];
-  bit owned[StagingWords];
+  bit owned[];
   free_t free_q[$];
 
   always @(posedge clk or negedge rst_n) begin
@@ -109,7 +109,7 @@ module tb;
       stg_free_valid <= 1'b0;
       stg_free_words <= '0;
       free_q.delete();
-      foreach (owned[i]) owned[i] = 1'b0;
+      owned = new[StagingWords];
     end else begin
       if (stg_wr_valid) begin
         if (owned[stg_wr_addr]) fail($sformatf("staging word %0d written while held", stg_wr_addr));
@@ -120,14 +120,7 @@ module tb;
       if (seg_valid && seg_ready) take_segment(seg);
 
       begin
-        automatic int words = 0;
-        for (int i = free_q.size() - 1; i >= 0; i--) begin
-          if (free_q[i].due <= cycle) begin
-            for (int b = 0; b < free_q[i].words; b++) owned[(free_q[i].base+b)%StagingWords] = 1'b0;
-            words += free_q[i].words;
-            free_q.delete(i);
-          end
-        end
+        automatic int words = release_due(free_q, owned);
         stg_free_valid <= words != 0;
         stg_free_words <= (StgAddrWidth + 1)'(words);
       end
@@ -291,18 +284,7 @@ module tb;
     partial_groups();
 
     // 4 KB crossings in H and Y, and a descriptor read error
-    crossing_segs = 0;
-    err_addr[DescWindow+64'h1000] = 1'b1;
-    a = new_job(7, 1'b0, 2, 16, 3, 64'h1000 - 64'h180, 64'hF80, 64'h80);
-    b = new_job(6, 1'b1, 3, 8, 2, 64'h2000 - 64'h80, 64'h3000 - 64'h100, 64'h180);
-    fork
-      begin
-        start_job(a);
-        start_job(b);
-      end
-      desc_fetch(DescWindow + 64'h1000);
-    join
-    wait_done("4 KB crossing");
+    crossing_jobs(7, 6, 0);
     if (crossing_segs < 4) fail($sformatf("only %0d segments crossed 4 KB", crossing_segs));
     if (desc_done < 13) fail("descriptor responses missing");
 
@@ -322,14 +304,7 @@ module tb;
     c = new_job(1, 1'b0, 1, 4, 1);
     b.has_err = 1'b1;
     err_addr[b.h_base+64'h80] = 1'b1;
-    fork
-      start_job(a);
-      begin
-        @(posedge clk);
-        start_job(b);
-        start_job(c);
-      end
-    join
+    start_next(a, b, c);
     wait_done("read error in a prefetch");
 
     // abort in the middle of a job, the next job unaffected
@@ -337,20 +312,7 @@ module tb;
     a = new_job(8, 1'b0, 4, 16, 5);
     b = new_job(4, 1'b0, 2, 12, 2);
     a.has_err = 1'b0;
-    fork
-      start_job(a);
-      begin
-        @(posedge clk);
-        start_job(b);
-      end
-      begin
-        repeat (400) @(posedge clk);
-        a.aborted = 1'b1;
-        kill_at[a.slot] = cycle;
-      end
-    join
-    wait_done("abort");
-    if (!a.killed) fail("aborted job was not killed");
+    abort_first(a, b, 400);
 
     // abort right after the start, while the walk is ahead of the AR channel
     set_memory(200, 8, 0, 100, 5, 10);
@@ -366,8 +328,7 @@ module tb;
         repeat (4) @(posedge clk);
         ar_stall_until = cycle + 30;
         repeat (10) @(posedge clk);
-        a.aborted = 1'b1;
-        kill_at[a.slot] = cycle;
+        abort_job(a);
       end
     join
     wait_done("abort during an AR stall");
@@ -403,14 +364,7 @@ module tb;
     a = new_irc_job(3, 2, 1'b0, 2, 8, 2);
     b = new_irc_job(4, 0, 1'b0, 2, 16, 2);
     c = new_irc_job(2, 6, 1'b1, 1, 16, 1);
-    fork
-      start_job(a);
-      begin
-        @(posedge clk);
-        start_job(b);
-        start_job(c);
-      end
-    join
+    start_next(a, b, c);
     wait_done("column counts changing between jobs");
 
     // read error on an interference vector of the last group while the next job is prefetched

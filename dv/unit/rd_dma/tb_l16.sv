@@ -116,8 +116,8 @@ module tb_l16;
   // staging rings and segment consumers
   logic [RdDataWidth-1:0] y_mem[StagingWords];
   logic [RdDataWidth-1:0] h_mem[HStagingWords];
-  bit y_owned[StagingWords];
-  bit h_owned[HStagingWords];
+  bit y_owned[];
+  bit h_owned[];
   int y_held;
   int h_held;
   free_t y_free_q[$];
@@ -135,8 +135,8 @@ module tb_l16;
       h_free_q.delete();
       y_held = 0;
       h_held = 0;
-      foreach (y_owned[i]) y_owned[i] = 1'b0;
-      foreach (h_owned[i]) h_owned[i] = 1'b0;
+      y_owned = new[StagingWords];
+      h_owned = new[HStagingWords];
     end else begin
       if (stg_wr_valid) begin
         if (stg_wr_ring) begin
@@ -155,29 +155,13 @@ module tb_l16;
       if (seg_valid && seg_ready) take_y(seg);
 
       begin
-        automatic int words = 0;
-        for (int i = y_free_q.size() - 1; i >= 0; i--) begin
-          if (y_free_q[i].due <= cycle) begin
-            for (int b = 0; b < y_free_q[i].words; b++)
-            y_owned[(y_free_q[i].base+b)%StagingWords] = 1'b0;
-            words += y_free_q[i].words;
-            y_free_q.delete(i);
-          end
-        end
+        automatic int words = release_due(y_free_q, y_owned);
         y_held -= words;
         stg_free_valid <= words != 0;
         stg_free_words <= (StgAddrWidth + 1)'(words);
       end
       begin
-        automatic int words = 0;
-        for (int i = h_free_q.size() - 1; i >= 0; i--) begin
-          if (h_free_q[i].due <= cycle) begin
-            for (int b = 0; b < h_free_q[i].words; b++)
-            h_owned[(h_free_q[i].base+b)%HStagingWords] = 1'b0;
-            words += h_free_q[i].words;
-            h_free_q.delete(i);
-          end
-        end
+        automatic int words = release_due(h_free_q, h_owned);
         h_held -= words;
         hstg_free_valid <= words != 0;
         hstg_free_words <= (HStgAddrWidth + 1)'(words);
@@ -379,18 +363,7 @@ module tb_l16;
     if (desc_done != 12) fail($sformatf("%0d of 12 descriptor fetches returned", desc_done));
 
     // 4 KB crossings in H and Y, and an error on a descriptor's second beat
-    crossing_segs = 0;
-    err_addr[DescWindow+64'h1000+BeatBytes] = 1'b1;
-    a = new_job(16, 1'b0, 2, 16, 3, 64'h1000 - 64'h180, 64'hF80, 64'h80);
-    b = new_job(11, 1'b1, 3, 8, 2, 64'h2000 - 64'h80, 64'h3000 - 64'h100, 64'h180);
-    fork
-      begin
-        start_job(a);
-        start_job(b);
-      end
-      desc_fetch(DescWindow + 64'h1000);
-    join
-    wait_done("4 KB crossing");
+    crossing_jobs(16, 11, BeatBytes);
     if (crossing_segs < 8) fail($sformatf("only %0d segments crossed 4 KB", crossing_segs));
     if (desc_done != 13) fail("descriptor responses missing");
 
@@ -414,14 +387,7 @@ module tb_l16;
     c = new_job(1, 1'b0, 1, 4, 1);
     b.has_err = 1'b1;
     err_addr[b.y_base+b.y_pitch+64'h1000+64'h80] = 1'b1;
-    fork
-      start_job(a);
-      begin
-        @(posedge clk);
-        start_job(b);
-        start_job(c);
-      end
-    join
+    start_next(a, b, c);
     wait_done("read error on Y");
     if (!b.killed || b.err_pulses != 1) fail("errored job was not killed by its Y read error");
     if (a.killed || c.killed) fail("a job without an error was killed");
@@ -431,20 +397,7 @@ module tb_l16;
     set_memory(60, 8, 0, 60, 60, 20, 80);
     a = new_job(16, 1'b0, 4, 16, 5);
     b = new_job(4, 1'b0, 2, 12, 2);
-    fork
-      start_job(a);
-      begin
-        @(posedge clk);
-        start_job(b);
-      end
-      begin
-        repeat (500) @(posedge clk);
-        a.aborted = 1'b1;
-        kill_at[a.slot] = cycle;
-      end
-    join
-    wait_done("abort");
-    if (!a.killed) fail("aborted job was not killed");
+    abort_first(a, b, 500);
     if (a.y_seen == a.total_y) fail("abort did not cut the job short");
 
     // abort of the second job before its Y stream has begun
@@ -458,8 +411,7 @@ module tb_l16;
       end
       begin
         while (b.h_seen == 0) @(posedge clk);
-        b.aborted = 1'b1;
-        kill_at[b.slot] = cycle;
+        abort_job(b);
       end
     join
     wait_done("abort of a job ahead");
@@ -491,14 +443,7 @@ module tb_l16;
     a = new_irc_job(12, 4, 1'b0, 3, 16, 3);
     b = new_irc_job(3, 13, 1'b1, 2, 12, 2);
     c = new_irc_job(6, 0, 1'b0, 2, 8, 2);
-    fork
-      start_job(a);
-      begin
-        @(posedge clk);
-        start_job(b);
-        start_job(c);
-      end
-    join
+    start_next(a, b, c);
     wait_done("interference vectors");
     a = new_irc_job(1, 15, 1'b0, 2, 4, 1);
     b = new_irc_job(9, 2, 1'b0, 2, 16, 2);
