@@ -38,6 +38,31 @@ module tb;
   localparam logic [ApbAddrWidth-1:0] RegLastCookieLo = 12'h054;
   localparam logic [ApbAddrWidth-1:0] RegLastCookieHi = 12'h058;
 
+  // the registers after ID and BUILD, which read 0 after reset
+  localparam logic [ApbAddrWidth-1:0] ZeroAtReset[21] = '{
+      RegCtrl,
+      RegStatus,
+      RegIrqStatus,
+      RegIrqEnable,
+      RegHaltCause,
+      RegWdogLimit,
+      RegSqBaseLo,
+      RegSqBaseHi,
+      RegSqTail,
+      RegSqHead,
+      RegCqBaseLo,
+      RegCqBaseHi,
+      RegCqHead,
+      RegCqTail,
+      RegLastStatus,
+      RegLastSaturations,
+      RegLastFloors,
+      RegLastGated,
+      RegLastSequence,
+      RegLastCookieLo,
+      RegLastCookieHi
+  };
+
   // block "LUP", version 1.0
   localparam logic [31:0] IdValue = {"LUP", 4'd1, 4'd2};
   localparam int unsigned CtrlEnable = 0;
@@ -402,12 +427,11 @@ module tb;
 
   task automatic engine_init(input int unsigned wdog_limit);
     logic [31:0] build;
+    logic [31:0] expected = build_value();
     reg_check(RegId, IdValue, '1, "ID");
     u_apb.read_ok(RegBuild, build);
-    expect_true(build[0] == Fr1Build && build[1] == !Fr1Build && build[2] == !Fr1Build, $sformatf(
-                "BUILD options 0x%08x", build));
-    expect_true(build[15:8] == 8'd16 && build[23:16] == 8'd64 && build[31:24] == 8'(Users),
-                $sformatf("BUILD dimensions 0x%08x", build));
+    expect_true(build[2:0] == expected[2:0], $sformatf("BUILD options 0x%08x", build));
+    expect_true(build[31:8] == expected[31:8], $sformatf("BUILD dimensions 0x%08x", build));
     reg_check(RegStatus, 32'h0, '1, "STATUS after reset");
     u_apb.write_ok(RegSqBaseLo, SqBase[31:0]);
     u_apb.write_ok(RegSqBaseHi, {16'h0, SqBase[47:32]});
@@ -449,6 +473,24 @@ module tb;
     return desc;
   endfunction
 
+  // a descriptor that fails check code and passes every earlier one
+  function automatic void break_check(lup_job_desc desc, int code);
+    case (desc_error_e'(code))
+      DescUsers: desc.users = 0;
+      DescSymbols: desc.symbols = 14;
+      DescNsc: desc.nsc = 30;
+      DescStride: desc.stride = 10;
+      DescMode: desc.mode = 2;
+      DescQm: desc.qm[1] = 5;
+      DescHBase: desc.h_base = (64'h1 << AddrWidth) - 128;
+      DescYBase: desc.y_base = desc.y_base + 64;
+      DescYPitch: desc.y_pitch = desc.y_pitch + 32;
+      DescLlrBase: desc.llr_base[1] = (64'h1 << AddrWidth) - 50;
+      DescLlrOverlap: desc.llr_base[1] = desc.llr_base[0] + 10;
+      default: ;
+    endcase
+  endfunction
+
   // writes the descriptor at the tail and registers what the job must produce
   task automatic submit(input lup_job_desc desc, input lup_plant plant, output lup_sb_job job,
                         input int status = JobOk, input int detail = 0,
@@ -459,6 +501,30 @@ module tb;
     if (plant != null && plant.snr_db >= BerCheckSnr && !plant.noiseless)
       sb.attach_bits(job, plant);
     sq_tail = (sq_tail + 1) & RingMask;
+  endtask
+
+  // descriptor at the tail with nonzero bytes in its reserved fields
+  task automatic submit_reserved(input lup_job_desc desc, output lup_sb_job job, input int status,
+                                 input int detail, input longint unsigned offset = 64'h3c);
+    int index = sq_tail;
+    submit(desc, null, job, status, detail);
+    mem_cfg.mem.write8(SqBase + longint'(index) * DescBytes + offset, 8'h01);
+  endtask
+
+  // a job that fails check code, with nothing to read or write
+  task automatic submit_bad(input int code, output lup_sb_job job);
+    int qm[MaxUsers] = '{2, 4, 0, 0, 0, 0, 0, 0};
+    lup_job_desc desc = make_job(2, 1, 5, 24, 0, qm);
+    break_check(desc, code);
+    if (code == int'(DescReserved)) submit_reserved(desc, job, JobDescError, code);
+    else submit(desc, null, job, JobDescError, code);
+  endtask
+
+  // a job with a plant slot of its own behind it
+  task automatic submit_drawn(input lup_job_desc desc, input int salt, output lup_sb_job job);
+    lup_plant plant = draw(desc, salt);
+    plant.build(desc, mem_cfg.mem);
+    submit(desc, plant, job);
   endtask
 
   // a plant slot for the job; the first job of a test, or the one of +dump_job, dumps its
@@ -477,9 +543,23 @@ module tb;
     doorbell_cycle = cycle;
   endtask
 
+  // checks the completion entries up to CQ_TAIL, at most limit of them, and frees them
+  task automatic take_entries(input int limit, output int taken);
+    logic [31:0] value;
+    taken = 0;
+    u_apb.read_ok(RegCqTail, value);
+    while (cq_head != int'(value[5:0]) && taken < limit) begin
+      void'(sb.check_completion(cq_head));
+      cq_head = (cq_head + 1) & RingMask;
+      taken++;
+    end
+    u_apb.write_ok(RegCqHead, 32'(cq_head));
+  endtask
+
   // waits for the interrupt and checks every completion entry until count jobs are done
   task automatic drain(input int count);
     int done = 0;
+    int taken;
     logic [31:0] value;
     first_irq_cycle = 0;
     while (done < count) begin
@@ -488,13 +568,8 @@ module tb;
       u_apb.read_ok(RegIrqStatus, value);
       expect_true(value[IrqDone], $sformatf("irq high with IRQ_STATUS 0x%08x", value));
       u_apb.write_ok(RegIrqStatus, 32'(1 << IrqDone));
-      u_apb.read_ok(RegCqTail, value);
-      while (cq_head != int'(value[5:0])) begin
-        void'(sb.check_completion(cq_head));
-        cq_head = (cq_head + 1) & RingMask;
-        done++;
-      end
-      u_apb.write_ok(RegCqHead, 32'(cq_head));
+      take_entries(int'(RingSize), taken);
+      done += taken;
     end
     expect_true(done == count, $sformatf("%0d completions for %0d jobs", done, count));
   endtask
@@ -523,6 +598,52 @@ module tb;
     expect_true(!irq, "irq still high after every completion was cleared");
   endtask
 
+  // rings the doorbell, takes count completions and checks the idle state after them
+  task automatic run_jobs(input int count, input lup_sb_job last_job, input int last_sequence,
+                          input int halt_cause = 0);
+    doorbell();
+    drain(count);
+    check_idle(last_job, last_sequence, halt_cause);
+  endtask
+
+  // a job from idle with its inputs in memory, which the test aborts or resets away
+  task automatic start_cut_job(input lup_job_desc desc, input int salt, output lup_sb_job job);
+    lup_plant plant = draw(desc, salt);
+    plant.build(desc, mem_cfg.mem);
+    engine_init(0);
+    submit(desc, null, job, JobAborted);
+    doorbell();
+  endtask
+
+  // one carrier job from idle, timed from the doorbell to the completion interrupt
+  task automatic run_carrier(input lup_job_desc desc, input lup_plant plant,
+                             input longint unsigned limit, output longint unsigned elapsed);
+    lup_sb_job job;
+    engine_init(0);
+    submit(desc, plant, job);
+    run_jobs(1, job, 0);
+    elapsed = first_irq_cycle - doorbell_cycle;
+    $display("%s: %0d cycles from doorbell to completion interrupt, limit %0d", test_name, elapsed,
+             limit);
+    expect_true(elapsed <= limit, $sformatf("carrier took %0d cycles", elapsed));
+  endtask
+
+  // two users on one beam with no noise: a singular Gram matrix and floored pivots
+  task automatic run_rank_deficient(input int users, input int qm[MaxUsers], input int salt);
+    lup_job_desc desc = make_job(users, 1, 5, 24, 0, qm);
+    lup_plant plant = draw(desc, salt);
+    lup_sb_job job;
+    plant.same_beam_users = 1;
+    plant.noiseless = 1'b1;
+    plant.perfect_estimate = 1'b1;
+    plant.build(desc, mem_cfg.mem);
+    expect_true(desc.noise_var == 0, "noise variance is not zero");
+    engine_init(0);
+    submit(desc, null, job);
+    expect_true(job.result.floors > 0, "the model floors no pivot, so the case is not exercised");
+    run_jobs(1, job, 0);
+  endtask
+
   // tests
 
   task automatic test_e2e_small();
@@ -540,9 +661,7 @@ module tb;
 
     engine_init(0);
     submit(desc, plant, job);
-    doorbell();
-    drain(1);
-    check_idle(job, 0);
+    run_jobs(1, job, 0);
     $display("%s: %0d cycles from doorbell to interrupt", test_name,
              first_irq_cycle - doorbell_cycle);
   endtask
@@ -552,7 +671,6 @@ module tb;
     int mode = 0;
     lup_job_desc desc;
     lup_plant plant;
-    lup_sb_job job;
     longint unsigned elapsed;
     // +mode=1 runs the carrier in beamspace mode
     void'($value$plusargs("mode=%d", mode));
@@ -562,39 +680,22 @@ module tb;
     mem_cfg.read_latency = 200;
     mem_cfg.drop_period  = 8;
 
-    engine_init(0);
-    submit(desc, plant, job);
-    doorbell();
-    drain(1);
-    check_idle(job, 0);
-    elapsed = first_irq_cycle - doorbell_cycle;
-    $display("%s: %0d cycles from doorbell to completion interrupt, limit %0d", test_name, elapsed,
-             CarrierLimit);
+    run_carrier(desc, plant, CarrierLimit, elapsed);
     $display("%s: peak outstanding %0d reads, %0d writes", test_name,
              mem_cfg.peak_read_outstanding, mem_cfg.peak_write_outstanding);
-    expect_true(elapsed <= CarrierLimit, $sformatf("carrier took %0d cycles", elapsed));
   endtask
 
   task automatic test_fr1_carrier();
     int qm[MaxUsers] = '{8, 8, 8, 8, 8, 8, 8, 8};
     lup_job_desc desc = make_job(8, 13, 5, 3276, 0, qm);
     lup_plant plant = draw(desc, 3);
-    lup_sb_job job;
     longint unsigned elapsed;
     plant.spacing_hz = 30.0e3;
     plant.delay_spread_s = 100.0e-9;
     plant.build(desc, mem_cfg.mem);
 
-    engine_init(0);
-    submit(desc, plant, job);
-    doorbell();
-    drain(1);
-    check_idle(job, 0);
-    elapsed = first_irq_cycle - doorbell_cycle;
-    $display("%s: %0d cycles from doorbell to completion interrupt, limit %0d", test_name, elapsed,
-             Fr1CarrierLimit);
+    run_carrier(desc, plant, Fr1CarrierLimit, elapsed);
     expect_true(Fr1Build, "the FR1 carrier runs on the FR1 build");
-    expect_true(elapsed <= Fr1CarrierLimit, $sformatf("carrier took %0d cycles", elapsed));
   endtask
 
   task automatic test_one_rb();
@@ -605,9 +706,7 @@ module tb;
     plant.build(desc, mem_cfg.mem);
     engine_init(0);
     submit(desc, plant, job);
-    doorbell();
-    drain(1);
-    check_idle(job, 0);
+    run_jobs(1, job, 0);
   endtask
 
   // stride 15 from idle, antenna mode then beamspace mode
@@ -628,9 +727,7 @@ module tb;
     plant.build(second, mem_cfg.mem);
     if (Fr1Build) submit(second, null, job, JobDescError, int'(DescMode));
     else submit(second, plant, job);
-    doorbell();
-    drain(1);
-    check_idle(job, 1);
+    run_jobs(1, job, 1);
   endtask
 
   task automatic test_beamspace_small();
@@ -643,9 +740,7 @@ module tb;
     engine_init(0);
     if (Fr1Build) submit(desc, null, job, JobDescError, int'(DescMode));
     else submit(desc, plant, job);
-    doorbell();
-    drain(1);
-    check_idle(job, 0);
+    run_jobs(1, job, 0);
   endtask
 
   // nonzero thresholds; the FR1 build ignores them
@@ -661,9 +756,7 @@ module tb;
     plant.build(desc, mem_cfg.mem);
     engine_init(0);
     submit(desc, plant, job);
-    doorbell();
-    drain(1);
-    check_idle(job, 0);
+    run_jobs(1, job, 0);
     if (!Fr1Build) expect_true(job.result.gated > 0, "the thresholds gate nothing in the model");
   endtask
 
@@ -680,67 +773,25 @@ module tb;
     mem_cfg.drop_period   = 3;
     engine_init(0);
     submit(first, plant, job);
-    plant = draw(second, 10);
-    plant.build(second, mem_cfg.mem);
-    submit(second, plant, job);
-    doorbell();
-    drain(2);
-    check_idle(job, 1);
+    submit_drawn(second, 10, job);
+    run_jobs(2, job, 1);
   endtask
 
-  // two users on one beam with no noise: a singular Gram matrix and floored pivots
   task automatic test_rank_deficient();
     int qm[MaxUsers] = '{4, 4, 0, 0, 0, 0, 0, 0};
-    lup_job_desc desc = make_job(2, 1, 5, 24, 0, qm);
-    lup_plant plant = draw(desc, 11);
-    lup_sb_job job;
-    plant.same_beam_users = 1;
-    plant.noiseless = 1'b1;
-    plant.perfect_estimate = 1'b1;
-    plant.build(desc, mem_cfg.mem);
-    expect_true(desc.noise_var == 0, "noise variance is not zero");
-    engine_init(0);
-    submit(desc, null, job);
-    expect_true(job.result.floors > 0, "the model floors no pivot, so the case is not exercised");
-    doorbell();
-    drain(1);
-    check_idle(job, 0);
+    run_rank_deficient(2, qm, 11);
   endtask
 
   // every descriptor check, in code order, then a good job behind them
   task automatic test_desc_errors();
     int qm[MaxUsers] = '{2, 4, 0, 0, 0, 0, 0, 0};
     lup_job_desc desc;
-    lup_plant plant;
     lup_sb_job job;
     engine_init(0);
-    for (int code = int'(DescUsers); code <= int'(DescReserved); code++) begin
-      desc = make_job(2, 1, 5, 24, 0, qm);
-      case (desc_error_e'(code))
-        DescUsers: desc.users = 0;
-        DescSymbols: desc.symbols = 14;
-        DescNsc: desc.nsc = 30;
-        DescStride: desc.stride = 10;
-        DescMode: desc.mode = 2;
-        DescQm: desc.qm[1] = 5;
-        DescHBase: desc.h_base = (64'h1 << AddrWidth) - 128;
-        DescYBase: desc.y_base = desc.y_base + 64;
-        DescYPitch: desc.y_pitch = desc.y_pitch + 32;
-        DescLlrBase: desc.llr_base[1] = (64'h1 << AddrWidth) - 50;
-        DescLlrOverlap: desc.llr_base[1] = desc.llr_base[0] + 10;
-        default: ;
-      endcase
-      submit(desc, null, job, JobDescError, code);
-      if (code == int'(DescReserved))
-        mem_cfg.mem.write8(SqBase + longint'(job.ring_index) * DescBytes + 64'h3c, 8'h01);
-    end
-    desc  = make_job(2, 1, 5, 24, 0, qm);
-    plant = draw(desc, 12);
-    plant.build(desc, mem_cfg.mem);
-    submit(desc, plant, job);
-    doorbell();
-    drain(int'(DescReserved) + 1);
-    check_idle(job, int'(DescReserved));
+    for (int code = int'(DescUsers); code <= int'(DescReserved); code++) submit_bad(code, job);
+    desc = make_job(2, 1, 5, 24, 0, qm);
+    submit_drawn(desc, 12, job);
+    run_jobs(int'(DescReserved) + 1, job, int'(DescReserved));
   endtask
 
   // read error in mid-group of the first job while the second prefetches
@@ -754,12 +805,8 @@ module tb;
     mem_cfg.add_error_range(1'b0, first.y_addr(6, 16), 16 * VectorBytes);
     engine_init(0);
     submit(first, null, job, JobReadError);
-    plant = draw(second, 14);
-    plant.build(second, mem_cfg.mem);
-    submit(second, plant, job);
-    doorbell();
-    drain(2);
-    check_idle(job, 1);
+    submit_drawn(second, 14, job);
+    run_jobs(2, job, 1);
     expect_true(mem_cfg.read_errors_sent > 0, "no read error was sent");
   endtask
 
@@ -774,12 +821,8 @@ module tb;
     mem_cfg.add_error_range(1'b1, first.llr_base[1] + 40, 8);
     engine_init(0);
     submit(first, null, job, JobWriteError);
-    plant = draw(second, 24);
-    plant.build(second, mem_cfg.mem);
-    submit(second, plant, job);
-    doorbell();
-    drain(2);
-    check_idle(job, 1);
+    submit_drawn(second, 24, job);
+    run_jobs(2, job, 1);
     expect_true(mem_cfg.write_errors_sent > 0, "no write error was sent");
   endtask
 
@@ -788,13 +831,9 @@ module tb;
     int qm[MaxUsers] = '{8, 8, 0, 0, 0, 0, 0, 0};
     lup_job_desc first = make_job(2, 13, 5, 96, 0, qm);
     lup_job_desc second;
-    lup_plant plant = draw(first, 15);
     lup_sb_job job;
     logic [31:0] value;
-    plant.build(first, mem_cfg.mem);
-    engine_init(0);
-    submit(first, null, job, JobAborted);
-    doorbell();
+    start_cut_job(first, 15, job);
     while (mem_cfg.read_bursts < 2) @(negedge clk);
     u_apb.write_ok(RegCtrl, 32'(1 << CtrlAbort));
     drain(1);
@@ -809,9 +848,7 @@ module tb;
     u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
     reg_check(RegStatus, 32'(1 << CtrlEnable), 32'h1f, "STATUS after restart");
     second = make_job(2, 2, 15, 48, 0, qm);
-    plant  = draw(second, 16);
-    plant.build(second, mem_cfg.mem);
-    submit(second, plant, job);
+    submit_drawn(second, 16, job);
     doorbell();
     drain(1);
   endtask
@@ -821,13 +858,10 @@ module tb;
     int qm[MaxUsers] = '{6, 6, 6, 0, 0, 0, 0, 0};
     lup_job_desc first = make_job(3, 13, 5, 96, 0, qm);
     lup_job_desc second;
-    lup_plant plant = draw(first, 17);
+    lup_plant plant;
     lup_sb_job job;
     logic [31:0] value;
-    plant.build(first, mem_cfg.mem);
-    engine_init(0);
-    submit(first, null, job, JobAborted);
-    doorbell();
+    start_cut_job(first, 17, job);
     while (mem_cfg.read_bursts < 8 || mem_cfg.write_bursts < 1) @(negedge clk);
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
@@ -851,9 +885,7 @@ module tb;
     engine_init(0);
     sb.cq_first = -sb.jobs_submitted;
     submit(second, plant, job);
-    doorbell();
-    drain(1);
-    check_idle(job, 0);
+    run_jobs(1, job, 0);
   endtask
 
   // a full completion ring holds the finished job, and the watchdog stays quiet
@@ -869,9 +901,7 @@ module tb;
     u_apb.write_ok(RegIrqEnable, 32'((1 << IrqDone) | (1 << IrqHalt) | (1 << IrqWdog)));
     u_apb.write_ok(RegCqHead, 32'd2);
     submit(first, plant, job);
-    plant = draw(second, 20);
-    plant.build(second, mem_cfg.mem);
-    submit(second, plant, job);
+    submit_drawn(second, 20, job);
     doorbell();
 
     while (!irq) @(negedge clk);
@@ -929,9 +959,7 @@ module tb;
     // the engine runs again after a restart
     u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
     desc  = make_job(2, 1, 5, 24, 0, qm);
-    plant = draw(desc, 22);
-    plant.build(desc, mem_cfg.mem);
-    submit(desc, plant, job);
+    submit_drawn(desc, 22, job);
     doorbell();
     drain(1);
   endtask
@@ -940,33 +968,10 @@ module tb;
   task automatic test_regs();
     logic [31:0] value;
     logic slverr;
-    logic [ApbAddrWidth-1:0] zero_regs[$] = '{
-        RegCtrl,
-        RegStatus,
-        RegIrqStatus,
-        RegIrqEnable,
-        RegHaltCause,
-        RegWdogLimit,
-        RegSqBaseLo,
-        RegSqBaseHi,
-        RegSqTail,
-        RegSqHead,
-        RegCqBaseLo,
-        RegCqBaseHi,
-        RegCqHead,
-        RegCqTail,
-        RegLastStatus,
-        RegLastSaturations,
-        RegLastFloors,
-        RegLastGated,
-        RegLastSequence,
-        RegLastCookieLo,
-        RegLastCookieHi
-    };
     reg_check(RegId, IdValue, '1, "ID");
     reg_check(RegBuild, build_value(), '1, "BUILD");
-    foreach (zero_regs[i])
-      reg_check(zero_regs[i], 32'h0, '1, $sformatf("register 0x%03x", zero_regs[i]));
+    foreach (ZeroAtReset[i])
+      reg_check(ZeroAtReset[i], 32'h0, '1, $sformatf("register 0x%03x", ZeroAtReset[i]));
 
     // unmapped addresses
     u_apb.read(12'h05c, value, slverr);
@@ -1016,361 +1021,76 @@ module tb;
   // One process per test. Verilator compiles the tasks that a process calls into that
   // process's own function, and one process holding every test is too large for the
   // C++ compiler to optimize.
-  bit run_e2e_small = 1'b0;
-  bit run_fr2_carrier = 1'b0;
-  bit run_fr1_carrier = 1'b0;
-  bit run_one_rb = 1'b0;
-  bit run_stride15_idle = 1'b0;
-  bit run_beamspace_small = 1'b0;
-  bit run_gating = 1'b0;
-  bit run_two_jobs = 1'b0;
-  bit run_rank_deficient = 1'b0;
-  bit run_desc_errors = 1'b0;
-  bit run_read_error = 1'b0;
-  bit run_write_error = 1'b0;
-  bit run_abort = 1'b0;
-  bit run_reset_traffic = 1'b0;
-  bit run_cq_full = 1'b0;
-  bit run_wdog_stall = 1'b0;
-  bit run_regs = 1'b0;
-  bit run_reset_sweep = 1'b0;
-  bit run_w1c_race = 1'b0;
-  bit run_ring_full = 1'b0;
-  bit run_abort_idle = 1'b0;
-  bit run_abort_cpl = 1'b0;
-  bit run_cpl_write_error = 1'b0;
-  bit run_desc_read_error = 1'b0;
-  bit run_wdog_limits = 1'b0;
-  bit run_stride_backpressure = 1'b0;
-  bit run_read_error_prefetch = 1'b0;
-  bit run_fft_full_scale = 1'b0;
-  bit run_llr_overlap_jobs = 1'b0;
-  bit run_desc_bounds = 1'b0;
-  bit run_write_error_all = 1'b0;
-  bit run_regs_running = 1'b0;
-  bit run_random = 1'b0;
-  bit run_overlap_halves = 1'b0;
-  bit run_cpl_backpressure = 1'b0;
+  bit known_tests[string];
+  bit test_started = 1'b0;
   bit test_finished = 1'b0;
 
-  initial begin
-    wait (run_e2e_small);
-    test_e2e_small();
-    test_finished = 1'b1;
+`define LUP_TB_TEST(name) \
+  initial begin \
+    known_tests[`"name`"] = 1'b1; \
+    wait (test_started); \
+    if (test_name == `"name`") begin \
+      test_``name(); \
+      test_finished = 1'b1; \
+    end \
   end
 
-  initial begin
-    wait (run_fr2_carrier);
-    test_fr2_carrier();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_fr1_carrier);
-    test_fr1_carrier();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_one_rb);
-    test_one_rb();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_stride15_idle);
-    test_stride15_idle();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_beamspace_small);
-    test_beamspace_small();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_gating);
-    test_gating();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_two_jobs);
-    test_two_jobs();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_rank_deficient);
-    test_rank_deficient();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_desc_errors);
-    test_desc_errors();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_read_error);
-    test_read_error();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_write_error);
-    test_write_error();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_abort);
-    test_abort();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_reset_traffic);
-    test_reset_traffic();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_cq_full);
-    test_cq_full();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_wdog_stall);
-    test_wdog_stall();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_regs);
-    test_regs();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_reset_sweep);
-    test_reset_sweep();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_w1c_race);
-    test_w1c_race();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_ring_full);
-    test_ring_full();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_abort_idle);
-    test_abort_idle();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_abort_cpl);
-    test_abort_cpl();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_cpl_write_error);
-    test_cpl_write_error();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_desc_read_error);
-    test_desc_read_error();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_wdog_limits);
-    test_wdog_limits();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_stride_backpressure);
-    test_stride_backpressure();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_read_error_prefetch);
-    test_read_error_prefetch();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_fft_full_scale);
-    test_fft_full_scale();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_llr_overlap_jobs);
-    test_llr_overlap_jobs();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_desc_bounds);
-    test_desc_bounds();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_write_error_all);
-    test_write_error_all();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_regs_running);
-    test_regs_running();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_random);
-    test_random();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_overlap_halves);
-    test_overlap_halves();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_cpl_backpressure);
-    test_cpl_backpressure();
-    test_finished = 1'b1;
-  end
+  `LUP_TB_TEST(e2e_small)
+  `LUP_TB_TEST(fr2_carrier)
+  `LUP_TB_TEST(fr1_carrier)
+  `LUP_TB_TEST(one_rb)
+  `LUP_TB_TEST(stride15_idle)
+  `LUP_TB_TEST(beamspace_small)
+  `LUP_TB_TEST(gating)
+  `LUP_TB_TEST(two_jobs)
+  `LUP_TB_TEST(rank_deficient)
+  `LUP_TB_TEST(desc_errors)
+  `LUP_TB_TEST(read_error)
+  `LUP_TB_TEST(write_error)
+  `LUP_TB_TEST(abort)
+  `LUP_TB_TEST(reset_traffic)
+  `LUP_TB_TEST(cq_full)
+  `LUP_TB_TEST(wdog_stall)
+  `LUP_TB_TEST(regs)
+  `LUP_TB_TEST(reset_sweep)
+  `LUP_TB_TEST(w1c_race)
+  `LUP_TB_TEST(ring_full)
+  `LUP_TB_TEST(abort_idle)
+  `LUP_TB_TEST(abort_cpl)
+  `LUP_TB_TEST(cpl_write_error)
+  `LUP_TB_TEST(desc_read_error)
+  `LUP_TB_TEST(wdog_limits)
+  `LUP_TB_TEST(stride_backpressure)
+  `LUP_TB_TEST(read_error_prefetch)
+  `LUP_TB_TEST(fft_full_scale)
+  `LUP_TB_TEST(llr_overlap_jobs)
+  `LUP_TB_TEST(desc_bounds)
+  `LUP_TB_TEST(write_error_all)
+  `LUP_TB_TEST(regs_running)
+  `LUP_TB_TEST(random)
+  `LUP_TB_TEST(overlap_halves)
+  `LUP_TB_TEST(cpl_backpressure)
 
   // tests of the 16-layer build
-  bit run_l16_carrier = 1'b0;
-  bit run_l16_users = 1'b0;
-  bit run_l16_ring_4k = 1'b0;
-  bit run_l16_rank_deficient = 1'b0;
-  bit run_l16_one_rb = 1'b0;
-  bit run_l16_desc_errors = 1'b0;
-  bit run_l16_regs = 1'b0;
-  bit run_l16_read_write_errors = 1'b0;
-
-  initial begin
-    wait (run_l16_carrier);
-    test_l16_carrier();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_l16_users);
-    test_l16_users();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_l16_ring_4k);
-    test_l16_ring_4k();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_l16_rank_deficient);
-    test_l16_rank_deficient();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_l16_one_rb);
-    test_l16_one_rb();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_l16_desc_errors);
-    test_l16_desc_errors();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_l16_regs);
-    test_l16_regs();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_l16_read_write_errors);
-    test_l16_read_write_errors();
-    test_finished = 1'b1;
-  end
+  `LUP_TB_TEST(l16_carrier)
+  `LUP_TB_TEST(l16_users)
+  `LUP_TB_TEST(l16_ring_4k)
+  `LUP_TB_TEST(l16_rank_deficient)
+  `LUP_TB_TEST(l16_one_rb)
+  `LUP_TB_TEST(l16_desc_errors)
+  `LUP_TB_TEST(l16_regs)
+  `LUP_TB_TEST(l16_read_write_errors)
 
   // tests of interference-rejection combining
-  bit run_irc_carrier = 1'b0;
-  bit run_irc_limits = 1'b0;
-  bit run_irc_rank_deficient = 1'b0;
-  bit run_irc_stride_backpressure = 1'b0;
-  bit run_irc_read_error = 1'b0;
-  bit run_irc_desc_checks = 1'b0;
-  bit run_irc_statistics = 1'b0;
+  `LUP_TB_TEST(irc_carrier)
+  `LUP_TB_TEST(irc_limits)
+  `LUP_TB_TEST(irc_rank_deficient)
+  `LUP_TB_TEST(irc_stride_backpressure)
+  `LUP_TB_TEST(irc_read_error)
+  `LUP_TB_TEST(irc_desc_checks)
+  `LUP_TB_TEST(irc_statistics)
 
-  initial begin
-    wait (run_irc_carrier);
-    test_irc_carrier();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_irc_limits);
-    test_irc_limits();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_irc_rank_deficient);
-    test_irc_rank_deficient();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_irc_stride_backpressure);
-    test_irc_stride_backpressure();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_irc_read_error);
-    test_irc_read_error();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_irc_desc_checks);
-    test_irc_desc_checks();
-    test_finished = 1'b1;
-  end
-
-  initial begin
-    wait (run_irc_statistics);
-    test_irc_statistics();
-    test_finished = 1'b1;
-  end
+`undef LUP_TB_TEST
 
   // reset, test selection and verdict
 
@@ -1403,59 +1123,8 @@ module tb;
     rst_n = 1'b1;
     repeat (ResetCycles) @(posedge clk);
 
-    case (test_name)
-      "e2e_small": run_e2e_small = 1'b1;
-      "fr2_carrier": run_fr2_carrier = 1'b1;
-      "fr1_carrier": run_fr1_carrier = 1'b1;
-      "one_rb": run_one_rb = 1'b1;
-      "stride15_idle": run_stride15_idle = 1'b1;
-      "beamspace_small": run_beamspace_small = 1'b1;
-      "gating": run_gating = 1'b1;
-      "two_jobs": run_two_jobs = 1'b1;
-      "rank_deficient": run_rank_deficient = 1'b1;
-      "desc_errors": run_desc_errors = 1'b1;
-      "read_error": run_read_error = 1'b1;
-      "write_error": run_write_error = 1'b1;
-      "abort": run_abort = 1'b1;
-      "reset_traffic": run_reset_traffic = 1'b1;
-      "cq_full": run_cq_full = 1'b1;
-      "wdog_stall": run_wdog_stall = 1'b1;
-      "regs": run_regs = 1'b1;
-      "reset_sweep": run_reset_sweep = 1'b1;
-      "w1c_race": run_w1c_race = 1'b1;
-      "ring_full": run_ring_full = 1'b1;
-      "abort_idle": run_abort_idle = 1'b1;
-      "abort_cpl": run_abort_cpl = 1'b1;
-      "cpl_write_error": run_cpl_write_error = 1'b1;
-      "desc_read_error": run_desc_read_error = 1'b1;
-      "wdog_limits": run_wdog_limits = 1'b1;
-      "stride_backpressure": run_stride_backpressure = 1'b1;
-      "read_error_prefetch": run_read_error_prefetch = 1'b1;
-      "fft_full_scale": run_fft_full_scale = 1'b1;
-      "llr_overlap_jobs": run_llr_overlap_jobs = 1'b1;
-      "desc_bounds": run_desc_bounds = 1'b1;
-      "write_error_all": run_write_error_all = 1'b1;
-      "regs_running": run_regs_running = 1'b1;
-      "random": run_random = 1'b1;
-      "overlap_halves": run_overlap_halves = 1'b1;
-      "cpl_backpressure": run_cpl_backpressure = 1'b1;
-      "l16_carrier": run_l16_carrier = 1'b1;
-      "l16_users": run_l16_users = 1'b1;
-      "l16_ring_4k": run_l16_ring_4k = 1'b1;
-      "l16_rank_deficient": run_l16_rank_deficient = 1'b1;
-      "l16_one_rb": run_l16_one_rb = 1'b1;
-      "l16_desc_errors": run_l16_desc_errors = 1'b1;
-      "l16_regs": run_l16_regs = 1'b1;
-      "l16_read_write_errors": run_l16_read_write_errors = 1'b1;
-      "irc_carrier": run_irc_carrier = 1'b1;
-      "irc_limits": run_irc_limits = 1'b1;
-      "irc_rank_deficient": run_irc_rank_deficient = 1'b1;
-      "irc_stride_backpressure": run_irc_stride_backpressure = 1'b1;
-      "irc_read_error": run_irc_read_error = 1'b1;
-      "irc_desc_checks": run_irc_desc_checks = 1'b1;
-      "irc_statistics": run_irc_statistics = 1'b1;
-      default: $fatal(1, "unknown test %s", test_name);
-    endcase
+    if (!known_tests.exists(test_name)) $fatal(1, "unknown test %s", test_name);
+    test_started = 1'b1;
     wait (test_finished);
 
     // verdict

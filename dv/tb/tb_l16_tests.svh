@@ -143,7 +143,6 @@
     int nsc = 3276;
     lup_job_desc desc;
     lup_plant plant;
-    lup_sb_job job;
     longint unsigned elapsed;
     void'($value$plusargs("stride=%d", stride));
     void'($value$plusargs("nsc=%d", nsc));
@@ -156,19 +155,11 @@
     mem_cfg.drop_period  = 8;
     watch_groups(desc);
 
-    engine_init(0);
-    submit(desc, plant, job);
-    doorbell();
-    drain(1);
-    check_idle(job, 0);
-    elapsed = first_irq_cycle - doorbell_cycle;
-    $display("%s: %0d cycles from doorbell to completion interrupt, limit %0d", test_name, elapsed,
-             Fr1CarrierLimit);
+    run_carrier(desc, plant, Fr1CarrierLimit, elapsed);
     $display("%s: peak outstanding %0d reads, %0d writes", test_name, mem_cfg.peak_read_outstanding,
              mem_cfg.peak_write_outstanding);
     report_periods(elapsed);
     expect_true(Users == 16, "the carrier runs on the 16-layer build");
-    expect_true(elapsed <= Fr1CarrierLimit, $sformatf("carrier took %0d cycles", elapsed));
   endtask
 
   // user counts back to back, each job longer than the LLR queue's credit in Y frames
@@ -194,9 +185,7 @@
       plant.build(desc, mem_cfg.mem);
       submit(desc, plant, job);
     end
-    doorbell();
-    drain(5);
-    check_idle(job, 4);
+    run_jobs(5, job, 4);
   endtask
 
   // Descriptors in the last 256 bytes below each 4 KB boundary of the ring, and SQ_BASE
@@ -256,20 +245,7 @@
   // users 0 and 1 on one beam among every user slot, no noise, exact estimates
   task automatic test_l16_rank_deficient();
     int qm[MaxUsers] = '{4, 4, 2, 6, 8, 2, 4, 6};
-    lup_job_desc desc = make_job(int'(Users), 1, 5, 24, 0, qm);
-    lup_plant plant = draw(desc, 1800);
-    lup_sb_job job;
-    plant.same_beam_users = 1;
-    plant.noiseless = 1'b1;
-    plant.perfect_estimate = 1'b1;
-    plant.build(desc, mem_cfg.mem);
-    expect_true(desc.noise_var == 0, "noise variance is not zero");
-    engine_init(0);
-    submit(desc, null, job);
-    expect_true(job.result.floors > 0, "the model floors no pivot, so the case is not exercised");
-    doorbell();
-    drain(1);
-    check_idle(job, 0);
+    run_rank_deficient(int'(Users), qm, 1800);
   endtask
 
   // one resource block with every user slot, then with one user at stride 15
@@ -282,12 +258,8 @@
     plant.build(full, mem_cfg.mem);
     engine_init(0);
     submit(full, plant, job);
-    plant = draw(single, 1901);
-    plant.build(single, mem_cfg.mem);
-    submit(single, plant, job);
-    doorbell();
-    drain(2);
-    check_idle(job, 1);
+    submit_drawn(single, 1901, job);
+    run_jobs(2, job, 1);
   endtask
 
   // the checks of every build, then the limits of the 16-layer descriptor
@@ -295,7 +267,6 @@
     int qm[MaxUsers] = '{2, 4, 6, 8, 8, 6, 4, 2};
     int first_sequence;
     lup_job_desc desc;
-    lup_plant plant;
     lup_sb_job job;
     test_desc_errors();
     first_sequence = int'(DescReserved) + 1;
@@ -327,12 +298,8 @@
     // buffers of users 3 and 14 that touch without overlapping
     desc = make_job(int'(Users), 1, 5, 24, 0, qm);
     desc.llr_base[14] = desc.llr_base[3] + desc.llr_bytes(3);
-    plant = draw(desc, 2000);
-    plant.build(desc, mem_cfg.mem);
-    submit(desc, plant, job);
-    doorbell();
-    drain(8);
-    check_idle(job, first_sequence + 7);
+    submit_drawn(desc, 2000, job);
+    run_jobs(8, job, first_sequence + 7);
   endtask
 
   // BUILD, SQ_BASE alignment and the reset values, then a job from a base written with bit 7
@@ -341,7 +308,6 @@
     logic slverr;
     int qm[MaxUsers] = '{8, 6, 4, 2, 2, 4, 6, 8};
     lup_job_desc desc;
-    lup_plant plant;
     lup_sb_job job;
 
     check_reset_values("after power-up");
@@ -372,12 +338,8 @@
     reg_check(RegSqBaseLo, SqBase[31:0], '1, "SQ_BASE_LO written with bit 7 set");
     u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
     desc  = make_job(int'(Users), 1, 5, 12, 0, qm);
-    plant = draw(desc, 2100);
-    plant.build(desc, mem_cfg.mem);
-    submit(desc, plant, job);
-    doorbell();
-    drain(1);
-    check_idle(job, 0);
+    submit_drawn(desc, 2100, job);
+    run_jobs(1, job, 0);
   endtask
 
   // block and memory reset between the parts of a test, as after power-up

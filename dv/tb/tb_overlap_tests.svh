@@ -93,15 +93,10 @@
 
     engine_init(0);
     for (int j = 0; j < 3; j++) begin
-      lup_plant plant;
       desc[j] = make_job(users[j], symbols[j], stride[j], nsc[j], Fr1Build ? 0 : mode[j], qm[j]);
-      plant = draw(desc[j], 1310 + j);
-      plant.build(desc[j], mem_cfg.mem);
-      submit(desc[j], plant, job);
+      submit_drawn(desc[j], 1310 + j, job);
     end
-    doorbell();
-    drain(3);
-    check_idle(job, 2);
+    run_jobs(3, job, 2);
 
     // The next job's first H read must come before the last group's first Y read, and its
     // first LLR write within the build budget of the last write before it.
@@ -139,11 +134,8 @@
     mem_cfg.write_latency = 400;
     engine_init(0);
     for (int j = 0; j < 2; j++) begin
-      lup_plant plant;
       desc[j] = make_job(users[j], symbols[j], 5, nsc[j], 0, qm[j]);
-      plant = draw(desc[j], 1410 + j);
-      plant.build(desc[j], mem_cfg.mem);
-      submit(desc[j], plant, job);
+      submit_drawn(desc[j], 1410 + j, job);
     end
     first  = job_key(desc[0]);
     second = job_key(desc[1]);

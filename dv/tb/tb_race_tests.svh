@@ -41,17 +41,12 @@
 
   // checks count completion entries in order, freeing them and clearing DONE as it goes
   task automatic take_completions(input int count, input int unsigned limit = 100000);
-    logic [31:0] value;
     int done = 0;
+    int taken;
     longint unsigned start = cycle;
     while (done < count) begin
-      u_apb.read_ok(RegCqTail, value);
-      while (cq_head != int'(value[5:0]) && done < count) begin
-        void'(sb.check_completion(cq_head));
-        cq_head = (cq_head + 1) & RingMask;
-        done++;
-      end
-      u_apb.write_ok(RegCqHead, 32'(cq_head));
+      take_entries(count - done, taken);
+      done += taken;
       u_apb.write_ok(RegIrqStatus, 32'(1 << IrqDone));
       if (done < count) begin
         if (cycle > start + limit) begin
@@ -64,85 +59,24 @@
     end
   endtask
 
-  // a descriptor that fails check code and passes every earlier one
-  function automatic void break_check(lup_job_desc desc, int code);
-    case (desc_error_e'(code))
-      DescUsers: desc.users = 0;
-      DescSymbols: desc.symbols = 14;
-      DescNsc: desc.nsc = 30;
-      DescStride: desc.stride = 10;
-      DescMode: desc.mode = 2;
-      DescQm: desc.qm[1] = 5;
-      DescHBase: desc.h_base = (64'h1 << AddrWidth) - 128;
-      DescYBase: desc.y_base = desc.y_base + 64;
-      DescYPitch: desc.y_pitch = desc.y_pitch + 32;
-      DescLlrBase: desc.llr_base[1] = (64'h1 << AddrWidth) - 50;
-      DescLlrOverlap: desc.llr_base[1] = desc.llr_base[0] + 10;
-      default: ;
-    endcase
-  endfunction
-
-  // descriptor at the tail with nonzero bytes in its reserved fields
-  task automatic submit_reserved(input lup_job_desc desc, output lup_sb_job job, input int status,
-                                 input int detail, input longint unsigned offset = 64'h3c);
-    int index = sq_tail;
-    submit(desc, null, job, status, detail);
-    mem_cfg.mem.write8(SqBase + longint'(index) * DescBytes + offset, 8'h01);
-  endtask
-
-  // a job that fails check code, with nothing to read or write
-  task automatic submit_bad(input int code, output lup_sb_job job);
-    int qm[MaxUsers] = '{2, 4, 0, 0, 0, 0, 0, 0};
-    lup_job_desc desc = make_job(2, 1, 5, 24, 0, qm);
-    break_check(desc, code);
-    if (code == int'(DescReserved)) submit_reserved(desc, job, JobDescError, code);
-    else submit(desc, null, job, JobDescError, code);
-  endtask
-
   // a small job with a plant slot behind it
   task automatic submit_small(input int salt, output lup_sb_job job, input int users = 1,
                               input int symbols = 1, input int nsc = 12, input int stride = 5);
     int qm[MaxUsers] = '{2, 4, 6, 8, 2, 4, 6, 8};
     lup_job_desc desc = make_job(users, symbols, stride, nsc, 0, qm);
-    lup_plant plant = draw(desc, salt);
-    plant.build(desc, mem_cfg.mem);
-    submit(desc, plant, job);
+    submit_drawn(desc, salt, job);
   endtask
 
   // every register at its reset value
   task automatic check_reset_values(input string when);
     logic [31:0] build;
-    logic [ApbAddrWidth-1:0] zero_regs[$] = '{
-        RegCtrl,
-        RegStatus,
-        RegIrqStatus,
-        RegIrqEnable,
-        RegHaltCause,
-        RegWdogLimit,
-        RegSqBaseLo,
-        RegSqBaseHi,
-        RegSqTail,
-        RegSqHead,
-        RegCqBaseLo,
-        RegCqBaseHi,
-        RegCqHead,
-        RegCqTail,
-        RegLastStatus,
-        RegLastSaturations,
-        RegLastFloors,
-        RegLastGated,
-        RegLastSequence,
-        RegLastCookieLo,
-        RegLastCookieHi
-    };
+    logic [31:0] expected = build_value();
     reg_check(RegId, IdValue, '1, {"ID ", when});
     u_apb.read_ok(RegBuild, build);
-    expect_true(
-        build[0] == Fr1Build && build[1] == !Fr1Build && build[2] == !Fr1Build &&
-                build[15:8] == 8'd16 && build[23:16] == 8'd64 && build[31:24] == 8'(Users),
-        $sformatf("BUILD 0x%08x %s", build, when));
-    foreach (zero_regs[i])
-      reg_check(zero_regs[i], 32'h0, '1, $sformatf("register 0x%03x %s", zero_regs[i], when));
+    expect_true(build[2:0] == expected[2:0] && build[31:8] == expected[31:8], $sformatf(
+                "BUILD 0x%08x %s", build, when));
+    foreach (ZeroAtReset[i])
+      reg_check(ZeroAtReset[i], 32'h0, '1, $sformatf("register 0x%03x %s", ZeroAtReset[i], when));
     expect_true(irq === 1'b0, {"irq high ", when});
   endtask
 
@@ -285,14 +219,8 @@
       reset_block(1'b0, 1'b0, 3, 0, latency, 1'b0, value, slverr, access);
       engine_init(0);
       desc = make_job(2, 2, 5, 24, 0, qm);
-      begin
-        lup_plant plant = draw(desc, 120);
-        plant.build(desc, mem_cfg.mem);
-        submit(desc, plant, job);
-      end
-      doorbell();
-      drain(1);
-      check_idle(job, 0);
+      submit_drawn(desc, 120, job);
+      run_jobs(1, job, 0);
     end
   endtask
 
@@ -400,6 +328,7 @@
     logic [31:0] value;
     int submitted = 0;
     int completed = 0;
+    int taken;
     int full_doorbells = 0;
     int total = 100;
 
@@ -452,13 +381,8 @@
         u_apb.write_ok(RegSqTail, 32'(sq_tail));
         if (((head - sq_tail - 1 + int'(RingSize)) % int'(RingSize)) == 0) full_doorbells++;
       end
-      u_apb.read_ok(RegCqTail, value);
-      while (cq_head != int'(value[5:0])) begin
-        void'(sb.check_completion(cq_head));
-        cq_head = (cq_head + 1) & RingMask;
-        completed++;
-      end
-      u_apb.write_ok(RegCqHead, 32'(cq_head));
+      take_entries(int'(RingSize), taken);
+      completed += taken;
       repeat (20) @(negedge clk);
     end
     expect_true(full_doorbells > 0, "no doorbell filled the ring");
@@ -648,7 +572,6 @@
   task automatic test_cpl_write_error();
     int qm[MaxUsers] = '{6, 4, 0, 0, 0, 0, 0, 0};
     lup_job_desc desc;
-    lup_plant plant;
     lup_sb_job first;
     lup_sb_job second;
     logic [31:0] value;
@@ -659,9 +582,7 @@
     mem_cfg.add_error_range(1'b1, CqBase, CplEntryBytes, RespSlverr, 1);
     submit_small(600, first);
     desc  = make_job(2, 3, 5, 96, 0, qm);
-    plant = draw(desc, 601);
-    plant.build(desc, mem_cfg.mem);
-    submit(desc, plant, second);
+    submit_drawn(desc, 601, second);
     sb.lose_entry(first);
     doorbell();
 
@@ -692,9 +613,7 @@
     // a restart writes the next entry after it
     u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
     submit_small(602, first);
-    doorbell();
-    drain(1);
-    check_idle(first, 2, 3);
+    run_jobs(1, first, 2, 3);
   endtask
 
   // A descriptor fetch gets an error response while the other slot runs its job. That job
@@ -702,7 +621,6 @@
   task automatic test_desc_read_error();
     int qm[MaxUsers] = '{6, 4, 0, 0, 0, 0, 0, 0};
     lup_job_desc desc;
-    lup_plant plant;
     lup_sb_job first;
     lup_sb_job second;
     logic [31:0] value;
@@ -712,9 +630,7 @@
     u_apb.write_ok(RegIrqEnable, 32'h7);
     mem_cfg.add_error_range(1'b0, SqBase + DescBytes, DescBytes, RespSlverr, 1);
     desc  = make_job(2, 3, 5, 96, 0, qm);
-    plant = draw(desc, 700);
-    plant.build(desc, mem_cfg.mem);
-    submit(desc, plant, first);
+    submit_drawn(desc, 700, first);
     submit_small(701, second);
     doorbell();
 
@@ -744,7 +660,6 @@
     localparam int unsigned Limit = Users > 8 ? 1200 : 400;
     int qm[MaxUsers] = '{4, 2, 0, 0, 0, 0, 0, 0};
     lup_job_desc desc;
-    lup_plant plant;
     lup_sb_job job;
     logic [31:0] value;
     longint unsigned beats;
@@ -763,9 +678,7 @@
       watch_hi = desc.h_base + 64'h10_0000;
       watch_ar_cycle = 0;
       if (round == 1) begin
-        plant = draw(desc, 800);
-        plant.build(desc, mem_cfg.mem);
-        submit(desc, plant, job);
+        submit_drawn(desc, 800, job);
       end else begin
         submit(desc, null, job, JobTimeout);
       end
@@ -881,12 +794,9 @@
     mem_cfg.drop_period   = 4;
     engine_init(0);
     for (int j = 0; j < 4; j++) begin
-      lup_plant plant;
       desc[j] =
           make_job(users[j], symbols[j], stride[j], nsc[j], (j == 1 && !Fr1Build) ? 1 : 0, qm[j]);
-      plant = draw(desc[j], 900 + j);
-      plant.build(desc[j], mem_cfg.mem);
-      submit(desc[j], plant, job);
+      submit_drawn(desc[j], 900 + j, job);
     end
     doorbell();
     fork
@@ -936,9 +846,7 @@
     engine_init(0);
     submit(first, null, job, JobReadError);
     submit(second, plant, job);
-    doorbell();
-    drain(2);
-    check_idle(job, 1);
+    run_jobs(2, job, 1);
     $display("%s: next job's first H read in cycle %0d, error beat in %0d", test_name,
              first_h_read.exists(key) ? first_h_read[key] : 0, read_error_cycle);
     expect_true(read_error_cycle != 0 && first_h_read.exists(key
@@ -962,9 +870,7 @@
     $display("%s: plant saturations %0d, model FFT saturations %0d of %0d", test_name,
              plant.saturations, job.result.fft_saturations, job.result.saturations);
     expect_true(job.result.fft_saturations > 0, "the input does not saturate the FFT");
-    doorbell();
-    drain(1);
-    check_idle(job, 0);
+    run_jobs(1, job, 0);
   endtask
 
   // LLR regions of two jobs overlap; every other byte is exact
@@ -985,14 +891,10 @@
     plant.build(first, mem_cfg.mem);
     engine_init(0);
     submit(first, plant, first_job);
-    plant = draw(second, 1201);
-    plant.build(second, mem_cfg.mem);
-    submit(second, plant, second_job);
+    submit_drawn(second, 1201, second_job);
     first_job.free_bytes(overlap_lo, overlap_len);
     second_job.free_bytes(overlap_lo, overlap_len);
-    doorbell();
-    drain(2);
-    check_idle(second_job, 1);
+    run_jobs(2, second_job, 1);
   endtask
 
   // descriptor checks at their limits; a nonzero reserved byte (check 0x0C) shows that every
@@ -1002,7 +904,6 @@
     int qm[MaxUsers] = '{2, 4, 0, 0, 0, 0, 0, 0};
     int qm8[MaxUsers] = '{2, 4, 6, 8, 8, 6, 4, 2};
     lup_job_desc desc;
-    lup_plant plant;
     lup_sb_job job;
     int cases = 0;
     engine_init(0);
@@ -1155,12 +1056,8 @@
       cases++;
     end
     desc  = make_job(2, 1, 5, 24, 0, qm);
-    plant = draw(desc, 1300);
-    plant.build(desc, mem_cfg.mem);
-    submit(desc, plant, job);
-    doorbell();
-    drain(cases + 1);
-    check_idle(job, cases);
+    submit_drawn(desc, 1300, job);
+    run_jobs(cases + 1, job, cases);
   endtask
 
   // An LLR write gets an error response. The job still writes every byte of its buffers,
@@ -1179,12 +1076,8 @@
 
     // a burst carries at most 5 beats of 32 bytes, so the lost bytes lie within 160 of the range
     job.free_bytes(error_at - 160, 8 + 320);
-    plant = draw(second, 1401);
-    plant.build(second, mem_cfg.mem);
-    submit(second, plant, job);
-    doorbell();
-    drain(2);
-    check_idle(job, 1);
+    submit_drawn(second, 1401, job);
+    run_jobs(2, job, 1);
     expect_true(mem_cfg.write_errors_sent > 0, "no write error was sent");
   endtask
 
@@ -1198,32 +1091,9 @@
     lup_sb_job job;
     lup_sb_job jobs[$];
     int fetched;
+    int taken;
     int consistent = 0;
-    logic [ApbAddrWidth-1:0] all_regs[$] = '{
-        RegId,
-        RegBuild,
-        RegCtrl,
-        RegStatus,
-        RegIrqStatus,
-        RegIrqEnable,
-        RegHaltCause,
-        RegWdogLimit,
-        RegSqBaseLo,
-        RegSqBaseHi,
-        RegSqTail,
-        RegSqHead,
-        RegCqBaseLo,
-        RegCqBaseHi,
-        RegCqHead,
-        RegCqTail,
-        RegLastStatus,
-        RegLastSaturations,
-        RegLastFloors,
-        RegLastGated,
-        RegLastSequence,
-        RegLastCookieLo,
-        RegLastCookieHi
-    };
+    logic [ApbAddrWidth-1:0] all_regs[$] = '{RegId, RegBuild};
     logic [ApbAddrWidth-1:0] read_only[$] = '{
         RegId,
         RegBuild,
@@ -1239,6 +1109,7 @@
     };
     logic [ApbAddrWidth-1:0] unmapped[$] = '{12'h05c, 12'h100, 12'h414, 12'hffc};
 
+    foreach (ZeroAtReset[i]) all_regs.push_back(ZeroAtReset[i]);
     mem_cfg.read_latency = 60;
     engine_init(0);
 
@@ -1286,9 +1157,7 @@
     // five jobs rung in two doorbells; ENABLE is cleared once the second has started
     for (int j = 0; j < 5; j++) begin
       lup_job_desc desc = make_job(2, 3, j % 2 == 0 ? 5 : 15, 48, 0, qm);
-      lup_plant plant = draw(desc, 1510 + j);
-      plant.build(desc, mem_cfg.mem);
-      submit(desc, plant, job);
+      submit_drawn(desc, 1510 + j, job);
       jobs.push_back(job);
       if (j == 1) doorbell();
     end
@@ -1352,12 +1221,7 @@
             cookie == seen.desc.cookie[31:0] && int'(status[23:16]) == seen.ring_index, $sformatf(
             "sequence %0d: cookie 0x%08x, LAST_STATUS 0x%08x", first_sequence, cookie, status));
       end
-      u_apb.read_ok(RegCqTail, value);
-      while (cq_head != int'(value[5:0])) begin
-        void'(sb.check_completion(cq_head));
-        cq_head = (cq_head + 1) & RingMask;
-      end
-      u_apb.write_ok(RegCqHead, 32'(cq_head));
+      take_entries(int'(RingSize), taken);
       u_apb.write_ok(RegIrqStatus, 32'(1 << IrqDone));
     end
     expect_true(consistent > 0, "no consistent read of the last-job registers");
