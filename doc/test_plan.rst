@@ -646,8 +646,9 @@ interferers are received at a user's nominal power unless stated.
        0xFFFF_FFFF_FFFF_FF00 must complete OK and exact, with no byte
        written outside the users' buffers. The expected codes must equal
        the reference model's own descriptor checks
-     - passing in the FR2 and 16-layer builds (``top_irc_desc_checks``,
-       ``l16_irc_desc_checks``), 17 and 21 s of CPU time in the simulator
+     - passing in every build (``top_irc_desc_checks``,
+       ``fr1_irc_desc_checks``, ``l16_irc_desc_checks``), 17, 13 and 21 s
+       of CPU time in the simulator
    * - ``irc_statistics``
      - the statistics of the interference columns (interface specification,
        Completion entry)
@@ -667,6 +668,36 @@ interferers are received at a user's nominal power unless stated.
        against the model
      - passing in every build, 15, 10 and 31 s of CPU time in the simulator
        (FR2, FR1, 16-layer)
+   * - ``irc_llr_saturations``
+     - the LLR unit's saturations counted for the U users only (interface
+       specification, Completion entry)
+     - 4 users and 2 vectors (8 and 4 in the 16-layer build), 48
+       subcarriers, 2 symbols, stride 5, users at QPSK and 256-QAM in turn,
+       0 dB SNR, where the QPSK users' LLRs saturate and the 256-QAM users'
+       mostly do not; the model must count no FFT, basepoint unit or
+       equalizer saturation, so that the job's count is the LLR unit's
+       alone, and must count more LLR unit saturations with the vectors
+       taken as QPSK users (FR2: 389 against 722; 16-layer: 768 against
+       1,381). The completion entry and ``LAST_SATURATIONS`` must equal the
+       model's count over the U users. Then the same slot without vectors,
+       whose count must equal the model's (392 in the FR2 build, 768 in
+       the 16-layer build). FR2 and 16-layer builds
+       (``top_irc_llr_saturations``, ``l16_irc_llr_saturations``)
+     - passing in both builds, 17 and 37 s of CPU time in the simulator
+   * - ``l16_k0_budget``
+     - the budgets of the 16-layer build (architecture specification,
+       Budgets of the 16-layer build) for jobs without interference vectors
+     - one job at stride 5, then one at stride 15, each of 16 users at
+       256-QAM, 13 symbols and 96 subcarriers (6 groups), 200-cycle reads,
+       one ready cycle in eight dropped; the cycles from the doorbell write
+       to the completion interrupt must stay within the carrier's sum taken
+       over the job's G groups, 2,000 + (G - 1) x 900 + 832 + 800 = 8,132,
+       and the mean spacing of the first Y reads of groups 1 to G - 1
+       within the 900-cycle period. The specification gives only these
+       bounds, and none for the 8-user builds, so no exact cycle count is
+       checked
+     - passing, 6,977 and 6,851 cycles, 855.2 and 855.0 cycles per group,
+       40 s of CPU time in the simulator
    * - ``random`` with ``+irc``
      - random jobs with interference vectors
      - seeds 11 and 12 of the FR2 and FR1 builds (``top_fr2_random_11``,
@@ -763,9 +794,9 @@ fails the check.
        and 33 more equalizer saturations, and 64 x 2 x 24 more gated
        MACs in the FR2 build
    * - LLR unit saturations for the U users only
-     - none aimed at
-     - an interference column has no bits per symbol, so a block cannot
-       form its LLRs without breaking the rule above it
+     - ``irc_llr_saturations``
+     - the job's count is the LLR unit's alone, and with the vectors taken
+       as users the model counts 333 more (613 more in the 16-layer build)
    * - ``BUILD`` bit 3 set, ``ID`` 0x4C55_5012
      - ``ID`` at the bring-up of every top-level test; ``BUILD`` whole in
        ``regs``, ``fr1_regs`` and ``l16_regs``, and bit 3 in every test of
@@ -774,7 +805,9 @@ fails the check.
    * - a job with K = 0 gives the results it gave before
      - every other test
      - LLRs and statistics against the model; cycle counts only against
-       the limits of the carrier tests, not exactly
+       the limits of the carrier tests and, in the 16-layer build, the
+       budgets of ``l16_k0_budget``, not exactly, because the specification
+       gives no exact cycle count of a job
    * - back-to-back jobs with another K, and a read error on a vector
      - ``irc_stride_backpressure``, ``irc_read_error``
      - LLRs and statistics of every job against the model, status 0x02

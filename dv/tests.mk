@@ -1327,6 +1327,13 @@ top_irc_desc_checks.seed := 1
 top_irc_desc_checks.args := +test=irc_desc_checks
 top_irc_desc_checks.random :=
 
+TESTS += fr1_irc_desc_checks
+fr1_irc_desc_checks.f := dv/tb/tb_fr1.f
+fr1_irc_desc_checks.top := tb
+fr1_irc_desc_checks.seed := 1
+fr1_irc_desc_checks.args := +test=irc_desc_checks
+fr1_irc_desc_checks.random :=
+
 TESTS += l16_irc_desc_checks
 l16_irc_desc_checks.f := dv/tb/tb_l16.f
 l16_irc_desc_checks.top := tb
@@ -1354,6 +1361,27 @@ l16_irc_statistics.top := tb
 l16_irc_statistics.seed := 1
 l16_irc_statistics.args := +test=irc_statistics
 l16_irc_statistics.random :=
+
+TESTS += top_irc_llr_saturations
+top_irc_llr_saturations.f := dv/tb/tb_fr2.f
+top_irc_llr_saturations.top := tb
+top_irc_llr_saturations.seed := 1
+top_irc_llr_saturations.args := +test=irc_llr_saturations
+top_irc_llr_saturations.random :=
+
+TESTS += l16_irc_llr_saturations
+l16_irc_llr_saturations.f := dv/tb/tb_l16.f
+l16_irc_llr_saturations.top := tb
+l16_irc_llr_saturations.seed := 1
+l16_irc_llr_saturations.args := +test=irc_llr_saturations
+l16_irc_llr_saturations.random :=
+
+TESTS += l16_k0_budget
+l16_k0_budget.f := dv/tb/tb_l16.f
+l16_k0_budget.top := tb
+l16_k0_budget.seed := 1
+l16_k0_budget.args := +test=l16_k0_budget
+l16_k0_budget.random :=
 
 TESTS += fr1_regs
 fr1_regs.f := dv/tb/tb_fr1.f

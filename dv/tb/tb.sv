@@ -1080,6 +1080,7 @@ module tb;
   `LUP_TB_TEST(l16_desc_errors)
   `LUP_TB_TEST(l16_regs)
   `LUP_TB_TEST(l16_read_write_errors)
+  `LUP_TB_TEST(l16_k0_budget)
 
   // tests of interference-rejection combining
   `LUP_TB_TEST(irc_carrier)
@@ -1089,6 +1090,7 @@ module tb;
   `LUP_TB_TEST(irc_read_error)
   `LUP_TB_TEST(irc_desc_checks)
   `LUP_TB_TEST(irc_statistics)
+  `LUP_TB_TEST(irc_llr_saturations)
 
 `undef LUP_TB_TEST
 
