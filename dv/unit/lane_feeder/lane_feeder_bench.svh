@@ -611,6 +611,15 @@
     if (sof == lane_last_eof + 1) back_to_back++;
   endtask
 
+  // the segment at the head of the lane order, for a stalled run
+  function automatic void show_y_head(string label);
+    seg_rec_t s;
+    if (y_expect.size() == 0) return;
+    s = segs[y_expect[0]];
+    $display("%s: kind %0d job %0d slot %0d group %0d index %0d err %0d killed %0d", label,
+             s.kind, s.job, jobs[s.job].slot, s.group, s.index, s.err, job_killed(s.job));
+  endfunction
+
   // waits until the bench has drained, or stops the run after TimeoutCycles without progress
   task automatic run_to_end();
     longint idle_since = cycle;

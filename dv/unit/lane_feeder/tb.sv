@@ -136,12 +136,7 @@ module tb;
   function automatic void report_stall();
     $error("no progress for %0d cycles: %0d items expected, head %0d, ring free %0d",
            TimeoutCycles, y_expect.size(), y_expect.size() > 0 ? y_expect[0] : -1, y_free);
-    if (y_expect.size() > 0) begin
-      seg_rec_t h;
-      h = segs[y_expect[0]];
-      $display("head: kind %0d job %0d slot %0d group %0d index %0d err %0d killed %0d",
-               h.kind, h.job, jobs[h.job].slot, h.group, h.index, h.err, job_killed(h.job));
-    end
+    show_y_head("head");
   endfunction
 
   initial begin

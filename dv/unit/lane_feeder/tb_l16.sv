@@ -319,12 +319,7 @@ module tb_l16;
   function automatic void report_stall();
     $error("no progress for %0d cycles: %0d Y and %0d H items expected, rings free %0d and %0d",
            TimeoutCycles, y_expect.size(), h_expect.size(), y_free, h_free);
-    if (y_expect.size() > 0) begin
-      seg_rec_t s;
-      s = segs[y_expect[0]];
-      $display("Y head: kind %0d job %0d slot %0d group %0d index %0d err %0d killed %0d",
-               s.kind, s.job, jobs[s.job].slot, s.group, s.index, s.err, job_killed(s.job));
-    end
+    show_y_head("Y head");
     if (h_expect.size() > 0) begin
       seg_rec_t s;
       s = segs[h_expect[0]];
