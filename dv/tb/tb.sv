@@ -1137,6 +1137,8 @@ module tb;
     if (test_name != "regs") expect_true(sb.jobs_checked > 0, "no job was checked");
     if (sb.ok_jobs > 0) expect_true(sb.llr_bytes_checked > 0, "no LLR was checked");
     expect_true(u_mem.open_bursts() == 0, $sformatf("%0d bursts left open", u_mem.open_bursts()));
+    expect_true(u_mem.read_exokay_every == 0 || u_mem.read_exokay_sent > 0,
+                "EXOKAY beats were asked for and none was sent");
     expect_true(port_errors == 0, $sformatf("%0d port rule errors", port_errors));
     $display(
         "%s: %0d checks, %0d failed, %0d bench errors, %0d APB errors, %0d jobs, %0d LLR bytes",
