@@ -260,8 +260,12 @@ bit for bit in every top-level test.
 | The FR1 build misses the clock by 4.2 ps in whole-build synthesis at the default draw | At the default draw of the cells' order, `make synth` gives the FR1 build -4.2 ps (total -27.7 ps) at an entry (`a_o`) of an off-diagonal PE of the 8-user basepoint unit, fed by its select copy (`scale_q`), the endpoint closest to the clock in that unit's own synthesis. The second draw (`make synth SYN_SEED=1`) meets the clock in both builds. The unit's RTL was not changed for it. |
 | Thin hold margins at the fast corner | The LLR unit (+2.3 ps), the interpolator (+2.2 ps) and the 16-layer interpolator (+4.9 ps) meet hold by little after layout. |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries, but its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it, so the errors are those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
+| A descriptor dropped at a watchdog expiry has no directed test | The errors table of the interface specification has a completion write error, a watchdog expiry and an abort drop a descriptor that is being fetched or checked, with `SQ_HEAD` left on it. `cpl_error_fetch` (all three builds) and the abort test check this for a descriptor whose fetch is held. No test stops the engine while a descriptor is being checked, and none does so by a watchdog expiry. |
+| The ring address increment has no cycle to spare | The job engine adds the high bits of `SQ_BASE` and `CQ_BASE` over two cycles. The `CTRL.ENABLE` write that must follow a base write takes exactly as long, so a register stage added on the APB side would let a fetch use a half-updated address. Only a simulation assertion (`desc_addr_of_head_a`) would catch it. |
+| Some widths are written as numbers | The chunk byte count (8 bits) in the package, write DMA, LLR unit and LLR queue, the 64-bit cookie of the job context, the completion entry size (`CqAlign` in the registers, `CplBytes` in the write DMA) and the 4 KB page (`PageShift` in the read DMA, `PageWidth` in the write DMA, `PageBytes` in the job engine) are not each named once in the package. Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants that the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
+| The H layout proof reads the read DMA through an experimental option | `rd_dma_hlayout` proves the walker inside the read DMA, read with the SystemVerilog reader's `--keep-hierarchy` option, which its documentation marks experimental. |
 | Strong interferers overflow the Cholesky input | The array's Cholesky input clips at 8.0 in its own scale, 9 dB above a nominal user. An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and about a quarter of it stays in the users' estimates: `make study` gives the users of the 8-user builds up to 34 dB below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors. The front end must keep every column, interference vectors included, within 6 dB of the nominal level (number format specification, Strong interferers). |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis gives +1.5 ps at the bias engine's check product, and the whole unit has no layout, so its timing rests on synthesis alone and on the layouts of its parts. |
 | `make coverage-full` was not finished on the release 1.2 sources | It ran on two cores of the shared machine beside the layouts and whole-build synthesis, and after three hours its builds were done and 10 of its 176 runs had passed, so it was stopped. A second run on six cores was stopped after its builds, before the end of the work. Its last full run, on the sources before interference vectors, is the figure above. The tests of interference vectors that CI's coverage leaves out (full carriers, most random seeds, some directed tests) therefore count as covered by no measured run of the present sources. |
-| Some rules of interference vectors have no aimed test | The descriptor checks of interference vectors (`irc_desc_checks`) run in the FR2 and 16-layer builds, not in the FR1 build, and no test aims at the rule that LLR unit saturations count the U users alone. The cycle counts of jobs without interference vectors are checked against the carriers' limits, and were compared with release 1.1 by reading the logs, not by a test. |
-| Benches end pulses from the task that starts them | The interpolator, equalizer, LLR unit, write DMA and basepoint unit benches set a request and clear it a cycle later from the same task. A second call in the time step of the clear writes the signal twice, and Verilator commits such writes in code order rather than run order, which drops the second request (the cause of a read DMA bench failure now fixed by one driving process there). Whether any of these benches calls back to back was not checked. |
+| Job cycle counts of the FR2 and FR1 builds are not checked exactly | The specification gives no cycle bound for a single job of these builds, only the carriers' limits, which the carrier tests check. The cycle counts of jobs without interference vectors were compared with release 1.1 by reading the logs. `l16_k0_budget` checks the 16-layer build's budgets (a bound, about 1,150 cycles above the measured count) on such jobs at both strides. |
+| Bench edits can change Poppy's random draws | Adding a module-level variable with an initial value to a bench changed the random stimulus of the read DMA bench from its first scenario on, because the simulator's random streams follow the order of such declarations. Stimulus changes of this kind pass silently, so a bench edit is checked by comparing the logs of its tests before and after. |
