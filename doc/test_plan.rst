@@ -19,14 +19,20 @@ Testbench
    * - Component
      - Function
    * - ``tb`` (``dv/tb/tb.sv``)
-     - Clock, reset, the build top (``lup_fr2``, or ``lup_fr1`` with the
-       define ``LUP_FR1``), the memory model, the APB host, test selection by
-       ``+test=NAME`` and a cycle watchdog. A test prints ``TEST PASSED`` only
-       when every check ran and passed, and ends with a fatal error otherwise.
-       The tests that aim at single cycles are in ``dv/tb/tb_race_tests.svh``,
+     - Clock, reset, the build top (``lup_fr2``, ``lup_fr1`` with the
+       define ``LUP_FR1``, or ``lup_l16`` with ``LUP_L16`` as well), the
+       memory model, the APB host, test selection by ``+test=NAME`` and a
+       cycle watchdog. A test prints ``TEST PASSED`` only when every check
+       ran and passed, and ends with a fatal error otherwise, as does an
+       unknown test name. Each test is a task ``test_NAME``, started by one
+       line ``LUP_TB_TEST(NAME)`` in ``tb.sv`` (see Verilator builds). The
+       tests that aim at single cycles are in ``dv/tb/tb_race_tests.svh``,
        those of the handover between back-to-back jobs in
-       ``dv/tb/tb_overlap_tests.svh``, and those of interference vectors in
-       ``dv/tb/tb_irc_tests.svh``.
+       ``dv/tb/tb_overlap_tests.svh``, those of halts in
+       ``dv/tb/tb_halt_tests.svh``, those of the 16-layer build in
+       ``dv/tb/tb_l16_tests.svh``, those of interference vectors in
+       ``dv/tb/tb_irc_tests.svh`` and the random test in
+       ``dv/tb/tb_random_test.svh``.
    * - Port monitors
      - Record at every falling clock edge the cycle of each APB completion,
        interrupt edge, descriptor read, completion entry address and response,
@@ -375,6 +381,81 @@ The status is that of seed 1 on the current sources. Tests from
        interference vectors (see Interference-rejection combining)
      - passing in both builds
 
+Unit and model tests
+~~~~~~~~~~~~~~~~~~~~
+
+Each unit bench drives one unit at its ports, and most first seeds start
+the unit from a random state. Expected values come from the reference model
+or, for the wrappers and data movers, from a scoreboard that the bench keeps
+from the data and addresses it staged. The benches of the 16-layer build are
+listed under 16-layer build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 56 16
+
+   * - Test
+     - Stimulus and checks
+     - Status
+   * - ``common_fifo_1``, ``common_fifo_2``, ``common_skid_1``,
+       ``common_skid_2``
+     - the FIFO and the skid buffer against a scoreboard at random rates and
+       at full rate on both sides, with flushes of the FIFO
+     - passing
+   * - ``common_ram_sp``
+     - the single-port RAM wrapper in each shape it maps to (flops, a
+       shallow macro row, a part-used macro, deep macros side by side, two
+       deep banks); read data held until the next read
+     - passing
+   * - ``common_rst_sync``
+     - the reset synchronizer with its input asserted and released anywhere
+       in the cycle
+     - passing
+   * - ``rd_dma_1``, ``rd_dma_2``, ``rd_dma_exokay``
+     - segments and staged data against the memory layout: a single job,
+       back-to-back jobs with prefetch, read errors in the last group and
+       in a prefetch, aborts, a slow memory, random jobs and jobs with
+       interference vectors; ``rd_dma_exokay`` see Corner cases
+     - passing
+   * - ``lane_feeder_1``, ``lane_feeder_2``
+     - lane and H frames against the staged data, the halves and credit
+       rules, kills and read errors
+     - passing
+   * - ``wr_dma_1``, ``wr_dma_2``
+     - every byte and strobe of the LLR chunks and completion entries,
+       unaligned starts, 4 KB splits, write errors and kills
+     - passing
+   * - ``job_engine_1``, ``job_engine_2``, ``job_engine_fr1``
+     - registers, descriptor fetches and checks, completion entries field
+       by field, fetch and completion errors, in the FR2 build and in the
+       FR1 build (``BUILD``, beamspace mode refused)
+     - passing
+   * - ``fft_1``
+     - FFT frames against the model, full-scale frames and their
+       saturation count
+     - passing
+   * - ``bpu_1``
+     - W rows, terms and statistics against the model for nominal channels,
+       two users on one beam, full-scale and zero inputs, a pivot on the
+       floor and interference vectors; fails above 600 cycles to the terms
+     - passing, 523 cycles
+   * - ``ipu_1``, ``ipu_2``, ``eq_1``, ``eq_2``, ``llr_1``
+     - interpolated W rows and terms, equalizer outputs and LLR chunks
+       against the model, with interference columns, which the
+       interpolator carries and the equalizer drops
+     - passing
+   * - ``model_fft``, ``model_bpu``, ``model_llr``, ``model_job``,
+       ``model_cross``, ``bench_parts``
+     - the reference model's self-checks, the model against the NumPy
+       model bit for bit, and the plant, descriptor writer and scoreboard
+       with the block stood in for
+     - passing
+   * - ``formal_...``
+     - the 20 tests of the formal proofs description (Formal proofs,
+       Simulation), which run the proofs' properties as concurrent
+       assertions in the unit benches
+     - passing
+
 16-layer build
 ~~~~~~~~~~~~~~
 
@@ -391,6 +472,11 @@ byte for byte, with the shadow map on.
      - Requirement
      - Stimulus and checks
      - Status
+   * - ``l16_e2e_small``, ``l16_e2e_all_users``
+     - LLRs bit-exact, 8 and 16 users
+     - ``e2e_small`` in this build, with 8 users and with ``+all_users``
+       16; ``l16_read_exokay`` see Corner cases
+     - passing
    * - ``l16_carrier``
      - FR1 carrier within 212,000 cycles, 16 users
      - 3,276 subcarriers, 16 users at 256-QAM, 13 symbols, stride 5,
@@ -454,6 +540,10 @@ byte for byte, with the shadow map on.
      - abort
      - ``abort_cpl`` and ``abort_idle``
      - passing
+   * - ``l16_cpl_error_fetch``
+     - completion entry error while a descriptor is fetched
+     - ``cpl_error_fetch``
+     - passing
    * - ``l16_wdog``
      - watchdog
      - ``wdog_limits`` with a limit of 1,200 cycles
@@ -516,7 +606,8 @@ the bench computes from the addresses and data it staged.
        read errors on H and Y, kills, two jobs in flight, two-beat
        descriptor fetches, H segments of U + K vectors with the column count
        changing between jobs, and with ``+irc_random`` (seeds 1 and 2)
-       random jobs with interference vectors
+       random jobs with interference vectors; ``rd_dma_l16_exokay`` see
+       Corner cases
      - passing
    * - ``lane_feeder_l16_1``, ``lane_feeder_l16_2``
      - every matrix-port row and lane sample against the staged data, zero
@@ -1258,7 +1349,7 @@ Requirements
      - ``make study`` (bit-accurate NumPy model of the number format, both
        modes, both strides); ``tb_accuracy`` with ``lmmse_sinr.py`` (the SV
        reference model, antenna mode, stride 5)
-     - passing, see the README
+     - passing, see Measured results in the README
    * - default gating costs at most 0.1 dB and skips 40% of MACs on
        line-of-sight sets
      - ``make study`` at the default thresholds
@@ -1751,14 +1842,16 @@ test-verilator`` alike, and every test of the bench runs from that build.
 * Verilator's run-time library is compiled once for each folder, with
   ``-O1``, and copied into every build of it.
 
-The top-level bench starts each test in an initial block of its own, which
-waits for the test's start bit that the main process sets after reset.
+The top-level bench starts each test in an initial block of its own.
 Verilator compiles every task that a process calls into the function of that
 process. With all tests called from the main process, that function was a
 coroutine of 210,891 lines of C++, which the compiler could optimize only in
 far more than the test time limit. With a process per test, the largest
-function is the random test's, with 21,445 lines. A new test adds its start
-bit, its initial block and its name in the main process's ``case``.
+function is the random test's, with 21,445 lines. The macro
+``LUP_TB_TEST(NAME)`` in ``tb.sv`` writes each such block: it enters the
+name in the list of known tests, waits for the start bit that the main
+process sets after reset, and calls ``test_NAME`` when ``+test`` names it.
+A new test is its task and one ``LUP_TB_TEST`` line.
 
 Measurements
 ~~~~~~~~~~~~
