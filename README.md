@@ -252,7 +252,7 @@ bit for bit in every top-level test.
 | Parts of the block are not laid out | The FFT's stage control shared by the 16 lanes and the wiring of the top level between the units have no layout of their own, and `make pnr` was run unit by unit rather than in one call. The whole design is synthesized and timed by `make synth`. |
 | Some branches are not counted | Verilator counts no branch that ends in `return` inside a function, which accounts for 21 of the coverage misses. |
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
-| Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`).. The 8-user read DMA's proof of its H segment layout runs on the walker alone and assumes that the last group's lane mask marks 4, 8, 12 or 16 lanes, that the job context is held while the walker holds the slot, and that a kill stays high until the slot is freed. |
+| Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`). The 8-user read DMA's proof of its H segment layout runs on the walker alone and assumes that the last group's lane mask marks 4, 8, 12 or 16 lanes, that the job context is held while the walker holds the slot, and that a kill stays high until the slot is freed. |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, some 25 GB at the FR1 build's memory per cell, beyond the machine's 24 GB. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
 | The 16-layer basepoint unit is laid out only as its parts | The basepoint unit (1.8 million cells) is past one layout on this machine, so its PEs, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. |
 | A completion entry error at an odd ring entry of the 16-layer build has no directed test | The memory model now answers a write with an error by the bytes its strobes enable, so an error can hit either 32-byte entry of a 64-byte beat, and seeds 7 and 8 of the 16-layer random test inject such errors at any entry. The directed completion error tests still place the error at entry 0. |
@@ -268,4 +268,4 @@ bit for bit in every top-level test.
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis gives +1.5 ps at the bias engine's check product, and the whole unit has no layout, so its timing rests on synthesis alone and on the layouts of its parts. |
 | `make coverage-full` was not finished on the release 1.2 sources | It ran on two cores of the shared machine beside the layouts and whole-build synthesis, and after three hours its builds were done and 10 of its 176 runs had passed, so it was stopped. A second run on six cores was stopped after its builds, before the end of the work. Its last full run, on the sources before interference vectors, is the figure above. The tests of interference vectors that CI's coverage leaves out (full carriers, most random seeds, some directed tests) therefore count as covered by no measured run of the present sources. |
 | Job cycle counts of the FR2 and FR1 builds are not checked exactly | The specification gives no cycle bound for a single job of these builds, only the carriers' limits, which the carrier tests check. The cycle counts of jobs without interference vectors were compared with release 1.1 by reading the logs. `l16_k0_budget` checks the 16-layer build's budgets (a bound, about 1,150 cycles above the measured count) on such jobs at both strides. |
-| Bench edits can change Poppy's random draws | Adding a module-level variable with an initial value to a bench changed the random stimulus of the read DMA bench from its first scenario on, because the simulator's random streams follow the order of such declarations. Stimulus changes of this kind pass silently, so a bench edit is checked by comparing the logs of its tests before and after. |
+| Bench edits can change the simulator's random draws | Adding a module-level variable with an initial value to a bench changed the random stimulus of the read DMA bench from its first scenario on, because the simulator's random streams follow the order of such declarations. Stimulus changes of this kind pass silently, so a bench edit is checked by comparing the logs of its tests before and after. |
