@@ -125,9 +125,9 @@ cover all three builds.
 | Mutants | 60 of 60: 58 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
 | The test list in Verilator without coverage counters, release 1.1 sources | 165 passed, 0 failed (run in two parts: 21 tests whose builds or results a full disk had cut off were run again); not run on the release 1.2 sources | all pass | `make test-verilator` |
 | Formal proofs | 46 passed (33 unbounded, 2 bounded, 11 covers) | all pass | `make formal` |
-| Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order | 0 / -4.2 ps (FR1 missed at an off-diagonal PE entry of the 8-user basepoint unit; worst slack of FR2 +33.0 ps; 2,655,967 / 2,379,600 cells, 459,052.8 / 411,998.2 um2) | 0 ps | `make synth` |
-| The same with the second draw of the cells' order | 0 / 0 ps (worst slack +62.5 / +83.2 ps; 2,652,010 cells and 458,631.3 um2 in FR2) | 0 ps | `make synth SYN_SEED=1` |
-| FR2 netlist of either draw: `top_e2e_small` and control outputs known after reset | passed, 3,470 cycles as in RTL | pass | `make gls`, `make gls SYN_SEED=1` |
+| Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order, measured on the present sources | 0 / 0 ps (worst slack +43.6 / +33.4 ps; total negative slack 0 / 0 ps; 2,638,211 / 2,374,852 cells, 457,461.9 / 411,288.4 um2). On the release 1.2 sources FR1 missed by 4.2 ps (see Known issues) | 0 ps | `make synth` |
+| The same with the second draw of the cells' order, release 1.2 sources (not run on the present sources) | 0 / 0 ps (worst slack +62.5 / +83.2 ps; 2,652,010 cells and 458,631.3 um2 in FR2) | 0 ps | `make synth SYN_SEED=1` |
+| FR2 netlist of the default draw, measured on the present sources: `top_e2e_small` and control outputs known after reset | passed, 3,470 cycles as in RTL (on the release 1.2 sources the same with the netlists of both draws) | pass | `make gls` (release 1.2 also `make gls SYN_SEED=1`) |
 | Layout of every unit at 2,220 ps: setup and hold slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | all 11 pass (table below) | pass | `make pnr-UNIT` for each unit |
 | Worst SINR difference to the float detector, 8 line-of-sight and 8 other sets, 30 dB, 8 users at 256-QAM, stride 5, antenna / beamspace mode | 0.157 / 0.238 dB | 0.3 dB | `make study` |
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
@@ -257,7 +257,7 @@ bit for bit in every top-level test.
 | The 16-layer basepoint unit is laid out only as its parts | The basepoint unit (1.8 million cells) is past one layout on this machine, so its PEs, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. |
 | A completion entry error at an odd ring entry of the 16-layer build has no directed test | The memory model now answers a write with an error by the bytes its strobes enable, so an error can hit either 32-byte entry of a 64-byte beat, and seeds 7 and 8 of the 16-layer random test inject such errors at any entry. The directed completion error tests still place the error at entry 0. |
 | One cover point of the 16-layer build is hit in a single cycle | `l16_reset_bursts` hits `reset_write_open_c` in one cycle, so a small change of the write DMA's timing could lose it, and coverage would then fail. |
-| The FR1 build misses the clock by 4.2 ps in whole-build synthesis at the default draw | At the default draw of the cells' order, `make synth` gives the FR1 build -4.2 ps (total -27.7 ps) at an entry (`a_o`) of an off-diagonal PE of the 8-user basepoint unit, fed by its select copy (`scale_q`), the endpoint closest to the clock in that unit's own synthesis. The second draw (`make synth SYN_SEED=1`) meets the clock in both builds. The unit's RTL was not changed for it. |
+| The FR1 build's whole-build slack rests on the draw of the cells' order | On the release 1.2 sources, `make synth` gave the FR1 build -4.2 ps (total -27.7 ps) at the default draw, at an entry (`a_o`) of an off-diagonal PE of the 8-user basepoint unit, fed by its select copy (`scale_q`), the endpoint closest to the clock in that unit's own synthesis, and the second draw (`make synth SYN_SEED=1`) met the clock. Measured on the present sources, whose only change of logic is the read DMA's read error, the default draw meets the clock with +33.4 ps at the equalizer's products, and that entry has +195.7 ps. The unit's RTL was not changed for it, so the margin is that of a draw, and a later change of the sources can lose it again. |
 | Thin hold margins at the fast corner | The LLR unit (+2.3 ps), the interpolator (+2.2 ps) and the 16-layer interpolator (+4.9 ps) meet hold by little after layout. |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries, but its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it, so the errors are those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
 | A descriptor dropped at a watchdog expiry has no directed test | The errors table of the interface specification has a completion write error, a watchdog expiry and an abort drop a descriptor that is being fetched or checked, with `SQ_HEAD` left on it. `cpl_error_fetch` (all three builds) and the abort test check this for a descriptor whose fetch is held. No test stops the engine while a descriptor is being checked, and none does so by a watchdog expiry. |
