@@ -225,7 +225,7 @@ statistics, completion entries and cycle counts of release 1.1.
 | FR2 carrier with 6 users at 256-QAM and 2 interference vectors, 792 subcarriers, 13 symbols, stride 5, antenna / beamspace mode, doorbell to completion | 49,231 / 49,231 cycles | 52,000 | `make test` (`top_irc_carrier`, `top_irc_carrier_beamspace`) |
 | FR1 carrier with 6 users and 2 interference vectors, 3,276 subcarriers | 197,922 cycles | 212,000 | `make test` (`fr1_irc_carrier`) |
 | 16-layer carrier with 12 users and 4 interference vectors, 3,276 subcarriers | 177,081 cycles | 212,000 | `make test` (`l16_irc_carrier`) |
-| Top-level tests of interference vectors in every build: carriers, the limits of K, the users check over the whole K byte, a vector equal to a user's channel with zero noise variance, an all-zero vector, the statistics of interference columns, K changing between jobs under write backpressure, a read error on a vector, two random seeds with K drawn | 27 of 28 pass (`top_irc_stride_backpressure` fails, see Known issues) | all pass | `make test` |
+| Top-level tests of interference vectors in every build: carriers, the limits of K, the users check over the whole K byte, a vector equal to a user's channel with zero noise variance, an all-zero vector, the statistics of interference columns, the LLR unit's saturation count beside vectors, K changing between jobs under write backpressure, a read error on a vector, two random seeds with K drawn | 29 of 30 pass (`top_irc_stride_backpressure` fails, see Known issues) | all pass | `make test` |
 | Worst SINR difference to the float IRC detector, users at 256-QAM, each interferer at a user's mean power, 30 dB, 8 line-of-sight / 8 other sets, stride 5: 8 users (6 + 2) antenna mode, beamspace mode, 16 users (12 + 4) | 0.168 / 0.064, 0.171 / 0.077, 0.157 / 0.068 dB | 0.3 dB | `make study` |
 | The same at stride 15 | 0.127 / 0.009, 0.198 / 0.009, 0.243 / 0.019 dB | 0.3 dB | `make study` |
 | Least gain of a set's mean SINR over the same detector without interference vectors, on the same data, stride 5 / 15: 8 users, 16 users | 8.26 / 0.30, 10.90 / 1.69 dB | above 0 | `make study` |
