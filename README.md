@@ -121,7 +121,7 @@ cover all three builds.
 | CI's coverage run: its subset of the test list in Verilator, with coverage counters | 89 passed, 0 failed | all pass | `make coverage` |
 | Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 97.4% / 96.5% (1,405 of 1,443 lines, 1,840 of 1,906 branches) | 90% | `make coverage` |
 | Cover points of the test plan hit, CI's subset | 151 of 151 | all | `make coverage` |
-| Every test of the list with coverage counters: tests, lines / branches, cover points | not finished on the release 1.2 sources (see Known issues); on the sources before interference vectors 154 passed, 0 failed, 97.9% / 97.4%, 144 of 144 | 90%, all | `make coverage-full` |
+| Every test of the list with coverage counters, release 1.2 sources before the later changes listed below: tests, lines / branches, cover points | 183 passed, 0 failed, 97.4% / 96.8% (1,405 of 1,443 lines, 1,845 of 1,906 branches), 151 of 151, in 2 hours 55 minutes on 6 shared cores | 90%, all | `make coverage-full` |
 | Mutants | 60 of 60: 58 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
 | The test list in Verilator without coverage counters, release 1.1 sources | 165 passed, 0 failed (run in two parts: 21 tests whose builds or results a full disk had cut off were run again); not run on the release 1.2 sources | all pass | `make test-verilator` |
 | Formal proofs | 46 passed (33 unbounded, 2 bounded, 11 covers) | all pass | `make formal` |
@@ -266,6 +266,6 @@ bit for bit in every top-level test.
 | The H layout proof reads the read DMA through an experimental option | `rd_dma_hlayout` proves the walker inside the read DMA, read with the SystemVerilog reader's `--keep-hierarchy` option, which its documentation marks experimental. |
 | Strong interferers overflow the Cholesky input | The array's Cholesky input clips at 8.0 in its own scale, 9 dB above a nominal user. An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and about a quarter of it stays in the users' estimates: `make study` gives the users of the 8-user builds up to 34 dB below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors. The front end must keep every column, interference vectors included, within 6 dB of the nominal level (number format specification, Strong interferers). |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis gives +1.5 ps at the bias engine's check product, and the whole unit has no layout, so its timing rests on synthesis alone and on the layouts of its parts. |
-| `make coverage-full` was not finished on the release 1.2 sources | It ran on two cores of the shared machine beside the layouts and whole-build synthesis, and after three hours its builds were done and 10 of its 176 runs had passed, so it was stopped. A second run on six cores was stopped after its builds, before the end of the work. Its last full run, on the sources before interference vectors, is the figure above. The tests of interference vectors that CI's coverage leaves out (full carriers, most random seeds, some directed tests) therefore count as covered by no measured run of the present sources. |
+| The whole list with coverage counters predates the latest changes | `make coverage-full` ran on the release 1.2 sources as first released. Since then the basepoint unit's Booth encoder moved into its package (proved equal), assertions and comments were added, the read DMA stopped counting EXOKAY as an error, and tests were added. CI's coverage measures the present sources on its subset. In that run `wr_dma_2` and `formal_wr_dma_2` drew a job context from an empty range, a bench fault fixed since, and passed after about 28 minutes each with a context that no descriptor can give. Both pass under coverage on the present sources. |
 | Job cycle counts of the FR2 and FR1 builds are not checked exactly | The specification gives no cycle bound for a single job of these builds, only the carriers' limits, which the carrier tests check. The cycle counts of jobs without interference vectors were compared with release 1.1 by reading the logs. `l16_k0_budget` checks the 16-layer build's budgets (a bound, about 1,150 cycles above the measured count) on such jobs at both strides. |
 | Bench edits can change the simulator's random draws | Adding a module-level variable with an initial value to a bench changed the random stimulus of the read DMA bench from its first scenario on, because the simulator's random streams follow the order of such declarations. Stimulus changes of this kind pass silently, so a bench edit is checked by comparing the logs of its tests before and after. |
