@@ -117,10 +117,10 @@ cover all three builds.
 | The same in beamspace mode | 49,242 cycles | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
 | FR1 carrier, 3,276 subcarriers | 197,930 cycles | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
-| Tests of all three builds, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 196 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing | all pass | `make test` |
-| CI's coverage run: its subset of the test list in Verilator, with coverage counters | 89 passed, 0 failed | all pass | `make coverage` |
-| Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 97.4% / 96.5% (1,405 of 1,443 lines, 1,840 of 1,906 branches) | 90% | `make coverage` |
-| Cover points of the test plan hit, CI's subset | 151 of 151 | all | `make coverage` |
+| Tests of all three builds, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 207 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing (present sources, in `.ci/run` on 2 cores) | all pass | `make test` |
+| CI's coverage run: its subset of the test list in Verilator, with coverage counters, release 1.2 as first released (the present sources' 2-core run did not finish) | 89 passed, 0 failed | all pass | `make coverage` |
+| Line / branch coverage of the RTL, three builds, in Verilator, CI's subset, release 1.2 as first released | 97.4% / 96.5% (1,405 of 1,443 lines, 1,840 of 1,906 branches) | 90% | `make coverage` |
+| Cover points of the test plan hit, CI's subset, release 1.2 as first released | 151 of 151 | all | `make coverage` |
 | Every test of the list with coverage counters, release 1.2 sources before the later changes listed below: tests, lines / branches, cover points | 183 passed, 0 failed, 97.4% / 96.8% (1,405 of 1,443 lines, 1,845 of 1,906 branches), 151 of 151, in 2 hours 55 minutes on 6 shared cores | 90%, all | `make coverage-full` |
 | Mutants | 60 of 60: 58 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
 | The test list in Verilator without coverage counters, release 1.1 sources | 165 passed, 0 failed (run in two parts: 21 tests whose builds or results a full disk had cut off were run again); not run on the release 1.2 sources | all pass | `make test-verilator` |
@@ -133,7 +133,7 @@ cover all three builds.
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
 | The same: least share of complex MACs gated | 0.2% | 40% (missed) | `make study` |
-| CI, `.ci/run` on a clean clone with an empty HOME | 97.6 minutes of wall time and 194 minutes of CPU time on 2 cores (`taskset -c 0,1`), every step passing, with the other cores busy; not measured on 8 cores on these sources (39.6 minutes on the sources before the last changes of CI and of the basepoint unit) | 120 minutes on 2 (aim 90), half an hour on 8 (aim) | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | present sources on 2 cores (`taskset -c 0,1`): not finished when the work stopped. `make test` passed after 97 minutes, with the coverage builds beside it, and the coverage side was then at 19 of its 100 runs, so the whole run will probably pass 120 minutes. Release 1.2 as first released: 97.6 minutes of wall time and 194 minutes of CPU time on 2 cores, every step passing. Not measured on 8 cores on either | 120 minutes on 2 (aim 90), half an hour on 8 (aim) | `.ci/run` |
 
 The whole block is far past what the layout flow takes in one piece, so it
 is laid out unit by unit from one configuration (`pnr/common.mk`) and one
@@ -248,7 +248,7 @@ bit for bit in every top-level test.
 | Issue | Reason |
 | --- | --- |
 | Gating skips far fewer MACs than the 40% target | The line-of-sight users' beams fall between FFT bins, so each user leaks into every beam with a sidelobe amplitude that falls only as the inverse of the beam distance, and eight users leave almost no beam near the noise level. At a post-equalization SINR near 40 dB, 0.1 dB allows the gated terms about 56 dB less power than the signal, so at most 2.5% of MACs can be gated within that cost, and 40% costs 12 dB (number format specification, Accuracy). |
-| CI on 2 cores is above its 90-minute aim | `.ci/run` took 97.6 minutes and 194 minutes of CPU time on 2 cores, within the 120-minute limit, while the machine's other cores ran layouts, synthesis and a coverage run. CI's coverage now leaves out the 16-layer random seeds and the directed tests whose lines, branches and cover points the kept tests reach (test plan, Tests left out of CI's coverage), lint runs the three builds side by side and the 16-layer coverage bench is built first. The three top-level coverage builds (about 50 minutes of CPU time) and `make test` in the simulator (about 60 minutes) are most of what is left. The 8-core figure of these sources was not measured. |
+| CI on 2 cores is probably above its 120-minute limit | `.ci/run` took 97.6 minutes on 2 cores for release 1.2 as first released. The present sources add 11 tests to `make test` and 11 to CI's coverage, with assertions and a shared top-level test start, and their 2-core run had not finished its coverage side after 97 minutes, when `make test` had just passed. The three top-level coverage builds (about 50 minutes of CPU time, 62% of it the 16-layer bench, whose basepoint array is 297 MB of its 368 MB of C++) and `make test` in the simulator are most of the time. Leaving the benches and the reference model out of line coverage saves only 1.7% of those builds. |
 | Parts of the block are not laid out | The FFT's stage control shared by the 16 lanes and the wiring of the top level between the units have no layout of their own, and `make pnr` was run unit by unit rather than in one call. The whole design is synthesized and timed by `make synth`. |
 | Some branches are not counted | Verilator counts no branch that ends in `return` inside a function, which accounts for 21 of the coverage misses. |
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
