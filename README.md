@@ -107,7 +107,10 @@ and the steps they run, are described in [tools/README.rst](tools/README.rst).
 ## Measured results
 
 Release 1.2, which adds interference-rejection combining to every build. The
-ID register reads 0x4C55_5012 (interface specification, Registers). The first
+ID register reads 0x4C55_5012 (interface specification, Registers). Since
+release 1.2 was first released, the read DMA takes an EXOKAY beat as OKAY, as
+the interface specification says, and the sources have gained assertions and
+tests. Rows that were not measured again say which sources they come from. The first
 table holds the results of the FR2 and FR1 builds and of the checks that
 cover all three builds.
 
@@ -123,7 +126,7 @@ cover all three builds.
 | Cover points of the test plan hit, CI's subset, release 1.2 as first released | 151 of 151 | all | `make coverage` |
 | Every test of the list with coverage counters, release 1.2 sources before the later changes listed below: tests, lines / branches, cover points | 183 passed, 0 failed, 97.4% / 96.8% (1,405 of 1,443 lines, 1,845 of 1,906 branches), 151 of 151, in 2 hours 55 minutes on 6 shared cores | 90%, all | `make coverage-full` |
 | Mutants | 60 of 60: 58 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
-| The test list in Verilator without coverage counters, release 1.1 sources | 165 passed, 0 failed (run in two parts: 21 tests whose builds or results a full disk had cut off were run again); not run on the release 1.2 sources | all pass | `make test-verilator` |
+| The test list in Verilator without coverage counters, release 1.1 sources | 165 passed, 0 failed (run in two parts: 21 tests whose builds or results a full disk had cut off were run again). Not run whole on the release 1.2 or present sources: a run on 2 cores of a loaded machine built every bench in about an hour, passed the 7 tests it reached and was stopped. It found a write DMA bench fault (a job context drawn from an empty range), now fixed | all pass | `make test-verilator` |
 | Formal proofs | 46 passed (33 unbounded, 2 bounded, 11 covers) | all pass | `make formal` |
 | Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order, measured on the present sources | 0 / 0 ps (worst slack +43.6 / +33.4 ps; total negative slack 0 / 0 ps; 2,638,211 / 2,374,852 cells, 457,461.9 / 411,288.4 um2). On the release 1.2 sources FR1 missed by 4.2 ps (see Known issues) | 0 ps | `make synth` |
 | The same with the second draw of the cells' order, release 1.2 sources (not run on the present sources) | 0 / 0 ps (worst slack +62.5 / +83.2 ps; 2,652,010 cells and 458,631.3 um2 in FR2) | 0 ps | `make synth SYN_SEED=1` |
