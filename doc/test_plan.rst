@@ -1656,8 +1656,11 @@ state of their register.
      - 82 of 82 pass
      - 154 of 154 pass
 
-The figures are those of the sources before interference-rejection
-combining, from one ``make coverage-full`` run, which passed. The
+On the release 1.2 sources as first released, ``make coverage-full`` passed
+183 of 183 tests with 97.4% of lines (1,405 of 1,443), 96.8% of branches
+(1,845 of 1,906) and 151 of 151 cover points. The figures of the table are
+those of the sources before interference-rejection combining, from one
+``make coverage-full`` run, which passed. The
 ``make coverage`` column is the report of ``dv/coverage/coverage.py`` on the
 coverage files of the same run with the tests of ``COVERAGE_FULL_ONLY`` left
 out, as ``make coverage`` runs it, and it passed too. The tests left out add one
