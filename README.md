@@ -136,7 +136,7 @@ cover all three builds.
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
 | The same: least share of complex MACs gated | 0.2% | 40% (missed) | `make study` |
-| CI, `.ci/run` on a clean clone with an empty HOME | present sources on 2 cores (`taskset -c 0,1`): not finished when the work stopped. `make test` passed after 97 minutes, with the coverage builds beside it, and the coverage side was then at 19 of its 100 runs, so the whole run will probably pass 120 minutes. Release 1.2 as first released: 97.6 minutes of wall time and 194 minutes of CPU time on 2 cores, every step passing. Not measured on 8 cores on either | 120 minutes on 2 (aim 90), half an hour on 8 (aim) | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | present sources on 2 cores (`taskset -c 0,1`): not finished when the work stopped. `make test` passed after 97 minutes, with the coverage builds beside it, and `make mutants` passed after it. At 106 minutes the coverage side had passed 56 of its 100 runs, so the whole run will probably end near or above 120 minutes. Release 1.2 as first released: 97.6 minutes of wall time and 194 minutes of CPU time on 2 cores, every step passing. Not measured on 8 cores on either | 120 minutes on 2 (aim 90), half an hour on 8 (aim) | `.ci/run` |
 
 The whole block is far past what the layout flow takes in one piece, so it
 is laid out unit by unit from one configuration (`pnr/common.mk`) and one
