@@ -25,7 +25,6 @@ module lup_axi_mem
   localparam int unsigned WrAlign = 32;
   localparam int unsigned WrMaxLen = (ChunkBytes + WrAlign - 1) / WrBytes;
   localparam longint unsigned PageSize = 4096;
-  localparam logic [1:0] RespExokay = 2'b01;
 
   typedef struct {
     logic [IdWidth-1:0] id;

@@ -7,6 +7,7 @@ package lup_tb_pkg;
   localparam real NominalPower = 1.0 / 4096.0;
   localparam real NoiseLsbInv = 1073741824.0;
   localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespExokay = 2'b01;
   localparam logic [1:0] RespSlverr = 2'b10;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam int unsigned MaxReports = 20;
