@@ -142,6 +142,7 @@ package lup_pkg;
   localparam int unsigned SegBeatsWidth = 6;
   localparam int unsigned MaxSubcarriers = 3300;
   localparam int unsigned MaxSymbols = 13;
+  localparam int unsigned SetWidth = 4;
 
   // number format widths
   localparam int unsigned SampleWidth = 16;
@@ -154,6 +155,9 @@ package lup_pkg;
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [GroupWidth-1:0] group_t;
   typedef logic [Lanes-1:0] lane_mask_t;
+
+  // channel set of a group-segment, numbered from 0 in symbol order
+  typedef logic [SetWidth-1:0] set_t;
 
   typedef struct packed {
     logic signed [SampleWidth-1:0] re;
@@ -193,6 +197,9 @@ package lup_pkg;
     addr_t                         y_base;
     addr_t                         y_pitch;
     addr_t [Users-1:0]             llr_base;
+    logic [MaxSymbols-1:0]         set_starts;  // bit s: a set starts at symbol s
+    logic [SetWidth:0]             sets;
+    addr_t                         set_pitch;
   } job_ctx_t;
 
   typedef job_ctx_t [Slots-1:0] job_ctx_array_t;
@@ -213,6 +220,7 @@ package lup_pkg;
     frame_kind_e            kind;
     slot_t                  slot;
     group_t                 group;
+    set_t                   set;
     logic [SymWidth-1:0]    index;
     lane_mask_t             lane_mask;
     logic                   last;
@@ -222,6 +230,7 @@ package lup_pkg;
     logic                   bpu_lo_valid;
     logic [BpuIdxWidth-1:0] bpu_hi;
     logic                   bpu_hi_valid;
+    logic                   pair;  // stride-15 unit pair: 0 is {0, 3}, 1 is {1, 2}
   } frame_tag_t;
 
   // one cycle of the lane path, with the end-of-job sideband
@@ -246,6 +255,7 @@ package lup_pkg;
     seg_kind_e                kind;
     slot_t                    slot;
     group_t                   group;
+    set_t                     set;
     logic [SymWidth-1:0]      index;
     logic                     err;
     logic [StgAddrWidth-1:0]  base;
@@ -261,6 +271,7 @@ package lup_pkg;
     logic [BpuIdxWidth-1:0] bpu;
     slot_t                  slot;
     group_t                 group;
+    set_t                   set;
     user_vec_t              row;
   } mx_beat_t;
 
@@ -272,6 +283,7 @@ package lup_pkg;
     user_terms_t terms;
     slot_t       slot;
     group_t      group;
+    set_t        set;
   } bpu_out_t;
 
   // matrix half ready or in use, with its slot and group
@@ -279,6 +291,7 @@ package lup_pkg;
     logic   valid;
     slot_t  slot;
     group_t group;
+    set_t   set;
   } half_tag_t;
 
   typedef half_tag_t [1:0] bpu_halves_t;
@@ -438,7 +451,8 @@ package lup_pkg;
     DescYPitch     = 8'h09,
     DescLlrBase    = 8'h0a,
     DescLlrOverlap = 8'h0b,
-    DescReserved   = 8'h0c
+    DescReserved   = 8'h0c,
+    DescSetStarts  = 8'h0d
   } desc_error_e;
 
 endpackage

@@ -35,6 +35,7 @@ module lup_bpu
   logic in_eof;
   slot_t in_slot;
   group_t in_group;
+  set_t in_set;
   user_vec_t in_row;
   logic capture_q;
   logic [AntIdxWidth-1:0] row_index_q;
@@ -42,6 +43,7 @@ module lup_bpu
   logic building_q;
   slot_t slot_q;
   group_t group_q;
+  set_t set_q;
   logic [UserCntWidth-1:0] users_q;
   logic [UserCntWidth-1:0] columns_q;
   logic [NoiseWidth-1:0] noise_q;
@@ -54,6 +56,7 @@ module lup_bpu
     assign in_eof = mx_i.eof;
     assign in_slot = mx_i.slot;
     assign in_group = mx_i.group;
+    assign in_set = mx_i.set;
     assign in_row = mx_i.row;
 
     logic unused_lane;
@@ -71,6 +74,7 @@ module lup_bpu
     assign in_eof = lane_i.eof;
     assign in_slot = lane_i.tag.slot;
     assign in_group = lane_i.tag.group;
+    assign in_set = lane_i.tag.set;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -98,6 +102,7 @@ module lup_bpu
       row_index_q <= '0;
       slot_q <= '0;
       group_q <= '0;
+      set_q <= '0;
       users_q <= '0;
       columns_q <= '0;
       noise_q <= '0;
@@ -106,6 +111,7 @@ module lup_bpu
         capture_q <= 1'b1;
         slot_q <= in_slot;
         group_q <= in_group;
+        set_q <= in_set;
         users_q <= job_ctx_i[in_slot].users;
         columns_q <= job_ctx_i[in_slot].columns;
         noise_q <= job_ctx_i[in_slot].noise_var;
@@ -460,6 +466,7 @@ module lup_bpu
     out_o.terms = out_terms_q;
     out_o.slot = slot_q;
     out_o.group = group_q;
+    out_o.set = set_q;
   end
 
   // assertions

@@ -490,6 +490,8 @@ module lup_job_engine_check
     ctx_o.h_base = h_base[AddrWidth-1:0];
     ctx_o.y_base = y_base[AddrWidth-1:0];
     ctx_o.y_pitch = y_pitch[AddrWidth-1:0];
+    ctx_o.set_starts = MaxSymbols'(1);
+    ctx_o.sets = 1;
     for (int u = 0; u < Users; u++) begin
       ctx_o.llr_base[u] = llr_base[u][AddrWidth-1:0];
     end

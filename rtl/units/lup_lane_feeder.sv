@@ -224,6 +224,7 @@ module lup_lane_feeder
     logic       [  BpuIdxWidth-1:0] hbeat_bpu;
     slot_t                          hbeat_slot;
     group_t                         hbeat_group;
+    set_t                           hbeat_set;
     lane_mask_t                     hbeat_mask;
 
     logic                           h_issue;
@@ -270,6 +271,7 @@ module lup_lane_feeder
       .beat_bpu_o      (hbeat_bpu),
       .beat_slot_o     (hbeat_slot),
       .beat_group_o    (hbeat_group),
+      .beat_set_o      (hbeat_set),
       .beat_mask_o     (hbeat_mask),
       .issue_o         (h_issue),
       .issue_slot_o    (h_issue_slot),
@@ -345,6 +347,7 @@ module lup_lane_feeder
         mx_q.bpu   <= hbeat_valid ? hbeat_bpu : '0;
         mx_q.slot  <= hbeat_valid ? hbeat_slot : '0;
         mx_q.group <= hbeat_valid ? hbeat_group : '0;
+        mx_q.set   <= hbeat_valid ? hbeat_set : '0;
       end
     end
 

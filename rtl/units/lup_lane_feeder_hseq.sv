@@ -27,6 +27,7 @@ module lup_lane_feeder_hseq
   output logic           [  BpuIdxWidth-1:0] beat_bpu_o,
   output slot_t                              beat_slot_o,
   output group_t                             beat_group_o,
+  output set_t                               beat_set_o,
   output lane_mask_t                         beat_mask_o,
   output logic                               issue_o,
   output slot_t                              issue_slot_o,
@@ -47,6 +48,7 @@ module lup_lane_feeder_hseq
     logic                     err;
     slot_t                    slot;
     group_t                   group;
+    set_t                     set;
     logic [BpuIdxWidth-1:0]   bpu;
     logic [UserCntWidth-1:0]  columns;
     lane_mask_t               mask;
@@ -128,6 +130,7 @@ module lup_lane_feeder_hseq
     head_item.err = head.err;
     head_item.slot = head.slot;
     head_item.group = head.group;
+    head_item.set = head.set;
     head_item.bpu = head.index[BpuIdxWidth-1:0];
     head_item.columns = head_columns;
     head_item.base = head.base[HStgAddrWidth-1:0];
@@ -232,6 +235,7 @@ module lup_lane_feeder_hseq
   assign beat_bpu_o    = cur_q.bpu;
   assign beat_slot_o   = cur_q.slot;
   assign beat_group_o  = cur_q.group;
+  assign beat_set_o    = cur_q.set;
   assign beat_mask_o   = cur_q.mask;
 
   assign issue_o       = issue;

@@ -115,6 +115,7 @@ module lup_lane_feeder_seq
     item.beats         = seg.beats;
     item.tag.slot      = seg.slot;
     item.tag.group     = seg.group;
+    item.tag.set       = seg.set;
     item.tag.index     = seg.index;
     item.tag.stride15  = ctx.stride15;
     item.tag.beamspace = ctx.beamspace;

@@ -450,6 +450,7 @@ module lup_rd_dma
     retire.kind = order_head.kind;
     retire.slot = order_head.entry.slot;
     retire.group = order_head.entry.group;
+    retire.set = '0;
     retire.index = order_head.entry.index;
     retire.base = order_head.entry.base;
     retire.beats = order_head.entry.beats;
