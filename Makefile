@@ -38,7 +38,7 @@ check_list = test -f $(1) || { echo "$(1): file list is missing"; exit 1; }; \
     while read -r f; do [ -f "$$f" ] || printf ' %s' "$$f"; done); \
   [ -z "$$missing" ] || { echo "$(1): missing$$missing"; exit 1; }
 
-.PHONY: check lint elab test test-verilator test-results format-check
+.PHONY: check lint elab test test-full test-verilator test-results format-check
 
 # every step runs, so one report shows all failures; the builds are linted side
 # by side, each with its output in one piece
@@ -73,18 +73,25 @@ elab-%:
 	@$(call syn_lint,lup_$*,rtl/lup_$*.f) > $(BUILD_DIR)/elab/lup_$*.log 2>&1 || \
 	  { cat $(BUILD_DIR)/elab/lup_$*.log; exit 1; }
 
-# tests in the simulator, or in Verilator from one build of each bench
+# tests in the simulator, or in Verilator from one build of each bench. make
+# test, which CI runs, leaves out the tests of TEST_FULL_ONLY (dv/tests.mk), and
+# make test-full and make test-verilator run every test of the list.
 test: TEST_DIR := $(BUILD_DIR)/test
+test: RUN_TESTS := $(filter-out $(TEST_FULL_ONLY),$(TESTS))
+test-full: TEST_DIR := $(BUILD_DIR)/test-full
 test-verilator: TEST_DIR := $(BUILD_DIR)/vtest
+RUN_TESTS = $(TESTS)
 
-test test-verilator:
+test test-full test-verilator:
+	@unknown="$(filter-out $(TESTS),$(TEST_FULL_ONLY))"; \
+	[ -z "$$unknown" ] || { echo "TEST_FULL_ONLY names tests that are not in TESTS:$$unknown"; exit 1; }
 	@rm -rf $(TEST_DIR) && mkdir -p $(TEST_DIR)
 	@$(if $(filter test-verilator,$@),$(MAKE) --no-print-directory -k -j$(JOBS) \
 	  TEST_DIR=$(TEST_DIR) vtest-builds || true; \
 	  $(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(TEST_DIR) test-results || true, \
-	  $(call sim_batch,$(TEST_DIR),$(TEST_ORDER),$(JOBS),$(TEST_TIMEOUT)))
+	  $(call sim_batch,$(TEST_DIR),$(call test_order,$(RUN_TESTS) $(KNOWN_ISSUES)),$(JOBS),$(TEST_TIMEOUT)))
 	@pass=0; fail=0; \
-	for t in $(TESTS); do \
+	for t in $(RUN_TESTS); do \
 	  if [ "$$(cat $(TEST_DIR)/$$t.result 2>/dev/null)" = PASS ]; then pass=$$((pass + 1)); \
 	  else fail=$$((fail + 1)); echo "FAILED $$t, see $(TEST_DIR)/$$t.log"; fi; \
 	done; \
@@ -93,11 +100,14 @@ test test-verilator:
 	    echo "known issue $$t passes now, move it to TESTS"; \
 	  else echo "known issue $$t fails, see $(TEST_DIR)/$$t.log"; fi; \
 	done; \
+	$(if $(filter test,$@),echo "$(words $(TEST_FULL_ONLY)) tests of TEST_FULL_ONLY left out (make test-full runs them)";) \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
 
 # The longest runs are listed first, so that they start first.
-TEST_ORDER := $(filter $(ALL_TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(ALL_TESTS))
+# usage: $(call test_order,NAMES)
+test_order = $(filter $(1),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(1))
+TEST_ORDER := $(call test_order,$(ALL_TESTS))
 test-results: $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TEST_ORDER)))
 
 # Verilator builds, one for each bench (file list and top), which every test of
@@ -155,7 +165,7 @@ define runtime_recipe
 @mkdir -p $(@D)
 @echo 'module $(RUNTIME_TOP); initial #1 $$finish; endmodule' > $(@D)/$(RUNTIME_TOP).sv
 @{ $(call verilator_build,$(@D),$(RUNTIME_TOP),$(1) $(@D)/$(RUNTIME_TOP).sv,$(VERILATOR_OPT)); } \
-  > $(@D)/build.log 2>&1 || echo "Verilator's library failed to build, see $(@D)/build.log"
+  > $(@D)/build.log 2>&1 && times > $(@D)/build.cpu || echo "Verilator's library failed to build, see $(@D)/build.log"
 endef
 
 # A failed build leaves a mark, so that the runs do not build it again. The
@@ -169,7 +179,7 @@ define bench_recipe
 @{ ( $(call check_list,$(call bench_list,$*)) ) && options="$(1)" && \
   $(call verilator_build,$(@D),$(call bench_top,$*),-f $(call bench_list,$*) $$options, \
     $(call bench_opt,$(call bench_list,$*)),$(2)); } \
-  > $(@D)/build.log 2>&1 || \
+  > $(@D)/build.log 2>&1 && times > $(@D)/build.cpu || \
   { touch $(@D)/build.failed; echo "build failed, see $(@D)/build.log"; exit 1; }
 endef
 
@@ -206,6 +216,7 @@ else \
   timeout $(TEST_TIMEOUT) bash -c '$(call $(runner),$*)' >> $$log 2>&1; \
   echo "exit status $$?" >> $$log; \
 fi; \
+times > $(basename $@).cpu; \
 if grep -q '^exit status 0$$' $$log && grep -q '^TEST PASSED' $$log; then echo PASS > $@; \
 else echo FAIL > $@; fi; \
 echo "$$(cat $@) $*"
@@ -214,13 +225,16 @@ endef
 $(BUILD_DIR)/test/%.result:
 	$(test_recipe)
 
+$(BUILD_DIR)/test-full/%.result:
+	$(test_recipe)
+
 $(VTEST_DIR)/%.result:
 	$(test_recipe)
 
 # single tests in a folder of their own, in the simulator:
 #   make TEST_DIR=build/mine build/mine/NAME.result
 TEST_DIR ?= $(BUILD_DIR)/test
-ifeq ($(filter $(BUILD_DIR)/test $(BUILD_DIR)/vtest $(BUILD_DIR)/coverage/run,$(TEST_DIR)),)
+ifeq ($(filter $(BUILD_DIR)/test $(BUILD_DIR)/test-full $(BUILD_DIR)/vtest $(BUILD_DIR)/coverage/run,$(TEST_DIR)),)
 $(TEST_DIR)/%.result:
 	@mkdir -p $(TEST_DIR)
 	$(test_recipe)
@@ -355,3 +369,23 @@ coverage-builds: $(foreach t,$(filter $(COVERAGE_TESTS),$(LONG_TESTS)), \
   $(sort $(foreach t,$(COVERAGE_TESTS),$(call bench_build,$(COVERAGE_DIR),$(t))/sim))
 
 coverage-results: $(addprefix $(COVERAGE_DIR)/run/,$(addsuffix .result,$(COVERAGE_TESTS)))
+
+# CPU time of every check as one table: each test of the list alone in the
+# simulator, then make coverage, make mutants and make formal, each of which
+# leaves a record of every build, run, row and proof. Outside CI.
+.PHONY: cpu-times
+CPU_DIR := $(BUILD_DIR)/cpu
+
+cpu-times:
+	@rm -rf $(CPU_DIR) && mkdir -p $(CPU_DIR)/test
+	@echo "each test alone in the simulator, log in $(CPU_DIR)/tests.log"
+	@$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(CPU_DIR)/test \
+	  $(addprefix $(CPU_DIR)/test/,$(addsuffix .result,$(TEST_ORDER))) > $(CPU_DIR)/tests.log 2>&1 || true
+	@echo "make coverage, make mutants and make formal, logs in $(CPU_DIR)"
+	@$(MAKE) --no-print-directory coverage JOBS=$(JOBS) > $(CPU_DIR)/coverage.log 2>&1 || true
+	@$(MAKE) --no-print-directory mutants JOBS=$(JOBS) > $(CPU_DIR)/mutants.log 2>&1 || true
+	@$(MAKE) --no-print-directory formal JOBS=$(JOBS) > $(CPU_DIR)/formal.log 2>&1 || true
+	@python3 dv/cpu_times.py --build $(BUILD_DIR) --tests $(ALL_TESTS) \
+	  --ci-tests $(filter-out $(TEST_FULL_ONLY),$(TESTS)) $(KNOWN_ISSUES) \
+	  --coverage-tests $(COVERAGE_TESTS) --mutants dv/mutants/mutants.tsv \
+	  --proofs dv/formal/proofs.txt | tee $(CPU_DIR)/table.rst

@@ -1481,6 +1481,24 @@ l16_random_10.seed := 10
 l16_random_10.args := +test=random +irc
 l16_random_10.random :=
 
+# make test in CI
+
+# make test, which CI runs, leaves out the tests named below, and make
+# test-full runs every test of the list. They are the random seeds beyond the
+# first of each build with and without interference vectors, and the carriers
+# that repeat a build and mode that another carrier of the same target
+# measures. Every unit bench, every directed top-level test and one carrier
+# for each throughput target stay in make test.
+TEST_FULL_ONLY :=
+TEST_FULL_ONLY += top_fr2_random_2 top_fr2_random_3 top_fr2_random_4 top_fr2_random_5
+TEST_FULL_ONLY += top_fr2_random_6 top_fr2_random_7 top_fr2_random_8 top_fr2_random_9
+TEST_FULL_ONLY += top_fr2_random_10 top_fr2_random_12
+TEST_FULL_ONLY += fr1_random_2 fr1_random_3 fr1_random_4 fr1_random_5 fr1_random_6
+TEST_FULL_ONLY += fr1_random_7 fr1_random_8 fr1_random_9 fr1_random_10 fr1_random_12
+TEST_FULL_ONLY += l16_random_2 l16_random_3 l16_random_4 l16_random_5 l16_random_6
+TEST_FULL_ONLY += l16_random_7 l16_random_8 l16_random_10
+TEST_FULL_ONLY += l16_carrier_stride15 top_irc_carrier_beamspace
+
 # coverage in CI
 
 # make coverage, which CI runs, leaves out the tests named below, and make
