@@ -54,6 +54,7 @@ run_one() {
   local name=$1 sby=$2 task=$3
   timeout "$limit" sby -f -d "$out/$name" "$sby" "$task" > "$out/$name.log" 2>&1
   echo $? > "$out/$name.rc"
+  times > "$out/$name.cpu"
 }
 
 # run in parallel, each proof in its own work folder

@@ -192,10 +192,12 @@ run_one() {
 case ${1:-} in
   --one)
     run_one "$2"
+    times > "$work/$2/cpu"
     exit 0
     ;;
   --baseline)
     baseline "$2"
+    times > "$work/baseline/$2.cpu"
     exit 0
     ;;
   --copy)
