@@ -15,6 +15,7 @@ rm -rf "$work"
 cut -f 2- "$lanes" | grep -v -E '^[[:space:]]*$' > "$dir/rows.txt"
 "$sim" batch --plain --lanes "$dir/rows.txt" --out "$work" -j "$jobs" --timeout "$limit" \
   --compile-timeout "$limit" > "$dir/batch.log" 2>&1
+times > "$dir/batch.cpu"
 
 # Each row's record is "INDEX V EXIT status=N", or "INDEX V NONE REASON" for a row
 # that ended without an exit status (a timeout or a crash).
