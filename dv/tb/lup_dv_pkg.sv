@@ -12,6 +12,9 @@ package lup_dv_pkg;
   localparam int unsigned Lanes = 16;
   localparam int unsigned Antennas = 64;
   localparam int unsigned VectorBytes = Antennas * 4;
+  localparam int unsigned JobSymbols = 13;
+  localparam int unsigned SetStartsOffset = 'h38;
+  localparam int unsigned SetStartsReserved = 'he001;
 
   // one 4 KB page of the sparse image
   class lup_mem_page;
@@ -121,6 +124,7 @@ package lup_dv_pkg;
     longint unsigned y_base;
     longint unsigned y_pitch;
     longint unsigned cookie;
+    int unsigned     set_starts;
     int              qm          [MaxUsers];
     longint unsigned llr_base    [MaxUsers];
 
@@ -138,6 +142,7 @@ package lup_dv_pkg;
       y_base = 0;
       y_pitch = 0;
       cookie = 0;
+      set_starts = 0;
       foreach (qm[u]) qm[u] = 0;
       foreach (llr_base[u]) llr_base[u] = 0;
     endfunction
@@ -176,6 +181,7 @@ package lup_dv_pkg;
         qm_word |= (longint'(qm[word*QmWordUsers+i]) & 64'hf) << (4 * i);
         put('h30 + 4 * word, 4, qm_word);
       end
+      put(SetStartsOffset, 2, longint'(set_starts));
       for (int u = 0; u < MaxUsers; u++) put('h40 + 8 * u, 8, llr_base[u]);
       b = raw;
     endfunction
@@ -197,6 +203,7 @@ package lup_dv_pkg;
       cookie = get('h28, 8);
       for (int u = 0; u < MaxUsers; u++)
       qm[u] = int'((get('h30 + 4 * (u / QmWordUsers), 4) >> (4 * (u % QmWordUsers))) & 'hf);
+      set_starts = int'(get(SetStartsOffset, 2));
       for (int u = 0; u < MaxUsers; u++) llr_base[u] = get('h40 + 8 * u, 8);
     endfunction
 
@@ -249,9 +256,49 @@ package lup_dv_pkg;
       return users + interferers;
     endfunction
 
-    // memory addresses; column c of basepoint p, an interference vector for c >= users
-    function longint unsigned h_addr(int p, int c);
-      return h_base + (longint'(p) * longint'(columns()) + longint'(c)) * longint'(VectorBytes);
+    // Channel sets. Only the starts below S count, so that a field with reserved bits or a
+    // start at or above S still gives the set count that the h_base region check uses.
+    function bit set_starts_at(int s);
+      return s >= 1 && s < symbols && s < int'(JobSymbols) && set_starts[s];
+    endfunction
+
+    function int sets();
+      int count = 1;
+      for (int s = 1; s < int'(JobSymbols); s++) if (set_starts_at(s)) count++;
+      return count;
+    endfunction
+
+    function int set_first_symbol(int d);
+      int set = 0;
+      if (d == 0) return 0;
+      for (int s = 1; s < symbols; s++) begin
+        if (set_starts_at(s)) set++;
+        if (set == d) return s;
+      end
+      return symbols;
+    endfunction
+
+    function int set_symbols(int d);
+      return set_first_symbol(d + 1) - set_first_symbol(d);
+    endfunction
+
+    function int symbol_set(int s);
+      int set = 0;
+      for (int i = 1; i <= s; i++) if (set_starts_at(i)) set++;
+      return set;
+    endfunction
+
+    // memory addresses; column c of basepoint p in channel set `set`, an interference vector
+    // for c >= users
+    function longint unsigned h_addr(int p, int c, int set = 0);
+      longint unsigned index = longint'(p);
+      if (set != 0) index += longint'(set) * longint'(basepoints());
+      return h_base + (index * longint'(columns()) + longint'(c)) * longint'(VectorBytes);
+    endfunction
+
+    // bytes of the matrix region, every column of every basepoint of every set
+    function longint unsigned h_bytes();
+      return longint'(sets()) * longint'(basepoints()) * longint'(columns()) * longint'(VectorBytes);
     endfunction
 
     function longint unsigned y_addr(int s, int k);
@@ -279,6 +326,7 @@ package lup_dv_pkg;
       );
       text = {text, $sformatf(" thr %0d/%0d cookie 0x%016x", thr_data, thr_matrix, cookie)};
       if (interferers != 0) text = {text, $sformatf(" interferers %0d", interferers)};
+      if (set_starts != 0) text = {text, $sformatf(" set starts 0x%04x", set_starts)};
       for (int u = 0; u < users; u++)
       text = {text, $sformatf("\n  user %0d qm %0d llr_base 0x%012x", u, qm[u], llr_base[u])};
       return text;
