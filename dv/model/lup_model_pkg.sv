@@ -34,6 +34,7 @@ package lup_model_pkg;
   localparam int CheckLlrBase = 'h0a;
   localparam int CheckLlrOverlap = 'h0b;
   localparam int CheckReserved = 'h0c;
+  localparam int CheckSetStarts = 'h0d;
 
   // number format operators
 
@@ -111,6 +112,7 @@ package lup_model_pkg;
     longint unsigned gated;
     real z_re[MaxUsers][$];
     real z_im[MaxUsers][$];
+    longint unsigned matrices;
 
     // saturations split by the unit that reports them
     longint unsigned fft_saturations;
@@ -126,6 +128,7 @@ package lup_model_pkg;
       bpu_saturations = 0;
       eq_saturations = 0;
       llr_saturations = 0;
+      matrices = 0;
     endfunction
   endclass
 
@@ -591,8 +594,8 @@ package lup_model_pkg;
         if ((u < d.users) ? !known : d.qm[u] != 0) return CheckBitsPerSymbol;
       end
 
-      // regions, the matrix region covering every column of every basepoint
-      h_bytes = 128'(d.basepoints()) * 128'(d.columns()) * VectorBytes;
+      // regions, the matrix region covering every column of every basepoint of every set
+      h_bytes = 128'(d.h_bytes());
       symbol_bytes = 128'(d.nsc) * VectorBytes;
       last_symbol = 128'(d.y_base) + 128'(d.symbols - 1) * 128'(d.y_pitch);
       if (d.h_base % RegionAlign != 0 || beyond_limit(d.h_base, h_bytes)) return CheckHBase;
@@ -609,11 +612,15 @@ package lup_model_pkg;
         end
       end
 
-      // byte 0x07, the second word of bits per symbol in the 8-user builds, and the tails
+      // byte 0x07, the second word of bits per symbol in the 8-user builds, the reserved bits of
+      // the set starts and the tails
       if (raw['h07] != 0) return CheckReserved;
       for (int i = (MaxUsers > QmWordUsers) ? 'h38 : 'h34; i < 'h40; i++)
-      if (raw[i] != 0) return CheckReserved;
+      if ((i < SetStartsOffset || i > SetStartsOffset + 1) && raw[i] != 0) return CheckReserved;
+      if ((d.set_starts & SetStartsReserved) != 0) return CheckReserved;
       for (int i = 'h40 + 8 * MaxUsers; i < DescBytes; i++) if (raw[i] != 0) return CheckReserved;
+
+      for (int s = d.symbols; s < int'(JobSymbols); s++) if (d.set_starts[s]) return CheckSetStarts;
       return 0;
     endfunction
 
@@ -627,6 +634,7 @@ package lup_model_pkg;
       int unsigned thr_data = fr1 ? 0 : d.thr_data;
       int unsigned thr_matrix = fr1 ? 0 : d.thr_matrix;
       int basepoint = 0;
+      longint set_pitch = longint'(d.basepoints()) * longint'(columns) * VectorBytes;
       shortint bwr[BasepointUnits][Antennas][MaxUsers];
       shortint bwi[BasepointUnits][Antennas][MaxUsers];
       int unsigned binv[BasepointUnits][MaxUsers];
@@ -646,66 +654,75 @@ package lup_model_pkg;
         end
       end
 
+      // Group-segments: the groups in frequency order and the sets of a group in symbol order.
+      // Set d takes its own H at the group's basepoints for its own symbols.
       for (int g = 0; g < groups; g++) begin
         int valid_lanes = (nsc - Lanes * g < Lanes) ? nsc - Lanes * g : Lanes;
 
-        // basepoints in frequency order
-        for (int lane = 0; lane < valid_lanes; lane += d.stride) begin
-          int unit = lane / UnitLaneStep;
-          shortint hr[Antennas][MaxUsers];
-          shortint hi[Antennas][MaxUsers];
-          int sat, floors;
-          foreach (hr[b, u]) begin
-            hr[b][u] = 0;
-            hi[b][u] = 0;
+        for (int set = 0; set < d.sets(); set++) begin
+          int first = d.set_first_symbol(set);
+          int last = first + d.set_symbols(set) - 1;
+          longint unsigned set_base = d.h_base + longint'(set) * set_pitch;
+
+          // basepoints in frequency order
+          for (int lane = 0; lane < valid_lanes; lane += d.stride) begin
+            int unit = lane / UnitLaneStep;
+            longint p = longint'(basepoint + lane / d.stride);
+            shortint hr[Antennas][MaxUsers];
+            shortint hi[Antennas][MaxUsers];
+            int sat, floors;
+            foreach (hr[b, u]) begin
+              hr[b][u] = 0;
+              hi[b][u] = 0;
+            end
+            for (int c = 0; c < columns; c++) begin
+              shortint xr[Antennas], xi[Antennas], yr[Antennas], yi[Antennas];
+              read_vector(mem, set_base + (p * columns + longint'(c)) * VectorBytes, xr, xi);
+              fft64(beamspace, xr, xi, yr, yi, sat);
+              res.fft_saturations += longint'(sat);
+              for (int b = 0; b < Antennas; b++) begin
+                hr[b][c] = yr[b];
+                hi[b][c] = yi[b];
+              end
+            end
+            bpu(users, columns, d.noise_var, hr, hi, bwr[unit], bwi[unit], binv[unit], bsinr[unit],
+                sat, floors);
+            res.bpu_saturations += longint'(sat);
+            res.floors += longint'(floors);
+            res.matrices++;
           end
-          for (int c = 0; c < columns; c++) begin
-            shortint xr[Antennas], xi[Antennas], yr[Antennas], yi[Antennas];
-            read_vector(mem, d.h_base + (longint'(basepoint) * columns + longint'(c)) * VectorBytes,
-                        xr, xi);
-            fft64(beamspace, xr, xi, yr, yi, sat);
-            res.fft_saturations += longint'(sat);
-            for (int b = 0; b < Antennas; b++) begin
-              hr[b][c] = yr[b];
-              hi[b][c] = yi[b];
+
+          for (int lane = 0; lane < valid_lanes; lane++)
+          interp(d.stride, valid_lanes, lane, bwr, bwi, binv, bsinr, lwr[lane], lwi[lane],
+                 linv[lane], lsinr[lane]);
+
+          // data symbols of the set
+          for (int s = first; s <= last; s++) begin
+            for (int lane = 0; lane < valid_lanes; lane++) begin
+              int k = Lanes * g + lane;
+              int sat, gated;
+              shortint xr[Antennas], xi[Antennas], yr[Antennas], yi[Antennas];
+              shortint er[MaxUsers], ei[MaxUsers], zr[MaxUsers], zi[MaxUsers];
+              byte llr[MaxUsers][MaxBitsPerSymbol];
+              read_vector(mem, d.y_addr(s, k), xr, xi);
+              fft64(beamspace, xr, xi, yr, yi, sat);
+              res.fft_saturations += longint'(sat);
+              eq_lane(users, thr_data, thr_matrix, yr, yi, lwr[lane], lwi[lane], er, ei, sat,
+                      gated);
+              res.eq_saturations += longint'(sat);
+              res.gated += longint'(gated);
+              llr_lane(users, d.qm, er, ei, linv[lane], lsinr[lane], llr, zr, zi, sat);
+              res.llr_saturations += longint'(sat);
+              for (int u = 0; u < users; u++) begin
+                int base = (s * nsc + k) * d.qm[u];
+                for (int q = 0; q < d.qm[u]; q++) res.llr[u][base+q] = llr[u][q];
+                res.z_re[u][s*nsc+k] = real'(zr[u]) / 8192.0;
+                res.z_im[u][s*nsc+k] = real'(zi[u]) / 8192.0;
+              end
             end
           end
-          bpu(users, columns, d.noise_var, hr, hi, bwr[unit], bwi[unit], binv[unit], bsinr[unit],
-              sat, floors);
-          res.bpu_saturations += longint'(sat);
-          res.floors += longint'(floors);
-          basepoint++;
         end
-
-        for (int lane = 0; lane < valid_lanes; lane++)
-        interp(d.stride, valid_lanes, lane, bwr, bwi, binv, bsinr, lwr[lane], lwi[lane], linv[lane],
-               lsinr[lane]);
-
-        // data symbols
-        for (int s = 0; s < d.symbols; s++) begin
-          for (int lane = 0; lane < valid_lanes; lane++) begin
-            int k = Lanes * g + lane;
-            int sat, gated;
-            shortint xr[Antennas], xi[Antennas], yr[Antennas], yi[Antennas];
-            shortint er[MaxUsers], ei[MaxUsers], zr[MaxUsers], zi[MaxUsers];
-            byte llr[MaxUsers][MaxBitsPerSymbol];
-            read_vector(mem, d.y_base + longint'(s) * d.y_pitch + longint'(k) * VectorBytes, xr,
-                        xi);
-            fft64(beamspace, xr, xi, yr, yi, sat);
-            res.fft_saturations += longint'(sat);
-            eq_lane(users, thr_data, thr_matrix, yr, yi, lwr[lane], lwi[lane], er, ei, sat, gated);
-            res.eq_saturations += longint'(sat);
-            res.gated += longint'(gated);
-            llr_lane(users, d.qm, er, ei, linv[lane], lsinr[lane], llr, zr, zi, sat);
-            res.llr_saturations += longint'(sat);
-            for (int u = 0; u < users; u++) begin
-              int base = (s * nsc + k) * d.qm[u];
-              for (int q = 0; q < d.qm[u]; q++) res.llr[u][base+q] = llr[u][q];
-              res.z_re[u][s*nsc+k] = real'(zr[u]) / 8192.0;
-              res.z_im[u][s*nsc+k] = real'(zi[u]) / 8192.0;
-            end
-          end
-        end
+        basepoint += d.group_basepoints(g);
       end
       res.saturations = res.fft_saturations + res.bpu_saturations + res.eq_saturations +
           res.llr_saturations;
