@@ -313,3 +313,160 @@ def llr(z_r, z_i, sinr, q, counter=None):
                 t = (1 << (m - k)) * 1024 - abs(t)
             out[2 * k + axis] = int(sat_s(rs(t * g, 14), 8, counter))
     return out
+
+
+def interpolate_group(terms, valid_lanes, stride):
+    """Terms of every valid lane of a group from the terms of its basepoint lanes.
+
+    terms maps each basepoint lane to a tuple of arrays, such as bpu's
+    (w_r, w_i, inv_bias, sinr); every array of the tuple is interpolated.
+    """
+    _, sources = lane_sources(valid_lanes, stride)
+    return [tuple(interp(terms[a][i], terms[b][i], c) for i in range(len(terms[a])))
+            for a, b, c in sources]
+
+
+# channel sets and group-segments
+
+JOB_SYMBOLS = 13
+
+
+def set_first_symbols(field, symbols):
+    """First data symbol of each channel set. Set 0 starts at symbol 0, and only
+    the starts below S count, as in the region check of the descriptor."""
+    return [0] + [s for s in range(1, min(symbols, JOB_SYMBOLS)) if (field >> s) & 1]
+
+
+class JobResult:
+    def __init__(self, users, symbols, nsc, qm):
+        self.llr = [np.zeros(symbols * nsc * qm[u], dtype=np.int64) for u in range(users)]
+        self.z_r = [np.zeros(symbols * nsc, dtype=np.int64) for _ in range(users)]
+        self.z_i = [np.zeros(symbols * nsc, dtype=np.int64) for _ in range(users)]
+        self.fft = Counter()
+        self.bpu = Counter()
+        self.eq = Counter()
+        self.llr_unit = Counter()
+        self.matrices = 0
+
+    @property
+    def saturations(self):
+        return sum(c.saturations for c in (self.fft, self.bpu, self.eq, self.llr_unit))
+
+    @property
+    def floors(self):
+        return self.bpu.floors
+
+    @property
+    def gated(self):
+        return self.eq.gated
+
+
+class Job:
+    """One job of the block, worked in group-segments.
+
+    Channel estimates are indexed [set][basepoint][column] and received
+    vectors [symbol][subcarrier], each a vector of the 64 antennas as the job
+    places it in memory (int arrays of re and im). Group g with set d builds
+    its matrices from set d's estimates and detects the data symbols of set d.
+    With set_starts of zero the job has one set, as in release 1.2.
+    """
+
+    def __init__(self, users, symbols, stride, nsc, noise_var, qm=None, interferers=0,
+                 mode=0, thr_data=0, thr_matrix=0, set_starts=0, slots=USERS, fr1=False):
+        self.users = users
+        self.columns = users + interferers
+        self.symbols = symbols
+        self.stride = stride
+        self.nsc = nsc
+        self.noise_var = noise_var
+        self.qm = list(qm) if qm is not None else [8] * users
+        self.slots = slots
+        self.fr1 = fr1
+        self.beamspace = mode == 1 and not fr1
+        self.thr_data = 0 if fr1 else thr_data
+        self.thr_matrix = 0 if fr1 else thr_matrix
+        self.starts = set_first_symbols(set_starts, symbols)
+        self.set_starts = set_starts
+        self.groups = (nsc + LANES - 1) // LANES
+        first = 0
+        self.group_first_basepoint = []
+        for g in range(self.groups):
+            self.group_first_basepoint.append(first)
+            first += len(lane_sources(self.group_lanes(g), stride)[0])
+        self.basepoints = first
+
+    @property
+    def sets(self):
+        return len(self.starts)
+
+    def set_symbols(self, d):
+        end = self.starts[d + 1] if d + 1 < self.sets else self.symbols
+        return range(self.starts[d], end)
+
+    def symbol_set(self, s):
+        return max(d for d, first in enumerate(self.starts) if first <= s)
+
+    def group_lanes(self, g):
+        return min(LANES, self.nsc - LANES * g)
+
+    def segments(self):
+        """(group, set) in the order the block works them."""
+        return [(g, d) for g in range(self.groups) for d in range(self.sets)]
+
+    def basepoint_terms(self, h_r, h_i, fft_counter, bpu_counter):
+        """W, inv_bias and sinr of one basepoint from its C vectors [column][antenna]."""
+        h_r = np.asarray(h_r, dtype=np.int64)
+        h_i = np.asarray(h_i, dtype=np.int64)
+        if self.beamspace:
+            h_r, h_i = fft64(h_r, h_i, fft_counter)
+        rows_r = np.zeros((ANTENNAS, self.slots), dtype=np.int64)
+        rows_i = np.zeros((ANTENNAS, self.slots), dtype=np.int64)
+        rows_r[:, :self.columns] = h_r.T
+        rows_i[:, :self.columns] = h_i.T
+        return bpu(rows_r, rows_i, self.users, self.noise_var, bpu_counter, self.columns)
+
+    def group_terms(self, h_r, h_i, g, d, fft_counter, bpu_counter):
+        """Terms of every valid lane of group g built from the estimates of set d.
+
+        h_r, h_i hold the job's estimates, [set][basepoint][column][antenna].
+        """
+        bps, _ = lane_sources(self.group_lanes(g), self.stride)
+        terms = {}
+        for i, lane in enumerate(bps):
+            p = self.group_first_basepoint[g] + i
+            terms[lane] = self.basepoint_terms(h_r[d][p], h_i[d][p], fft_counter, bpu_counter)
+        return interpolate_group(terms, self.group_lanes(g), self.stride)
+
+    def detect(self, lane_terms, y_r, y_i, fft_counter, eq_counter, llr_counter):
+        """One lane of one symbol: z (s16 pairs of the users) and each user's LLR bytes."""
+        w_r, w_i, inv_bias, sinr = lane_terms
+        y_r = np.asarray(y_r, dtype=np.int64)
+        y_i = np.asarray(y_i, dtype=np.int64)
+        if self.beamspace:
+            y_r, y_i = fft64(y_r, y_i, fft_counter)
+        x_r, x_i = equalize(w_r, w_i, y_r, y_i, self.users, self.thr_data, self.thr_matrix,
+                            eq_counter, gating=not self.fr1)
+        active = np.arange(self.slots) < self.users
+        z_r, z_i = unbias(x_r, x_i, inv_bias, llr_counter, active)
+        bits = [llr(int(z_r[u]), int(z_i[u]), int(sinr[u]), self.qm[u], llr_counter)
+                for u in range(self.users)]
+        return z_r[:self.users], z_i[:self.users], bits
+
+    def run(self, h_r, h_i, y_r, y_i):
+        """Every LLR, estimate and statistic of the job."""
+        result = JobResult(self.users, self.symbols, self.nsc, self.qm)
+        for g, d in self.segments():
+            lanes = self.group_terms(h_r, h_i, g, d, result.fft, result.bpu)
+            result.matrices += len(lane_sources(self.group_lanes(g), self.stride)[0])
+            for s in self.set_symbols(d):
+                for lane, terms in enumerate(lanes):
+                    k = LANES * g + lane
+                    z_r, z_i, bits = self.detect(terms, y_r[s][k], y_i[s][k], result.fft,
+                                                 result.eq, result.llr_unit)
+                    n = s * self.nsc + k
+                    for u in range(self.users):
+                        q = self.qm[u]
+                        result.llr[u][n * q:(n + 1) * q] = bits[u]
+                        result.z_r[u][n] = z_r[u]
+                        result.z_i[u][n] = z_i[u]
+        return result
