@@ -1481,6 +1481,20 @@ l16_random_10.seed := 10
 l16_random_10.args := +test=random +irc
 l16_random_10.random :=
 
+# channel sets: whole jobs of the reference model against the NumPy model
+
+TESTS += model_cross_cs model_cross_l16_cs
+model_cross_cs.f := dv/model/tests/test.f
+model_cross_cs.top := lup_model_cross_tb
+model_cross_cs.seed := 1
+model_cross_cs.args := +cs +cases=dv/tests/cases/cs
+model_cross_cs.random :=
+model_cross_l16_cs.f := dv/model/tests/test_l16.f
+model_cross_l16_cs.top := lup_model_cross_tb
+model_cross_l16_cs.seed := 1
+model_cross_l16_cs.args := +cs +cases=dv/tests/cases/l16_cs
+model_cross_l16_cs.random :=
+
 # coverage in CI
 
 # make coverage, which CI runs, leaves out the tests named below, and make

@@ -1,5 +1,8 @@
 module lup_model_cross_tb;
 
+  import lup_dv_pkg::lup_job_desc;
+  import lup_dv_pkg::lup_mem_image;
+  import lup_dv_pkg::VectorBytes;
   import lup_model_pkg::*;
   import lup_model_test_pkg::*;
 
@@ -8,6 +11,7 @@ module lup_model_cross_tb;
 
   lup_ref_model model;
   lup_ref_model model_ungated;
+  lup_ref_model model_fr1;
   string case_dir = "dv/tests/cases";
   int fd;
   string file_name;
@@ -309,18 +313,151 @@ module lup_model_cross_tb;
     $display("interp: %0d cases", cases);
   endtask
 
+  // Whole jobs with channel sets. The inputs go through the descriptor class and the memory
+  // image as the bench places them, and every estimate, LLR and count is compared.
+  task automatic run_cs();
+    localparam longint unsigned DescAddr = 64'h0000_0000_0000_1000;
+    localparam longint unsigned HBase = 64'h0000_0010_0000_0000;
+    localparam longint unsigned YBase = 64'h0000_0020_0000_0000;
+    localparam longint unsigned LlrBase = 64'h0000_0030_0000_0000;
+    int cases = open_cases("cs");
+    for (int c = 0; c < cases; c++) begin
+      string name;
+      bit fr1;
+      int sets, basepoints, code;
+      lup_job_desc   d = new();
+      lup_job_desc   fetched = new();
+      lup_mem_image  mem = new();
+      lup_ref_result res;
+      shortint h_re[][Antennas], h_im[][Antennas], y_re[][Antennas], y_im[][Antennas];
+      longint counts[7];
+      longint expected[7];
+      string count_names[7] = '{
+          "FFT saturations",
+          "BPU saturations",
+          "EQ saturations",
+          "LLR saturations",
+          "floors",
+          "gated",
+          "matrices"
+      };
+
+      expect_word("case");
+      name = read_word();
+      fr1 = read_value() != 0;
+      d.users = int'(read_value());
+      d.interferers = int'(read_value());
+      d.symbols = int'(read_value());
+      d.stride = int'(read_value());
+      d.mode = int'(read_value());
+      d.nsc = int'(read_value());
+      d.noise_var = 32'(read_value());
+      d.thr_data = 32'(read_value());
+      d.thr_matrix = 32'(read_value());
+      d.set_starts = 32'(read_value());
+      sets = int'(read_value());
+      basepoints = int'(read_value());
+      foreach (d.qm[u]) d.qm[u] = int'(read_value());
+      d.h_base  = HBase;
+      d.y_base  = YBase;
+      d.y_pitch = longint'(d.nsc) * VectorBytes + 128;
+      for (int u = 0; u < MaxUsers; u++) d.llr_base[u] = LlrBase + longint'(u) * 64'h0100_0000;
+      check($sformatf("cs %s sets", name), d.sets(), sets);
+      check($sformatf("cs %s basepoints", name), d.basepoints(), basepoints);
+
+      // the descriptor as the block reads it
+      d.write_to(mem, DescAddr);
+      code = fr1 ? model_fr1.desc_error(mem, DescAddr) : model.desc_error(mem, DescAddr);
+      check($sformatf("cs %s descriptor check", name), code, 0);
+      fetched.read_from(mem, DescAddr);
+      check($sformatf("cs %s set starts read back", name), fetched.set_starts, d.set_starts);
+
+      // estimates [set][basepoint][column], then the received vectors [symbol][subcarrier]
+      h_re = new[sets * basepoints * d.columns()];
+      h_im = new[sets * basepoints * d.columns()];
+      foreach (h_re[n, b]) h_re[n][b] = read_s16();
+      foreach (h_im[n, b]) h_im[n][b] = read_s16();
+      foreach (h_re[n]) begin
+        int set = n / (basepoints * d.columns());
+        int p = (n / d.columns()) % basepoints;
+        longint unsigned addr = d.h_addr(p, n % d.columns(), set);
+        for (int b = 0; b < Antennas; b++)
+        mem.write_cplx(addr + longint'(4 * b), h_re[n][b], h_im[n][b]);
+      end
+      y_re = new[d.symbols * d.nsc];
+      y_im = new[d.symbols * d.nsc];
+      foreach (y_re[n, b]) y_re[n][b] = read_s16();
+      foreach (y_im[n, b]) y_im[n][b] = read_s16();
+      foreach (y_re[n]) begin
+        longint unsigned addr = d.y_addr(n / d.nsc, n % d.nsc);
+        for (int b = 0; b < Antennas; b++)
+        mem.write_cplx(addr + longint'(4 * b), y_re[n][b], y_im[n][b]);
+      end
+
+      res = fr1 ? model_fr1.run_job(fetched, mem) : model.run_job(fetched, mem);
+
+      for (int u = 0; u < d.users; u++) begin
+        int estimates = d.symbols * d.nsc;
+        if (res.z_re[u].size() != estimates || res.llr[u].size() != int'(d.llr_bytes(u)))
+          $fatal(
+              1,
+              "cs %s: user %0d has %0d estimates and %0d LLRs",
+              name,
+              u,
+              res.z_re[u].size(),
+              res.llr[u].size()
+          );
+        for (int n = 0; n < estimates; n++)
+        check($sformatf(
+              "cs %s user %0d symbol %0d subcarrier %0d z re", name, u, n / d.nsc, n % d.nsc),
+              longint'(res.z_re[u][n] * 8192.0), read_value());
+        for (int n = 0; n < estimates; n++)
+        check($sformatf(
+              "cs %s user %0d symbol %0d subcarrier %0d z im", name, u, n / d.nsc, n % d.nsc),
+              longint'(res.z_im[u][n] * 8192.0), read_value());
+        for (int i = 0; i < int'(d.llr_bytes(u)); i++)
+        check($sformatf("cs %s user %0d LLR byte %0d", name, u, i), longint'(res.llr[u][i]),
+              read_value());
+      end
+      counts = '{
+          res.fft_saturations,
+          res.bpu_saturations,
+          res.eq_saturations,
+          res.llr_saturations,
+          res.floors,
+          res.gated,
+          res.matrices
+      };
+      foreach (counts[i]) begin
+        expected[i] = read_value();
+        check($sformatf("cs %s %s", name, count_names[i]), counts[i], expected[i]);
+      end
+      check($sformatf("cs %s saturations", name), longint'(res.saturations),
+            expected[0] + expected[1] + expected[2] + expected[3]);
+      $display("cs %s: %0d sets, %0d matrices, %0d saturations, %0d floors, %0d gated", name, sets,
+               res.matrices, res.saturations, res.floors, res.gated);
+    end
+    close_cases();
+    $display("cs: %0d cases", cases);
+  endtask
+
   task automatic run();
     void'($value$plusargs("cases=%s", case_dir));
     model = new(1'b0);
     model_ungated = new(1'b1);
-    run_fft();
-    if ($test$plusargs("irc")) begin
-      run_irc();
+    model_fr1 = new(1'b1);
+    if ($test$plusargs("cs")) begin
+      run_cs();
     end else begin
-      run_bpu();
-      run_eq();
-      run_llr();
-      run_interp();
+      run_fft();
+      if ($test$plusargs("irc")) begin
+        run_irc();
+      end else begin
+        run_bpu();
+        run_eq();
+        run_llr();
+        run_interp();
+      end
     end
     if (mismatches == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches", mismatches);
