@@ -1495,6 +1495,20 @@ model_cross_l16_cs.seed := 1
 model_cross_l16_cs.args := +cs +cases=dv/tests/cases/l16_cs
 model_cross_l16_cs.random :=
 
+# the set geometry, the descriptor checks of set starts, and jobs with channel sets against
+# one-set jobs of the same estimates and symbols
+TESTS += model_cs model_cs_l16
+model_cs.f := dv/model/tests/test.f
+model_cs.top := lup_model_sets_tb
+model_cs.seed := 1
+model_cs.args := +seed=1
+model_cs.random :=
+model_cs_l16.f := dv/model/tests/test_l16.f
+model_cs_l16.top := lup_model_sets_tb
+model_cs_l16.seed := 1
+model_cs_l16.args := +seed=1
+model_cs_l16.random :=
+
 # coverage in CI
 
 # make coverage, which CI runs, leaves out the tests named below, and make

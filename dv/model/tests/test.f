@@ -5,3 +5,4 @@ dv/model/tests/lup_model_bpu_tb.sv
 dv/model/tests/lup_model_llr_tb.sv
 dv/model/tests/lup_model_job_tb.sv
 dv/model/tests/lup_model_cross_tb.sv
+dv/model/tests/lup_model_sets_tb.sv
