@@ -442,9 +442,16 @@ package lup_model_pkg;
       sat = matrix_sat + bias_sat;
     endfunction
 
+    // unit of a basepoint lane; at stride 15 pair 0 is units {0, 3} and pair 1 units {1, 2}
+    function int basepoint_unit(int stride, int pair, int basepoint_lane);
+      if (stride == 15 && pair != 0) return (basepoint_lane == 0) ? 1 : 2;
+      return basepoint_lane / UnitLaneStep;
+    endfunction
+
     // Interpolated W rows and terms of one lane of a group. The basepoint inputs are indexed by
     // basepoint unit, unit k serving lane 5k (units 0 to 3 at stride 5, units 0 and 3 at
-    // stride 15). Units without a basepoint in the group's valid lanes are not read.
+    // stride 15). At stride 15 pair 1 reads units 1 and 2 in place of units 0 and 3. Units
+    // without a basepoint in the group's valid lanes are not read.
     function void interp(
         input int stride, input int valid_lanes, input int lane,
         input shortint bwr[BasepointUnits][Antennas][MaxUsers],
@@ -452,7 +459,7 @@ package lup_model_pkg;
         input int unsigned binv[BasepointUnits][MaxUsers],
         input int unsigned bsinr[BasepointUnits][MaxUsers], output shortint wr[Antennas][MaxUsers],
         output shortint wi[Antennas][MaxUsers], output int unsigned inv_bias[MaxUsers],
-        output int unsigned sinr[MaxUsers]);
+        output int unsigned sinr[MaxUsers], input int pair = 0);
       int lane_a = 0;
       int lane_b = -1;
       int unit_a, unit_b;
@@ -462,7 +469,7 @@ package lup_model_pkg;
         if (bl <= lane) lane_a = bl;
         else if (lane_b < 0) lane_b = bl;
       end
-      unit_a = lane_a / UnitLaneStep;
+      unit_a = basepoint_unit(stride, pair, lane_a);
       if (lane == lane_a || lane_b < 0) begin
         wr = bwr[unit_a];
         wi = bwi[unit_a];
@@ -470,7 +477,7 @@ package lup_model_pkg;
         sinr = bsinr[unit_a];
         return;
       end
-      unit_b = lane_b / UnitLaneStep;
+      unit_b = basepoint_unit(stride, pair, lane_b);
       c = longint'(interp_weight(lane - lane_a, lane_b - lane_a));
       for (int b = 0; b < Antennas; b++) begin
         for (int u = 0; u < MaxUsers; u++) begin
