@@ -340,6 +340,54 @@ module lup_model_sets_tb;
              plain_result.floors, plain_result.bpu_saturations);
   endtask
 
+  // At stride 15 pair 1 takes the left basepoint from unit 1 and the right one from unit 2, and
+  // stride 5 has no pairs. Units 0 and 3 of the pair-1 inputs hold other values, so a read of
+  // them shows.
+  task automatic check_pairs();
+    shortint bwr[BasepointUnits][Antennas][MaxUsers], bwi[BasepointUnits][Antennas][MaxUsers];
+    shortint pwr[BasepointUnits][Antennas][MaxUsers], pwi[BasepointUnits][Antennas][MaxUsers];
+    int unsigned binv[BasepointUnits][MaxUsers], bsinr[BasepointUnits][MaxUsers];
+    int unsigned pinv[BasepointUnits][MaxUsers], psinr[BasepointUnits][MaxUsers];
+    int strides[2] = '{15, 5};
+    int lanes[2] = '{16, 12};
+    // units 1 and 2 hold units 0 and 3, units 0 and 3 hold each other
+    int source[BasepointUnits] = '{3, 0, 3, 0};
+    foreach (bwr[k, b, u]) begin
+      bwr[k][b][u] = shortint'($urandom);
+      bwi[k][b][u] = shortint'($urandom);
+    end
+    foreach (binv[k, u]) begin
+      binv[k][u]  = $urandom % 65536;
+      bsinr[k][u] = $urandom % (1 << 22);
+    end
+    foreach (source[k]) begin
+      pwr[k]   = bwr[source[k]];
+      pwi[k]   = bwi[source[k]];
+      pinv[k]  = binv[source[k]];
+      psinr[k] = bsinr[source[k]];
+    end
+    foreach (strides[i]) begin
+      foreach (lanes[j]) begin
+        for (int lane = 0; lane < lanes[j]; lane++) begin
+          shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
+          shortint pair_wr[Antennas][MaxUsers], pair_wi[Antennas][MaxUsers];
+          int unsigned inv_bias[MaxUsers], sinr[MaxUsers], pair_inv[MaxUsers], pair_sinr[MaxUsers];
+          fr2_model.interp(strides[i], lanes[j], lane, bwr, bwi, binv, bsinr, wr, wi, inv_bias,
+                           sinr);
+          if (strides[i] == 15)
+            fr2_model.interp(15, lanes[j], lane, pwr, pwi, pinv, psinr, pair_wr, pair_wi, pair_inv,
+                             pair_sinr, 1);
+          else
+            fr2_model.interp(5, lanes[j], lane, bwr, bwi, binv, bsinr, pair_wr, pair_wi, pair_inv,
+                             pair_sinr, 1);
+          if (pair_wr != wr || pair_wi != wi || pair_inv != inv_bias || pair_sinr != sinr)
+            fail($sformatf(
+                 "stride %0d, %0d lanes, lane %0d: pair 1 differs", strides[i], lanes[j], lane));
+        end
+      end
+    end
+  endtask
+
   task automatic run();
     seed_random();
     fr2_model = new(1'b0);
@@ -347,6 +395,7 @@ module lup_model_sets_tb;
 
     check_field();
     check_codes();
+    check_pairs();
 
     check_segments(fr2_model, "antenna stride 5 partial group", MaxUsers, 0, 7, 5, 0, 36, starts_of(
                    2, 6), 0, 1.0);
