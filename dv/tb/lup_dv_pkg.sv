@@ -282,6 +282,11 @@ package lup_dv_pkg;
       return set_first_symbol(d + 1) - set_first_symbol(d);
     endfunction
 
+    // the symbol whose channel a set's estimates stand for, the lower middle one for an even count
+    function int set_middle_symbol(int d);
+      return set_first_symbol(d) + (set_symbols(d) - 1) / 2;
+    endfunction
+
     function int symbol_set(int s);
       int set = 0;
       for (int i = 1; i <= s; i++) if (set_starts_at(i)) set++;

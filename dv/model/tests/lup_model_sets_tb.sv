@@ -60,6 +60,7 @@ module lup_model_sets_tb;
     byte unsigned raw[DescBytes];
     int first[3] = '{0, 4, 7};
     int count[3] = '{4, 3, 1};
+    int middle[3] = '{1, 5, 7};
 
     d.pack(raw);
     expect_value("byte 0x38", raw['h38], 'hfe);
@@ -80,6 +81,8 @@ module lup_model_sets_tb;
     for (int set = 0; set < 3; set++) begin
       expect_value($sformatf("first symbol of set %0d", set), d.set_first_symbol(set), first[set]);
       expect_value($sformatf("symbols of set %0d", set), d.set_symbols(set), count[set]);
+      expect_value($sformatf("middle symbol of set %0d", set), d.set_middle_symbol(set),
+                   middle[set]);
     end
     expect_value("set of symbol 3", d.symbol_set(3), 0);
     expect_value("set of symbol 6", d.symbol_set(6), 1);
