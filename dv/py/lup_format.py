@@ -403,6 +403,12 @@ class Job:
         end = self.starts[d + 1] if d + 1 < self.sets else self.symbols
         return range(self.starts[d], end)
 
+    def set_middle_symbol(self, d):
+        """The symbol whose channel set d's estimates stand for, the lower middle one
+        for an even count."""
+        symbols = self.set_symbols(d)
+        return symbols[(len(symbols) - 1) // 2]
+
     def symbol_set(self, s):
         return max(d for d, first in enumerate(self.starts) if first <= s)
 

@@ -488,8 +488,7 @@ def cs_job(rng, name, users, symbols, stride, nsc, set_starts, interferers=0, mo
     h_r = np.zeros((job.sets, job.basepoints, columns, ANTENNAS), dtype=np.int64)
     h_i = np.zeros_like(h_r)
     for d in range(job.sets):
-        symbols_d = job.set_symbols(d)
-        middle = symbols_d[(len(symbols_d) - 1) // 2]
+        middle = job.set_middle_symbol(d)
         gain = (level or {}).get(d, 1.0)
         for g in range(job.groups):
             bps, _ = fmt.lane_sources(job.group_lanes(g), stride)
