@@ -87,6 +87,14 @@ module lup_model_sets_tb;
     expect_value("set of symbol 3", d.symbol_set(3), 0);
     expect_value("set of symbol 6", d.symbol_set(6), 1);
     expect_value("set of symbol 7", d.symbol_set(7), 2);
+    d.symbols = 13;
+    d.set_starts = starts_of(4, 9);
+    expect_value("sets of starts 4 and 9", d.sets(), 3);
+    for (int s = 0; s < 13; s++)
+      expect_value($sformatf("starts 4 and 9, set of symbol %0d", s), d.symbol_set(s),
+                   (s < 4) ? 0 : (s < 9) ? 1 : 2);
+
+    d.symbols = 8;
     d.set_starts = 'he001;
     expect_value("sets of the reserved bits alone", d.sets(), 1);
     expect_value("symbols of the set", d.set_symbols(0), 8);
