@@ -1481,6 +1481,34 @@ l16_random_10.seed := 10
 l16_random_10.args := +test=random +irc
 l16_random_10.random :=
 
+# channel sets: whole jobs of the reference model against the NumPy model
+
+TESTS += model_cross_cs model_cross_l16_cs
+model_cross_cs.f := dv/model/tests/test.f
+model_cross_cs.top := lup_model_cross_tb
+model_cross_cs.seed := 1
+model_cross_cs.args := +cs +cases=dv/tests/cases/cs
+model_cross_cs.random :=
+model_cross_l16_cs.f := dv/model/tests/test_l16.f
+model_cross_l16_cs.top := lup_model_cross_tb
+model_cross_l16_cs.seed := 1
+model_cross_l16_cs.args := +cs +cases=dv/tests/cases/l16_cs
+model_cross_l16_cs.random :=
+
+# the set geometry, the descriptor checks of set starts, and jobs with channel sets against
+# one-set jobs of the same estimates and symbols
+TESTS += model_cs model_cs_l16
+model_cs.f := dv/model/tests/test.f
+model_cs.top := lup_model_sets_tb
+model_cs.seed := 1
+model_cs.args := +seed=1
+model_cs.random :=
+model_cs_l16.f := dv/model/tests/test_l16.f
+model_cs_l16.top := lup_model_sets_tb
+model_cs_l16.seed := 1
+model_cs_l16.args := +seed=1
+model_cs_l16.random :=
+
 # make test in CI
 
 # make test, which CI runs, leaves out the tests named below, and make
