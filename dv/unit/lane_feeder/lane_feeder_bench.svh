@@ -292,6 +292,7 @@
 
   function automatic seg_t seg_of(int id);
     seg_t s;
+    s       = '0;
     s.kind  = segs[id].kind;
     s.slot  = slot_t'(jobs[segs[id].job].slot);
     s.group = group_t'(segs[id].group);
