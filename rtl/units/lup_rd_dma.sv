@@ -53,15 +53,15 @@ module lup_rd_dma
   localparam int unsigned HSegCredits = 16;
   localparam int unsigned DescShift = $clog2(DescriptorBytes);
 
-  // the matrix-port build keeps the ring of a data burst above its word address
-  localparam int unsigned RingBits = Cfg.matrix_port ? 1 : 0;
-  localparam int unsigned DestWidth = StgAddrWidth + RingBits;
+  // a data burst keeps its ring above its word address
+  localparam int unsigned DestWidth = StgAddrWidth + 1;
 
   // segment as walked, with its staging reservation
   typedef struct packed {
     seg_kind_e               kind;
     slot_t                   slot;
     group_t                  group;
+    set_t                    set;
     logic [SymWidth-1:0]     index;
     addr_t                   addr;
     logic [BeatsWidth-1:0]   beats;
@@ -72,6 +72,7 @@ module lup_rd_dma
   typedef struct packed {
     slot_t                   slot;
     group_t                  group;
+    set_t                    set;
     logic [SymWidth-1:0]     index;
     logic [StgAddrWidth-1:0] base;
     logic [BeatsWidth-1:0]   beats;
@@ -107,7 +108,7 @@ module lup_rd_dma
     end
   end
 
-  // segment walker, Y segments only when H has a stream of its own
+  // Y segment walker
   logic walk_valid;
   logic walk_ready;
   walk_seg_t walk_seg;
@@ -117,8 +118,7 @@ module lup_rd_dma
 
   lup_rd_dma_walk #(
     .walk_seg_t(walk_seg_t),
-    .SegCredits(SegCredits),
-    .WithH     (!Cfg.matrix_port)
+    .SegCredits(SegCredits)
   ) u_walk (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -258,7 +258,7 @@ module lup_rd_dma
       track_in.desc = 1'b0;
       track_in.slot = burst_slot;
       track_in.len = burst_len;
-      track_in.stg = DestWidth'(burst_stg);
+      track_in.stg = {1'b0, burst_stg};
     end
   end
 
@@ -334,18 +334,13 @@ module lup_rd_dma
   assign err_mark = r_accept && !track_head.desc && r_is_err && !err_seen_q[track_head.slot];
 
   // the H ring is smaller, so its word addresses wrap at its own size
-  if (Cfg.matrix_port) begin : g_head_ring
-    logic [HStgAddrWidth-1:0] h_word;
-    logic [ StgAddrWidth-1:0] y_word;
+  logic [HStgAddrWidth-1:0] h_word;
+  logic [ StgAddrWidth-1:0] y_word;
 
-    assign h_word = track_head.stg[HStgAddrWidth-1:0] + HStgAddrWidth'(beat_q);
-    assign y_word = track_head.stg[StgAddrWidth-1:0] + StgAddrWidth'(beat_q);
-    assign head_ring = track_head.stg[DestWidth-1];
-    assign head_stg = head_ring ? StgAddrWidth'(h_word) : y_word;
-  end else begin : g_head_ring
-    assign head_ring = 1'b0;
-    assign head_stg  = track_head.stg + StgAddrWidth'(beat_q);
-  end
+  assign h_word = track_head.stg[HStgAddrWidth-1:0] + HStgAddrWidth'(beat_q);
+  assign y_word = track_head.stg[StgAddrWidth-1:0] + StgAddrWidth'(beat_q);
+  assign head_ring = track_head.stg[DestWidth-1];
+  assign head_stg = head_ring ? StgAddrWidth'(h_word) : y_word;
 
   assign h_beat = r_accept && !track_head.desc && head_ring;
 
@@ -450,7 +445,7 @@ module lup_rd_dma
     retire.kind = order_head.kind;
     retire.slot = order_head.entry.slot;
     retire.group = order_head.entry.group;
-    retire.set = '0;
+    retire.set = order_head.entry.set;
     retire.index = order_head.entry.index;
     retire.base = order_head.entry.base;
     retire.beats = order_head.entry.beats;
@@ -473,53 +468,37 @@ module lup_rd_dma
 
   assign seg_done = seg_valid_o && seg_ready_i;
 
-  // H segment stream of the matrix-port build
-  if (Cfg.matrix_port) begin : g_hstream
-    lup_rd_dma_hstream #(
-      .SegCredits(HSegCredits),
-      .LenWidth  (LenWidth)
-    ) u_hstream (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .job_ctx_i        (job_ctx_i),
-      .job_start_i      (job_start_i),
-      .kill_i           (kill_q),
-      .hstg_free_valid_i(hstg_free_valid_i),
-      .hstg_free_words_i(hstg_free_words_i),
-      .burst_valid_o    (h_burst_valid),
-      .burst_ready_i    (h_burst_ready),
-      .burst_addr_o     (h_burst_addr),
-      .burst_len_o      (h_burst_len),
-      .burst_slot_o     (h_burst_slot),
-      .burst_stg_o      (h_burst_stg),
-      .beat_i           (h_beat),
-      .err_mark_i       (err_mark),
-      .err_slot_i       (track_head.slot),
-      .err_seen_i       (err_seen_q),
-      .seg_valid_o      (hseg_valid_o),
-      .seg_ready_i      (hseg_ready_i),
-      .seg_o            (hseg_o),
-      .busy_o           (h_busy)
-    );
+  // H segment stream, one basepoint a segment with the matrix port and one
+  // H frame of up to two basepoints without it
+  lup_rd_dma_hstream #(
+    .SegCredits      (HSegCredits),
+    .LenWidth        (LenWidth),
+    .PairedBasepoints(!Cfg.matrix_port)
+  ) u_hstream (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .job_ctx_i        (job_ctx_i),
+    .job_start_i      (job_start_i),
+    .kill_i           (kill_q),
+    .hstg_free_valid_i(hstg_free_valid_i),
+    .hstg_free_words_i(hstg_free_words_i),
+    .burst_valid_o    (h_burst_valid),
+    .burst_ready_i    (h_burst_ready),
+    .burst_addr_o     (h_burst_addr),
+    .burst_len_o      (h_burst_len),
+    .burst_slot_o     (h_burst_slot),
+    .burst_stg_o      (h_burst_stg),
+    .beat_i           (h_beat),
+    .err_mark_i       (err_mark),
+    .err_slot_i       (track_head.slot),
+    .err_seen_i       (err_seen_q),
+    .seg_valid_o      (hseg_valid_o),
+    .seg_ready_i      (hseg_ready_i),
+    .seg_o            (hseg_o),
+    .busy_o           (h_busy)
+  );
 
-    assign h_burst_dest = {1'b1, StgAddrWidth'(h_burst_stg)};
-  end else begin : g_hstream
-    assign h_burst_valid = 1'b0;
-    assign h_burst_addr = '0;
-    assign h_burst_len = '0;
-    assign h_burst_slot = '0;
-    assign h_burst_stg = '0;
-    assign h_burst_dest = '0;
-    assign h_busy = '0;
-    assign hseg_valid_o = 1'b0;
-    assign hseg_o = '0;
-
-    logic unused_hstg;
-    assign unused_hstg = ^{
-      hstg_free_valid_i, hstg_free_words_i, hseg_ready_i, h_burst_ready, h_beat, err_mark, h_burst_stg
-    };
-  end
-
+  assign h_burst_dest = {1'b1, StgAddrWidth'(h_burst_stg)};
 
   // assertions
 `ifndef SYNTHESIS

@@ -1,8 +1,9 @@
 module lup_rd_dma_hstream
   import lup_pkg::*;
 #(
-  parameter int unsigned SegCredits = 16,
-  parameter int unsigned LenWidth   = 4
+  parameter int unsigned SegCredits       = 16,
+  parameter int unsigned LenWidth         = 4,
+  parameter bit          PairedBasepoints = 1'b0
 ) (
   input  logic                               clk_i,
   input  logic                               rst_ni,
@@ -35,6 +36,7 @@ module lup_rd_dma_hstream
   typedef struct packed {
     slot_t                    slot;
     group_t                   group;
+    set_t                     set;
     logic [SymWidth-1:0]      index;
     addr_t                    addr;
     logic [BeatsWidth-1:0]    beats;
@@ -44,6 +46,7 @@ module lup_rd_dma_hstream
   typedef struct packed {
     slot_t                    slot;
     group_t                   group;
+    set_t                     set;
     logic [SymWidth-1:0]      index;
     logic [HStgAddrWidth-1:0] base;
     logic [BeatsWidth-1:0]    beats;
@@ -58,8 +61,9 @@ module lup_rd_dma_hstream
   logic seg_done;
 
   lup_rd_dma_hwalk #(
-    .walk_seg_t(walk_seg_t),
-    .SegCredits(SegCredits)
+    .walk_seg_t      (walk_seg_t),
+    .SegCredits      (SegCredits),
+    .PairedBasepoints(PairedBasepoints)
   ) u_hwalk (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -145,7 +149,7 @@ module lup_rd_dma_hstream
   end
 
   // An error in either stream marks every H segment of the slot that is not
-  // complete yet, as the single stream of the 8-user builds does.
+  // complete yet.
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < Slots; s++) begin
       if (err_mark_i && err_slot_i == slot_t'(s)) err_pos_q[s] <= rx_seq_q + SeqWidth'(1);
@@ -189,6 +193,7 @@ module lup_rd_dma_hstream
     retire.kind = SegH;
     retire.slot = order_head.slot;
     retire.group = order_head.group;
+    retire.set = order_head.set;
     retire.index = order_head.index;
     retire.base = StgAddrWidth'(order_head.base);
     retire.beats = order_head.beats;

@@ -2,7 +2,8 @@ module lup_rd_dma_hwalk
   import lup_pkg::*;
 #(
   parameter type walk_seg_t = logic,
-  parameter int unsigned SegCredits = 16
+  parameter int unsigned SegCredits = 16,
+  parameter bit PairedBasepoints = 1'b0
 ) (
   input  logic                             clk_i,
   input  logic                             rst_ni,
@@ -44,12 +45,18 @@ module lup_rd_dma_hwalk
   slot_t other_slot;
   group_t group_q;
   group_t group_d;
+  set_t set_q;
+  set_t set_d;
   logic [BpuIdxWidth-1:0] unit_q;
   logic [BpuIdxWidth-1:0] unit_d;
   logic [Slots-1:0] started_q;
   logic [Slots-1:0] started_d;
   addr_t h_ptr_q;
   addr_t h_ptr_d;
+  addr_t h_set_q;
+  addr_t h_set_d;
+  addr_t h_next_q;
+  addr_t h_next_d;
 
   logic [CreditWidth-1:0] stg_credit;
   logic [HStgAddrWidth-1:0] stg_wptr;
@@ -60,11 +67,14 @@ module lup_rd_dma_hwalk
   // basepoints of the current group
   logic [2:0] cand_mask;
   logic cand_last_group;
+  logic cand_last_set;
   logic [BpuIdxWidth-1:0] cand_last_unit;
   logic cand_stride15;
   logic cand_group_done;
+  logic cand_two;
   logic [BpuIdxWidth-1:0] cand_next_unit;
   logic [BeatsWidth-1:0] cand_beats;
+  addr_t cand_end;
   logic cand_abort;
   logic fire;
 
@@ -76,6 +86,7 @@ module lup_rd_dma_hwalk
     };
     cand_stride15 = job_ctx_i[cur_slot_q].stride15;
     cand_last_group = group_q == job_ctx_i[cur_slot_q].groups - GroupWidth'(1);
+    cand_last_set = (SetWidth + 1)'(set_q) + (SetWidth + 1)'(1) >= job_ctx_i[cur_slot_q].sets;
 
     // lanes 0, 5, 10 and 15 take one quad each, so unit k is the last one
     // whose quad holds a valid lane
@@ -87,16 +98,30 @@ module lup_rd_dma_hwalk
       else cand_last_unit = BpuIdxWidth'(0);
     end
 
-    // at stride 15 lane 15 is served by the last unit
-    if (cand_stride15) begin
+    // with paired basepoints a segment is one H frame, and unit_q counts frames
+    if (PairedBasepoints) begin
+      if (cand_stride15) begin
+        cand_group_done = 1'b1;
+        cand_two = cand_last_unit == LastUnit;
+      end else begin
+        cand_group_done = unit_q != '0 || cand_last_unit < BpuIdxWidth'(2);
+        cand_two = unit_q == '0 ? cand_last_unit != '0 : cand_last_unit == LastUnit;
+      end
+      cand_next_unit = BpuIdxWidth'(1);
+    end else if (cand_stride15) begin
+      // at stride 15 lane 15 is served by the last unit
       cand_group_done = unit_q == LastUnit || cand_last_unit != LastUnit;
-      cand_next_unit  = LastUnit;
+      cand_next_unit = LastUnit;
+      cand_two = 1'b0;
     end else begin
       cand_group_done = unit_q == cand_last_unit;
-      cand_next_unit  = unit_q + BpuIdxWidth'(1);
+      cand_next_unit = unit_q + BpuIdxWidth'(1);
+      cand_two = 1'b0;
     end
 
     cand_beats = BeatsWidth'(job_ctx_i[cur_slot_q].columns) << (VectorShift - BeatShift);
+    if (cand_two) cand_beats = cand_beats << 1;
+    cand_end = h_ptr_q + (addr_t'(cand_beats) << BeatShift);
   end
 
   assign cand_abort = state_q == HWalkRun && kill_i[cur_slot_q];
@@ -116,6 +141,7 @@ module lup_rd_dma_hwalk
     out_o = '0;
     out_o.slot = cur_slot_q;
     out_o.group = group_q;
+    out_o.set = set_q;
     out_o.index = SymWidth'(unit_q);
     out_o.addr = h_ptr_q;
     out_o.beats = cand_beats;
@@ -127,17 +153,22 @@ module lup_rd_dma_hwalk
     state_d = state_q;
     cur_slot_d = cur_slot_q;
     group_d = group_q;
+    set_d = set_q;
     unit_d = unit_q;
     started_d = started_q;
     h_ptr_d = h_ptr_q;
+    h_set_d = h_set_q;
+    h_next_d = h_next_q;
 
     unique case (state_q)
       HWalkIdle: begin
         if (started_q[other_slot] || started_q[cur_slot_q]) begin
           if (started_q[other_slot]) cur_slot_d = other_slot;
           group_d = '0;
+          set_d   = '0;
           unit_d  = '0;
           h_ptr_d = job_ctx_i[cur_slot_d].h_base;
+          h_set_d = job_ctx_i[cur_slot_d].h_base;
           state_d = HWalkRun;
         end
       end
@@ -147,16 +178,27 @@ module lup_rd_dma_hwalk
           started_d[cur_slot_q] = 1'b0;
           state_d = HWalkIdle;
         end else if (fire) begin
-          h_ptr_d = h_ptr_q + (addr_t'(cand_beats) << BeatShift);
+          h_ptr_d = cand_end;
+          if (set_q == '0) h_next_d = cand_end;
           if (!cand_group_done) begin
             unit_d = cand_next_unit;
+          end else if (!cand_last_set) begin
+            // the group in the next set is one set pitch further on
+            unit_d  = '0;
+            set_d   = set_q + SetWidth'(1);
+            h_ptr_d = h_set_q + job_ctx_i[cur_slot_q].set_pitch;
+            h_set_d = h_set_q + job_ctx_i[cur_slot_q].set_pitch;
           end else begin
             unit_d = '0;
+            set_d  = '0;
             if (cand_last_group) begin
               started_d[cur_slot_q] = 1'b0;
               state_d = HWalkIdle;
             end else begin
+              // the next group of set 0 starts where this group's set 0 ended
               group_d = group_q + GroupWidth'(1);
+              if (set_q != '0) h_ptr_d = h_next_q;
+              h_set_d = h_ptr_d;
             end
           end
         end
@@ -175,20 +217,24 @@ module lup_rd_dma_hwalk
       state_q <= HWalkIdle;
       cur_slot_q <= slot_t'(Slots - 1);
       group_q <= '0;
+      set_q <= '0;
       unit_q <= '0;
       started_q <= '0;
     end else begin
       state_q <= state_d;
       cur_slot_q <= cur_slot_d;
       group_q <= group_d;
+      set_q <= set_d;
       unit_q <= unit_d;
       started_q <= started_d;
     end
   end
 
-  // address pointer, qualified by the walk state
+  // address pointers, qualified by the walk state
   always_ff @(posedge clk_i) begin
-    h_ptr_q <= h_ptr_d;
+    h_ptr_q  <= h_ptr_d;
+    h_set_q  <= h_set_d;
+    h_next_q <= h_next_d;
   end
 
   // staging, segment and per-slot credit
@@ -227,10 +273,11 @@ module lup_rd_dma_hwalk
       fire |-> cand_beats != '0 && h_ptr_q[BeatShift-1:0] == '0)
   else $error("H segment with no beats or an unaligned address");
 
-  // basepoint units rise within a group, and groups within a job
+  // units rise within a group-segment, sets within a group and groups within a job
   logic last_seen_q;
   slot_t last_slot_q;
   group_t last_group_q;
+  set_t last_set_q;
   logic [BpuIdxWidth-1:0] last_unit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -240,16 +287,24 @@ module lup_rd_dma_hwalk
       last_seen_q  <= 1'b1;
       last_slot_q  <= cur_slot_q;
       last_group_q <= group_q;
+      last_set_q   <= set_q;
       last_unit_q  <= unit_q;
     end
   end
 
   group_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fire && last_seen_q && last_slot_q == cur_slot_q && (group_q != '0 || unit_q != '0)
-      |-> (group_q == last_group_q && unit_q > last_unit_q)
-          || (group_q == last_group_q + GroupWidth'(1) && unit_q == '0))
-  else $error("H segment out of group order");
+      fire && last_seen_q && last_slot_q == cur_slot_q
+      && (group_q != '0 || set_q != '0 || unit_q != '0)
+      |-> (group_q == last_group_q && set_q == last_set_q && unit_q > last_unit_q)
+          || (group_q == last_group_q && set_q == last_set_q + SetWidth'(1) && unit_q == '0)
+          || (group_q == last_group_q + GroupWidth'(1) && set_q == '0 && unit_q == '0))
+  else $error("H segment out of group-segment order");
+
+  set_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fire |-> (SetWidth + 1)'(set_q) < job_ctx_i[cur_slot_q].sets)
+  else $error("H segment of a set beyond the job's sets");
 
   // verilog_format: off
   push_only_with_room_a : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -2,8 +2,7 @@ module lup_rd_dma_walk
   import lup_pkg::*;
 #(
   parameter type walk_seg_t = logic,
-  parameter int unsigned SegCredits = 32,
-  parameter bit WithH = 1'b1
+  parameter int unsigned SegCredits = 32
 ) (
   input  logic                            clk_i,
   input  logic                            rst_ni,
@@ -24,12 +23,9 @@ module lup_rd_dma_walk
   localparam int unsigned VectorBeats = 2;
   localparam int unsigned GroupStride = Lanes * VectorBeats * (RdDataWidth / 8);
   localparam int unsigned QuadLanes = Lanes / Bpus;
-  localparam int unsigned VectorShift = $clog2(VectorBeats);
-  localparam int unsigned PairShift = $clog2(2 * VectorBeats);
   localparam int unsigned QuadShift = $clog2(QuadLanes * VectorBeats);
   localparam int unsigned BeatsWidth = SegBeatsWidth;
   localparam int unsigned QuadWidth = 3;
-  localparam int unsigned BasepointWidth = 3;
   localparam int unsigned CreditWidth = StgAddrWidth + 1;
   localparam int unsigned SegCreditWidth = $clog2(SegCredits + 1);
 
@@ -38,12 +34,8 @@ module lup_rd_dma_walk
     $error("lup_rd_dma_walk: Slots must be 2, got %0d", Slots);
   end
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     WalkIdle,
-    WalkHead,
-    WalkLook,
-    WalkNext,
-    WalkPrefetch,
     WalkData,
     WalkEnd
   } walk_state_e;
@@ -57,14 +49,10 @@ module lup_rd_dma_walk
   group_t group_d;
   logic [SymWidth-1:0] sym_q;
   logic [SymWidth-1:0] sym_d;
-  logic h_index_q;
-  logic h_index_d;
+  set_t set_q;
+  set_t set_d;
   logic [Slots-1:0] started_q;
   logic [Slots-1:0] started_d;
-  logic [Slots-1:0] h0_done_q;
-  logic [Slots-1:0] h0_done_d;
-  addr_t [Slots-1:0] h_ptr_q;
-  addr_t [Slots-1:0] h_ptr_d;
   addr_t y_group_q;
   addr_t y_group_d;
   addr_t y_offset_q;
@@ -76,22 +64,11 @@ module lup_rd_dma_walk
 
   // candidate segment
   seg_kind_e cand_kind;
-  slot_t cand_slot;
-  group_t cand_group;
-  group_t cand_groups;
   logic [QuadWidth-1:0] cand_mask;
-  logic cand_stride15;
-  logic [UserCntWidth-1:0] cand_columns;
-  logic cand_last_group;
   logic [QuadWidth-1:0] cand_quads;
-  logic [BasepointWidth-1:0] cand_basepoints;
-  logic [BasepointWidth-1:0] seg_basepoints;
-  logic cand_two_h;
-  logic cand_last_h;
   logic [BeatsWidth-1:0] cand_beats;
   addr_t cand_addr;
   logic cand_emits;
-  logic cand_abort;
   logic fire;
 
   group_t cur_groups;
@@ -99,7 +76,8 @@ module lup_rd_dma_walk
   addr_t cur_pitch;
   logic cur_last_group;
   logic cur_last_sym;
-  logic prefetch_ok;
+  logic next_set_start;
+  logic [15:0] cur_starts;
 
   assign other_slot = ~cur_slot_q;
   assign cur_groups = job_ctx_i[cur_slot_q].groups;
@@ -107,105 +85,40 @@ module lup_rd_dma_walk
   assign cur_pitch = job_ctx_i[cur_slot_q].y_pitch;
   assign cur_last_group = group_q == cur_groups - GroupWidth'(1);
   assign cur_last_sym = sym_q == cur_nsym - SymWidth'(1);
-  assign prefetch_ok = started_q[other_slot] && !kill_i[other_slot] && !h0_done_q[other_slot];
+  assign cur_starts = 16'(job_ctx_i[cur_slot_q].set_starts);
+  assign next_set_start = cur_starts[sym_q+SymWidth'(1)];
 
-  // target of the candidate
-  always_comb begin
-    cand_kind  = SegH;
-    cand_slot  = cur_slot_q;
-    cand_group = group_q;
-    cand_emits = 1'b0;
-    unique case (state_q)
-      WalkHead: begin
-        cand_group = '0;
-        cand_emits = 1'b1;
-      end
-      WalkNext: begin
-        cand_group = group_q + GroupWidth'(1);
-        cand_emits = 1'b1;
-      end
-      WalkPrefetch: begin
-        cand_slot  = other_slot;
-        cand_group = '0;
-        cand_emits = 1'b1;
-      end
-      WalkData: begin
-        cand_kind  = SegY;
-        cand_emits = 1'b1;
-      end
-      WalkEnd: begin
-        cand_kind  = SegEoj;
-        cand_emits = 1'b1;
-      end
-      default: ;
-    endcase
-  end
+  assign cand_kind = (state_q == WalkEnd) ? SegEoj : SegY;
+  assign cand_emits = state_q inside {WalkData, WalkEnd};
 
   // segment size from the group shape
   always_comb begin
-    cand_groups = job_ctx_i[cand_slot].groups;
     cand_mask = {
-      job_ctx_i[cand_slot].last_mask[4*QuadLanes-1],
-      job_ctx_i[cand_slot].last_mask[3*QuadLanes-1],
-      job_ctx_i[cand_slot].last_mask[2*QuadLanes-1]
+      job_ctx_i[cur_slot_q].last_mask[4*QuadLanes-1],
+      job_ctx_i[cur_slot_q].last_mask[3*QuadLanes-1],
+      job_ctx_i[cur_slot_q].last_mask[2*QuadLanes-1]
     };
-    cand_stride15 = job_ctx_i[cand_slot].stride15;
-    cand_columns = job_ctx_i[cand_slot].columns;
-    cand_last_group = cand_group == cand_groups - GroupWidth'(1);
     cand_quads = QuadWidth'(4);
-    if (cand_last_group) begin
+    if (cur_last_group) begin
       if (cand_mask[2]) cand_quads = QuadWidth'(4);
       else if (cand_mask[1]) cand_quads = QuadWidth'(3);
       else if (cand_mask[0]) cand_quads = QuadWidth'(2);
       else cand_quads = QuadWidth'(1);
     end
 
-    if (cand_stride15) begin
-      cand_basepoints = (cand_quads == QuadWidth'(4)) ? BasepointWidth'(2) : BasepointWidth'(1);
-      cand_two_h = 1'b0;
-      seg_basepoints = cand_basepoints;
+    if (cand_kind == SegY) begin
+      cand_beats = BeatsWidth'(cand_quads) << QuadShift;
+      cand_addr  = y_group_q + y_offset_q;
     end else begin
-      cand_basepoints = BasepointWidth'(cand_quads);
-      cand_two_h = cand_basepoints > BasepointWidth'(2);
-      if (!h_index_q) seg_basepoints = cand_two_h ? BasepointWidth'(2) : cand_basepoints;
-      else seg_basepoints = cand_basepoints - BasepointWidth'(2);
+      cand_beats = '0;
+      cand_addr  = '0;
     end
-    cand_last_h = !cand_two_h || h_index_q;
-
-    unique case (cand_kind)
-      SegH: begin
-        if (seg_basepoints == BasepointWidth'(2)) begin
-          cand_beats = BeatsWidth'(cand_columns) << PairShift;
-        end else begin
-          cand_beats = BeatsWidth'(cand_columns) << VectorShift;
-        end
-        cand_addr = h_ptr_q[cand_slot];
-      end
-      SegY: begin
-        cand_beats = BeatsWidth'(cand_quads) << QuadShift;
-        cand_addr  = y_group_q + y_offset_q;
-      end
-      default: begin
-        cand_beats = '0;
-        cand_addr  = '0;
-      end
-    endcase
   end
 
-  // A kill ends the job's run at once. Its end-of-job marker goes behind every
-  // segment already walked, including a prefetched H(0) of the next job. A kill
-  // of the next job during its prefetch drops the rest of that prefetch.
-  always_comb begin
-    cand_abort = 1'b0;
-    unique case (state_q)
-      WalkHead, WalkNext, WalkData: cand_abort = kill_i[cur_slot_q];
-      WalkPrefetch: cand_abort = kill_i[other_slot];
-      default: ;
-    endcase
-  end
-
+  // A kill ends the job's run at once, and its end-of-job marker goes behind
+  // every segment already walked.
   assign fire = cand_emits
-      && !cand_abort
+      && !(state_q == WalkData && kill_i[cur_slot_q])
       && out_ready_i
       && (seg_credit != '0)
       && (stg_credit >= CreditWidth'(cand_beats));
@@ -218,9 +131,10 @@ module lup_rd_dma_walk
   always_comb begin
     out_o = '0;
     out_o.kind = cand_kind;
-    out_o.slot = cand_slot;
-    out_o.group = cand_group;
-    out_o.index = (cand_kind == SegY) ? sym_q : SymWidth'(h_index_q);
+    out_o.slot = cur_slot_q;
+    out_o.group = group_q;
+    out_o.set = set_q;
+    out_o.index = sym_q;
     out_o.addr = cand_addr;
     out_o.beats = cand_beats;
     out_o.base = stg_wptr;
@@ -232,10 +146,8 @@ module lup_rd_dma_walk
     cur_slot_d = cur_slot_q;
     group_d = group_q;
     sym_d = sym_q;
-    h_index_d = h_index_q;
+    set_d = set_q;
     started_d = started_q;
-    h0_done_d = h0_done_q;
-    h_ptr_d = h_ptr_q;
     y_group_d = y_group_q;
     y_offset_d = y_offset_q;
 
@@ -245,61 +157,30 @@ module lup_rd_dma_walk
           if (started_q[other_slot]) cur_slot_d = other_slot;
           group_d = '0;
           sym_d = '0;
-          h_index_d = 1'b0;
+          set_d = '0;
           y_group_d = job_ctx_i[cur_slot_d].y_base;
           y_offset_d = '0;
-          if (kill_i[cur_slot_d]) state_d = WalkEnd;
-          else if (!WithH) state_d = WalkData;
-          else if (h0_done_q[cur_slot_d]) state_d = WalkLook;
-          else state_d = WalkHead;
-        end
-      end
-
-      WalkLook: begin
-        if (kill_i[cur_slot_q]) state_d = WalkEnd;
-        else if (!cur_last_group) state_d = WalkNext;
-        else if (prefetch_ok) state_d = WalkPrefetch;
-        else state_d = WalkData;
-      end
-
-      WalkHead, WalkNext, WalkPrefetch: begin
-        if (cand_abort) begin
-          h_index_d = 1'b0;
-          state_d   = (state_q == WalkPrefetch) ? WalkData : WalkEnd;
-        end else if (fire) begin
-          h_ptr_d[cand_slot] = h_ptr_q[cand_slot] + (addr_t'(cand_beats) << BeatShift);
-          if (!cand_last_h) begin
-            h_index_d = 1'b1;
-          end else begin
-            h_index_d = 1'b0;
-            unique case (state_q)
-              WalkHead: state_d = WalkLook;
-              WalkPrefetch: begin
-                h0_done_d[other_slot] = 1'b1;
-                state_d = WalkData;
-              end
-              default:  state_d = WalkData;
-            endcase
-          end
+          state_d = kill_i[cur_slot_d] ? WalkEnd : WalkData;
         end
       end
 
       WalkData: begin
-        if (cand_abort) begin
+        if (kill_i[cur_slot_q]) begin
           state_d = WalkEnd;
         end else if (fire) begin
           if (cur_last_sym) begin
             sym_d = '0;
+            set_d = '0;
             y_offset_d = '0;
             if (cur_last_group) begin
               state_d = WalkEnd;
             end else begin
               group_d   = group_q + GroupWidth'(1);
               y_group_d = y_group_q + addr_t'(GroupStride);
-              state_d   = WithH ? WalkLook : WalkData;
             end
           end else begin
             sym_d = sym_q + SymWidth'(1);
+            if (next_set_start) set_d = set_q + SetWidth'(1);
             y_offset_d = y_offset_q + cur_pitch;
           end
         end
@@ -308,7 +189,6 @@ module lup_rd_dma_walk
       WalkEnd: begin
         if (fire) begin
           started_d[cur_slot_q] = 1'b0;
-          h0_done_d[cur_slot_q] = 1'b0;
           state_d = WalkIdle;
         end
       end
@@ -316,13 +196,8 @@ module lup_rd_dma_walk
       default: state_d = WalkIdle;
     endcase
 
-    // job start of a slot
     for (int s = 0; s < Slots; s++) begin
-      if (job_start_i.valid && job_start_i.slot == slot_t'(s)) begin
-        started_d[s] = 1'b1;
-        h0_done_d[s] = 1'b0;
-        h_ptr_d[s]   = job_ctx_i[s].h_base;
-      end
+      if (job_start_i.valid && job_start_i.slot == slot_t'(s)) started_d[s] = 1'b1;
     end
   end
 
@@ -332,24 +207,21 @@ module lup_rd_dma_walk
       cur_slot_q <= slot_t'(Slots - 1);
       group_q <= '0;
       sym_q <= '0;
-      h_index_q <= 1'b0;
+      set_q <= '0;
       started_q <= '0;
-      h0_done_q <= '0;
     end else begin
       state_q <= state_d;
       cur_slot_q <= cur_slot_d;
       group_q <= group_d;
       sym_q <= sym_d;
-      h_index_q <= h_index_d;
+      set_q <= set_d;
       started_q <= started_d;
-      h0_done_q <= h0_done_d;
     end
   end
 
   // address pointers are qualified by the walk state
   always_ff @(posedge clk_i) begin
-    h_ptr_q <= h_ptr_d;
-    y_group_q <= y_group_d;
+    y_group_q  <= y_group_d;
     y_offset_q <= y_offset_d;
   end
 
@@ -365,7 +237,7 @@ module lup_rd_dma_walk
     .free_words_i(stg_free_words_i),
     .take_i      (fire),
     .take_beats_i(cand_beats),
-    .take_slot_i (cand_slot),
+    .take_slot_i (cur_slot_q),
     .done_i      (seg_done_i),
     .done_slot_i (seg_done_slot_i),
     .started_i   (started_q),
@@ -396,6 +268,18 @@ module lup_rd_dma_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fire && cand_kind != SegEoj |-> cand_beats != '0 && cand_addr[BeatShift-1:0] == '0)
   else $error("segment with no beats or an unaligned address");
+
+  // the set of a Y segment counts the set starts up to its symbol
+  logic [MaxSymbols-1:0] starts_so_far;
+
+  assign starts_so_far = job_ctx_i[cur_slot_q].set_starts & MaxSymbols'((2 << sym_q) - 1);
+
+  y_set_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fire && cand_kind == SegY |-> 32'(set_q) + 1 == $countones(
+      starts_so_far
+  ))
+  else $error("Y segment tagged with the wrong channel set");
 
   // verilog_format: off
   push_only_with_room_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
