@@ -57,6 +57,8 @@
     job.slot  = next_slot;
     next_slot = (next_slot + 1) % Slots;
     while (in_slot[job.slot] != null) @(posedge clk);
+    job.sets = $countones(job.set_starts);
+    job.set_pitch = longint'(job.basepoints() * job.columns) * VectorBytes;
     job.build();
     ctx = '0;
     ctx.valid = 1'b1;
@@ -70,6 +72,9 @@
     ctx.h_base = addr_t'(job.h_base);
     ctx.y_base = addr_t'(job.y_base);
     ctx.y_pitch = addr_t'(job.y_pitch);
+    ctx.set_starts = job.set_starts;
+    ctx.sets = (SetWidth + 1)'(job.sets);
+    ctx.set_pitch = addr_t'(job.set_pitch);
     in_slot[job.slot] = job;
     job_ctx[job.slot] <= ctx;
     start_q.push_back(slot_t'(job.slot));
@@ -93,8 +98,20 @@
     job.h_base = window + h_offset;
     job.y_base = window + YOffset + y_offset;
     job.y_pitch = longint'(groups * 16 * VectorBytes) + pitch_extra;
+    job.set_starts = 13'd1;
     jobs.push_back(job);
     return job;
+  endfunction
+
+  // channel sets starting at the symbols marked in starts, bit 0 always set
+  function automatic void give_sets(job_c job, bit [12:0] starts);
+    job.set_starts = (starts | 13'd1) & 13'((1 << job.nsym) - 1);
+  endfunction
+
+  function automatic void random_sets(job_c job);
+    bit [12:0] starts = 13'($urandom());
+    if ($urandom_range(2) == 0) starts = '0;
+    give_sets(job, starts);
   endfunction
 
   function automatic job_c random_job();
@@ -152,6 +169,7 @@
     random_memory();
     for (int i = 0; i < count; i++) begin
       job = interference ? random_irc_job() : random_job();
+      random_sets(job);
       start_job(job);
       repeat ($urandom_range(40)) @(posedge clk);
     end

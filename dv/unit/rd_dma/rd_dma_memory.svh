@@ -17,6 +17,7 @@
   typedef struct {
     int kind;
     int group;
+    int set;
     int index;
     int beats;
     longint unsigned addr;
@@ -45,6 +46,9 @@
     int groups;
     int last_lanes;
     int nsym;
+    bit [12:0] set_starts;
+    int sets;
+    longint unsigned set_pitch;
     longint unsigned h_base;
     longint unsigned y_base;
     longint unsigned y_pitch;
@@ -307,14 +311,16 @@
   end
 
   function automatic bit seg_matches(seg_t s, exp_seg_t e, string tag);
-    if (e.kind != int'(s.kind) || e.group != int'(s.group) || e.index != int'(s.index)
-        || e.beats != int'(s.beats)) begin
+    if (e.kind != int'(s.kind) || e.group != int'(s.group) || e.set != int'(s.set)
+        || e.index != int'(s.index) || e.beats != int'(s.beats)) begin
       fail($sformatf(
-           "%s beats %0d: expected kind %0d group %0d index %0d beats %0d",
+           "%s set %0d beats %0d: expected kind %0d group %0d set %0d index %0d beats %0d",
            tag,
+           s.set,
            s.beats,
            e.kind,
            e.group,
+           e.set,
            e.index,
            e.beats
            ));
