@@ -54,7 +54,7 @@ package lup_pkg;
   localparam int unsigned DescriptorBytes = Users > 8 ? 256 : 128;
   localparam int unsigned DescBeats = DescriptorBytes / (RdDataWidth / 8);
 
-  // H staging ring of the 16-layer build, which feeds its matrix port
+  // H staging ring, beside the Y ring of StagingBytes
   localparam int unsigned HStagingBytes = 16384;
   localparam int unsigned HStagingWords = HStagingBytes / (RdDataWidth / 8);
   localparam int unsigned WrOutstanding = Users > 8 ? 64 : 32;
@@ -76,7 +76,7 @@ package lup_pkg;
       staging_bytes: 32'(StagingBytes),
       llr_queue_entries: 8'(LlrQueueEntries),
       matrix_port: 1'b0,
-      h_staging_bytes: 32'd0,
+      h_staging_bytes: 32'(HStagingBytes),
       wr_data_width: 16'(WrDataWidth)
   };
 
@@ -96,7 +96,7 @@ package lup_pkg;
       staging_bytes: 32'(StagingBytes),
       llr_queue_entries: 8'(LlrQueueEntries),
       matrix_port: 1'b0,
-      h_staging_bytes: 32'd0,
+      h_staging_bytes: 32'(HStagingBytes),
       wr_data_width: 16'(WrDataWidth)
   };
 

@@ -346,7 +346,7 @@ module lup_top
   end
 
   if (int'(Cfg.staging_bytes) != StagingBytes ||
-      int'(Cfg.h_staging_bytes) != (Cfg.matrix_port ? HStagingBytes : 0)) begin : g_bad_cfg_staging
+      int'(Cfg.h_staging_bytes) != HStagingBytes) begin : g_bad_cfg_staging
     $error("lup_top: Cfg staging sizes differ from the package");
   end
 
