@@ -3,6 +3,7 @@ order
 limit
 staging
 credit
+ywalk
 cover
 
 [options]
@@ -14,6 +15,8 @@ staging: mode prove
 staging: depth 2
 credit: mode prove
 credit: depth 1
+ywalk: mode prove
+ywalk: depth 1
 cover: mode cover
 cover: depth 12
 
@@ -22,6 +25,7 @@ order: smtbmc yices
 limit: smtbmc bitwuzla
 staging: smtbmc bitwuzla
 credit: smtbmc yices
+ywalk: smtbmc yices
 cover: smtbmc boolector
 
 [script]
@@ -29,7 +33,8 @@ order: read_slang -D FORMAL -D PROVE_ORDER --top lup_rd_dma lup_pkg.sv lup_skid.
 limit: read_slang -D FORMAL -D PROVE_LIMIT --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_reset_props.sv lup_stream_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
 staging: read_slang -D FORMAL -D PROVE_STAGING --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_reset_props.sv lup_stream_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
 credit: read_slang -D FORMAL -D PROVE_CREDIT --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_reset_props.sv lup_stream_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
-cover: read_slang -D FORMAL --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_reset_props.sv lup_stream_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv
+ywalk: read_slang -D FORMAL -D PROVE_YWALK --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_reset_props.sv lup_rd_dma_job_props.sv lup_rd_dma_walk_props.sv lup_rd_dma_walk_bind.sv
+cover: read_slang -D FORMAL --top lup_rd_dma lup_pkg.sv lup_skid.sv lup_fifo.sv lup_rd_dma_credit.sv lup_rd_dma_walk.sv lup_rd_dma_hwalk.sv lup_rd_dma_split.sv lup_rd_dma_hstream.sv lup_rd_dma.sv lup_reset_props.sv lup_stream_props.sv lup_track_props.sv lup_rd_dma_job_props.sv lup_rd_dma_order_props.sv lup_rd_dma_props.sv lup_rd_dma_bind.sv lup_rd_dma_walk_props.sv lup_rd_dma_walk_bind.sv lup_rd_dma_hstream_props.sv lup_rd_dma_hstream_bind.sv
 prep -top lup_rd_dma
 flatten
 delete -port lup_rd_dma/o:*
@@ -54,3 +59,7 @@ dv/formal/lup_rd_dma_job_props.sv
 dv/formal/lup_rd_dma_order_props.sv
 dv/formal/lup_rd_dma_props.sv
 dv/formal/lup_rd_dma_bind.sv
+dv/formal/lup_rd_dma_walk_props.sv
+dv/formal/lup_rd_dma_walk_bind.sv
+dv/formal/lup_rd_dma_hstream_props.sv
+dv/formal/lup_rd_dma_hstream_bind.sv

@@ -6,8 +6,7 @@ bind lup_rd_dma lup_rd_dma_props #(
   .OrderBits  ($bits(order_in)),
   .TrackBits  ($bits(track_in)),
   .BurstBits  ($bits(ar_in)),
-  .DestBits   ($bits(track_in.stg)),
-  .WalkWithH  (!Cfg.matrix_port)
+  .DestBits   ($bits(track_in.stg))
 ) u_props (
   .clk_i           (clk_i),
   .rst_ni          (rst_ni),

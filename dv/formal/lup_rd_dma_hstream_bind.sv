@@ -1,8 +1,9 @@
 bind lup_rd_dma_hstream lup_rd_dma_hstream_props #(
   .SegCredits(SegCredits),
-  .WalkDepth (WalkDepth),
-  .WalkBits  ($bits(walk_seg)),
-  .OrderBits ($bits(order_in))
+  .WalkDepth(WalkDepth),
+  .WalkBits($bits(walk_seg)),
+  .OrderBits($bits(order_in)),
+  .PairedBasepoints(PairedBasepoints)
 ) u_props (
   .clk_i            (clk_i),
   .rst_ni           (rst_ni),
@@ -17,10 +18,12 @@ bind lup_rd_dma_hstream lup_rd_dma_hstream_props #(
   .walk_run         (u_hwalk.state_q != '0),
   .walk_slot        (u_hwalk.cur_slot_q),
   .walk_group       (u_hwalk.group_q),
+  .walk_set         (u_hwalk.set_q),
   .walk_unit        (u_hwalk.unit_q),
-  .walk_unit_ok     (u_hwalk.unit_q <= u_hwalk.cand_last_unit),
   .walk_started     (u_hwalk.started_q),
   .walk_h_ptr       (u_hwalk.h_ptr_q),
+  .walk_h_set       (u_hwalk.h_set_q),
+  .walk_h_next      (u_hwalk.h_next_q),
   .stg_credit       (u_hwalk.u_credit.words_o),
   .seg_credit       (u_hwalk.u_credit.segs_o),
   .cand_beats       (u_hwalk.cand_beats),

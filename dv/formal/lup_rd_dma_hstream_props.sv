@@ -3,8 +3,9 @@ module lup_rd_dma_hstream_props
 #(
   parameter int unsigned SegCredits = 16,
   parameter int unsigned WalkDepth = 2,
-  parameter int unsigned WalkBits = 79,
-  parameter int unsigned OrderBits = 41,
+  parameter int unsigned WalkBits = 83,
+  parameter int unsigned OrderBits = 45,
+  parameter bit PairedBasepoints = 1'b0,
   parameter int unsigned OrderPtrWidth = $clog2(SegCredits),
   parameter int unsigned WalkPtrWidth = $clog2(WalkDepth)
 ) (
@@ -22,10 +23,12 @@ module lup_rd_dma_hstream_props
   input logic                                      walk_run,
   input slot_t                                     walk_slot,
   input group_t                                    walk_group,
+  input set_t                                      walk_set,
   input logic           [         BpuIdxWidth-1:0] walk_unit,
-  input logic                                      walk_unit_ok,
   input logic           [               Slots-1:0] walk_started,
   input addr_t                                     walk_h_ptr,
+  input addr_t                                     walk_h_set,
+  input addr_t                                     walk_h_next,
   input logic           [         HStgAddrWidth:0] stg_credit,
   input logic           [$clog2(SegCredits+1)-1:0] seg_credit,
   input logic           [       SegBeatsWidth-1:0] cand_beats,
@@ -62,6 +65,7 @@ module lup_rd_dma_hstream_props
   typedef struct packed {
     slot_t                    slot;
     group_t                   group;
+    set_t                     set;
     logic [SymWidth-1:0]      index;
     addr_t                    addr;
     logic [BeatsWidth-1:0]    beats;
@@ -71,6 +75,7 @@ module lup_rd_dma_hstream_props
   typedef struct packed {
     slot_t                    slot;
     group_t                   group;
+    set_t                     set;
     logic [SymWidth-1:0]      index;
     logic [HStgAddrWidth-1:0] base;
     logic [BeatsWidth-1:0]    beats;
@@ -82,6 +87,7 @@ module lup_rd_dma_hstream_props
   typedef struct packed {
     slot_t                    slot;
     group_t                   group;
+    set_t                     set;
     logic [SymWidth-1:0]      index;
     logic [HStgAddrWidth-1:0] base;
     logic [BeatsWidth-1:0]    beats;
@@ -98,17 +104,17 @@ module lup_rd_dma_hstream_props
   function automatic seg_key_t key_of_walk(logic [WalkBits-1:0] bits);
     walk_view_t view;
     view = walk_view_t'(bits);
-    return '{view.slot, view.group, view.index, view.base, view.beats};
+    return '{view.slot, view.group, view.set, view.index, view.base, view.beats};
   endfunction
 
   function automatic seg_key_t key_of_order(logic [OrderBits-1:0] bits);
     order_view_t view;
     view = order_view_t'(bits);
-    return '{view.slot, view.group, view.index, view.base, view.beats};
+    return '{view.slot, view.group, view.set, view.index, view.base, view.beats};
   endfunction
 
   function automatic seg_key_t key_of_seg(seg_t seg);
-    return '{seg.slot, seg.group, seg.index, HStgAddrWidth'(seg.base), seg.beats};
+    return '{seg.slot, seg.group, seg.set, seg.index, HStgAddrWidth'(seg.base), seg.beats};
   endfunction
 
   function automatic words_t beats_of_walk(logic [WalkBits-1:0] bits);
@@ -117,9 +123,9 @@ module lup_rd_dma_hstream_props
     return words_t'(view.beats);
   endfunction
 
-  // a segment holds two beats for each of its columns, at most 16 columns
+  // a segment holds two beats for each column of its one or two basepoints
   function automatic logic beats_ok(logic [BeatsWidth-1:0] beats);
-    return beats != '0 && beats <= BeatsWidth'(2 * Users);
+    return beats != '0 && beats <= BeatsWidth'(2 * Users * (PairedBasepoints ? 2 : 1));
   endfunction
 
   logic seg_done;
@@ -206,9 +212,100 @@ module lup_rd_dma_hstream_props
     .tracked_consistent_o (tracked_consistent)
   );
 
-  // walk order of each slot: basepoint units rise within a group, groups rise by one
+  // Basepoints of a group within its valid lanes, lanes 0, 5, 10 and 15 at stride 5 and lanes
+  // 0 and 15 at stride 15. Paired, a segment is an H frame of up to two basepoints, named 0 or 1.
+  // Otherwise a segment is one basepoint, named by the unit that serves it.
+  function automatic logic [2:0] basepoints(job_ctx_t ctx, group_t group);
+    lane_mask_t valid;
+    valid = (group == ctx.groups - 1'b1) ? ctx.last_mask : '1;
+    if (ctx.stride15) begin
+      return 3'(valid[0]) + 3'(valid[15]);
+    end
+    return 3'(valid[0]) + 3'(valid[5]) + 3'(valid[10]) + 3'(valid[15]);
+  endfunction
+
+  function automatic logic [BpuIdxWidth-1:0] final_unit(job_ctx_t ctx, group_t group);
+    logic [2:0] count;
+    count = basepoints(ctx, group);
+    if (PairedBasepoints) begin
+      return BpuIdxWidth'(!ctx.stride15 && count > 3'd2);
+    end
+    if (ctx.stride15) begin
+      return (count == 3'd2) ? BpuIdxWidth'(Bpus - 1) : '0;
+    end
+    return BpuIdxWidth'(count - 1'b1);
+  endfunction
+
+  function automatic logic unit_valid(job_ctx_t ctx, group_t group, logic [BpuIdxWidth-1:0] unit);
+    if (PairedBasepoints || !ctx.stride15) begin
+      return unit <= final_unit(ctx, group);
+    end
+    return unit == '0 || unit == final_unit(ctx, group);
+  endfunction
+
+  function automatic logic [BpuIdxWidth-1:0] next_unit(job_ctx_t ctx, logic [BpuIdxWidth-1:0] unit);
+    if (!PairedBasepoints && ctx.stride15) begin
+      return BpuIdxWidth'(Bpus - 1);
+    end
+    return unit + 1'b1;
+  endfunction
+
+  // first basepoint of a segment within its group, and its basepoint count
+  function automatic logic [2:0] first_basepoint(job_ctx_t ctx, logic [BpuIdxWidth-1:0] unit);
+    if (PairedBasepoints) begin
+      return {unit[0], 1'b0};
+    end
+    if (ctx.stride15) begin
+      return 3'(unit != '0);
+    end
+    return 3'(unit);
+  endfunction
+
+  function automatic logic [2:0] segment_basepoints(job_ctx_t ctx, group_t group,
+                                                    logic [BpuIdxWidth-1:0] unit);
+    logic [2:0] count;
+    count = basepoints(ctx, group);
+    if (!PairedBasepoints) begin
+      return 3'd1;
+    end
+    if (unit != '0) begin
+      return count - 3'd2;
+    end
+    return (count > 3'd2) ? 3'd2 : count;
+  endfunction
+
+  // set d, basepoint p and column c lie at h_base + d * set_pitch + (p * C + c) * 256, and a
+  // full group holds 4 basepoints at stride 5 and 2 at stride 15
+  function automatic addr_t basepoint_addr(job_ctx_t ctx, group_t group, set_t set,
+                                           logic [2:0] basepoint);
+    logic [15:0] index;
+    addr_t set_offset;
+    index = ((16'(group) << (ctx.stride15 ? 1 : 2)) + 16'(basepoint)) * 16'(ctx.columns);
+    set_offset = '0;
+    for (int b = 0; b < SetWidth; b++) begin
+      if (set[b]) begin
+        set_offset += ctx.set_pitch << b;
+      end
+    end
+    return ctx.h_base + set_offset + (addr_t'(index) << 8);
+  endfunction
+
+  function automatic addr_t segment_addr(job_ctx_t ctx, group_t group, set_t set,
+                                         logic [BpuIdxWidth-1:0] unit);
+    return basepoint_addr(ctx, group, set, first_basepoint(ctx, unit));
+  endfunction
+
+  function automatic logic [BeatsWidth-1:0] segment_beats(job_ctx_t ctx, group_t group,
+                                                          logic [BpuIdxWidth-1:0] unit);
+    return BeatsWidth'(2) * BeatsWidth'(ctx.columns) *
+        BeatsWidth'(segment_basepoints(ctx, group, unit));
+  endfunction
+
+  // walk order of each slot: the segments of a group-segment, then the next set of the group,
+  // then set 0 of the next group
   logic [Slots-1:0] first_q;
   group_t [Slots-1:0] last_group_q;
+  set_t [Slots-1:0] last_set_q;
   logic [Slots-1:0][BpuIdxWidth-1:0] last_unit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -225,60 +322,48 @@ module lup_rd_dma_hstream_props
     end
   end
 
-  // where the last H segment of each slot ended
-  addr_t [Slots-1:0] end_q;
-
   always_ff @(posedge clk_i) begin
     if (walk_valid) begin
       last_group_q[walk_view.slot] <= walk_view.group;
-      last_unit_q[walk_view.slot] <= BpuIdxWidth'(walk_view.index);
-      end_q[walk_view.slot] <= walk_view.addr + addr_t'(walk_view.beats) * addr_t'(RdDataWidth / 8);
+      last_set_q[walk_view.slot]   <= walk_view.set;
+      last_unit_q[walk_view.slot]  <= BpuIdxWidth'(walk_view.index);
     end
   end
 
-  function automatic addr_t next_addr(slot_t slot);
-    return first_q[slot] ? job_ctx_i[slot].h_base : end_q[slot];
-  endfunction
-
-  // an H segment holds two staging words for each of the C = U + K vectors of its basepoint,
-  // and starts where the slot's last one ended
-  logic walk_size_ok;
-  logic walk_addr_ok;
-  logic walker_addr_ok;
-
-  assign walk_size_ok = walk_view.beats == BeatsWidth'(2) * BeatsWidth'(
-      job_ctx_i[walk_view.slot].columns
-  );
-  assign walk_addr_ok = walk_view.addr == next_addr(walk_view.slot);
-  assign walker_addr_ok = !walk_run || walk_h_ptr == next_addr(walk_slot);
-
-  function automatic logic follows(logic first, group_t last_group,
-                                   logic [BpuIdxWidth-1:0] last_unit, group_t group,
+  function automatic logic follows(slot_t slot, group_t group, set_t set,
                                    logic [BpuIdxWidth-1:0] unit);
-    return first ? group == '0 && unit == '0
-        : (group == last_group && unit > last_unit)
-          || (group == last_group + 1'b1 && unit == '0);
+    job_ctx_t ctx;
+    logic next;
+    ctx = job_ctx_i[slot];
+    if (first_q[slot]) begin
+      next = group == '0 && set == '0 && unit == '0;
+    end else if (last_unit_q[slot] != final_unit(ctx, last_group_q[slot])) begin
+      next = group == last_group_q[slot] && set == last_set_q[slot] &&
+          unit == next_unit(ctx, last_unit_q[slot]);
+    end else if ((SetWidth + 1)'(last_set_q[slot]) + 1'b1 < ctx.sets) begin
+      next = group == last_group_q[slot] && set == last_set_q[slot] + 1'b1 && unit == '0;
+    end else begin
+      next = group == last_group_q[slot] + 1'b1 && set == '0 && unit == '0;
+    end
+    return next && group < ctx.groups && (SetWidth + 1)'(set) < ctx.sets && unit_valid(
+        ctx, group, unit
+    );
   endfunction
 
   logic walk_in_order;
   logic walker_consistent;
 
-  assign walk_in_order = follows(
-      first_q[walk_view.slot],
-      last_group_q[walk_view.slot],
-      last_unit_q[walk_view.slot],
-      walk_view.group,
-      BpuIdxWidth'(walk_view.index)
-  ) && walk_view.index < SymWidth'(Bpus) && walk_view.group < job_ctx_i[walk_view.slot].groups;
+  assign walk_in_order = walk_view.index < SymWidth'(Bpus) && follows(
+      walk_view.slot, walk_view.group, walk_view.set, BpuIdxWidth'(walk_view.index)
+  );
 
   // the walker's place agrees with the segments it walked; a started slot it
   // does not serve has walked nothing yet
   always_comb begin
     walker_consistent = 1'b1;
     if (walk_run) begin
-      walker_consistent &= walk_started[walk_slot] && walk_unit_ok &&
-          follows(first_q[walk_slot], last_group_q[walk_slot], last_unit_q[walk_slot], walk_group,
-                  walk_unit) && walk_group < job_ctx_i[walk_slot].groups;
+      walker_consistent &= walk_started[walk_slot] &&
+          follows(walk_slot, walk_group, walk_set, walk_unit);
     end
     for (int s = 0; s < Slots; s++) begin
       if (walk_started[s] && !(walk_run && walk_slot == slot_t'(s))) begin
@@ -286,6 +371,31 @@ module lup_rd_dma_hstream_props
       end
     end
   end
+
+  // each H segment starts at its basepoint in its set and holds two staging words for each of
+  // the C = U + K vectors of its basepoints; the walker's running addresses are those of its
+  // segment, of its group in the set, and of the group's end in set 0
+  logic walk_size_ok;
+  logic walk_addr_ok;
+  logic walker_addr_ok;
+  job_ctx_t walk_ctx;
+  job_ctx_t walker_ctx;
+
+  assign walk_ctx = job_ctx_i[walk_view.slot];
+  assign walker_ctx = job_ctx_i[walk_slot];
+  assign walk_size_ok = walk_view.beats == segment_beats(
+      walk_ctx, walk_view.group, BpuIdxWidth'(walk_view.index)
+  );
+  assign walk_addr_ok = walk_view.addr == segment_addr(
+      walk_ctx, walk_view.group, walk_view.set, BpuIdxWidth'(walk_view.index)
+  );
+  assign walker_addr_ok = !walk_run || (walk_h_ptr == segment_addr(
+      walker_ctx, walk_group, walk_set, walk_unit
+  ) && walk_h_set == basepoint_addr(
+      walker_ctx, walk_group, walk_set, '0
+  ) && (walk_set == '0 || walk_h_next == basepoint_addr(
+      walker_ctx, walk_group, '0, basepoints(walker_ctx, walk_group)
+  )));
 
   // only H segments in the output buffer
   logic queues_consistent;
@@ -297,7 +407,7 @@ module lup_rd_dma_hstream_props
   // is walked
   lup_rd_dma_job_props #(
     .HoldCtx(1'b1),
-    .WithH  (1'b0)
+    .WithH  (1'b1)
   ) u_job (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -340,14 +450,14 @@ module lup_rd_dma_hstream_props
       end
 `endif
 `ifdef PROVE_WALK
-      // each slot's segments are walked in group order, units rising within a group
+      // each slot's segments are walked in group-segment order, none left out
       if (walk_valid) begin
         assert (walk_in_order);
       end
       assert (walker_consistent);
 `endif
 `ifdef PROVE_LAYOUT
-      // each slot's segments hold C vectors and tile its H region in walk order
+      // each slot's segments hold C vectors a basepoint and start at their basepoint's place
       if (walk_valid) begin
         assert (walk_size_ok);
         assert (walk_addr_ok);
@@ -369,7 +479,9 @@ module lup_rd_dma_hstream_props
   always_comb begin
     if (rst_ni) begin
       cover (seg_done && held_q && ahead_q == '0 && key_q.group != '0);
-      cover (walk_valid && walk_view.index == SymWidth'(Bpus - 1));
+      cover (walk_valid && walk_view.index == SymWidth'(PairedBasepoints ? 1 : Bpus - 1));
+      cover (walk_valid && walk_view.set != '0 && walk_view.group != '0
+             && job_ctx_i[walk_view.slot].set_pitch != '0);
       cover (hstg_free_valid_i && reserved_q == words_t'(HStagingWords));
       cover (seg_done && held_q && ahead_q == '0 && key_q.group != '0
              && job_ctx_i[key_q.slot].columns > job_ctx_i[key_q.slot].users);

@@ -43,11 +43,14 @@ module lup_rd_dma_job_props
     end
   end
 
-  // with H the last group's lane mask marks 4, 8, 12 or 16 lanes
+  // With H the last group's lane mask marks 4, 8, 12 or 16 lanes. Set 0 starts at symbol 0,
+  // every start lies below the symbol count, and the set count is the number of starts.
   function automatic logic ctx_in_range(job_ctx_t ctx);
     return ctx.groups != '0 && ctx.nsym != '0 && ctx.users != '0
         && ctx.users <= ctx.columns && ctx.columns <= UserCntWidth'(Users)
-        && (!WithH || ctx.last_mask inside {16'h000f, 16'h00ff, 16'h0fff, 16'hffff});
+        && ctx.set_starts[0] && (16'(ctx.set_starts) >> ctx.nsym) == '0
+        && 32'(ctx.sets) == $countones(ctx.set_starts) &&
+        (!WithH || ctx.last_mask inside {16'h000f, 16'h00ff, 16'h0fff, 16'hffff});
   endfunction
 
 `ifdef FORMAL

@@ -4,12 +4,11 @@ module lup_rd_dma_props
   parameter int unsigned Outstanding = 16,
   parameter int unsigned SegCredits = 32,
   parameter int unsigned WalkDepth = 2,
-  parameter int unsigned WalkBits = 77,
-  parameter int unsigned OrderBits = 40,
+  parameter int unsigned WalkBits = 81,
+  parameter int unsigned OrderBits = 44,
   parameter int unsigned TrackBits = 14,
   parameter int unsigned BurstBits = 52,
   parameter int unsigned DestBits = StgAddrWidth,
-  parameter bit WalkWithH = 1'b1,
   parameter int unsigned TrackPtrWidth = $clog2(Outstanding),
   parameter int unsigned OrderPtrWidth = $clog2(SegCredits),
   parameter int unsigned WalkPtrWidth = $clog2(WalkDepth)
@@ -31,7 +30,7 @@ module lup_rd_dma_props
   input logic                                       seg_ready_i,
   input seg_t                                       seg_o,
   input logic           [                Slots-1:0] walk_started,
-  input logic           [                      2:0] walk_state,
+  input logic           [                      1:0] walk_state,
   input logic           [           StgAddrWidth:0] stg_credit,
   input logic           [ $clog2(SegCredits+1)-1:0] seg_credit,
   // walk queue
@@ -96,6 +95,7 @@ module lup_rd_dma_props
     seg_kind_e               kind;
     slot_t                   slot;
     group_t                  group;
+    set_t                    set;
     logic [SymWidth-1:0]     index;
     addr_t                   addr;
     logic [BeatsWidth-1:0]   beats;
@@ -106,6 +106,7 @@ module lup_rd_dma_props
     seg_kind_e               kind;
     slot_t                   slot;
     group_t                  group;
+    set_t                    set;
     logic [SymWidth-1:0]     index;
     logic [StgAddrWidth-1:0] base;
     logic [BeatsWidth-1:0]   beats;
@@ -130,6 +131,7 @@ module lup_rd_dma_props
     seg_kind_e               kind;
     slot_t                   slot;
     group_t                  group;
+    set_t                    set;
     logic [SymWidth-1:0]     index;
     logic [StgAddrWidth-1:0] base;
     logic [BeatsWidth-1:0]   beats;
@@ -153,13 +155,13 @@ module lup_rd_dma_props
   function automatic seg_key_t key_of_walk(logic [WalkBits-1:0] bits);
     walk_view_t view;
     view = walk_view_t'(bits);
-    return '{view.kind, view.slot, view.group, view.index, view.base, view.beats};
+    return '{view.kind, view.slot, view.group, view.set, view.index, view.base, view.beats};
   endfunction
 
   function automatic seg_key_t key_of_order(logic [OrderBits-1:0] bits);
     order_view_t view;
     view = order_view_t'(bits);
-    return '{view.kind, view.slot, view.group, view.index, view.base, view.beats};
+    return '{view.kind, view.slot, view.group, view.set, view.index, view.base, view.beats};
   endfunction
 
   function automatic logic [LenWidth-1:0] len_of_track(logic [TrackBits-1:0] bits);
@@ -175,7 +177,7 @@ module lup_rd_dma_props
   endfunction
 
   function automatic seg_key_t key_of_seg(seg_t seg);
-    return '{seg.kind, seg.slot, seg.group, seg.index, seg.base, seg.beats};
+    return '{seg.kind, seg.slot, seg.group, seg.set, seg.index, seg.base, seg.beats};
   endfunction
 
   logic ar_done;
@@ -251,7 +253,7 @@ module lup_rd_dma_props
   seg_key_t order_keys[SegCredits];
 
   function automatic logic walk_entry_ok(walk_view_t view);
-    return view.kind inside {SegH, SegY, SegEoj}
+    return view.kind inside {SegY, SegEoj}
         && (view.kind == SegEoj || (view.beats != '0 && view.beats <= BeatsWidth'(32)));
   endfunction
 
@@ -364,9 +366,8 @@ module lup_rd_dma_props
       queues_consistent &= !ar_in_ready && !ar_out_valid;
     end
 
-    // without H the walker only reads Y, so it stays in idle, data and end (0, 5 and 6)
-    segments_consistent = (WalkWithH || walk_state inside {3'd0, 3'd5, 3'd6})
-        && stream_segments_consistent;
+    // the walker has only its idle, data and end states (0, 1 and 2)
+    segments_consistent = walk_state inside {2'd0, 2'd1, 2'd2} && stream_segments_consistent;
 
     splitter_consistent = !split_active || split_view.kind == SegEoj
         || (split_rem != '0 && requested_q < words_t'(split_view.beats)
@@ -498,15 +499,6 @@ module lup_rd_dma_props
     end
   end
 
-  // an H segment with interference vectors handed on, where H shares the stream
-  if (WalkWithH) begin : g_h_cover
-    always_comb begin
-      if (rst_ni) begin
-        cover (seg_done && held_q && ahead_q == '0 && key_q.kind == SegH
-               && job_ctx_i[key_q.slot].columns > job_ctx_i[key_q.slot].users);
-      end
-    end
-  end
 `else
   int unsigned segments_checked = 0;
   int unsigned bursts_checked = 0;

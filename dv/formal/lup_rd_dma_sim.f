@@ -8,3 +8,5 @@ dv/formal/lup_rd_dma_props.sv
 dv/formal/lup_rd_dma_bind.sv
 dv/formal/lup_rd_dma_walk_props.sv
 dv/formal/lup_rd_dma_walk_bind.sv
+dv/formal/lup_rd_dma_hstream_props.sv
+dv/formal/lup_rd_dma_hstream_bind.sv
