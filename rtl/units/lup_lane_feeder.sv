@@ -71,9 +71,12 @@ module lup_lane_feeder
   lane_beat_t                     lane_q;
   lane_vec_t                      lane_data_q;
 
-  // Y ring write, done by the lane path
+  // staging writes of each ring
   logic                           stg_wr_y;
-  logic        [        Bpus-1:0] seq_bpu_done;
+  logic                           stg_wr_h;
+
+  logic                           seq_hold;
+  logic                           seq_frame_busy;
   logic                           seq_wait_valid;
   slot_t                          seq_wait_slot;
   group_t                         seq_wait_group;
@@ -92,10 +95,11 @@ module lup_lane_feeder
     .seg_valid_i       (seg_valid_i),
     .seg_ready_o       (seg_ready_o),
     .seg_i             (seg_i),
-    .bpu_done_i        (seq_bpu_done),
     .half_ready_i      (half_ready_i),
     .llr_credit_valid_i(llr_credit_valid_i),
     .llr_credit_i      (llr_credit_i),
+    .hold_i            (seq_hold),
+    .frame_busy_o      (seq_frame_busy),
     .load_start_o      (load_start),
     .load_word_o       (load_word),
     .load_kind_o       (load_kind),
@@ -168,173 +172,182 @@ module lup_lane_feeder
     .rd_data_o (turn_data)
   );
 
-  // lane output register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_q <= '0;
-    end else begin
-      lane_q.valid    <= beat_valid;
-      lane_q.sof      <= beat_sof;
-      lane_q.eof      <= beat_eof;
-      lane_q.tag      <= beat_valid ? beat_tag : '0;
-      lane_q.eoj      <= beat_eoj;
-      lane_q.eoj_slot <= beat_eoj_slot;
-    end
-  end
+  // H ring, sequencer, load engine and corner turn
+  localparam int unsigned HStagingBanks = 2;
+  localparam int unsigned HStagingBankLsb = 1;
 
-  // lane data, zeroed between frames
-  always_ff @(posedge clk_i) begin
-    lane_data_q <= beat_valid ? turn_data : '0;
-  end
+  logic                           hload_start;
+  logic                           hload_word;
+  logic       [HStgAddrWidth-1:0] hload_base;
+  logic       [ UserCntWidth-1:0] hload_columns;
+  lane_mask_t                     hload_mask;
+  logic                           hload_busy;
+  logic                           hload_done;
+  logic                           hload_done_word;
 
-  always_comb begin
-    lane_o      = lane_q;
-    lane_o.data = lane_data_q;
-  end
+  logic                           hrd_valid;
+  logic       [ StgAddrWidth-1:0] hrd_addr;
+  logic                           hrd_data_valid;
+  logic       [  RdDataWidth-1:0] hrd_data;
 
-  // H frames on the matrix port, or the lane path alone
+  logic                           hturn_valid;
+  logic       [ LaneIdxWidth-1:0] hturn_lane;
+  logic                           hturn_word;
+  lane_vec_t                      hturn_data;
+
+  logic                           hbeat_valid;
+  logic                           hbeat_sof;
+  logic                           hbeat_eof;
+  logic       [  AntIdxWidth-1:0] hbeat_index;
+  frame_tag_t                     hbeat_tag;
+
+  logic                           h_hold;
+  logic                           h_want;
+  logic                           h_frame_busy;
+  logic                           h_issue;
+  slot_t                          h_issue_slot;
+  group_t                         h_issue_group;
+  logic       [        Slots-1:0] h_busy;
+  logic                           h_act;
+
+  assign stg_wr_y = stg_wr_valid_i && !stg_wr_ring_i;
+  assign stg_wr_h = stg_wr_valid_i && stg_wr_ring_i;
+
+  // On the lane path an H frame goes ahead of a Y frame or token that is ready in the same cycle.
+  assign h_hold   = !Cfg.matrix_port && seq_frame_busy;
+  assign seq_hold = !Cfg.matrix_port && (h_want || h_frame_busy);
+
+  lup_lane_feeder_hseq #(
+    .SegQueueDepth(SegQueueDepth),
+    .LanePath     (!Cfg.matrix_port)
+  ) u_hseq (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .job_ctx_i       (job_ctx_i),
+    .job_start_i     (job_start_i),
+    .kill_i          (kill_i),
+    .seg_valid_i     (hseg_valid_i),
+    .seg_ready_o     (hseg_ready_o),
+    .seg_i           (hseg_i),
+    .bpu_done_i      (bpu_done_i),
+    .hold_i          (h_hold),
+    .want_o          (h_want),
+    .frame_busy_o    (h_frame_busy),
+    .load_start_o    (hload_start),
+    .load_word_o     (hload_word),
+    .load_base_o     (hload_base),
+    .load_columns_o  (hload_columns),
+    .load_mask_o     (hload_mask),
+    .load_busy_i     (hload_busy),
+    .load_done_i     (hload_done),
+    .load_done_word_i(hload_done_word),
+    .beat_valid_o    (hbeat_valid),
+    .beat_sof_o      (hbeat_sof),
+    .beat_eof_o      (hbeat_eof),
+    .beat_index_o    (hbeat_index),
+    .beat_tag_o      (hbeat_tag),
+    .issue_o         (h_issue),
+    .issue_slot_o    (h_issue_slot),
+    .issue_group_o   (h_issue_group),
+    .free_valid_o    (hstg_free_valid_o),
+    .free_words_o    (hstg_free_words_o),
+    .busy_o          (h_busy),
+    .act_o           (h_act)
+  );
+
+  // On the matrix port column c sits at word 2c like lane c of a Y frame. On the lane path the
+  // second basepoint's columns follow the first's, as the H frame kind reads them. The walk's
+  // addresses wrap at the H ring's size through the dropped top bit.
+  lup_lane_feeder_load u_hload (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_i        (hload_start),
+    .start_word_i   (hload_word),
+    .start_kind_i   (Cfg.matrix_port ? FrameY : FrameH),
+    .start_base_i   (StgAddrWidth'(hload_base)),
+    .start_columns_i(hload_columns),
+    .start_mask_i   (hload_mask),
+    .busy_o         (hload_busy),
+    .rd_valid_o     (hrd_valid),
+    .rd_addr_o      (hrd_addr),
+    .rd_valid_i     (hrd_data_valid),
+    .turn_valid_o   (hturn_valid),
+    .turn_lane_o    (hturn_lane),
+    .turn_word_o    (hturn_word),
+    .done_o         (hload_done),
+    .done_word_o    (hload_done_word)
+  );
+
+  // Reads step by two words, so the bank is taken from address bit 1 to
+  // alternate the two banks.
+  lup_lane_feeder_staging #(
+    .Banks        (HStagingBanks),
+    .Words        (HStagingWords),
+    .WordAddrWidth(HStgAddrWidth),
+    .BankLsb      (HStagingBankLsb)
+  ) u_hstaging (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .wr_valid_i(stg_wr_h),
+    .wr_addr_i (stg_wr_addr_i[HStgAddrWidth-1:0]),
+    .wr_data_i (stg_wr_data_i),
+    .rd_valid_i(hrd_valid),
+    .rd_addr_i (hrd_addr[HStgAddrWidth-1:0]),
+    .rd_valid_o(hrd_data_valid),
+    .rd_data_o (hrd_data)
+  );
+
+  lup_lane_feeder_turn u_hturn (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .wr_valid_i(hturn_valid),
+    .wr_lane_i (hturn_lane),
+    .wr_word_i (hturn_word),
+    .wr_data_i (hrd_data),
+    .rd_valid_i(hbeat_valid),
+    .rd_index_i(hbeat_index),
+    .rd_mask_i (hbeat_tag.lane_mask),
+    .rd_data_o (hturn_data)
+  );
+
+  assign busy_o = seq_busy | h_busy;
+  assign act_o  = seq_act | h_act;
+
+  logic unused_h_addr;
+  assign unused_h_addr = ^{
+    hrd_addr[StgAddrWidth-1:HStgAddrWidth], stg_wr_addr_i[StgAddrWidth-1:HStgAddrWidth]
+  };
+
+  // H frames on the matrix port, or on the lane path between Y frames
   if (Cfg.matrix_port) begin : g_matrix
-    localparam int unsigned HStagingBanks = 2;
-    localparam int unsigned HStagingBankLsb = 1;
-    localparam int unsigned MxTagWidth = BpuIdxWidth + SlotWidth + GroupWidth;
+    localparam int unsigned MxTagWidth = BpuIdxWidth + SlotWidth + GroupWidth + SetWidth;
 
-    logic                           hload_start;
-    logic                           hload_word;
-    logic       [HStgAddrWidth-1:0] hload_base;
-    logic       [ UserCntWidth-1:0] hload_columns;
-    lane_mask_t                     hload_mask;
-    logic                           hload_busy;
-    logic                           hload_done;
-    logic                           hload_done_word;
-
-    logic                           hrd_valid;
-    logic       [ StgAddrWidth-1:0] hrd_addr;
-    logic                           hrd_data_valid;
-    logic       [  RdDataWidth-1:0] hrd_data;
-
-    logic                           hturn_valid;
-    logic       [ LaneIdxWidth-1:0] hturn_lane;
-    logic                           hturn_word;
-    lane_vec_t                      hturn_data;
-
-    logic                           hbeat_valid;
-    logic                           hbeat_sof;
-    logic                           hbeat_eof;
-    logic       [  AntIdxWidth-1:0] hbeat_index;
-    logic       [  BpuIdxWidth-1:0] hbeat_bpu;
-    slot_t                          hbeat_slot;
-    group_t                         hbeat_group;
-    set_t                           hbeat_set;
-    lane_mask_t                     hbeat_mask;
-
-    logic                           h_issue;
-    slot_t                          h_issue_slot;
-    group_t                         h_issue_group;
-    logic       [        Slots-1:0] h_busy;
-    logic                           h_act;
-
-    mx_beat_t                       mx_q;
-    user_vec_t                      mx_row_q;
-    logic       [   MxTagWidth-1:0] mx_tag;
+    mx_beat_t                   mx_q;
+    user_vec_t                  mx_row_q;
+    logic      [MxTagWidth-1:0] mx_tag;
 
     if (Users > Lanes) begin : g_bad_users
       $error("lup_lane_feeder: %0d users do not fit the %0d columns of an H frame", Users, Lanes);
     end
 
-    assign stg_wr_y     = stg_wr_valid_i && !stg_wr_ring_i;
-    assign seq_bpu_done = '0;
+    // lane output register
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lane_q <= '0;
+      end else begin
+        lane_q.valid    <= beat_valid;
+        lane_q.sof      <= beat_sof;
+        lane_q.eof      <= beat_eof;
+        lane_q.tag      <= beat_valid ? beat_tag : '0;
+        lane_q.eoj      <= beat_eoj;
+        lane_q.eoj_slot <= beat_eoj_slot;
+      end
+    end
 
-    lup_lane_feeder_hseq #(
-      .SegQueueDepth(SegQueueDepth)
-    ) u_hseq (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .job_ctx_i       (job_ctx_i),
-      .job_start_i     (job_start_i),
-      .kill_i          (kill_i),
-      .seg_valid_i     (hseg_valid_i),
-      .seg_ready_o     (hseg_ready_o),
-      .seg_i           (hseg_i),
-      .bpu_done_i      (bpu_done_i),
-      .load_start_o    (hload_start),
-      .load_word_o     (hload_word),
-      .load_base_o     (hload_base),
-      .load_columns_o  (hload_columns),
-      .load_mask_o     (hload_mask),
-      .load_busy_i     (hload_busy),
-      .load_done_i     (hload_done),
-      .load_done_word_i(hload_done_word),
-      .beat_valid_o    (hbeat_valid),
-      .beat_sof_o      (hbeat_sof),
-      .beat_eof_o      (hbeat_eof),
-      .beat_index_o    (hbeat_index),
-      .beat_bpu_o      (hbeat_bpu),
-      .beat_slot_o     (hbeat_slot),
-      .beat_group_o    (hbeat_group),
-      .beat_set_o      (hbeat_set),
-      .beat_mask_o     (hbeat_mask),
-      .issue_o         (h_issue),
-      .issue_slot_o    (h_issue_slot),
-      .issue_group_o   (h_issue_group),
-      .free_valid_o    (hstg_free_valid_o),
-      .free_words_o    (hstg_free_words_o),
-      .busy_o          (h_busy),
-      .act_o           (h_act)
-    );
-
-    // Column c sits at word 2c like lane c of a Y frame. The walk's
-    // addresses wrap at the H ring's size through the dropped top bit.
-    lup_lane_feeder_load u_hload (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (hload_start),
-      .start_word_i   (hload_word),
-      .start_kind_i   (FrameY),
-      .start_base_i   (StgAddrWidth'(hload_base)),
-      .start_columns_i(hload_columns),
-      .start_mask_i   (hload_mask),
-      .busy_o         (hload_busy),
-      .rd_valid_o     (hrd_valid),
-      .rd_addr_o      (hrd_addr),
-      .rd_valid_i     (hrd_data_valid),
-      .turn_valid_o   (hturn_valid),
-      .turn_lane_o    (hturn_lane),
-      .turn_word_o    (hturn_word),
-      .done_o         (hload_done),
-      .done_word_o    (hload_done_word)
-    );
-
-    // Reads step by two words, so the bank is taken from address bit 1 to
-    // alternate the two banks.
-    lup_lane_feeder_staging #(
-      .Banks        (HStagingBanks),
-      .Words        (HStagingWords),
-      .WordAddrWidth(HStgAddrWidth),
-      .BankLsb      (HStagingBankLsb)
-    ) u_hstaging (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .wr_valid_i(stg_wr_valid_i && stg_wr_ring_i),
-      .wr_addr_i (stg_wr_addr_i[HStgAddrWidth-1:0]),
-      .wr_data_i (stg_wr_data_i),
-      .rd_valid_i(hrd_valid),
-      .rd_addr_i (hrd_addr[HStgAddrWidth-1:0]),
-      .rd_valid_o(hrd_data_valid),
-      .rd_data_o (hrd_data)
-    );
-
-    lup_lane_feeder_turn u_hturn (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .wr_valid_i(hturn_valid),
-      .wr_lane_i (hturn_lane),
-      .wr_word_i (hturn_word),
-      .wr_data_i (hrd_data),
-      .rd_valid_i(hbeat_valid),
-      .rd_index_i(hbeat_index),
-      .rd_mask_i (hbeat_mask),
-      .rd_data_o (hturn_data)
-    );
+    // lane data, zeroed between frames
+    always_ff @(posedge clk_i) begin
+      lane_data_q <= beat_valid ? turn_data : '0;
+    end
 
     // matrix port register
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -344,10 +357,10 @@ module lup_lane_feeder
         mx_q.valid <= hbeat_valid;
         mx_q.sof   <= hbeat_sof;
         mx_q.eof   <= hbeat_eof;
-        mx_q.bpu   <= hbeat_valid ? hbeat_bpu : '0;
-        mx_q.slot  <= hbeat_valid ? hbeat_slot : '0;
-        mx_q.group <= hbeat_valid ? hbeat_group : '0;
-        mx_q.set   <= hbeat_valid ? hbeat_set : '0;
+        mx_q.bpu   <= hbeat_valid ? hbeat_tag.bpu_lo : '0;
+        mx_q.slot  <= hbeat_valid ? hbeat_tag.slot : '0;
+        mx_q.group <= hbeat_valid ? hbeat_tag.group : '0;
+        mx_q.set   <= hbeat_valid ? hbeat_tag.set : '0;
       end
     end
 
@@ -363,22 +376,13 @@ module lup_lane_feeder
       mx_o.row = mx_row_q;
     end
 
-    assign mx_tag = {mx_o.bpu, mx_o.slot, mx_o.group};
+    assign mx_tag = {mx_o.bpu, mx_o.slot, mx_o.group, mx_o.set};
 
-    assign busy_o = seq_busy | h_busy;
-    assign act_o  = seq_act | h_act;
-
-    logic unused_matrix;
-    assign unused_matrix = ^{
-      hrd_addr[StgAddrWidth-1:HStgAddrWidth], stg_wr_addr_i[StgAddrWidth-1:HStgAddrWidth]
-    };
+    logic unused_lane_tag;
+    assign unused_lane_tag = ^{hbeat_tag, h_want, h_frame_busy, seq_frame_busy};
 
     // assertions
     // verilog_format: off
-    h_issued_ahead_of_y_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-      h_issue && seq_wait_valid && seq_wait_slot == h_issue_slot &&
-          seq_wait_group < h_issue_group);
-
     mx_frame_whole_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
       mx_o.sof |->
           (mx_o.valid && !mx_o.eof)
@@ -393,87 +397,111 @@ module lup_lane_feeder
     lane_path_y_only_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
       lane_o.valid |-> lane_o.tag.kind == FrameY)
     else $error("H frame on the lane path of the 16-layer build");
-
-    no_h_on_lane_stream_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seg_valid_i |-> seg_i.kind != SegH)
-    else $error("H segment on the Y segment stream");
-
-    h_free_not_more_than_ring_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hstg_free_valid_o |-> hstg_free_words_o <= (HStgAddrWidth + 1)'(HStagingWords));
     // verilog_format: on
 
-`ifndef SYNTHESIS
-    // words of pushed H segments not yet returned, and words written and not yet returned
-    logic [HStgAddrWidth+1:0] h_held_q;
-    logic [HStagingWords-1:0] h_written_q;
-    logic [HStagingWords-1:0] h_freeing;
-    logic [HStgAddrWidth-1:0] h_free_ptr_q;
-
-    always_comb begin
-      for (int w = 0; w < HStagingWords; w++) begin
-        logic [HStgAddrWidth-1:0] distance;
-        distance     = HStgAddrWidth'(w) - h_free_ptr_q;
-        h_freeing[w] = hstg_free_valid_o && ({1'b0, distance} < hstg_free_words_o);
-      end
-    end
-
+  end else begin : g_lane_path
+    // lane output register, Y or H read-out
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        h_held_q     <= '0;
-        h_written_q  <= '0;
-        h_free_ptr_q <= '0;
+        lane_q <= '0;
       end else begin
-        h_held_q <= h_held_q +
-                    ((hseg_valid_i && hseg_ready_o) ? (HStgAddrWidth + 2)'(hseg_i.beats) : '0) -
-                    (hstg_free_valid_o ? (HStgAddrWidth + 2)'(hstg_free_words_o) : '0);
-        h_written_q <= h_written_q & ~h_freeing;
-        if (stg_wr_valid_i && stg_wr_ring_i) begin
-          h_written_q[stg_wr_addr_i[HStgAddrWidth-1:0]] <= 1'b1;
-        end
-        if (hstg_free_valid_o) begin
-          h_free_ptr_q <= h_free_ptr_q + HStgAddrWidth'(hstg_free_words_o);
-        end
+        lane_q.valid    <= beat_valid || hbeat_valid;
+        lane_q.sof      <= beat_sof || hbeat_sof;
+        lane_q.eof      <= beat_eof || hbeat_eof;
+        lane_q.tag      <= beat_valid ? beat_tag : (hbeat_valid ? hbeat_tag : '0);
+        lane_q.eoj      <= beat_eoj;
+        lane_q.eoj_slot <= beat_eoj_slot;
       end
     end
 
-    h_ring_free_of_held_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hstg_free_valid_o |-> (HStgAddrWidth + 2)'(hstg_free_words_o) <= h_held_q)
-    else $error("H ring words returned that were never pushed");
+    // lane data, zeroed between frames
+    always_ff @(posedge clk_i) begin
+      lane_data_q <= beat_valid ? turn_data : (hbeat_valid ? hturn_data : '0);
+    end
 
-    h_ring_balanced_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      h_busy == '0 && !hstg_free_valid_o |-> h_held_q == '0)
-    else $error("H ring words kept after every H segment left");
+    assign mx_o = '0;
 
-    h_read_of_written_word_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hrd_valid |-> h_written_q[hrd_addr[HStgAddrWidth-1:0]])
-    else $error("H ring read of a word that was not written");
-
-    h_write_of_free_word_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stg_wr_valid_i && stg_wr_ring_i |-> !h_written_q[stg_wr_addr_i[HStgAddrWidth-1:0]] ||
-      h_freeing[stg_wr_addr_i[HStgAddrWidth-1:0]])
-    else $error("H ring word written twice without being freed");
-`endif
-
-  end else begin : g_lane_path
-    assign stg_wr_y          = stg_wr_valid_i;
-    assign seq_bpu_done      = bpu_done_i;
-    assign busy_o            = seq_busy;
-    assign act_o             = seq_act;
-
-    assign hstg_free_valid_o = 1'b0;
-    assign hstg_free_words_o = '0;
-    assign hseg_ready_o      = 1'b0;
-    assign mx_o              = '0;
-
-    logic unused_hseg;
-    assign unused_hseg = ^{
-      stg_wr_ring_i, hseg_valid_i, hseg_i, seq_wait_valid, seq_wait_slot, seq_wait_group
-    };
+    // assertions
+    // verilog_format: off
+    one_frame_on_lanes_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(beat_valid && hbeat_valid) && !(beat_eoj && hbeat_valid))
+    else $error("H and Y read-out on the lane path in one cycle");
+    // verilog_format: on
   end
+
+  always_comb begin
+    lane_o      = lane_q;
+    lane_o.data = lane_data_q;
+  end
+
+  // verilog_format: off
+  h_issued_ahead_of_y_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    h_issue && seq_wait_valid && seq_wait_slot == h_issue_slot &&
+        seq_wait_group < h_issue_group);
+
+  no_h_on_lane_stream_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_valid_i |-> seg_i.kind != SegH)
+  else $error("H segment on the Y segment stream");
+
+  h_free_not_more_than_ring_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hstg_free_valid_o |-> hstg_free_words_o <= (HStgAddrWidth + 1)'(HStagingWords));
+  // verilog_format: on
+
+`ifndef SYNTHESIS
+  // words of pushed H segments not yet returned, and words written and not yet returned
+  logic [HStgAddrWidth+1:0] h_held_q;
+  logic [HStagingWords-1:0] h_written_q;
+  logic [HStagingWords-1:0] h_freeing;
+  logic [HStgAddrWidth-1:0] h_free_ptr_q;
+
+  always_comb begin
+    for (int w = 0; w < HStagingWords; w++) begin
+      logic [HStgAddrWidth-1:0] distance;
+      distance     = HStgAddrWidth'(w) - h_free_ptr_q;
+      h_freeing[w] = hstg_free_valid_o && ({1'b0, distance} < hstg_free_words_o);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      h_held_q     <= '0;
+      h_written_q  <= '0;
+      h_free_ptr_q <= '0;
+    end else begin
+      h_held_q <= h_held_q +
+                  ((hseg_valid_i && hseg_ready_o) ? (HStgAddrWidth + 2)'(hseg_i.beats) : '0) -
+                  (hstg_free_valid_o ? (HStgAddrWidth + 2)'(hstg_free_words_o) : '0);
+      h_written_q <= h_written_q & ~h_freeing;
+      if (stg_wr_h) begin
+        h_written_q[stg_wr_addr_i[HStgAddrWidth-1:0]] <= 1'b1;
+      end
+      if (hstg_free_valid_o) begin
+        h_free_ptr_q <= h_free_ptr_q + HStgAddrWidth'(hstg_free_words_o);
+      end
+    end
+  end
+
+  h_ring_free_of_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hstg_free_valid_o |-> (HStgAddrWidth + 2)'(hstg_free_words_o) <= h_held_q)
+  else $error("H ring words returned that were never pushed");
+
+  h_ring_balanced_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    h_busy == '0 && !hstg_free_valid_o |-> h_held_q == '0)
+  else $error("H ring words kept after every H segment left");
+
+  h_read_of_written_word_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hrd_valid |-> h_written_q[hrd_addr[HStgAddrWidth-1:0]])
+  else $error("H ring read of a word that was not written");
+
+  h_write_of_free_word_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stg_wr_h |-> !h_written_q[stg_wr_addr_i[HStgAddrWidth-1:0]] ||
+    h_freeing[stg_wr_addr_i[HStgAddrWidth-1:0]])
+  else $error("H ring word written twice without being freed");
+`endif
 
   // assertions
   // verilog_format: off

@@ -1,7 +1,8 @@
 module lup_lane_feeder_hseq
   import lup_pkg::*;
 #(
-  parameter int unsigned SegQueueDepth = 4
+  parameter int unsigned SegQueueDepth = 4,
+  parameter bit          LanePath      = 1'b0
 ) (
   input  logic                               clk_i,
   input  logic                               rst_ni,
@@ -12,6 +13,9 @@ module lup_lane_feeder_hseq
   output logic                               seg_ready_o,
   input  seg_t                               seg_i,
   input  logic           [         Bpus-1:0] bpu_done_i,
+  input  logic                               hold_i,
+  output logic                               want_o,
+  output logic                               frame_busy_o,
   output logic                               load_start_o,
   output logic                               load_word_o,
   output logic           [HStgAddrWidth-1:0] load_base_o,
@@ -24,11 +28,7 @@ module lup_lane_feeder_hseq
   output logic                               beat_sof_o,
   output logic                               beat_eof_o,
   output logic           [  AntIdxWidth-1:0] beat_index_o,
-  output logic           [  BpuIdxWidth-1:0] beat_bpu_o,
-  output slot_t                              beat_slot_o,
-  output group_t                             beat_group_o,
-  output set_t                               beat_set_o,
-  output lane_mask_t                         beat_mask_o,
+  output frame_tag_t                         beat_tag_o,
   output logic                               issue_o,
   output slot_t                              issue_slot_o,
   output group_t                             issue_group_o,
@@ -40,59 +40,89 @@ module lup_lane_feeder_hseq
 
   localparam int unsigned BeatsWidth = $bits(seg_i.beats);
   localparam int unsigned QueueCntWidth = $clog2(SegQueueDepth + 1);
+  localparam int unsigned BasepointStride = 5;
+  localparam int unsigned HalfLanes = Lanes / 2;
   localparam logic [AntIdxWidth-1:0] LastIndex = AntIdxWidth'(Antennas - 1);
   localparam logic [AntIdxWidth-1:0] HalfIndex = AntIdxWidth'(Antennas / 2);
+  localparam logic [BpuIdxWidth-1:0] LastUnit = BpuIdxWidth'(Bpus - 1);
 
-  // an H segment decoded against its job context
+  typedef struct packed {
+    slot_t  slot;
+    group_t group;
+    set_t   set;
+  } key_t;
+
+  // one H frame: one basepoint on the matrix port, up to two on the lane path
   typedef struct packed {
     logic                     err;
-    slot_t                    slot;
-    group_t                   group;
-    set_t                     set;
-    logic [BpuIdxWidth-1:0]   bpu;
+    key_t                     key;
+    logic [SymWidth-1:0]      index;
     logic [UserCntWidth-1:0]  columns;
+    logic                     stride15;
+    logic                     beamspace;
+    logic                     pair;
+    logic [BpuIdxWidth-1:0]   bpu_lo;
+    logic                     bpu_lo_valid;
+    logic [BpuIdxWidth-1:0]   bpu_hi;
+    logic                     bpu_hi_valid;
+    logic [Bpus-1:0]          targets;
     lane_mask_t               mask;
     logic [HStgAddrWidth-1:0] base;
     logic [BeatsWidth-1:0]    beats;
   } item_t;
 
+  typedef struct packed {
+    group_t                  last_group;
+    lane_mask_t              last_mask;
+    logic [UserCntWidth-1:0] columns;
+    logic                    stride15;
+    logic                    beamspace;
+  } ctx_view_t;
+
   // segment queue
-  logic                                         head_valid;
-  logic                                         pop;
-  seg_t                                         head;
-  logic  [ UserCntWidth-1:0]                    head_columns;
-  item_t                                        head_item;
-  logic                                         unused_head;
-  logic  [        Slots-1:0][ UserCntWidth-1:0] columns_q;
-  logic                                         push;
-  logic  [QueueCntWidth-1:0]                    queue_count;
-  logic  [        Slots-1:0][QueueCntWidth-1:0] queued;
+  logic                                             head_valid;
+  logic                                             pop;
+  seg_t                                             head;
+  ctx_view_t                                        head_ctx;
+  ctx_view_t [        Slots-1:0]                    ctx_q;
+  item_t                                            head_item;
+  logic                                             head_new_segment;
+  logic                                             head_pair;
+  logic                                             unused_head;
+  logic                                             push;
+  logic      [QueueCntWidth-1:0]                    queue_count;
+  logic      [        Slots-1:0][QueueCntWidth-1:0] queued;
+
+  // unit pair alternation of stride-15 group-segments
+  logic                                             pair_q;
+  logic                                             pair_key_valid_q;
+  key_t                                             pair_key_q;
 
   // next frame, word 0 loaded ahead of issue
-  logic                                         nxt_valid_q;
-  item_t                                        nxt_q;
-  logic                                         nxt_loading_q;
-  logic                                         nxt_loaded_q;
+  logic                                             nxt_valid_q;
+  item_t                                            nxt_q;
+  logic                                             nxt_loading_q;
+  logic                                             nxt_loaded_q;
 
-  // frame on the matrix port, word 1 loaded during its first half
-  logic                                         cur_valid_q;
-  logic  [  AntIdxWidth-1:0]                    cur_count_q;
-  item_t                                        cur_q;
-  logic                                         cur_loading_q;
+  // frame on its port, word 1 loaded during its first half
+  logic                                             cur_valid_q;
+  logic      [  AntIdxWidth-1:0]                    cur_count_q;
+  item_t                                            cur_q;
+  logic                                             cur_loading_q;
 
-  logic  [         Bpus-1:0]                    unit_busy_q;
+  logic      [         Bpus-1:0]                    unit_busy_q;
 
-  logic                                         drop_pending;
-  logic                                         port_free;
-  logic                                         region0_free;
-  logic                                         unit_idle;
-  logic                                         drop;
-  logic                                         issue;
-  logic                                         start_word0;
-  logic                                         done_word0;
-  logic                                         done_word1;
-  logic  [   BeatsWidth-1:0]                    free_cur;
-  logic  [   BeatsWidth-1:0]                    free_nxt;
+  logic                                             drop_pending;
+  logic                                             port_free;
+  logic                                             region0_free;
+  logic                                             units_idle;
+  logic                                             drop;
+  logic                                             issue;
+  logic                                             start_word0;
+  logic                                             done_word0;
+  logic                                             done_word1;
+  logic      [   BeatsWidth-1:0]                    free_cur;
+  logic      [   BeatsWidth-1:0]                    free_nxt;
 
   assign push = seg_valid_i && seg_ready_o;
 
@@ -112,31 +142,82 @@ module lup_lane_feeder_hseq
     .count_o    (queue_count)
   );
 
-  // column count of each slot, registered like the lane path's context view
+  // context view of each slot, registered like the Y sequencer's
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      columns_q <= '0;
+      ctx_q <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
-        columns_q[s] <= job_ctx_i[s].columns;
+        ctx_q[s].last_group <= job_ctx_i[s].groups - 1'b1;
+        ctx_q[s].last_mask  <= job_ctx_i[s].last_mask;
+        ctx_q[s].columns    <= job_ctx_i[s].columns;
+        ctx_q[s].stride15   <= job_ctx_i[s].stride15;
+        ctx_q[s].beamspace  <= job_ctx_i[s].beamspace;
       end
     end
   end
 
-  assign head_columns = columns_q[head.slot];
+  assign head_ctx = ctx_q[head.slot];
+
+  // pair of the head's group-segment
+  assign head_new_segment = !pair_key_valid_q || pair_key_q != key_t'{
+          head.slot,
+          head.group,
+          head.set
+      };
+  assign head_pair = head_ctx.stride15 && (head_new_segment ? !pair_q : pair_q);
 
   // decode against the job context
   always_comb begin
-    head_item.err = head.err;
-    head_item.slot = head.slot;
-    head_item.group = head.group;
-    head_item.set = head.set;
-    head_item.bpu = head.index[BpuIdxWidth-1:0];
-    head_item.columns = head_columns;
-    head_item.base = head.base[HStgAddrWidth-1:0];
-    head_item.beats = head.beats;
-    for (int l = 0; l < Lanes; l++) begin
-      head_item.mask[l] = UserCntWidth'(l) < head_columns;
+    lane_mask_t                   group_mask;
+    logic       [       Bpus-1:0] served;
+    logic       [  HalfLanes-1:0] column_mask;
+    logic       [BpuIdxWidth-1:0] lo;
+    logic       [BpuIdxWidth-1:0] hi;
+
+    group_mask = (head.group == head_ctx.last_group) ? head_ctx.last_mask : '1;
+    for (int k = 0; k < Bpus; k++) begin
+      served[k] = group_mask[BasepointStride*k];
+    end
+    for (int c = 0; c < HalfLanes; c++) begin
+      column_mask[c] = UserCntWidth'(c) < head_ctx.columns;
+    end
+
+    // A stride-15 frame names the pair's first unit 0 and its second 3, and pair 1 turns them
+    // into 1 and 2. Lane 15's basepoint is served by the second unit.
+    if (LanePath) begin
+      lo = head_ctx.stride15 ? '0 : {head.index[0], 1'b0};
+      hi = head_ctx.stride15 ? LastUnit : {head.index[0], 1'b1};
+    end else begin
+      lo = head.index[BpuIdxWidth-1:0];
+      hi = lo;
+    end
+
+    head_item              = '0;
+    head_item.err          = head.err;
+    head_item.key          = '{head.slot, head.group, head.set};
+    head_item.index        = head.index;
+    head_item.columns      = head_ctx.columns;
+    head_item.stride15     = head_ctx.stride15;
+    head_item.beamspace    = head_ctx.beamspace;
+    head_item.pair         = head_pair;
+    head_item.bpu_lo       = lo ^ BpuIdxWidth'(head_pair);
+    head_item.bpu_lo_valid = served[lo];
+    head_item.base         = head.base[HStgAddrWidth-1:0];
+    head_item.beats        = head.beats;
+
+    if (LanePath) begin
+      head_item.bpu_hi = hi ^ BpuIdxWidth'(head_pair);
+      head_item.bpu_hi_valid = served[hi];
+      head_item.mask = {served[hi] ? column_mask : '0, served[lo] ? column_mask : '0};
+      head_item.targets      = (Bpus'(served[lo]) << head_item.bpu_lo) |
+                               (Bpus'(served[hi]) << head_item.bpu_hi);
+    end else begin
+      head_item.bpu_lo_valid = 1'b1;
+      head_item.targets      = Bpus'(1) << head_item.bpu_lo;
+      for (int l = 0; l < Lanes; l++) begin
+        head_item.mask[l] = UserCntWidth'(l) < head_ctx.columns;
+      end
     end
   end
 
@@ -145,16 +226,17 @@ module lup_lane_feeder_hseq
   };
 
   // issue conditions
-  assign drop_pending = nxt_valid_q && (nxt_q.err || kill_i[nxt_q.slot]);
+  assign drop_pending = nxt_valid_q && (nxt_q.err || kill_i[nxt_q.key.slot]);
   assign port_free = !cur_valid_q || (cur_count_q == LastIndex);
   assign region0_free = !cur_valid_q || (cur_count_q >= HalfIndex);
-  assign unit_idle = !unit_busy_q[nxt_q.bpu];
+  assign units_idle = (nxt_q.targets & unit_busy_q) == '0;
 
   // Drops wait for the frame ahead to finish its reads so that words are freed in ring order.
   assign drop = drop_pending && !nxt_loading_q && !cur_loading_q;
 
-  assign issue = nxt_valid_q && !drop_pending && nxt_loaded_q && port_free && unit_idle &&
-                 !cur_loading_q && !load_busy_i;
+  assign want_o = nxt_valid_q && !drop_pending && nxt_loaded_q && port_free && units_idle &&
+                  !cur_loading_q && !load_busy_i;
+  assign issue = want_o && !hold_i;
 
   assign start_word0 = nxt_valid_q && !drop_pending && !nxt_loaded_q && !nxt_loading_q &&
                        !cur_loading_q && !load_busy_i && region0_free;
@@ -195,6 +277,21 @@ module lup_lane_feeder_hseq
     end
   end
 
+  // pair alternation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_q           <= 1'b0;
+      pair_key_valid_q <= 1'b0;
+      pair_key_q       <= '0;
+    end else if (pop && head_ctx.stride15) begin
+      pair_q           <= head_pair;
+      pair_key_valid_q <= 1'b1;
+      pair_key_q       <= '{head.slot, head.group, head.set};
+    end else if (job_start_i.valid && job_start_i.slot == pair_key_q.slot) begin
+      pair_key_valid_q <= 1'b0;
+    end
+  end
+
   // read-out
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,26 +325,40 @@ module lup_lane_feeder_hseq
     end
   end
 
+  // frame tag
+  always_comb begin
+    beat_tag_o              = '0;
+    beat_tag_o.kind         = FrameH;
+    beat_tag_o.slot         = cur_q.key.slot;
+    beat_tag_o.group        = cur_q.key.group;
+    beat_tag_o.set          = cur_q.key.set;
+    beat_tag_o.index        = LanePath ? cur_q.index : '0;
+    beat_tag_o.lane_mask    = cur_q.mask;
+    beat_tag_o.stride15     = cur_q.stride15;
+    beat_tag_o.beamspace    = cur_q.beamspace;
+    beat_tag_o.bpu_lo       = cur_q.bpu_lo;
+    beat_tag_o.bpu_lo_valid = cur_q.bpu_lo_valid;
+    beat_tag_o.bpu_hi       = cur_q.bpu_hi;
+    beat_tag_o.bpu_hi_valid = cur_q.bpu_hi_valid;
+    beat_tag_o.pair         = cur_q.pair;
+  end
+
   assign beat_valid_o  = cur_valid_q;
   assign beat_sof_o    = cur_valid_q && (cur_count_q == '0);
   assign beat_eof_o    = cur_valid_q && (cur_count_q == LastIndex);
   assign beat_index_o  = cur_count_q;
-  assign beat_bpu_o    = cur_q.bpu;
-  assign beat_slot_o   = cur_q.slot;
-  assign beat_group_o  = cur_q.group;
-  assign beat_set_o    = cur_q.set;
-  assign beat_mask_o   = cur_q.mask;
+  assign frame_busy_o  = cur_valid_q && (cur_count_q != LastIndex);
 
   assign issue_o       = issue;
-  assign issue_slot_o  = nxt_q.slot;
-  assign issue_group_o = nxt_q.group;
+  assign issue_slot_o  = nxt_q.key.slot;
+  assign issue_group_o = nxt_q.key.group;
 
   // basepoint units marked busy from H issue to done
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unit_busy_q <= '0;
     end else begin
-      unit_busy_q <= (unit_busy_q & ~bpu_done_i) | (issue ? Bpus'(1) << nxt_q.bpu : '0);
+      unit_busy_q <= (unit_busy_q & ~bpu_done_i) | (issue ? nxt_q.targets : '0);
     end
   end
 
@@ -276,8 +387,8 @@ module lup_lane_feeder_hseq
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      busy_o[s] = (queued[s] != '0) || (nxt_valid_q && nxt_q.slot == slot_t'(s)) ||
-                  (cur_valid_q && cur_q.slot == slot_t'(s));
+      busy_o[s] = (queued[s] != '0) || (nxt_valid_q && nxt_q.key.slot == slot_t'(s)) ||
+                  (cur_valid_q && cur_q.key.slot == slot_t'(s));
     end
   end
 
@@ -311,11 +422,22 @@ module lup_lane_feeder_hseq
 
   seg_beats_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push |-> seg_i.beats != '0 && seg_i.beats <= BeatsWidth'(2 * Users))
-  else $error("H segment larger than one column per user");
+    push |-> seg_i.beats != '0 && seg_i.beats <= BeatsWidth'((LanePath ? 4 : 2) * Users))
+  else $error("H segment larger than one column per user and basepoint");
+
+  stride15_units_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid && head_ctx.stride15 |->
+    head.index == '0 || (!LanePath && head.index == SymWidth'(LastUnit)))
+  else $error("stride-15 H segment for a unit other than the first or last");
+
+  first_unit_served_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) nxt_valid_q |-> nxt_q.bpu_lo_valid)
+  else $error("H frame without its first basepoint");
 
   h_unit_idle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> !unit_busy_q[nxt_q.bpu])
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue |-> (nxt_q.targets & unit_busy_q) == '0)
   else $error("H frame issued to a busy basepoint unit");
 
   done_from_busy_unit_a :
@@ -334,7 +456,7 @@ module lup_lane_feeder_hseq
 
   one_frame_on_port_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> port_free)
-  else $error("H frame issued while another one holds the matrix port");
+  else $error("H frame issued while another one holds its port");
 
   word1_in_time_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -352,14 +474,15 @@ module lup_lane_feeder_hseq
 
   head_context_current_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    head_valid |-> head_columns == job_ctx_i[head.slot].columns)
+    head_valid |-> head_ctx.columns == job_ctx_i[head.slot].columns &&
+    head_ctx.stride15 == job_ctx_i[head.slot].stride15)
   else $error("H segment decoded against a context that changed in the cycle before");
 
   next_columns_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     nxt_valid_q |-> nxt_q.columns != '0 && nxt_q.columns <= UserCntWidth'(Users) &&
-    nxt_q.beats == BeatsWidth'(2 * nxt_q.columns))
-  else $error("H segment size does not match the job's column count");
+    nxt_q.beats == BeatsWidth'((nxt_q.bpu_hi_valid ? 4 : 2) * nxt_q.columns))
+  else $error("H frame size does not match the job's column count");
 `endif
 
 endmodule

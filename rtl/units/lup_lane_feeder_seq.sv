@@ -12,10 +12,11 @@ module lup_lane_feeder_seq
   input  logic                              seg_valid_i,
   output logic                              seg_ready_o,
   input  seg_t                              seg_i,
-  input  logic           [        Bpus-1:0] bpu_done_i,
   input  bpu_halves_t    [        Bpus-1:0] half_ready_i,
   input  logic                              llr_credit_valid_i,
   input  logic           [UserCntWidth-1:0] llr_credit_i,
+  input  logic                              hold_i,
+  output logic                              frame_busy_o,
   output logic                              load_start_o,
   output logic                              load_word_o,
   output frame_kind_e                       load_kind_o,
@@ -45,14 +46,13 @@ module lup_lane_feeder_seq
   localparam int unsigned QueueCntWidth = $clog2(SegQueueDepth + 1);
   localparam int unsigned CreditWidth = $bits(Cfg.llr_queue_entries);
   localparam int unsigned BasepointStride = 5;
-  localparam int unsigned HalfLanes = Lanes / 2;
   localparam int unsigned Halves = 2;
   localparam logic [AntIdxWidth-1:0] LastIndex = AntIdxWidth'(Antennas - 1);
   localparam logic [AntIdxWidth-1:0] HalfIndex = AntIdxWidth'(Antennas / 2);
 
   typedef logic [CreditWidth-1:0] credit_t;
 
-  // a segment decoded against its job context
+  // a segment decoded against its job context, with the units of either stride-15 pair
   typedef struct packed {
     seg_kind_e               kind;
     logic                    err;
@@ -62,6 +62,7 @@ module lup_lane_feeder_seq
     logic [StgAddrWidth-1:0] base;
     logic [BeatsWidth-1:0]   beats;
     logic [Bpus-1:0]         targets;
+    logic [Bpus-1:0]         pair_targets;
   } item_t;
 
   // the job context fields that shape a frame
@@ -69,6 +70,7 @@ module lup_lane_feeder_seq
     group_t                  last_group;
     lane_mask_t              last_mask;
     logic [SymWidth-1:0]     last_index;
+    logic [MaxSymbols-1:0]   set_starts;
     logic [UserCntWidth-1:0] users;
     logic [UserCntWidth-1:0] columns;
     logic                    stride15;
@@ -76,63 +78,45 @@ module lup_lane_feeder_seq
   } ctx_view_t;
 
   function automatic item_t decode(seg_t seg, ctx_view_t ctx);
-    item_t                        item;
-    lane_mask_t                   group_mask;
-    logic       [       Bpus-1:0] served;
-    logic       [  HalfLanes-1:0] column_mask;
-    logic       [BpuIdxWidth-1:0] lo;
-    logic       [BpuIdxWidth-1:0] hi;
-    logic                         lo_valid;
-    logic                         hi_valid;
+    item_t                   item;
+    lane_mask_t              group_mask;
+    logic       [  Bpus-1:0] served;
+    logic       [SymWidth:0] next_index;
+    logic                    set_ends;
 
     group_mask = (seg.group == ctx.last_group) ? ctx.last_mask : '1;
 
-    // unit k serves the basepoint at lane 5k, units 1 and 2 idle at stride 15
+    // unit k serves the basepoint at lane 5k
     for (int k = 0; k < Bpus; k++) begin
-      served[k] = group_mask[BasepointStride*k] && (!ctx.stride15 || k == 0 || k == Bpus - 1);
+      served[k] = group_mask[BasepointStride*k];
     end
 
-    for (int c = 0; c < HalfLanes; c++) begin
-      column_mask[c] = UserCntWidth'(c) < ctx.columns;
-    end
+    next_index = {1'b0, seg.index} + 1'b1;
+    set_ends = next_index < (SymWidth + 1)'(MaxSymbols) && ctx.set_starts[next_index[SymWidth-1:0]];
 
-    if (ctx.stride15) begin
-      lo = '0;
-      hi = BpuIdxWidth'(Bpus - 1);
-    end else begin
-      lo = {seg.index[0], 1'b0};
-      hi = {seg.index[0], 1'b1};
-    end
-    lo_valid           = served[lo];
-    hi_valid           = served[hi];
-
-    item               = '0;
-    item.kind          = seg.kind;
-    item.err           = seg.err;
-    item.users         = ctx.users;
-    item.columns       = ctx.columns;
-    item.base          = seg.base;
-    item.beats         = seg.beats;
-    item.tag.slot      = seg.slot;
-    item.tag.group     = seg.group;
-    item.tag.set       = seg.set;
-    item.tag.index     = seg.index;
-    item.tag.stride15  = ctx.stride15;
+    item = '0;
+    item.kind = seg.kind;
+    item.err = seg.err;
+    item.users = ctx.users;
+    item.columns = ctx.columns;
+    item.base = seg.base;
+    item.beats = seg.beats;
+    item.tag.kind = FrameY;
+    item.tag.slot = seg.slot;
+    item.tag.group = seg.group;
+    item.tag.set = seg.set;
+    item.tag.index = seg.index;
+    item.tag.stride15 = ctx.stride15;
     item.tag.beamspace = ctx.beamspace;
+    item.tag.lane_mask = group_mask;
+    item.tag.last = (seg.index == ctx.last_index) || set_ends;
 
-    if (seg.kind == SegY) begin
-      item.tag.kind      = FrameY;
-      item.tag.lane_mask = group_mask;
-      item.tag.last      = (seg.index == ctx.last_index);
-      item.targets       = served;
+    // at stride 15 lane 15 takes the pair's second unit, 3 or 2
+    if (ctx.stride15) begin
+      item.targets      = {served[Bpus-1], 2'b00, 1'b1};
+      item.pair_targets = {1'b0, served[Bpus-1], 1'b1, 1'b0};
     end else begin
-      item.tag.kind         = FrameH;
-      item.tag.lane_mask    = {hi_valid ? column_mask : '0, lo_valid ? column_mask : '0};
-      item.tag.bpu_lo       = lo;
-      item.tag.bpu_lo_valid = lo_valid;
-      item.tag.bpu_hi       = hi;
-      item.tag.bpu_hi_valid = hi_valid;
-      item.targets          = (Bpus'(lo_valid) << lo) | (Bpus'(hi_valid) << hi);
+      item.targets = served;
     end
     return item;
   endfunction
@@ -164,7 +148,6 @@ module lup_lane_feeder_seq
   logic                                              tok_valid_q;
   slot_t                                             tok_slot_q;
 
-  logic       [         Bpus-1:0]                    unit_busy_q;
   logic       [         Bpus-1:0]                    half_match_q;
   credit_t                                           credit_q;
 
@@ -172,7 +155,8 @@ module lup_lane_feeder_seq
   logic                                              nxt_drop_pending;
   logic                                              act_free;
   logic                                              region0_free;
-  logic                                              units_idle;
+  logic                                              halves_first;
+  logic                                              halves_second;
   logic                                              halves_ok;
   logic                                              credit_ok;
   logic                                              drop;
@@ -212,6 +196,7 @@ module lup_lane_feeder_seq
       ctx_d[s].last_group = job_ctx_i[s].groups - 1'b1;
       ctx_d[s].last_mask  = job_ctx_i[s].last_mask;
       ctx_d[s].last_index = job_ctx_i[s].nsym - 1'b1;
+      ctx_d[s].set_starts = job_ctx_i[s].set_starts;
       ctx_d[s].users      = job_ctx_i[s].users;
       ctx_d[s].columns    = job_ctx_i[s].columns;
       ctx_d[s].stride15   = job_ctx_i[s].stride15;
@@ -234,19 +219,19 @@ module lup_lane_feeder_seq
   assign nxt_drop_pending = nxt_frame && (nxt_q.err || kill_i[nxt_q.tag.slot]);
   assign act_free = !cur_valid_q || (cur_count_q == LastIndex);
   assign region0_free = !cur_valid_q || (cur_count_q >= HalfIndex);
-  assign units_idle = (nxt_q.targets & unit_busy_q) == '0;
-  assign halves_ok = (nxt_q.targets & ~half_match_q) == '0;
+  assign halves_first = (nxt_q.targets & ~half_match_q) == '0;
+  assign halves_second = nxt_q.tag.stride15 && (nxt_q.pair_targets & ~half_match_q) == '0;
+  assign halves_ok = halves_first || halves_second;
   assign credit_ok = credit_q >= credit_t'(nxt_q.users);
 
   // Drops wait for the frame ahead to finish its reads so that words are freed in ring order.
   assign drop = nxt_drop_pending && !nxt_loading_q && !cur_loading_q;
 
   assign issue_frame = nxt_frame && !nxt_drop_pending && nxt_loaded_q && act_free &&
-                       !cur_loading_q && !load_busy_i &&
-                       ((nxt_q.kind == SegH) ? units_idle : (halves_ok && credit_ok));
+                       !cur_loading_q && !load_busy_i && !hold_i && halves_ok && credit_ok;
 
   assign issue_token = nxt_valid_q && (nxt_q.kind == SegEoj) && act_free && !cur_loading_q &&
-                       (credit_q != '0);
+                       !hold_i && (credit_q != '0);
 
   assign start_word0 = nxt_frame && !nxt_drop_pending && !nxt_loaded_q && !nxt_loading_q &&
                        !cur_loading_q && !load_busy_i && region0_free;
@@ -259,7 +244,7 @@ module lup_lane_feeder_seq
   // word 0 ahead of issue, word 1 from the issue cycle on
   assign load_start_o = start_word0 || issue_frame;
   assign load_word_o = issue_frame;
-  assign load_kind_o = nxt_q.tag.kind;
+  assign load_kind_o = FrameY;
   assign load_base_o = nxt_q.base;
   assign load_columns_o = nxt_q.columns;
   assign load_mask_o = nxt_q.tag.lane_mask;
@@ -297,11 +282,13 @@ module lup_lane_feeder_seq
       cur_beats_q   <= '0;
       cur_loading_q <= 1'b0;
     end else if (issue_frame) begin
-      cur_valid_q   <= 1'b1;
-      cur_count_q   <= '0;
-      cur_tag_q     <= nxt_q.tag;
-      cur_beats_q   <= nxt_q.beats;
-      cur_loading_q <= 1'b1;
+      cur_valid_q    <= 1'b1;
+      cur_count_q    <= '0;
+      cur_tag_q      <= nxt_q.tag;
+      // Only the pair that took the group-segment's H frames can hold its matrices.
+      cur_tag_q.pair <= !halves_first;
+      cur_beats_q    <= nxt_q.beats;
+      cur_loading_q  <= 1'b1;
     end else begin
       if (cur_valid_q) begin
         cur_count_q <= cur_count_q + 1'b1;
@@ -334,21 +321,12 @@ module lup_lane_feeder_seq
   assign beat_tag_o      = cur_tag_q;
   assign beat_eoj_o      = tok_valid_q;
   assign beat_eoj_slot_o = tok_slot_q;
+  assign frame_busy_o    = cur_valid_q && (cur_count_q != LastIndex);
 
   // Y frame waiting for issue
   assign wait_valid_o    = nxt_valid_q && (nxt_q.kind == SegY);
   assign wait_slot_o     = nxt_q.tag.slot;
   assign wait_group_o    = nxt_q.tag.group;
-
-  // basepoint units marked busy from H issue to done
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      unit_busy_q <= '0;
-    end else begin
-      unit_busy_q <= (unit_busy_q & ~bpu_done_i) |
-                     ((issue_frame && nxt_q.kind == SegH) ? nxt_q.targets : '0);
-    end
-  end
 
   // A new next item sees a stale match for one cycle only, and it cannot issue before its
   // word 0 is loaded, which takes longer.
@@ -360,7 +338,8 @@ module lup_lane_feeder_seq
         half_match_q[k] <= 1'b0;
         for (int h = 0; h < Halves; h++) begin
           if (half_ready_i[k][h].valid && half_ready_i[k][h].slot == nxt_q.tag.slot &&
-              half_ready_i[k][h].group == nxt_q.tag.group) begin
+              half_ready_i[k][h].group == nxt_q.tag.group &&
+              half_ready_i[k][h].set == nxt_q.tag.set) begin
             half_match_q[k] <= 1'b1;
           end
         end
@@ -371,7 +350,7 @@ module lup_lane_feeder_seq
   // LLR queue credit
   always_comb begin
     credit_take = '0;
-    if (issue_frame && nxt_q.kind == SegY) begin
+    if (issue_frame) begin
       credit_take = credit_t'(nxt_q.users);
     end else if (issue_token) begin
       credit_take = credit_t'(1);
@@ -451,21 +430,18 @@ module lup_lane_feeder_seq
 
   seg_kind_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seg_valid_i |-> seg_i.kind inside {SegH, SegY, SegEoj});
+    seg_valid_i |-> seg_i.kind inside {SegY, SegEoj})
+  else $error("H segment on the Y segment stream");
 
   seg_ring_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push && seg_i.beats != '0 |-> seg_i.base == ring_next_q)
   else $error("segment not contiguous with the one before it in the staging ring");
 
-  h_unit_idle_a :
+  one_pair_ready_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_frame && nxt_q.kind == SegH |-> (nxt_q.targets & unit_busy_q) == '0)
-  else $error("H frame issued to a busy basepoint unit");
-
-  done_from_busy_unit_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (bpu_done_i & ~unit_busy_q) == '0)
-  else $error("done from a basepoint unit that was given no H frame");
+    issue_frame |-> !(halves_first && halves_second))
+  else $error("matrices of one group-segment ready in both unit pairs");
 
   credit_not_negative_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_take <= credit_q)
