@@ -1,7 +1,7 @@
 module lup_ipu_props
   import lup_pkg::*;
 #(
-  parameter int unsigned HalfBits = 2 + SlotWidth + GroupWidth
+  parameter int unsigned HalfBits = 2 + SlotWidth + GroupWidth + SetWidth
 ) (
   input logic                                         clk_i,
   input logic                                         rst_ni,
@@ -20,7 +20,7 @@ module lup_ipu_props
 );
 
   localparam int unsigned Halves = 2;
-  localparam int unsigned TagBits = SlotWidth + GroupWidth;
+  localparam int unsigned TagBits = SlotWidth + GroupWidth + SetWidth;
   localparam logic [1:0] Free = 2'd0;
   localparam logic [1:0] Filling = 2'd1;
   localparam logic [1:0] Ready = 2'd2;

@@ -60,6 +60,7 @@ module lup_ipu
     half_state_e state;
     slot_t       slot;
     group_t      group;
+    set_t        set;
   } half_t;
 
   // Each lane blends a fixed pair of units with one of two fixed weights, so the weighting is a
@@ -80,11 +81,18 @@ module lup_ipu
     return (lane == Lanes - 1) ? unit_idx_t'(Bpus - 1) : unit_idx_t'(lane / ShortStride + 1);
   endfunction
 
-  function automatic unit_idx_t long_lower(int unsigned lane);
-    return (lane == Lanes - 1) ? unit_idx_t'(Bpus - 1) : '0;
+  // stride-15 unit pairs {0, 3} and {1, 2}
+  function automatic unit_idx_t pair_first(logic pair);
+    return pair ? unit_idx_t'(1) : unit_idx_t'(0);
   endfunction
 
-  localparam unit_idx_t LongUpper = unit_idx_t'(Bpus - 1);
+  function automatic unit_idx_t pair_second(logic pair);
+    return pair ? unit_idx_t'(Bpus - 2) : unit_idx_t'(Bpus - 1);
+  endfunction
+
+  function automatic unit_idx_t long_lower(int unsigned lane, logic pair);
+    return (lane == Lanes - 1) ? pair_second(pair) : pair_first(pair);
+  endfunction
 
   function automatic frame_blend_t lane_blend(logic stride15, lane_mask_t lane_mask);
     frame_blend_t modes;
@@ -103,10 +111,16 @@ module lup_ipu
     return modes;
   endfunction
 
-  function automatic logic [Bpus-1:0] units_needed(logic stride15, lane_mask_t lane_mask);
+  function automatic logic [Bpus-1:0] units_needed(logic stride15, logic pair,
+                                                   lane_mask_t lane_mask);
     logic [Bpus-1:0] wanted;
     for (int k = 0; k < Bpus; k++) begin
-      wanted[k] = lane_mask[ShortStride*k] && (!stride15 || k == 0 || k == Bpus - 1);
+      if (stride15) begin
+        wanted[k] = (unit_idx_t'(k) == pair_first(pair) && lane_mask[0]) ||
+            (unit_idx_t'(k) == pair_second(pair) && lane_mask[Lanes-1]);
+      end else begin
+        wanted[k] = lane_mask[ShortStride*k];
+      end
     end
     return wanted;
   endfunction
@@ -139,14 +153,15 @@ module lup_ipu
 
   assign row     = in_q.sof ? '0 : row_q;
   assign y_frame = in_q.valid && in_q.tag.kind == FrameY;
-  assign needed  = units_needed(in_q.tag.stride15, in_q.tag.lane_mask);
+  assign needed  = units_needed(in_q.tag.stride15, in_q.tag.pair, in_q.tag.lane_mask);
 
   always_comb begin
     for (int k = 0; k < Bpus; k++) begin
       for (int h = 0; h < Halves; h++) begin
         match[k][h] = y_frame && needed[k] &&
                       (half_q[k][h].state == HalfReady || half_q[k][h].state == HalfInUse) &&
-                      half_q[k][h].slot == in_q.tag.slot && half_q[k][h].group == in_q.tag.group;
+                      half_q[k][h].slot == in_q.tag.slot && half_q[k][h].group == in_q.tag.group &&
+                      half_q[k][h].set == in_q.tag.set;
       end
     end
   end
@@ -213,6 +228,7 @@ module lup_ipu
           half_q[k][fill_half[k]].state <= HalfFilling;
           half_q[k][fill_half[k]].slot  <= bpu_i[k].slot;
           half_q[k][fill_half[k]].group <= bpu_i[k].group;
+          half_q[k][fill_half[k]].set   <= bpu_i[k].set;
           fill_half_q[k]                <= fill_half[k];
         end
         if (bpu_i[k].row_valid) begin
@@ -258,6 +274,7 @@ module lup_ipu
                                    half_q[k][h].state == HalfInUse;
         half_ready_o[k][h].slot = half_q[k][h].slot;
         half_ready_o[k][h].group = half_q[k][h].group;
+        half_ready_o[k][h].set = half_q[k][h].set;
         if (half_q[k][h].state != HalfFree) begin
           busy_o[half_q[k][h].slot] = 1'b1;
         end
@@ -270,6 +287,7 @@ module lup_ipu
   logic [AntIdxWidth-1:0] s1_row_q;
   logic [Bpus-1:0][Halves-1:0] s1_match_q;
   logic s1_stride15_q;
+  logic s1_pair_q;
   frame_blend_t s1_blend_q;
   user_vec_t [Bpus-1:0] unit_row;
   term_t [Bpus-1:0] unit_term_s1_q;
@@ -280,6 +298,7 @@ module lup_ipu
       s1_row_q      <= '0;
       s1_match_q    <= '0;
       s1_stride15_q <= 1'b0;
+      s1_pair_q     <= 1'b0;
       s1_blend_q    <= '0;
     end else begin
       s1_q       <= in_q;
@@ -287,6 +306,7 @@ module lup_ipu
       s1_match_q <= match;
       if (in_q.valid && in_q.sof) begin
         s1_stride15_q <= in_q.tag.stride15;
+        s1_pair_q     <= in_q.tag.pair;
         s1_blend_q    <= lane_blend(in_q.tag.stride15, in_q.tag.lane_mask);
       end
     end
@@ -336,8 +356,8 @@ module lup_ipu
       for (int l = 0; l < Lanes; l++) begin
         user_vec_t lower;
         user_vec_t upper;
-        lower = s1_stride15_q ? unit_row[long_lower(l)] : unit_row[short_lower(l)];
-        upper = s1_stride15_q ? unit_row[LongUpper] : unit_row[short_upper(l)];
+        lower = s1_stride15_q ? unit_row[long_lower(l, s1_pair_q)] : unit_row[short_lower(l)];
+        upper = s1_stride15_q ? unit_row[pair_second(s1_pair_q)] : unit_row[short_upper(l)];
         s2_blend_q[l] <= s1_blend_q[l];
         s2_base_q[l]  <= lower;
         for (int u = 0; u < Users; u++) begin
@@ -487,8 +507,10 @@ module lup_ipu
     for (int l = 0; l < Lanes; l++) begin
       term_t lower;
       term_t upper;
-      lower = s1_stride15_q ? unit_term_s1_q[long_lower(l)] : unit_term_s1_q[short_lower(l)];
-      upper = s1_stride15_q ? unit_term_s1_q[LongUpper] : unit_term_s1_q[short_upper(l)];
+      lower = s1_stride15_q ? unit_term_s1_q[long_lower(l, s1_pair_q)] :
+          unit_term_s1_q[short_lower(l)];
+      upper = s1_stride15_q ? unit_term_s1_q[pair_second(s1_pair_q)] :
+          unit_term_s1_q[short_upper(l)];
       term_base_s2_q[l] <= lower;
       term_diff_s2_q[l].inv_bias <= TermDiffWidth'(upper.inv_bias) - TermDiffWidth'(lower.inv_bias);
       term_diff_s2_q[l].sinr <= TermDiffWidth'(upper.sinr) - TermDiffWidth'(lower.sinr);

@@ -247,6 +247,8 @@ module tb;
     tag.kind = kind;
     tag.slot = slot_t'(g.slot);
     tag.group = group_t'(g.group);
+    tag.set = '0;
+    tag.pair = 1'b0;
     tag.index = SymWidth'(symbol);
     tag.lane_mask = g.lane_mask;
     tag.last = last;
