@@ -4,6 +4,7 @@ module tb;
   localparam int unsigned Jobs = 48;
   localparam int unsigned MaxGroups = 3;
   localparam int unsigned MaxSymbols = 3;
+  localparam int unsigned MaxSets = 13;
   localparam int unsigned FrameCycles = Antennas;
   localparam int unsigned DrainCycles = 8;
   localparam int unsigned TimeoutCycles = 400000;
@@ -12,7 +13,10 @@ module tb;
     slot_t slot;
     int unsigned groups;
     int unsigned symbols;
+    int unsigned sets;
     bit stride15;
+    bit first_pair;
+    lane_mask_t last_mask;
     bit kill;
     bit kill_ready;
     int unsigned kill_at;
@@ -43,6 +47,8 @@ module tb;
   int unsigned seen_use = 0;
   int unsigned seen_use_end = 0;
   int unsigned seen_ready_end = 0;
+  int unsigned seen_pair_reads = 0;
+  int unsigned seen_set_ends = 0;
 
   lup_ipu u_dut (
     .clk_i       (clk),
@@ -78,39 +84,69 @@ module tb;
     return $urandom_range(99) < percent;
   endfunction
 
-  function automatic bit unit_serves(int unsigned k, int unsigned j);
-    return !jobs[j].stride15 || k == 0 || k == Bpus - 1;
+  // group-segments alternate between the stride-15 pairs {0, 3} and {1, 2}
+  function automatic bit segment_pair(int unsigned j, int unsigned g, int unsigned d);
+    return jobs[j].stride15 && (jobs[j].first_pair ^ ((g * jobs[j].sets + d) % 2 == 1));
   endfunction
 
-  function automatic bit halves_ready(int unsigned j, int unsigned g);
+  function automatic lane_mask_t group_mask(int unsigned j, int unsigned g);
+    return g == jobs[j].groups - 1 ? jobs[j].last_mask : '1;
+  endfunction
+
+  function automatic bit unit_serves(int unsigned k, int unsigned j, int unsigned g,
+                                     int unsigned d);
+    lane_mask_t mask = group_mask(j, g);
+    if (!jobs[j].stride15) begin
+      return mask[5*k];
+    end
+    if (segment_pair(j, g, d)) begin
+      return (k == 1 && mask[0]) || (k == 2 && mask[Lanes-1]);
+    end
+    return (k == 0 && mask[0]) || (k == 3 && mask[Lanes-1]);
+  endfunction
+
+  function automatic bit half_tagged(int unsigned k, int unsigned h, int unsigned j, int unsigned g,
+                                     int unsigned d);
+    return half_ready[k][h].valid && half_ready[k][h].slot == jobs[j].slot &&
+        half_ready[k][h].group == group_t'(g) && half_ready[k][h].set == set_t'(d);
+  endfunction
+
+  function automatic bit halves_ready(int unsigned j, int unsigned g, int unsigned d);
     for (int k = 0; k < Bpus; k++) begin
-      if (unit_serves(
-              k, j
-          ) && !(half_ready[k][0].valid && half_ready[k][0].slot == jobs[j].slot &&
-                 half_ready[k][0].group == group_t'(g)) &&
-              !(half_ready[k][1].valid && half_ready[k][1].slot == jobs[j].slot &&
-                half_ready[k][1].group == group_t'(g))) begin
+      bit found = half_tagged(k, 0, j, g, d) || half_tagged(k, 1, j, g, d);
+      if (unit_serves(k, j, g, d) && !found) begin
         return 1'b0;
       end
     end
     return 1'b1;
   endfunction
 
-  // job schedule
+  // job schedule, with the stride-15 pair alternating over the group-segments of every job
   initial begin
+    bit next_pair = 1'b0;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     for (int j = 0; j < Jobs; j++) begin
       jobs[j].slot = slot_t'(j % Slots);
       jobs[j].groups = $urandom_range(1, MaxGroups);
-      jobs[j].symbols = $urandom_range(1, MaxSymbols);
-      jobs[j].stride15 = chance(30);
+      jobs[j].sets = chance(15) ? MaxSets : $urandom_range(1, 3);
+      jobs[j].symbols = jobs[j].sets == MaxSets ? 1 : $urandom_range(1, MaxSymbols);
+      jobs[j].stride15 = chance(40);
+      jobs[j].first_pair = next_pair;
+      jobs[j].last_mask = lane_mask_t'((32'h1 << (4 * $urandom_range(1, 4))) - 1);
       jobs[j].kill = chance(25);
       jobs[j].kill_ready = jobs[j].kill && chance(50);
       jobs[j].kill_at = $urandom_range(0, 600);
+      if (jobs[j].stride15 && jobs[j].groups * jobs[j].sets % 2 == 1) begin
+        next_pair = !next_pair;
+      end
       builds_left[j] = 0;
-      for (int k = 0; k < Bpus; k++) begin
-        builds_left[j] += unit_serves(k, j) ? jobs[j].groups : 0;
+      for (int g = 0; g < jobs[j].groups; g++) begin
+        for (int d = 0; d < jobs[j].sets; d++) begin
+          for (int k = 0; k < Bpus; k++) begin
+            builds_left[j] += unit_serves(k, j, g, d);
+          end
+        end
       end
     end
   end
@@ -148,11 +184,13 @@ module tb;
   for (genvar k = 0; k < Bpus; k++) begin : g_unit
     initial begin
       for (int j = 0; j < Jobs; j++) begin
-        if (!unit_serves(k, j)) begin
-          continue;
-        end
         while (!started[j]) @(negedge clk);
-        for (int g = 0; g < jobs[j].groups; g++) begin
+        for (int n = 0; n < jobs[j].groups * jobs[j].sets; n++) begin
+          int unsigned g = n / jobs[j].sets;
+          int unsigned d = n % jobs[j].sets;
+          if (!unit_serves(k, j, g, d)) begin
+            continue;
+          end
           while (!w_free[k] && !kill[jobs[j].slot]) @(negedge clk);
           if (kill[jobs[j].slot]) begin
             builds_left[j]--;
@@ -162,6 +200,7 @@ module tb;
             bpu[k].row_valid = 1'b1;
             bpu[k].slot = jobs[j].slot;
             bpu[k].group = group_t'(g);
+            bpu[k].set = set_t'(d);
             bpu[k].row = user_vec_t'({
               $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
             });
@@ -179,8 +218,8 @@ module tb;
     end
   end
 
-  // lane feeder: the Y frames of each group once its halves are ready, then the end of job
-  task automatic send_frame(int unsigned j, int unsigned g, int unsigned s);
+  // lane feeder: the Y frames of each group-segment once its halves are ready, then the end of job
+  task automatic send_frame(int unsigned j, int unsigned g, int unsigned d, int unsigned s);
     for (int b = 0; b < FrameCycles; b++) begin
       lane = '0;
       lane.valid = 1'b1;
@@ -189,10 +228,12 @@ module tb;
       lane.tag.kind = FrameY;
       lane.tag.slot = jobs[j].slot;
       lane.tag.group = group_t'(g);
-      lane.tag.index = SymWidth'(s);
-      lane.tag.lane_mask = '1;
+      lane.tag.set = set_t'(d);
+      lane.tag.index = SymWidth'(d * jobs[j].symbols + s);
+      lane.tag.lane_mask = group_mask(j, g);
       lane.tag.last = s == jobs[j].symbols - 1;
       lane.tag.stride15 = jobs[j].stride15;
+      lane.tag.pair = segment_pair(j, g, d);
       @(negedge clk);
     end
     lane = '0;
@@ -201,14 +242,16 @@ module tb;
   initial begin
     for (int j = 0; j < Jobs; j++) begin
       while (!started[j]) @(negedge clk);
-      for (int g = 0; g < jobs[j].groups && !kill[jobs[j].slot]; g++) begin
-        while (!halves_ready(j, g) && !kill[jobs[j].slot]) @(negedge clk);
-        // some kills land while the halves of a group are READY and unused
+      for (int n = 0; n < jobs[j].groups * jobs[j].sets && !kill[jobs[j].slot]; n++) begin
+        int unsigned g = n / jobs[j].sets;
+        int unsigned d = n % jobs[j].sets;
+        while (!halves_ready(j, g, d) && !kill[jobs[j].slot]) @(negedge clk);
+        // some kills land while the halves of a group-segment are READY and unused
         if (jobs[j].kill_ready) begin
           kill[jobs[j].slot] = 1'b1;
         end
         for (int s = 0; s < jobs[j].symbols && !kill[jobs[j].slot]; s++) begin
-          send_frame(j, g, s);
+          send_frame(j, g, d, s);
           repeat ($urandom_range(0, 3)) @(negedge clk);
         end
       end
@@ -235,7 +278,14 @@ module tb;
             {2'd2, 2'd0} : seen_ready_end++;
             default: ;
           endcase
+          if (u_dut.u_segment_props.segment_end_q[k][h] && u_dut.half_q[k][h].set != '0) begin
+            seen_set_ends++;
+          end
         end
+      end
+      if (u_dut.in_q.tag.stride15 && (|u_dut.u_segment_props.read[1] ||
+                                      |u_dut.u_segment_props.read[2])) begin
+        seen_pair_reads++;
       end
     end
   end
@@ -245,9 +295,10 @@ module tb;
     repeat (10) @(negedge clk);
     $display("halves: %0d filled, %0d dropped for a kill, %0d taken in use, %0d released in use,",
              seen_ready, seen_killed_fill, seen_use, seen_use_end);
-    $display("        %0d released ready", seen_ready_end);
+    $display("        %0d released ready, %0d released by a set's last frame, %0d pair reads",
+             seen_ready_end, seen_set_ends, seen_pair_reads);
     if (seen_ready == 0 || seen_killed_fill == 0 || seen_use == 0 || seen_use_end == 0 ||
-        seen_ready_end == 0) begin
+        seen_ready_end == 0 || seen_set_ends == 0 || seen_pair_reads == 0) begin
       errors++;
       $error("a transition of the halves was never exercised");
     end

@@ -1,0 +1,29 @@
+bind lup_ipu lup_ipu_segment_props u_segment_props (
+  .clk_i(clk_i),
+  .rst_ni(rst_ni),
+  .kill_i(kill_i),
+  .bpu_i(bpu_i),
+  .w_free_o(w_free_o),
+  .in_q(in_q),
+  .half_q(half_q),
+  .ram_req({
+    g_unit[3].g_half[1].req,
+    g_unit[3].g_half[0].req,
+    g_unit[2].g_half[1].req,
+    g_unit[2].g_half[0].req,
+    g_unit[1].g_half[1].req,
+    g_unit[1].g_half[0].req,
+    g_unit[0].g_half[1].req,
+    g_unit[0].g_half[0].req
+  }),
+  .ram_we({
+    g_unit[3].g_half[1].write,
+    g_unit[3].g_half[0].write,
+    g_unit[2].g_half[1].write,
+    g_unit[2].g_half[0].write,
+    g_unit[1].g_half[1].write,
+    g_unit[1].g_half[0].write,
+    g_unit[0].g_half[1].write,
+    g_unit[0].g_half[0].write
+  })
+);
