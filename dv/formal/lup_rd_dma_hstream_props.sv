@@ -55,6 +55,7 @@ module lup_rd_dma_hstream_props
 );
 
   localparam int unsigned BeatsWidth = SegBeatsWidth;
+  localparam int unsigned BeatShift = $clog2(RdDataWidth / 8);
   localparam int unsigned SeqWidth = HStgAddrWidth + 2;
   localparam int unsigned OpenWidth = $clog2(SegCredits + 1) + 1;
   localparam int unsigned WordsWidth = HStgAddrWidth + 4;
@@ -274,27 +275,6 @@ module lup_rd_dma_hstream_props
     return (count > 3'd2) ? 3'd2 : count;
   endfunction
 
-  // set d, basepoint p and column c lie at h_base + d * set_pitch + (p * C + c) * 256, and a
-  // full group holds 4 basepoints at stride 5 and 2 at stride 15
-  function automatic addr_t basepoint_addr(job_ctx_t ctx, group_t group, set_t set,
-                                           logic [2:0] basepoint);
-    logic [15:0] index;
-    addr_t set_offset;
-    index = ((16'(group) << (ctx.stride15 ? 1 : 2)) + 16'(basepoint)) * 16'(ctx.columns);
-    set_offset = '0;
-    for (int b = 0; b < SetWidth; b++) begin
-      if (set[b]) begin
-        set_offset += ctx.set_pitch << b;
-      end
-    end
-    return ctx.h_base + set_offset + (addr_t'(index) << 8);
-  endfunction
-
-  function automatic addr_t segment_addr(job_ctx_t ctx, group_t group, set_t set,
-                                         logic [BpuIdxWidth-1:0] unit);
-    return basepoint_addr(ctx, group, set, first_basepoint(ctx, unit));
-  endfunction
-
   function automatic logic [BeatsWidth-1:0] segment_beats(job_ctx_t ctx, group_t group,
                                                           logic [BpuIdxWidth-1:0] unit);
     return BeatsWidth'(2) * BeatsWidth'(ctx.columns) *
@@ -372,30 +352,82 @@ module lup_rd_dma_hstream_props
     end
   end
 
-  // each H segment starts at its basepoint in its set and holds two staging words for each of
-  // the C = U + K vectors of its basepoints; the walker's running addresses are those of its
-  // segment, of its group in the set, and of the group's end in set 0
+  // Set d, basepoint p and column c lie at h_base + d * set_pitch + (p * C + c) * 256, taken
+  // here as a tiling: a segment follows on from the one before it in its group-segment, a
+  // group's set d starts set_pitch after its set d - 1, and a group's set 0 starts where the
+  // set 0 of the group before it ended. Each segment holds two staging words for each of the
+  // C = U + K vectors of its basepoints.
+  addr_t [Slots-1:0] end_q;
+  addr_t [Slots-1:0] set_start_q;
+  addr_t [Slots-1:0] group_start_q;
+
+  always_ff @(posedge clk_i) begin
+    if (walk_valid) begin
+      end_q[walk_view.slot] <= walk_view.addr + (addr_t'(walk_view.beats) << BeatShift);
+      if (walk_view.index == '0) begin
+        set_start_q[walk_view.slot] <= walk_view.addr;
+        if (walk_view.set == '0) begin
+          group_start_q[walk_view.slot] <= walk_view.addr;
+        end
+      end
+    end
+  end
+
+  // bytes of a number of basepoints of C vectors each
+  function automatic addr_t basepoint_bytes(job_ctx_t ctx, logic [2:0] count);
+    return addr_t'(8'(count) * 8'(ctx.columns)) << 8;
+  endfunction
+
+  // the address of the next segment of a slot, in the given group and set
+  function automatic addr_t next_addr(slot_t slot, group_t group, set_t set);
+    if (first_q[slot]) begin
+      return job_ctx_i[slot].h_base;
+    end
+    if (group == last_group_q[slot] && set == last_set_q[slot]) begin
+      return end_q[slot];
+    end
+    if (group == last_group_q[slot]) begin
+      return set_start_q[slot] + job_ctx_i[slot].set_pitch;
+    end
+    return group_start_q[slot] + basepoint_bytes(
+        job_ctx_i[slot], basepoints(job_ctx_i[slot], last_group_q[slot])
+    );
+  endfunction
+
   logic walk_size_ok;
   logic walk_addr_ok;
   logic walker_addr_ok;
-  job_ctx_t walk_ctx;
   job_ctx_t walker_ctx;
 
-  assign walk_ctx = job_ctx_i[walk_view.slot];
   assign walker_ctx = job_ctx_i[walk_slot];
   assign walk_size_ok = walk_view.beats == segment_beats(
-      walk_ctx, walk_view.group, BpuIdxWidth'(walk_view.index)
+      job_ctx_i[walk_view.slot], walk_view.group, BpuIdxWidth'(walk_view.index)
   );
-  assign walk_addr_ok = walk_view.addr == segment_addr(
-      walk_ctx, walk_view.group, walk_view.set, BpuIdxWidth'(walk_view.index)
-  );
-  assign walker_addr_ok = !walk_run || (walk_h_ptr == segment_addr(
-      walker_ctx, walk_group, walk_set, walk_unit
-  ) && walk_h_set == basepoint_addr(
-      walker_ctx, walk_group, walk_set, '0
-  ) && (walk_set == '0 || walk_h_next == basepoint_addr(
-      walker_ctx, walk_group, '0, basepoints(walker_ctx, walk_group)
-  )));
+  assign walk_addr_ok = walk_view.addr == next_addr(walk_view.slot, walk_view.group, walk_view.set);
+
+  // The walker's running addresses are those of its next segment, of that segment's group in
+  // its set, and of the end of the group's set 0.
+  always_comb begin
+    walker_addr_ok = 1'b1;
+    if (walk_run) begin
+      walker_addr_ok &= walk_h_ptr == next_addr(walk_slot, walk_group, walk_set);
+      if (walk_unit == '0) begin
+        walker_addr_ok &= walk_h_set == walk_h_ptr;
+      end else begin
+        walker_addr_ok &= walk_h_set == set_start_q[walk_slot] && walk_h_ptr ==
+            set_start_q[walk_slot] + basepoint_bytes(
+            walker_ctx, first_basepoint(walker_ctx, walk_unit)
+        );
+        if (walk_set == '0) begin
+          walker_addr_ok &= set_start_q[walk_slot] == group_start_q[walk_slot];
+        end
+      end
+      if (walk_set != '0) begin
+        walker_addr_ok &= walk_h_next == group_start_q[walk_slot] +
+            basepoint_bytes(walker_ctx, basepoints(walker_ctx, walk_group));
+      end
+    end
+  end
 
   // only H segments in the output buffer
   logic queues_consistent;
