@@ -255,7 +255,7 @@ bit for bit in every top-level test.
 | Parts of the block are not laid out | The FFT's stage control shared by the 16 lanes and the wiring of the top level between the units have no layout of their own, and `make pnr` was run unit by unit rather than in one call. The whole design is synthesized and timed by `make synth`. |
 | Some branches are not counted | Verilator counts no branch that ends in `return` inside a function, which accounts for 21 of the coverage misses. |
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
-| Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`). The 8-user read DMA's proof of its H segment layout runs on the walker alone and assumes that the last group's lane mask marks 4, 8, 12 or 16 lanes, that the job context is held while the walker holds the slot, and that a kill stays high until the slot is freed. |
+| Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`). The read DMA's H stream proofs run on the H stream alone and assume that the last group's lane mask marks 4, 8, 12 or 16 lanes, that the job context is held while the walker holds the slot, and that a kill stays high until the slot is freed. |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, some 25 GB at the FR1 build's memory per cell, beyond the machine's 24 GB. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
 | The 16-layer basepoint unit is laid out only as its parts | The basepoint unit (1.8 million cells) is past one layout on this machine, so its PEs, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. |
 | A completion entry error at an odd ring entry of the 16-layer build has no directed test | The memory model now answers a write with an error by the bytes its strobes enable, so an error can hit either 32-byte entry of a 64-byte beat, and seeds 7 and 8 of the 16-layer random test inject such errors at any entry. The directed completion error tests still place the error at entry 0. |
@@ -266,7 +266,6 @@ bit for bit in every top-level test.
 | A descriptor dropped at a watchdog expiry has no directed test | The errors table of the interface specification has a completion write error, a watchdog expiry and an abort drop a descriptor that is being fetched or checked, with `SQ_HEAD` left on it. `cpl_error_fetch` (all three builds) and the abort test check this for a descriptor whose fetch is held. No test stops the engine while a descriptor is being checked, and none does so by a watchdog expiry. |
 | The ring address increment has no cycle to spare | The job engine adds the high bits of `SQ_BASE` and `CQ_BASE` over two cycles. The `CTRL.ENABLE` write that must follow a base write takes exactly as long, so a register stage added on the APB side would let a fetch use a half-updated address. Only a simulation assertion (`desc_addr_of_head_a`) would catch it. |
 | Some widths are written as numbers | The chunk byte count (8 bits) in the package, write DMA, LLR unit and LLR queue, the 64-bit cookie of the job context, the completion entry size (`CqAlign` in the registers, `CplBytes` in the write DMA) and the 4 KB page (`PageShift` in the read DMA, `PageWidth` in the write DMA, `PageBytes` in the job engine) are not each named once in the package. Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants that the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
-| The H layout proof reads the read DMA through an experimental option | `rd_dma_hlayout` proves the walker inside the read DMA, read with the SystemVerilog reader's `--keep-hierarchy` option, which its documentation marks experimental. |
 | Strong interferers overflow the Cholesky input | The array's Cholesky input clips at 8.0 in its own scale, 9 dB above a nominal user. An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and about a quarter of it stays in the users' estimates: `make study` gives the users of the 8-user builds up to 34 dB below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors. The front end must keep every column, interference vectors included, within 6 dB of the nominal level (number format specification, Strong interferers). |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis gives +1.5 ps at the bias engine's check product, and the whole unit has no layout, so its timing rests on synthesis alone and on the layouts of its parts. |
 | The whole list with coverage counters predates the latest changes | `make coverage-full` ran on the release 1.2 sources as first released. Since then the basepoint unit's Booth encoder moved into its package (proved equal), assertions and comments were added, the read DMA stopped counting EXOKAY as an error, and tests were added. CI's coverage measures the present sources on its subset. In that run `wr_dma_2` and `formal_wr_dma_2` drew a job context from an empty range, a bench fault fixed since, and passed after about 28 minutes each with a context that no descriptor can give. Both pass under coverage on the present sources. |
