@@ -262,6 +262,17 @@ module lup_rd_dma_walk
             && job_ctx_i[s].users != '0 && job_ctx_i[s].users <= job_ctx_i[s].columns
             && job_ctx_i[s].columns <= UserCntWidth'(Users))
     else $error("job context outside the walker's range");
+
+    // the H walker counts sets and the Y walker reads their starts
+    int unsigned start_count;
+
+    assign start_count = $countones(job_ctx_i[s].set_starts);
+
+    start_sets_agree_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        job_start_i.valid && job_start_i.slot == slot_t'(s)
+        |-> job_ctx_i[s].set_starts[0] && 32'(job_ctx_i[s].sets) == start_count)
+    else $error("set count and set starts of a job disagree");
   end
 
   seg_not_empty_a :
