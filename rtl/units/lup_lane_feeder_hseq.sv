@@ -94,9 +94,13 @@ module lup_lane_feeder_hseq
   logic      [        Slots-1:0][QueueCntWidth-1:0] queued;
 
   // unit pair alternation of stride-15 group-segments
-  logic                                             pair_q;
-  logic                                             pair_key_valid_q;
-  key_t                                             pair_key_q;
+  logic                                             last_pair_q;
+  logic                                             last_key_valid_q;
+  key_t                                             last_key_q;
+  logic                                             prior_issue;
+  logic                                             prior_pair;
+  logic                                             prior_valid;
+  key_t                                             prior_key;
 
   // next frame, word 0 loaded ahead of issue
   logic                                             nxt_valid_q;
@@ -159,13 +163,13 @@ module lup_lane_feeder_hseq
 
   assign head_ctx = ctx_q[head.slot];
 
-  // pair of the head's group-segment
-  assign head_new_segment = !pair_key_valid_q || pair_key_q != key_t'{
-          head.slot,
-          head.group,
-          head.set
-      };
-  assign head_pair = head_ctx.stride15 && (head_new_segment ? !pair_q : pair_q);
+  // pair of the head's group-segment, from the last stride-15 frame issued
+  assign prior_issue = issue && nxt_q.stride15;
+  assign prior_pair = prior_issue ? nxt_q.pair : last_pair_q;
+  assign prior_valid = prior_issue || last_key_valid_q;
+  assign prior_key = prior_issue ? nxt_q.key : last_key_q;
+  assign head_new_segment = !prior_valid || prior_key != key_t'{head.slot, head.group, head.set};
+  assign head_pair = head_ctx.stride15 && (head_new_segment ? !prior_pair : prior_pair);
 
   // decode against the job context
   always_comb begin
@@ -277,18 +281,19 @@ module lup_lane_feeder_hseq
     end
   end
 
-  // pair alternation
+  // Pair 1 is taken as the last one used out of reset, so the first stride-15 group-segment
+  // takes pair 0. Dropped frames leave the alternation as it was.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pair_q           <= 1'b0;
-      pair_key_valid_q <= 1'b0;
-      pair_key_q       <= '0;
-    end else if (pop && head_ctx.stride15) begin
-      pair_q           <= head_pair;
-      pair_key_valid_q <= 1'b1;
-      pair_key_q       <= '{head.slot, head.group, head.set};
-    end else if (job_start_i.valid && job_start_i.slot == pair_key_q.slot) begin
-      pair_key_valid_q <= 1'b0;
+      last_pair_q      <= 1'b1;
+      last_key_valid_q <= 1'b0;
+      last_key_q       <= '0;
+    end else if (prior_issue) begin
+      last_pair_q      <= nxt_q.pair;
+      last_key_valid_q <= 1'b1;
+      last_key_q       <= nxt_q.key;
+    end else if (job_start_i.valid && job_start_i.slot == last_key_q.slot) begin
+      last_key_valid_q <= 1'b0;
     end
   end
 
