@@ -18,13 +18,14 @@
     bit beamspace;
     int kill_after;
     int err_seg;
-    bit prefetch_next;
+    int set_starts;
   } job_t;
 
   typedef struct {
     int        job;
     seg_kind_e kind;
     int        group;
+    int        set;
     int        index;
     bit        err;
     int        base;
@@ -88,9 +89,12 @@
   // scenario state
   job_t       jobs          [    $];
   seg_rec_t   segs          [    $];
-  int         stream        [    $];
+  int         h_stream      [    $];
+  int         y_stream      [    $];
   int         y_expect      [    $];
   int         y_push_q      [    $];
+  int         h_expect      [    $];
+  int         h_push_q      [    $];
   longint     kill_time     [int];
   bit         job_started   [int];
   bit         job_ended     [int];
@@ -100,8 +104,21 @@
   int         frames_seen;
   int         tokens_seen;
   int         y_drops_seen;
+  int         h_frames_seen;
+  int         h_drops_seen;
   int         back_to_back;
   bit         writer_done;
+
+  // scenario counts that the end of the run checks
+  int         h_full_waits;
+  int         y_full_waits;
+  int         h_ahead_hits;
+  int         partial_pair_hits;
+  int         kill_inflight_hits;
+
+  // unit pair of each stride-15 group-segment, in the order its H frames were seen
+  int         segment_pair  [string];
+  bit         last_pair;
 
   // lane frame in progress
   int         lane_id;
@@ -133,19 +150,69 @@
     return (g == jobs[j].groups - 1) ? jobs[j].last_lanes : Lanes;
   endfunction
 
-  // basepoint unit k serves lane 5k, stride 15 uses units 0 and 3 only
+  // Basepoint k of a group sits at lane 5k. Stride 15 has basepoints 0 and 3 only, which the
+  // unit pair of the group-segment serves.
   function automatic bit unit_serves(int j, int g, int k);
     if (jobs[j].stride15 && k != 0 && k != Bpus - 1) return 1'b0;
     return 5 * k < group_lanes(j, g);
   endfunction
 
-  // segment streams in read DMA order
-  function automatic void add_seg(int j, seg_kind_e kind, int g, int index);
+  function automatic int unit_of(int j, int k, int pair);
+    return jobs[j].stride15 ? (k ^ pair) : k;
+  endfunction
+
+  // channel sets: bit s of set_starts starts a set at symbol s
+  function automatic int set_of_symbol(int j, int s);
+    int d;
+    d = 0;
+    for (int b = 1; b <= s; b++) begin
+      if (jobs[j].set_starts & (1 << b)) d++;
+    end
+    return d;
+  endfunction
+
+  function automatic int set_count(int j);
+    return set_of_symbol(j, jobs[j].nsym - 1) + 1;
+  endfunction
+
+  function automatic bit last_of_set(int j, int s);
+    return s == jobs[j].nsym - 1 || (jobs[j].set_starts & (1 << (s + 1))) != 0;
+  endfunction
+
+  function automatic string segment_key(int j, int g, int d);
+    return $sformatf("%0d/%0d/%0d", j, g, d);
+  endfunction
+
+  // the pair of a group-segment, or -1 while none of its H frames was seen
+  function automatic int pair_of(int j, int g, int d);
+    string key;
+    if (!jobs[j].stride15) return 0;
+    key = segment_key(j, g, d);
+    return segment_pair.exists(key) ? segment_pair[key] : -1;
+  endfunction
+
+  // the pair that the next H frame of a group-segment must name
+  function automatic int h_pair_expected(int id);
+    int pair;
+    pair = pair_of(segs[id].job, segs[id].group, segs[id].set);
+    if (pair >= 0) return pair;
+    return int'(!last_pair);
+  endfunction
+
+  function automatic void h_pair_seen(int id, int pair);
+    if (!jobs[segs[id].job].stride15) return;
+    segment_pair[segment_key(segs[id].job, segs[id].group, segs[id].set)] = pair;
+    last_pair = 1'(pair);
+  endfunction
+
+  // segment streams in read DMA order, both in group-segment order
+  function automatic void add_seg(int j, seg_kind_e kind, int g, int index, int d);
     seg_rec_t s;
     s = '{
         job: j,
         kind: kind,
         group: g,
+        set: d,
         index: index,
         err: 1'b0,
         base: 0,
@@ -155,18 +222,21 @@
     if (kind == SegY) s.beats = 2 * group_lanes(j, g);
     else if (kind == SegH) s.beats = h_seg_beats(j, g, index);
     segs.push_back(s);
-    stream.push_back(segs.size() - 1);
+    if (kind == SegH) h_stream.push_back(segs.size() - 1);
+    else y_stream.push_back(segs.size() - 1);
   endfunction
 
   function automatic void build_stream();
     for (int j = 0; j < jobs.size(); j++) begin
-      if (j == 0 || !jobs[j-1].prefetch_next) add_h(j, 0);
       for (int g = 0; g < jobs[j].groups; g++) begin
-        if (g + 1 < jobs[j].groups) add_h(j, g + 1);
-        else if (jobs[j].prefetch_next && j + 1 < jobs.size()) add_h(j + 1, 0);
-        for (int s = 0; s < jobs[j].nsym; s++) add_seg(j, SegY, g, s);
+        for (int d = 0; d < set_count(j); d++) begin
+          add_h(j, g, d);
+          for (int s = 0; s < jobs[j].nsym; s++) begin
+            if (set_of_symbol(j, s) == d) add_seg(j, SegY, g, s, d);
+          end
+        end
       end
-      add_seg(j, SegEoj, 0, 0);
+      add_seg(j, SegEoj, 0, 0, 0);
     end
   endfunction
 
@@ -176,6 +246,25 @@
 
   function automatic bit droppable(int id);
     return segs[id].kind != SegEoj && (segs[id].err || job_killed(segs[id].job));
+  endfunction
+
+  // a segment that can no longer be issued, so a frame of a later job with the same tag is not
+  // taken for it
+  function automatic bit surely_dropped(int id);
+    if (segs[id].kind == SegEoj) return 1'b0;
+    return segs[id].err || (job_killed(
+        segs[id].job
+    ) && cycle > kill_time[segs[id].job] + KillSlack);
+  endfunction
+
+  function automatic void queue_segment(int id);
+    if (segs[id].kind == SegH) begin
+      h_expect.push_back(id);
+      h_push_q.push_back(id);
+    end else begin
+      y_expect.push_back(id);
+      y_push_q.push_back(id);
+    end
   endfunction
 
   // read DMA model: reserve in the segment's ring, write one word a cycle at most, then push
@@ -210,6 +299,8 @@
     job_ctx[s].columns = UserCntWidth'(jobs[j].columns);
     job_ctx[s].stride15 = jobs[j].stride15;
     job_ctx[s].beamspace = jobs[j].beamspace;
+    job_ctx[s].set_starts = MaxSymbols'(jobs[j].set_starts | 1) & MaxSymbols'((1 << jobs[j].nsym) - 1);
+    job_ctx[s].sets = (SetWidth + 1)'(set_count(j));
     job_ctx[s].nsc = NscWidth'(16 * (jobs[j].groups - 1) + jobs[j].last_lanes);
     for (int l = 0; l < Lanes; l++) job_ctx[s].last_mask[l] = l < jobs[j].last_lanes;
     job_start = '{valid: 1'b1, slot: slot_t'(s)};
@@ -219,72 +310,116 @@
     job_started[j] = 1'b1;
   endtask
 
-  task automatic write_segment(int id);
-    bit h_ring;
-    h_ring = Cfg.matrix_port && segs[id].kind == SegH;
-    if (h_ring) begin
-      while (h_free < segs[id].beats) @(negedge clk);
-      h_free -= segs[id].beats;
-      h_alloc_total += segs[id].beats;
-      segs[id].base = h_alloc;
-    end else begin
-      while (y_free < segs[id].beats) @(negedge clk);
-      y_free -= segs[id].beats;
-      y_alloc_total += segs[id].beats;
-      segs[id].base = y_alloc;
-    end
-    for (int w = 0; w < segs[id].beats; w++) begin
-      while ($urandom_range(99) < write_gap_pct) @(negedge clk);
-      stg_wr_valid = 1'b1;
-      stg_wr_ring  = h_ring;
-      stg_wr_data  = word_data(id, w);
-      if (h_ring) begin
-        // the bits above the H ring's address are not used, so drive them with noise
-        stg_wr_addr = StgAddrWidth'(h_alloc) | (StgAddrWidth'($urandom_range(1)) << HStgAddrWidth);
-        h_alloc = (h_alloc + 1) % HRingWords;
-      end else begin
-        stg_wr_addr = StgAddrWidth'(y_alloc);
-        y_alloc = (y_alloc + 1) % YRingWords;
+  // starts the jobs in order, each once its slot is free
+  task automatic job_starter();
+    foreach (jobs[j]) start_job(j);
+  endtask
+
+  // The read DMA model walks both streams. Each segment reserves its words in its own ring,
+  // then one word is written a cycle, H ahead of Y, and the segment is pushed after its last
+  // word. After a kill the read DMA still delivers two segments it had in flight, then stops.
+  task automatic writer();
+    int next[2];
+    int current[2];
+    int written[2];
+    int pushed[int];
+    int after_kill[int];
+    next = '{0, 0};
+    current = '{-1, -1};
+    written = '{0, 0};
+    forever begin
+      int pick;
+      if (next[0] >= h_stream.size() && next[1] >= y_stream.size() && current[0] < 0 &&
+          current[1] < 0) begin
+        break;
+      end
+
+      // reserve the next segment of each stream
+      for (int st = 0; st < 2; st++) begin
+        int id;
+        int j;
+        bit h_ring;
+        if (current[st] >= 0) continue;
+        if (st == 0 ? next[0] >= h_stream.size() : next[1] >= y_stream.size()) continue;
+        id = (st == 0) ? h_stream[next[0]] : y_stream[next[1]];
+        j = segs[id].job;
+        h_ring = st == 0;
+        if (!job_started.exists(j)) continue;
+        if (!pushed.exists(j)) pushed[j] = 0;
+        if (segs[id].kind != SegEoj) begin
+          if (jobs[j].kill_after >= 0 && pushed[j] == jobs[j].kill_after && !job_killed(j)) begin
+            kill_job(j);
+            after_kill[j] = 0;
+          end
+          if (job_killed(j) && after_kill[j] >= 2) begin
+            next[st]++;
+            continue;
+          end
+          if (h_ring ? h_free < segs[id].beats : y_free < segs[id].beats) begin
+            if (h_ring) h_full_waits++;
+            else y_full_waits++;
+            continue;
+          end
+          if (job_killed(j)) after_kill[j]++;
+          if (pushed[j] == jobs[j].err_seg) segs[id].err = 1'b1;
+          pushed[j]++;
+        end
+        if (h_ring) begin
+          h_free -= segs[id].beats;
+          h_alloc_total += segs[id].beats;
+          segs[id].base = h_alloc;
+        end else begin
+          y_free -= segs[id].beats;
+          y_alloc_total += segs[id].beats;
+          segs[id].base = y_alloc;
+        end
+        if (!unpushed.exists(j)) unpushed[j] = 0;
+        unpushed[j]++;
+        current[st] = id;
+        written[st] = 0;
+        next[st]++;
+      end
+
+      // one word a cycle on the staging write port
+      pick = -1;
+      for (int st = 1; st >= 0; st--) begin
+        if (current[st] >= 0 && written[st] < segs[current[st]].beats) pick = st;
+      end
+      if (pick >= 0 && $urandom_range(99) >= write_gap_pct) begin
+        int id;
+        int w;
+        id = current[pick];
+        w = written[pick];
+        stg_wr_valid = 1'b1;
+        stg_wr_ring  = pick == 0;
+        stg_wr_data  = word_data(id, w);
+        if (pick == 0) begin
+          // the bits above the H ring's address are not used, so drive them with noise
+          stg_wr_addr = StgAddrWidth'(h_alloc) |
+              (StgAddrWidth'($urandom_range(1)) << HStgAddrWidth);
+          h_alloc = (h_alloc + 1) % HRingWords;
+        end else begin
+          stg_wr_addr = StgAddrWidth'(y_alloc);
+          y_alloc = (y_alloc + 1) % YRingWords;
+        end
+        written[pick]++;
       end
       @(negedge clk);
       stg_wr_valid = 1'b0;
-      if (Cfg.matrix_port) stg_wr_ring = 1'($urandom_range(1));
-    end
-  endtask
+      stg_wr_ring  = 1'($urandom_range(1));
 
-  task automatic writer();
-    int pushed[int];
-    int after_kill[int];
-    foreach (stream[i]) begin
-      int id;
-      int j;
-      id = stream[i];
-      j  = segs[id].job;
-      if (!job_started.exists(j)) start_job(j);
-      if (!pushed.exists(j)) pushed[j] = 0;
-      if (segs[id].kind != SegEoj) begin
-        if (jobs[j].kill_after >= 0 && pushed[j] == jobs[j].kill_after && !job_killed(j)) begin
-          kill[jobs[j].slot] = 1'b1;
-          kill_time[j] = cycle;
-          after_kill[j] = 0;
+      // push whole segments, and kill the job of a read error once its segment is on its way
+      for (int st = 0; st < 2; st++) begin
+        int id;
+        id = current[st];
+        if (id >= 0 && written[st] == segs[id].beats) begin
+          queue_segment(id);
+          if (segs[id].err && !job_killed(segs[id].job)) begin
+            kill_job(segs[id].job);
+            after_kill[segs[id].job] = 0;
+          end
+          current[st] = -1;
         end
-        // after a kill the read DMA still delivers what it had in flight, then stops
-        if (job_killed(j)) begin
-          if (after_kill[j] >= 2) continue;
-          after_kill[j]++;
-        end
-        if (pushed[j] == jobs[j].err_seg) segs[id].err = 1'b1;
-        pushed[j]++;
-      end
-      if (!unpushed.exists(j)) unpushed[j] = 0;
-      unpushed[j]++;
-      write_segment(id);
-      queue_segment(id);
-      // a read error kills its job once the errored segment is on its way
-      if (segs[id].err && !job_killed(j)) begin
-        kill[jobs[j].slot] = 1'b1;
-        kill_time[j] = cycle;
-        after_kill[j] = 0;
       end
     end
     writer_done = 1'b1;
@@ -295,6 +430,7 @@
     s.kind  = segs[id].kind;
     s.slot  = slot_t'(jobs[segs[id].job].slot);
     s.group = group_t'(segs[id].group);
+    s.set   = set_t'(segs[id].set);
     s.index = SymWidth'(segs[id].index);
     s.err   = segs[id].err;
     s.base  = StgAddrWidth'(segs[id].base);
@@ -317,6 +453,23 @@
       unpushed[segs[id].job]--;
       seg_valid = 1'b0;
       seg = '0;
+    end
+  endtask
+
+  task automatic h_pusher();
+    forever begin
+      int id;
+      while (h_push_q.size() == 0) @(negedge clk);
+      id = h_push_q.pop_front();
+      while ($urandom_range(99) < push_gap_pct) @(negedge clk);
+      hseg_valid = 1'b1;
+      hseg = seg_of(id);
+      while (!hseg_ready) @(negedge clk);
+      @(negedge clk);
+      segs[id].accept_time = cycle;
+      unpushed[segs[id].job]--;
+      hseg_valid = 1'b0;
+      hseg = '0;
     end
   endtask
 
@@ -345,12 +498,15 @@
   // basepoint units and matrix halves
   bit     unit_busy      [Bpus];
   longint unit_done_due  [Bpus];
+  int     unit_job       [Bpus];
   int     unit_slot      [Bpus];
   int     unit_group     [Bpus];
+  int     unit_set       [Bpus];
   longint unit_free_since[Bpus];
   bit     half_valid     [Bpus] [2];
   int     half_slot      [Bpus] [2];
   int     half_group     [Bpus] [2];
+  int     half_set       [Bpus] [2];
   longint half_since     [Bpus] [2];
 
   always_comb begin
@@ -359,29 +515,41 @@
         half_ready[k][h].valid = half_valid[k][h];
         half_ready[k][h].slot  = slot_t'(half_slot[k][h]);
         half_ready[k][h].group = group_t'(half_group[k][h]);
+        half_ready[k][h].set   = set_t'(half_set[k][h]);
       end
     end
   end
 
-  function automatic void release_halves(int slot, int group, bit whole_slot);
+  function automatic void release_halves(int slot, int group, int set, bit whole_slot);
     for (int k = 0; k < Bpus; k++) begin
       for (int h = 0; h < 2; h++) begin
-        if (half_valid[k][h] && half_slot[k][h] == slot && (whole_slot || half_group[k][h] == group))
-        begin
+        if (half_valid[k][h] && half_slot[k][h] == slot &&
+            (whole_slot || (half_group[k][h] == group && half_set[k][h] == set))) begin
           half_valid[k][h] = 1'b0;
         end
       end
     end
   endfunction
 
-  function automatic bit half_ready_for(int k, int slot, int group, longint limit);
+  function automatic bit half_ready_for(int k, int slot, int group, int set, longint limit);
     for (int h = 0; h < 2; h++) begin
       if (half_valid[k][h] && half_slot[k][h] == slot && half_group[k][h] == group &&
-          half_since[k][h] <= limit) begin
+          half_set[k][h] == set && half_since[k][h] <= limit) begin
         return 1'b1;
       end
     end
     return 1'b0;
+  endfunction
+
+  function automatic void kill_job(int j);
+    kill[jobs[j].slot] = 1'b1;
+    kill_time[j] = cycle;
+    for (int k = 0; k < Bpus; k++) begin
+      if (unit_busy[k] && unit_job[k] == j) begin
+        kill_inflight_hits++;
+        break;
+      end
+    end
   endfunction
 
   // a unit pulses done once its terms are out, which needs a free half
@@ -389,7 +557,7 @@
     bpu_done = '0;
     if (rst_n) begin
       for (int s = 0; s < Slots; s++) begin
-        if (kill[s]) release_halves(s, 0, 1'b1);
+        if (kill[s]) release_halves(s, 0, 0, 1'b1);
       end
       for (int k = 0; k < Bpus; k++) begin
         if (unit_busy[k] && cycle >= unit_done_due[k]) begin
@@ -398,6 +566,7 @@
               half_valid[k][h] = 1'b1;
               half_slot[k][h] = unit_slot[k];
               half_group[k][h] = unit_group[k];
+              half_set[k][h] = unit_set[k];
               half_since[k][h] = cycle;
               unit_busy[k] = 1'b0;
               unit_free_since[k] = cycle;
@@ -450,12 +619,17 @@
 
   // beamspace jobs only in a build with the FFT
   function automatic void add_job(int slot, int groups, int last_lanes, int nsym, int users,
-                                  bit stride15, int kill_after, int err_seg, bit prefetch_next,
+                                  bit stride15, int kill_after, int err_seg, int set_starts,
                                   int interference = 0);
     jobs.push_back('{slot: slot, groups: groups, last_lanes: last_lanes, nsym: nsym,
                    users: users, columns: users + interference, stride15: stride15,
                    beamspace: Cfg.has_fft ? 1'($urandom_range(1)) : 1'b0, kill_after: kill_after,
-                   err_seg: err_seg, prefetch_next: prefetch_next});
+                   err_seg: err_seg, set_starts: set_starts & ((1 << nsym) - 2)});
+  endfunction
+
+  // half the random jobs have channel sets, from a random start mask below S
+  function automatic int random_set_starts();
+    return ($urandom_range(1) == 0) ? 0 : int'($urandom_range(16'hffff)) & 16'h1ffe;
   endfunction
 
   function automatic void random_jobs(int count);
@@ -469,18 +643,18 @@
       kill_after = ($urandom_range(9) == 0) ? $urandom_range(groups * (nsym + HSegsPerGroup)) : -1;
       err_seg = ($urandom_range(4) == 0) ? $urandom_range(groups * (nsym + HSegsPerGroup)) : -1;
       add_job(jobs.size() % Slots, groups, 4 * $urandom_range(4, 1), nsym, $urandom_range(Users, 1),
-              1'($urandom_range(1)), kill_after, err_seg, 1'($urandom_range(1)));
+              1'($urandom_range(1)), kill_after, err_seg, random_set_starts());
     end
   endfunction
 
   // jobs whose H segments carry interference vectors behind the users' channel estimates: U + K
   // at the build's user count, below it, with a read error and with a kill, then random ones
   function automatic void irc_jobs(int count);
-    add_job(jobs.size() % Slots, 3, 16, 3, Users - 2, 1'b0, -1, -1, 1'b1, 2);
-    add_job(jobs.size() % Slots, 2, 12, 2, 1, 1'b1, -1, -1, 1'b1, Users - 1);
-    add_job(jobs.size() % Slots, 2, 8, 4, 3, 1'b0, -1, 2, 1'b0, 1);
-    add_job(jobs.size() % Slots, 2, 16, 2, Users / 2, 1'b0, 3, -1, 1'b1, Users / 2);
-    add_job(jobs.size() % Slots, 1, 16, 5, Users, 1'b0, -1, -1, 1'b1, 0);
+    add_job(jobs.size() % Slots, 3, 16, 3, Users - 2, 1'b0, -1, -1, 0, 2);
+    add_job(jobs.size() % Slots, 2, 12, 2, 1, 1'b1, -1, -1, 'b10, Users - 1);
+    add_job(jobs.size() % Slots, 2, 8, 4, 3, 1'b0, -1, 2, 0, 1);
+    add_job(jobs.size() % Slots, 2, 16, 2, Users / 2, 1'b0, 3, -1, 0, Users / 2);
+    add_job(jobs.size() % Slots, 1, 16, 5, Users, 1'b0, -1, -1, 'b1100, 0);
     for (int i = 0; i < count; i++) begin
       int users;
       int groups;
@@ -489,8 +663,7 @@
       groups = $urandom_range(4, 1);
       nsym = $urandom_range(13, 1);
       add_job(jobs.size() % Slots, groups, 4 * $urandom_range(4, 1), nsym, users,
-              1'($urandom_range(1)), -1, -1, 1'($urandom_range(1)),
-              $urandom_range(Users - users));
+              1'($urandom_range(1)), -1, -1, random_set_starts(), $urandom_range(Users - users));
     end
   endfunction
 
@@ -528,13 +701,23 @@
     lane_last_eof = 0;
     lane_last_sof = 0;
     for (int s = 0; s < Slots; s++) slot_job[s] = -1;
+    h_frames_seen = 0;
+    h_drops_seen = 0;
+    h_full_waits = 0;
+    y_full_waits = 0;
+    h_ahead_hits = 0;
+    partial_pair_hits = 0;
+    kill_inflight_hits = 0;
+    last_pair = 1'b1;
     for (int k = 0; k < Bpus; k++) begin
       unit_busy[k] = 1'b0;
+      unit_job[k] = -1;
       unit_free_since[k] = 0;
       for (int h = 0; h < 2; h++) begin
         half_valid[k][h] = 1'b0;
         half_slot[k][h]  = 0;
         half_group[k][h] = 0;
+        half_set[k][h]   = 0;
       end
     end
     write_gap_pct = 20;
@@ -557,14 +740,32 @@
     return !unit_busy[k] && unit_free_since[k] <= decision - 2;
   endfunction
 
+  // the units whose matrices a Y frame reads, or none while its pair is not known
+  function automatic int y_units(int id);
+    int j;
+    int pair;
+    int targets;
+    j = segs[id].job;
+    pair = pair_of(j, segs[id].group, segs[id].set);
+    targets = 0;
+    if (pair < 0) return 0;
+    for (int k = 0; k < Bpus; k++) begin
+      if (unit_serves(j, segs[id].group, k)) targets |= 1 << unit_of(j, k, pair);
+    end
+    return targets;
+  endfunction
+
   function automatic bit y_could_issue(int id, longint decision);
     int j;
+    int targets;
     bit ready;
     j = segs[id].job;
-    ready = credit_hist.exists(decision - 2) && credit_hist[decision-2] >= jobs[j].users;
+    targets = y_units(id);
+    ready = targets != 0 && credit_hist.exists(decision - 2) &&
+        credit_hist[decision-2] >= jobs[j].users;
     for (int k = 0; k < Bpus; k++) begin
-      if (unit_serves(j, segs[id].group, k)) begin
-        ready &= half_ready_for(k, jobs[j].slot, segs[id].group, decision - 2);
+      if (targets & (1 << k)) begin
+        ready &= half_ready_for(k, jobs[j].slot, segs[id].group, segs[id].set, decision - 2);
       end
     end
     return ready;
@@ -572,29 +773,60 @@
 
   function automatic void issue_y(int id);
     int j;
+    int targets;
     j = segs[id].job;
+    targets = y_units(id);
+    if (targets == 0) begin
+      $error("Y frame of group %0d set %0d issued before any of its H frames", segs[id].group,
+             segs[id].set);
+      errors++;
+    end
     for (int k = 0; k < Bpus; k++) begin
-      if (unit_serves(
-              j, segs[id].group, k
-          ) && !half_ready_for(
-              k, jobs[j].slot, segs[id].group, cycle
+      if ((targets & (1 << k)) && !half_ready_for(
+              k, jobs[j].slot, segs[id].group, segs[id].set, cycle
           )) begin
-        $error("Y frame of group %0d issued without the matrix of unit %0d", segs[id].group, k);
+        $error("Y frame of group %0d set %0d issued without the matrix of unit %0d",
+               segs[id].group, segs[id].set, k);
         errors++;
       end
     end
     take_credit(jobs[j].users);
   endfunction
 
-  function automatic void issue_h(int k, int j, int group, longint latency);
+  function automatic void issue_h(int k, int id, longint latency);
+    int j;
+    j = segs[id].job;
     if (unit_busy[k]) begin
       $error("H frame issued to busy basepoint unit %0d", k);
       errors++;
     end
     unit_busy[k] = 1'b1;
     unit_done_due[k] = cycle + latency;
+    unit_job[k] = j;
     unit_slot[k] = jobs[j].slot;
-    unit_group[k] = group;
+    unit_group[k] = segs[id].group;
+    unit_set[k] = segs[id].set;
+  endfunction
+
+  // expected Y frame tag, with the pair of its group-segment's H frames
+  function automatic frame_tag_t expected_y_tag(int id);
+    frame_tag_t tag;
+    seg_rec_t s;
+    int j;
+    s = segs[id];
+    j = s.job;
+    tag = '0;
+    tag.kind = FrameY;
+    tag.slot = slot_t'(jobs[j].slot);
+    tag.group = group_t'(s.group);
+    tag.set = set_t'(s.set);
+    tag.index = SymWidth'(s.index);
+    tag.stride15 = jobs[j].stride15;
+    tag.beamspace = jobs[j].beamspace;
+    for (int l = 0; l < Lanes; l++) tag.lane_mask[l] = l < group_lanes(j, s.group);
+    tag.last = last_of_set(j, s.index);
+    tag.pair = pair_of(j, s.group, s.set) == 1;
+    return tag;
   endfunction
 
   // an idle cycle between lane frames is only allowed when some issue condition was missing
@@ -616,8 +848,33 @@
     seg_rec_t s;
     if (y_expect.size() == 0) return;
     s = segs[y_expect[0]];
-    $display("%s: kind %0d job %0d slot %0d group %0d index %0d err %0d killed %0d", label,
-             s.kind, s.job, jobs[s.job].slot, s.group, s.index, s.err, job_killed(s.job));
+    $display("%s: kind %0d job %0d slot %0d group %0d set %0d index %0d err %0d killed %0d", label,
+             s.kind, s.job, jobs[s.job].slot, s.group, s.set, s.index, s.err, job_killed(s.job));
+  endfunction
+
+  function automatic void show_h_head();
+    seg_rec_t s;
+    if (h_expect.size() == 0) return;
+    s = segs[h_expect[0]];
+    $display("H head: job %0d slot %0d group %0d set %0d index %0d err %0d killed %0d", s.job,
+             jobs[s.job].slot, s.group, s.set, s.index, s.err, job_killed(s.job));
+  endfunction
+
+  function automatic bit h_left_droppable();
+    foreach (h_expect[i]) begin
+      if (!droppable(h_expect[i])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit drained();
+    return writer_done && y_expect.size() == 0 && h_left_droppable() && y_push_q.size() == 0 &&
+        h_push_q.size() == 0 && credit_outstanding == 0 && y_free == YRingWords &&
+        h_free == HRingWords && busy == '0;
+  endfunction
+
+  function automatic int progress();
+    return frames_seen + h_frames_seen + tokens_seen + y_drops_seen + h_drops_seen;
   endfunction
 
   // waits until the bench has drained, or stops the run after TimeoutCycles without progress
@@ -631,7 +888,10 @@
         idle_since = cycle;
       end
       if (cycle - idle_since > TimeoutCycles) begin
-        report_stall();
+        $error("no progress for %0d cycles: %0d Y and %0d H items expected, rings free %0d and %0d",
+               TimeoutCycles, y_expect.size(), h_expect.size(), y_free, h_free);
+        show_y_head("Y head");
+        show_h_head();
         errors++;
         dump_units();
         break;
@@ -640,14 +900,15 @@
     repeat (20) @(negedge clk);
   endtask
 
-  // pop expected items that the feeder may drop until the observed item is found
+  // pop expected Y items that the feeder may drop until the observed item is found
   function automatic int match_lane(bit is_token, frame_tag_t tag, int token_slot,
                                     output bit skipped);
     skipped = 1'b0;
     while (y_expect.size() > 0) begin
       int id;
       id = y_expect[0];
-      if (!is_token && lane_candidate(id) && expected_tag(id) == tag) begin
+      if (!is_token && segs[id].kind == SegY && !surely_dropped(id) && expected_y_tag(id) == tag)
+      begin
         void'(y_expect.pop_front());
         return id;
       end
@@ -663,6 +924,60 @@
     return -1;
   endfunction
 
+  // pop expected H items that the feeder may drop until the one the frame stands for is found
+  function automatic int match_h(frame_tag_t tag, int bpu, output bit skipped);
+    skipped = 1'b0;
+    while (h_expect.size() > 0) begin
+      int id;
+      id = h_expect[0];
+      if (!surely_dropped(id) && h_frame_matches(id, tag, bpu)) begin
+        void'(h_expect.pop_front());
+        return id;
+      end
+      if (!droppable(id)) return -1;
+      void'(h_expect.pop_front());
+      skipped = 1'b1;
+      h_drops_seen++;
+    end
+    return -1;
+  endfunction
+
+  // a Y frame of an earlier group-segment of the same job taken by the feeder and not yet issued
+  function automatic bit y_waiting_before(int id, longint limit);
+    foreach (y_expect[i]) begin
+      int y;
+      y = y_expect[i];
+      if (segs[y].kind == SegY && !droppable(
+              y
+          ) && segs[y].job == segs[id].job &&
+              (segs[y].group < segs[id].group ||
+               (segs[y].group == segs[id].group && segs[y].set < segs[id].set)) &&
+              segs[y].accept_time > 0 && segs[y].accept_time <= limit) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // bookkeeping of an H frame, on the lane path or the matrix port
+  function automatic void h_frame_seen(int id, int pair, int targets, longint latency);
+    int j;
+    j = segs[id].job;
+    h_frames_seen++;
+    if (job_killed(j) && cycle > kill_time[j] + KillSlack) begin
+      $error("H frame of killed job %0d issued %0d cycles after the kill", j, cycle - kill_time[j]);
+      errors++;
+    end
+    if (y_waiting_before(id, cycle - 3)) h_ahead_hits++;
+    if (jobs[j].stride15 && pair == 1 && !unit_serves(j, segs[id].group, Bpus - 1)) begin
+      partial_pair_hits++;
+    end
+    h_pair_seen(id, pair);
+    for (int k = 0; k < Bpus; k++) begin
+      if (targets & (1 << k)) issue_h(k, id, latency);
+    end
+  endfunction
+
   // lane monitor
   always @(negedge clk) begin
     if (rst_n) begin
@@ -675,7 +990,7 @@
           errors++;
         end else begin
           job_ended[segs[id].job] = 1'b1;
-          release_halves(int'(lane.eoj_slot), 0, 1'b1);
+          release_halves(int'(lane.eoj_slot), 0, 0, 1'b1);
           take_credit(1);
           tokens_seen++;
         end
@@ -690,23 +1005,31 @@
             errors++;
           end
           lane_tag = lane.tag;
-          lane_id  = match_lane(1'b0, lane.tag, 0, skipped);
+          if (lane.tag.kind == FrameH) begin
+            lane_id = match_h(lane.tag, -1, skipped);
+          end else begin
+            lane_id = match_lane(1'b0, lane.tag, 0, skipped);
+          end
           if (lane_id < 0) begin
-            $error("unexpected lane frame: kind %0d slot %0d group %0d index %0d mask %h",
-                   lane.tag.kind, lane.tag.slot, lane.tag.group, lane.tag.index,
-                   lane.tag.lane_mask);
+            $error("unexpected lane frame: kind %0d slot %0d group %0d set %0d index %0d pair %0d mask %h",
+                   lane.tag.kind, lane.tag.slot, lane.tag.group, lane.tag.set, lane.tag.index,
+                   lane.tag.pair, lane.tag.lane_mask);
             errors++;
           end else begin
             int j;
             j = segs[lane_id].job;
-            frames_seen++;
             if (job_killed(j) && cycle > kill_time[j] + KillSlack) begin
               $error("lane frame of killed job %0d issued %0d cycles after the kill", j,
                      cycle - kill_time[j]);
               errors++;
             end
             if (lane_last_id >= 0 && !skipped) check_lane_gap(lane_id, cycle);
-            lane_frame_issued(lane_id);
+            if (segs[lane_id].kind == SegH) begin
+              lane_h_issued(lane_id, lane.tag);
+            end else begin
+              frames_seen++;
+              lane_frame_issued(lane_id);
+            end
             lane_last_sof = cycle;
           end
         end else if (lane_beat == 0) begin
@@ -739,7 +1062,8 @@
         lane_beat++;
         if (lane.eof) begin
           if (lane_id >= 0 && segs[lane_id].kind == SegY && lane_tag.last) begin
-            release_halves(jobs[segs[lane_id].job].slot, segs[lane_id].group, 1'b0);
+            release_halves(jobs[segs[lane_id].job].slot, segs[lane_id].group, segs[lane_id].set,
+                           1'b0);
           end
           lane_beat = 0;
           lane_last_eof = cycle;
@@ -753,6 +1077,35 @@
     end
   end
 
+  // a slot that holds a taken segment must show busy
+  always @(negedge clk) begin
+    if (rst_n) begin
+      bit [Slots-1:0] held;
+      held = '0;
+      foreach (y_expect[i]) begin
+        int id;
+        id = y_expect[i];
+        if (segs[id].kind == SegY && segs[id].accept_time > 0 &&
+            segs[id].accept_time < cycle - 1 && !droppable(
+                id
+            )) begin
+          held[jobs[segs[id].job].slot] = 1'b1;
+        end
+      end
+      foreach (h_expect[i]) begin
+        int id;
+        id = h_expect[i];
+        if (segs[id].accept_time > 0 && segs[id].accept_time < cycle - 1 && !droppable(id)) begin
+          held[jobs[segs[id].job].slot] = 1'b1;
+        end
+      end
+      if ((held & ~busy) != '0) begin
+        $error("slot busy %b while the feeder holds segments of slots %b", busy, held);
+        errors++;
+      end
+    end
+  end
+
   task automatic release_reset();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -762,10 +1115,56 @@
   function automatic void dump_units();
     $display("credit outstanding %0d, busy %b, kill %b", credit_outstanding, busy, kill);
     for (int k = 0; k < Bpus; k++) begin
-      $display("unit %0d busy %0d: halves %0d(%0d,%0d) %0d(%0d,%0d)", k, unit_busy[k],
-               half_valid[k][0], half_slot[k][0], half_group[k][0], half_valid[k][1],
-               half_slot[k][1], half_group[k][1]);
+      $display("unit %0d busy %0d: halves %0d(%0d,%0d,%0d) %0d(%0d,%0d,%0d)", k, unit_busy[k],
+               half_valid[k][0], half_slot[k][0], half_group[k][0], half_set[k][0],
+               half_valid[k][1], half_slot[k][1], half_group[k][1], half_set[k][1]);
     end
+  endfunction
+
+  // the checks at the end that every build shares
+  function automatic void check_end();
+    while (h_expect.size() > 0 && droppable(
+        h_expect[0]
+    )) begin
+      void'(h_expect.pop_front());
+      h_drops_seen++;
+    end
+    if (h_expect.size() > 0) begin
+      $error("%0d H segments never issued", h_expect.size());
+      errors++;
+    end
+    check_tokens();
+    if (y_freed_total != y_alloc_total || h_freed_total != h_alloc_total) begin
+      $error("ring words not all returned: Y %0d of %0d, H %0d of %0d", y_freed_total,
+             y_alloc_total, h_freed_total, h_alloc_total);
+      errors++;
+    end
+    if (h_drops_seen == 0 || y_drops_seen == 0) begin
+      $error("kills and read errors dropped %0d H and %0d Y segments, both must be exercised",
+             h_drops_seen, y_drops_seen);
+      errors++;
+    end
+    if (h_full_waits == 0 || y_full_waits == 0) begin
+      $error("the H ring was full in %0d cycles and the Y ring in %0d, both must fill",
+             h_full_waits, y_full_waits);
+      errors++;
+    end
+    if (h_ahead_hits == 0) begin
+      $error("no H frame was issued while Y frames of an earlier group-segment waited");
+      errors++;
+    end
+    if (partial_pair_hits == 0) begin
+      $error("no partial last group at stride 15 was served by the pair {1, 2}");
+      errors++;
+    end
+    if (kill_inflight_hits == 0) begin
+      $error("no job was killed while its H frames were in the basepoint units");
+      errors++;
+    end
+    $display("%0d and %0d cycles with the H and Y rings full, %0d H frames ahead of earlier Y",
+             h_full_waits, y_full_waits, h_ahead_hits);
+    $display("%0d partial stride-15 H frames on the pair {1, 2}, %0d kills with H frames in flight",
+             partial_pair_hits, kill_inflight_hits);
   endfunction
 
   function automatic void check_tokens();
@@ -787,6 +1186,5 @@
     directed_jobs();
     random_jobs(random_count);
     irc_jobs(random_count / 2);
-    jobs[jobs.size()-1].prefetch_next = 1'b0;
     build_stream();
   endfunction
