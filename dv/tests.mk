@@ -791,6 +791,13 @@ formal_lane_feeder_hseq.seed := 3
 formal_lane_feeder_hseq.args :=
 formal_lane_feeder_hseq.random :=
 
+TESTS += formal_lane_feeder_hseq8
+formal_lane_feeder_hseq8.f := dv/formal/lup_lane_feeder_hseq8_sim.f
+formal_lane_feeder_hseq8.top := tb
+formal_lane_feeder_hseq8.seed := 3
+formal_lane_feeder_hseq8.args :=
+formal_lane_feeder_hseq8.random :=
+
 TESTS += formal_job_engine_1
 formal_job_engine_1.f := dv/formal/lup_job_engine_sim.f
 formal_job_engine_1.top := tb
@@ -867,6 +874,20 @@ formal_lane_feeder_hring_l16_2.top := tb_l16
 formal_lane_feeder_hring_l16_2.seed := 2
 formal_lane_feeder_hring_l16_2.args :=
 formal_lane_feeder_hring_l16_2.random :=
+
+TESTS += formal_lane_feeder_hring_1
+formal_lane_feeder_hring_1.f := dv/formal/lup_lane_feeder_hring8_sim.f
+formal_lane_feeder_hring_1.top := tb
+formal_lane_feeder_hring_1.seed := 1
+formal_lane_feeder_hring_1.args :=
+formal_lane_feeder_hring_1.random := lup_lane_feeder
+
+TESTS += formal_lane_feeder_hring_2
+formal_lane_feeder_hring_2.f := dv/formal/lup_lane_feeder_hring8_sim.f
+formal_lane_feeder_hring_2.top := tb
+formal_lane_feeder_hring_2.seed := 2
+formal_lane_feeder_hring_2.args :=
+formal_lane_feeder_hring_2.random :=
 
 # top-level race, reset and error tests
 
@@ -1528,6 +1549,8 @@ COVERAGE_FULL_ONLY += formal_job_engine_2 formal_rd_dma_1 formal_rd_dma_2
 COVERAGE_FULL_ONLY += formal_rd_dma_l16_1 formal_rd_dma_l16_2 formal_llr_queue_1
 COVERAGE_FULL_ONLY += formal_llr_queue_l16_1 formal_llr_queue_l16_2
 COVERAGE_FULL_ONLY += formal_lane_feeder_hring_l16_1 formal_lane_feeder_hring_l16_2
+COVERAGE_FULL_ONLY += formal_lane_feeder_hseq8 formal_lane_feeder_hring_1
+COVERAGE_FULL_ONLY += formal_lane_feeder_hring_2
 
 # the full carriers of interference-rejection combining in the FR1 and 16-layer builds,
 # and the second random seed with interference vectors of each build

@@ -13,7 +13,7 @@ prove: smtbmc yices
 cover: smtbmc boolector
 
 [script]
-read_slang -D FORMAL --top lup_lane_feeder_seq lup_pkg.sv lup_fifo.sv lup_lane_feeder_occupancy.sv lup_lane_feeder_seq.sv lup_reset_props.sv lup_stream_props.sv lup_bpu_busy_props.sv lup_lane_feeder_props.sv lup_lane_feeder_bind.sv
+read_slang -D FORMAL --top lup_lane_feeder_seq lup_pkg.sv lup_fifo.sv lup_lane_feeder_occupancy.sv lup_lane_feeder_seq.sv lup_reset_props.sv lup_stream_props.sv lup_lane_feeder_props.sv lup_lane_feeder_bind.sv
 prep -top lup_lane_feeder_seq
 flatten
 delete -port lup_lane_feeder_seq/o:*
@@ -28,6 +28,5 @@ build/formal/src/lup_lane_feeder_occupancy.sv
 build/formal/src/lup_lane_feeder_seq.sv
 dv/formal/lup_reset_props.sv
 dv/formal/lup_stream_props.sv
-dv/formal/lup_bpu_busy_props.sv
 dv/formal/lup_lane_feeder_props.sv
 dv/formal/lup_lane_feeder_bind.sv

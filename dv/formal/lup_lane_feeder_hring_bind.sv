@@ -1,6 +1,7 @@
 bind lup_lane_feeder_hseq lup_lane_feeder_hring_props #(
   .QueueDepth(SegQueueDepth),
-  .BeatsWidth(BeatsWidth)
+  .BeatsWidth(BeatsWidth),
+  .SegWords  ((LanePath ? 4 : 2) * lup_pkg::Users)
 ) u_hring_props (
   .clk_i           (clk_i),
   .rst_ni          (rst_ni),

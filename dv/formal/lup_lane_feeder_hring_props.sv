@@ -3,6 +3,7 @@ module lup_lane_feeder_hring_props
 #(
   parameter int unsigned QueueDepth = 4,
   parameter int unsigned BeatsWidth = 6,
+  parameter int unsigned SegWords = SegWords,
   parameter int unsigned QueuePtrWidth = $clog2(QueueDepth)
 ) (
   input logic                            clk_i,
@@ -120,19 +121,19 @@ module lup_lane_feeder_hring_props
     expect_base = free_ptr_q;
     words_in_design = '0;
     if (free_valid_o) begin
-      ring_consistent &= free_words_o != '0 && free_words_o <= (HStgAddrWidth + 1)'(2 * Users);
+      ring_consistent &= free_words_o != '0 && free_words_o <= (HStgAddrWidth + 1)'(SegWords);
       expect_base += ring_t'(free_words_o);
       words_in_design += words_t'(free_words_o);
     end
     if (cur_loading) begin
       ring_consistent &= cur_base == expect_base && cur_beats != '0
-          && cur_beats <= BeatsWidth'(2 * Users);
+          && cur_beats <= BeatsWidth'(SegWords);
       expect_base += ring_t'(cur_beats);
       words_in_design += words_t'(cur_beats);
     end
     if (nxt_valid) begin
       ring_consistent &= nxt_base == expect_base && nxt_beats != '0
-          && nxt_beats <= BeatsWidth'(2 * Users);
+          && nxt_beats <= BeatsWidth'(SegWords);
       expect_base += ring_t'(nxt_beats);
       words_in_design += words_t'(nxt_beats);
     end
@@ -141,7 +142,7 @@ module lup_lane_feeder_hring_props
         ring_consistent &= key_of(
             queue_mem[QueuePtrWidth'(queue_rd_ptr+j)]
         ).base == expect_base && queue_mem[QueuePtrWidth'(queue_rd_ptr+j)].beats != '0 &&
-            queue_mem[QueuePtrWidth'(queue_rd_ptr+j)].beats <= BeatsWidth'(2 * Users);
+            queue_mem[QueuePtrWidth'(queue_rd_ptr+j)].beats <= BeatsWidth'(SegWords);
         expect_base += ring_t'(queue_mem[QueuePtrWidth'(queue_rd_ptr+j)].beats);
         words_in_design += words_t'(queue_mem[QueuePtrWidth'(queue_rd_ptr+j)].beats);
       end
@@ -175,12 +176,12 @@ module lup_lane_feeder_hring_props
   );
 
 `ifdef FORMAL
-  // The read DMA hands on H segments of one basepoint of 1 to 16 columns each, in ring order and
-  // within the ring, and the loader reports a word only for the load that waits for it.
+  // The read DMA hands on H segments of one frame of at most SegWords words each, in ring order
+  // and within the ring, and the loader reports a word only for the load that waits for it.
   always_comb begin
     if (rst_ni) begin
       if (push) begin
-        assume (seg_i.beats != '0 && seg_i.beats <= BeatsWidth'(2 * Users));
+        assume (seg_i.beats != '0 && seg_i.beats <= BeatsWidth'(SegWords));
         assume (ring_t'(seg_i.base) == push_ptr_q);
         assume (held_q + words_t'(seg_i.beats) <= words_t'(HStagingWords));
       end
@@ -198,7 +199,7 @@ module lup_lane_feeder_hring_props
       end
       if (free_valid_o && tracked_q && ahead_q == '0) begin
         assert (free_ptr_q == key_q.base && BeatsWidth'(free_words_o) == key_q.beats
-                && free_words_o <= (HStgAddrWidth + 1)'(2 * Users));
+                && free_words_o <= (HStgAddrWidth + 1)'(SegWords));
       end
       assert (held_q <= words_t'(HStagingWords));
       assert (ring_consistent);
@@ -248,7 +249,7 @@ module lup_lane_feeder_hring_props
 
   // the bench must keep the assumptions of the proof
   hring_push_in_order_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push |-> seg_i.beats != '0 && seg_i.beats <= BeatsWidth'(2 * Users)
+    push |-> seg_i.beats != '0 && seg_i.beats <= BeatsWidth'(SegWords)
     && ring_t'(seg_i.base) == push_ptr_q
     && held_q + words_t'(seg_i.beats) <= words_t'(HStagingWords));
   // verilog_format: on

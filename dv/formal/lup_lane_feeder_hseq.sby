@@ -1,19 +1,22 @@
 [tasks]
-prove
-cover
+prove : proof users16
+cover : reach users16
+prove8 : proof users8
+cover8 : reach users8
 
 [options]
-prove: mode prove
-prove: depth 3
-cover: mode cover
-cover: depth 12
+proof: mode prove
+proof: depth 3
+reach: mode cover
+reach: depth 12
 
 [engines]
-prove: smtbmc yices
-cover: smtbmc boolector
+proof: smtbmc yices
+reach: smtbmc boolector
 
 [script]
-read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 --top lup_lane_feeder_hseq lup_pkg.sv lup_fifo.sv lup_lane_feeder_occupancy.sv lup_lane_feeder_hseq.sv lup_reset_props.sv lup_stream_props.sv lup_bpu_busy_props.sv lup_lane_feeder_hseq_props.sv lup_lane_feeder_hseq_bind.sv
+users16: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 --top lup_lane_feeder_hseq lup_pkg.sv lup_fifo.sv lup_lane_feeder_occupancy.sv lup_lane_feeder_hseq.sv lup_reset_props.sv lup_stream_props.sv lup_bpu_busy_props.sv lup_lane_feeder_hseq_props.sv lup_lane_feeder_hseq_bind.sv
+users8: read_slang -D FORMAL --top lup_lane_feeder_hseq -G LanePath=1 lup_pkg.sv lup_fifo.sv lup_lane_feeder_occupancy.sv lup_lane_feeder_hseq.sv lup_reset_props.sv lup_stream_props.sv lup_bpu_busy_props.sv lup_lane_feeder_hseq_props.sv lup_lane_feeder_hseq_bind.sv
 prep -top lup_lane_feeder_hseq
 flatten
 delete -port lup_lane_feeder_hseq/o:*

@@ -16,7 +16,7 @@ module lup_lane_feeder_hseq_props
   input logic                     free_valid_o,
   input logic [  HStgAddrWidth:0] free_words_o,
   input logic                     issue,
-  input logic [  BpuIdxWidth-1:0] issue_bpu,
+  input logic [         Bpus-1:0] issue_targets,
   input logic [         Bpus-1:0] design_busy,
   input logic                     nxt_valid,
   input logic                     nxt_loading,
@@ -52,7 +52,7 @@ module lup_lane_feeder_hseq_props
 
   assign pushed = (seg_valid_i && seg_ready_o) ? held_t'(seg_i.beats) : '0;
   assign freed  = free_valid_o ? held_t'(free_words_o) : '0;
-  assign aimed  = issue ? Bpus'(1) << issue_bpu : '0;
+  assign aimed  = issue ? issue_targets : '0;
 
   // units given an H frame and not yet done
   lup_bpu_busy_props u_busy (
@@ -116,8 +116,8 @@ module lup_lane_feeder_hseq_props
   );
 
 `ifdef FORMAL
-  // Segments hold one basepoint of 1 to 16 columns, and the loader reports a word only for the
-  // load that waits for it.
+  // Segments hold one or two basepoints of up to 32 words, and the loader reports a word only
+  // for the load that waits for it.
   always_comb begin
     if (rst_ni) begin
       if (seg_valid_i) begin

@@ -11,7 +11,6 @@ module lup_lane_feeder_props
   input logic                           seg_valid_i,
   input logic                           seg_ready_o,
   input seg_t                           seg_i,
-  input logic       [         Bpus-1:0] bpu_done_i,
   input logic                           llr_credit_valid_i,
   input logic       [ UserCntWidth-1:0] llr_credit_i,
   input logic                           beat_valid_o,
@@ -19,11 +18,9 @@ module lup_lane_feeder_props
   input frame_tag_t                     beat_tag_o,
   input logic       [  CreditWidth-1:0] credit_q,
   input logic       [  CreditWidth-1:0] credit_take,
-  input logic       [         Bpus-1:0] design_busy,
   input logic                           nxt_valid,
   input seg_kind_e                      nxt_kind,
   input frame_tag_t                     nxt_tag,
-  input logic       [         Bpus-1:0] nxt_targets,
   input seg_t                           queue_mem         [QueueDepth],
   input logic       [QueuePtrWidth-1:0] queue_rd_ptr,
   input logic       [QueuePtrWidth-1:0] queue_wr_ptr,
@@ -40,58 +37,22 @@ module lup_lane_feeder_props
 
   assign give = llr_credit_valid_i ? llr_credit_i : '0;
 
-  // H frames aimed at basepoint units, and the units still busy with one
-  logic [Bpus-1:0] aimed;
-  logic [Bpus-1:0] unit_busy_q;
-
-  function automatic logic [Bpus-1:0] targets_of(frame_tag_t tag);
-    logic [Bpus-1:0] targets;
-    targets = '0;
-    if (tag.bpu_lo_valid) begin
-      targets[tag.bpu_lo] = 1'b1;
-    end
-    if (tag.bpu_hi_valid) begin
-      targets[tag.bpu_hi] = 1'b1;
-    end
-    return targets;
-  endfunction
-
-  assign aimed = (beat_valid_o && beat_sof_o && beat_tag_o.kind == FrameH) ? targets_of(
-      beat_tag_o
-  ) : '0;
-
-  // units that took an H frame and have not signalled done
-  lup_bpu_busy_props u_busy (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .aimed_i(aimed),
-    .done_i (bpu_done_i),
-    .busy_o (unit_busy_q)
-  );
-
-  // The design marks a unit busy at the issue, one cycle before the first beat, and the next
-  // item carries the units of its tag. These make the property inductive.
-  logic busy_consistent;
+  // Only Y segments and end-of-job markers reach this sequencer, and every frame it issues is a
+  // Y frame. These make the property inductive.
   logic kinds_legal;
 
   always_comb begin
-    kinds_legal = !nxt_valid || nxt_kind inside {SegH, SegY, SegEoj};
+    kinds_legal = !nxt_valid || nxt_kind inside {SegY, SegEoj};
+    kinds_legal &= !nxt_valid || nxt_kind == SegEoj || nxt_tag.kind == FrameY;
     kinds_legal &= int'(queue_count) <= QueueDepth
         && (!seg_ready_o || int'(queue_count) != QueueDepth)
         && int'(queue_wr_ptr) == (int'(queue_rd_ptr) + int'(queue_count)) % QueueDepth;
     for (int i = 0; i < QueueDepth; i++) begin
       if (i < int'(queue_count)) begin
-        kinds_legal &= queue_mem[(int'(queue_rd_ptr) + i) % QueueDepth].kind inside {SegH, SegY, SegEoj};
+        kinds_legal &= queue_mem[(int'(queue_rd_ptr) + i) % QueueDepth].kind inside {SegY, SegEoj};
       end
     end
   end
-
-  assign busy_consistent = design_busy == (unit_busy_q | aimed) && kinds_legal
-      && (!nxt_valid || nxt_kind == SegEoj
-          || (nxt_kind == SegY) == (nxt_tag.kind == FrameY))
-      && (!nxt_valid || nxt_kind != SegH || nxt_targets == targets_of(
-      nxt_tag
-  ));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,7 +84,7 @@ module lup_lane_feeder_props
   always_comb begin
     if (rst_ni) begin
       if (seg_valid_i) begin
-        assume (seg_i.kind inside {SegH, SegY, SegEoj});
+        assume (seg_i.kind inside {SegY, SegEoj});
       end
       assume (owed_t'(give) <= owed_q);
     end
@@ -136,36 +97,37 @@ module lup_lane_feeder_props
       assert (owed_q <= owed_t'(CreditStart));
       assert (credit_take <= credit_q);
 
-      // the design's busy units are those of the model
-      assert (busy_consistent);
+      // only Y frames leave the sequencer
+      assert (kinds_legal);
+      assert (!beat_valid_o || beat_tag_o.kind == FrameY);
     end
   end
 
   always_comb begin
     if (rst_ni) begin
       cover (credit_q != CreditStart && give != '0);
-      cover (aimed == 4'b1001);
-      cover ((unit_busy_q & bpu_done_i) != '0);
+      cover (beat_valid_o && beat_sof_o && beat_tag_o.pair);
+      cover (beat_valid_o && beat_sof_o && beat_tag_o.last && beat_tag_o.index != '1);
     end
   end
 `else
-  int unsigned h_frames = 0;
+  int unsigned y_frames = 0;
   int unsigned credit_takes = 0;
 
   // counted across resets, for the report at the end
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      h_frames     <= h_frames + int'(aimed != '0);
+      y_frames     <= y_frames + int'(beat_valid_o && beat_sof_o);
       credit_takes <= credit_takes + int'(credit_take != '0);
     end
   end
 
-  // a run without H frames or credit use has not exercised the properties
+  // a run without Y frames or credit use has not exercised the properties
   final begin
-    $display("lane feeder properties: %0d H frames and %0d credit takes checked", h_frames,
+    $display("lane feeder properties: %0d Y frames and %0d credit takes checked", y_frames,
              credit_takes);
-    if (h_frames == 0 || credit_takes == 0) begin
-      $error("no H frame or no credit use");
+    if (y_frames == 0 || credit_takes == 0) begin
+      $error("no Y frame or no credit use");
     end
   end
 
@@ -176,12 +138,12 @@ module lup_lane_feeder_props
   credit_not_negative_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     credit_take <= credit_q);
 
-  busy_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    busy_consistent);
+  kinds_legal_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    kinds_legal && (!beat_valid_o || beat_tag_o.kind == FrameY));
 
   // the bench must keep the assumptions of the proof
   seg_kind_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seg_valid_i |-> seg_i.kind inside {SegH, SegY, SegEoj});
+    seg_valid_i |-> seg_i.kind inside {SegY, SegEoj});
 
   credit_returned_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     owed_t'(give) <= owed_q);

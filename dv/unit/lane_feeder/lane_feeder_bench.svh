@@ -288,8 +288,9 @@
   task automatic start_job(int j);
     int s;
     s = jobs[j].slot;
-    // the slot is freed once neither the read DMA nor the feeder holds a segment of its job
-    while (slot_job[s] >= 0 && !slot_free(s)) @(negedge clk);
+    // The slot is freed once neither the read DMA nor the feeder holds a segment of its job and
+    // no basepoint unit still works on one of its H frames, so a killed job leaves no matrix.
+    while (slot_job[s] >= 0 && (!slot_free(s) || units_hold_slot(s))) @(negedge clk);
     kill[s] = 1'b0;
     job_ctx[s] = '0;
     job_ctx[s].valid = 1'b1;
@@ -552,6 +553,13 @@
     end
   endfunction
 
+  function automatic bit units_hold_slot(int s);
+    for (int k = 0; k < Bpus; k++) begin
+      if (unit_busy[k] && unit_slot[k] == s) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // a unit pulses done once its terms are out, which needs a free half
   always @(negedge clk) begin
     bpu_done = '0;
@@ -567,6 +575,8 @@
               half_slot[k][h] = unit_slot[k];
               half_group[k][h] = unit_group[k];
               half_set[k][h] = unit_set[k];
+              // a matrix that turns ready while its slot is killed is freed at once
+              half_valid[k][h] = !kill[unit_slot[k]];
               half_since[k][h] = cycle;
               unit_busy[k] = 1'b0;
               unit_free_since[k] = cycle;
