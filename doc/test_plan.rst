@@ -439,10 +439,18 @@ listed under 16-layer build.
        two users on one beam, full-scale and zero inputs, a pivot on the
        floor and interference vectors; fails above 600 cycles to the terms
      - passing, 523 cycles
-   * - ``ipu_1``, ``ipu_2``, ``eq_1``, ``eq_2``, ``llr_1``
-     - interpolated W rows and terms, equalizer outputs and LLR chunks
-       against the model, with interference columns, which the
-       interpolator carries and the equalizer drops
+   * - ``ipu_1``, ``ipu_2``
+     - interpolated W rows and terms against the model, with interference
+       columns, for group-segments of 1 to 3 or 13 channel sets at both
+       strides. Stride-15 group-segments alternate between the unit pairs,
+       and a partial last group is served by the pair {1, 2}. Halves are
+       released by the last Y frame of their group-segment, by the
+       end-of-job token, at once when a killed job's matrix turns READY, and
+       by the token after a kill in the middle of a job
+     - passing
+   * - ``eq_1``, ``eq_2``, ``llr_1``
+     - equalizer outputs and LLR chunks against the model, with interference
+       columns, which the interpolator carries and the equalizer drops
      - passing
    * - ``model_fft``, ``model_bpu``, ``model_llr``, ``model_job``,
        ``model_cross``, ``bench_parts``
@@ -623,7 +631,8 @@ the bench computes from the addresses and data it staged.
      - passing, 852 and 853 cycles
    * - ``ipu_l16``, ``eq_l16``
      - interpolated W rows, terms and equalizer outputs of 16 users and
-       fewer against the model, strides 5 and 15, partial groups
+       fewer against the model, strides 5 and 15, partial groups, and in
+       ``ipu_l16`` the channel-set and unit-pair cases of ``ipu_1``
      - passing
    * - ``llr_l16``, ``llr_l16_2``
      - chunks of 16 users at mixed orders against the model at two LLRs per

@@ -1,10 +1,11 @@
 module tb;
   import lup_pkg::*;
 
-  localparam int NumJobs = 16;
+  localparam int NumJobs = 24;
   localparam int MaxGroups = 4;
   localparam int MaxSymbols = 3;
-  localparam int TimeoutCycles = 100000;
+  localparam int MaxSets = 13;
+  localparam int TimeoutCycles = 400000;
   // cycles from a beat at the input to the same beat at the output
   localparam int IpuLatency = 5;
   localparam int UnitLaneStep = 5;
@@ -15,14 +16,17 @@ module tb;
     JobNormal,
     JobEndEarly,
     JobKilled,
+    JobKilledLate,
     JobKinds
   } job_kind_e;
 
-  // one group's basepoint matrices and the interpolated results the output must carry
-  class group_c;
+  // one group-segment's basepoint matrices and the interpolated results the output must carry
+  class segment_c;
     int slot;
     int group;
+    int set;
     bit stride15;
+    bit pair;
     lane_mask_t lane_mask;
     int symbols;
     int users;
@@ -73,7 +77,7 @@ module tb;
   );
 
   lup_model_pkg::lup_ref_model model;
-  group_c unit_queue[Bpus][$];
+  segment_c unit_queue[Bpus][$];
   logic [Bpus-1:0] unit_writing;
   beat_t expected[$];
   int tokens_checked;
@@ -84,7 +88,14 @@ module tb;
   int interpolated_groups;
   int partial_groups;
   int killed_jobs;
+  int killed_late_jobs;
   int early_jobs;
+  int thirteen_set_groups[2];
+  int pair_segments;
+  int partial_pair_groups;
+  int set_releases;
+  int shared_group_halves;
+  bit next_pair;
   int fewer_users;
   int interference_groups;
 
@@ -106,36 +117,45 @@ module tb;
     return unit_mask;
   endfunction
 
-  function automatic group_c make_group(int slot, int group);
-    group_c g = new();
+  // stride-15 pairs: pair 0 is units {0, 3}, pair 1 is units {1, 2}
+  function automatic int pair_unit(bit pair, bit second);
+    if (second) return pair ? 2 : 3;
+    return pair ? 1 : 0;
+  endfunction
+
+  // The reference model takes a stride-15 group's basepoints from units 0 and 3, so the
+  // matrices of pair 1 are handed to it in those places.
+  function automatic int model_unit(segment_c g, int k);
+    if (!g.stride15) return k;
+    if (k == 0) return pair_unit(g.pair, 1'b0);
+    if (k == Bpus - 1) return pair_unit(g.pair, 1'b1);
+    return -1;
+  endfunction
+
+  function automatic segment_c make_segment(int slot, int group, int set, bit stride15, bit pair,
+                                            int valid_lanes, int symbols, int users, int columns);
+    segment_c g = new();
     int stride;
-    int valid_lanes;
+    shortint mwr[Bpus][lup_dv_pkg::Antennas][lup_dv_pkg::MaxUsers];
+    shortint mwi[Bpus][lup_dv_pkg::Antennas][lup_dv_pkg::MaxUsers];
+    int unsigned minv[Bpus][lup_dv_pkg::MaxUsers];
+    int unsigned msinr[Bpus][lup_dv_pkg::MaxUsers];
     g.slot = slot;
     g.group = group;
-    g.stride15 = (pick(3) == 0);
-    valid_lanes = 4 * (1 + pick(4));
+    g.set = set;
+    g.stride15 = stride15;
+    g.pair = stride15 && pair;
     g.lane_mask = lane_mask_t'((32'h1 << valid_lanes) - 1);
-    g.symbols = 1 + pick(MaxSymbols);
+    g.symbols = symbols;
+    g.users = users;
+    g.columns = columns;
     stride = g.stride15 ? 15 : 5;
-    g.unit_mask = basepoint_units(stride, valid_lanes);
-    if (g.stride15) stride15_groups++;
-    if (valid_lanes != Lanes) partial_groups++;
-    if ($countones(g.unit_mask) > 1) interpolated_groups++;
-
-    // padded users of the 16-layer build's smaller jobs carry zero matrices and terms
-    g.users = Users;
-    if (Cfg.matrix_port && pick(2) == 0) begin
-      g.users = 1 + pick(Users - 1);
-      fewer_users++;
-    end
-
-    // The interference columns of an IRC job carry nonzero matrices and terms, which the
-    // interpolator carries like a user's and the equalizer drops.
-    g.columns = g.users;
-    if (pick(3) == 0) begin
-      g.users   = 1 + pick(Users - 1);
-      g.columns = g.users + 1 + pick(Users - g.users);
-      interference_groups++;
+    if (g.stride15) begin
+      g.unit_mask = '0;
+      g.unit_mask[pair_unit(g.pair, 1'b0)] = 1'b1;
+      g.unit_mask[pair_unit(g.pair, 1'b1)] = valid_lanes == Lanes;
+    end else begin
+      g.unit_mask = basepoint_units(stride, valid_lanes);
     end
     for (int k = 0; k < Bpus; k++) begin
       for (int u = 0; u < Users; u++) begin
@@ -159,6 +179,18 @@ module tb;
       end
     end
 
+    for (int k = 0; k < Bpus; k++) begin
+      int unit = model_unit(g, k);
+      for (int u = 0; u < Users; u++) begin
+        minv[k][u]  = unit < 0 ? 0 : g.binv[unit][u];
+        msinr[k][u] = unit < 0 ? 0 : g.bsinr[unit][u];
+        for (int b = 0; b < Antennas; b++) begin
+          mwr[k][b][u] = unit < 0 ? 16'sd0 : g.bwr[unit][b][u];
+          mwi[k][b][u] = unit < 0 ? 16'sd0 : g.bwi[unit][b][u];
+        end
+      end
+    end
+
     // reference results, zero in invalid lanes
     for (int l = 0; l < Lanes; l++) begin
       shortint wr[lup_dv_pkg::Antennas][lup_dv_pkg::MaxUsers];
@@ -166,7 +198,7 @@ module tb;
       int unsigned inv_bias[lup_dv_pkg::MaxUsers];
       int unsigned sinr[lup_dv_pkg::MaxUsers];
       if (l < valid_lanes) begin
-        model.interp(stride, valid_lanes, l, g.bwr, g.bwi, g.binv, g.bsinr, wr, wi, inv_bias, sinr);
+        model.interp(stride, valid_lanes, l, mwr, mwi, minv, msinr, wr, wi, inv_bias, sinr);
       end
       for (int u = 0; u < Users; u++) begin
         g.terms[l][u].inv_bias = (l < valid_lanes) ? TermWidth'(inv_bias[u]) : '0;
@@ -183,7 +215,7 @@ module tb;
   // basepoint unit k: 64 rows with occasional gaps, then the terms, whenever a half is free
   for (genvar k = 0; k < Bpus; k++) begin : g_writer
     initial begin
-      group_c g;
+      segment_c g;
       bpu[k] = '0;
       unit_writing[k] = 1'b0;
       wait (rst_n === 1'b1);
@@ -191,7 +223,12 @@ module tb;
         while (unit_queue[k].size() == 0) @(posedge clk);
         unit_writing[k] = 1'b1;
         g = unit_queue[k].pop_front();
-        while (!w_free[k]) @(posedge clk);
+        while (!w_free[k] && !kill[g.slot]) @(posedge clk);
+        // a killed job's matrices that find no free half are never built
+        if (!w_free[k]) begin
+          unit_writing[k] = 1'b0;
+          continue;
+        end
         for (int b = 0; b < Antennas; b++) begin
           if (b != 0 && pick(8) == 0) begin
             bpu[k].row_valid <= 1'b0;
@@ -200,6 +237,7 @@ module tb;
           bpu[k].row_valid <= 1'b1;
           bpu[k].slot <= slot_t'(g.slot);
           bpu[k].group <= group_t'(g.group);
+          bpu[k].set <= set_t'(g.set);
           for (int u = 0; u < Users; u++) begin
             bpu[k].row[u].re <= g.bwr[k][b][u];
             bpu[k].row[u].im <= g.bwi[k][b][u];
@@ -226,12 +264,12 @@ module tb;
     return 1'b1;
   endfunction
 
-  function automatic bit group_ready(group_c g);
+  function automatic bit group_ready(segment_c g);
     for (int k = 0; k < Bpus; k++) begin
       bit found = 1'b0;
       for (int h = 0; h < 2; h++) begin
         if (half_ready[k][h].valid && int'(half_ready[k][h].slot) == g.slot &&
-            int'(half_ready[k][h].group) == g.group) begin
+            int'(half_ready[k][h].group) == g.group && int'(half_ready[k][h].set) == g.set) begin
           found = 1'b1;
         end
       end
@@ -240,15 +278,18 @@ module tb;
     return 1'b1;
   endfunction
 
-  // a Y frame of the group, or an H frame that must not reach the output
-  task automatic send_frame(group_c g, frame_kind_e kind, int symbol, bit last);
+  // a Y frame of the group-segment, or an H frame that must not reach the output and may
+  // carry the set and pair of another group-segment
+  task automatic send_frame(segment_c g, frame_kind_e kind, int symbol, bit last);
     frame_tag_t tag;
     tag = frame_tag_t'({$urandom(), $urandom()});
     tag.kind = kind;
     tag.slot = slot_t'(g.slot);
     tag.group = group_t'(g.group);
-    tag.set = '0;
-    tag.pair = 1'b0;
+    if (kind == FrameY) begin
+      tag.set  = set_t'(g.set);
+      tag.pair = g.pair;
+    end
     tag.index = SymWidth'(symbol);
     tag.lane_mask = g.lane_mask;
     tag.last = last;
@@ -299,16 +340,63 @@ module tb;
     lane.eoj <= 1'b0;
   endtask
 
+  // Jobs 0 to 2 are fixed: 13 sets at stride 5, 13 sets at stride 15, and a stride-15 job whose
+  // partial last group falls to the pair {1, 2}. The others are drawn.
   task automatic run_job(int job_idx);
     int slot = job_idx % Slots;
     int groups = 1 + pick(MaxGroups);
     job_kind_e kind = job_kind_e'(pick(JobKinds));
-    group_c list[$];
+    bit stride15 = pick(3) == 0;
+    int sets;
+    int last_lanes = 4 * (1 + pick(4));
+    int users = Users;
+    int columns;
+    int symbols;
+    int cut;
+    int draw = pick(5);
+    segment_c list[$];
+    sets = 1;
+    if (draw == 0) sets = MaxSets;
+    else if (draw < 3) sets = 2 + pick(2);
+    if (job_idx < 3) begin
+      kind = JobNormal;
+      stride15 = job_idx != 0;
+      sets = job_idx == 2 ? 1 : MaxSets;
+    end
+    if (job_idx == 2) begin
+      last_lanes = 4 * (1 + pick(3));
+      groups = next_pair ? 1 + 2 * pick(2) : 2 + 2 * pick(2);
+    end
+    symbols = sets == MaxSets ? 1 : 1 + pick(MaxSymbols);
+
+    // padded users of the 16-layer build's smaller jobs carry zero matrices and terms
+    if (Cfg.matrix_port && pick(2) == 0) begin
+      users = 1 + pick(Users - 1);
+      fewer_users++;
+    end
+
+    // The interference columns of an IRC job carry nonzero matrices and terms, which the
+    // interpolator carries like a user's and the equalizer drops.
+    columns = users;
+    if (pick(3) == 0) begin
+      users   = 1 + pick(Users - 1);
+      columns = users + 1 + pick(Users - users);
+      interference_groups++;
+    end
+
+    // group-segments in group order and set order within a group, the stride-15 ones
+    // alternating between the pairs
     for (int n = 0; n < groups; n++) begin
-      group_c g = make_group(slot, n);
-      list.push_back(g);
-      for (int k = 0; k < Bpus; k++) begin
-        if (g.unit_mask[k]) unit_queue[k].push_back(g);
+      int valid_lanes = n == groups - 1 ? last_lanes : Lanes;
+      for (int d = 0; d < sets; d++) begin
+        segment_c g = make_segment(
+            slot, n, d, stride15, next_pair, valid_lanes, symbols, users, columns
+        );
+        if (stride15) next_pair = !next_pair;
+        list.push_back(g);
+        for (int k = 0; k < Bpus; k++) begin
+          if (g.unit_mask[k]) unit_queue[k].push_back(g);
+        end
       end
     end
 
@@ -320,40 +408,70 @@ module tb;
       while (!writes_done()) @(posedge clk);
       repeat (2) @(posedge clk);
       kill[slot] <= 1'b0;
-    end else begin
-      for (int n = 0; n < groups; n++) begin
-        group_c g = list[n];
-        int symbols = g.symbols;
-        bit early = (kind == JobEndEarly && n == groups - 1);
-        // a job that ends early leaves its last group without the frame marked last
-        if (early) begin
-          early_jobs++;
-          symbols = pick(g.symbols);
-        end
-        while (!group_ready(g)) @(posedge clk);
-        // an optional H frame, then the Y frame
-        for (int s = 0; s < symbols; s++) begin
-          for (int step = 0; step < 2; step++) begin
-            if (step == 0 && (Cfg.matrix_port || pick(4) != 0)) continue;
-            if (step == 1 && pick(2) == 0) repeat (pick(12)) @(posedge clk);
-            send_frame(g, step == 0 ? FrameH : FrameY, s, step == 1 && !early && s == symbols - 1);
-          end
+      if (pick(2) == 0) repeat (pick(10)) @(posedge clk);
+      send_token(slot);
+      return;
+    end
+
+    // A job killed late stops at a drawn frame, so that halves READY or IN USE wait for the
+    // token while the matrices built after the kill are dropped.
+    cut = list.size() * symbols;
+    if (kind == JobKilledLate) cut = pick(list.size() * symbols);
+    for (int i = 0; i < list.size(); i++) begin
+      segment_c g = list[i];
+      int frames = g.symbols;
+      bit early = (kind == JobEndEarly && i == list.size() - 1);
+      // a job that ends early leaves its last group-segment without the frame marked last
+      if (early) begin
+        early_jobs++;
+        frames = pick(g.symbols);
+      end
+      if (kind == JobKilledLate) frames = (cut - i * symbols) < frames ? cut - i * symbols : frames;
+      if (frames <= 0 && (kind == JobKilledLate || !early)) break;
+      while (!group_ready(g)) @(posedge clk);
+      // an optional H frame, then the Y frame
+      for (int s = 0; s < frames; s++) begin
+        for (int step = 0; step < 2; step++) begin
+          if (step == 0 && (Cfg.matrix_port || pick(4) != 0)) continue;
+          if (step == 1 && pick(2) == 0) repeat (pick(12)) @(posedge clk);
+          send_frame(g, step == 0 ? FrameH : FrameY, g.set * symbols + s,
+                     step == 1 && !early && s == g.symbols - 1);
         end
       end
-      while (!writes_done()) @(posedge clk);
+      if (frames == g.symbols && !early) begin
+        if (g.set != 0) set_releases++;
+        if (g.pair) pair_segments++;
+        if (g.pair && g.lane_mask != '1) partial_pair_groups++;
+        if (sets == MaxSets && g.set == MaxSets - 1) thirteen_set_groups[g.stride15]++;
+        if (g.stride15) stride15_groups++;
+        if (g.lane_mask != '1) partial_groups++;
+        if ($countones(g.unit_mask) > 1) interpolated_groups++;
+      end
     end
+
+    if (kind == JobKilledLate) begin
+      killed_late_jobs++;
+      kill[slot] <= 1'b1;
+      @(posedge clk);
+    end
+    while (!writes_done()) @(posedge clk);
     if (pick(2) == 0) repeat (pick(10)) @(posedge clk);
     send_token(slot);
+    if (kind == JobKilledLate) begin
+      repeat (IpuLatency) @(posedge clk);
+      kill[slot] <= 1'b0;
+    end
   endtask
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    model  = new(1'b0);
+    model = new(1'b0);
     errors = 0;
-    cycle  = 0;
-    kill   = '0;
-    lane   = '0;
+    cycle = 0;
+    kill = '0;
+    lane = '0;
+    next_pair = 1'b0;
     apply_reset();
     for (int j = 0; j < NumJobs; j++) begin
       run_job(j);
@@ -363,6 +481,20 @@ module tb;
       if (busy !== '0 || w_free !== '1) begin
         $error("job %0d: busy %b, w_free %b after its token", j, busy, w_free);
         errors++;
+      end
+    end
+  end
+
+  // both halves of a unit held for consecutive group-segments of one group
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int k = 0; k < Bpus; k++) begin
+        if (half_ready[k][0].valid && half_ready[k][1].valid &&
+            half_ready[k][0].slot == half_ready[k][1].slot &&
+            half_ready[k][0].group == half_ready[k][1].group &&
+            half_ready[k][0].set != half_ready[k][1].set) begin
+          shared_group_halves++;
+        end
       end
     end
   end
@@ -423,7 +555,13 @@ module tb;
     interpolated_groups = 0;
     partial_groups = 0;
     killed_jobs = 0;
+    killed_late_jobs = 0;
     early_jobs = 0;
+    thirteen_set_groups = '{0, 0};
+    pair_segments = 0;
+    partial_pair_groups = 0;
+    set_releases = 0;
+    shared_group_halves = 0;
     fewer_users = 0;
     interference_groups = 0;
     wait (rst_n === 1'b1);
@@ -433,6 +571,15 @@ module tb;
         beats_checked != frames_sent * Antennas) begin
       $error("timeout: %0d of %0d jobs, %0d beats checked of %0d frames, %0d outstanding",
              tokens_checked, NumJobs, beats_checked, frames_sent, expected.size());
+      errors++;
+    end
+    if (thirteen_set_groups[0] == 0 || thirteen_set_groups[1] == 0 || pair_segments == 0 ||
+        partial_pair_groups == 0 || set_releases == 0 || shared_group_halves == 0 ||
+        killed_late_jobs == 0) begin
+      $error(
+          "stimulus missed a case: 13 sets at stride 5 %0d and 15 %0d, pair {1, 2} %0d, of them partial %0d, released by a set's last frame %0d, shared group %0d, killed late %0d",
+          thirteen_set_groups[0], thirteen_set_groups[1], pair_segments, partial_pair_groups,
+          set_releases, shared_group_halves, killed_late_jobs);
       errors++;
     end
     if (stride15_groups == 0 || interpolated_groups == 0 || partial_groups == 0 ||
@@ -445,11 +592,15 @@ module tb;
       errors++;
     end
     $display(
-        "jobs %0d, Y frames %0d, H frames %0d, groups: stride 15 %0d, interpolated %0d, partial %0d; killed %0d, ended early %0d",
+        "jobs %0d, Y frames %0d, H frames %0d, group-segments: stride 15 %0d, interpolated %0d, partial %0d; killed %0d, ended early %0d",
         tokens_checked, frames_sent, h_frames, stride15_groups, interpolated_groups,
         partial_groups, killed_jobs, early_jobs);
-    if (Cfg.matrix_port) $display("%0d groups with fewer than %0d users", fewer_users, Users);
-    $display("%0d groups with interference columns", interference_groups);
+    $display(
+        "13 sets: %0d groups at stride 5, %0d at stride 15; pair {1, 2}: %0d group-segments, %0d partial; %0d released by a set's last frame; %0d cycles with both halves of a unit in one group; killed late %0d",
+        thirteen_set_groups[0], thirteen_set_groups[1], pair_segments, partial_pair_groups,
+        set_releases, shared_group_halves, killed_late_jobs);
+    if (Cfg.matrix_port) $display("%0d jobs with fewer than %0d users", fewer_users, Users);
+    $display("%0d jobs with interference columns", interference_groups);
     finish_test();
   end
 
