@@ -56,7 +56,7 @@ module lup_ipu_segment_props
     end
   end
 
-  // units of the frame's basepoints: at stride 15 pair 0 is {0, 3} and pair 1 is {1, 2}
+  // units of the frame's basepoints, at stride 15 the pair {0, 3} or {1, 2}
   assign y_frame   = in_q.valid && in_q.tag.kind == FrameY;
   assign frame_tag = {in_q.tag.slot, in_q.tag.group, in_q.tag.set};
 
@@ -138,9 +138,8 @@ module lup_ipu_segment_props
             assert (read[k][h]);
           end
 
-          // one release for every build: a held half is freed exactly at the last Y frame of
-          // its group-segment or at its slot's end-of-job token, and a filled half turns
-          // READY at its terms, or FREE when its slot is killed
+          // A held half is freed exactly at the last Y frame of its group-segment or at its
+          // slot's end-of-job token, so every build is released once.
           if (settled_q && (state_q[k][h] == Ready || state_q[k][h] == InUse)) begin
             assert (state[k][h] != Filling);
             assert ((state[k][h] == Free) == (segment_end_q[k][h] || eoj_hit_q[k][h]));
