@@ -160,7 +160,7 @@ wiring between them has no layout.
 | lane feeder, 16 staging macros | 201,135 | 50,972.6 | +717.8 / +1,111.4 | +15.0 / +9.2 | 0, 0, 0 | proved |
 | FFT lane | 24,666 | 3,469.2 | +385.2 / +1,020.0 | +40.7 / +8.7 | 0, 0, 0 | proved |
 | basepoint unit | 617,699 | 78,292.7 | +384.8 / +938.5 | +61.4 / +12.1 | 0, 0, 0 | proved in two chained checks |
-| interpolator | 253,015 | 42,297.8 | +368.4 / +1,004.2 | +53.7 / +2.2 | 0, 0, 0 | proved |
+| interpolator | 263,170 | 43,263.0 | +245.1 / +963.7 | +9.6 / +13.8 | 0, 0, 0 | proved |
 | equalizer lane | 34,684 | 4,033.9 | +518.9 / +1,138.7 | +30.2 / +9.2 | 0, 0, 0 | proved |
 | equalizer lane, FR1 | 33,673 | 3,910.7 | +520.3 / +1,158.5 | +18.3 / +8.1 | 0, 0, 0 | proved |
 | LLR unit, 2 queue macros | 132,319 | 18,060.3 | +368.4 / +1,050.0 | +61.4 / +2.3 | 0, 0, 0 | proved |
@@ -183,10 +183,12 @@ Every unit whose RTL changed for interference-rejection combining, or in the
 job engines and read DMAs of every build, the lane feeders and equalizer lanes
 of every build, the 8-user basepoint unit (hold repaired to 20 ps) and every part of the 16-layer basepoint unit. The
 16-layer interpolator was laid out again on those sources with a slew limit on
-its outputs and hold repaired to 20 ps, and passed. The
-interpolator, FFT lane, LLR units and write DMAs have not changed in logic
-since their rows were measured (the interpolator and FFT lane on the release
-1.0 sources, the others on the release 1.1 sources). The layout figures and
+its outputs and hold repaired to 20 ps, and passed. Its row predates the
+channel-set tags of the matrix halves. The 8-user interpolator was laid out
+again after that change, with hold repaired to 20 ps, and passed. The FFT
+lane, LLR units and write DMAs have not changed in logic since their rows
+were measured (the FFT lane on the release 1.0 sources, the others on the
+release 1.1 sources). The layout figures and
 the synthesis figures of each unit are in the synthesis and layout notes of
 `tools/README.rst`.
 
