@@ -18,13 +18,22 @@ module lup_job_engine_props
   input logic  [       Slots-1:0][             1:0] slot_state,
   input logic  [       Slots-1:0][RingIdxWidth-1:0] slot_index,
   input logic                                       fetch_busy,
-  input logic                                       cpl_busy
+  input logic                                       cpl_busy,
+  input addr_t                                      sq_base,
+  input addr_t                                      desc_addr,
+  input logic                                       desc_addr_settled,
+  input addr_t                                      cq_base,
+  input logic  [RingIdxWidth-1:0]                   cq_tail,
+  input addr_t                                      cpl_addr,
+  input logic                                       cpl_addr_settled
 );
 
   localparam logic [1:0] SlotFree = 2'd0;
   localparam logic [1:0] SlotDone = 2'd3;
 
   localparam int unsigned OpenWidth = SlotWidth + 2;
+  localparam int unsigned DescAlign = $clog2(DescriptorBytes);
+  localparam int unsigned CplAlign = 5;
 
   typedef logic [OpenWidth-1:0] open_t;
 
@@ -71,6 +80,13 @@ module lup_job_engine_props
       composed_q <= composed_q + 1'b1;
     end
   end
+
+  // ring entry addresses, wherever the base was written
+  logic desc_addr_right;
+  logic cpl_addr_right;
+
+  assign desc_addr_right = desc_addr == sq_base + (addr_t'(sq_head) << DescAlign);
+  assign cpl_addr_right  = cpl_addr == cq_base + (addr_t'(cq_tail) << CplAlign);
 
   // Occupied slots run from the completion pointer to the allocation pointer, one entry is
   // composed while the completion write is busy, and the tracked job sits at its turn. These
@@ -142,6 +158,15 @@ module lup_job_engine_props
 `ifdef PROVE_SEQUENCE
       // completion entries are numbered 0, 1, 2 and so on
       assert (sequence_number == composed_q);
+
+      // a settled ring address is the base plus the index, on a base aligned to the entry
+      assert (sq_base[DescAlign-1:0] == '0 && cq_base[CplAlign-1:0] == '0);
+      if (desc_addr_settled) begin
+        assert (desc_addr_right);
+      end
+      if (cpl_addr_settled) begin
+        assert (cpl_addr_right);
+      end
 `endif
     end
   end
@@ -181,6 +206,15 @@ module lup_job_engine_props
 
   sequence_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     sequence_number == composed_q);
+
+  bases_aligned_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sq_base[DescAlign-1:0] == '0 && cq_base[CplAlign-1:0] == '0);
+
+  desc_addr_right_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_addr_settled |-> desc_addr_right);
+
+  cpl_addr_right_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_addr_settled |-> cpl_addr_right);
 
   open_bounded_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     open_q <= open_t'(Slots));

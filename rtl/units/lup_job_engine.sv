@@ -264,6 +264,8 @@ module lup_job_engine
   logic                                                  any_run;
   logic                                                  busy;
   logic                                                  can_fetch;
+  addr_t                                                 desc_addr;
+  logic                                                  desc_addr_settled;
   logic                                                  fetch_error;
   logic                                                  cq_full;
   logic                                                  cpl_busy;
@@ -340,7 +342,7 @@ module lup_job_engine
   end
 
   assign can_fetch = enable_q && !stopping_q && !stop && (sq_head_q != sq_tail) &&
-      (slot_state_q[alloc_slot_q] == SlotFree);
+      (slot_state_q[alloc_slot_q] == SlotFree) && desc_addr_settled;
   assign allocate = (fetch_state_q == FetchCheck) && check_done && !drop_q && !stop;
   assign allocate_ok = allocate && (check_error == DescOk);
   assign check_load = desc_beat && !desc_rsp_err_i && !drop_q && !stop;
@@ -348,16 +350,16 @@ module lup_job_engine
   assign check_cancel = (fetch_state_q == FetchCheck) && (drop_q || stop);
 
   // descriptor address of the head
-  addr_t desc_addr;
 
   lup_job_engine_ring_addr #(
     .EntryBytes(DescriptorBytes)
   ) u_desc_addr (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .base_i (sq_base),
-    .index_i(sq_head_q),
-    .addr_o (desc_addr)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .base_i   (sq_base),
+    .index_i  (sq_head_q),
+    .addr_o   (desc_addr),
+    .settled_o(desc_addr_settled)
   );
 
   // descriptor fetch

@@ -98,25 +98,26 @@ module lup_job_engine_cpl
   logic                          cpl_response;
   logic                          cpl_ok;
   logic                          cpl_compose;
+  addr_t                         cpl_addr;
+  logic                          cpl_addr_settled;
 
   assign head_done = slot_done_i[cpl_slot_q];
   assign cq_full = (cq_tail_q + 1'b1) == cq_head_i;
   assign cpl_wait = (cpl_state_q == CplWait);
   assign cpl_response = cpl_wait && cpl_rsp_valid_i;
   assign cpl_ok = cpl_response && !cpl_rsp_err_i;
-  assign cpl_compose = (cpl_state_q == CplIdle) && head_done && !cq_full;
+  assign cpl_compose = (cpl_state_q == CplIdle) && head_done && !cq_full && cpl_addr_settled;
 
   // entry address of the tail
-  addr_t cpl_addr;
-
   lup_job_engine_ring_addr #(
     .EntryBytes(CplBytes)
   ) u_cpl_addr (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .base_i (cq_base_i),
-    .index_i(cq_tail_q),
-    .addr_o (cpl_addr)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .base_i   (cq_base_i),
+    .index_i  (cq_tail_q),
+    .addr_o   (cpl_addr),
+    .settled_o(cpl_addr_settled)
   );
 
   // The sequence increment is prepared over two cycles, and entries are

@@ -131,6 +131,23 @@ module tb;
     .stats_i         (stats)
   );
 
+  // ring address unit alone, its base changed at any cycle
+  addr_t                    probe_base;
+  logic  [RingIdxWidth-1:0] probe_index;
+  addr_t                    probe_addr;
+  logic                     probe_settled;
+
+  lup_job_engine_ring_addr #(
+    .EntryBytes(DescSize)
+  ) u_ring_probe (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .base_i   (probe_base),
+    .index_i  (probe_index),
+    .addr_o   (probe_addr),
+    .settled_o(probe_settled)
+  );
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -383,6 +400,7 @@ module tb;
   int unsigned     cycle = 0;
   int unsigned     beat = 0;
   longint unsigned sq_base = SqBase;
+  longint unsigned cq_base = CqBase;
   longint unsigned last_fetch_addr = 0;
 
   // the beats of a descriptor follow each other with random gaps, the last
@@ -458,7 +476,7 @@ module tb;
   task automatic check_entry(input cpl_req_t req);
     expect_t e;
     logic [255:0] b = req.data;
-    expect_eq("completion address", 64'(req.addr), CqBase + 32 * cq_tail_model);
+    expect_eq("completion address", 64'(req.addr), cq_base + 32 * cq_tail_model);
     if (expected.size() == 0) begin
       fail("completion entry without a submitted job");
       return;
@@ -715,8 +733,8 @@ module tb;
   task automatic init_rings();
     wr(RegSqBaseLo, sq_base[31:0]);
     wr(RegSqBaseHi, sq_base[63:32]);
-    wr(RegCqBaseLo, CqBase[31:0]);
-    wr(RegCqBaseHi, CqBase[63:32]);
+    wr(RegCqBaseLo, cq_base[31:0]);
+    wr(RegCqBaseHi, cq_base[63:32]);
   endtask
 
   // tests
@@ -1262,10 +1280,145 @@ module tb;
     wr(RegCtrl, 32'h1);
   endtask
 
+  // The probe's base changes at random cycles, often where the index carries into
+  // the high part. Its address must be right whenever it says settled, and it must
+  // say so once the high part has held for two edges.
+  task automatic test_ring_probe();
+    localparam int unsigned Align = $clog2(DescSize);
+    localparam int unsigned Split = Align + RingIdxWidth;
+    addr_t base = probe_base;
+    addr_t next;
+    int unsigned held = 0;
+    int unsigned settled_cycles = 0;
+    int unsigned carried = 0;
+    int unsigned pick;
+    int unsigned flip;
+    int unsigned offset;
+    for (int i = 0; i < 4000; i++) begin
+      @(negedge clk);
+      held++;
+      if (probe_settled) begin
+        settled_cycles++;
+        expect_eq("probe address", probe_addr, addr_t'(base + (addr_t'(probe_index) << Align)));
+        if ((base >> Split) != ((base + (addr_t'(probe_index) << Align)) >> Split)) carried++;
+      end
+      if (held >= 2 && !probe_settled) begin
+        fail($sformatf("ring address not settled %0d edges after its base", held));
+      end
+      next   = base;
+      pick   = $urandom_range(0, 7);
+      flip   = $urandom_range(Split, AddrWidth - 1);
+      offset = $urandom_range(0, 63);
+      case (pick)
+        0: next = addr_t'({$urandom, $urandom});
+        1: next = addr_t'({$urandom, $urandom} | 64'h3fff_ffff) - (addr_t'(offset) << Align);
+        2: next[Split-1:Align] = RingIdxWidth'($urandom);
+        3: next[flip] = !next[flip];
+        default: ;
+      endcase
+      next[Align-1:0] = '0;
+      if ((next >> Split) != (base >> Split)) held = 0;
+      base = next;
+      probe_base = base;
+      probe_index = RingIdxWidth'($urandom);
+      #0.2;
+      if (probe_settled) begin
+        expect_eq("probe address as its base changes", probe_addr,
+                  addr_t'(base + (addr_t'(probe_index) << Align)));
+      end
+    end
+    if (settled_cycles < 1000 || carried < 200) begin
+      fail($sformatf("probe settled in %0d cycles, %0d with a carry", settled_cycles, carried));
+    end
+  endtask
+
+  // A base write followed by the enable write, back to back on the APB or with
+  // idle cycles between them. The entries sit where the index carries into the
+  // high part of the base, and the bases written before them differ there.
+  task automatic write_burst(input logic [11:0] addr[5], input logic [31:0] data[5],
+                             input int unsigned gap);
+    @(negedge clk);
+    foreach (addr[i]) begin
+      apb_req.psel = 1'b1;
+      apb_req.penable = 1'b0;
+      apb_req.pwrite = 1'b1;
+      apb_req.paddr = addr[i];
+      apb_req.pwdata = data[i];
+      apb_req.pstrb = 4'hf;
+      @(negedge clk);
+      apb_req.penable = 1'b1;
+      #0.2;
+      while (!apb_rsp.pready) begin
+        @(negedge clk);
+        #0.2;
+      end
+      if (apb_rsp.pslverr) fail($sformatf("write of 0x%03h answered with an error", addr[i]));
+      @(negedge clk);
+      apb_req.psel = 1'b0;
+      apb_req.penable = 1'b0;
+      repeat (gap) @(negedge clk);
+    end
+  endtask
+
+  task automatic test_ring_base_timing();
+    logic [11:0] addr[5];
+    logic [31:0] data[5];
+    int unsigned head;
+    int unsigned tail;
+    for (int gap = 0; gap < 2; gap++) begin
+      for (int order = 0; order < 3; order++) begin
+        wait_status(StBusy, 0);
+        wr(RegCtrl, 32'h0);
+        sq_base = SqBase;
+        cq_base = CqBase;
+        init_rings();
+        head = $urandom_range(1, 63);
+        tail = $urandom_range(1, 63);
+        wr(RegSqHead, head);
+        wr(RegSqTail, head);
+        sq_tail_model = head;
+        wr(RegCqTail, tail);
+        wr(RegCqHead, tail);
+        cq_tail_model   = tail;
+        cq_head_written = tail;
+        submit_code(spread(random_desc(take_cookie()), 1 + $urandom_range(0, MaxU - 1)), 0);
+        sq_base = 64'h0000_7abd_0000_0000 - DescSize * head;
+        cq_base = 64'h0000_0def_0000_0000 - 32 * tail;
+        case (order)
+          0: begin
+            addr = '{RegCqBaseLo, RegCqBaseHi, RegSqBaseLo, RegSqBaseHi, RegCtrl};
+            data = '{cq_base[31:0], cq_base[63:32], sq_base[31:0], sq_base[63:32], 32'h1};
+          end
+          1: begin
+            addr = '{RegCqBaseHi, RegSqBaseHi, RegCqBaseLo, RegSqBaseLo, RegCtrl};
+            data = '{cq_base[63:32], sq_base[63:32], cq_base[31:0], sq_base[31:0], 32'h1};
+          end
+          default: begin
+            addr = '{RegSqBaseLo, RegSqBaseHi, RegCqBaseLo, RegCqBaseHi, RegCtrl};
+            data = '{sq_base[31:0], sq_base[63:32], cq_base[31:0], cq_base[63:32], 32'h1};
+          end
+        endcase
+        write_burst(addr, data, gap);
+        wait_completions(1);
+        wait_status(StBusy, 0);
+        expect_eq($sformatf("fetch address after base writes %0d apart", gap + 1), last_fetch_addr,
+                  64'h0000_7abd_0000_0000);
+        check_reg(RegCqTail, (tail + 1) % 64);
+      end
+    end
+    wr(RegCtrl, 32'h0);
+    sq_base = SqBase;
+    cq_base = CqBase;
+    init_rings();
+    wr(RegCtrl, 32'h1);
+  endtask
+
   initial begin
     // an edge on the reset, so that a random initial state is cleared as well
     apb_req = '0;
-    rst_n   = 1'b1;
+    probe_base = '0;
+    probe_index = '0;
+    rst_n = 1'b1;
     #0.5;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -1294,6 +1447,15 @@ module tb;
     end
     test_cpl_error();
     test_hang_and_reset();
+    // the reset returns the slots, the rings and the sequence number to zero
+    submitted = 0;
+    sequence_number = 0;
+    sq_tail_model = 0;
+    cq_tail_model = 0;
+    cq_head_written = 0;
+    init_rings();
+    test_ring_probe();
+    test_ring_base_timing();
     if (expected.size() != 0)
       fail($sformatf("%0d expected entries never written", expected.size()));
     if (errors == 0) begin
