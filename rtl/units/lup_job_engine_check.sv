@@ -32,15 +32,18 @@ module lup_job_engine_check
   localparam int unsigned OffCookie = 320;
   localparam int unsigned OffBits = 384;
   localparam int unsigned OffReserved1 = OffBits + Users * QmWidth;
+  localparam int unsigned OffSetStarts = 448;
   localparam int unsigned OffLlrBase = 512;
   localparam int unsigned FieldWidth = 64;
   localparam int unsigned OffReserved2 = OffLlrBase + Users * FieldWidth;
   localparam int unsigned DescWidth = DescriptorBytes * 8;
   localparam int unsigned Reserved0Width = 8;
-  localparam int unsigned Reserved1Width = OffLlrBase - OffReserved1;
+  localparam int unsigned Reserved1Width = OffSetStarts - OffReserved1;
   localparam int unsigned Reserved2Width = DescWidth - OffReserved2;
   localparam int unsigned ByteWidth = 8;
   localparam int unsigned HalfWidth = 16;
+  localparam int unsigned OffStartsReserved = OffSetStarts + HalfWidth;
+  localparam int unsigned StartsReservedWidth = OffLlrBase - OffStartsReserved;
 
   // derived widths
   localparam int unsigned AlignBits = 7;
@@ -49,6 +52,7 @@ module lup_job_engine_check
   localparam int unsigned YEndWidth = AddrWidth + SymWidth + 1;
   localparam int unsigned BasepointWidth = GroupWidth + 2;
   localparam int unsigned HUnitsWidth = BasepointWidth + UserCntWidth;
+  localparam int unsigned HSetsWidth = HUnitsWidth + SetWidth;
   localparam int unsigned ColumnSumWidth = ByteWidth + 1;
   localparam int unsigned SymNscWidth = SymWidth + NscWidth;
   localparam int unsigned LlrLenWidth = SymNscWidth + QmWidth;
@@ -83,6 +87,7 @@ module lup_job_engine_check
   logic [FieldWidth-1:0]                 h_base;
   logic [FieldWidth-1:0]                 y_base;
   logic [FieldWidth-1:0]                 y_pitch;
+  logic [ HalfWidth-1:0]                 set_field;
   logic [     Users-1:0][   QmWidth-1:0] qm;
   logic [     Users-1:0][FieldWidth-1:0] llr_base;
 
@@ -95,6 +100,7 @@ module lup_job_engine_check
   assign h_base = desc_q[OffHBase+:FieldWidth];
   assign y_base = desc_q[OffYBase+:FieldWidth];
   assign y_pitch = desc_q[OffYPitch+:FieldWidth];
+  assign set_field = desc_q[OffSetStarts+:HalfWidth];
   assign qm = desc_q[OffBits+:Users*QmWidth];
   assign llr_base = desc_q[OffLlrBase+:Users*FieldWidth];
 
@@ -170,6 +176,7 @@ module lup_job_engine_check
   logic                      fail_mode_q;
   logic                      fail_qm_q;
   logic                      fail_reserved_q;
+  logic                      fail_set_starts_q;
   logic                      fail_h_align_q;
   logic                      fail_y_align_q;
   logic                      fail_pitch_align_q;
@@ -185,6 +192,8 @@ module lup_job_engine_check
   logic [     PartWidth-1:0] pitch_hi_even_q;
   logic [     PartWidth-1:0] pitch_hi_odd_q;
   logic [       SplitBits:0] y_first_lo_q;
+  logic [    MaxSymbols-1:0] set_starts_q;
+  logic [        SetWidth:0] sets_q;
 
   logic [         Users-1:0] active;
   logic [ColumnSumWidth-1:0] columns;
@@ -193,7 +202,18 @@ module lup_job_engine_check
   logic [     PartWidth-1:0] pitch_hi;
   logic [     SplitBits-1:0] y_size;
   logic                      nsc_third;
+  logic                      qm_reserved;
   logic                      tail_reserved;
+  logic [    MaxSymbols-1:1] early_starts;
+  logic [    MaxSymbols-1:1] late_starts;
+  logic [        SetWidth:0] set_count;
+
+  // reserved bytes between the bits per symbol and the set starts, only with 8 users
+  if (Reserved1Width > 0) begin : g_qm_reserved
+    assign qm_reserved = (desc_q[OffReserved1+:Reserved1Width] != '0);
+  end else begin : g_no_qm_reserved
+    assign qm_reserved = 1'b0;
+  end
 
   // reserved bytes after the LLR bases, only in the 256-byte descriptor
   if (Reserved2Width > 0) begin : g_tail_reserved
@@ -212,6 +232,12 @@ module lup_job_engine_check
     pitch_hi = PartWidth'(pitch_units[PitchUnitWidth-1:PitchSplit]);
     y_size = SplitBits'(nsc[NscWidth-1:0]) << VectorShift;
     nsc_third = multiple_of_three(nsc[NscWidth-1:2]);
+    set_count = (SetWidth + 1)'(1);
+    for (int s = 1; s < MaxSymbols; s++) begin
+      early_starts[s] = set_field[s] && (ByteWidth'(s) < symbols);
+      late_starts[s]  = set_field[s] && (ByteWidth'(s) >= symbols);
+      set_count += (SetWidth + 1)'(early_starts[s]);
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -231,8 +257,10 @@ module lup_job_engine_check
         fail_qm_q <= 1'b1;
       end
     end
-    fail_reserved_q <= (desc_q[OffReserved0+:Reserved0Width] != '0) ||
-        (desc_q[OffReserved1+:Reserved1Width] != '0) || tail_reserved;
+    fail_reserved_q <= (desc_q[OffReserved0+:Reserved0Width] != '0) || qm_reserved ||
+        set_field[0] || (set_field[HalfWidth-1:MaxSymbols] != '0) ||
+        (desc_q[OffStartsReserved+:StartsReservedWidth] != '0) || tail_reserved;
+    fail_set_starts_q <= (late_starts != '0);
     fail_h_align_q <= (h_base[AlignBits-1:0] != '0) || (h_base[FieldWidth-1:AddrWidth] != '0);
     fail_y_align_q <= (y_base[AlignBits-1:0] != '0) || (y_base[FieldWidth-1:AddrWidth] != '0);
     fail_pitch_align_q <= (y_pitch[AlignBits-1:0] != '0) || (y_pitch[FieldWidth-1:AddrWidth] != '0);
@@ -253,6 +281,8 @@ module lup_job_engine_check
     pitch_hi_even_q <= (sym_minus_one[0] ? pitch_hi : '0) + (sym_minus_one[2] ? pitch_hi << 2 : '0);
     pitch_hi_odd_q <= (sym_minus_one[1] ? pitch_hi << 1 : '0) + (sym_minus_one[3] ? pitch_hi << 3 : '0);
     y_first_lo_q <= (SplitBits + 1)'(y_base[SplitBits-1:0]) + (SplitBits + 1)'(y_size);
+    set_starts_q <= {early_starts, 1'b1};
+    sets_q <= set_count;
   end
 
   // stage 2: basepoints, LLR region lengths, pitch partial products, end of symbol 0
@@ -306,13 +336,10 @@ module lup_job_engine_check
     fail_y_first_q <= beyond_limit(YEndWidth'(y_first_end_q));
   end
 
-  // stage 4: LLR region ends, low halves of the H and last-symbol ends
+  // stage 4: H units of every set, LLR region ends, low half of the last-symbol end
   end_t [Users-1:0] llr_end_q;
-  logic [SplitBits:0] h_lo_q;
+  logic [HSetsWidth-1:0] h_set_units_q;
   logic [SplitBits:0] y_last_lo_q;
-  logic [EndWidth-1:0] h_size;
-
-  assign h_size = EndWidth'(h_units_q) << VectorShift;
 
   always_ff @(posedge clk_i) begin
     for (int u = 0; u < Users; u++) begin
@@ -322,23 +349,21 @@ module lup_job_engine_check
         llr_lo_q[u][SplitBits-1:0]
       };
     end
-    h_lo_q <= (SplitBits + 1)'(h_base[SplitBits-1:0]) + (SplitBits + 1)'(h_size[SplitBits-1:0]);
+    h_set_units_q <= HSetsWidth'(h_units_q) * HSetsWidth'(sets_q);
     y_last_lo_q <= (SplitBits + 1)'(y_first_end_q[SplitBits-1:0]) +
         (SplitBits + 1)'(pitch_bytes_q[SplitBits-1:0]);
   end
 
-  // stage 5: high halves
-  logic [ EndWidth-1:0] h_end_q;
+  // stage 5: low half of the H end, high halves of the others
+  logic [SplitBits:0] h_lo_q;
+  logic [EndWidth-1:0] h_size;
   logic [YEndWidth-1:0] y_last_end_q;
-  logic                 fail_llr_range_q;
+  logic fail_llr_range_q;
+
+  assign h_size = EndWidth'(h_set_units_q) << VectorShift;
 
   always_ff @(posedge clk_i) begin
-    h_end_q <= {
-      (EndWidth - SplitBits)'(h_base[AddrWidth-1:SplitBits]) +
-                (EndWidth - SplitBits)'(h_size[EndWidth-1:SplitBits]) +
-                (EndWidth - SplitBits)'(h_lo_q[SplitBits]),
-      h_lo_q[SplitBits-1:0]
-    };
+    h_lo_q <= (SplitBits + 1)'(h_base[SplitBits-1:0]) + (SplitBits + 1)'(h_size[SplitBits-1:0]);
     y_last_end_q <= {
       (YEndWidth - SplitBits)'(y_first_end_q[EndWidth-1:SplitBits]) +
                      (YEndWidth - SplitBits)'(pitch_bytes_q[YEndWidth-1:SplitBits]) +
@@ -353,13 +378,25 @@ module lup_job_engine_check
     end
   end
 
-  // stage 6: range checks
-  logic fail_h_range_q;
+  // stage 6: high half of the H end, last-symbol range check
+  logic [EndWidth-1:0] h_end_q;
   logic fail_y_last_q;
 
   always_ff @(posedge clk_i) begin
+    h_end_q <= {
+      (EndWidth - SplitBits)'(h_base[AddrWidth-1:SplitBits]) +
+                (EndWidth - SplitBits)'(h_size[EndWidth-1:SplitBits]) +
+                (EndWidth - SplitBits)'(h_lo_q[SplitBits]),
+      h_lo_q[SplitBits-1:0]
+    };
+    fail_y_last_q <= beyond_limit(y_last_end_q);
+  end
+
+  // stage 7: H range check
+  logic fail_h_range_q;
+
+  always_ff @(posedge clk_i) begin
     fail_h_range_q <= beyond_limit(YEndWidth'(h_end_q));
-    fail_y_last_q  <= beyond_limit(y_last_end_q);
   end
 
   // overlap sweep over user pairs (first, second), first below second
@@ -453,6 +490,7 @@ module lup_job_engine_check
     else if (fail_llr_high_q || fail_llr_range_q) error_d = DescLlrBase;
     else if (overlap_q) error_d = DescLlrOverlap;
     else if (fail_reserved_q) error_d = DescReserved;
+    else if (fail_set_starts_q) error_d = DescSetStarts;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -490,8 +528,9 @@ module lup_job_engine_check
     ctx_o.h_base = h_base[AddrWidth-1:0];
     ctx_o.y_base = y_base[AddrWidth-1:0];
     ctx_o.y_pitch = y_pitch[AddrWidth-1:0];
-    ctx_o.set_starts = MaxSymbols'(1);
-    ctx_o.sets = 1;
+    ctx_o.set_starts = set_starts_q;
+    ctx_o.sets = sets_q;
+    ctx_o.set_pitch = addr_t'(h_units_q) << VectorShift;
     for (int u = 0; u < Users; u++) begin
       ctx_o.llr_base[u] = llr_base[u][AddrWidth-1:0];
     end
@@ -501,8 +540,8 @@ module lup_job_engine_check
   assign done_o  = done_q;
   assign error_o = error_q;
 
-  // the range stages settle by step 6
-  if (DoneStep <= 6) begin : g_bad_schedule
+  // the range stages settle by step 7
+  if (DoneStep <= 7) begin : g_bad_schedule
     $error("descriptor check schedule ends before its range stages settle");
   end
 
@@ -532,6 +571,11 @@ module lup_job_engine_check
   columns_of_passed_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_q && error_q == DescOk |->
     ctx_o.users != '0 && ctx_o.users <= ctx_o.columns && ctx_o.columns <= UserCntWidth'(Users));
+
+  sets_of_passed_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_q && error_q == DescOk |->
+    ctx_o.set_starts[0] && (ctx_o.set_starts >> ctx_o.nsym) == '0 &&
+        ctx_o.sets == (SetWidth + 1)'($countones(ctx_o.set_starts)));
   // verilog_format: on
 
 endmodule

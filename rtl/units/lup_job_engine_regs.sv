@@ -85,6 +85,7 @@ module lup_job_engine_regs
   localparam int unsigned BuildFftBit = 1;
   localparam int unsigned BuildGatingBit = 2;
   localparam int unsigned BuildIrcBit = 3;
+  localparam int unsigned BuildCsetsBit = 4;
   localparam int unsigned BuildLanesLsb = 8;
   localparam int unsigned BuildAntennasLsb = 16;
   localparam int unsigned BuildUsersLsb = 24;
@@ -96,6 +97,7 @@ module lup_job_engine_regs
       (ApbDataWidth'(Cfg.has_fft) << BuildFftBit) |
       (ApbDataWidth'(Cfg.has_gating) << BuildGatingBit) |
       (ApbDataWidth'(1) << BuildIrcBit) |
+      (ApbDataWidth'(1) << BuildCsetsBit) |
       (ApbDataWidth'(Cfg.lanes) << BuildLanesLsb) |
       (ApbDataWidth'(Cfg.antennas) << BuildAntennasLsb) |
       (ApbDataWidth'(Cfg.users) << BuildUsersLsb);

@@ -183,13 +183,14 @@ module tb;
     longint unsigned cookie;
     longint unsigned bits;
     logic [95:0]     reserved34;
+    logic [15:0]     set_starts;
     longint unsigned llr[16];
     logic [511:0]    reserved_c0;
   } desc_t;
 
   // The reserved bytes after Q start at 0x34 with 8 users and at 0x38 with 16,
-  // and reserved34 holds them from its low byte on. reserved_c0 is 0xC0 to
-  // 0xFF of the 256-byte descriptor.
+  // and reserved34 holds them from its low byte on. The set starts at 0x38 are
+  // ORed over them. reserved_c0 is 0xC0 to 0xFF of the 256-byte descriptor.
   function automatic logic [DescSize*8-1:0] pack(input desc_t d);
     logic [DescSize*8-1:0] b;
     b = '0;
@@ -215,6 +216,7 @@ module tb;
       b[415:384] = d.bits[31:0];
       b[511:416] = d.reserved34;
     end
+    b[463:448] |= d.set_starts;
     for (int u = 0; u < MaxU; u++) b[512+64*u+:64] = d.llr[u];
     return b;
   endfunction
@@ -246,11 +248,37 @@ module tb;
     return longint'(d.symbols) * d.nsc * qm_of(d, u);
   endfunction
 
+  // channel sets: the u16 at 0x38, read back from the descriptor bytes
+  function automatic logic [15:0] set_field_of(input desc_t d);
+    logic [DescSize*8-1:0] b = pack(d);
+    return b[463:448];
+  endfunction
+
+  // starts below S, with set 0 at symbol 0
+  function automatic logic [12:0] set_starts_of(input desc_t d);
+    logic [15:0] field = set_field_of(d);
+    logic [12:0] starts = 13'h1;
+    for (int s = 1; s <= 12; s++) begin
+      if (field[s] && s < d.symbols) starts[s] = 1'b1;
+    end
+    return starts;
+  endfunction
+
+  function automatic int unsigned sets_of(input desc_t d);
+    return $countones(set_starts_of(d));
+  endfunction
+
+  function automatic longint unsigned set_pitch_of(input desc_t d);
+    return basepoints_of(d) * columns_of(d) * 256;
+  endfunction
+
   // descriptor checks as written in the interface specification
   function automatic int unsigned ref_check(input desc_t d);
     int unsigned q;
     longint unsigned h_size;
     longint unsigned y_size;
+    logic [DescSize*8-1:0] b = pack(d);
+    logic [15:0] field = b[463:448];
     if (d.users == 0 || d.users + d.interference > MaxU) return 1;
     if (d.symbols == 0 || d.symbols > 13) return 2;
     if (d.nsc % 12 != 0 || d.nsc < 12 || d.nsc > 3300) return 3;
@@ -261,7 +289,7 @@ module tb;
       if (u < d.users && !(q == 2 || q == 4 || q == 6 || q == 8)) return 6;
       if (u >= d.users && q != 0) return 6;
     end
-    h_size = basepoints_of(d) * columns_of(d) * 256;
+    h_size = sets_of(d) * set_pitch_of(d);
     if (d.h_base % 128 != 0 || d.h_base >= AddrLimit || d.h_base + h_size > AddrLimit) return 7;
     y_size = longint'(d.nsc) * 256;
     if (d.y_base % 128 != 0 || d.y_base >= AddrLimit || d.y_base + y_size > AddrLimit) return 8;
@@ -276,8 +304,12 @@ module tb;
         if (d.llr[u] < d.llr[v] + llr_len(d, v) && d.llr[v] < d.llr[u] + llr_len(d, u)) return 11;
       end
     end
-    if (d.reserved07 != 0 || d.reserved_c0 != '0) return 12;
-    if (L16 ? d.reserved34[63:0] != '0 : d.reserved34 != '0) return 12;
+    if (b[63:56] != 0 || field[0] || field[15:13] != 0 || b[511:464] != 0) return 12;
+    if (!L16 && b[447:416] != 0) return 12;
+    if (L16 && b[DescSize*8-1-:512] != 0) return 12;
+    for (int s = 1; s <= 12; s++) begin
+      if (field[s] && s >= d.symbols) return 13;
+    end
     return 0;
   endfunction
 
@@ -301,6 +333,7 @@ module tb;
     d.cookie = cookie;
     d.bits = 0;
     d.reserved34 = '0;
+    d.set_starts = '0;
     d.reserved_c0 = '0;
     next = {$urandom_range(0, 32'h3fff), $urandom};
     for (int u = 0; u < MaxU; u++) begin
@@ -523,6 +556,7 @@ module tb;
 
   bit started_users[int unsigned];
   bit started_interference[int unsigned];
+  bit started_sets[int unsigned];
 
   task automatic check_context(input int s);
     job_ctx_t c = job_ctx[s];
@@ -551,6 +585,9 @@ module tb;
     expect_eq("ctx h_base", c.h_base, d.h_base);
     expect_eq("ctx y_base", c.y_base, d.y_base);
     expect_eq("ctx y_pitch", c.y_pitch, d.y_pitch);
+    expect_eq("ctx set starts", c.set_starts, set_starts_of(d));
+    expect_eq("ctx sets", c.sets, sets_of(d));
+    expect_eq("ctx set pitch", c.set_pitch, set_pitch_of(d));
     for (int u = 0; u < d.users; u++) begin
       expect_eq($sformatf("ctx qm[%0d]", u), c.qm[u], qm_of(d, u));
       expect_eq($sformatf("ctx llr_base[%0d]", u), c.llr_base[u], d.llr[u]);
@@ -558,7 +595,8 @@ module tb;
     for (int u = d.users; u < MaxU; u++) begin
       expect_eq($sformatf("ctx qm[%0d] of an inactive user", u), c.qm[u], 0);
     end
-    started_users[d.users] = 1'b1;
+    started_users[d.users]   = 1'b1;
+    started_sets[sets_of(d)] = 1'b1;
     if (d.interference != 0) started_interference[columns_of(d)] = 1'b1;
   endtask
 
@@ -742,7 +780,7 @@ module tb;
     logic [31:0] data;
     logic        err;
     logic [31:0] build;
-    build = (Fr1 ? 32'h1 : 32'h6) | 32'h8 | (32'd16 << 8) | (32'd64 << 16) | (32'(MaxU) << 24);
+    build = (Fr1 ? 32'h1 : 32'h6) | 32'h18 | (32'd16 << 8) | (32'd64 << 16) | (32'(MaxU) << 24);
     check_reg(RegId, IdValue);
     check_reg(RegBuild, build);
     for (logic [11:0] a = RegCtrl; a <= RegLastCookieHi; a += 4) check_reg(a, 0);
@@ -1249,7 +1287,9 @@ module tb;
       submit_code(d, 12);
     end
     d = spread(random_desc(take_cookie()), 16);
-    d.reserved34[8*$urandom_range(0, 7)+:8] = 8'h01;
+    // byte 0x39 holds the set starts at 8 to 12, so bit 13 stands in for its bit 0
+    position = $urandom_range(0, 7);
+    d.reserved34[8*position+:8] = (position == 1) ? 8'h20 : 8'h01;
     submit_code(d, 12);
     wait_completions(expected.size());
     wait_status(StBusy, 0);
@@ -1278,6 +1318,121 @@ module tb;
     sq_base = SqBase;
     init_rings();
     wr(RegCtrl, 32'h1);
+  endtask
+
+  // channel-set starts
+  function automatic desc_t with_sets(input desc_t d, input int unsigned symbols,
+                                      input logic [15:0] starts);
+    d.symbols = symbols;
+    d.set_starts = starts;
+    return spread(d, d.users);
+  endfunction
+
+  // starts drawn below S, so that the job has the given number of sets
+  function automatic logic [15:0] draw_starts(input int unsigned symbols, input int unsigned sets);
+    logic [15:0] starts = '0;
+    int unsigned placed = 1;
+    int unsigned s;
+    while (placed < sets) begin
+      s = $urandom_range(1, symbols - 1);
+      if (!starts[s]) begin
+        starts[s] = 1'b1;
+        placed++;
+      end
+    end
+    return starts;
+  endfunction
+
+  task automatic test_channel_sets();
+    desc_t d;
+    int unsigned symbols;
+    int unsigned sets;
+    longint unsigned one_set;
+    int unsigned wanted[4] = '{1, 2, 5, 13};
+    wr(RegCtrl, 32'h1);
+
+    // a start at S with an h_base whose region holds one set but not two
+    d = with_sets(random_desc(take_cookie()), 4, 16'h0010);
+    one_set = set_pitch_of(d);
+    d.h_base = AddrLimit - one_set;
+    submit_code(d, 13);
+    d.cookie = take_cookie();
+    d.set_starts = 16'h0008;
+    submit_code(d, 7);
+    d.cookie = take_cookie();
+    d.h_base = AddrLimit - 2 * one_set;
+    submit_code(d, 0);
+
+    // reserved bits of the field, also beside a start at S
+    for (int b = 13; b <= 15; b++) begin
+      d = with_sets(random_desc(take_cookie()), 13, 16'h1 << b);
+      submit_code(d, 12);
+      d = with_sets(random_desc(take_cookie()), 4, (16'h1 << b) | 16'h0006);
+      submit_code(d, 12);
+    end
+    d = with_sets(random_desc(take_cookie()), 13, 16'h0001);
+    submit_code(d, 12);
+    d = with_sets(random_desc(take_cookie()), 3, 16'h0009);
+    submit_code(d, 12);
+
+    // a set at every symbol, at both strides, and at the H region limit
+    for (int i = 0; i < 4; i++) begin
+      d = with_sets(random_desc(take_cookie()), 13, 16'h1ffe);
+      d.stride = (i % 2 == 0) ? 5 : 15;
+      if (i >= 2) d.h_base = AddrLimit - 13 * set_pitch_of(d) + ((i == 3) ? 128 : 0);
+      submit_code(d, (i == 3) ? 7 : 0);
+    end
+
+    // S = 1 takes no start
+    d = with_sets(random_desc(take_cookie()), 1, 16'h0000);
+    submit_code(d, 0);
+    for (int i = 0; i < 3; i++) begin
+      d = with_sets(random_desc(take_cookie()), 1, 16'h2 << $urandom_range(0, 11));
+      submit_code(d, 13);
+    end
+
+    // a last set of one symbol
+    d = with_sets(random_desc(take_cookie()), 7, 16'h0040);
+    submit_code(d, 0);
+    d = with_sets(random_desc(take_cookie()), 13, 16'h1008);
+    submit_code(d, 0);
+    d = with_sets(random_desc(take_cookie()), 5, 16'h001e);
+    submit_code(d, 0);
+
+    // the H region covers D sets: D fit exactly, D fit but for 128 bytes, D - 1 fit
+    for (int i = 0; i < 18; i++) begin
+      symbols = $urandom_range(2, 13);
+      sets = $urandom_range(2, symbols);
+      d = spread(random_desc(take_cookie()), 1 + $urandom_range(0, MaxU - 1));
+      d.interference = $urandom_range(0, MaxU - d.users);
+      d = with_sets(d, symbols, draw_starts(symbols, sets));
+      case (i % 3)
+        0: d.h_base = AddrLimit - sets * set_pitch_of(d);
+        1: d.h_base = AddrLimit - sets * set_pitch_of(d) + 128;
+        default: d.h_base = AddrLimit - (sets - 1) * set_pitch_of(d);
+      endcase
+      submit_code(d, (i % 3 == 0) ? 0 : 7);
+    end
+
+    // random fields, starts at or above S and reserved bits among them
+    for (int i = 0; i < 40; i++) begin
+      symbols = $urandom_range(1, 13);
+      d = with_sets(random_desc(take_cookie()), symbols, 16'($urandom));
+      if (i % 2 == 0) d.set_starts &= 16'h1ffe;
+      if (i % 4 == 0) d.set_starts &= 16'((1 << symbols) - 2);
+      if (i % 5 == 0) begin
+        d.h_base = AddrLimit - sets_of(d) * set_pitch_of(d) + 128 * $urandom_range(0, 1);
+      end
+      submit(d, plain($urandom_range(20, 80)));
+    end
+
+    wait_completions(expected.size());
+    wait_status(StBusy, 0);
+    foreach (wanted[i]) begin
+      if (!started_sets.exists(wanted[i])) begin
+        fail($sformatf("no job with %0d sets started", wanted[i]));
+      end
+    end
   endtask
 
   // The probe's base changes at random cycles, often where the index carries into
@@ -1456,6 +1611,7 @@ module tb;
     init_rings();
     test_ring_probe();
     test_ring_base_timing();
+    test_channel_sets();
     if (expected.size() != 0)
       fail($sformatf("%0d expected entries never written", expected.size()));
     if (errors == 0) begin
