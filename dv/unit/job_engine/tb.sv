@@ -131,6 +131,23 @@ module tb;
     .stats_i         (stats)
   );
 
+  // ring address unit alone, its base changed at any cycle
+  addr_t                    probe_base;
+  logic  [RingIdxWidth-1:0] probe_index;
+  addr_t                    probe_addr;
+  logic                     probe_settled;
+
+  lup_job_engine_ring_addr #(
+    .EntryBytes(DescSize)
+  ) u_ring_probe (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .base_i   (probe_base),
+    .index_i  (probe_index),
+    .addr_o   (probe_addr),
+    .settled_o(probe_settled)
+  );
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -166,13 +183,14 @@ module tb;
     longint unsigned cookie;
     longint unsigned bits;
     logic [95:0]     reserved34;
+    logic [15:0]     set_starts;
     longint unsigned llr[16];
     logic [511:0]    reserved_c0;
   } desc_t;
 
   // The reserved bytes after Q start at 0x34 with 8 users and at 0x38 with 16,
-  // and reserved34 holds them from its low byte on. reserved_c0 is 0xC0 to
-  // 0xFF of the 256-byte descriptor.
+  // and reserved34 holds them from its low byte on. The set starts at 0x38 are
+  // ORed over them. reserved_c0 is 0xC0 to 0xFF of the 256-byte descriptor.
   function automatic logic [DescSize*8-1:0] pack(input desc_t d);
     logic [DescSize*8-1:0] b;
     b = '0;
@@ -198,6 +216,7 @@ module tb;
       b[415:384] = d.bits[31:0];
       b[511:416] = d.reserved34;
     end
+    b[463:448] |= d.set_starts;
     for (int u = 0; u < MaxU; u++) b[512+64*u+:64] = d.llr[u];
     return b;
   endfunction
@@ -229,11 +248,37 @@ module tb;
     return longint'(d.symbols) * d.nsc * qm_of(d, u);
   endfunction
 
+  // channel sets: the u16 at 0x38, read back from the descriptor bytes
+  function automatic logic [15:0] set_field_of(input desc_t d);
+    logic [DescSize*8-1:0] b = pack(d);
+    return b[463:448];
+  endfunction
+
+  // starts below S, with set 0 at symbol 0
+  function automatic logic [12:0] set_starts_of(input desc_t d);
+    logic [15:0] field = set_field_of(d);
+    logic [12:0] starts = 13'h1;
+    for (int s = 1; s <= 12; s++) begin
+      if (field[s] && s < d.symbols) starts[s] = 1'b1;
+    end
+    return starts;
+  endfunction
+
+  function automatic int unsigned sets_of(input desc_t d);
+    return $countones(set_starts_of(d));
+  endfunction
+
+  function automatic longint unsigned set_pitch_of(input desc_t d);
+    return basepoints_of(d) * columns_of(d) * 256;
+  endfunction
+
   // descriptor checks as written in the interface specification
   function automatic int unsigned ref_check(input desc_t d);
     int unsigned q;
     longint unsigned h_size;
     longint unsigned y_size;
+    logic [DescSize*8-1:0] b = pack(d);
+    logic [15:0] field = b[463:448];
     if (d.users == 0 || d.users + d.interference > MaxU) return 1;
     if (d.symbols == 0 || d.symbols > 13) return 2;
     if (d.nsc % 12 != 0 || d.nsc < 12 || d.nsc > 3300) return 3;
@@ -244,7 +289,7 @@ module tb;
       if (u < d.users && !(q == 2 || q == 4 || q == 6 || q == 8)) return 6;
       if (u >= d.users && q != 0) return 6;
     end
-    h_size = basepoints_of(d) * columns_of(d) * 256;
+    h_size = sets_of(d) * set_pitch_of(d);
     if (d.h_base % 128 != 0 || d.h_base >= AddrLimit || d.h_base + h_size > AddrLimit) return 7;
     y_size = longint'(d.nsc) * 256;
     if (d.y_base % 128 != 0 || d.y_base >= AddrLimit || d.y_base + y_size > AddrLimit) return 8;
@@ -259,8 +304,12 @@ module tb;
         if (d.llr[u] < d.llr[v] + llr_len(d, v) && d.llr[v] < d.llr[u] + llr_len(d, u)) return 11;
       end
     end
-    if (d.reserved07 != 0 || d.reserved_c0 != '0) return 12;
-    if (L16 ? d.reserved34[63:0] != '0 : d.reserved34 != '0) return 12;
+    if (b[63:56] != 0 || field[0] || field[15:13] != 0 || b[511:464] != 0) return 12;
+    if (!L16 && b[447:416] != 0) return 12;
+    if (L16 && b[DescSize*8-1-:512] != 0) return 12;
+    for (int s = 1; s <= 12; s++) begin
+      if (field[s] && s >= d.symbols) return 13;
+    end
     return 0;
   endfunction
 
@@ -284,6 +333,7 @@ module tb;
     d.cookie = cookie;
     d.bits = 0;
     d.reserved34 = '0;
+    d.set_starts = '0;
     d.reserved_c0 = '0;
     next = {$urandom_range(0, 32'h3fff), $urandom};
     for (int u = 0; u < MaxU; u++) begin
@@ -383,6 +433,7 @@ module tb;
   int unsigned     cycle = 0;
   int unsigned     beat = 0;
   longint unsigned sq_base = SqBase;
+  longint unsigned cq_base = CqBase;
   longint unsigned last_fetch_addr = 0;
 
   // the beats of a descriptor follow each other with random gaps, the last
@@ -458,7 +509,7 @@ module tb;
   task automatic check_entry(input cpl_req_t req);
     expect_t e;
     logic [255:0] b = req.data;
-    expect_eq("completion address", 64'(req.addr), CqBase + 32 * cq_tail_model);
+    expect_eq("completion address", 64'(req.addr), cq_base + 32 * cq_tail_model);
     if (expected.size() == 0) begin
       fail("completion entry without a submitted job");
       return;
@@ -505,6 +556,7 @@ module tb;
 
   bit started_users[int unsigned];
   bit started_interference[int unsigned];
+  bit started_sets[int unsigned];
 
   task automatic check_context(input int s);
     job_ctx_t c = job_ctx[s];
@@ -533,6 +585,9 @@ module tb;
     expect_eq("ctx h_base", c.h_base, d.h_base);
     expect_eq("ctx y_base", c.y_base, d.y_base);
     expect_eq("ctx y_pitch", c.y_pitch, d.y_pitch);
+    expect_eq("ctx set starts", c.set_starts, set_starts_of(d));
+    expect_eq("ctx sets", c.sets, sets_of(d));
+    expect_eq("ctx set pitch", c.set_pitch, set_pitch_of(d));
     for (int u = 0; u < d.users; u++) begin
       expect_eq($sformatf("ctx qm[%0d]", u), c.qm[u], qm_of(d, u));
       expect_eq($sformatf("ctx llr_base[%0d]", u), c.llr_base[u], d.llr[u]);
@@ -540,7 +595,8 @@ module tb;
     for (int u = d.users; u < MaxU; u++) begin
       expect_eq($sformatf("ctx qm[%0d] of an inactive user", u), c.qm[u], 0);
     end
-    started_users[d.users] = 1'b1;
+    started_users[d.users]   = 1'b1;
+    started_sets[sets_of(d)] = 1'b1;
     if (d.interference != 0) started_interference[columns_of(d)] = 1'b1;
   endtask
 
@@ -715,8 +771,8 @@ module tb;
   task automatic init_rings();
     wr(RegSqBaseLo, sq_base[31:0]);
     wr(RegSqBaseHi, sq_base[63:32]);
-    wr(RegCqBaseLo, CqBase[31:0]);
-    wr(RegCqBaseHi, CqBase[63:32]);
+    wr(RegCqBaseLo, cq_base[31:0]);
+    wr(RegCqBaseHi, cq_base[63:32]);
   endtask
 
   // tests
@@ -724,7 +780,7 @@ module tb;
     logic [31:0] data;
     logic        err;
     logic [31:0] build;
-    build = (Fr1 ? 32'h1 : 32'h6) | 32'h8 | (32'd16 << 8) | (32'd64 << 16) | (32'(MaxU) << 24);
+    build = (Fr1 ? 32'h1 : 32'h6) | 32'h18 | (32'd16 << 8) | (32'd64 << 16) | (32'(MaxU) << 24);
     check_reg(RegId, IdValue);
     check_reg(RegBuild, build);
     for (logic [11:0] a = RegCtrl; a <= RegLastCookieHi; a += 4) check_reg(a, 0);
@@ -1231,7 +1287,9 @@ module tb;
       submit_code(d, 12);
     end
     d = spread(random_desc(take_cookie()), 16);
-    d.reserved34[8*$urandom_range(0, 7)+:8] = 8'h01;
+    // byte 0x39 holds the set starts at 8 to 12, so bit 13 stands in for its bit 0
+    position = $urandom_range(0, 7);
+    d.reserved34[8*position+:8] = (position == 1) ? 8'h20 : 8'h01;
     submit_code(d, 12);
     wait_completions(expected.size());
     wait_status(StBusy, 0);
@@ -1262,10 +1320,260 @@ module tb;
     wr(RegCtrl, 32'h1);
   endtask
 
+  // channel-set starts
+  function automatic desc_t with_sets(input desc_t d, input int unsigned symbols,
+                                      input logic [15:0] starts);
+    d.symbols = symbols;
+    d.set_starts = starts;
+    return spread(d, d.users);
+  endfunction
+
+  // starts drawn below S, so that the job has the given number of sets
+  function automatic logic [15:0] draw_starts(input int unsigned symbols, input int unsigned sets);
+    logic [15:0] starts = '0;
+    int unsigned placed = 1;
+    int unsigned s;
+    while (placed < sets) begin
+      s = $urandom_range(1, symbols - 1);
+      if (!starts[s]) begin
+        starts[s] = 1'b1;
+        placed++;
+      end
+    end
+    return starts;
+  endfunction
+
+  task automatic test_channel_sets();
+    desc_t d;
+    int unsigned symbols;
+    int unsigned sets;
+    longint unsigned one_set;
+    int unsigned wanted[4] = '{1, 2, 5, 13};
+    wr(RegCtrl, 32'h1);
+
+    // a start at S with an h_base whose region holds one set but not two
+    d = with_sets(random_desc(take_cookie()), 4, 16'h0010);
+    one_set = set_pitch_of(d);
+    d.h_base = AddrLimit - one_set;
+    submit_code(d, 13);
+    d.cookie = take_cookie();
+    d.set_starts = 16'h0008;
+    submit_code(d, 7);
+    d.cookie = take_cookie();
+    d.h_base = AddrLimit - 2 * one_set;
+    submit_code(d, 0);
+
+    // reserved bits of the field, also beside a start at S
+    for (int b = 13; b <= 15; b++) begin
+      d = with_sets(random_desc(take_cookie()), 13, 16'h1 << b);
+      submit_code(d, 12);
+      d = with_sets(random_desc(take_cookie()), 4, (16'h1 << b) | 16'h0006);
+      submit_code(d, 12);
+    end
+    d = with_sets(random_desc(take_cookie()), 13, 16'h0001);
+    submit_code(d, 12);
+    d = with_sets(random_desc(take_cookie()), 3, 16'h0009);
+    submit_code(d, 12);
+
+    // a set at every symbol, at both strides, and at the H region limit
+    for (int i = 0; i < 4; i++) begin
+      d = with_sets(random_desc(take_cookie()), 13, 16'h1ffe);
+      d.stride = (i % 2 == 0) ? 5 : 15;
+      if (i >= 2) d.h_base = AddrLimit - 13 * set_pitch_of(d) + ((i == 3) ? 128 : 0);
+      submit_code(d, (i == 3) ? 7 : 0);
+    end
+
+    // S = 1 takes no start
+    d = with_sets(random_desc(take_cookie()), 1, 16'h0000);
+    submit_code(d, 0);
+    for (int i = 0; i < 3; i++) begin
+      d = with_sets(random_desc(take_cookie()), 1, 16'h2 << $urandom_range(0, 11));
+      submit_code(d, 13);
+    end
+
+    // a last set of one symbol
+    d = with_sets(random_desc(take_cookie()), 7, 16'h0040);
+    submit_code(d, 0);
+    d = with_sets(random_desc(take_cookie()), 13, 16'h1008);
+    submit_code(d, 0);
+    d = with_sets(random_desc(take_cookie()), 5, 16'h001e);
+    submit_code(d, 0);
+
+    // the H region covers D sets: D fit exactly, D fit but for 128 bytes, D - 1 fit
+    for (int i = 0; i < 18; i++) begin
+      symbols = $urandom_range(2, 13);
+      sets = $urandom_range(2, symbols);
+      d = spread(random_desc(take_cookie()), 1 + $urandom_range(0, MaxU - 1));
+      d.interference = $urandom_range(0, MaxU - d.users);
+      d = with_sets(d, symbols, draw_starts(symbols, sets));
+      case (i % 3)
+        0: d.h_base = AddrLimit - sets * set_pitch_of(d);
+        1: d.h_base = AddrLimit - sets * set_pitch_of(d) + 128;
+        default: d.h_base = AddrLimit - (sets - 1) * set_pitch_of(d);
+      endcase
+      submit_code(d, (i % 3 == 0) ? 0 : 7);
+    end
+
+    // random fields, starts at or above S and reserved bits among them
+    for (int i = 0; i < 40; i++) begin
+      symbols = $urandom_range(1, 13);
+      d = with_sets(random_desc(take_cookie()), symbols, 16'($urandom));
+      if (i % 2 == 0) d.set_starts &= 16'h1ffe;
+      if (i % 4 == 0) d.set_starts &= 16'((1 << symbols) - 2);
+      if (i % 5 == 0) begin
+        d.h_base = AddrLimit - sets_of(d) * set_pitch_of(d) + 128 * $urandom_range(0, 1);
+      end
+      submit(d, plain($urandom_range(20, 80)));
+    end
+
+    wait_completions(expected.size());
+    wait_status(StBusy, 0);
+    foreach (wanted[i]) begin
+      if (!started_sets.exists(wanted[i])) begin
+        fail($sformatf("no job with %0d sets started", wanted[i]));
+      end
+    end
+  endtask
+
+  // The probe's base changes at random cycles, often where the index carries into
+  // the high part. Its address must be right whenever it says settled, and it must
+  // say so once the high part has held for two edges.
+  task automatic test_ring_probe();
+    localparam int unsigned Align = $clog2(DescSize);
+    localparam int unsigned Split = Align + RingIdxWidth;
+    addr_t base = probe_base;
+    addr_t next;
+    int unsigned held = 0;
+    int unsigned settled_cycles = 0;
+    int unsigned carried = 0;
+    int unsigned pick;
+    int unsigned flip;
+    int unsigned offset;
+    for (int i = 0; i < 4000; i++) begin
+      @(negedge clk);
+      held++;
+      if (probe_settled) begin
+        settled_cycles++;
+        expect_eq("probe address", probe_addr, addr_t'(base + (addr_t'(probe_index) << Align)));
+        if ((base >> Split) != ((base + (addr_t'(probe_index) << Align)) >> Split)) carried++;
+      end
+      if (held >= 2 && !probe_settled) begin
+        fail($sformatf("ring address not settled %0d edges after its base", held));
+      end
+      next   = base;
+      pick   = $urandom_range(0, 7);
+      flip   = $urandom_range(Split, AddrWidth - 1);
+      offset = $urandom_range(0, 63);
+      case (pick)
+        0: next = addr_t'({$urandom, $urandom});
+        1: next = addr_t'({$urandom, $urandom} | 64'h3fff_ffff) - (addr_t'(offset) << Align);
+        2: next[Split-1:Align] = RingIdxWidth'($urandom);
+        3: next[flip] = !next[flip];
+        default: ;
+      endcase
+      next[Align-1:0] = '0;
+      if ((next >> Split) != (base >> Split)) held = 0;
+      base = next;
+      probe_base = base;
+      probe_index = RingIdxWidth'($urandom);
+      #0.2;
+      if (probe_settled) begin
+        expect_eq("probe address as its base changes", probe_addr,
+                  addr_t'(base + (addr_t'(probe_index) << Align)));
+      end
+    end
+    if (settled_cycles < 1000 || carried < 200) begin
+      fail($sformatf("probe settled in %0d cycles, %0d with a carry", settled_cycles, carried));
+    end
+  endtask
+
+  // A base write followed by the enable write, back to back on the APB or with
+  // idle cycles between them. The entries sit where the index carries into the
+  // high part of the base, and the bases written before them differ there.
+  task automatic write_burst(input logic [11:0] addr[5], input logic [31:0] data[5],
+                             input int unsigned gap);
+    @(negedge clk);
+    foreach (addr[i]) begin
+      apb_req.psel = 1'b1;
+      apb_req.penable = 1'b0;
+      apb_req.pwrite = 1'b1;
+      apb_req.paddr = addr[i];
+      apb_req.pwdata = data[i];
+      apb_req.pstrb = 4'hf;
+      @(negedge clk);
+      apb_req.penable = 1'b1;
+      #0.2;
+      while (!apb_rsp.pready) begin
+        @(negedge clk);
+        #0.2;
+      end
+      if (apb_rsp.pslverr) fail($sformatf("write of 0x%03h answered with an error", addr[i]));
+      @(negedge clk);
+      apb_req.psel = 1'b0;
+      apb_req.penable = 1'b0;
+      repeat (gap) @(negedge clk);
+    end
+  endtask
+
+  task automatic test_ring_base_timing();
+    logic [11:0] addr[5];
+    logic [31:0] data[5];
+    int unsigned head;
+    int unsigned tail;
+    for (int gap = 0; gap < 2; gap++) begin
+      for (int order = 0; order < 3; order++) begin
+        wait_status(StBusy, 0);
+        wr(RegCtrl, 32'h0);
+        sq_base = SqBase;
+        cq_base = CqBase;
+        init_rings();
+        head = $urandom_range(1, 63);
+        tail = $urandom_range(1, 63);
+        wr(RegSqHead, head);
+        wr(RegSqTail, head);
+        sq_tail_model = head;
+        wr(RegCqTail, tail);
+        wr(RegCqHead, tail);
+        cq_tail_model   = tail;
+        cq_head_written = tail;
+        submit_code(spread(random_desc(take_cookie()), 1 + $urandom_range(0, MaxU - 1)), 0);
+        sq_base = 64'h0000_7abd_0000_0000 - DescSize * head;
+        cq_base = 64'h0000_0def_0000_0000 - 32 * tail;
+        case (order)
+          0: begin
+            addr = '{RegCqBaseLo, RegCqBaseHi, RegSqBaseLo, RegSqBaseHi, RegCtrl};
+            data = '{cq_base[31:0], cq_base[63:32], sq_base[31:0], sq_base[63:32], 32'h1};
+          end
+          1: begin
+            addr = '{RegCqBaseHi, RegSqBaseHi, RegCqBaseLo, RegSqBaseLo, RegCtrl};
+            data = '{cq_base[63:32], sq_base[63:32], cq_base[31:0], sq_base[31:0], 32'h1};
+          end
+          default: begin
+            addr = '{RegSqBaseLo, RegSqBaseHi, RegCqBaseLo, RegCqBaseHi, RegCtrl};
+            data = '{sq_base[31:0], sq_base[63:32], cq_base[31:0], cq_base[63:32], 32'h1};
+          end
+        endcase
+        write_burst(addr, data, gap);
+        wait_completions(1);
+        wait_status(StBusy, 0);
+        expect_eq($sformatf("fetch address after base writes %0d apart", gap + 1), last_fetch_addr,
+                  64'h0000_7abd_0000_0000);
+        check_reg(RegCqTail, (tail + 1) % 64);
+      end
+    end
+    wr(RegCtrl, 32'h0);
+    sq_base = SqBase;
+    cq_base = CqBase;
+    init_rings();
+    wr(RegCtrl, 32'h1);
+  endtask
+
   initial begin
     // an edge on the reset, so that a random initial state is cleared as well
     apb_req = '0;
-    rst_n   = 1'b1;
+    probe_base = '0;
+    probe_index = '0;
+    rst_n = 1'b1;
     #0.5;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -1294,6 +1602,16 @@ module tb;
     end
     test_cpl_error();
     test_hang_and_reset();
+    // the reset returns the slots, the rings and the sequence number to zero
+    submitted = 0;
+    sequence_number = 0;
+    sq_tail_model = 0;
+    cq_tail_model = 0;
+    cq_head_written = 0;
+    init_rings();
+    test_ring_probe();
+    test_ring_base_timing();
+    test_channel_sets();
     if (expected.size() != 0)
       fail($sformatf("%0d expected entries never written", expected.size()));
     if (errors == 0) begin
