@@ -230,7 +230,7 @@ package lup_pkg;
     logic                   bpu_lo_valid;
     logic [BpuIdxWidth-1:0] bpu_hi;
     logic                   bpu_hi_valid;
-    logic                   pair;  // stride-15 unit pair: 0 is {0, 3}, 1 is {1, 2}
+    logic                   pair;          // stride-15 unit pair: 0 is {0, 3}, 1 is {1, 2}
   } frame_tag_t;
 
   // one cycle of the lane path, with the end-of-job sideband
