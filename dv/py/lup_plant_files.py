@@ -14,7 +14,9 @@ class Slot:
 
     With interferers, h_true and h_est hold the users' columns first and then the
     interferers' (true channels at their received level, and the interference
-    vectors as written to memory).
+    vectors as written to memory). h_true is indexed [symbol, subcarrier, column]
+    and h_est [set, basepoint, column]. A static channel is written for symbol 0
+    alone and is repeated here for every symbol.
     """
 
     def __init__(self, folder):
@@ -35,18 +37,22 @@ class Slot:
         self.qm = [int(meta[f"qm{u}"]) for u in range(self.users)]
         self.gain = [float(meta[f"gain{u}"]) for u in range(self.users)]
 
+        self.doppler_hz = float(meta.get("doppler_hz", 0.0))
+        self.sets = int(meta.get("sets", 1))
+        self.set_first = [int(meta.get(f"set_first{d}", 0)) for d in range(self.sets)]
+
         rows = np.loadtxt(self.folder / "h_true.txt", ndmin=2)
-        self.h_true = np.zeros((self.nsc, self.columns, ANTENNAS), complex)
-        k = rows[:, 0].astype(int)
-        u = rows[:, 1].astype(int)
-        self.h_true[k, u] = rows[:, 2::2] + 1j * rows[:, 3::2]
+        self.h_true = np.zeros((self.symbols, self.nsc, self.columns, ANTENNAS), complex)
+        t, k, u = (rows[:, i].astype(int) for i in range(3))
+        self.h_true[t, k, u] = rows[:, 3::2] + 1j * rows[:, 4::2]
+        if t.max() == 0:
+            self.h_true[1:] = self.h_true[0]
 
         rows = np.loadtxt(self.folder / "h_est.txt", ndmin=2)
-        count = int(rows[:, 0].max()) + 1
-        self.h_est = np.zeros((count, self.columns, ANTENNAS), complex)
-        p = rows[:, 0].astype(int)
-        u = rows[:, 1].astype(int)
-        self.h_est[p, u] = (rows[:, 2::2] + 1j * rows[:, 3::2]) / FULL_SCALE
+        count = int(rows[:, 1].max()) + 1
+        self.h_est = np.zeros((self.sets, count, self.columns, ANTENNAS), complex)
+        d, p, u = (rows[:, i].astype(int) for i in range(3))
+        self.h_est[d, p, u] = (rows[:, 3::2] + 1j * rows[:, 4::2]) / FULL_SCALE
 
         rows = np.loadtxt(self.folder / "y.txt", ndmin=2)
         self.y = np.zeros((self.symbols, self.nsc, ANTENNAS), complex)
@@ -64,6 +70,11 @@ class Slot:
             if line.strip():
                 values = [int(v) for v in line.split()]
                 self.bits[values[0]][values[1], values[2]] = values[3:]
+
+    def set_symbols(self, d):
+        """Data symbols of channel set d."""
+        last = self.set_first[d + 1] if d + 1 < self.sets else self.symbols
+        return range(self.set_first[d], last)
 
     def groups(self):
         return (self.nsc + LANES - 1) // LANES

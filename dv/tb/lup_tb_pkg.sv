@@ -13,6 +13,9 @@ package lup_tb_pkg;
   localparam int unsigned MaxReports = 20;
   localparam int unsigned MaxRepeats = 3;
 
+  // normal cyclic prefix, 144 of 2048 samples of the useful symbol
+  localparam real SymbolPerUseful = 2192.0 / 2048.0;
+
   // splitmix64, so that every simulator draws the same sequence
   class lup_rng;
     protected longint unsigned state;
@@ -347,6 +350,9 @@ package lup_tb_pkg;
     int               same_beam_users;
     string            dump_prefix;
 
+    // largest Doppler shift of a path, 0 for a static channel
+    real              doppler_hz;
+
     // interferers of a second cell, one for each interference vector of the job
     int               interferer_qm;
     real              interferer_level_db;
@@ -363,19 +369,27 @@ package lup_tb_pkg;
     real              interferer_gain  [MaxUsers];
     real              interferer_re    [MaxUsers] [$];
     real              interferer_im    [MaxUsers] [$];
+    int               sets;
+    int               set_first        [JobSymbols];
+    int               set_middle       [JobSymbols];
 
     protected lup_rng rng;
     protected longint unsigned interference_seed;
+    protected longint unsigned motion_seed;
+    protected longint unsigned set_error_seed;
     protected int     path_count       [Sources];
     protected real    path_re          [Sources] [$];
     protected real    path_im          [Sources] [$];
     protected real    path_delay       [Sources] [$];
     protected real    steer_re         [Sources] [$];
     protected real    steer_im         [Sources] [$];
+    protected real    path_doppler     [Sources] [$];
 
     function new(longint unsigned seed);
       rng = new(seed);
       interference_seed = seed ^ 64'h6a09_e667_f3bc_c908;
+      motion_seed = seed ^ 64'hbb67_ae85_84ca_a73b;
+      set_error_seed = seed ^ 64'h3c6e_f372_fe94_f82b;
       los = 1'b0;
       snr_db = 30.0;
       est_snr_db = 30.0;
@@ -391,6 +405,8 @@ package lup_tb_pkg;
       interferer_level_db = 0.0;
       interferer_user = -1;
       zero_vector = -1;
+      doppler_hz = 0.0;
+      sets = 1;
     endfunction
 
     // NR constellation point of Q bits, unit average energy (TS 38.211 section 5.1)
@@ -436,6 +452,8 @@ package lup_tb_pkg;
     // paths of one source, users at 0 and interferers from MaxUsers on
     protected function void draw_paths(int source, lup_rng gen);
       real total = 0.0;
+      lup_rng motion = new(motion_seed + 64'(source));
+      path_doppler[source].delete();
       path_re[source].delete();
       path_im[source].delete();
       path_delay[source].delete();
@@ -457,6 +475,7 @@ package lup_tb_pkg;
         path_re[source].push_back($sqrt(power) * $cos(phase));
         path_im[source].push_back($sqrt(power) * $sin(phase));
         path_delay[source].push_back(delay);
+        path_doppler[source].push_back(doppler_hz * $cos(2.0 * Pi * motion.uniform()));
         total += power;
         for (int m = 0; m < int'(Antennas); m++) begin
           steer_re[source].push_back($cos(Pi * real'(m) * $sin(angle)));
@@ -476,6 +495,7 @@ package lup_tb_pkg;
       path_delay[to] = path_delay[from];
       steer_re[to] = steer_re[from];
       steer_im[to] = steer_im[from];
+      path_doppler[to] = path_doppler[from];
     endfunction
 
     protected function void draw_channels(int users);
@@ -514,8 +534,13 @@ package lup_tb_pkg;
       end
     endfunction
 
-    // true channel of source u at subcarrier k
-    protected function void channel(int u, int k, ref real h_re[Antennas], ref real h_im[Antennas]);
+    function real symbol_seconds();
+      return SymbolPerUseful / spacing_hz;
+    endfunction
+
+    // true channel of source u at subcarrier k in data symbol s
+    protected function void channel(int u, int k, int s, ref real h_re[Antennas],
+                                    ref real h_im[Antennas]);
       real scale = (u < int'(MaxUsers)) ? gain[u] : interferer_gain[u-int'(MaxUsers)];
       for (int m = 0; m < int'(Antennas); m++) begin
         h_re[m] = 0.0;
@@ -525,6 +550,15 @@ package lup_tb_pkg;
         real angle = -2.0 * Pi * real'(k) * spacing_hz * path_delay[u][p];
         real rot_re = path_re[u][p] * $cos(angle) - path_im[u][p] * $sin(angle);
         real rot_im = path_re[u][p] * $sin(angle) + path_im[u][p] * $cos(angle);
+
+        // a static path skips the turn, so that its values stay bit for bit
+        if (path_doppler[u][p] != 0.0 && s != 0) begin
+          real turn = 2.0 * Pi * path_doppler[u][p] * real'(s) * symbol_seconds();
+          real turned_re = rot_re * $cos(turn) - rot_im * $sin(turn);
+          real turned_im = rot_re * $sin(turn) + rot_im * $cos(turn);
+          rot_re = turned_re;
+          rot_im = turned_im;
+        end
         for (int m = 0; m < int'(Antennas); m++) begin
           int index = p * int'(Antennas) + m;
           h_re[m] += scale * (rot_re * steer_re[u][index] - rot_im * steer_im[u][index]);
@@ -541,12 +575,21 @@ package lup_tb_pkg;
       return fd;
     endfunction
 
+    // the estimate of a set is taken at its middle symbol, the lower one of an even count
+    function void plan_sets(lup_job_desc desc);
+      sets = desc.sets();
+      for (int d = 0; d < sets; d++) begin
+        set_first[d] = desc.set_first_symbol(d);
+        set_middle[d] = set_first[d] + (desc.set_symbols(d) - 1) / 2;
+      end
+    endfunction
+
     // draws one slot for the job and writes its channel estimates and received vectors
     function void build(lup_job_desc desc, lup_mem_image mem);
-      real h_re[MaxUsers][Antennas];
-      real h_im[MaxUsers][Antennas];
-      real g_re[MaxUsers][Antennas];
-      real g_im[MaxUsers][Antennas];
+      real h_re[][MaxUsers][Antennas];
+      real h_im[][MaxUsers][Antennas];
+      real g_re[][MaxUsers][Antennas];
+      real g_im[][MaxUsers][Antennas];
       real one_re[Antennas];
       real one_im[Antennas];
       real est_var;
@@ -554,17 +597,35 @@ package lup_tb_pkg;
       int fd_meta, fd_true, fd_est, fd_y, fd_x, fd_bits;
       int users = desc.users;
       int interferers = desc.interferers;
+      int instants;
+      bit moving;
       lup_rng interference_rng;
+      lup_rng set_rng;
+      lup_rng interference_set_rng;
 
       saturations = 0;
       noise_var = noiseless ? 0.0 : NominalPower * $pow(10.0, -snr_db / 10.0);
       est_var = perfect_estimate ? 0.0 : NominalPower * $pow(10.0, -est_snr_db / 10.0);
       desc.noise_var = int'($rtoi($floor(noise_var * NoiseLsbInv + 0.5)));
+      plan_sets(desc);
       draw_channels(users);
       if (interferers > 0) begin
         interference_rng = new(interference_seed);
         draw_interferers(interferers, desc.symbols * desc.nsc, interference_rng);
       end
+
+      // Sets after the first draw their estimation error from generators of their own, so that
+      // the received vectors and the first set's error do not depend on the set count.
+      set_rng = new(set_error_seed);
+      interference_set_rng = new(set_error_seed ^ interference_seed);
+
+      // a static channel is evaluated once per subcarrier
+      moving = doppler_hz != 0.0;
+      instants = moving ? desc.symbols : 1;
+      h_re = new[instants];
+      h_im = new[instants];
+      g_re = new[instants];
+      g_im = new[instants];
 
       // basepoint number of every subcarrier, -1 elsewhere
       basepoint_of = new[desc.nsc];
@@ -598,67 +659,77 @@ package lup_tb_pkg;
       fd_bits = open_dump("bits.txt");
 
       for (int k = 0; k < desc.nsc; k++) begin
-        for (int u = 0; u < users; u++) begin
-          channel(u, k, one_re, one_im);
-          h_re[u] = one_re;
-          h_im[u] = one_im;
-          if (fd_true != 0) begin
-            $fwrite(fd_true, "%0d %0d", k, u);
-            for (int m = 0; m < int'(Antennas); m++)
-            $fwrite(fd_true, " %.9e %.9e", h_re[u][m], h_im[u][m]);
-            $fwrite(fd_true, "\n");
-          end
-        end
-        for (int j = 0; j < interferers; j++) begin
-          channel(int'(MaxUsers) + j, k, one_re, one_im);
-          g_re[j] = one_re;
-          g_im[j] = one_im;
-          if (fd_true != 0) begin
-            $fwrite(fd_true, "%0d %0d", k, users + j);
-            for (int m = 0; m < int'(Antennas); m++)
-            $fwrite(fd_true, " %.9e %.9e", g_re[j][m], g_im[j][m]);
-            $fwrite(fd_true, "\n");
-          end
-        end
-
-        // estimates at the basepoints only
-        if (basepoint_of[k] >= 0) begin
+        for (int t = 0; t < instants; t++) begin
           for (int u = 0; u < users; u++) begin
-            longint unsigned addr = desc.h_addr(basepoint_of[k], u);
-            if (fd_est != 0) $fwrite(fd_est, "%0d %0d", basepoint_of[k], u);
-            for (int m = 0; m < int'(Antennas); m++) begin
-              real sigma = $sqrt(est_var / 2.0);
-              shortint re = quantize(h_re[u][m] + sigma * rng.gauss(), saturations);
-              shortint im = quantize(h_im[u][m] + sigma * rng.gauss(), saturations);
-              mem.write_cplx(addr + longint'(4 * m), re, im);
-              if (fd_est != 0) $fwrite(fd_est, " %0d %0d", re, im);
+            channel(u, k, t, one_re, one_im);
+            h_re[t][u] = one_re;
+            h_im[t][u] = one_im;
+            if (fd_true != 0) begin
+              $fwrite(fd_true, "%0d %0d %0d", t, k, u);
+              for (int m = 0; m < int'(Antennas); m++)
+              $fwrite(fd_true, " %.9e %.9e", h_re[t][u][m], h_im[t][u][m]);
+              $fwrite(fd_true, "\n");
             end
-            if (fd_est != 0) $fwrite(fd_est, "\n");
           end
-
-          // interference vectors in columns U to C-1, with the users' estimation error
           for (int j = 0; j < interferers; j++) begin
-            longint unsigned addr = desc.h_addr(basepoint_of[k], users + j);
-            if (fd_est != 0) $fwrite(fd_est, "%0d %0d", basepoint_of[k], users + j);
-            for (int m = 0; m < int'(Antennas); m++) begin
-              real sigma = $sqrt(est_var / 2.0);
-              shortint re = quantize(g_re[j][m] + sigma * interference_rng.gauss(), saturations);
-              shortint im = quantize(g_im[j][m] + sigma * interference_rng.gauss(), saturations);
-              if (j == zero_vector) begin
-                re = 0;
-                im = 0;
-              end
-              mem.write_cplx(addr + longint'(4 * m), re, im);
-              if (fd_est != 0) $fwrite(fd_est, " %0d %0d", re, im);
+            channel(int'(MaxUsers) + j, k, t, one_re, one_im);
+            g_re[t][j] = one_re;
+            g_im[t][j] = one_im;
+            if (fd_true != 0) begin
+              $fwrite(fd_true, "%0d %0d %0d", t, k, users + j);
+              for (int m = 0; m < int'(Antennas); m++)
+              $fwrite(fd_true, " %.9e %.9e", g_re[t][j][m], g_im[t][j][m]);
+              $fwrite(fd_true, "\n");
             end
-            if (fd_est != 0) $fwrite(fd_est, "\n");
           end
         end
 
-        // received vectors
+        // estimates at the basepoints only, set d at its middle symbol
+        if (basepoint_of[k] >= 0) begin
+          for (int d = 0; d < sets; d++) begin
+            int t = moving ? set_middle[d] : 0;
+            lup_rng user_gen = (d == 0) ? rng : set_rng;
+            lup_rng interferer_gen = (d == 0) ? interference_rng : interference_set_rng;
+            for (int u = 0; u < users; u++) begin
+              longint unsigned addr = desc.h_addr(basepoint_of[k], u, d);
+              if (fd_est != 0) $fwrite(fd_est, "%0d %0d %0d", d, basepoint_of[k], u);
+              for (int m = 0; m < int'(Antennas); m++) begin
+                real sigma = $sqrt(est_var / 2.0);
+                shortint re = quantize(h_re[t][u][m] + sigma * user_gen.gauss(), saturations);
+                shortint im = quantize(h_im[t][u][m] + sigma * user_gen.gauss(), saturations);
+                mem.write_cplx(addr + longint'(4 * m), re, im);
+                if (fd_est != 0) $fwrite(fd_est, " %0d %0d", re, im);
+              end
+              if (fd_est != 0) $fwrite(fd_est, "\n");
+            end
+
+            // interference vectors in columns U to C-1, with the users' estimation error
+            for (int j = 0; j < interferers; j++) begin
+              longint unsigned addr = desc.h_addr(basepoint_of[k], users + j, d);
+              if (fd_est != 0) $fwrite(fd_est, "%0d %0d %0d", d, basepoint_of[k], users + j);
+              for (int m = 0; m < int'(Antennas); m++) begin
+                real sigma = $sqrt(est_var / 2.0);
+                shortint re = quantize(g_re[t][j][m] + sigma * interferer_gen.gauss(),
+                                       saturations);
+                shortint im = quantize(g_im[t][j][m] + sigma * interferer_gen.gauss(),
+                                       saturations);
+                if (j == zero_vector) begin
+                  re = 0;
+                  im = 0;
+                end
+                mem.write_cplx(addr + longint'(4 * m), re, im);
+                if (fd_est != 0) $fwrite(fd_est, " %0d %0d", re, im);
+              end
+              if (fd_est != 0) $fwrite(fd_est, "\n");
+            end
+          end
+        end
+
+        // received vectors, each symbol through the channel of its own time
         for (int s = 0; s < desc.symbols; s++) begin
           longint unsigned addr = desc.y_addr(s, k);
           int n = s * desc.nsc + k;
+          int t = moving ? s : 0;
           if (fd_y != 0) $fwrite(fd_y, "%0d %0d", s, k);
           for (int m = 0; m < int'(Antennas); m++) begin
             real sigma = $sqrt(noise_var / 2.0);
@@ -666,12 +737,12 @@ package lup_tb_pkg;
             real acc_im = sigma * rng.gauss();
             shortint re, im;
             for (int u = 0; u < users; u++) begin
-              acc_re += h_re[u][m] * sym_re[u][n] - h_im[u][m] * sym_im[u][n];
-              acc_im += h_re[u][m] * sym_im[u][n] + h_im[u][m] * sym_re[u][n];
+              acc_re += h_re[t][u][m] * sym_re[u][n] - h_im[t][u][m] * sym_im[u][n];
+              acc_im += h_re[t][u][m] * sym_im[u][n] + h_im[t][u][m] * sym_re[u][n];
             end
             for (int j = 0; j < interferers; j++) begin
-              acc_re += g_re[j][m] * interferer_re[j][n] - g_im[j][m] * interferer_im[j][n];
-              acc_im += g_re[j][m] * interferer_im[j][n] + g_im[j][m] * interferer_re[j][n];
+              acc_re += g_re[t][j][m] * interferer_re[j][n] - g_im[t][j][m] * interferer_im[j][n];
+              acc_im += g_re[t][j][m] * interferer_im[j][n] + g_im[t][j][m] * interferer_re[j][n];
             end
             re = quantize(acc_re, saturations);
             im = quantize(acc_im, saturations);
@@ -702,6 +773,11 @@ package lup_tb_pkg;
         $fwrite(fd_meta, "est_var %.9e\nlos %0d\nsaturations %0d\n", est_var, los, saturations);
         for (int u = 0; u < users; u++) $fwrite(fd_meta, "qm%0d %0d\n", u, desc.qm[u]);
         for (int u = 0; u < users; u++) $fwrite(fd_meta, "gain%0d %.9e\n", u, gain[u]);
+        $fwrite(fd_meta, "doppler_hz %.6e\nsymbol_s %.9e\nsets %0d\n", doppler_hz,
+                symbol_seconds(), sets);
+        for (int d = 0; d < sets; d++)
+        $fwrite(fd_meta, "set_first%0d %0d\nset_middle%0d %0d\n", d, set_first[d], d,
+                set_middle[d]);
         if (interferers > 0) begin
           $fwrite(fd_meta, "interferers %0d\ninterferer_qm %0d\ninterferer_level_db %.3f\n",
                   interferers, interferer_qm, interferer_level_db);
