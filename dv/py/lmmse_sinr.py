@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Floating-point LMMSE detector with the block's basepoints and linear interpolation.
 
-Reads a plant slot, builds the LMMSE matrix at every basepoint from the estimated
-channels, interpolates it across the group's lanes, and reports each user's
+Reads a plant slot, builds the LMMSE matrix at every basepoint of every channel
+set from that set's estimates, interpolates it across the group's lanes, detects
+each data symbol with the matrices of its own set, and reports each user's
 post-equalization SINR. When the slot carries interference vectors, the matrix is
 the IRC filter H^H (H H^H + G G^H + N0 I)^-1 and the SINR counts the interferers.
 Given the reference model's unbiased estimates, it also checks that the model's
@@ -49,33 +50,42 @@ def lane_weights(slot, g, spec_weights):
 
 
 def detect(slot, spec_weights=False):
-    """Unbiased estimates z[user, symbol, subcarrier], per-lane analytic SINR terms, and the
-    gain of each user's unbiased estimate on the true channel at each lane."""
+    """Unbiased estimates z[user, symbol, subcarrier], analytic SINR terms, and the gain of
+    each user's unbiased estimate on the true channel, each indexed [user, symbol, subcarrier].
+
+    Each group-segment (a group with one channel set) has the matrices of its own set's
+    estimates, interpolated across the group's lanes.
+    """
     users = slot.users
-    z = np.zeros((users, slot.symbols, slot.nsc), complex)
-    gain = np.zeros((users, slot.nsc), complex)
-    signal = np.zeros((users, slot.nsc))
-    disturbance = np.zeros((users, slot.nsc))
+    shape = (users, slot.symbols, slot.nsc)
+    z = np.zeros(shape, complex)
+    gain = np.zeros(shape, complex)
+    signal = np.zeros(shape)
+    disturbance = np.zeros(shape)
     p = 0
     for g in range(slot.groups()):
         count = len(slot.basepoint_lanes(g))
-        w_bp = [lmmse(slot.h_est[p + i], slot.noise_var, users) for i in range(count)]
-        mu_bp = [np.real(np.sum(w * slot.h_est[p + i, :users], axis=1)) for i, w in enumerate(w_bp)]
-        p += count
-        for lane, (a, b, c) in enumerate(lane_weights(slot, g, spec_weights)):
-            k = LANES * g + lane
-            w = (1 - c) * w_bp[a] + c * w_bp[b]
-            mu = (1 - c) * mu_bp[a] + c * mu_bp[b]
-            x_hat = w @ slot.y[:, k, :].T
-            z[:, :, k] = x_hat / mu[:, None]
+        for d in range(slot.sets):
+            h = slot.h_est[d, p : p + count]
+            w_bp = [lmmse(h[i], slot.noise_var, users) for i in range(count)]
+            mu_bp = [np.real(np.sum(w * h[i, :users], axis=1)) for i, w in enumerate(w_bp)]
+            symbols = list(slot.set_symbols(d))
+            for lane, (a, b, c) in enumerate(lane_weights(slot, g, spec_weights)):
+                k = LANES * g + lane
+                w = (1 - c) * w_bp[a] + c * w_bp[b]
+                mu = (1 - c) * mu_bp[a] + c * mu_bp[b]
+                x_hat = w @ slot.y[symbols, k, :].T
+                z[:, symbols, k] = x_hat / mu[:, None]
 
-            # true channels of the users and interferers at the lane
-            cross = w @ slot.h_true[k].T
-            gain[:, k] = np.diag(cross[:, :users]) / mu
-            power = np.abs(cross) ** 2
-            signal[:, k] = np.diag(power[:, :users])
-            noise = slot.noise_var * np.sum(np.abs(w) ** 2, axis=1)
-            disturbance[:, k] = power.sum(axis=1) - np.diag(power) + noise
+                # true channels of the users and interferers at each symbol's own time
+                noise = slot.noise_var * np.sum(np.abs(w) ** 2, axis=1)
+                for s in symbols:
+                    cross = w @ slot.h_true[s, k].T
+                    gain[:, s, k] = np.diag(cross[:, :users]) / mu
+                    power = np.abs(cross) ** 2
+                    signal[:, s, k] = np.diag(power[:, :users])
+                    disturbance[:, s, k] = power.sum(axis=1) - np.diag(power) + noise
+        p += count
     return z, signal, disturbance, gain
 
 
@@ -115,7 +125,7 @@ def main():
 
     failures = 0
     print(f"{slot.users} users, {slot.interferers} interferers, {slot.nsc} subcarriers, {slot.symbols} symbols, "
-          f"stride {slot.stride}, N0 {slot.noise_var:.3e}")
+          f"stride {slot.stride}, N0 {slot.noise_var:.3e}, {slot.sets} channel sets, Doppler {slot.doppler_hz:.0f} Hz")
     print("user  Q  analytic dB  float dB  model dB  difference dB")
     for u in range(slot.users):
         analytic = 10 * np.log10(signal[u].sum() / disturbance[u].sum())
@@ -137,9 +147,9 @@ def main():
                 count, places = bit_errors(slot, u, model_z[u])
                 line += f", model {count} at {places}"
             print(line)
-            for k in sorted({k for _, k in places}):
-                print(f"  subcarrier {k}: gain {abs(gain[u, k]):.4f} at "
-                      f"{np.degrees(np.angle(gain[u, k])):.2f} degrees")
+            for n, k in sorted(set(places)):
+                print(f"  symbol {n} subcarrier {k}: gain {abs(gain[u, n, k]):.4f} at "
+                      f"{np.degrees(np.angle(gain[u, n, k])):.2f} degrees")
 
     if model_z is not None:
         print(f"{failures} failed, {slot.users - failures} passed "
