@@ -248,7 +248,8 @@ mutant-sim:
 	@$(call sim_test,$(MUTANT_TEST)); status=$$?; echo "exit status $$status"; exit $$status
 
 # accuracy and gating study of the number format against the float detector, for the
-# 8-user builds and for the 16-layer build, without and with interference vectors
+# 8-user builds and for the 16-layer build, without and with interference vectors, and with
+# channel sets on a moving channel
 .PHONY: study
 
 study:
@@ -257,6 +258,8 @@ study:
 	for stride in 5 15; do python3 dv/py/format_study.py --users 16 --stride $$stride || status=1; done; \
 	for stride in 5 15; do python3 dv/py/format_study.py --irc --stride $$stride || status=1; done; \
 	for stride in 5 15; do python3 dv/py/format_study.py --irc --users 16 --stride $$stride || status=1; done; \
+	for stride in 5 15; do python3 dv/py/format_study.py --csets --stride $$stride || status=1; done; \
+	for stride in 5 15; do python3 dv/py/format_study.py --csets --users 16 --stride $$stride || status=1; done; \
 	exit $$status
 
 # formal proofs of dv/formal/proofs.txt, one result line each

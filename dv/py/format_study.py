@@ -18,6 +18,15 @@ and again 10 dB above it. Their channel estimates, with the users' estimation
 error, are the interference vectors. It reports each user's SINR of the format
 against the float IRC detector, and each set's mean SINR of the format with and
 without the interference vectors on the same received data.
+
+With --csets it studies channel sets on a moving channel: every path has a
+Doppler shift of f_max cos(phi), f_max being 5% of the subcarrier spacing, and
+each data symbol of 13 sees the channel of its own time, held within the
+symbol. A set's estimate is the channel at the set's middle symbol with its
+own estimation error. It reports each user's SINR of the format against the
+float detector with a set at every symbol (D = 13), and each set's mean SINR
+of D = 13, D = 4 and D = 2 against one set estimated at symbol 6, on the same
+received data.
 """
 
 import argparse
@@ -33,6 +42,12 @@ ENTRY_RMS = 2.0**-6
 DEFAULT_THRESHOLDS = (64, 16)
 IRC_SHAPES = {8: (6, 2), fx.MAX_USERS: (12, 4)}
 IRC_POWERS_DB = (0.0, 10.0)
+
+# symbol duration over the useful duration with the normal cyclic prefix
+SYMBOL_PER_USEFUL = 2192 / 2048
+CS_DOPPLER_SHARE = 0.05
+CS_SYMBOLS = 13
+CS_STARTS = {13: tuple(range(CS_SYMBOLS)), 1: (0,), 2: (0, 7), 4: (0, 4, 7, 10)}
 SWEEP_DATA = (16, 23, 32, 45, 64, 91, 128, 181, 256, 362, 512, 724, 1024, 2048, 32768)
 SWEEP_MATRIX = (2, 4, 8, 16, 32, 64, 128, 256, 512, 1024, 2048, 32768)
 
@@ -302,6 +317,158 @@ def irc_study(args):
     return 1 if failed else 0
 
 
+def moving_paths(rng, motion, los, nsc, symbols):
+    """A geometric channel as paths(), evaluated at every data symbol [symbol][subcarrier][antenna]."""
+    k = np.arange(nsc)[:, None]
+    b = np.arange(fx.ANTENNAS)[None, :]
+    if los:
+        gains = np.array([1.0])
+        delays = rng.uniform(0, 50e-9, 1)
+    else:
+        gains = (rng.standard_normal(6) + 1j * rng.standard_normal(6)) / np.sqrt(12)
+        delays = rng.uniform(0, 300e-9, 6)
+    angles = rng.uniform(-np.pi / 3, np.pi / 3, len(gains))
+    shifts = CS_DOPPLER_SHARE * np.cos(motion.uniform(0, 2 * np.pi, len(gains)))
+    h = np.zeros((symbols, nsc, fx.ANTENNAS), dtype=complex)
+    for gain, angle, delay, shift in zip(gains, angles, delays, shifts):
+        steering = np.exp(1j * np.pi * b * np.sin(angle))
+        path = gain * steering * np.exp(-2j * np.pi * k * SPACING_HZ * delay)
+        for sym in range(symbols):
+            h[sym] += path * np.exp(2j * np.pi * shift * sym * SYMBOL_PER_USEFUL)
+    return h
+
+
+def set_middles(starts, symbols):
+    """Symbol of each set's estimate, the lower middle one of an even count."""
+    ends = list(starts[1:]) + [symbols]
+    return [first + (end - first - 1) // 2 for first, end in zip(starts, ends)]
+
+
+class MovingSet:
+    """One moving channel set detected with D channel sets for each D of CS_STARTS.
+
+    The estimate at symbol m carries the same error in every D, so that a D
+    differs from another only in which symbols' channels it sees.
+    """
+
+    def __init__(self, seed, los, beamspace, stride, users, groups=3, snr_db=30.0):
+        rng = np.random.default_rng(seed)
+        motion = np.random.default_rng([seed, 0x5E75])
+        symbols = CS_SYMBOLS
+        nsc = 16 * groups
+        h = np.zeros((symbols, nsc, fx.ANTENNAS, users), dtype=complex)
+        for u in range(users):
+            spread = 10 ** (rng.uniform(-3, 3) / 20)
+            h[..., u] = moving_paths(rng, motion, los, nsc, symbols) * spread * ENTRY_RMS
+        n0 = ENTRY_RMS**2 * 10 ** (-snr_db / 10)
+        noise_var = int(round(n0 * 2**30))
+        s = qam256(rng, (symbols, nsc, users))
+        noise = np.sqrt(n0 / 2) * (rng.standard_normal((symbols, nsc, fx.ANTENNAS)) + 1j * rng.standard_normal((symbols, nsc, fx.ANTENNAS)))
+        y = np.einsum("skbu,sku->skb", h, s) + noise
+        est_err = np.sqrt(n0 / 2) * (rng.standard_normal(h.shape) + 1j * rng.standard_normal(h.shape))
+        h_est = h + est_err
+
+        self.users = users
+        self.s = s.reshape(-1, users)
+        slots = fx.USERS if users <= fx.USERS else fx.MAX_USERS
+        counter = fx.Counter()
+
+        # equalizer inputs of every lane and symbol
+        y_fixed = {}
+        for sym in range(symbols):
+            for k in range(nsc):
+                yr, yi = quantize(y[sym, k])
+                if beamspace:
+                    yr, yi = fx.fft64(yr, yi, counter)
+                y_fixed[sym, k] = (yr, yi)
+
+        # terms of the estimate at symbol m, built once for every D that uses it
+        fixed_terms = {}
+        float_terms = {}
+
+        def terms(m, k):
+            if (m, k) not in fixed_terms:
+                he = h_est[m, k]
+                w_f = lmmse(he.T, n0, users)
+                float_terms[m, k] = (w_f, 1.0 / np.real(np.diag(w_f @ he)))
+                hr, hi = quantize(he)
+                if beamspace:
+                    hr, hi = fx.fft64(hr.T, hi.T, counter)
+                    hr, hi = hr.T, hi.T
+                hr_slots = np.zeros((fx.ANTENNAS, slots), dtype=np.int64)
+                hi_slots = np.zeros((fx.ANTENNAS, slots), dtype=np.int64)
+                hr_slots[:, :users] = hr
+                hi_slots[:, :users] = hi
+                fixed_terms[m, k] = fx.bpu(hr_slots, hi_slots, users, noise_var, counter)
+            return fixed_terms[m, k], float_terms[m, k]
+
+        self.sinr_fixed = {}
+        self.sinr_float = {}
+        for count, starts in CS_STARTS.items():
+            middles = set_middles(starts, symbols)
+            ends = list(starts[1:]) + [symbols]
+            z_fix = np.zeros((symbols, nsc, users), dtype=complex)
+            z_float = np.zeros((symbols, nsc, users), dtype=complex)
+            for g in range(groups):
+                bps, sources = fx.lane_sources(16, stride)
+                for first, end, m in zip(starts, ends, middles):
+                    bp_terms = {lane: terms(m, 16 * g + lane) for lane in bps}
+                    for lane, (a, b, c) in enumerate(sources):
+                        k = 16 * g + lane
+                        (fa, la), (fb, lb) = bp_terms[a], bp_terms[b]
+                        w_r = fx.interp(fa[0], fb[0], c)
+                        w_i = fx.interp(fa[1], fb[1], c)
+                        inv_bias = fx.interp(fa[2], fb[2], c)
+                        frac = 0.0 if a == b else (lane - a) / (b - a)
+                        w_f = (1 - frac) * la[0] + frac * lb[0]
+                        inv_mu_f = (1 - frac) * la[1] + frac * lb[1]
+                        for sym in range(first, end):
+                            yr, yi = y_fixed[sym, k]
+                            x_r, x_i = fx.equalize(w_r, w_i, yr, yi, users, 0, 0, counter)
+                            z_r, z_i = fx.unbias(x_r, x_i, inv_bias, counter)
+                            z_fix[sym, k] = (z_r[:users] + 1j * z_i[:users]) * 2.0**-13
+                            z_float[sym, k] = (w_f @ y[sym, k]) * inv_mu_f
+            self.sinr_fixed[count] = sinr_db(z_fix.reshape(-1, users), self.s)
+            self.sinr_float[count] = sinr_db(z_float.reshape(-1, users), self.s)
+        self.saturations = counter.saturations
+        self.floors = counter.floors
+
+
+def cs_study(args):
+    users = args.users
+    failed = False
+    modes = (False, True) if users <= fx.USERS else (False,)
+    prefix = "" if users <= fx.USERS else f"{users} users "
+    for beamspace in modes:
+        for los in (True, False):
+            name = f"channel sets {prefix}stride {args.stride} {'beamspace' if beamspace else 'antenna'} {'los' if los else 'nlos'}"
+            worst = {count: 0.0 for count in CS_STARTS}
+            least_gain = {count: None for count in CS_STARTS if count != 1}
+            for seed in range(args.sets):
+                data = MovingSet(set_seed(los, seed), los, beamspace, args.stride, users, groups=args.groups)
+                line = f"  {name} set {seed}:"
+                for count in CS_STARTS:
+                    difference = data.sinr_fixed[count] - data.sinr_float[count]
+                    worst[count] = max(worst[count], float(np.max(np.abs(difference))))
+                    line += f" D={count} {np.mean(data.sinr_fixed[count]):6.2f} dB"
+                    if count != 1:
+                        gain = float(np.mean(data.sinr_fixed[count]) - np.mean(data.sinr_fixed[1]))
+                        least_gain[count] = gain if least_gain[count] is None else min(least_gain[count], gain)
+                line += f", worst |difference| D=13 {np.max(np.abs(data.sinr_fixed[13] - data.sinr_float[13])):.3f} dB"
+                line += f", saturations {data.saturations}, floors {data.floors}"
+                print(line, flush=True)
+            verdict = "ok" if worst[13] <= 0.3 else "MISSED"
+            raised = "ok" if least_gain[13] > 0 else "MISSED"
+            failed |= verdict != "ok" or raised != "ok"
+            print(f"{name} D=13 worst |SINR(format) - SINR(float)| = {worst[13]:.3f} dB (target 0.3) {verdict}")
+            print(f"{name} D=13 mean SINR raised over D=1 by at least {least_gain[13]:.2f} dB (target above 0) {raised}")
+            for count in (2, 4):
+                print(f"{name} D={count} worst |SINR(format) - SINR(float)| = {worst[count]:.3f} dB, "
+                      f"mean SINR raised over D=1 by at least {least_gain[count]:.2f} dB (no target)")
+            print(f"{name} D=1 worst |SINR(format) - SINR(float)| = {worst[1]:.3f} dB (no target)", flush=True)
+    return 1 if failed else 0
+
+
 def gating_cost(sets, thresholds):
     """Worst per-user SINR cost and least gated share of the thresholds over the sets."""
     cost = []
@@ -347,6 +514,7 @@ def main():
                         help="16 runs the 16-layer build, antenna mode without gating")
     parser.add_argument("--verbose", action="store_true", help="print every set's differences")
     parser.add_argument("--irc", action="store_true", help="study interference-rejection combining")
+    parser.add_argument("--csets", action="store_true", help="study channel sets on a moving channel")
     args = parser.parse_args()
 
     if args.sweep:
@@ -354,6 +522,8 @@ def main():
         return 0
     if args.irc:
         return irc_study(args)
+    if args.csets:
+        return cs_study(args)
 
     failed = False
     modes = (False, True) if args.users <= fx.USERS else (False,)
