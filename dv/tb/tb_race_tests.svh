@@ -1227,3 +1227,73 @@
     expect_true(consistent > 0, "no consistent read of the last-job registers");
     check_idle(job, 5);
   endtask
+
+  // The ring bases and then CTRL.ENABLE in back-to-back APB writes, with a descriptor waiting:
+  // the first descriptor read must use the new SQ_BASE and the completion entry the new
+  // CQ_BASE. The old bases differ from the new ones in both halves. A second round after an
+  // idle abort writes CQ_BASE last.
+  task automatic test_ring_base_enable();
+    int qm[MaxUsers] = '{4, 2, 0, 0, 0, 0, 0, 0};
+    longint unsigned old_sq = 64'h0000_7a5a_0003_0000;
+    longint unsigned old_cq = 64'h0000_65a5_0004_0000;
+    longint unsigned sq_bases[2] = '{SqBase, 64'h0000_0042_0008_0000};
+    longint unsigned cq_bases[2] = '{CqBase, 64'h0000_0043_0009_0000};
+    lup_sb_job job;
+    logic [31:0] value;
+
+    reg_check(RegStatus, 32'h0, '1, "STATUS after reset");
+    u_apb.write_ok(RegSqBaseLo, old_sq[31:0]);
+    u_apb.write_ok(RegSqBaseHi, {16'h0, old_sq[47:32]});
+    u_apb.write_ok(RegCqBaseLo, old_cq[31:0]);
+    u_apb.write_ok(RegCqBaseHi, {16'h0, old_cq[47:32]});
+    u_apb.write_ok(RegIrqEnable, 32'(1 << IrqDone));
+    sq_tail = 0;
+    cq_head = 0;
+
+    for (int round = 0; round < 2; round++) begin
+      lup_job_desc desc = make_job(2, 2, 5, 24, 0, qm);
+      lup_plant plant = draw(desc, 1500 + round);
+      logic [ApbAddrWidth-1:0] addrs[$];
+      logic [31:0] values[$];
+      longint unsigned first_read;
+      plant.build(desc, mem_cfg.mem);
+      desc.write_to(mem_cfg.mem, sq_bases[round] + longint'(sq_tail) * DescBytes);
+      sb.cq_base = cq_bases[round];
+      job = sb.expect_job(desc, sq_tail, JobOk);
+      sb.attach_bits(job, plant);
+      sq_tail++;
+      u_apb.write_ok(RegSqTail, 32'(sq_tail));
+
+      if (round == 0) begin
+        addrs = '{RegCqBaseLo, RegCqBaseHi, RegSqBaseLo, RegSqBaseHi, RegCtrl};
+        values = '{cq_bases[0][31:0], {16'h0, cq_bases[0][47:32]}, sq_bases[0][31:0],
+                   {16'h0, sq_bases[0][47:32]}, 32'(1 << CtrlEnable)};
+      end else begin
+        addrs = '{RegSqBaseLo, RegSqBaseHi, RegCqBaseLo, RegCqBaseHi, RegCtrl};
+        values = '{sq_bases[1][31:0], {16'h0, sq_bases[1][47:32]}, cq_bases[1][31:0],
+                   {16'h0, cq_bases[1][47:32]}, 32'(1 << CtrlEnable)};
+      end
+      u_apb.write_train_ok(addrs, values);
+      doorbell_cycle = cycle;
+
+      // the first read after the enable
+      while (!(rd_req.ar_valid === 1'b1)) @(negedge clk);
+      first_read = longint'(rd_req.ar.addr);
+      $display("%s: round %0d, first read at 0x%012x in cycle %0d, %0d cycles after the enable",
+               test_name, round, first_read, cycle, cycle - doorbell_cycle);
+      expect_true(first_read == sq_bases[round] + longint'(sq_tail - 1) * DescBytes, $sformatf(
+                  "round %0d: first read at 0x%012x, the descriptor is at 0x%012x", round,
+                  first_read, sq_bases[round] + longint'(sq_tail - 1) * DescBytes));
+      drain(1);
+      check_idle(job, round, round);
+
+      // halted and idle, so that the bases can be written again
+      if (round == 0) begin
+        u_apb.write_ok(RegCtrl, 32'(1 << CtrlAbort));
+        u_apb.read_ok(RegStatus, value);
+        expect_true(!value[CtrlEnable] && value[StatusHalted], $sformatf(
+                    "STATUS 0x%08x after an idle abort", value));
+      end
+    end
+  endtask
+
