@@ -348,6 +348,7 @@ package lup_tb_pkg;
     real              spacing_hz;
     real              delay_spread_s;
     int               same_beam_users;
+    bit               same_beam_apart;
     string            dump_prefix;
 
     // largest Doppler shift of a path, 0 for a static channel
@@ -400,6 +401,7 @@ package lup_tb_pkg;
       spacing_hz = 120.0e3;
       delay_spread_s = 30.0e-9;
       same_beam_users = 0;
+      same_beam_apart = 1'b0;
       dump_prefix = "";
       interferer_qm = 8;
       interferer_level_db = 0.0;
@@ -505,10 +507,13 @@ package lup_tb_pkg;
         draw_paths(u, rng);
       end
 
-      // users that share the beam of user 0
+      // Users that share the beam of user 0. Apart, they keep Doppler shifts of their own, so
+      // that their channels equal user 0's at data symbol 0 alone.
       for (int u = 1; u < users && u <= same_beam_users; u++) begin
+        real own_doppler[$] = path_doppler[u];
         copy_paths(u, 0);
         gain[u] = gain[0];
+        if (same_beam_apart) path_doppler[u] = own_doppler;
       end
     endfunction
 

@@ -497,8 +497,9 @@ module tb;
                         input bit full_check = 1'b0);
     desc.write_to(mem_cfg.mem, SqBase + longint'(sq_tail) * DescBytes);
     job = sb.expect_job(desc, sq_tail, status, detail, full_check);
-    // at high SNR every hard decision must match the transmitted bits
-    if (plant != null && plant.snr_db >= BerCheckSnr && !plant.noiseless)
+    // at high SNR every hard decision of a static channel must match the transmitted bits
+    if (plant != null && plant.snr_db >= BerCheckSnr && !plant.noiseless &&
+        plant.doppler_hz == 0.0)
       sb.attach_bits(job, plant);
     sq_tail = (sq_tail + 1) & RingMask;
   endtask
@@ -1018,6 +1019,7 @@ module tb;
   `include "tb_l16_tests.svh"
   `include "tb_irc_tests.svh"
   `include "tb_halt_tests.svh"
+  `include "tb_cs_tests.svh"
 
   // One process per test. Verilator compiles the tasks that a process calls into that
   // process's own function, and one process holding every test is too large for the
@@ -1094,6 +1096,19 @@ module tb;
   `LUP_TB_TEST(irc_statistics)
   `LUP_TB_TEST(irc_llr_saturations)
 
+  // tests of channel sets
+  `LUP_TB_TEST(cs_carrier)
+  `LUP_TB_TEST(cs_segment_budget)
+  `LUP_TB_TEST(cs_desc_checks)
+  `LUP_TB_TEST(cs_short_sets)
+  `LUP_TB_TEST(cs_partial_pair)
+  `LUP_TB_TEST(cs_stride_backpressure)
+  `LUP_TB_TEST(cs_read_error)
+  `LUP_TB_TEST(cs_abort)
+  `LUP_TB_TEST(cs_irc)
+  `LUP_TB_TEST(cs_rank_deficient)
+  `LUP_TB_TEST(ring_base_enable)
+
 `undef LUP_TB_TEST
 
   // reset, test selection and verdict
@@ -1116,6 +1131,7 @@ module tb;
       "fr2_carrier": timeout_cycles = 400000;
       "fr1_carrier": timeout_cycles = 1000000;
       "irc_carrier": timeout_cycles = Fr1Build ? 1000000 : 400000;
+      "cs_carrier": timeout_cycles = Fr1Build ? 1000000 : 400000;
       "random": timeout_cycles = 3000000;
       default: timeout_cycles = 200000;
     endcase

@@ -26,6 +26,7 @@
     int            bad_code;
     random_fault_e fault;
     int            interferers;
+    int unsigned   set_starts;
   } random_job_t;
 
   lup_rng          plan_rng;
@@ -57,6 +58,8 @@
   int              wide_index;
   bit              irc_draws;
   int              irc_jobs;
+  bit              cs_draws;
+  int              cs_jobs;
   int              irc_rejected;
 
   // injected events
@@ -149,9 +152,12 @@
   // units at about 600 cycles a group when there are few symbols
   function automatic longint unsigned random_cost(random_job_t spec);
     longint unsigned groups = longint'((spec.nsc + int'(lup_dv_pkg::Lanes) - 1) / int'(lup_dv_pkg::Lanes));
-    longint unsigned per_group = longint'(spec.symbols * 64 + 128);
+    longint unsigned sets = 1;
+    longint unsigned per_group;
     longint unsigned build_floor = Users > 8 ? 900 : 600;
-    if (per_group < build_floor) per_group = build_floor;
+    for (int s = 1; s < spec.symbols; s++) sets += longint'(spec.set_starts[s]);
+    per_group = longint'(spec.symbols * 64) + 128 * sets;
+    if (per_group < sets * build_floor) per_group = sets * build_floor;
     return groups * per_group + 1500;
   endfunction
 
@@ -210,6 +216,17 @@
       spec.interferers = draw_range(plan_rng, 0, int'(Users) - spec.users);
       if (spec.bad_code == int'(DescUsers) && chance(plan_rng, 50))
         spec.interferers = int'(Users) - spec.users + 1;
+    end
+
+    // Channel-set starts come after that, and only with +cs, for the same reason. A few jobs
+    // put a start at or above S, which fails after every other check.
+    spec.set_starts = 0;
+    if (cs_draws && chance(plan_rng, 60))
+      for (int s = 1; s < spec.symbols; s++) if (chance(plan_rng, 40)) spec.set_starts[s] = 1'b1;
+    if (cs_draws && spec.bad_code == 0 && spec.symbols < int'(JobSymbols) &&
+        !(long_job && wide_forced) && !(Fr1Build && spec.mode == 1) && chance(plan_rng, 5)) begin
+      spec.set_starts[draw_range(plan_rng, spec.symbols, int'(JobSymbols) - 1)] = 1'b1;
+      spec.bad_code = int'(DescSetStarts);
     end
     return spec;
   endfunction
@@ -407,6 +424,7 @@
     desc.nsc = spec.nsc;
     desc.qm = spec.qm;
     desc.interferers = spec.interferers;
+    desc.set_starts = spec.set_starts;
     desc.h_base = HRegion + base + 128 * longint'(plan_rng.below(32));
     desc.y_base = YRegion + base + 128 * longint'(plan_rng.below(32));
     desc.y_pitch = longint'(desc.nsc * VectorBytes) + 128 * longint'(plan_rng.below(4));
@@ -463,6 +481,10 @@
         plant.spacing_hz = 30.0e3;
         plant.delay_spread_s = 100.0e-9;
       end
+      if (cs_draws) begin
+        plant.doppler_hz = 0.01 * real'(plan_rng.below(6)) * plant.spacing_hz;
+        if (desc.sets() > 1) cs_jobs++;
+      end
       plant.build(desc, mem_cfg.mem);
       if (chance(plan_rng, 10)) desc.noise_var = 0;
       else if (chance(plan_rng, 20)) desc.noise_var = 32'(plan_rng.next64() >> plan_rng.below(64));
@@ -475,8 +497,9 @@
       if (status == JobOk) begin
         if (chance(plan_rng, 30)) begin
           int point = int'(plan_rng.below(desc.basepoints()));
-          mem_cfg.add_error_range(1'b0, desc.h_addr(point, int'(plan_rng.below(
-                                  desc.users + desc.interferers))), VectorBytes);
+          int column = int'(plan_rng.below(desc.users + desc.interferers));
+          int set = cs_draws ? int'(plan_rng.below(desc.sets())) : 0;
+          mem_cfg.add_error_range(1'b0, desc.h_addr(point, column, set), VectorBytes);
         end else begin
           mem_cfg.add_error_range(1'b0, desc.y_addr(int'(plan_rng.below(desc.symbols)), int'(
                                   plan_rng.below(desc.nsc))), VectorBytes);
@@ -904,6 +927,8 @@
     wide_forced = $test$plusargs("wide_job");
     irc_draws = $test$plusargs("irc");
     irc_jobs = 0;
+    cs_draws = $test$plusargs("cs");
+    cs_jobs = 0;
     irc_rejected = 0;
     reset_forced = $test$plusargs("reset_in_traffic");
     reset_latency = int'(reset_leave_cycle - reset_release_cycle);
@@ -1022,6 +1047,10 @@
       $display("%s: %0d jobs with interference vectors run, %0d rejected for U + K", test_name,
                irc_jobs, irc_rejected);
       expect_true(irc_jobs > 0, "no job with interference vectors ran with +irc");
+    end
+    if (cs_draws) begin
+      $display("%s: %0d jobs with channel sets run", test_name, cs_jobs);
+      expect_true(cs_jobs > 0, "no job with channel sets ran with +cs");
     end
     $display(
         "random seed %0d %s: %0d jobs (%0d completed, %0d lost to reset), %0d groups, %0d LLR bytes checked, errors injected: %0d read, %0d write, %0d descriptor read, %0d completion write, %0d abort, %0d watchdog, %0d reset; %0d cycles",
