@@ -343,8 +343,9 @@
     engine_init(0);
     submit(first, null, job, JobAborted);
     doorbell();
-    while (watch_ar_cycle == 0) @(negedge clk);
-    while (cycle < watch_ar_cycle + longint'(mem_cfg.read_latency) + 2 * FrameCycles)
+    while (watch_ar_cycle == 0 && !irq) @(negedge clk);
+    expect_true(watch_ar_cycle != 0, "the job ended before it read the H data of set 1");
+    while (cycle < watch_ar_cycle + longint'(mem_cfg.read_latency) + 2 * FrameCycles && !irq)
       @(negedge clk);
     u_apb.write_ok(RegCtrl, 32'(1 << CtrlAbort));
     drain(1);
