@@ -31,7 +31,8 @@ Testbench
        ``dv/tb/tb_overlap_tests.svh``, those of halts in
        ``dv/tb/tb_halt_tests.svh``, those of the 16-layer build in
        ``dv/tb/tb_l16_tests.svh``, those of interference vectors in
-       ``dv/tb/tb_irc_tests.svh`` and the random test in
+       ``dv/tb/tb_irc_tests.svh``, those of channel sets in
+       ``dv/tb/tb_cs_tests.svh`` and the random test in
        ``dv/tb/tb_random_test.svh``.
    * - Port monitors
      - Record at every falling clock edge the cycle of each APB completion,
@@ -72,7 +73,8 @@ Testbench
        channel-estimation error, and writes the slot in the memory layout of
        the interface specification. For a job with interference vectors it
        adds the interferers of a second cell and writes their channel
-       estimates as the vectors.
+       estimates as the vectors. A moving channel has a Doppler shift per
+       path, and a job with channel sets gets the estimates of each set.
    * - ``lup_scoreboard``
      - Runs the reference model on each job when it is submitted, then checks
        the completion entry, every LLR byte, the statistics, the write
@@ -116,6 +118,26 @@ interferers were added. A test can give interferer 0 the channel of a user,
 so that with exact estimates its vector equals that user's estimate, or can
 write one vector as zeros while its interferer still transmits.
 
+A moving channel gives every path of a user or interferer a Doppler shift of
+f_max cos(phi), with phi drawn per path from a generator of the source's own.
+Data symbol s sees the channel at time s x T, where T = (2048 + 144) / (2048
+x spacing) is the OFDM symbol with the normal cyclic prefix (8.92 us at 120
+kHz, 35.68 us at 30 kHz). Data symbols are taken as consecutive OFDM symbols,
+so the reference-signal symbols between them and the longer first symbol of
+each half-subframe are left out. The channel is held constant within a
+symbol, so the plant models no inter-carrier interference. f_max is 0 unless
+a test sets it, and a static channel is evaluated exactly as before.
+
+For a job with channel sets, set d's estimates are the channel at the middle
+data symbol of the set (the lower one for an even count), with the
+estimation error drawn per set. The first set draws its error from the
+slot's generator in the order of a one-set job, and the later sets from
+generators of their own, so the received vectors and the first set's
+estimates do not depend on the set count. A descriptor's starts at or above
+S and its reserved bits add no set, as in the descriptor check. A test can
+keep a shared beam's users apart by their own Doppler shifts, so that their
+channels are equal at data symbol 0 alone.
+
 Plant files
 ~~~~~~~~~~~
 
@@ -131,11 +153,12 @@ writes text files for the Python checks. Each line starts with its indices.
    * - ``meta.txt``
      - one ``key value`` pair (geometry, noise variance, Q and gain per user)
    * - ``h_true.txt``
-     - subcarrier, column, 64 complex true channel values (users, then
-       interferers at their received level)
+     - data symbol, subcarrier, column, 64 complex true channel values
+       (users, then interferers at their received level). A static channel
+       is written for symbol 0 alone and holds for every symbol
    * - ``h_est.txt``
-     - basepoint, column, 64 complex estimates and interference vectors as
-       written to memory (integers)
+     - channel set, basepoint, column, 64 complex estimates and interference
+       vectors as written to memory (integers)
    * - ``y.txt``
      - symbol, subcarrier, 64 complex received samples (integers)
    * - ``x.txt``, ``bits.txt``
@@ -147,14 +170,18 @@ writes text files for the Python checks. Each line starts with its indices.
 Columns U to C-1 of ``h_true.txt`` and ``h_est.txt``, and the keys
 ``interferers``, ``interferer_qm``, ``interferer_level_db`` and
 ``interferer_gainJ`` of ``meta.txt``, are written only for a job with
-interference vectors.
+interference vectors. ``meta.txt`` gives ``doppler_hz``, the symbol duration
+``symbol_s``, the set count ``sets`` and, per set d, its first symbol
+``set_firstD`` and the symbol of its estimate ``set_middleD``.
 
 Python checks
 ~~~~~~~~~~~~~
 
 ``dv/py/lmmse_sinr.py`` is a floating-point LMMSE detector with the block's
 basepoints, linear interpolation of the matrix and the bias between them, and
-held values past the last basepoint of a partial group. It reports each
+held values past the last basepoint of a partial group. Each group-segment
+has the matrices of its own channel set, and each symbol's analytic SINR is
+taken on the true channel of that symbol. It reports each
 user's post-equalization SINR, analytic from the true channel and measured
 from the unbiased estimates. Given ``--model-z`` it fails when the model's
 measured SINR of any user differs from the floating-point one by more than
@@ -373,6 +400,15 @@ The status is that of seed 1 on the current sources. Tests from
        fetched, no halt); the last-job registers read between two reads of
        LAST_SEQUENCE
      - passing in both builds
+   * - ``ring_base_enable``
+     - ``SQ_BASE`` and ``CQ_BASE`` and then ``CTRL.ENABLE`` written in
+       back-to-back APB transfers, each setup phase in the cycle after the
+       previous access, with a descriptor waiting; the first read after the
+       enable must be the descriptor at the new ``SQ_BASE``, and the
+       completion entry must go to the new ``CQ_BASE``. The old bases differ
+       from the new ones in both halves. A second round after an idle abort
+       writes ``CQ_BASE`` last (``top_``, ``fr1_``, ``l16_ring_base_enable``)
+     - passing in every build, the first read 3 cycles after the enable write
    * - ``random``
      - constrained-random jobs, bus behavior, register traffic and faults
        drawn from the seed, see Random test; seeds 1 to 10 in each build
@@ -937,6 +973,142 @@ With ``+dump``, the plant files of ``top_irc_carrier`` give to
 detector for each of the 6 users (36.4 to 40.9 dB), and those of the first
 job of ``top_irc_limits`` (1 user beside 7 vectors) within 0.03 dB.
 
+Channel sets
+~~~~~~~~~~~~
+
+The tests below give jobs channel sets (interface specification, Channel
+sets) in every build, with the build's prefix (``top_``, ``fr1_``, ``l16_``).
+Every job that completes OK has its LLRs, statistics and completion entry
+compared with the reference model, which builds each group-segment's
+matrices from its own set. Unless stated, the plant's channel moves with
+f_max at 5% of the subcarrier spacing. The scoreboard's hard-decision check
+is made on static channels only, because a moving channel detected with few
+sets leaves errors that are those of the estimates and not of the block.
+Until the block takes the starts field these tests are known issues in
+``dv/tests.mk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 42 16
+
+   * - Test
+     - Requirement or finding
+     - Stimulus and checks
+     - Status
+   * - ``cs_carrier``
+     - carriers with two sets at stride 15: FR2 within 52,000 cycles in both
+       modes, FR1 and 16-layer within 212,000
+     - sets from symbols 0 and 7, 13 symbols, 8 users at 256-QAM (16 in the
+       16-layer build), 200-cycle reads, one ready cycle in eight dropped,
+       the channel held over the slot so that the hard decisions are checked
+       too. FR2: 792 subcarriers, antenna mode (``top_cs_carrier``) and
+       beamspace mode (``top_cs_carrier_beamspace``). FR1 and 16-layer: 3,276
+       subcarriers. Prints the cycles from the doorbell write to the
+       completion interrupt and fails above the limit
+     - known issue: the present RTL rejects the field with 0x0C
+   * - ``top_cs_carrier_stride5``
+     - the FR2 carrier with two sets at stride 5, reported without a target
+     - as ``top_cs_carrier`` at stride 5 (``+stride=5``). In the full list only
+     - known issue: the present RTL rejects the field with 0x0C
+   * - ``cs_segment_budget``
+     - the budgets of a group-segment at stride 5 and of two consecutive
+       group-segments at stride 15 (architecture specification, Budgets with
+       channel sets); review finding CU.1
+     - a set at every symbol of 13, users at 256-QAM as in the carrier,
+       200-cycle reads, one ready cycle in eight dropped. First 48
+       subcarriers at stride 15, then 36 at stride 5, whose last group of 4
+       lanes has a single H frame. Pb is 610 cycles in the FR2 build, 540 in
+       FR1 and 900 in the 16-layer build, and every group-segment's lane time
+       is below Pb + 64, so a budget is Pb + 96 cycles. The time from the
+       doorbell to the completion interrupt must stay within 1,500 cycles
+       (2,000 in the 16-layer build), the budgets of the job's
+       group-segments (one per two at stride 15) and 800 cycles. The mean
+       spacing of the first LLR writes of group-segments 1 to the last must
+       stay within one budget at stride 5 and half of one at stride 15
+     - known issue: the present RTL rejects the field with 0x0C
+   * - ``cs_desc_checks``
+     - bits 0 and 13 to 15 give 0x0C, before a start at or above S; a start
+       at or above S gives 0x0D; the region check covers D sets, with D
+       counted from the starts below S (review finding CU.4); ``BUILD`` bit 4
+     - ``BUILD`` bit 4 (CSETS) set; each reserved bit beside a valid start
+       and bit 15 beside a start at S (0x0C); starts at S = 4, at 12 with S
+       = 2 and at 1 with S = 1 (0x0D); an ``h_base`` whose region holds one
+       set and not two, with a start at S (0x0D) and with a start below S
+       (0x07); a nonzero byte 0x3A (0x0C); then a job with two sets. Each
+       expected code is also compared with the model's own check of the
+       bytes in the ring, and no failing job reads an estimate of any set or
+       a received vector or writes an LLR
+     - known issue: the present RTL rejects the field with 0x0C; the reserved-bit cases and byte 0x3A pass
+   * - ``cs_short_sets``
+     - the last set a single symbol; S = 1
+     - back to back: 13 symbols with a set from symbol 12 at stride 15; S =
+       1 with the field at zero; S = 2 with a set from symbol 1; S = 5 with
+       sets from symbols 2 and 4 at stride 15
+     - known issue: the present RTL rejects the field with 0x0C; the job with the field at zero passes
+   * - ``cs_partial_pair``
+     - a partial last group at stride 15 served by units 1 and 2
+     - after reset, a one-set job of 24 subcarriers at stride 15, whose
+       partial group is the second stride-15 group-segment and so takes
+       pair 1, then three sets of the same shape, whose group-segments
+       alternate between the pairs
+     - known issue: the present RTL rejects the field with 0x0C; the one-set job passes
+   * - ``cs_stride_backpressure``
+     - back-to-back jobs whose set count and stride differ, under write
+       backpressure
+     - 13 sets at stride 5, 2 sets at stride 15, one set at stride 5 and 5
+       sets at stride 15, with 300-cycle write responses and one ready cycle
+       in three dropped
+     - known issue: the present RTL rejects the field with 0x0C; the one-set job passes
+   * - ``cs_read_error``
+     - a read error on an H segment of a later set while the next job
+       prefetches
+     - a one-group job of 13 symbols and three sets, whose H data fit the H
+       ring, with an error response on a vector of set 2 at its last
+       basepoint; status 0x02, and the next job (two sets, stride 15) must be
+       seen reading its H data before the error beat and must complete OK
+     - known issue: the present RTL rejects the field with 0x0C
+   * - ``cs_abort``
+     - an abort while a set's H frames are in flight
+     - 13 sets at stride 5, 96 subcarriers; abort once the read latency and
+       two frames have passed since the first read of set 1's H data; status
+       0x04, ``HALT_CAUSE`` 1, then a restart with a two-set job
+     - known issue: the present RTL rejects the field with 0x0C
+   * - ``cs_irc``
+     - interference vectors with several sets
+     - 4 users and 2 vectors (8 and 4 in the 16-layer build), three sets in
+       6 symbols, the interferers moving as the users do
+     - known issue: the present RTL rejects the field with 0x0C
+   * - ``cs_rank_deficient``
+     - one set rank-deficient beside sets that are not
+     - 2 users on one beam with their own Doppler shifts, zero noise
+       variance and exact estimates, sets from symbols 0, 1 and 3. Set 0
+       holds the channel at symbol 0, where the users are equal, so the
+       model must floor pivots, and no more than the set's basepoints
+     - known issue: the present RTL rejects the field with 0x0C; the model floors 6 pivots, one at each of set 0's 6 basepoints, in every build
+   * - ``random`` with ``+cs``
+     - random jobs with channel sets
+     - the starts field is drawn after every other field of a job and only
+       with ``+cs``, so the seeds drawn without it keep their jobs. Six jobs
+       in ten draw each start below S with a chance of 40%, one in twenty a
+       start at or above S (0x0D), and the channel moves with f_max of 0 to
+       5% of the spacing. A read error on an estimate falls in any set. Seed
+       13 (``top_cs_random``, ``fr1_cs_random``, ``l16_cs_random``)
+     - known issue: the present RTL rejects the field with 0x0C
+
+A one-set job is checked by every other test of the list against the model,
+and the seeds of the random test without ``+cs`` draw exactly the jobs they
+drew before the field was added.
+
+The expected results of these tests come from the reference model, and the
+parts that do not need the block were checked on the model alone. In every
+build the expected codes of ``cs_desc_checks`` equal the model's own checks of
+the descriptors in the ring. With ``+dump``, the plant files of the first job
+of ``top_cs_short_sets`` (two sets, the last a single symbol, stride 15) and
+of ``top_cs_irc`` give to ``lmmse_sinr.py`` a model SINR within 0.01 dB of
+the floating-point detector for every user. The float detector does not
+apply to ``cs_rank_deficient``, whose set 0 has no LMMSE solution without
+noise.
+
 Random test
 ~~~~~~~~~~~
 
@@ -1425,6 +1597,28 @@ Requirements
    * - a job without interference vectors gives the results it gave before
        they were specified
      - every other test, whose plant draws are unchanged for K = 0
+     - passing
+   * - FR2 carrier with two sets at stride 15 within 52,000 cycles in both
+       modes, FR1 and 16-layer within 212,000
+     - ``top_cs_carrier``, ``top_cs_carrier_beamspace``, ``fr1_cs_carrier``,
+       ``l16_cs_carrier``
+     - known issue, the field is rejected
+   * - budgets of a group-segment with 13 sets at both strides
+     - ``cs_segment_budget`` in every build
+     - known issue, the field is rejected
+   * - SINR within 0.3 dB of floating point with a set at every symbol, f_max
+       at 5% of the spacing, 30 dB, 8 line-of-sight and 8 other sets, both
+       strides, every build and mode; the sets raise each set's mean SINR
+       over one set estimated at symbol 6
+     - ``make study`` (``format_study.py --csets``, the NumPy model of the
+       number format), which also reports D = 2 and D = 4
+     - STUDY_STATUS
+   * - starts field checks (0x0C, 0x0D) and ``BUILD`` bit 4
+     - ``cs_desc_checks`` in every build
+     - known issue, the field is rejected
+   * - a job whose starts field is zero gives the results it gave before
+     - every other test, whose plant draws are unchanged for a static
+       channel, and the random seeds without ``+cs``
      - passing
 
 Corner cases
@@ -2432,3 +2626,14 @@ Known gaps
   same 2 errors on the same data (see Interference-rejection combining), so
   the target, which bounds only the difference to that detector, does not
   bound the error of these lanes. The test is a known issue for that reason.
+* The unit pair that serves a stride-15 group-segment is not visible at the
+  ports. ``cs_partial_pair`` gives the partial group to pair 1 by the count
+  of stride-15 group-segments since reset, and only the LLRs against the
+  model show that the pair's matrices were used.
+* The per-group-segment budgets are checked at the ports through the
+  spacing of each group-segment's first LLR write, which the write DMA's
+  queue can smooth. ``cs_segment_budget`` checks the mean spacing and the
+  whole job, not each group-segment alone.
+* The plant holds the channel within a symbol and takes data symbols as
+  consecutive OFDM symbols, so it models neither inter-carrier interference
+  nor the time taken by reference-signal symbols.
