@@ -3,7 +3,6 @@
   localparam int unsigned BuildCsets = 4;
   localparam real CsDopplerShare = 0.05;
   localparam int unsigned EverySymbol = 16'h1ffe;
-  localparam int unsigned SetStartsBits = 16;
 
   // unit period of the budgets, and the budgets' start and tail
   localparam longint unsigned UnitPeriod = Users > 8 ? 900 : Fr1Build ? 540 : 610;
@@ -59,11 +58,12 @@
     expect_true(value[BuildCsets], $sformatf("BUILD 0x%08x does not take channel sets", value));
   endtask
 
-  // first cycle of an LLR write that meets user 0's chunk of symbol s in group g
+  // First cycle of an LLR write that holds the middle byte of user 0's chunk of symbol s in
+  // group g. The chunk's ends can share a beat with the chunks beside it.
   function automatic longint unsigned chunk_write_cycle(lup_job_desc desc, int g, int s);
-    longint unsigned lo = desc.llr_addr(0, s, int'(lup_dv_pkg::Lanes) * g, 0);
-    longint unsigned hi = lo + longint'(desc.group_lanes(g) * desc.qm[0]);
-    foreach (cs_aw_lo[i]) if (cs_aw_lo[i] < hi && cs_aw_hi[i] > lo) return cs_aw_cycle[i];
+    longint unsigned middle = desc.llr_addr(0, s, int'(lup_dv_pkg::Lanes) * g, 0) +
+        longint'(desc.group_lanes(g) * desc.qm[0] / 2);
+    foreach (cs_aw_lo[i]) if (cs_aw_lo[i] <= middle && cs_aw_hi[i] > middle) return cs_aw_cycle[i];
     return 0;
   endfunction
 
@@ -106,19 +106,23 @@
   // Thirteen sets on smaller jobs, at stride 15 (3 groups) and at stride 5 (2 groups and a
   // last group of 4 lanes with one H frame). The time from the doorbell to the completion
   // interrupt must stay within the start, every group-segment's budget and the tail, and the
-  // mean spacing of the group-segments' first LLR writes within the budget of one.
+  // mean spacing of the first LLR writes of the full groups' group-segments within the budget
+  // of one.
+  // +starts=N gives the jobs other set starts.
   task automatic test_cs_segment_budget();
     int qm[MaxUsers] = '{8, 8, 8, 8, 8, 8, 8, 8};
     int strides[2] = '{15, 5};
     int widths[2] = '{48, 36};
+    int unsigned starts = EverySymbol;
     lup_sb_job job;
 
+    void'($value$plusargs("starts=%d", starts));
     mem_cfg.read_latency = 200;
     mem_cfg.drop_period = 8;
     engine_init(0);
     check_cs_build();
     foreach (strides[i]) begin
-      lup_job_desc desc = make_cs_job(int'(Users), 13, strides[i], widths[i], 0, qm, EverySymbol);
+      lup_job_desc desc = make_cs_job(int'(Users), 13, strides[i], widths[i], 0, qm, starts);
       lup_plant plant = cs_plant(desc, 2200 + i);
       int segments = desc.groups() * desc.sets();
       longint unsigned times[$];
@@ -130,12 +134,14 @@
       real allowed;
 
       // Stride 5: one group-segment, stride 15: two consecutive ones. The lane time is that of
-      // the group with the most H frames, which is below Pb + 64 in every build.
+      // the longest group-segment, its H frames and Y frames.
       lane = 0;
       for (int g = 0; g < desc.groups(); g++) begin
-        longint unsigned h_frames = Users > 8 ? 0 : (desc.group_basepoints(g) + 1) / 2;
-        longint unsigned group_lane = (h_frames + 1) * FrameCycles;
-        if (group_lane > lane) lane = group_lane;
+        for (int d = 0; d < desc.sets(); d++) begin
+          longint unsigned h_frames = Users > 8 ? 0 : (desc.group_basepoints(g) + 1) / 2;
+          longint unsigned segment_lane = (h_frames + longint'(desc.set_symbols(d))) * FrameCycles;
+          if (segment_lane > lane) lane = segment_lane;
+        end
       end
       if (strides[i] == 15) lane *= 2;
       budget = (lane > UnitPeriod + HWaitCycles ? lane : UnitPeriod + HWaitCycles) + SegmentSlack;
@@ -155,16 +161,24 @@
       cs_aw_log = 1'b0;
       elapsed = first_irq_cycle - doorbell_cycle;
 
+      // The writes of a partial last group can share bursts with the group before it, so the
+      // spacing is taken over the full groups.
       for (int g = 0; g < desc.groups(); g++)
-      for (int s = 0; s < desc.symbols; s++) times.push_back(chunk_write_cycle(desc, g, s));
+      for (int d = 0; d < desc.sets(); d++)
+      if (desc.group_lanes(g) == int'(lup_dv_pkg::Lanes))
+        times.push_back(chunk_write_cycle(desc, g, desc.set_first_symbol(d)));
       foreach (times[n])
         expect_true(times[n] != 0, $sformatf(
                     "stride %0d: no LLR write of group-segment %0d was seen", strides[i], n));
-      spacing = real'(times[segments-1] - times[1]) / real'(segments - 2);
-      $display("%s: stride %0d, %0d groups of %0d sets, %0d cycles from doorbell to completion interrupt, limit %0d",
-               test_name, strides[i], desc.groups(), desc.sets(), elapsed, limit);
-      $display("%s: stride %0d, %.1f cycles per group-segment between the first LLR writes of group-segments 1 and %0d, limit %.1f",
-               test_name, strides[i], spacing, segments - 1, allowed);
+      expect_true(times.size() >= 3, $sformatf(
+                  "stride %0d: %0d group-segments in full groups, too few to measure", strides[i],
+                  times.size()));
+      if (times.size() < 3) continue;
+      spacing = real'(times[times.size()-1] - times[1]) / real'(times.size() - 2);
+      $display("%s: stride %0d, %0d groups of %0d sets, %0d cycles, limit %0d", test_name,
+               strides[i], desc.groups(), desc.sets(), elapsed, limit);
+      $display("%s: stride %0d, %.1f cycles per group-segment, limit %.1f", test_name,
+               strides[i], spacing, allowed);
       expect_true(elapsed <= limit, $sformatf(
                   "stride %0d: %0d cycles, limit %0d", strides[i], elapsed, limit));
       expect_true(spacing <= allowed, $sformatf(
@@ -397,6 +411,6 @@
              job.result.floors, desc.basepoints(), desc.sets());
     expect_true(job.result.floors > 0, "the model floors no pivot, so the case is not exercised");
     expect_true(job.result.floors <= longint'(desc.basepoints()),
-                "the model floors more pivots than set 0 has basepoints, so a later set floors too");
+                "the model floors more pivots than set 0 has basepoints, so later sets floor too");
     run_jobs(1, job, 0);
   endtask
