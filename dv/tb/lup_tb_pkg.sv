@@ -580,12 +580,11 @@ package lup_tb_pkg;
       return fd;
     endfunction
 
-    // the estimate of a set is taken at its middle symbol, the lower one of an even count
     function void plan_sets(lup_job_desc desc);
       sets = desc.sets();
       for (int d = 0; d < sets; d++) begin
         set_first[d] = desc.set_first_symbol(d);
-        set_middle[d] = set_first[d] + (desc.set_symbols(d) - 1) / 2;
+        set_middle[d] = desc.set_middle_symbol(d);
       end
     endfunction
 
