@@ -1502,59 +1502,58 @@ l16_random_10.seed := 10
 l16_random_10.args := +test=random +irc
 l16_random_10.random :=
 
-# Channel sets in every build. They are known issues until the block takes the starts
-# field, which today's RTL rejects with code 0x0C. The random seeds draw the field with +cs.
+# Channel sets in every build. The random seeds draw the field with +cs.
 
-KNOWN_ISSUES += top_cs_carrier
+TESTS += top_cs_carrier
 top_cs_carrier.f := dv/tb/tb_fr2.f
 top_cs_carrier.top := tb
 top_cs_carrier.seed := 1
 top_cs_carrier.args := +test=cs_carrier
 top_cs_carrier.random :=
 
-KNOWN_ISSUES += top_cs_carrier_beamspace
+TESTS += top_cs_carrier_beamspace
 top_cs_carrier_beamspace.f := dv/tb/tb_fr2.f
 top_cs_carrier_beamspace.top := tb
 top_cs_carrier_beamspace.seed := 1
 top_cs_carrier_beamspace.args := +test=cs_carrier +mode=1
 top_cs_carrier_beamspace.random :=
 
-KNOWN_ISSUES += top_cs_carrier_stride5
+TESTS += top_cs_carrier_stride5
 top_cs_carrier_stride5.f := dv/tb/tb_fr2.f
 top_cs_carrier_stride5.top := tb
 top_cs_carrier_stride5.seed := 1
 top_cs_carrier_stride5.args := +test=cs_carrier +stride=5
 top_cs_carrier_stride5.random :=
 
-KNOWN_ISSUES += top_cs_segment_budget
+TESTS += top_cs_segment_budget
 top_cs_segment_budget.f := dv/tb/tb_fr2.f
 top_cs_segment_budget.top := tb
 top_cs_segment_budget.seed := 1
 top_cs_segment_budget.args := +test=cs_segment_budget
 top_cs_segment_budget.random :=
 
-KNOWN_ISSUES += top_cs_desc_checks
+TESTS += top_cs_desc_checks
 top_cs_desc_checks.f := dv/tb/tb_fr2.f
 top_cs_desc_checks.top := tb
 top_cs_desc_checks.seed := 1
 top_cs_desc_checks.args := +test=cs_desc_checks
 top_cs_desc_checks.random :=
 
-KNOWN_ISSUES += top_cs_short_sets
+TESTS += top_cs_short_sets
 top_cs_short_sets.f := dv/tb/tb_fr2.f
 top_cs_short_sets.top := tb
 top_cs_short_sets.seed := 1
 top_cs_short_sets.args := +test=cs_short_sets
 top_cs_short_sets.random :=
 
-KNOWN_ISSUES += top_cs_partial_pair
+TESTS += top_cs_partial_pair
 top_cs_partial_pair.f := dv/tb/tb_fr2.f
 top_cs_partial_pair.top := tb
 top_cs_partial_pair.seed := 1
 top_cs_partial_pair.args := +test=cs_partial_pair
 top_cs_partial_pair.random :=
 
-KNOWN_ISSUES += top_cs_stride_backpressure
+TESTS += top_cs_stride_backpressure
 top_cs_stride_backpressure.f := dv/tb/tb_fr2.f
 top_cs_stride_backpressure.top := tb
 top_cs_stride_backpressure.seed := 1
@@ -1568,70 +1567,70 @@ top_cs_read_error.seed := 1
 top_cs_read_error.args := +test=cs_read_error
 top_cs_read_error.random :=
 
-KNOWN_ISSUES += top_cs_abort
+TESTS += top_cs_abort
 top_cs_abort.f := dv/tb/tb_fr2.f
 top_cs_abort.top := tb
 top_cs_abort.seed := 1
 top_cs_abort.args := +test=cs_abort
 top_cs_abort.random :=
 
-KNOWN_ISSUES += top_cs_irc
+TESTS += top_cs_irc
 top_cs_irc.f := dv/tb/tb_fr2.f
 top_cs_irc.top := tb
 top_cs_irc.seed := 1
 top_cs_irc.args := +test=cs_irc
 top_cs_irc.random :=
 
-KNOWN_ISSUES += top_cs_rank_deficient
+TESTS += top_cs_rank_deficient
 top_cs_rank_deficient.f := dv/tb/tb_fr2.f
 top_cs_rank_deficient.top := tb
 top_cs_rank_deficient.seed := 1
 top_cs_rank_deficient.args := +test=cs_rank_deficient
 top_cs_rank_deficient.random :=
 
-KNOWN_ISSUES += top_cs_random
+TESTS += top_cs_random
 top_cs_random.f := dv/tb/tb_fr2.f
 top_cs_random.top := tb
 top_cs_random.seed := 13
 top_cs_random.args := +test=random +cs
 top_cs_random.random :=
 
-KNOWN_ISSUES += fr1_cs_carrier
+TESTS += fr1_cs_carrier
 fr1_cs_carrier.f := dv/tb/tb_fr1.f
 fr1_cs_carrier.top := tb
 fr1_cs_carrier.seed := 1
 fr1_cs_carrier.args := +test=cs_carrier
 fr1_cs_carrier.random :=
 
-KNOWN_ISSUES += fr1_cs_segment_budget
+TESTS += fr1_cs_segment_budget
 fr1_cs_segment_budget.f := dv/tb/tb_fr1.f
 fr1_cs_segment_budget.top := tb
 fr1_cs_segment_budget.seed := 1
 fr1_cs_segment_budget.args := +test=cs_segment_budget
 fr1_cs_segment_budget.random :=
 
-KNOWN_ISSUES += fr1_cs_desc_checks
+TESTS += fr1_cs_desc_checks
 fr1_cs_desc_checks.f := dv/tb/tb_fr1.f
 fr1_cs_desc_checks.top := tb
 fr1_cs_desc_checks.seed := 1
 fr1_cs_desc_checks.args := +test=cs_desc_checks
 fr1_cs_desc_checks.random :=
 
-KNOWN_ISSUES += fr1_cs_short_sets
+TESTS += fr1_cs_short_sets
 fr1_cs_short_sets.f := dv/tb/tb_fr1.f
 fr1_cs_short_sets.top := tb
 fr1_cs_short_sets.seed := 1
 fr1_cs_short_sets.args := +test=cs_short_sets
 fr1_cs_short_sets.random :=
 
-KNOWN_ISSUES += fr1_cs_partial_pair
+TESTS += fr1_cs_partial_pair
 fr1_cs_partial_pair.f := dv/tb/tb_fr1.f
 fr1_cs_partial_pair.top := tb
 fr1_cs_partial_pair.seed := 1
 fr1_cs_partial_pair.args := +test=cs_partial_pair
 fr1_cs_partial_pair.random :=
 
-KNOWN_ISSUES += fr1_cs_stride_backpressure
+TESTS += fr1_cs_stride_backpressure
 fr1_cs_stride_backpressure.f := dv/tb/tb_fr1.f
 fr1_cs_stride_backpressure.top := tb
 fr1_cs_stride_backpressure.seed := 1
@@ -1645,70 +1644,70 @@ fr1_cs_read_error.seed := 1
 fr1_cs_read_error.args := +test=cs_read_error
 fr1_cs_read_error.random :=
 
-KNOWN_ISSUES += fr1_cs_abort
+TESTS += fr1_cs_abort
 fr1_cs_abort.f := dv/tb/tb_fr1.f
 fr1_cs_abort.top := tb
 fr1_cs_abort.seed := 1
 fr1_cs_abort.args := +test=cs_abort
 fr1_cs_abort.random :=
 
-KNOWN_ISSUES += fr1_cs_irc
+TESTS += fr1_cs_irc
 fr1_cs_irc.f := dv/tb/tb_fr1.f
 fr1_cs_irc.top := tb
 fr1_cs_irc.seed := 1
 fr1_cs_irc.args := +test=cs_irc
 fr1_cs_irc.random :=
 
-KNOWN_ISSUES += fr1_cs_rank_deficient
+TESTS += fr1_cs_rank_deficient
 fr1_cs_rank_deficient.f := dv/tb/tb_fr1.f
 fr1_cs_rank_deficient.top := tb
 fr1_cs_rank_deficient.seed := 1
 fr1_cs_rank_deficient.args := +test=cs_rank_deficient
 fr1_cs_rank_deficient.random :=
 
-KNOWN_ISSUES += fr1_cs_random
+TESTS += fr1_cs_random
 fr1_cs_random.f := dv/tb/tb_fr1.f
 fr1_cs_random.top := tb
 fr1_cs_random.seed := 13
 fr1_cs_random.args := +test=random +cs
 fr1_cs_random.random :=
 
-KNOWN_ISSUES += l16_cs_carrier
+TESTS += l16_cs_carrier
 l16_cs_carrier.f := dv/tb/tb_l16.f
 l16_cs_carrier.top := tb
 l16_cs_carrier.seed := 1
 l16_cs_carrier.args := +test=cs_carrier
 l16_cs_carrier.random :=
 
-KNOWN_ISSUES += l16_cs_segment_budget
+TESTS += l16_cs_segment_budget
 l16_cs_segment_budget.f := dv/tb/tb_l16.f
 l16_cs_segment_budget.top := tb
 l16_cs_segment_budget.seed := 1
 l16_cs_segment_budget.args := +test=cs_segment_budget
 l16_cs_segment_budget.random :=
 
-KNOWN_ISSUES += l16_cs_desc_checks
+TESTS += l16_cs_desc_checks
 l16_cs_desc_checks.f := dv/tb/tb_l16.f
 l16_cs_desc_checks.top := tb
 l16_cs_desc_checks.seed := 1
 l16_cs_desc_checks.args := +test=cs_desc_checks
 l16_cs_desc_checks.random :=
 
-KNOWN_ISSUES += l16_cs_short_sets
+TESTS += l16_cs_short_sets
 l16_cs_short_sets.f := dv/tb/tb_l16.f
 l16_cs_short_sets.top := tb
 l16_cs_short_sets.seed := 1
 l16_cs_short_sets.args := +test=cs_short_sets
 l16_cs_short_sets.random :=
 
-KNOWN_ISSUES += l16_cs_partial_pair
+TESTS += l16_cs_partial_pair
 l16_cs_partial_pair.f := dv/tb/tb_l16.f
 l16_cs_partial_pair.top := tb
 l16_cs_partial_pair.seed := 1
 l16_cs_partial_pair.args := +test=cs_partial_pair
 l16_cs_partial_pair.random :=
 
-KNOWN_ISSUES += l16_cs_stride_backpressure
+TESTS += l16_cs_stride_backpressure
 l16_cs_stride_backpressure.f := dv/tb/tb_l16.f
 l16_cs_stride_backpressure.top := tb
 l16_cs_stride_backpressure.seed := 1
@@ -1722,28 +1721,28 @@ l16_cs_read_error.seed := 1
 l16_cs_read_error.args := +test=cs_read_error
 l16_cs_read_error.random :=
 
-KNOWN_ISSUES += l16_cs_abort
+TESTS += l16_cs_abort
 l16_cs_abort.f := dv/tb/tb_l16.f
 l16_cs_abort.top := tb
 l16_cs_abort.seed := 1
 l16_cs_abort.args := +test=cs_abort
 l16_cs_abort.random :=
 
-KNOWN_ISSUES += l16_cs_irc
+TESTS += l16_cs_irc
 l16_cs_irc.f := dv/tb/tb_l16.f
 l16_cs_irc.top := tb
 l16_cs_irc.seed := 1
 l16_cs_irc.args := +test=cs_irc
 l16_cs_irc.random :=
 
-KNOWN_ISSUES += l16_cs_rank_deficient
+TESTS += l16_cs_rank_deficient
 l16_cs_rank_deficient.f := dv/tb/tb_l16.f
 l16_cs_rank_deficient.top := tb
 l16_cs_rank_deficient.seed := 1
 l16_cs_rank_deficient.args := +test=cs_rank_deficient
 l16_cs_rank_deficient.random :=
 
-KNOWN_ISSUES += l16_cs_random
+TESTS += l16_cs_random
 l16_cs_random.f := dv/tb/tb_l16.f
 l16_cs_random.top := tb
 l16_cs_random.seed := 13
@@ -1818,6 +1817,7 @@ TEST_FULL_ONLY += fr1_random_7 fr1_random_8 fr1_random_9 fr1_random_10 fr1_rando
 TEST_FULL_ONLY += l16_random_2 l16_random_3 l16_random_4 l16_random_5 l16_random_6
 TEST_FULL_ONLY += l16_random_7 l16_random_8 l16_random_10
 TEST_FULL_ONLY += l16_carrier_stride15 top_irc_carrier_beamspace
+TEST_FULL_ONLY += top_cs_carrier_beamspace top_cs_carrier_stride5
 
 # coverage in CI
 

@@ -417,10 +417,10 @@ module tb;
                 "%s reads 0x%08x, expected 0x%08x under mask 0x%08x", name, value, expected, mask));
   endtask
 
-  // BUILD of the interface specification: USERS, ANTENNAS, LANES, then IRC, GATING, FFT and
-  // VARIANT
+  // BUILD of the interface specification: USERS, ANTENNAS, LANES, then CSETS, IRC, GATING, FFT
+  // and VARIANT
   function automatic logic [31:0] build_value();
-    return {8'(Users), 8'd64, 8'd16, 4'h0, 1'b1, !Fr1Build, !Fr1Build, Fr1Build};
+    return {8'(Users), 8'd64, 8'd16, 3'h0, 1'b1, 1'b1, !Fr1Build, !Fr1Build, Fr1Build};
   endfunction
 
   // engine bring-up

@@ -373,7 +373,7 @@
     cs_submit_drawn(second, 2801, job);
     doorbell();
     drain(1);
-    check_idle(job, 1);
+    check_idle(job, 1, 1);
   endtask
 
   // interference vectors with three sets, the interferers moving as the users do
