@@ -312,11 +312,11 @@
 
     check_reset_values("after power-up");
     u_apb.read_ok(RegBuild, value);
-    expect_true(value == 32'h1040_1009, $sformatf(
-                "BUILD reads 0x%08x, expected USERS 16, ANTENNAS 64, LANES 16, IRC and VARIANT FR1",
+    expect_true(value == 32'h1040_1019, $sformatf(
+                "BUILD reads 0x%08x, expected USERS 16, ANTENNAS 64, LANES 16, CSETS, IRC and VARIANT FR1",
                 value));
     u_apb.write_ok(RegBuild, 32'h0);
-    reg_check(RegBuild, 32'h1040_1009, '1, "BUILD after a write");
+    reg_check(RegBuild, 32'h1040_1019, '1, "BUILD after a write");
 
     u_apb.write_ok(RegSqBaseLo, 32'hffff_ffff);
     reg_check(RegSqBaseLo, 32'hffff_ff00, '1, "SQ_BASE_LO low bits");
