@@ -358,6 +358,11 @@ release 1.2.
      - 1
      - 1
      - 1
+   * - 4
+     - ``CSETS``, jobs may give channel sets
+     - 1
+     - 1
+     - 1
    * - 15:8
      - ``LANES``
      - 16
@@ -495,9 +500,10 @@ of them while jobs complete reads ``LAST_SEQUENCE`` before and after.
 Descriptor
 ----------
 
-A descriptor occupies D bytes of the submission ring, where D is 128 in the
-8-user builds and 256 in the 16-layer build. Entry i lies at
-``SQ_BASE + D*i``. The first 64 bytes have the same layout in every build.
+A descriptor occupies 128 bytes of the submission ring in the 8-user builds
+and 256 bytes in the 16-layer build, so entry i lies at ``SQ_BASE + 128*i``,
+or at ``SQ_BASE + 256*i`` in the 16-layer build. The first 64 bytes have the
+same layout in every build.
 
 .. list-table::
    :header-rows: 1
@@ -575,7 +581,12 @@ A descriptor occupies D bytes of the submission ring, where D is 128 in the
      - 16-layer build: user u in bits 4(u-8)+3 to 4(u-8), with the values of
        the field at 0x30. 8-user builds: reserved, 0
    * - 0x38
-     - 8 bytes
+     - u16
+     - channel-set starts
+     - bit s set when a channel set starts at data symbol s, s from 1 to
+       S-1. Bits 0 and 13 to 15 are reserved, 0
+   * - 0x3A
+     - 6 bytes
      - reserved
      - 0
    * - 0x40
@@ -631,6 +642,30 @@ The job's matrix has ``C = U + K`` columns: columns 0 to U-1 are the users'
 channel estimates and columns U to C-1 the interference vectors, in this order
 at every basepoint.
 
+Channel sets
+~~~~~~~~~~~~
+
+A job may give fresh channel estimates for later data symbols, so that a
+channel that turns within the slot is followed. Its data symbols are then
+split into D channel sets, runs of consecutive symbols that are each detected
+with the matrices of their own channel estimates. Bit s of the channel-set
+starts field is set when a set starts at data symbol s. Set 0 starts at
+symbol 0, and each set runs up to the symbol before the next start, the last
+one up to symbol S-1. For example, S = 13 with bits 4 and 9 set gives D = 3:
+symbols 0 to 3 use set 0, symbols 4 to 8 set 1 and symbols 9 to 12 set 2.
+
+D is 1 plus the number of set bits among bits 1 to S-1, so it is 1 to S and
+at most 13. The sets share the job's users, interference vectors, C and noise
+variance, and each has the basepoints and columns of a one-set job.
+
+The front end decides what each set holds. For per-symbol updates it
+interpolates its estimates in time to every data symbol and sets bits 1 to
+S-1, so that D = S. With two or three reference-signal symbols in a slot it
+usually gives one set for each of them.
+
+A job whose field is zero has one set. It is detected exactly as on a block
+without channel sets, with the same LLRs, statistics and completion entry.
+
 Memory layouts
 ~~~~~~~~~~~~~~
 
@@ -669,9 +704,9 @@ specification gives their scaling.
      - Address
      - Region read or written
    * - channel estimate (c < U) or interference vector (c >= U) of
-       basepoint p, column c < C
-     - ``h_base + (p*C + c)*256``
-     - ``P*C*256`` bytes from ``h_base``
+       channel set d < D, basepoint p, column c < C
+     - ``h_base + ((d*P + p)*C + c)*256``
+     - ``D*P*C*256`` bytes from ``h_base``
    * - received vector of symbol s, subcarrier k
      - ``y_base + s*y_pitch + k*256``
      - ``N*256`` bytes from ``y_base + s*y_pitch``, for s < S
@@ -743,8 +778,19 @@ several checks fail, the smallest code is reported. A region "ends beyond
        users is checked, up to 120 pairs in the 16-layer build)
    * - 0x0C
      - reserved
-     - a reserved field is not zero: 0x07 and 0x34 to 0x3F in the 8-user
-       builds, 0x07, 0x38 to 0x3F and 0xC0 to 0xFF in the 16-layer build
+     - a reserved field or bit is not zero: 0x07, 0x34 to 0x37, bit 0 and
+       bits 13 to 15 of the channel-set starts and 0x3A to 0x3F in the
+       8-user builds, 0x07, the same bits of the channel-set starts, 0x3A to
+       0x3F and 0xC0 to 0xFF in the 16-layer build
+   * - 0x0D
+     - channel-set starts
+     - a set starts at or above S: bit s of the channel-set starts is set for
+       some s from S to 12
+
+The ``h_base`` region spans the D sets, and D counts only the starts below S.
+A start at or above S therefore never changes the result of check 0x07. For
+example, a job with S = 4, bit 4 set and an ``h_base`` whose region holds one
+set but not two fails check 0x0D, not 0x07.
 
 Completion entry
 ----------------
@@ -802,7 +848,8 @@ is counted like a user's channel estimate wherever the matrices are built:
 floored pivots and the saturations of the beamspace FFT's H frames and of the
 basepoint unit's array are counted for all C columns. The saturations of the
 bias engine, the equalizer and the LLR unit, and the gated complex MACs, are
-counted for the U users only.
+counted for the U users only. In a job with several channel sets, the
+events of the matrices of every set are counted.
 
 .. list-table::
    :header-rows: 1
