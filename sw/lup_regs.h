@@ -51,6 +51,8 @@
 #define LUP_BUILD_GATING_SHIFT   2
 #define LUP_BUILD_IRC_MASK       0x00000008u
 #define LUP_BUILD_IRC_SHIFT      3
+#define LUP_BUILD_CSETS_MASK     0x00000010u
+#define LUP_BUILD_CSETS_SHIFT    4
 #define LUP_BUILD_LANES_MASK     0x0000FF00u
 #define LUP_BUILD_LANES_SHIFT    8
 #define LUP_BUILD_ANTENNAS_MASK  0x00FF0000u
@@ -137,6 +139,7 @@
 #define LUP_DESC_LLR_BASE     0x0Au
 #define LUP_DESC_LLR_OVERLAP  0x0Bu
 #define LUP_DESC_RESERVED     0x0Cu
+#define LUP_DESC_SET_STARTS   0x0Du
 
 /* descriptor field values */
 #define LUP_MAX_USERS         8u
@@ -161,6 +164,16 @@
    interference vector */
 #define LUP_H_OFFSET(columns, p, c) \
   (((uint64_t)(p) * (columns) + (c)) * LUP_VECTOR_BYTES)
+
+/* channel-set starts at 0x38: bit s starts a set at data symbol s, for s from
+   1 to S-1, and bit 0 and bits 13 to 15 are reserved */
+#define LUP_SET_STARTS_MASK   0x1FFEu
+#define LUP_SET_START(s)      (1u << (s))
+#define LUP_MAX_SETS          13u
+
+/* the same vector in channel set d of a job with P basepoints */
+#define LUP_H_SET_OFFSET(basepoints, columns, d, p, c) \
+  LUP_H_OFFSET(columns, (uint64_t)(d) * (basepoints) + (p), c)
 #define LUP_ADDR_LIMIT        (1ull << 48)
 
 /* Q of user u sits in word LUP_BITS_WORD(u) of the field at 0x30 (bits for
@@ -191,6 +204,7 @@
 #define LUP_DESC_OFF_COOKIE       0x28u
 #define LUP_DESC_OFF_BITS         0x30u
 #define LUP_DESC_OFF_BITS_HI      0x34u
+#define LUP_DESC_OFF_SET_STARTS   0x38u
 #define LUP_DESC_OFF_LLR_BASE     0x40u
 #define LUP_DESC_OFF_LLR_BASE_U(u) (LUP_DESC_OFF_LLR_BASE + 8u * (u))
 #define LUP_DESC_OFF_RESERVED_L16 0xC0u
@@ -211,7 +225,9 @@ struct lup_desc {
   uint64_t y_pitch;
   uint64_t cookie;
   uint32_t bits;
-  uint8_t  reserved1[12];
+  uint8_t  reserved1[4];
+  uint16_t set_starts;
+  uint8_t  reserved2[6];
   uint64_t llr_base[8];
 } __attribute__((packed));
 
@@ -233,7 +249,8 @@ struct lup_desc_l16 {
   uint64_t cookie;
   uint32_t bits;
   uint32_t bits_hi;
-  uint8_t  reserved1[8];
+  uint16_t set_starts;
+  uint8_t  reserved1[6];
   uint64_t llr_base[16];
   uint8_t  reserved2[64];
 } __attribute__((packed));
