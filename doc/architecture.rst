@@ -6,9 +6,11 @@ units turn the channel estimates at the group's basepoints into LMMSE matrices,
 the interpolator derives the matrices of the other lanes on the fly, and 16
 equalizer lanes apply them to the received vectors of the group's data symbols.
 The LLR unit turns each lane's estimates into max-log LLRs, which the write DMA
-packs per user into memory. While one group is equalized, the basepoint units
-build the next group's matrices into the other half of a double buffer, so the
-equalizer alone sets the throughput.
+packs per user into memory. A job may give several channel sets, and each
+symbol is then detected with the matrices of its own set. While the lanes work
+on one group-segment (a group with one channel set), the basepoint units build
+the next one's matrices into the other half of a double buffer, so a job with
+one or two sets is limited by the lanes alone.
 
 The block has one clock and one active-low asynchronous reset. The reset
 release is synchronized inside the block (``lup_rst_sync``), and every unit
@@ -29,11 +31,13 @@ Units
        watchdog, statistics, completion ring, interrupt
    * - ``lup_rd_dma``
      - 1
-     - 1,024-bit read manager, descriptor reads, group-major gather of channel
-       estimates and data into the staging RAM
+     - 1,024-bit read manager, descriptor reads, gather of channel estimates
+       and data into the staging RAM as an H and a Y segment stream in
+       group-segment order
    * - ``lup_lane_feeder``
      - 1
-     - staging RAM, corner turn, frame sequencing, frame-level backpressure
+     - H and Y staging rings, corner turn, frame sequencing with H frames
+       ahead of Y frames, unit pairs at stride 15, frame-level backpressure
    * - ``lup_fft``
      - 1 (16 lanes)
      - 64-point streaming spatial FFT per lane, absent in the FR1 build
@@ -46,7 +50,8 @@ Units
      - inverse bias and SINR term of each user
    * - ``lup_ipu``
      - 1
-     - matrix double buffer, interpolation of W and of the terms
+     - matrix double buffer with halves tagged by group-segment, interpolation
+       of W and of the terms
    * - ``lup_eq``
      - 1 (16 lanes x 8 complex MACs)
      - variable-point complex MACs with magnitude gating
@@ -145,37 +150,99 @@ exceeds the 256 bytes per basepoint and user slot that the budgets assume,
 and the write traffic follows U. The schedule, the cycle counts and every
 budget of this document hold unchanged for any K.
 
-Segment stream and staging
---------------------------
+Channel sets and group-segments
+-------------------------------
 
-The read DMA walks the segments in the order the lanes consume them: H(0),
-then for each group i of the job, H(i+1) followed by the Y segments of
-symbols 0 to nsym-1 of group i. For the last group of a job, H(i+1) is the first
-H segment of the next job when that job has started by the time the read DMA
-gets there, and is left out otherwise. An end-of-job marker follows the job's
-last segment, or is appended at once when the job is killed. A group needs
-one H segment at stride 15 and two at stride 5, except a partial last group
-whose basepoints fit in one.
+A job context also holds the job's channel sets: ``set_starts``, with bit s
+set when a set starts at data symbol s (bit 0 always set, no bit at or above
+the job's symbol count), ``sets``, the set count D from 1 to 13, and
+``set_pitch``, the distance of P x C x 256 bytes between the H data of two
+consecutive sets. The job engine computes the pitch once per job, and the
+product of its region check over D sets has a pipeline stage of its own.
+
+The unit of matrix work is the group-segment (g, d): group g with channel set
+d, covering the data symbols of set d. Groups run in frequency order and the
+segments of a group in set order, so a job's Y frames, equalizer results and
+LLR chunks keep the order of a one-set job. With D = 1 a group-segment is a
+group. The set index d travels beside the slot and group in every tag that
+crosses a unit boundary (``seg_t``, ``frame_tag_t``, ``mx_beat_t``,
+``bpu_out_t`` and ``half_tag_t``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Change for channel sets
+   * - job engine
+     - decodes and checks the field, fills ``set_starts``, ``sets`` and
+       ``set_pitch``, and checks the ``h_base`` region of D sets
+   * - read DMA
+     - the H stream walks the group-segments, and the Y segments carry the
+       set of their symbol
+   * - lane feeder
+     - frames carry the set, a Y frame waits for halves of its own
+       group-segment, H frames go ahead of Y frames in the 8-user builds,
+       and stride-15 group-segments alternate between two unit pairs
+   * - basepoint units
+     - none, each H frame gives one matrix and its tag passes through
+   * - interpolator
+     - halves are tagged with the slot, group and set and are released after
+       the last Y frame of their group-segment, and at stride 15 the W rows
+       are read from the pair named in the Y frame's tag
+   * - equalizer, LLR unit, write DMA
+     - none, tags pass through
+
+A job with one set gives the LLRs and statistics of the same job on a block
+without channel sets. Its cycle counts can move with the two segment streams
+and the unit pairs, within the budgets of the section Budgets with channel
+sets.
+
+Segment streams and staging
+---------------------------
+
+The read DMA walks two segment streams, both in group-segment order, in every
+build. The H stream carries the H segments on ``hseg`` into the H ring of
+``HStagingWords`` words. The Y stream carries the Y segments, followed by the
+job's end-of-job marker, on ``seg`` into the Y ring of ``StagingWords`` words.
+The H ring is 16 KB and the Y ring 32 KB, both in RAM macros. The H ring holds
+the H segments of two group-segments at stride 5 with eight columns (4 x 4 KB).
+
+For each group the H stream walks the sets in order. The H segments of
+group-segment (g, d) start at ``h_base + d * set_pitch`` plus the group's
+offset, both kept with running adds. In the 8-user builds a group-segment
+needs one H segment at stride 15 and two at stride 5, and in the 16-layer build
+one for each basepoint, except that a partial last group needs fewer when its
+basepoints fit in fewer. The Y stream gives the Y segments of each group for
+symbols 0 to nsym-1, each tagged with the set that holds its symbol. When the H
+stream has walked a job's last group-segment, it goes on with the next job as
+soon as that job has started.
 
 An H segment holds, in memory order, the C vectors of one basepoint (the
 users' channel estimates, then the interference vectors), followed by those
 of the next basepoint when the frame carries two. A Y segment holds the
-received vectors of the group's valid lanes in subcarrier order. Every vector takes two staging words: word 0
-holds antennas 0 to 31 and word 1 antennas 32 to 63, sample b in bits
-``32*(b mod 32) +: 32`` with I in the low half.
+received vectors of the group's valid lanes in subcarrier order. Every vector
+takes two staging words: word 0 holds antennas 0 to 31 and word 1 antennas 32
+to 63, sample b in bits ``32*(b mod 32) +: 32`` with I in the low half.
 
-The staging RAM is a ring of ``StagingWords`` 1,024-bit words. The read DMA
-owns the allocation. It reserves a segment's words before it issues the
-segment's first burst, writes every R beat of the segment to its reserved word
-(``stg_wr_*``), and pushes the segment to the lane feeder (``seg_*``, a FIFO
-handshake) once the segment's last beat is written. A segment that received an
-error response is pushed with ``err`` set. The lane feeder never issues such a
-segment, and it returns the words of every segment it has read out or dropped
-through ``stg_free_valid`` and ``stg_free_words``. The read DMA's free-word
-count starts at ``StagingWords``. Because the returns carry a count only, they
-come back in ring order: every reserved segment is pushed, a killed or errored
-one with ``err`` set, segments are contiguous in the ring, and an end-of-job
-marker has no words.
+Each ring holds 1,024-bit words, and the read DMA owns the allocation of both.
+It reserves a segment's words in the segment's ring before it issues the
+segment's first burst, writes every R beat of the segment to its reserved
+word (``stg_wr_*``, with the ring in ``stg_wr_ring``), and pushes the segment
+to the lane feeder (``hseg_*`` or ``seg_*``, a FIFO handshake each) once the
+segment's last beat is written. When both streams have a burst ready, the H
+burst goes first on the read port, so the H stream runs ahead of the Y stream
+as far as its ring allows. A segment that received an error response is
+pushed with ``err`` set. The lane feeder never issues such a segment, and it
+returns the words of every segment it has read out or dropped, through
+``hstg_free_*`` for the H ring and ``stg_free_*`` for the Y ring. The read
+DMA's free-word counts start at the ring sizes. Because the returns carry a
+count only, they come back in ring order: every reserved segment is pushed, a
+killed or errored one with ``err`` set, segments are contiguous in their ring,
+and an end-of-job marker has no words.
+
+A read error or a kill stops both streams of the job. The lane feeder drops
+the job's staged segments in both rings, and the end-of-job marker follows the
+job's last Y segment.
 
 Lane path and frames
 --------------------
@@ -189,13 +256,17 @@ advances its pipeline in every cycle, valid or not, so a gap never stalls a
 frame already inside.
 
 A Y frame carries one data symbol of a group. Its lane mask marks the group's
-valid lanes (4, 8, 12 or 16 from lane 0), and ``last`` marks the group's last
-symbol. An H frame carries the vectors of one or two basepoints: lanes 0 to
-7 carry columns 0 to 7 of the basepoint served by unit ``bpu_lo`` and lanes 8
-to 15 those of the basepoint served by unit ``bpu_hi``. At stride 5 the
-first H frame of a group targets units 0 and 1 and the second units 2 and 3.
-At stride 15 the single H frame targets units 0 and 3. Lanes of columns at or
-above C carry zeros and are not in the lane mask.
+valid lanes (4, 8, 12 or 16 from lane 0), ``set`` names its channel set,
+``pair`` names the unit pair of its group-segment at stride 15, and ``last``
+marks the last symbol of its group-segment. An H frame carries the vectors of
+one or two basepoints: lanes 0 to 7 carry columns 0 to 7 of the basepoint
+served by unit ``bpu_lo`` and lanes 8 to 15 those of the basepoint served by
+unit ``bpu_hi``. At stride 5 the first H frame of a group-segment targets
+units 0 and 1 and the second units 2 and 3. At stride 15 the single H frame
+targets a unit pair, units 0 and 3 (pair 0) or units 1 and 2 (pair 1), with
+the group's left basepoint on the pair's first unit and its right basepoint
+on the second. Lanes of columns at or above C carry zeros and are not in the
+lane mask.
 
 The end-of-job token is a cycle with ``valid`` low and ``eoj`` high, carrying
 the slot in ``eoj_slot``. The lane feeder issues it after the job's last frame,
@@ -208,13 +279,48 @@ The lane feeder issues a frame only when all of the following hold:
 * its segment is staged, and its corner-turn data are ready;
 * for an H frame, the target units are idle (marked busy by the feeder at
   issue, idle again at the unit's ``done`` pulse);
-* for a Y frame of group g of slot j, every unit that serves a basepoint of
-  the group has a half tagged (j, g) that is READY or IN USE
-  (``half_ready``);
+* for a Y frame of group g, set d and slot j, every unit that serves a
+  basepoint of the group has a half tagged (j, g, d) that is READY or IN USE
+  (``half_ready``), and at stride 15 these are the units of the pair in its
+  tag;
 * for a Y frame, the LLR queue has room for U chunks, where U is the job's
   user count; for an end-of-job token, room for one entry. The feeder keeps
   this credit, which starts at ``llr_queue_entries`` and is returned by the
   LLR unit (``credit_valid``, ``credit_entries``) as entries leave its queue.
+
+Frame order
+~~~~~~~~~~~
+
+The lane feeder issues H frames in H-ring order and Y frames in Y-ring order,
+so the H frames of later group-segments can pass Y frames that were read
+earlier. In the 8-user builds both kinds share the lane path, and H frames
+still pass through the FFT. When the lane path is free, the next H frame goes
+first whenever it can be issued, even with a Y frame waiting, and otherwise a
+Y frame that can be issued goes. Frames keep their 64 cycles, and the lane
+feeder leaves no idle cycle on the lane path while a frame can be issued.
+
+A Y frame that can be issued takes the free lane path even when the next H
+frame's units will go idle a few cycles later, so an H frame can wait up to
+64 cycles behind it. The budgets allow for this wait. A lookahead that holds
+the lane path for such an H frame is allowed only if it leaves jobs with one
+or two sets without idle lane cycles.
+
+The 16-layer build keeps its H frames on the matrix port, so its Y frames
+never wait for an H frame.
+
+Unit pairs at stride 15
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A stride-15 group-segment needs only two units. Consecutive stride-15
+group-segments therefore use the two pairs in turn, so each pair has the time
+of two group-segments for a matrix. The lane feeder sends the H frames of a
+stride-15 group-segment to the pair that the previous stride-15 group-segment
+did not use, and names that pair in the tag of the group-segment's Y frames.
+The first stride-15 group-segment after reset uses pair 0. The pair changes
+with every stride-15 group-segment whose H frames are issued, across jobs and
+across the stride-5 group-segments between them. Jobs with one set alternate
+as well, and their LLRs and statistics do not change. A stride-5
+group-segment uses all four units, and its ``pair`` is 0.
 
 Matrix path
 -----------
@@ -224,25 +330,30 @@ A basepoint unit takes the rows of the H frames aimed at it (lanes 0 to 7 when
 (all columns at one antenna) per cycle. It builds the matrix on a fixed
 schedule, then waits for ``w_free`` before it emits the 64 W rows in arrival order on
 ``out.row_valid``, followed some cycles later (about 20 in the present design) by
-one cycle of ``out.terms_valid``, all tagged with the slot and group. The
+one cycle of ``out.terms_valid``, all tagged with the slot, group and set. The
 schedule takes 523 cycles from the first H row to the terms. It pulses ``done`` once the terms are out. ``busy[slot]``
 is high from the first H row until ``done``.
 
 The interpolator keeps two halves per basepoint unit, each FREE, FILLING,
-READY or IN USE with the slot and group it was built for. ``w_free[k]`` is
-high while unit k has a FREE half. The first W row turns that half FILLING and
-the terms turn it READY. The first row is written in the cycle that claims
-the half. The half of group g is IN USE from the first Y frame
-of g and returns to FREE after the frame with ``last`` set has been read, when
-the end-of-job token of its slot passes, or at once when it turns READY while
-its slot is killed. ``half_ready`` shows both halves of each unit, and
-``ipu_busy[slot]`` is high while any half is tagged with the slot and is not
-FREE.
+READY or IN USE with the slot, group and set it was built for. ``w_free[k]``
+is high while unit k has a FREE half. The first W row turns that half FILLING
+and the terms turn it READY. The first row is written in the cycle that
+claims the half. The half of group-segment (g, d) is IN USE from the
+group-segment's first Y frame and returns to FREE after its frame with
+``last`` set has been read, when the end-of-job token of its slot passes, or
+at once when it turns READY while its slot is killed. ``half_ready`` shows
+both halves of each unit, and ``ipu_busy[slot]`` is high while any half is
+tagged with the slot and is not FREE.
 
 For each Y frame the interpolator reads the W rows in arrival order, in step
 with the samples, and outputs per cycle the samples of all lanes and each
-lane's interpolated W row. The interpolated terms of every lane and user are
-valid with ``eof`` and held until the next ``eof``.
+lane's interpolated W row. At stride 15 it reads every lane's left basepoint
+from the first unit of the pair in the Y frame's tag and the right basepoint
+from the second. In a partial group, whose only basepoint is lane 0, the
+lanes past it hold the first unit's matrix. The interpolated terms of every
+lane and user are valid with ``eof`` and held until the next ``eof``. They
+come from the halves of the Y frame's group-segment, so the bias and SINR
+terms follow the channel set.
 
 Equalizer and LLR unit
 ----------------------
@@ -346,7 +457,7 @@ from the same sources. The user count and the write data width are set by the
 build's file list (``LUP_USERS`` and ``LUP_WR_DATA_WIDTH``), and the package
 derives every width from them, so the 8-user builds compile exactly as
 before. Its configuration ``CfgL16`` sets ``matrix_port``, 64 outstanding
-write bursts, a 64-entry LLR queue and a 16 KB H staging ring.
+write bursts and a 64-entry LLR queue.
 
 .. list-table::
    :header-rows: 1
@@ -366,9 +477,6 @@ write bursts, a 64-entry LLR queue and a 16 KB H staging ring.
    * - H frames
      - on the lane path, two basepoints a frame
      - on the matrix port, one basepoint a frame
-   * - staging
-     - one ring, one segment stream
-     - a Y ring and an H ring, a segment stream each
    * - LLR unit
      - one LLR per lane and cycle, 32 queue entries
      - two LLRs per lane and cycle, 64 queue entries
@@ -386,36 +494,20 @@ units on a port of their own (``mx``, type ``mx_beat_t``). A frame on the port
 is 64 consecutive cycles with ``valid`` high, ``sof`` in the first and ``eof``
 in the last, and in cycle b it carries row b of the basepoint's matrix:
 element c is column c at antenna b, and columns at or above C carry zeros.
-``bpu``, ``slot`` and ``group`` are constant over the frame. Frames go out one
-at a time, and a frame once started runs to its end. The lane path
+``bpu``, ``slot``, ``group`` and ``set`` are constant over the frame. Frames
+go out one at a time, and a frame once started runs to its end. The lane path
 then carries only Y frames and end-of-job tokens.
 
-The H frame of basepoint unit k carries the basepoint at lane 5k, and a
-group has one for every basepoint within its valid lanes, as in the 8-user
-builds. The lane feeder issues an H frame when its segment is staged, the
-port is free and the target unit is idle, and marks the unit busy in the same
-cycle. The unit is idle again at its ``done`` pulse.
-
-Staging rings and segment streams
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The read DMA walks two segment streams. The Y stream carries a job's Y
-segments in group and symbol order, followed by its end-of-job marker, on
-``seg`` into the Y ring of ``StagingWords`` words. The H stream carries the H
-segments in group and basepoint order on ``hseg`` into the H ring of
-``HStagingWords`` words, with ``index`` naming the target unit. An H segment
-holds columns 0 to C-1 of one basepoint, two staging words each. Each stream
-reserves its words in its own ring before the first burst and gets them back
-from the lane feeder in ring order (``stg_free_*`` for the Y ring,
-``hstg_free_*`` for the H ring). R beats carry the ring in ``stg_wr_ring``.
-
-The H stream runs ahead of the Y stream as far as its ring allows, and H
-bursts go first on the read port when both streams have one ready. The lane
-feeder issues H frames in H-ring order and Y frames in Y-ring order, each
-independently of the other, so the next group's H frames can pass Y frames
-that were read earlier. A read error or a kill stops both streams of the job,
-the job's staged segments in both rings are dropped, and the end-of-job marker
-follows the job's last Y segment.
+At stride 5 the H frame of basepoint unit k carries the basepoint at lane
+5k, and a group-segment has one for every basepoint within its valid lanes, as
+in the 8-user builds. At stride 15 the left basepoint's frame goes to the
+first unit of the group-segment's pair and the right one's to the second. An
+H segment holds columns 0 to C-1 of one basepoint, two staging words each.
+Its ``index`` names the basepoint's unit at stride 5, and at stride 15 the unit
+of pair 0 (0 left, 3 right), which the lane feeder maps onto the
+group-segment's pair. The lane feeder issues an H frame when its
+segment is staged, the port is free and the target unit is idle, and marks the
+unit busy in the same cycle. The unit is idle again at its ``done`` pulse.
 
 Descriptor fetch and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -447,3 +539,55 @@ Budgets of the 16-layer build
      - 16 KB of H and 53 KB of Y per 900 cycles, 77 bytes a cycle
    * - write port
      - 624 beats per 900 cycles, at most 3 beats a chunk
+
+Budgets with channel sets
+-------------------------
+
+With many sets the basepoint units set the pace, not the lanes. A
+group-segment of n symbols gives the lanes n Y frames, while a matrix holds its
+units for the unit period Pb, from the issue of an H frame until its units are
+idle and can take the next one. The budgets take Pb as 610 cycles in the FR2
+build (80 cycles of FFT latency, 523 to the terms and the turnaround), 540 in
+the FR1 build and 900 in the 16-layer build. The lane time of a group-segment
+is 64 cycles for every frame it puts on the lane path: its H frames and Y
+frames in the 8-user builds, its Y frames in the 16-layer build. The 64 cycles
+added to Pb below cover an H frame that waits behind a Y frame (section Frame
+order).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Budget
+   * - a group-segment at stride 5
+     - at most max(its lane time, Pb + 64) + 32 cycles
+   * - two consecutive group-segments at stride 15
+     - at most max(their lane time, Pb + 64) + 32 cycles
+   * - FR2 carrier, 8 users at 256-QAM, 13 symbols, stride 15, two sets
+       starting at symbols 0 and 7, either mode
+     - 1,500 + 50 x 960 + 800 = 50,300 cycles, a group being 2 H frames and
+       13 Y frames, against the 52,000-cycle target
+   * - FR1 carrier, the same
+     - 1,500 + 205 x 960 + 800 = 199,100 cycles, against the 212,000-cycle
+       target
+   * - FR1 carrier with 16 users in the 16-layer build, the same
+     - each pair has a group's 832 lane cycles for a matrix of at most 900
+       cycles, so 2,000 + 205 x 900 + 800 = 187,300 cycles, against the
+       212,000-cycle target
+   * - FR2 carrier as above at stride 5
+     - no target. Both segments of a group need all four units, so a group
+       takes at least 2 x Pb = 1,220 cycles and the carrier at least 63,300.
+       It takes at most 66,500 when no H frame waits behind a Y frame, and
+       the group-segment budget allows up to 72,900. This is above the
+       56,250-cycle slot, so full-carrier jobs with channel sets use
+       stride 15.
+   * - a group of the FR2 build with 13 sets at stride 15
+     - no target. About 6.5 x 670 = 4,360 cycles, so about 12 groups fit in a
+       slot.
+   * - the carriers with one set
+     - their targets hold, and their cycle counts rise by at most 1% over
+       release 1.2 (49,242 cycles in either FR2 mode, 197,930 in the FR1
+       build, 177,096 in the 16-layer build)
+   * - read port
+     - D times the H bytes of a one-set job. With 13 sets at stride 5 that is
+       104 KB of H per 7,900 cycles, less than the Y rate of a one-set carrier.
