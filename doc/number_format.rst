@@ -62,6 +62,10 @@ level, which uses exactly the range of a channel estimate, and every rule of
 this specification for the nominal level holds for it. The section Strong
 interferers gives what a stronger one does.
 
+The channel estimates of every channel set have this format and scaling. Each
+matrix is built from the estimates of one set, so channel sets change no
+width, rounding or saturation point of this specification.
+
 Beamspace FFT
 -------------
 
