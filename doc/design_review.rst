@@ -185,6 +185,68 @@ requirements, the plan and the documents of release 1.1.
        reference model against the bit-accurate NumPy model of the number
        format with interference vectors), passing
 
+Per-symbol channel updates
+--------------------------
+
+The plan of channel sets was reviewed in the same way, given the requirements,
+the plan and the documents of release 1.2. The reviewer found no case of wrong
+data, a hang or a missed target: deadlock freedom, the freeing of slots, jobs
+with one set and the two-set carriers at stride 15 held. The findings concern
+budgets and the descriptor checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - CU.1. FR2 build, stride 15, 13 sets. The halves of one unit pair turn
+       READY 603 cycles after its H frame, so a Y frame takes the idle lane
+       path until cycle 667, while the pair goes idle at 610. The pair's next
+       H frame waits until 667, and two consecutive group-segments take about
+       667 cycles, not the 642 that the plan allowed. The group-segment budget
+       with 13 sets would fail in the FR2 and FR1 builds, and so would a last
+       group with one H frame at stride 5.
+     - medium
+     - The budgets allow Pb + 64 cycles for a matrix. A lookahead that lets
+       the H frame go first is allowed only if it leaves jobs with one or two
+       sets without idle lane cycles.
+     - ``top_cs_segment_budget``, ``fr1_cs_segment_budget`` and
+       ``l16_cs_segment_budget`` (13 sets at both strides on smaller jobs,
+       and at stride 5 a last group with a single H frame), not yet run
+   * - CU.2. At stride 5 both segments of a group need all four units, so a
+       group takes at least 2 x Pb = 1,220 cycles and the two-set FR2 carrier
+       at least 63,300, not the 61,600 of the plan. With 13 sets at stride 15,
+       the 14 groups that the plan fitted in a slot take 57,810 cycles, above
+       the slot.
+     - low
+     - The figures are restated as at least 63,300 cycles for the stride-5
+       carrier and about 12 groups of 13 sets in a slot. Neither has a target,
+       and full-carrier jobs with channel sets use stride 15.
+     - ``top_cs_carrier_stride5`` reports the stride-5 two-set FR2 carrier
+       without a target, in the full list only, not yet run
+   * - CU.3. The 16-layer two-set carrier was summed with 880 cycles a group
+       and no completion tail, while the unit period of that build is
+       budgeted at 900 cycles.
+     - low
+     - Restated as 2,000 + 205 x 900 + 800 = 187,300 cycles, under the
+       212,000-cycle target.
+     - ``l16_cs_carrier`` (two sets starting at symbols 0 and 7, stride 15)
+       against 212,000 cycles, not yet run
+   * - CU.4. S = 4 with a set start at symbol 4, and an ``h_base`` whose
+       region holds one set but not two. Counting every set bit gives two sets
+       and code 0x07, counting the valid starts gives one set and code 0x0D,
+       so the block and the reference model could disagree. Bits 13 to 15
+       would also raise the set count to 16.
+     - low
+     - D counts only the starts below S, so it is at most 13 and a bad start
+       never changes the ``h_base`` check.
+     - ``top_cs_desc_checks``, ``fr1_cs_desc_checks`` and
+       ``l16_cs_desc_checks`` (that descriptor with code 0x0D, and one with
+       bits 13 to 15 set with code 0x0C), not yet run
+
 Budget watch items
 ------------------
 
