@@ -49,6 +49,11 @@ array and interpolated between them, and writes max-log LLRs for QPSK to
   build), and the basepoint units then build the filter of the covariance
   N0 I + G G^H over the U + K columns while the lane path keeps the U users
   (architecture specification, Users and matrix columns)
+- per-symbol channel updates: a job may start a new channel set at any of
+  its data symbols, up to 13 sets, and each symbol is then detected with the
+  matrices built from its own set's estimates, in group-segments whose H
+  frames are read and staged in a stream and ring of their own (architecture
+  specification, Channel sets and group-segments)
 - descriptor and completion rings, two jobs in flight, abort, watchdog,
   per-job statistics, level interrupt
 - three builds from the same sources: FR2 (`lup_fr2`, with the FFT and
@@ -76,9 +81,15 @@ make check
 
 runs `lint` (Verilator and slang on each build), `elab` (synthesis lint:
 no latch, combinational loop, undriven or multiply driven net) and `test`
-(every test of `dv/tests.mk` in the simulator: unit tests, reference model
-checks and top-level tests of every build). `make test` ends with one line
-`N passed, N failed`, and logs go to `build/test`. CI runs `.ci/run`, which
+(the tests of `dv/tests.mk` in the simulator: unit tests, reference model
+checks and top-level tests of every build). `make test` leaves out the tests
+of `TEST_FULL_ONLY` in `dv/tests.mk` (the random seeds beyond the first of
+each build with and without interference vectors, and the carriers that
+repeat a build and mode that another carrier of the same target measures),
+and `make test-full` runs every test of the list. Both end with one line
+`N passed, N failed`, and logs go to `build/test` and `build/test-full`.
+`make test-full` runs in every closure and before every release. CI runs
+`.ci/run`, which
 installs the Python packages and runs `make check`, `make mutants` (the
 mutation check of `dv/mutants`) and `make formal` (the proofs of
 `dv/formal`), with `make coverage` beside them, each side on every core.
@@ -92,7 +103,8 @@ Other targets:
 
 | Target | What it runs |
 | --- | --- |
-| `make study` | accuracy and gating study of the number format against the float detector, with and without interference vectors, about 40 minutes |
+| `make test-full` | every test of the list in the simulator |
+| `make study` | accuracy and gating study of the number format against the float detector, with and without interference vectors, and with channel sets on a moving channel; about 40 minutes before the channel-set runs, which add about two hours of CPU time |
 | `make synth-units` | synthesis of every unit that is laid out, each alone |
 | `make synth` | synthesis of the FR2 and FR1 builds whole, about 20 minutes and 9 GB each; `SYN_SEED=N` draws the order of the cells again, in a folder of its own |
 | `make gls` | `top_e2e_small` on the synthesized FR2 netlist from unknown values, with a reset check |
@@ -100,6 +112,7 @@ Other targets:
 | `make test-verilator` | the test list in Verilator, each bench built once |
 | `make coverage` | line, branch and cover-point coverage of CI's subset of the test list in Verilator, report in `build/coverage/report.txt` |
 | `make coverage-full` | the same for every test of the list |
+| `make cpu-times` | each test of the list alone in the simulator, then `make coverage`, `make mutants` and `make formal`, and a table of the CPU time of every test, coverage build and run, mutant row and proof (test plan, CI and run times) |
 
 The simulator, synthesis, layout and equivalence tools, with their versions
 and the steps they run, are described in [tools/README.rst](tools/README.rst).
