@@ -43,6 +43,7 @@ package lup_pkg;
   localparam int unsigned Bpus = 4;
   localparam int unsigned Slots = 2;
   localparam int unsigned AddrWidth = 48;
+  localparam int unsigned PageBytes = 4096;
   localparam int unsigned IdWidth = 4;
   localparam int unsigned RdDataWidth = 1024;
   localparam int unsigned WrDataWidth = `LUP_WR_DATA_WIDTH;
@@ -59,6 +60,7 @@ package lup_pkg;
   localparam int unsigned HStagingWords = HStagingBytes / (RdDataWidth / 8);
   localparam int unsigned WrOutstanding = Users > 8 ? 64 : 32;
   localparam int unsigned CplWidth = 256;
+  localparam int unsigned CplBytes = CplWidth / 8;
 
   localparam cfg_t CfgFr2 = '{
       build: BuildFr2,
@@ -143,6 +145,7 @@ package lup_pkg;
   localparam int unsigned MaxSubcarriers = 3300;
   localparam int unsigned MaxSymbols = 13;
   localparam int unsigned SetWidth = 4;
+  localparam int unsigned CookieWidth = 64;
 
   // number format widths
   localparam int unsigned SampleWidth = 16;
@@ -180,7 +183,7 @@ package lup_pkg;
   typedef struct packed {
     logic                          valid;
     logic [RingIdxWidth-1:0]       desc_index;
-    logic [63:0]                   cookie;
+    logic [CookieWidth-1:0]        cookie;
     logic [NscWidth-1:0]           nsc;
     logic [GroupWidth-1:0]         groups;
     lane_mask_t                    last_mask;
@@ -320,6 +323,7 @@ package lup_pkg;
   } eq_out_t;
 
   localparam int unsigned ChunkBytes = Lanes * 8;
+  localparam int unsigned ChunkCountWidth = $clog2(ChunkBytes + 1);
 
   // one user's LLRs of one frame, bytes in memory order, or an end-of-job token
   typedef struct packed {
@@ -328,7 +332,7 @@ package lup_pkg;
     group_t                     group;
     logic [SymWidth-1:0]        symbol;
     logic [UserIdxWidth-1:0]    user;
-    logic [7:0]                 nbytes;
+    logic [ChunkCountWidth-1:0] nbytes;
     logic [ChunkBytes-1:0][7:0] bytes;
   } chunk_t;
 

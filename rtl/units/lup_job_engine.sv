@@ -41,10 +41,8 @@ module lup_job_engine
 );
 
   localparam int unsigned WordWidth = ApbDataWidth;
-  localparam int unsigned CookieWidth = 64;
   localparam int unsigned ByteWidth = 8;
   localparam int unsigned DescAlign = $clog2(DescriptorBytes);
-  localparam int unsigned PageBytes = 4096;
 
   // interrupt bits
   localparam int unsigned IrqWidth = 3;
@@ -503,9 +501,7 @@ module lup_job_engine
     end
   end
 
-  lup_job_engine_cpl #(
-    .CookieWidth(CookieWidth)
-  ) u_cpl (
+  lup_job_engine_cpl u_cpl (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .cq_base_i         (cq_base),

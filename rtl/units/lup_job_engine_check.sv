@@ -512,7 +512,7 @@ module lup_job_engine_check
 
   always_comb begin
     ctx_o = '0;
-    ctx_o.cookie = desc_q[OffCookie+:FieldWidth];
+    ctx_o.cookie = desc_q[OffCookie+:CookieWidth];
     ctx_o.nsc = nsc[NscWidth-1:0];
     ctx_o.groups = groups_q;
     ctx_o.last_mask = last_mask_q;

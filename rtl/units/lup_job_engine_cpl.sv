@@ -1,8 +1,6 @@
 module lup_job_engine_cpl
   import lup_pkg::*;
-#(
-  parameter int unsigned CookieWidth = 64
-) (
+(
   input  logic                                             clk_i,
   input  logic                                             rst_ni,
   // ring registers
@@ -44,7 +42,6 @@ module lup_job_engine_cpl
 );
 
   localparam int unsigned ByteWidth = 8;
-  localparam int unsigned CplBytes = 32;
   localparam int unsigned CplAlign = $clog2(CplBytes);
   localparam int unsigned SequenceHalf = StatWidth / 2;
 

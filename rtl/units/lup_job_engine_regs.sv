@@ -6,46 +6,46 @@ module lup_job_engine_regs
   parameter type apb_rsp_t = lup_pkg::apb_rsp_t,
   parameter int unsigned IrqWidth = 3
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  apb_req_t                      apb_req_i,
-  output apb_rsp_t                      apb_rsp_o,
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  input  apb_req_t                    apb_req_i,
+  output apb_rsp_t                    apb_rsp_o,
   // software-owned registers
-  output addr_t                         sq_base_o,
-  output addr_t                         cq_base_o,
-  output logic     [  RingIdxWidth-1:0] sq_tail_o,
-  output logic     [  RingIdxWidth-1:0] cq_head_o,
-  output logic     [  ApbDataWidth-1:0] wdog_limit_o,
-  output logic     [      IrqWidth-1:0] irq_enable_o,
+  output addr_t                       sq_base_o,
+  output addr_t                       cq_base_o,
+  output logic     [RingIdxWidth-1:0] sq_tail_o,
+  output logic     [RingIdxWidth-1:0] cq_head_o,
+  output logic     [ApbDataWidth-1:0] wdog_limit_o,
+  output logic     [    IrqWidth-1:0] irq_enable_o,
   // write events toward the engine
-  output logic                          ctrl_write_o,
-  output logic                          ctrl_enable_o,
-  output logic                          abort_o,
-  output logic     [      IrqWidth-1:0] irq_clear_o,
-  output logic                          sq_head_write_o,
-  output logic                          cq_tail_write_o,
-  output logic     [  RingIdxWidth-1:0] index_wdata_o,
+  output logic                        ctrl_write_o,
+  output logic                        ctrl_enable_o,
+  output logic                        abort_o,
+  output logic     [    IrqWidth-1:0] irq_clear_o,
+  output logic                        sq_head_write_o,
+  output logic                        cq_tail_write_o,
+  output logic     [RingIdxWidth-1:0] index_wdata_o,
   // engine state
-  input  logic                          locked_i,
-  input  logic     [  ApbDataWidth-1:0] ctrl_i,
-  input  logic     [  ApbDataWidth-1:0] status_i,
-  input  logic     [  ApbDataWidth-1:0] irq_status_i,
-  input  logic     [  ApbDataWidth-1:0] halt_cause_i,
-  input  logic     [  RingIdxWidth-1:0] sq_head_i,
-  input  logic     [  RingIdxWidth-1:0] cq_tail_i,
-  input  logic     [  ApbDataWidth-1:0] last_status_i,
-  input  logic     [  ApbDataWidth-1:0] last_saturations_i,
-  input  logic     [  ApbDataWidth-1:0] last_floors_i,
-  input  logic     [  ApbDataWidth-1:0] last_gated_i,
-  input  logic     [  ApbDataWidth-1:0] last_sequence_i,
-  input  logic     [2*ApbDataWidth-1:0] last_cookie_i
+  input  logic                        locked_i,
+  input  logic     [ApbDataWidth-1:0] ctrl_i,
+  input  logic     [ApbDataWidth-1:0] status_i,
+  input  logic     [ApbDataWidth-1:0] irq_status_i,
+  input  logic     [ApbDataWidth-1:0] halt_cause_i,
+  input  logic     [RingIdxWidth-1:0] sq_head_i,
+  input  logic     [RingIdxWidth-1:0] cq_tail_i,
+  input  logic     [ApbDataWidth-1:0] last_status_i,
+  input  logic     [ApbDataWidth-1:0] last_saturations_i,
+  input  logic     [ApbDataWidth-1:0] last_floors_i,
+  input  logic     [ApbDataWidth-1:0] last_gated_i,
+  input  logic     [ApbDataWidth-1:0] last_sequence_i,
+  input  logic     [ CookieWidth-1:0] last_cookie_i
 );
 
   localparam int unsigned WordAddrWidth = ApbAddrWidth - 2;
   localparam int unsigned StrbWidth = ApbDataWidth / 8;
   localparam int unsigned HighWidth = AddrWidth - ApbDataWidth;
   localparam int unsigned SqAlign = $clog2(DescriptorBytes);
-  localparam int unsigned CqAlign = 5;
+  localparam int unsigned CqAlign = $clog2(CplBytes);
   localparam logic [ApbDataWidth-1:0] SqBaseLoMask = ~ApbDataWidth'((1 << SqAlign) - 1);
   localparam logic [ApbDataWidth-1:0] CqBaseLoMask = ~ApbDataWidth'((1 << CqAlign) - 1);
   localparam logic [ApbDataWidth-1:0] BaseHiMask = ApbDataWidth'((1 << HighWidth) - 1);
@@ -224,7 +224,7 @@ module lup_job_engine_regs
       RegLastGated: rdata = last_gated_i;
       RegLastSequence: rdata = last_sequence_i;
       RegLastCookieLo: rdata = last_cookie_i[ApbDataWidth-1:0];
-      RegLastCookieHi: rdata = last_cookie_i[2*ApbDataWidth-1:ApbDataWidth];
+      RegLastCookieHi: rdata = last_cookie_i[CookieWidth-1:ApbDataWidth];
       default: mapped = 1'b0;
     endcase
   end

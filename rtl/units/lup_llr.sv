@@ -42,29 +42,29 @@ module lup_llr
 
   // one cycle of the walk: a step of one user, and an end-of-job token that may ride along
   typedef struct packed {
-    logic                    valid;
-    logic                    first;
-    logic                    last;
-    logic [StepWidth-1:0]    step;
-    logic [UserIdxWidth-1:0] user;
-    logic [QmWidth-1:0]      bits;
-    slot_t                   slot;
-    group_t                  group;
-    logic [SymWidth-1:0]     symbol;
-    lane_mask_t              lane_mask;
-    logic [7:0]              nbytes;
-    logic                    token;
-    slot_t                   token_slot;
-    logic [CountWidth-1:0]   count;
+    logic                       valid;
+    logic                       first;
+    logic                       last;
+    logic [StepWidth-1:0]       step;
+    logic [UserIdxWidth-1:0]    user;
+    logic [QmWidth-1:0]         bits;
+    slot_t                      slot;
+    group_t                     group;
+    logic [SymWidth-1:0]        symbol;
+    lane_mask_t                 lane_mask;
+    logic [ChunkCountWidth-1:0] nbytes;
+    logic                       token;
+    slot_t                      token_slot;
+    logic [CountWidth-1:0]      count;
   } op_t;
 
-  function automatic logic [7:0] chunk_size(logic [LaneCountWidth-1:0] lanes,
-                                            logic [QmWidth-1:1] symbol_pairs);
-    logic [7:0] size;
+  function automatic logic [ChunkCountWidth-1:0] chunk_size(logic [LaneCountWidth-1:0] lanes,
+                                                            logic [QmWidth-1:1] symbol_pairs);
+    logic [ChunkCountWidth-1:0] size;
     size = '0;
-    if (symbol_pairs[1]) size += 8'(lanes) << 1;
-    if (symbol_pairs[2]) size += 8'(lanes) << 2;
-    if (symbol_pairs[3]) size += 8'(lanes) << 3;
+    if (symbol_pairs[1]) size += ChunkCountWidth'(lanes) << 1;
+    if (symbol_pairs[2]) size += ChunkCountWidth'(lanes) << 2;
+    if (symbol_pairs[3]) size += ChunkCountWidth'(lanes) << 3;
     return size;
   endfunction
 

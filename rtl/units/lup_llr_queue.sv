@@ -5,24 +5,24 @@ module lup_llr_queue
   parameter int unsigned ChunkWords   = 4,
   parameter int unsigned WordIdxWidth = $clog2(ChunkWords)
 ) (
-  input  logic                                               clk_i,
-  input  logic                                               rst_ni,
-  input  logic                                               push_i,
-  input  logic                                               push_eoj_i,
-  input  slot_t                                              push_slot_i,
-  input  group_t                                             push_group_i,
-  input  logic   [    SymWidth-1:0]                          push_symbol_i,
-  input  logic   [UserIdxWidth-1:0]                          push_user_i,
-  input  logic   [             7:0]                          push_nbytes_i,
-  input  logic   [     QmWidth-1:0]                          push_bits_i,
-  input  logic                                               word_write_i,
-  input  logic   [WordIdxWidth-1:0]                          word_idx_i,
-  input  logic   [             1:0][Lanes-1:0][LlrWidth-1:0] word_i,
-  output logic                                               chunk_valid_o,
-  input  logic                                               chunk_ready_i,
-  output chunk_t                                             chunk_o,
-  output logic                                               credit_valid_o,
-  output logic   [UserCntWidth-1:0]                          credit_entries_o
+  input  logic                                                  clk_i,
+  input  logic                                                  rst_ni,
+  input  logic                                                  push_i,
+  input  logic                                                  push_eoj_i,
+  input  slot_t                                                 push_slot_i,
+  input  group_t                                                push_group_i,
+  input  logic   [       SymWidth-1:0]                          push_symbol_i,
+  input  logic   [   UserIdxWidth-1:0]                          push_user_i,
+  input  logic   [ChunkCountWidth-1:0]                          push_nbytes_i,
+  input  logic   [        QmWidth-1:0]                          push_bits_i,
+  input  logic                                                  word_write_i,
+  input  logic   [   WordIdxWidth-1:0]                          word_idx_i,
+  input  logic   [                1:0][Lanes-1:0][LlrWidth-1:0] word_i,
+  output logic                                                  chunk_valid_o,
+  input  logic                                                  chunk_ready_i,
+  output chunk_t                                                chunk_o,
+  output logic                                                  credit_valid_o,
+  output logic   [   UserCntWidth-1:0]                          credit_entries_o
 );
 
   localparam int unsigned QueueEntries = int'(Cfg.llr_queue_entries);
@@ -47,13 +47,13 @@ module lup_llr_queue
 
   // queue entry without its bytes
   typedef struct packed {
-    logic                    eoj;
-    slot_t                   slot;
-    group_t                  group;
-    logic [SymWidth-1:0]     symbol;
-    logic [UserIdxWidth-1:0] user;
-    logic [7:0]              nbytes;
-    logic [QmWidth-1:0]      bits;
+    logic                       eoj;
+    slot_t                      slot;
+    group_t                     group;
+    logic [SymWidth-1:0]        symbol;
+    logic [UserIdxWidth-1:0]    user;
+    logic [ChunkCountWidth-1:0] nbytes;
+    logic [QmWidth-1:0]         bits;
   } head_t;
 
   if (ChunkWords != 4 || WordsPerBank * Banks != ChunkWords || WordsPerBank > 2) begin : g_bad_queue

@@ -41,7 +41,7 @@ module lup_rd_dma
   localparam int unsigned Outstanding = int'(Cfg.rd_outstanding);
   localparam int unsigned BeatBytes = RdDataWidth / 8;
   localparam int unsigned BeatShift = $clog2(BeatBytes);
-  localparam int unsigned PageShift = 12;
+  localparam int unsigned PageShift = $clog2(PageBytes);
   localparam int unsigned PageBeats = (1 << PageShift) / BeatBytes;
   localparam int unsigned MaxBurstBeats = 16;
   localparam int unsigned LenWidth = $clog2(MaxBurstBeats);

@@ -26,7 +26,7 @@ module lup_rd_dma_split
 );
 
   localparam int unsigned BeatShift = $clog2(RdDataWidth / 8);
-  localparam int unsigned PageShift = 12;
+  localparam int unsigned PageShift = $clog2(PageBytes);
   localparam int unsigned PageBeats = (1 << PageShift) / (RdDataWidth / 8);
   localparam int unsigned MaxBurstBeats = 1 << LenWidth;
   localparam int unsigned BeatsWidth = SegBeatsWidth;

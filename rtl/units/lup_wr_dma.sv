@@ -32,7 +32,7 @@ module lup_wr_dma
   localparam int unsigned BeatOffWidth = $clog2(BeatBytes);
   localparam int unsigned MaxBeats = (ChunkBytes + 2 * BeatBytes - 2) / BeatBytes;
   localparam int unsigned BeatCntWidth = $clog2(MaxBeats + 1);
-  localparam int unsigned PageWidth = 12;
+  localparam int unsigned PageWidth = $clog2(PageBytes);
   localparam int unsigned PageBeats = (1 << PageWidth) / BeatBytes;
   localparam int unsigned PageBeatWidth = PageWidth - BeatOffWidth;
   localparam int unsigned SpanWidth = $clog2(ChunkBytes + BeatBytes);
@@ -40,7 +40,6 @@ module lup_wr_dma
   localparam int unsigned MaxSlotChunks = 3;
   localparam int unsigned SlotChunkWidth = $clog2(MaxSlotChunks + 2);
   localparam int unsigned MaxCredits = 4;
-  localparam int unsigned CplBytes = CplWidth / 8;
   localparam int unsigned CplOffWidth = $clog2(CplBytes);
   localparam logic [2:0] AwSize = 3'(BeatOffWidth);
 
@@ -60,7 +59,7 @@ module lup_wr_dma
   slot_t in_slot_q;
   logic [UserIdxWidth-1:0] in_user_q;
   logic in_first_q;
-  logic [7:0] in_nbytes_q;
+  logic [ChunkCountWidth-1:0] in_nbytes_q;
   chunk_bytes_t in_bytes_q;
   logic in_take;
   logic in_drop;
@@ -72,7 +71,7 @@ module lup_wr_dma
   addr_t addr_base_q;
   logic [OffWidth-1:0] addr_off_q;
   slot_t addr_slot_q;
-  logic [7:0] addr_nbytes_q;
+  logic [ChunkCountWidth-1:0] addr_nbytes_q;
   chunk_bytes_t addr_bytes_q;
   logic addr_ready;
   addr_t addr_sum;
@@ -82,7 +81,7 @@ module lup_wr_dma
   logic issue_cpl_q;
   slot_t issue_slot_q;
   addr_t issue_addr_q;
-  logic [7:0] issue_nbytes_q;
+  logic [ChunkCountWidth-1:0] issue_nbytes_q;
   chunk_bytes_t issue_bytes_q;
   logic [1:0] issue_sent_q;
   logic issue_load;
@@ -220,7 +219,7 @@ module lup_wr_dma
       issue_sent_q  <= '0;
       if (cpl_req_valid_i) begin
         issue_cpl_q    <= 1'b1;
-        issue_nbytes_q <= 8'(CplBytes);
+        issue_nbytes_q <= ChunkCountWidth'(CplBytes);
       end else if (addr_valid_q) begin
         issue_cpl_q    <= 1'b0;
         issue_slot_q   <= addr_slot_q;
@@ -530,7 +529,7 @@ module lup_wr_dma
   chunk_size_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     chunk_valid_i && !chunk_i.eoj |->
-      chunk_i.nbytes != '0 && chunk_i.nbytes <= 8'(ChunkBytes))
+      chunk_i.nbytes != '0 && chunk_i.nbytes <= ChunkCountWidth'(ChunkBytes))
   else $error("chunk byte count out of range");
 
   cpl_req_held_a :

@@ -11,7 +11,7 @@ module lup_wr_dma_pack
   output logic                                  ready_o,
   input  logic [           ChunkBytes-1:0][7:0] bytes_i,
   input  logic [$clog2(WrDataWidth/8)-1:0]      offset_i,
-  input  logic [                      7:0]      nbytes_i,
+  input  logic [      ChunkCountWidth-1:0]      nbytes_i,
   input  logic [   $clog2(MaxBeats+1)-1:0]      beats_i,
   input  logic [   $clog2(MaxBeats+1)-1:0]      first_beats_i,
   input  logic                                  aw_done_i,
@@ -49,7 +49,7 @@ module lup_wr_dma_pack
 
   always_comb begin
     for (int unsigned i = 0; i < ChunkBytes; i++) begin
-      chunk_mask[i] = 8'(i) < nbytes_i;
+      chunk_mask[i] = ChunkCountWidth'(i) < nbytes_i;
     end
   end
 
