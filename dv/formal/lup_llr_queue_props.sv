@@ -6,62 +6,62 @@ module lup_llr_queue_props
   parameter int unsigned EntryWidth = $clog2(QueueEntries),
   parameter int unsigned CountWidth = $clog2(QueueEntries + 1)
 ) (
-  input logic                      clk_i,
-  input logic                      rst_ni,
-  input logic                      push_i,
-  input logic                      push_eoj_i,
-  input slot_t                     push_slot_i,
-  input group_t                    push_group_i,
-  input logic   [    SymWidth-1:0] push_symbol_i,
-  input logic   [UserIdxWidth-1:0] push_user_i,
-  input logic   [             7:0] push_nbytes_i,
-  input logic   [     QmWidth-1:0] push_bits_i,
-  input logic                      word_write_i,
-  input logic                      chunk_valid_o,
-  input logic                      chunk_ready_i,
-  input chunk_t                    chunk_o,
-  input logic                      credit_valid_o,
-  input logic   [UserCntWidth-1:0] credit_entries_o,
+  input logic                         clk_i,
+  input logic                         rst_ni,
+  input logic                         push_i,
+  input logic                         push_eoj_i,
+  input slot_t                        push_slot_i,
+  input group_t                       push_group_i,
+  input logic   [       SymWidth-1:0] push_symbol_i,
+  input logic   [   UserIdxWidth-1:0] push_user_i,
+  input logic   [ChunkCountWidth-1:0] push_nbytes_i,
+  input logic   [        QmWidth-1:0] push_bits_i,
+  input logic                         word_write_i,
+  input logic                         chunk_valid_o,
+  input logic                         chunk_ready_i,
+  input chunk_t                       chunk_o,
+  input logic                         credit_valid_o,
+  input logic   [   UserCntWidth-1:0] credit_entries_o,
   // header queue and output stage
-  input logic   [    HeadBits-1:0] head_mem        [QueueEntries],
-  input logic   [  EntryWidth-1:0] head_rd_ptr,
-  input logic   [  EntryWidth-1:0] head_wr_ptr,
-  input logic   [  CountWidth-1:0] head_count,
-  input logic                      head_ready,
-  input logic                      head_pop,
-  input logic                      out_have,
-  input logic   [    HeadBits-1:0] out_head,
+  input logic   [       HeadBits-1:0] head_mem        [QueueEntries],
+  input logic   [     EntryWidth-1:0] head_rd_ptr,
+  input logic   [     EntryWidth-1:0] head_wr_ptr,
+  input logic   [     CountWidth-1:0] head_count,
+  input logic                         head_ready,
+  input logic                         head_pop,
+  input logic                         out_have,
+  input logic   [       HeadBits-1:0] out_head,
   // chunk data slots
-  input logic   [  EntryWidth-1:0] wr_entry,
-  input logic   [  EntryWidth-1:0] rd_entry,
-  input logic   [  CountWidth-1:0] data_count,
-  input logic                      reading,
-  input logic                      release_entry,
-  input logic   [             3:0] pending,
-  input logic                      arriving
+  input logic   [     EntryWidth-1:0] wr_entry,
+  input logic   [     EntryWidth-1:0] rd_entry,
+  input logic   [     CountWidth-1:0] data_count,
+  input logic                         reading,
+  input logic                         release_entry,
+  input logic   [                3:0] pending,
+  input logic                         arriving
 );
 
   localparam int unsigned OpenWidth = CountWidth + 1;
 
   // a queue entry as the design keeps it
   typedef struct packed {
-    logic                    eoj;
-    slot_t                   slot;
-    group_t                  group;
-    logic [SymWidth-1:0]     symbol;
-    logic [UserIdxWidth-1:0] user;
-    logic [7:0]              nbytes;
-    logic [QmWidth-1:0]      bits;
+    logic                       eoj;
+    slot_t                      slot;
+    group_t                     group;
+    logic [SymWidth-1:0]        symbol;
+    logic [UserIdxWidth-1:0]    user;
+    logic [ChunkCountWidth-1:0] nbytes;
+    logic [QmWidth-1:0]         bits;
   } head_view_t;
 
   // the fields an entry keeps from the push to the output
   typedef struct packed {
-    logic                    eoj;
-    slot_t                   slot;
-    group_t                  group;
-    logic [SymWidth-1:0]     symbol;
-    logic [UserIdxWidth-1:0] user;
-    logic [7:0]              nbytes;
+    logic                       eoj;
+    slot_t                      slot;
+    group_t                     group;
+    logic [SymWidth-1:0]        symbol;
+    logic [UserIdxWidth-1:0]    user;
+    logic [ChunkCountWidth-1:0] nbytes;
   } entry_key_t;
 
   if (QueueEntries != 2 ** EntryWidth) begin : g_depth

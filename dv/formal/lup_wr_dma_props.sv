@@ -148,7 +148,7 @@ module lup_wr_dma_props
   );
 
 `ifdef FORMAL
-  localparam int unsigned PageOffsetWidth = 12;
+  localparam int unsigned PageOffsetWidth = $clog2(PageBytes);
 
   // pick_len and pick_info stay undriven, so the proof chooses the tracked bursts freely
   logic chunk_stall_q;
@@ -170,13 +170,13 @@ module lup_wr_dma_props
         assume (chunk_valid_i && chunk_i[$bits(chunk_t)-1:ChunkBytes*8] == chunk_head_q);
       end
       if (chunk_valid_i && !chunk_i.eoj) begin
-        assume (chunk_i.nbytes != '0 && chunk_i.nbytes <= 8'(ChunkBytes));
+        assume (chunk_i.nbytes != '0 && chunk_i.nbytes <= ChunkCountWidth'(ChunkBytes));
       end
       if (cpl_stall_q) begin
         assume (cpl_req_valid_i && cpl_req_i.addr[PageOffsetWidth-1:0] == cpl_offset_q);
       end
       if (cpl_req_valid_i) begin
-        assume (cpl_req_i.addr[4:0] == '0);
+        assume (cpl_req_i.addr[$clog2(CplBytes)-1:0] == '0);
       end
       if (axi_wr_rsp_i.b_valid) begin
         assume (wb_open_q != '0 && aw_open_q != '0);

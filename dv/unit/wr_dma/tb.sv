@@ -501,7 +501,7 @@ module tb;
             value.group = group_t'(g);
             value.symbol = SymWidth'(s);
             value.user = UserIdxWidth'(u);
-            value.nbytes = 8'(chunk_nbytes[id]);
+            value.nbytes = ChunkCountWidth'(chunk_nbytes[id]);
             for (int i = 0; i < chunk_nbytes[id]; i++) begin
               value.bytes[i] = exp_value[chunk_addr[id]+64'(i)];
             end
