@@ -267,7 +267,7 @@ bit for bit in every top-level test.
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries, but its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it, so the errors are those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
 | A descriptor dropped at a watchdog expiry has no directed test | The errors table of the interface specification has a completion write error, a watchdog expiry and an abort drop a descriptor that is being fetched or checked, with `SQ_HEAD` left on it. `cpl_error_fetch` (all three builds) and the abort test check this for a descriptor whose fetch is held. No test stops the engine while a descriptor is being checked, and none does so by a watchdog expiry. |
 | The ring address increment has no cycle to spare | The job engine adds the high bits of `SQ_BASE` and `CQ_BASE` over two cycles. The `CTRL.ENABLE` write that must follow a base write takes exactly as long, so a register stage added on the APB side would let a fetch use a half-updated address. Only a simulation assertion (`desc_addr_of_head_a`) would catch it. |
-| Some widths are written as numbers | The chunk byte count (8 bits) in the package, write DMA, LLR unit and LLR queue, the 64-bit cookie of the job context, the completion entry size (`CqAlign` in the registers, `CplBytes` in the write DMA) and the 4 KB page (`PageShift` in the read DMA, `PageWidth` in the write DMA, `PageBytes` in the job engine) are not each named once in the package. Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants that the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
+| The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants that the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
 | Strong interferers overflow the Cholesky input | The array's Cholesky input clips at 8.0 in its own scale, 9 dB above a nominal user. An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and about a quarter of it stays in the users' estimates: `make study` gives the users of the 8-user builds up to 34 dB below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors. The front end must keep every column, interference vectors included, within 6 dB of the nominal level (number format specification, Strong interferers). |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis gives +1.5 ps at the bias engine's check product, and the whole unit has no layout, so its timing rests on synthesis alone and on the layouts of its parts. |
 | The whole list with coverage counters predates the latest changes | `make coverage-full` ran on the release 1.2 sources as first released. Since then the basepoint unit's Booth encoder moved into its package (proved equal), assertions and comments were added, the read DMA stopped counting EXOKAY as an error, and tests were added. CI's coverage measures the present sources on its subset. In that run `wr_dma_2` and `formal_wr_dma_2` drew a job context from an empty range, a bench fault fixed since, and passed after about 28 minutes each with a context that no descriptor can give. Both pass under coverage on the present sources. |
