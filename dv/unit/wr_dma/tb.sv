@@ -3,7 +3,6 @@ module tb;
 
   localparam cfg_t Cfg = Users > 8 ? CfgL16 : CfgFr2;
   localparam int unsigned BeatBytes = WrDataWidth / 8;
-  localparam int unsigned CplBytes = CplWidth / 8;
   localparam int unsigned MaxOutstanding = int'(Cfg.wr_outstanding);
   localparam int unsigned CplJob = 32'h4000_0000;
   localparam longint unsigned CplRegion = 64'h0000_7000_0000_0000;
