@@ -171,7 +171,7 @@ wiring between them has no layout.
 | LLR unit, 16-layer, 4 queue macros | 181,100 | 26,541.4 | +258.4 / +959.7 | +64.6 / +5.7 | 0, 0, 0 | proved |
 | equalizer lane, 16-layer | 68,219 | 7,906.5 | +508.5 / +1,090.1 | +19.1 / +8.8 | 0, 0, 0 | proved |
 | lane feeder, 16-layer, 24 staging macros | 405,276 | 88,661.8 | +398.5 / +901.6 | +24.4 / +7.3 | 0, 0, 0 | proved |
-| interpolator, 16-layer, 16 macros | 552,167 | 88,001.0 | +95.2 / +806.4 | +38.4 / +4.9 | 0, 0, 0 | proved in two chained checks |
+| interpolator, 16-layer, 16 macros | 648,123 | 96,444.9 | +24.4 / +719.7 | +23.5 / +8.9 | 0, 0, 0 | proved in two chained checks |
 | basepoint unit, 16-layer: diagonal PE | 14,025 | 1,686.5 | +395.8 / +1,014.8 | +20.5 / +9.7 | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: off-diagonal PE | 14,736 | 1,822.8 | +282.4 / +966.8 | +17.4 / +10.2 | 0, 0, 0 | proved |
 | basepoint unit: reciprocal square root (all builds) | 6,233 | 786.4 | +479.7 / +1,347.1 | +18.8 / +7.7 | 0, 0, 0 | proved |
@@ -183,9 +183,9 @@ Every unit whose RTL changed for interference-rejection combining, or in the
 job engines and read DMAs of every build, the lane feeders and equalizer lanes
 of every build, the 8-user basepoint unit (hold repaired to 20 ps) and every part of the 16-layer basepoint unit. The
 16-layer interpolator was laid out again on those sources with a slew limit on
-its outputs and hold repaired to 20 ps, and passed. Its row predates the
-channel-set tags of the matrix halves. The 8-user interpolator was laid out
-again after that change, with hold repaired to 20 ps, and passed. The FFT
+its outputs and hold repaired to 20 ps, and passed. Both interpolators were
+laid out again after their matrix halves gained the channel set, the 8-user
+one now with hold repaired to 20 ps, and passed. The FFT
 lane, LLR units and write DMAs have not changed in logic since their rows
 were measured (the FFT lane on the release 1.0 sources, the others on the
 release 1.1 sources). The layout figures and
@@ -263,7 +263,8 @@ bit for bit in every top-level test.
 | A completion entry error at an odd ring entry of the 16-layer build has no directed test | The memory model now answers a write with an error by the bytes its strobes enable, so an error can hit either 32-byte entry of a 64-byte beat, and seeds 7 and 8 of the 16-layer random test inject such errors at any entry. The directed completion error tests still place the error at entry 0. |
 | One cover point of the 16-layer build is hit in a single cycle | `l16_reset_bursts` hits `reset_write_open_c` in one cycle, so a small change of the write DMA's timing could lose it, and coverage would then fail. |
 | The FR1 build's whole-build slack rests on the draw of the cells' order | On the release 1.2 sources, `make synth` gave the FR1 build -4.2 ps (total -27.7 ps) at the default draw, at an entry (`a_o`) of an off-diagonal PE of the 8-user basepoint unit, fed by its select copy (`scale_q`), the endpoint closest to the clock in that unit's own synthesis, and the second draw (`make synth SYN_SEED=1`) met the clock. Measured on the present sources, whose only change of logic is the read DMA's read error, the default draw meets the clock with +33.4 ps at the equalizer's products, and that entry has +195.7 ps. The unit's RTL was not changed for it, so the margin is that of a draw, and a later change of the sources can lose it again. |
-| Thin hold margins at the fast corner | The LLR unit (+2.3 ps), the interpolator (+2.2 ps) and the 16-layer interpolator (+4.9 ps) meet hold by little after layout. |
+| Thin timing margins after layout | The LLR unit (+2.3 ps) meets hold at the fast corner by little after layout. The 16-layer interpolator meets setup at the slow corner by +24.4 ps, on the path from a basepoint unit's `row_valid` input to the half state. |
+| The 16-layer interpolator misses unplaced unit synthesis | `make synth-units` synthesizes `lup_ipu_l16` with -39.8 ps at a product of the weighted differences (-24.0 ps before the channel-set tags), although its layout meets the clock (`tools/README.rst`). |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries, but its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it, so the errors are those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
 | A descriptor dropped at a watchdog expiry has no directed test | The errors table of the interface specification has a completion write error, a watchdog expiry and an abort drop a descriptor that is being fetched or checked, with `SQ_HEAD` left on it. `cpl_error_fetch` (all three builds) and the abort test check this for a descriptor whose fetch is held. No test stops the engine while a descriptor is being checked, and none does so by a watchdog expiry. |
 | The ring address increment has no cycle to spare | The job engine adds the high bits of `SQ_BASE` and `CQ_BASE` over two cycles. The `CTRL.ENABLE` write that must follow a base write takes exactly as long, so a register stage added on the APB side would let a fetch use a half-updated address. Only a simulation assertion (`desc_addr_of_head_a`) would catch it. |
