@@ -186,8 +186,10 @@ module tb;
       for (int j = 0; j < Jobs; j++) begin
         while (!started[j]) @(negedge clk);
         for (int n = 0; n < jobs[j].groups * jobs[j].sets; n++) begin
-          int unsigned g = n / jobs[j].sets;
-          int unsigned d = n % jobs[j].sets;
+          int unsigned g;
+          int unsigned d;
+          g = n / jobs[j].sets;
+          d = n % jobs[j].sets;
           if (!unit_serves(k, j, g, d)) begin
             continue;
           end
@@ -243,8 +245,10 @@ module tb;
     for (int j = 0; j < Jobs; j++) begin
       while (!started[j]) @(negedge clk);
       for (int n = 0; n < jobs[j].groups * jobs[j].sets && !kill[jobs[j].slot]; n++) begin
-        int unsigned g = n / jobs[j].sets;
-        int unsigned d = n % jobs[j].sets;
+        int unsigned g;
+        int unsigned d;
+        g = n / jobs[j].sets;
+        d = n % jobs[j].sets;
         while (!halves_ready(j, g, d) && !kill[jobs[j].slot]) @(negedge clk);
         // some kills land while the halves of a group-segment are READY and unused
         if (jobs[j].kill_ready) begin
