@@ -6,6 +6,7 @@
   localparam int SamplesPerWord = RdDataWidth / 32;
   localparam int MaxCreditPerCycle = (1 << UserCntWidth) - 1;
   localparam int KillSlack = 3;
+  localparam int ActivityLead = 5;
 
   typedef struct {
     int slot;
@@ -127,6 +128,9 @@
   longint     lane_last_eof;
   int         lane_last_id;
   longint     lane_last_sof;
+
+  // activity pulses not yet matched to a lane frame
+  longint     act_times     [    $];
 
   // staged data patterns
   function automatic logic [31:0] pattern(int id, int word, int sample);
@@ -711,6 +715,7 @@
     lane_last_id = -1;
     lane_last_eof = 0;
     lane_last_sof = 0;
+    act_times.delete();
     for (int s = 0; s < Slots; s++) slot_job[s] = -1;
     h_frames_seen = 0;
     h_drops_seen = 0;
@@ -992,6 +997,8 @@
   // lane monitor
   always @(negedge clk) begin
     if (rst_n) begin
+      if (act) act_times.push_back(cycle);
+
       if (lane.eoj) begin
         bit skipped;
         int id;
@@ -1016,6 +1023,7 @@
             errors++;
           end
           lane_tag = lane.tag;
+          check_activity();
           if (lane.tag.kind == FrameH) begin
             lane_id = match_h(lane.tag, -1, skipped);
           end else begin
@@ -1132,6 +1140,20 @@
     end
   endfunction
 
+  // Every frame on the lane path restarts the watchdog, so it needs its own activity pulse at
+  // most ActivityLead cycles ahead of its first beat, the watchdog's slack on a kill. H frames on
+  // the matrix port pulse too, so their unmatched pulses are dropped there.
+  function automatic void check_activity();
+    while (Cfg.matrix_port && act_times.size() > 0 && act_times[0] < cycle - ActivityLead) begin
+      void'(act_times.pop_front());
+    end
+    if (act_times.size() == 0 || act_times[0] < cycle - ActivityLead) begin
+      $error("lane frame without an activity pulse in the %0d cycles before it", ActivityLead);
+      errors++;
+    end
+    if (act_times.size() > 0) void'(act_times.pop_front());
+  endfunction
+
   // the checks at the end that every build shares
   function automatic void check_end();
     while (h_expect.size() > 0 && droppable(
@@ -1145,6 +1167,10 @@
       errors++;
     end
     check_tokens();
+    if (!Cfg.matrix_port && act_times.size() != 0) begin
+      $error("%0d activity pulses without a lane frame", act_times.size());
+      errors++;
+    end
     if (y_freed_total != y_alloc_total || h_freed_total != h_alloc_total) begin
       $error("ring words not all returned: Y %0d of %0d, H %0d of %0d", y_freed_total,
              y_alloc_total, h_freed_total, h_alloc_total);
