@@ -2384,6 +2384,22 @@ basepoint unit's array). The draw took three control and three datapath rows,
 four of them in the off-diagonal PE. m72 to m74 lie in its registered operand
 select, which only the 16-layer build uses, and are caught by ``bpu_l16``.
 
+Four rows left the table, three in the lane feeder and one in the read
+walker, because their lines went with the single-stream H walk and H
+sequencing of the 8-user builds.
+
+Round 11 drew from the logic lines that per-symbol channel updates added or
+changed in the job engine, the read DMA, the lane feeder and the interpolator.
+Its 95 candidates are listed in ``dv/mutants/round11_lines.txt`` (18 in the
+job engine, 52 in the lane feeder, 23 in the read DMA and 2 in the
+interpolator). Only 10 of them are datapath lines, so the draw took every unit
+up to the cap of three rows per unit and class, 11 control and 7 datapath
+rows. Each row names the unit tests that kill it, the fastest first by CPU
+time of a killed run. m83 (the upper part of the H region's end) is caught by
+``job_engine_l16`` alone, m87 (the H frame busy flag that holds Y frames on
+the lane path) and m91 and m92 (H segments of stride-5 unit pairs in the read
+walker) by the 8-user tests alone.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 34 10 18 18 12
@@ -2532,22 +2548,10 @@ select, which only the 16-layer build uses, and are caught by ``bpu_l16``.
      - held high
      - ``job_engine_1``
      - killed
-   * - m69
-     - H sequencer, lane mask of a frame
-     - control
-     - held high
-     - ``lane_feeder_l16_1``
-     - killed
    * - m70
      - lane feeder load, offset of a high lane in H
      - control
      - ``1'b0`` to ``1'b1``
-     - ``lane_feeder_1``
-     - killed
-   * - m71
-     - Y sequencer, column mask
-     - control
-     - ``<`` to ``<=``
      - ``lane_feeder_1``
      - killed
    * - m72
@@ -2581,10 +2585,112 @@ select, which only the 16-layer build uses, and are caught by ``bpu_l16``.
      - ``rd_dma_l16``
      - killed
    * - m77
-     - read walker, H segment of two basepoints
+     - interpolator, left basepoint at stride 15
      - control
-     - ``2`` to ``3``
-     - ``rd_dma_1``
+     - branches swapped
+     - ``ipu_2``
+     - killed
+   * - m78
+     - interpolator, right basepoint at stride 15
+     - control
+     - branches swapped
+     - ``ipu_2``
+     - killed
+   * - m79
+     - descriptor check, start below S
+     - datapath
+     - held high
+     - ``job_engine_1``
+     - killed
+   * - m80
+     - descriptor check, reserved bits of the starts
+     - control
+     - ``'0`` to ``'1``
+     - ``job_engine_2``
+     - killed
+   * - m81
+     - descriptor check, set start at symbol 0
+     - datapath
+     - ``1'b1`` to ``1'b0``
+     - ``job_engine_fr1``
+     - killed
+   * - m82
+     - descriptor check, low part of the H region's end
+     - control
+     - ``+`` to ``-``
+     - ``job_engine_fr1``
+     - killed
+   * - m83
+     - descriptor check, high part of the H region's end
+     - control
+     - ``+`` to ``-``
+     - ``job_engine_l16``
+     - killed
+   * - m84
+     - ring address, age of a moved pointer
+     - datapath
+     - ``-`` to ``+``
+     - ``job_engine_fr1``
+     - killed
+   * - m85
+     - lane feeder, activity output
+     - datapath
+     - ``|`` to ``&``
+     - ``lane_feeder_1``
+     - killed
+   * - m86
+     - H sequencer, frame wanted
+     - control
+     - ``&&`` to ``||``
+     - ``lane_feeder_1``
+     - killed
+   * - m87
+     - H sequencer, frame busy
+     - control
+     - held low
+     - ``lane_feeder_1``
+     - killed
+   * - m88
+     - Y sequencer, stride-15 targets
+     - datapath
+     - ``1'b1`` to ``1'b0``
+     - ``lane_feeder_1``
+     - killed
+   * - m89
+     - Y sequencer, stride-15 pair targets
+     - datapath
+     - ``1'b1`` to ``1'b0``
+     - ``lane_feeder_l16_1``
+     - killed
+   * - m90
+     - Y sequencer, frame issue
+     - control
+     - ``&&`` to ``||``
+     - ``lane_feeder_2``
+     - killed
+   * - m91
+     - H walker, group done at stride 5
+     - control
+     - ``!=`` to ``==``
+     - ``rd_dma_exokay``
+     - killed
+   * - m92
+     - H walker, two basepoints at stride 5
+     - control
+     - ``==`` to ``!=``
+     - ``rd_dma_exokay``
+     - killed
+   * - m93
+     - H walker, next channel set
+     - datapath
+     - ``+`` to ``-``
+     - ``rd_dma_2``
+     - killed
+   * - m94
+     - H walker, set pitch step
+     - control
+     - ``+`` to ``-``
+     - ``rd_dma_2``
      - killed
 
 The whole table, 54 rows, gives 52 killed and 2 waived (m31, proved
@@ -2593,23 +2699,34 @@ and 331 s of CPU time on the shared machine. Round 9 adds 63 s of one job for
 its nine rows and 8 s for the baseline of ``eq_l16``, which no row named
 before. m45 lies in the basepoint unit's lane-path input, which only the
 8-user builds use, and m56 changes nothing with 16 users, whose queue keeps
-one word per bank row, so both are caught by the 8-user tests. m69 passes the
-8-user lane feeder tests and is caught by the 16-layer bench's H frame check.
+one word per bank row, so both are caught by the 8-user tests.
 
-Round 10 (``dv/mutants/run.sh m72 m73 m74 m75 m76 m77``, two jobs) took 362 s
-of wall time at first: 18 s for the baselines of its tests, of which only
-``rd_dma_l16_irc_random`` is new to the table, 45 s for m72 to m76, and the
-300 s time limit of m77. m77 changes the beat count of an H segment of two
-basepoints in the read walker. ``rd_dma_1`` reported the wrong beat counts and
-staged data from its first scenario on, but a job then held its slot for
-good, and the next job's start waited for that slot without a limit, so the
-run went on past the time limit, which is no kill. The read DMA benches now
-end a run with a fatal error when a job holds its slot for a whole scenario's
-time limit (200,000 cycles in the 8-user bench, 400,000 in the 16-layer
-bench), and ``dv/mutants/run.sh m77`` then gave killed by ``rd_dma_1`` in
-14 s. The logs of every read DMA test are unchanged by that watchdog. The
-whole table, 60 rows, gives 58 killed and 2 waived (m31, proved equivalent,
-and m41).
+Round 10 (``dv/mutants/run.sh``, two jobs) first took 362 s of wall time,
+most of it the 300 s time limit of a row in the read walker whose line has
+since gone. That row broke the beat count of an H segment, and a job then held
+its slot for good while the next job waited for it without a limit. The read
+DMA benches now end a run with a fatal error when a job holds its slot for a
+whole scenario's time limit (200,000 cycles in the 8-user bench, 400,000 in
+the 16-layer bench). The logs of every read DMA test are unchanged by that
+watchdog.
+
+m85 survived the first run. It removes the lane feeder's activity pulse for
+every frame, which restarts the watchdog, and no unit bench looked at that
+output. The lane feeder bench now requires its own activity pulse for every
+lane frame, at most five cycles (the watchdog's slack on a kill) before the
+frame's first beat, and in the 8-user builds no pulse left over at the end.
+The 16-layer lane feeder also pulses for every H frame on the matrix port,
+which the interface specification does not count as activity, so the bench
+drops unmatched pulses in that build. Both benches kill m85 with this check.
+
+The 18 rows of round 11 (``dv/mutants/run.sh`` with their 18 row numbers, two
+jobs) took 66 s of wall time, 40 s of CPU time for the rows and 29 s for the
+baselines of the 17 tests they name. Of these tests, ``ipu_l16`` and
+``rd_dma_exokay`` are new to the table. Every row is killed. The 17 older rows
+whose lines lie in files that per-symbol channel updates changed (m16 to m18,
+m24 to m26, m40, m41, m46, m47, m53, m54, m59, m60, m67, m68 and m76) were run
+again and are still killed, apart from m41, which keeps its waiver. The table
+holds 74 rows, of which two carry a waiver (m31, proved equivalent, and m41).
 
 Known gaps
 ----------
