@@ -2725,8 +2725,11 @@ baselines of the 17 tests they name. Of these tests, ``ipu_l16`` and
 ``rd_dma_exokay`` are new to the table. Every row is killed. The 17 older rows
 whose lines lie in files that per-symbol channel updates changed (m16 to m18,
 m24 to m26, m40, m41, m46, m47, m53, m54, m59, m60, m67, m68 and m76) were run
-again and are still killed, apart from m41, which keeps its waiver. The table
-holds 74 rows, of which two carry a waiver (m31, proved equivalent, and m41).
+again and are still killed, apart from m41, which keeps its waiver. The line
+of m41 is now elaborated only in the 16-layer build's matrix-port branch, so
+the row names the 16-layer lane feeder tests, which it passes, as its waiver
+expects. The table holds 74 rows, of which two carry a waiver (m31, proved
+equivalent, and m41).
 
 Known gaps
 ----------
