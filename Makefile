@@ -376,8 +376,9 @@ coverage-builds: $(foreach t,$(filter $(COVERAGE_TESTS),$(LONG_TESTS)), \
 coverage-results: $(addprefix $(COVERAGE_DIR)/run/,$(addsuffix .result,$(COVERAGE_TESTS)))
 
 # CPU time of every check as one table: each test of the list alone in the
-# simulator, then make coverage, make mutants and make formal, each of which
-# leaves a record of every build, run, row and proof. Outside CI.
+# simulator, and the records that the last make coverage, make mutants and make
+# formal left beside their results in the build folder (.ci/run leaves all of
+# them). A missing record fails the table. Outside CI.
 .PHONY: cpu-times
 CPU_DIR := $(BUILD_DIR)/cpu
 
@@ -386,10 +387,6 @@ cpu-times:
 	@echo "each test alone in the simulator, log in $(CPU_DIR)/tests.log"
 	@$(MAKE) --no-print-directory -k -j$(JOBS) TEST_DIR=$(CPU_DIR)/test \
 	  $(addprefix $(CPU_DIR)/test/,$(addsuffix .result,$(TEST_ORDER))) > $(CPU_DIR)/tests.log 2>&1 || true
-	@echo "make coverage, make mutants and make formal, logs in $(CPU_DIR)"
-	@$(MAKE) --no-print-directory coverage JOBS=$(JOBS) > $(CPU_DIR)/coverage.log 2>&1 || true
-	@$(MAKE) --no-print-directory mutants JOBS=$(JOBS) > $(CPU_DIR)/mutants.log 2>&1 || true
-	@$(MAKE) --no-print-directory formal JOBS=$(JOBS) > $(CPU_DIR)/formal.log 2>&1 || true
 	@python3 dv/cpu_times.py --build $(BUILD_DIR) --tests $(ALL_TESTS) \
 	  --ci-tests $(filter-out $(TEST_FULL_ONLY),$(TESTS)) $(KNOWN_ISSUES) \
 	  --coverage-tests $(COVERAGE_TESTS) --mutants dv/mutants/mutants.tsv \

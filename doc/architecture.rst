@@ -576,8 +576,9 @@ order).
        212,000-cycle target
    * - FR2 carrier as above at stride 5
      - no target. Both segments of a group need all four units, so a group
-       takes at least 2 x Pb = 1,220 cycles and the carrier at least 63,300.
-       It takes at most 66,500 when no H frame waits behind a Y frame, and
+       takes about 2 x Pb = 1,220 cycles and the carrier about 63,300 with
+       the budgeted Pb, whose own schedule is a little shorter. It takes at
+       most 66,500 when no H frame waits behind a Y frame, and
        the group-segment budget allows up to 72,900. This is above the
        56,250-cycle slot, so full-carrier jobs with channel sets use
        stride 15.

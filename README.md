@@ -112,7 +112,7 @@ Other targets:
 | `make test-verilator` | the test list in Verilator, each bench built once |
 | `make coverage` | line, branch and cover-point coverage of CI's subset of the test list in Verilator, report in `build/coverage/report.txt` |
 | `make coverage-full` | the same for every test of the list |
-| `make cpu-times` | each test of the list alone in the simulator, then `make coverage`, `make mutants` and `make formal`, and a table of the CPU time of every test, coverage build and run, mutant row and proof (test plan, CI and run times) |
+| `make cpu-times` | each test of the list alone in the simulator, and a table of the CPU time of every test, coverage build and run, mutant row and proof, from its own runs and the records of the last `make coverage`, `make mutants` and `make formal` (test plan, CI and run times) |
 
 The simulator, synthesis, layout and equivalence tools, with their versions
 and the steps they run, are described in [tools/README.rst](tools/README.rst).
