@@ -2004,11 +2004,24 @@ runs ``make check``, ``make mutants`` and ``make formal`` in turn, and
 ``make coverage`` beside them. Both sides get every core, so the cores are
 shared twice over and no core idles while one side waits for its last jobs
 or has finished. ``nproc`` gives the core count, which is 2 under ``taskset
--c 0,1``. CI must pass within 120 minutes on 2 cores. It aims at 90 minutes
-there, which leaves room for the tests of later features and for slower
-machines, and at half an hour on 8. On 2 cores every step waits for a core,
-so the run takes about half of the CPU time of all steps, and that total
-should stay near 180 minutes.
+-c 0,1``. CI must pass within 120 minutes on 2 cores and is held to 75
+minutes there, which leaves room for the tests of later features and for
+slower machines. It aims at half an hour on 8 cores. On 2 cores every step
+waits for a core, so the run takes about half of the CPU time of all steps,
+and that total must stay below about 140 minutes.
+
+CI's ``make test`` leaves out the tests of ``TEST_FULL_ONLY`` in
+``dv/tests.mk``, and ``make test-full`` runs every test of the list, in every
+closure and before every release. The tests left out are the random seeds
+beyond the first of each build with and without interference vectors, and
+the carriers that repeat a build and mode that another carrier of the same
+target measures: ``l16_carrier_stride15`` beside ``l16_carrier``, and the
+beamspace carriers of interference vectors and channel sets beside their
+antenna-mode carriers, whose beamspace mode ``top_fr2_carrier_beamspace``
+measures. The FR2 stride-5 carrier with two channel sets, which has no
+target, runs in ``make test-full`` alone. Every unit bench, every directed
+top-level test and one carrier for each throughput target stay in CI.
+Together the seeds were over half of the CPU time of ``make test``.
 
 CI's coverage leaves out the tests of Tests left out of CI's coverage (see
 Coverage), which took most of the CPU time of coverage and added almost
