@@ -1560,7 +1560,7 @@ top_cs_stride_backpressure.seed := 1
 top_cs_stride_backpressure.args := +test=cs_stride_backpressure
 top_cs_stride_backpressure.random :=
 
-KNOWN_ISSUES += top_cs_read_error
+TESTS += top_cs_read_error
 top_cs_read_error.f := dv/tb/tb_fr2.f
 top_cs_read_error.top := tb
 top_cs_read_error.seed := 1
@@ -1637,7 +1637,7 @@ fr1_cs_stride_backpressure.seed := 1
 fr1_cs_stride_backpressure.args := +test=cs_stride_backpressure
 fr1_cs_stride_backpressure.random :=
 
-KNOWN_ISSUES += fr1_cs_read_error
+TESTS += fr1_cs_read_error
 fr1_cs_read_error.f := dv/tb/tb_fr1.f
 fr1_cs_read_error.top := tb
 fr1_cs_read_error.seed := 1
@@ -1714,7 +1714,7 @@ l16_cs_stride_backpressure.seed := 1
 l16_cs_stride_backpressure.args := +test=cs_stride_backpressure
 l16_cs_stride_backpressure.random :=
 
-KNOWN_ISSUES += l16_cs_read_error
+TESTS += l16_cs_read_error
 l16_cs_read_error.f := dv/tb/tb_l16.f
 l16_cs_read_error.top := tb
 l16_cs_read_error.seed := 1

@@ -313,30 +313,54 @@
     run_jobs(4, job, 3);
   endtask
 
-  // A read error on the H segment of the last set of a one-group job. Its whole H stream fits
-  // the H ring, so the next job's H reads start before the error beat returns.
+  // A read error on the last H segment of a one-group job with four sets. The read port takes
+  // no burst from the second descriptor fetch until SQ_HEAD shows that the next job has its
+  // slot, so that the job's H bursts and the next job's first one leave together, a read
+  // latency before the error beat. Both jobs' H bursts fit the H ring and the outstanding limit.
   task automatic test_cs_read_error();
     int qm[MaxUsers] = '{6, 4, 8, 2, 0, 0, 0, 0};
     int users = Users > 8 ? 4 : 2;
+    int sets = 4;
     lup_job_desc first;
     lup_job_desc second;
     lup_plant plant;
     lup_sb_job job;
+    longint unsigned fetches;
+    longint unsigned deadline;
+    longint unsigned released;
+    logic [31:0] head;
     int key;
-    first = make_cs_job(users, 13, 5, 12, 0, qm, (1 << 4) | (1 << 9));
+
+    first = make_cs_job(users, 13, 5, 12, 0, qm, (1 << 3) | (1 << 6) | (1 << 9));
     second = make_cs_job(users, 2, 15, 36, 0, qm, 1 << 1);
     plant = cs_plant(first, 2700);
     plant.build(first, mem_cfg.mem);
     plant = cs_plant(second, 2701);
     plant.build(second, mem_cfg.mem);
     key = job_key(second);
-    mem_cfg.add_error_range(1'b0, first.h_addr(first.basepoints() - 1, 1, 2), VectorBytes);
+    mem_cfg.add_error_range(1'b0, first.h_addr(first.basepoints() - 1, users - 1, sets - 1),
+                            VectorBytes);
+    expect_true(first.sets() == sets, $sformatf("the job has %0d sets", first.sets()));
+
     engine_init(0);
     submit(first, null, job, JobReadError);
     submit(second, plant, job);
-    run_jobs(2, job, 1);
-    $display("%s: next job's first H read in cycle %0d, error beat in %0d", test_name,
-             first_h_read.exists(key) ? first_h_read[key] : 0, read_error_cycle);
+    fetches = desc_ar_count;
+    doorbell();
+    while (desc_ar_count < fetches + 2) @(negedge clk);
+    mem_cfg.stall_reads = 1'b1;
+    deadline = cycle + 20 * longint'(mem_cfg.read_latency);
+    do u_apb.read_ok(RegSqHead, head); while (int'(head[5:0]) != sq_tail && cycle < deadline);
+    expect_true(int'(head[5:0]) == sq_tail,
+                "the next job took no slot while the read port was held");
+    mem_cfg.stall_reads = 1'b0;
+    released = cycle;
+    drain(2);
+    check_idle(job, 1);
+
+    $display("%s: read port released in cycle %0d, next job's first H read in %0d, error in %0d",
+             test_name, released, first_h_read.exists(key) ? first_h_read[key] : 0,
+             read_error_cycle);
     expect_true(mem_cfg.read_errors_sent > 0, "no read error was sent");
     expect_true(read_error_cycle != 0 && first_h_read.exists(key) &&
                 first_h_read[key] < read_error_cycle,
