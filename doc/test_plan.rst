@@ -1071,11 +1071,19 @@ Until the block takes the starts field these tests are known issues in
    * - ``cs_read_error``
      - a read error on an H segment of a later set while the next job
        prefetches
-     - a one-group job of 13 symbols and three sets, whose H data fit the H
-       ring, with an error response on a vector of set 2 at its last
-       basepoint; status 0x02, and the next job (two sets, stride 15) must be
-       seen reading its H data before the error beat and must complete OK
-     - known issue: the present RTL rejects the field with 0x0C
+     - a job of 12 subcarriers and 13 symbols at stride 5 with sets from
+       symbols 3, 6 and 9, and 2 users (4 in the 16-layer build), with an
+       error response on the last vector of its last H segment (set 3, last
+       basepoint). Behind it is a job of two sets at stride 15. The read port
+       takes no burst from the second descriptor fetch until ``SQ_HEAD``
+       shows that the next job has its slot, so the H bursts of both jobs
+       leave together. The H data of the first job and the first H segment
+       of the next fit the H ring together, and the first job's H bursts are
+       fewer than 16. The next job's first H read must come before the error
+       beat, the first job must complete with status 0x02, and the next job
+       must complete OK
+     - passing in every build, with the next job's first H read 244 cycles
+       before the error beat (288 in the 16-layer build)
    * - ``cs_abort``
      - an abort while a set's H frames are in flight
      - 13 sets at stride 5, 96 subcarriers; abort once the read latency and
