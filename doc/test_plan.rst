@@ -993,8 +993,6 @@ matrices from its own set. Unless stated, the plant's channel moves with
 f_max at 5% of the subcarrier spacing. The scoreboard's hard-decision check
 is made on static channels only, because a moving channel detected with few
 sets leaves errors that are those of the estimates and not of the block.
-Until the block takes the starts field these tests are known issues in
-``dv/tests.mk``.
 
 .. list-table::
    :header-rows: 1
@@ -1014,11 +1012,11 @@ Until the block takes the starts field these tests are known issues in
        beamspace mode (``top_cs_carrier_beamspace``). FR1 and 16-layer: 3,276
        subcarriers. Prints the cycles from the doorbell write to the
        completion interrupt and fails above the limit
-     - known issue: the present RTL rejects the field with 0x0C
+     - passing
    * - ``top_cs_carrier_stride5``
      - the FR2 carrier with two sets at stride 5, reported without a target
      - as ``top_cs_carrier`` at stride 5 (``+stride=5``). In the full list only
-     - known issue: the present RTL rejects the field with 0x0C
+     - passing
    * - ``cs_segment_budget``
      - the budgets of a group-segment at stride 5 and of two consecutive
        group-segments at stride 15 (architecture specification, Budgets with
@@ -1034,7 +1032,7 @@ Until the block takes the starts field these tests are known issues in
        group-segments (one per two at stride 15) and 800 cycles. The mean
        spacing of the first LLR writes of group-segments 1 to the last must
        stay within one budget at stride 5 and half of one at stride 15
-     - known issue: the present RTL rejects the field with 0x0C
+     - passing
    * - ``cs_desc_checks``
      - bits 0 and 13 to 15 give 0x0C, before a start at or above S; a start
        at or above S gives 0x0D; the region check covers D sets, with D
@@ -1047,27 +1045,27 @@ Until the block takes the starts field these tests are known issues in
        expected code is also compared with the model's own check of the
        bytes in the ring, and no failing job reads an estimate of any set or
        a received vector or writes an LLR
-     - known issue: the present RTL rejects the field with 0x0C; the reserved-bit cases and byte 0x3A pass
+     - passing
    * - ``cs_short_sets``
      - the last set a single symbol; S = 1
      - back to back: 13 symbols with a set from symbol 12 at stride 15; S =
        1 with the field at zero; S = 2 with a set from symbol 1; S = 5 with
        sets from symbols 2 and 4 at stride 15
-     - known issue: the present RTL rejects the field with 0x0C; the job with the field at zero passes
+     - passing
    * - ``cs_partial_pair``
      - a partial last group at stride 15 served by units 1 and 2
      - after reset, a one-set job of 24 subcarriers at stride 15, whose
        partial group is the second stride-15 group-segment and so takes
        pair 1, then three sets of the same shape, whose group-segments
        alternate between the pairs
-     - known issue: the present RTL rejects the field with 0x0C; the one-set job passes
+     - passing
    * - ``cs_stride_backpressure``
      - back-to-back jobs whose set count and stride differ, under write
        backpressure
      - 13 sets at stride 5, 2 sets at stride 15, one set at stride 5 and 5
        sets at stride 15, with 300-cycle write responses and one ready cycle
        in three dropped
-     - known issue: the present RTL rejects the field with 0x0C; the one-set job passes
+     - passing
    * - ``cs_read_error``
      - a read error on an H segment of a later set while the next job
        prefetches
@@ -1089,19 +1087,19 @@ Until the block takes the starts field these tests are known issues in
      - 13 sets at stride 5, 96 subcarriers; abort once the read latency and
        two frames have passed since the first read of set 1's H data; status
        0x04, ``HALT_CAUSE`` 1, then a restart with a two-set job
-     - known issue: the present RTL rejects the field with 0x0C
+     - passing
    * - ``cs_irc``
      - interference vectors with several sets
      - 4 users and 2 vectors (8 and 4 in the 16-layer build), three sets in
        6 symbols, the interferers moving as the users do
-     - known issue: the present RTL rejects the field with 0x0C
+     - passing
    * - ``cs_rank_deficient``
      - one set rank-deficient beside sets that are not
      - 2 users on one beam with their own Doppler shifts, zero noise
        variance and exact estimates, sets from symbols 0, 1 and 3. Set 0
        holds the channel at symbol 0, where the users are equal, so the
        model must floor pivots, and no more than the set's basepoints
-     - known issue: the present RTL rejects the field with 0x0C; the model floors 6 pivots, one at each of set 0's 6 basepoints, in every build
+     - passing
    * - ``random`` with ``+cs``
      - random jobs with channel sets
      - the starts field is drawn after every other field of a job and only
@@ -1110,7 +1108,7 @@ Until the block takes the starts field these tests are known issues in
        start at or above S (0x0D), and the channel moves with f_max of 0 to
        5% of the spacing. A read error on an estimate falls in any set. Seed
        13 (``top_cs_random``, ``fr1_cs_random``, ``l16_cs_random``)
-     - known issue: the present RTL rejects the field with 0x0C
+     - passing
 
 A one-set job is checked by every other test of the list against the model,
 and the seeds of the random test without ``+cs`` draw exactly the jobs they
@@ -1619,10 +1617,13 @@ Requirements
        modes, FR1 and 16-layer within 212,000
      - ``top_cs_carrier``, ``top_cs_carrier_beamspace``, ``fr1_cs_carrier``,
        ``l16_cs_carrier``
-     - known issue, the field is rejected
+     - passing: 49,310 cycles in either FR2 mode, 197,934 in the FR1 build
+       and 176,967 in the 16-layer build
    * - budgets of a group-segment with 13 sets at both strides
      - ``cs_segment_budget`` in every build
-     - known issue, the field is rejected
+     - passing. Mean cycles per group-segment at stride 15 / 5, against
+       the limits: FR2 310.1 / 611.4 (353 / 706), FR1 264.4 / 522.4 (318 /
+       636), 16-layer 435.6 / 855.0 (498 / 996)
    * - SINR within 0.3 dB of floating point with a set at every symbol, f_max
        at 5% of the spacing, 30 dB, 8 line-of-sight and 8 other sets, both
        strides, every build and mode; the sets raise each set's mean SINR
@@ -1638,7 +1639,7 @@ Requirements
        users). D = 2 gains at least 3.1 dB and D = 4 at least 4.6 dB
    * - starts field checks (0x0C, 0x0D) and ``BUILD`` bit 4
      - ``cs_desc_checks`` in every build
-     - known issue, the field is rejected
+     - passing
    * - a job whose starts field is zero gives the results it gave before
      - every other test, whose plant draws are unchanged for a static
        channel, and the random seeds without ``+cs``
