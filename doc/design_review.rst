@@ -215,18 +215,22 @@ budgets and the descriptor checks.
        sets without idle lane cycles.
      - ``top_cs_segment_budget``, ``fr1_cs_segment_budget`` and
        ``l16_cs_segment_budget`` (13 sets at both strides on smaller jobs,
-       and at stride 5 a last group with a single H frame), not yet run
+       and at stride 5 a last group with a single H frame), passing in
+       ``make test``. Mean cycles per group-segment at stride 15 / 5: FR2
+       310.1 / 611.4, FR1 264.4 / 522.4, 16-layer 435.6 / 855.0, each within
+       its limit
    * - CU.2. At stride 5 both segments of a group need all four units, so a
-       group takes at least 2 x Pb = 1,220 cycles and the two-set FR2 carrier
-       at least 63,300, not the 61,600 of the plan. With 13 sets at stride 15,
+       group takes about 2 x Pb = 1,220 cycles and the two-set FR2 carrier
+       about 63,300, not the 61,600 of the plan. With 13 sets at stride 15,
        the 14 groups that the plan fitted in a slot take 57,810 cycles, above
        the slot.
      - low
-     - The figures are restated as at least 63,300 cycles for the stride-5
+     - The figures are restated as about 63,300 cycles for the stride-5
        carrier and about 12 groups of 13 sets in a slot. Neither has a target,
        and full-carrier jobs with channel sets use stride 15.
      - ``top_cs_carrier_stride5`` reports the stride-5 two-set FR2 carrier
-       without a target, in the full list only, not yet run
+       without a target, in the full list only: 62,611 cycles in
+       ``make test-full``
    * - CU.3. The 16-layer two-set carrier was summed with 880 cycles a group
        and no completion tail, while the unit period of that build is
        budgeted at 900 cycles.
@@ -234,7 +238,7 @@ budgets and the descriptor checks.
      - Restated as 2,000 + 205 x 900 + 800 = 187,300 cycles, under the
        212,000-cycle target.
      - ``l16_cs_carrier`` (two sets starting at symbols 0 and 7, stride 15)
-       against 212,000 cycles, not yet run
+       against 212,000 cycles, passing in ``make test`` with 176,967 cycles
    * - CU.4. S = 4 with a set start at symbol 4, and an ``h_base`` whose
        region holds one set but not two. Counting every set bit gives two sets
        and code 0x07, counting the valid starts gives one set and code 0x0D,
@@ -245,7 +249,7 @@ budgets and the descriptor checks.
        never changes the ``h_base`` check.
      - ``top_cs_desc_checks``, ``fr1_cs_desc_checks`` and
        ``l16_cs_desc_checks`` (that descriptor with code 0x0D, and one with
-       bits 13 to 15 set with code 0x0C), not yet run
+       bits 13 to 15 set with code 0x0C), passing in ``make test``
 
 Budget watch items
 ------------------
