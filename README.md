@@ -266,7 +266,6 @@ bit for bit in every top-level test.
 | Issue | Reason |
 | --- | --- |
 | Gating skips far fewer MACs than the 40% target | The line-of-sight users' beams fall between FFT bins, so each user leaks into every beam with a sidelobe amplitude that falls only as the inverse of the beam distance, and eight users leave almost no beam near the noise level. At a post-equalization SINR near 40 dB, 0.1 dB allows the gated terms about 56 dB less power than the signal, so at most 2.5% of MACs can be gated within that cost, and 40% costs 12 dB (number format specification, Accuracy). |
-| CI on 2 cores is probably above its 120-minute limit | `.ci/run` took 97.6 minutes on 2 cores for release 1.2 as first released. The present sources add 11 tests to `make test` and 11 to CI's coverage, with assertions and a shared top-level test start, and their 2-core run had not finished its coverage side after 97 minutes, when `make test` had just passed. The three top-level coverage builds (about 50 minutes of CPU time, 62% of it the 16-layer bench, whose basepoint array is 297 MB of its 368 MB of C++) and `make test` in the simulator are most of the time. Leaving the benches and the reference model out of line coverage saves only 1.7% of those builds. |
 | Parts of the block are not laid out | The FFT's stage control shared by the 16 lanes and the wiring of the top level between the units have no layout of their own, and `make pnr` was run unit by unit rather than in one call. The whole design is synthesized and timed by `make synth`. |
 | Some branches are not counted | Verilator counts no branch that ends in `return` inside a function, which accounts for 21 of the coverage misses. |
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
@@ -280,10 +279,16 @@ bit for bit in every top-level test.
 | The 16-layer interpolator misses unplaced unit synthesis | `make synth-units` synthesizes `lup_ipu_l16` with -39.8 ps at a product of the weighted differences (-24.0 ps before the channel-set tags), although its layout meets the clock (`tools/README.rst`). |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries, but its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it, so the errors are those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
 | A descriptor dropped at a watchdog expiry has no directed test | The errors table of the interface specification has a completion write error, a watchdog expiry and an abort drop a descriptor that is being fetched or checked, with `SQ_HEAD` left on it. `cpl_error_fetch` (all three builds) and the abort test check this for a descriptor whose fetch is held. No test stops the engine while a descriptor is being checked, and none does so by a watchdog expiry. |
-| The ring address increment has no cycle to spare | The job engine adds the high bits of `SQ_BASE` and `CQ_BASE` over two cycles. The `CTRL.ENABLE` write that must follow a base write takes exactly as long, so a register stage added on the APB side would let a fetch use a half-updated address. Only a simulation assertion (`desc_addr_of_head_a`) would catch it. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants that the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
 | Strong interferers overflow the Cholesky input | The array's Cholesky input clips at 8.0 in its own scale, 9 dB above a nominal user. An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and about a quarter of it stays in the users' estimates: `make study` gives the users of the 8-user builds up to 34 dB below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors. The front end must keep every column, interference vectors included, within 6 dB of the nominal level (number format specification, Strong interferers). |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis gives +1.5 ps at the bias engine's check product, and the whole unit has no layout, so its timing rests on synthesis alone and on the layouts of its parts. |
 | The whole list with coverage counters predates the latest changes | `make coverage-full` ran on the release 1.2 sources as first released. Since then the basepoint unit's Booth encoder moved into its package (proved equal), assertions and comments were added, the read DMA stopped counting EXOKAY as an error, and tests were added. CI's coverage measures the present sources on its subset. In that run `wr_dma_2` and `formal_wr_dma_2` drew a job context from an empty range, a bench fault fixed since, and passed after about 28 minutes each with a context that no descriptor can give. Both pass under coverage on the present sources. |
 | Job cycle counts of the FR2 and FR1 builds are not checked exactly | The specification gives no cycle bound for a single job of these builds, only the carriers' limits, which the carrier tests check. The cycle counts of jobs without interference vectors were compared with release 1.1 by reading the logs. `l16_k0_budget` checks the 16-layer build's budgets (a bound, about 1,150 cycles above the measured count) on such jobs at both strides. |
+| Per-symbol channel updates are not released | The feature passes its tests in every build, but the release closure has not run on it: the read DMAs, lane feeders and job engines were not laid out again (their unit synthesis meets the clock), `make synth`, `make gls` and `make coverage-full` were not run on the present sources, and the ID register still reads release 1.2's 0x4C55_5012. |
+| A Y frame's unit pair is taken from the ready halves | At stride 15 the lane feeder's Y sequencer names the unit pair whose halves are ready with the frame's slot, group and set, rather than being told the pair by the H sequencer. That is right only while no stale half with the same tag sits in the other pair, which a simulation assertion (`one_pair_ready_a`) checks and no proof covers. |
+| The H stream of a small job stops before its ring is full | With many small H segments (one user, 13 sets) the read DMA stops walking H after about 22 staged segments, while the H ring still has room, and the rest follow at the pace of the basepoint units. The segment queues between the read DMA and the lane feeder bound the segments in flight, a limit that the interface and architecture specifications do not state. `cs_read_error` therefore holds the read port to place its error after the next job's first H read. |
+| The two read DMA streams share a set count only through the job context | The H walker counts `sets` and the Y walker reads `set_starts`. A simulation assertion checks that they agree at each job start, and the proofs assume it. |
+| Matrix-port frames restart the watchdog in the 16-layer build | The 16-layer lane feeder reports activity for H frames on its matrix port, and the job engine counts it, while the interface specification counts only frames on the lane path. This predates per-symbol channel updates, and the lane feeder bench leaves those pulses unchecked in that build. Which of the two is right is open. |
+| The 16-layer stride-15 budget of a one-set job is not settled | A 16-layer job with one set at stride 15 takes about 855 cycles a group, against the 848 that the two-group-segment budget of the architecture specification gives for it. The budget test runs 13 sets, and the carrier (`l16_carrier_stride15`, 172,300 cycles) is far within its target. |
+| Mutant row numbers are reused | The mutation script numbers a new round from the highest row left in the table, so round 11 reuses m77, whose earlier row left the table with its line. |
 | Bench edits can change the simulator's random draws | Adding a module-level variable with an initial value to a bench changed the random stimulus of the read DMA bench from its first scenario on, because the simulator's random streams follow the order of such declarations. Stimulus changes of this kind pass silently, so a bench edit is checked by comparing the logs of its tests before and after. |
