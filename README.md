@@ -256,6 +256,35 @@ With each interferer 10 dB above a user's power, which has no target, the
 Cholesky input clips the interferers' diagonals and IRC loses most of its
 gain (number format specification, Strong interferers, and Known issues).
 
+### Per-symbol channel updates
+
+A job gives channel-set starts in the descriptor u16 at 0x38, and BUILD bit 4
+tells software that the block takes them (interface specification, Channel
+sets). A job whose starts field is zero gives the LLRs, statistics and
+completion entries of release 1.2. In every build the read DMA walks H and Y
+segments as two streams, each with its own staging ring, the 8-user builds
+put H frames on the lane path ahead of a waiting Y frame, and stride-15
+group-segments alternate between the unit pairs {0, 3} and {1, 2}.
+
+| Result | Value | Target | Make target |
+| --- | --- | --- | --- |
+| FR2 carrier with two sets (starts at symbols 0 and 7), 8 users at 256-QAM, 13 symbols, stride 15, antenna / beamspace mode, doorbell to completion | 49,310 / 49,310 cycles | 52,000 | `make test` (`top_cs_carrier`), `make test-full` (`top_cs_carrier_beamspace`) |
+| FR1 carrier with two sets, 3,276 subcarriers | 197,934 cycles | 212,000 | `make test` (`fr1_cs_carrier`) |
+| 16-layer carrier with two sets, 16 users | 176,967 cycles | 212,000 | `make test` (`l16_cs_carrier`) |
+| FR2 carrier with two sets at stride 5 | 62,611 cycles | none | `make test-full` (`top_cs_carrier_stride5`) |
+| 16-layer carrier with one set at stride 15, both unit pairs taking turns | 172,300 cycles (release 1.2: 176,968) | 212,000 | `make test-full` (`l16_carrier_stride15`) |
+| Mean cycles per group-segment with 13 sets, stride 15 / stride 5: FR2, FR1, 16-layer | 310.1 / 611.4, 264.4 / 522.4, 435.6 / 855.0 | 353 / 706, 318 / 636, 498 / 996 | `make test` (`top_cs_segment_budget`, `fr1_cs_segment_budget`, `l16_cs_segment_budget`) |
+| Top-level tests of channel sets in every build: carriers, group-segment budgets, descriptor checks, short sets, a partial last group on the pair {1, 2}, set counts and strides changing under write backpressure, a read error on a later set's H while the next job prefetches, an abort with a set's H in flight, interference vectors with sets, a rank-deficient set, a random seed drawing the starts | 36 of 36 pass | all pass | `make test`, `make test-full` |
+| Worst SINR difference to the float detector with a set at every data symbol, f_max at 5% of the subcarrier spacing, 30 dB, 8 line-of-sight / 8 other sets, 8 users at 256-QAM: stride 5 antenna, stride 5 beamspace, stride 15 antenna, stride 15 beamspace | 0.071 / 0.021, 0.091 / 0.044, 0.081 / 0.004, 0.121 / 0.013 dB | 0.3 dB | `make study` |
+| The same with 16 users, stride 5 / stride 15 | 0.128 / 0.028, 0.149 / 0.004 dB | 0.3 dB | `make study` |
+| Least gain of a set's mean SINR with a set at every symbol over one set estimated at symbol 6, stride 5 / 15: 8 users, 16 users | 21.3 / 5.3, 22.1 / 6.6 dB | above 0 | `make study` |
+| Unit synthesis at 2,220 ps of the units whose RTL changed: read DMA (both user counts), job engine (FR2 and 16-layer), lane feeder (both user counts), 8-user interpolator | worst negative slack 0 in each (lane feeder +122.9 / +65.4 ps, interpolator +105.9 ps, job engine +180.5 / +219.4 ps) | 0 ps | `make synth-units` |
+| The same, 16-layer interpolator | -39.8 ps (-24.0 ps before the change, see Known issues) | 0 ps | `make synth-units` (`lup_ipu_l16`) |
+| Layout of both interpolators after the change, routed netlists proved | pass (16-layer setup +24.4 ps) | pass | `make pnr-lup_ipu`, `make pnr-lup_ipu_l16` |
+
+The channel of the study moves within the slot and is held within each
+symbol, so it has no inter-carrier interference (test plan, Plant).
+
 The SINR and gating figures come from the bit-accurate NumPy model of the
 number format (`dv/py/lup_format.py`), which the reference model matches bit
 for bit (`make test`, `model_cross`), and the RTL matches the reference model
