@@ -278,7 +278,7 @@ group-segments alternate between the unit pairs {0, 3} and {1, 2}.
 | Worst SINR difference to the float detector with a set at every data symbol, f_max at 5% of the subcarrier spacing, 30 dB, 8 line-of-sight / 8 other sets, 8 users at 256-QAM: stride 5 antenna, stride 5 beamspace, stride 15 antenna, stride 15 beamspace | 0.071 / 0.021, 0.091 / 0.044, 0.081 / 0.004, 0.121 / 0.013 dB | 0.3 dB | `make study` |
 | The same with 16 users, stride 5 / stride 15 | 0.128 / 0.028, 0.149 / 0.004 dB | 0.3 dB | `make study` |
 | Least gain of a set's mean SINR with a set at every symbol over one set estimated at symbol 6, stride 5 / 15: 8 users, 16 users | 21.3 / 5.3, 22.1 / 6.6 dB | above 0 | `make study` |
-| Unit synthesis at 2,220 ps of the units whose RTL changed: read DMA (both user counts), job engine (FR2 and 16-layer), lane feeder (both user counts), 8-user interpolator | worst negative slack 0 in each (lane feeder +122.9 / +65.4 ps, interpolator +105.9 ps, job engine +180.5 / +219.4 ps) | 0 ps | `make synth-units` |
+| Unit synthesis at 2,220 ps of the units whose RTL changed: read DMA (both user counts), job engine (three builds), lane feeder (both user counts), 8-user interpolator | worst negative slack 0 in each (lane feeder +122.9 / +65.4 ps, interpolator +105.9 ps, FR2 / 16-layer job engine +180.5 / +219.4 ps) | 0 ps | `make synth-units` |
 | The same, 16-layer interpolator | -39.8 ps (-24.0 ps before the change, see Known issues) | 0 ps | `make synth-units` (`lup_ipu_l16`) |
 | Layout of both interpolators after the change, routed netlists proved | pass (16-layer setup +24.4 ps) | pass | `make pnr-lup_ipu`, `make pnr-lup_ipu_l16` |
 
