@@ -283,7 +283,7 @@ group-segments alternate between the unit pairs {0, 3} and {1, 2}.
 | Layout of both interpolators after the change, routed netlists proved | pass (16-layer setup +24.4 ps) | pass | `make pnr-lup_ipu`, `make pnr-lup_ipu_l16` |
 
 The channel of the study moves within the slot and is held within each
-symbol, so it has no inter-carrier interference (test plan, Plant).
+symbol, so it has no inter-carrier interference (test plan, Plant levels).
 
 The SINR and gating figures come from the bit-accurate NumPy model of the
 number format (`dv/py/lup_format.py`), which the reference model matches bit
