@@ -3,43 +3,52 @@ module lup_cover_bind
 #(
   parameter int unsigned NumStats = Bpus + 3
 ) (
-  input logic                          clk_i,
-  input logic                          rst_ni,
-  input logic                          port_rst_ni,
-  input apb_req_t                      apb_req_i,
-  input apb_rsp_t                      apb_rsp_i,
-  input axi_rd_req_t                   axi_rd_req_i,
-  input axi_rd_rsp_t                   axi_rd_rsp_i,
-  input axi_wr_req_t                   axi_wr_req_i,
-  input axi_wr_rsp_t                   axi_wr_rsp_i,
-  input logic                          irq_i,
-  input job_ctx_array_t                job_ctx_i,
-  input job_start_t                    job_start_i,
-  input logic           [   Slots-1:0] kill_i,
-  input logic                          desc_rsp_valid_i,
-  input logic                          desc_rsp_err_i,
-  input logic                          seg_valid_i,
-  input logic                          seg_ready_i,
-  input seg_t                          seg_i,
-  input lane_beat_t                    feeder_lane_i,
-  input mx_beat_t                      mx_i,
-  input bpu_halves_t    [    Bpus-1:0] half_ready_i,
-  input logic                          chunk_valid_i,
-  input logic                          chunk_ready_i,
-  input chunk_t                        chunk_i,
-  input logic                          cpl_req_valid_i,
-  input logic                          cpl_req_ready_i,
-  input cpl_req_t                      cpl_req_i,
-  input logic                          cpl_rsp_valid_i,
-  input logic                          cpl_rsp_err_i,
-  input logic           [   Slots-1:0] rd_busy_i,
-  input logic           [   Slots-1:0] rd_err_i,
-  input logic           [   Slots-1:0] feeder_busy_i,
-  input logic           [   Slots-1:0] bpu_busy_i,
-  input logic           [   Slots-1:0] ipu_busy_i,
-  input logic           [   Slots-1:0] wr_idle_i,
-  input logic           [   Slots-1:0] wr_err_i,
-  input stat_inc_t      [NumStats-1:0] stats_i
+  input logic                               clk_i,
+  input logic                               rst_ni,
+  input logic                               port_rst_ni,
+  input apb_req_t                           apb_req_i,
+  input apb_rsp_t                           apb_rsp_i,
+  input axi_rd_req_t                        axi_rd_req_i,
+  input axi_rd_rsp_t                        axi_rd_rsp_i,
+  input axi_wr_req_t                        axi_wr_req_i,
+  input axi_wr_rsp_t                        axi_wr_rsp_i,
+  input logic                               irq_i,
+  input job_ctx_array_t                     job_ctx_i,
+  input job_start_t                         job_start_i,
+  input logic           [        Slots-1:0] kill_i,
+  input logic                               desc_rsp_valid_i,
+  input logic                               desc_rsp_err_i,
+  input logic                               seg_valid_i,
+  input logic                               seg_ready_i,
+  input seg_t                               seg_i,
+  input lane_beat_t                         feeder_lane_i,
+  input mx_beat_t                           mx_i,
+  input bpu_halves_t    [         Bpus-1:0] half_ready_i,
+  input logic                               chunk_valid_i,
+  input logic                               chunk_ready_i,
+  input chunk_t                             chunk_i,
+  input logic                               cpl_req_valid_i,
+  input logic                               cpl_req_ready_i,
+  input cpl_req_t                           cpl_req_i,
+  input logic                               cpl_rsp_valid_i,
+  input logic                               cpl_rsp_err_i,
+  input logic           [        Slots-1:0] rd_busy_i,
+  input logic           [        Slots-1:0] rd_err_i,
+  input logic           [        Slots-1:0] feeder_busy_i,
+  input logic           [        Slots-1:0] bpu_busy_i,
+  input logic           [        Slots-1:0] ipu_busy_i,
+  input logic           [        Slots-1:0] wr_idle_i,
+  input logic           [        Slots-1:0] wr_err_i,
+  input stat_inc_t      [     NumStats-1:0] stats_i,
+  input logic                               h_want_i,
+  input logic                               y_frame_busy_i,
+  input logic                               y_walk_emits_i,
+  input seg_kind_e                          y_walk_kind_i,
+  input logic           [   StgAddrWidth:0] y_ring_words_i,
+  input logic           [SegBeatsWidth-1:0] y_walk_beats_i,
+  input logic                               h_walk_job_i,
+  input logic           [  HStgAddrWidth:0] h_ring_words_i,
+  input logic           [SegBeatsWidth-1:0] h_walk_beats_i
 );
 
   localparam int unsigned StatFft = 0;
@@ -98,6 +107,13 @@ module lup_cover_bind
   logic [UserCntWidth-1:0] other_vectors;
   assign start_vectors = start_ctx.columns - start_ctx.users;
   assign other_vectors = other_ctx.columns - other_ctx.users;
+
+  // next segment of each walker with too few free words in its ring
+  logic y_ring_full;
+  logic h_ring_full;
+  assign y_ring_full = y_walk_emits_i && y_walk_kind_i == SegY &&
+      y_ring_words_i < (StgAddrWidth + 1)'(y_walk_beats_i);
+  assign h_ring_full = h_walk_job_i && h_ring_words_i < (HStgAddrWidth + 1)'(h_walk_beats_i);
 
   // AXI bursts between address and last response, counted at the ports
   logic ar_fire;
@@ -159,6 +175,21 @@ module lup_cover_bind
     job_start_i.valid && start_vectors != '0 && start_ctx.columns == UserCntWidth'(Users));
   job_irc_change_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     job_start_i.valid && other_ctx.valid && other_vectors != start_vectors);
+
+  // channel sets
+  job_one_set_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_i.valid && start_ctx.sets == (SetWidth + 1)'(1));
+  job_two_sets_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_i.valid && start_ctx.sets == (SetWidth + 1)'(2));
+  job_thirteen_sets_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_i.valid && start_ctx.sets == (SetWidth + 1)'(MaxSymbols));
+  y_frame_partial_pair1_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    y_sof && feeder_lane_i.tag.stride15 && feeder_lane_i.tag.pair &&
+        feeder_lane_i.tag.lane_mask != '1);
+  y_ring_full_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    y_ring_full);
+  h_ring_full_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    h_ring_full);
 
   // modulation of written LLR chunks
   chunk_qpsk_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -310,6 +341,8 @@ module lup_cover_bind
       h_sof && feeder_lane_i.tag.stride15);
     h_frame_while_building_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
       h_sof && (bpu_busy_i != '0));
+    h_frame_behind_y_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      h_want_i && y_frame_busy_i);
     stat_fft_saturation_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
       stats_i[StatFft].valid && stats_i[StatFft].saturations != '0);
     stat_gated_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -365,5 +398,14 @@ bind lup_top lup_cover_bind u_cover (
   .ipu_busy_i      (ipu_busy),
   .wr_idle_i       (wr_idle),
   .wr_err_i        (wr_err),
-  .stats_i         (stats)
+  .stats_i         (stats),
+  .h_want_i        (u_lane_feeder.h_want),
+  .y_frame_busy_i  (u_lane_feeder.seq_frame_busy),
+  .y_walk_emits_i  (u_rd_dma.u_walk.cand_emits),
+  .y_walk_kind_i   (u_rd_dma.u_walk.cand_kind),
+  .y_ring_words_i  (u_rd_dma.u_walk.stg_credit),
+  .y_walk_beats_i  (u_rd_dma.u_walk.cand_beats),
+  .h_walk_job_i    (u_rd_dma.u_hstream.u_hwalk.started_q[u_rd_dma.u_hstream.u_hwalk.cur_slot_q]),
+  .h_ring_words_i  (u_rd_dma.u_hstream.u_hwalk.stg_credit),
+  .h_walk_beats_i  (u_rd_dma.u_hstream.u_hwalk.cand_beats)
 );
