@@ -399,6 +399,8 @@ bind lup_top lup_cover_bind u_cover (
   .wr_idle_i       (wr_idle),
   .wr_err_i        (wr_err),
   .stats_i         (stats),
+  // Unit internals are taken by hierarchical name. The H walker's started bit of its current
+  // slot stands in for its run state, because Verilator cannot name the walker's enum here.
   .h_want_i        (u_lane_feeder.h_want),
   .y_frame_busy_i  (u_lane_feeder.seq_frame_busy),
   .y_walk_emits_i  (u_rd_dma.u_walk.cand_emits),
