@@ -1926,6 +1926,73 @@ ignores, and by random seeds.
      - a job with vectors in antenna mode and, in the 8-user builds, in
        beamspace mode, a job with U + K = Umax, and a job starting while the
        other slot holds a job with another K
+   * - channel sets
+     - a job with one, two and 13 sets, a Y frame of a partial last group at
+       stride 15 served by units 1 and 2, the H ring and the Y ring each
+       without room for the next segment, and, in the 8-user builds, an H
+       frame waiting behind a Y frame
+
+The cover points of channel sets are given below with a test of
+``make coverage`` that hits each in every build and the count of one run of
+that test (cycles in which the condition held). The set counts are taken from
+the job context when a job starts. ``y_frame_partial_pair1_c`` is the first
+beat of a Y frame at stride 15 whose tag names pair 1 and whose lane mask is
+not full. A ring is taken as full when the read DMA's walker of that ring holds
+a job and its next segment needs more words than the ring has free.
+``h_frame_behind_y_c`` holds when the lane feeder's next H frame is loaded and
+its units are idle while a Y frame is on the lane path. The bind reaches the
+walkers and the lane feeder through hierarchical names, because no port
+carries these signals.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 16 16 16
+
+   * - Cover point
+     - Test
+     - FR2
+     - FR1
+     - 16-layer
+   * - ``job_one_set_c``
+     - ``cs_stride_backpressure``
+     - 1
+     - 1
+     - 1
+   * - ``job_two_sets_c``
+     - ``cs_stride_backpressure``
+     - 1
+     - 1
+     - 1
+   * - ``job_thirteen_sets_c``
+     - ``cs_segment_budget``
+     - 2
+     - 2
+     - 2
+   * - ``y_frame_partial_pair1_c``
+     - ``cs_partial_pair``
+     - 5
+     - 5
+     - 5
+   * - ``h_ring_full_c``
+     - ``cs_segment_budget``
+     - 29,318
+     - 25,136
+     - 44,895
+   * - ``y_ring_full_c``
+     - ``cs_segment_budget``
+     - 23,359
+     - 19,930
+     - 32,472
+   * - ``h_frame_behind_y_c``
+     - ``cs_short_sets``
+     - 58
+     - 133
+     - not in the build
+
+A job with one set starts in nearly every other test as well. An H frame
+waited behind a Y frame for a single cycle in ``cs_stride_backpressure`` and
+never in ``cs_segment_budget``, whose group-segments are one symbol long. The
+two-set jobs of ``cs_short_sets`` reach it in both 8-user builds.
 
 Tests left out of CI's coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
