@@ -119,37 +119,39 @@ and the steps they run, are described in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-Release 1.2, which adds interference-rejection combining to every build. The
-ID register reads 0x4C55_5012 (interface specification, Registers). Since
-release 1.2 was first released, the read DMA takes an EXOKAY beat as OKAY, as
-the interface specification says, and the sources have gained assertions and
-tests. Rows that were not measured again say which sources they come from. The first
-table holds the results of the FR2 and FR1 builds and of the checks that
-cover all three builds.
+Release 1.2 added interference-rejection combining to every build, and the
+ID register reads its version, 0x4C55_5012 (interface specification,
+Registers). The present sources add per-symbol channel updates to every
+build, which are not yet released (see Known issues), and the job engine
+now waits for a new ring base to settle before it fetches. Rows that were
+not measured on the present sources say which sources they come from. The
+first table holds the results of the FR2 and FR1 builds and of the checks
+that cover all three builds.
 
 | Result | Value | Target | Make target |
 | --- | --- | --- | --- |
-| FR2 carrier, 792 subcarriers, 8 users at 256-QAM, 13 symbols, stride 5, antenna mode, doorbell to completion | 49,242 cycles | 52,000 | `make test` (`top_fr2_carrier`) |
-| The same in beamspace mode | 49,242 cycles | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
-| FR1 carrier, 3,276 subcarriers | 197,930 cycles | 212,000 | `make test` (`fr1_carrier`) |
+| FR2 carrier, 792 subcarriers, 8 users at 256-QAM, 13 symbols, stride 5, antenna mode, doorbell to completion | 49,243 cycles (release 1.2: 49,242) | 52,000 | `make test` (`top_fr2_carrier`) |
+| The same in beamspace mode | 49,243 cycles (release 1.2: 49,242) | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
+| FR1 carrier, 3,276 subcarriers | 197,929 cycles (release 1.2: 197,930) | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
-| Tests of all three builds, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 207 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing (present sources, in `.ci/run` on 2 cores) | all pass | `make test` |
-| CI's coverage run: its subset of the test list in Verilator, with coverage counters, release 1.2 as first released (the present sources' 2-core run did not finish) | 89 passed, 0 failed | all pass | `make coverage` |
-| Line / branch coverage of the RTL, three builds, in Verilator, CI's subset, release 1.2 as first released | 97.4% / 96.5% (1,405 of 1,443 lines, 1,840 of 1,906 branches) | 90% | `make coverage` |
-| Cover points of the test plan hit, CI's subset, release 1.2 as first released | 151 of 151 | all | `make coverage` |
-| Every test of the list with coverage counters, release 1.2 sources before the later changes listed below: tests, lines / branches, cover points | 183 passed, 0 failed, 97.4% / 96.8% (1,405 of 1,443 lines, 1,845 of 1,906 branches), 151 of 151, in 2 hours 55 minutes on 6 shared cores | 90%, all | `make coverage-full` |
-| Mutants | 60 of 60: 58 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
-| The test list in Verilator without coverage counters, release 1.1 sources | 165 passed, 0 failed (run in two parts: 21 tests whose builds or results a full disk had cut off were run again). Not run whole on the release 1.2 or present sources: a run on 2 cores of a loaded machine built every bench in about an hour, passed the 7 tests it reached and was stopped. It found a write DMA bench fault (a job context drawn from an empty range), now fixed | all pass | `make test-verilator` |
-| Formal proofs | 46 passed (33 unbounded, 2 bounded, 11 covers) | all pass | `make formal` |
-| Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order, measured on the present sources | 0 / 0 ps (worst slack +43.6 / +33.4 ps; total negative slack 0 / 0 ps; 2,638,211 / 2,374,852 cells, 457,461.9 / 411,288.4 um2). On the release 1.2 sources FR1 missed by 4.2 ps (see Known issues) | 0 ps | `make synth` |
+| Tests of CI's list in all three builds, among them the first constrained-random seed of each build with and without interference vectors, and one of each build drawing channel-set starts | 220 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing (present sources, in `.ci/run` on 2 cores) | all pass | `make test` |
+| Every test of the list, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 252 passed, 0 failed, and the known issue failing (present sources, 6 cores) | all pass | `make test-full` |
+| CI's coverage run: its subset of the test list in Verilator, with coverage counters | 130 passed, 0 failed (present sources, in `.ci/run` on 2 cores) | all pass | `make coverage` |
+| Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 96.5% (1,442 of 1,470 lines, 1,928 of 1,998 branches) | 90% | `make coverage` |
+| Cover points of the test plan hit, CI's subset | 164 of 164 | all | `make coverage` |
+| Every test of the list with coverage counters, release 1.2 sources before the later changes: tests, lines / branches, cover points | 183 passed, 0 failed, 97.4% / 96.8% (1,405 of 1,443 lines, 1,845 of 1,906 branches), 151 of 151, in 2 hours 55 minutes on 6 shared cores. Not run on the present sources | 90%, all | `make coverage-full` |
+| Mutants | 74 of 74: 72 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
+| The test list in Verilator without coverage counters, release 1.1 sources | 165 passed, 0 failed (run in two parts: 21 tests whose builds or results a full disk had cut off were run again). Not run whole since. The tests of CI's coverage run in Verilator in `make coverage` | all pass | `make test-verilator` |
+| Formal proofs | 56 passed (41 unbounded, 2 bounded, 13 covers) | all pass | `make formal` |
+| Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order, measured on the sources before per-symbol channel updates (not run on the present sources) | 0 / 0 ps (worst slack +43.6 / +33.4 ps; total negative slack 0 / 0 ps; 2,638,211 / 2,374,852 cells, 457,461.9 / 411,288.4 um2). On the release 1.2 sources FR1 missed by 4.2 ps (see Known issues) | 0 ps | `make synth` |
 | The same with the second draw of the cells' order, release 1.2 sources (not run on the present sources) | 0 / 0 ps (worst slack +62.5 / +83.2 ps; 2,652,010 cells and 458,631.3 um2 in FR2) | 0 ps | `make synth SYN_SEED=1` |
-| FR2 netlist of the default draw, measured on the present sources: `top_e2e_small` and control outputs known after reset | passed, 3,470 cycles as in RTL (on the release 1.2 sources the same with the netlists of both draws) | pass | `make gls` (release 1.2 also `make gls SYN_SEED=1`) |
-| Layout of every unit at 2,220 ps: setup and hold slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | all 11 pass (table below) | pass | `make pnr-UNIT` for each unit |
+| FR2 netlist of the default draw, measured on the sources before per-symbol channel updates (not run on the present sources): `top_e2e_small` and control outputs known after reset | passed, 3,470 cycles as in RTL (on the release 1.2 sources the same with the netlists of both draws) | pass | `make gls` (release 1.2 also `make gls SYN_SEED=1`) |
+| Layout of every unit at 2,220 ps: setup and hold slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | all 11 pass (table below). The read DMA, lane feeder and job engine changed with per-symbol channel updates and were not laid out again | pass | `make pnr-UNIT` for each unit |
 | Worst SINR difference to the float detector, 8 line-of-sight and 8 other sets, 30 dB, 8 users at 256-QAM, stride 5, antenna / beamspace mode | 0.157 / 0.238 dB | 0.3 dB | `make study` |
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
 | The same: least share of complex MACs gated | 0.2% | 40% (missed) | `make study` |
-| CI, `.ci/run` on a clean clone with an empty HOME | present sources on 2 cores (`taskset -c 0,1`): not finished when the work stopped. `make test` passed after 97 minutes, with the coverage builds beside it, and `make mutants` passed after it. At 106 minutes the coverage side had passed 56 of its 100 runs, so the whole run will probably end near or above 120 minutes. Release 1.2 as first released: 97.6 minutes of wall time and 194 minutes of CPU time on 2 cores, every step passing. Not measured on 8 cores on either | 120 minutes on 2 (aim 90), half an hour on 8 (aim) | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | present sources: 58.8 minutes on 2 cores (`taskset -c 0,1`), every step passing, with about 114 minutes of CPU time in the recorded steps. The machine was idle for the first 41 minutes, and its other six cores then ran `make test-full` and single tests. 19.1 minutes on all 8 cores, on the sources before the last test and cover point changes, with two other jobs on the machine. Release 1.2 as first released: 97.6 minutes on 2 cores | 75 minutes on 2 (limit 120), half an hour on 8 (aim) | `.ci/run` |
 
 The whole block is far past what the layout flow takes in one piece, so it
 is laid out unit by unit from one configuration (`pnr/common.mk`) and one
@@ -303,7 +305,7 @@ bit for bit in every top-level test.
 | The 16-layer basepoint unit is laid out only as its parts | The basepoint unit (1.8 million cells) is past one layout on this machine, so its PEs, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. |
 | A completion entry error at an odd ring entry of the 16-layer build has no directed test | The memory model now answers a write with an error by the bytes its strobes enable, so an error can hit either 32-byte entry of a 64-byte beat, and seeds 7 and 8 of the 16-layer random test inject such errors at any entry. The directed completion error tests still place the error at entry 0. |
 | One cover point of the 16-layer build is hit in a single cycle | `l16_reset_bursts` hits `reset_write_open_c` in one cycle, so a small change of the write DMA's timing could lose it, and coverage would then fail. |
-| The FR1 build's whole-build slack rests on the draw of the cells' order | On the release 1.2 sources, `make synth` gave the FR1 build -4.2 ps (total -27.7 ps) at the default draw, at an entry (`a_o`) of an off-diagonal PE of the 8-user basepoint unit, fed by its select copy (`scale_q`), the endpoint closest to the clock in that unit's own synthesis, and the second draw (`make synth SYN_SEED=1`) met the clock. Measured on the present sources, whose only change of logic is the read DMA's read error, the default draw meets the clock with +33.4 ps at the equalizer's products, and that entry has +195.7 ps. The unit's RTL was not changed for it, so the margin is that of a draw, and a later change of the sources can lose it again. |
+| The FR1 build's whole-build slack rests on the draw of the cells' order | On the release 1.2 sources, `make synth` gave the FR1 build -4.2 ps (total -27.7 ps) at the default draw, at an entry (`a_o`) of an off-diagonal PE of the 8-user basepoint unit, fed by its select copy (`scale_q`), the endpoint closest to the clock in that unit's own synthesis, and the second draw (`make synth SYN_SEED=1`) met the clock. Measured on the sources after it, whose only change of logic was the read DMA's read error, the default draw meets the clock with +33.4 ps at the equalizer's products, and that entry has +195.7 ps. The unit's RTL was not changed for it, so the margin is that of a draw, and a later change of the sources can lose it again. |
 | Thin timing margins after layout | The LLR unit (+2.3 ps) meets hold at the fast corner by little after layout. The 16-layer interpolator meets setup at the slow corner by +24.4 ps, on the path from a basepoint unit's `row_valid` input to the half state. |
 | The 16-layer interpolator misses unplaced unit synthesis | `make synth-units` synthesizes `lup_ipu_l16` with -39.8 ps at a product of the weighted differences (-24.0 ps before the channel-set tags), although its layout meets the clock (`tools/README.rst`). |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries, but its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it, so the errors are those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
