@@ -2270,114 +2270,2265 @@ machine, pointed both ways again: default threads against one thread took
 ``top_fr2_random_1`` and 25 / 19 s for ``l16_e2e_small``, with the same
 logs.
 
-Estimate on 2 cores
-~~~~~~~~~~~~~~~~~~~
+Measured runs
+~~~~~~~~~~~~~
 
-A 2-core CI run of the release before the coverage subset gives the share of
-the checks beside coverage. In wall time, lint and synthesis lint took 4.5
-minutes, ``make test`` 77 minutes (16-layer tests 38, FR2 22, FR1 15, the
-rest 2), ``make mutants`` 287 s and ``make formal`` 15 minutes. A stream
-beside coverage gets about 0.8 of a core, so ``make test`` took about 60
-minutes of CPU time, of which the batch saves the compilations of all but one
-test of each bench and options. The coverage rows below come from a
-``make coverage-full`` run of the sources before interference-rejection
-combining: the run time of every test from ``/usr/bin/time``, and the builds
-of the formal property wrappers one bench at a time. The machine was shared
-(load average 20 to 45 on 8 cores), so they are upper bounds.
+``.ci/run`` of the present sources on a clean clone with an empty HOME
+under ``taskset -c 0,1`` passed every step in 58.8 minutes of wall time.
+The machine was idle for its first 41 minutes, and its other six cores then
+ran ``make test-full`` and the single tests of ``make cpu-times``. The
+recorded steps took about 114 minutes of CPU time: ``make test`` 32.8
+(220 passed, 0 failed, the known issue ``top_irc_stride_backpressure``
+failing), the coverage builds 42.0 and runs 24.3 (130 tests, 98.1% of the
+lines and 96.5% of the branches, 164 of 164 cover points), ``make formal``
+10.4 (56 passed) and ``make mutants`` 4.2 (74 rows, 72 killed, m31 proved
+equivalent, m41 waived). Lint and synthesis lint keep no record and took
+about 4.5 minutes of wall time. Coverage was the last step to end.
+
+On all 8 cores, ``.ci/run`` of the sources before the last changes of the
+read error test, the cover points and the documents passed in 19.1 minutes,
+with two other jobs on the machine.
+
+Before the change of the test list, a 2-core run of release 1.2 as first
+released took 97.6 minutes. With the test list split and the package fields
+of channel sets, but before their RTL and tests, a 2-core run took 46.3
+minutes with the other cores busy (it failed a lane feeder bench fault, since
+fixed, which cut four short tests and eight mutant rows).
+
+CPU time of each check
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make cpu-times`` runs every test of the list alone in the simulator, and
+prints the CPU time (user and system) of each test as the table below,
+together with that of every coverage build and run, mutant row and proof from
+the records that the last ``make coverage``, ``make mutants`` and ``make
+formal`` left beside their results. A test run alone compiles its bench
+itself, while ``make test`` compiles each bench once for all of its tests, so
+each simulator row holds a compilation of a few seconds that CI pays once a
+bench. "In CI" says whether ``.ci/run`` runs it. The table was taken on the
+clone of the 2-core run above, with the tests alone run six at a time under
+``taskset -c 2-7``. In CI's share, the simulator's tests took 41.2 minutes of
+CPU time run alone (32.8 in the batch of the 2-core run), the coverage builds
+42.0, the coverage runs 24.3, the mutant rows and their baselines 4.2 and the
+proofs 10.4, 122.1 minutes in all. The tests that only ``make test-full`` runs
+add 29.4 minutes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 16 16 16
 
-   * - Part
-     - ``make coverage``
-     - ``make coverage-full``
-     - Basis
-   * - lint and synthesis lint
-     - 4
-     - 
-     - measured
-   * - ``make test``
-     - 50
-     - 
-     - from the 2-core run
-   * - ``make mutants`` (41 rows)
-     - 4
-     - 
-     - 287 s in the 2-core run
-   * - ``make formal`` (43 proofs)
-     - 12
-     - 
-     - 15 minutes in the 2-core run
-   * - coverage, run-time library and the three top-level builds
-     - 47
-     - 47
-     - FR2 measured, 16-layer twice FR2's C++
-   * - coverage, unit and formal benches
-     - about 3 (5 benches)
-     - about 29 (33 benches)
-     - 15 of the 33 builds measured
-   * - coverage runs, full carriers
-     - 0
-     - 13
-     - measured
-   * - coverage runs, random seeds
-     - 19 (6 seeds)
-     - 71 (28 seeds)
-     - measured
-   * - coverage runs, other top-level tests
-     - 10
-     - 10
-     - measured
-   * - coverage runs, unit benches and formal wrappers
-     - 0
-     - 3
-     - measured
-   * - total
-     - 149
-     - 
-     - 
+   * - Step
+     - Run
+     - CPU seconds
+     - In CI
+   * - simulator
+     - ``l16_random_2``
+     - 141.3
+     - no
+   * - simulator
+     - ``l16_random_1``
+     - 121.4
+     - yes
+   * - simulator
+     - ``l16_random_7``
+     - 117.6
+     - no
+   * - simulator
+     - ``l16_random_4``
+     - 116.6
+     - no
+   * - simulator
+     - ``l16_random_3``
+     - 106.9
+     - no
+   * - simulator
+     - ``l16_random_8``
+     - 104.8
+     - no
+   * - simulator
+     - ``l16_carrier_stride15``
+     - 92.6
+     - no
+   * - simulator
+     - ``l16_irc_carrier``
+     - 91.5
+     - yes
+   * - simulator
+     - ``l16_carrier``
+     - 89.1
+     - yes
+   * - simulator
+     - ``l16_cs_carrier``
+     - 88.5
+     - yes
+   * - simulator
+     - ``l16_random_9``
+     - 86.6
+     - yes
+   * - simulator
+     - ``l16_cs_random``
+     - 84.8
+     - yes
+   * - simulator
+     - ``l16_random_10``
+     - 82.4
+     - no
+   * - simulator
+     - ``l16_random_6``
+     - 80.3
+     - no
+   * - simulator
+     - ``l16_random_5``
+     - 77.3
+     - no
+   * - simulator
+     - ``top_fr2_random_3``
+     - 54.8
+     - no
+   * - simulator
+     - ``top_fr2_random_11``
+     - 50.6
+     - yes
+   * - simulator
+     - ``top_fr2_random_6``
+     - 50.0
+     - no
+   * - simulator
+     - ``fr1_random_3``
+     - 49.9
+     - no
+   * - simulator
+     - ``top_fr2_random_1``
+     - 48.5
+     - yes
+   * - simulator
+     - ``fr1_irc_carrier``
+     - 48.2
+     - yes
+   * - simulator
+     - ``top_fr2_random_4``
+     - 47.3
+     - no
+   * - simulator
+     - ``l16_cs_segment_budget``
+     - 46.9
+     - yes
+   * - simulator
+     - ``top_fr2_random_5``
+     - 46.0
+     - no
+   * - simulator
+     - ``top_fr2_random_2``
+     - 45.8
+     - no
+   * - simulator
+     - ``fr1_carrier``
+     - 45.3
+     - yes
+   * - simulator
+     - ``top_fr2_random_10``
+     - 44.9
+     - no
+   * - simulator
+     - ``fr1_cs_carrier``
+     - 42.9
+     - yes
+   * - simulator
+     - ``fr1_random_2``
+     - 42.4
+     - no
+   * - simulator
+     - ``fr1_random_4``
+     - 41.9
+     - no
+   * - simulator
+     - ``top_fr2_random_7``
+     - 41.3
+     - no
+   * - simulator
+     - ``top_fr2_random_8``
+     - 40.3
+     - no
+   * - simulator
+     - ``fr1_random_5``
+     - 40.1
+     - no
+   * - simulator
+     - ``fr1_random_1``
+     - 39.4
+     - yes
+   * - simulator
+     - ``fr1_random_8``
+     - 37.6
+     - no
+   * - simulator
+     - ``fr1_random_11``
+     - 37.5
+     - yes
+   * - simulator
+     - ``l16_read_write_errors``
+     - 37.4
+     - yes
+   * - simulator
+     - ``fr1_random_7``
+     - 36.9
+     - no
+   * - simulator
+     - ``l16_cs_stride_backpressure``
+     - 33.5
+     - yes
+   * - simulator
+     - ``top_fr2_random_12``
+     - 31.5
+     - no
+   * - simulator
+     - ``l16_reset_traffic``
+     - 30.7
+     - yes
+   * - simulator
+     - ``top_fr2_carrier``
+     - 30.1
+     - yes
+   * - simulator
+     - ``l16_desc_errors``
+     - 27.7
+     - yes
+   * - simulator
+     - ``l16_users``
+     - 27.7
+     - yes
+   * - simulator
+     - ``top_fr2_random_9``
+     - 27.5
+     - no
+   * - simulator
+     - ``top_cs_random``
+     - 27.5
+     - yes
+   * - simulator
+     - ``fr1_random_6``
+     - 27.4
+     - no
+   * - simulator
+     - ``fr1_random_10``
+     - 27.2
+     - no
+   * - simulator
+     - ``top_cs_carrier``
+     - 25.4
+     - yes
+   * - simulator
+     - ``top_irc_carrier``
+     - 25.3
+     - yes
+   * - simulator
+     - ``fr1_random_12``
+     - 24.6
+     - no
+   * - simulator
+     - ``top_cs_carrier_stride5``
+     - 24.2
+     - no
+   * - simulator
+     - ``top_irc_carrier_beamspace``
+     - 23.6
+     - no
+   * - simulator
+     - ``l16_ring_4k``
+     - 23.6
+     - yes
+   * - simulator
+     - ``top_cs_carrier_beamspace``
+     - 23.4
+     - no
+   * - simulator
+     - ``l16_cs_short_sets``
+     - 23.0
+     - yes
+   * - simulator
+     - ``top_fr2_carrier_beamspace``
+     - 22.9
+     - yes
+   * - simulator
+     - ``l16_cpl_backpressure``
+     - 22.3
+     - yes
+   * - simulator
+     - ``l16_irc_limits``
+     - 21.0
+     - yes
+   * - simulator
+     - ``l16_cs_desc_checks``
+     - 21.0
+     - yes
+   * - simulator
+     - ``l16_abort``
+     - 20.8
+     - yes
+   * - simulator
+     - ``fr1_cs_random``
+     - 20.6
+     - yes
+   * - simulator
+     - ``l16_wr_backpressure_stride``
+     - 20.5
+     - yes
+   * - simulator
+     - ``l16_cs_abort``
+     - 19.5
+     - yes
+   * - simulator
+     - ``l16_cs_irc``
+     - 19.3
+     - yes
+   * - simulator
+     - ``l16_wdog``
+     - 19.2
+     - yes
+   * - simulator
+     - ``l16_e2e_all_users``
+     - 18.7
+     - yes
+   * - simulator
+     - ``l16_irc_desc_checks``
+     - 17.9
+     - yes
+   * - simulator
+     - ``l16_k0_budget``
+     - 17.7
+     - yes
+   * - simulator
+     - ``fr1_random_9``
+     - 17.2
+     - no
+   * - simulator
+     - ``l16_cs_rank_deficient``
+     - 16.9
+     - yes
+   * - simulator
+     - ``l16_read_error``
+     - 16.8
+     - yes
+   * - simulator
+     - ``l16_irc_llr_saturations``
+     - 16.3
+     - yes
+   * - simulator
+     - ``l16_reset_bursts``
+     - 15.4
+     - yes
+   * - simulator
+     - ``l16_irc_stride_backpressure``
+     - 15.4
+     - yes
+   * - simulator
+     - ``l16_gating``
+     - 15.3
+     - yes
+   * - simulator
+     - ``l16_ring_base_enable``
+     - 14.9
+     - yes
+   * - simulator
+     - ``top_cq_full``
+     - 14.8
+     - yes
+   * - simulator
+     - ``l16_cs_partial_pair``
+     - 14.4
+     - yes
+   * - simulator
+     - ``fr1_cs_stride_backpressure``
+     - 14.3
+     - yes
+   * - simulator
+     - ``l16_irc_read_error``
+     - 14.1
+     - yes
+   * - simulator
+     - ``l16_rank_deficient``
+     - 14.0
+     - yes
+   * - simulator
+     - ``fr1_cs_segment_budget``
+     - 14.0
+     - yes
+   * - simulator
+     - ``l16_regs``
+     - 13.2
+     - yes
+   * - simulator
+     - ``l16_read_exokay``
+     - 12.9
+     - yes
+   * - simulator
+     - ``l16_e2e_small``
+     - 12.8
+     - yes
+   * - simulator
+     - ``top_cs_stride_backpressure``
+     - 12.7
+     - yes
+   * - simulator
+     - ``top_cs_segment_budget``
+     - 12.6
+     - yes
+   * - simulator
+     - ``l16_cpl_error_fetch``
+     - 12.0
+     - yes
+   * - simulator
+     - ``top_regs_running``
+     - 11.7
+     - yes
+   * - simulator
+     - ``l16_cs_read_error``
+     - 11.5
+     - yes
+   * - simulator
+     - ``l16_one_rb``
+     - 11.4
+     - yes
+   * - simulator
+     - ``l16_abort_idle``
+     - 11.3
+     - yes
+   * - simulator
+     - ``top_reset_sweep``
+     - 11.3
+     - yes
+   * - simulator
+     - ``l16_irc_rank_deficient``
+     - 11.3
+     - yes
+   * - simulator
+     - ``top_read_error``
+     - 11.0
+     - yes
+   * - simulator
+     - ``l16_irc_statistics``
+     - 10.7
+     - yes
+   * - simulator
+     - ``top_stride15_idle``
+     - 10.4
+     - yes
+   * - simulator
+     - ``top_irc_limits``
+     - 10.3
+     - yes
+   * - simulator
+     - ``fr1_reset_sweep``
+     - 10.3
+     - yes
+   * - simulator
+     - ``top_ring_full``
+     - 9.9
+     - yes
+   * - simulator
+     - ``top_wdog_stall``
+     - 9.9
+     - yes
+   * - simulator
+     - ``top_two_jobs``
+     - 9.9
+     - yes
+   * - simulator
+     - ``top_cs_short_sets``
+     - 9.7
+     - yes
+   * - simulator
+     - ``top_read_exokay``
+     - 9.7
+     - yes
+   * - simulator
+     - ``top_cs_irc``
+     - 9.7
+     - yes
+   * - simulator
+     - ``fr1_ring_full``
+     - 9.5
+     - yes
+   * - simulator
+     - ``top_write_error``
+     - 8.8
+     - yes
+   * - simulator
+     - ``top_e2e_small``
+     - 8.8
+     - yes
+   * - simulator
+     - ``fr1_irc_limits``
+     - 8.8
+     - yes
+   * - simulator
+     - ``top_reset_traffic``
+     - 8.7
+     - yes
+   * - simulator
+     - ``top_desc_errors``
+     - 8.6
+     - yes
+   * - simulator
+     - ``top_cs_rank_deficient``
+     - 8.6
+     - yes
+   * - simulator
+     - ``top_irc_stride_backpressure``
+     - 8.4
+     - yes
+   * - simulator
+     - ``top_read_error_prefetch``
+     - 8.1
+     - yes
+   * - simulator
+     - ``fr1_cs_short_sets``
+     - 8.0
+     - yes
+   * - simulator
+     - ``top_cs_desc_checks``
+     - 7.9
+     - yes
+   * - simulator
+     - ``top_rank_deficient``
+     - 7.8
+     - yes
+   * - simulator
+     - ``fr1_cs_rank_deficient``
+     - 7.8
+     - yes
+   * - simulator
+     - ``fr1_regs_running``
+     - 7.7
+     - yes
+   * - simulator
+     - ``top_ring_base_enable``
+     - 7.7
+     - yes
+   * - simulator
+     - ``top_wdog_limits``
+     - 7.5
+     - yes
+   * - simulator
+     - ``top_abort_cpl``
+     - 7.5
+     - yes
+   * - simulator
+     - ``top_overlap_halves``
+     - 7.5
+     - yes
+   * - simulator
+     - ``fr1_cs_partial_pair``
+     - 7.5
+     - yes
+   * - simulator
+     - ``top_irc_read_error``
+     - 7.5
+     - yes
+   * - simulator
+     - ``top_irc_statistics``
+     - 7.5
+     - yes
+   * - simulator
+     - ``fr1_ring_base_enable``
+     - 7.4
+     - yes
+   * - simulator
+     - ``top_desc_bounds``
+     - 7.4
+     - yes
+   * - simulator
+     - ``fr1_desc_errors``
+     - 7.3
+     - yes
+   * - simulator
+     - ``top_irc_desc_checks``
+     - 7.3
+     - yes
+   * - simulator
+     - ``top_cs_abort``
+     - 7.2
+     - yes
+   * - simulator
+     - ``top_irc_llr_saturations``
+     - 7.1
+     - yes
+   * - simulator
+     - ``top_abort``
+     - 7.1
+     - yes
+   * - simulator
+     - ``top_cpl_backpressure``
+     - 7.1
+     - yes
+   * - simulator
+     - ``top_stride_backpressure``
+     - 7.1
+     - yes
+   * - simulator
+     - ``fr1_abort_cpl``
+     - 7.0
+     - yes
+   * - simulator
+     - ``top_cs_partial_pair``
+     - 7.0
+     - yes
+   * - simulator
+     - ``fr1_cs_irc``
+     - 7.0
+     - yes
+   * - simulator
+     - ``fr1_cs_desc_checks``
+     - 7.0
+     - yes
+   * - simulator
+     - ``top_beamspace_small``
+     - 6.9
+     - yes
+   * - simulator
+     - ``top_cs_read_error``
+     - 6.8
+     - yes
+   * - simulator
+     - ``fr1_stride_backpressure``
+     - 6.8
+     - yes
+   * - simulator
+     - ``fr1_irc_desc_checks``
+     - 6.7
+     - yes
+   * - simulator
+     - ``top_gating``
+     - 6.5
+     - yes
+   * - simulator
+     - ``top_desc_read_error``
+     - 6.5
+     - yes
+   * - simulator
+     - ``top_cpl_write_error``
+     - 6.5
+     - yes
+   * - simulator
+     - ``top_llr_overlap_jobs``
+     - 6.4
+     - yes
+   * - simulator
+     - ``fr1_irc_stride_backpressure``
+     - 6.3
+     - yes
+   * - simulator
+     - ``fr1_cpl_backpressure``
+     - 6.2
+     - yes
+   * - simulator
+     - ``fr1_desc_bounds``
+     - 6.2
+     - yes
+   * - simulator
+     - ``top_fft_full_scale``
+     - 6.2
+     - yes
+   * - simulator
+     - ``fr1_wdog_limits``
+     - 6.2
+     - yes
+   * - simulator
+     - ``fr1_irc_read_error``
+     - 6.2
+     - yes
+   * - simulator
+     - ``top_write_error_all``
+     - 6.1
+     - yes
+   * - simulator
+     - ``fr1_cs_read_error``
+     - 6.0
+     - yes
+   * - simulator
+     - ``fr1_e2e_small``
+     - 6.0
+     - yes
+   * - simulator
+     - ``fr1_gating``
+     - 6.0
+     - yes
+   * - simulator
+     - ``fr1_overlap_halves``
+     - 5.9
+     - yes
+   * - simulator
+     - ``fr1_desc_read_error``
+     - 5.9
+     - yes
+   * - simulator
+     - ``fr1_irc_rank_deficient``
+     - 5.8
+     - yes
+   * - simulator
+     - ``fr1_irc_statistics``
+     - 5.7
+     - yes
+   * - simulator
+     - ``fr1_cpl_write_error``
+     - 5.7
+     - yes
+   * - simulator
+     - ``fr1_cs_abort``
+     - 5.7
+     - yes
+   * - simulator
+     - ``top_abort_idle``
+     - 5.5
+     - yes
+   * - simulator
+     - ``top_cpl_error_fetch``
+     - 5.4
+     - yes
+   * - simulator
+     - ``fr1_stride15_idle``
+     - 5.1
+     - yes
+   * - simulator
+     - ``top_one_rb``
+     - 5.0
+     - yes
+   * - simulator
+     - ``fr1_abort_idle``
+     - 4.9
+     - yes
+   * - simulator
+     - ``bpu_l16``
+     - 4.9
+     - yes
+   * - simulator
+     - ``fr1_w1c_race``
+     - 4.9
+     - yes
+   * - simulator
+     - ``top_irc_rank_deficient``
+     - 4.6
+     - yes
+   * - simulator
+     - ``top_w1c_race``
+     - 4.4
+     - yes
+   * - simulator
+     - ``fr1_cpl_error_fetch``
+     - 4.2
+     - yes
+   * - simulator
+     - ``eq_1``
+     - 3.9
+     - yes
+   * - simulator
+     - ``eq_2``
+     - 3.9
+     - yes
+   * - simulator
+     - ``fr1_one_rb``
+     - 3.7
+     - yes
+   * - simulator
+     - ``eq_l16``
+     - 2.7
+     - yes
+   * - simulator
+     - ``top_regs``
+     - 2.0
+     - yes
+   * - simulator
+     - ``fr1_regs``
+     - 1.7
+     - yes
+   * - simulator
+     - ``bpu_1``
+     - 1.6
+     - yes
+   * - simulator
+     - ``fft_1``
+     - 1.5
+     - yes
+   * - simulator
+     - ``lane_feeder_l16_2``
+     - 1.5
+     - yes
+   * - simulator
+     - ``ipu_l16``
+     - 1.4
+     - yes
+   * - simulator
+     - ``ipu_1``
+     - 1.4
+     - yes
+   * - simulator
+     - ``formal_lane_feeder_hring_l16_2``
+     - 1.3
+     - yes
+   * - simulator
+     - ``lane_feeder_2``
+     - 1.2
+     - yes
+   * - simulator
+     - ``formal_wr_dma_1``
+     - 1.0
+     - yes
+   * - simulator
+     - ``formal_lane_feeder_2``
+     - 1.0
+     - yes
+   * - simulator
+     - ``formal_lane_feeder_1``
+     - 1.0
+     - yes
+   * - simulator
+     - ``wr_dma_l16``
+     - 1.0
+     - yes
+   * - simulator
+     - ``wr_dma_l16_2``
+     - 1.0
+     - yes
+   * - simulator
+     - ``formal_rd_dma_l16_2``
+     - 0.9
+     - yes
+   * - simulator
+     - ``formal_lane_feeder_hseq8``
+     - 0.9
+     - yes
+   * - simulator
+     - ``formal_llr_queue_l16_1``
+     - 0.9
+     - yes
+   * - simulator
+     - ``formal_rd_dma_l16_1``
+     - 0.9
+     - yes
+   * - simulator
+     - ``formal_lane_feeder_hring_l16_1``
+     - 0.9
+     - yes
+   * - simulator
+     - ``ipu_2``
+     - 0.9
+     - yes
+   * - simulator
+     - ``job_engine_l16``
+     - 0.9
+     - yes
+   * - simulator
+     - ``formal_lane_feeder_hseq``
+     - 0.9
+     - yes
+   * - simulator
+     - ``lane_feeder_l16_1``
+     - 0.9
+     - yes
+   * - simulator
+     - ``formal_lane_feeder_hring_2``
+     - 0.9
+     - yes
+   * - simulator
+     - ``lane_feeder_1``
+     - 0.9
+     - yes
+   * - simulator
+     - ``formal_lane_feeder_hring_1``
+     - 0.9
+     - yes
+   * - simulator
+     - ``formal_rd_dma_2``
+     - 0.9
+     - yes
+   * - simulator
+     - ``formal_rd_dma_1``
+     - 0.8
+     - yes
+   * - simulator
+     - ``formal_llr_queue_l16_2``
+     - 0.8
+     - yes
+   * - simulator
+     - ``formal_llr_queue_1``
+     - 0.8
+     - yes
+   * - simulator
+     - ``formal_job_engine_1``
+     - 0.8
+     - yes
+   * - simulator
+     - ``llr_l16_2``
+     - 0.7
+     - yes
+   * - simulator
+     - ``job_engine_2``
+     - 0.7
+     - yes
+   * - simulator
+     - ``llr_l16``
+     - 0.7
+     - yes
+   * - simulator
+     - ``formal_wr_dma_2``
+     - 0.7
+     - yes
+   * - simulator
+     - ``formal_ipu_2``
+     - 0.6
+     - yes
+   * - simulator
+     - ``formal_ipu_1``
+     - 0.6
+     - yes
+   * - simulator
+     - ``llr_1``
+     - 0.6
+     - yes
+   * - simulator
+     - ``wr_dma_1``
+     - 0.6
+     - yes
+   * - simulator
+     - ``rd_dma_l16``
+     - 0.6
+     - yes
+   * - simulator
+     - ``wr_dma_2``
+     - 0.6
+     - yes
+   * - simulator
+     - ``rd_dma_l16_2``
+     - 0.6
+     - yes
+   * - simulator
+     - ``rd_dma_l16_irc_random``
+     - 0.6
+     - yes
+   * - simulator
+     - ``job_engine_1``
+     - 0.6
+     - yes
+   * - simulator
+     - ``rd_dma_1``
+     - 0.6
+     - yes
+   * - simulator
+     - ``job_engine_fr1``
+     - 0.6
+     - yes
+   * - simulator
+     - ``rd_dma_2``
+     - 0.6
+     - yes
+   * - simulator
+     - ``formal_job_engine_2``
+     - 0.6
+     - yes
+   * - simulator
+     - ``model_cs_l16``
+     - 0.3
+     - yes
+   * - simulator
+     - ``model_job_l16``
+     - 0.3
+     - yes
+   * - simulator
+     - ``model_cross_cs``
+     - 0.2
+     - yes
+   * - simulator
+     - ``formal_fifo_1``
+     - 0.2
+     - yes
+   * - simulator
+     - ``model_cs``
+     - 0.2
+     - yes
+   * - simulator
+     - ``model_bpu_l16``
+     - 0.2
+     - yes
+   * - simulator
+     - ``model_cross_l16_cs``
+     - 0.2
+     - yes
+   * - simulator
+     - ``model_job``
+     - 0.2
+     - yes
+   * - simulator
+     - ``bench_parts_l16``
+     - 0.2
+     - yes
+   * - simulator
+     - ``rd_dma_exokay``
+     - 0.2
+     - yes
+   * - simulator
+     - ``rd_dma_l16_exokay``
+     - 0.2
+     - yes
+   * - simulator
+     - ``formal_fifo_2``
+     - 0.2
+     - yes
+   * - simulator
+     - ``model_bpu``
+     - 0.2
+     - yes
+   * - simulator
+     - ``model_fft``
+     - 0.1
+     - yes
+   * - simulator
+     - ``bench_parts``
+     - 0.1
+     - yes
+   * - simulator
+     - ``model_cross_l16``
+     - 0.1
+     - yes
+   * - simulator
+     - ``common_ram_sp``
+     - 0.1
+     - yes
+   * - simulator
+     - ``model_cross_l16_irc``
+     - 0.1
+     - yes
+   * - simulator
+     - ``model_cross``
+     - 0.1
+     - yes
+   * - simulator
+     - ``model_cross_irc``
+     - 0.1
+     - yes
+   * - simulator
+     - ``common_skid_1``
+     - 0.1
+     - yes
+   * - simulator
+     - ``common_fifo_1``
+     - 0.1
+     - yes
+   * - simulator
+     - ``common_fifo_2``
+     - 0.1
+     - yes
+   * - simulator
+     - ``common_skid_2``
+     - 0.1
+     - yes
+   * - simulator
+     - ``model_llr``
+     - 0.1
+     - yes
+   * - simulator
+     - ``model_llr_l16``
+     - 0.1
+     - yes
+   * - simulator
+     - ``common_rst_sync``
+     - 0.0
+     - yes
+   * - coverage build
+     - ``dv/tb/tb_l16.f (tb)``
+     - 1,226.3
+     - yes
+   * - coverage build
+     - ``dv/tb/tb_fr2.f (tb)``
+     - 523.9
+     - yes
+   * - coverage build
+     - ``dv/tb/tb_fr1.f (tb)``
+     - 493.0
+     - yes
+   * - coverage build
+     - ``dv/unit/job_engine/test_l16.f (tb_l16)``
+     - 124.5
+     - yes
+   * - coverage build
+     - ``dv/unit/job_engine/test.f (tb)``
+     - 77.2
+     - yes
+   * - coverage build
+     - ``dv/unit/rd_dma/test.f (tb)``
+     - 30.3
+     - yes
+   * - coverage build
+     - ``dv/unit/rd_dma/test_l16.f (tb_l16)``
+     - 26.6
+     - yes
+   * - coverage build
+     - ``run-time library``
+     - 15.0
+     - yes
+   * - coverage build
+     - ``dv/unit/common/fifo/test.f (tb)``
+     - 3.6
+     - yes
+   * - coverage run
+     - ``l16_cs_segment_budget``
+     - 193.2
+     - yes
+   * - coverage run
+     - ``l16_cs_stride_backpressure``
+     - 153.0
+     - yes
+   * - coverage run
+     - ``l16_read_write_errors``
+     - 93.5
+     - yes
+   * - coverage run
+     - ``l16_wdog``
+     - 62.1
+     - yes
+   * - coverage run
+     - ``l16_k0_budget``
+     - 48.0
+     - yes
+   * - coverage run
+     - ``l16_cs_short_sets``
+     - 46.9
+     - yes
+   * - coverage run
+     - ``l16_desc_errors``
+     - 41.3
+     - yes
+   * - coverage run
+     - ``fr1_random_1``
+     - 37.9
+     - yes
+   * - coverage run
+     - ``l16_irc_llr_saturations``
+     - 34.9
+     - yes
+   * - coverage run
+     - ``l16_irc_stride_backpressure``
+     - 34.8
+     - yes
+   * - coverage run
+     - ``l16_cpl_backpressure``
+     - 34.3
+     - yes
+   * - coverage run
+     - ``l16_cs_irc``
+     - 27.7
+     - yes
+   * - coverage run
+     - ``l16_cs_desc_checks``
+     - 27.1
+     - yes
+   * - coverage run
+     - ``l16_reset_bursts``
+     - 26.6
+     - yes
+   * - coverage run
+     - ``l16_cs_rank_deficient``
+     - 25.3
+     - yes
+   * - coverage run
+     - ``l16_irc_desc_checks``
+     - 24.7
+     - yes
+   * - coverage run
+     - ``l16_cs_partial_pair``
+     - 23.2
+     - yes
+   * - coverage run
+     - ``l16_ring_base_enable``
+     - 22.9
+     - yes
+   * - coverage run
+     - ``top_irc_carrier_beamspace``
+     - 21.1
+     - yes
+   * - coverage run
+     - ``l16_cs_read_error``
+     - 18.9
+     - yes
+   * - coverage run
+     - ``l16_read_exokay``
+     - 18.4
+     - yes
+   * - coverage run
+     - ``top_cs_segment_budget``
+     - 17.7
+     - yes
+   * - coverage run
+     - ``l16_e2e_all_users``
+     - 17.7
+     - yes
+   * - coverage run
+     - ``l16_irc_statistics``
+     - 17.2
+     - yes
+   * - coverage run
+     - ``l16_gating``
+     - 15.9
+     - yes
+   * - coverage run
+     - ``l16_cs_abort``
+     - 15.4
+     - yes
+   * - coverage run
+     - ``l16_e2e_small``
+     - 14.7
+     - yes
+   * - coverage run
+     - ``l16_abort_idle``
+     - 14.4
+     - yes
+   * - coverage run
+     - ``l16_one_rb``
+     - 14.3
+     - yes
+   * - coverage run
+     - ``top_cs_stride_backpressure``
+     - 14.2
+     - yes
+   * - coverage run
+     - ``fr1_cs_segment_budget``
+     - 13.1
+     - yes
+   * - coverage run
+     - ``l16_cpl_error_fetch``
+     - 11.5
+     - yes
+   * - coverage run
+     - ``top_ring_full``
+     - 11.2
+     - yes
+   * - coverage run
+     - ``fr1_cs_stride_backpressure``
+     - 11.1
+     - yes
+   * - coverage run
+     - ``l16_rank_deficient``
+     - 10.8
+     - yes
+   * - coverage run
+     - ``fr1_ring_full``
+     - 10.1
+     - yes
+   * - coverage run
+     - ``l16_irc_rank_deficient``
+     - 9.3
+     - yes
+   * - coverage run
+     - ``top_reset_sweep``
+     - 8.2
+     - yes
+   * - coverage run
+     - ``l16_regs``
+     - 7.9
+     - yes
+   * - coverage run
+     - ``fr1_reset_sweep``
+     - 6.1
+     - yes
+   * - coverage run
+     - ``top_cq_full``
+     - 5.6
+     - yes
+   * - coverage run
+     - ``top_regs_running``
+     - 5.2
+     - yes
+   * - coverage run
+     - ``fr1_regs_running``
+     - 5.2
+     - yes
+   * - coverage run
+     - ``top_irc_limits``
+     - 5.0
+     - yes
+   * - coverage run
+     - ``top_cs_short_sets``
+     - 4.8
+     - yes
+   * - coverage run
+     - ``top_abort_cpl``
+     - 4.4
+     - yes
+   * - coverage run
+     - ``fr1_cs_short_sets``
+     - 4.2
+     - yes
+   * - coverage run
+     - ``top_cs_irc``
+     - 4.1
+     - yes
+   * - coverage run
+     - ``top_two_jobs``
+     - 4.0
+     - yes
+   * - coverage run
+     - ``fr1_abort_cpl``
+     - 3.7
+     - yes
+   * - coverage run
+     - ``fr1_irc_limits``
+     - 3.7
+     - yes
+   * - coverage run
+     - ``top_desc_bounds``
+     - 3.7
+     - yes
+   * - coverage run
+     - ``top_cpl_backpressure``
+     - 3.7
+     - yes
+   * - coverage run
+     - ``fr1_cpl_backpressure``
+     - 3.7
+     - yes
+   * - coverage run
+     - ``top_irc_read_error``
+     - 3.6
+     - yes
+   * - coverage run
+     - ``fr1_desc_bounds``
+     - 3.5
+     - yes
+   * - coverage run
+     - ``top_stride_backpressure``
+     - 3.5
+     - yes
+   * - coverage run
+     - ``fr1_irc_stride_backpressure``
+     - 3.5
+     - yes
+   * - coverage run
+     - ``fr1_stride_backpressure``
+     - 3.4
+     - yes
+   * - coverage run
+     - ``top_overlap_halves``
+     - 3.3
+     - yes
+   * - coverage run
+     - ``fr1_overlap_halves``
+     - 3.3
+     - yes
+   * - coverage run
+     - ``fr1_irc_read_error``
+     - 3.2
+     - yes
+   * - coverage run
+     - ``top_desc_errors``
+     - 3.0
+     - yes
+   * - coverage run
+     - ``top_read_error``
+     - 2.9
+     - yes
+   * - coverage run
+     - ``top_ring_base_enable``
+     - 2.8
+     - yes
+   * - coverage run
+     - ``top_wdog_limits``
+     - 2.8
+     - yes
+   * - coverage run
+     - ``top_read_error_prefetch``
+     - 2.7
+     - yes
+   * - coverage run
+     - ``top_wdog_stall``
+     - 2.6
+     - yes
+   * - coverage run
+     - ``top_cs_desc_checks``
+     - 2.6
+     - yes
+   * - coverage run
+     - ``job_engine_l16``
+     - 2.6
+     - yes
+   * - coverage run
+     - ``top_cpl_write_error``
+     - 2.6
+     - yes
+   * - coverage run
+     - ``top_stride15_idle``
+     - 2.6
+     - yes
+   * - coverage run
+     - ``fr1_wdog_limits``
+     - 2.5
+     - yes
+   * - coverage run
+     - ``top_irc_statistics``
+     - 2.5
+     - yes
+   * - coverage run
+     - ``fr1_cs_irc``
+     - 2.5
+     - yes
+   * - coverage run
+     - ``fr1_cs_desc_checks``
+     - 2.4
+     - yes
+   * - coverage run
+     - ``top_irc_llr_saturations``
+     - 2.4
+     - yes
+   * - coverage run
+     - ``top_desc_read_error``
+     - 2.3
+     - yes
+   * - coverage run
+     - ``fr1_cpl_write_error``
+     - 2.3
+     - yes
+   * - coverage run
+     - ``top_cs_rank_deficient``
+     - 2.1
+     - yes
+   * - coverage run
+     - ``top_irc_desc_checks``
+     - 2.1
+     - yes
+   * - coverage run
+     - ``top_cs_abort``
+     - 2.1
+     - yes
+   * - coverage run
+     - ``top_cs_read_error``
+     - 2.1
+     - yes
+   * - coverage run
+     - ``fr1_ring_base_enable``
+     - 2.1
+     - yes
+   * - coverage run
+     - ``top_beamspace_small``
+     - 2.0
+     - yes
+   * - coverage run
+     - ``fr1_desc_read_error``
+     - 2.0
+     - yes
+   * - coverage run
+     - ``fr1_desc_errors``
+     - 2.0
+     - yes
+   * - coverage run
+     - ``top_read_exokay``
+     - 2.0
+     - yes
+   * - coverage run
+     - ``top_reset_traffic``
+     - 2.0
+     - yes
+   * - coverage run
+     - ``top_gating``
+     - 2.0
+     - yes
+   * - coverage run
+     - ``fr1_irc_desc_checks``
+     - 1.9
+     - yes
+   * - coverage run
+     - ``fr1_cs_rank_deficient``
+     - 1.8
+     - yes
+   * - coverage run
+     - ``top_write_error``
+     - 1.8
+     - yes
+   * - coverage run
+     - ``top_e2e_small``
+     - 1.8
+     - yes
+   * - coverage run
+     - ``fr1_cs_abort``
+     - 1.7
+     - yes
+   * - coverage run
+     - ``top_write_error_all``
+     - 1.7
+     - yes
+   * - coverage run
+     - ``top_llr_overlap_jobs``
+     - 1.7
+     - yes
+   * - coverage run
+     - ``fr1_e2e_small``
+     - 1.7
+     - yes
+   * - coverage run
+     - ``top_abort_idle``
+     - 1.6
+     - yes
+   * - coverage run
+     - ``top_cs_partial_pair``
+     - 1.6
+     - yes
+   * - coverage run
+     - ``top_rank_deficient``
+     - 1.6
+     - yes
+   * - coverage run
+     - ``fr1_cs_read_error``
+     - 1.5
+     - yes
+   * - coverage run
+     - ``fr1_irc_statistics``
+     - 1.5
+     - yes
+   * - coverage run
+     - ``fr1_cs_partial_pair``
+     - 1.4
+     - yes
+   * - coverage run
+     - ``fr1_abort_idle``
+     - 1.4
+     - yes
+   * - coverage run
+     - ``top_abort``
+     - 1.3
+     - yes
+   * - coverage run
+     - ``top_fft_full_scale``
+     - 1.3
+     - yes
+   * - coverage run
+     - ``top_one_rb``
+     - 1.3
+     - yes
+   * - coverage run
+     - ``top_cpl_error_fetch``
+     - 1.2
+     - yes
+   * - coverage run
+     - ``fr1_stride15_idle``
+     - 1.2
+     - yes
+   * - coverage run
+     - ``fr1_gating``
+     - 1.2
+     - yes
+   * - coverage run
+     - ``top_irc_rank_deficient``
+     - 1.1
+     - yes
+   * - coverage run
+     - ``fr1_cpl_error_fetch``
+     - 1.0
+     - yes
+   * - coverage run
+     - ``rd_dma_l16_2``
+     - 1.0
+     - yes
+   * - coverage run
+     - ``fr1_irc_rank_deficient``
+     - 0.9
+     - yes
+   * - coverage run
+     - ``rd_dma_l16_irc_random``
+     - 0.9
+     - yes
+   * - coverage run
+     - ``job_engine_2``
+     - 0.9
+     - yes
+   * - coverage run
+     - ``job_engine_1``
+     - 0.9
+     - yes
+   * - coverage run
+     - ``rd_dma_l16``
+     - 0.8
+     - yes
+   * - coverage run
+     - ``fr1_one_rb``
+     - 0.8
+     - yes
+   * - coverage run
+     - ``rd_dma_1``
+     - 0.8
+     - yes
+   * - coverage run
+     - ``top_w1c_race``
+     - 0.7
+     - yes
+   * - coverage run
+     - ``rd_dma_2``
+     - 0.7
+     - yes
+   * - coverage run
+     - ``fr1_w1c_race``
+     - 0.7
+     - yes
+   * - coverage run
+     - ``fr1_regs``
+     - 0.5
+     - yes
+   * - coverage run
+     - ``top_regs``
+     - 0.3
+     - yes
+   * - coverage run
+     - ``common_fifo_1``
+     - 0.1
+     - yes
+   * - coverage run
+     - ``common_fifo_2``
+     - 0.1
+     - yes
+   * - coverage run
+     - ``rd_dma_exokay``
+     - 0.0
+     - yes
+   * - coverage run
+     - ``rd_dma_l16_exokay``
+     - 0.0
+     - yes
+   * - mutant baseline
+     - ``bpu_l16``
+     - 5.6
+     - yes
+   * - mutant baseline
+     - ``eq_2``
+     - 3.9
+     - yes
+   * - mutant baseline
+     - ``eq_1``
+     - 3.5
+     - yes
+   * - mutant baseline
+     - ``eq_l16``
+     - 2.7
+     - yes
+   * - mutant baseline
+     - ``bpu_1``
+     - 2.4
+     - yes
+   * - mutant baseline
+     - ``fft_1``
+     - 2.2
+     - yes
+   * - mutant baseline
+     - ``job_engine_l16``
+     - 1.8
+     - yes
+   * - mutant baseline
+     - ``lane_feeder_1``
+     - 1.8
+     - yes
+   * - mutant baseline
+     - ``ipu_1``
+     - 1.7
+     - yes
+   * - mutant baseline
+     - ``ipu_l16``
+     - 1.6
+     - yes
+   * - mutant baseline
+     - ``lane_feeder_l16_2``
+     - 1.6
+     - yes
+   * - mutant baseline
+     - ``lane_feeder_l16_1``
+     - 1.5
+     - yes
+   * - mutant baseline
+     - ``lane_feeder_2``
+     - 1.5
+     - yes
+   * - mutant baseline
+     - ``rd_dma_l16_2``
+     - 1.5
+     - yes
+   * - mutant baseline
+     - ``job_engine_2``
+     - 1.5
+     - yes
+   * - mutant baseline
+     - ``rd_dma_l16_irc_random``
+     - 1.5
+     - yes
+   * - mutant baseline
+     - ``rd_dma_l16``
+     - 1.5
+     - yes
+   * - mutant baseline
+     - ``job_engine_1``
+     - 1.4
+     - yes
+   * - mutant baseline
+     - ``wr_dma_1``
+     - 1.4
+     - yes
+   * - mutant baseline
+     - ``job_engine_fr1``
+     - 1.4
+     - yes
+   * - mutant baseline
+     - ``rd_dma_2``
+     - 1.4
+     - yes
+   * - mutant baseline
+     - ``llr_l16_2``
+     - 1.4
+     - yes
+   * - mutant baseline
+     - ``rd_dma_1``
+     - 1.3
+     - yes
+   * - mutant baseline
+     - ``wr_dma_2``
+     - 1.3
+     - yes
+   * - mutant baseline
+     - ``llr_l16``
+     - 1.2
+     - yes
+   * - mutant baseline
+     - ``ipu_2``
+     - 1.2
+     - yes
+   * - mutant baseline
+     - ``llr_1``
+     - 1.2
+     - yes
+   * - mutant baseline
+     - ``rd_dma_exokay``
+     - 0.9
+     - yes
+   * - mutant baseline
+     - ``common_fifo_2``
+     - 0.7
+     - yes
+   * - mutant baseline
+     - ``common_fifo_1``
+     - 0.6
+     - yes
+   * - mutant row
+     - ``m72``
+     - 10.0
+     - yes
+   * - mutant row
+     - ``m45``
+     - 8.6
+     - yes
+   * - mutant row
+     - ``m73``
+     - 8.0
+     - yes
+   * - mutant row
+     - ``m74``
+     - 7.8
+     - yes
+   * - mutant row
+     - ``m56``
+     - 5.9
+     - yes
+   * - mutant row
+     - ``m49``
+     - 5.3
+     - yes
+   * - mutant row
+     - ``m57``
+     - 5.2
+     - yes
+   * - mutant row
+     - ``m38``
+     - 4.6
+     - yes
+   * - mutant row
+     - ``m66``
+     - 4.5
+     - yes
+   * - mutant row
+     - ``m20``
+     - 4.4
+     - yes
+   * - mutant row
+     - ``m04``
+     - 4.3
+     - yes
+   * - mutant row
+     - ``m37``
+     - 4.2
+     - yes
+   * - mutant row
+     - ``m36``
+     - 3.6
+     - yes
+   * - mutant row
+     - ``m64``
+     - 3.2
+     - yes
+   * - mutant row
+     - ``m46``
+     - 3.1
+     - yes
+   * - mutant row
+     - ``m40``
+     - 3.1
+     - yes
+   * - mutant row
+     - ``m41``
+     - 3.0
+     - yes
+   * - mutant row
+     - ``m65``
+     - 2.8
+     - yes
+   * - mutant row
+     - ``m75``
+     - 2.8
+     - yes
+   * - mutant row
+     - ``m47``
+     - 2.8
+     - yes
+   * - mutant row
+     - ``m33``
+     - 2.6
+     - yes
+   * - mutant row
+     - ``m16``
+     - 2.6
+     - yes
+   * - mutant row
+     - ``m55``
+     - 2.6
+     - yes
+   * - mutant row
+     - ``m31``
+     - 2.6
+     - yes
+   * - mutant row
+     - ``m63``
+     - 2.5
+     - yes
+   * - mutant row
+     - ``m32``
+     - 2.3
+     - yes
+   * - mutant row
+     - ``m17``
+     - 2.3
+     - yes
+   * - mutant row
+     - ``m12``
+     - 2.3
+     - yes
+   * - mutant row
+     - ``m87``
+     - 2.3
+     - yes
+   * - mutant row
+     - ``m68``
+     - 2.2
+     - yes
+   * - mutant row
+     - ``m52``
+     - 2.2
+     - yes
+   * - mutant row
+     - ``m50``
+     - 2.2
+     - yes
+   * - mutant row
+     - ``m70``
+     - 2.2
+     - yes
+   * - mutant row
+     - ``m51``
+     - 2.1
+     - yes
+   * - mutant row
+     - ``m80``
+     - 2.1
+     - yes
+   * - mutant row
+     - ``m13``
+     - 2.1
+     - yes
+   * - mutant row
+     - ``m39``
+     - 2.1
+     - yes
+   * - mutant row
+     - ``m34``
+     - 1.9
+     - yes
+   * - mutant row
+     - ``m77``
+     - 1.9
+     - yes
+   * - mutant row
+     - ``m83``
+     - 1.9
+     - yes
+   * - mutant row
+     - ``m78``
+     - 1.9
+     - yes
+   * - mutant row
+     - ``m93``
+     - 1.9
+     - yes
+   * - mutant row
+     - ``m43``
+     - 1.8
+     - yes
+   * - mutant row
+     - ``m84``
+     - 1.8
+     - yes
+   * - mutant row
+     - ``m82``
+     - 1.8
+     - yes
+   * - mutant row
+     - ``m35``
+     - 1.7
+     - yes
+   * - mutant row
+     - ``m81``
+     - 1.7
+     - yes
+   * - mutant row
+     - ``m85``
+     - 1.7
+     - yes
+   * - mutant row
+     - ``m86``
+     - 1.7
+     - yes
+   * - mutant row
+     - ``m62``
+     - 1.7
+     - yes
+   * - mutant row
+     - ``m90``
+     - 1.7
+     - yes
+   * - mutant row
+     - ``m59``
+     - 1.7
+     - yes
+   * - mutant row
+     - ``m18``
+     - 1.7
+     - yes
+   * - mutant row
+     - ``m53``
+     - 1.7
+     - yes
+   * - mutant row
+     - ``m89``
+     - 1.7
+     - yes
+   * - mutant row
+     - ``m61``
+     - 1.7
+     - yes
+   * - mutant row
+     - ``m60``
+     - 1.7
+     - yes
+   * - mutant row
+     - ``m54``
+     - 1.6
+     - yes
+   * - mutant row
+     - ``m23``
+     - 1.6
+     - yes
+   * - mutant row
+     - ``m94``
+     - 1.6
+     - yes
+   * - mutant row
+     - ``m44``
+     - 1.6
+     - yes
+   * - mutant row
+     - ``m25``
+     - 1.6
+     - yes
+   * - mutant row
+     - ``m67``
+     - 1.6
+     - yes
+   * - mutant row
+     - ``m79``
+     - 1.5
+     - yes
+   * - mutant row
+     - ``m58``
+     - 1.5
+     - yes
+   * - mutant row
+     - ``m76``
+     - 1.4
+     - yes
+   * - mutant row
+     - ``m21``
+     - 1.4
+     - yes
+   * - mutant row
+     - ``m24``
+     - 1.4
+     - yes
+   * - mutant row
+     - ``m88``
+     - 1.4
+     - yes
+   * - mutant row
+     - ``m30``
+     - 1.3
+     - yes
+   * - mutant row
+     - ``m91``
+     - 1.3
+     - yes
+   * - mutant row
+     - ``m26``
+     - 1.3
+     - yes
+   * - mutant row
+     - ``m92``
+     - 1.2
+     - yes
+   * - mutant row
+     - ``m01``
+     - 1.1
+     - yes
+   * - proof
+     - ``rd_dma_cover``
+     - 71.7
+     - yes
+   * - proof
+     - ``rd_dma_cover16``
+     - 63.2
+     - yes
+   * - proof
+     - ``rd_dma_order``
+     - 30.5
+     - yes
+   * - proof
+     - ``ipu_segment16``
+     - 27.7
+     - yes
+   * - proof
+     - ``ipu_ownership16``
+     - 27.3
+     - yes
+   * - proof
+     - ``rd_dma_limit16``
+     - 26.5
+     - yes
+   * - proof
+     - ``llr_queue_order``
+     - 24.8
+     - yes
+   * - proof
+     - ``rd_dma_order16``
+     - 24.4
+     - yes
+   * - proof
+     - ``llr_queue_credit16``
+     - 24.1
+     - yes
+   * - proof
+     - ``fifo_depth4``
+     - 21.7
+     - yes
+   * - proof
+     - ``lane_feeder_hring16``
+     - 19.3
+     - yes
+   * - proof
+     - ``rd_dma_hlayout``
+     - 19.0
+     - yes
+   * - proof
+     - ``rd_dma_limit``
+     - 18.9
+     - yes
+   * - proof
+     - ``lane_feeder_hring8``
+     - 18.9
+     - yes
+   * - proof
+     - ``ipu_ownership``
+     - 14.4
+     - yes
+   * - proof
+     - ``llr_queue_order16``
+     - 14.2
+     - yes
+   * - proof
+     - ``ipu_cover``
+     - 14.0
+     - yes
+   * - proof
+     - ``wr_dma_cover``
+     - 12.6
+     - yes
+   * - proof
+     - ``rd_dma_hlayout16``
+     - 12.1
+     - yes
+   * - proof
+     - ``ipu_segment``
+     - 10.4
+     - yes
+   * - proof
+     - ``rd_dma_horder``
+     - 10.0
+     - yes
+   * - proof
+     - ``rd_dma_hcover16``
+     - 9.2
+     - yes
+   * - proof
+     - ``wr_dma_order4``
+     - 8.0
+     - yes
+   * - proof
+     - ``rd_dma_horder16``
+     - 7.2
+     - yes
+   * - proof
+     - ``wr_dma_length4``
+     - 7.0
+     - yes
+   * - proof
+     - ``job_engine_sequence16``
+     - 6.1
+     - yes
+   * - proof
+     - ``llr_queue_credit``
+     - 6.0
+     - yes
+   * - proof
+     - ``rd_dma_hcover``
+     - 5.8
+     - yes
+   * - proof
+     - ``job_engine_sequence``
+     - 5.7
+     - yes
+   * - proof
+     - ``wr_dma_counts4``
+     - 5.2
+     - yes
+   * - proof
+     - ``rd_dma_staging``
+     - 4.6
+     - yes
+   * - proof
+     - ``rd_dma_credit``
+     - 4.3
+     - yes
+   * - proof
+     - ``job_engine_order16``
+     - 4.2
+     - yes
+   * - proof
+     - ``rd_dma_staging16``
+     - 4.1
+     - yes
+   * - proof
+     - ``fifo_depth3``
+     - 3.7
+     - yes
+   * - proof
+     - ``rd_dma_credit16``
+     - 3.2
+     - yes
+   * - proof
+     - ``job_engine_order``
+     - 3.2
+     - yes
+   * - proof
+     - ``wr_dma_route4``
+     - 3.0
+     - yes
+   * - proof
+     - ``llr_queue_data16_4``
+     - 2.8
+     - yes
+   * - proof
+     - ``rd_dma_hcredit16``
+     - 2.8
+     - yes
+   * - proof
+     - ``rd_dma_hwalk16``
+     - 2.6
+     - yes
+   * - proof
+     - ``rd_dma_ywalk16``
+     - 2.5
+     - yes
+   * - proof
+     - ``rd_dma_ywalk``
+     - 2.3
+     - yes
+   * - proof
+     - ``llr_queue_data4``
+     - 2.2
+     - yes
+   * - proof
+     - ``rd_dma_hwalk``
+     - 2.0
+     - yes
+   * - proof
+     - ``rd_dma_hcredit``
+     - 1.9
+     - yes
+   * - proof
+     - ``lane_feeder_hseq_cover8``
+     - 1.7
+     - yes
+   * - proof
+     - ``llr_queue_cover``
+     - 1.4
+     - yes
+   * - proof
+     - ``lane_feeder_cover``
+     - 1.4
+     - yes
+   * - proof
+     - ``lane_feeder_hseq_cover``
+     - 1.3
+     - yes
+   * - proof
+     - ``lane_feeder_hring_cover8``
+     - 1.0
+     - yes
+   * - proof
+     - ``fifo_cover``
+     - 0.9
+     - yes
+   * - proof
+     - ``lane_feeder_credit``
+     - 0.9
+     - yes
+   * - proof
+     - ``lane_feeder_hring_cover16``
+     - 0.9
+     - yes
+   * - proof
+     - ``lane_feeder_hseq8``
+     - 0.8
+     - yes
+   * - proof
+     - ``lane_feeder_hseq``
+     - 0.8
+     - yes
 
-On 2 cores that gives about 75 minutes for the sources before
-interference-rejection combining, against 110 to 120 with the whole list in
-CI's coverage. ``make coverage-full`` with ``JOBS=4`` on the shared machine
-took 102 minutes of wall time and 161 minutes of CPU time (9,340 s user and
-309 s system). The tests of interference-rejection combining add about 17 minutes
-of CPU time to ``make test`` and, less their two long carriers and one random
-seed per build, a similar share to ``make coverage``, which brings the
-estimate near the 90-minute aim. On 8 cores the 16-layer top-level build and
-the 16-layer random seeds after it set the length of ``make coverage``.
-
-Measured run
-~~~~~~~~~~~~
-
-``.ci/run`` of the release 1.2 sources on a clean clone with an empty HOME
-under ``taskset -c 0,1`` passed every step in 97.6 minutes of wall time and
-10,736 s of user and 911 s of system time, 194 minutes of CPU time in all.
-``make test`` gave 196 passed, 0 failed, with the known issue
-``top_irc_stride_backpressure`` failing, ``make mutants`` 60 rows (58 killed,
-m31 proved equivalent, m41 waived) in 366 s, ``make formal`` 46 passed, and
-``make coverage`` 89 tests with 97.4% of the lines (1,405 of 1,443), 96.5%
-of the branches (1,840 of 1,906) and 151 of 151 cover points in 5,733 s, the
-last step to end. The coverage builds of the three top-level benches took
-the first 69 minutes beside ``make test``. The machine's other six cores ran
-layouts and synthesis for the first hour and ``make coverage-full`` for the
-last 25 minutes, so the figure is an upper bound. It is within the
-120-minute limit and above the 90-minute aim.
-
-An earlier 2-core run of the sources before the smaller coverage subset,
-with the other cores as busy, had finished ``make check``, ``make mutants``
-and ``make formal`` after 106 minutes but only 23 of 96 coverage runs, and
-was stopped. The run before that, on the sources with every test of
-interference-rejection combining in CI's coverage, took 101.2 minutes and
-189 minutes of CPU time, and its coverage step failed on a read DMA bench
-fault since fixed.
-
-The 8-core figure was not measured on the release 1.2 sources. On the
-sources of the previous landing, ``.ci/run`` on all 8 cores passed in 39.6
-minutes of wall time and 203 minutes of CPU time, and the coverage run of
-``l16_random_1`` (about 20 minutes of CPU time), which CI's coverage now
-leaves out, was the last step to end.
 
 Formal proofs
 -------------
