@@ -2305,9 +2305,10 @@ the records that the last ``make coverage``, ``make mutants`` and ``make
 formal`` left beside their results. A test run alone compiles its bench
 itself, while ``make test`` compiles each bench once for all of its tests, so
 each simulator row holds a compilation of a few seconds that CI pays once a
-bench. "In CI" says whether ``.ci/run`` runs it. The table was taken on the
-clone of the 2-core run above, with the tests alone run six at a time under
-``taskset -c 2-7``. In CI's share, the simulator's tests took 41.2 minutes of
+bench. "In CI" says whether ``.ci/run`` runs it. The coverage, mutant and
+proof rows are the records of the 2-core run above, and the tests ran alone
+on another clone of the same sources, six at a time under ``taskset -c
+2-7``. In CI's share, the simulator's tests took 41.2 minutes of
 CPU time run alone (32.8 in the batch of the 2-core run), the coverage builds
 42.0, the coverage runs 24.3, the mutant rows and their baselines 4.2 and the
 proofs 10.4, 122.1 minutes in all. The tests that only ``make test-full`` runs
