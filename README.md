@@ -316,6 +316,7 @@ bit for bit in every top-level test.
 | The whole list with coverage counters predates the latest changes | `make coverage-full` ran on the release 1.2 sources as first released. Since then the basepoint unit's Booth encoder moved into its package (proved equal), assertions and comments were added, the read DMA stopped counting EXOKAY as an error, and tests were added. CI's coverage measures the present sources on its subset. In that run `wr_dma_2` and `formal_wr_dma_2` drew a job context from an empty range, a bench fault fixed since, and passed after about 28 minutes each with a context that no descriptor can give. Both pass under coverage on the present sources. |
 | Job cycle counts of the FR2 and FR1 builds are not checked exactly | The specification gives no cycle bound for a single job of these builds, only the carriers' limits, which the carrier tests check. The cycle counts of jobs without interference vectors were compared with release 1.1 by reading the logs. `l16_k0_budget` checks the 16-layer build's budgets (a bound, about 1,150 cycles above the measured count) on such jobs at both strides. |
 | Per-symbol channel updates are not released | The feature passes its tests in every build, but the release closure has not run on it: the read DMAs, lane feeders and job engines were not laid out again (their unit synthesis meets the clock), `make synth`, `make gls` and `make coverage-full` were not run on the present sources, and the ID register still reads release 1.2's 0x4C55_5012. |
+| The study's earlier figures were not measured again | On the present sources `make study` ran only its channel-set part (`format_study.py --csets`). The float detector now builds its matrices per group-segment, and the accuracy, gating and interference figures above come from the study as it was at release 1.2. |
 | A Y frame's unit pair is taken from the ready halves | At stride 15 the lane feeder's Y sequencer names the unit pair whose halves are ready with the frame's slot, group and set, rather than being told the pair by the H sequencer. That is right only while no stale half with the same tag sits in the other pair, which a simulation assertion (`one_pair_ready_a`) checks and no proof covers. |
 | The H stream of a small job stops before its ring is full | With many small H segments (one user, 13 sets) the read DMA stops walking H after about 22 staged segments, while the H ring still has room, and the rest follow at the pace of the basepoint units. The segment queues between the read DMA and the lane feeder bound the segments in flight, a limit that the interface and architecture specifications do not state. `cs_read_error` therefore holds the read port to place its error after the next job's first H read. |
 | The two read DMA streams share a set count only through the job context | The H walker counts `sets` and the Y walker reads `set_starts`. A simulation assertion checks that they agree at each job start, and the proofs assume it. |
