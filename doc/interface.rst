@@ -186,7 +186,7 @@ Registers
    * - 0x000
      - ``ID``
      - RO
-     - 0x4C55_5012
+     - 0x4C55_5013
      - block identifier and version
    * - 0x004
      - ``BUILD``
@@ -309,8 +309,8 @@ otherwise.
 ID and BUILD
 ~~~~~~~~~~~~
 
-``ID`` identifies the block and its version, and reads 0x4C55_5012 in
-release 1.2.
+``ID`` identifies the block and its version, and reads 0x4C55_5013 in
+release 1.3.
 
 .. list-table::
    :header-rows: 1
@@ -326,7 +326,7 @@ release 1.2.
      - 1
    * - 3:0
      - ``MINOR``, minor version
-     - 2
+     - 3
 
 ``BUILD`` gives the options and dimensions of the build.
 

@@ -940,7 +940,7 @@ fails the check.
      - ``irc_llr_saturations``
      - the job's count is the LLR unit's alone, and with the vectors taken
        as users the model counts 333 more (613 more in the 16-layer build)
-   * - ``BUILD`` bit 3 set, ``ID`` 0x4C55_5012
+   * - ``BUILD`` bit 3 set, ``ID`` 0x4C55_5013
      - ``ID`` at the bring-up of every top-level test; ``BUILD`` whole in
        ``regs``, ``fr1_regs`` and ``l16_regs``, and bit 3 in every test of
        this section

@@ -29,7 +29,7 @@
 #define LUP_LAST_COOKIE_HI    0x058u
 
 /* ID */
-#define LUP_ID_VALUE          0x4C555012u
+#define LUP_ID_VALUE          0x4C555013u
 #define LUP_ID_BLOCK_MASK     0xFFFFFF00u
 #define LUP_ID_BLOCK_SHIFT    8
 #define LUP_ID_BLOCK          0x4C5550u
@@ -38,7 +38,7 @@
 #define LUP_ID_MINOR_MASK     0x0000000Fu
 #define LUP_ID_MINOR_SHIFT    0
 #define LUP_VERSION_MAJOR     1u
-#define LUP_VERSION_MINOR     2u
+#define LUP_VERSION_MINOR     3u
 
 /* BUILD */
 #define LUP_BUILD_VARIANT_MASK   0x00000001u

@@ -64,7 +64,7 @@ module tb;
   };
 
   // block "LUP", version 1.0
-  localparam logic [31:0] IdValue = {"LUP", 4'd1, 4'd2};
+  localparam logic [31:0] IdValue = {"LUP", 4'd1, 4'd3};
   localparam int unsigned CtrlEnable = 0;
   localparam int unsigned CtrlAbort = 1;
   localparam int unsigned StatusBusy = 1;

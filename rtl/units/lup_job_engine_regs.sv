@@ -79,7 +79,7 @@ module lup_job_engine_regs
   localparam int unsigned VersionWidth = 4;
   localparam logic [ApbDataWidth-2*VersionWidth-1:0] IdBlock = 24'h4c_5550;
   localparam logic [VersionWidth-1:0] IdMajor = 4'd1;
-  localparam logic [VersionWidth-1:0] IdMinor = 4'd2;
+  localparam logic [VersionWidth-1:0] IdMinor = 4'd3;
   localparam logic [ApbDataWidth-1:0] IdValue = {IdBlock, IdMajor, IdMinor};
   localparam int unsigned BuildVariantBit = 0;
   localparam int unsigned BuildFftBit = 1;

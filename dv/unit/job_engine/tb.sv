@@ -42,7 +42,7 @@ module tb;
   localparam logic [11:0] RegLastCookieHi = 12'h058;
 
   // block "LUP", version 1.0
-  localparam logic [31:0] IdValue = {"LUP", 4'd1, 4'd2};
+  localparam logic [31:0] IdValue = {"LUP", 4'd1, 4'd3};
 
   localparam logic [31:0] StEnabled = 32'h01;
   localparam logic [31:0] StBusy = 32'h02;
