@@ -1,7 +1,7 @@
 export DESIGN_NAME = lup_job_engine_fr1
 MACROS :=
 
-# about 3,300 ports, a pin every other track
+# about 3,500 ports, a pin every other track
 export DIE_AREA = 0 0 90 90
 export CORE_AREA = 2 2 88 88
 export PLACE_DENSITY = 0.60

@@ -1,7 +1,7 @@
 export DESIGN_NAME = lup_rd_dma_l16
 MACROS :=
 
-# about 5,600 ports, a pin every other track
+# about 5,800 ports, a pin every other track
 export DIE_AREA = 0 0 140 140
 export CORE_AREA = 2 2 138 138
 export PLACE_DENSITY = 0.60
