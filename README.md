@@ -169,9 +169,9 @@ wiring between them has no layout.
 
 | Unit | Cells | Area (um2) | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | DRC, unrouted, wiring faults | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- |
-| job engine | 41,228 | 5,111.3 | +574.3 / +927.4 | +20.4 / +9.1 | 0, 0, 0 | proved |
-| job engine, FR1 | 41,212 | 5,122.1 | +588.2 / +923.0 | +20.7 / +5.3 | 0, 0, 0 | proved |
-| read DMA | 24,753 | 2,807.6 | +266.2 / +934.5 | +27.6 / +7.2 | 0, 0, 0 | proved |
+| job engine | 42,471 | 5,264.5 | +580.0 / +922.5 | +27.0 / +6.7 | 0, 0, 0 | proved |
+| job engine, FR1 | 42,981 | 5,295.4 | +574.2 / +925.5 | +27.1 / +7.5 | 0, 0, 0 | proved |
+| read DMA | 31,488 | 3,601.5 | +238.9 / +915.5 | +26.5 / +5.7 | 0, 0, 0 | proved |
 | lane feeder, 16 staging macros | 201,135 | 50,972.6 | +717.8 / +1,111.4 | +15.0 / +9.2 | 0, 0, 0 | proved |
 | FFT lane | 24,666 | 3,469.2 | +385.2 / +1,020.0 | +40.7 / +8.7 | 0, 0, 0 | proved |
 | basepoint unit | 617,699 | 78,292.7 | +384.8 / +938.5 | +61.4 / +12.1 | 0, 0, 0 | proved in two chained checks |
@@ -180,8 +180,8 @@ wiring between them has no layout.
 | equalizer lane, FR1 | 33,673 | 3,910.7 | +520.3 / +1,158.5 | +18.3 / +8.1 | 0, 0, 0 | proved |
 | LLR unit, 2 queue macros | 132,319 | 18,060.3 | +368.4 / +1,050.0 | +61.4 / +2.3 | 0, 0, 0 | proved |
 | write DMA | 41,688 | 4,852.9 | +437.4 / +863.4 | +15.3 / +8.6 | 0, 0, 0 | proved |
-| job engine, 16-layer | 60,702 | 7,362.6 | +556.8 / +903.3 | +23.4 / +6.2 | 0, 0, 0 | proved |
-| read DMA, 16-layer | 30,270 | 3,475.8 | +234.9 / +919.2 | +22.2 / +8.3 | 0, 0, 0 | proved |
+| job engine, 16-layer | 61,965 | 7,569.8 | +466.8 / +874.6 | +10.3 / +7.5 | 0, 0, 0 | proved |
+| read DMA, 16-layer | 30,861 | 3,542.4 | +214.4 / +917.5 | +23.0 / +7.9 | 0, 0, 0 | proved |
 | write DMA, 16-layer, 64 outstanding bursts | 55,472 | 6,442.3 | +464.1 / +884.4 | +22.6 / +7.0 | 0, 0, 0 | proved |
 | LLR unit, 16-layer, 4 queue macros | 181,100 | 26,541.4 | +258.4 / +959.7 | +64.6 / +5.7 | 0, 0, 0 | proved |
 | equalizer lane, 16-layer | 68,219 | 7,906.5 | +508.5 / +1,090.1 | +19.1 / +8.8 | 0, 0, 0 | proved |
