@@ -20,8 +20,14 @@ module lup_ipu
   localparam int unsigned WeightShift = 10;
   localparam int unsigned DiffWidth = SampleWidth + 1;
   localparam int unsigned ProdWidth = DiffWidth + WeightWidth;
+  localparam int unsigned SplitBits = (DiffWidth + 1) / 2;
+  localparam int unsigned LowWidth = SplitBits + WeightWidth;
+  localparam int unsigned HighWidth = DiffWidth - SplitBits + WeightWidth;
   localparam int unsigned TermDiffWidth = SinrWidth + 1;
   localparam int unsigned TermProdWidth = TermDiffWidth + WeightWidth;
+  localparam int unsigned TermSplitBits = (TermDiffWidth + 1) / 2;
+  localparam int unsigned TermLowWidth = TermSplitBits + WeightWidth;
+  localparam int unsigned TermHighWidth = TermDiffWidth - TermSplitBits + WeightWidth;
   localparam int unsigned ShortStride = 5;
   localparam int unsigned LongStride = 15;
   localparam logic [AntIdxWidth-1:0] LastRow = AntIdxWidth'(Antennas - 1);
@@ -333,9 +339,16 @@ module lup_ipu
     logic signed [DiffWidth-1:0] im;
   } diff_t;
 
+  // The weight multiplies the upper and the lower half of the difference apart, and the next
+  // stage adds both parts to the base. The carry chains of this stage then span half the product.
   typedef struct packed {
-    logic signed [ProdWidth-1:0] re;
-    logic signed [ProdWidth-1:0] im;
+    logic signed [HighWidth-1:0] high;
+    logic [LowWidth-1:0] low;
+  } parts_t;
+
+  typedef struct packed {
+    parts_t re;
+    parts_t im;
   } prod_t;
 
   lane_beat_t s2_q;
@@ -369,11 +382,18 @@ module lup_ipu
   end
 
   // stage 3: weighted difference
-  function automatic logic signed [ProdWidth-1:0] weigh(logic signed [DiffWidth-1:0] diff,
-                                                        blend_e mode, int unsigned lane);
+  function automatic parts_t split(logic signed [DiffWidth-1:0] diff, weight_t weight);
+    parts_t parts;
+    parts.high = $signed(diff[DiffWidth-1:SplitBits]) * $signed({1'b0, weight});
+    parts.low  = diff[SplitBits-1:0] * weight;
+    return parts;
+  endfunction
+
+  function automatic parts_t weigh(logic signed [DiffWidth-1:0] diff, blend_e mode,
+                                   int unsigned lane);
     case (mode)
-      BlendShort: return diff * $signed({1'b0, WeightShort[lane%ShortStride]});
-      BlendLong: return diff * $signed({1'b0, WeightLong[lane%LongStride]});
+      BlendShort: return split(diff, WeightShort[lane%ShortStride]);
+      BlendLong: return split(diff, WeightLong[lane%LongStride]);
       default: return '0;
     endcase
   endfunction
@@ -404,9 +424,10 @@ module lup_ipu
 
   // stage 4: rounded interpolated row, invalid lanes masked
   function automatic logic signed [SampleWidth-1:0] blend(logic signed [SampleWidth-1:0] base,
-                                                          logic signed [ProdWidth-1:0] prod);
+                                                          parts_t prod);
     logic signed [ProdWidth+1:0] sum;
-    sum = (ProdWidth + 2)'(base) * (2 ** WeightShift) + (ProdWidth + 2)'(prod) +
+    sum = (ProdWidth + 2)'(base) * (2 ** WeightShift) +
+          (ProdWidth + 2)'(prod.high) * (2 ** SplitBits) + (ProdWidth + 2)'(prod.low) +
           (ProdWidth + 2)'(2 ** (WeightShift - 1));
     return SampleWidth'(sum >>> WeightShift);
   endfunction
@@ -466,8 +487,13 @@ module lup_ipu
   } term_diff_t;
 
   typedef struct packed {
-    logic signed [TermProdWidth-1:0] inv_bias;
-    logic signed [TermProdWidth-1:0] sinr;
+    logic signed [TermHighWidth-1:0] high;
+    logic [TermLowWidth-1:0] low;
+  } term_parts_t;
+
+  typedef struct packed {
+    term_parts_t inv_bias;
+    term_parts_t sinr;
   } term_prod_t;
 
   logic term_valid_s2_q;
@@ -494,11 +520,19 @@ module lup_ipu
     end
   end
 
-  function automatic logic signed [TermProdWidth-1:0] weigh_term(
-      logic signed [TermDiffWidth-1:0] diff, blend_e mode, int unsigned lane);
+  function automatic term_parts_t split_term(logic signed [TermDiffWidth-1:0] diff,
+                                             weight_t weight);
+    term_parts_t parts;
+    parts.high = $signed(diff[TermDiffWidth-1:TermSplitBits]) * $signed({1'b0, weight});
+    parts.low  = diff[TermSplitBits-1:0] * weight;
+    return parts;
+  endfunction
+
+  function automatic term_parts_t weigh_term(logic signed [TermDiffWidth-1:0] diff, blend_e mode,
+                                             int unsigned lane);
     case (mode)
-      BlendShort: return diff * $signed({1'b0, WeightShort[lane%ShortStride]});
-      BlendLong: return diff * $signed({1'b0, WeightLong[lane%LongStride]});
+      BlendShort: return split_term(diff, WeightShort[lane%ShortStride]);
+      BlendLong: return split_term(diff, WeightLong[lane%LongStride]);
       default: return '0;
     endcase
   endfunction
@@ -521,10 +555,11 @@ module lup_ipu
   end
 
   function automatic logic [SinrWidth-1:0] blend_term(logic [SinrWidth-1:0] base,
-                                                      logic signed [TermProdWidth-1:0] prod);
+                                                      term_parts_t prod);
     logic signed [TermProdWidth+1:0] sum;
     sum = (TermProdWidth + 2)'({1'b0, base}) * (2 ** WeightShift) +
-          (TermProdWidth + 2)'(prod) + (TermProdWidth + 2)'(2 ** (WeightShift - 1));
+          (TermProdWidth + 2)'(prod.high) * (2 ** TermSplitBits) + (TermProdWidth + 2)'(prod.low) +
+          (TermProdWidth + 2)'(2 ** (WeightShift - 1));
     return SinrWidth'(sum >>> WeightShift);
   endfunction
 
