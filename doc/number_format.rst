@@ -476,7 +476,10 @@ A NumPy study (``make study``) runs a bit-accurate model of this specification
 same basepoints and interpolation of the matrix and the inverse bias. It uses
 8 line-of-sight and 8 non-line-of-sight seeded channel sets, 8 users at
 256-QAM, 30 dB SNR and channel estimates with an error at the same SNR, and
-compares each user's post-equalization SINR of the unbiased estimates.
+compares each user's post-equalization SINR of the unbiased estimates. The
+figures of this section were measured on the present sources by ``make study``,
+and those of the threshold sweep by ``format_study.py --sweep``. They equal
+the figures of release 1.2.
 
 .. list-table::
    :header-rows: 1

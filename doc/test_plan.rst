@@ -1536,11 +1536,15 @@ Requirements
      - ``make study`` (bit-accurate NumPy model of the number format, both
        modes, both strides); ``tb_accuracy`` with ``lmmse_sinr.py`` (the SV
        reference model, antenna mode, stride 5)
-     - passing, see Measured results in the README
+     - passing in ``make study`` on the present sources, worst difference
+       0.258 dB in the 8-user builds and 0.188 dB in the 16-layer build
+       (number format specification, Accuracy)
    * - default gating costs at most 0.1 dB and skips 40% of MACs on
        line-of-sight sets
      - ``make study`` at the default thresholds
-     - failing: the cost is met, the share of gated MACs is far below 40%
+     - failing in ``make study`` on the present sources: the cost is met
+       (0.024 dB at stride 5, 0.010 dB at stride 15), and the least share of
+       gated MACs is 0.2% at either stride, far below 40%
    * - descriptor checks and their order
      - ``desc_errors``, ``desc_bounds``
      - passing
