@@ -265,18 +265,37 @@ mutant-sim:
 
 # accuracy and gating study of the number format against the float detector, for the
 # 8-user builds and for the 16-layer build, without and with interference vectors, and with
-# channel sets on a moving channel
-.PHONY: study
+# channel sets on a moving channel. A run is named KIND-USERS-STRIDE. The runs share
+# nothing, so JOBS of them run side by side, longest first, each with its log and exit
+# status in $(BUILD_DIR)/study, and the logs are printed in the order of STUDY_RUNS.
+STUDY_DIR := $(BUILD_DIR)/study
+STUDY_RUNS := plain-8-5 plain-8-15 plain-16-5 plain-16-15 irc-8-5 irc-8-15 irc-16-5 irc-16-15 \
+  csets-8-5 csets-8-15 csets-16-5 csets-16-15
+STUDY_LONG := csets-16-5 csets-8-5 csets-16-15 csets-8-15 irc-16-5 irc-8-5
+
+study_field = $(word $(1),$(subst -, ,$(2)))
+study_args = $(if $(filter plain,$(call study_field,1,$(1))),,--$(call study_field,1,$(1))) \
+  $(if $(filter 16,$(call study_field,2,$(1))),--users 16) --stride $(call study_field,3,$(1))
+
+.PHONY: study study-runs
 
 study:
+	@rm -rf $(STUDY_DIR) && mkdir -p $(STUDY_DIR)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) study-runs
 	@status=0; \
-	for stride in 5 15; do python3 dv/py/format_study.py --stride $$stride || status=1; done; \
-	for stride in 5 15; do python3 dv/py/format_study.py --users 16 --stride $$stride || status=1; done; \
-	for stride in 5 15; do python3 dv/py/format_study.py --irc --stride $$stride || status=1; done; \
-	for stride in 5 15; do python3 dv/py/format_study.py --irc --users 16 --stride $$stride || status=1; done; \
-	for stride in 5 15; do python3 dv/py/format_study.py --csets --stride $$stride || status=1; done; \
-	for stride in 5 15; do python3 dv/py/format_study.py --csets --users 16 --stride $$stride || status=1; done; \
+	for run in $(STUDY_RUNS); do \
+	  cat $(STUDY_DIR)/$$run.log; \
+	  result=$$(cat $(STUDY_DIR)/$$run.status 2>/dev/null); \
+	  [ "$$result" = 0 ] || { echo "study $$run failed (exit status $${result:-missing}), see $(STUDY_DIR)/$$run.log"; status=1; }; \
+	done; \
 	exit $$status
+
+study-runs: $(patsubst %,$(STUDY_DIR)/%.status,$(STUDY_LONG) $(filter-out $(STUDY_LONG),$(STUDY_RUNS)))
+
+$(STUDY_DIR)/%.status:
+	@mkdir -p $(STUDY_DIR)
+	@echo "study $*: format_study.py $(strip $(call study_args,$*)), log in $(STUDY_DIR)/$*.log"
+	@python3 dv/py/format_study.py $(call study_args,$*) > $(STUDY_DIR)/$*.log 2>&1; echo $$? > $@
 
 # formal proofs of dv/formal/proofs.txt, one result line each
 .PHONY: formal
