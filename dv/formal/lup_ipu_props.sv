@@ -26,7 +26,6 @@ module lup_ipu_props
   localparam logic [1:0] Ready = 2'd2;
   localparam logic [1:0] InUse = 2'd3;
   localparam int unsigned RowCountWidth = AntIdxWidth + 1;
-  localparam logic [RowCountWidth-1:0] AllRows = RowCountWidth'(Antennas);
 
   logic [Bpus-1:0][Halves-1:0][1:0] state;
   logic [Bpus-1:0][Halves-1:0][1:0] state_q;
@@ -39,7 +38,7 @@ module lup_ipu_props
   logic [Bpus-1:0] terms_q;
   logic settled_q;
 
-  // independent model of the basepoint unit: rows of the build so far
+  // rows of the build so far
   logic [Bpus-1:0] building_q;
   logic [Bpus-1:0][RowCountWidth-1:0] rows_q;
 
@@ -53,15 +52,13 @@ module lup_ipu_props
   // previous cycle and the events that may end a half
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= '0;
-      tag_q      <= '0;
-      eoj_hit_q  <= '0;
-      release_q  <= '0;
-      killed_q   <= '0;
-      row_q      <= '0;
-      terms_q    <= '0;
-      building_q <= '0;
-      rows_q     <= '0;
+      state_q   <= '0;
+      tag_q     <= '0;
+      eoj_hit_q <= '0;
+      release_q <= '0;
+      killed_q  <= '0;
+      row_q     <= '0;
+      terms_q   <= '0;
     end else begin
       state_q <= state;
       tag_q   <= tag;
@@ -73,14 +70,6 @@ module lup_ipu_props
           release_q[k][h] <= match[k][h] && in_q.eof && in_q.tag.last;
           killed_q[k][h]  <= kill_i[tag[k][h][TagBits-1-:SlotWidth]];
         end
-        if (bpu_i[k].row_valid) begin
-          building_q[k] <= 1'b1;
-          rows_q[k]     <= rows_q[k] + 1'b1;
-        end
-        if (bpu_i[k].terms_valid) begin
-          building_q[k] <= 1'b0;
-          rows_q[k]     <= '0;
-        end
       end
     end
   end
@@ -91,21 +80,18 @@ module lup_ipu_props
     .settled_o(settled_q)
   );
 
+  lup_bpu_build_props #(
+    .RowCountWidth(RowCountWidth)
+  ) u_build (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .bpu_i     (bpu_i),
+    .w_free_i  (w_free_o),
+    .building_o(building_q),
+    .rows_o    (rows_q)
+  );
+
 `ifdef FORMAL
-
-  // basepoint unit protocol: a free half before the first row, 64 rows, then the terms
-  always_comb begin
-    for (int k = 0; k < Bpus; k++) begin
-      assume (!(bpu_i[k].row_valid && bpu_i[k].terms_valid));
-      if (bpu_i[k].row_valid) begin
-        assume (building_q[k] ? rows_q[k] != AllRows : w_free_o[k]);
-      end
-      if (bpu_i[k].terms_valid) begin
-        assume (building_q[k] && rows_q[k] == AllRows);
-      end
-    end
-  end
-
   always_comb begin
     if (rst_ni) begin
       for (int k = 0; k < Bpus; k++) begin
@@ -185,16 +171,6 @@ module lup_ipu_props
 
     row_written_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
       bpu_i[k].row_valid |-> ram_we[k][0] != ram_we[k][1]);
-
-    // the bench must keep the assumptions of the proof
-    claim_free_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bpu_i[k].row_valid && !building_q[k] |-> w_free_o[k]);
-
-    rows_counted_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bpu_i[k].row_valid |-> !bpu_i[k].terms_valid && rows_q[k] != AllRows);
-
-    terms_after_rows_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bpu_i[k].terms_valid |-> building_q[k] && rows_q[k] == AllRows);
     // verilog_format: on
 
     for (genvar h = 0; h < Halves; h++) begin : g_half_check

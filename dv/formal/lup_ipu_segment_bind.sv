@@ -5,7 +5,9 @@ bind lup_ipu lup_ipu_segment_props u_segment_props (
   .bpu_i(bpu_i),
   .w_free_o(w_free_o),
   .in_q(in_q),
+  .match(match),
   .half_q(half_q),
+  .fill_half_q(fill_half_q),
   .ram_req({
     g_unit[3].g_half[1].req,
     g_unit[3].g_half[0].req,
@@ -25,5 +27,15 @@ bind lup_ipu lup_ipu_segment_props u_segment_props (
     g_unit[1].g_half[0].write,
     g_unit[0].g_half[1].write,
     g_unit[0].g_half[0].write
+  }),
+  .ram_addr({
+    g_unit[3].g_half[1].addr,
+    g_unit[3].g_half[0].addr,
+    g_unit[2].g_half[1].addr,
+    g_unit[2].g_half[0].addr,
+    g_unit[1].g_half[1].addr,
+    g_unit[1].g_half[0].addr,
+    g_unit[0].g_half[1].addr,
+    g_unit[0].g_half[0].addr
   })
 );

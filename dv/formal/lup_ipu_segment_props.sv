@@ -3,17 +3,24 @@ module lup_ipu_segment_props
 #(
   parameter int unsigned HalfBits = 2 + SlotWidth + GroupWidth + SetWidth
 ) (
-  input logic                                      clk_i,
-  input logic                                      rst_ni,
-  input logic       [Slots-1:0]                    kill_i,
-  input bpu_out_t   [ Bpus-1:0]                    bpu_i,
-  input logic       [ Bpus-1:0]                    w_free_o,
+  input logic                                         clk_i,
+  input logic                                         rst_ni,
+  input logic       [Slots-1:0]                       kill_i,
+  input bpu_out_t   [ Bpus-1:0]                       bpu_i,
+  input logic       [ Bpus-1:0]                       w_free_o,
   /* verilator lint_off UNUSEDSIGNAL */
-  input lane_beat_t                                in_q,
+  input lane_beat_t                                   in_q,
+  input logic       [ Bpus-1:0][1:0]                  match,
   /* verilator lint_on UNUSEDSIGNAL */
-  input logic       [ Bpus-1:0][1:0][HalfBits-1:0] half_q,
-  input logic       [ Bpus-1:0][1:0]               ram_req,
-  input logic       [ Bpus-1:0][1:0]               ram_we
+  input logic       [ Bpus-1:0][1:0][   HalfBits-1:0] half_q,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic       [ Bpus-1:0]                       fill_half_q,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic       [ Bpus-1:0][1:0]                  ram_req,
+  input logic       [ Bpus-1:0][1:0]                  ram_we,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic       [ Bpus-1:0][1:0][AntIdxWidth-1:0] ram_addr
+  /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned Halves = 2;
@@ -23,8 +30,6 @@ module lup_ipu_segment_props
   localparam logic [1:0] Filling = 2'd1;
   localparam logic [1:0] Ready = 2'd2;
   localparam logic [1:0] InUse = 2'd3;
-  localparam int unsigned RowCountWidth = AntIdxWidth + 1;
-  localparam logic [RowCountWidth-1:0] AllRows = RowCountWidth'(Antennas);
 
   logic [Bpus-1:0][Halves-1:0][1:0] state;
   logic [Bpus-1:0][Halves-1:0][1:0] state_q;
@@ -42,10 +47,6 @@ module lup_ipu_segment_props
   logic [Bpus-1:0][Halves-1:0] killed_q;
   logic [Bpus-1:0] terms_q;
   logic settled_q;
-
-  // basepoint unit model: rows of the build so far
-  logic [Bpus-1:0] building_q;
-  logic [Bpus-1:0][RowCountWidth-1:0] rows_q;
 
   for (genvar k = 0; k < Bpus; k++) begin : g_unit_fields
     for (genvar h = 0; h < Halves; h++) begin : g_half_fields
@@ -82,20 +83,10 @@ module lup_ipu_segment_props
       eoj_hit_q     <= '0;
       killed_q      <= '0;
       terms_q       <= '0;
-      building_q    <= '0;
-      rows_q        <= '0;
     end else begin
       state_q <= state;
       for (int k = 0; k < Bpus; k++) begin
         terms_q[k] <= bpu_i[k].terms_valid;
-        if (bpu_i[k].row_valid) begin
-          building_q[k] <= 1'b1;
-          rows_q[k]     <= rows_q[k] + 1'b1;
-        end
-        if (bpu_i[k].terms_valid) begin
-          building_q[k] <= 1'b0;
-          rows_q[k]     <= '0;
-        end
         for (int h = 0; h < Halves; h++) begin
           segment_end_q[k][h] <= frame_owns[k][h] && in_q.eof && in_q.tag.last;
           eoj_hit_q[k][h] <= in_q.eoj && in_q.eoj_slot == tag[k][h][TagBits-1-:SlotWidth];
@@ -111,21 +102,16 @@ module lup_ipu_segment_props
     .settled_o(settled_q)
   );
 
+  lup_bpu_build_props u_build (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .bpu_i     (bpu_i),
+    .w_free_i  (w_free_o),
+    .building_o(),
+    .rows_o    ()
+  );
+
 `ifdef FORMAL
-
-  // basepoint unit protocol: a free half before the first row, 64 rows, then the terms
-  always_comb begin
-    for (int k = 0; k < Bpus; k++) begin
-      assume (!(bpu_i[k].row_valid && bpu_i[k].terms_valid));
-      if (bpu_i[k].row_valid) begin
-        assume (building_q[k] ? rows_q[k] != AllRows : w_free_o[k]);
-      end
-      if (bpu_i[k].terms_valid) begin
-        assume (building_q[k] && rows_q[k] == AllRows);
-      end
-    end
-  end
-
   always_comb begin
     if (rst_ni) begin
       for (int k = 0; k < Bpus; k++) begin
@@ -160,18 +146,6 @@ module lup_ipu_segment_props
 `else
   // the same properties as concurrent assertions, for the simulator
   for (genvar k = 0; k < Bpus; k++) begin : g_unit_check
-    // the bench must keep the assumptions of the proof
-    // verilog_format: off
-    claim_free_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bpu_i[k].row_valid && !building_q[k] |-> w_free_o[k]);
-
-    rows_counted_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bpu_i[k].row_valid |-> !bpu_i[k].terms_valid && rows_q[k] != AllRows);
-
-    terms_after_rows_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bpu_i[k].terms_valid |-> building_q[k] && rows_q[k] == AllRows);
-    // verilog_format: on
-
     for (genvar h = 0; h < Halves; h++) begin : g_half_check
       // verilog_format: off
       read_own_tag_a : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -3,6 +3,7 @@ rtl/lup_pkg.sv
 rtl/common/lup_ram_sp.sv
 rtl/units/lup_ipu.sv
 dv/formal/lup_reset_props.sv
+dv/formal/lup_bpu_build_props.sv
 dv/formal/lup_ipu_props.sv
 dv/formal/lup_ipu_bind.sv
 dv/formal/lup_ipu_segment_props.sv

@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
 # Runs the proofs of dv/formal/proofs.txt and prints one result line for each.
-# usage: dv/formal/run.sh BUILD_DIR
+# usage: dv/formal/run.sh BUILD_DIR [NAME ...]
 
 set -u
 
 out=${1:-build/formal}
+shift
 jobs=${FORMAL_JOBS:-4}
 limit=${FORMAL_TIMEOUT:-600}
 list=dv/formal/proofs.txt
@@ -50,6 +51,22 @@ python3 dv/formal/strip_sva.py build/formal/src "${sources[@]}" > "$out/strip.lo
 
 mapfile -t proofs < <(grep -v -E '^[[:space:]]*(#|$)' "$list")
 
+# only the named proofs, when names are given
+missing=0
+if [ $# -gt 0 ]; then
+  chosen=()
+  for name in "$@"; do
+    line=$(printf '%s\n' "${proofs[@]}" | awk -v name="$name" '$1 == name')
+    if [ -n "$line" ]; then
+      chosen+=("$line")
+    else
+      echo "$name: not in $list"
+      missing=$((missing + 1))
+    fi
+  done
+  proofs=("${chosen[@]}")
+fi
+
 run_one() {
   local name=$1 sby=$2 task=$3
   timeout "$limit" sby -f -d "$out/$name" "$sby" "$task" > "$out/$name.log" 2>&1
@@ -72,7 +89,7 @@ done
 wait
 
 pass=0
-fail=0
+fail=$missing
 for line in "${proofs[@]}"; do
   read -r name sby task mode depth expect <<< "$line"
   status=$(awk '{print $1}' "$out/$name/status" 2>/dev/null)
