@@ -4162,7 +4162,7 @@ add 29.4 minutes.
      - 1.9
      - yes
    * - mutant row
-     - ``m77``
+     - ``m95``
      - 1.9
      - yes
    * - mutant row
@@ -4588,6 +4588,13 @@ per unit and class in a round and half of them in control logic. A row is
 committed before it is run and leaves the table only when its mutant does not
 build or its line is gone. A later draw only adds rows.
 
+The number of a row that leaves the table goes for good to the list of
+retired rows (``dv/mutants/retired.tsv``), together with the reason it left.
+A draw numbers its rows past the highest number of the table and of that
+list, so that no number is given twice. ``dv/mutants/run.sh`` fails when a
+number stands twice in the two files, or when a number below the highest
+stands in neither.
+
 Each row is applied to its own copy of the RTL and run against its tests in
 order. The row is killed when a test fails, which includes the bench's cycle
 watchdog. A mutant that does not compile under the bench of its first test,
@@ -4639,7 +4646,10 @@ rows. Each row names the unit tests that kill it, the fastest first by CPU
 time of a killed run. m83 (the upper part of the H region's end) is caught by
 ``job_engine_l16`` alone, m87 (the H frame busy flag that holds Y frames on
 the lane path) and m91 and m92 (H segments of stride-5 unit pairs in the read
-walker) by the 8-user tests alone.
+walker) by the 8-user tests alone. The draw numbered its rows from the
+highest row then left in the table, so the interpolator row on the left
+basepoint at stride 15 took m77, the number of a read walker row that had
+left. That row is now m95, and draws number past every retired row.
 
 .. list-table::
    :header-rows: 1
@@ -4825,12 +4835,6 @@ walker) by the 8-user tests alone.
      - ``-`` to ``+``
      - ``rd_dma_l16``
      - killed
-   * - m77
-     - interpolator, left basepoint at stride 15
-     - control
-     - branches swapped
-     - ``ipu_2``
-     - killed
    * - m78
      - interpolator, right basepoint at stride 15
      - control
@@ -4932,6 +4936,12 @@ walker) by the 8-user tests alone.
      - control
      - ``+`` to ``-``
      - ``rd_dma_2``
+     - killed
+   * - m95
+     - interpolator, left basepoint at stride 15
+     - control
+     - branches swapped
+     - ``ipu_2``
      - killed
 
 The whole table, 54 rows, gives 52 killed and 2 waived (m31, proved

@@ -13,6 +13,9 @@ names the unit's tests of the 16-layer build first where the unit has them.
 A draw over a chosen set of lines takes --lines, a file of candidate lines as
 FILE:LINE, one a line, which --changed prints for the logic lines new or
 changed since a commit. Its cap too counts within its own round.
+New rows are numbered past the highest number of the table and of the retired
+rows in dv/mutants/retired.tsv, so a number that left the table is never given
+again.
 """
 
 import argparse
@@ -24,6 +27,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+RETIRED = ROOT / "dv" / "mutants" / "retired.tsv"
 TESTS_MK = ROOT / "dv" / "tests.mk"
 WORK = ROOT / "build" / "mutants"
 
@@ -34,8 +38,9 @@ HEADER = [
     "# Deliberate test bugs of the mutation check, never part of the product.",
     "# dv/mutants/run.sh applies each row to its own copy of rtl/ under build/mutants/.",
     "# Rows are only added (dv/mutants/draw.py --round N). A row leaves the table only",
-    "# when its mutant does not build or its line is gone. A waiver gives the reason",
-    "# a survivor is equivalent, and at most two rows carry one.",
+    "# when its mutant does not build or its line is gone, and its number goes to",
+    "# dv/mutants/retired.tsv for good. A waiver gives the reason a survivor is",
+    "# equivalent, and at most two rows carry one.",
 ]
 COLUMNS = ["id", "unit", "file", "line", "class", "status", "test", "operator", "old", "new",
            "waiver"]
@@ -430,6 +435,20 @@ def read_table():
     return rows
 
 
+def read_retired():
+    """Numbers of the rows that left the table."""
+    numbers = set()
+    if not RETIRED.exists():
+        sys.exit(f"{RETIRED.relative_to(ROOT)} is missing, so free row numbers are unknown")
+    for line in RETIRED.read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        number = line.split("\t")[0]
+        if number != "id":
+            numbers.add(number)
+    return numbers
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--round", type=int, default=1, help="draw number, 1 for the table")
@@ -462,6 +481,10 @@ def main():
         return 0
 
     existing = read_table()
+    retired = read_retired()
+    back = sorted({r["id"] for r in existing} & retired)
+    if back:
+        sys.exit(f"retired row numbers are in the table again: {' '.join(back)}")
     if args.round == 1 and existing:
         sys.exit("mutants.tsv exists; a later draw only adds rows, give --round 2 or more")
     if args.round > 1 and not existing:
@@ -513,7 +536,9 @@ def main():
     if any(want.values()):
         sys.exit(f"not enough candidates under the cap of {PER_UNIT_CAP} per unit and class")
 
-    next_id = 1 + max((int(r["id"][1:]) for r in existing), default=0)
+    # past every number ever given, so a number that left the table is not given again
+    used = [int(r["id"][1:]) for r in existing] + [int(number[1:]) for number in retired]
+    next_id = 1 + max(used, default=0)
     lines = [] if existing else HEADER + ["\t".join(COLUMNS)]
     for offset, row in enumerate(sorted(drawn, key=lambda r: (r["file"], int(r["line"])))):
         own = [name for name, flist in tests if flist.startswith(test_dir(row["unit"]) + "/")]

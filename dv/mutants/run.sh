@@ -7,6 +7,7 @@ self=$(realpath "$0")
 cd "$(dirname "$self")/../.." || exit 2
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
+retired=${MUTANT_RETIRED:-dv/mutants/retired.tsv}
 work=${MUTANT_WORK:-build/mutants}
 jobs=${MUTANT_JOBS:-4}
 limit=${MUTANT_TIMEOUT:-300}
@@ -251,6 +252,25 @@ for id in "${ids[@]}"; do
     *) failed=$((failed + 1)) ;;
   esac
 done
+
+# every number up to the highest is in the table or retired, and none in both
+if [ -f "$retired" ]; then
+  numbering=$(awk -F'\t' '
+    !/^#/ && $1 ~ /^m[0-9]+$/ {
+      n = substr($1, 2) + 0
+      if (n in seen) print "m" sprintf("%02d", n) " is given twice"
+      seen[n] = 1
+      if (n > top) top = n
+    }
+    END { for (n = 1; n <= top; n++) if (!(n in seen)) print "m" sprintf("%02d", n) " is neither in the table nor retired" }
+  ' "$retired" "$table")
+else
+  numbering="$retired is missing"
+fi
+if [ -n "$numbering" ]; then
+  while read -r problem; do echo "error     $problem"; done <<< "$numbering"
+  failed=$((failed + 1))
+fi
 
 if [ "$waivers" -gt "$max_waivers" ]; then
   echo "error     $waivers rows are waived, at most $max_waivers may be"
