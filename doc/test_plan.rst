@@ -4601,7 +4601,11 @@ watchdog. A mutant that does not compile under the bench of its first test,
 with that build's defines, and a run past the time limit (300 s) are no kill.
 A surviving row gets a new check in its unit test, or is proved equivalent
 with ``dv/mutants/prove.sh``. At most two rows of the table carry a waiver,
-each with its reason.
+each with its reason. The script reads the unit with the defines of the row's
+first test and with the parameters that the test's bench sets on the unit,
+given as ``NAME=VALUE`` after the row number. It fails when the mutant's
+netlist equals the unchanged one, because the line is then not elaborated in
+that build and nothing is proved.
 
 Rounds 1 to 3 drew 30 rows across the units. Round 4 drew 10 rows from the
 lines new or changed for the 16-layer build (five control, five datapath),
@@ -4980,7 +4984,24 @@ again and are still killed, apart from m41, which keeps its waiver. The line
 of m41 is now elaborated only in the 16-layer build's matrix-port branch, so
 the row names the 16-layer lane feeder tests, which it passes, as its waiver
 expects. The table holds 74 rows, of which two carry a waiver (m31, proved
-equivalent, and m41).
+equivalent, and m41, whose waiver is not proved).
+
+m95, the round 11 row first numbered m77, was run alone after its new number
+(``dv/mutants/run.sh m95``) and is killed by ``ipu_2``.
+
+The waiver of m41 is not proved on the present sources, so the row is unmet.
+The lane feeder takes its build from its ``Cfg`` parameter, and the line of
+m41 lies in the branch of the 16-layer build's matrix port. The script read
+the unit with its default parameter, the FR2 build, in which the mutant's
+netlist equals the unchanged one, so its comparison says nothing about the
+line. Read as the 16-layer build (``dv/mutants/prove.sh m41
+Cfg=lup_pkg::CfgL16``), the two netlists differ in the value that the lane
+tag register takes between frames (all zeros against all ones), and the
+equivalence check did not finish within 25 minutes, stuck in its partition
+step. The waiver also states that the mutant changes ``lane_o.tag`` while
+``lane_o.valid`` is low, which is a difference at the ports, so a plain
+equivalence of the ports cannot prove it. A proof that the tag is equal
+whenever ``lane_o.valid`` is high would need a check of its own.
 
 Known gaps
 ----------
