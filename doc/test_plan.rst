@@ -4166,7 +4166,7 @@ add 29.4 minutes.
      - 1.9
      - yes
    * - mutant row
-     - ``m77``
+     - ``m95``
      - 1.9
      - yes
    * - mutant row
@@ -4592,13 +4592,24 @@ per unit and class in a round and half of them in control logic. A row is
 committed before it is run and leaves the table only when its mutant does not
 build or its line is gone. A later draw only adds rows.
 
+The number of a row that leaves the table goes for good to the list of
+retired rows (``dv/mutants/retired.tsv``), together with the reason it left.
+A draw numbers its rows past the highest number of the table and of that
+list, so that no number is given twice. ``dv/mutants/run.sh`` fails when a
+number stands twice in the two files, or when a number below the highest
+stands in neither.
+
 Each row is applied to its own copy of the RTL and run against its tests in
 order. The row is killed when a test fails, which includes the bench's cycle
 watchdog. A mutant that does not compile under the bench of its first test,
 with that build's defines, and a run past the time limit (300 s) are no kill.
 A surviving row gets a new check in its unit test, or is proved equivalent
 with ``dv/mutants/prove.sh``. At most two rows of the table carry a waiver,
-each with its reason.
+each with its reason. The script reads the unit with the defines of the row's
+first test and with the parameters that the test's bench sets on the unit,
+given as ``NAME=VALUE`` after the row number. It fails when the mutant's
+netlist equals the unchanged one, because the line is then not elaborated in
+that build and nothing is proved.
 
 Rounds 1 to 3 drew 30 rows across the units. Round 4 drew 10 rows from the
 lines new or changed for the 16-layer build (five control, five datapath),
@@ -4643,7 +4654,10 @@ rows. Each row names the unit tests that kill it, the fastest first by CPU
 time of a killed run. m83 (the upper part of the H region's end) is caught by
 ``job_engine_l16`` alone, m87 (the H frame busy flag that holds Y frames on
 the lane path) and m91 and m92 (H segments of stride-5 unit pairs in the read
-walker) by the 8-user tests alone.
+walker) by the 8-user tests alone. The draw numbered its rows from the
+highest row then left in the table, so the interpolator row on the left
+basepoint at stride 15 took m77, the number of a read walker row that had
+left. That row is now m95, and draws number past every retired row.
 
 .. list-table::
    :header-rows: 1
@@ -4829,12 +4843,6 @@ walker) by the 8-user tests alone.
      - ``-`` to ``+``
      - ``rd_dma_l16``
      - killed
-   * - m77
-     - interpolator, left basepoint at stride 15
-     - control
-     - branches swapped
-     - ``ipu_2``
-     - killed
    * - m78
      - interpolator, right basepoint at stride 15
      - control
@@ -4937,6 +4945,12 @@ walker) by the 8-user tests alone.
      - ``+`` to ``-``
      - ``rd_dma_2``
      - killed
+   * - m95
+     - interpolator, left basepoint at stride 15
+     - control
+     - branches swapped
+     - ``ipu_2``
+     - killed
 
 The whole table, 54 rows, gives 52 killed and 2 waived (m31, proved
 equivalent, and m41). ``make mutants`` with two jobs took 342 s of wall time
@@ -4974,7 +4988,24 @@ again and are still killed, apart from m41, which keeps its waiver. The line
 of m41 is now elaborated only in the 16-layer build's matrix-port branch, so
 the row names the 16-layer lane feeder tests, which it passes, as its waiver
 expects. The table holds 74 rows, of which two carry a waiver (m31, proved
-equivalent, and m41).
+equivalent, and m41, whose waiver is not proved).
+
+m95, the round 11 row first numbered m77, was run alone after its new number
+(``dv/mutants/run.sh m95``) and is killed by ``ipu_2``.
+
+The waiver of m41 is not proved on the present sources, so the row is unmet.
+The lane feeder takes its build from its ``Cfg`` parameter, and the line of
+m41 lies in the branch of the 16-layer build's matrix port. The script read
+the unit with its default parameter, the FR2 build, in which the mutant's
+netlist equals the unchanged one, so its comparison says nothing about the
+line. Read as the 16-layer build (``dv/mutants/prove.sh m41
+Cfg=lup_pkg::CfgL16``), the two netlists differ in the value that the lane
+tag register takes between frames (all zeros against all ones), and the
+equivalence check did not finish within 25 minutes, stuck in its partition
+step. The waiver also states that the mutant changes ``lane_o.tag`` while
+``lane_o.valid`` is low, which is a difference at the ports, so a plain
+equivalence of the ports cannot prove it. A proof that the tag is equal
+whenever ``lane_o.valid`` is high would need a check of its own.
 
 Known gaps
 ----------
