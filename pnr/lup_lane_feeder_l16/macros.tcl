@@ -7,7 +7,7 @@
 set banks {
   {u_lane_feeder.u_staging 0} {u_lane_feeder.u_staging 1}
   {u_lane_feeder.u_staging 2} {u_lane_feeder.u_staging 3}
-  {u_lane_feeder.g_matrix.u_hstaging 0} {u_lane_feeder.g_matrix.u_hstaging 1}
+  {u_lane_feeder.u_hstaging 0} {u_lane_feeder.u_hstaging 1}
 }
 
 proc macro_name {staging bank tile} {
