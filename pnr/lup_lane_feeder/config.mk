@@ -1,11 +1,12 @@
 export DESIGN_NAME = lup_lane_feeder
 MACROS := fakeram7_64x256
 
-# The sixteen staging RAMs with their halos take some 60% of the core.
-export CORE_UTILIZATION = 40
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
+# With the H ring the staging has the 24 macros of the 16-layer lane feeder,
+# so it takes that unit's die and macro placement by write data tile.
+export DIE_AREA = 0 0 434 434
+export CORE_AREA = 2 2 432 432
 export PLACE_DENSITY = 0.55
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/macros.tcl
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
