@@ -129,8 +129,14 @@
   int         lane_last_id;
   longint     lane_last_sof;
 
-  // activity pulses not yet matched to a lane frame
+  // activity pulses with the ports whose frames took them, and frame starts not yet paired
   longint     act_times     [    $];
+  bit   [1:0] act_taken     [    $];
+  longint     start_times   [    $];
+  bit         start_on_mx   [    $];
+  int         act_pulses;
+  int         act_shared;
+  int         frames_paired [2];
 
   // staged data patterns
   function automatic logic [31:0] pattern(int id, int word, int sample);
@@ -716,6 +722,12 @@
     lane_last_eof = 0;
     lane_last_sof = 0;
     act_times.delete();
+    act_taken.delete();
+    start_times.delete();
+    start_on_mx.delete();
+    act_pulses = 0;
+    act_shared = 0;
+    frames_paired = '{0, 0};
     for (int s = 0; s < Slots; s++) slot_job[s] = -1;
     h_frames_seen = 0;
     h_drops_seen = 0;
@@ -997,7 +1009,11 @@
   // lane monitor
   always @(negedge clk) begin
     if (rst_n) begin
-      if (act) act_times.push_back(cycle);
+      if (act) begin
+        act_times.push_back(cycle);
+        act_taken.push_back(2'b00);
+      end
+      settle_activity(cycle);
 
       if (lane.eoj) begin
         bit skipped;
@@ -1023,7 +1039,7 @@
             errors++;
           end
           lane_tag = lane.tag;
-          check_activity();
+          frame_started(1'b0);
           if (lane.tag.kind == FrameH) begin
             lane_id = match_h(lane.tag, -1, skipped);
           end else begin
@@ -1140,18 +1156,64 @@
     end
   endfunction
 
-  // Every frame on the lane path restarts the watchdog, so it needs its own activity pulse at
-  // most ActivityLead cycles ahead of its first beat, the watchdog's slack on a kill. H frames on
-  // the matrix port pulse too, so their unmatched pulses are dropped there.
-  function automatic void check_activity();
-    while (Cfg.matrix_port && act_times.size() > 0 && act_times[0] < cycle - ActivityLead) begin
-      void'(act_times.pop_front());
+  // Every frame restarts the watchdog, on the lane path and on the matrix port alike, so it
+  // needs a pulse at most ActivityLead cycles ahead of its first beat, the watchdog's slack on a
+  // kill. A lane frame and an H frame on the matrix port that start together may share one
+  // pulse, and a pulse that no frame takes is an error.
+  function automatic void frame_started(bit on_mx);
+    start_times.push_back(cycle);
+    start_on_mx.push_back(on_mx);
+  endfunction
+
+  // an untaken pulse first, then one taken by a frame of the other port
+  function automatic void take_activity(longint start, bit on_mx);
+    bit [1:0] port;
+    int pick;
+    port = on_mx ? 2'b10 : 2'b01;
+    pick = -1;
+    foreach (act_times[i]) begin
+      if (act_times[i] > start) break;
+      if (act_times[i] + ActivityLead >= start && act_taken[i] == 2'b00) begin
+        pick = i;
+        break;
+      end
     end
-    if (act_times.size() == 0 || act_times[0] < cycle - ActivityLead) begin
-      $error("lane frame without an activity pulse in the %0d cycles before it", ActivityLead);
+    if (pick < 0) begin
+      foreach (act_times[i]) begin
+        if (act_times[i] > start) break;
+        if (act_times[i] + ActivityLead >= start && (act_taken[i] & port) == 2'b00) begin
+          pick = i;
+          break;
+        end
+      end
+    end
+    if (pick < 0) begin
+      $error("%s frame at cycle %0d without an activity pulse in the %0d cycles before it",
+             on_mx ? "matrix port" : "lane", start, ActivityLead);
       errors++;
+    end else begin
+      act_taken[pick] |= port;
+      frames_paired[on_mx]++;
     end
-    if (act_times.size() > 0) void'(act_times.pop_front());
+  endfunction
+
+  // Frames of the cycles before now are all known, so every pulse that only such frames could
+  // take is settled.
+  function automatic void settle_activity(longint now);
+    while (start_times.size() > 0 && start_times[0] < now) begin
+      take_activity(start_times.pop_front(), start_on_mx.pop_front());
+    end
+    while (act_times.size() > 0 && act_times[0] + ActivityLead < now) begin
+      if (act_taken[0] == 2'b00) begin
+        $error("activity pulse at cycle %0d without a frame in the %0d cycles after it",
+               act_times[0], ActivityLead);
+        errors++;
+      end
+      act_pulses++;
+      if (act_taken[0] == 2'b11) act_shared++;
+      void'(act_times.pop_front());
+      void'(act_taken.pop_front());
+    end
   endfunction
 
   // the checks at the end that every build shares
@@ -1167,8 +1229,11 @@
       errors++;
     end
     check_tokens();
-    if (!Cfg.matrix_port && act_times.size() != 0) begin
-      $error("%0d activity pulses without a lane frame", act_times.size());
+    settle_activity(cycle + ActivityLead + 1);
+    $display("%0d activity pulses for %0d lane and %0d matrix port frames, %0d of them shared",
+             act_pulses, frames_paired[0], frames_paired[1], act_shared);
+    if (Cfg.matrix_port && frames_paired[1] == 0) begin
+      $error("no H frame on the matrix port was paired with an activity pulse");
       errors++;
     end
     if (y_freed_total != y_alloc_total || h_freed_total != h_alloc_total) begin

@@ -95,6 +95,7 @@ module tb_l16;
           end else begin
             int pair;
             pair = int'(jobs[segs[h_id].job].stride15 && h_bpu != segs[h_id].index);
+            frame_started(1'b1);
             if (h_last_id >= 0 && !skipped) check_h_gap(h_id, cycle);
             h_frame_seen(h_id, pair, 1 << h_bpu, longint'($urandom_range(
                          BpuLatencyMax, BpuLatencyMin)));
