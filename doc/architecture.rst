@@ -509,6 +509,16 @@ group-segment's pair. The lane feeder issues an H frame when its
 segment is staged, the port is free and the target unit is idle, and marks the
 unit busy in the same cycle. The unit is idle again at its ``done`` pulse.
 
+The lane feeder raises its activity output (``act``) for one cycle at most
+five cycles before the first beat of every frame it issues, on the lane path
+and on the matrix port alike, and the job engine restarts the watchdog's count
+on it (interface specification, Watchdog). A lane frame and an H frame that
+start in the same cycle share one pulse. An H frame counts as progress of its
+job because the basepoint units work for the job while no Y frame can go. With
+a set at every symbol the Y frames of a job are about a unit period apart
+(section Budgets of the 16-layer build), and the H frames between them keep
+the watchdog from expiring.
+
 Descriptor fetch and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

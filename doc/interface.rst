@@ -222,7 +222,7 @@ Registers
      - ``WDOG_LIMIT``
      - RW
      - 0
-     - watchdog limit in cycles, 0 disables the watchdog
+     - watchdog limit in cycles, 0 disables the watchdog (see Watchdog)
    * - 0x020
      - ``SQ_BASE_LO``
      - RW, locked
@@ -986,11 +986,16 @@ The watchdog counts clock cycles while a job waits on the bus or the lane
 path, that is while a started job has not finished or a descriptor fetch or
 completion entry write awaits its data or response. Every accepted R beat,
 every accepted B response and every frame issued on the lane path restarts
-the count. The count also restarts while nothing waits and while the oldest
-finished job waits for room in the completion ring. The watchdog expires when
-the count reaches ``WDOG_LIMIT``, and the jobs are killed at most five cycles
-later than ``WDOG_LIMIT`` cycles after the last activity. A limit of 0
-disables the watchdog at once. Any other new limit takes effect when the count
+the count. In the 16-layer build every H frame issued on the matrix port
+restarts it as well, because building a job's matrices is progress of the job
+as much as detecting its symbols is (architecture specification, Matrix port).
+A 16-layer job whose Y frames are further apart than ``WDOG_LIMIT`` cycles,
+such as a job with a channel set at every symbol, is therefore not killed as
+long as its H frames fill those gaps. The count also restarts while nothing
+waits and while the oldest finished job waits for room in the completion
+ring. The watchdog expires when the count reaches ``WDOG_LIMIT``, and the jobs
+are killed at most five cycles later than ``WDOG_LIMIT`` cycles after the last
+activity. A limit of 0 disables the watchdog at once. Any other new limit takes effect when the count
 next restarts.
 
 Concurrent requests
