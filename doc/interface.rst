@@ -995,8 +995,8 @@ long as its H frames fill those gaps. The count also restarts while nothing
 waits and while the oldest finished job waits for room in the completion
 ring. The watchdog expires when the count reaches ``WDOG_LIMIT``, and the jobs
 are killed at most five cycles later than ``WDOG_LIMIT`` cycles after the last
-activity. A limit of 0 disables the watchdog at once. Any other new limit takes effect when the count
-next restarts.
+activity. A limit of 0 disables the watchdog at once. Any other new limit
+takes effect when the count next restarts.
 
 Concurrent requests
 ~~~~~~~~~~~~~~~~~~~
