@@ -1772,6 +1772,36 @@ l16_ring_base_enable.seed := 1
 l16_ring_base_enable.args := +test=ring_base_enable
 l16_ring_base_enable.random :=
 
+# descriptors dropped at a watchdog expiry, the 16-layer watchdog on matrix-port frames and a
+# completion entry error at an odd ring entry
+TESTS += top_wdog_drop
+top_wdog_drop.f := dv/tb/tb_fr2.f
+top_wdog_drop.top := tb
+top_wdog_drop.seed := 1
+top_wdog_drop.args := +test=wdog_drop
+top_wdog_drop.random := lup_top
+
+TESTS += fr1_wdog_drop
+fr1_wdog_drop.f := dv/tb/tb_fr1.f
+fr1_wdog_drop.top := tb
+fr1_wdog_drop.seed := 1
+fr1_wdog_drop.args := +test=wdog_drop
+fr1_wdog_drop.random := lup_top
+
+TESTS += l16_wdog_drop
+l16_wdog_drop.f := dv/tb/tb_l16.f
+l16_wdog_drop.top := tb
+l16_wdog_drop.seed := 1
+l16_wdog_drop.args := +test=wdog_drop
+l16_wdog_drop.random := lup_top
+
+TESTS += l16_cpl_error_odd
+l16_cpl_error_odd.f := dv/tb/tb_l16.f
+l16_cpl_error_odd.top := tb
+l16_cpl_error_odd.seed := 1
+l16_cpl_error_odd.args := +test=l16_cpl_error_odd
+l16_cpl_error_odd.random := lup_top
+
 # channel sets: whole jobs of the reference model against the NumPy model
 
 TESTS += model_cross_cs model_cross_l16_cs

@@ -1108,6 +1108,8 @@ module tb;
   `LUP_TB_TEST(cs_irc)
   `LUP_TB_TEST(cs_rank_deficient)
   `LUP_TB_TEST(ring_base_enable)
+  `LUP_TB_TEST(wdog_drop)
+  `LUP_TB_TEST(l16_cpl_error_odd)
 
 `undef LUP_TB_TEST
 

@@ -60,3 +60,142 @@
     expect_true(int'(desc_ar_count) == fetched + 1, "the dropped descriptor was not fetched again");
     check_idle(second, 1, 3);
   endtask
+
+  // waits until no read, write or response has been seen for the given number of cycles
+  task automatic wait_bus_quiet(input int unsigned quiet);
+    longint unsigned beats;
+    longint unsigned responses;
+    longint unsigned reads;
+    do begin
+      beats = mem_cfg.write_beats;
+      reads = mem_cfg.read_beats;
+      responses = mem_cfg.write_bursts;
+      repeat (quiet) @(negedge clk);
+    end while (beats != mem_cfg.write_beats || reads != mem_cfg.read_beats ||
+               responses != mem_cfg.write_bursts);
+  endtask
+
+  // the halt of a watchdog expiry once the killed job has drained, with the head on the
+  // dropped descriptor and the entries so far in the ring
+  task automatic check_wdog_halt(input int head, input string when);
+    wait_status(32'h3f, 32'(1 << StatusHalted), 20000, when);
+    reg_check(RegSqHead, 32'(head), '1, {"SQ_HEAD ", when});
+    reg_check(RegCqTail, 32'(cq_head), '1, {"CQ_TAIL ", when});
+    reg_check(RegHaltCause, 32'd4, 32'hff, {"HALT_CAUSE ", when});
+    reg_check(RegIrqStatus, 32'((1 << IrqHalt) | (1 << IrqWdog)), '1, {"IRQ_STATUS ", when});
+    u_apb.write_ok(RegIrqStatus, 32'h7);
+  endtask
+
+  // The watchdog expires while the next descriptor is fetched, and then while it is checked.
+  // Either way the descriptor is dropped with the head on it and no entry, the job in flight
+  // completes with status 0x05, and a restart fetches the descriptor again and runs it.
+  // +wdog_check_limit=N sets the limit of the second part.
+  task automatic test_wdog_drop();
+    localparam int unsigned Limit = 400;
+    int qm[MaxUsers] = '{4, 2, 0, 0, 0, 0, 0, 0};
+    int check_limit = 1;
+    lup_job_desc desc;
+    lup_plant plant;
+    lup_sb_job running;
+    lup_sb_job dropped;
+    logic [31:0] value;
+    bit written;
+    longint unsigned fetched;
+    longint unsigned beats;
+    longint unsigned desc_beat;
+    longint unsigned expired_at;
+
+    void'($value$plusargs("wdog_check_limit=%d", check_limit));
+    mem_cfg.read_latency = 40;
+    mem_cfg.write_latency = 20;
+    mem_cfg.drop_period = 0;
+    engine_init(Limit);
+    u_apb.write_ok(RegIrqEnable, 32'h7);
+
+    // the fetch of the second descriptor waits for its data, and so does the first job
+    desc = make_job(2, 4, 5, 96, 0, qm);
+    plant = draw(desc, 1000);
+    plant.build(desc, mem_cfg.mem);
+    submit(desc, null, running, JobTimeout);
+    submit_small(1001, dropped, 2, 1, 24);
+    doorbell();
+    while (desc_ar_count < 2) @(negedge clk);
+    mem_cfg.stall_read_data = 1'b1;
+    fetched = desc_ar_count;
+    beats = mem_cfg.read_beats;
+    while (irq_rise_cycle <= desc_ar_cycle) @(negedge clk);
+    expired_at = irq_rise_cycle - 1;
+    $display("%s: second descriptor addressed in cycle %0d, watchdog set in cycle %0d",
+             test_name, desc_ar_cycle, expired_at);
+    expect_true(mem_cfg.read_beats == beats && expired_at > desc_ar_cycle, $sformatf(
+                "the watchdog set in cycle %0d, not while the fetch from cycle %0d was held",
+                expired_at, desc_ar_cycle));
+    u_apb.read_ok(RegStatus, value);
+    expect_true(value[StatusHung] && !value[CtrlEnable], $sformatf(
+                "STATUS 0x%08x with the fetch held at the expiry", value));
+    mem_cfg.stall_read_data = 1'b0;
+    take_completions(1);
+    check_wdog_halt(dropped.ring_index, "after an expiry during a fetch");
+    expect_true(desc_ar_count == fetched, "the held descriptor was fetched again while halted");
+
+    // no limit for the rest of the job, whose matrices take longer than the limit
+    fetched = desc_ar_count;
+    u_apb.write_ok(RegWdogLimit, 32'h0);
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    drain(1);
+    expect_true(desc_ar_count == fetched + 1, "the dropped descriptor was not fetched again");
+    check_idle(dropped, 1, 4);
+
+    // The first job waits for its write responses alone, then the second descriptor's beats
+    // are the last activity. The new limit takes effect at the first of them, so the watchdog
+    // expires a few cycles after the last, while the descriptor is checked.
+    mem_cfg.stall_write_resp = 1'b1;
+    desc = make_job(2, 2, 5, 24, 0, qm);
+    plant = draw(desc, 1002);
+    plant.build(desc, mem_cfg.mem);
+    submit(desc, null, running, JobTimeout);
+    desc = make_job(2, 1, 5, 24, 0, qm);
+    submit_drawn(desc, 1003, dropped);
+    u_apb.write_ok(RegSqTail, 32'(running.ring_index + 1));
+    do begin
+      @(negedge clk);
+      written = 1'b1;
+      for (int u = 0; u < running.desc.users; u++)
+        if (mem_cfg.shadow.find(running.number, $sformatf("llr%0d", u)).unwritten() != 0)
+          written = 1'b0;
+    end while (!written);
+    wait_bus_quiet(100);
+    u_apb.write_ok(RegWdogLimit, 32'(check_limit));
+    watch_lo = desc.h_base;
+    watch_hi = desc.y_base + 64'h10_0000;
+    watch_ar_cycle = 0;
+    beats = mem_cfg.read_beats;
+    fetched = desc_ar_count;
+    doorbell();
+    while (mem_cfg.read_beats < beats + DescBytes / (RdDataWidth / 8)) @(negedge clk);
+    desc_beat = last_r_cycle;
+    while (irq_rise_cycle <= desc_beat) @(negedge clk);
+    expired_at = irq_rise_cycle - 1;
+    $display("%s: last descriptor beat in cycle %0d, watchdog set in cycle %0d, limit %0d",
+             test_name, desc_beat, expired_at, check_limit);
+    expect_true(expired_at + 1 >= desc_beat + longint'(check_limit) &&
+                    expired_at <= desc_beat + longint'(check_limit) + 6, $sformatf(
+                "watchdog set in cycle %0d, last activity in cycle %0d, limit %0d",
+                expired_at, desc_beat, check_limit));
+    expect_true(watch_ar_cycle == 0, $sformatf(
+                "the checked descriptor's job read its data in cycle %0d", watch_ar_cycle));
+    repeat (20) @(negedge clk);
+    u_apb.read_ok(RegStatus, value);
+    expect_true(value[StatusHung] && !value[CtrlEnable], $sformatf(
+                "STATUS 0x%08x with the write responses held after the expiry",
+                value));
+    mem_cfg.stall_write_resp = 1'b0;
+    take_completions(1);
+    check_wdog_halt(dropped.ring_index, "after an expiry during a check");
+    expect_true(desc_ar_count == fetched + 1, "the checked descriptor was fetched twice");
+    u_apb.write_ok(RegWdogLimit, 32'h0);
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    drain(1);
+    expect_true(desc_ar_count == fetched + 2, "the dropped descriptor was not fetched again");
+    check_idle(dropped, 3, 4);
+  endtask

@@ -369,3 +369,66 @@
     restart_from_reset();
     test_desc_read_error();
   endtask
+
+  // The second job's completion entry, at ring index 1, gets an error response. It shares its
+  // 512-bit beat with entry 0, whose write has the beat's other strobes and no error. The
+  // third job completes normally, takes index 1, and the engine halts. Entry 0 keeps its bytes.
+  task automatic test_l16_cpl_error_odd();
+    int qm[MaxUsers] = '{6, 4, 0, 0, 0, 0, 0, 0};
+    lup_job_desc desc;
+    lup_sb_job first;
+    lup_sb_job second;
+    lup_sb_job third;
+    logic [7:0] entry0[CplEntryBytes];
+    bit kept;
+    logic [31:0] value;
+
+    mem_cfg.read_latency = 40;
+    engine_init(0);
+    u_apb.write_ok(RegIrqEnable, 32'h7);
+    mem_cfg.add_error_range(1'b1, CqBase + CplEntryBytes, CplEntryBytes, RespSlverr, 1);
+    submit_small(1100, first);
+    doorbell();
+    drain(1);
+    expect_true(cpl_b_errors == 0, "the entry at index 0 got the error of index 1");
+    for (int i = 0; i < int'(CplEntryBytes); i++) entry0[i] = mem_cfg.mem.read8(CqBase + i);
+
+    submit_small(1101, second);
+    desc = make_job(2, 3, 5, 96, 0, qm);
+    submit_drawn(desc, 1102, third);
+    sb.lose_entry(second);
+    doorbell();
+
+    // while the third job runs, ENABLE clears and nothing of the failed entry shows
+    while (cpl_b_errors == 0) @(negedge clk);
+    do u_apb.read_ok(RegStatus, value); while (value[CtrlEnable] && cpl_b_count == 2);
+    expect_true(cpl_b_count == 2, "the third entry was written before ENABLE cleared");
+    expect_true(!value[CtrlEnable] && value[StatusBusy] && !value[StatusHalted], $sformatf(
+                "STATUS 0x%08x after the entry error", value));
+    reg_check(RegCqTail, 32'h1, '1, "CQ_TAIL after the entry error");
+    reg_check(RegIrqStatus, 32'h0, '1, "IRQ_STATUS after the entry error");
+    reg_check(RegLastStatus, 32'h8000_0000, '1, "LAST_STATUS after the entry error");
+    reg_check(RegLastSequence, 32'h0, '1, "LAST_SEQUENCE after the entry error");
+    reg_check(RegLastCookieLo, first.desc.cookie[31:0], '1, "LAST_COOKIE_LO after the entry error");
+
+    wait_status(32'h3f, 32'(1 << StatusHalted), 50000, "after the entry error");
+    expect_true(cpl_b_count == 3 && cpl_b_errors == 1, $sformatf(
+                "%0d entry writes, %0d errors", cpl_b_count, cpl_b_errors));
+    reg_check(RegCqTail, 32'h2, '1, "CQ_TAIL after the halt");
+    reg_check(RegIrqStatus, 32'((1 << IrqDone) | (1 << IrqHalt)), '1, "IRQ_STATUS after the halt");
+    reg_check(RegHaltCause, 32'd3, 32'hff, "HALT_CAUSE after the entry error");
+    reg_check(RegLastSequence, 32'h2, '1, "LAST_SEQUENCE after the halt");
+    reg_check(RegLastStatus, 32'h8002_0000, '1, "LAST_STATUS after the halt");
+    reg_check(RegLastCookieLo, third.desc.cookie[31:0], '1, "LAST_COOKIE_LO after the halt");
+    take_completions(1);
+    kept = 1'b1;
+    for (int i = 0; i < int'(CplEntryBytes); i++)
+      if (mem_cfg.mem.read8(CqBase + i) != entry0[i]) kept = 1'b0;
+    expect_true(kept, "entry 0 changed after the error at index 1");
+    u_apb.write_ok(RegIrqStatus, 32'h7);
+
+    // a restart writes the next entry at index 2, in the lower half of the next beat
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    submit_small(1103, first);
+    run_jobs(1, first, 3, 3);
+  endtask
