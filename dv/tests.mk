@@ -1802,6 +1802,13 @@ l16_cpl_error_odd.seed := 1
 l16_cpl_error_odd.args := +test=l16_cpl_error_odd
 l16_cpl_error_odd.random := lup_top
 
+TESTS += l16_wdog_matrix
+l16_wdog_matrix.f := dv/tb/tb_l16.f
+l16_wdog_matrix.top := tb
+l16_wdog_matrix.seed := 1
+l16_wdog_matrix.args := +test=l16_wdog_matrix
+l16_wdog_matrix.random := lup_top
+
 # channel sets: whole jobs of the reference model against the NumPy model
 
 TESTS += model_cross_cs model_cross_l16_cs

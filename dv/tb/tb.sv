@@ -1110,6 +1110,7 @@ module tb;
   `LUP_TB_TEST(ring_base_enable)
   `LUP_TB_TEST(wdog_drop)
   `LUP_TB_TEST(l16_cpl_error_odd)
+  `LUP_TB_TEST(l16_wdog_matrix)
 
 `undef LUP_TB_TEST
 

@@ -438,3 +438,83 @@
                 "the model floors more pivots than set 0 has basepoints, so later sets floor too");
     run_jobs(1, job, 0);
   endtask
+
+  // A 16-layer job with a set at every symbol gives one Y frame per group-segment, a unit period
+  // apart, and its H frames go out on the matrix port in between. With the reads and write
+  // responses held, the staged segments still give Y frames whose spacing exceeds the limit,
+  // and only the H frames between them restart the count. The watchdog must not expire before
+  // the staged matrices run out, and the job then times out. A limit of 760 cycles is above the
+  // largest gap between H frames of 900 - 3 x 64 = 708 cycles (four frames of 64 cycles in a
+  // unit period of at most 900) and below the unit period, which the test measures from the
+  // first LLR write of each symbol.
+  task automatic test_l16_wdog_matrix();
+    int qm[MaxUsers] = '{2, 2, 2, 2, 2, 2, 2, 2};
+    int limit = 760;
+    lup_job_desc desc;
+    lup_plant plant;
+    lup_sb_job job;
+    logic [31:0] value;
+    longint unsigned stall_at;
+    longint unsigned expired_at;
+    longint unsigned quiet_from;
+    longint unsigned writes[$];
+    int spanned;
+
+    void'($value$plusargs("wdog_limit=%d", limit));
+    expect_true(Users > 8, "the matrix port is a part of the 16-layer build");
+    desc = make_cs_job(4, 13, 5, 48, 0, qm, EverySymbol);
+    plant = cs_plant(desc, 2300);
+    plant.build(desc, mem_cfg.mem);
+    mem_cfg.read_latency = 40;
+    mem_cfg.write_latency = 20;
+    mem_cfg.drop_period = 0;
+    engine_init(limit);
+    u_apb.write_ok(RegIrqEnable, 32'((1 << IrqHalt) | (1 << IrqWdog)));
+    cs_aw_cycle.delete();
+    cs_aw_lo.delete();
+    cs_aw_hi.delete();
+    cs_aw_log = 1'b1;
+    submit(desc, null, job, JobTimeout);
+    doorbell();
+
+    // reads and write responses stop once the group-segments follow at their own pace
+    while (chunk_write_cycle(desc, 0, 3) == 0 && irq_rise_cycle == 0) @(negedge clk);
+    mem_cfg.stall_read_data = 1'b1;
+    mem_cfg.stall_write_resp = 1'b1;
+    stall_at = cycle;
+    while (irq_rise_cycle <= stall_at && cycle < stall_at + 30000) @(negedge clk);
+    expect_true(irq_rise_cycle > stall_at, "the watchdog never expired with the reads held");
+    expired_at = irq_rise_cycle - 1;
+    quiet_from = last_r_cycle > last_b_cycle ? last_r_cycle : last_b_cycle;
+    cs_aw_log = 1'b0;
+
+    // A chunk is written within the tail budget of its frame, so a frame whose first write
+    // comes more than that after the last R beat and B response was issued on a quiet bus.
+    for (int s = 0; s < int'(desc.symbols); s++) writes.push_back(chunk_write_cycle(desc, 0, s));
+    spanned = 0;
+    for (int s = 0; s + 1 < int'(desc.symbols); s++) begin
+      if (writes[s] != 0 && writes[s+1] != 0 && writes[s] > quiet_from + CsTailBudget &&
+          writes[s+1] - writes[s] > longint'(limit) + 5 + SegmentSlack)
+        spanned++;
+    end
+    $display("%s: bus quiet from cycle %0d, watchdog set in cycle %0d, limit %0d", test_name,
+             quiet_from, expired_at, limit);
+    foreach (writes[s])
+      if (writes[s] != 0) $display("%s: first LLR write of symbol %0d in cycle %0d", test_name, s,
+                                   writes[s]);
+    expect_true(spanned >= 2, $sformatf(
+                "%0d gaps between Y frames above the limit on a quiet bus, expected at least 2",
+                spanned));
+    foreach (writes[s])
+      expect_true(writes[s] == 0 || writes[s] < expired_at, $sformatf(
+                  "symbol %0d written in cycle %0d after the expiry in cycle %0d", s, writes[s],
+                  expired_at));
+
+    u_apb.read_ok(RegStatus, value);
+    expect_true(value[StatusHung] && !value[CtrlEnable], $sformatf(
+                "STATUS 0x%08x after the expiry", value));
+    mem_cfg.stall_read_data = 1'b0;
+    mem_cfg.stall_write_resp = 1'b0;
+    take_completions(1);
+    check_wdog_halt(1, "after the matrices ran out");
+  endtask
