@@ -332,6 +332,17 @@ The status is that of seed 1 on the current sources. Tests from
        halt cause 3 with only IRQ_STATUS.HALT; the restart fetches it again
        and its entry takes ring index 0 with sequence 1
      - passing in the FR2, FR1 and 16-layer builds
+   * - ``wdog_drop``
+     - watchdog expiry (limit 400) while the next descriptor's read data is
+       held, then, with the watchdog off, a job whose write responses are held
+       and a limit of 1 written before the next doorbell, so that the
+       watchdog's interrupt rises at most 8 cycles after that descriptor's
+       last beat and before any read of its job. In both parts the descriptor is dropped with
+       SQ_HEAD on it and no entry, the running job completes with status
+       0x05, halt cause 4 with IRQ_STATUS.WDOG and HALT, and the restart
+       fetches the descriptor once more and runs it against the model
+       (``+wdog_check_limit=N`` sets the second limit)
+     - passing in the FR2, FR1 and 16-layer builds
    * - ``desc_read_error``
      - error response to the second descriptor while the first job runs: the
        first completes, SQ_HEAD stays on the failing entry, halt cause 2, and
@@ -592,6 +603,30 @@ byte for byte, with the shadow map on.
      - watchdog
      - ``wdog_limits`` with a limit of 1,200 cycles
      - passing
+   * - ``l16_wdog_drop``
+     - a descriptor dropped at a watchdog expiry
+     - ``wdog_drop`` in this build, whose descriptor takes two beats
+     - passing
+   * - ``l16_wdog_matrix``
+     - H frames on the matrix port restart the watchdog
+     - a job of 4 users, 48 subcarriers, 13 symbols with a set at every
+       symbol, stride 5, limit 760 (above the 708-cycle gap that four H
+       frames leave in a 900-cycle unit period). Reads and write responses are
+       held once symbol 3 of group 0 is written. At least two gaps between
+       the first LLR writes of consecutive symbols, both later than the tail
+       budget (800 cycles) after the last R beat and B response, must exceed
+       the limit plus 37 cycles before the watchdog expires, no symbol is
+       written after the expiry, and the job then completes with status 0x05
+       and halt cause 4 (``+wdog_limit=N`` sets the limit)
+     - passing, gaps of 855 cycles, three of them on a quiet bus
+   * - ``l16_cpl_error_odd``
+     - a completion entry error at an odd ring entry
+     - an error range on the 32 bytes of entry 1 only: entry 0 shares its
+       512-bit beat and is written without error, the second job's entry at
+       index 1 fails, ENABLE clears with CQ_TAIL, DONE and the last-job
+       registers holding, the third job's entry takes index 1 with sequence
+       2, halt cause 3, entry 0 keeps its bytes, and a restart writes entry 2
+     - passing
    * - ``l16_read_write_errors``
      - read and write errors
      - ``read_error``, ``write_error_all``, ``cpl_write_error`` and
@@ -656,7 +691,10 @@ the bench computes from the addresses and data it staged.
    * - ``lane_feeder_l16_1``, ``lane_feeder_l16_2``
      - every matrix-port row and lane sample against the staged data, zero
        rows of inactive users, the unit-busy, halves and credit rules, kills
-       and read errors in both rings, the cover point
+       and read errors in both rings, an activity pulse at most five cycles
+       before every lane frame and every H frame that the scoreboard matched
+       on the matrix port (one pulse shared only by a lane frame and an H
+       frame, and no pulse without a frame), the cover point
        ``h_issued_ahead_of_y_c``
      - passing
    * - ``bpu_l16``
@@ -687,9 +725,9 @@ the bench computes from the addresses and data it staged.
      - passing
 
 A watchdog limit below about 900 cycles was seen to kill a small job of this
-build with a timeout. Its basepoint units build for about that long after the
-last read, and frames on the matrix port do not restart the count, as the
-interface specification defines it. The limits of ``l16_wdog`` (1,200) and
+build with a timeout. A job of one group-segment has no H frame left to send
+while its basepoint units build for about that long after the last read, so
+nothing restarts the count. The limits of ``l16_wdog`` (1,200) and
 ``l16_reset_traffic`` (7,777) are set above it for that reason.
 
 Outside ``make test``, ``tb_selftest`` checks the bench components alone,
@@ -1555,6 +1593,16 @@ Requirements
    * - watchdog timing, limit of 0 and new limits
      - ``wdog_limits``
      - passing
+   * - a descriptor being fetched or checked at a watchdog expiry is dropped
+       with SQ_HEAD on it
+     - ``wdog_drop`` in every build
+     - passing
+   * - H frames on the matrix port restart the watchdog (16-layer build)
+     - ``l16_wdog_matrix``, ``lane_feeder_l16_1``, ``lane_feeder_l16_2``
+     - passing
+   * - completion entry error at an odd ring entry (16-layer build)
+     - ``l16_cpl_error_odd``
+     - passing
    * - registers and APB4 rules
      - ``regs``, ``regs_running``, ``abort_idle``, APB host checks in every
        test
@@ -2313,6 +2361,11 @@ CPU time run alone (32.8 in the batch of the 2-core run), the coverage builds
 42.0, the coverage runs 24.3, the mutant rows and their baselines 4.2 and the
 proofs 10.4, 122.1 minutes in all. The tests that only ``make test-full`` runs
 add 29.4 minutes.
+The rows of ``top_wdog_drop``, ``fr1_wdog_drop``, ``l16_wdog_drop``,
+``l16_cpl_error_odd`` and ``l16_wdog_matrix`` come from single runs of the
+sources that added them (``make TEST_DIR=... NAME.result``, two at a time
+under ``taskset -c 2-7``), and add 62 s to the sums above. Their coverage runs
+were not measured yet.
 
 .. list-table::
    :header-rows: 1
@@ -2610,6 +2663,10 @@ add 29.4 minutes.
      - 16.8
      - yes
    * - simulator
+     - ``l16_wdog_matrix``
+     - 16.5
+     - yes
+   * - simulator
      - ``l16_irc_llr_saturations``
      - 16.3
      - yes
@@ -2626,12 +2683,20 @@ add 29.4 minutes.
      - 15.3
      - yes
    * - simulator
+     - ``l16_cpl_error_odd``
+     - 15.2
+     - yes
+   * - simulator
      - ``l16_ring_base_enable``
      - 14.9
      - yes
    * - simulator
      - ``top_cq_full``
      - 14.8
+     - yes
+   * - simulator
+     - ``l16_wdog_drop``
+     - 14.7
      - yes
    * - simulator
      - ``l16_cs_partial_pair``
@@ -2778,6 +2843,10 @@ add 29.4 minutes.
      - 8.4
      - yes
    * - simulator
+     - ``top_wdog_drop``
+     - 8.4
+     - yes
+   * - simulator
      - ``top_read_error_prefetch``
      - 8.1
      - yes
@@ -2863,6 +2932,10 @@ add 29.4 minutes.
      - yes
    * - simulator
      - ``top_stride_backpressure``
+     - 7.1
+     - yes
+   * - simulator
+     - ``fr1_wdog_drop``
      - 7.1
      - yes
    * - simulator
@@ -4957,8 +5030,10 @@ output. The lane feeder bench now requires its own activity pulse for every
 lane frame, at most five cycles (the watchdog's slack on a kill) before the
 frame's first beat, and in the 8-user builds no pulse left over at the end.
 The 16-layer lane feeder also pulses for every H frame on the matrix port,
-which the interface specification does not count as activity, so the bench
-drops unmatched pulses in that build. Both benches kill m85 with this check.
+which the interface specification counts as activity too, and the bench
+requires a pulse for each of them as for a lane frame. A lane frame and an H
+frame that start together may share a pulse, and a pulse that no frame takes
+fails in both builds. Both benches kill m85 with this check.
 
 The 18 rows of round 11 (``dv/mutants/run.sh`` with their 18 row numbers, two
 jobs) took 66 s of wall time, 40 s of CPU time for the rows and 29 s for the
@@ -4984,7 +5059,14 @@ Known gaps
   leaves open how many events are counted before the job drains.
 * The watchdog restart by frames on the lane path is not visible at the
   ports. ``wdog_limits`` stalls the data before the first frame, so that the
-  expiry window follows from the R beats and reads alone.
+  expiry window follows from the R beats and reads alone. ``l16_wdog_matrix``
+  sees the Y frames of the 16-layer build through the spacing of their first
+  LLR writes and the H frames only through the expiry that they hold off.
+* The time a descriptor spends in its checks is not specified, so
+  ``wdog_drop`` places the expiry in the check with the smallest limit, one
+  cycle after the descriptor's last beat. A design that checked in fewer
+  cycles than its kill slack would fail the test without breaking the
+  specification.
 * A unit's two matrix halves holding different jobs, and a completion entry
   waiting for the write port, are not visible at the ports.
   ``overlap_halves`` and ``cpl_backpressure`` check the port events that lead
