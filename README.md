@@ -104,7 +104,7 @@ Other targets:
 | Target | What it runs |
 | --- | --- |
 | `make test-full` | every test of the list in the simulator |
-| `make study` | accuracy and gating study of the number format against the float detector, with and without interference vectors, and with channel sets on a moving channel; about 40 minutes before the channel-set runs, which add about two hours of CPU time |
+| `make study` | accuracy and gating study of the number format against the float detector, with and without interference vectors, and with channel sets on a moving channel: twelve independent runs, `JOBS` at a time, each with its log and status in `build/study`; 32 minutes with `JOBS=3` on a loaded machine, 92 minutes one after another |
 | `make synth-units` | synthesis of every unit that is laid out, each alone |
 | `make synth` | synthesis of the FR2 and FR1 builds whole, about 20 minutes and 9 GB each; `SYN_SEED=N` draws the order of the cells again, in a folder of its own |
 | `make gls` | `top_e2e_small` on the synthesized FR2 netlist from unknown values, with a reset check |
@@ -119,12 +119,12 @@ and the steps they run, are described in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-Release 1.2 added interference-rejection combining to every build, and the
-ID register reads its version, 0x4C55_5012 (interface specification,
-Registers). The present sources add per-symbol channel updates to every
-build, which are not yet released (see Known issues), and the job engine
-now waits for a new ring base to settle before it fetches. Rows that were
-not measured on the present sources say which sources they come from. The
+Release 1.3 adds per-symbol channel updates to every build, and the ID
+register reads its version, 0x4C55_5013 (interface specification,
+Registers). In this release the job engine also waits for a new ring base to
+settle before it fetches, and an H frame on the 16-layer matrix port restarts
+the watchdog (interface specification, Watchdog). Rows that were not measured
+on the release 1.3 sources say which sources they come from. The
 first table holds the results of the FR2 and FR1 builds and of the checks
 that cover all three builds.
 
@@ -139,14 +139,14 @@ that cover all three builds.
 | CI's coverage run: its subset of the test list in Verilator, with coverage counters | 130 passed, 0 failed (present sources, in `.ci/run` on 2 cores) | all pass | `make coverage` |
 | Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 96.5% (1,442 of 1,470 lines, 1,928 of 1,998 branches) | 90% | `make coverage` |
 | Cover points of the test plan hit, CI's subset | 164 of 164 | all | `make coverage` |
-| Every test of the list with coverage counters, release 1.2 sources before the later changes: tests, lines / branches, cover points | 183 passed, 0 failed, 97.4% / 96.8% (1,405 of 1,443 lines, 1,845 of 1,906 branches), 151 of 151, in 2 hours 55 minutes on 6 shared cores. Not run on the present sources | 90%, all | `make coverage-full` |
+| Every test of the list with coverage counters, sources with per-symbol channel updates before the release ID, the interpolator's split products and the last five tests (see Known issues): tests, lines / branches, cover points | 235 passed, 0 failed, 98.1% / 96.6% (1,442 of 1,470 lines, 1,931 of 1,998 branches), 164 of 164, in 106 minutes on 2 cores beside other jobs. Below 90% in a unit alone, which has no target: the interpolator's lines (51 of 57 in each user count, `return` lines of its weight functions) and the 16-layer equalizer's branches (49 of 56) | 90%, all | `make coverage-full` |
 | Mutants | 74 of 74: 72 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
 | The test list in Verilator without coverage counters, release 1.1 sources | 165 passed, 0 failed (run in two parts: 21 tests whose builds or results a full disk had cut off were run again). Not run whole since. The tests of CI's coverage run in Verilator in `make coverage` | all pass | `make test-verilator` |
 | Formal proofs | 56 passed (41 unbounded, 2 bounded, 13 covers) | all pass | `make formal` |
 | Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order, measured on the sources before per-symbol channel updates (not run on the present sources) | 0 / 0 ps (worst slack +43.6 / +33.4 ps; total negative slack 0 / 0 ps; 2,638,211 / 2,374,852 cells, 457,461.9 / 411,288.4 um2). On the release 1.2 sources FR1 missed by 4.2 ps (see Known issues) | 0 ps | `make synth` |
 | The same with the second draw of the cells' order, release 1.2 sources (not run on the present sources) | 0 / 0 ps (worst slack +62.5 / +83.2 ps; 2,652,010 cells and 458,631.3 um2 in FR2) | 0 ps | `make synth SYN_SEED=1` |
 | FR2 netlist of the default draw, measured on the sources before per-symbol channel updates (not run on the present sources): `top_e2e_small` and control outputs known after reset | passed, 3,470 cycles as in RTL (on the release 1.2 sources the same with the netlists of both draws) | pass | `make gls` (release 1.2 also `make gls SYN_SEED=1`) |
-| Layout of every unit at 2,220 ps: setup and hold slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | all 11 pass (table below). The read DMA, lane feeder and job engine changed with per-symbol channel updates and were not laid out again | pass | `make pnr-UNIT` for each unit |
+| Layout of every unit at 2,220 ps: setup and hold slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | all 11 pass (table below) | pass | `make pnr-UNIT` for each unit |
 | Worst SINR difference to the float detector, 8 line-of-sight and 8 other sets, 30 dB, 8 users at 256-QAM, stride 5, antenna / beamspace mode | 0.157 / 0.238 dB | 0.3 dB | `make study` |
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
@@ -172,10 +172,10 @@ wiring between them has no layout.
 | job engine | 42,471 | 5,264.5 | +580.0 / +922.5 | +27.0 / +6.7 | 0, 0, 0 | proved |
 | job engine, FR1 | 42,981 | 5,295.4 | +574.2 / +925.5 | +27.1 / +7.5 | 0, 0, 0 | proved |
 | read DMA | 31,488 | 3,601.5 | +238.9 / +915.5 | +26.5 / +5.7 | 0, 0, 0 | proved |
-| lane feeder, 16 staging macros | 201,135 | 50,972.6 | +717.8 / +1,111.4 | +15.0 / +9.2 | 0, 0, 0 | proved |
+| lane feeder, 24 staging macros | 415,243 | 88,931.3 | +445.6 / +975.7 | +25.2 / +1.8 | 0, 0, 0 | proved |
 | FFT lane | 24,666 | 3,469.2 | +385.2 / +1,020.0 | +40.7 / +8.7 | 0, 0, 0 | proved |
 | basepoint unit | 617,699 | 78,292.7 | +384.8 / +938.5 | +61.4 / +12.1 | 0, 0, 0 | proved in two chained checks |
-| interpolator | 263,170 | 43,263.0 | +245.1 / +963.7 | +9.6 / +13.8 | 0, 0, 0 | proved |
+| interpolator | 272,349 | 44,449.6 | +392.0 / +999.9 | +42.7 / +10.5 | 0, 0, 0 | proved |
 | equalizer lane | 34,684 | 4,033.9 | +518.9 / +1,138.7 | +30.2 / +9.2 | 0, 0, 0 | proved |
 | equalizer lane, FR1 | 33,673 | 3,910.7 | +520.3 / +1,158.5 | +18.3 / +8.1 | 0, 0, 0 | proved |
 | LLR unit, 2 queue macros | 132,319 | 18,060.3 | +368.4 / +1,050.0 | +61.4 / +2.3 | 0, 0, 0 | proved |
@@ -185,22 +185,22 @@ wiring between them has no layout.
 | write DMA, 16-layer, 64 outstanding bursts | 55,472 | 6,442.3 | +464.1 / +884.4 | +22.6 / +7.0 | 0, 0, 0 | proved |
 | LLR unit, 16-layer, 4 queue macros | 181,100 | 26,541.4 | +258.4 / +959.7 | +64.6 / +5.7 | 0, 0, 0 | proved |
 | equalizer lane, 16-layer | 68,219 | 7,906.5 | +508.5 / +1,090.1 | +19.1 / +8.8 | 0, 0, 0 | proved |
-| lane feeder, 16-layer, 24 staging macros | 405,276 | 88,661.8 | +398.5 / +901.6 | +24.4 / +7.3 | 0, 0, 0 | proved |
-| interpolator, 16-layer, 16 macros | 648,123 | 96,444.9 | +24.4 / +719.7 | +23.5 / +8.9 | 0, 0, 0 | proved in two chained checks |
+| lane feeder, 16-layer, 24 staging macros | 404,592 | 88,611.9 | +422.7 / +909.6 | +40.8 / +3.6 | 0, 0, 0 | proved |
+| interpolator, 16-layer, 16 macros | 568,209 | 89,842.6 | +28.2 / +755.7 | +39.1 / +7.0 | 0, 0, 0 | proved in two chained checks |
 | basepoint unit, 16-layer: diagonal PE | 14,025 | 1,686.5 | +395.8 / +1,014.8 | +20.5 / +9.7 | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: off-diagonal PE | 14,736 | 1,822.8 | +282.4 / +966.8 | +17.4 / +10.2 | 0, 0, 0 | proved |
 | basepoint unit: reciprocal square root (all builds) | 6,233 | 786.4 | +479.7 / +1,347.1 | +18.8 / +7.7 | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: controller | 287 | 29.4 | +982.5 / +1,180.8 | +20.6 / +10.3 | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: bias engine | 172,944 | 21,041.8 | +403.4 / +1,189.6 | +47.9 / +8.1 | 0, 0, 0 | proved |
 
-Every unit whose RTL changed for interference-rejection combining, or in the
-16-layer build's retiming, was laid out again on the release 1.2 sources: the
-job engines and read DMAs of every build, the lane feeders and equalizer lanes
-of every build, the 8-user basepoint unit (hold repaired to 20 ps) and every part of the 16-layer basepoint unit. The
-16-layer interpolator was laid out again on those sources with a slew limit on
-its outputs and hold repaired to 20 ps, and passed. Both interpolators were
-laid out again after their matrix halves gained the channel set, the 8-user
-one now with hold repaired to 20 ps, and passed. The FFT
+Every unit whose RTL changed for per-symbol channel updates was laid out
+again on the release 1.3 sources: the job engines of the three builds, the
+read DMAs, lane feeders and interpolators of both user counts. The 8-user
+lane feeder now holds the H ring's eight macros beside the Y ring's sixteen,
+and is placed on the 16-layer lane feeder's die with the same macro
+placement. The equalizer lanes, the 8-user basepoint unit and the parts of
+the 16-layer basepoint unit come from the release 1.2 sources, on which every
+unit that changed for interference-rejection combining was laid out. The FFT
 lane, LLR units and write DMAs have not changed in logic since their rows
 were measured (the FFT lane on the release 1.0 sources, the others on the
 release 1.1 sources). The layout figures and
@@ -280,9 +280,8 @@ group-segments alternate between the unit pairs {0, 3} and {1, 2}.
 | Worst SINR difference to the float detector with a set at every data symbol, f_max at 5% of the subcarrier spacing, 30 dB, 8 line-of-sight / 8 other sets, 8 users at 256-QAM: stride 5 antenna, stride 5 beamspace, stride 15 antenna, stride 15 beamspace | 0.071 / 0.021, 0.091 / 0.044, 0.081 / 0.004, 0.121 / 0.013 dB | 0.3 dB | `make study` |
 | The same with 16 users, stride 5 / stride 15 | 0.128 / 0.028, 0.149 / 0.004 dB | 0.3 dB | `make study` |
 | Least gain of a set's mean SINR with a set at every symbol over one set estimated at symbol 6, stride 5 / 15: 8 users, 16 users | 21.3 / 5.3, 22.1 / 6.6 dB | above 0 | `make study` |
-| Unit synthesis at 2,220 ps of the units whose RTL changed: read DMA (both user counts), job engine (three builds), lane feeder (both user counts), 8-user interpolator | worst negative slack 0 in each (lane feeder +122.9 / +65.4 ps, interpolator +105.9 ps, FR2 / 16-layer job engine +180.5 / +219.4 ps) | 0 ps | `make synth-units` |
-| The same, 16-layer interpolator | -39.8 ps (-24.0 ps before the change, see Known issues) | 0 ps | `make synth-units` (`lup_ipu_l16`) |
-| Layout of both interpolators after the change, routed netlists proved | pass (16-layer setup +24.4 ps) | pass | `make pnr-lup_ipu`, `make pnr-lup_ipu_l16` |
+| Unit synthesis at 2,220 ps of the units whose RTL changed: read DMA (both user counts), job engine (three builds), lane feeder (both user counts), interpolator (both user counts) | worst negative slack 0 in each (read DMA +69.4 / +128.8 ps, FR2 / FR1 / 16-layer job engine +181.3 / +179.8 / +208.1 ps, lane feeder +122.9 / +65.4 ps, interpolator +130.7 / +101.0 ps) | 0 ps | `make synth-units` |
+| Layout of the same units, routed netlists proved | all 9 pass (table above) | pass | `make pnr-UNIT` |
 
 The channel of the study moves within the slot and is held within each
 symbol, so it has no inter-carrier interference (test plan, Plant levels).
@@ -303,24 +302,20 @@ bit for bit in every top-level test.
 | Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`). The read DMA's H stream proofs run on the H stream alone and assume that the last group's lane mask marks 4, 8, 12 or 16 lanes, that the job context is held while the walker holds the slot, and that a kill stays high until the slot is freed. |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, some 25 GB at the FR1 build's memory per cell, beyond the machine's 24 GB. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
 | The 16-layer basepoint unit is laid out only as its parts | The basepoint unit (1.8 million cells) is past one layout on this machine, so its PEs, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. |
-| A completion entry error at an odd ring entry of the 16-layer build has no directed test | The memory model now answers a write with an error by the bytes its strobes enable, so an error can hit either 32-byte entry of a 64-byte beat, and seeds 7 and 8 of the 16-layer random test inject such errors at any entry. The directed completion error tests still place the error at entry 0. |
 | One cover point of the 16-layer build is hit in a single cycle | `l16_reset_bursts` hits `reset_write_open_c` in one cycle, so a small change of the write DMA's timing could lose it, and coverage would then fail. |
 | The FR1 build's whole-build slack rests on the draw of the cells' order | On the release 1.2 sources, `make synth` gave the FR1 build -4.2 ps (total -27.7 ps) at the default draw, at an entry (`a_o`) of an off-diagonal PE of the 8-user basepoint unit, fed by its select copy (`scale_q`), the endpoint closest to the clock in that unit's own synthesis, and the second draw (`make synth SYN_SEED=1`) met the clock. Measured on the sources after it, whose only change of logic was the read DMA's read error, the default draw meets the clock with +33.4 ps at the equalizer's products, and that entry has +195.7 ps. The unit's RTL was not changed for it, so the margin is that of a draw, and a later change of the sources can lose it again. |
-| Thin timing margins after layout | The LLR unit (+2.3 ps) meets hold at the fast corner by little after layout. The 16-layer interpolator meets setup at the slow corner by +24.4 ps, on the path from a basepoint unit's `row_valid` input to the half state. |
-| The 16-layer interpolator misses unplaced unit synthesis | `make synth-units` synthesizes `lup_ipu_l16` with -39.8 ps at a product of the weighted differences (-24.0 ps before the channel-set tags), although its layout meets the clock (`tools/README.rst`). |
+| Thin timing margins after layout | Hold at the fast corner is met by +1.8 ps in the 8-user lane feeder (`lane_data_q` to the output `lane_o`), +2.3 ps in the LLR unit and +3.6 ps in the 16-layer lane feeder (a Y staging macro's hold register to `rd_data_o`), with hold repaired to 10 ps. The 16-layer interpolator meets setup at the slow corner by +28.2 ps, on the path from the half state to the output `busy_o`. A small later change could fail any of them, and repairing hold to 20 ps, as for the basepoint unit, is the known remedy. |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries, but its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it, so the errors are those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
-| A descriptor dropped at a watchdog expiry has no directed test | The errors table of the interface specification has a completion write error, a watchdog expiry and an abort drop a descriptor that is being fetched or checked, with `SQ_HEAD` left on it. `cpl_error_fetch` (all three builds) and the abort test check this for a descriptor whose fetch is held. No test stops the engine while a descriptor is being checked, and none does so by a watchdog expiry. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants that the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
 | Strong interferers overflow the Cholesky input | The array's Cholesky input clips at 8.0 in its own scale, 9 dB above a nominal user. An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and about a quarter of it stays in the users' estimates: `make study` gives the users of the 8-user builds up to 34 dB below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors. The front end must keep every column, interference vectors included, within 6 dB of the nominal level (number format specification, Strong interferers). |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis gives +1.5 ps at the bias engine's check product, and the whole unit has no layout, so its timing rests on synthesis alone and on the layouts of its parts. |
-| The whole list with coverage counters predates the latest changes | `make coverage-full` ran on the release 1.2 sources as first released. Since then the basepoint unit's Booth encoder moved into its package (proved equal), assertions and comments were added, the read DMA stopped counting EXOKAY as an error, and tests were added. CI's coverage measures the present sources on its subset. In that run `wr_dma_2` and `formal_wr_dma_2` drew a job context from an empty range, a bench fault fixed since, and passed after about 28 minutes each with a context that no descriptor can give. Both pass under coverage on the present sources. |
+| The whole list with coverage counters predates the last changes | `make coverage-full` ran on the sources with per-symbol channel updates before the release ID, the interpolator's split products (which give the same results) and the five watchdog and completion tests. CI's coverage measures the release 1.3 sources on its subset, the new tests included. |
 | Job cycle counts of the FR2 and FR1 builds are not checked exactly | The specification gives no cycle bound for a single job of these builds, only the carriers' limits, which the carrier tests check. The cycle counts of jobs without interference vectors were compared with release 1.1 by reading the logs. `l16_k0_budget` checks the 16-layer build's budgets (a bound, about 1,150 cycles above the measured count) on such jobs at both strides. |
-| Per-symbol channel updates are not released | The feature passes its tests in every build, but the release closure has not run on it: the read DMAs, lane feeders and job engines were not laid out again (their unit synthesis meets the clock), `make synth`, `make gls` and `make coverage-full` were not run on the present sources, and the ID register still reads release 1.2's 0x4C55_5012. |
-| The study's earlier figures were not measured again | On the present sources `make study` ran only its channel-set part (`format_study.py --csets`). The float detector now builds its matrices per group-segment, and the accuracy, gating and interference figures above come from the study as it was at release 1.2. |
 | A Y frame's unit pair is taken from the ready halves | At stride 15 the lane feeder's Y sequencer names the unit pair whose halves are ready with the frame's slot, group and set, rather than being told the pair by the H sequencer. That is right only while no stale half with the same tag sits in the other pair, which a simulation assertion (`one_pair_ready_a`) checks and no proof covers. |
 | The H stream of a small job stops before its ring is full | With many small H segments (one user, 13 sets) the read DMA stops walking H after about 22 staged segments, while the H ring still has room, and the rest follow at the pace of the basepoint units. The segment queues between the read DMA and the lane feeder bound the segments in flight, a limit that the interface and architecture specifications do not state. `cs_read_error` therefore holds the read port to place its error after the next job's first H read. |
 | The two read DMA streams share a set count only through the job context | The H walker counts `sets` and the Y walker reads `set_starts`. A simulation assertion checks that they agree at each job start, and the proofs assume it. |
-| Matrix-port frames restart the watchdog in the 16-layer build | The 16-layer lane feeder reports activity for H frames on its matrix port, and the job engine counts it, while the interface specification counts only frames on the lane path. This predates per-symbol channel updates, and the lane feeder bench leaves those pulses unchecked in that build. Which of the two is right is open. |
 | The 16-layer stride-15 budget of a one-set job is not settled | A 16-layer job with one set at stride 15 takes about 855 cycles a group, against the 848 that the two-group-segment budget of the architecture specification gives for it. The budget test runs 13 sets, and the carrier (`l16_carrier_stride15`, 172,300 cycles) is far within its target. |
-| Mutant row numbers are reused | The mutation script numbers a new round from the highest row left in the table, so round 11 reuses m77, whose earlier row left the table with its line. |
 | Bench edits can change the simulator's random draws | Adding a module-level variable with an initial value to a bench changed the random stimulus of the read DMA bench from its first scenario on, because the simulator's random streams follow the order of such declarations. Stimulus changes of this kind pass silently, so a bench edit is checked by comparing the logs of its tests before and after. |
+| The waiver of mutant row m41 is argued, not proved | The row sets the lane feeder's output tag to all ones between frames in the 16-layer build, where every consumer reads the tag only with `valid`. The mutation flow's equivalence script compares netlists, which differ at the ports between frames, so it cannot prove the waiver, and an equivalence run of the 16-layer build had not finished after 25 minutes. The row is one of the two waivers that the requirements allow. |
+| A descriptor's check time is not specified | `wdog_drop` places a watchdog expiry inside a descriptor's check with a limit of 1, which relies on the check lasting longer than the engine's five-cycle kill slack. The specification gives no time for the check. |
+| The matrix-port watchdog test has small margins | `l16_wdog_matrix` relies on gaps of about 663 cycles between H frames and 855 cycles between Y frames around its limit of 760 cycles, so a change of the basepoint unit's period could make it fail. |
