@@ -143,9 +143,9 @@ that cover all three builds.
 | Mutants | 74 of 74: 72 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
 | The test list in Verilator without coverage counters, release 1.1 sources | 165 passed, 0 failed (run in two parts: 21 tests whose builds or results a full disk had cut off were run again). Not run whole since. The tests of CI's coverage run in Verilator in `make coverage` | all pass | `make test-verilator` |
 | Formal proofs | 56 passed (41 unbounded, 2 bounded, 13 covers) | all pass | `make formal` |
-| Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order, measured on the sources before per-symbol channel updates (not run on the present sources) | 0 / 0 ps (worst slack +43.6 / +33.4 ps; total negative slack 0 / 0 ps; 2,638,211 / 2,374,852 cells, 457,461.9 / 411,288.4 um2). On the release 1.2 sources FR1 missed by 4.2 ps (see Known issues) | 0 ps | `make synth` |
-| The same with the second draw of the cells' order, release 1.2 sources (not run on the present sources) | 0 / 0 ps (worst slack +62.5 / +83.2 ps; 2,652,010 cells and 458,631.3 um2 in FR2) | 0 ps | `make synth SYN_SEED=1` |
-| FR2 netlist of the default draw, measured on the sources before per-symbol channel updates (not run on the present sources): `top_e2e_small` and control outputs known after reset | passed, 3,470 cycles as in RTL (on the release 1.2 sources the same with the netlists of both draws) | pass | `make gls` (release 1.2 also `make gls SYN_SEED=1`) |
+| Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order | 0 / 0 ps (worst slack +27.9 / +23.0 ps; total negative slack 0 / 0 ps; 2,809,738 / 2,526,089 cells, 493,861.3 / 445,843.4 um2). On the release 1.3 sources before the interpolator's split products, the FR2 build missed by 84.5 ps at paths that did not change (see Known issues) | 0 ps | `make synth` |
+| The same with the second draw of the cells' order | release 1.2 sources: 0 / 0 ps (worst slack +62.5 / +83.2 ps). Release 1.3 sources before the interpolator's split products: -33.8 / -22.2 ps. Not run on the release 1.3 sources | 0 ps | `make synth SYN_SEED=1` |
+| FR2 netlist of the default draw: `top_e2e_small` and control outputs known after reset | passed, 3,469 cycles as in RTL (on the release 1.2 sources the same with the netlists of both draws) | pass | `make gls` (release 1.2 also `make gls SYN_SEED=1`) |
 | Layout of every unit at 2,220 ps: setup and hold slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | all 11 pass (table below) | pass | `make pnr-UNIT` for each unit |
 | Worst SINR difference to the float detector, 8 line-of-sight and 8 other sets, 30 dB, 8 users at 256-QAM, stride 5, antenna / beamspace mode | 0.157 / 0.238 dB | 0.3 dB | `make study` |
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
@@ -303,7 +303,7 @@ bit for bit in every top-level test.
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, some 25 GB at the FR1 build's memory per cell, beyond the machine's 24 GB. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
 | The 16-layer basepoint unit is laid out only as its parts | The basepoint unit (1.8 million cells) is past one layout on this machine, so its PEs, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. |
 | One cover point of the 16-layer build is hit in a single cycle | `l16_reset_bursts` hits `reset_write_open_c` in one cycle, so a small change of the write DMA's timing could lose it, and coverage would then fail. |
-| The FR1 build's whole-build slack rests on the draw of the cells' order | On the release 1.2 sources, `make synth` gave the FR1 build -4.2 ps (total -27.7 ps) at the default draw, at an entry (`a_o`) of an off-diagonal PE of the 8-user basepoint unit, fed by its select copy (`scale_q`), the endpoint closest to the clock in that unit's own synthesis, and the second draw (`make synth SYN_SEED=1`) met the clock. Measured on the sources after it, whose only change of logic was the read DMA's read error, the default draw meets the clock with +33.4 ps at the equalizer's products, and that entry has +195.7 ps. The unit's RTL was not changed for it, so the margin is that of a draw, and a later change of the sources can lose it again. |
+| The whole-build slack of both builds rests on the draw of the cells' order | On the release 1.3 sources `make synth` meets 2,220 ps in both builds at the default draw, with +27.9 ps (FR2) and +23.0 ps (FR1). On the sources just before, which differed only in the interpolator, the FR2 build missed by 84.5 ps at the partial products of a diagonal PE fed by `x_gram_q` through one small cell with 28 loads, and by 33.8 ps at an FFT stage's rounding with the second draw, which also missed FR1 by 22.2 ps. In release 1.2 the FR1 build missed by 4.2 ps at an off-diagonal PE's entry `a_o`, the endpoint that is closest in FR2 now. None of those units changed, and each unit meets the clock with margin alone and after layout, so the misses are those of the whole-build synthesis's buffering of high fan-out select and operand copies, and a later change of any unit can bring them back. Splitting those copies in the RTL would remove the dependence, and it has not been done (House tools, Full-design synthesis). |
 | Thin timing margins after layout | Hold at the fast corner is met by +1.8 ps in the 8-user lane feeder (`lane_data_q` to the output `lane_o`), +2.3 ps in the LLR unit and +3.6 ps in the 16-layer lane feeder (a Y staging macro's hold register to `rd_data_o`), with hold repaired to 10 ps. The 16-layer interpolator meets setup at the slow corner by +28.2 ps, on the path from the half state to the output `busy_o`. A small later change could fail any of them, and repairing hold to 20 ps, as for the basepoint unit, is the known remedy. |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries, but its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it, so the errors are those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants that the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
