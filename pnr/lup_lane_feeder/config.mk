@@ -9,4 +9,8 @@ export PLACE_DENSITY = 0.55
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/macros.tcl
 
+# Hold is repaired to 20 ps, since at 10 ps the routed layout held only
+# +1.8 ps at the fast corner, from lane_data_q to the output lane_o.
+export HOLD_SLACK_MARGIN = 20
+
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk

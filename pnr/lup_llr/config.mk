@@ -9,4 +9,8 @@ export CORE_AREA = 2 2 278 278
 export PLACE_DENSITY = 0.55
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# Hold is repaired to 20 ps, since at 10 ps the routed layout held only
+# +2.3 ps at the fast corner.
+export HOLD_SLACK_MARGIN = 20
+
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
