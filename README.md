@@ -172,20 +172,20 @@ wiring between them has no layout.
 | job engine | 42,471 | 5,264.5 | +580.0 / +922.5 | +27.0 / +6.7 | 0, 0, 0 | proved |
 | job engine, FR1 | 42,981 | 5,295.4 | +574.2 / +925.5 | +27.1 / +7.5 | 0, 0, 0 | proved |
 | read DMA | 31,488 | 3,601.5 | +238.9 / +915.5 | +26.5 / +5.7 | 0, 0, 0 | proved |
-| lane feeder, 24 staging macros | 415,243 | 88,931.3 | +445.6 / +975.7 | +25.2 / +1.8 | 0, 0, 0 | proved |
+| lane feeder, 24 staging macros | 423,212 | 90,346.0 | +445.2 / +979.4 | +38.4 / +11.5 | 0, 0, 0 | proved |
 | FFT lane | 24,666 | 3,469.2 | +385.2 / +1,020.0 | +40.7 / +8.7 | 0, 0, 0 | proved |
 | basepoint unit | 617,699 | 78,292.7 | +384.8 / +938.5 | +61.4 / +12.1 | 0, 0, 0 | proved in two chained checks |
 | interpolator | 272,349 | 44,449.6 | +392.0 / +999.9 | +42.7 / +10.5 | 0, 0, 0 | proved |
 | equalizer lane | 34,684 | 4,033.9 | +518.9 / +1,138.7 | +30.2 / +9.2 | 0, 0, 0 | proved |
 | equalizer lane, FR1 | 33,673 | 3,910.7 | +520.3 / +1,158.5 | +18.3 / +8.1 | 0, 0, 0 | proved |
-| LLR unit, 2 queue macros | 132,319 | 18,060.3 | +368.4 / +1,050.0 | +61.4 / +2.3 | 0, 0, 0 | proved |
+| LLR unit, 2 queue macros | 132,755 | 18,175.7 | +346.6 / +994.0 | +56.4 / +6.5 | 0, 0, 0 | proved |
 | write DMA | 41,688 | 4,852.9 | +437.4 / +863.4 | +15.3 / +8.6 | 0, 0, 0 | proved |
 | job engine, 16-layer | 61,965 | 7,569.8 | +466.8 / +874.6 | +10.3 / +7.5 | 0, 0, 0 | proved |
 | read DMA, 16-layer | 30,861 | 3,542.4 | +214.4 / +917.5 | +23.0 / +7.9 | 0, 0, 0 | proved |
 | write DMA, 16-layer, 64 outstanding bursts | 55,472 | 6,442.3 | +464.1 / +884.4 | +22.6 / +7.0 | 0, 0, 0 | proved |
 | LLR unit, 16-layer, 4 queue macros | 181,100 | 26,541.4 | +258.4 / +959.7 | +64.6 / +5.7 | 0, 0, 0 | proved |
 | equalizer lane, 16-layer | 68,219 | 7,906.5 | +508.5 / +1,090.1 | +19.1 / +8.8 | 0, 0, 0 | proved |
-| lane feeder, 16-layer, 24 staging macros | 404,592 | 88,611.9 | +422.7 / +909.6 | +40.8 / +3.6 | 0, 0, 0 | proved |
+| lane feeder, 16-layer, 24 staging macros | 410,589 | 89,876.0 | +409.8 / +921.4 | +16.8 / +13.8 | 0, 0, 0 | proved |
 | interpolator, 16-layer, 16 macros | 568,209 | 89,842.6 | +28.2 / +755.7 | +39.1 / +7.0 | 0, 0, 0 | proved in two chained checks |
 | basepoint unit, 16-layer: diagonal PE | 14,025 | 1,686.5 | +395.8 / +1,014.8 | +20.5 / +9.7 | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: off-diagonal PE | 14,736 | 1,822.8 | +282.4 / +966.8 | +17.4 / +10.2 | 0, 0, 0 | proved |
@@ -200,10 +200,13 @@ lane feeder now holds the H ring's eight macros beside the Y ring's sixteen,
 and is placed on the 16-layer lane feeder's die with the same macro
 placement. The equalizer lanes, the 8-user basepoint unit and the parts of
 the 16-layer basepoint unit come from the release 1.2 sources, on which every
-unit that changed for interference-rejection combining was laid out. The FFT
-lane, LLR units and write DMAs have not changed in logic since their rows
-were measured (the FFT lane on the release 1.0 sources, the others on the
-release 1.1 sources). The layout figures and
+unit that changed for interference-rejection combining was laid out. Both
+lane feeders and the 8-user LLR unit were laid out once more on the release
+1.3 sources with hold repaired to 20 ps, because their fast-corner hold slack
+had been under 4 ps at the usual 10 ps. The FFT lane, the 16-layer LLR unit
+and the write DMAs have not changed in logic since their rows were measured
+(the FFT lane on the release 1.0 sources, the others on the release 1.1
+sources). The layout figures and
 the synthesis figures of each unit are in the synthesis and layout notes of
 `tools/README.rst`.
 
@@ -304,7 +307,7 @@ bit for bit in every top-level test.
 | The 16-layer basepoint unit is laid out only as its parts | The basepoint unit (1.8 million cells) is past one layout on this machine, so its PEs, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. |
 | One cover point of the 16-layer build is hit in a single cycle | `l16_reset_bursts` hits `reset_write_open_c` in one cycle, so a small change of the write DMA's timing could lose it, and coverage would then fail. |
 | The whole-build slack of both builds rests on the draw of the cells' order | On the release 1.3 sources `make synth` meets 2,220 ps in both builds at the default draw, with +27.9 ps (FR2) and +23.0 ps (FR1). On the sources just before, which differed only in the interpolator, the FR2 build missed by 84.5 ps at the partial products of a diagonal PE fed by `x_gram_q` through one small cell with 28 loads, and by 33.8 ps at an FFT stage's rounding with the second draw, which also missed FR1 by 22.2 ps. In release 1.2 the FR1 build missed by 4.2 ps at an off-diagonal PE's entry `a_o`, the endpoint that is closest in FR2 now. None of those units changed, and each unit meets the clock with margin alone and after layout, so the misses are those of the whole-build synthesis's buffering of high fan-out select and operand copies, and a later change of any unit can bring them back. Splitting those copies in the RTL would remove the dependence, and it has not been done (House tools, Full-design synthesis). |
-| Thin timing margins after layout | Hold at the fast corner is met by +1.8 ps in the 8-user lane feeder (`lane_data_q` to the output `lane_o`), +2.3 ps in the LLR unit and +3.6 ps in the 16-layer lane feeder (a Y staging macro's hold register to `rd_data_o`), with hold repaired to 10 ps. The 16-layer interpolator meets setup at the slow corner by +28.2 ps, on the path from the half state to the output `busy_o`. A small later change could fail any of them, and repairing hold to 20 ps, as for the basepoint unit, is the known remedy. |
+| Thin timing margins after layout | With hold repaired to 20 ps, routing leaves fast-corner hold slack of +6.5 ps in the 8-user LLR unit (between two stages of a lane's products), +11.5 ps in the 8-user lane feeder and +13.8 ps in the 16-layer one. The 16-layer interpolator meets setup at the slow corner by +28.2 ps, on the path from the half state to the output `busy_o`. A small later change could fail any of them. |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries, but its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it, so the errors are those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants that the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
 | Strong interferers overflow the Cholesky input | The array's Cholesky input clips at 8.0 in its own scale, 9 dB above a nominal user. An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and about a quarter of it stays in the users' estimates: `make study` gives the users of the 8-user builds up to 34 dB below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors. The front end must keep every column, interference vectors included, within 6 dB of the nominal level (number format specification, Strong interferers). |
