@@ -1916,3 +1916,11 @@ COVERAGE_FULL_ONLY += top_fr2_random_12 fr1_random_12 l16_random_10
 COVERAGE_FULL_ONLY += top_cs_carrier top_cs_carrier_beamspace top_cs_carrier_stride5
 COVERAGE_FULL_ONLY += fr1_cs_carrier l16_cs_carrier
 COVERAGE_FULL_ONLY += top_cs_random fr1_cs_random l16_cs_random
+
+# resets with write bursts open at several points of a job, in the 16-layer build
+TESTS += l16_reset_write_bursts
+l16_reset_write_bursts.f := dv/tb/tb_l16.f
+l16_reset_write_bursts.top := tb
+l16_reset_write_bursts.seed := 1
+l16_reset_write_bursts.args := +test=reset_write_bursts
+l16_reset_write_bursts.random :=

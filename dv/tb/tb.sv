@@ -1020,6 +1020,7 @@ module tb;
   `include "tb_irc_tests.svh"
   `include "tb_halt_tests.svh"
   `include "tb_cs_tests.svh"
+  `include "tb_reset_tests.svh"
 
   // One process per test. Verilator compiles the tasks that a process calls into that
   // process's own function, and one process holding every test is too large for the
@@ -1111,6 +1112,7 @@ module tb;
   `LUP_TB_TEST(wdog_drop)
   `LUP_TB_TEST(l16_cpl_error_odd)
   `LUP_TB_TEST(l16_wdog_matrix)
+  `LUP_TB_TEST(reset_write_bursts)
 
 `undef LUP_TB_TEST
 
