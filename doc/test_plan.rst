@@ -650,6 +650,16 @@ byte for byte, with the shadow map on.
      - reset with bursts open
      - ``reset_traffic`` in this build, which hits ``reset_write_open_c``
      - passing
+   * - ``l16_reset_write_bursts``
+     - reset with write bursts open at several points
+     - four resets of block and memory, each with write responses held so
+       that the accepted bursts stay open: at the first LLR burst, with 16
+       bursts open, with the write DMA's whole window of 64 bursts open, and
+       with the completion entry open (all LLRs written, ``CQ_TAIL`` still
+       0). Before each reset every LLR byte written equals the model's, after
+       it every register holds its reset value, and a job from the last reset
+       completes with the model's LLRs
+     - passing
    * - ``l16_gating``
      - gating thresholds ignored
      - ``gating`` in this build, which hits ``job_gating_c``; the gated count
@@ -1944,8 +1954,13 @@ their feature. Two need traffic of their own: ``completion_stall_c`` is hit
 by ``cpl_backpressure`` and ``halves_two_slots_c`` by ``overlap_halves``.
 Every cover point is required in every build. In the 16-layer build,
 ``completion_stall_c`` is hit by ``l16_cpl_backpressure`` (309 cycles of a
-completion entry waiting) and ``reset_write_open_c`` by ``l16_reset_bursts``.
-No other test of that build hit either point in the last full coverage run.
+completion entry waiting) and ``reset_write_open_c`` by ``l16_reset_bursts``
+and ``l16_reset_write_bursts``. The reset of ``l16_reset_bursts`` comes after
+the first write burst, so it hits the point only while that burst's response
+is outstanding. ``l16_reset_write_bursts`` holds the write responses before
+each of its four resets, so each reset hits the point whatever the write
+DMA's timing. No other test of that build hit ``completion_stall_c`` in the
+last full coverage run.
 There ``job_gating_c`` is hit by ``l16_gating``, whose thresholds the build
 ignores, and by random seeds.
 
