@@ -1949,20 +1949,35 @@ branches, the ``else`` of line 105 of the basepoint controller in the 8-user
 and the 16-layer build, which only the basepoint unit benches reach. Every
 cover point is hit by a test that ``make coverage`` runs.
 
+No unit has a target of its own. Two units stay below 90% alone, and no
+stimulus can raise them. Verilator 5.052 never counts a ``case`` item or an
+``if`` arm whose statement is a ``return``, although the function is counted
+at every call. This leaves the three items of each of the interpolator's
+weight functions (``weigh`` and ``weigh_term``) at zero in both user counts,
+six lines, although ``ipu_1`` calls ``weigh`` 3,621,120 times and ``split``
+through those items 2,248,832 times. The same holds for the ``if`` arm of the
+equalizer's ``saturate``. The other six missed branches of the 16-layer
+equalizer, and its one missed line, are the three conditional operators of
+``magnitude``. That build has no gating (``has_gating`` is 0), and the gating
+condition tests the option before it takes either magnitude, so ``magnitude``
+is never called there. In ``eq_1`` the FR2 instance calls it and the FR1
+instance does not.
+
 The cover points fall into the groups below. Most are hit by the tests of
 their feature. Two need traffic of their own: ``completion_stall_c`` is hit
 by ``cpl_backpressure`` and ``halves_two_slots_c`` by ``overlap_halves``.
 Every cover point is required in every build. In the 16-layer build,
 ``completion_stall_c`` is hit by ``l16_cpl_backpressure`` (309 cycles of a
 completion entry waiting) and ``reset_write_open_c`` by ``l16_reset_bursts``
-and ``l16_reset_write_bursts``. The reset of ``l16_reset_bursts`` comes after
-the first write burst, so it hits the point only while that burst's response
-is outstanding. ``l16_reset_write_bursts`` holds the write responses before
-each of its four resets, so each reset hits the point whatever the write
-DMA's timing. No other test of that build hit ``completion_stall_c`` in the
-last full coverage run.
-There ``job_gating_c`` is hit by ``l16_gating``, whose thresholds the build
-ignores, and by random seeds.
+and ``l16_reset_write_bursts``. A reset hits that point in its first cycle
+only, when the bench's count of open bursts is cleared. The reset of
+``l16_reset_bursts`` comes after the first write burst, so it hits the point
+only while that burst's response is outstanding (1 cycle).
+``l16_reset_write_bursts`` holds the write responses before each of its four
+resets, so every reset hits the point whatever the write DMA's timing (4
+cycles). No other test of that build hit ``completion_stall_c`` in the last
+full coverage run. There ``job_gating_c`` is hit by ``l16_gating``, whose
+thresholds the build ignores, and by random seeds.
 
 .. list-table::
    :header-rows: 1
