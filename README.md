@@ -139,7 +139,7 @@ that cover all three builds.
 | CI's coverage run: its subset of the test list in Verilator, with coverage counters | 130 passed, 0 failed (present sources, in `.ci/run` on 2 cores) | all pass | `make coverage` |
 | Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 96.5% (1,442 of 1,470 lines, 1,928 of 1,998 branches) | 90% | `make coverage` |
 | Cover points of the test plan hit, CI's subset | 164 of 164 | all | `make coverage` |
-| Every test of the list with coverage counters, sources with per-symbol channel updates before the release ID, the interpolator's split products and the last five tests (see Known issues): tests, lines / branches, cover points | 235 passed, 0 failed, 98.1% / 96.6% (1,442 of 1,470 lines, 1,931 of 1,998 branches), 164 of 164, in 106 minutes on 2 cores beside other jobs. Below 90% in a unit alone, which has no target: the interpolator's lines (51 of 57 in each user count, `return` lines of its weight functions) and the 16-layer equalizer's branches (49 of 56) | 90%, all | `make coverage-full` |
+| Every test of the list with coverage counters, sources with per-symbol channel updates before the release ID, the interpolator's split products and the last five tests (see Known issues): tests, lines / branches, cover points | 235 passed, 0 failed, 98.1% / 96.6% (1,442 of 1,470 lines, 1,931 of 1,998 branches), 164 of 164, in 106 minutes on 2 cores beside other jobs. Below 90% in a unit alone, which has no target: the interpolator's lines (51 of 57 in each user count, `case` items that are a `return`, which the tool does not count) and the 16-layer equalizer's branches (49 of 56: one such `return`, and six of a gating function that the 16-layer build, which has no gating, never calls) | 90%, all | `make coverage-full` |
 | Mutants | 74 of 74: 72 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
 | The test list in Verilator without coverage counters, release 1.1 sources | 165 passed, 0 failed (run in two parts: 21 tests whose builds or results a full disk had cut off were run again). Not run whole since. The tests of CI's coverage run in Verilator in `make coverage` | all pass | `make test-verilator` |
 | Formal proofs | 56 passed (41 unbounded, 2 bounded, 13 covers) | all pass | `make formal` |
@@ -300,12 +300,11 @@ bit for bit in every top-level test.
 | --- | --- |
 | Gating skips far fewer MACs than the 40% target | The line-of-sight users' beams fall between FFT bins, so each user leaks into every beam with a sidelobe amplitude that falls only as the inverse of the beam distance, and eight users leave almost no beam near the noise level. At a post-equalization SINR near 40 dB, 0.1 dB allows the gated terms about 56 dB less power than the signal, so at most 2.5% of MACs can be gated within that cost, and 40% costs 12 dB (number format specification, Accuracy). |
 | Parts of the block are not laid out | The FFT's stage control shared by the 16 lanes and the wiring of the top level between the units have no layout of their own, and `make pnr` was run unit by unit rather than in one call. The whole design is synthesized and timed by `make synth`. |
-| Some branches are not counted | Verilator counts no branch that ends in `return` inside a function, which accounts for 21 of the coverage misses. |
+| Some lines and branches are not counted | Verilator counts no branch that ends in `return` inside a function, and no `case` item whose statement is a `return`, which accounts for 21 of the coverage misses and for the six interpolator lines of each user count that stay unhit (test plan, Coverage). |
 | The basepoint unit takes 523 cycles | Within the 600-cycle budget, above the aim of 500. |
 | Some proofs are bounded | The write DMA's order and length proofs are bounded to 20 and 12 cycles, and the read DMA's credit proof assumes a fact that its order proof states (proofs in `dv/formal`). The read DMA's H stream proofs run on the H stream alone and assume that the last group's lane mask marks 4, 8, 12 or 16 lanes, that the job context is held while the walker holds the slot, and that a kill stays high until the slot is freed. |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, some 25 GB at the FR1 build's memory per cell, beyond the machine's 24 GB. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
 | The 16-layer basepoint unit is laid out only as its parts | The basepoint unit (1.8 million cells) is past one layout on this machine, so its PEs, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. |
-| One cover point of the 16-layer build is hit in a single cycle | `l16_reset_bursts` hits `reset_write_open_c` in one cycle, so a small change of the write DMA's timing could lose it, and coverage would then fail. |
 | The whole-build slack of both builds rests on the draw of the cells' order | On the release 1.3 sources `make synth` meets 2,220 ps in both builds at the default draw, with +27.9 ps (FR2) and +23.0 ps (FR1). On the sources just before, which differed only in the interpolator, the FR2 build missed by 84.5 ps at the partial products of a diagonal PE fed by `x_gram_q` through one small cell with 28 loads, and by 33.8 ps at an FFT stage's rounding with the second draw, which also missed FR1 by 22.2 ps. In release 1.2 the FR1 build missed by 4.2 ps at an off-diagonal PE's entry `a_o`, the endpoint that is closest in FR2 now. None of those units changed, and each unit meets the clock with margin alone and after layout, so the misses are those of the whole-build synthesis's buffering of high fan-out select and operand copies, and a later change of any unit can bring them back. Splitting those copies in the RTL would remove the dependence, and it has not been done (House tools, Full-design synthesis). |
 | Thin timing margins after layout | With hold repaired to 20 ps, routing leaves fast-corner hold slack of +6.5 ps in the 8-user LLR unit (between two stages of a lane's products), +11.5 ps in the 8-user lane feeder and +13.8 ps in the 16-layer one. The 16-layer interpolator meets setup at the slow corner by +28.2 ps, on the path from the half state to the output `busy_o`. A small later change could fail any of them. |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries, but its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it, so the errors are those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
