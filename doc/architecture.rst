@@ -86,6 +86,16 @@ Every unit handles jobs in ``job_start`` order. A job whose
 descriptor fails its checks never starts. It completes through the job engine
 alone, after the job before it.
 
+Every descriptor is checked in the same number of cycles, whatever its fields
+hold. When its last beat arrives on ``desc_rsp`` in cycle c, the outcome takes
+effect in cycle c+39 in the 8-user builds and in cycle c+131 in the 16-layer
+build. ``SQ_HEAD`` holds the next index from that cycle on, and a descriptor
+that passed pulses ``job_start`` in it. The time is set by the LLR overlap
+check, which compares one user pair per cycle (28 pairs with 8 users, 120 with
+16). A descriptor dropped by a stop during its check has no outcome. The check
+outlasts the five cycles within which the watchdog kills the jobs (interface
+specification, Watchdog), so an expiry can fall inside it.
+
 ``kill[slot]`` is a level. It is raised by an abort, by the watchdog or by a
 read error of the slot's job, and it stays high until the slot is freed. A
 read error always kills its job, because the group whose data is lost can
