@@ -475,7 +475,10 @@ listed under 16-layer build.
    * - ``job_engine_1``, ``job_engine_2``, ``job_engine_fr1``
      - registers, descriptor fetches and checks, completion entries field
        by field, fetch and completion errors, in the FR2 build and in the
-       FR1 build (``BUILD``, beamspace mode refused)
+       FR1 build (``BUILD``, beamspace mode refused); the cycles from every
+       checked descriptor's last beat to the advance of ``SQ_HEAD`` and to
+       ``job_start`` against the check time of the architecture
+       specification (Jobs and slots), over passed and failed descriptors
      - passing
    * - ``fft_1``
      - FFT frames against the model, full-scale frames and their
@@ -677,7 +680,8 @@ the bench computes from the addresses and data it staged.
      - two-beat descriptor fetches, job contexts of 16 users field by field,
        users 0 and 17, an overlap of users 3 and 14, the reserved tail,
        SQ_BASE bit 7 reading back clear, entries 15, 31, 47 and 63 below a
-       4 KB boundary, fetch errors on either beat
+       4 KB boundary, fetch errors on either beat, the check time of this
+       build
      - passing
    * - ``rd_dma_l16``, ``rd_dma_l16_2``, ``rd_dma_l16_irc_random``
      - both segment streams against the descriptor fields, both rings'
@@ -5097,11 +5101,11 @@ Known gaps
   expiry window follows from the R beats and reads alone. ``l16_wdog_matrix``
   sees the Y frames of the 16-layer build through the spacing of their first
   LLR writes and the H frames only through the expiry that they hold off.
-* The time a descriptor spends in its checks is not specified, so
+* The time a descriptor spends in its checks is not visible at the ports.
   ``wdog_drop`` places the expiry in the check with the smallest limit, one
-  cycle after the descriptor's last beat. A design that checked in fewer
-  cycles than its kill slack would fail the test without breaking the
-  specification.
+  cycle after the descriptor's last beat, which the check time of the
+  architecture specification (Jobs and slots) allows, and the job engine's
+  benches measure that time on every descriptor they check.
 * A unit's two matrix halves holding different jobs, and a completion entry
   waiting for the write port, are not visible at the ports.
   ``overlap_halves`` and ``cpl_backpressure`` check the port events that lead
