@@ -1571,13 +1571,13 @@ module tb;
   // check time of every descriptor, from its last beat to its outcome
   localparam int unsigned CheckCycles = L16 ? 131 : 39;
 
-  int unsigned             check_edges;
-  int unsigned             check_last_beat;
-  bit                      check_pending;
-  bit                      check_head_write;
-  logic [RingIdxWidth-1:0] check_head;
-  int unsigned             checks_passed;
-  int unsigned             checks_failed;
+  int unsigned                    check_edges;
+  int unsigned                    check_last_beat;
+  bit                             check_pending;
+  bit                             check_head_write;
+  logic        [RingIdxWidth-1:0] check_head;
+  int unsigned                    checks_passed;
+  int unsigned                    checks_failed;
 
   initial begin
     // an edge on the reset, so that a random initial state is cleared as well
@@ -1626,10 +1626,14 @@ module tb;
     if (expected.size() != 0)
       fail($sformatf("%0d expected entries never written", expected.size()));
     if (checks_passed == 0 || checks_failed == 0)
-      fail($sformatf("check time measured on %0d passed and %0d failed descriptors",
-                     checks_passed, checks_failed));
-    $display("descriptor checks: %0d passed and %0d failed, each decided %0d cycles after its last beat",
-             checks_passed, checks_failed, CheckCycles);
+      fail($sformatf(
+           "check time measured on %0d passed and %0d failed descriptors",
+           checks_passed,
+           checks_failed
+           ));
+    $display(
+        "descriptor checks: %0d passed and %0d failed, each decided %0d cycles after its last beat",
+        checks_passed, checks_failed, CheckCycles);
     if (errors == 0) begin
       $display("TEST PASSED (%s, %0d completions)", L16 ? "L16" : Fr1 ? "FR1" : "FR2", completions);
     end else begin
@@ -1661,8 +1665,8 @@ module tb;
         end else if (!check_pending) begin
           fail("SQ_HEAD advanced without a checked descriptor");
         end else begin
-          expect_eq("cycles from a descriptor's last beat to SQ_HEAD", check_edges - check_last_beat,
-                    CheckCycles);
+          expect_eq("cycles from a descriptor's last beat to SQ_HEAD",
+                    check_edges - check_last_beat, CheckCycles);
           if (job_start.valid) checks_passed++;
           else checks_failed++;
           check_pending = 1'b0;
@@ -1674,7 +1678,7 @@ module tb;
       check_head_write = apb_req.psel && apb_req.penable && apb_req.pwrite &&
           apb_req.paddr[11:0] == RegSqHead;
       if (desc_rsp_valid && desc_rsp_last && !desc_rsp_err) begin
-        check_pending = 1'b1;
+        check_pending   = 1'b1;
         check_last_beat = check_edges;
       end
     end
