@@ -462,11 +462,19 @@ listed under 16-layer build.
      - segments and staged data against the memory layout: a single job,
        back-to-back jobs with prefetch, read errors in the last group and
        in a prefetch, aborts, a slow memory, random jobs and jobs with
-       interference vectors; ``rd_dma_exokay`` see Corner cases
+       interference vectors; H segments addressed on the read port and not
+       yet taken by the lane feeder never above the read DMA's segment limit
+       (architecture specification, Segment streams and staging), and a job
+       of one user with 13 sets, whose segments the lane feeder holds back,
+       reaching that limit with most of the H ring free;
+       ``rd_dma_exokay`` see Corner cases
      - passing
    * - ``lane_feeder_1``, ``lane_feeder_2``
      - lane and H frames against the staged data, the halves and credit
-       rules, kills and read errors
+       rules, kills and read errors; every H ring return equal to the words
+       of the oldest H segment taken, the H segments taken and not returned
+       never above the lane feeder's limit (architecture specification,
+       Segment streams and staging), and that limit reached
      - passing
    * - ``wr_dma_1``, ``wr_dma_2``
      - every byte and strobe of the LLR chunks and completion entries,
@@ -689,8 +697,9 @@ the bench computes from the addresses and data it staged.
        read errors on H and Y, kills, two jobs in flight, two-beat
        descriptor fetches, H segments of U + K vectors with the column count
        changing between jobs, and with ``+irc_random`` (seeds 1 and 2)
-       random jobs with interference vectors; ``rd_dma_l16_exokay`` see
-       Corner cases
+       random jobs with interference vectors; the H segment limit and the
+       job of one user with 13 sets as in the 8-user bench;
+       ``rd_dma_l16_exokay`` see Corner cases
      - passing
    * - ``lane_feeder_l16_1``, ``lane_feeder_l16_2``
      - every matrix-port row and lane sample against the staged data, zero

@@ -220,6 +220,7 @@
         if (axi_req.ar.addr[6:0] != '0) fail("unaligned AR address");
         if ((axi_req.ar.addr >> 12) != ((axi_req.ar.addr + 48'(axi_req.ar.len) * 128) >> 12))
           fail($sformatf("burst at %h crosses 4 KB", axi_req.ar.addr));
+        note_h_burst(64'(axi_req.ar.addr));
         b.addr  = 64'(axi_req.ar.addr);
         b.beats = int'(axi_req.ar.len) + 1;
         b.beat  = 0;

@@ -259,6 +259,31 @@
                      s.group, s.index);
   endfunction
 
+  // H segments whose first burst was addressed and that the lane feeder has not taken, by address
+  localparam int unsigned HSegmentsAhead = 16;
+
+  bit h_addressed[longint unsigned];
+  int h_addressed_peak;
+
+  function automatic void note_h_burst(longint unsigned addr);
+    longint unsigned stale[$];
+    foreach (h_addressed[a]) begin
+      bit live = 1'b0;
+      foreach (in_slot[s]) live |= in_slot[s] != null && in_slot[s].owns(a);
+      if (!live) stale.push_back(a);
+    end
+    foreach (stale[i]) h_addressed.delete(stale[i]);
+
+    foreach (in_slot[s]) begin
+      if (in_slot[s] != null && in_slot[s].owns(addr)) begin
+        foreach (in_slot[s].exp_h[i]) if (in_slot[s].exp_h[i].addr == addr) h_addressed[addr] = 1'b1;
+      end
+    end
+    if (h_addressed.size() > HSegmentsAhead)
+      fail($sformatf("%0d H segments addressed ahead of the lane feeder", h_addressed.size()));
+    if (h_addressed.size() > h_addressed_peak) h_addressed_peak = h_addressed.size();
+  endfunction
+
   // H stream: jobs in start order, every job's basepoints in frequency order
   function automatic void take_h(seg_t s);
     job_c job;
@@ -286,6 +311,7 @@
       return;
     end
     e = job.exp_h.pop_front();
+    if (h_addressed.exists(e.addr)) h_addressed.delete(e.addr);
     if (!job.h_first.exists(e.group)) job.h_first[e.group] = cycle;
     if (e.set > job.max_h_set) job.max_h_set = e.set;
     job.h_seen++;
@@ -640,6 +666,27 @@
     random_jobs("random jobs with sets", 12, 1'b0);
   endtask
 
+  // One user with a set at every symbol gives H segments of 2 or 4 words. While the lane feeder
+  // takes none of them, the read DMA stops at its segment limit with most of the H ring free.
+  task automatic small_h_segments();
+    job_c a;
+    int words;
+    set_memory(20, 0, 0, 100, 0, 2, 10);
+    a = new_job(1, 1'b0, 8, 16, 13);
+    give_sets(a, '1);
+    start_job(a);
+    repeat (600) @(posedge clk);
+    words = h_addressed.size() * a.exp_h[0].beats;
+    if (h_addressed.size() != HSegmentsAhead)
+      fail($sformatf("%0d small H segments addressed ahead of the lane feeder, not %0d",
+                     h_addressed.size(), HSegmentsAhead));
+    if (words >= int'(HStagingWords)) fail("small H segments filled the H ring");
+    hseg_ready_pct = 100;
+    wait_done("small H segments");
+    $display("H segments ahead of the lane feeder: %0d with %0d of %0d H ring words, at most %0d in the run",
+             HSegmentsAhead, words, HStagingWords, h_addressed_peak);
+  endtask
+
   // scenarios
   initial begin
     init_bench();
@@ -662,5 +709,6 @@
     $display(
         "coverage: %0d crossing, %0d groups with H ahead, %0d overlapped jobs, %0d cycles with both streams waiting",
         crossing_segs, h_ahead_groups, jobs_overlapped, both_waiting_cycles);
+    small_h_segments();
     finish_test();
   end
