@@ -708,7 +708,8 @@ the bench computes from the addresses and data it staged.
        before every lane frame and every H frame that the scoreboard matched
        on the matrix port (one pulse shared only by a lane frame and an H
        frame, and no pulse without a frame), the cover point
-       ``h_issued_ahead_of_y_c``
+       ``h_issued_ahead_of_y_c``, the H ring returns and the H segment limit
+       as in the 8-user bench
      - passing
    * - ``bpu_l16``
      - frames on the matrix port with 16, 9, 1 and random user counts, two

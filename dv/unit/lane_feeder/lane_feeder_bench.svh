@@ -468,6 +468,12 @@
     end
   endtask
 
+  // H segments taken by the feeder whose ring words are not back yet, in ring order
+  localparam int HSegmentsHeld = 6;
+
+  int h_held_beats[$];
+  int h_held_peak;
+
   task automatic h_pusher();
     forever begin
       int id;
@@ -480,6 +486,12 @@
       @(negedge clk);
       segs[id].accept_time = cycle;
       unpushed[segs[id].job]--;
+      h_held_beats.push_back(segs[id].beats);
+      if (h_held_beats.size() > HSegmentsHeld) begin
+        $error("feeder holds %0d H segments", h_held_beats.size());
+        errors++;
+      end
+      if (h_held_beats.size() > h_held_peak) h_held_peak = h_held_beats.size();
       hseg_valid = 1'b0;
       hseg = '0;
     end
@@ -504,6 +516,12 @@
                h_alloc_total);
         errors++;
       end
+      if (h_held_beats.size() == 0 || h_held_beats[0] != int'(hstg_free_words)) begin
+        $error("feeder returned %0d H ring words, not those of its oldest H segment",
+               hstg_free_words);
+        errors++;
+      end
+      if (h_held_beats.size() != 0) void'(h_held_beats.pop_front());
     end
   end
 
@@ -1267,6 +1285,12 @@
              h_full_waits, y_full_waits, h_ahead_hits);
     $display("%0d partial stride-15 H frames on the pair {1, 2}, %0d kills with H frames in flight",
              partial_pair_hits, kill_inflight_hits);
+    if (h_held_peak != HSegmentsHeld) begin
+      $error("the feeder held at most %0d H segments, never its limit of %0d", h_held_peak,
+             HSegmentsHeld);
+      errors++;
+    end
+    $display("at most %0d H segments held by the feeder", h_held_peak);
   endfunction
 
   function automatic void check_tokens();
