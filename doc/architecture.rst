@@ -236,35 +236,35 @@ to 63, sample b in bits ``32*(b mod 32) +: 32`` with I in the low half.
 
 Each ring holds 1,024-bit words, and the read DMA owns the allocation of both.
 It reserves a segment's words in the segment's ring before it issues the
-segment's first burst, writes every R beat of the segment to its reserved
-word (``stg_wr_*``, with the ring in ``stg_wr_ring``), and pushes the segment
-to the lane feeder (``hseg_*`` or ``seg_*``, a FIFO handshake each) once the
+segment's first burst, writes every R beat of the segment to its reserved word
+(``stg_wr_*``, with the ring in ``stg_wr_ring``), and pushes the segment to
+the lane feeder (``hseg_*`` or ``seg_*``, a FIFO handshake each) once the
 segment's last beat is written. When both streams have a burst ready, the H
 burst goes first on the read port, so the H stream runs ahead of the Y stream
-as far as its ring and its segment limit allow. A segment that received an error response is
-pushed with ``err`` set. The lane feeder never issues such a segment, and it
-returns the words of every segment it has read out or dropped, through
-``hstg_free_*`` for the H ring and ``stg_free_*`` for the Y ring. The read
-DMA's free-word counts start at the ring sizes. Because the returns carry a
-count only, they come back in ring order: every reserved segment is pushed, a
-killed or errored one with ``err`` set, segments are contiguous in their ring,
-and an end-of-job marker has no words.
+as far as its ring and its segment limit allow. A segment that received an
+error response is pushed with ``err`` set. The lane feeder never issues such a
+segment, and it returns the words of every segment it has read out or dropped,
+through ``hstg_free_*`` for the H ring and ``stg_free_*`` for the Y ring. The
+read DMA's free-word counts start at the ring sizes. Because the returns carry
+a count only, they come back in ring order: every reserved segment is pushed,
+a killed or errored one with ``err`` set, segments are contiguous in their
+ring, and an end-of-job marker has no words.
 
 The H segments in flight are limited in number as well as in words. The read
 DMA reserves an H segment only while fewer than 16 of its H segments wait to
 be taken by the lane feeder, counted from the reservation to the ``hseg``
 handshake. The lane feeder holds at most 6 H segments whose words it has not
 returned: 4 in its H segment queue, one as its next H frame and the frame on
-its port until that frame's second staging word is loaded. At most 22 H
-segments are therefore in flight from the reservation of their words to their
-return, in every build.
+its port, whose words return in the cycle after its second staging word is
+loaded. At most 22 H segments are therefore in flight from the reservation of
+their words to their return, in every build.
 
 An H segment takes 2 x C words for each basepoint it holds, so 22 segments
 fill the 128-word H ring only when each takes 6 words or more. A job of
-smaller segments, such as one user with 13 sets (4 words a segment in the
-8-user builds and 2 in the 16-layer build), reaches the segment limit with
-most of the ring free. Its H stream then stays within 22 segments of the H
-frames issued, and H is read at the pace at which the basepoint units take
+smaller segments, such as one user with 13 sets at stride 5 (4 words a segment
+in the 8-user builds and 2 in the 16-layer build), reaches the segment limit
+with most of the ring free. Its H stream then stays within 22 segments of the
+H frames issued, and H is read at the pace at which the basepoint units take
 their frames, one segment for every H frame issued.
 
 A read error or a kill stops both streams of the job. The lane feeder drops
