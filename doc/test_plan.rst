@@ -462,11 +462,19 @@ listed under 16-layer build.
      - segments and staged data against the memory layout: a single job,
        back-to-back jobs with prefetch, read errors in the last group and
        in a prefetch, aborts, a slow memory, random jobs and jobs with
-       interference vectors; ``rd_dma_exokay`` see Corner cases
+       interference vectors; H segments addressed on the read port and not
+       yet taken by the lane feeder never above the read DMA's segment limit
+       (architecture specification, Segment streams and staging), and a job
+       of one user with 13 sets, whose segments the lane feeder holds back,
+       reaching that limit with most of the H ring free;
+       ``rd_dma_exokay`` see Corner cases
      - passing
    * - ``lane_feeder_1``, ``lane_feeder_2``
      - lane and H frames against the staged data, the halves and credit
-       rules, kills and read errors
+       rules, kills and read errors; every H ring return equal to the words
+       of the oldest H segment taken, the H segments taken and not returned
+       never above the lane feeder's limit (architecture specification,
+       Segment streams and staging), and that limit reached
      - passing
    * - ``wr_dma_1``, ``wr_dma_2``
      - every byte and strobe of the LLR chunks and completion entries,
@@ -475,7 +483,10 @@ listed under 16-layer build.
    * - ``job_engine_1``, ``job_engine_2``, ``job_engine_fr1``
      - registers, descriptor fetches and checks, completion entries field
        by field, fetch and completion errors, in the FR2 build and in the
-       FR1 build (``BUILD``, beamspace mode refused)
+       FR1 build (``BUILD``, beamspace mode refused); the cycles from every
+       checked descriptor's last beat to the advance of ``SQ_HEAD`` and to
+       ``job_start`` against the check time of the architecture
+       specification (Jobs and slots), over passed and failed descriptors
      - passing
    * - ``fft_1``
      - FFT frames against the model, full-scale frames and their
@@ -687,7 +698,8 @@ the bench computes from the addresses and data it staged.
      - two-beat descriptor fetches, job contexts of 16 users field by field,
        users 0 and 17, an overlap of users 3 and 14, the reserved tail,
        SQ_BASE bit 7 reading back clear, entries 15, 31, 47 and 63 below a
-       4 KB boundary, fetch errors on either beat
+       4 KB boundary, fetch errors on either beat, the check time of this
+       build
      - passing
    * - ``rd_dma_l16``, ``rd_dma_l16_2``, ``rd_dma_l16_irc_random``
      - both segment streams against the descriptor fields, both rings'
@@ -695,8 +707,9 @@ the bench computes from the addresses and data it staged.
        read errors on H and Y, kills, two jobs in flight, two-beat
        descriptor fetches, H segments of U + K vectors with the column count
        changing between jobs, and with ``+irc_random`` (seeds 1 and 2)
-       random jobs with interference vectors; ``rd_dma_l16_exokay`` see
-       Corner cases
+       random jobs with interference vectors; the H segment limit and the
+       job of one user with 13 sets as in the 8-user bench;
+       ``rd_dma_l16_exokay`` see Corner cases
      - passing
    * - ``lane_feeder_l16_1``, ``lane_feeder_l16_2``
      - every matrix-port row and lane sample against the staged data, zero
@@ -705,7 +718,8 @@ the bench computes from the addresses and data it staged.
        before every lane frame and every H frame that the scoreboard matched
        on the matrix port (one pulse shared only by a lane frame and an H
        frame, and no pulse without a frame), the cover point
-       ``h_issued_ahead_of_y_c``
+       ``h_issued_ahead_of_y_c``, the H ring returns and the H segment limit
+       as in the 8-user bench
      - passing
    * - ``bpu_l16``
      - frames on the matrix port with 16, 9, 1 and random user counts, two
@@ -5127,11 +5141,11 @@ Known gaps
   expiry window follows from the R beats and reads alone. ``l16_wdog_matrix``
   sees the Y frames of the 16-layer build through the spacing of their first
   LLR writes and the H frames only through the expiry that they hold off.
-* The time a descriptor spends in its checks is not specified, so
+* The time a descriptor spends in its checks is not visible at the ports.
   ``wdog_drop`` places the expiry in the check with the smallest limit, one
-  cycle after the descriptor's last beat. A design that checked in fewer
-  cycles than its kill slack would fail the test without breaking the
-  specification.
+  cycle after the descriptor's last beat, which the check time of the
+  architecture specification (Jobs and slots) allows, and the job engine's
+  benches measure that time on every descriptor they check.
 * A unit's two matrix halves holding different jobs, and a completion entry
   waiting for the write port, are not visible at the ports.
   ``overlap_halves`` and ``cpl_backpressure`` check the port events that lead
