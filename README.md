@@ -314,10 +314,9 @@ bit for bit in every top-level test.
 | The whole list with coverage counters predates the last changes | `make coverage-full` ran on the sources with per-symbol channel updates before the release ID, the interpolator's split products (which give the same results) and the five watchdog and completion tests. CI's coverage measures the release 1.3 sources on its subset, the new tests included. |
 | Job cycle counts of the FR2 and FR1 builds are not checked exactly | The specification gives no cycle bound for a single job of these builds, only the carriers' limits, which the carrier tests check. The cycle counts of jobs without interference vectors were compared with release 1.1 by reading the logs. `l16_k0_budget` checks the 16-layer build's budgets (a bound, about 1,150 cycles above the measured count) on such jobs at both strides. |
 | A Y frame's unit pair is taken from the ready halves | At stride 15 the lane feeder's Y sequencer names the unit pair whose halves are ready with the frame's slot, group and set, rather than being told the pair by the H sequencer. That is right only while no stale half with the same tag sits in the other pair, which a simulation assertion (`one_pair_ready_a`) checks and no proof covers. |
-| The H stream of a small job stops before its ring is full | With many small H segments (one user, 13 sets) the read DMA stops walking H after about 22 staged segments, while the H ring still has room, and the rest follow at the pace of the basepoint units. The segment queues between the read DMA and the lane feeder bound the segments in flight, a limit that the interface and architecture specifications do not state. `cs_read_error` therefore holds the read port to place its error after the next job's first H read. |
+| H runs at most 22 segments ahead on jobs of small segments | With many small H segments (one user, 13 sets) the read DMA stops walking H once 22 segments are in flight, while most of the 128-word H ring is free: 16 reserved and not yet taken by the lane feeder, and 6 in the lane feeder's queue, next frame and frame on its port (architecture specification, Segment streams and staging). The rest follow at the pace of the basepoint units. The read DMA and lane feeder benches check each part and reach it, and no bench sees the whole chain. `cs_read_error` therefore holds the read port to place its error after the next job's first H read. |
 | The two read DMA streams share a set count only through the job context | The H walker counts `sets` and the Y walker reads `set_starts`. A simulation assertion checks that they agree at each job start, and the proofs assume it. |
 | The 16-layer stride-15 budget of a one-set job is not settled | A 16-layer job with one set at stride 15 takes about 855 cycles a group, against the 848 that the two-group-segment budget of the architecture specification gives for it. The budget test runs 13 sets, and the carrier (`l16_carrier_stride15`, 172,300 cycles) is far within its target. |
 | Bench edits can change the simulator's random draws | Adding a module-level variable with an initial value to a bench changed the random stimulus of the read DMA bench from its first scenario on, because the simulator's random streams follow the order of such declarations. Stimulus changes of this kind pass silently, so a bench edit is checked by comparing the logs of its tests before and after. |
 | The waiver of mutant row m41 is argued, not proved | The row sets the lane feeder's output tag to all ones between frames in the 16-layer build, where every consumer reads the tag only with `valid`. The mutation flow's equivalence script compares netlists, which differ at the ports between frames, so it cannot prove the waiver, and an equivalence run of the 16-layer build had not finished after 25 minutes. The row is one of the two waivers that the requirements allow. |
-| A descriptor's check time is not specified | `wdog_drop` places a watchdog expiry inside a descriptor's check with a limit of 1, which relies on the check lasting longer than the engine's five-cycle kill slack. The specification gives no time for the check. |
 | The matrix-port watchdog test has small margins | `l16_wdog_matrix` relies on gaps of about 663 cycles between H frames and 855 cycles between Y frames around its limit of 760 cycles, so a change of the basepoint unit's period could make it fail. |
