@@ -1837,6 +1837,51 @@ model_cs_l16.seed := 1
 model_cs_l16.args := +seed=1
 model_cs_l16.random :=
 
+# channel sets at the ends of the matrix region, with a partial last group, and after a
+# watchdog kill
+
+TESTS += top_cs_region_bound
+top_cs_region_bound.f := dv/tb/tb_fr2.f
+top_cs_region_bound.top := tb
+top_cs_region_bound.seed := 1
+top_cs_region_bound.args := +test=cs_region_bound
+top_cs_region_bound.random :=
+
+TESTS += fr1_cs_region_bound
+fr1_cs_region_bound.f := dv/tb/tb_fr1.f
+fr1_cs_region_bound.top := tb
+fr1_cs_region_bound.seed := 1
+fr1_cs_region_bound.args := +test=cs_region_bound
+fr1_cs_region_bound.random :=
+
+TESTS += l16_cs_region_bound
+l16_cs_region_bound.f := dv/tb/tb_l16.f
+l16_cs_region_bound.top := tb
+l16_cs_region_bound.seed := 1
+l16_cs_region_bound.args := +test=cs_region_bound
+l16_cs_region_bound.random :=
+
+TESTS += fr1_cs_partial_sets
+fr1_cs_partial_sets.f := dv/tb/tb_fr1.f
+fr1_cs_partial_sets.top := tb
+fr1_cs_partial_sets.seed := 1
+fr1_cs_partial_sets.args := +test=cs_partial_sets
+fr1_cs_partial_sets.random :=
+
+TESTS += top_cs_wdog_restart
+top_cs_wdog_restart.f := dv/tb/tb_fr2.f
+top_cs_wdog_restart.top := tb
+top_cs_wdog_restart.seed := 1
+top_cs_wdog_restart.args := +test=cs_wdog_restart
+top_cs_wdog_restart.random :=
+
+TESTS += l16_cs_wdog_restart
+l16_cs_wdog_restart.f := dv/tb/tb_l16.f
+l16_cs_wdog_restart.top := tb
+l16_cs_wdog_restart.seed := 1
+l16_cs_wdog_restart.args := +test=cs_wdog_restart
+l16_cs_wdog_restart.random :=
+
 # make test in CI
 
 # make test, which CI runs, leaves out the tests named below, and make

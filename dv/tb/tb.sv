@@ -1111,6 +1111,7 @@ module tb;
   `LUP_TB_TEST(wdog_drop)
   `LUP_TB_TEST(l16_cpl_error_odd)
   `LUP_TB_TEST(l16_wdog_matrix)
+  `include "tb_cs_edge_tests.svh"
 
 `undef LUP_TB_TEST
 
