@@ -1020,6 +1020,7 @@ module tb;
   `include "tb_irc_tests.svh"
   `include "tb_halt_tests.svh"
   `include "tb_cs_tests.svh"
+  `include "tb_cs_edge_tests.svh"
 
   // One process per test. Verilator compiles the tasks that a process calls into that
   // process's own function, and one process holding every test is too large for the
@@ -1111,7 +1112,9 @@ module tb;
   `LUP_TB_TEST(wdog_drop)
   `LUP_TB_TEST(l16_cpl_error_odd)
   `LUP_TB_TEST(l16_wdog_matrix)
-  `include "tb_cs_edge_tests.svh"
+  `LUP_TB_TEST(cs_region_bound)
+  `LUP_TB_TEST(cs_partial_sets)
+  `LUP_TB_TEST(cs_wdog_restart)
 
 `undef LUP_TB_TEST
 

@@ -156,7 +156,3 @@
     drain(2);
     check_idle(job, 2, 4);
   endtask
-
-  `LUP_TB_TEST(cs_region_bound)
-  `LUP_TB_TEST(cs_partial_sets)
-  `LUP_TB_TEST(cs_wdog_restart)
