@@ -32,7 +32,8 @@ Testbench
        ``dv/tb/tb_halt_tests.svh``, those of the 16-layer build in
        ``dv/tb/tb_l16_tests.svh``, those of interference vectors in
        ``dv/tb/tb_irc_tests.svh``, those of channel sets in
-       ``dv/tb/tb_cs_tests.svh`` and the random test in
+       ``dv/tb/tb_cs_tests.svh`` and ``dv/tb/tb_cs_edge_tests.svh``, and
+       the random test in
        ``dv/tb/tb_random_test.svh``.
    * - Port monitors
      - Record at every falling clock edge the cycle of each APB completion,
@@ -1138,6 +1139,40 @@ sets leaves errors that are those of the estimates and not of the block.
        holds the channel at symbol 0, where the users are equal, so the
        model must floor pivots, and no more than the set's basepoints
      - passing
+   * - ``cs_region_bound``
+     - the ``h_base`` region of D x P x C x 256 bytes at its end below
+       2^48 (check 0x07)
+     - 13 sets of 3,300 subcarriers with C at the build's user count, at
+       both strides: the region ending on the last byte below 2^48 passes
+       on to a nonzero byte 0x3C (0x0C); one 128-byte step higher, with
+       room for 12 sets only, and ending exactly at 2^64 it fails with
+       0x07. Three sets of 36 subcarriers at stride 15 with two users and
+       one vector: one step past the end gives 0x07, the exact fit with a
+       start at S gives 0x0D. The failing jobs run first, with their codes
+       compared with the model's and nothing of theirs read or written.
+       Then the exact fit runs, its H segments across 4 KB pages and its
+       last set's estimates read from the top of the address space
+     - passing in every build
+   * - ``fr1_cs_partial_sets``
+     - 13 sets at stride 15 with a partial last group in the FR1 build
+     - 5 users, a set at every symbol: 36 subcarriers (last group of 4
+       lanes), then 60 (12 lanes), each last group with a single
+       basepoint, so the second job starts on pair 1 after 39
+       group-segments. Then the first shape with one set, and 13 sets of 36
+       subcarriers at stride 5
+     - passing
+   * - ``cs_wdog_restart``
+     - a watchdog kill while the matrices of later sets are built or
+       staged, then jobs of the same shape
+     - 13 sets at stride 15, 48 subcarriers, 4 users (8 in the 16-layer
+       build), watchdog limit 3,000. The reads are held once symbol 3 of
+       group 0 is written, and the job must time out (status 0x05,
+       ``HALT_CAUSE`` 4) before group 0 is written whole. After the restart
+       two jobs of the same shape, one in each slot, must give the model's
+       results. FR2 (``top_cs_wdog_restart``) and 16-layer
+       (``l16_cs_wdog_restart``)
+     - passing; held with 10 of 13 symbols of group 0 written in the FR2
+       build and 8 in the 16-layer build
    * - ``random`` with ``+cs``
      - random jobs with channel sets
      - the starts field is drawn after every other field of a job and only
@@ -1691,6 +1726,9 @@ Requirements
        users). D = 2 gains at least 3.1 dB and D = 4 at least 4.6 dB
    * - starts field checks (0x0C, 0x0D) and ``BUILD`` bit 4
      - ``cs_desc_checks`` in every build
+     - passing
+   * - the ``h_base`` region of D sets at its end below 2^48
+     - ``cs_region_bound`` in every build
      - passing
    * - a job whose starts field is zero gives the results it gave before
      - every other test, whose plant draws are unchanged for a static
