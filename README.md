@@ -276,7 +276,7 @@ group-segments alternate between the unit pairs {0, 3} and {1, 2}.
 | FR2 carrier with two sets at stride 5 | 62,611 cycles | none | `make test-full` (`top_cs_carrier_stride5`) |
 | 16-layer carrier with one set at stride 15, both unit pairs taking turns | 172,300 cycles (release 1.2: 176,968) | 212,000 | `make test-full` (`l16_carrier_stride15`) |
 | Mean cycles per group-segment with 13 sets, stride 15 / stride 5: FR2, FR1, 16-layer | 310.1 / 611.4, 264.4 / 522.4, 435.6 / 855.0 | 353 / 706, 318 / 636, 498 / 996 | `make test` (`top_cs_segment_budget`, `fr1_cs_segment_budget`, `l16_cs_segment_budget`) |
-| Top-level tests of channel sets in every build: carriers, group-segment budgets, descriptor checks, short sets, a partial last group on the pair {1, 2}, set counts and strides changing under write backpressure, a read error on a later set's H while the next job prefetches, an abort with a set's H in flight, interference vectors with sets, a rank-deficient set, a random seed drawing the starts, the region of D sets at its end below 2^48, and in some builds 13 sets at stride 15 with a partial last group and a watchdog kill followed by jobs of the same shape | 41 of 41 pass | all pass | `make test`, `make test-full` |
+| Top-level tests of channel sets in every build: carriers, group-segment budgets, descriptor checks, short sets, a partial last group on the pair {1, 2}, set counts and strides changing under write backpressure, a read error on a later set's H while the next job prefetches, an abort with a set's H in flight, interference vectors with sets, a rank-deficient set, a random seed drawing the starts, the region of D sets at its end below 2^48, 13 sets at stride 15 with a partial last group (FR1), and a watchdog kill followed by jobs of the same shape (FR2, 16-layer) | 41 of 41 pass | all pass | `make test`, `make test-full` |
 | Worst SINR difference to the float detector with a set at every data symbol, f_max at 5% of the subcarrier spacing, 30 dB, 8 line-of-sight / 8 other sets, 8 users at 256-QAM: stride 5 antenna, stride 5 beamspace, stride 15 antenna, stride 15 beamspace | 0.071 / 0.021, 0.091 / 0.044, 0.081 / 0.004, 0.121 / 0.013 dB | 0.3 dB | `make study` |
 | The same with 16 users, stride 5 / stride 15 | 0.128 / 0.028, 0.149 / 0.004 dB | 0.3 dB | `make study` |
 | Least gain of a set's mean SINR with a set at every symbol over one set estimated at symbol 6, stride 5 / 15: 8 users, 16 users | 21.3 / 5.3, 22.1 / 6.6 dB | above 0 | `make study` |
