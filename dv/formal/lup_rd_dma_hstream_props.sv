@@ -140,16 +140,12 @@ module lup_rd_dma_hstream_props
   // Segments walked and not yet handed on, ring words reserved and handed on, one tracked
   // segment, and the accounting of the walk queue, splitter, order queue and output buffer.
   logic settled_q;
-  logic [OpenWidth-1:0] seg_open_q;
   words_t reserved_q;
-  words_t unfreed_q;
   logic held_q;
   seg_key_t key_q;
   logic [OpenWidth-1:0] ahead_q;
-  words_t inflight_words;
   logic stream_consistent;
   logic segments_consistent;
-  logic tracked_consistent;
   walk_view_t split_view;
   seg_key_t walk_keys[WalkDepth];
   logic walk_ok[WalkDepth];
@@ -171,7 +167,8 @@ module lup_rd_dma_hstream_props
     .SegCredits(SegCredits),
     .WalkDepth (WalkDepth),
     .WordsWidth(WordsWidth),
-    .FreeWidth (HStgAddrWidth + 1)
+    .FreeWidth (HStgAddrWidth + 1),
+    .RingWords (HStagingWords)
   ) u_order_props (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
@@ -200,17 +197,19 @@ module lup_rd_dma_hstream_props
     .seg_in_ready_i       (seg_in_ready),
     .seg_out_key_i        (key_of_seg(seg_o)),
     .seg_skid_key_i       (key_of_seg(seg_skid_data)),
+    .seg_key_i            (key_of_seg(seg_o)),
+    .credit_i             (stg_credit),
     .settled_o            (settled_q),
-    .seg_open_o           (seg_open_q),
+    .seg_open_o           (),
     .reserved_o           (reserved_q),
-    .unfreed_o            (unfreed_q),
+    .unfreed_o            (),
     .held_o               (held_q),
     .key_o                (key_q),
     .ahead_o              (ahead_q),
-    .inflight_words_o     (inflight_words),
+    .inflight_words_o     (),
     .queues_consistent_o  (stream_consistent),
     .segments_consistent_o(segments_consistent),
-    .tracked_consistent_o (tracked_consistent)
+    .tracked_consistent_o ()
   );
 
   // Basepoints of a group within its valid lanes, lanes 0, 5, 10 and 15 at stride 5 and lanes
@@ -452,34 +451,14 @@ module lup_rd_dma_hstream_props
   );
 
 `ifdef FORMAL
-  // the feeder frees only words of segments handed to it
-  always_comb begin
-    if (rst_ni) begin
-      if (hstg_free_valid_i) begin
-        assume (words_t'(hstg_free_words_i) <= unfreed_q);
-      end
-`ifdef PROVE_CREDIT
-      // taken from the order proof: only walked segments are handed on, with their own beats
-      assume (unfreed_q <= reserved_q);
-`endif
-    end
-  end
-
   always_comb begin
     if (rst_ni) begin
       assert (queues_consistent);
 `ifdef PROVE_ORDER
-      // segments leave in walk order, each exactly once and unchanged
       if (seg_done) begin
-        assert (seg_open_q != '0 && seg_o.kind == SegH);
-      end
-      if (seg_done && held_q && ahead_q == '0) begin
-        assert (key_of_seg(seg_o) == key_q);
+        assert (seg_o.kind == SegH);
       end
       assert (segments_consistent);
-      if (held_q) begin
-        assert (tracked_consistent);
-      end
 `endif
 `ifdef PROVE_WALK
       // each slot's segments are walked in group-segment order, none left out
@@ -498,9 +477,7 @@ module lup_rd_dma_hstream_props
       assert (walker_consistent);
 `endif
 `ifdef PROVE_CREDIT
-      // the ring credit is the size less the words reserved and not yet freed
-      assert (words_t'(stg_credit) + reserved_q == words_t'(HStagingWords));
-      assert (reserved_q <= words_t'(HStagingWords));
+      // no reservation exceeds the free words
       if (walk_valid) begin
         assert (words_t'(cand_beats) <= words_t'(stg_credit));
       end
@@ -541,11 +518,8 @@ module lup_rd_dma_hstream_props
   end
 
   // verilog_format: off
-  hseg_not_invented_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seg_done |-> seg_open_q != '0 && seg_o.kind == SegH);
-
-  hseg_in_order_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seg_done && held_q && ahead_q == '0 |-> key_of_seg(seg_o) == key_q);
+  hseg_kind_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_done |-> seg_o.kind == SegH);
 
   hwalk_in_order_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_valid |-> walk_in_order);
@@ -559,15 +533,8 @@ module lup_rd_dma_hstream_props
   hwalker_addr_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     walker_addr_ok);
 
-  hring_credit_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    words_t'(stg_credit) + reserved_q == words_t'(HStagingWords) && unfreed_q <= reserved_q
-    && reserved_q <= words_t'(HStagingWords));
-
   hring_reserve_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_valid |-> words_t'(cand_beats) <= words_t'(stg_credit));
-
-  hwords_in_flight_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    reserved_q - unfreed_q == inflight_words);
 
   hqueues_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     queues_consistent);
@@ -575,15 +542,8 @@ module lup_rd_dma_hstream_props
   hsegments_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     segments_consistent);
 
-  htracked_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    held_q |-> tracked_consistent);
-
   hwalker_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     walker_consistent);
-
-  // the bench must keep the assumptions of the proof
-  hfree_after_hand_on_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hstg_free_valid_i |-> words_t'(hstg_free_words_i) <= unfreed_q);
   // verilog_format: on
 `endif
 

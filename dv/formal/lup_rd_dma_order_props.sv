@@ -4,6 +4,7 @@ module lup_rd_dma_order_props #(
   parameter int unsigned WalkDepth     = 2,
   parameter int unsigned WordsWidth    = 16,
   parameter int unsigned FreeWidth     = 12,
+  parameter int unsigned RingWords     = 256,
   parameter int unsigned OpenWidth     = $clog2(SegCredits + 1) + 1,
   parameter int unsigned OrderPtrWidth = $clog2(SegCredits),
   parameter int unsigned WalkPtrWidth  = $clog2(WalkDepth)
@@ -38,6 +39,8 @@ module lup_rd_dma_order_props #(
   input  logic                            seg_in_ready_i,
   input  key_t                            seg_out_key_i,
   input  key_t                            seg_skid_key_i,
+  input  key_t                            seg_key_i,
+  input  logic [           FreeWidth-1:0] credit_i,
   output logic                            settled_o,
   output logic [           OpenWidth-1:0] seg_open_o,
   output logic [          WordsWidth-1:0] reserved_o,
@@ -182,5 +185,64 @@ module lup_rd_dma_order_props #(
       end
     end
   end
+
+`ifdef FORMAL
+  // the feeder frees only words of segments handed to it
+  always_comb begin
+    if (rst_ni) begin
+      if (free_valid_i) begin
+        assume (words_t'(free_words_i) <= unfreed_o);
+      end
+`ifdef PROVE_CREDIT
+      // taken from the order proof: only walked segments are handed on, with their own beats
+      assume (unfreed_o <= reserved_o);
+`endif
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+`ifdef PROVE_ORDER
+      // segments leave in walk order, each exactly once and unchanged
+      if (seg_done_i) begin
+        assert (seg_open_o != '0);
+      end
+      if (seg_done_i && held_o && ahead_o == '0) begin
+        assert (seg_key_i == key_o);
+      end
+      if (held_o) begin
+        assert (tracked_consistent_o);
+      end
+`endif
+`ifdef PROVE_CREDIT
+      // the credit is the ring less the words reserved and not yet freed
+      assert (words_t'(credit_i) + reserved_o == words_t'(RingWords));
+      assert (reserved_o <= words_t'(RingWords));
+`endif
+    end
+  end
+`else
+  // verilog_format: off
+  seg_not_invented_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_done_i |-> seg_open_o != '0);
+
+  seg_in_order_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_done_i && held_o && ahead_o == '0 |-> seg_key_i == key_o);
+
+  credit_conserved_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    words_t'(credit_i) + reserved_o == words_t'(RingWords) && unfreed_o <= reserved_o
+    && reserved_o <= words_t'(RingWords));
+
+  words_in_flight_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reserved_o - unfreed_o == inflight_words_o);
+
+  tracked_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_o |-> tracked_consistent_o);
+
+  // the bench must keep the assumption of the proof
+  free_after_hand_on_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_valid_i |-> words_t'(free_words_i) <= unfreed_o);
+  // verilog_format: on
+`endif
 
 endmodule

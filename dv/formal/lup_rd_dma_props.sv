@@ -238,16 +238,11 @@ module lup_rd_dma_props
   // segment, and the accounting of the walk queue, splitter, order queue and output buffer.
   seg_key_t walk_key;
   logic settled_q;
-  logic [OpenWidth-1:0] seg_open_q;
-  words_t reserved_q;
-  words_t unfreed_q;
   logic held_q;
   seg_key_t key_q;
   logic [OpenWidth-1:0] ahead_q;
-  words_t inflight_words;
   logic stream_consistent;
   logic stream_segments_consistent;
-  logic tracked_consistent;
   seg_key_t walk_keys[WalkDepth];
   logic walk_ok[WalkDepth];
   seg_key_t order_keys[SegCredits];
@@ -271,7 +266,8 @@ module lup_rd_dma_props
     .SegCredits(SegCredits),
     .WalkDepth (WalkDepth),
     .WordsWidth(WordsWidth),
-    .FreeWidth (StgAddrWidth + 1)
+    .FreeWidth (StgAddrWidth + 1),
+    .RingWords (StagingWords)
   ) u_order_props (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
@@ -300,17 +296,19 @@ module lup_rd_dma_props
     .seg_in_ready_i       (seg_in_ready),
     .seg_out_key_i        (key_of_seg(seg_out_data)),
     .seg_skid_key_i       (key_of_seg(seg_skid_data)),
+    .seg_key_i            (key_of_seg(seg_o)),
+    .credit_i             (stg_credit),
     .settled_o            (settled_q),
-    .seg_open_o           (seg_open_q),
-    .reserved_o           (reserved_q),
-    .unfreed_o            (unfreed_q),
+    .seg_open_o           (),
+    .reserved_o           (),
+    .unfreed_o            (),
     .held_o               (held_q),
     .key_o                (key_q),
     .ahead_o              (ahead_q),
-    .inflight_words_o     (inflight_words),
+    .inflight_words_o     (),
     .queues_consistent_o  (stream_consistent),
     .segments_consistent_o(stream_segments_consistent),
-    .tracked_consistent_o (tracked_consistent)
+    .tracked_consistent_o ()
   );
 
   assign walk_key = key_of_walk(walk_seg);
@@ -420,21 +418,13 @@ module lup_rd_dma_props
   );
 
 `ifdef FORMAL
-  // The memory answers in order with correct last flags, and the feeder frees only words of
-  // segments handed to it.
+  // the memory answers in order with correct last flags
   always_comb begin
     if (rst_ni) begin
       if (axi_rd_rsp_i.r_valid) begin
         assume (queue_count_q != '0);
         assume (axi_rd_rsp_i.r.last == r_last && axi_rd_rsp_i.r.id == '0);
       end
-      if (stg_free_valid_i) begin
-        assume (words_t'(stg_free_words_i) <= unfreed_q);
-      end
-`ifdef PROVE_CREDIT
-      // taken from the order proof: only walked segments are handed on, with their own beats
-      assume (unfreed_q <= reserved_q);
-`endif
     end
   end
 
@@ -460,22 +450,7 @@ module lup_rd_dma_props
       end
 `endif
 `ifdef PROVE_ORDER
-      // segments leave in walk order, each exactly once and unchanged
-      if (seg_done) begin
-        assert (seg_open_q != '0);
-      end
-      if (seg_done && held_q && ahead_q == '0) begin
-        assert (key_of_seg(seg_o) == key_q);
-      end
       assert (segments_consistent);
-      if (held_q) begin
-        assert (tracked_consistent);
-      end
-`endif
-`ifdef PROVE_CREDIT
-      // the staging credit is the size less the words reserved and not yet freed
-      assert (words_t'(stg_credit) + reserved_q == words_t'(StagingWords));
-      assert (reserved_q <= words_t'(StagingWords));
 `endif
 `ifdef PROVE_STAGING
       // the ARs of a segment fill its reservation in order, each word once
@@ -534,19 +509,6 @@ module lup_rd_dma_props
   r_never_refused_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     settled_q |-> axi_rd_req_o.r_ready);
 
-  seg_not_invented_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seg_done |-> seg_open_q != '0);
-
-  seg_in_order_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seg_done && held_q && ahead_q == '0 |-> key_of_seg(seg_o) == key_q);
-
-  credit_conserved_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    words_t'(stg_credit) + reserved_q == words_t'(StagingWords) && unfreed_q <= reserved_q
-    && reserved_q <= words_t'(StagingWords));
-
-  words_in_flight_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    reserved_q - unfreed_q == inflight_words);
-
   burst_in_place_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     y_push |-> split_active && burst_in_place);
 
@@ -565,16 +527,10 @@ module lup_rd_dma_props
   splitter_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     splitter_consistent);
 
-  tracked_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    held_q |-> tracked_consistent);
-
   // the bench must keep the assumptions of the proof
   r_expected_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_rd_rsp_i.r_valid |-> queue_count_q != '0 && axi_rd_rsp_i.r.last == r_last &&
     axi_rd_rsp_i.r.id == '0);
-
-  free_after_hand_on_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stg_free_valid_i |-> words_t'(stg_free_words_i) <= unfreed_q);
   // verilog_format: on
 `endif
 
