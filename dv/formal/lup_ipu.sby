@@ -23,8 +23,8 @@ cover: smtbmc boolector
 [script]
 own: read_slang -D FORMAL --top lup_ipu lup_pkg.sv fakeram7_64x256.sv lup_ram_sp.sv lup_ipu.sv lup_reset_props.sv lup_bpu_build_props.sv lup_ipu_props.sv lup_ipu_bind.sv
 own16: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 --top lup_ipu lup_pkg.sv fakeram7_64x256.sv lup_ram_sp.sv lup_ipu.sv lup_reset_props.sv lup_bpu_build_props.sv lup_ipu_props.sv lup_ipu_bind.sv
-segment: read_slang -D FORMAL --top lup_ipu lup_pkg.sv fakeram7_64x256.sv lup_ram_sp.sv lup_ipu.sv lup_reset_props.sv lup_bpu_build_props.sv lup_ipu_segment_props.sv lup_ipu_segment_bind.sv
-segment16: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 --top lup_ipu lup_pkg.sv fakeram7_64x256.sv lup_ram_sp.sv lup_ipu.sv lup_reset_props.sv lup_bpu_build_props.sv lup_ipu_segment_props.sv lup_ipu_segment_bind.sv
+segment: read_slang -D FORMAL -D PROVE_SEGMENT --top lup_ipu lup_pkg.sv fakeram7_64x256.sv lup_ram_sp.sv lup_ipu.sv lup_reset_props.sv lup_bpu_build_props.sv lup_ipu_props.sv lup_ipu_bind.sv
+segment16: read_slang -D FORMAL -D PROVE_SEGMENT -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 --top lup_ipu lup_pkg.sv fakeram7_64x256.sv lup_ram_sp.sv lup_ipu.sv lup_reset_props.sv lup_bpu_build_props.sv lup_ipu_props.sv lup_ipu_bind.sv
 cover: read_slang -D FORMAL --top lup_ipu lup_pkg.sv fakeram7_64x256.sv lup_ram_sp.sv lup_ipu.sv lup_reset_props.sv lup_bpu_build_props.sv lup_ipu_props.sv lup_ipu_bind.sv
 prep -top lup_ipu
 flatten
@@ -42,5 +42,3 @@ dv/formal/lup_reset_props.sv
 dv/formal/lup_bpu_build_props.sv
 dv/formal/lup_ipu_props.sv
 dv/formal/lup_ipu_bind.sv
-dv/formal/lup_ipu_segment_props.sv
-dv/formal/lup_ipu_segment_bind.sv

@@ -6,6 +6,4 @@ dv/formal/lup_reset_props.sv
 dv/formal/lup_bpu_build_props.sv
 dv/formal/lup_ipu_props.sv
 dv/formal/lup_ipu_bind.sv
-dv/formal/lup_ipu_segment_props.sv
-dv/formal/lup_ipu_segment_bind.sv
 dv/formal/lup_ipu_sim_tb.sv
