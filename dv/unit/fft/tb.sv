@@ -39,11 +39,7 @@ module tb;
     int    saturations;
   } stat_expect_t;
 
-  logic clk;
-  logic rst_n;
-  longint cycle;
-  int errors;
-  int seed;
+  `include "unit_bench.svh"
 
   lane_beat_t lane_in;
   lane_beat_t lane_out;
@@ -69,17 +65,6 @@ module tb;
   int beamspace_frames;
   int saturating_frames;
   int back_to_back;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  function automatic int pick(int n);
-    return int'($urandom_range(n - 1, 0));
-  endfunction
 
   function automatic shortint sample (data_kind_e kind, int base);
     case (kind)
@@ -199,10 +184,7 @@ module tb;
     errors  = 0;
     cycle   = 0;
     lane_in = '0;
-    rst_n   = 1'b0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+    apply_reset();
 
     for (int f = 0; f < NumFrames; f++) begin
       frame_t frame;
@@ -344,9 +326,7 @@ module tb;
              frames_checked, beamspace_frames, saturating_frames, back_to_back, tokens_checked);
     $display("statistics %0d, saturations %0d, latency %0d cycles", stats_checked,
              total_saturations, Latency);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

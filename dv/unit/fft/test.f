@@ -1,3 +1,4 @@
++incdir+dv/unit/common
 rtl/lup_pkg.sv
 rtl/units/lup_fft_stage.sv
 rtl/units/lup_fft_lane.sv
