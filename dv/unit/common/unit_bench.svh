@@ -15,6 +15,14 @@
     return int'($urandom_range(n - 1, 0));
   endfunction
 
+  // seed from +seed=N, 1 without it
+  task automatic start_bench();
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+  endtask
+
   // reset from time 0, released at the fifth edge
   task automatic apply_reset();
     rst_n = 1'b0;

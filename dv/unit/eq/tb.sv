@@ -325,12 +325,9 @@ module tb;
   // stimulus: jobs alternate between the slots, and a slot is reused once its token is out
   initial begin
     job_t jobs[NumJobs];
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    start_bench();
     // the 16-layer build has no gating, as the FR1 build
     for (int m = 0; m < Builds; m++) model[m] = new(Layers16 || m == BuildIdxFr1);
-    errors = 0;
-    cycle = 0;
     in = '0;
     job_ctx = '0;
     last_eof = -100;

@@ -178,11 +178,8 @@ module tb;
 
   // stimulus
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    start_bench();
     model   = new(1'b0);
-    errors  = 0;
-    cycle   = 0;
     lane_in = '0;
     apply_reset();
 

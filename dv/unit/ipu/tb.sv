@@ -464,11 +464,8 @@ module tb;
   endtask
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    start_bench();
     model = new(1'b0);
-    errors = 0;
-    cycle = 0;
     kill = '0;
     lane = '0;
     next_pair = 1'b0;

@@ -284,11 +284,8 @@ module tb;
 
   initial begin
     job_t jobs[NumJobs];
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    start_bench();
     model = new(1'b0);
-    errors = 0;
-    cycle = 0;
     credits = QueueEntries;
     min_credits = QueueEntries;
     first_job = 0;
