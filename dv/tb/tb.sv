@@ -144,31 +144,14 @@ module tb;
 
   // design under test
 `ifdef LUP_L16
-  lup_l16 u_dut (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .apb_req_i   (apb_req),
-    .apb_rsp_o   (apb_rsp),
-    .axi_rd_req_o(rd_req),
-    .axi_rd_rsp_i(rd_rsp),
-    .axi_wr_req_o(wr_req),
-    .axi_wr_rsp_i(wr_rsp),
-    .irq_o       (irq)
-  );
+`define LUP_TB_DUT lup_l16
 `elsif LUP_FR1
-  lup_fr1 u_dut (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .apb_req_i   (apb_req),
-    .apb_rsp_o   (apb_rsp),
-    .axi_rd_req_o(rd_req),
-    .axi_rd_rsp_i(rd_rsp),
-    .axi_wr_req_o(wr_req),
-    .axi_wr_rsp_i(wr_rsp),
-    .irq_o       (irq)
-  );
+`define LUP_TB_DUT lup_fr1
 `else
-  lup_fr2 u_dut (
+`define LUP_TB_DUT lup_fr2
+`endif
+
+  `LUP_TB_DUT u_dut (
     .clk_i       (clk),
     .rst_ni      (rst_n),
     .apb_req_i   (apb_req),
@@ -179,7 +162,8 @@ module tb;
     .axi_wr_rsp_i(wr_rsp),
     .irq_o       (irq)
   );
-`endif
+
+`undef LUP_TB_DUT
 
   // The memory is reset with the block unless a test resets the block alone. A test can
   // hold the AW of completion entries, which the memory then does not see.
