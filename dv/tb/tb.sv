@@ -629,6 +629,32 @@ module tb;
     run_jobs(1, job, 0);
   endtask
 
+  // one job from idle, which the FR1 build refuses in beamspace mode
+  task automatic run_one_job(input lup_job_desc desc, input lup_plant plant,
+                             output lup_sb_job job);
+    plant.build(desc, mem_cfg.mem);
+    engine_init(0);
+    if (Fr1Build && desc.mode != 0) submit(desc, null, job, JobDescError, int'(DescMode));
+    else submit(desc, plant, job);
+    run_jobs(1, job, 0);
+  endtask
+
+  // a bus error on the range ends the first job, and a second job follows it
+  task automatic run_bus_error(input lup_job_desc first, input lup_job_desc second,
+                               input int salt, input bit is_write, input longint unsigned lo,
+                               input longint unsigned len);
+    lup_plant plant = draw(first, salt);
+    lup_sb_job job;
+    plant.build(first, mem_cfg.mem);
+    mem_cfg.add_error_range(is_write, lo, len);
+    engine_init(0);
+    submit(first, null, job, is_write ? JobWriteError : JobReadError);
+    submit_drawn(second, salt + 1, job);
+    run_jobs(2, job, 1);
+    if (is_write) expect_true(mem_cfg.write_errors_sent > 0, "no write error was sent");
+    else expect_true(mem_cfg.read_errors_sent > 0, "no read error was sent");
+  endtask
+
   // tests
 
   task automatic test_e2e_small();
@@ -688,10 +714,7 @@ module tb;
     lup_job_desc desc = make_job(1, 1, 5, 12, 0, qm);
     lup_plant plant = draw(desc, 4);
     lup_sb_job job;
-    plant.build(desc, mem_cfg.mem);
-    engine_init(0);
-    submit(desc, plant, job);
-    run_jobs(1, job, 0);
+    run_one_job(desc, plant, job);
   endtask
 
   // stride 15 from idle, antenna mode then beamspace mode
@@ -721,11 +744,7 @@ module tb;
     lup_plant plant = draw(desc, 7);
     lup_sb_job job;
     plant.los = 1'b1;
-    plant.build(desc, mem_cfg.mem);
-    engine_init(0);
-    if (Fr1Build) submit(desc, null, job, JobDescError, int'(DescMode));
-    else submit(desc, plant, job);
-    run_jobs(1, job, 0);
+    run_one_job(desc, plant, job);
   endtask
 
   // nonzero thresholds; the FR1 build ignores them
@@ -738,10 +757,7 @@ module tb;
     desc.thr_data = 32'h0100;
     desc.thr_matrix = 32'h0040;
     if (Fr1Build) desc.mode = 0;
-    plant.build(desc, mem_cfg.mem);
-    engine_init(0);
-    submit(desc, plant, job);
-    run_jobs(1, job, 0);
+    run_one_job(desc, plant, job);
     if (!Fr1Build) expect_true(job.result.gated > 0, "the thresholds gate nothing in the model");
   endtask
 
@@ -784,15 +800,7 @@ module tb;
     int qm[MaxUsers] = '{4, 6, 0, 0, 0, 0, 0, 0};
     lup_job_desc first = make_job(2, 13, 5, 72, 0, qm);
     lup_job_desc second = make_job(2, 2, 5, 36, 0, qm);
-    lup_plant plant = draw(first, 13);
-    lup_sb_job job;
-    plant.build(first, mem_cfg.mem);
-    mem_cfg.add_error_range(1'b0, first.y_addr(6, 16), 16 * VectorBytes);
-    engine_init(0);
-    submit(first, null, job, JobReadError);
-    submit_drawn(second, 14, job);
-    run_jobs(2, job, 1);
-    expect_true(mem_cfg.read_errors_sent > 0, "no read error was sent");
+    run_bus_error(first, second, 13, 1'b0, first.y_addr(6, 16), 16 * VectorBytes);
   endtask
 
   // error responses to the LLR writes of the first job
@@ -800,15 +808,7 @@ module tb;
     int qm[MaxUsers] = '{6, 2, 0, 0, 0, 0, 0, 0};
     lup_job_desc first = make_job(2, 2, 5, 36, 0, qm);
     lup_job_desc second = make_job(2, 2, 15, 36, 0, qm);
-    lup_plant plant = draw(first, 23);
-    lup_sb_job job;
-    plant.build(first, mem_cfg.mem);
-    mem_cfg.add_error_range(1'b1, first.llr_base[1] + 40, 8);
-    engine_init(0);
-    submit(first, null, job, JobWriteError);
-    submit_drawn(second, 24, job);
-    run_jobs(2, job, 1);
-    expect_true(mem_cfg.write_errors_sent > 0, "no write error was sent");
+    run_bus_error(first, second, 23, 1'b1, first.llr_base[1] + 40, 8);
   endtask
 
   // abort during the first H reads, then a restart
