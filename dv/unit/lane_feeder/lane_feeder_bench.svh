@@ -928,6 +928,26 @@
     repeat (20) @(negedge clk);
   endtask
 
+  // directed jobs and +jobs=N random ones (12 by default), from reset to the end checks
+  task automatic run_bench();
+    int random_count;
+    if (!$value$plusargs("jobs=%d", random_count)) random_count = 12;
+
+    prepare_jobs(random_count);
+
+    release_reset();
+
+    fork
+      job_starter();
+      writer();
+      y_pusher();
+      h_pusher();
+    join_none
+
+    run_to_end();
+    check_end();
+  endtask
+
   // pop expected Y items that the feeder may drop until the observed item is found
   function automatic int match_lane(bit is_token, frame_tag_t tag, int token_slot,
                                     output bit skipped);

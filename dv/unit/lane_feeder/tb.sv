@@ -148,11 +148,9 @@ module tb;
   endfunction
 
   initial begin
-    int random_count;
     init_bench();
     h_behind_hits = 0;
     h_last_sof = 0;
-    if (!$value$plusargs("jobs=%d", random_count)) random_count = 12;
     if ($test$plusargs("fast")) begin
       write_gap_pct = 0;
       push_gap_pct = 0;
@@ -160,19 +158,7 @@ module tb;
       credit_delay_max = 60;
     end
 
-    prepare_jobs(random_count);
-
-    release_reset();
-
-    fork
-      job_starter();
-      writer();
-      y_pusher();
-      h_pusher();
-    join_none
-
-    run_to_end();
-    check_end();
+    run_bench();
     if (h_behind_hits == 0) begin
       $error("no H frame waited behind a Y frame on the lane path");
       errors++;

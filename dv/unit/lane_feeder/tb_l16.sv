@@ -181,7 +181,6 @@ module tb_l16;
   endfunction
 
   initial begin
-    int random_count;
     init_bench();
     h_id = -1;
     h_beat = 0;
@@ -190,21 +189,8 @@ module tb_l16;
     h_last_sof = 0;
     h_back_to_back = 0;
     credit_stalls = 0;
-    if (!$value$plusargs("jobs=%d", random_count)) random_count = 12;
 
-    prepare_jobs(random_count);
-
-    release_reset();
-
-    fork
-      job_starter();
-      writer();
-      y_pusher();
-      h_pusher();
-    join_none
-
-    run_to_end();
-    check_end();
+    run_bench();
     if (credit_stalls == 0) begin
       $error("the LLR queue credit never ran short");
       errors++;
