@@ -317,6 +317,16 @@
     end
   endfunction
 
+  function automatic void check_model(string label, shortint wr[Antennas][Users],
+                                      shortint wi[Antennas][Users], int unsigned inv_bias[Users],
+                                      int unsigned sinr[Users], inout int mismatches);
+    check_rows(label, wr, wi, mismatches);
+    for (int u = 0; u < Users; u++) begin
+      checks += 2;
+      check_terms(label, u, inv_bias[u], sinr[u], mismatches);
+    end
+  endfunction
+
   function automatic void check_stat(string label, slot_t slot, int sat, int floors,
                                      inout int mismatches);
     checks += 2;
@@ -376,3 +386,12 @@
     if (errors == 0) $display("TEST PASSED: %0d checks", checks);
     else $fatal(1, "FAIL: %0d errors in %0d checks", errors, checks);
   endfunction
+
+  task automatic finish_bench();
+    repeat (8) @(posedge clk);
+    report();
+    $finish;
+  endtask
+
+  // no output row while done is high
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !out.row_valid);

@@ -182,10 +182,8 @@ module tb;
     end
 
     // bit-exact against the reference model and the bench's own terms
-    check_rows(label, wr, wi, mismatches);
+    check_model(label, wr, wi, inv_bias, sinr, mismatches);
     for (int u = 0; u < Users; u++) begin
-      checks += 2;
-      check_terms(label, u, inv_bias[u], sinr[u], mismatches);
       if (got_terms[u].inv_bias != TermWidth'(spec_inv_bias[u])
           || got_terms[u].sinr != SinrWidth'(spec_sinr[u])) begin
         $error("%s: user %0d terms inv_bias %0d sinr %0d, bench %0d %0d", label, u,
@@ -291,12 +289,7 @@ module tb;
     scale_column(hr, hi, 7, $sqrt(10.0));
     run_irc_case("strong interferer", 7, 8, noise_for(30.0), hr, hi, 1'b0, 1, 0, 1'b0);
 
-    repeat (8) @(posedge clk);
-    report();
-    $finish;
+    finish_bench();
   end
-
-  // no output row while done is high
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> !out.row_valid);
 
 endmodule

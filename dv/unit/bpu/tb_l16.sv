@@ -126,10 +126,8 @@ module tb;
     end
 
     // every W row and term bit-exact against the reference model
-    check_rows(label, wr, wi, mismatches);
+    check_model(label, wr, wi, inv_bias, sinr, mismatches);
     for (int u = 0; u < Users; u++) begin
-      checks += 2;
-      check_terms(label, u, inv_bias[u], sinr[u], mismatches);
       if (model_inv_bias[u] != inv_bias[u] || model_sinr[u] != sinr[u]) begin
         $error("%s: user %0d bias engine of the model alone gives %0d %0d", label, u,
                model_inv_bias[u], model_sinr[u]);
@@ -304,12 +302,7 @@ module tb;
     scale_column(hr, hi, 15, $sqrt(10.0));
     run_irc_case("strong interferer", 12, 16, noise_for(30.0), hr, hi, 0, 0, 1'b0, 1'b0, first_row);
 
-    repeat (8) @(posedge clk);
-    report();
-    $finish;
+    finish_bench();
   end
-
-  // no output row while done is high
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> !out.row_valid);
 
 endmodule
