@@ -382,6 +382,13 @@ module tb;
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic err);
     @(negedge clk);
+    apb_transfer(write, addr, wdata, strb, rdata, err);
+  endtask
+
+  // one transfer from a falling edge, the bus idle at the falling edge after it
+  task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                              input logic [3:0] strb, output logic [31:0] rdata,
+                              output logic err);
     apb_req.psel = 1'b1;
     apb_req.penable = 1'b0;
     apb_req.pwrite = write;
@@ -1492,25 +1499,12 @@ module tb;
   // high part of the base, and the bases written before them differ there.
   task automatic write_burst(input logic [11:0] addr[5], input logic [31:0] data[5],
                              input int unsigned gap);
+    logic [31:0] unused_data;
+    logic        err;
     @(negedge clk);
     foreach (addr[i]) begin
-      apb_req.psel = 1'b1;
-      apb_req.penable = 1'b0;
-      apb_req.pwrite = 1'b1;
-      apb_req.paddr = addr[i];
-      apb_req.pwdata = data[i];
-      apb_req.pstrb = 4'hf;
-      @(negedge clk);
-      apb_req.penable = 1'b1;
-      #0.2;
-      while (!apb_rsp.pready) begin
-        @(negedge clk);
-        #0.2;
-      end
-      if (apb_rsp.pslverr) fail($sformatf("write of 0x%03h answered with an error", addr[i]));
-      @(negedge clk);
-      apb_req.psel = 1'b0;
-      apb_req.penable = 1'b0;
+      apb_transfer(1'b1, addr[i], data[i], 4'hf, unused_data, err);
+      if (err) fail($sformatf("write of 0x%03h answered with an error", addr[i]));
       repeat (gap) @(negedge clk);
     end
   endtask
