@@ -147,6 +147,18 @@ module lup_axi_mem
     return resp;
   endfunction
 
+  // a burst as its address channel gives it, with its response drawn at acceptance
+  function automatic burst_t take_ax(axi_ax_t ax, bit is_write, longint unsigned due);
+    burst_t burst;
+    check_ax(ax, is_write);
+    burst.id   = ax.id;
+    burst.addr = longint'(ax.addr);
+    burst.len  = int'(ax.len);
+    burst.due  = due;
+    burst.resp = burst_resp(is_write, burst.addr, burst.len);
+    return burst;
+  endfunction
+
   function automatic void reset_state();
     rd_queue.delete();
     aw_queue.delete();
@@ -296,12 +308,7 @@ module lup_axi_mem
       // AR accepted
       if (rd_req_i.ar_valid && ar_ready_q) begin
         burst_t burst;
-        check_ax(rd_req_i.ar, 1'b0);
-        burst.id   = rd_req_i.ar.id;
-        burst.addr = longint'(rd_req_i.ar.addr);
-        burst.len  = int'(rd_req_i.ar.len);
-        burst.due  = cycle + longint'(cfg.read_latency);
-        burst.resp = burst_resp(1'b0, burst.addr, burst.len);
+        burst = take_ax(rd_req_i.ar, 1'b0, cycle + longint'(cfg.read_latency));
         if (burst.resp[1]) cfg.read_errors_sent++;
         rd_queue.push_back(burst);
         cfg.read_bursts++;
@@ -342,12 +349,7 @@ module lup_axi_mem
       // AW accepted
       if (wr_req_i.aw_valid && aw_ready_q) begin
         burst_t burst;
-        check_ax(wr_req_i.aw, 1'b1);
-        burst.id   = wr_req_i.aw.id;
-        burst.addr = longint'(wr_req_i.aw.addr);
-        burst.len  = int'(wr_req_i.aw.len);
-        burst.due  = 0;
-        burst.resp = burst_resp(1'b1, burst.addr, burst.len);
+        burst = take_ax(wr_req_i.aw, 1'b1, 0);
         aw_queue.push_back(burst);
         cfg.write_bursts++;
         wr_outstanding++;
