@@ -70,24 +70,31 @@ package lup_dv_pkg;
       write8(addr + 1, data[15:8]);
     endfunction
 
-    function int unsigned read32(longint unsigned addr);
-      int unsigned value = 0;
-      for (int i = 3; i >= 0; i--) value = (value << 8) | 32'(read8(addr + longint'(i)));
+    // little-endian words of up to eight bytes
+    function longint unsigned read_word(longint unsigned addr, int bytes);
+      longint unsigned value = 0;
+      for (int i = bytes - 1; i >= 0; i--) value = (value << 8) | 64'(read8(addr + longint'(i)));
       return value;
+    endfunction
+
+    function void write_word(longint unsigned addr, longint unsigned data, int bytes);
+      for (int i = 0; i < bytes; i++) write8(addr + longint'(i), 8'(data >> (8 * i)));
+    endfunction
+
+    function int unsigned read32(longint unsigned addr);
+      return 32'(read_word(addr, 4));
     endfunction
 
     function void write32(longint unsigned addr, int unsigned data);
-      for (int i = 0; i < 4; i++) write8(addr + longint'(i), 8'(data >> (8 * i)));
+      write_word(addr, data, 4);
     endfunction
 
     function longint unsigned read64(longint unsigned addr);
-      longint unsigned value = 0;
-      for (int i = 7; i >= 0; i--) value = (value << 8) | 64'(read8(addr + longint'(i)));
-      return value;
+      return read_word(addr, 8);
     endfunction
 
     function void write64(longint unsigned addr, longint unsigned data);
-      for (int i = 0; i < 8; i++) write8(addr + longint'(i), 8'(data >> (8 * i)));
+      write_word(addr, data, 8);
     endfunction
 
     // complex sample: I at addr, Q at addr + 2
