@@ -1,10 +1,2 @@
-rtl/lup_pkg.sv
-rtl/units/lup_job_engine_regs.sv
-rtl/units/lup_job_engine_check.sv
-rtl/units/lup_job_engine_stats.sv
-rtl/units/lup_job_engine_wdog.sv
-rtl/units/lup_job_engine_ring_addr.sv
-rtl/units/lup_job_engine_cpl.sv
-rtl/units/lup_job_engine.sv
-dv/unit/job_engine/tb.sv
+-f dv/unit/job_engine/test.f
 dv/unit/job_engine/tb_fr1.sv
