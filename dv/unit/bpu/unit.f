@@ -1,0 +1,16 @@
++incdir+dv/unit/bpu
+rtl/lup_pkg.sv
+rtl/units/lup_bpu_pkg.sv
+rtl/units/lup_bpu_tables_pkg.sv
+rtl/common/lup_ram_sp.sv
+rtl/common/lup_delay.sv
+rtl/common/macros/fakeram7_64x256.sv
+rtl/units/lup_bpu_rsqrt.sv
+rtl/units/lup_bpu_pe_diag.sv
+rtl/units/lup_bpu_pe_offdiag.sv
+rtl/units/lup_bpu_array.sv
+rtl/units/lup_bpu_ctrl.sv
+rtl/units/lup_bias_engine.sv
+rtl/units/lup_bpu.sv
+dv/tb/lup_dv_pkg.sv
+dv/model/lup_model_pkg.sv
