@@ -504,9 +504,7 @@ module lup_model_bpu_tb;
     check_strong_interferers(MaxUsers / 2, MaxUsers, 10.0);
     check_strong_interferers(MaxUsers - 2, MaxUsers, 20.0);
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test(errors);
   endtask
 
   initial run();

@@ -139,9 +139,7 @@ module lup_model_fft_tb;
     check_saturation(-32768, 32767, 4, -32768, 32767);
     check_saturation(4095, -4096, 0, 32760, -32768);
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test(errors);
   endtask
 
   initial run();

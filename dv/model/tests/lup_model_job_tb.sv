@@ -610,9 +610,7 @@ module lup_model_job_tb;
     run_irc_plant(fr2_model, "IRC partial columns", MaxUsers / 2, MaxUsers / 4, mixed, 5, 1, 28, 1);
     if (MaxUsers > 8) run_irc_plant(fr1_model, "IRC FR1 twelve users", 12, 4, dense, 15, 0, 36, 2);
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test(errors);
   endtask
 
   initial run();

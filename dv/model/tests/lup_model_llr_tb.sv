@@ -195,9 +195,7 @@ module lup_model_llr_tb;
     check_mixed_lane();
     check_unbias();
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test(errors);
   endtask
 
   initial run();

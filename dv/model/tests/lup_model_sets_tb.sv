@@ -418,9 +418,7 @@ module lup_model_sets_tb;
     check_copies(fr2_model, "copies stride 5", MaxUsers, 5, 5, 24, starts_of(1, 3), 6.0);
     check_copies(fr1_model, "copies stride 15", MaxUsers / 2, 13, 15, 36, 'h1ffe, 6.0);
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test(errors);
   endtask
 
   initial run();

@@ -10,6 +10,12 @@ package lup_model_test_pkg;
     void'($urandom(seed));
   endfunction
 
+  function automatic void finish_test(int errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  endfunction
+
   // uniform in (0, 1)
   function automatic real uniform();
     return (real'($urandom) + 1.0) / 4294967297.0;
