@@ -86,6 +86,19 @@ def qam256(rng, shape):
     return (i + 1j * q) / np.sqrt(170)
 
 
+def complex_noise(rng, n0, shape):
+    return np.sqrt(n0 / 2) * (rng.standard_normal(shape) + 1j * rng.standard_normal(shape))
+
+
+def transmission(rng, h, symbols, nsc, users, snr_db):
+    """Noise power, symbols, receiver noise and channel estimate of a set, drawn in this order."""
+    n0 = ENTRY_RMS**2 * 10 ** (-snr_db / 10)
+    s = qam256(rng, (symbols, nsc, users))
+    noise = complex_noise(rng, n0, (symbols, nsc, fx.ANTENNAS))
+    h_est = h + complex_noise(rng, n0, h.shape)
+    return n0, s, noise, h_est
+
+
 def quantize(x):
     re = np.clip(np.floor(np.real(x) * 2**15 + 0.5), -32768, 32767).astype(np.int64)
     im = np.clip(np.floor(np.imag(x) * 2**15 + 0.5), -32768, 32767).astype(np.int64)
@@ -107,13 +120,9 @@ class ChannelSet:
         rng = np.random.default_rng(seed)
         nsc = 16 * groups
         h = channel(rng, los, nsc, users)
-        n0 = ENTRY_RMS**2 * 10 ** (-snr_db / 10)
+        n0, s, noise, h_est = transmission(rng, h, symbols, nsc, users, snr_db)
         noise_var = int(round(n0 * 2**30))
-        s = qam256(rng, (symbols, nsc, users))
-        noise = np.sqrt(n0 / 2) * (rng.standard_normal((symbols, nsc, fx.ANTENNAS)) + 1j * rng.standard_normal((symbols, nsc, fx.ANTENNAS)))
         y = np.einsum("kbu,sku->skb", h, s) + noise
-        est_err = np.sqrt(n0 / 2) * (rng.standard_normal(h.shape) + 1j * rng.standard_normal(h.shape))
-        h_est = h + est_err
 
         self.users = users
         self.s = s.reshape(-1, users)
@@ -178,12 +187,8 @@ class IrcSet:
         rng = np.random.default_rng(seed)
         nsc = 16 * groups
         h = channel(rng, los, nsc, users)
-        n0 = ENTRY_RMS**2 * 10 ** (-snr_db / 10)
+        n0, s, noise, h_est = transmission(rng, h, symbols, nsc, users, snr_db)
         noise_var = int(round(n0 * 2**30))
-        s = qam256(rng, (symbols, nsc, users))
-        noise = np.sqrt(n0 / 2) * (rng.standard_normal((symbols, nsc, fx.ANTENNAS)) + 1j * rng.standard_normal((symbols, nsc, fx.ANTENNAS)))
-        est_err = np.sqrt(n0 / 2) * (rng.standard_normal(h.shape) + 1j * rng.standard_normal(h.shape))
-        h_est = h + est_err
 
         # interferers, each from a generator of its own
         g_unit = np.zeros((nsc, fx.ANTENNAS, interferers), dtype=complex)
@@ -193,7 +198,7 @@ class IrcSet:
             rng_i = np.random.default_rng([seed, i + 1])
             g_unit[:, :, i] = paths(rng_i, los, nsc) * ENTRY_RMS
             t[:, :, i] = qam256(rng_i, (symbols, nsc))
-            g_err[:, :, i] = np.sqrt(n0 / 2) * (rng_i.standard_normal((nsc, fx.ANTENNAS)) + 1j * rng_i.standard_normal((nsc, fx.ANTENNAS)))
+            g_err[:, :, i] = complex_noise(rng_i, n0, (nsc, fx.ANTENNAS))
         y_users = np.einsum("kbu,sku->skb", h, s) + noise
 
         self.users = users
@@ -360,13 +365,9 @@ class MovingSet:
         for u in range(users):
             spread = 10 ** (rng.uniform(-3, 3) / 20)
             h[..., u] = moving_paths(rng, motion, los, nsc, symbols) * spread * ENTRY_RMS
-        n0 = ENTRY_RMS**2 * 10 ** (-snr_db / 10)
+        n0, s, noise, h_est = transmission(rng, h, symbols, nsc, users, snr_db)
         noise_var = int(round(n0 * 2**30))
-        s = qam256(rng, (symbols, nsc, users))
-        noise = np.sqrt(n0 / 2) * (rng.standard_normal((symbols, nsc, fx.ANTENNAS)) + 1j * rng.standard_normal((symbols, nsc, fx.ANTENNAS)))
         y = np.einsum("skbu,sku->skb", h, s) + noise
-        est_err = np.sqrt(n0 / 2) * (rng.standard_normal(h.shape) + 1j * rng.standard_normal(h.shape))
-        h_est = h + est_err
 
         self.users = users
         self.s = s.reshape(-1, users)
