@@ -630,8 +630,7 @@ module tb;
   endtask
 
   // one job from idle, which the FR1 build refuses in beamspace mode
-  task automatic run_one_job(input lup_job_desc desc, input lup_plant plant,
-                             output lup_sb_job job);
+  task automatic run_one_job(input lup_job_desc desc, input lup_plant plant, output lup_sb_job job);
     plant.build(desc, mem_cfg.mem);
     engine_init(0);
     if (Fr1Build && desc.mode != 0) submit(desc, null, job, JobDescError, int'(DescMode));
@@ -640,10 +639,10 @@ module tb;
   endtask
 
   // a bus error on the range ends the first job, and a second job follows it
-  task automatic run_bus_error(input lup_job_desc first, input lup_job_desc second,
-                               input int salt, input bit is_write, input longint unsigned lo,
+  task automatic run_bus_error(input lup_job_desc first, input lup_job_desc second, input int salt,
+                               input bit is_write, input longint unsigned lo,
                                input longint unsigned len);
-    lup_plant plant = draw(first, salt);
+    lup_plant  plant = draw(first, salt);
     lup_sb_job job;
     plant.build(first, mem_cfg.mem);
     mem_cfg.add_error_range(is_write, lo, len);

@@ -43,7 +43,7 @@ module tb;
 
   lane_beat_t lane_in;
   lane_beat_t lane_out;
-  stat_inc_t stat;
+  stat_inc_t  stat;
 
   lup_fft #(
     .Cfg(Cfg)

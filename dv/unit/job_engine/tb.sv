@@ -387,8 +387,7 @@ module tb;
 
   // one transfer from a falling edge, the bus idle at the falling edge after it
   task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                              input logic [3:0] strb, output logic [31:0] rdata,
-                              output logic err);
+                              input logic [3:0] strb, output logic [31:0] rdata, output logic err);
     apb_req.psel = 1'b1;
     apb_req.penable = 1'b0;
     apb_req.pwrite = write;
