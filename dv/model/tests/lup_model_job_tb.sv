@@ -43,14 +43,7 @@ module lup_model_job_tb;
   function automatic lup_job_desc job_desc(
       input int users, input int interferers, input int qm[MaxUsers], input int stride,
       input int mode, input int nsc, input int symbols, input int unsigned thr);
-    lup_job_desc d = new();
-    d.users = users;
-    d.interferers = interferers;
-    d.symbols = symbols;
-    d.stride = stride;
-    d.mode = mode;
-    d.nsc = nsc;
-    d.noise_var = NoiseVar30dB;
+    lup_job_desc d = shaped_desc(users, interferers, symbols, stride, mode, nsc, NoiseVar30dB);
     d.thr_data = thr;
     d.thr_matrix = thr;
     d.h_base = 64'h0001_0000;
@@ -401,15 +394,9 @@ module lup_model_job_tb;
 
   // descriptor bytes of the layout, and the round trip
   task automatic check_descriptor();
-    lup_job_desc d = new();
+    lup_job_desc d = shaped_desc(MaxUsers, 5, 13, 15, 0, 3300, 32'hdead_beef);
     lup_job_desc copy = new();
     byte unsigned raw[DescBytes];
-    d.users = MaxUsers;
-    d.interferers = 5;
-    d.symbols = 13;
-    d.stride = 15;
-    d.nsc = 3300;
-    d.noise_var = 32'hdead_beef;
     d.h_base = 64'h0000_1234_5678_9a80;
     d.cookie = 64'h0123_4567_89ab_cdef;
     for (int u = 0; u < MaxUsers; u++) begin
@@ -458,14 +445,9 @@ module lup_model_job_tb;
 
   // a descriptor that passes every check, with interference vectors in the free slots
   function automatic lup_job_desc valid_desc();
-    lup_job_desc d = new();
-    d.users = MaxUsers - 2;
-    d.interferers = 2;
-    d.symbols = 13;
-    d.stride = 5;
-    d.nsc = 3300;
-    d.h_base = 64'h0000_1000_0000_0000;
-    d.y_base = 64'h0000_2000_0000_0000;
+    lup_job_desc d = shaped_desc(MaxUsers - 2, 2, 13, 5, 0, 3300, 0);
+    d.h_base  = 64'h0000_1000_0000_0000;
+    d.y_base  = 64'h0000_2000_0000_0000;
     d.y_pitch = 64'h0000_0000_0010_0000;
     for (int u = 0; u < MaxUsers; u++) begin
       d.qm[u] = (u < d.users) ? 2 + 2 * (u % 4) : 0;

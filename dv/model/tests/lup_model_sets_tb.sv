@@ -34,14 +34,7 @@ module lup_model_sets_tb;
 
   function automatic lup_job_desc job_desc(int users, int interferers, int symbols, int stride,
                                            int mode, int nsc, int set_starts);
-    lup_job_desc d = new();
-    d.users = users;
-    d.interferers = interferers;
-    d.symbols = symbols;
-    d.stride = stride;
-    d.mode = mode;
-    d.nsc = nsc;
-    d.noise_var = NoiseVar30dB;
+    lup_job_desc d = shaped_desc(users, interferers, symbols, stride, mode, nsc, NoiseVar30dB);
     d.set_starts = set_starts;
     d.h_base = 64'h0000_0100_0000_0000;
     d.y_base = 64'h0000_0200_0000_0000;

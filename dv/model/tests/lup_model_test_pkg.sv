@@ -10,6 +10,20 @@ package lup_model_test_pkg;
     void'($urandom(seed));
   endfunction
 
+  function automatic lup_dv_pkg::lup_job_desc shaped_desc(int users, int interferers, int symbols,
+                                                          int stride, int mode, int nsc,
+                                                          int unsigned noise_var);
+    lup_dv_pkg::lup_job_desc d = new();
+    d.users = users;
+    d.interferers = interferers;
+    d.symbols = symbols;
+    d.stride = stride;
+    d.mode = mode;
+    d.nsc = nsc;
+    d.noise_var = noise_var;
+    return d;
+  endfunction
+
   function automatic void finish_test(int errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
