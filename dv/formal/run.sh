@@ -39,6 +39,7 @@ sources=(
   rtl/units/lup_wr_dma.sv
   rtl/units/lup_wr_dma_offset.sv
   rtl/units/lup_wr_dma_pack.sv
+  rtl/units/lup_eq.sv
 )
 
 mkdir -p "$out"
