@@ -5082,6 +5082,14 @@ step. The waiver also states that the mutant changes ``lane_o.tag`` while
 equivalence of the ports cannot prove it. A proof that the tag is equal
 whenever ``lane_o.valid`` is high would need a check of its own.
 
+In the 16-layer build the lane feeder's output reaches the basepoint units,
+which leave the lane path unread beside their matrix port, and the
+interpolator, which carries the tag down its pipeline to the equalizer.
+The proof ``eq_tag4`` (Formal proofs, Proofs) shows that the equalizer never
+reads its input tag while valid is low. The links through the lane
+feeder's output register, the basepoint units and the interpolator are
+not proved yet, so the waiver stands.
+
 Known gaps
 ----------
 
