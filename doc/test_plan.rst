@@ -5085,10 +5085,15 @@ whenever ``lane_o.valid`` is high would need a check of its own.
 In the 16-layer build the lane feeder's output reaches the basepoint units,
 which leave the lane path unread beside their matrix port, and the
 interpolator, which carries the tag down its pipeline to the equalizer.
-The proof ``eq_tag4`` (Formal proofs, Proofs) shows that the equalizer never
-reads its input tag while valid is low. The links through the lane
-feeder's output register, the basepoint units and the interpolator are
-not proved yet, so the waiver stands.
+Inside the lane feeder the mutated line only changes the value loaded into
+the tag register in cycles where ``beat_valid`` is low, and the same
+clocked block loads ``lane_q.valid`` from ``beat_valid`` under the same
+reset, so ``lane_o.tag`` differs only while ``lane_o.valid`` is low. No other
+logic of the unit reads ``lane_q``, and its assertions read the tag only
+with valid high. The proof ``eq_tag4`` (Formal proofs,
+Proofs) shows that the equalizer never reads its input tag while valid is
+low. The basepoint units, whose lane input drives no logic in the 16-layer
+build, and the interpolator are not proved, so the waiver stands.
 
 Known gaps
 ----------
