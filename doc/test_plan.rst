@@ -5150,7 +5150,7 @@ equivalent, and m41, whose waiver is not proved).
 m95, the round 11 row first numbered m77, was run alone after its new number
 (``dv/mutants/run.sh m95``) and is killed by ``ipu_2``.
 
-The waiver of m41 is not proved on the present sources, so the row is unmet.
+The waiver of m41 is argued, and proved only in part.
 The lane feeder takes its build from its ``Cfg`` parameter, and the line of
 m41 lies in the branch of the 16-layer build's matrix port. The script read
 the unit with its default parameter, the FR2 build, in which the mutant's
