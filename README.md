@@ -135,14 +135,14 @@ that cover all three builds.
 | FR1 carrier, 3,276 subcarriers | 197,929 cycles (release 1.2: 197,930) | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
 | Tests of CI's list in all three builds, among them the first constrained-random seed of each build with and without interference vectors, and one of each build drawing channel-set starts | 220 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing (present sources, in `.ci/run` on 2 cores) | all pass | `make test` |
-| Every test of the list, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 252 passed, 0 failed, and the known issue failing (present sources, 6 cores) | all pass | `make test-full` |
+| Every test of the list, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 264 passed, 0 failed, and the known issue failing (release 1.3 sources, 5 jobs on 6 cores, 7.2 minutes of wall time, 38.8 minutes of CPU time) | all pass | `make test-full` |
 | CI's coverage run: its subset of the test list in Verilator, with coverage counters | 130 passed, 0 failed (present sources, in `.ci/run` on 2 cores) | all pass | `make coverage` |
 | Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 96.5% (1,442 of 1,470 lines, 1,928 of 1,998 branches) | 90% | `make coverage` |
 | Cover points of the test plan hit, CI's subset | 164 of 164 | all | `make coverage` |
 | Every test of the list with coverage counters, sources with per-symbol channel updates before the release ID, the interpolator's split products and the last five tests (see Known issues): tests, lines / branches, cover points | 235 passed, 0 failed, 98.1% / 96.6% (1,442 of 1,470 lines, 1,931 of 1,998 branches), 164 of 164, in 106 minutes on 2 cores beside other jobs. Below 90% in a unit alone, which has no target: the interpolator's lines (51 of 57 in each user count, `case` items that are a `return`, which the tool does not count) and the 16-layer equalizer's branches (49 of 56: one such `return`, and six of a gating function that the 16-layer build, which has no gating, never calls) | 90%, all | `make coverage-full` |
 | Mutants | 74 of 74: 72 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
 | The test list in Verilator without coverage counters, release 1.1 sources | 165 passed, 0 failed (run in two parts: 21 tests whose builds or results a full disk had cut off were run again). Not run whole since. The tests of CI's coverage run in Verilator in `make coverage` | all pass | `make test-verilator` |
-| Formal proofs | 56 passed (41 unbounded, 2 bounded, 13 covers) | all pass | `make formal` |
+| Formal proofs | 57 passed (42 unbounded, 2 bounded, 13 covers) | all pass | `make formal` |
 | Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order | 0 / 0 ps (worst slack +27.9 / +23.0 ps; total negative slack 0 / 0 ps; 2,809,738 / 2,526,089 cells, 493,861.3 / 445,843.4 um2). On the release 1.3 sources before the interpolator's split products, the FR2 build missed by 84.5 ps at paths that did not change (see Known issues) | 0 ps | `make synth` |
 | The same with the second draw of the cells' order | release 1.2 sources: 0 / 0 ps (worst slack +62.5 / +83.2 ps). Release 1.3 sources before the interpolator's split products: -33.8 / -22.2 ps. Not run on the release 1.3 sources | 0 ps | `make synth SYN_SEED=1` |
 | FR2 netlist of the default draw: `top_e2e_small` and control outputs known after reset | passed, 3,469 cycles as in RTL (on the release 1.2 sources the same with the netlists of both draws) | pass | `make gls` (release 1.2 also `make gls SYN_SEED=1`) |
