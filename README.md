@@ -319,5 +319,6 @@ bit for bit in every top-level test.
 | Maintenance items in the channel-set RTL | A reading of the units that changed for per-symbol channel updates found no fault of data, handshake or progress, and these items, left for a later release because each changes RTL that is laid out. The interpolator's `busy_o` is an OR of eight half states that the job engine registers again, the path of the 16-layer unit's thinnest setup margin. The channel-set field is followed three ways: the H walker's set count, the Y walker's starts and the Y sequencer's own end of each set. The read DMA's H stream repeats the Y stream's retire path. The unit pairs {0, 3} and {1, 2} are written three ways, the Y sequencer's literals assuming four basepoint units. The H sequencer's check that its job context view is current compares two of its five fields. The ports behind the cover point `h_issued_ahead_of_y_c` stay in the unit layouts, and that cover point counts H frames of later groups only, not of a later set in the same group. |
 | The 16-layer stride-15 budget of a one-set job is not settled | A 16-layer job with one set at stride 15 takes about 855 cycles a group, against the 848 that the two-group-segment budget of the architecture specification gives for it. The budget test runs 13 sets, and the carrier (`l16_carrier_stride15`, 172,300 cycles) is far within its target. |
 | Bench edits can change the simulator's random draws | Adding a module-level variable with an initial value to a bench changed the random stimulus of the read DMA bench from its first scenario on, because the simulator's random streams follow the order of such declarations. Stimulus changes of this kind pass silently, so a bench edit is checked by comparing the logs of its tests before and after. |
+| Repeated code remains | The repeated-code listing of the tree still pairs the lane feeder's H and Y sequencers, the read DMA's H and Y walkers and their retire paths in the RTL, and the read DMA's H and Y stream property modules, whose queue-entry views differ in width and fields. The testbench and the other property modules were merged where their logic is the same, with every changed bench's log unchanged. The Makefile's check of file lists does not read the nested lists that the benches now share, so a missing file there is found by the simulator's build instead. |
 | The waiver of mutant row m41 is proved only in part | The row sets the lane feeder's output tag to all ones between frames in the 16-layer build. Inside the lane feeder this changes only the tag while `valid` is low, and the formal proof `eq_tag4` shows, with 4 users, that the equalizer never reads its input tag while `valid` is low. The basepoint units, whose lane input drives no logic in this build, and the interpolator, which carries the tag down its pipeline to the equalizer, are not proved, so the row keeps its waiver. It is one of the two waivers that the requirements allow. |
 | The matrix-port watchdog test has small margins | `l16_wdog_matrix` relies on gaps of about 663 cycles between H frames and 855 cycles between Y frames around its limit of 760 cycles, so a change of the basepoint unit's period could make it fail. |
