@@ -1988,8 +1988,10 @@ state of their register.
      - 82 of 82 pass
      - 154 of 154 pass
 
-On the release 1.2 sources as first released, ``make coverage-full`` passed
-183 of 183 tests with 97.4% of lines (1,405 of 1,443), 96.8% of branches
+On the release 1.3 sources, ``make coverage-full`` passed 247 of 247 tests
+with 98.1% of lines (1,446 of 1,474), 96.6% of branches (1,931 of 1,998) and
+164 of 164 cover points. On the release 1.2 sources as first released, it
+passed 183 of 183 tests with 97.4% of lines (1,405 of 1,443), 96.8% of branches
 (1,845 of 1,906) and 151 of 151 cover points. The figures of the table are
 those of the sources before interference-rejection combining, from one
 ``make coverage-full`` run, which passed. The

@@ -139,7 +139,7 @@ that cover all three builds.
 | CI's coverage run: its subset of the test list in Verilator, with coverage counters | 130 passed, 0 failed (present sources, in `.ci/run` on 2 cores) | all pass | `make coverage` |
 | Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 96.5% (1,442 of 1,470 lines, 1,928 of 1,998 branches) | 90% | `make coverage` |
 | Cover points of the test plan hit, CI's subset | 164 of 164 | all | `make coverage` |
-| Every test of the list with coverage counters, sources with per-symbol channel updates before the release ID, the interpolator's split products and the last five tests (see Known issues): tests, lines / branches, cover points | 235 passed, 0 failed, 98.1% / 96.6% (1,442 of 1,470 lines, 1,931 of 1,998 branches), 164 of 164, in 106 minutes on 2 cores beside other jobs. Below 90% in a unit alone, which has no target: the interpolator's lines (51 of 57 in each user count, `case` items that are a `return`, which the tool does not count) and the 16-layer equalizer's branches (49 of 56: one such `return`, and six of a gating function that the 16-layer build, which has no gating, never calls) | 90%, all | `make coverage-full` |
+| Every test of the list with coverage counters: tests, lines / branches, cover points | 247 passed, 0 failed, 98.1% / 96.6% (1,446 of 1,474 lines, 1,931 of 1,998 branches), 164 of 164, in 33 minutes on 8 cores (release 1.3 sources). Below 90% in a unit alone, which has no target: the interpolator's lines (53 of 59 in each user count, `case` items that are a `return`, which the tool does not count) and the 16-layer equalizer's branches (49 of 56: one such `return`, and six of a gating function that the 16-layer build, which has no gating, never calls) | 90%, all | `make coverage-full` |
 | Mutants | 74 of 74: 72 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
 | The test list in Verilator without coverage counters, release 1.1 sources | 165 passed, 0 failed (run in two parts: 21 tests whose builds or results a full disk had cut off were run again). Not run whole since. The tests of CI's coverage run in Verilator in `make coverage` | all pass | `make test-verilator` |
 | Formal proofs | 57 passed (42 unbounded, 2 bounded, 13 covers) | all pass | `make formal` |
@@ -311,7 +311,6 @@ bit for bit in every top-level test.
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants that the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
 | Strong interferers overflow the Cholesky input | The array's Cholesky input clips at 8.0 in its own scale, 9 dB above a nominal user. An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and about a quarter of it stays in the users' estimates: `make study` gives the users of the 8-user builds up to 34 dB below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors. The front end must keep every column, interference vectors included, within 6 dB of the nominal level (number format specification, Strong interferers). |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis gives +1.5 ps at the bias engine's check product, and the whole unit has no layout, so its timing rests on synthesis alone and on the layouts of its parts. |
-| The whole list with coverage counters predates the last changes | `make coverage-full` ran on the sources with per-symbol channel updates before the release ID, the interpolator's split products (which give the same results) and the five watchdog and completion tests. CI's coverage measures the release 1.3 sources on its subset, the new tests included. |
 | Job cycle counts of the FR2 and FR1 builds are not checked exactly | The specification gives no cycle bound for a single job of these builds, only the carriers' limits, which the carrier tests check. The cycle counts of jobs without interference vectors were compared with release 1.1 by reading the logs. `l16_k0_budget` checks the 16-layer build's budgets (a bound, about 1,150 cycles above the measured count) on such jobs at both strides. |
 | A Y frame's unit pair is taken from the ready halves | At stride 15 the lane feeder's Y sequencer names the unit pair whose halves are ready with the frame's slot, group and set, rather than being told the pair by the H sequencer. That is right only while no stale half with the same tag sits in the other pair, which a simulation assertion (`one_pair_ready_a`) checks and no proof covers. |
 | H runs at most 22 segments ahead on jobs of small segments | With many small H segments (one user, 13 sets) the read DMA stops walking H once 22 segments are in flight, while most of the 128-word H ring is free: 16 reserved and not yet taken by the lane feeder, and 6 in the lane feeder's queue, next frame and frame on its port (architecture specification, Segment streams and staging). The rest follow at the pace of the basepoint units. The read DMA and lane feeder benches check each part and reach it, and no bench sees the whole chain. `cs_read_error` therefore holds the read port to place its error after the next job's first H read. |
