@@ -134,10 +134,10 @@ that cover all three builds.
 | The same in beamspace mode | 49,243 cycles (release 1.2: 49,242) | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
 | FR1 carrier, 3,276 subcarriers | 197,929 cycles (release 1.2: 197,930) | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
-| Tests of CI's list in all three builds, among them the first constrained-random seed of each build with and without interference vectors, and one of each build drawing channel-set starts | 220 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing (present sources, in `.ci/run` on 2 cores) | all pass | `make test` |
+| Tests of CI's list in all three builds, among them the first constrained-random seed of each build with and without interference vectors, and one of each build drawing channel-set starts | 232 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing (release 1.3 sources, in `.ci/run` on 2 cores) | all pass | `make test` |
 | Every test of the list, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 264 passed, 0 failed, and the known issue failing (release 1.3 sources, 5 jobs on 6 cores, 7.2 minutes of wall time, 38.8 minutes of CPU time) | all pass | `make test-full` |
-| CI's coverage run: its subset of the test list in Verilator, with coverage counters | 130 passed, 0 failed (present sources, in `.ci/run` on 2 cores) | all pass | `make coverage` |
-| Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 96.5% (1,442 of 1,470 lines, 1,928 of 1,998 branches) | 90% | `make coverage` |
+| CI's coverage run: its subset of the test list in Verilator, with coverage counters | 142 passed, 0 failed (release 1.3 sources, in `.ci/run` on 2 cores) | all pass | `make coverage` |
+| Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 96.5% (1,446 of 1,474 lines, 1,928 of 1,998 branches) | 90% | `make coverage` |
 | Cover points of the test plan hit, CI's subset | 164 of 164 | all | `make coverage` |
 | Every test of the list with coverage counters: tests, lines / branches, cover points | 247 passed, 0 failed, 98.1% / 96.6% (1,446 of 1,474 lines, 1,931 of 1,998 branches), 164 of 164, in 33 minutes on 8 cores (release 1.3 sources). Below 90% in a unit alone, which has no target: the interpolator's lines (53 of 59 in each user count, `case` items that are a `return`, which the tool does not count) and the 16-layer equalizer's branches (49 of 56: one such `return`, and six of a gating function that the 16-layer build, which has no gating, never calls) | 90%, all | `make coverage-full` |
 | Mutants | 74 of 74: 72 killed, 1 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
@@ -151,7 +151,7 @@ that cover all three builds.
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
 | The same: least share of complex MACs gated | 0.2% | 40% (missed) | `make study` |
-| CI, `.ci/run` on a clean clone with an empty HOME | present sources: 58.8 minutes on 2 cores (`taskset -c 0,1`), every step passing, with about 114 minutes of CPU time in the recorded steps. The machine was idle for the first 41 minutes, and its other six cores then ran `make test-full` and single tests. 19.1 minutes on all 8 cores, on the sources before the last test and cover point changes, with two other jobs on the machine. Release 1.2 as first released: 97.6 minutes on 2 cores | 75 minutes on 2 (limit 120), half an hour on 8 (aim) | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | release 1.3 sources: 55.5 minutes on 2 cores (`taskset -c 0,1`) of an otherwise idle machine, every step passing (`make test` 232 passed, `make mutants` 74 rows, `make formal` 57 passed, `make coverage` 142 passed). Not run on 8 cores on these sources. Release 1.2 as first released: 97.6 minutes on 2 cores | 75 minutes on 2 (limit 120), half an hour on 8 (aim) | `.ci/run` |
 
 The whole block is far past what the layout flow takes in one piece, so it
 is laid out unit by unit from one configuration (`pnr/common.mk`) and one
