@@ -2409,8 +2409,17 @@ logs.
 Measured runs
 ~~~~~~~~~~~~~
 
-``.ci/run`` of the present sources on a clean clone with an empty HOME
-under ``taskset -c 0,1`` passed every step in 58.8 minutes of wall time.
+``.ci/run`` of the release 1.3 sources on a clean clone with an empty HOME
+under ``taskset -c 0,1``, on an otherwise idle machine, passed every step in
+55.5 minutes of wall time. The recorded steps took about 107 minutes of CPU
+time: ``make test`` 32.3 (232 passed, 0 failed, the known issue
+``top_irc_stride_backpressure`` failing), the coverage builds 37.4 and runs
+22.8 (142 tests, 98.1% of the lines and 96.5% of the branches, 164 of 164
+cover points), ``make formal`` 9.7 (57 passed) and ``make mutants`` 4.3 (74
+rows, 72 killed, m31 proved equivalent, m41 waived).
+
+The run before it, on the sources with per-symbol channel updates before the
+release closure, passed every step in 58.8 minutes of wall time.
 The machine was idle for its first 41 minutes, and its other six cores then
 ran ``make test-full`` and the single tests of ``make cpu-times``. The
 recorded steps took about 114 minutes of CPU time: ``make test`` 32.8
