@@ -908,21 +908,10 @@ module tb;
     check_idle(job, 1);
   endtask
 
-  // reads stall until the watchdog expires, then resume; the job times out
-  task automatic test_wdog_stall();
-    int qm[MaxUsers] = '{4, 4, 0, 0, 0, 0, 0, 0};
-    lup_job_desc desc = make_job(2, 4, 5, 96, 0, qm);
-    lup_plant plant = draw(desc, 21);
-    lup_sb_job job;
+  // The watchdog has expired on held reads. The reads resume, the job in flight ends with a
+  // timeout, and the engine stays halted with both interrupts cleared.
+  task automatic release_wdog_stall();
     logic [31:0] value;
-    plant.build(desc, mem_cfg.mem);
-    engine_init(WdogQuiet);
-    u_apb.write_ok(RegIrqEnable, 32'((1 << IrqDone) | (1 << IrqHalt) | (1 << IrqWdog)));
-    submit(desc, null, job, JobTimeout);
-    doorbell();
-    while (mem_cfg.read_bursts < 4) @(negedge clk);
-    mem_cfg.stall_read_data = 1'b1;
-    while (!irq) @(negedge clk);
     u_apb.read_ok(RegIrqStatus, value);
     expect_true(value[IrqWdog], $sformatf("IRQ_STATUS 0x%08x, watchdog bit clear", value));
     u_apb.read_ok(RegStatus, value);
@@ -939,6 +928,23 @@ module tb;
     u_apb.read_ok(RegIrqStatus, value);
     expect_true(value[IrqHalt], $sformatf("IRQ_STATUS 0x%08x, halt bit clear", value));
     u_apb.write_ok(RegIrqStatus, 32'(1 << IrqHalt));
+  endtask
+
+  // reads stall until the watchdog expires, then resume; the job times out
+  task automatic test_wdog_stall();
+    int qm[MaxUsers] = '{4, 4, 0, 0, 0, 0, 0, 0};
+    lup_job_desc desc = make_job(2, 4, 5, 96, 0, qm);
+    lup_plant plant = draw(desc, 21);
+    lup_sb_job job;
+    plant.build(desc, mem_cfg.mem);
+    engine_init(WdogQuiet);
+    u_apb.write_ok(RegIrqEnable, 32'((1 << IrqDone) | (1 << IrqHalt) | (1 << IrqWdog)));
+    submit(desc, null, job, JobTimeout);
+    doorbell();
+    while (mem_cfg.read_bursts < 4) @(negedge clk);
+    mem_cfg.stall_read_data = 1'b1;
+    while (!irq) @(negedge clk);
+    release_wdog_stall();
 
     // the engine runs again after a restart
     u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));

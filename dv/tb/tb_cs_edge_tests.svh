@@ -107,7 +107,6 @@
     lup_job_desc desc = make_cs_job(users, 13, 15, 48, 0, qm, EverySymbol);
     lup_plant plant = cs_plant(desc, 3200);
     lup_sb_job job;
-    logic [31:0] value;
     longint unsigned held_at;
     int written;
     plant.build(desc, mem_cfg.mem);
@@ -132,21 +131,7 @@
     $display("%s: reads held from cycle %0d, watchdog in %0d, %0d of %0d symbols of group 0",
              test_name, held_at, cycle, written, desc.symbols);
     expect_true(written < int'(desc.symbols), "the first group was written whole before the kill");
-
-    u_apb.read_ok(RegIrqStatus, value);
-    expect_true(value[IrqWdog], $sformatf("IRQ_STATUS 0x%08x, watchdog bit clear", value));
-    u_apb.read_ok(RegStatus, value);
-    expect_true(value[StatusHung] && !value[CtrlEnable], $sformatf("STATUS 0x%08x when hung", value
-                ));
-    u_apb.write_ok(RegIrqStatus, 32'(1 << IrqWdog));
-    repeat (2) @(posedge clk);
-    mem_cfg.stall_read_data = 1'b0;
-    drain(1);
-    reg_check(RegHaltCause, 32'd4, 32'hff, "HALT_CAUSE after the watchdog");
-    u_apb.read_ok(RegStatus, value);
-    expect_true(!value[StatusHung] && value[StatusHalted] && !value[StatusBusy], $sformatf(
-                "STATUS 0x%08x after the timeout", value));
-    u_apb.write_ok(RegIrqStatus, 32'(1 << IrqHalt));
+    release_wdog_stall();
 
     // restart
     u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
