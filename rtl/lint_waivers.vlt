@@ -19,3 +19,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'AxiRespSlverr'"
 // A delay of depth 0 is a wire, which leaves its clock and reset unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lup_delay.sv" -match "*: 'clk_i'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lup_delay.sv" -match "*: 'rst_ni'"
+
+// The soft-input terms of the 16-layer build are over 8,192 bits wide, and a
+// '0 that clears them is reported as a long replication.
+lint_off -rule WIDTHCONCAT -file "*rtl/*" -match "*Replication of more that*"

@@ -34,6 +34,7 @@ package lup_pkg;
     logic        matrix_port;
     logic [31:0] h_staging_bytes;
     logic [15:0] wr_data_width;
+    logic        has_soft_input;
   } cfg_t;
 
   // block dimensions, the same in every build
@@ -79,7 +80,8 @@ package lup_pkg;
       llr_queue_entries: 8'(LlrQueueEntries),
       matrix_port: 1'b0,
       h_staging_bytes: 32'(HStagingBytes),
-      wr_data_width: 16'(WrDataWidth)
+      wr_data_width: 16'(WrDataWidth),
+      has_soft_input: 1'b0
   };
 
   localparam cfg_t CfgFr1 = '{
@@ -99,7 +101,8 @@ package lup_pkg;
       llr_queue_entries: 8'(LlrQueueEntries),
       matrix_port: 1'b0,
       h_staging_bytes: 32'(HStagingBytes),
-      wr_data_width: 16'(WrDataWidth)
+      wr_data_width: 16'(WrDataWidth),
+      has_soft_input: 1'b0
   };
 
   // the 16-layer build has the FR1 build's options
@@ -120,7 +123,8 @@ package lup_pkg;
       llr_queue_entries: 8'(LlrQueueEntries),
       matrix_port: 1'b1,
       h_staging_bytes: 32'(HStagingBytes),
-      wr_data_width: 16'(WrDataWidth)
+      wr_data_width: 16'(WrDataWidth),
+      has_soft_input: 1'b0
   };
 
   // widths of derived fields
@@ -153,6 +157,16 @@ package lup_pkg;
   localparam int unsigned TermWidth = 16;
   localparam int unsigned SinrWidth = 22;
   localparam int unsigned LlrWidth = 8;
+
+  // number format widths of soft input
+  localparam int unsigned LoadWidth = 40;
+  localparam int unsigned PriorWidth = LlrWidth;
+  localparam int unsigned TWidth = 16;
+  localparam int unsigned NoiseTermWidth = 24;
+  localparam int unsigned InterpWeightWidth = 11;
+
+  // prior bytes of a lane in each cycle of a Y frame
+  localparam int unsigned PriorBytesPerCycle = Users > 8 ? 2 : 1;
 
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [SlotWidth-1:0] slot_t;
@@ -203,6 +217,9 @@ package lup_pkg;
     logic [MaxSymbols-1:0]         set_starts;  // bit s: a set starts at symbol s
     logic [SetWidth:0]             sets;
     addr_t                         set_pitch;
+    logic                          soft_input;        // soft-input option
+    addr_t                         prior_base;
+    logic [Users-1:0][LoadWidth-1:0] loading;   // l[c] per matrix column
   } job_ctx_t;
 
   typedef job_ctx_t [Slots-1:0] job_ctx_array_t;
@@ -234,6 +251,7 @@ package lup_pkg;
     logic [BpuIdxWidth-1:0] bpu_hi;
     logic                   bpu_hi_valid;
     logic                   pair;          // stride-15 unit pair: 0 is {0, 3}, 1 is {1, 2}
+    logic                   soft_input;
   } frame_tag_t;
 
   // one cycle of the lane path, with the end-of-job sideband
@@ -278,12 +296,54 @@ package lup_pkg;
     user_vec_t              row;
   } mx_beat_t;
 
+  // prior bytes of a Y frame, lane feeder to lup_pic, in step with the lane
+  // beats at the output of the FFT (or of the lane feeder without one)
+  typedef logic [PriorBytesPerCycle-1:0][PriorWidth-1:0] prior_lane_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic                     sof;
+    logic                     eof;
+    slot_t                    slot;
+    logic                     soft_input;
+    prior_lane_t [Lanes-1:0]  bytes;
+  } prior_beat_t;
+
+  // soft-input terms of one basepoint: T[u][j] and the noise term n[u]
+  typedef struct packed {
+    logic signed [TWidth-1:0] re;
+    logic signed [TWidth-1:0] im;
+  } t_entry_t;
+
+  typedef t_entry_t [Users-1:0][Users-1:0] t_block_t;  // [u][j], diagonal unused
+
+  typedef struct packed {
+    t_block_t                         t;
+    logic [Users-1:0][NoiseTermWidth-1:0] n;
+  } soft_terms_t;
+
+  // interpolation of one lane: left and right basepoint units and the weight c
+  typedef struct packed {
+    logic [BpuIdxWidth-1:0]       left;
+    logic [BpuIdxWidth-1:0]       right;
+    logic [InterpWeightWidth-1:0] weight;
+  } lane_interp_t;
+
+  // interpolator to lup_pic, one pulse at the eof of each Y frame
+  typedef struct packed {
+    logic                          valid;
+    frame_tag_t                    tag;
+    soft_terms_t [Bpus-1:0]        terms;
+    lane_interp_t [Lanes-1:0]      interp;
+  } ipu_soft_t;
+
   // basepoint unit to interpolator: W rows, then the terms
   typedef struct packed {
     logic        row_valid;
     user_vec_t   row;
     logic        terms_valid;
     user_terms_t terms;
+    soft_terms_t soft_terms;   // with terms_valid, soft-input jobs only
     slot_t       slot;
     group_t      group;
     set_t        set;
@@ -456,7 +516,9 @@ package lup_pkg;
     DescLlrBase    = 8'h0a,
     DescLlrOverlap = 8'h0b,
     DescReserved   = 8'h0c,
-    DescSetStarts  = 8'h0d
+    DescSetStarts  = 8'h0d,
+    DescPriorBase  = 8'h0e,
+    DescPriorHdr   = 8'h0f
   } desc_error_e;
 
 endpackage

@@ -53,6 +53,8 @@
 #define LUP_BUILD_IRC_SHIFT      3
 #define LUP_BUILD_CSETS_MASK     0x00000010u
 #define LUP_BUILD_CSETS_SHIFT    4
+#define LUP_BUILD_SOFT_MASK      0x00000020u
+#define LUP_BUILD_SOFT_SHIFT     5
 #define LUP_BUILD_LANES_MASK     0x0000FF00u
 #define LUP_BUILD_LANES_SHIFT    8
 #define LUP_BUILD_ANTENNAS_MASK  0x00FF0000u
@@ -140,6 +142,8 @@
 #define LUP_DESC_LLR_OVERLAP  0x0Bu
 #define LUP_DESC_RESERVED     0x0Cu
 #define LUP_DESC_SET_STARTS   0x0Du
+#define LUP_DESC_PRIOR_BASE   0x0Eu
+#define LUP_DESC_PRIOR_HEADER 0x0Fu
 
 /* descriptor field values */
 #define LUP_MAX_USERS         8u
@@ -182,6 +186,21 @@
 #define LUP_BITS_SHIFT(u)     (4u * ((u) % 8u))
 #define LUP_BITS_MASK(u)      (0xFu << LUP_BITS_SHIFT(u))
 
+/* options at 0x07 */
+#define LUP_OPT_SOFT_INPUT    0x01u
+
+/* prior region of a soft-input job: a 128-byte header with the u16
+   precision of user slot u at byte 2u (8 fraction bits), then the word of
+   user u, symbol s, group g of a job with G groups and U users */
+#define LUP_PRIOR_HEADER_BYTES 128u
+#define LUP_PRIOR_WORD_BYTES   128u
+#define LUP_PRIOR_ONE          256u
+#define LUP_PRIOR_WORD_OFFSET(groups, users, s, g, u) \
+  (LUP_PRIOR_HEADER_BYTES + \
+   (((uint64_t)(s) * (groups) + (g)) * (users) + (u)) * LUP_PRIOR_WORD_BYTES)
+#define LUP_PRIOR_REGION_BYTES(symbols, groups, users) \
+  LUP_PRIOR_WORD_OFFSET(groups, users, symbols, 0, 0)
+
 /* descriptor, 128 bytes in the 8-user builds and 256 bytes in the 16-layer
    build, little-endian; SQ_BASE is aligned to the descriptor size */
 #define LUP_DESC_BYTES        128u
@@ -195,6 +214,7 @@
 #define LUP_DESC_OFF_MODE         0x03u
 #define LUP_DESC_OFF_SUBCARRIERS  0x04u
 #define LUP_DESC_OFF_INTERFERENCE 0x06u
+#define LUP_DESC_OFF_OPTIONS      0x07u
 #define LUP_DESC_OFF_NOISE_VAR    0x08u
 #define LUP_DESC_OFF_THR_DATA     0x0Cu
 #define LUP_DESC_OFF_THR_MATRIX   0x0Eu
@@ -205,6 +225,7 @@
 #define LUP_DESC_OFF_BITS         0x30u
 #define LUP_DESC_OFF_BITS_HI      0x34u
 #define LUP_DESC_OFF_SET_STARTS   0x38u
+#define LUP_DESC_OFF_PRIOR_BASE   0x3Au
 #define LUP_DESC_OFF_LLR_BASE     0x40u
 #define LUP_DESC_OFF_LLR_BASE_U(u) (LUP_DESC_OFF_LLR_BASE + 8u * (u))
 #define LUP_DESC_OFF_RESERVED_L16 0xC0u
@@ -216,7 +237,7 @@ struct lup_desc {
   uint8_t  mode;
   uint16_t subcarriers;
   uint8_t  interference;
-  uint8_t  reserved0;
+  uint8_t  options;
   uint32_t noise_var;
   uint16_t thr_data;
   uint16_t thr_matrix;
@@ -227,7 +248,7 @@ struct lup_desc {
   uint32_t bits;
   uint8_t  reserved1[4];
   uint16_t set_starts;
-  uint8_t  reserved2[6];
+  uint8_t  prior_base[6];
   uint64_t llr_base[8];
 } __attribute__((packed));
 
@@ -239,7 +260,7 @@ struct lup_desc_l16 {
   uint8_t  mode;
   uint16_t subcarriers;
   uint8_t  interference;
-  uint8_t  reserved0;
+  uint8_t  options;
   uint32_t noise_var;
   uint16_t thr_data;
   uint16_t thr_matrix;
@@ -250,7 +271,7 @@ struct lup_desc_l16 {
   uint32_t bits;
   uint32_t bits_hi;
   uint16_t set_starts;
-  uint8_t  reserved1[6];
+  uint8_t  prior_base[6];
   uint64_t llr_base[16];
   uint8_t  reserved2[64];
 } __attribute__((packed));

@@ -533,6 +533,7 @@ module lup_job_engine_check
     ctx_o.set_pitch = addr_t'(h_units_q) << VectorShift;
     for (int u = 0; u < Users; u++) begin
       ctx_o.llr_base[u] = llr_base[u][AddrWidth-1:0];
+      ctx_o.loading[u] = LoadWidth'(desc_q[OffNoise+:NoiseWidth]);
     end
   end
 
