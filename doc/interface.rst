@@ -363,6 +363,11 @@ release 1.3.
      - 1
      - 1
      - 1
+   * - 5
+     - ``SOFT``, jobs may give a-priori LLRs (soft input)
+     - ``has_soft_input``
+     - ``has_soft_input``
+     - ``has_soft_input``
    * - 15:8
      - ``LANES``
      - 16
@@ -380,7 +385,9 @@ release 1.3.
      - 16
 
 Software tells the 16-layer build by ``USERS``, because its ``VARIANT`` is
-that of the FR1 build.
+that of the FR1 build. ``SOFT`` is the ``has_soft_input`` field of the build's
+configuration. A build that reads ``SOFT`` = 0 takes bit 0 of the options byte
+as a reserved bit.
 
 CTRL
 ~~~~
@@ -539,8 +546,8 @@ same layout in every build.
      - 0 to 8 - U, or 0 to 16 - U in the 16-layer build
    * - 0x07
      - u8
-     - reserved
-     - 0
+     - options
+     - bit 0 soft input, bits 7:1 reserved, 0
    * - 0x08
      - u32
      - noise variance
@@ -586,9 +593,9 @@ same layout in every build.
      - bit s set when a channel set starts at data symbol s, s from 1 to
        S-1. Bits 0 and 13 to 15 are reserved, 0
    * - 0x3A
-     - 6 bytes
-     - reserved
-     - 0
+     - u48
+     - ``prior_base``
+     - prior region, 128-byte aligned, with soft input. 0 without
    * - 0x40
      - 8 x u64
      - ``llr_base[0..7]``
@@ -666,6 +673,59 @@ usually gives one set for each of them.
 A job whose field is zero has one set. It is detected exactly as on a block
 without channel sets, with the same LLRs, statistics and completion entry.
 
+Soft input
+~~~~~~~~~~
+
+In iterative detection the decoder's output of one pass is fed back as
+a-priori LLRs (priors) of the users' bits, and the slot is detected again. A
+job with bit 0 of the options byte set gives such priors in a prior region at
+``prior_base``. The block then subtracts the other users' expected symbols
+from each user's estimate (parallel interference cancellation), builds its
+filter for the residual interference that the priors leave, and scales each
+LLR by the SINR of its own resource element. A user's own priors never enter
+its own LLRs, so the LLRs written are extrinsic. The number format
+specification, Soft input, defines every value.
+
+The prior region starts with a 128-byte header, followed by one block for
+every group and data symbol of the job. The header gives one precision
+``r[u]`` per user slot, a u16 at byte ``2u`` for u from 0 to 7 (0 to 15 in
+the 16-layer build), and its other bytes are reserved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Values
+   * - ``r[u]``, u < U
+     - ``1 / v[u]`` with 8 fraction bits, 256 to 65,535 (1.0 to 255.996),
+       where ``v[u]`` is the mean variance that the priors leave on user u's
+       symbols
+   * - ``r[u]``, u >= U
+     - 0
+   * - reserved bytes
+     - 0
+
+Software sets ``r[u]`` to 256 for a user whose priors are all zero or
+absent, and to a large value for a user whose codeword has decoded. The
+precisions fit the filter to the priors on average over the job, while the
+cancellation and the SINR of each resource element follow that element's own
+priors. Interference vectors have no precision and no priors.
+
+The block of symbol s and group g holds U words of 128 bytes, one for each
+user. Word u holds user u's priors of the group's 16 subcarriers: the prior
+of bit q of subcarrier ``16g + l`` is at byte ``l*Q[u] + q`` of the word, in
+the format and bit order of the LLR output (a signed byte in units of 1/4 of
+the natural-log likelihood ratio, positive favouring a 0 bit). The bytes from
+``16*Q[u]`` on, and the bytes of subcarriers beyond N in the last group, are
+ignored. A block is read as one burst of U beats, split at a 4 KB boundary.
+
+A job with soft input may also carry interference vectors and channel sets.
+Neither changes the prior region.
+
+A job without soft input is detected exactly as on a block without soft
+input, with the same LLRs, statistics and completion entry.
+
 Memory layouts
 ~~~~~~~~~~~~~~
 
@@ -713,6 +773,12 @@ specification gives their scaling.
    * - LLR of bit q, user u, symbol s, subcarrier k
      - ``llr_base[u] + (s*N + k)*Q[u] + q``
      - ``S*N*Q[u]`` bytes from ``llr_base[u]``, for u < U
+   * - prior header (soft input)
+     - ``prior_base``
+     - the 128 bytes of the header
+   * - prior word of user u, symbol s, group g (soft input)
+     - ``prior_base + 128 + ((s*G + g)*U + u)*128``
+     - ``128 + S*G*U*128`` bytes from ``prior_base``
 
 An LLR is a signed 8-bit value, and the bits of a symbol are in the order of
 3GPP TS 38.211, section 5.1. The block writes every byte of each LLR region
@@ -720,7 +786,12 @@ and no other byte, apart from the completion entries. The regions of a job may
 lie anywhere below 2^48 and may be read by other jobs. An LLR region of one job
 must not overlap another region of the same job (the block checks overlaps
 between users only). When LLR regions of two jobs overlap, the order of their
-writes is free, and the overlapping bytes are undefined.
+writes is free, and the overlapping bytes are undefined. The same holds for a
+prior region that overlaps an LLR region of its own job or of the other job
+in flight: the order of the prior reads and the LLR writes is free, so the
+priors read there and every LLR that depends on them are undefined. Software
+that feeds a pass's output back must therefore write the next pass's priors
+to a region of their own, which is what the layout above requires anyway.
 
 Descriptor checks
 ~~~~~~~~~~~~~~~~~
@@ -778,14 +849,36 @@ several checks fail, the smallest code is reported. A region "ends beyond
        users is checked, up to 120 pairs in the 16-layer build)
    * - 0x0C
      - reserved
-     - a reserved field or bit is not zero: 0x07, 0x34 to 0x37, bit 0 and
-       bits 13 to 15 of the channel-set starts and 0x3A to 0x3F in the
-       8-user builds, 0x07, the same bits of the channel-set starts, 0x3A to
-       0x3F and 0xC0 to 0xFF in the 16-layer build
+     - a reserved field or bit is not zero: bits 7:1 of the options (and bit
+       0 in a build whose ``BUILD.SOFT`` is 0), 0x34 to 0x37, bit 0 and bits
+       13 to 15 of the channel-set starts in the 8-user builds, the same bits
+       of the options and the channel-set starts and 0xC0 to 0xFF in the
+       16-layer build
    * - 0x0D
      - channel-set starts
      - a set starts at or above S: bit s of the channel-set starts is set for
        some s from S to 12
+   * - 0x0E
+     - ``prior_base``
+     - with soft input, ``prior_base`` is not 128-byte aligned or the prior
+       region ends beyond 2^48. Without soft input, ``prior_base`` is not 0
+   * - 0x0F
+     - prior header
+     - with soft input, the header read from ``prior_base`` gives a
+       precision below 256 for an active user, a nonzero precision for an
+       inactive user slot, or a nonzero reserved byte
+
+Checks 0x01 to 0x0E concern the descriptor alone and are made together, so
+the smallest failing code among them is reported. Only a descriptor that
+passes all of them, with soft input, has its prior header read, as one
+128-byte beat. A descriptor error therefore reads nothing beyond the
+descriptor, whatever its options byte holds. Check 0x0F is made on the header
+once it arrives. A job that fails it completes with status 0x01 and detail
+0x0F, having read its header and nothing else. A read error on the header
+completes the job with status 0x02, having read and written nothing else, and
+the engine goes on with the next descriptor. A header read error is thus an
+error of its job, unlike a descriptor read error, which halts the engine
+because the ring position is then unknown.
 
 The ``h_base`` region spans the D sets, and D counts only the starts below S.
 A start at or above S therefore never changes the result of check 0x07. For
@@ -849,7 +942,9 @@ floored pivots and the saturations of the beamspace FFT's H frames and of the
 basepoint unit's array are counted for all C columns. The saturations of the
 bias engine, the equalizer and the LLR unit, and the gated complex MACs, are
 counted for the U users only. In a job with several channel sets, the
-events of the matrices of every set are counted.
+events of the matrices of every set are counted. In a job with soft input, the
+saturations of its soft-input terms, cancellation and per-element SINR are
+counted as the number format specification, Statistics, states.
 
 .. list-table::
    :header-rows: 1
@@ -935,9 +1030,12 @@ Errors and stops
    * - descriptor check failure
      - The job completes in order with status 0x01 and the check code. Nothing
        else is affected.
-   * - read error on a data burst
+   * - read error on a data burst, a prior block included
      - The job is killed and completes with status 0x02. The other job is
        unaffected.
+   * - read error on a prior header
+     - The job completes with status 0x02 and has read and written nothing
+       else. The other job is unaffected, and the engine goes on.
    * - write error response on an LLR write
      - The job finishes all its writes and completes with status 0x03.
    * - read error on a descriptor fetch
@@ -1019,6 +1117,10 @@ Concurrent requests
      - descriptor error 0x0B
    * - overlapping LLR regions of two jobs
      - order of writes free, overlapping bytes undefined
+   * - a prior region overlapping an LLR region of its own job or of the
+       other job in flight
+     - order of the prior reads and LLR writes free, the priors read there
+       and the LLRs that depend on them undefined
    * - write to a locked register (``SQ_BASE``, ``CQ_BASE``) while enabled
        or busy
      - ignored
