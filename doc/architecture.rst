@@ -629,3 +629,59 @@ order).
    * - read port
      - D times the H bytes of a one-set job. With 13 sets at stride 5 that is
        104 KB of H per 7,900 cycles, less than the Y rate of a one-set carrier.
+
+Soft input
+----------
+
+A job with soft input gives a-priori LLRs (priors) of its users' bits, and
+the block cancels the other users' expected symbols from each estimate
+(interface specification, Soft input). The matrices and the lane path keep
+their shape. The basepoint units build the filter with a loading per column
+instead of one noise variance and also derive the effective channel T and a
+noise term per user. The interpolator keeps them in its halves, and a new unit
+beside the lane path, ``lup_pic``, turns each lane's priors into soft symbols
+and feeds the LLR unit the cancellation term and interference power (NPI) of
+every lane and user. The number format specification, Soft input, defines
+every value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Soft-input work
+   * - ``lup_job_engine``
+     - option and ``prior_base`` check, header read on the descriptor path,
+       header check, loadings ``l[c]`` in the job context
+   * - ``lup_rd_dma``
+     - the prior block of each Y segment, one burst of U beats after the
+       segment's Y words in the Y ring
+   * - ``lup_lane_feeder``
+     - the frame's U prior words read beside its Y words and sent on
+       ``prior_o``, in step with the lane beats at the interpolator's input
+   * - ``lup_bpu``, ``lup_bias_engine``
+     - loading per column, unit columns after H^H in both substitutions, the
+       T block and n per user, mu in the terms' second field
+   * - ``lup_ipu``
+     - T and n stored in each half beside the terms, and ``soft_o`` at the
+       end of each Y frame
+   * - ``lup_pic``
+     - soft mapper, cancellation term and NPI per lane and user
+   * - ``lup_llr``
+     - cancellation subtracted, per-element SINR, and the fixed delay of every
+       frame
+   * - ``lup_eq``, ``lup_wr_dma``
+     - unchanged
+
+Every frame and end-of-job token reaches the LLR unit's walk a fixed
+``PicDelay`` = 32 cycles after the equalizer's ``done``, with or without soft
+input, and the walk reads the frame's sums from a second holding stage,
+because the equalizer's own holding register takes the next frame's sums 64
+cycles after the last. A delay for soft-input frames alone would let a plain
+frame that follows a soft one into the LLR unit while the soft frame's walk
+still runs. The delay changes no value, and a job takes at most 32 cycles more
+than in release 1.3.
+
+The tag of every frame carries the job's option (``soft_input``), so jobs
+with and without soft input follow each other back to back. The
+configuration field ``has_soft_input`` enables the option in a build and
+sets ``BUILD.SOFT``.
