@@ -251,6 +251,67 @@ budgets and the descriptor checks.
        ``l16_cs_desc_checks`` (that descriptor with code 0x0D, and one with
        bits 13 to 15 set with code 0x0C), passing in ``make test``
 
+Soft-input equalization
+-----------------------
+
+One reviewer who had no part in the plan read the requirements and the whole
+plan and worked cases through the soft-input section, in ordinary operation,
+at limits, errors and mode changes, and against the budgets. No covering
+test of this section has run yet, because no build enables the option
+(``BUILD.SOFT`` reads 0, see the README's known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - SI.1. The FR2 carrier with priors in byte-granular buffers per user:
+       each Y segment is followed by 8 one-beat bursts, 134 bursts a group.
+       With 16 bursts of 200 cycles outstanding a group takes about 1,720
+       cycles, and the carrier about 86,000 against 52,000.
+     - high
+     - Priors in the detector's own layout, one block of U words per
+       group-symbol read as one burst, with the precisions in the region's
+       header. A period then needs 43 bursts (47 in the 16-layer build)
+       against about 73.
+     - the three soft-input carriers within their targets, with the read
+       port's bursts per period reported. Not yet run
+   * - SI.2. With a fixed delay D for the cancellation term, a later LLR walk
+       reads the next frame's sums from the equalizer's single holding
+       register, and a delay for soft-input frames alone lets a plain frame
+       into the LLR unit while a soft frame's walk still runs.
+     - medium
+     - Every frame and end-of-job token takes the same delay of 32 cycles,
+       with a second holding stage for the sums.
+     - soft-input and plain jobs back to back in both orders under write
+       backpressure, and an assertion that the LLR unit never starts a frame
+       before the previous walk ends. Not yet run
+   * - SI.3. The 16-layer unit period with 16 unit columns: 890 cycles to the
+       last unit column plus T, n and the turnaround exceed 900.
+     - low
+     - The 16-layer soft-input unit period is budgeted at 930 cycles and the
+       carrier at about 193,000 against 212,000.
+     - ``bpu_l16`` measuring the soft-input period, and the 16-layer
+       soft-input carrier. Not yet run
+   * - SI.4. Two users on one beam with zero noise variance and r = 1:
+       T = I - A^-1 diag(l) gives T[0][1] = 0 and NPI = 0, while the real
+       filter has W1 = 0, so user 1 gets confident LLRs from z = 0.
+     - low
+     - T = I - A_f^-1 diag(l + f) with the floor's additions f kept per
+       column, and a stated saturation for the reciprocal of a zero NPI.
+     - the rank-deficient soft-input case with priors on both users, LLRs,
+       floors and saturations compared with the model. Not yet run
+   * - SI.5. Zero priors match the plain detector only at basepoint lanes:
+       between basepoints the plain path interpolates the SINR term while
+       the soft path interpolates mu, T and n.
+     - low
+     - Agreement is claimed at basepoint lanes only, and the comparison is
+       reported without a target.
+     - the study's zero-prior comparison per lane position. Not yet run
+
 Budget watch items
 ------------------
 
