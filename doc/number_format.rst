@@ -126,10 +126,13 @@ Gram and regularization
 For ``i >= j``::
 
    G[i][j] = sum over b of conj(h_b[i]) * h_b[j]        exact, LSB 2^-30
-   G[i][i] = G[i][i] + N0                               active columns only, i < C
+   G[i][i] = G[i][i] + l[i]                             active columns only, i < C
 
-The sum cannot overflow 40 bits. The Cholesky input, ``s24`` with LSB ``2^-20``,
-is ``A[i][j] = sat_s(rs(G[i][j], 4), 24)`` for active columns. For every padded
+The loading ``l[i]`` is the noise variance ``N0`` in a job without soft input
+and is given in the section Soft input otherwise. The sum over the antennas
+cannot overflow 40 bits, and the loaded diagonal fits in 41. The Cholesky
+input, ``s24`` with LSB ``2^-20``, is ``A[i][j] = sat_s(rs(G[i][j], 4), 24)``
+for active columns. For every padded
 column ``i >= C`` the row is replaced by a unit diagonal: ``A[i][i] = 2^20``
 and ``A[i][j] = 0``. The diagonal is real, and its imaginary part is neither
 stored nor updated.
@@ -355,6 +358,256 @@ ratio, from the max-log approximation ``4 SINR t / c^2`` with
      - 53405
      - 386
 
+Soft input
+----------
+
+In a soft-input job the LLR unit works on each user's estimate after the
+expected symbols of the other users have been subtracted, and it takes the
+SINR of each resource element from the variance that the priors leave. The basepoint unit loads each matrix column with its own
+precision and forms the effective channel ``T = W H`` of the filter and a
+noise term ``n`` per user. The lane side maps each prior to a soft symbol,
+subtracts the cancellation term from the equalizer output and forms the
+SINR. Every value of a job without soft input is the value given by the
+sections above, and the value units of ``T`` and ``n`` are those of the
+estimate ``x``, in which each user's symbol has unit power.
+
+Every frame and end-of-job token reaches the LLR unit 32 cycles later than in
+release 1.3, with or without soft input. The delay changes no value.
+
+Precision and loading
+~~~~~~~~~~~~~~~~~~~~~
+
+The precision ``r[u]`` of each user ``u < U`` is read from the prior header
+as ``u16`` with LSB ``2^-8``, from 1.0 to 255.996. Interference columns have
+no precision and take ``r[c] = 256`` (1.0). The loading of each active column
+``c < C`` is::
+
+   l[c] = rs(N0 * r[c], 8)                                     u40, LSB 2^-30
+
+A job without soft input takes ``r[c] = 256`` for every column, so ``l[c]``
+equals ``N0`` exactly.
+
+The floor's addition ``f[j]`` of column ``j`` is ``2^6 - d`` when the pivot
+``d`` of step 1 of the Cholesky factorization is floored and zero otherwise,
+``u24`` with LSB ``2^-20``. Its total loading in the array is::
+
+   lambda[j] = l[j] + 16 * f[j]                                u41, LSB 2^-24 in the array scale
+
+The array factors ``A_f``, the Cholesky input with the floor's additions on
+its diagonal, and the effective channel of its filter is
+``T = W H = I - A_f^-1 diag(lambda)``, with ``A_f`` and ``lambda`` in the
+array scale and up to the rounding of the Cholesky input. The unit columns
+give it without a divide. ``T[u][j]`` is the part of user ``j``'s symbol
+in user ``u``'s estimate, row ``u`` and column ``j``.
+
+Unit columns
+~~~~~~~~~~~~
+
+In a soft-input job both substitutions take ``C`` unit columns after the 64
+antenna rows, one for each active column ``j = 0`` to ``C - 1`` in increasing
+order. A job without soft input takes none. Unit column ``j`` has the shift
+``k_j = floor((18 - msb(lambda[j])) / 2)``, and ``k_j = 0`` when
+``lambda[j]`` is zero. It enters the forward substitution with the initial
+value::
+
+   acc = sat_s(rs(lambda[j], 1 - k_j), 24)     for i = j
+   acc = 0                                     for i != j
+
+in place of ``sat_s(v[i] * 2^8, 24)``, and the back substitution with::
+
+   acc = sat_s(rs(z[i], k_j - 4), 24)
+
+in place of ``z[i] * 2^4``. Every other step of both substitutions is the
+same as for an antenna row. The forward substitution therefore solves
+``L z = 2^k_j lambda[j] e_j``, whose solution has a norm of at most
+``2^k_j sqrt(lambda[j])`` with ``lambda[j]`` taken as a value in the array
+scale. That is below 0.18 for every ``lambda[j]``, and the back substitution
+removes the factor ``2^k_j``. The initial value saturates only for a loading
+of 16 or more in the array scale, where the Cholesky input's diagonal has
+saturated already. Its result ``w_j[i]``, ``s24``
+with LSB ``2^-20``, is entry ``i`` of column ``j`` of
+``A_f^-1 diag(lambda) = I - T``::
+
+   w_j[i] = delta(i, j) - T[i][j]
+
+No W entry is formed from a unit column, and no conjugate is taken: the
+entry of row ``u`` of unit column ``j`` gives ``T[u][j]``. For ``u != j`` the
+entries are bounded by ``|T[u][j]| <= sqrt(lambda[j] / lambda[u]) / 2``,
+which is ``sqrt(r[j] / r[u]) / 2`` and below 8 when no pivot is floored.
+
+Effective channel and noise term
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bias engine keeps, for each user ``u < U`` and each other user
+``j < U``, ``j != u``::
+
+   T[u][j] = sat_s(rs(-w_j[u], 8), 16)                         per part, LSB 2^-12
+
+The range of plus or minus 8 holds every ratio of the users' precisions. The
+noise term ``n[u]`` is the variance of the noise and of the interference
+columns in user ``u``'s estimate. Its first part is formed from the stored
+W entries, which are the filter the equalizer applies, and its second from
+the unit columns of the interference vectors::
+
+   S[u] = sum over b of (Re(W[b][u])^2 + Im(W[b][u])^2)        exact, u38, LSB 2^-16
+   P[u] = sum over c = U .. C-1 of (Re(w_c[u])^2 + Im(w_c[u])^2)   exact, u50, LSB 2^-40
+   n[u] = sat_u(rs(N0 * S[u] + 2^6 * P[u], 24), 24)            u24, LSB 2^-22
+
+``N0 * S[u]`` needs 70 bits and may be formed over two pipeline stages. The
+range of ``n``, 4.0, is 16 times the largest noise term of the LMMSE filter
+with equal precisions, ``mu (1 - mu) <= 1/4``, which leaves room for
+precisions that differ between users.
+
+Terms of the bias engine
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a soft-input job the bias engine forms ``mu`` and ``inv_bias`` as in the
+section Bias engine. The field of the SINR term carries ``mu`` itself,
+zero-extended to 22 bits, and ``sinr`` is not formed. Beside these terms it
+sends each user's ``T[u][j]`` and ``n[u]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term of user ``u < U``
+     - Format
+     - Counted saturations
+   * - ``inv_bias``
+     - ``u16``, LSB ``2^-12``
+     - as in a job without soft input
+   * - ``mu``, in the field of the SINR term
+     - ``u22``, LSB ``2^-16``, below ``2^16``
+     - none
+   * - ``T[u][j]``, ``j < U``, ``j != u``
+     - ``s16`` per part, LSB ``2^-12``
+     - every part
+   * - ``n[u]``
+     - ``u24``, LSB ``2^-22``
+     - yes
+
+Terms of padded users are zero. ``T`` and ``n`` are interpolated per part by
+the rule of the section Interpolation, which gives ``T_l[u][j]``, ``n_l[u]``
+and ``mu_l[u]`` for each lane, and never saturates. The interpolated ``mu_l``
+is at least 1 and below ``2^16``.
+
+Soft mapper
+~~~~~~~~~~~
+
+For each lane and each user ``j < U``, the ``Q[j]`` prior bytes (``s8``, 1/4
+nat, positive favours 0) of the lane are mapped to the mean ``xh[j]`` and
+variance ``e[j]`` of the symbol, taking the bits as independent. Byte ``q``
+is bit ``q`` of the symbol in the bit order of the LLR unit, so bit ``2k`` is
+bit ``k`` of the I axis and bit ``2k + 1`` bit ``k`` of the Q axis. A byte
+``b`` gives the mean of the sign ``1 - 2 x bit`` and its variance from two
+tables of 129 entries::
+
+   t = TANH[b] for b >= 0, -TANH[-b] otherwise                 s14, LSB 2^-12
+   s = SECH[abs(b)]                                            u13, LSB 2^-12
+
+with ``TANH[i] = round(4096 tanh(i / 8))`` and
+``SECH[i] = round(4096 / cosh(i / 8)^2)`` for ``i`` from 0 to 128. A byte of
+plus or minus 39 or more gives ``t`` of plus or minus 4096 exactly, and one of
+42 or more gives ``s = 0``.
+
+The constellations of 3GPP TS 38.211, section 5.1, are nested. With
+``m = Q / 2`` bits per axis and signs ``s_0`` to ``s_(m-1)`` of the axis's
+bits, the axis value is ``s_0 a_0`` on the odd-integer grid, with
+``a_k = 2^(m-1-k) - s_(k+1) a_(k+1)`` and ``a_(m-1) = 1``. Each axis takes its
+own ``t_k`` and ``s_k``::
+
+   a_(m-1) = 2^12
+   a_k     = 2^(m-1-k+12) - rs(t_(k+1) * a_(k+1), 12)          k = m-2 .. 0, u16, LSB 2^-12
+   mean    = t_0 * a_0                                         exact, s29, LSB 2^-24
+   var     = sum over k of s_k * rs(a_k * a_k, 12)             exact, u33, LSB 2^-24
+
+The mean of a level ``a_k`` lies between 1 and ``2^(m-k) - 1``, and the
+variance of the axis is the sum of ``(1 - t_k^2) a_k^2`` over its bits, which
+has no negative term. The soft symbol is::
+
+   xh[j] = rs(mean * N_Q, 25 + m)                              s16 per part, LSB 2^-14
+   e[j]  = rs((var_I + var_Q) * V_Q, 24 + 2m)                  u16, LSB 2^-14
+
+Neither can overflow. Zero priors give ``xh = 0`` and ``e = 1.0`` exactly,
+and priors of 42 or more in magnitude give the constellation point and
+``e = 0``.
+
+.. list-table:: Soft mapper constants
+   :header-rows: 1
+
+   * - Modulation
+     - m
+     - ``N_Q`` (u16, ``round(2^(15+m) / c)``)
+     - ``V_Q`` (u16, ``round(2^(14+2m) / c^2)``)
+   * - QPSK
+     - 1
+     - 46341
+     - 32768
+   * - 16-QAM
+     - 2
+     - 41449
+     - 26214
+   * - 64-QAM
+     - 3
+     - 40450
+     - 24966
+   * - 256-QAM
+     - 4
+     - 40211
+     - 24672
+
+Here ``c^2`` is 2, 10, 42 or 170, the constellation's normalization.
+
+Cancellation and interference power
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each valid lane and user ``u < U``, with the lane's interpolated terms
+and the soft symbols of the lane's other users, the sums are exact and are
+rounded once, so the order of their terms does not matter::
+
+   cancel_acc = sum over j < U, j != u of T_l[u][j] * xh[j]     exact, s35, LSB 2^-26
+   cancel     = rs(cancel_acc, 13)                              s22, LSB 2^-13
+   xs         = sat_s(x - cancel, 16)                           LSB 2^-13
+   npi        = 2^16 * n_l[u]
+                + sum over j < U, j != u of (Re(T_l[u][j])^2 + Im(T_l[u][j])^2) * e[j]
+                                                                exact, u50, LSB 2^-38
+
+A user's own priors never enter its own estimate or ``npi``, so its LLRs are
+extrinsic.
+
+Per-element SINR
+~~~~~~~~~~~~~~~~
+
+The SINR of the unbiased estimate is ``mu_l^2 / npi``. It is formed with the
+reciprocal of the section Bias engine, applied to ``npi`` with
+``n = floor(npi * 2^(15 - p))``, which truncates when ``p > 15``. Then
+``1 / npi ~ Tn * 2^-(23 + pn)`` for the integer ``npi``, and::
+
+   (Tn, pn) = recip(npi)
+   a        = rs(mu_l * Tn, 16)                                 u24
+   sinr     = sat_u(rs(mu_l * a, pn - 5), 22)                   u22, LSB 2^-6
+
+An ``npi`` of zero gives ``sinr = 2^22 - 1``. It occurs only when ``N0`` is
+zero, and like every other clipped ``sinr`` it is counted as one saturation
+event.
+
+Changes to the LLR unit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In a soft-input job the LLR unit takes ``xs`` in place of ``x`` and the
+``sinr`` above in place of the interpolated SINR term::
+
+   z  = sat_s(rs(xs * inv_bias, 12), 16)                        LSB 2^-13
+   g  = rs(sinr * K_Q, 14)                                      u24, LSB 2^-6
+
+Every other line of the section LLR unit is unchanged.
+
+With all priors zero and ``r = 1.0`` for every user, ``xs`` equals ``x`` and
+``npi`` is close to ``mu (1 - mu)``, the variance that the LMMSE filter leaves,
+so ``sinr`` is close to the term ``mu / (1 - mu)`` of a job without soft
+input. The two agree only at the basepoint lanes and only up to rounding,
+because between basepoints a job without soft input interpolates the SINR
+term and a soft-input job interpolates ``mu``, ``T`` and ``n``.
+
 Statistics
 ----------
 
@@ -365,7 +618,12 @@ which in an H frame are the columns below ``C``. In the basepoint unit they
 are counted for values whose columns are all below ``C``, the stored ``W``
 entries included. In the bias engine, the equalizer and the LLR unit they are
 counted for valid lanes and users below ``U``. Padded columns carry zeros and
-a unit diagonal, so they never saturate or floor. The floored-pivot count is
+a unit diagonal, so they never saturate or floor. In a soft-input job the
+values of the unit columns are counted in the basepoint unit like those of
+the antenna rows, ``T[u][j]`` and ``n[u]`` in the bias engine for users
+below ``U``, and ``xs`` and the per-element ``sinr`` in the LLR unit for
+valid lanes and users below ``U``. The soft mapper, the interpolation, the
+cancellation term and ``npi`` never saturate. The floored-pivot count is
 the number of floored pivots of the columns below ``C``, interference columns
 included. The gated count is the number of gated complex MACs of valid lanes
 and users below ``U``.
@@ -433,10 +691,12 @@ The 16-layer build
 ------------------
 
 The 16-layer build uses every width, rounding and saturation point of this
-specification unchanged, and it has neither the beamspace FFT nor gating. Only
+specification unchanged, apart from the exact sums over users of the section
+Soft input, and it has neither the beamspace FFT nor gating. Only
 the number of user slots ``M`` is 16, so the basepoint unit factors a 16 by 16
 matrix (136 entries in the lower triangle) and each substitution runs over 16
-users. No value of the datapath is a sum over users. The Cholesky update and
+users. Apart from the sums of the section Soft input, no value of the datapath
+is a sum over users. The Cholesky update and
 both substitutions subtract up to 15 terms from a running value instead of 7,
 and each term is saturated to 24 bits as it is subtracted, so no width grows
 with ``M``.
@@ -462,11 +722,23 @@ The quantities below follow the user count.
      - 32 bits
      - 64 bits
    * - saturation events of one frame in the LLR unit, at most
-     - 1,536
-     - 3,072
+     - 1,536, or 1,920 with soft input
+     - 3,072, or 3,840 with soft input
+   * - ``cancel_acc``, ``cancel``
+     - ``s35``, ``s22``
+     - ``s36``, ``s23``
+   * - ``npi``
+     - ``u50``
+     - ``u51``
+   * - ``P[u]``
+     - ``u50``
+     - ``u51``
 
-The last row counts 16 lanes, every user and 12 saturation points a user
-(``z`` and ``v`` in both parts and up to 8 LLRs).
+The count of saturation events takes 16 lanes, every user and 12 saturation
+points a user (``z`` and ``v`` in both parts and up to 8 LLRs), and 3 more
+with soft input (``xs`` in both parts and ``sinr``). The sums of the section
+Soft input are exact and grow with the number of users, which the last three
+rows give.
 
 Accuracy
 --------
