@@ -584,11 +584,14 @@ reciprocal of the section Bias engine, applied to ``npi`` with
 
    (Tn, pn) = recip(npi)
    a        = rs(mu_l * Tn, 16)                                 u24
-   sinr     = sat_u(rs(mu_l * a, pn - 5), 22)                   u22, LSB 2^-6
+   sinr     = rs(mu_l * a, pn - 5) clamped to [0, 2^22 - 1]     u22, LSB 2^-6
 
-An ``npi`` of zero gives ``sinr = 2^22 - 1``. It occurs only when ``N0`` is
-zero, and like every other clipped ``sinr`` it is counted as one saturation
-event.
+An ``npi`` of zero gives ``sinr = 2^22 - 1``, which occurs only when ``N0`` is
+zero. The clamp holds the SINR at about 48 dB, the largest SINR term of a job
+without soft input, whose ``mu`` is clamped for the same reason. Users of a
+line-of-sight channel at 30 dB SNR reach it in ordinary operation, so, like
+the clamp of ``mu``, it is not a saturation event and neither end is
+counted.
 
 Changes to the LLR unit
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -621,9 +624,9 @@ counted for valid lanes and users below ``U``. Padded columns carry zeros and
 a unit diagonal, so they never saturate or floor. In a soft-input job the
 values of the unit columns are counted in the basepoint unit like those of
 the antenna rows, ``T[u][j]`` and ``n[u]`` in the bias engine for users
-below ``U``, and ``xs`` and the per-element ``sinr`` in the LLR unit for
-valid lanes and users below ``U``. The soft mapper, the interpolation, the
-cancellation term and ``npi`` never saturate. The floored-pivot count is
+below ``U``, and ``xs`` in the LLR unit for valid lanes and users below
+``U``. The soft mapper, the interpolation, the cancellation term and ``npi``
+never saturate, and the clamp of the per-element ``sinr`` is not counted. The floored-pivot count is
 the number of floored pivots of the columns below ``C``, interference columns
 included. The gated count is the number of gated complex MACs of valid lanes
 and users below ``U``.
@@ -722,8 +725,8 @@ The quantities below follow the user count.
      - 32 bits
      - 64 bits
    * - saturation events of one frame in the LLR unit, at most
-     - 1,536, or 1,920 with soft input
-     - 3,072, or 3,840 with soft input
+     - 1,536, or 1,792 with soft input
+     - 3,072, or 3,584 with soft input
    * - ``cancel_acc``, ``cancel``
      - ``s35``, ``s22``
      - ``s36``, ``s23``
@@ -735,8 +738,8 @@ The quantities below follow the user count.
      - ``u51``
 
 The count of saturation events takes 16 lanes, every user and 12 saturation
-points a user (``z`` and ``v`` in both parts and up to 8 LLRs), and 3 more
-with soft input (``xs`` in both parts and ``sinr``). The sums of the section
+points a user (``z`` and ``v`` in both parts and up to 8 LLRs), and 2 more
+with soft input (``xs`` in both parts). The sums of the section
 Soft input are exact and grow with the number of users, which the last three
 rows give.
 
