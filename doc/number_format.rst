@@ -422,10 +422,10 @@ same as for an antenna row. The forward substitution therefore solves
 ``L z = 2^k_j lambda[j] e_j``, whose solution has a norm of at most
 ``2^k_j sqrt(lambda[j])`` with ``lambda[j]`` taken as a value in the array
 scale. That is below 0.18 for every ``lambda[j]``, and the back substitution
-removes the factor ``2^k_j``. The initial value saturates only for a loading
-of 16 or more in the array scale, where the Cholesky input's diagonal has
-saturated already. Its result ``w_j[i]``, ``s24``
-with LSB ``2^-20``, is entry ``i`` of column ``j`` of
+removes the factor ``2^k_j``. The forward initial value saturates only for
+a loading of 16 or more in the array scale, where the Cholesky input's
+diagonal has saturated already. The result ``w_j[i]`` of the back
+substitution, ``s24`` with LSB ``2^-20``, is entry ``i`` of column ``j`` of
 ``A_f^-1 diag(lambda) = I - T``::
 
    w_j[i] = delta(i, j) - T[i][j]
