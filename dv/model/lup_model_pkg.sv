@@ -35,6 +35,13 @@ package lup_model_pkg;
   localparam int CheckLlrOverlap = 'h0b;
   localparam int CheckReserved = 'h0c;
   localparam int CheckSetStarts = 'h0d;
+  localparam int CheckPriorBase = 'h0e;
+  localparam int CheckPriorHeader = 'h0f;
+
+  // soft input
+  localparam int unsigned SoftTableEntries = 129;
+  localparam int unsigned PrecisionOne = 256;
+  localparam int unsigned TermMax22 = (1 << 22) - 1;
 
   // number format operators
 
@@ -143,6 +150,23 @@ package lup_model_pkg;
     longint recip_table[RecipEntries];
     longint c_q[Modulations];
     longint k_q[Modulations];
+    longint n_q[Modulations];
+    longint v_q[Modulations];
+    longint tanh_table[SoftTableEntries];
+    longint sech_table[SoftTableEntries];
+
+    // BUILD.SOFT of the build: without it bit 0 of the options is reserved
+    bit soft_build;
+
+    // soft-input state of the last bpu_soft() call, for the self-checks
+    longint last_loading[MaxUsers];
+    longint last_floor_add[MaxUsers];
+    longint last_lambda[MaxUsers];
+    int last_unit_shift[MaxUsers];
+    longint last_unit_re[MaxUsers][MaxUsers];   // [j][i]: entry i of unit column j
+    longint last_unit_im[MaxUsers][MaxUsers];
+    int last_matrix_sat;
+    int last_bias_sat;
 
     // Cholesky state of the last bpu() call, for the self-checks
     longint last_r[MaxUsers];
@@ -151,9 +175,10 @@ package lup_model_pkg;
     protected int events;
     protected bit counting;
 
-    function new(bit fr1_build);
+    function new(bit fr1_build, bit soft_option = 1'b0);
       int c2[Modulations] = '{2, 10, 42, 170};
       fr1 = fr1_build;
+      soft_build = soft_option;
       for (int k = 0; k < Twiddles; k++) begin
         real angle = 2.0 * 3.14159265358979323846 * real'(k) / real'(Antennas);
         tw_re[k] = round_real(16384.0 * $cos(angle));
@@ -170,6 +195,13 @@ package lup_model_pkg;
       for (int m = 0; m < Modulations; m++) begin
         c_q[m] = round_real(4096.0 * $sqrt(real'(c2[m])));
         k_q[m] = round_real(16384.0 * 4.0 / real'(c2[m]));
+        n_q[m] = round_real(real'(longint'(1) << (16 + m)) / $sqrt(real'(c2[m])));
+        v_q[m] = round_real(real'(longint'(1) << (16 + 2 * m)) / real'(c2[m]));
+      end
+      for (int i = 0; i < SoftTableEntries; i++) begin
+        real cosine = $cosh(real'(i) / 8.0);
+        tanh_table[i] = round_real(4096.0 * $tanh(real'(i) / 8.0));
+        sech_table[i] = round_real(4096.0 / (cosine * cosine));
       end
       events   = 0;
       counting = 1'b1;
@@ -270,13 +302,15 @@ package lup_model_pkg;
       return y <<< (1 - s);
     endfunction
 
-    // reciprocal of a u16 value x >= 1: 1 / x ~ refined * 2^-(shift + 7), refined u24 LSB 2^-22
+    // reciprocal of a value x >= 1: 1 / x ~ refined * 2^-(shift + 7) for x with LSB 2^-16,
+    // refined u24 LSB 2^-22
     function void recip(input longint x, output longint refined, output int shift);
       longint normalized;
       longint seed_value;
       longint residual;
       shift = msb(x);
-      normalized = x <<< (15 - shift);
+      // a value above 16 bits is truncated to its top 16
+      normalized = (shift <= 15) ? x <<< (15 - shift) : x >>> (shift - 15);
       seed_value = recip_table[int'((normalized>>7)&255)];
       residual = (longint'(1) <<< 32) - normalized * seed_value;
       refined = rs(seed_value * residual, 24);
@@ -287,7 +321,7 @@ package lup_model_pkg;
         input int users, input shortint wr[Antennas][MaxUsers],
         input shortint wi[Antennas][MaxUsers], input shortint hr[Antennas][MaxUsers],
         input shortint hi[Antennas][MaxUsers], output int unsigned inv_bias[MaxUsers],
-        output int unsigned sinr[MaxUsers], output int sat);
+        output int unsigned sinr[MaxUsers], output int sat, input bit soft_input = 1'b0);
       events = 0;
       for (int u = 0; u < MaxUsers; u++) begin
         longint mu_acc = 0;
@@ -311,6 +345,10 @@ package lup_model_pkg;
         if (mu > MuMax) mu = MuMax;
         recip(mu, recip_mu, shift);
         inv_bias[u] = 32'(sat_u(rs(recip_mu, shift - 5), 16));
+        if (soft_input) begin
+          sinr[u] = 32'(mu);
+          continue;
+        end
         recip(65536 - mu, recip_rest, shift_q);
         sinr_value = rs(mu * recip_rest, 17 + shift_q);
         if (sinr_value >= (longint'(1) <<< SinrBits))
@@ -330,13 +368,105 @@ package lup_model_pkg;
                       output shortint wi[Antennas][MaxUsers],
                       output int unsigned inv_bias[MaxUsers], output int unsigned sinr[MaxUsers],
                       output int sat, output int floors);
+      longint loading[MaxUsers];
+      shortint t_re[MaxUsers][MaxUsers];
+      shortint t_im[MaxUsers][MaxUsers];
+      int unsigned n[MaxUsers];
+      foreach (loading[c]) loading[c] = longint'(noise_var);
+      bpu_soft(users, columns, noise_var, loading, 1'b0, hr, hi, wr, wi, inv_bias, sinr, t_re,
+               t_im, n, sat, floors);
+    endfunction
+
+    // loading l[c] of a column of precision r (LSB 2^-8), LSB 2^-30
+    function longint loading(int unsigned noise_var, int unsigned precision);
+      return rs(longint'(noise_var) * longint'(precision), 8);
+    endfunction
+
+    // loadings of a job's columns; interference columns and a job without soft input take 1.0
+    function void job_loadings(input int users, input int columns, input int unsigned noise_var,
+                               input bit soft_input, input int unsigned precision[MaxUsers],
+                               output longint loadings[MaxUsers]);
+      foreach (loadings[c]) begin
+        int unsigned r = (soft_input && c < users) ? precision[c] : PrecisionOne;
+        loadings[c] = (c < columns) ? loading(noise_var, r) : 0;
+      end
+    endfunction
+
+    // rs(N0 * S + 2^6 * P, 24), whose sum needs 70 bits
+    function longint noise_term(int unsigned noise_var, longint w_sum, longint p_sum);
+      bit [127:0] total = 128'(noise_var) * 128'(w_sum) + (128'(p_sum) << 6);
+      total = (total + (128'(1) << 23)) >> 24;
+      if (total > 128'(64'h7fff_ffff_ffff_ffff)) return 64'h7fff_ffff_ffff_ffff;
+      return longint'(total);
+    endfunction
+
+    // unit column shift k_j = floor((18 - msb(lambda)) / 2), 0 for a zero loading
+    function int unit_shift(longint lambda);
+      if (lambda == 0) return 0;
+      return (18 - msb(lambda)) >>> 1;
+    endfunction
+
+    // Forward and back substitution of one row through the factor. The forward initial values
+    // are given; the back substitution starts from rs(z, shift - 4), which is z * 2^4 for an
+    // antenna row. Results w with LSB 2^-20.
+    protected function void substitute(input int columns, input longint lr[MaxUsers][MaxUsers],
+                                       input longint li[MaxUsers][MaxUsers],
+                                       input longint r[MaxUsers], input longint init_re[MaxUsers],
+                                       input longint init_im[MaxUsers], input int shift,
+                                       output longint w_re[MaxUsers],
+                                       output longint w_im[MaxUsers]);
+      longint zr[MaxUsers];
+      longint zi[MaxUsers];
+      for (int i = 0; i < MaxUsers; i++) begin
+        longint acc_re = init_re[i];
+        longint acc_im = init_im[i];
+        counting = (i < columns);
+        for (int k = 0; k < i; k++) begin
+          longint p_re = lr[i][k] * zr[k] - li[i][k] * zi[k];
+          longint p_im = lr[i][k] * zi[k] + li[i][k] * zr[k];
+          acc_re = sat_s(acc_re - rs(p_re, 13), 24);
+          acc_im = sat_s(acc_im - rs(p_im, 13), 24);
+        end
+        zr[i] = sat_s(rs(acc_re * r[i], 24), 16);
+        zi[i] = sat_s(rs(acc_im * r[i], 24), 16);
+      end
+      for (int i = MaxUsers - 1; i >= 0; i--) begin
+        longint acc_re, acc_im;
+        counting = (i < columns);
+        acc_re = sat_s(rs(zr[i], shift - 4), 24);
+        acc_im = sat_s(rs(zi[i], shift - 4), 24);
+        for (int k = MaxUsers - 1; k > i; k--) begin
+          longint p_re = lr[k][i] * w_re[k] + li[k][i] * w_im[k];
+          longint p_im = lr[k][i] * w_im[k] - li[k][i] * w_re[k];
+          acc_re = sat_s(acc_re - rs(p_re, 20), 24);
+          acc_im = sat_s(acc_im - rs(p_im, 20), 24);
+        end
+        w_re[i] = sat_s(rs(acc_re * r[i], 17), 24);
+        w_im[i] = sat_s(rs(acc_im * r[i], 17), 24);
+      end
+    endfunction
+
+    // Basepoint unit with a loading per column. Without soft input the loadings are N0 and
+    // the results are those of bpu(). With soft input the unit columns follow the antenna
+    // rows, `sinr` carries mu, and the T block (LSB 2^-12, t[u][j] for users u != j) and the
+    // noise term n (LSB 2^-22) are formed; otherwise both are zero.
+    function void bpu_soft(input int users, input int columns, input int unsigned noise_var,
+                           input longint loading[MaxUsers], input bit soft_input,
+                           input shortint hr[Antennas][MaxUsers],
+                           input shortint hi[Antennas][MaxUsers],
+                           output shortint wr[Antennas][MaxUsers],
+                           output shortint wi[Antennas][MaxUsers],
+                           output int unsigned inv_bias[MaxUsers],
+                           output int unsigned sinr[MaxUsers],
+                           output shortint t_re[MaxUsers][MaxUsers],
+                           output shortint t_im[MaxUsers][MaxUsers],
+                           output int unsigned n[MaxUsers], output int sat, output int floors);
       longint ar[MaxUsers][MaxUsers];
       longint ai[MaxUsers][MaxUsers];
       longint lr[MaxUsers][MaxUsers];
       longint li[MaxUsers][MaxUsers];
       longint r[MaxUsers];
       int bias_sat;
-      int matrix_sat;
 
       events = 0;
       floors = 0;
@@ -344,8 +474,18 @@ package lup_model_pkg;
         lr[i][j] = 0;
         li[i][j] = 0;
       end
+      foreach (t_re[u, j]) begin
+        t_re[u][j] = 0;
+        t_im[u][j] = 0;
+      end
+      foreach (n[u]) n[u] = 0;
+      foreach (last_unit_re[j, i]) begin
+        last_unit_re[j][i] = 0;
+        last_unit_im[j][i] = 0;
+      end
+      last_loading = loading;
 
-      // gram and regularization
+      // gram and loading
       for (int i = 0; i < MaxUsers; i++) begin
         counting = (i < columns);
         for (int j = 0; j <= i; j++) begin
@@ -357,7 +497,7 @@ package lup_model_pkg;
               g_im += longint'(hr[b][i]) * hi[b][j] - longint'(hi[b][i]) * hr[b][j];
             end
             if (i == j) begin
-              g_re += longint'(noise_var);
+              g_re += loading[i];
               g_im = 0;
             end
             ar[i][j] = sat_s(rs(g_re, 4), 24);
@@ -369,14 +509,17 @@ package lup_model_pkg;
         end
       end
 
-      // cholesky
+      // cholesky, with the floor's addition kept per column
       for (int j = 0; j < MaxUsers; j++) begin
         longint d = ar[j][j];
+        last_floor_add[j] = 0;
         if (d < 64) begin
+          last_floor_add[j] = 64 - d;
           d = 64;
           if (j < columns) floors++;
         end
         last_pivot[j] = d;
+        last_lambda[j] = (j < columns) ? loading[j] + 16 * last_floor_add[j] : 0;
         r[j] = rsqrt(d);
         for (int i = j + 1; i < MaxUsers; i++) begin
           counting = (i < columns);
@@ -399,47 +542,77 @@ package lup_model_pkg;
       end
       last_r = r;
 
-      // forward and back substitution per antenna row
+      // antenna rows
       for (int b = 0; b < Antennas; b++) begin
-        longint zr  [MaxUsers];
-        longint zi  [MaxUsers];
+        longint init_re[MaxUsers];
+        longint init_im[MaxUsers];
         longint w_re[MaxUsers];
         longint w_im[MaxUsers];
         for (int i = 0; i < MaxUsers; i++) begin
-          longint acc_re, acc_im;
           counting = (i < columns);
-          acc_re   = sat_s(longint'(hr[b][i]) <<< 8, 24);
-          acc_im   = sat_s((-longint'(hi[b][i])) <<< 8, 24);
-          for (int k = 0; k < i; k++) begin
-            longint p_re = lr[i][k] * zr[k] - li[i][k] * zi[k];
-            longint p_im = lr[i][k] * zi[k] + li[i][k] * zr[k];
-            acc_re = sat_s(acc_re - rs(p_re, 13), 24);
-            acc_im = sat_s(acc_im - rs(p_im, 13), 24);
-          end
-          zr[i] = sat_s(rs(acc_re * r[i], 24), 16);
-          zi[i] = sat_s(rs(acc_im * r[i], 24), 16);
+          init_re[i] = sat_s(longint'(hr[b][i]) <<< 8, 24);
+          init_im[i] = sat_s((-longint'(hi[b][i])) <<< 8, 24);
         end
-        for (int i = MaxUsers - 1; i >= 0; i--) begin
-          longint acc_re = zr[i] <<< 4;
-          longint acc_im = zi[i] <<< 4;
+        substitute(columns, lr, li, r, init_re, init_im, 0, w_re, w_im);
+        for (int i = 0; i < MaxUsers; i++) begin
           counting = (i < columns);
-          for (int k = MaxUsers - 1; k > i; k--) begin
-            longint p_re = lr[k][i] * w_re[k] + li[k][i] * w_im[k];
-            longint p_im = lr[k][i] * w_im[k] - li[k][i] * w_re[k];
-            acc_re = sat_s(acc_re - rs(p_re, 20), 24);
-            acc_im = sat_s(acc_im - rs(p_im, 20), 24);
-          end
-          w_re[i]  = sat_s(rs(acc_re * r[i], 17), 24);
-          w_im[i]  = sat_s(rs(acc_im * r[i], 17), 24);
           wr[b][i] = shortint'(sat_s(rs(w_re[i], 6), 16));
           wi[b][i] = shortint'(sat_s(rs(w_im[i], 6), 16));
         end
       end
-      counting   = 1'b1;
-      matrix_sat = events;
 
-      bias_engine(users, wr, wi, hr, hi, inv_bias, sinr, bias_sat);
-      sat = matrix_sat + bias_sat;
+      // unit columns, one per active column in increasing order
+      foreach (last_unit_shift[j]) last_unit_shift[j] = 0;
+      if (soft_input) begin
+        for (int j = 0; j < columns; j++) begin
+          longint init_re[MaxUsers];
+          longint init_im[MaxUsers];
+          longint w_re[MaxUsers];
+          longint w_im[MaxUsers];
+          int shift = unit_shift(last_lambda[j]);
+          last_unit_shift[j] = shift;
+          foreach (init_re[i]) begin
+            init_re[i] = 0;
+            init_im[i] = 0;
+          end
+          counting = 1'b1;
+          init_re[j] = sat_s(rs(last_lambda[j], 1 - shift), 24);
+          substitute(columns, lr, li, r, init_re, init_im, shift, w_re, w_im);
+          foreach (w_re[i]) begin
+            last_unit_re[j][i] = w_re[i];
+            last_unit_im[j][i] = w_im[i];
+          end
+        end
+      end
+      counting = 1'b1;
+      last_matrix_sat = events;
+
+      bias_engine(users, wr, wi, hr, hi, inv_bias, sinr, bias_sat, soft_input);
+
+      // T block and noise term, counted for the users
+      if (soft_input) begin
+        events = 0;
+        for (int u = 0; u < users; u++) begin
+          longint w_sum = 0;
+          longint p_sum = 0;
+          counting = 1'b1;
+          for (int j = 0; j < users; j++) begin
+            if (j == u) continue;
+            t_re[u][j] = shortint'(sat_s(rs(-last_unit_re[j][u], 8), 16));
+            t_im[u][j] = shortint'(sat_s(rs(-last_unit_im[j][u], 8), 16));
+          end
+          for (int b = 0; b < Antennas; b++)
+          w_sum += longint'(wr[b][u]) * wr[b][u] + longint'(wi[b][u]) * wi[b][u];
+          for (int c = users; c < columns; c++)
+          p_sum += last_unit_re[c][u] * last_unit_re[c][u] +
+              last_unit_im[c][u] * last_unit_im[c][u];
+          n[u] = 32'(sat_u(noise_term(noise_var, w_sum, p_sum), 24));
+        end
+        counting = 1'b1;
+        bias_sat += events;
+      end
+      last_bias_sat = bias_sat;
+      sat = last_matrix_sat + bias_sat;
     endfunction
 
     // unit of a basepoint lane; at stride 15 pair 0 is units {0, 3} and pair 1 units {1, 2}
@@ -489,6 +662,132 @@ package lup_model_pkg;
         inv_bias[u] = 32'(rs((1024 - c) * binv[unit_a][u] + c * binv[unit_b][u], 10));
         sinr[u] = 32'(rs((1024 - c) * bsinr[unit_a][u] + c * bsinr[unit_b][u], 10));
       end
+    endfunction
+
+    // one interpolated value, V_l = rs((1024 - c) V_a + c V_b, 10)
+    function longint interp_value(longint left, longint right, int weight);
+      return rs((1024 - longint'(weight)) * left + longint'(weight) * right, 10);
+    endfunction
+
+    // Interpolation weight and basepoint units of one lane, as interp() takes them; `weight` is
+    // 0 when the lane uses the left unit's values alone.
+    function void lane_weight(input int stride, input int valid_lanes, input int lane,
+                              output int unit_a, output int unit_b, output int weight,
+                              input int pair = 0);
+      int lane_a = 0;
+      int lane_b = -1;
+      for (int bl = 0; bl < int'(Lanes); bl += stride) begin
+        if (bl >= valid_lanes) break;
+        if (bl <= lane) lane_a = bl;
+        else if (lane_b < 0) lane_b = bl;
+      end
+      unit_a = basepoint_unit(stride, pair, lane_a);
+      unit_b = unit_a;
+      weight = 0;
+      if (lane == lane_a || lane_b < 0) return;
+      unit_b = basepoint_unit(stride, pair, lane_b);
+      weight = interp_weight(lane - lane_a, lane_b - lane_a);
+    endfunction
+
+    // T row and noise term of user u at weight c between two basepoints
+    function void interp_soft_user(input int weight, input shortint ta_re[MaxUsers],
+                                   input shortint ta_im[MaxUsers], input int unsigned na,
+                                   input shortint tb_re[MaxUsers], input shortint tb_im[MaxUsers],
+                                   input int unsigned nb, output shortint t_re[MaxUsers],
+                                   output shortint t_im[MaxUsers], output int unsigned n);
+      for (int j = 0; j < MaxUsers; j++) begin
+        t_re[j] = shortint'(interp_value(longint'(ta_re[j]), longint'(tb_re[j]), weight));
+        t_im[j] = shortint'(interp_value(longint'(ta_im[j]), longint'(tb_im[j]), weight));
+      end
+      n = 32'(interp_value(longint'(na), longint'(nb), weight));
+    endfunction
+
+    // sign mean t (LSB 2^-12) and variance s (LSB 2^-12) of one prior byte
+    function void prior_sign(input byte prior, output longint t, output longint s);
+      int magnitude = (prior < 0) ? -int'(prior) : int'(prior);
+      t = (prior < 0) ? -tanh_table[magnitude] : tanh_table[magnitude];
+      s = sech_table[magnitude];
+    endfunction
+
+    // Soft mapper of one lane and user: the Q prior bytes in LLR bit order give the mean xh
+    // (s16 per part, LSB 2^-14) and the variance e (u16, LSB 2^-14). A Q other than 2, 4, 6
+    // or 8 gives zeros.
+    function void soft_map(input int qm, input byte prior[MaxBitsPerSymbol],
+                           output shortint xh_re, output shortint xh_im, output int unsigned e);
+      int per_axis = qm / 2;
+      int modulation = per_axis - 1;
+      longint mean[2];
+      longint variance = 0;
+      xh_re = 0;
+      xh_im = 0;
+      e = 0;
+      if (qm != 2 && qm != 4 && qm != 6 && qm != 8) return;
+      for (int axis = 0; axis < 2; axis++) begin
+        longint t[MaxBitsPerSymbol/2];
+        longint s[MaxBitsPerSymbol/2];
+        longint level[MaxBitsPerSymbol/2];
+        for (int k = 0; k < per_axis; k++) prior_sign(prior[2*k+axis], t[k], s[k]);
+        level[per_axis-1] = 4096;
+        for (int k = per_axis - 2; k >= 0; k--)
+        level[k] = (longint'(1) <<< (per_axis - 1 - k + 12)) - rs(t[k+1] * level[k+1], 12);
+        mean[axis] = t[0] * level[0];
+        for (int k = 0; k < per_axis; k++) variance += s[k] * rs(level[k] * level[k], 12);
+      end
+      xh_re = shortint'(rs(mean[0] * n_q[modulation], 25 + per_axis));
+      xh_im = shortint'(rs(mean[1] * n_q[modulation], 25 + per_axis));
+      e = 32'(rs(variance * v_q[modulation], 24 + 2 * per_axis));
+    endfunction
+
+    // Cancellation term (LSB 2^-13 per part) and NPI (LSB 2^-38) of user u from the lane's
+    // interpolated T row and noise term and the other users' soft symbols. Neither saturates,
+    // so `sat` is always 0.
+    function void cancel_npi(input int users, input int u, input shortint t_re[MaxUsers],
+                             input shortint t_im[MaxUsers], input int unsigned n,
+                             input shortint xh_re[MaxUsers], input shortint xh_im[MaxUsers],
+                             input int unsigned e[MaxUsers], output longint cancel_re,
+                             output longint cancel_im, output longint npi, output int sat);
+      longint acc_re = 0;
+      longint acc_im = 0;
+      npi = longint'(n) <<< 16;
+      for (int j = 0; j < users; j++) begin
+        if (j == u) continue;
+        acc_re += longint'(t_re[j]) * xh_re[j] - longint'(t_im[j]) * xh_im[j];
+        acc_im += longint'(t_re[j]) * xh_im[j] + longint'(t_im[j]) * xh_re[j];
+        npi += (longint'(t_re[j]) * t_re[j] + longint'(t_im[j]) * t_im[j]) * longint'(e[j]);
+      end
+      cancel_re = rs(acc_re, 13);
+      cancel_im = rs(acc_im, 13);
+      sat = 0;
+    endfunction
+
+    // the same from the T rows and noise terms of the lane's two basepoints and its weight
+    function void cancel_user(input int users, input int u, input int weight,
+                              input shortint ta_re[MaxUsers], input shortint ta_im[MaxUsers],
+                              input int unsigned na, input shortint tb_re[MaxUsers],
+                              input shortint tb_im[MaxUsers], input int unsigned nb,
+                              input shortint xh_re[MaxUsers], input shortint xh_im[MaxUsers],
+                              input int unsigned e[MaxUsers], output longint cancel_re,
+                              output longint cancel_im, output longint npi, output int sat);
+      shortint t_re[MaxUsers];
+      shortint t_im[MaxUsers];
+      int unsigned n;
+      interp_soft_user(weight, ta_re, ta_im, na, tb_re, tb_im, nb, t_re, t_im, n);
+      cancel_npi(users, u, t_re, t_im, n, xh_re, xh_im, e, cancel_re, cancel_im, npi, sat);
+    endfunction
+
+    // SINR of one element, mu^2 / npi (LSB 2^-6), clamped to 22 bits and never counted
+    function int unsigned element_sinr(longint mu, longint npi);
+      longint refined;
+      longint scaled;
+      longint value;
+      int shift;
+      if (npi == 0) return TermMax22;
+      recip(npi, refined, shift);
+      scaled = rs(mu * refined, 16);
+      value = rs(mu * scaled, shift - 5);
+      if (value < 0) return 0;
+      if (value > longint'(TermMax22)) return TermMax22;
+      return 32'(value);
     endfunction
 
     // Equalizer of one lane: x (LSB 2^-13) of the users from the lane's W rows and y vector.
@@ -567,6 +866,94 @@ package lup_model_pkg;
       sat = events;
     endfunction
 
+    // LLR unit of one lane in a soft-input frame: xs = sat_s(x - cancel, 16) in place of x and
+    // the per-element SINR in place of the interpolated term. Saturations of xs are counted
+    // for users below `users` beside those of llr_lane().
+    function void llr_lane_soft(
+        input int users, input int qm[MaxUsers], input shortint xr[MaxUsers],
+        input shortint xi[MaxUsers], input longint cancel_re[MaxUsers],
+        input longint cancel_im[MaxUsers], input int unsigned inv_bias[MaxUsers],
+        input int unsigned sinr[MaxUsers], output byte llr[MaxUsers][MaxBitsPerSymbol],
+        output shortint zr[MaxUsers], output shortint zi[MaxUsers], output int sat);
+      shortint xs_re[MaxUsers];
+      shortint xs_im[MaxUsers];
+      int xs_sat;
+      int rest_sat;
+      events = 0;
+      for (int u = 0; u < MaxUsers; u++) begin
+        counting = (u < users);
+        xs_re[u] = shortint'(sat_s(longint'(xr[u]) - cancel_re[u], 16));
+        xs_im[u] = shortint'(sat_s(longint'(xi[u]) - cancel_im[u], 16));
+      end
+      counting = 1'b1;
+      xs_sat = events;
+      llr_lane(users, qm, xs_re, xs_im, inv_bias, sinr, llr, zr, zi, rest_sat);
+      sat = xs_sat + rest_sat;
+    endfunction
+
+    // the same for user u alone, with the user's count of events
+    function void llr_user_soft(input int qm, input bit active, input shortint xr,
+                                input shortint xi, input longint cancel_re,
+                                input longint cancel_im, input int unsigned inv_bias,
+                                input int unsigned sinr, output byte llr[MaxBitsPerSymbol],
+                                output shortint zr, output shortint zi, output int sat);
+      int qms[MaxUsers];
+      shortint xrs[MaxUsers], xis[MaxUsers], zrs[MaxUsers], zis[MaxUsers];
+      longint crs[MaxUsers], cis[MaxUsers];
+      int unsigned inv[MaxUsers], sinrs[MaxUsers];
+      byte llrs[MaxUsers][MaxBitsPerSymbol];
+      foreach (qms[u]) begin
+        qms[u] = (u == 0) ? qm : 0;
+        xrs[u] = (u == 0) ? xr : 0;
+        xis[u] = (u == 0) ? xi : 0;
+        crs[u] = (u == 0) ? cancel_re : 0;
+        cis[u] = (u == 0) ? cancel_im : 0;
+        inv[u] = (u == 0) ? inv_bias : 0;
+        sinrs[u] = (u == 0) ? sinr : 0;
+      end
+      llr_lane_soft(active ? 1 : 0, qms, xrs, xis, crs, cis, inv, sinrs, llrs, zrs, zis, sat);
+      llr = llrs[0];
+      zr = zrs[0];
+      zi = zis[0];
+    endfunction
+
+    // precisions r[u] of the header at `prior_base`, u16 at byte 2u
+    function void precisions(input lup_mem_image mem, input longint unsigned prior_base,
+                             output int unsigned precision[MaxUsers]);
+      foreach (precision[u]) precision[u] = 32'(mem.read_word(prior_base + longint'(2 * u), 2));
+    endfunction
+
+    // check of the prior header: 0 or the code of check 0x0F
+    function int header_error(lup_mem_image mem, longint unsigned prior_base, int users);
+      int unsigned precision[MaxUsers];
+      precisions(mem, prior_base, precision);
+      foreach (precision[u]) begin
+        if (u < users && precision[u] < PrecisionOne) return CheckPriorHeader;
+        if (u >= users && precision[u] != 0) return CheckPriorHeader;
+      end
+      for (int i = 2 * MaxUsers; i < int'(PriorHeaderBytes); i++)
+      if (mem.read8(prior_base + longint'(i)) != 0) return CheckPriorHeader;
+      return 0;
+    endfunction
+
+    // the descriptor passes its checks and takes soft input, so its header is read
+    function bit reads_header(lup_mem_image mem, longint unsigned addr);
+      lup_job_desc d = new();
+      if (desc_error(mem, addr) != 0) return 1'b0;
+      d.read_from(mem, addr);
+      return soft_build && d.soft_input();
+    endfunction
+
+    // Outcome of the checks of a job: the descriptor's code, or check 0x0F on its header,
+    // or 0 when the job runs.
+    function int job_error(lup_mem_image mem, longint unsigned addr);
+      lup_job_desc d = new();
+      int code = desc_error(mem, addr);
+      if (code != 0 || !reads_header(mem, addr)) return code;
+      d.read_from(mem, addr);
+      return header_error(mem, d.prior_base, d.users);
+    endfunction
+
     // reads one 64-antenna vector
     protected function void read_vector(input lup_mem_image mem, input longint unsigned addr,
                                         output shortint vr[Antennas], output shortint vi[Antennas]);
@@ -619,16 +1006,42 @@ package lup_model_pkg;
         end
       end
 
-      // byte 0x07, the second word of bits per symbol in the 8-user builds, the reserved bits of
-      // the set starts and the tails
-      if (raw['h07] != 0) return CheckReserved;
-      for (int i = (MaxUsers > QmWordUsers) ? 'h38 : 'h34; i < 'h40; i++)
-      if ((i < SetStartsOffset || i > SetStartsOffset + 1) && raw[i] != 0) return CheckReserved;
+      // the options' reserved bits (bit 0 too without BUILD.SOFT), the second word of bits per
+      // symbol in the 8-user builds, the reserved bits of the set starts and the tails
+      if ((d.options & ~OptionSoftInput) != 0) return CheckReserved;
+      if (d.soft_input() && !soft_build) return CheckReserved;
+      if (MaxUsers <= QmWordUsers)
+        for (int i = 'h34; i < SetStartsOffset; i++) if (raw[i] != 0) return CheckReserved;
       if ((d.set_starts & SetStartsReserved) != 0) return CheckReserved;
       for (int i = 'h40 + 8 * MaxUsers; i < DescBytes; i++) if (raw[i] != 0) return CheckReserved;
 
       for (int s = d.symbols; s < int'(JobSymbols); s++) if (d.set_starts[s]) return CheckSetStarts;
+
+      if (d.soft_input()) begin
+        if (d.prior_base % RegionAlign != 0 || beyond_limit(d.prior_base, 128'(d.prior_bytes())))
+          return CheckPriorBase;
+      end else if (d.prior_base != 0) begin
+        return CheckPriorBase;
+      end
       return 0;
+    endfunction
+
+    // soft symbols of every user at symbol s, subcarrier k, from the job's prior words
+    function void soft_symbols(input lup_job_desc d, input lup_mem_image mem, input int s,
+                               input int k, output shortint xh_re[MaxUsers],
+                               output shortint xh_im[MaxUsers], output int unsigned e[MaxUsers]);
+      for (int j = 0; j < MaxUsers; j++) begin
+        byte prior[MaxBitsPerSymbol];
+        foreach (prior[q]) prior[q] = 0;
+        if (j < d.users)
+          for (int q = 0; q < d.qm[j]; q++) prior[q] = byte'(mem.read8(d.prior_addr(j, s, k, q)));
+        if (j < d.users) soft_map(d.qm[j], prior, xh_re[j], xh_im[j], e[j]);
+        else begin
+          xh_re[j] = 0;
+          xh_im[j] = 0;
+          e[j] = 0;
+        end
+      end
     endfunction
 
     function lup_ref_result run_job(lup_job_desc d, lup_mem_image mem);
@@ -650,6 +1063,19 @@ package lup_model_pkg;
       shortint lwi[Lanes][Antennas][MaxUsers];
       int unsigned linv[Lanes][MaxUsers];
       int unsigned lsinr[Lanes][MaxUsers];
+      bit soft_job = d.soft_input();
+      int unsigned precision[MaxUsers];
+      longint loadings[MaxUsers];
+      shortint bt_re[BasepointUnits][MaxUsers][MaxUsers];
+      shortint bt_im[BasepointUnits][MaxUsers][MaxUsers];
+      int unsigned bn[BasepointUnits][MaxUsers];
+      int lane_unit_a[Lanes];
+      int lane_unit_b[Lanes];
+      int lane_c[Lanes];
+
+      foreach (precision[u]) precision[u] = PrecisionOne;
+      if (soft_job) precisions(mem, d.prior_base, precision);
+      job_loadings(users, columns, d.noise_var, soft_job, precision, loadings);
 
       for (int u = 0; u < MaxUsers; u++) begin
         int entries = (u < users) ? d.symbols * nsc * d.qm[u] : 0;
@@ -692,16 +1118,19 @@ package lup_model_pkg;
                 hi[b][c] = yi[b];
               end
             end
-            bpu(users, columns, d.noise_var, hr, hi, bwr[unit], bwi[unit], binv[unit], bsinr[unit],
-                sat, floors);
+            bpu_soft(users, columns, d.noise_var, loadings, soft_job, hr, hi, bwr[unit], bwi[unit],
+                     binv[unit], bsinr[unit], bt_re[unit], bt_im[unit], bn[unit], sat, floors);
             res.bpu_saturations += longint'(sat);
             res.floors += longint'(floors);
             res.matrices++;
           end
 
-          for (int lane = 0; lane < valid_lanes; lane++)
-          interp(d.stride, valid_lanes, lane, bwr, bwi, binv, bsinr, lwr[lane], lwi[lane],
-                 linv[lane], lsinr[lane]);
+          for (int lane = 0; lane < valid_lanes; lane++) begin
+            interp(d.stride, valid_lanes, lane, bwr, bwi, binv, bsinr, lwr[lane], lwi[lane],
+                   linv[lane], lsinr[lane]);
+            lane_weight(d.stride, valid_lanes, lane, lane_unit_a[lane], lane_unit_b[lane],
+                        lane_c[lane]);
+          end
 
           // data symbols of the set
           for (int s = first; s <= last; s++) begin
@@ -718,7 +1147,31 @@ package lup_model_pkg;
                       gated);
               res.eq_saturations += longint'(sat);
               res.gated += longint'(gated);
-              llr_lane(users, d.qm, er, ei, linv[lane], lsinr[lane], llr, zr, zi, sat);
+              if (soft_job) begin
+                shortint xh_re[MaxUsers], xh_im[MaxUsers];
+                int unsigned e[MaxUsers];
+                longint cancel_re[MaxUsers], cancel_im[MaxUsers];
+                int unsigned sinr[MaxUsers];
+                int unit_a = lane_unit_a[lane];
+                int unit_b = lane_unit_b[lane];
+                soft_symbols(d, mem, s, k, xh_re, xh_im, e);
+                for (int u = 0; u < MaxUsers; u++) begin
+                  longint npi;
+                  int none;
+                  cancel_re[u] = 0;
+                  cancel_im[u] = 0;
+                  sinr[u] = 0;
+                  if (u >= users) continue;
+                  cancel_user(users, u, lane_c[lane], bt_re[unit_a][u], bt_im[unit_a][u],
+                              bn[unit_a][u], bt_re[unit_b][u], bt_im[unit_b][u], bn[unit_b][u],
+                              xh_re, xh_im, e, cancel_re[u], cancel_im[u], npi, none);
+                  sinr[u] = element_sinr(longint'(lsinr[lane][u]), npi);
+                end
+                llr_lane_soft(users, d.qm, er, ei, cancel_re, cancel_im, linv[lane], sinr, llr, zr,
+                              zi, sat);
+              end else begin
+                llr_lane(users, d.qm, er, ei, linv[lane], lsinr[lane], llr, zr, zi, sat);
+              end
               res.llr_saturations += longint'(sat);
               for (int u = 0; u < users; u++) begin
                 int base = (s * nsc + k) * d.qm[u];

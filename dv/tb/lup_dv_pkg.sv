@@ -15,6 +15,11 @@ package lup_dv_pkg;
   localparam int unsigned JobSymbols = 13;
   localparam int unsigned SetStartsOffset = 'h38;
   localparam int unsigned SetStartsReserved = 'he001;
+  localparam int unsigned OptionsOffset = 'h07;
+  localparam int unsigned OptionSoftInput = 'h01;
+  localparam int unsigned PriorBaseOffset = 'h3a;
+  localparam int unsigned PriorHeaderBytes = 128;
+  localparam int unsigned PriorWordBytes = 128;
 
   // one 4 KB page of the sparse image
   class lup_mem_page;
@@ -132,6 +137,8 @@ package lup_dv_pkg;
     longint unsigned y_pitch;
     longint unsigned cookie;
     int unsigned     set_starts;
+    int unsigned     options;
+    longint unsigned prior_base;
     int              qm          [MaxUsers];
     longint unsigned llr_base    [MaxUsers];
 
@@ -150,6 +157,8 @@ package lup_dv_pkg;
       y_pitch = 0;
       cookie = 0;
       set_starts = 0;
+      options = 0;
+      prior_base = 0;
       foreach (qm[u]) qm[u] = 0;
       foreach (llr_base[u]) llr_base[u] = 0;
     endfunction
@@ -174,6 +183,7 @@ package lup_dv_pkg;
       put('h03, 1, longint'(mode));
       put('h04, 2, longint'(nsc));
       put('h06, 1, longint'(interferers));
+      put(OptionsOffset, 1, longint'(options));
       put('h08, 4, longint'(noise_var));
       put('h0c, 2, longint'(thr_data));
       put('h0e, 2, longint'(thr_matrix));
@@ -189,6 +199,7 @@ package lup_dv_pkg;
         put('h30 + 4 * word, 4, qm_word);
       end
       put(SetStartsOffset, 2, longint'(set_starts));
+      put(PriorBaseOffset, 6, prior_base);
       for (int u = 0; u < MaxUsers; u++) put('h40 + 8 * u, 8, llr_base[u]);
       b = raw;
     endfunction
@@ -201,6 +212,7 @@ package lup_dv_pkg;
       mode = int'(get('h03, 1));
       nsc = int'(get('h04, 2));
       interferers = int'(get('h06, 1));
+      options = int'(get(OptionsOffset, 1));
       noise_var = int'(get('h08, 4));
       thr_data = int'(get('h0c, 2));
       thr_matrix = int'(get('h0e, 2));
@@ -211,6 +223,7 @@ package lup_dv_pkg;
       for (int u = 0; u < MaxUsers; u++)
       qm[u] = int'((get('h30 + 4 * (u / QmWordUsers), 4) >> (4 * (u % QmWordUsers))) & 'hf);
       set_starts = int'(get(SetStartsOffset, 2));
+      prior_base = get(PriorBaseOffset, 6);
       for (int u = 0; u < MaxUsers; u++) llr_base[u] = get('h40 + 8 * u, 8);
     endfunction
 
@@ -325,6 +338,27 @@ package lup_dv_pkg;
       return longint'(symbols) * longint'(nsc) * longint'(qm[u]);
     endfunction
 
+    // soft input: the header at prior_base, then one word of each user for every symbol and group
+    function bit soft_input();
+      return (options & OptionSoftInput) != 0;
+    endfunction
+
+    function longint unsigned prior_word_addr(int u, int s, int g);
+      longint unsigned index = (longint'(s) * longint'(groups()) + longint'(g)) * longint'(users) +
+          longint'(u);
+      return prior_base + PriorHeaderBytes + index * PriorWordBytes;
+    endfunction
+
+    // prior of bit q of user u at symbol s, subcarrier k
+    function longint unsigned prior_addr(int u, int s, int k, int q);
+      return prior_word_addr(u, s, k / Lanes) + longint'((k % Lanes) * qm[u] + q);
+    endfunction
+
+    function longint unsigned prior_bytes();
+      return PriorHeaderBytes +
+          longint'(symbols) * longint'(groups()) * longint'(users) * PriorWordBytes;
+    endfunction
+
     function string sprint();
       string text;
       text = $sformatf(
@@ -339,6 +373,8 @@ package lup_dv_pkg;
       text = {text, $sformatf(" thr %0d/%0d cookie 0x%016x", thr_data, thr_matrix, cookie)};
       if (interferers != 0) text = {text, $sformatf(" interferers %0d", interferers)};
       if (set_starts != 0) text = {text, $sformatf(" set starts 0x%04x", set_starts)};
+      if (options != 0 || prior_base != 0)
+        text = {text, $sformatf(" options 0x%02x prior_base 0x%012x", options, prior_base)};
       for (int u = 0; u < users; u++)
       text = {text, $sformatf("\n  user %0d qm %0d llr_base 0x%012x", u, qm[u], llr_base[u])};
       return text;
