@@ -545,7 +545,7 @@ module lup_model_job_tb;
     d.llr_base[2] += 1;
     expect_desc_error(fr2_model, d, "LLR regions that touch", 0);
     expect_desc_error(fr2_model, valid_desc(), "byte 0x07", CheckReserved, 'h07);
-    expect_desc_error(fr2_model, valid_desc(), "byte 0x3f", CheckReserved, 'h3f);
+    expect_desc_error(fr2_model, valid_desc(), "prior_base byte 0x3f", CheckPriorBase, 'h3f);
     expect_desc_error(fr2_model, valid_desc(), "LLR base of the last slot, inactive", 0,
                       'h40 + 8 * MaxUsers - 1);
     if (DescBytes > 'h40 + 8 * MaxUsers)

@@ -129,9 +129,11 @@ module lup_model_sets_tb;
     d = job_desc(MaxUsers - 2, 2, 13, 5, 0, 3300, 'he000);
     expect_code(fr2_model, d, "bits 13 to 15", CheckReserved);
     d = job_desc(MaxUsers - 2, 2, 13, 15, 0, 3300, 0);
-    expect_code(fr2_model, d, "reserved byte 0x3a beside a zero field", CheckReserved, 'h3a);
+    expect_code(fr2_model, d, "prior_base byte 0x3a beside a zero field", CheckPriorBase, 'h3a);
     d.set_starts = starts_of(6);
-    expect_code(fr2_model, d, "reserved byte 0x3f beside a start", CheckReserved, 'h3f);
+    expect_code(fr2_model, d, "prior_base byte 0x3f beside a start", CheckPriorBase, 'h3f);
+    d.set_starts = 'h8000;
+    expect_code(fr2_model, d, "reserved bit 15 before prior_base byte 0x3a", CheckReserved, 'h3a);
 
     d = job_desc(MaxUsers, 0, 4, 5, 0, 3300, starts_of(4));
     expect_code(fr2_model, d, "start at S", CheckSetStarts);
