@@ -3,6 +3,9 @@ module lup_model_cross_tb;
   import lup_dv_pkg::lup_job_desc;
   import lup_dv_pkg::lup_mem_image;
   import lup_dv_pkg::VectorBytes;
+  import lup_dv_pkg::OptionSoftInput;
+  import lup_dv_pkg::PriorHeaderBytes;
+  import lup_dv_pkg::PriorWordBytes;
   import lup_model_pkg::*;
   import lup_model_test_pkg::*;
 
@@ -313,14 +316,19 @@ module lup_model_cross_tb;
     $display("interp: %0d cases", cases);
   endtask
 
-  // Whole jobs with channel sets. The inputs go through the descriptor class and the memory
-  // image as the bench places them, and every estimate, LLR and count is compared.
-  task automatic run_cs();
+  // Whole jobs with channel sets, or with soft input. The inputs go through the descriptor
+  // class and the memory image as the bench places them, and every estimate, LLR and count is
+  // compared. A soft-input case gives the precisions of every user slot after the bits per
+  // symbol, and the prior words after the received vectors, in the order of the prior region
+  // (symbol, group, user, 128 bytes each).
+  task automatic run_cs(input string stage = "cs");
     localparam longint unsigned DescAddr = 64'h0000_0000_0000_1000;
     localparam longint unsigned HBase = 64'h0000_0010_0000_0000;
     localparam longint unsigned YBase = 64'h0000_0020_0000_0000;
     localparam longint unsigned LlrBase = 64'h0000_0030_0000_0000;
-    int cases = open_cases("cs");
+    localparam longint unsigned PriorBase = 64'h0000_0040_0000_0000;
+    bit soft_case = stage == "soft";
+    int cases = open_cases(stage);
     for (int c = 0; c < cases; c++) begin
       string name;
       bit fr1;
@@ -345,6 +353,10 @@ module lup_model_cross_tb;
       expect_word("case");
       name = read_word();
       fr1 = read_value() != 0;
+      if (soft_case) begin
+        model.soft_build = 1'b1;
+        model_fr1.soft_build = 1'b1;
+      end
       d.users = int'(read_value());
       d.interferers = int'(read_value());
       d.symbols = int'(read_value());
@@ -358,19 +370,30 @@ module lup_model_cross_tb;
       sets = int'(read_value());
       basepoints = int'(read_value());
       foreach (d.qm[u]) d.qm[u] = int'(read_value());
+      if (soft_case) begin
+        d.options = OptionSoftInput;
+        d.prior_base = PriorBase;
+        for (int u = 0; u < MaxUsers; u++)
+        mem.write_word(PriorBase + longint'(2 * u), 64'(read_value()), 2);
+        for (int i = 2 * MaxUsers; i < PriorHeaderBytes; i++) mem.write8(PriorBase + 64'(i), 0);
+      end
       d.h_base  = HBase;
       d.y_base  = YBase;
       d.y_pitch = longint'(d.nsc) * VectorBytes + 128;
       for (int u = 0; u < MaxUsers; u++) d.llr_base[u] = LlrBase + longint'(u) * 64'h0100_0000;
-      check($sformatf("cs %s sets", name), d.sets(), sets);
-      check($sformatf("cs %s basepoints", name), d.basepoints(), basepoints);
+      check($sformatf("%s %s sets", stage, name), d.sets(), sets);
+      check($sformatf("%s %s basepoints", stage, name), d.basepoints(), basepoints);
 
       // the descriptor as the block reads it
       d.write_to(mem, DescAddr);
-      code = fr1 ? model_fr1.desc_error(mem, DescAddr) : model.desc_error(mem, DescAddr);
-      check($sformatf("cs %s descriptor check", name), code, 0);
+      code = fr1 ? model_fr1.job_error(mem, DescAddr) : model.job_error(mem, DescAddr);
+      check($sformatf("%s %s descriptor check", stage, name), code, 0);
       fetched.read_from(mem, DescAddr);
-      check($sformatf("cs %s set starts read back", name), fetched.set_starts, d.set_starts);
+      check($sformatf("%s %s set starts read back", stage, name), fetched.set_starts,
+            d.set_starts);
+      check($sformatf("%s %s options read back", stage, name), fetched.options, d.options);
+      check($sformatf("%s %s prior_base read back", stage, name), fetched.prior_base,
+            d.prior_base);
 
       // estimates [set][basepoint][column], then the received vectors [symbol][subcarrier]
       h_re = new[sets * basepoints * d.columns()];
@@ -393,6 +416,17 @@ module lup_model_cross_tb;
         for (int b = 0; b < Antennas; b++)
         mem.write_cplx(addr + longint'(4 * b), y_re[n][b], y_im[n][b]);
       end
+      if (soft_case) begin
+        for (int s = 0; s < d.symbols; s++)
+        for (int g = 0; g < d.groups(); g++)
+        for (int u = 0; u < d.users; u++)
+        for (int i = 0; i < PriorWordBytes; i++) begin
+          longint value = read_value();
+          if (value < -128 || value > 127)
+            $fatal(1, "%s: prior %0d is not an s8 value", file_name, value);
+          mem.write8(d.prior_word_addr(u, s, g) + 64'(i), 8'(value));
+        end
+      end
 
       res = fr1 ? model_fr1.run_job(fetched, mem) : model.run_job(fetched, mem);
 
@@ -401,7 +435,8 @@ module lup_model_cross_tb;
         if (res.z_re[u].size() != estimates || res.llr[u].size() != int'(d.llr_bytes(u)))
           $fatal(
               1,
-              "cs %s: user %0d has %0d estimates and %0d LLRs",
+              "%s %s: user %0d has %0d estimates and %0d LLRs",
+              stage,
               name,
               u,
               res.z_re[u].size(),
@@ -409,14 +444,14 @@ module lup_model_cross_tb;
           );
         for (int n = 0; n < estimates; n++)
         check($sformatf(
-              "cs %s user %0d symbol %0d subcarrier %0d z re", name, u, n / d.nsc, n % d.nsc),
+              "%s %s user %0d symbol %0d subcarrier %0d z re", stage, name, u, n / d.nsc, n % d.nsc),
               longint'(res.z_re[u][n] * 8192.0), read_value());
         for (int n = 0; n < estimates; n++)
         check($sformatf(
-              "cs %s user %0d symbol %0d subcarrier %0d z im", name, u, n / d.nsc, n % d.nsc),
+              "%s %s user %0d symbol %0d subcarrier %0d z im", stage, name, u, n / d.nsc, n % d.nsc),
               longint'(res.z_im[u][n] * 8192.0), read_value());
         for (int i = 0; i < int'(d.llr_bytes(u)); i++)
-        check($sformatf("cs %s user %0d LLR byte %0d", name, u, i), longint'(res.llr[u][i]),
+        check($sformatf("%s %s user %0d LLR byte %0d", stage, name, u, i), longint'(res.llr[u][i]),
               read_value());
       end
       counts = '{
@@ -430,15 +465,15 @@ module lup_model_cross_tb;
       };
       foreach (counts[i]) begin
         expected[i] = read_value();
-        check($sformatf("cs %s %s", name, count_names[i]), counts[i], expected[i]);
+        check($sformatf("%s %s %s", stage, name, count_names[i]), counts[i], expected[i]);
       end
-      check($sformatf("cs %s saturations", name), longint'(res.saturations),
+      check($sformatf("%s %s saturations", stage, name), longint'(res.saturations),
             expected[0] + expected[1] + expected[2] + expected[3]);
-      $display("cs %s: %0d sets, %0d matrices, %0d saturations, %0d floors, %0d gated", name, sets,
+      $display("%s %s: %0d sets, %0d matrices, %0d saturations, %0d floors, %0d gated", stage, name, sets,
                res.matrices, res.saturations, res.floors, res.gated);
     end
     close_cases();
-    $display("cs: %0d cases", cases);
+    $display("%s: %0d cases", stage, cases);
   endtask
 
   task automatic run();
@@ -446,7 +481,9 @@ module lup_model_cross_tb;
     model = new(1'b0);
     model_ungated = new(1'b1);
     model_fr1 = new(1'b1);
-    if ($test$plusargs("cs")) begin
+    if ($test$plusargs("soft")) begin
+      run_cs("soft");
+    end else if ($test$plusargs("cs")) begin
       run_cs();
     end else begin
       run_fft();
