@@ -1837,6 +1837,21 @@ model_cs_l16.seed := 1
 model_cs_l16.args := +seed=1
 model_cs_l16.random :=
 
+# soft input: the model's soft mapper, basepoint terms, cancellation, per-element SINR, LLR
+# lines and descriptor checks against properties of the number format and interface
+# specifications
+TESTS += model_soft model_soft_l16
+model_soft.f := dv/model/tests/test.f
+model_soft.top := lup_model_soft_tb
+model_soft.seed := 1
+model_soft.args := +seed=1
+model_soft.random :=
+model_soft_l16.f := dv/model/tests/test_l16.f
+model_soft_l16.top := lup_model_soft_tb
+model_soft_l16.seed := 1
+model_soft_l16.args := +seed=1
+model_soft_l16.random :=
+
 # channel sets at the ends of the matrix region, with a partial last group, and after a
 # watchdog kill
 

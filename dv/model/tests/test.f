@@ -6,3 +6,4 @@ dv/model/tests/lup_model_llr_tb.sv
 dv/model/tests/lup_model_job_tb.sv
 dv/model/tests/lup_model_cross_tb.sv
 dv/model/tests/lup_model_sets_tb.sv
+dv/model/tests/lup_model_soft_tb.sv
