@@ -1984,3 +1984,36 @@ l16_reset_write_bursts.top := tb
 l16_reset_write_bursts.seed := 1
 l16_reset_write_bursts.args := +test=reset_write_bursts
 l16_reset_write_bursts.random :=
+
+# soft input at the top level in every build: checks 0x0C, 0x0E and 0x0F, the header read and a
+# header read error, and one small job, each as BUILD.SOFT gives
+top_soft_desc_checks.f := dv/tb/tb_fr2.f
+top_soft_desc_checks.top := tb
+top_soft_desc_checks.seed := 1
+top_soft_desc_checks.args := +test=soft_desc_checks
+top_soft_desc_checks.random :=
+top_soft_small.f := dv/tb/tb_fr2.f
+top_soft_small.top := tb
+top_soft_small.seed := 1
+top_soft_small.args := +test=soft_small
+top_soft_small.random :=
+fr1_soft_desc_checks.f := dv/tb/tb_fr1.f
+fr1_soft_desc_checks.top := tb
+fr1_soft_desc_checks.seed := 1
+fr1_soft_desc_checks.args := +test=soft_desc_checks
+fr1_soft_desc_checks.random :=
+fr1_soft_small.f := dv/tb/tb_fr1.f
+fr1_soft_small.top := tb
+fr1_soft_small.seed := 1
+fr1_soft_small.args := +test=soft_small
+fr1_soft_small.random :=
+l16_soft_desc_checks.f := dv/tb/tb_l16.f
+l16_soft_desc_checks.top := tb
+l16_soft_desc_checks.seed := 1
+l16_soft_desc_checks.args := +test=soft_desc_checks
+l16_soft_desc_checks.random :=
+l16_soft_small.f := dv/tb/tb_l16.f
+l16_soft_small.top := tb
+l16_soft_small.seed := 1
+l16_soft_small.args := +test=soft_small
+l16_soft_small.random :=

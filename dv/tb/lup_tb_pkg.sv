@@ -354,6 +354,11 @@ package lup_tb_pkg;
     // largest Doppler shift of a path, 0 for a static channel
     real              doppler_hz;
 
+    // soft input: mutual information of each prior, and the precisions written in the header
+    real              prior_info;
+    int unsigned      precision        [MaxUsers];
+    byte              prior            [MaxUsers] [$];
+
     // interferers of a second cell, one for each interference vector of the job
     int               interferer_qm;
     real              interferer_level_db;
@@ -378,6 +383,7 @@ package lup_tb_pkg;
     protected longint unsigned interference_seed;
     protected longint unsigned motion_seed;
     protected longint unsigned set_error_seed;
+    protected longint unsigned prior_seed;
     protected int     path_count       [Sources];
     protected real    path_re          [Sources] [$];
     protected real    path_im          [Sources] [$];
@@ -409,6 +415,93 @@ package lup_tb_pkg;
       zero_vector = -1;
       doppler_hz = 0.0;
       sets = 1;
+      prior_info = 0.5;
+      prior_seed = seed ^ 64'ha54f_f53a_5f1d_36f1;
+    endfunction
+
+    // Standard deviation of the consistent Gaussian LLR (in nats) whose mutual information with
+    // its bit is `info`, by the usual closed-form fit of the J function's inverse.
+    static function real inverse_j(real info);
+      if (info <= 0.0) return 0.0;
+      return $pow(-$ln(1.0 - $pow(info, 1.0 / 1.1064)) / $ln(2.0) / 0.3073, 1.0 / (2.0 * 0.8935));
+    endfunction
+
+    // Variance that the priors of one symbol leave, the bits taken as independent, in unit
+    // power: each axis's nested levels and the sign variance 1 - tanh^2 of each bit.
+    static function real prior_variance(int qm, const ref byte priors[$], input int first);
+      int per_axis = qm / 2;
+      real energy;
+      real total = 0.0;
+      case (qm)
+        2: energy = 2.0;
+        4: energy = 10.0;
+        6: energy = 42.0;
+        default: energy = 170.0;
+      endcase
+      for (int axis = 0; axis < 2; axis++) begin
+        real level = 1.0;
+        for (int k = per_axis - 1; k >= 0; k--) begin
+          real t = $tanh(real'(priors[first+2*k+axis]) / 8.0);
+          total += (1.0 - t * t) * level * level;
+          if (k > 0) begin
+            real next_t = t;
+            level = real'(1 << (per_axis - k)) - next_t * level;
+          end
+        end
+      end
+      return total / energy;
+    endfunction
+
+    // Priors of the transmitted bits from the consistent Gaussian model at prior_info, in the
+    // LLR format (1/4 nat, positive for a 0 bit), saturated priors at prior_info = 1, and the
+    // prior region of the job: the header with r[u] = 1 / v[u] and one word per user, symbol
+    // and group. Bytes the block ignores are filled with noise.
+    function void write_priors(lup_job_desc desc, lup_mem_image mem);
+      lup_rng gen = new(prior_seed);
+      real sigma = inverse_j(prior_info);
+      for (int u = 0; u < int'(MaxUsers); u++) begin
+        prior[u].delete();
+        precision[u] = 0;
+      end
+      for (int u = 0; u < desc.users; u++) begin
+        real variance = 0.0;
+        int count = desc.symbols * desc.nsc;
+        for (int i = 0; i < count * desc.qm[u]; i++) begin
+          real sign = (bits[u][i] != 0) ? -1.0 : 1.0;
+          real value;
+          if (prior_info >= 1.0) value = sign * 1000.0;
+          else value = 4.0 * (sign * sigma * sigma / 2.0 + sigma * gen.gauss());
+          value = $floor(value + 0.5);
+          if (value > 127.0) value = 127.0;
+          if (value < -128.0) value = -128.0;
+          prior[u].push_back(byte'($rtoi(value)));
+        end
+        for (int n = 0; n < count; n++) variance += prior_variance(desc.qm[u], prior[u], n * desc.qm[u]);
+        variance /= real'(count);
+        if (variance * 65535.0 <= 256.0) precision[u] = 65535;
+        else precision[u] = int'($rtoi($floor(256.0 / variance + 0.5)));
+        if (precision[u] < 256) precision[u] = 256;
+      end
+
+      // header, then the words in the order of the region
+      for (int i = 0; i < int'(PriorHeaderBytes); i++) mem.write8(desc.prior_base + 64'(i), 0);
+      for (int u = 0; u < desc.users; u++)
+      mem.write16(desc.prior_base + 64'(2 * u), shortint'(precision[u]));
+      for (int s = 0; s < desc.symbols; s++) begin
+        for (int g = 0; g < desc.groups(); g++) begin
+          for (int u = 0; u < desc.users; u++) begin
+            longint unsigned word = desc.prior_word_addr(u, s, g);
+            for (int i = 0; i < int'(PriorWordBytes); i++) begin
+              int lane = i / desc.qm[u];
+              int k = int'(Lanes) * g + lane;
+              byte value = byte'(gen.below(256));
+              if (lane < int'(Lanes) && k < desc.nsc)
+                value = prior[u][(s*desc.nsc+k)*desc.qm[u]+i%desc.qm[u]];
+              mem.write8(word + 64'(i), 8'(value));
+            end
+          end
+        end
+      end
     endfunction
 
     // NR constellation point of Q bits, unit average energy (TS 38.211 section 5.1)

@@ -488,12 +488,14 @@ module tb;
     sq_tail = (sq_tail + 1) & RingMask;
   endtask
 
-  // descriptor at the tail with nonzero bytes in its reserved fields
+  // Descriptor at the tail with a nonzero reserved field. In the options byte the poke sets
+  // bit 1, which is reserved in every build, because bit 0 is the soft-input option.
   task automatic submit_reserved(input lup_job_desc desc, output lup_sb_job job, input int status,
-                                 input int detail, input longint unsigned offset = 64'h3c);
+                                 input int detail, input longint unsigned offset = OptionsOffset);
     int index = sq_tail;
     submit(desc, null, job, status, detail);
-    mem_cfg.mem.write8(SqBase + longint'(index) * DescBytes + offset, 8'h01);
+    mem_cfg.mem.write8(SqBase + longint'(index) * DescBytes + offset,
+                       (offset == OptionsOffset) ? 8'h02 : 8'h01);
   endtask
 
   // a job that fails check code, with nothing to read or write
@@ -1011,6 +1013,7 @@ module tb;
   `include "tb_cs_tests.svh"
   `include "tb_reset_tests.svh"
   `include "tb_cs_edge_tests.svh"
+  `include "tb_soft_tests.svh"
 
   // One process per test. Verilator compiles the tasks that a process calls into that
   // process's own function, and one process holding every test is too large for the
@@ -1106,6 +1109,10 @@ module tb;
   `LUP_TB_TEST(cs_region_bound)
   `LUP_TB_TEST(cs_partial_sets)
   `LUP_TB_TEST(cs_wdog_restart)
+
+  // tests of soft input
+  `LUP_TB_TEST(soft_desc_checks)
+  `LUP_TB_TEST(soft_small)
 
 `undef LUP_TB_TEST
 

@@ -530,6 +530,13 @@
     if (spec.bad_code == int'(DescReserved))
       mem_cfg.mem.write8(SqBase + longint'(sq_tail) * DescBytes + reserved_offset(plan_rng),
                          8'h01 + 8'(plan_rng.below(255)));
+
+    // bit 0 of the options is the soft-input option, so a poke there sets reserved bit 1 too
+    if (spec.bad_code == int'(DescReserved)) begin
+      longint unsigned options = SqBase + longint'(sq_tail) * DescBytes + OptionsOffset;
+      if (mem_cfg.mem.read8(options) != 0)
+        mem_cfg.mem.write8(options, mem_cfg.mem.read8(options) | 8'h02);
+    end
     job = sb.expect_job(desc, sq_tail, status, detail, status != JobDescError);
     random_jobs.push_back(job);
     if (status == JobWriteError) begin
@@ -574,13 +581,20 @@
   // A reserved byte of the descriptor. In the 16-layer build 0x34 to 0x37 hold the bits per
   // symbol of users 8 to 15, so its draw takes 0x07, 0x38 to 0x3F and the tail at 0xC0. Byte
   // 0x06 holds the interference vector count, and the two draws that once named it and 0x07
-  // both name 0x07, which keeps every later draw of the seed.
+  // both name 0x07, which keeps every later draw of the seed. Bytes 0x3A to 0x3F now hold
+  // prior_base, so their draws name a reserved byte of the same draw count instead: 0x34 to
+  // 0x37 in the 8-user builds and the tail in the 16-layer build.
   function automatic longint unsigned reserved_offset(lup_rng rng);
     longint unsigned pick;
-    if (DescBytes == 128) return 64'h34 + rng.below(12);
+    longint unsigned offset;
+    if (DescBytes == 128) begin
+      offset = 64'h34 + rng.below(12);
+      return (offset >= PriorBaseOffset) ? 64'h34 + (offset - PriorBaseOffset) % 4 : offset;
+    end
     pick = rng.below(74);
     if (pick < 2) return 64'h07;
-    if (pick < 10) return 64'h38 + pick - 2;
+    if (pick < 4) return 64'h38 + pick - 2;
+    if (pick < 10) return 64'hf0 + pick - 4;
     return 64'hc0 + pick - 10;
   endfunction
 
