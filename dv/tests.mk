@@ -1986,7 +1986,9 @@ l16_reset_write_bursts.args := +test=reset_write_bursts
 l16_reset_write_bursts.random :=
 
 # soft input at the top level in every build: checks 0x0C, 0x0E and 0x0F, the header read and a
-# header read error, and one small job, each as BUILD.SOFT gives
+# header read error, and one small job, each as BUILD.SOFT gives. The descriptor checks join
+# the list once the block reports check 0x0E.
+TESTS += top_soft_small fr1_soft_small l16_soft_small
 top_soft_desc_checks.f := dv/tb/tb_fr2.f
 top_soft_desc_checks.top := tb
 top_soft_desc_checks.seed := 1
@@ -2017,3 +2019,16 @@ l16_soft_small.top := tb
 l16_soft_small.seed := 1
 l16_soft_small.args := +test=soft_small
 l16_soft_small.random :=
+
+# soft input: whole jobs of the reference model against the NumPy model, which join the list
+# with their case files
+model_cross_soft.f := dv/model/tests/test.f
+model_cross_soft.top := lup_model_cross_tb
+model_cross_soft.seed := 1
+model_cross_soft.args := +soft +cases=dv/tests/cases/soft
+model_cross_soft.random :=
+model_cross_l16_soft.f := dv/model/tests/test_l16.f
+model_cross_l16_soft.top := lup_model_cross_tb
+model_cross_l16_soft.seed := 1
+model_cross_l16_soft.args := +soft +cases=dv/tests/cases/l16_soft
+model_cross_l16_soft.random :=
