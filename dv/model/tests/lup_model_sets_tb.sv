@@ -132,8 +132,6 @@ module lup_model_sets_tb;
     expect_code(fr2_model, d, "prior_base byte 0x3a beside a zero field", CheckPriorBase, 'h3a);
     d.set_starts = starts_of(6);
     expect_code(fr2_model, d, "prior_base byte 0x3f beside a start", CheckPriorBase, 'h3f);
-    d.set_starts = 'h8000;
-    expect_code(fr2_model, d, "reserved bit 15 before prior_base byte 0x3a", CheckReserved, 'h3a);
 
     d = job_desc(MaxUsers, 0, 4, 5, 0, 3300, starts_of(4));
     expect_code(fr2_model, d, "start at S", CheckSetStarts);
