@@ -78,6 +78,11 @@ TWIDDLE_IM = fround(-16384 * np.sin(2 * np.pi * np.arange(32) / 64))
 FFT_SCALE = (1, 0, 1, 0, 1, 0)
 SEED = {i: int(fround(2**16 / np.sqrt((i + 0.5) / 16))) for i in range(16, 64)}
 RECIP = fround(2**24 / (np.arange(256) + 256.5))
+PRECISION_ONE = 256
+TANH = fround(4096 * np.tanh(np.arange(129) / 8))
+SECH = fround(4096 / np.cosh(np.arange(129) / 8) ** 2)
+N_Q = {2: 46341, 4: 41449, 6: 40450, 8: 40211}
+V_Q = {2: 32768, 4: 26214, 6: 24966, 8: 24672}
 C_Q = {2: 5793, 4: 12953, 6: 26545, 8: 53405}
 K_Q = {2: 32768, 4: 6554, 6: 1560, 8: 386}  # LSB 2^-14
 
@@ -143,21 +148,30 @@ def recip(x):
     """Returns (T, p) with 1/x ~ T * 2^-(p + 7) in the value domain, T u24 with LSB 2^-22."""
     x = np.asarray(x, dtype=np.int64)
     p = msb(x)
-    n = x << (15 - p)
+    n = np.where(p <= 15, x << np.maximum(15 - p, 0), x >> np.maximum(p - 15, 0))
     t0 = RECIP[(n >> 7) & 255]
     d = (np.int64(1) << 32) - n * t0
     return rs(t0 * d, 24), p
 
 
-def bpu(hr, hi, users, noise_var, counter, columns=None):
+def loading(noise_var, precisions, users, columns):
+    """l[c] of every active column; interference columns take a precision of 1.0."""
+    r = list(precisions[:users]) + [PRECISION_ONE] * (columns - users)
+    return [int(rs(noise_var * int(r[c]), 8)) for c in range(columns)]
+
+
+def bpu(hr, hi, users, noise_var, counter, columns=None, precisions=None):
     """hr, hi: [64][slots] rows as they leave the FFT, with 8 or 16 user slots.
 
     The matrix has `columns` active columns (the users, then the interference
     vectors, default the users alone), and the bias engine serves the users.
-    Returns W (s16 pairs [64][slots]), inv_bias and sinr.
+    Returns W (s16 pairs [64][slots]), inv_bias and sinr. With the users'
+    precisions (a soft-input job) it returns SoftTerms instead.
     """
     if columns is None:
         columns = users
+    soft = precisions is not None
+    load = loading(noise_var, precisions, users, columns) if soft else [noise_var] * columns
     hr = np.asarray(hr, dtype=np.int64)
     hi = np.asarray(hi, dtype=np.int64)
     slots = hr.shape[1]
@@ -169,7 +183,7 @@ def bpu(hr, hi, users, noise_var, counter, columns=None):
     for i in range(slots):
         for j in range(i + 1):
             if i < columns and j < columns:
-                gr = g_r[i, j] + (noise_var if i == j else 0)
+                gr = g_r[i, j] + (load[i] if i == j else 0)
                 gi = 0 if i == j else g_i[i, j]
                 a_r[i, j] = sat_s(rs(gr, 4), 24, counter)
                 a_i[i, j] = sat_s(rs(gi, 4), 24, counter) if i != j else 0
@@ -178,9 +192,11 @@ def bpu(hr, hi, users, noise_var, counter, columns=None):
     l_r = np.zeros((slots, slots), dtype=np.int64)
     l_i = np.zeros((slots, slots), dtype=np.int64)
     r = np.zeros(slots, dtype=np.int64)
+    floor_add = [0] * slots
     for j in range(slots):
         d = int(a_r[j, j])
         if d < (1 << 6):
+            floor_add[j] = (1 << 6) - d
             d = 1 << 6
             if j < columns:
                 counter.floors += 1
@@ -197,15 +213,14 @@ def bpu(hr, hi, users, noise_var, counter, columns=None):
                 if k != i:
                     p_i = l_i[i, j] * l_r[k, j] - l_r[i, j] * l_i[k, j]
                     a_i[i, k] = sat_s(a_i[i, k] - rs(p_i, 20), 24, cnt)
-    w_r = np.zeros((ANTENNAS, slots), dtype=np.int64)
-    w_i = np.zeros((ANTENNAS, slots), dtype=np.int64)
-    for b in range(ANTENNAS):
+    def forward(start_r, start_i):
+        """L z = v from the initial values of each row's running sum."""
         z_r = np.zeros(slots, dtype=np.int64)
         z_i = np.zeros(slots, dtype=np.int64)
         for i in range(slots):
             cnt = counter if i < columns else None
-            acc_r = sat_s(hr[b, i] << 8, 24, cnt)
-            acc_i = sat_s(-hi[b, i] << 8, 24, cnt)
+            acc_r = start_r(i, cnt)
+            acc_i = start_i(i, cnt)
             for k in range(i):
                 p_r = l_r[i, k] * z_r[k] - l_i[i, k] * z_i[k]
                 p_i = l_r[i, k] * z_i[k] + l_i[i, k] * z_r[k]
@@ -213,12 +228,16 @@ def bpu(hr, hi, users, noise_var, counter, columns=None):
                 acc_i = sat_s(acc_i - rs(p_i, 13), 24, cnt)
             z_r[i] = sat_s(rs(acc_r * r[i], 24), 16, cnt)
             z_i[i] = sat_s(rs(acc_i * r[i], 24), 16, cnt)
+        return z_r, z_i
+
+    def back(z_r, z_i, start):
+        """L^H w = z, each row's running sum starting from start(z, cnt)."""
         wa_r = np.zeros(slots, dtype=np.int64)
         wa_i = np.zeros(slots, dtype=np.int64)
         for i in range(slots - 1, -1, -1):
             cnt = counter if i < columns else None
-            acc_r = z_r[i] << 4
-            acc_i = z_i[i] << 4
+            acc_r = start(z_r[i], cnt)
+            acc_i = start(z_i[i], cnt)
             for k in range(slots - 1, i, -1):
                 # conj(L[k][i]) * w[k]
                 p_r = l_r[k, i] * wa_r[k] + l_i[k, i] * wa_i[k]
@@ -227,8 +246,29 @@ def bpu(hr, hi, users, noise_var, counter, columns=None):
                 acc_i = sat_s(acc_i - rs(p_i, 20), 24, cnt)
             wa_r[i] = sat_s(rs(acc_r * r[i], 17), 24, cnt)
             wa_i[i] = sat_s(rs(acc_i * r[i], 17), 24, cnt)
+        return wa_r, wa_i
+
+    w_r = np.zeros((ANTENNAS, slots), dtype=np.int64)
+    w_i = np.zeros((ANTENNAS, slots), dtype=np.int64)
+    for b in range(ANTENNAS):
+        z_r, z_i = forward(lambda i, cnt: sat_s(hr[b, i] << 8, 24, cnt),
+                          lambda i, cnt: sat_s(-hi[b, i] << 8, 24, cnt))
+        wa_r, wa_i = back(z_r, z_i, lambda v, cnt: v << 4)
+        for i in range(slots):
+            cnt = counter if i < columns else None
             w_r[b, i] = sat_s(rs(wa_r[i], 14 - W_FRAC), 16, cnt)
             w_i[b, i] = sat_s(rs(wa_i[i], 14 - W_FRAC), 16, cnt)
+
+    # unit columns: w_j = column j of A_f^-1 diag(lambda) = I - T
+    unit_r = np.zeros((columns, slots), dtype=np.int64)
+    unit_i = np.zeros((columns, slots), dtype=np.int64)
+    if soft:
+        for j in range(columns):
+            total = load[j] + 16 * floor_add[j]
+            shift = (18 - int(msb(total))) // 2 if total > 0 else 0
+            z_r, z_i = forward(lambda i, cnt: sat_s(rs(total, 1 - shift), 24, cnt) if i == j else 0,
+                              lambda i, cnt: 0)
+            unit_r[j], unit_i[j] = back(z_r, z_i, lambda v, cnt: sat_s(rs(v, shift - 4), 24, cnt))
     # bias engine
     inv_bias = np.zeros(slots, dtype=np.int64)
     sinr = np.zeros(slots, dtype=np.int64)
@@ -239,9 +279,43 @@ def bpu(hr, hi, users, noise_var, counter, columns=None):
         mu = int(np.clip(rs(mu_acc, 9 - (10 - W_FRAC)), 1, (1 << 16) - 1))
         t, p = recip(mu)
         inv_bias[u] = sat_u(rs_var(t, p - 5), 16, counter)
+        if soft:
+            sinr[u] = mu
+            continue
         tq, pq = recip((1 << 16) - mu)
         sinr[u] = sat_u(rs_var(mu * tq, 17 + pq), 22, counter)
-    return w_r, w_i, inv_bias, sinr
+    if not soft:
+        return w_r, w_i, inv_bias, sinr
+
+    # effective channel and noise term
+    t_r = np.zeros((slots, slots), dtype=np.int64)
+    t_i = np.zeros((slots, slots), dtype=np.int64)
+    noise = np.zeros(slots, dtype=np.int64)
+    for u in range(users):
+        for j in range(users):
+            if j != u:
+                t_r[u, j] = sat_s(rs(-unit_r[j, u], 8), 16, counter)
+                t_i[u, j] = sat_s(rs(-unit_i[j, u], 8), 16, counter)
+        own = int(np.sum(w_r[:, u] ** 2 + w_i[:, u] ** 2))
+        interference = sum(int(unit_r[c, u]) ** 2 + int(unit_i[c, u]) ** 2 for c in range(users, columns))
+        noise[u] = int(sat_u(rs(noise_var * own + (interference << 6), 24), 24, counter))
+    return SoftTerms(w_r, w_i, inv_bias, sinr, t_r, t_i, noise)
+
+
+class SoftTerms(tuple):
+    """Terms of a soft-input basepoint or lane: W, inv_bias, mu (in the SINR term's
+    field), T and n. Interpolation keeps the type."""
+
+    def __new__(cls, *fields):
+        return super().__new__(cls, fields)
+
+    w_r = property(lambda self: self[0])
+    w_i = property(lambda self: self[1])
+    inv_bias = property(lambda self: self[2])
+    mu = property(lambda self: self[3])
+    t_r = property(lambda self: self[4])
+    t_i = property(lambda self: self[5])
+    noise = property(lambda self: self[6])
 
 
 def weight(n, stride):
@@ -322,8 +396,68 @@ def interpolate_group(terms, valid_lanes, stride):
     (w_r, w_i, inv_bias, sinr); every array of the tuple is interpolated.
     """
     _, sources = lane_sources(valid_lanes, stride)
-    return [tuple(interp(terms[a][i], terms[b][i], c) for i in range(len(terms[a])))
-            for a, b, c in sources]
+    lanes = []
+    for a, b, c in sources:
+        values = [interp(terms[a][i], terms[b][i], c) for i in range(len(terms[a]))]
+        lanes.append(SoftTerms(*values) if isinstance(terms[a], SoftTerms) else tuple(values))
+    return lanes
+
+
+# soft input: soft mapper, cancellation, interference power and per-element SINR
+
+def sign_moments(byte):
+    """TANH and SECH entries of one prior byte."""
+    byte = int(byte)
+    t = int(TANH[byte]) if byte >= 0 else -int(TANH[-byte])
+    return t, int(SECH[abs(byte)])
+
+
+def soft_symbol(prior, q):
+    """Mean xh (s16 pair, LSB 2^-14) and variance e (u16, LSB 2^-14) of one user's
+    symbol from its Q prior bytes."""
+    m = q // 2
+    means = []
+    variances = []
+    for axis in range(2):
+        signs = [sign_moments(prior[2 * k + axis]) for k in range(m)]
+        levels = [0] * m
+        levels[m - 1] = 1 << 12
+        for k in range(m - 2, -1, -1):
+            levels[k] = (1 << (m - 1 - k + 12)) - int(rs(signs[k + 1][0] * levels[k + 1], 12))
+        means.append(signs[0][0] * levels[0])
+        variances.append(sum(signs[k][1] * int(rs(levels[k] * levels[k], 12)) for k in range(m)))
+    xh_r = int(rs(means[0] * N_Q[q], 25 + m))
+    xh_i = int(rs(means[1] * N_Q[q], 25 + m))
+    e = int(rs((variances[0] + variances[1]) * V_Q[q], 24 + 2 * m))
+    return xh_r, xh_i, e
+
+
+def element_sinr(mu, npi):
+    """mu^2 / npi, u22 with LSB 2^-6; the clamp is not a saturation event."""
+    if npi == 0:
+        return (1 << 22) - 1
+    tn, pn = recip(npi)
+    a = int(rs(mu * int(tn), 16))
+    return int(np.clip(rs(mu * a, int(pn) - 5), 0, (1 << 22) - 1))
+
+
+def cancel_user(lane_terms, x_r, x_i, u, users, soft_symbols, counter=None):
+    """xs of user u (s16 pair, LSB 2^-13) and its per-element SINR."""
+    t_r = lane_terms.t_r
+    t_i = lane_terms.t_i
+    acc_r = acc_i = 0
+    npi = int(lane_terms.noise[u]) << 16
+    for j in range(users):
+        if j == u:
+            continue
+        xh_r, xh_i, e = soft_symbols[j]
+        tr, ti = int(t_r[u, j]), int(t_i[u, j])
+        acc_r += tr * xh_r - ti * xh_i
+        acc_i += tr * xh_i + ti * xh_r
+        npi += (tr * tr + ti * ti) * e
+    xs_r = int(sat_s(int(x_r) - int(rs(acc_r, 13)), 16, counter))
+    xs_i = int(sat_s(int(x_i) - int(rs(acc_i, 13)), 16, counter))
+    return xs_r, xs_i, element_sinr(int(lane_terms.mu[u]), npi)
 
 
 # channel sets and group-segments
@@ -368,12 +502,16 @@ class Job:
     vectors [symbol][subcarrier], each a vector of the 64 antennas as the job
     places it in memory (int arrays of re and im). Group g with set d builds
     its matrices from set d's estimates and detects the data symbols of set d.
-    With set_starts of zero the job has one set, as in release 1.2.
+    With set_starts of zero the job has one set, as in release 1.2. A job with
+    the users' precisions has soft input, and its run takes each user's prior
+    bytes in the order of its LLRs.
     """
 
     def __init__(self, users, symbols, stride, nsc, noise_var, qm=None, interferers=0,
-                 mode=0, thr_data=0, thr_matrix=0, set_starts=0, slots=USERS, fr1=False):
+                 mode=0, thr_data=0, thr_matrix=0, set_starts=0, slots=USERS, fr1=False,
+                 precisions=None):
         self.users = users
+        self.precisions = None if precisions is None else [int(r) for r in precisions[:users]]
         self.columns = users + interferers
         self.symbols = symbols
         self.stride = stride
@@ -429,7 +567,8 @@ class Job:
         rows_i = np.zeros((ANTENNAS, self.slots), dtype=np.int64)
         rows_r[:, :self.columns] = h_r.T
         rows_i[:, :self.columns] = h_i.T
-        return bpu(rows_r, rows_i, self.users, self.noise_var, bpu_counter, self.columns)
+        return bpu(rows_r, rows_i, self.users, self.noise_var, bpu_counter, self.columns,
+                   self.precisions)
 
     def group_terms(self, h_r, h_i, g, d, fft_counter, bpu_counter):
         """Terms of every valid lane of group g built from the estimates of set d.
@@ -443,9 +582,12 @@ class Job:
             terms[lane] = self.basepoint_terms(h_r[d][p], h_i[d][p], fft_counter, bpu_counter)
         return interpolate_group(terms, self.group_lanes(g), self.stride)
 
-    def detect(self, lane_terms, y_r, y_i, fft_counter, eq_counter, llr_counter):
-        """One lane of one symbol: z (s16 pairs of the users) and each user's LLR bytes."""
-        w_r, w_i, inv_bias, sinr = lane_terms
+    def detect(self, lane_terms, y_r, y_i, fft_counter, eq_counter, llr_counter, priors=None):
+        """One lane of one symbol: z (s16 pairs of the users) and each user's LLR bytes.
+
+        A soft-input job gives the lane's prior bytes of every user.
+        """
+        w_r, w_i, inv_bias, sinr = lane_terms[:4]
         y_r = np.asarray(y_r, dtype=np.int64)
         y_i = np.asarray(y_i, dtype=np.int64)
         if self.beamspace:
@@ -453,12 +595,18 @@ class Job:
         x_r, x_i = equalize(w_r, w_i, y_r, y_i, self.users, self.thr_data, self.thr_matrix,
                             eq_counter, gating=not self.fr1)
         active = np.arange(self.slots) < self.users
+        if self.precisions is not None:
+            symbols = [soft_symbol(priors[j], self.qm[j]) for j in range(self.users)]
+            sinr = np.zeros(self.slots, dtype=np.int64)
+            for u in range(self.users):
+                x_r[u], x_i[u], sinr[u] = cancel_user(lane_terms, x_r[u], x_i[u], u, self.users,
+                                                      symbols, llr_counter)
         z_r, z_i = unbias(x_r, x_i, inv_bias, llr_counter, active)
         bits = [llr(int(z_r[u]), int(z_i[u]), int(sinr[u]), self.qm[u], llr_counter)
                 for u in range(self.users)]
         return z_r[:self.users], z_i[:self.users], bits
 
-    def run(self, h_r, h_i, y_r, y_i):
+    def run(self, h_r, h_i, y_r, y_i, priors=None):
         """Every LLR, estimate and statistic of the job."""
         result = JobResult(self.users, self.symbols, self.nsc, self.qm)
         for g, d in self.segments():
@@ -467,9 +615,13 @@ class Job:
             for s in self.set_symbols(d):
                 for lane, terms in enumerate(lanes):
                     k = LANES * g + lane
-                    z_r, z_i, bits = self.detect(terms, y_r[s][k], y_i[s][k], result.fft,
-                                                 result.eq, result.llr_unit)
                     n = s * self.nsc + k
+                    lane_priors = None
+                    if self.precisions is not None:
+                        lane_priors = [priors[u][n * self.qm[u]:(n + 1) * self.qm[u]]
+                                       for u in range(self.users)]
+                    z_r, z_i, bits = self.detect(terms, y_r[s][k], y_i[s][k], result.fft,
+                                                 result.eq, result.llr_unit, lane_priors)
                     for u in range(self.users):
                         q = self.qm[u]
                         result.llr[u][n * q:(n + 1) * q] = bits[u]
