@@ -698,6 +698,81 @@ def make_soft(rng, path):
     out.write()
 
 
+def soft_bpu_inputs(rng):
+    """(name, users, columns, noise, precisions, hr, hi) of single basepoints."""
+    shape = (ANTENNAS, USERS)
+    full, partial = irc_pairs()
+    top = 65535
+    cases = []
+    for users in (1, 3, USERS):
+        hr, hi = gauss_pair(rng, shape, NOMINAL_RMS)
+        hr, hi = zero_padded(hr, hi, users)
+        precisions = [int(v) for v in rng.integers(256, top + 1, users)]
+        cases.append((f"rayleigh_u{users}", users, users, NOISE_30DB, precisions, hr, hi))
+    for u, k in full + partial:
+        hr, hi = gauss_pair(rng, shape, NOMINAL_RMS)
+        hr, hi = zero_padded(hr, hi, u + k)
+        precisions = [int(v) for v in rng.integers(256, 4096, u)]
+        cases.append((f"irc_u{u}_k{k}", u, u + k, NOISE_30DB, precisions, hr, hi))
+    for name, precisions in (("r_one", [256] * 4), ("r_top", [top] * 4),
+                             ("r_spread", [256, top, 256, top])):
+        for noise in (NOISE_30DB, noise_for_snr(0.0), 0):
+            hr, hi = gauss_pair(rng, shape, NOMINAL_RMS)
+            hr, hi = zero_padded(hr, hi, 4)
+            cases.append((f"{name}_n{noise}", 4, 4, noise, precisions, hr, hi))
+
+    # floored pivots: two equal columns, and an all-zero interference vector
+    for noise in (0, 1015):
+        hr, hi = gauss_pair(rng, shape, NOMINAL_RMS)
+        hr[:, 1] = hr[:, 0]
+        hi[:, 1] = hi[:, 0]
+        hr, hi = zero_padded(hr, hi, 3)
+        cases.append((f"rank_deficient_n{noise}", 3, 3, noise, [600, 900, 256], hr, hi))
+    hr, hi = gauss_pair(rng, shape, NOMINAL_RMS)
+    hr[:, 3] = 0
+    hi[:, 3] = 0
+    hr, hi = zero_padded(hr, hi, 4)
+    cases.append(("zero_vector", 3, 4, NOISE_30DB, [700, 256, top], hr, hi))
+
+    # large loadings: weak channels at low SNR, strong channels
+    for rms, noise in ((64.0, 1 << 18), (16.0, 1 << 22)):
+        hr, hi = gauss_pair(rng, shape, rms)
+        hr, hi = zero_padded(hr, hi, 4)
+        cases.append((f"weak_rms{int(rms)}", 4, 4, noise, [top, 256, 9000, top], hr, hi))
+    hr, hi = gauss_pair(rng, shape, 8192.0)
+    hr, hi = zero_padded(hr, hi, 5)
+    cases.append(("strong_rms8192", 5, 5, NOISE_30DB, [256, top, 300, 2000, 256], hr, hi))
+    return cases
+
+
+def make_soft_bpu(rng, path):
+    out = CaseFile(path, "soft_bpu", soft_note())
+    for name, users, columns, noise, precisions, hr, hi in soft_bpu_inputs(rng):
+        counter = fmt.Counter()
+        header = list(precisions) + [0] * (USERS - users)
+        terms = fmt.bpu(hr, hi, users, noise, counter, columns, header)
+        out.add(("case", name, users, columns, noise), header, hr, hi, terms.w_r, terms.w_i,
+                terms.inv_bias, terms.mu, terms.t_r, terms.t_i, terms.noise,
+                [counter.saturations, counter.floors])
+    out.write()
+
+
+def make_soft_map(rng, path):
+    """Soft symbols of single users' prior bytes; bytes from Q on are zero."""
+    out = CaseFile(path, "soft_map", soft_note())
+    fixed = (0, 1, -1, 38, 39, -39, 41, 42, -42, 127, -128)
+    for q in MODULATIONS:
+        patterns = [(f"q{q}_b{b}", [b] * q) for b in fixed]
+        for trial in range(12):
+            patterns.append((f"q{q}_random{trial}", [int(v) for v in rng.integers(-128, 128, q)]))
+        for trial in range(4):
+            patterns.append((f"q{q}_small{trial}", [int(v) for v in rng.integers(-8, 9, q)]))
+        for name, prior in patterns:
+            xh_r, xh_i, e = fmt.soft_symbol(prior, q)
+            out.add(("case", name, q), prior + [0] * (8 - q), [xh_r, xh_i, e])
+    out.write()
+
+
 def check_variable_point():
     """Stops when lup_format's variable-point rule departs from the specification."""
     probe_re = np.array([2211, -4097, 2047, -2048, 32767, -32768, 4095])
@@ -748,6 +823,8 @@ def main():
         make_cs(rng, os.path.join(args.out, "model_cs.txt"))
         return
     if args.soft:
+        make_soft_map(rng, os.path.join(args.out, "model_soft_map.txt"))
+        make_soft_bpu(rng, os.path.join(args.out, "model_soft_bpu.txt"))
         make_soft(rng, os.path.join(args.out, "model_soft.txt"))
         return
     if args.irc:
