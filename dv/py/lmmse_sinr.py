@@ -32,6 +32,60 @@ def lmmse(h, noise_var, users=None):
     return np.linalg.solve(covariance.T, users_h.conj().T).T
 
 
+def soft_terms(h, noise_var, users, precisions):
+    """Soft-input terms of one basepoint from h [columns, antennas], users first.
+
+    The filter W = A^-1 Hc^H has the loading l[c] = N0 r[c] for the users and N0
+    for the interference vectors, T = W Hc, mu[u] = T[u][u] and n[u] is the power
+    of noise and interference vectors in user u's output. Returns W [columns,
+    antennas], T [columns, columns], n [users] and mu [users].
+    """
+    columns = h.shape[0]
+    hc = h.T
+    loading = noise_var * np.concatenate([np.asarray(precisions, float)[:users], np.ones(columns - users)])
+    a = hc.conj().T @ hc + np.diag(loading)
+    w = np.linalg.solve(a, hc.conj().T)
+    t = w @ hc
+    n = noise_var * np.sum(np.abs(w[:users]) ** 2, axis=1) + np.sum(np.abs(t[:users, users:]) ** 2, axis=1)
+    return w, t, n, np.real(np.diag(t))[:users]
+
+
+def soft_cancel(w, t, n, mu, y, mean, variance):
+    """Cancelled estimates of one resource element.
+
+    w, t, n and mu are a lane's interpolated terms, y the received vector and
+    mean, variance the users' soft symbols. Returns z = (W_u y - sum over j != u
+    of T[u][j] mean[j]) / mu[u] and the element's SINR mu^2 / NPI, with NPI the
+    sum over j != u of |T[u][j]|^2 variance[j] plus n[u].
+    """
+    users = len(mu)
+    block = t[:users, :users].copy()
+    np.fill_diagonal(block, 0)
+    cancel = block @ mean
+    npi = np.abs(block) ** 2 @ variance + n
+    z = (w[:users] @ y - cancel) / mu
+    with np.errstate(divide="ignore"):
+        sinr = np.where(npi > 0, mu**2 / np.maximum(npi, 1e-300), np.inf)
+    return z, sinr
+
+
+def float_llr(z, sinr, qm):
+    """Max-log LLRs in nats of one user's estimates z with per-element SINR, NR bit order."""
+    norm = {2: 2.0, 4: 10.0, 6: 42.0, 8: 170.0}[qm]
+    v = np.asarray(z, complex) * np.sqrt(norm)
+    m = qm // 2
+    scale = 4.0 * np.asarray(sinr, float) / norm
+    out = np.zeros(v.shape + (qm,))
+    for axis, values in ((0, v.real), (1, v.imag)):
+        level = values.copy()
+        for k in range(m):
+            if k > 0:
+                level = 2 ** (m - k) - np.abs(level)
+            # an infinite SINR on a level of exactly zero gives no preference
+            out[..., 2 * k + axis] = np.where(level == 0, 0.0, scale * level)
+    return out
+
+
 def lane_weights(slot, g, spec_weights):
     """For each valid lane: (left basepoint index, right basepoint index, weight of right)."""
     lanes = slot.basepoint_lanes(g)
