@@ -264,14 +264,15 @@ mutant-sim:
 	@$(call sim_test,$(MUTANT_TEST)); status=$$?; echo "exit status $$status"; exit $$status
 
 # accuracy and gating study of the number format against the float detector, for the
-# 8-user builds and for the 16-layer build, without and with interference vectors, and with
-# channel sets on a moving channel. A run is named KIND-USERS-STRIDE. The runs share
+# 8-user builds and for the 16-layer build, without and with interference vectors, with
+# channel sets on a moving channel, and with soft input. A run is named KIND-USERS-STRIDE. The runs share
 # nothing, so JOBS of them run side by side, longest first, each with its log and exit
 # status in $(BUILD_DIR)/study, and the logs are printed in the order of STUDY_RUNS.
 STUDY_DIR := $(BUILD_DIR)/study
 STUDY_RUNS := plain-8-5 plain-8-15 plain-16-5 plain-16-15 irc-8-5 irc-8-15 irc-16-5 irc-16-15 \
-  csets-8-5 csets-8-15 csets-16-5 csets-16-15
-STUDY_LONG := csets-16-5 csets-8-5 csets-16-15 csets-8-15 irc-16-5 irc-8-5
+  csets-8-5 csets-8-15 csets-16-5 csets-16-15 soft-8-5 soft-8-15 soft-16-5 soft-16-15
+STUDY_LONG := soft-16-5 soft-16-15 soft-8-5 soft-8-15 csets-16-5 csets-8-5 csets-16-15 csets-8-15 \
+  irc-16-5 irc-8-5
 
 study_field = $(word $(1),$(subst -, ,$(2)))
 study_args = $(if $(filter plain,$(call study_field,1,$(1))),,--$(call study_field,1,$(1))) \

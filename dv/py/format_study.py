@@ -27,6 +27,13 @@ own estimation error. It reports each user's SINR of the format against the
 float detector with a set at every symbol (D = 13), and each set's mean SINR
 of D = 13, D = 4 and D = 2 against one set estimated at symbol 6, on the same
 received data.
+
+With --soft it studies soft input: 8 users (16 with --users 16) with priors from
+the consistent Gaussian model at I_A of 0, 0.5 and 0.9, each user's SINR after
+cancellation and the mutual information of its LLRs against the float soft-input
+detector, and the rise of each set's mean SINR over the same job without soft
+input. Without a target it reports I_A of 1 against the matched-filter bound, a
+run at 20 dB SNR and the zero-prior SINR terms against the plain job's by lane.
 """
 
 import argparse
@@ -35,7 +42,8 @@ import sys
 import numpy as np
 
 import lup_format as fx
-from lmmse_sinr import lmmse
+import lup_priors
+from lmmse_sinr import float_llr, lmmse, soft_cancel, soft_terms
 
 SPACING_HZ = 120e3
 ENTRY_RMS = 2.0**-6
@@ -470,6 +478,228 @@ def cs_study(args):
     return 1 if failed else 0
 
 
+SOFT_INFO = (0.0, 0.5, 0.9)
+SOFT_TOP_INFO = 1.0
+SOFT_LOW_SNR_DB = 20.0
+SOFT_LOW_SNR_INFO = 0.5
+LLR_RANGE_NATS = (-32.0, 31.75)
+
+
+def bit_information(llr_nats, bits):
+    """Mutual information per bit between LLRs and their bits, from the histogram of the
+    LLRs on the 1/4-nat grid of the LLR format, with the bit's sign taken out.
+
+    A histogram is used because max-log LLRs are not consistent: where the SINR that the
+    filter assumes exceeds the true one, the mean of log2(1 + e^-sL) goes negative.
+    """
+    levels = np.clip(np.floor(4 * np.asarray(llr_nats, dtype=np.float64) + 0.5), -128, 127).astype(np.int64)
+    signed = np.where(np.asarray(bits) == 0, levels, -levels).reshape(-1)
+    p = np.bincount(signed + 128, minlength=257) / signed.size
+    mirror = p[::-1]
+    used = p > 0
+    return float(np.sum(p[used] * np.log2(2 * p[used] / (p[used] + mirror[used]))))
+
+
+class SoftSet:
+    """One channel set detected with soft input at each I_A, and without it, by the format and
+    by the float detector. The slot's draws do not depend on I_A; the priors draw from a
+    generator of their own."""
+
+    def __init__(self, seed, los, beamspace, stride, users, groups=3, symbols=2, snr_db=30.0, infos=SOFT_INFO):
+        rng = np.random.default_rng(seed)
+        nsc = 16 * groups
+        h = channel(rng, los, nsc, users)
+        n0 = ENTRY_RMS**2 * 10 ** (-snr_db / 10)
+        bits = rng.integers(0, 2, (users, symbols, nsc, 8))
+        s = np.stack([lup_priors.nr_symbol(bits[u], 8) for u in range(users)], axis=-1)
+        noise = complex_noise(rng, n0, (symbols, nsc, fx.ANTENNAS))
+        h_est = h + complex_noise(rng, n0, h.shape)
+        y = np.einsum("kbu,sku->skb", h, s) + noise
+
+        self.users = users
+        self.stride = stride
+        self.bits = bits
+        self.s = s
+        self.n0 = n0
+        self.noise_var = int(round(n0 * 2**30))
+        self.slots = fx.USERS if users <= fx.USERS else fx.MAX_USERS
+        self.beamspace = beamspace
+        self.h_est = h_est
+        self.y = y
+        self.groups = groups
+        self.counter = fx.Counter()
+        self.rows = {}
+        self.y_fixed = {}
+        for k in range(nsc):
+            for sym in range(symbols):
+                yr, yi = quantize(y[sym, k])
+                if beamspace:
+                    yr, yi = fx.fft64(yr, yi, self.counter)
+                self.y_fixed[sym, k] = (yr, yi)
+        self.mfb_db = 10 * np.log10(np.mean(np.sum(np.abs(h) ** 2, axis=1), axis=0) / n0)
+        self.plain = self.detect_plain()
+        self.runs = {info: self.detect_soft(seed, info) for info in infos}
+
+    def basepoint_rows(self, k):
+        if k not in self.rows:
+            hr, hi = quantize(self.h_est[k])
+            if self.beamspace:
+                hr, hi = fx.fft64(hr.T, hi.T, self.counter)
+                hr, hi = hr.T, hi.T
+            rows_r = np.zeros((fx.ANTENNAS, self.slots), dtype=np.int64)
+            rows_i = np.zeros((fx.ANTENNAS, self.slots), dtype=np.int64)
+            rows_r[:, : self.users] = hr
+            rows_i[:, : self.users] = hi
+            self.rows[k] = (rows_r, rows_i)
+        return self.rows[k]
+
+    def lanes(self, g, precisions):
+        bps, sources = fx.lane_sources(16, self.stride)
+        terms = {}
+        for lane in bps:
+            rows_r, rows_i = self.basepoint_rows(16 * g + lane)
+            terms[lane] = fx.bpu(rows_r, rows_i, self.users, self.noise_var, self.counter, precisions=precisions)
+        return fx.interpolate_group(terms, 16, self.stride), sources
+
+    def detect_plain(self):
+        symbols, nsc = self.y.shape[:2]
+        z = np.zeros((symbols, nsc, self.users), dtype=complex)
+        llr = np.zeros((symbols, nsc, self.users, 8))
+        term = np.zeros((nsc, self.users))
+        for g in range(self.groups):
+            lanes, _ = self.lanes(g, None)
+            for lane, (w_r, w_i, inv_bias, sinr) in enumerate(lanes):
+                k = 16 * g + lane
+                term[k] = sinr[: self.users]
+                for sym in range(symbols):
+                    yr, yi = self.y_fixed[sym, k]
+                    x_r, x_i = fx.equalize(w_r, w_i, yr, yi, self.users, 0, 0, self.counter)
+                    z_r, z_i = fx.unbias(x_r, x_i, inv_bias)
+                    z[sym, k] = (z_r[: self.users] + 1j * z_i[: self.users]) * 2.0**-13
+                    for u in range(self.users):
+                        llr[sym, k, u] = fx.llr(int(z_r[u]), int(z_i[u]), int(sinr[u]), 8)
+        return {"sinr": sinr_db(z.reshape(-1, self.users), self.s.reshape(-1, self.users)),
+                "llr": llr, "term": term}
+
+    def detect_soft(self, seed, info):
+        symbols, nsc = self.y.shape[:2]
+        users = self.users
+        priors = lup_priors.draw_priors(seed, info, [self.bits[u] for u in range(users)])
+        precisions = [lup_priors.precision(priors[u], 8) for u in range(users)] + [0] * (self.slots - users)
+        mean, variance = zip(*(lup_priors.symbol_moments(priors[u], 8) for u in range(users)))
+        mean = np.stack(mean, axis=-1)
+        variance = np.stack(variance, axis=-1)
+
+        z_fix = np.zeros((symbols, nsc, users), dtype=complex)
+        z_flt = np.zeros((symbols, nsc, users), dtype=complex)
+        llr_fix = np.zeros((symbols, nsc, users, 8))
+        llr_flt = np.zeros((symbols, nsc, users, 8))
+        term = np.zeros((nsc, users))
+        r_float = np.array(precisions[:users]) / 256.0
+        for g in range(self.groups):
+            lanes, sources = self.lanes(g, precisions)
+            float_terms = {a: soft_terms(self.h_est[16 * g + a].T, self.n0, users, r_float) for a, _, _ in sources}
+            for lane, terms in enumerate(lanes):
+                k = 16 * g + lane
+                a, b, _ = sources[lane]
+                frac = 0.0 if a == b else (lane - a) / (b - a)
+                if b not in float_terms:
+                    float_terms[b] = soft_terms(self.h_est[16 * g + b].T, self.n0, users, r_float)
+                w, t, n, mu = ((1 - frac) * fa + frac * fb for fa, fb in zip(float_terms[a], float_terms[b]))
+                for sym in range(symbols):
+                    yr, yi = self.y_fixed[sym, k]
+                    x_r, x_i = fx.equalize(terms.w_r, terms.w_i, yr, yi, users, 0, 0, self.counter)
+                    lane_priors = [priors[u][sym, k] for u in range(users)]
+                    soft = [fx.soft_symbol(lane_priors[j], 8) for j in range(users)]
+                    for u in range(users):
+                        xs_r, xs_i, sinr = fx.cancel_user(terms, x_r[u], x_i[u], u, users, soft, self.counter)
+                        z_r, z_i = fx.unbias(np.array([xs_r]), np.array([xs_i]), terms.inv_bias[u], self.counter)
+                        z_fix[sym, k, u] = (int(z_r[0]) + 1j * int(z_i[0])) * 2.0**-13
+                        llr_fix[sym, k, u] = fx.llr(int(z_r[0]), int(z_i[0]), sinr, 8, self.counter)
+                        if sym == 0:
+                            term[k, u] = sinr
+                    z, sinr = soft_cancel(w, t, n, mu, self.y[sym, k], mean[sym, k], variance[sym, k])
+                    z_flt[sym, k] = z
+                    llr_flt[sym, k] = np.clip(float_llr(z, sinr, 8), *LLR_RANGE_NATS)
+        flat = (-1, users)
+        result = {"fixed": sinr_db(z_fix.reshape(flat), self.s.reshape(flat)),
+                  "float": sinr_db(z_flt.reshape(flat), self.s.reshape(flat)),
+                  "precisions": precisions[:users], "term": term, "llr": llr_fix}
+        bits = self.bits.transpose(1, 2, 0, 3)
+        result["mi_fixed"] = np.array([bit_information(llr_fix[:, :, u] / 4.0, bits[:, :, u]) for u in range(users)])
+        result["mean_float"] = float(np.mean(result["float"]))
+        result["mi_float"] = np.array([bit_information(llr_flt[:, :, u], bits[:, :, u]) for u in range(users)])
+        return result
+
+
+def soft_study(args):
+    users = args.users
+    failed = False
+    modes = (False, True) if users <= fx.USERS else (False,)
+    prefix = "" if users <= fx.USERS else f"{users} users "
+    for beamspace in modes:
+        for los in (True, False):
+            name = f"soft input {prefix}stride {args.stride} {'beamspace' if beamspace else 'antenna'} {'los' if los else 'nlos'}"
+            worst_sinr = {info: 0.0 for info in SOFT_INFO}
+            worst_mi = {info: 0.0 for info in SOFT_INFO}
+            least_gain = None
+            top_gap = []
+            low_worst = 0.0
+            offsets = {}
+            for seed in range(args.sets):
+                data = SoftSet(set_seed(los, seed), los, beamspace, args.stride, users, groups=args.groups,
+                               symbols=args.symbols, infos=SOFT_INFO + (SOFT_TOP_INFO,))
+                line = f"  {name} set {seed}: plain {np.mean(data.plain['sinr']):6.2f} dB"
+                for info in SOFT_INFO:
+                    run = data.runs[info]
+                    worst_sinr[info] = max(worst_sinr[info], float(np.max(np.abs(run["fixed"] - run["float"]))))
+                    worst_mi[info] = max(worst_mi[info], float(np.max(np.abs(run["mi_fixed"] - run["mi_float"]))))
+                    line += (f", I_A {info}: {np.mean(run['fixed']):6.2f} dB (float {np.mean(run['float']):6.2f}),"
+                             f" MI {np.mean(run['mi_fixed']):.3f} (float {np.mean(run['mi_float']):.3f})")
+                gain = float(np.mean(data.runs[0.9]["fixed"]) - np.mean(data.plain["sinr"]))
+                least_gain = gain if least_gain is None else min(least_gain, gain)
+                float_gain = data.runs[0.9]["mean_float"] - data.runs[0.0]["mean_float"]
+                least_float_gain = float_gain if seed == 0 else min(least_float_gain, float_gain)
+                top = data.runs[SOFT_TOP_INFO]
+                top_gap.append(float(np.max(data.mfb_db - top["fixed"])))
+                line += f", I_A 1: {np.mean(top['fixed']):6.2f} dB against the bound {np.mean(data.mfb_db):6.2f} dB"
+
+                # zero priors against the plain job, by lane offset from the basepoint below
+                zero = data.runs[0.0]
+                for k in range(zero["term"].shape[0]):
+                    offset = (k % 16) % args.stride if (k % 16) < 15 else args.stride
+                    soft_db = 10 * np.log10(np.maximum(zero["term"][k], 1) / 64)
+                    plain_db = 10 * np.log10(np.maximum(data.plain["term"][k], 1) / 64)
+                    same = np.mean(zero["llr"][:, k] == data.plain["llr"][:, k])
+                    offsets.setdefault(offset, []).append((float(np.mean(np.abs(soft_db - plain_db))), float(same)))
+
+                low = SoftSet(set_seed(los, seed), los, beamspace, args.stride, users, groups=args.groups,
+                              symbols=args.symbols, snr_db=SOFT_LOW_SNR_DB, infos=(SOFT_LOW_SNR_INFO,))
+                run = low.runs[SOFT_LOW_SNR_INFO]
+                low_worst = max(low_worst, float(np.max(np.abs(run["fixed"] - run["float"]))))
+                line += (f", {SOFT_LOW_SNR_DB:.0f} dB SNR I_A {SOFT_LOW_SNR_INFO}: {np.mean(run['fixed']):6.2f} dB "
+                         f"(float {np.mean(run['float']):6.2f})")
+                line += f", saturations {data.counter.saturations}, floors {data.counter.floors}"
+                print(line, flush=True)
+            for info in SOFT_INFO:
+                verdict = "ok" if worst_sinr[info] <= 0.3 else "MISSED"
+                mi_verdict = "ok" if worst_mi[info] <= 0.02 else "MISSED"
+                failed |= verdict != "ok" or mi_verdict != "ok"
+                print(f"{name} I_A {info} worst |SINR(format) - SINR(float)| = {worst_sinr[info]:.3f} dB (target 0.3) {verdict}")
+                print(f"{name} I_A {info} worst |MI(format) - MI(float)| = {worst_mi[info]:.4f} bit (target 0.02) {mi_verdict}")
+            raised = "ok" if least_gain > 0 else "MISSED"
+            failed |= raised != "ok"
+            print(f"{name} I_A 0.9 mean SINR raised over the plain job by at least {least_gain:.2f} dB (target above 0) {raised}")
+            print(f"{name} I_A 0.9 float detector's mean SINR raised over I_A 0 by at least {least_float_gain:.2f} dB (no target)")
+            print(f"{name} I_A 1 largest shortfall of a user's SINR from its matched-filter bound {max(top_gap):.2f} dB (no target)")
+            print(f"{name} {SOFT_LOW_SNR_DB:.0f} dB SNR I_A {SOFT_LOW_SNR_INFO} worst |SINR(format) - SINR(float)| = {low_worst:.3f} dB (no target)")
+            for offset in sorted(offsets):
+                values = np.array(offsets[offset])
+                print(f"{name} I_A 0 against the plain job, lane offset {offset}: mean |SINR term difference| "
+                      f"{np.mean(values[:, 0]):.3f} dB, LLR bytes equal {100 * np.mean(values[:, 1]):.1f}% (no target)", flush=True)
+    return 1 if failed else 0
+
+
 def gating_cost(sets, thresholds):
     """Worst per-user SINR cost and least gated share of the thresholds over the sets."""
     cost = []
@@ -516,6 +746,7 @@ def main():
     parser.add_argument("--verbose", action="store_true", help="print every set's differences")
     parser.add_argument("--irc", action="store_true", help="study interference-rejection combining")
     parser.add_argument("--csets", action="store_true", help="study channel sets on a moving channel")
+    parser.add_argument("--soft", action="store_true", help="study soft input at several I_A")
     args = parser.parse_args()
 
     if args.sweep:
@@ -525,6 +756,8 @@ def main():
         return irc_study(args)
     if args.csets:
         return cs_study(args)
+    if args.soft:
+        return soft_study(args)
 
     failed = False
     modes = (False, True) if args.users <= fx.USERS else (False,)
