@@ -490,10 +490,10 @@ module tb;
 
   // descriptor at the tail with nonzero bytes in its reserved fields
   task automatic submit_reserved(input lup_job_desc desc, output lup_sb_job job, input int status,
-                                 input int detail, input longint unsigned offset = 64'h3c);
+                                 input int detail, input longint unsigned offset = 64'h07);
     int index = sq_tail;
     submit(desc, null, job, status, detail);
-    mem_cfg.mem.write8(SqBase + longint'(index) * DescBytes + offset, 8'h01);
+    mem_cfg.mem.write8(SqBase + longint'(index) * DescBytes + offset, 8'h80);
   endtask
 
   // a job that fails check code, with nothing to read or write

@@ -241,9 +241,9 @@
     jobs.push_back(job);
     bad.push_back(desc);
 
-    // the reserved bytes after the field
+    // the prior base after the field, which a job without soft input leaves at zero
     desc = make_cs_job(2, 4, 5, 24, 0, qm, 1 << 2);
-    submit_reserved(desc, job, JobDescError, int'(DescReserved), 64'h3a);
+    submit_reserved(desc, job, JobDescError, int'(DescPriorBase), 64'h3a);
     jobs.push_back(job);
     bad.push_back(desc);
 
