@@ -186,6 +186,13 @@ job_engine_l16.seed := 4
 job_engine_l16.args :=
 job_engine_l16.random := lup_job_engine
 
+TESTS += job_engine_nosoft
+job_engine_nosoft.f := dv/unit/job_engine/test_nosoft.f
+job_engine_nosoft.top := tb_nosoft
+job_engine_nosoft.seed := 5
+job_engine_nosoft.args :=
+job_engine_nosoft.random :=
+
 TESTS += fft_1
 fft_1.f := dv/unit/fft/test.f
 fft_1.top := tb

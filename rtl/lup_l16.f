@@ -14,6 +14,7 @@ rtl/units/lup_job_engine_stats.sv
 rtl/units/lup_job_engine_wdog.sv
 rtl/units/lup_job_engine_ring_addr.sv
 rtl/units/lup_job_engine_cpl.sv
+rtl/units/lup_job_engine_prior.sv
 rtl/units/lup_job_engine.sv
 rtl/units/lup_rd_dma_credit.sv
 rtl/units/lup_rd_dma_walk.sv

@@ -37,6 +37,7 @@ module lup_top
   logic desc_req_valid;
   logic desc_req_ready;
   addr_t desc_req_addr;
+  logic desc_req_header;
   logic desc_rsp_valid;
   logic [RdDataWidth-1:0] desc_rsp_data;
   logic desc_rsp_err;
@@ -115,38 +116,39 @@ module lup_top
     .apb_req_t(apb_req_t),
     .apb_rsp_t(apb_rsp_t)
   ) u_job_engine (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .apb_req_i       (apb_req_i),
-    .apb_rsp_o       (apb_rsp_o),
-    .irq_o           (irq_o),
-    .desc_req_valid_o(desc_req_valid),
-    .desc_req_ready_i(desc_req_ready),
-    .desc_req_addr_o (desc_req_addr),
-    .desc_rsp_valid_i(desc_rsp_valid),
-    .desc_rsp_data_i (desc_rsp_data),
-    .desc_rsp_err_i  (desc_rsp_err),
-    .desc_rsp_last_i (desc_rsp_last),
-    .job_ctx_o       (job_ctx),
-    .job_start_o     (job_start),
-    .kill_o          (kill),
-    .rd_busy_i       (rd_busy),
-    .rd_err_i        (rd_err),
-    .feeder_busy_i   (feeder_busy),
-    .bpu_busy_i      (bpu_busy_any),
-    .ipu_busy_i      (ipu_busy),
-    .wr_eoj_i        (wr_eoj),
-    .wr_idle_i       (wr_idle),
-    .wr_err_i        (wr_err),
-    .cpl_req_valid_o (cpl_req_valid),
-    .cpl_req_ready_i (cpl_req_ready),
-    .cpl_req_o       (cpl_req),
-    .cpl_rsp_valid_i (cpl_rsp_valid),
-    .cpl_rsp_err_i   (cpl_rsp_err),
-    .act_rd_i        (act_rd),
-    .act_wr_i        (act_wr),
-    .act_frame_i     (act_frame),
-    .stats_i         (stats)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .apb_req_i        (apb_req_i),
+    .apb_rsp_o        (apb_rsp_o),
+    .irq_o            (irq_o),
+    .desc_req_valid_o (desc_req_valid),
+    .desc_req_ready_i (desc_req_ready),
+    .desc_req_addr_o  (desc_req_addr),
+    .desc_req_header_o(desc_req_header),
+    .desc_rsp_valid_i (desc_rsp_valid),
+    .desc_rsp_data_i  (desc_rsp_data),
+    .desc_rsp_err_i   (desc_rsp_err),
+    .desc_rsp_last_i  (desc_rsp_last),
+    .job_ctx_o        (job_ctx),
+    .job_start_o      (job_start),
+    .kill_o           (kill),
+    .rd_busy_i        (rd_busy),
+    .rd_err_i         (rd_err),
+    .feeder_busy_i    (feeder_busy),
+    .bpu_busy_i       (bpu_busy_any),
+    .ipu_busy_i       (ipu_busy),
+    .wr_eoj_i         (wr_eoj),
+    .wr_idle_i        (wr_idle),
+    .wr_err_i         (wr_err),
+    .cpl_req_valid_o  (cpl_req_valid),
+    .cpl_req_ready_i  (cpl_req_ready),
+    .cpl_req_o        (cpl_req),
+    .cpl_rsp_valid_i  (cpl_rsp_valid),
+    .cpl_rsp_err_i    (cpl_rsp_err),
+    .act_rd_i         (act_rd),
+    .act_wr_i         (act_wr),
+    .act_frame_i      (act_frame),
+    .stats_i          (stats)
   );
 
   // read DMA
@@ -187,6 +189,10 @@ module lup_top
     .rd_err_o         (rd_err),
     .act_o            (act_rd)
   );
+
+  // header reads are told apart once the read DMA takes the flag
+  logic unused_desc_req_header;
+  assign unused_desc_req_header = desc_req_header;
 
   // lane feeder
   lup_lane_feeder #(

@@ -5,4 +5,5 @@ rtl/units/lup_job_engine_stats.sv
 rtl/units/lup_job_engine_wdog.sv
 rtl/units/lup_job_engine_ring_addr.sv
 rtl/units/lup_job_engine_cpl.sv
+rtl/units/lup_job_engine_prior.sv
 rtl/units/lup_job_engine.sv

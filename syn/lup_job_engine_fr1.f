@@ -5,5 +5,6 @@ rtl/units/lup_job_engine_stats.sv
 rtl/units/lup_job_engine_wdog.sv
 rtl/units/lup_job_engine_ring_addr.sv
 rtl/units/lup_job_engine_cpl.sv
+rtl/units/lup_job_engine_prior.sv
 rtl/units/lup_job_engine.sv
 syn/lup_job_engine_fr1.sv

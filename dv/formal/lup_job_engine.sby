@@ -21,10 +21,10 @@ order16: smtbmc yices
 sequence16: smtbmc boolector
 
 [script]
-order: read_slang -D FORMAL -D PROVE_ORDER --top lup_job_engine lup_pkg.sv lup_job_engine_regs.sv lup_job_engine_check.sv lup_job_engine_stats.sv lup_job_engine_wdog.sv lup_job_engine_ring_addr.sv lup_job_engine_cpl.sv lup_job_engine.sv lup_reset_props.sv lup_track_props.sv lup_job_engine_props.sv lup_job_engine_bind.sv
-sequence: read_slang -D FORMAL -D PROVE_SEQUENCE --top lup_job_engine lup_pkg.sv lup_job_engine_regs.sv lup_job_engine_check.sv lup_job_engine_stats.sv lup_job_engine_wdog.sv lup_job_engine_ring_addr.sv lup_job_engine_cpl.sv lup_job_engine.sv lup_reset_props.sv lup_track_props.sv lup_job_engine_props.sv lup_job_engine_bind.sv
-order16: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_ORDER --top lup_job_engine lup_pkg.sv lup_job_engine_regs.sv lup_job_engine_check.sv lup_job_engine_stats.sv lup_job_engine_wdog.sv lup_job_engine_ring_addr.sv lup_job_engine_cpl.sv lup_job_engine.sv lup_reset_props.sv lup_track_props.sv lup_job_engine_props.sv lup_job_engine_bind.sv
-sequence16: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_SEQUENCE --top lup_job_engine lup_pkg.sv lup_job_engine_regs.sv lup_job_engine_check.sv lup_job_engine_stats.sv lup_job_engine_wdog.sv lup_job_engine_ring_addr.sv lup_job_engine_cpl.sv lup_job_engine.sv lup_reset_props.sv lup_track_props.sv lup_job_engine_props.sv lup_job_engine_bind.sv
+order: read_slang -D FORMAL -D PROVE_ORDER --top lup_job_engine lup_pkg.sv lup_job_engine_regs.sv lup_job_engine_check.sv lup_job_engine_stats.sv lup_job_engine_wdog.sv lup_job_engine_ring_addr.sv lup_job_engine_cpl.sv lup_job_engine_prior.sv lup_job_engine.sv lup_reset_props.sv lup_track_props.sv lup_job_engine_props.sv lup_job_engine_bind.sv
+sequence: read_slang -D FORMAL -D PROVE_SEQUENCE --top lup_job_engine lup_pkg.sv lup_job_engine_regs.sv lup_job_engine_check.sv lup_job_engine_stats.sv lup_job_engine_wdog.sv lup_job_engine_ring_addr.sv lup_job_engine_cpl.sv lup_job_engine_prior.sv lup_job_engine.sv lup_reset_props.sv lup_track_props.sv lup_job_engine_props.sv lup_job_engine_bind.sv
+order16: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_ORDER --top lup_job_engine lup_pkg.sv lup_job_engine_regs.sv lup_job_engine_check.sv lup_job_engine_stats.sv lup_job_engine_wdog.sv lup_job_engine_ring_addr.sv lup_job_engine_cpl.sv lup_job_engine_prior.sv lup_job_engine.sv lup_reset_props.sv lup_track_props.sv lup_job_engine_props.sv lup_job_engine_bind.sv
+sequence16: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_SEQUENCE --top lup_job_engine lup_pkg.sv lup_job_engine_regs.sv lup_job_engine_check.sv lup_job_engine_stats.sv lup_job_engine_wdog.sv lup_job_engine_ring_addr.sv lup_job_engine_cpl.sv lup_job_engine_prior.sv lup_job_engine.sv lup_reset_props.sv lup_track_props.sv lup_job_engine_props.sv lup_job_engine_bind.sv
 prep -top lup_job_engine
 flatten
 delete -port lup_job_engine/o:*
@@ -40,6 +40,7 @@ build/formal/src/lup_job_engine_stats.sv
 build/formal/src/lup_job_engine_wdog.sv
 build/formal/src/lup_job_engine_ring_addr.sv
 build/formal/src/lup_job_engine_cpl.sv
+build/formal/src/lup_job_engine_prior.sv
 build/formal/src/lup_job_engine.sv
 dv/formal/lup_reset_props.sv
 dv/formal/lup_track_props.sv

@@ -15,7 +15,7 @@ module lup_job_engine_props
   input slot_t                                      cpl_slot,
   input logic  [RingIdxWidth-1:0]                   cpl_index,
   input logic  [   StatWidth-1:0]                   sequence_number,
-  input logic  [       Slots-1:0][             1:0] slot_state,
+  input logic  [       Slots-1:0][             2:0] slot_state,
   input logic  [       Slots-1:0][RingIdxWidth-1:0] slot_index,
   input logic                                       fetch_busy,
   input logic                                       cpl_busy,
@@ -28,8 +28,8 @@ module lup_job_engine_props
   input logic                                       cpl_addr_settled
 );
 
-  localparam logic [1:0] SlotFree = 2'd0;
-  localparam logic [1:0] SlotDone = 2'd3;
+  localparam logic [2:0] SlotFree = 3'd0;
+  localparam logic [2:0] SlotDone = 3'd3;
 
   localparam int unsigned OpenWidth = SlotWidth + 2;
   localparam int unsigned DescAlign = $clog2(DescriptorBytes);

@@ -26,6 +26,7 @@ sources=(
   rtl/units/lup_job_engine_wdog.sv
   rtl/units/lup_job_engine_ring_addr.sv
   rtl/units/lup_job_engine_cpl.sv
+  rtl/units/lup_job_engine_prior.sv
   rtl/units/lup_lane_feeder_occupancy.sv
   rtl/units/lup_lane_feeder_seq.sv
   rtl/units/lup_lane_feeder_hseq.sv

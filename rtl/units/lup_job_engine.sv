@@ -14,6 +14,7 @@ module lup_job_engine
   output logic                             desc_req_valid_o,
   input  logic                             desc_req_ready_i,
   output addr_t                            desc_req_addr_o,
+  output logic                             desc_req_header_o,
   input  logic                             desc_rsp_valid_i,
   input  logic           [RdDataWidth-1:0] desc_rsp_data_i,
   input  logic                             desc_rsp_err_i,
@@ -74,18 +75,24 @@ module lup_job_engine
     HaltWatchdog = 8'd4
   } halt_cause_e;
 
-  typedef enum logic [1:0] {
+  // A soft-input job reads its prior header after its descriptor, through the
+  // same request path, and its slot waits in SlotHeader until the header passes.
+  typedef enum logic [2:0] {
     FetchIdle,
     FetchReq,
     FetchWait,
-    FetchCheck
+    FetchCheck,
+    FetchHeaderReq,
+    FetchHeaderWait,
+    FetchHeaderCheck
   } fetch_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SlotFree,
     SlotRun,
     SlotFlush,
-    SlotDone
+    SlotDone,
+    SlotHeader
   } slot_state_e;
 
   // registered unit status
@@ -222,6 +229,28 @@ module lup_job_engine
     .ctx_o   (check_ctx)
   );
 
+  // prior header check and loadings
+  logic                            header_beat;
+  logic                            header_start;
+  logic                            header_read_error;
+  logic                            prior_busy;
+  logic                            prior_done;
+  logic                            prior_error;
+  logic [Users-1:0][LoadWidth-1:0] prior_loading;
+
+  lup_job_engine_prior u_prior (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .start_i  (header_start),
+    .header_i (desc_rsp_data_i),
+    .users_i  (check_ctx.users),
+    .noise_i  (check_ctx.noise_var),
+    .busy_o   (prior_busy),
+    .done_o   (prior_done),
+    .error_o  (prior_error),
+    .loading_o(prior_loading)
+  );
+
   // statistics
   logic [Slots-1:0]                stats_clear;
   logic [Slots-1:0][StatWidth-1:0] saturations;
@@ -256,6 +285,9 @@ module lup_job_engine
   fetch_state_e                                          fetch_state_q;
   logic                                                  drop_q;
   addr_t                                                 desc_addr_q;
+  slot_t                                                 header_slot_q;
+  logic                                                  header_end;
+  logic                                                  header_pass;
 
   // engine events
   logic                                                  all_free;
@@ -276,6 +308,8 @@ module lup_job_engine
   logic                                                  stop;
   logic                                                  allocate;
   logic                                                  allocate_ok;
+  logic                                                  allocate_run;
+  logic                                                  allocate_header;
   halt_cause_e                                           stop_cause;
   logic           [SlotCountWidth-1:0]                   slots_in_use;
 
@@ -304,6 +338,10 @@ module lup_job_engine
   assign desc_beat = (fetch_state_q == FetchWait) && desc_rsp_valid_i;
   if (DescBeats > 1) begin : g_desc_burst
     assign desc_last = desc_beat && desc_rsp_last_i;
+
+    header_one_beat_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc_rsp_valid_i && fetch_state_q == FetchHeaderWait |-> desc_rsp_last_i);
   end else begin : g_desc_beat
     assign desc_last = desc_beat;
 
@@ -313,9 +351,17 @@ module lup_job_engine
 
   assign fetch_error = desc_beat && desc_rsp_err_i && !drop_q;
 
+  // the header is one beat in every build
+  assign header_beat = (fetch_state_q == FetchHeaderWait) && desc_rsp_valid_i;
+  assign header_start = header_beat && !desc_rsp_err_i;
+  assign header_read_error = header_beat && desc_rsp_err_i;
+  assign header_end = header_read_error || ((fetch_state_q == FetchHeaderCheck) && prior_done);
+  assign header_pass = (fetch_state_q == FetchHeaderCheck) && prior_done && !prior_error;
+
   // watchdog
   assign wdog_armed = (any_run || (fetch_state_q == FetchReq) || (fetch_state_q == FetchWait) ||
-      cpl_busy) && !cpl_blocked && !hung_q;
+      (fetch_state_q == FetchHeaderReq) || (fetch_state_q == FetchHeaderWait) || cpl_busy) &&
+      !cpl_blocked && !hung_q;
 
   lup_job_engine_wdog #(
     .Width(WordWidth)
@@ -343,6 +389,8 @@ module lup_job_engine
       (slot_state_q[alloc_slot_q] == SlotFree) && desc_addr_settled;
   assign allocate = (fetch_state_q == FetchCheck) && check_done && !drop_q && !stop;
   assign allocate_ok = allocate && (check_error == DescOk);
+  assign allocate_header = allocate_ok && check_ctx.soft_input;
+  assign allocate_run = allocate_ok && !check_ctx.soft_input;
   assign check_load = desc_beat && !desc_rsp_err_i && !drop_q && !stop;
   assign check_start = check_load && desc_last;
   assign check_cancel = (fetch_state_q == FetchCheck) && (drop_q || stop);
@@ -366,7 +414,12 @@ module lup_job_engine
       fetch_state_q <= FetchIdle;
       drop_q <= 1'b0;
       desc_addr_q <= '0;
+      header_slot_q <= '0;
     end else begin
+      if (allocate_header) begin
+        header_slot_q <= alloc_slot_q;
+      end
+
       unique case (fetch_state_q)
         FetchIdle: begin
           if (can_fetch) begin
@@ -385,7 +438,27 @@ module lup_job_engine
           end
         end
         FetchCheck: begin
-          if (check_cancel || allocate) begin
+          if (allocate_header) begin
+            fetch_state_q <= FetchHeaderReq;
+            desc_addr_q   <= check_ctx.prior_base;
+          end else if (check_cancel || allocate) begin
+            fetch_state_q <= FetchIdle;
+          end
+        end
+        FetchHeaderReq: begin
+          if (desc_req_ready_i) begin
+            fetch_state_q <= FetchHeaderWait;
+          end
+        end
+        FetchHeaderWait: begin
+          if (header_read_error) begin
+            fetch_state_q <= FetchIdle;
+          end else if (header_start) begin
+            fetch_state_q <= FetchHeaderCheck;
+          end
+        end
+        FetchHeaderCheck: begin
+          if (prior_done) begin
             fetch_state_q <= FetchIdle;
           end
         end
@@ -420,6 +493,40 @@ module lup_job_engine
       for (int s = 0; s < Slots; s++) begin
         unique case (slot_state_q[s])
           SlotFree: ;
+          // A kill before the header has passed sets the status at once, and
+          // the slot is done when the header read ends. A read error on the
+          // header ranks first, and a failing header counts only if nothing
+          // killed the job before.
+          SlotHeader: begin
+            if (header_slot_q == slot_t'(s)) begin
+              if (slot_status_q[s] == StatusOk) begin
+                if (header_read_error) begin
+                  slot_status_q[s] <= StatusReadError;
+                end else if (wdog_expire) begin
+                  slot_status_q[s] <= StatusTimeout;
+                end else if (abort) begin
+                  slot_status_q[s] <= StatusAborted;
+                end else if (header_end && prior_error) begin
+                  slot_status_q[s] <= StatusDescError;
+                  slot_detail_q[s] <= DescPriorHdr;
+                end
+              end
+              if (header_end) begin
+                if (header_pass && slot_status_q[s] == StatusOk && !wdog_expire && !abort) begin
+                  slot_state_q[s] <= SlotRun;
+                  slot_timer_q[s] <= SettleCycles;
+                  job_ctx_q[s] <= check_ctx;
+                  job_ctx_q[s].loading <= prior_loading;
+                  job_ctx_q[s].valid <= 1'b1;
+                  job_ctx_q[s].desc_index <= slot_index_q[s];
+                  job_start_q.valid <= 1'b1;
+                  job_start_q.slot <= slot_t'(s);
+                end else begin
+                  slot_state_q[s] <= SlotDone;
+                end
+              end
+            end
+          end
           SlotRun: begin
             if (slot_timer_q[s] != '0) begin
               slot_timer_q[s] <= slot_timer_q[s] - 1'b1;
@@ -467,7 +574,10 @@ module lup_job_engine
         slot_detail_q[alloc_slot_q] <= check_error;
         alloc_slot_q <= alloc_slot_q + 1'b1;
         sq_head_q <= sq_head_q + 1'b1;
-        if (allocate_ok) begin
+        if (allocate_header) begin
+          slot_state_q[alloc_slot_q]  <= SlotHeader;
+          slot_status_q[alloc_slot_q] <= StatusOk;
+        end else if (allocate_run) begin
           slot_state_q[alloc_slot_q] <= SlotRun;
           slot_timer_q[alloc_slot_q] <= SettleCycles;
           slot_status_q[alloc_slot_q] <= StatusOk;
@@ -598,7 +708,8 @@ module lup_job_engine
 
   // outputs
   assign irq_o = irq_q;
-  assign desc_req_valid_o = (fetch_state_q == FetchReq);
+  assign desc_req_valid_o = (fetch_state_q == FetchReq) || (fetch_state_q == FetchHeaderReq);
+  assign desc_req_header_o = (fetch_state_q == FetchHeaderReq);
   assign desc_req_addr_o = desc_addr_q;
   assign job_ctx_o = job_ctx_q;
   assign job_start_o = job_start_q;
@@ -610,14 +721,30 @@ module lup_job_engine
     desc_req_valid_o && !desc_req_ready_i |=> desc_req_valid_o && $stable(desc_req_addr_o));
 
   desc_addr_of_head_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    desc_req_valid_o |-> desc_req_addr_o == sq_base + (addr_t'(sq_head_q) << DescAlign));
+    desc_req_valid_o && !desc_req_header_o |->
+        desc_req_addr_o == sq_base + (addr_t'(sq_head_q) << DescAlign));
 
   desc_rsp_expected_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    desc_rsp_valid_i |-> fetch_state_q == FetchWait);
+    desc_rsp_valid_i |-> fetch_state_q inside {FetchWait, FetchHeaderWait});
 
   desc_in_page_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    desc_req_valid_o |-> desc_req_addr_o[DescAlign-1:0] == '0 &&
+    desc_req_valid_o && !desc_req_header_o |-> desc_req_addr_o[DescAlign-1:0] == '0 &&
         desc_req_addr_o[$clog2(PageBytes)-1:0] <= ($clog2(PageBytes))'(PageBytes - DescriptorBytes));
+
+  header_addr_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_req_header_o |-> desc_req_addr_o == check_ctx.prior_base && desc_req_addr_o[6:0] == '0);
+
+  if (Cfg.has_soft_input) begin : g_header_assert
+    header_of_soft_job_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_state_q inside {FetchHeaderReq, FetchHeaderWait, FetchHeaderCheck} |->
+          check_ctx.soft_input && !check_busy && slot_state_q[header_slot_q] == SlotHeader);
+  end else begin : g_no_header_assert
+    no_header_read_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !desc_req_header_o && !check_ctx.soft_input);
+  end
+
+  prior_idle_outside_header_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fetch_state_q != FetchHeaderCheck |-> !prior_busy && !prior_done);
 
   start_pulse_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_start_o.valid |-> job_ctx_o[job_start_o.slot].valid &&
@@ -649,8 +776,12 @@ module lup_job_engine
       kill_o[s] && slot_state_q[s] != SlotFree |=> kill_o[s] || $past(cpl_response));
 
     context_stable_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_state_q[s] != SlotFree && $past(slot_state_q[s] != SlotFree) |->
+      slot_state_q[s] != SlotFree && !$past(slot_state_q[s] inside {SlotFree, SlotHeader}) |->
           $stable(job_ctx_o[s]));
+
+    header_slot_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_state_q[s] == SlotHeader |-> header_slot_q == slot_t'(s) && !job_ctx_o[s].valid &&
+          fetch_state_q inside {FetchHeaderReq, FetchHeaderWait, FetchHeaderCheck});
 
     context_valid_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_ctx_o[s].valid |-> slot_state_q[s] inside {SlotRun, SlotFlush, SlotDone});

@@ -22,7 +22,7 @@ module lup_job_engine_check
   localparam int unsigned OffMode = 24;
   localparam int unsigned OffNsc = 32;
   localparam int unsigned OffInterference = 48;
-  localparam int unsigned OffReserved0 = 56;
+  localparam int unsigned OffOptions = 56;
   localparam int unsigned OffNoise = 64;
   localparam int unsigned OffThrData = 96;
   localparam int unsigned OffThrMatrix = 112;
@@ -37,13 +37,11 @@ module lup_job_engine_check
   localparam int unsigned FieldWidth = 64;
   localparam int unsigned OffReserved2 = OffLlrBase + Users * FieldWidth;
   localparam int unsigned DescWidth = DescriptorBytes * 8;
-  localparam int unsigned Reserved0Width = 8;
   localparam int unsigned Reserved1Width = OffSetStarts - OffReserved1;
   localparam int unsigned Reserved2Width = DescWidth - OffReserved2;
   localparam int unsigned ByteWidth = 8;
   localparam int unsigned HalfWidth = 16;
-  localparam int unsigned OffStartsReserved = OffSetStarts + HalfWidth;
-  localparam int unsigned StartsReservedWidth = OffLlrBase - OffStartsReserved;
+  localparam int unsigned OffPriorBase = OffSetStarts + HalfWidth;
 
   // derived widths
   localparam int unsigned AlignBits = 7;
@@ -64,6 +62,11 @@ module lup_job_engine_check
   localparam int unsigned PitchUnitWidth = AddrWidth - 7;
   localparam int unsigned PitchSplit = 21;
   localparam int unsigned PartWidth = PitchUnitWidth - PitchSplit + SymWidth + 1;
+  localparam int unsigned SoftInputBit = 0;
+  localparam int unsigned PriorUnitWidth = AddrWidth - AlignBits;
+  localparam int unsigned PriorEndWidth = PriorUnitWidth + 1;
+  localparam int unsigned PriorSgWidth = SymWidth + GroupWidth;
+  localparam int unsigned PriorBlocksWidth = PriorSgWidth + UserCntWidth;
 
   // schedule: the LLR region ends settle in five steps, then one pair per
   // cycle enters a three-stage compare
@@ -84,6 +87,9 @@ module lup_job_engine_check
   logic [ ByteWidth-1:0]                 mode;
   logic [ HalfWidth-1:0]                 nsc;
   logic [ ByteWidth-1:0]                 interference;
+  logic [ ByteWidth-1:0]                 options;
+  logic                                  soft_input;
+  logic [ AddrWidth-1:0]                 prior_base;
   logic [FieldWidth-1:0]                 h_base;
   logic [FieldWidth-1:0]                 y_base;
   logic [FieldWidth-1:0]                 y_pitch;
@@ -97,6 +103,9 @@ module lup_job_engine_check
   assign mode = desc_q[OffMode+:ByteWidth];
   assign nsc = desc_q[OffNsc+:HalfWidth];
   assign interference = desc_q[OffInterference+:ByteWidth];
+  assign options = desc_q[OffOptions+:ByteWidth];
+  assign soft_input = Cfg.has_soft_input && options[SoftInputBit];
+  assign prior_base = desc_q[OffPriorBase+:AddrWidth];
   assign h_base = desc_q[OffHBase+:FieldWidth];
   assign y_base = desc_q[OffYBase+:FieldWidth];
   assign y_pitch = desc_q[OffYPitch+:FieldWidth];
@@ -194,6 +203,7 @@ module lup_job_engine_check
   logic [       SplitBits:0] y_first_lo_q;
   logic [    MaxSymbols-1:0] set_starts_q;
   logic [        SetWidth:0] sets_q;
+  logic                      fail_prior_align_q;
 
   logic [         Users-1:0] active;
   logic [ColumnSumWidth-1:0] columns;
@@ -257,9 +267,9 @@ module lup_job_engine_check
         fail_qm_q <= 1'b1;
       end
     end
-    fail_reserved_q <= (desc_q[OffReserved0+:Reserved0Width] != '0) || qm_reserved ||
-        set_field[0] || (set_field[HalfWidth-1:MaxSymbols] != '0) ||
-        (desc_q[OffStartsReserved+:StartsReservedWidth] != '0) || tail_reserved;
+    fail_reserved_q <= (options[ByteWidth-1:SoftInputBit+1] != '0) ||
+        (!Cfg.has_soft_input && options[SoftInputBit]) || qm_reserved || set_field[0] ||
+        (set_field[HalfWidth-1:MaxSymbols] != '0) || tail_reserved;
     fail_set_starts_q <= (late_starts != '0);
     fail_h_align_q <= (h_base[AlignBits-1:0] != '0) || (h_base[FieldWidth-1:AddrWidth] != '0);
     fail_y_align_q <= (y_base[AlignBits-1:0] != '0) || (y_base[FieldWidth-1:AddrWidth] != '0);
@@ -283,6 +293,7 @@ module lup_job_engine_check
     y_first_lo_q <= (SplitBits + 1)'(y_base[SplitBits-1:0]) + (SplitBits + 1)'(y_size);
     set_starts_q <= {early_starts, 1'b1};
     sets_q <= set_count;
+    fail_prior_align_q <= soft_input ? (prior_base[AlignBits-1:0] != '0) : (prior_base != '0);
   end
 
   // stage 2: basepoints, LLR region lengths, pitch partial products, end of symbol 0
@@ -399,6 +410,30 @@ module lup_job_engine_check
     fail_h_range_q <= beyond_limit(YEndWidth'(h_end_q));
   end
 
+  // Prior region in 128-byte units, staged as the H region: blocks S*G*U, then
+  // the end base + 1 + S*G*U split at bit SplitBits, then the range check.
+  logic [    PriorSgWidth-1:0] prior_sg_q;
+  logic [PriorBlocksWidth-1:0] prior_blocks_q;
+  logic [         SplitBits:0] prior_lo_q;
+  logic [   PriorEndWidth-1:0] prior_end_q;
+  logic                        fail_prior_range_q;
+  logic [  PriorUnitWidth-1:0] prior_units;
+
+  assign prior_units = prior_base[AddrWidth-1:AlignBits];
+
+  always_ff @(posedge clk_i) begin
+    prior_sg_q <= PriorSgWidth'(symbols[SymWidth-1:0]) * PriorSgWidth'(groups_q);
+    prior_blocks_q <= PriorBlocksWidth'(prior_sg_q) * PriorBlocksWidth'(users[UserCntWidth-1:0]);
+    prior_lo_q <= (SplitBits + 1)'(prior_units[SplitBits-1:0]) + (SplitBits + 1)'(prior_blocks_q) +
+        (SplitBits + 1)'(1);
+    prior_end_q <= {
+      (PriorEndWidth - SplitBits)'(prior_units[PriorUnitWidth-1:SplitBits]) +
+                    (PriorEndWidth - SplitBits)'(prior_lo_q[SplitBits]),
+      prior_lo_q[SplitBits-1:0]
+    };
+    fail_prior_range_q <= soft_input && (prior_end_q > PriorEndWidth'(1) << PriorUnitWidth);
+  end
+
   // overlap sweep over user pairs (first, second), first below second
   logic [UserIdxWidth-1:0] first_q;
   logic [UserIdxWidth-1:0] second_q;
@@ -491,6 +526,7 @@ module lup_job_engine_check
     else if (overlap_q) error_d = DescLlrOverlap;
     else if (fail_reserved_q) error_d = DescReserved;
     else if (fail_set_starts_q) error_d = DescSetStarts;
+    else if (fail_prior_align_q || fail_prior_range_q) error_d = DescPriorBase;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -531,9 +567,11 @@ module lup_job_engine_check
     ctx_o.set_starts = set_starts_q;
     ctx_o.sets = sets_q;
     ctx_o.set_pitch = addr_t'(h_units_q) << VectorShift;
+    ctx_o.soft_input = soft_input;
+    ctx_o.prior_base = prior_base;
     for (int u = 0; u < Users; u++) begin
       ctx_o.llr_base[u] = llr_base[u][AddrWidth-1:0];
-      ctx_o.loading[u] = LoadWidth'(desc_q[OffNoise+:NoiseWidth]);
+      ctx_o.loading[u]  = LoadWidth'(desc_q[OffNoise+:NoiseWidth]);
     end
   end
 
@@ -541,7 +579,7 @@ module lup_job_engine_check
   assign done_o  = done_q;
   assign error_o = error_q;
 
-  // the range stages settle by step 7
+  // the range stages, the prior region's included, settle by step 7
   if (DoneStep <= 7) begin : g_bad_schedule
     $error("descriptor check schedule ends before its range stages settle");
   end

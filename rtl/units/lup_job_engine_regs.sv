@@ -86,6 +86,7 @@ module lup_job_engine_regs
   localparam int unsigned BuildGatingBit = 2;
   localparam int unsigned BuildIrcBit = 3;
   localparam int unsigned BuildCsetsBit = 4;
+  localparam int unsigned BuildSoftBit = 5;
   localparam int unsigned BuildLanesLsb = 8;
   localparam int unsigned BuildAntennasLsb = 16;
   localparam int unsigned BuildUsersLsb = 24;
@@ -98,6 +99,7 @@ module lup_job_engine_regs
       (ApbDataWidth'(Cfg.has_gating) << BuildGatingBit) |
       (ApbDataWidth'(1) << BuildIrcBit) |
       (ApbDataWidth'(1) << BuildCsetsBit) |
+      (ApbDataWidth'(Cfg.has_soft_input) << BuildSoftBit) |
       (ApbDataWidth'(Cfg.lanes) << BuildLanesLsb) |
       (ApbDataWidth'(Cfg.antennas) << BuildAntennasLsb) |
       (ApbDataWidth'(Cfg.users) << BuildUsersLsb);

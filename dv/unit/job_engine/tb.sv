@@ -5,8 +5,15 @@ module tb;
 
   parameter bit Fr1 = 1'b0;
   parameter bit L16 = 1'b0;
+  parameter bit Soft = 1'b1;
 
-  localparam cfg_t Cfg = L16 ? CfgL16 : Fr1 ? CfgFr1 : CfgFr2;
+  // the bench's own build with the soft-input option as chosen
+  function automatic cfg_t with_soft_input(input cfg_t base, input bit option);
+    base.has_soft_input = option;
+    return base;
+  endfunction
+
+  localparam cfg_t Cfg = with_soft_input(L16 ? CfgL16 : Fr1 ? CfgFr1 : CfgFr2, Soft);
 
   // build figures of the interface specification
   localparam int unsigned MaxU = L16 ? 16 : 8;
@@ -66,6 +73,7 @@ module tb;
   logic                             desc_req_valid;
   logic                             desc_req_ready;
   addr_t                            desc_req_addr;
+  logic                             desc_req_header;
   logic                             desc_rsp_valid;
   logic           [RdDataWidth-1:0] desc_rsp_data;
   logic                             desc_rsp_err;
@@ -97,38 +105,39 @@ module tb;
     .apb_req_t(apb_req_t),
     .apb_rsp_t(apb_rsp_t)
   ) dut (
-    .clk_i           (clk),
-    .rst_ni          (rst_n),
-    .apb_req_i       (apb_req),
-    .apb_rsp_o       (apb_rsp),
-    .irq_o           (irq),
-    .desc_req_valid_o(desc_req_valid),
-    .desc_req_ready_i(desc_req_ready),
-    .desc_req_addr_o (desc_req_addr),
-    .desc_rsp_valid_i(desc_rsp_valid),
-    .desc_rsp_data_i (desc_rsp_data),
-    .desc_rsp_err_i  (desc_rsp_err),
-    .desc_rsp_last_i (desc_rsp_last),
-    .job_ctx_o       (job_ctx),
-    .job_start_o     (job_start),
-    .kill_o          (kill),
-    .rd_busy_i       (rd_busy),
-    .rd_err_i        (rd_err),
-    .feeder_busy_i   (feeder_busy),
-    .bpu_busy_i      (bpu_busy),
-    .ipu_busy_i      (ipu_busy),
-    .wr_eoj_i        (wr_eoj),
-    .wr_idle_i       (wr_idle),
-    .wr_err_i        (wr_err),
-    .cpl_req_valid_o (cpl_req_valid),
-    .cpl_req_ready_i (cpl_req_ready),
-    .cpl_req_o       (cpl_req),
-    .cpl_rsp_valid_i (cpl_rsp_valid),
-    .cpl_rsp_err_i   (cpl_rsp_err),
-    .act_rd_i        (act_rd),
-    .act_wr_i        (act_wr),
-    .act_frame_i     (act_frame),
-    .stats_i         (stats)
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .apb_req_i        (apb_req),
+    .apb_rsp_o        (apb_rsp),
+    .irq_o            (irq),
+    .desc_req_valid_o (desc_req_valid),
+    .desc_req_ready_i (desc_req_ready),
+    .desc_req_addr_o  (desc_req_addr),
+    .desc_req_header_o(desc_req_header),
+    .desc_rsp_valid_i (desc_rsp_valid),
+    .desc_rsp_data_i  (desc_rsp_data),
+    .desc_rsp_err_i   (desc_rsp_err),
+    .desc_rsp_last_i  (desc_rsp_last),
+    .job_ctx_o        (job_ctx),
+    .job_start_o      (job_start),
+    .kill_o           (kill),
+    .rd_busy_i        (rd_busy),
+    .rd_err_i         (rd_err),
+    .feeder_busy_i    (feeder_busy),
+    .bpu_busy_i       (bpu_busy),
+    .ipu_busy_i       (ipu_busy),
+    .wr_eoj_i         (wr_eoj),
+    .wr_idle_i        (wr_idle),
+    .wr_err_i         (wr_err),
+    .cpl_req_valid_o  (cpl_req_valid),
+    .cpl_req_ready_i  (cpl_req_ready),
+    .cpl_req_o        (cpl_req),
+    .cpl_rsp_valid_i  (cpl_rsp_valid),
+    .cpl_rsp_err_i    (cpl_rsp_err),
+    .act_rd_i         (act_rd),
+    .act_wr_i         (act_wr),
+    .act_frame_i      (act_frame),
+    .stats_i          (stats)
   );
 
   // ring address unit alone, its base changed at any cycle
@@ -173,7 +182,7 @@ module tb;
     int unsigned     mode;
     int unsigned     nsc;
     int unsigned     interference;
-    int unsigned     reserved07;
+    int unsigned     options;
     int unsigned     noise;
     int unsigned     thr_data;
     int unsigned     thr_matrix;
@@ -186,6 +195,7 @@ module tb;
     logic [15:0]     set_starts;
     longint unsigned llr[16];
     logic [511:0]    reserved_c0;
+    longint unsigned prior_base;
   } desc_t;
 
   // The reserved bytes after Q start at 0x34 with 8 users and at 0x38 with 16,
@@ -200,7 +210,7 @@ module tb;
     b[31:24] = d.mode[7:0];
     b[47:32] = d.nsc[15:0];
     b[55:48] = d.interference[7:0];
-    b[63:56] = d.reserved07[7:0];
+    b[63:56] = d.options[7:0];
     b[95:64] = d.noise;
     b[111:96] = d.thr_data[15:0];
     b[127:112] = d.thr_matrix[15:0];
@@ -217,6 +227,7 @@ module tb;
       b[511:416] = d.reserved34;
     end
     b[463:448] |= d.set_starts;
+    b[511:464] |= d.prior_base[47:0];
     for (int u = 0; u < MaxU; u++) b[512+64*u+:64] = d.llr[u];
     return b;
   endfunction
@@ -304,13 +315,50 @@ module tb;
         if (d.llr[u] < d.llr[v] + llr_len(d, v) && d.llr[v] < d.llr[u] + llr_len(d, u)) return 11;
       end
     end
-    if (b[63:56] != 0 || field[0] || field[15:13] != 0 || b[511:464] != 0) return 12;
+    if (b[63:57] != 0 || (b[56] && !Soft) || field[0] || field[15:13] != 0) return 12;
     if (!L16 && b[447:416] != 0) return 12;
     if (L16 && b[DescSize*8-1-:512] != 0) return 12;
     for (int s = 1; s <= 12; s++) begin
       if (field[s] && s >= d.symbols) return 13;
     end
+    if (soft_of(d)) begin
+      if (b[470:464] != 0 || longint'(b[511:464]) + prior_bytes(d) > AddrLimit) return 14;
+    end else if (b[511:464] != 0) begin
+      return 14;
+    end
     return 0;
+  endfunction
+
+  // soft input: the options byte, the prior region and its header
+  function automatic bit soft_of(input desc_t d);
+    return Soft && d.options[0];
+  endfunction
+
+  function automatic longint unsigned prior_bytes(input desc_t d);
+    return 128 + longint'(d.symbols) * groups_of(d) * d.users * 128;
+  endfunction
+
+  typedef logic [1023:0] header_t;
+
+  function automatic header_t make_header(input desc_t d);
+    header_t h = '0;
+    for (int u = 0; u < d.users && u < MaxU; u++) h[16*u+:16] = 16'($urandom_range(256, 65535));
+    return h;
+  endfunction
+
+  function automatic int unsigned ref_header(input desc_t d, input header_t h);
+    for (int u = 0; u < MaxU; u++) begin
+      if (u < d.users && h[16*u+:16] < 256) return 15;
+      if (u >= d.users && h[16*u+:16] != 0) return 15;
+    end
+    for (int i = 2 * MaxU; i < 128; i++) if (h[8*i+:8] != 0) return 15;
+    return 0;
+  endfunction
+
+  // loading of column c: N0 r[c] with 8 fraction bits dropped, rounded half up
+  function automatic longint unsigned ref_loading(input desc_t d, input header_t h, input int c);
+    if (!soft_of(d) || c >= d.users) return longint'(d.noise);
+    return (longint'(d.noise) * h[16*c+:16] + 128) >> 8;
   endfunction
 
   function automatic desc_t random_desc(input longint unsigned cookie);
@@ -323,7 +371,7 @@ module tb;
     d.mode = Fr1 ? 0 : $urandom_range(0, 1);
     d.nsc = 12 * (1 + $urandom_range(0, 274));
     d.interference = 0;
-    d.reserved07 = 0;
+    d.options = 0;
     d.noise = $urandom;
     d.thr_data = $urandom_range(0, 65535);
     d.thr_matrix = $urandom_range(0, 65535);
@@ -335,6 +383,7 @@ module tb;
     d.reserved34 = '0;
     d.set_starts = '0;
     d.reserved_c0 = '0;
+    d.prior_base = 0;
     next = {$urandom_range(0, 32'h3fff), $urandom};
     for (int u = 0; u < MaxU; u++) begin
       d.llr[u] = {$urandom, $urandom};
@@ -433,7 +482,15 @@ module tb;
   typedef struct {
     longint unsigned addr;
     int unsigned     due;
+    bit              header;
   } fetch_t;
+
+  // prior headers by address, with their faults, extra latencies and reads
+  header_t         header_mem          [longint unsigned];
+  bit              header_fault        [longint unsigned];
+  int unsigned     header_delay        [longint unsigned];
+  int unsigned     header_reads        [longint unsigned];
+  bit              rsp_header = 1'b0;
 
   fetch_t          fetches             [$];
   int unsigned     cycle = 0;
@@ -449,11 +506,29 @@ module tb;
     desc_rsp_valid = 1'b0;
     desc_rsp_err   = 1'b0;
     desc_rsp_last  = 1'b0;
+    rsp_header     = 1'b0;
     desc_req_ready = ($urandom_range(1, 100) <= ready_percent);
     if (desc_req_valid && desc_req_ready) begin
-      fetches.push_back('{addr: 64'(desc_req_addr), due: cycle + $urandom_range(2, 40)});
+      automatic longint unsigned a = 64'(desc_req_addr);
+      automatic int unsigned extra = 0;
+      if (desc_req_header) begin
+        header_reads[a] = header_reads.exists(a) ? header_reads[a] + 1 : 1;
+        if (header_delay.exists(a)) extra = header_delay[a];
+        if (!Soft) fail("header read in a build without soft input");
+      end
+      fetches.push_back('{addr: a, due: cycle + $urandom_range(2, 40) + extra,
+                        header: desc_req_header});
     end
-    if (fetches.size() != 0 && fetches[0].due <= cycle) begin
+    if (fetches.size() != 0 && fetches[0].due <= cycle && fetches[0].header) begin
+      automatic fetch_t f = fetches.pop_front();
+      expect_eq("prior header alignment", f.addr % 128, 0);
+      expect_eq("no header read amid a descriptor's beats", beat, 0);
+      desc_rsp_valid = 1'b1;
+      desc_rsp_data  = header_mem.exists(f.addr) ? header_mem[f.addr] : '0;
+      desc_rsp_err   = header_fault.exists(f.addr);
+      desc_rsp_last  = 1'b1;
+      rsp_header     = 1'b1;
+    end else if (fetches.size() != 0 && fetches[0].due <= cycle) begin
       automatic fetch_t f = fetches[0];
       automatic int unsigned index = int'((f.addr - sq_base) / DescSize) % 64;
       automatic logic [DescSize*8-1:0] bytes = pack(ring[index]);
@@ -536,6 +611,10 @@ module tb;
       expect_eq("entry saturations", b[127:96], stat_sum[e.cookie][0]);
       expect_eq("entry floors", b[159:128], stat_sum[e.cookie][1]);
       expect_eq("entry gated", b[191:160], stat_sum[e.cookie][2]);
+    end else begin
+      expect_eq("entry saturations of a job never started", b[127:96], 0);
+      expect_eq("entry floors of a job never started", b[159:128], 0);
+      expect_eq("entry gated of a job never started", b[191:160], 0);
     end
     sequence_number++;
   endtask
@@ -600,6 +679,16 @@ module tb;
     end
     for (int u = d.users; u < MaxU; u++) begin
       expect_eq($sformatf("ctx qm[%0d] of an inactive user", u), c.qm[u], 0);
+    end
+    expect_eq("ctx soft input", c.soft_input, soft_of(d));
+    expect_eq("ctx prior base", c.prior_base, d.prior_base);
+    if (soft_of(d)) begin
+      expect_eq("header read before the start", header_reads.exists(d.prior_base), 1);
+      expect_eq("header of a started job", ref_header(d, header_mem[d.prior_base]), 0);
+    end
+    for (int col = 0; col < MaxU; col++) begin
+      expect_eq($sformatf("ctx loading[%0d]", col), c.loading[col], ref_loading(
+                d, soft_of(d) ? header_mem[d.prior_base] : '0, col));
     end
     started_users[d.users]   = 1'b1;
     started_sets[sets_of(d)] = 1'b1;
@@ -720,6 +809,14 @@ module tb;
                         input int unsigned status = 0);
     int unsigned code = ref_check(d);
     logic [31:0] head;
+    if (code == 0 && soft_of(d)) begin
+      if (!header_mem.exists(d.prior_base)) header_mem[d.prior_base] = make_header(d);
+      if (header_fault.exists(d.prior_base)) begin
+        status = 2;
+      end else begin
+        code = ref_header(d, header_mem[d.prior_base]);
+      end
+    end
     rd(RegSqHead, head);
     while ((sq_tail_model + 1) % 64 == head) begin
       free_entries();
@@ -786,7 +883,8 @@ module tb;
     logic [31:0] data;
     logic        err;
     logic [31:0] build;
-    build = (Fr1 ? 32'h1 : 32'h6) | 32'h18 | (32'd16 << 8) | (32'd64 << 16) | (32'(MaxU) << 24);
+    build = (Fr1 ? 32'h1 : 32'h6) | 32'h18 | (Soft ? 32'h20 : 32'h0) | (32'd16 << 8) |
+        (32'd64 << 16) | (32'(MaxU) << 24);
     check_reg(RegId, IdValue);
     check_reg(RegBuild, build);
     for (logic [11:0] a = RegCtrl; a <= RegLastCookieHi; a += 4) check_reg(a, 0);
@@ -933,7 +1031,7 @@ module tb;
         d.llr[$urandom_range(0, MaxU-1)] = d.llr[$urandom_range(0, MaxU-1)] +
             $urandom_range(0, 5000);
         4: d.y_pitch = {$urandom_range(0, 32'h1ffff), $urandom};
-        5: d.reserved07 = $urandom_range(0, 1);
+        5: d.options = $urandom_range(0, 1) << 1;
         6: d.h_base = {$urandom, $urandom} & ~64'h7f;
         default: d.symbols = $urandom_range(0, 20);
       endcase
@@ -1154,10 +1252,10 @@ module tb;
     d = spread(random_desc(take_cookie()), MaxU);
     d.interference = 1;
     d.symbols = 0;
-    d.reserved07 = 8'h40;
+    d.options = 8'h40;
     submit_code(d, 1);
     d = spread(random_desc(take_cookie()), 1 + $urandom_range(0, MaxU - 2));
-    d.reserved07 = 8'h01;
+    d.options = 8'h02;
     submit_code(d, 12);
     // H regions that end at 2^48 or 128 bytes beyond, also where U vectors would still fit
     for (int i = 0; i < 8; i++) begin
@@ -1294,7 +1392,7 @@ module tb;
     end
     d = spread(random_desc(take_cookie()), 16);
     // byte 0x39 holds the set starts at 8 to 12, so bit 13 stands in for its bit 0
-    position = $urandom_range(0, 7);
+    position = $urandom_range(0, 7) % 2;
     d.reserved34[8*position+:8] = (position == 1) ? 8'h20 : 8'h01;
     submit_code(d, 12);
     wait_completions(expected.size());
@@ -1561,6 +1659,292 @@ module tb;
     wr(RegCtrl, 32'h1);
   endtask
 
+  // soft input, each job with a prior region of its own
+  longint unsigned next_prior = 64'h0000_3000_0000_0000;
+
+  function automatic desc_t soft_desc(input int unsigned users);
+    desc_t d = spread(random_desc(take_cookie()), users);
+    d.options = 1;
+    d.prior_base = next_prior;
+    next_prior += 64'h100_0000;
+    return d;
+  endfunction
+
+  function automatic int unsigned some_users();
+    return 1 + $urandom_range(0, MaxU - 1);
+  endfunction
+
+  task automatic expect_header_reads(input desc_t d, input int unsigned reads);
+    expect_eq($sformatf("header reads of the job with cookie 0x%0h", d.cookie), header_reads.exists(
+              d.prior_base) ? header_reads[d.prior_base] : 0, reads);
+  endtask
+
+  // check 0x0E and the order of the codes around it
+  task automatic test_soft_prior_base();
+    desc_t d;
+    desc_t reads[$];
+    desc_t none [$];
+    wr(RegCtrl, 32'h1);
+    for (int a = 0; a < 7; a++) begin
+      d = soft_desc(some_users());
+      d.prior_base += 64'h1 << a;
+      submit_code(d, 14);
+      none.push_back(d);
+    end
+    // region ends at 2^48, 128 bytes below it and 128 bytes beyond it
+    for (int i = 0; i < 9; i++) begin
+      d = soft_desc(some_users());
+      d.prior_base = AddrLimit - prior_bytes(d) + 128 * ((i % 3) - 1);
+      submit_code(d, (i % 3 == 2) ? 14 : 0);
+      if (i % 3 == 2) none.push_back(d);
+      else reads.push_back(d);
+    end
+    // the largest region
+    d = soft_desc(MaxU);
+    d.symbols = 13;
+    d.nsc = 3300;
+    d = spread(d, MaxU);
+    d.prior_base = AddrLimit - prior_bytes(d);
+    submit_code(d, 0);
+    reads.push_back(d);
+    d.cookie = take_cookie();
+    d.prior_base += 128;
+    submit_code(d, 14);
+    none.push_back(d);
+    d.cookie = take_cookie();
+    d.prior_base = AddrLimit - 128;
+    submit_code(d, 14);
+    none.push_back(d);
+    // without the option prior_base must be 0
+    for (int i = 0; i < 4; i++) begin
+      d = spread(random_desc(take_cookie()), some_users());
+      d.prior_base = (i == 0) ? 64'h1 : (i == 1) ? 64'h80 : (i == 2) ? 64'h8000_0000_0000 :
+          {$urandom_range(1, 32'hffff), $urandom};
+      submit_code(d, 14);
+      none.push_back(d);
+    end
+    // smaller codes first
+    d = soft_desc(some_users());
+    d.prior_base += 64'h40;
+    d.options = 8'h81;
+    submit_code(d, 12);
+    none.push_back(d);
+    d = with_sets(soft_desc(some_users()), 4, 16'h0010);
+    d.prior_base = AddrLimit - 128;
+    submit_code(d, 13);
+    none.push_back(d);
+    d = soft_desc(some_users());
+    d.prior_base += 64'h20;
+    d.y_base = d.y_base | 64'h40;
+    submit_code(d, 8);
+    none.push_back(d);
+    // descriptor errors with the option set read no header
+    d = soft_desc(some_users());
+    d.users = 0;
+    submit_code(d, 1);
+    none.push_back(d);
+    d = soft_desc(some_users());
+    d.symbols = 14;
+    submit_code(d, 2);
+    none.push_back(d);
+    d = soft_desc(some_users());
+    d.stride = 10;
+    submit_code(d, 4);
+    none.push_back(d);
+    d = soft_desc(some_users());
+    d.h_base = AddrLimit - 128;
+    submit_code(d, 7);
+    none.push_back(d);
+    d = soft_desc(some_users());
+    d.options = 8'h03;
+    submit_code(d, 12);
+    none.push_back(d);
+    wait_completions(expected.size());
+    wait_status(StBusy, 0);
+    foreach (reads[i]) expect_header_reads(reads[i], 1);
+    foreach (none[i]) expect_header_reads(none[i], 0);
+  endtask
+
+  // check 0x0F, each kind of failing header and legal headers at the limits
+  task automatic test_soft_header();
+    desc_t d;
+    header_t h;
+    int unsigned u;
+    int unsigned kind;
+    wr(RegCtrl, 32'h1);
+    for (int i = 0; i < 28; i++) begin
+      kind = i % 7;
+      d = soft_desc((kind == 2) ? 1 + $urandom_range(0, MaxU - 2) : some_users());
+      h = make_header(d);
+      u = $urandom_range(0, d.users - 1);
+      case (kind)
+        0: h[16*u+:16] = 16'd255;
+        1: h[16*u+:16] = 16'($urandom_range(0, 255));
+        2: h[16*$urandom_range(d.users, MaxU-1)+:16] = 16'($urandom_range(1, 65535));
+        3: h[8*(2*MaxU)+:8] = 8'($urandom_range(1, 255));
+        4: h[8*127+:8] = 8'h80;
+        5: h[8*$urandom_range(2*MaxU, 127)+:8] = 8'($urandom_range(1, 255));
+        default: begin
+          for (int v = 0; v < d.users; v++) h[16*v+:16] = (v % 2 == 0) ? 16'd256 : 16'hffff;
+        end
+      endcase
+      header_mem[d.prior_base] = h;
+      expect_eq($sformatf("reference header code of kind %0d", kind), ref_header(d, h),
+                (kind == 6) ? 0 : 15);
+      submit(d, plain($urandom_range(20, 120)));
+    end
+    wait_completions(expected.size());
+    wait_status(StBusy, 0);
+  endtask
+
+  // a read error on the header fails its job alone, and the engine goes on
+  task automatic test_soft_header_error();
+    desc_t d;
+    desc_t bad[$];
+    logic [31:0] data;
+    wr(RegIrqStatus, 32'h7);
+    wr(RegCtrl, 32'h1);
+    for (int i = 0; i < 6; i++) begin
+      if (i % 2 == 0) submit(random_desc(take_cookie()), plain($urandom_range(100, 400)));
+      d = soft_desc(some_users());
+      header_fault[d.prior_base] = 1'b1;
+      submit(d, plain(50), 1'b1, 2);
+      bad.push_back(d);
+      submit(soft_desc(some_users()), plain($urandom_range(20, 200)));
+    end
+    wait_completions(expected.size());
+    wait_status(StBusy, 0);
+    foreach (bad[i]) expect_header_reads(bad[i], 1);
+    rd(RegStatus, data);
+    expect_eq("enabled after header read errors", data & (StEnabled | StHalted | StStopping),
+              StEnabled);
+    check_reg(RegIrqStatus, IrqDone);
+    wr(RegIrqStatus, 32'h7);
+  endtask
+
+  // loadings against N0 r[c] rounded, N0 up to its largest and r up to 255.996
+  task automatic test_soft_loadings();
+    desc_t d;
+    header_t h;
+    int unsigned noise[6] = '{32'hffff_ffff, 32'h1, 32'h3, 32'hff, 32'h8000_0001, 32'h0};
+    logic [15:0] r[8] = '{
+        16'hffff,
+        16'h0100,
+        16'h0101,
+        16'h017f,
+        16'h0180,
+        16'h0181,
+        16'h8080,
+        16'hfffe
+    };
+    wr(RegCtrl, 32'h1);
+    for (int i = 0; i < 12; i++) begin
+      d = soft_desc((i % 3 == 0) ? MaxU : some_users());
+      d.noise = (i < 6) ? noise[i] : $urandom;
+      if (d.users < MaxU && i % 2 == 1) d.interference = $urandom_range(1, MaxU - d.users);
+      h = '0;
+      for (int u = 0; u < d.users; u++) h[16*u+:16] = r[(u+i)%8];
+      header_mem[d.prior_base] = h;
+      submit_code(d, 0);
+    end
+    // the model's own arithmetic at the largest product
+    expect_eq("model loading at N0 max and r 255.996",
+              (longint'(32'hffff_ffff) * 16'hffff + 128) >> 8, 40'hff_feff_ff00);
+    wait_completions(expected.size());
+    wait_status(StBusy, 0);
+  endtask
+
+  // soft-input and plain jobs back to back, both slots in use
+  task automatic test_soft_mixed();
+    desc_t d;
+    behaviour_t b;
+    int unsigned status;
+    wr(RegCtrl, 32'h1);
+    for (int i = 0; i < 24; i++) begin
+      b = plain($urandom_range(20, 300));
+      status = 0;
+      if ($urandom_range(0, 5) == 0) begin
+        b.read_error = 1'b1;
+        status = 2;
+      end
+      if ($urandom_range(0, 1) == 0) d = soft_desc(some_users());
+      else d = spread(random_desc(take_cookie()), some_users());
+      submit(d, b, 1'b1, status);
+    end
+    wait_completions(expected.size());
+    wait_status(StBusy, 0);
+  endtask
+
+  // abort and watchdog while a header read is outstanding: the job is in flight
+  task automatic test_soft_stops();
+    desc_t d;
+    wr(RegIrqStatus, 32'h7);
+    wr(RegCtrl, 32'h1);
+    d = soft_desc(some_users());
+    header_delay[d.prior_base] = 600;
+    submit(d, plain(30), 1'b1, 4);
+    while (!header_reads.exists(d.prior_base)) @(negedge clk);
+    repeat (100) @(negedge clk);
+    wr(RegCtrl, 32'h2);
+    wait_status(StHalted, StHalted);
+    check_reg(RegHaltCause, 1);
+    check_reg(RegSqHead, sq_tail_model);
+    check_reg(RegCqTail, cq_tail_model);
+    wr(RegIrqStatus, 32'h7);
+    // the other slot running a plain job meanwhile
+    wr(RegCtrl, 32'h1);
+    submit(random_desc(take_cookie()), plain(3000), 1'b1, 4);
+    d = soft_desc(some_users());
+    header_delay[d.prior_base] = 300;
+    submit(d, plain(30), 1'b1, 4);
+    while (!header_reads.exists(d.prior_base)) @(negedge clk);
+    wr(RegCtrl, 32'h2);
+    wait_status(StHalted, StHalted);
+    check_reg(RegHaltCause, 1);
+    wr(RegIrqStatus, 32'h7);
+    // a header within the watchdog limit, then one beyond it
+    wr(RegWdogLimit, 200);
+    wr(RegCtrl, 32'h1);
+    d = soft_desc(some_users());
+    header_delay[d.prior_base] = 100;
+    submit(d, plain(30));
+    wait_completions(1);
+    wait_status(StBusy, 0);
+    d = soft_desc(some_users());
+    header_delay[d.prior_base] = 700;
+    submit(d, plain(30), 1'b1, 5);
+    wait_status(StHung, StHung, 20000);
+    wait_status(StHalted, StHalted);
+    check_reg(RegHaltCause, 4);
+    check_reg(RegIrqStatus, IrqDone | IrqHalt | IrqWdog);
+    check_reg(RegSqHead, sq_tail_model);
+    wr(RegWdogLimit, 0);
+    wr(RegIrqStatus, 32'h7);
+    wr(RegCtrl, 32'h1);
+    submit(soft_desc(some_users()), plain(40));
+    wait_completions(1);
+    wait_status(StBusy, 0);
+  endtask
+
+  // a build without soft input takes the option bit as reserved
+  task automatic test_soft_rejected();
+    desc_t d;
+    wr(RegCtrl, 32'h1);
+    for (int i = 0; i < 6; i++) begin
+      d = spread(random_desc(take_cookie()), some_users());
+      d.options = 8'h01;
+      if (i % 2 == 1) d.prior_base = next_prior;
+      submit_code(d, 12);
+      d = spread(random_desc(take_cookie()), some_users());
+      d.prior_base = next_prior;
+      submit_code(d, 14);
+      next_prior += 64'h100_0000;
+    end
+    wait_completions(expected.size());
+    wait_status(StBusy, 0);
+    expect_eq("header reads in a build without soft input", header_reads.size(), 0);
+  endtask
+
   // check time of every descriptor, from its last beat to its outcome
   localparam int unsigned CheckCycles = L16 ? 131 : 39;
 
@@ -1571,6 +1955,19 @@ module tb;
   logic        [RingIdxWidth-1:0] check_head;
   int unsigned                    checks_passed;
   int unsigned                    checks_failed;
+
+  // start of each soft-input job, from its header beat
+  localparam int unsigned StartAfterHeaderLimit = MaxU + 8;
+  int unsigned header_edge;
+  bit          header_pending;
+  int unsigned soft_starts;
+  int unsigned soft_start_min = '1;
+  int unsigned soft_start_max;
+
+  function automatic bit started_soft();
+    longint unsigned cookie = job_ctx[job_start.slot].cookie;
+    return by_cookie.exists(cookie) && soft_of(by_cookie[cookie]);
+  endfunction
 
   initial begin
     // an edge on the reset, so that a random initial state is cleared as well
@@ -1616,6 +2013,19 @@ module tb;
     test_ring_probe();
     test_ring_base_timing();
     test_channel_sets();
+    if (Soft) begin
+      test_soft_prior_base();
+      test_soft_header();
+      test_soft_header_error();
+      test_soft_loadings();
+      test_soft_mixed();
+      test_soft_stops();
+      if (soft_starts == 0) fail("no soft-input job started");
+      $display("soft-input jobs: %0d started, each %0d to %0d cycles after its header beat",
+               soft_starts, soft_start_min, soft_start_max);
+    end else begin
+      test_soft_rejected();
+    end
     if (expected.size() != 0)
       fail($sformatf("%0d expected entries never written", expected.size()));
     if (checks_passed == 0 || checks_failed == 0)
@@ -1648,6 +2058,7 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       check_pending = 1'b0;
+      header_pending = 1'b0;
       check_head_write = 1'b0;
       check_head = dut.sq_head_q;
     end else begin
@@ -1660,17 +2071,44 @@ module tb;
         end else begin
           expect_eq("cycles from a descriptor's last beat to SQ_HEAD",
                     check_edges - check_last_beat, CheckCycles);
-          if (job_start.valid) checks_passed++;
-          else checks_failed++;
+          if (job_start.valid) begin
+            checks_passed++;
+          end else if (soft_of(ring[check_head]) && ref_check(ring[check_head]) == 0) begin
+            checks_passed++;
+          end else begin
+            checks_failed++;
+          end
           check_pending = 1'b0;
         end
+        if (job_start.valid && started_soft()) fail("a soft-input job started before its header");
+      end else if (job_start.valid && started_soft()) begin
+        if (!header_pending) begin
+          fail("a soft-input job started without a header beat");
+        end else begin
+          soft_starts++;
+          if (check_edges - header_edge < soft_start_min)
+            soft_start_min = check_edges - header_edge;
+          if (check_edges - header_edge > soft_start_max)
+            soft_start_max = check_edges - header_edge;
+          if (check_edges - header_edge > StartAfterHeaderLimit) begin
+            fail($sformatf(
+                 "a soft-input job started %0d cycles after its header beat",
+                 check_edges - header_edge
+                 ));
+          end
+        end
+        header_pending = 1'b0;
       end else if (job_start.valid) begin
         fail("job_start without SQ_HEAD advancing");
+      end
+      if (desc_rsp_valid && rsp_header) begin
+        header_pending = !desc_rsp_err;
+        header_edge = check_edges;
       end
       check_head = dut.sq_head_q;
       check_head_write = apb_req.psel && apb_req.penable && apb_req.pwrite &&
           apb_req.paddr[11:0] == RegSqHead;
-      if (desc_rsp_valid && desc_rsp_last && !desc_rsp_err) begin
+      if (desc_rsp_valid && desc_rsp_last && !desc_rsp_err && !rsp_header) begin
         check_pending   = 1'b1;
         check_last_beat = check_edges;
       end
