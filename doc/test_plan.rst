@@ -1104,7 +1104,7 @@ sets leaves errors that are those of the estimates and not of the block.
        and bit 15 beside a start at S (0x0C); starts at S = 4, at 12 with S
        = 2 and at 1 with S = 1 (0x0D); an ``h_base`` whose region holds one
        set and not two, with a start at S (0x0D) and with a start below S
-       (0x07); a nonzero byte 0x3A (0x0C); then a job with two sets. Each
+       (0x07); a nonzero reserved byte (0x0C); then a job with two sets. Each
        expected code is also compared with the model's own check of the
        bytes in the ring, and no failing job reads an estimate of any set or
        a received vector or writes an LLR
@@ -1168,7 +1168,7 @@ sets leaves errors that are those of the estimates and not of the block.
        2^48 (check 0x07)
      - 13 sets of 3,300 subcarriers with C at the build's user count, at
        both strides: the region ending on the last byte below 2^48 passes
-       on to a nonzero byte 0x3C (0x0C); one 128-byte step higher, with
+       on to a nonzero reserved byte (0x0C); one 128-byte step higher, with
        room for 12 sets only, and ending exactly at 2^64 it fails with
        0x07. Three sets of 36 subcarriers at stride 15 with two users and
        one vector: one step past the end gives 0x07, the exact fit with a
@@ -1265,8 +1265,8 @@ faults are drawn, which is otherwise the case in two seeds out of three.
        jobs, all users packed in a random order with gaps of 0 to 39 bytes
    * - failing checks
      - 5% of the descriptors fail one check from 0x01 to 0x0C; a reserved
-       byte is drawn from 0x34 to 0x3F, or in the 16-layer build from 0x07,
-       0x38 to 0x3F and 0xC0 to 0xFF (0x07 in two draws of 74, the two that
+       byte is drawn from 0x34 to 0x39, or in the 16-layer build from 0x07,
+       0x38, 0x39 and 0xC0 to 0xFF (0x07 in two draws of 74, the two that
        named 0x06 and 0x07 before byte 0x06 held K)
    * - interference vectors K
      - with ``+irc`` only: 0 to Umax - U, drawn after every other field of

@@ -488,9 +488,13 @@ module tb;
     sq_tail = (sq_tail + 1) & RingMask;
   endtask
 
+  // a byte that is reserved in every descriptor of the build: the second word of bits per
+  // symbol with 8 users, the tail with 16
+  localparam longint unsigned ReservedByte = (Users > 8) ? 64'hc0 : 64'h34;
+
   // descriptor at the tail with nonzero bytes in its reserved fields
   task automatic submit_reserved(input lup_job_desc desc, output lup_sb_job job, input int status,
-                                 input int detail, input longint unsigned offset = 64'h3c);
+                                 input int detail, input longint unsigned offset = ReservedByte);
     int index = sq_tail;
     submit(desc, null, job, status, detail);
     mem_cfg.mem.write8(SqBase + longint'(index) * DescBytes + offset, 8'h01);

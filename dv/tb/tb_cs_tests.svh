@@ -241,9 +241,9 @@
     jobs.push_back(job);
     bad.push_back(desc);
 
-    // the reserved bytes after the field
+    // a reserved byte beside the field
     desc = make_cs_job(2, 4, 5, 24, 0, qm, 1 << 2);
-    submit_reserved(desc, job, JobDescError, int'(DescReserved), 64'h3a);
+    submit_reserved(desc, job, JobDescError, int'(DescReserved));
     jobs.push_back(job);
     bad.push_back(desc);
 

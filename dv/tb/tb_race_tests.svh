@@ -910,7 +910,7 @@
 
     for (int i = 0; i < 31; i++) begin
       int code = 0;
-      longint unsigned reserved = 64'h3c;
+      longint unsigned reserved = ReservedByte;
       bit poke = 1'b0;
       desc = make_job(2, 1, 5, 24, 0, qm);
       case (i)
@@ -1033,7 +1033,7 @@
         end
         27: begin
           poke = 1'b1;
-          reserved = 64'h3f;
+          reserved = (Users > 8) ? 64'hff : 64'h37;
         end
         28: begin
           desc.mode = 1;

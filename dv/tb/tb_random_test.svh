@@ -572,15 +572,20 @@
   endfunction
 
   // A reserved byte of the descriptor. In the 16-layer build 0x34 to 0x37 hold the bits per
-  // symbol of users 8 to 15, so its draw takes 0x07, 0x38 to 0x3F and the tail at 0xC0. Byte
+  // symbol of users 8 to 15, so its draw takes 0x07, 0x38, 0x39 and the tail at 0xC0. Byte
   // 0x06 holds the interference vector count, and the two draws that once named it and 0x07
-  // both name 0x07, which keeps every later draw of the seed.
+  // both name 0x07. Bytes 0x3A to 0x3F hold prior_base, and the draws that once named them
+  // name a reserved byte below, so every later draw of the seed is kept.
   function automatic longint unsigned reserved_offset(lup_rng rng);
     longint unsigned pick;
-    if (DescBytes == 128) return 64'h34 + rng.below(12);
+    if (DescBytes == 128) begin
+      pick = rng.below(12);
+      return 64'h34 + ((pick < 6) ? pick : pick - 6);
+    end
     pick = rng.below(74);
     if (pick < 2) return 64'h07;
-    if (pick < 10) return 64'h38 + pick - 2;
+    if (pick < 4) return 64'h38 + pick - 2;
+    if (pick < 10) return 64'hc0 + pick - 4;
     return 64'hc0 + pick - 10;
   endfunction
 
