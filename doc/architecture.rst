@@ -90,7 +90,8 @@ Every descriptor is checked in the same number of cycles, whatever its fields
 hold. When its last beat arrives on ``desc_rsp`` in cycle c, the outcome takes
 effect in cycle c+39 in the 8-user builds and in cycle c+131 in the 16-layer
 build. ``SQ_HEAD`` holds the next index from that cycle on, and a descriptor
-that passed pulses ``job_start`` in it. The time is set by the LLR overlap
+that passed pulses ``job_start`` in it, unless it has soft input and first
+reads its prior header (Soft input). The time is set by the LLR overlap
 check, which compares one user pair per cycle (28 pairs with 8 users, 120 with
 16). A descriptor dropped by a stop during its check has no outcome. The check
 outlasts the five cycles within which the watchdog kills the jobs (interface
@@ -629,3 +630,65 @@ order).
    * - read port
      - D times the H bytes of a one-set job. With 13 sets at stride 5 that is
        104 KB of H per 7,900 cycles, less than the Y rate of a one-set carrier.
+
+Soft input
+----------
+
+Job engine
+~~~~~~~~~~
+
+A descriptor with soft input is checked exactly as any other, in the same
+number of cycles. Check 0x0E is made beside the H region check and with the
+same staging: the product S x G, then its product with U, each in a pipeline
+stage of its own, then the region end in 128-byte units split over two
+stages at bit 24, then the compare with 2^48. A descriptor that fails any
+check from 0x01 to 0x0E takes its slot in turn and completes with that code,
+and its header is never read.
+
+A descriptor that passes takes its slot, and ``SQ_HEAD`` advances, at the same
+cycle as for a job without soft input. The slot then waits for the header
+instead of starting. The job engine reads the 128 bytes at ``prior_base`` as
+one beat on the descriptor request path (``desc_req_header`` high with the
+request), and ``job_start`` pulses only after the header has passed check
+0x0F and the loadings are in ``job_ctx``. The order is therefore: descriptor
+beats, descriptor checks and ``SQ_HEAD``, header request, header beat, check
+0x0F and loadings, ``job_start``. The descriptor path carries one request at a
+time, so the next descriptor is fetched only after the header beat has been
+taken and checked. This keeps two jobs in flight as before, because the
+header read of one job overlaps the run of the job in the other slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event
+     - Timing or outcome
+   * - header beat in cycle h, header passes
+     - ``job_start`` in cycle h+12 in the 8-user builds and h+20 in the
+       16-layer build
+   * - header fails check 0x0F
+     - the job completes with status 0x01 and detail 0x0F and never starts
+   * - read error on the header beat
+     - the job completes with status 0x02 and detail 0, and the engine goes
+       on with the next descriptor
+   * - abort before ``job_start``
+     - the header read runs to its beat, and the job then completes with
+       status 0x04. ``SQ_HEAD`` stays past it
+   * - watchdog expiry before ``job_start``
+     - as for an abort, with status 0x05. The engine stays hung until the
+       header beat arrives
+   * - error response on a completion write
+     - the job is in flight and runs to completion
+
+The watchdog counts while the header request waits and while the header beat
+is outstanding, as for a descriptor fetch, and every accepted R beat restarts
+it. When a read error and a kill arrive in the same cycle, the read error is
+reported. A kill before the header check outcome takes precedence over a
+failing header.
+
+The loadings are made by one multiplier shared by the columns in turn, one
+column a cycle, because they are needed once a job. Each column takes three
+stages: the 32 x 16 product N0 x r[c], the rounding add of its low 24 bits,
+and the carry into its high 24 bits. A column at or above U takes N0. A job
+without soft input takes N0 in every column with no product, so its
+``job_ctx`` is that of release 1.3 apart from the new fields.
