@@ -507,6 +507,11 @@ module tb;
     desc_rsp_err   = 1'b0;
     desc_rsp_last  = 1'b0;
     rsp_header     = 1'b0;
+    // a reset drops every read still outstanding
+    if (!rst_n) begin
+      fetches.delete();
+      beat = 0;
+    end
     desc_req_ready = ($urandom_range(1, 100) <= ready_percent);
     if (desc_req_valid && desc_req_ready) begin
       automatic longint unsigned a = 64'(desc_req_addr);
@@ -1926,6 +1931,34 @@ module tb;
     wait_status(StBusy, 0);
   endtask
 
+  // reset while a header read is outstanding, then a soft-input and a plain job
+  task automatic test_soft_reset();
+    desc_t d;
+    wr(RegCtrl, 32'h1);
+    d = soft_desc(some_users());
+    header_delay[d.prior_base] = 400;
+    submit(d, plain(30), 1'b0);
+    while (!header_reads.exists(d.prior_base)) @(negedge clk);
+    repeat (20) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    cpl_writes.delete();
+    submitted = 0;
+    sequence_number = 0;
+    sq_tail_model = 0;
+    cq_tail_model = 0;
+    cq_head_written = 0;
+    for (logic [11:0] a = RegCtrl; a <= RegLastCookieHi; a += 4) check_reg(a, 0);
+    init_rings();
+    wr(RegCtrl, 32'h1);
+    submit(soft_desc(some_users()), plain(60));
+    submit(spread(random_desc(take_cookie()), some_users()), plain(60));
+    wait_completions(2);
+    wait_status(StBusy, 0);
+    expect_eq("header reads of the job cut by the reset", header_reads[d.prior_base], 1);
+  endtask
+
   // a build without soft input takes the option bit as reserved
   task automatic test_soft_rejected();
     desc_t d;
@@ -2020,6 +2053,7 @@ module tb;
       test_soft_loadings();
       test_soft_mixed();
       test_soft_stops();
+      test_soft_reset();
       if (soft_starts == 0) fail("no soft-input job started");
       $display("soft-input jobs: %0d started, each %0d to %0d cycles after its header beat",
                soft_starts, soft_start_min, soft_start_max);
