@@ -1993,8 +1993,8 @@ l16_reset_write_bursts.args := +test=reset_write_bursts
 l16_reset_write_bursts.random :=
 
 # soft input at the top level in every build: checks 0x0C, 0x0E and 0x0F, the header read and a
-# header read error, and one small job, each as BUILD.SOFT gives. The descriptor checks join
-# the list once the block reports check 0x0E.
+# header read error, and one small job, each as BUILD.SOFT gives
+TESTS += top_soft_desc_checks fr1_soft_desc_checks l16_soft_desc_checks
 TESTS += top_soft_small fr1_soft_small l16_soft_small
 top_soft_desc_checks.f := dv/tb/tb_fr2.f
 top_soft_desc_checks.top := tb
