@@ -139,6 +139,40 @@ S and its reserved bits add no set, as in the descriptor check. A test can
 keep a shared beam's users apart by their own Doppler shifts, so that their
 channels are equal at data symbol 0 alone.
 
+Priors
+~~~~~~
+
+For a job with soft input the plant draws the prior of every bit of the
+slot from the consistent Gaussian model at a stated mutual information
+``I_A`` per bit. A prior in nats is ``(1 - 2b) sigma^2 / 2 + sigma g``, with
+``b`` the transmitted bit and ``g`` a standard Gaussian draw, and is written
+as the byte ``clamp(floor(4 L + 0.5), -128, 127)`` in units of 1/4 nat.
+``sigma`` is the inverse of the J-function in its usual approximation::
+
+   J(sigma)    = (1 - 2^(-H1 sigma^(2 H2)))^H3
+   J^-1(I_A)   = (-log2(1 - I_A^(1 / H3)) / H1)^(1 / (2 H2))
+
+with ``H1`` = 0.3073, ``H2`` = 0.8935 and ``H3`` = 1.1064. ``I_A`` of 0 gives
+zero priors and ``I_A`` of 1 gives 127 for a 0 bit and -128 for a 1 bit,
+both without a draw.
+
+The priors draw from a generator of their own, the plant's generator seeded
+with the slot's seed XOR 0xa54f_f53a_5f1d_36f1, so a slot has the same
+channels, symbols, estimates and noise with or without soft input. Each
+Gaussian draw takes two uniform draws as the plant's ``gauss`` does
+(``sqrt(-2 ln u1) cos(2 pi u2)``), and the draws run over users, data
+symbols, subcarriers and bits in this order. The priors of a slot therefore
+depend on its seed, ``I_A`` and its bits alone, and ``dv/py/lup_priors.py``
+draws the same bytes from the seed and ``bits.txt``.
+
+The precision of user u is ``r[u] = clamp(floor(256 / v[u] + 0.5), 256,
+65535)``, and 65,535 when ``v[u]`` is zero. ``v[u]`` is the mean over the
+job's symbols and subcarriers of the variance of user u's unit-energy symbol
+given its prior bytes, in floating point, with each bit's sign ``1 - 2b``
+taken as independent with mean ``tanh(byte / 8)``. The priors and the header
+are written in the prior layout of the interface specification, Soft input,
+with ``r[u]`` = 0 for the user slots from U on.
+
 Plant files
 ~~~~~~~~~~~
 
