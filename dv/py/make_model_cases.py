@@ -787,6 +787,22 @@ def check_variable_point():
                      f"the specification gives ({int(re) >> e}, {int(im) >> e}, {e})")
 
 
+def check_soft_mapper(rng):
+    """Stops when lup_format's soft mapper departs from the mean and variance of the priors
+    in floating point by more than the error of its 12-bit tables allows."""
+    for q in MODULATIONS:
+        for trial in range(400):
+            span = 128 if trial % 2 else 20
+            prior = [int(v) for v in rng.integers(-span, span, q)]
+            xh_r, xh_i, e = fmt.soft_symbol(prior, q)
+            mean, variance = priors_mod.symbol_moments(np.array(prior), q)
+            error = max(abs(xh_r / 16384 - mean.real), abs(xh_i / 16384 - mean.imag),
+                        abs(e / 16384 - variance))
+            if error > 2.0**-11:
+                sys.exit(f"lup_format.soft_symbol({prior}, {q}) = ({xh_r}, {xh_i}, {e}), "
+                         f"{error:.2e} from the mean {mean:.5f} and variance {variance:.5f}")
+
+
 def main():
     global USERS
     here = os.path.dirname(os.path.abspath(__file__))
@@ -817,6 +833,7 @@ def main():
         elif USERS > 8:
             args.out = os.path.join(args.out, "l16")
     check_variable_point()
+    check_soft_mapper(np.random.default_rng(args.seed + 1))
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(args.seed)
     if args.cs:
