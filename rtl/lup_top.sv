@@ -65,6 +65,9 @@ module lup_top
   lane_beat_t feeder_lane;
   lane_beat_t fft_lane;
   ipu_out_t ipu_out;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ipu_soft_t ipu_soft;
+  /* verilator lint_on UNUSEDSIGNAL */
   eq_out_t eq_out;
   logic chunk_valid;
   logic chunk_ready;
@@ -275,6 +278,7 @@ module lup_top
     .w_free_o    (w_free),
     .half_ready_o(half_ready),
     .out_o       (ipu_out),
+    .soft_o      (ipu_soft),
     .busy_o      (ipu_busy)
   );
 

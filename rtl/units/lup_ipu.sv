@@ -11,6 +11,7 @@ module lup_ipu
   output logic        [ Bpus-1:0] w_free_o,
   output bpu_halves_t [ Bpus-1:0] half_ready_o,
   output ipu_out_t                out_o,
+  output ipu_soft_t               soft_o,
   output logic        [Slots-1:0] busy_o
 );
 
@@ -31,6 +32,7 @@ module lup_ipu
   localparam int unsigned ShortStride = 5;
   localparam int unsigned LongStride = 15;
   localparam logic [AntIdxWidth-1:0] LastRow = AntIdxWidth'(Antennas - 1);
+  localparam int unsigned Couplings = Users * (Users - 1);
 
   typedef logic [WeightWidth-1:0] weight_t;
   typedef logic [BpuIdxWidth-1:0] unit_idx_t;
@@ -68,6 +70,43 @@ module lup_ipu
     group_t      group;
     set_t        set;
   } half_t;
+
+  // soft-input terms of a half, without the unused diagonal of T
+  typedef struct packed {
+    t_entry_t [Couplings-1:0]             t;
+    logic [Users-1:0][NoiseTermWidth-1:0] n;
+  } soft_store_t;
+
+  function automatic int unsigned coupling(int unsigned user, int unsigned other);
+    return user * (Users - 1) + (other < user ? other : other - 1);
+  endfunction
+
+  function automatic soft_store_t soft_pack(soft_terms_t terms);
+    soft_store_t store;
+    for (int u = 0; u < Users; u++) begin
+      for (int j = 0; j < Users; j++) begin
+        if (j != u) begin
+          store.t[coupling(u, j)] = terms.t[u][j];
+        end
+      end
+    end
+    store.n = terms.n;
+    return store;
+  endfunction
+
+  function automatic soft_terms_t soft_unpack(soft_store_t store);
+    soft_terms_t terms;
+    terms = '0;
+    for (int u = 0; u < Users; u++) begin
+      for (int j = 0; j < Users; j++) begin
+        if (j != u) begin
+          terms.t[u][j] = store.t[coupling(u, j)];
+        end
+      end
+    end
+    terms.n = store.n;
+    return terms;
+  endfunction
 
   // Each lane blends a fixed pair of units with one of two fixed weights, so the weighting is a
   // product by a constant and the unit selection a choice between two constant indexes.
@@ -131,9 +170,37 @@ module lup_ipu
     return wanted;
   endfunction
 
+  // units and weight that the lane's blend applies, the left unit alone where the weight is zero
+  function automatic lane_interp_t [Lanes-1:0] lane_interp(logic stride15, logic pair,
+                                                           lane_mask_t lane_mask);
+    lane_interp_t [Lanes-1:0] interp;
+    frame_blend_t modes;
+    modes = lane_blend(stride15, lane_mask);
+    for (int l = 0; l < Lanes; l++) begin
+      interp[l] = '0;
+      if (lane_mask[l]) begin
+        interp[l].left  = stride15 ? long_lower(l, pair) : short_lower(l);
+        interp[l].right = interp[l].left;
+        case (modes[l])
+          BlendShort: begin
+            interp[l].right  = short_upper(l);
+            interp[l].weight = WeightShort[l%ShortStride];
+          end
+          BlendLong: begin
+            interp[l].right  = pair_second(pair);
+            interp[l].weight = WeightLong[l%LongStride];
+          end
+          default: ;
+        endcase
+      end
+    end
+    return interp;
+  endfunction
+
   // half state
   half_t [Bpus-1:0][Halves-1:0] half_q;
   user_terms_t [Bpus-1:0][Halves-1:0] half_terms_q;
+  soft_store_t [Bpus-1:0][Halves-1:0] half_soft_q;
   logic [Bpus-1:0] fill_half_q;
   logic [Bpus-1:0][AntIdxWidth-1:0] fill_row_q;
 
@@ -267,6 +334,7 @@ module lup_ipu
     for (int k = 0; k < Bpus; k++) begin
       if (bpu_i[k].terms_valid) begin
         half_terms_q[k][fill_half_q[k]] <= bpu_i[k].terms;
+        half_soft_q[k][fill_half_q[k]]  <= soft_pack(bpu_i[k].soft_terms);
       end
     end
   end
@@ -586,6 +654,70 @@ module lup_ipu
     end
   end
 
+  // soft-input view of each Y frame: the halves it read and every lane's blend, taken at its last
+  // sample and shown with its eof at the output
+  logic frame_pending_q;
+  logic [Bpus-1:0] frame_used_q;
+  logic [Bpus-1:0] frame_half_q;
+  lane_interp_t [Lanes-1:0] frame_interp_q;
+  logic soft_valid_q;
+  frame_tag_t soft_tag_q;
+  logic [Bpus-1:0] soft_used_q;
+  logic [Bpus-1:0] soft_half_q;
+  lane_interp_t [Lanes-1:0] soft_interp_q;
+  logic frame_end;
+  logic soft_end;
+
+  assign frame_end = y_frame && in_q.eof;
+  assign soft_end  = s3_q.valid && s3_q.eof && s3_q.tag.kind == FrameY;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_pending_q <= 1'b0;
+      soft_valid_q    <= 1'b0;
+      soft_used_q     <= '0;
+    end else begin
+      if (frame_end) begin
+        frame_pending_q <= 1'b1;
+      end else if (soft_end) begin
+        frame_pending_q <= 1'b0;
+      end
+      soft_valid_q <= soft_end;
+      if (soft_end) begin
+        soft_used_q <= frame_used_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (frame_end) begin
+      for (int k = 0; k < Bpus; k++) begin
+        frame_used_q[k] <= |match[k];
+        frame_half_q[k] <= match[k][1];
+      end
+      frame_interp_q <= lane_interp(in_q.tag.stride15, in_q.tag.pair, in_q.tag.lane_mask);
+    end
+    if (soft_end) begin
+      soft_tag_q    <= s3_q.tag;
+      soft_half_q   <= frame_half_q;
+      soft_interp_q <= frame_interp_q;
+    end
+  end
+
+  // A released half keeps its soft terms for at least the 64 rows of its next build, so they are
+  // read at the output without a copy.
+  always_comb begin
+    soft_o        = '0;
+    soft_o.valid  = soft_valid_q;
+    soft_o.tag    = soft_tag_q;
+    soft_o.interp = soft_interp_q;
+    for (int k = 0; k < Bpus; k++) begin
+      if (soft_used_q[k]) begin
+        soft_o.terms[k] = soft_unpack(half_soft_q[k][soft_half_q[k]]);
+      end
+    end
+  end
+
   assign out_o.valid    = out_ctl_q.valid;
   assign out_o.sof      = out_ctl_q.valid && out_ctl_q.sof;
   assign out_o.eof      = out_ctl_q.valid && out_ctl_q.eof;
@@ -635,6 +767,18 @@ module lup_ipu
       else $error("lup_ipu: half left in use other than by release");
     end
   end
+
+  for (genvar k = 0; k < Bpus; k++) begin : g_soft_check
+    soft_terms_held_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bpu_i[k].terms_valid && frame_pending_q && frame_used_q[k] |->
+      fill_half_q[k] != frame_half_q[k])
+    else $error("lup_ipu: unit %0d overwrote soft terms before the frame's soft output", k);
+  end
+
+  soft_with_eof_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) soft_o.valid == out_o.eof)
+  else $error("lup_ipu: soft output without the eof of a Y frame");
 
   frame_length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_q.valid && in_q.eof |-> row == LastRow)
