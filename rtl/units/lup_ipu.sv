@@ -339,8 +339,23 @@ module lup_ipu
     end
   end
 
+  // The slot status is registered and lags the halves by one cycle. A half is claimed only by a
+  // row of a unit that shows the slot busy until its terms, so the slot never looks idle early.
+  logic [Slots-1:0] busy;
+  logic [Slots-1:0] busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= busy;
+    end
+  end
+
+  assign busy_o = busy_q;
+
   always_comb begin
-    busy_o = '0;
+    busy = '0;
     for (int k = 0; k < Bpus; k++) begin
       w_free_o[k] = half_q[k][0].state == HalfFree || half_q[k][1].state == HalfFree;
       for (int h = 0; h < Halves; h++) begin
@@ -350,7 +365,7 @@ module lup_ipu
         half_ready_o[k][h].group = half_q[k][h].group;
         half_ready_o[k][h].set = half_q[k][h].set;
         if (half_q[k][h].state != HalfFree) begin
-          busy_o[half_q[k][h].slot] = 1'b1;
+          busy[half_q[k][h].slot] = 1'b1;
         end
       end
     end
@@ -774,6 +789,13 @@ module lup_ipu
       bpu_i[k].terms_valid && frame_pending_q && frame_used_q[k] |->
       fill_half_q[k] != frame_half_q[k])
     else $error("lup_ipu: unit %0d overwrote soft terms before the frame's soft output", k);
+
+    for (genvar h = 0; h < Halves; h++) begin : g_busy_check
+      busy_after_half_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        half_q[k][h].state != HalfFree |=> busy_o[$past(half_q[k][h].slot)])
+      else $error("lup_ipu: slot of a held half of unit %0d not shown busy", k);
+    end
   end
 
   soft_with_eof_a :
