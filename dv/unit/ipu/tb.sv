@@ -38,6 +38,9 @@ module tb;
     int unsigned bsinr[Bpus][lup_dv_pkg::MaxUsers];
     user_vec_t w[Lanes][Antennas];
     lane_terms_t terms;
+    bit soft_input;
+    soft_terms_t soft_terms[Bpus];
+    lane_interp_t [Lanes-1:0] interp;
   endclass
 
   typedef struct {
@@ -52,6 +55,15 @@ module tb;
     lane_terms_t terms;
   } beat_t;
 
+  typedef struct {
+    longint                   due;
+    frame_tag_t               tag;
+    soft_terms_t [Bpus-1:0]   terms;
+    lane_interp_t [Lanes-1:0] interp;
+    bit                       stride15;
+    bit                       partial;
+  } soft_beat_t;
+
   `include "unit_bench.svh"
 
   logic [Slots-1:0] kill;
@@ -60,6 +72,7 @@ module tb;
   logic [Bpus-1:0] w_free;
   bpu_halves_t [Bpus-1:0] half_ready;
   ipu_out_t out;
+  ipu_soft_t soft_out;
   logic [Slots-1:0] busy;
 
   lup_ipu #(
@@ -73,6 +86,7 @@ module tb;
     .w_free_o    (w_free),
     .half_ready_o(half_ready),
     .out_o       (out),
+    .soft_o      (soft_out),
     .busy_o      (busy)
   );
 
@@ -80,6 +94,18 @@ module tb;
   segment_c unit_queue[Bpus][$];
   logic [Bpus-1:0] unit_writing;
   beat_t expected[$];
+  soft_beat_t soft_expected[$];
+  int unsigned soft_state;
+  int soft_checked;
+  int soft_frames;
+  int soft_switches;
+  int soft_stride5;
+  int soft_pairs[2];
+  int soft_partial;
+  int soft_after_kill;
+  bit soft_last;
+  bit [Bpus-1:0][1:0] half_killed;
+  bit [Bpus-1:0][1:0] half_after_kill;
   int tokens_checked;
   int beats_checked;
   int frames_sent;
@@ -132,8 +158,53 @@ module tb;
     return -1;
   endfunction
 
+  // The soft terms come from a generator of their own, so that the draws of the other stimulus
+  // stay those of the bench without them.
+  function automatic int unsigned soft_draw();
+    soft_state ^= soft_state << 13;
+    soft_state ^= soft_state >> 17;
+    soft_state ^= soft_state << 5;
+    return soft_state;
+  endfunction
+
+  function automatic soft_terms_t soft_random();
+    logic [32*(($bits(soft_terms_t)+31)/32)-1:0] bits;
+    for (int i = 0; i < $bits(bits); i += 32) bits[i+:32] = soft_draw();
+    return soft_terms_t'(bits[$bits(soft_terms_t)-1:0]);
+  endfunction
+
+  // the diagonal of T is not kept
+  function automatic soft_terms_t soft_view(soft_terms_t terms);
+    soft_terms_t view = terms;
+    for (int u = 0; u < Users; u++) view.t[u][u] = '0;
+    return view;
+  endfunction
+
+  // Each valid lane takes its left basepoint's unit, and the next basepoint's unit with the
+  // weight round(1024 n / S) when that basepoint is a valid lane. A basepoint lane and a lane
+  // past the last basepoint take the left unit alone.
+  function automatic lane_interp_t [Lanes-1:0] expected_interp(bit stride15, bit pair,
+                                                               int valid_lanes);
+    lane_interp_t [Lanes-1:0] interp = '0;
+    int stride = stride15 ? 15 : 5;
+    for (int l = 0; l < valid_lanes; l++) begin
+      int lane_a = stride * (l / stride);
+      int lane_b = lane_a + stride;
+      int unit_a = stride15 ? pair_unit(pair, lane_a != 0) : lane_a / UnitLaneStep;
+      int unit_b = stride15 ? pair_unit(pair, 1'b1) : lane_b / UnitLaneStep;
+      interp[l].left  = BpuIdxWidth'(unit_a);
+      interp[l].right = BpuIdxWidth'(unit_a);
+      if (l != lane_a && lane_b < valid_lanes) begin
+        interp[l].right  = BpuIdxWidth'(unit_b);
+        interp[l].weight = InterpWeightWidth'(model.interp_weight(l - lane_a, stride));
+      end
+    end
+    return interp;
+  endfunction
+
   function automatic segment_c make_segment(int slot, int group, int set, bit stride15, bit pair,
-                                            int valid_lanes, int symbols, int users, int columns);
+                                            int valid_lanes, int symbols, int users, int columns,
+                                            bit soft_input);
     segment_c g = new();
     int stride;
     shortint mwr[Bpus][lup_dv_pkg::Antennas][lup_dv_pkg::MaxUsers];
@@ -149,6 +220,7 @@ module tb;
     g.symbols = symbols;
     g.users = users;
     g.columns = columns;
+    g.soft_input = soft_input;
     stride = g.stride15 ? 15 : 5;
     if (g.stride15) begin
       g.unit_mask = '0;
@@ -209,6 +281,12 @@ module tb;
         end
       end
     end
+
+    // soft terms with a nonzero diagonal, which the halves drop; zeros for a plain job
+    for (int k = 0; k < Bpus; k++) begin
+      g.soft_terms[k] = (soft_input && g.unit_mask[k]) ? soft_random() : '0;
+    end
+    g.interp = expected_interp(g.stride15, g.pair, valid_lanes);
     return g;
   endfunction
 
@@ -246,6 +324,7 @@ module tb;
         end
         bpu[k].row_valid   <= 1'b0;
         bpu[k].terms_valid <= 1'b1;
+        bpu[k].soft_terms  <= g.soft_terms[k];
         for (int u = 0; u < Users; u++) begin
           bpu[k].terms[u].inv_bias <= TermWidth'(g.binv[k][u]);
           bpu[k].terms[u].sinr <= SinrWidth'(g.bsinr[k][u]);
@@ -294,6 +373,7 @@ module tb;
     tag.lane_mask = g.lane_mask;
     tag.last = last;
     tag.stride15 = g.stride15;
+    tag.soft_input = g.soft_input;
     // the idle beat after the frame reuses the data assignments, and the task has one call
     // site, because Verilator commits the nonblocking assignments of one time step in statement
     // order, and a separate clear would drop the first beat of a frame that follows at once
@@ -321,6 +401,18 @@ module tb;
         for (int l = 0; l < Lanes; l++) e.w[l] = g.w[l][b];
         e.terms = g.terms;
         expected.push_back(e);
+      end
+      if (beat && kind == FrameY && b == Antennas - 1) begin
+        soft_beat_t f;
+        f.due = cycle + 1 + IpuLatency;
+        f.tag = tag;
+        for (int k = 0; k < Bpus; k++) begin
+          f.terms[k] = g.unit_mask[k] ? soft_view(g.soft_terms[k]) : '0;
+        end
+        f.interp   = g.interp;
+        f.stride15 = g.stride15;
+        f.partial  = g.lane_mask != '1;
+        soft_expected.push_back(f);
       end
       if (beat) @(posedge clk);
     end
@@ -390,7 +482,7 @@ module tb;
       int valid_lanes = n == groups - 1 ? last_lanes : Lanes;
       for (int d = 0; d < sets; d++) begin
         segment_c g = make_segment(
-            slot, n, d, stride15, next_pair, valid_lanes, symbols, users, columns
+            slot, n, d, stride15, next_pair, valid_lanes, symbols, users, columns, job_idx % 2 == 1
         );
         if (stride15) next_pair = !next_pair;
         list.push_back(g);
@@ -466,6 +558,7 @@ module tb;
   initial begin
     start_bench();
     model = new(1'b0);
+    soft_state = 32'h9e37_79b9 ^ seed;
     kill = '0;
     lane = '0;
     next_pair = 1'b0;
@@ -540,7 +633,62 @@ module tb;
         end
       end
     end
+    // The soft checks share this process, because a process of their own changes the order in
+    // which the writers wake at an edge, and with it the stimulus of every seed.
+    if (rst_n) begin
+      track_kills();
+      check_soft();
+    end
   end
+
+  // halves whose build followed one dropped for a kill
+  task automatic track_kills();
+    for (int k = 0; k < Bpus; k++) begin
+      if (bpu[k].terms_valid) begin
+        half_after_kill[k][u_dut.fill_half_q[k]] = half_killed[k][u_dut.fill_half_q[k]];
+        half_killed[k][u_dut.fill_half_q[k]] = kill[bpu[k].slot];
+      end
+    end
+  endtask
+
+  // soft output: one pulse at the eof of every Y frame, with its halves and lane blends
+  task automatic check_soft();
+    bit due = soft_expected.size() != 0 && soft_expected[0].due == cycle;
+    soft_beat_t f;
+    if (soft_out.valid !== due) begin
+      $error("cycle %0d: soft output valid %b, expected %b", cycle, soft_out.valid, due);
+      errors++;
+    end
+    if (!due) return;
+    f = soft_expected.pop_front();
+    if (soft_out.tag !== f.tag) begin
+      $error("cycle %0d: soft output tag %h, expected %h", cycle, soft_out.tag, f.tag);
+      errors++;
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      if (soft_out.interp[l] !== f.interp[l]) begin
+        $error(
+            "cycle %0d lane %0d: units %0d and %0d with weight %0d, expected %0d and %0d with %0d",
+            cycle, l, soft_out.interp[l].left, soft_out.interp[l].right, soft_out.interp[l].weight,
+            f.interp[l].left, f.interp[l].right, f.interp[l].weight);
+        errors++;
+      end
+    end
+    for (int k = 0; k < Bpus; k++) begin
+      if (soft_out.terms[k] !== f.terms[k]) begin
+        $error("cycle %0d: soft terms of unit %0d differ", cycle, k);
+        errors++;
+      end
+      if (f.terms[k] != '0 && half_after_kill[k][u_dut.soft_half_q[k]]) soft_after_kill++;
+    end
+    soft_checked++;
+    soft_frames += f.tag.soft_input;
+    if (soft_checked > 1 && f.tag.soft_input != soft_last) soft_switches++;
+    soft_last = f.tag.soft_input;
+    if (f.tag.soft_input && !f.stride15) soft_stride5++;
+    if (f.tag.soft_input && f.stride15) soft_pairs[f.tag.pair]++;
+    if (f.tag.soft_input && f.partial) soft_partial++;
+  endtask
 
   // end of test
   initial begin
@@ -561,6 +709,16 @@ module tb;
     shared_group_halves = 0;
     fewer_users = 0;
     interference_groups = 0;
+    soft_checked = 0;
+    soft_frames = 0;
+    soft_switches = 0;
+    soft_stride5 = 0;
+    soft_pairs = '{0, 0};
+    soft_partial = 0;
+    soft_after_kill = 0;
+    soft_last = 1'b0;
+    half_killed = '0;
+    half_after_kill = '0;
     wait (rst_n === 1'b1);
     while (cycle < TimeoutCycles && tokens_checked < NumJobs) @(posedge clk);
     repeat (20) @(posedge clk);
@@ -598,6 +756,16 @@ module tb;
         set_releases, shared_group_halves, killed_late_jobs);
     if (Cfg.matrix_port) $display("%0d jobs with fewer than %0d users", fewer_users, Users);
     $display("%0d jobs with interference columns", interference_groups);
+    if (soft_checked != frames_sent || soft_expected.size() != 0 || soft_frames == 0 ||
+        soft_switches == 0 || soft_stride5 == 0 || soft_pairs[0] == 0 || soft_pairs[1] == 0 ||
+        soft_partial == 0 || soft_after_kill == 0) begin
+      $error("soft output missed a case or a frame");
+      errors++;
+    end
+    $display(
+        "soft output: %0d of %0d Y frames checked, %0d with soft input, %0d changes of the option; soft frames at stride 5 %0d, pair {0, 3} %0d, pair {1, 2} %0d, partial %0d, from a half refilled after a kill %0d",
+        soft_checked, frames_sent, soft_frames, soft_switches, soft_stride5, soft_pairs[0],
+        soft_pairs[1], soft_partial, soft_after_kill);
     finish_test();
   end
 
