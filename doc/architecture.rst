@@ -369,8 +369,8 @@ claims the half. The half of group-segment (g, d) is IN USE from the
 group-segment's first Y frame and returns to FREE after its frame with
 ``last`` set has been read, when the end-of-job token of its slot passes, or
 at once when it turns READY while its slot is killed. ``half_ready`` shows
-both halves of each unit, and ``ipu_busy[slot]`` is high while any half is
-tagged with the slot and is not FREE.
+both halves of each unit. ``ipu_busy[slot]`` is registered. It is high in the
+cycle after any half is tagged with the slot and is not FREE.
 
 For each Y frame the interpolator reads the W rows in arrival order, in step
 with the samples, and outputs per cycle the samples of all lanes and each
@@ -685,3 +685,51 @@ The tag of every frame carries the job's option (``soft_input``), so jobs
 with and without soft input follow each other back to back. The
 configuration field ``has_soft_input`` enables the option in a build and
 sets ``BUILD.SOFT``.
+
+Interpolator
+~~~~~~~~~~~~
+
+Each half keeps the soft-input terms of its basepoint beside its W rows and
+terms, in flops, written with ``terms_valid``. Only the entries that exist
+are kept: ``T[u][j]`` for every pair of user slots ``u != j`` and ``n[u]`` for
+every user slot. The diagonal of ``T`` is not stored. Every build writes them,
+so a plain job's half holds what its unit sent with the terms.
+
+``soft_o`` is valid for one cycle, together with the ``eof`` of every Y frame
+on ``out``, with or without soft input. It is low for H frames and end-of-job
+tokens.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - ``tag``
+     - the frame's tag, ``soft_input`` included
+   * - ``terms[k]``
+     - the soft-input terms of the half of unit k that the frame read, with
+       a zero diagonal. Zero for a unit that the frame does not use
+   * - ``interp[l]``
+     - ``left`` and ``right`` unit and ``weight`` c of lane l
+
+The lane's units and weight are exactly those that its W row and terms take
+(number format specification, Interpolation). A lane between two valid
+basepoint lanes names the unit of the basepoint at or below it as ``left``,
+the unit of the next one as ``right``, and its weight ``c = round(1024 n / S)``.
+A basepoint lane and a valid lane past the last basepoint of a partial group
+name that basepoint's unit as both ``left`` and ``right`` with ``c = 0``. At
+stride 15 the lanes 0 to 14 take the pair's first unit as ``left`` and lane 15
+takes the second. Lanes outside the lane mask carry zeros and must be ignored.
+
+The halves are read at the output, four cycles after the frame's last sample
+has released them. Their soft-input terms are still held then, because a new
+build writes its terms only after its 64 rows. An assertion and the formal
+proofs of the halves check that no terms are written into a half between a
+frame's last sample and its ``soft_o``.
+
+``ipu_busy`` is registered and follows the halves one cycle late. It rises
+late only after the first row of a build has claimed a half, and the unit
+that sends that row shows the slot in ``bpu_busy`` until its terms, at least
+64 cycles later. It falls late, which can only keep a slot one cycle longer.
+The job engine frees a slot only when both are low, so a slot is never freed
+while a half holds its data.

@@ -505,7 +505,11 @@ listed under 16-layer build.
        and a partial last group is served by the pair {1, 2}. Halves are
        released by the last Y frame of their group-segment, by the
        end-of-job token, at once when a killed job's matrix turns READY, and
-       by the token after a kill in the middle of a job
+       by the token after a kill in the middle of a job. Every Y frame's
+       ``soft_o`` is checked at its ``eof`` against the soft-input terms
+       given to its halves and the bench's own lane blends, with jobs with
+       and without soft input in turn, at both strides and pairs, in partial
+       groups and from halves refilled after a killed job's matrix
      - passing
    * - ``eq_1``, ``eq_2``, ``llr_1``
      - equalizer outputs and LLR chunks against the model, with interference
@@ -731,7 +735,8 @@ the bench computes from the addresses and data it staged.
    * - ``ipu_l16``, ``eq_l16``
      - interpolated W rows, terms and equalizer outputs of 16 users and
        fewer against the model, strides 5 and 15, partial groups, and in
-       ``ipu_l16`` the channel-set and unit-pair cases of ``ipu_1``
+       ``ipu_l16`` the channel-set, unit-pair and ``soft_o`` cases of
+       ``ipu_1``
      - passing
    * - ``llr_l16``, ``llr_l16_2``
      - chunks of 16 users at mixed orders against the model at two LLRs per
