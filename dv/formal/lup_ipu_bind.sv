@@ -37,5 +37,8 @@ bind lup_ipu lup_ipu_props u_props (
     g_unit[1].g_half[0].addr,
     g_unit[0].g_half[1].addr,
     g_unit[0].g_half[0].addr
-  })
+  }),
+  .frame_pending_q(frame_pending_q),
+  .frame_used_q(frame_used_q),
+  .frame_half_q(frame_half_q)
 );

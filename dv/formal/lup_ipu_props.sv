@@ -16,7 +16,10 @@ module lup_ipu_props
   input logic       [ Bpus-1:0]                       fill_half_q,
   input logic       [ Bpus-1:0][1:0]                  ram_req,
   input logic       [ Bpus-1:0][1:0]                  ram_we,
-  input logic       [ Bpus-1:0][1:0][AntIdxWidth-1:0] ram_addr
+  input logic       [ Bpus-1:0][1:0][AntIdxWidth-1:0] ram_addr,
+  input logic                                         frame_pending_q,
+  input logic       [ Bpus-1:0]                       frame_used_q,
+  input logic       [ Bpus-1:0]                       frame_half_q
 );
 
   localparam int unsigned Halves = 2;
@@ -47,6 +50,10 @@ module lup_ipu_props
   logic [Bpus-1:0][Halves-1:0] killed_q;
   logic [Bpus-1:0] row_q;
   logic [Bpus-1:0] terms_q;
+
+  // halves that the last sample of a Y frame read, for its soft output
+  logic frame_end_q;
+  logic [Bpus-1:0][Halves-1:0] owned_end_q;
 
   // rows of the build so far
   logic [Bpus-1:0] building_q;
@@ -90,6 +97,8 @@ module lup_ipu_props
       killed_q      <= '0;
       row_q         <= '0;
       terms_q       <= '0;
+      frame_end_q   <= 1'b0;
+      owned_end_q   <= '0;
     end else begin
       state_q <= state;
       tag_q   <= tag;
@@ -102,6 +111,11 @@ module lup_ipu_props
           segment_end_q[k][h] <= frame_owns[k][h] && in_q.eof && in_q.tag.last;
           killed_q[k][h] <= kill_i[tag[k][h][TagBits-1-:SlotWidth]];
         end
+      end
+      frame_end_q <= y_frame && in_q.eof;
+      owned_end_q <= '0;
+      if (y_frame && in_q.eof) begin
+        owned_end_q <= frame_owns;
       end
     end
   end
@@ -153,6 +167,16 @@ module lup_ipu_props
           if (settled_q && state_q[k][h] == Free) begin
             assert (state[k][h] == Free || state[k][h] == Filling);
           end
+        end
+
+        // the soft output of a frame takes the halves read by its last sample, whose terms are
+        // not written again before that output
+        if (settled_q && frame_end_q) begin
+          assert (frame_used_q[k] == (owned_end_q[k] != '0));
+          assert (!frame_used_q[k] || frame_half_q[k] == owned_end_q[k][1]);
+        end
+        if (frame_pending_q && frame_used_q[k] && bpu_i[k].terms_valid) begin
+          assert (fill_half_q[k] != frame_half_q[k]);
         end
       end
     end
@@ -302,6 +326,17 @@ module lup_ipu_props
         settled_q && state_q[k][h] == Free |-> state[k][h] == Free || state[k][h] == Filling);
       // verilog_format: on
     end
+
+    // verilog_format: off
+    soft_halves_read_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      settled_q && frame_end_q |->
+      frame_used_q[k] == (owned_end_q[k] != '0) &&
+      (!frame_used_q[k] || frame_half_q[k] == owned_end_q[k][1]));
+
+    soft_terms_kept_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      frame_pending_q && frame_used_q[k] && bpu_i[k].terms_valid |->
+      fill_half_q[k] != frame_half_q[k]);
+    // verilog_format: on
   end
 `endif
 
