@@ -9,6 +9,7 @@ module lup_ipu_l16
   output logic        [ Bpus-1:0] w_free_o,
   output bpu_halves_t [ Bpus-1:0] half_ready_o,
   output ipu_out_t                out_o,
+  output ipu_soft_t               soft_o,
   output logic        [Slots-1:0] busy_o
 );
 
@@ -23,6 +24,7 @@ module lup_ipu_l16
     .w_free_o    (w_free_o),
     .half_ready_o(half_ready_o),
     .out_o       (out_o),
+    .soft_o      (soft_o),
     .busy_o      (busy_o)
   );
 
