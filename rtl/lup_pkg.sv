@@ -168,6 +168,11 @@ package lup_pkg;
   // prior bytes of a lane in each cycle of a Y frame
   localparam int unsigned PriorBytesPerCycle = Users > 8 ? 2 : 1;
 
+  // prior region layout and the prior beat's delay behind the lane feeder. The
+  // delay repeats the latency of lup_fft.
+  localparam int unsigned PriorHeaderBytes = 128;
+  localparam int unsigned FftLatency = 1 + (Antennas - 1) + 6 * 4 + 1;
+
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [GroupWidth-1:0] group_t;

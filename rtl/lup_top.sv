@@ -162,6 +162,7 @@ module lup_top
     .desc_req_valid_i (desc_req_valid),
     .desc_req_ready_o (desc_req_ready),
     .desc_req_addr_i  (desc_req_addr),
+    .desc_req_header_i(1'b0),
     .desc_rsp_valid_o (desc_rsp_valid),
     .desc_rsp_data_o  (desc_rsp_data),
     .desc_rsp_err_o   (desc_rsp_err),
@@ -217,6 +218,7 @@ module lup_top
     .llr_credit_i      (llr_credit_entries),
     .lane_o            (feeder_lane),
     .mx_o              (mx),
+    .prior_o           (),
     .busy_o            (feeder_busy),
     .act_o             (act_frame)
   );

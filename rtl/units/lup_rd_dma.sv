@@ -12,6 +12,7 @@ module lup_rd_dma
   input  logic                              desc_req_valid_i,
   output logic                              desc_req_ready_o,
   input  addr_t                             desc_req_addr_i,
+  input  logic                              desc_req_header_i,
   output logic                              desc_rsp_valid_o,
   output logic           [ RdDataWidth-1:0] desc_rsp_data_o,
   output logic                              desc_rsp_err_o,
@@ -65,6 +66,8 @@ module lup_rd_dma
     logic [SymWidth-1:0]     index;
     addr_t                   addr;
     logic [BeatsWidth-1:0]   beats;
+    addr_t                   prior_addr;
+    logic [BeatsWidth-1:0]   prior_beats;
     logic [StgAddrWidth-1:0] base;
   } walk_seg_t;
 
@@ -183,22 +186,24 @@ module lup_rd_dma
     .SeqWidth  (SeqWidth),
     .LenWidth  (LenWidth)
   ) u_split (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .kill_i       (kill_q),
-    .in_valid_i   (split_in_valid),
-    .in_ready_o   (split_in_ready),
-    .in_i         (split_in),
-    .pass_i       (split_eoj),
-    .seg_o        (split_seg),
-    .burst_valid_o(burst_valid),
-    .burst_ready_i(burst_ready),
-    .burst_addr_o (burst_addr),
-    .burst_len_o  (burst_len),
-    .burst_slot_o (burst_slot),
-    .burst_stg_o  (burst_stg),
-    .order_valid_o(order_in_valid),
-    .order_o      (order_entry)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .kill_i         (kill_q),
+    .in_valid_i     (split_in_valid),
+    .in_ready_o     (split_in_ready),
+    .in_i           (split_in),
+    .in_tail_addr_i (split_in.prior_addr),
+    .in_tail_beats_i(split_in.prior_beats),
+    .pass_i         (split_eoj),
+    .seg_o          (split_seg),
+    .burst_valid_o  (burst_valid),
+    .burst_ready_i  (burst_ready),
+    .burst_addr_o   (burst_addr),
+    .burst_len_o    (burst_len),
+    .burst_slot_o   (burst_slot),
+    .burst_stg_o    (burst_stg),
+    .order_valid_o  (order_in_valid),
+    .order_o        (order_entry)
   );
 
   always_comb begin
@@ -230,6 +235,10 @@ module lup_rd_dma
   burst_t ar_in;
   logic ar_valid;
   burst_t ar_burst;
+  logic [LenWidth-1:0] desc_len;
+
+  // a prior header is one beat in every build
+  assign desc_len = desc_req_header_i ? '0 : LenWidth'(DescBeats - 1);
 
   assign desc_req_ready_o = track_in_ready && ar_in_ready;
   assign burst_ready = track_in_ready && ar_in_ready && !desc_req_valid_i && !h_burst_valid;
@@ -240,10 +249,10 @@ module lup_rd_dma
   always_comb begin
     if (desc_req_valid_i) begin
       ar_in.addr = desc_req_addr_i;
-      ar_in.len = LenWidth'(DescBeats - 1);
+      ar_in.len = desc_len;
       track_in.desc = 1'b1;
       track_in.slot = '0;
-      track_in.len = LenWidth'(DescBeats - 1);
+      track_in.len = desc_len;
       track_in.stg = '0;
     end else if (h_burst_valid) begin
       ar_in.addr = h_burst_addr;
@@ -559,14 +568,15 @@ module lup_rd_dma
   desc_req_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       desc_req_valid_i && !desc_req_ready_o |=> desc_req_valid_i && $stable(
-      desc_req_addr_i
+      {desc_req_addr_i, desc_req_header_i}
   ))
   else $error("descriptor request changed before its handshake");
 
   desc_req_aligned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      desc_req_valid_i |-> desc_req_addr_i[DescShift-1:0] == '0)
-  else $error("unaligned descriptor address");
+      desc_req_valid_i |-> desc_req_header_i ? desc_req_addr_i[BeatShift-1:0] == '0
+                                             : desc_req_addr_i[DescShift-1:0] == '0)
+  else $error("unaligned descriptor or header address");
 
   // segments leave in ring order
   logic seg_seen_q;

@@ -114,22 +114,24 @@ module lup_rd_dma_hstream
     .SeqWidth  (SeqWidth),
     .LenWidth  (LenWidth)
   ) u_split (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .kill_i       (kill_i),
-    .in_valid_i   (split_in_valid),
-    .in_ready_o   (split_in_ready),
-    .in_i         (split_in),
-    .pass_i       (1'b0),
-    .seg_o        (split_seg),
-    .burst_valid_o(burst_valid_o),
-    .burst_ready_i(burst_ready_i),
-    .burst_addr_o (burst_addr_o),
-    .burst_len_o  (burst_len_o),
-    .burst_slot_o (burst_slot_o),
-    .burst_stg_o  (burst_stg_o),
-    .order_valid_o(order_in_valid),
-    .order_o      (order_in)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .kill_i         (kill_i),
+    .in_valid_i     (split_in_valid),
+    .in_ready_o     (split_in_ready),
+    .in_i           (split_in),
+    .in_tail_addr_i (addr_t'(0)),
+    .in_tail_beats_i(SegBeatsWidth'(0)),
+    .pass_i         (1'b0),
+    .seg_o          (split_seg),
+    .burst_valid_o  (burst_valid_o),
+    .burst_ready_i  (burst_ready_i),
+    .burst_addr_o   (burst_addr_o),
+    .burst_len_o    (burst_len_o),
+    .burst_slot_o   (burst_slot_o),
+    .burst_stg_o    (burst_stg_o),
+    .order_valid_o  (order_in_valid),
+    .order_o        (order_in)
   );
 
   // every H segment reads its beats, so the held segment is not looked at here

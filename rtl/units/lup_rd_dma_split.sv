@@ -7,22 +7,24 @@ module lup_rd_dma_split
   parameter int unsigned SeqWidth   = StgWidth + 2,
   parameter int unsigned LenWidth   = 4
 ) (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  logic      [   Slots-1:0] kill_i,
-  input  logic                     in_valid_i,
-  output logic                     in_ready_o,
-  input  walk_seg_t                in_i,
-  input  logic                     pass_i,
-  output walk_seg_t                seg_o,
-  output logic                     burst_valid_o,
-  input  logic                     burst_ready_i,
-  output addr_t                    burst_addr_o,
-  output logic      [LenWidth-1:0] burst_len_o,
-  output slot_t                    burst_slot_o,
-  output logic      [StgWidth-1:0] burst_stg_o,
-  output logic                     order_valid_o,
-  output order_t                   order_o
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  logic      [        Slots-1:0] kill_i,
+  input  logic                          in_valid_i,
+  output logic                          in_ready_o,
+  input  walk_seg_t                     in_i,
+  input  addr_t                         in_tail_addr_i,
+  input  logic      [SegBeatsWidth-1:0] in_tail_beats_i,
+  input  logic                          pass_i,
+  output walk_seg_t                     seg_o,
+  output logic                          burst_valid_o,
+  input  logic                          burst_ready_i,
+  output addr_t                         burst_addr_o,
+  output logic      [     LenWidth-1:0] burst_len_o,
+  output slot_t                         burst_slot_o,
+  output logic      [     StgWidth-1:0] burst_stg_o,
+  output logic                          order_valid_o,
+  output order_t                        order_o
 );
 
   localparam int unsigned BeatShift = $clog2(RdDataWidth / 8);
@@ -36,6 +38,12 @@ module lup_rd_dma_split
   logic [BeatsWidth-1:0] rem_q;
   logic [StgWidth-1:0] stg_q;
   logic [SeqWidth-1:0] tx_seq_q;
+
+  // a second part read into the words after the first, from an address of its own
+  addr_t tail_addr_q;
+  logic [BeatsWidth-1:0] tail_beats_q;
+  logic part_last;
+  logic tail_next;
 
   logic [BeatsWidth-1:0] page_beats;
   logic [BeatsWidth-1:0] burst_beats;
@@ -58,7 +66,9 @@ module lup_rd_dma_split
   assign kill = active_q && !pass_i && kill_i[seg_q.slot];
   assign burst_valid_o = active_q && !pass_i && !kill_i[seg_q.slot];
   assign burst_go = burst_valid_o && burst_ready_i;
-  assign burst_last = burst_beats == rem_q;
+  assign part_last = burst_beats == rem_q;
+  assign tail_next = tail_beats_q != '0;
+  assign burst_last = part_last && !tail_next;
   assign close = (active_q && pass_i) || kill || (burst_go && burst_last);
   assign in_ready_o = !active_q || close;
 
@@ -86,7 +96,10 @@ module lup_rd_dma_split
     if (!rst_ni) begin
       active_q <= 1'b0;
       tx_seq_q <= '0;
+      tail_beats_q <= '0;
     end else begin
+      if (in_ready_o && in_valid_i) tail_beats_q <= in_tail_beats_i;
+      else if (burst_go && part_last) tail_beats_q <= '0;
       if (in_ready_o) active_q <= in_valid_i;
       if (burst_go) tx_seq_q <= tx_seq_q + SeqWidth'(burst_beats);
     end
@@ -96,8 +109,13 @@ module lup_rd_dma_split
   always_ff @(posedge clk_i) begin
     if (in_ready_o && in_valid_i) begin
       seg_q <= in_i;
-      rem_q <= in_i.beats;
+      rem_q <= in_i.beats - in_tail_beats_i;
       stg_q <= in_i.base;
+      tail_addr_q <= in_tail_addr_i;
+    end else if (burst_go && part_last) begin
+      seg_q.addr <= tail_addr_q;
+      rem_q <= tail_beats_q;
+      stg_q <= stg_q + StgWidth'(burst_beats);
     end else if (burst_go) begin
       seg_q.addr <= seg_q.addr + (addr_t'(burst_beats) << BeatShift);
       rem_q <= rem_q - burst_beats;
@@ -133,6 +151,11 @@ module lup_rd_dma_split
       in_i
   ))
   else $error("walked segment changed before the splitter took it");
+
+  tail_inside_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && in_ready_o |-> in_tail_beats_i == '0 || in_tail_beats_i < in_i.beats)
+  else $error("second part as long as the whole segment");
 
   close_when_active_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_valid_o |-> active_q)

@@ -28,6 +28,7 @@ module lup_rd_dma_walk
   localparam int unsigned QuadWidth = 3;
   localparam int unsigned CreditWidth = StgAddrWidth + 1;
   localparam int unsigned SegCreditWidth = $clog2(SegCredits + 1);
+  localparam int unsigned PriorStrideWidth = GroupWidth + UserCntWidth;
 
   // the other slot is taken as the complement of the current one
   if (Slots != 2) begin : g_bad_slots
@@ -58,6 +59,16 @@ module lup_rd_dma_walk
   addr_t y_offset_q;
   addr_t y_offset_d;
 
+  // prior blocks of soft-input jobs, (g, 0) and (g, s)
+  addr_t prior_group_q;
+  addr_t prior_group_d;
+  addr_t prior_sym_q;
+  addr_t prior_sym_d;
+  addr_t prior_next_group;
+  addr_t prior_user_stride;
+  addr_t prior_sym_stride;
+  logic [Slots-1:0][PriorStrideWidth-1:0] blocks_per_sym_q;
+
   logic [CreditWidth-1:0] stg_credit;
   logic [StgAddrWidth-1:0] stg_wptr;
   logic [SegCreditWidth-1:0] seg_credit;
@@ -67,6 +78,7 @@ module lup_rd_dma_walk
   logic [QuadWidth-1:0] cand_mask;
   logic [QuadWidth-1:0] cand_quads;
   logic [BeatsWidth-1:0] cand_beats;
+  logic [BeatsWidth-1:0] cand_prior_beats;
   addr_t cand_addr;
   logic cand_emits;
   logic fire;
@@ -78,6 +90,7 @@ module lup_rd_dma_walk
   logic cur_last_sym;
   logic next_set_start;
   logic [15:0] cur_starts;
+  logic cur_soft;
 
   assign other_slot = ~cur_slot_q;
   assign cur_groups = job_ctx_i[cur_slot_q].groups;
@@ -87,6 +100,21 @@ module lup_rd_dma_walk
   assign cur_last_sym = sym_q == cur_nsym - SymWidth'(1);
   assign cur_starts = 16'(job_ctx_i[cur_slot_q].set_starts);
   assign next_set_start = cur_starts[sym_q+SymWidth'(1)];
+  assign cur_soft = job_ctx_i[cur_slot_q].soft_input;
+
+  // prior strides of a job: the word count G * U of a symbol is formed at its start
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < Slots; s++) begin
+      if (job_start_i.valid && job_start_i.slot == slot_t'(s)) begin
+        blocks_per_sym_q[s] <= PriorStrideWidth'(job_ctx_i[s].groups) *
+                               PriorStrideWidth'(job_ctx_i[s].users);
+      end
+    end
+  end
+
+  assign prior_user_stride = addr_t'(job_ctx_i[cur_slot_q].users) << BeatShift;
+  assign prior_sym_stride = addr_t'(blocks_per_sym_q[cur_slot_q]) << BeatShift;
+  assign prior_next_group = prior_group_q + prior_user_stride;
 
   assign cand_kind = (state_q == WalkEnd) ? SegEoj : SegY;
   assign cand_emits = state_q inside {WalkData, WalkEnd};
@@ -106,8 +134,13 @@ module lup_rd_dma_walk
       else cand_quads = QuadWidth'(1);
     end
 
+    cand_prior_beats = '0;
+    if (cand_kind == SegY && cur_soft) begin
+      cand_prior_beats = BeatsWidth'(job_ctx_i[cur_slot_q].users);
+    end
+
     if (cand_kind == SegY) begin
-      cand_beats = BeatsWidth'(cand_quads) << QuadShift;
+      cand_beats = (BeatsWidth'(cand_quads) << QuadShift) + cand_prior_beats;
       cand_addr  = y_group_q + y_offset_q;
     end else begin
       cand_beats = '0;
@@ -137,6 +170,8 @@ module lup_rd_dma_walk
     out_o.index = sym_q;
     out_o.addr = cand_addr;
     out_o.beats = cand_beats;
+    out_o.prior_addr = prior_sym_q;
+    out_o.prior_beats = cand_prior_beats;
     out_o.base = stg_wptr;
   end
 
@@ -150,6 +185,8 @@ module lup_rd_dma_walk
     started_d = started_q;
     y_group_d = y_group_q;
     y_offset_d = y_offset_q;
+    prior_group_d = prior_group_q;
+    prior_sym_d = prior_sym_q;
 
     unique case (state_q)
       WalkIdle: begin
@@ -160,6 +197,8 @@ module lup_rd_dma_walk
           set_d = '0;
           y_group_d = job_ctx_i[cur_slot_d].y_base;
           y_offset_d = '0;
+          prior_group_d = job_ctx_i[cur_slot_d].prior_base + addr_t'(PriorHeaderBytes);
+          prior_sym_d = prior_group_d;
           state_d = kill_i[cur_slot_d] ? WalkEnd : WalkData;
         end
       end
@@ -175,13 +214,16 @@ module lup_rd_dma_walk
             if (cur_last_group) begin
               state_d = WalkEnd;
             end else begin
-              group_d   = group_q + GroupWidth'(1);
+              group_d = group_q + GroupWidth'(1);
               y_group_d = y_group_q + addr_t'(GroupStride);
+              prior_group_d = prior_next_group;
+              prior_sym_d = prior_next_group;
             end
           end else begin
             sym_d = sym_q + SymWidth'(1);
             if (next_set_start) set_d = set_q + SetWidth'(1);
-            y_offset_d = y_offset_q + cur_pitch;
+            y_offset_d  = y_offset_q + cur_pitch;
+            prior_sym_d = prior_sym_q + prior_sym_stride;
           end
         end
       end
@@ -221,8 +263,10 @@ module lup_rd_dma_walk
 
   // address pointers are qualified by the walk state
   always_ff @(posedge clk_i) begin
-    y_group_q  <= y_group_d;
+    y_group_q <= y_group_d;
     y_offset_q <= y_offset_d;
+    prior_group_q <= prior_group_d;
+    prior_sym_q <= prior_sym_d;
   end
 
   // staging, segment and per-slot credit
@@ -277,8 +321,21 @@ module lup_rd_dma_walk
 
   seg_not_empty_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fire && cand_kind != SegEoj |-> cand_beats != '0 && cand_addr[BeatShift-1:0] == '0)
+      fire && cand_kind != SegEoj |-> cand_beats != '0 && cand_addr[BeatShift-1:0] == '0
+          && (cand_prior_beats == '0 || prior_sym_q[BeatShift-1:0] == '0))
   else $error("segment with no beats or an unaligned address");
+
+  // the prior block of group g and symbol s, by its definition
+  addr_t prior_expected;
+
+  assign prior_expected = job_ctx_i[cur_slot_q].prior_base + addr_t'(PriorHeaderBytes)
+      + ((addr_t'(sym_q) * addr_t'(job_ctx_i[cur_slot_q].groups) + addr_t'(group_q))
+         * addr_t'(job_ctx_i[cur_slot_q].users) << BeatShift);
+
+  prior_block_address_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fire && cand_kind == SegY && cur_soft |-> prior_sym_q == prior_expected)
+  else $error("prior block address differs from its layout");
 
   // the set of a Y segment counts the set starts up to its symbol
   logic [MaxSymbols-1:0] starts_so_far;

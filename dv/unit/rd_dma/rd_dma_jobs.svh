@@ -276,6 +276,7 @@
     rst_n = 1'b0;
     desc_req_valid = 1'b0;
     desc_req_addr = '0;
+    desc_req_header = 1'b0;
     job_ctx = '0;
     job_start = '0;
   endfunction

@@ -82,6 +82,7 @@
   logic desc_req_valid;
   logic desc_req_ready;
   addr_t desc_req_addr;
+  logic desc_req_header;
   logic desc_rsp_valid;
   logic [RdDataWidth-1:0] desc_rsp_data;
   logic desc_rsp_err;
@@ -103,6 +104,7 @@
     .desc_req_valid_i (desc_req_valid),
     .desc_req_ready_o (desc_req_ready),
     .desc_req_addr_i  (desc_req_addr),
+    .desc_req_header_i(desc_req_header),
     .desc_rsp_valid_o (desc_rsp_valid),
     .desc_rsp_data_o  (desc_rsp_data),
     .desc_rsp_err_o   (desc_rsp_err),
