@@ -23,3 +23,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lup_delay.sv" -match "*: 'rst_ni'
 // The soft-input terms of the 16-layer build are over 8,192 bits wide, and a
 // '0 that clears them is reported as a long replication.
 lint_off -rule WIDTHCONCAT -file "*rtl/*" -match "*Replication of more that*"
+
+// The lane feeder's prior beats have no consumer at the top level yet.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lup_top.sv" -match "*'prior_o'"

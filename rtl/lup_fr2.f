@@ -27,6 +27,7 @@ rtl/units/lup_lane_feeder_seq.sv
 rtl/units/lup_lane_feeder_hseq.sv
 rtl/units/lup_lane_feeder_staging.sv
 rtl/units/lup_lane_feeder_turn.sv
+rtl/units/lup_lane_feeder_prior.sv
 rtl/units/lup_lane_feeder.sv
 rtl/units/lup_fft_count.sv
 rtl/units/lup_fft_lane.sv

@@ -1,5 +1,6 @@
 rtl/lup_pkg.sv
 rtl/common/lup_fifo.sv
+rtl/common/lup_delay.sv
 rtl/common/lup_ram_sp.sv
 rtl/units/lup_lane_feeder_load.sv
 rtl/units/lup_lane_feeder_occupancy.sv
@@ -7,4 +8,5 @@ rtl/units/lup_lane_feeder_seq.sv
 rtl/units/lup_lane_feeder_hseq.sv
 rtl/units/lup_lane_feeder_staging.sv
 rtl/units/lup_lane_feeder_turn.sv
+rtl/units/lup_lane_feeder_prior.sv
 rtl/units/lup_lane_feeder.sv

@@ -28,6 +28,7 @@ module lup_lane_feeder
   input  logic           [UserCntWidth-1:0] llr_credit_i,
   output lane_beat_t                        lane_o,
   output mx_beat_t                          mx_o,
+  output prior_beat_t                       prior_o,
   output logic           [       Slots-1:0] busy_o,
   output logic                              act_o
 );
@@ -36,52 +37,63 @@ module lup_lane_feeder
   localparam int unsigned SegQueueDepth = 4;
 
   // load engine
-  logic                           load_start;
-  logic                           load_word;
-  frame_kind_e                    load_kind;
-  logic        [StgAddrWidth-1:0] load_base;
-  logic        [UserCntWidth-1:0] load_columns;
-  lane_mask_t                     load_mask;
-  logic                           load_busy;
-  logic                           load_done;
-  logic                           load_done_word;
+  logic                                        load_start;
+  logic                                        load_word;
+  logic                                        load_prior;
+  frame_kind_e                                 load_kind;
+  logic        [StgAddrWidth-1:0]              load_base;
+  logic        [UserCntWidth-1:0]              load_columns;
+  lane_mask_t                                  load_mask;
+  logic                                        load_busy;
+  logic                                        load_done;
+  logic                                        load_done_word;
+  logic                                        load_done_prior;
+
+  // prior words and fields
+  logic                                        prior_wr_valid;
+  logic        [LaneIdxWidth-1:0]              prior_wr_user;
+  logic                                        prior_start;
+  logic                                        prior_soft;
+  logic        [UserCntWidth-1:0]              prior_users;
+  logic        [       Users-1:0][QmWidth-1:0] prior_qm;
+  logic        [       Users-1:0][QmWidth-1:0] prior_load_qm;
 
   // staging read port
-  logic                           rd_valid;
-  logic        [StgAddrWidth-1:0] rd_addr;
-  logic                           rd_data_valid;
-  logic        [ RdDataWidth-1:0] rd_data;
+  logic                                        rd_valid;
+  logic        [StgAddrWidth-1:0]              rd_addr;
+  logic                                        rd_data_valid;
+  logic        [ RdDataWidth-1:0]              rd_data;
 
   // turn buffer
-  logic                           turn_valid;
-  logic        [LaneIdxWidth-1:0] turn_lane;
-  logic                           turn_word;
-  lane_vec_t                      turn_data;
+  logic                                        turn_valid;
+  logic        [LaneIdxWidth-1:0]              turn_lane;
+  logic                                        turn_word;
+  lane_vec_t                                   turn_data;
 
   // read-out beat
-  logic                           beat_valid;
-  logic                           beat_sof;
-  logic                           beat_eof;
-  logic        [ AntIdxWidth-1:0] beat_index;
-  frame_tag_t                     beat_tag;
-  logic                           beat_eoj;
-  slot_t                          beat_eoj_slot;
+  logic                                        beat_valid;
+  logic                                        beat_sof;
+  logic                                        beat_eof;
+  logic        [ AntIdxWidth-1:0]              beat_index;
+  frame_tag_t                                  beat_tag;
+  logic                                        beat_eoj;
+  slot_t                                       beat_eoj_slot;
 
   // output register
-  lane_beat_t                     lane_q;
-  lane_vec_t                      lane_data_q;
+  lane_beat_t                                  lane_q;
+  lane_vec_t                                   lane_data_q;
 
   // staging writes of each ring
-  logic                           stg_wr_y;
-  logic                           stg_wr_h;
+  logic                                        stg_wr_y;
+  logic                                        stg_wr_h;
 
-  logic                           seq_hold;
-  logic                           seq_frame_busy;
-  logic                           seq_wait_valid;
-  slot_t                          seq_wait_slot;
-  group_t                         seq_wait_group;
-  logic        [       Slots-1:0] seq_busy;
-  logic                           seq_act;
+  logic                                        seq_hold;
+  logic                                        seq_frame_busy;
+  logic                                        seq_wait_valid;
+  slot_t                                       seq_wait_slot;
+  group_t                                      seq_wait_group;
+  logic        [       Slots-1:0]              seq_busy;
+  logic                                        seq_act;
 
   lup_lane_feeder_seq #(
     .Cfg          (Cfg),
@@ -102,6 +114,7 @@ module lup_lane_feeder
     .frame_busy_o      (seq_frame_busy),
     .load_start_o      (load_start),
     .load_word_o       (load_word),
+    .load_prior_o      (load_prior),
     .load_kind_o       (load_kind),
     .load_base_o       (load_base),
     .load_columns_o    (load_columns),
@@ -109,6 +122,12 @@ module lup_lane_feeder
     .load_busy_i       (load_busy),
     .load_done_i       (load_done),
     .load_done_word_i  (load_done_word),
+    .load_done_prior_i (load_done_prior),
+    .prior_start_o     (prior_start),
+    .prior_soft_o      (prior_soft),
+    .prior_users_o     (prior_users),
+    .prior_qm_o        (prior_qm),
+    .prior_load_qm_o   (prior_load_qm),
     .beat_valid_o      (beat_valid),
     .beat_sof_o        (beat_sof),
     .beat_eof_o        (beat_eof),
@@ -130,6 +149,7 @@ module lup_lane_feeder
     .rst_ni         (rst_ni),
     .start_i        (load_start),
     .start_word_i   (load_word),
+    .start_prior_i  (load_prior),
     .start_kind_i   (load_kind),
     .start_base_i   (load_base),
     .start_columns_i(load_columns),
@@ -141,8 +161,11 @@ module lup_lane_feeder
     .turn_valid_o   (turn_valid),
     .turn_lane_o    (turn_lane),
     .turn_word_o    (turn_word),
+    .prior_valid_o  (prior_wr_valid),
+    .prior_user_o   (prior_wr_user),
     .done_o         (load_done),
-    .done_word_o    (load_done_word)
+    .done_word_o    (load_done_word),
+    .done_prior_o   (load_done_prior)
   );
 
   lup_lane_feeder_staging #(
@@ -172,6 +195,27 @@ module lup_lane_feeder
     .rd_data_o (turn_data)
   );
 
+  // prior bytes of Y frames
+  lup_lane_feeder_prior #(
+    .Cfg(Cfg)
+  ) u_prior (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .wr_valid_i   (prior_wr_valid),
+    .wr_user_i    (prior_wr_user),
+    .wr_data_i    (rd_data),
+    .wr_qm_i      (prior_load_qm),
+    .start_i      (prior_start),
+    .start_soft_i (prior_soft),
+    .start_users_i(prior_users),
+    .start_qm_i   (prior_qm),
+    .beat_valid_i (beat_valid),
+    .beat_sof_i   (beat_sof),
+    .beat_eof_i   (beat_eof),
+    .beat_tag_i   (beat_tag),
+    .prior_o      (prior_o)
+  );
+
   // H ring, sequencer, load engine and corner turn
   localparam int unsigned HStagingBanks = 2;
   localparam int unsigned HStagingBankLsb = 1;
@@ -184,6 +228,9 @@ module lup_lane_feeder
   logic                           hload_busy;
   logic                           hload_done;
   logic                           hload_done_word;
+  logic                           hload_prior_valid;
+  logic       [ LaneIdxWidth-1:0] hload_prior_user;
+  logic                           hload_done_prior;
 
   logic                           hrd_valid;
   logic       [ StgAddrWidth-1:0] hrd_addr;
@@ -263,6 +310,7 @@ module lup_lane_feeder
     .rst_ni         (rst_ni),
     .start_i        (hload_start),
     .start_word_i   (hload_word),
+    .start_prior_i  (1'b0),
     .start_kind_i   (Cfg.matrix_port ? FrameY : FrameH),
     .start_base_i   (StgAddrWidth'(hload_base)),
     .start_columns_i(hload_columns),
@@ -274,8 +322,11 @@ module lup_lane_feeder
     .turn_valid_o   (hturn_valid),
     .turn_lane_o    (hturn_lane),
     .turn_word_o    (hturn_word),
+    .prior_valid_o  (hload_prior_valid),
+    .prior_user_o   (hload_prior_user),
     .done_o         (hload_done),
-    .done_word_o    (hload_done_word)
+    .done_word_o    (hload_done_word),
+    .done_prior_o   (hload_done_prior)
   );
 
   // Reads step by two words, so the bank is taken from address bit 1 to
@@ -315,6 +366,9 @@ module lup_lane_feeder
 
   logic unused_h_addr;
   assign unused_h_addr = ^{
+    hload_prior_valid,
+    hload_prior_user,
+    hload_done_prior,
     hrd_addr[StgAddrWidth-1:HStgAddrWidth], stg_wr_addr_i[StgAddrWidth-1:HStgAddrWidth]
   };
 

@@ -4,42 +4,49 @@ module lup_lane_feeder_seq
   parameter cfg_t        Cfg           = CfgFr2,
   parameter int unsigned SegQueueDepth = 4
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  job_ctx_array_t                    job_ctx_i,
-  input  job_start_t                        job_start_i,
-  input  logic           [       Slots-1:0] kill_i,
-  input  logic                              seg_valid_i,
-  output logic                              seg_ready_o,
-  input  seg_t                              seg_i,
-  input  bpu_halves_t    [        Bpus-1:0] half_ready_i,
-  input  logic                              llr_credit_valid_i,
-  input  logic           [UserCntWidth-1:0] llr_credit_i,
-  input  logic                              hold_i,
-  output logic                              frame_busy_o,
-  output logic                              load_start_o,
-  output logic                              load_word_o,
-  output frame_kind_e                       load_kind_o,
-  output logic           [StgAddrWidth-1:0] load_base_o,
-  output logic           [UserCntWidth-1:0] load_columns_o,
-  output lane_mask_t                        load_mask_o,
-  input  logic                              load_busy_i,
-  input  logic                              load_done_i,
-  input  logic                              load_done_word_i,
-  output logic                              beat_valid_o,
-  output logic                              beat_sof_o,
-  output logic                              beat_eof_o,
-  output logic           [ AntIdxWidth-1:0] beat_index_o,
-  output frame_tag_t                        beat_tag_o,
-  output logic                              beat_eoj_o,
-  output slot_t                             beat_eoj_slot_o,
-  output logic                              free_valid_o,
-  output logic           [  StgAddrWidth:0] free_words_o,
-  output logic                              wait_valid_o,
-  output slot_t                             wait_slot_o,
-  output group_t                            wait_group_o,
-  output logic           [       Slots-1:0] busy_o,
-  output logic                              act_o
+  input  logic                                           clk_i,
+  input  logic                                           rst_ni,
+  input  job_ctx_array_t                                 job_ctx_i,
+  input  job_start_t                                     job_start_i,
+  input  logic           [       Slots-1:0]              kill_i,
+  input  logic                                           seg_valid_i,
+  output logic                                           seg_ready_o,
+  input  seg_t                                           seg_i,
+  input  bpu_halves_t    [        Bpus-1:0]              half_ready_i,
+  input  logic                                           llr_credit_valid_i,
+  input  logic           [UserCntWidth-1:0]              llr_credit_i,
+  input  logic                                           hold_i,
+  output logic                                           frame_busy_o,
+  output logic                                           load_start_o,
+  output logic                                           load_word_o,
+  output logic                                           load_prior_o,
+  output frame_kind_e                                    load_kind_o,
+  output logic           [StgAddrWidth-1:0]              load_base_o,
+  output logic           [UserCntWidth-1:0]              load_columns_o,
+  output lane_mask_t                                     load_mask_o,
+  input  logic                                           load_busy_i,
+  input  logic                                           load_done_i,
+  input  logic                                           load_done_word_i,
+  input  logic                                           load_done_prior_i,
+  output logic                                           prior_start_o,
+  output logic                                           prior_soft_o,
+  output logic           [UserCntWidth-1:0]              prior_users_o,
+  output logic           [       Users-1:0][QmWidth-1:0] prior_qm_o,
+  output logic           [       Users-1:0][QmWidth-1:0] prior_load_qm_o,
+  output logic                                           beat_valid_o,
+  output logic                                           beat_sof_o,
+  output logic                                           beat_eof_o,
+  output logic           [ AntIdxWidth-1:0]              beat_index_o,
+  output frame_tag_t                                     beat_tag_o,
+  output logic                                           beat_eoj_o,
+  output slot_t                                          beat_eoj_slot_o,
+  output logic                                           free_valid_o,
+  output logic           [  StgAddrWidth:0]              free_words_o,
+  output logic                                           wait_valid_o,
+  output slot_t                                          wait_slot_o,
+  output group_t                                         wait_group_o,
+  output logic           [       Slots-1:0]              busy_o,
+  output logic                                           act_o
 );
 
   localparam int unsigned BeatsWidth = $bits(seg_i.beats);
@@ -54,27 +61,31 @@ module lup_lane_feeder_seq
 
   // a segment decoded against its job context, with the units of either stride-15 pair
   typedef struct packed {
-    seg_kind_e               kind;
-    logic                    err;
-    frame_tag_t              tag;
-    logic [UserCntWidth-1:0] users;
-    logic [UserCntWidth-1:0] columns;
-    logic [StgAddrWidth-1:0] base;
-    logic [BeatsWidth-1:0]   beats;
-    logic [Bpus-1:0]         targets;
-    logic [Bpus-1:0]         pair_targets;
+    seg_kind_e                     kind;
+    logic                          err;
+    frame_tag_t                    tag;
+    logic [UserCntWidth-1:0]       users;
+    logic [UserCntWidth-1:0]       columns;
+    logic [StgAddrWidth-1:0]       base;
+    logic [BeatsWidth-1:0]         beats;
+    logic [StgAddrWidth-1:0]       prior_base;
+    logic [Users-1:0][QmWidth-1:0] qm;
+    logic [Bpus-1:0]               targets;
+    logic [Bpus-1:0]               pair_targets;
   } item_t;
 
   // the job context fields that shape a frame
   typedef struct packed {
-    group_t                  last_group;
-    lane_mask_t              last_mask;
-    logic [SymWidth-1:0]     last_index;
-    logic [MaxSymbols-1:0]   set_starts;
-    logic [UserCntWidth-1:0] users;
-    logic [UserCntWidth-1:0] columns;
-    logic                    stride15;
-    logic                    beamspace;
+    group_t                        last_group;
+    lane_mask_t                    last_mask;
+    logic [SymWidth-1:0]           last_index;
+    logic [MaxSymbols-1:0]         set_starts;
+    logic [UserCntWidth-1:0]       users;
+    logic [UserCntWidth-1:0]       columns;
+    logic                          stride15;
+    logic                          beamspace;
+    logic                          soft_input;
+    logic [Users-1:0][QmWidth-1:0] qm;
   } ctx_view_t;
 
   function automatic item_t decode(seg_t seg, ctx_view_t ctx);
@@ -101,6 +112,10 @@ module lup_lane_feeder_seq
     item.columns = ctx.columns;
     item.base = seg.base;
     item.beats = seg.beats;
+    item.qm = ctx.qm;
+
+    // the prior words close the segment, one for each user
+    item.prior_base = seg.base + StgAddrWidth'(seg.beats) - StgAddrWidth'(ctx.users);
     item.tag.kind = FrameY;
     item.tag.slot = seg.slot;
     item.tag.group = seg.group;
@@ -108,6 +123,7 @@ module lup_lane_feeder_seq
     item.tag.index = seg.index;
     item.tag.stride15 = ctx.stride15;
     item.tag.beamspace = ctx.beamspace;
+    item.tag.soft_input = ctx.soft_input;
     item.tag.lane_mask = group_mask;
     item.tag.last = (seg.index == ctx.last_index) || set_ends;
 
@@ -137,6 +153,8 @@ module lup_lane_feeder_seq
   item_t                                             nxt_q;
   logic                                              nxt_loading_q;
   logic                                              nxt_loaded_q;
+  logic                                              nxt_prior_loading_q;
+  logic                                              nxt_prior_loaded_q;
 
   // frame being read out, word 1 loaded during its first half
   logic                                              cur_valid_q;
@@ -163,6 +181,9 @@ module lup_lane_feeder_seq
   logic                                              issue_frame;
   logic                                              issue_token;
   logic                                              start_word0;
+  logic                                              start_prior;
+  logic                                              priors_ok;
+  logic                                              done_prior;
   logic                                              done_word0;
   logic                                              done_word1;
   credit_t                                           credit_take;
@@ -201,6 +222,8 @@ module lup_lane_feeder_seq
       ctx_d[s].columns    = job_ctx_i[s].columns;
       ctx_d[s].stride15   = job_ctx_i[s].stride15;
       ctx_d[s].beamspace  = job_ctx_i[s].beamspace;
+      ctx_d[s].soft_input = job_ctx_i[s].soft_input;
+      ctx_d[s].qm         = job_ctx_i[s].qm;
     end
   end
 
@@ -225,29 +248,63 @@ module lup_lane_feeder_seq
   assign credit_ok = credit_q >= credit_t'(nxt_q.users);
 
   // Drops wait for the frame ahead to finish its reads so that words are freed in ring order.
-  assign drop = nxt_drop_pending && !nxt_loading_q && !cur_loading_q;
+  assign drop = nxt_drop_pending && !nxt_loading_q && !nxt_prior_loading_q && !cur_loading_q;
+
+  assign priors_ok = !nxt_q.tag.soft_input || nxt_prior_loaded_q;
 
   assign issue_frame = nxt_frame && !nxt_drop_pending && nxt_loaded_q && act_free &&
-                       !cur_loading_q && !load_busy_i && !hold_i && halves_ok && credit_ok;
+                       !cur_loading_q && !load_busy_i && !hold_i && halves_ok && credit_ok &&
+                       priors_ok;
 
   assign issue_token = nxt_valid_q && (nxt_q.kind == SegEoj) && act_free && !cur_loading_q &&
                        !hold_i && (credit_q != '0);
 
+  // A soft-input frame's prior words are read first, because they need no free turn region.
+  assign start_prior = nxt_frame && nxt_q.tag.soft_input && !nxt_drop_pending &&
+                       !nxt_prior_loaded_q && !nxt_prior_loading_q && !nxt_loading_q &&
+                       !cur_loading_q && !load_busy_i;
+
   assign start_word0 = nxt_frame && !nxt_drop_pending && !nxt_loaded_q && !nxt_loading_q &&
-                       !cur_loading_q && !load_busy_i && region0_free;
+                       !cur_loading_q && !load_busy_i && region0_free && !start_prior &&
+                       !nxt_prior_loading_q;
 
   assign pop = head_valid && (!nxt_valid_q || drop || issue_frame || issue_token);
 
-  assign done_word0 = load_done_i && !load_done_word_i;
-  assign done_word1 = load_done_i && load_done_word_i;
+  assign done_prior = load_done_i && load_done_prior_i;
+  assign done_word0 = load_done_i && !load_done_prior_i && !load_done_word_i;
+  assign done_word1 = load_done_i && !load_done_prior_i && load_done_word_i;
 
   // word 0 ahead of issue, word 1 from the issue cycle on
-  assign load_start_o = start_word0 || issue_frame;
+  assign load_start_o = start_word0 || issue_frame || start_prior;
   assign load_word_o = issue_frame;
+  assign load_prior_o = start_prior;
   assign load_kind_o = FrameY;
-  assign load_base_o = nxt_q.base;
-  assign load_columns_o = nxt_q.columns;
+  assign load_base_o = start_prior ? nxt_q.prior_base : nxt_q.base;
+  assign load_columns_o = start_prior ? nxt_q.users : nxt_q.columns;
   assign load_mask_o = nxt_q.tag.lane_mask;
+
+  // prior fields of the next frame, taken over at its issue
+  assign prior_start_o = issue_frame;
+  assign prior_soft_o = nxt_q.tag.soft_input;
+  assign prior_users_o = nxt_q.users;
+  assign prior_qm_o = nxt_q.qm;
+  assign prior_load_qm_o = nxt_q.qm;
+
+  // prior words of the next item
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nxt_prior_loading_q <= 1'b0;
+      nxt_prior_loaded_q  <= 1'b0;
+    end else if (pop || drop || issue_frame || issue_token) begin
+      nxt_prior_loading_q <= 1'b0;
+      nxt_prior_loaded_q  <= 1'b0;
+    end else if (start_prior) begin
+      nxt_prior_loading_q <= 1'b1;
+    end else if (done_prior) begin
+      nxt_prior_loading_q <= 1'b0;
+      nxt_prior_loaded_q  <= 1'b1;
+    end
+  end
 
   // next item
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -463,6 +520,24 @@ module lup_lane_feeder_seq
       cur_tag_q
   ))
   else $error("frame interrupted");
+
+  prior_words_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_frame && nxt_q.tag.soft_input |-> nxt_prior_loaded_q && !nxt_prior_loading_q)
+  else $error("soft-input frame issued before its prior words were read");
+
+  prior_load_alone_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_prior |-> nxt_prior_loading_q && !nxt_loading_q && !cur_loading_q)
+  else $error("prior words read beside a word load");
+
+  prior_words_in_segment_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    nxt_frame && nxt_q.tag.soft_input |->
+    32'(nxt_q.beats) == 32'(nxt_q.users) + 2 * $countones(
+      nxt_q.tag.lane_mask
+  ))
+  else $error("soft-input segment without one prior word for each user");
 
   word1_in_time_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

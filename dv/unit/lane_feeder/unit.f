@@ -5,8 +5,10 @@ rtl/common/macros/fakeram7_64x256.sv
 rtl/common/macros/fakeram7_256x256.sv
 rtl/common/lup_ram_sp.sv
 rtl/common/lup_fifo.sv
+rtl/common/lup_delay.sv
 rtl/units/lup_lane_feeder_staging.sv
 rtl/units/lup_lane_feeder_turn.sv
+rtl/units/lup_lane_feeder_prior.sv
 rtl/units/lup_lane_feeder_load.sv
 rtl/units/lup_lane_feeder_occupancy.sv
 rtl/units/lup_lane_feeder_seq.sv
