@@ -102,6 +102,20 @@ rd_dma_l16_exokay.seed := 1
 rd_dma_l16_exokay.args := +exokay
 rd_dma_l16_exokay.random := lup_rd_dma
 
+TESTS += rd_dma_soft
+rd_dma_soft.f := dv/unit/rd_dma/test.f
+rd_dma_soft.top := tb
+rd_dma_soft.seed := 1
+rd_dma_soft.args := +soft
+rd_dma_soft.random :=
+
+TESTS += rd_dma_l16_soft
+rd_dma_l16_soft.f := dv/unit/rd_dma/test_l16.f
+rd_dma_l16_soft.top := tb_l16
+rd_dma_l16_soft.seed := 1
+rd_dma_l16_soft.args := +soft
+rd_dma_l16_soft.random :=
+
 TESTS += lane_feeder_1
 lane_feeder_1.f := dv/unit/lane_feeder/test.f
 lane_feeder_1.top := tb

@@ -75,7 +75,10 @@
     ctx.set_starts = job.set_starts;
     ctx.sets = (SetWidth + 1)'(job.sets);
     ctx.set_pitch = addr_t'(job.set_pitch);
+    ctx.soft_input = job.soft_input;
+    ctx.prior_base = addr_t'(job.prior_base);
     in_slot[job.slot] = job;
+    if (job.soft_input) expect_prior_bursts(job);
     job_ctx[job.slot] <= ctx;
     start_q.push_back(slot_t'(job.slot));
     job.start_cycle = cycle;
@@ -273,6 +276,8 @@
     next_slot = 0;
     next_id = 0;
     desc_beat = 0;
+    header_done = 0;
+    prior_crossings = 0;
     rst_n = 1'b0;
     desc_req_valid = 1'b0;
     desc_req_addr = '0;
@@ -348,9 +353,9 @@
   endtask
 
   task automatic finish_test();
-    if (act_count != r_beats + longint'(DescBeats * desc_done))
-      fail($sformatf("act pulses %0d for %0d beats", act_count, r_beats + 64'(DescBeats * desc_done)
-           ));
+    if (act_count != r_beats + longint'(DescBeats * desc_done + header_done))
+      fail($sformatf("act pulses %0d for %0d beats", act_count,
+                     r_beats + 64'(DescBeats * desc_done + header_done)));
     if (errors != 0) $fatal(1, "FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -21,6 +21,8 @@
     int index;
     int beats;
     longint unsigned addr;
+    longint unsigned prior_addr;
+    int prior_beats;
   } exp_seg_t;
 
   typedef struct {
@@ -52,6 +54,9 @@
     longint unsigned h_base;
     longint unsigned y_base;
     longint unsigned y_pitch;
+    bit soft_input;
+    longint unsigned prior_base;
+    int prior_bursts[longint unsigned];
     longint start_cycle;
     longint kill_cycle;
     longint eoj_cycle;
@@ -223,6 +228,7 @@
         if ((axi_req.ar.addr >> 12) != ((axi_req.ar.addr + 48'(axi_req.ar.len) * 128) >> 12))
           fail($sformatf("burst at %h crosses 4 KB", axi_req.ar.addr));
         note_h_burst(64'(axi_req.ar.addr));
+        note_prior_burst(64'(axi_req.ar.addr), int'(axi_req.ar.len) + 1);
         b.addr  = 64'(axi_req.ar.addr);
         b.beats = int'(axi_req.ar.len) + 1;
         b.beat  = 0;
@@ -274,8 +280,11 @@
 
   // descriptor requester
   longint unsigned desc_exp_addr[$];
+  int desc_exp_beats[$];
+  bit desc_exp_header[$];
   int desc_beat;
   int desc_done;
+  int header_done;
 
   // a fetch asked for in the cycle in which the previous one ends would lose its request to the
   // same hazard as a job start (rd_dma_jobs.svh), so it fails instead
@@ -286,7 +295,24 @@
     @(posedge clk);
     while (!desc_req_ready) @(posedge clk);
     desc_exp_addr.push_back(addr);
+    desc_exp_beats.push_back(DescBeats);
+    desc_exp_header.push_back(1'b0);
     desc_req_valid <= 1'b0;
+  endtask
+
+  // a prior header: one beat at a 128-byte aligned address, in every build
+  task automatic header_fetch(longint unsigned addr);
+    if (desc_req_valid === 1'b1) fail("header fetch asked for while a fetch is presented");
+    desc_req_valid  <= 1'b1;
+    desc_req_header <= 1'b1;
+    desc_req_addr   <= addr_t'(addr);
+    @(posedge clk);
+    while (!desc_req_ready) @(posedge clk);
+    desc_exp_addr.push_back(addr);
+    desc_exp_beats.push_back(1);
+    desc_exp_header.push_back(1'b1);
+    desc_req_valid  <= 1'b0;
+    desc_req_header <= 1'b0;
   endtask
 
   // The 8-user builds tie desc_rsp_last off, and it is checked only where the build has the
@@ -297,15 +323,18 @@
         fail("descriptor response without a request");
       end else begin
         automatic longint unsigned a = desc_exp_addr[0] + longint'(desc_beat * BeatBytes);
-        automatic bit last = desc_beat == DescBeats - 1;
+        automatic bit header = desc_exp_header[0];
+        automatic bit last = desc_beat == desc_exp_beats[0] - 1;
         if (desc_rsp_data !== pattern(a)) fail($sformatf("descriptor data of %h", a));
         if (desc_rsp_err !== err_addr.exists(a)) fail($sformatf("descriptor error flag of %h", a));
-        if (Cfg.matrix_port && desc_rsp_last !== last)
+        if ((Cfg.matrix_port || header) && desc_rsp_last !== last)
           fail($sformatf("descriptor last flag of %h", a));
         if (last) begin
           desc_beat = 0;
           void'(desc_exp_addr.pop_front());
-          desc_done++;
+          void'(desc_exp_beats.pop_front());
+          if (desc_exp_header.pop_front()) header_done++;
+          else desc_done++;
         end else begin
           desc_beat++;
         end

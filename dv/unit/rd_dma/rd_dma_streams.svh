@@ -62,6 +62,8 @@
             e.index = seg_index[i];
             e.beats = 2 * columns * seg_bps[i];
             e.addr  = h_base + longint'((d * total_p + q) * columns) * VectorBytes;
+            e.prior_addr = 0;
+            e.prior_beats = 0;
             exp_h.push_back(e);
             q += seg_bps[i];
           end
@@ -75,6 +77,14 @@
           e.index = s;
           e.beats = 2 * lanes;
           e.addr  = y_base + longint'(s) * y_pitch + longint'(g * 16) * VectorBytes;
+          e.prior_addr = 0;
+          e.prior_beats = 0;
+          // the prior block of symbol s and group g follows the Y words
+          if (soft_input) begin
+            e.prior_addr = prior_base + 128 + longint'((s * groups + g) * users) * 128;
+            e.prior_beats = users;
+            e.beats += users;
+          end
           exp_y.push_back(e);
         end
       end
@@ -82,7 +92,16 @@
       total_y = exp_y.size();
       begin
         exp_seg_t e;
-        e = '{kind: KindEoj, group: 0, set: 0, index: 0, beats: 0, addr: 0};
+        e = '{
+            kind: KindEoj,
+            group: 0,
+            set: 0,
+            index: 0,
+            beats: 0,
+            addr: 0,
+            prior_addr: 0,
+            prior_beats: 0
+        };
         exp_y.push_back(e);
       end
     endfunction
@@ -205,6 +224,15 @@
     end
   end
 
+  // address of beat b of a segment: its Y or H words, then its prior block
+  function automatic longint unsigned beat_addr(exp_seg_t e, int b);
+    int first = e.beats - e.prior_beats;
+    if (b < first) return e.addr + longint'(b * BeatBytes);
+    return e.prior_addr + longint'((b - first) * BeatBytes);
+  endfunction
+
+  int prior_crossings;
+
   // common checks of a data segment against its expectation
   function automatic void check_data(job_c job, seg_t s, exp_seg_t e, bit h_ring, string tag);
     int size = h_ring ? HStagingWords : StagingWords;
@@ -213,9 +241,13 @@
     if (!seg_matches(s, e, tag)) return;
     if (h_ring && 32'(s.base) >= HStagingWords) fail({tag, ": base beyond the H ring"});
 
-    if ((e.addr >> 12) != ((e.addr + longint'(e.beats * BeatBytes) - 1) >> 12)) crossing_segs++;
+    if ((e.addr >> 12) != ((e.addr + longint'((e.beats - e.prior_beats) * BeatBytes) - 1) >> 12))
+      crossing_segs++;
+    if (e.prior_beats != 0 && (e.prior_addr >> 12) !=
+        ((e.prior_addr + longint'(e.prior_beats * BeatBytes) - 1) >> 12))
+      prior_crossings++;
 
-    for (int b = 0; b < e.beats; b++) hit |= err_addr.exists(e.addr + longint'(b * BeatBytes));
+    for (int b = 0; b < e.beats; b++) hit |= err_addr.exists(beat_addr(e, b));
     // once a stream has handed over an errored segment, the job's later
     // segments on that stream carry the flag as well
     if (s.err) begin
@@ -224,7 +256,7 @@
       if (hit) fail({tag, ": errored beat in a segment without error flag"});
       if (job.err_hit[h_ring]) fail({tag, ": segment after a read error without error flag"});
       for (int b = 0; b < e.beats; b++) begin
-        longint unsigned a = e.addr + longint'(b * BeatBytes);
+        longint unsigned a = beat_addr(e, b);
         int w = (int'(s.base) + b) % size;
         logic [RdDataWidth-1:0] got = h_ring ? h_mem[w] : y_mem[w];
         if (got !== pattern(a))
@@ -371,6 +403,7 @@
   endfunction
 
   `include "rd_dma_jobs.svh"
+  `include "rd_dma_soft.svh"
 
   task automatic set_memory(int lat, int drop, int gap, int ready_pct, int h_ready_pct, int fmin,
                             int fmax);
@@ -697,6 +730,10 @@
     release_reset();
     if ($test$plusargs("exokay")) begin
       exokay_beats();
+      finish_test();
+    end
+    if ($test$plusargs("soft")) begin
+      soft_scenarios();
       finish_test();
     end
 
