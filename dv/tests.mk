@@ -144,6 +144,20 @@ lane_feeder_l16_2.seed := 2
 lane_feeder_l16_2.args :=
 lane_feeder_l16_2.random :=
 
+TESTS += lane_feeder_soft
+lane_feeder_soft.f := dv/unit/lane_feeder/test.f
+lane_feeder_soft.top := tb
+lane_feeder_soft.seed := 1
+lane_feeder_soft.args := +soft
+lane_feeder_soft.random :=
+
+TESTS += lane_feeder_l16_soft
+lane_feeder_l16_soft.f := dv/unit/lane_feeder/test_l16.f
+lane_feeder_l16_soft.top := tb_l16
+lane_feeder_l16_soft.seed := 1
+lane_feeder_l16_soft.args := +soft
+lane_feeder_l16_soft.random :=
+
 TESTS += wr_dma_1
 wr_dma_1.f := dv/unit/wr_dma/test.f
 wr_dma_1.top := tb

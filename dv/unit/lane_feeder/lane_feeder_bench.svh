@@ -20,6 +20,8 @@
     int kill_after;
     int err_seg;
     int set_starts;
+    bit soft_input;
+    logic [15:0][3:0] qm;
   } job_t;
 
   typedef struct {
@@ -45,6 +47,7 @@
   logic [UserCntWidth-1:0] llr_credit;
   lane_beat_t lane;
   mx_beat_t mx;
+  prior_beat_t prior;
   logic [Slots-1:0] busy;
   logic act;
 
@@ -76,6 +79,7 @@
     .llr_credit_i      (llr_credit),
     .lane_o            (lane),
     .mx_o              (mx),
+    .prior_o           (prior),
     .busy_o            (busy),
     .act_o             (act)
   );
@@ -229,7 +233,7 @@
         beats: 0,
         accept_time: 0
     };
-    if (kind == SegY) s.beats = 2 * group_lanes(j, g);
+    if (kind == SegY) s.beats = 2 * group_lanes(j, g) + (jobs[j].soft_input ? jobs[j].users : 0);
     else if (kind == SegH) s.beats = h_seg_beats(j, g, index);
     segs.push_back(s);
     if (kind == SegH) h_stream.push_back(segs.size() - 1);
@@ -310,6 +314,8 @@
     job_ctx[s].columns = UserCntWidth'(jobs[j].columns);
     job_ctx[s].stride15 = jobs[j].stride15;
     job_ctx[s].beamspace = jobs[j].beamspace;
+    job_ctx[s].soft_input = jobs[j].soft_input;
+    for (int u = 0; u < Users; u++) job_ctx[s].qm[u] = jobs[j].qm[u];
     job_ctx[s].set_starts = MaxSymbols'(jobs[j].set_starts | 1) & MaxSymbols'((1 << jobs[j].nsym) - 1);
     job_ctx[s].sets = (SetWidth + 1)'(set_count(j));
     job_ctx[s].nsc = NscWidth'(16 * (jobs[j].groups - 1) + jobs[j].last_lanes);
@@ -663,7 +669,8 @@
     jobs.push_back('{slot: slot, groups: groups, last_lanes: last_lanes, nsym: nsym,
                    users: users, columns: users + interference, stride15: stride15,
                    beamspace: Cfg.has_fft ? 1'($urandom_range(1)) : 1'b0, kill_after: kill_after,
-                   err_seg: err_seg, set_starts: set_starts & ((1 << nsym) - 2)});
+                   err_seg: err_seg, set_starts: set_starts & ((1 << nsym) - 2),
+                   soft_input: 1'b0, qm: '0});
   endfunction
 
   // half the random jobs have channel sets, from a random start mask below S
@@ -869,6 +876,7 @@
     tag.index = SymWidth'(s.index);
     tag.stride15 = jobs[j].stride15;
     tag.beamspace = jobs[j].beamspace;
+    tag.soft_input = jobs[j].soft_input;
     for (int l = 0; l < Lanes; l++) tag.lane_mask[l] = l < group_lanes(j, s.group);
     tag.last = last_of_set(j, s.index);
     tag.pair = pair_of(j, s.group, s.set) == 1;
@@ -1044,9 +1052,12 @@
     end
   endfunction
 
+  `include "lane_feeder_prior.svh"
+
   // lane monitor
   always @(negedge clk) begin
     if (rst_n) begin
+      prior_frame = 1'b0;
       if (act) begin
         act_times.push_back(cycle);
         act_taken.push_back(2'b00);
@@ -1132,6 +1143,10 @@
           end
         end
 
+        prior_frame = 1'b1;
+        prior_frame_id = lane_id;
+        prior_frame_tag = lane_tag;
+        prior_frame_beat = lane_beat;
         lane_beat++;
         if (lane.eof) begin
           if (lane_id >= 0 && segs[lane_id].kind == SegY && lane_tag.last) begin
@@ -1147,6 +1162,7 @@
         errors++;
         lane_beat = 0;
       end
+      check_prior();
     end
   end
 
@@ -1311,6 +1327,7 @@
       errors++;
     end
     $display("at most %0d H segments held by the feeder", h_held_peak);
+    if ($test$plusargs("soft")) check_prior_end();
   endfunction
 
   function automatic void check_tokens();
@@ -1332,5 +1349,6 @@
     directed_jobs();
     random_jobs(random_count);
     irc_jobs(random_count / 2);
+    if ($test$plusargs("soft")) soft_jobs(random_count);
     build_stream();
   endfunction
