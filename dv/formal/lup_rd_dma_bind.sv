@@ -37,6 +37,7 @@ bind lup_rd_dma lup_rd_dma_props #(
   .split_seg       (u_split.seg_q),
   .split_rem       (u_split.rem_q),
   .split_stg       (u_split.stg_q),
+  .split_tail      (u_split.tail_beats_q),
   .split_load      (split_in_valid && split_in_ready),
   .order_in_valid  (order_in_valid),
   .order_in        (order_in),

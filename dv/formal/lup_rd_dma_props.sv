@@ -46,6 +46,7 @@ module lup_rd_dma_props
   input logic           [             WalkBits-1:0] split_seg,
   input logic           [                      5:0] split_rem,
   input logic           [         StgAddrWidth-1:0] split_stg,
+  input logic           [                      5:0] split_tail,
   input logic                                       split_load,
   input logic                                       order_in_valid,
   input logic           [            OrderBits-1:0] order_in,
@@ -99,6 +100,8 @@ module lup_rd_dma_props
     logic [SymWidth-1:0]     index;
     addr_t                   addr;
     logic [BeatsWidth-1:0]   beats;
+    addr_t                   prior_addr;
+    logic [BeatsWidth-1:0]   prior_beats;
     logic [StgAddrWidth-1:0] base;
   } walk_view_t;
 
@@ -249,7 +252,9 @@ module lup_rd_dma_props
 
   function automatic logic walk_entry_ok(walk_view_t view);
     return view.kind inside {SegY, SegEoj}
-        && (view.kind == SegEoj || (view.beats != '0 && view.beats <= BeatsWidth'(32)));
+        && (view.kind == SegEoj ? view.prior_beats == '0
+            : view.prior_beats <= BeatsWidth'(Users) && view.beats > view.prior_beats
+              && view.beats - view.prior_beats <= BeatsWidth'(32));
   endfunction
 
   for (genvar i = 0; i < WalkDepth; i++) begin : g_walk_keys
@@ -369,7 +374,9 @@ module lup_rd_dma_props
 
     splitter_consistent = !split_active || split_view.kind == SegEoj
         || (split_rem != '0 && requested_q < words_t'(split_view.beats)
-            && requested_q + words_t'(split_rem) == words_t'(split_view.beats)
+            && (split_tail == '0 || split_tail == split_view.prior_beats)
+            && requested_q + words_t'(split_rem) + words_t'(split_tail)
+               == words_t'(split_view.beats)
             && split_stg == StgAddrWidth'(split_view.base + requested_q));
 
     // bursts on the tracker are the ones in the AR buffer behind those the memory holds
