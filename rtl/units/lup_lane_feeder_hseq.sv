@@ -479,8 +479,11 @@ module lup_lane_feeder_hseq
 
   head_context_current_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    head_valid |-> head_ctx.columns == job_ctx_i[head.slot].columns &&
-    head_ctx.stride15 == job_ctx_i[head.slot].stride15)
+    head_valid |-> head_ctx.last_group == job_ctx_i[head.slot].groups - 1'b1 &&
+    head_ctx.last_mask == job_ctx_i[head.slot].last_mask &&
+    head_ctx.columns == job_ctx_i[head.slot].columns &&
+    head_ctx.stride15 == job_ctx_i[head.slot].stride15 &&
+    head_ctx.beamspace == job_ctx_i[head.slot].beamspace)
   else $error("H segment decoded against a context that changed in the cycle before");
 
   next_columns_a :
