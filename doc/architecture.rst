@@ -629,3 +629,82 @@ order).
    * - read port
      - D times the H bytes of a one-set job. With 13 sets at stride 5 that is
        104 KB of H per 7,900 cycles, less than the Y rate of a one-set carrier.
+
+Soft input
+----------
+
+A job with soft input gives a prior header and one prior block for every
+group and data symbol (interface specification, Soft input). The job engine
+reads the header, the read DMA reads the blocks with the Y data, and the lane
+feeder hands each lane its priors beside its samples.
+
+Read DMA
+~~~~~~~~
+
+A header request (``desc_req_header`` with ``desc_req_valid``) reads one beat
+(ARLEN 0) at the given address in every build, and the beat returns on
+``desc_rsp`` with ``desc_rsp_last`` set and its error flag as for a
+descriptor beat.
+
+In a soft-input job, the Y stream follows each Y segment (group g, symbol s)
+with the prior block of the same group and symbol, one burst of U beats at
+``prior_base + 128 + (s*G + g)*U*128``, split at a 4 KB boundary like any
+other burst. The block's beats are written to the Y ring right after the
+segment's Y words, and the segment reserves, counts and returns both, so
+``seg.beats`` is ``2*L + U`` for a group of L valid lanes. The burst splitter
+issues the block as the segment's second part, and the segment closes after
+its last prior beat, so the order queue, the error positions and the retire
+path treat the priors as part of the segment. A read error on a prior block
+kills the job like any other data read error.
+
+Block addresses are kept with running adds. At job start the walker registers
+the product G x U for the slot, and it keeps the address of the group's first
+block and of the current block: a new symbol adds ``G*U*128`` and a new group
+adds ``U*128`` to the group's address. The read port's outstanding limit and
+the in-order tracker are those of a job without soft input, and such a job
+reads the same bursts in the same order and cycles as before.
+
+Lane feeder
+~~~~~~~~~~~
+
+The lane feeder finds a soft-input Y frame's U prior words at the end of its
+segment, from ``seg.base + seg.beats - U``. The load engine reads them, one a
+cycle, into a field buffer of the next frame: for each lane and user it keeps
+the 8 bytes from byte ``l*Q[u]`` of the user's word. The prior words are read
+after the current frame's word-1 load and ahead of the next frame's word-0
+load, because they need no free region of the turn buffer, and a soft-input
+frame is issued only once its prior words are in the buffer. At its issue the
+buffer is copied to the frame's own fields, which shift out user by user
+while the frame leaves. A frame's staging words are returned after its word-1
+load, when its prior words have been read, and a dropped frame's words after
+the reads in progress end.
+
+A frame thus reads 32 Y words and U prior words in 64 cycles, 48 at most in
+the 16-layer build. The prior words are consecutive, so no two reads in
+consecutive cycles fall in one bank, and a staging write that loses its bank
+to a read still waits one cycle at most in the hold register.
+
+Prior beats leave on ``prior_o`` (``prior_beat_t``) in step with the lane
+beats as they leave the FFT: 89 cycles after the lane feeder's output in the
+FR2 build, with it in the FR1 and 16-layer builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - ``prior_o``
+   * - Y frame with soft input, cycle b, lane l in the lane mask
+     - ``valid``, ``sof``, ``eof`` and ``slot`` of the frame, ``soft_input``
+       set, and byte b (bytes 2b and 2b+1 in the 16-layer build) of the
+       lane's sequence: user j's Q[j] priors of the lane, bytes ``l*Q[j]`` to
+       ``l*Q[j] + Q[j] - 1`` of prior word j, for j from 0 to U-1. Bytes past
+       the sequence are zero
+   * - the same, lane outside the lane mask
+     - zero bytes
+   * - Y frame without soft input
+     - ``valid``, ``sof``, ``eof`` and ``slot``, ``soft_input`` low, zero
+       bytes
+   * - H frame, end-of-job token, idle cycle
+     - ``valid`` low
+
+The frame tag's ``soft_input`` is set on every Y frame of a soft-input job.

@@ -722,6 +722,25 @@ the bench computes from the addresses and data it staged.
        ``h_issued_ahead_of_y_c``, the H ring returns and the H segment limit
        as in the 8-user bench
      - passing
+   * - ``rd_dma_soft``, ``rd_dma_l16_soft``
+     - soft-input jobs with ``+soft``: every prior burst against the bench's
+       model of the layout (one burst of U beats for each group and symbol,
+       split at 4 KB) and every staged prior word, with one user, every
+       user and a partial last group, a block across 4 KB, soft and plain
+       jobs back to back, a read error on a prior block while the next job
+       prefetches, 12 random jobs of which half have soft input, and two
+       one-beat header reads beside a descriptor, one with an error beat
+     - passing
+   * - ``lane_feeder_soft``, ``lane_feeder_l16_soft``
+     - the lane feeder bench with soft-input jobs added by ``+soft``: every
+       ``prior_o`` beat against the bench's model of the lane sequences (89
+       cycles behind the lane output in the FR2 build, with it in the
+       16-layer build), zero bytes outside the lane mask and past the
+       sequence, plain Y frames without bytes, no beat for H frames and
+       tokens; one user, every user at 256-QAM (every byte of the frame
+       used), partial groups, kills, a read error, interference vectors and
+       sets
+     - passing
    * - ``bpu_l16``
      - frames on the matrix port with 16, 9, 1 and random user counts, two
        users on one beam with zero noise among 16 and among 9, full-scale
