@@ -167,6 +167,7 @@ module lup_top
     .desc_req_valid_i (desc_req_valid),
     .desc_req_ready_o (desc_req_ready),
     .desc_req_addr_i  (desc_req_addr),
+    .desc_req_header_i(desc_req_header),
     .desc_rsp_valid_o (desc_rsp_valid),
     .desc_rsp_data_o  (desc_rsp_data),
     .desc_rsp_err_o   (desc_rsp_err),
@@ -192,10 +193,6 @@ module lup_top
     .rd_err_o         (rd_err),
     .act_o            (act_rd)
   );
-
-  // header reads are told apart once the read DMA takes the flag
-  logic unused_desc_req_header;
-  assign unused_desc_req_header = desc_req_header;
 
   // lane feeder
   lup_lane_feeder #(
@@ -226,6 +223,7 @@ module lup_top
     .llr_credit_i      (llr_credit_entries),
     .lane_o            (feeder_lane),
     .mx_o              (mx),
+    .prior_o           (),
     .busy_o            (feeder_busy),
     .act_o             (act_frame)
   );
