@@ -931,7 +931,7 @@ package lup_model_pkg;
         if (u < users && precision[u] < PrecisionOne) return CheckPriorHeader;
         if (u >= users && precision[u] != 0) return CheckPriorHeader;
       end
-      for (int i = 2 * MaxUsers; i < int'(PriorHeaderBytes); i++)
+      for (int i = 2 * MaxUsers; i < int'(PriorHeaderSize); i++)
       if (mem.read8(prior_base + longint'(i)) != 0) return CheckPriorHeader;
       return 0;
     endfunction

@@ -18,7 +18,7 @@ package lup_dv_pkg;
   localparam int unsigned OptionsOffset = 'h07;
   localparam int unsigned OptionSoftInput = 'h01;
   localparam int unsigned PriorBaseOffset = 'h3a;
-  localparam int unsigned PriorHeaderBytes = 128;
+  localparam int unsigned PriorHeaderSize = 128;
   localparam int unsigned PriorWordBytes = 128;
 
   // one 4 KB page of the sparse image
@@ -346,7 +346,7 @@ package lup_dv_pkg;
     function longint unsigned prior_word_addr(int u, int s, int g);
       longint unsigned index = (longint'(s) * longint'(groups()) + longint'(g)) * longint'(users) +
           longint'(u);
-      return prior_base + PriorHeaderBytes + index * PriorWordBytes;
+      return prior_base + PriorHeaderSize + index * PriorWordBytes;
     endfunction
 
     // prior of bit q of user u at symbol s, subcarrier k
@@ -355,7 +355,7 @@ package lup_dv_pkg;
     endfunction
 
     function longint unsigned prior_bytes();
-      return PriorHeaderBytes +
+      return PriorHeaderSize +
           longint'(symbols) * longint'(groups()) * longint'(users) * PriorWordBytes;
     endfunction
 

@@ -484,7 +484,7 @@ package lup_tb_pkg;
       end
 
       // header, then the words in the order of the region
-      for (int i = 0; i < int'(PriorHeaderBytes); i++) mem.write8(desc.prior_base + 64'(i), 0);
+      for (int i = 0; i < int'(PriorHeaderSize); i++) mem.write8(desc.prior_base + 64'(i), 0);
       for (int u = 0; u < desc.users; u++)
       mem.write16(desc.prior_base + 64'(2 * u), shortint'(precision[u]));
       for (int s = 0; s < desc.symbols; s++) begin

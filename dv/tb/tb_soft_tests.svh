@@ -23,7 +23,7 @@
 
   // a header with every active precision at 1.0, then one byte changed
   function automatic void soft_header(lup_job_desc desc, int offset = -1, int value = 0);
-    for (int i = 0; i < int'(PriorHeaderBytes); i++) mem_cfg.mem.write8(desc.prior_base + 64'(i), 0);
+    for (int i = 0; i < int'(PriorHeaderSize); i++) mem_cfg.mem.write8(desc.prior_base + 64'(i), 0);
     for (int u = 0; u < desc.users; u++) mem_cfg.mem.write16(desc.prior_base + 64'(2 * u), 16'sd256);
     if (offset >= 0) mem_cfg.mem.write8(desc.prior_base + 64'(offset), 8'(value));
   endfunction
@@ -35,9 +35,9 @@
       touched |= read_meets(desc.y_addr(s, 0), desc.y_addr(s, desc.nsc));
     for (int u = 0; u < desc.users; u++)
       touched |= write_meets(desc.llr_base[u], desc.llr_base[u] + desc.llr_bytes(u));
-    touched |= read_meets(desc.prior_base + PriorHeaderBytes, desc.prior_base + desc.prior_bytes());
+    touched |= read_meets(desc.prior_base + PriorHeaderSize, desc.prior_base + desc.prior_bytes());
     expect_true(!touched, $sformatf("%s: the job read or wrote its buffers", what));
-    expect_true(read_meets(desc.prior_base, desc.prior_base + PriorHeaderBytes) == header_read,
+    expect_true(read_meets(desc.prior_base, desc.prior_base + PriorHeaderSize) == header_read,
                 $sformatf("%s: the header is %0sread", what, header_read ? "not " : ""));
   endfunction
 
@@ -122,7 +122,7 @@
     // a read error on the header kills its job alone; nothing is read with BUILD.SOFT = 0
     desc = make_soft_job(2, 1, 5, 24, qm);
     soft_header(desc);
-    mem_cfg.add_error_range(1'b0, desc.prior_base, PriorHeaderBytes, RespSlverr, 1);
+    mem_cfg.add_error_range(1'b0, desc.prior_base, PriorHeaderSize, RespSlverr, 1);
     submit(desc, null, job, soft_build ? JobReadError : JobDescError, option_code);
     jobs.push_back(job);
     bad.push_back(desc);

@@ -4,7 +4,7 @@ module lup_model_cross_tb;
   import lup_dv_pkg::lup_mem_image;
   import lup_dv_pkg::VectorBytes;
   import lup_dv_pkg::OptionSoftInput;
-  import lup_dv_pkg::PriorHeaderBytes;
+  import lup_dv_pkg::PriorHeaderSize;
   import lup_dv_pkg::PriorWordBytes;
   import lup_model_pkg::*;
   import lup_model_test_pkg::*;
@@ -375,7 +375,7 @@ module lup_model_cross_tb;
         d.prior_base = PriorBase;
         for (int u = 0; u < MaxUsers; u++)
         mem.write_word(PriorBase + longint'(2 * u), 64'(read_value()), 2);
-        for (int i = 2 * MaxUsers; i < PriorHeaderBytes; i++) mem.write8(PriorBase + 64'(i), 0);
+        for (int i = 2 * MaxUsers; i < PriorHeaderSize; i++) mem.write8(PriorBase + 64'(i), 0);
       end
       d.h_base  = HBase;
       d.y_base  = YBase;

@@ -5,7 +5,7 @@ module lup_model_soft_tb;
   import lup_dv_pkg::DescBytes;
   import lup_dv_pkg::VectorBytes;
   import lup_dv_pkg::OptionSoftInput;
-  import lup_dv_pkg::PriorHeaderBytes;
+  import lup_dv_pkg::PriorHeaderSize;
   import lup_dv_pkg::PriorWordBytes;
   import lup_model_pkg::*;
   import lup_model_test_pkg::*;
@@ -449,7 +449,7 @@ module lup_model_soft_tb;
   endfunction
 
   function automatic void write_header(lup_mem_image mem, lup_job_desc d, int unsigned value);
-    for (int i = 0; i < int'(PriorHeaderBytes); i++) mem.write8(d.prior_base + 64'(i), 0);
+    for (int i = 0; i < int'(PriorHeaderSize); i++) mem.write8(d.prior_base + 64'(i), 0);
     for (int u = 0; u < d.users; u++) mem.write16(d.prior_base + 64'(2 * u), shortint'(value));
   endfunction
 
