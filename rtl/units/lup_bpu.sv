@@ -46,7 +46,7 @@ module lup_bpu
   set_t set_q;
   logic [UserCntWidth-1:0] users_q;
   logic [UserCntWidth-1:0] columns_q;
-  logic [NoiseWidth-1:0] noise_q;
+  load_vec_t loading_q;
   logic [Users-1:0] user_active;
   logic [Users-1:0] column_active;
 
@@ -105,7 +105,7 @@ module lup_bpu
       set_q <= '0;
       users_q <= '0;
       columns_q <= '0;
-      noise_q <= '0;
+      loading_q <= '0;
     end else begin
       if (frame_hit && !building_q) begin
         capture_q <= 1'b1;
@@ -114,7 +114,7 @@ module lup_bpu
         set_q <= in_set;
         users_q <= job_ctx_i[in_slot].users;
         columns_q <= job_ctx_i[in_slot].columns;
-        noise_q <= job_ctx_i[in_slot].noise_var;
+        loading_q <= job_ctx_i[in_slot].loading;
       end
       if (take_row) begin
         row_index_q <= row_index_q + AntIdxWidth'(1);
@@ -331,7 +331,7 @@ module lup_bpu
     .rst_ni       (rst_ni),
     .cmd_i        (cmd),
     .active_i     (column_active),
-    .noise_i      (noise_q),
+    .loading_i    (loading_q),
     .h_row_i      (gram_row_q),
     .inj_valid_i  (inj_valid_q),
     .inj_i        (inj_q),

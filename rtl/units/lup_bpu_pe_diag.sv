@@ -8,7 +8,7 @@ module lup_bpu_pe_diag
   input  logic                          rst_ni,
   input  array_cmd_t                    cmd_i,
   input  logic                          active_i,
-  input  logic       [  NoiseWidth-1:0] noise_i,
+  input  logic       [   LoadWidth-1:0] loading_i,
   input  cplx16_t                       h_i,
   input  cplx24_t                       lrow_i,
   input  logic                          acc_valid_fwd_i,
@@ -30,14 +30,14 @@ module lup_bpu_pe_diag
   typedef logic signed [XWidth-1:0] x_t;
   typedef logic signed [YWidth-1:0] y_t;
   typedef logic signed [SumWidth-1:0] sum_t;
-  typedef logic signed [GramWidth-1:0] gram_t;
+  typedef logic signed [DiagGramWidth-1:0] gram_t;
   typedef logic signed [PartLoWidth-1:0] part_lo_t;
   typedef logic signed [PartHiWidth-1:0] part_hi_t;
 
   // Own copy of the command, with its decoded selects registered once per operand or word.
   // The copies are kept apart in synthesis, so no select net fans out across the PE.
   localparam int unsigned GramCopies = 4;
-  localparam int unsigned GramSlice = GramWidth / GramCopies;
+  localparam int unsigned GramSlice = (DiagGramWidth + GramCopies - 1) / GramCopies;
   localparam int unsigned PairCopies = 4;
   localparam int unsigned PairSlice = (SumWidth + PairCopies - 1) / PairCopies;
 
@@ -210,27 +210,28 @@ module lup_bpu_pe_diag
 
   assign op_last = op_q[Stages-1];
 
-  // Gram accumulator and noise, written every cycle, with cleared or masked words adding zero
+  // Gram accumulator and loading, written every cycle, with cleared or masked words adding zero
   gram_t gram_q;
   gram_t gram_keep;
   gram_t gram_term;
-  gram_t noise_term;
-  gram_t noise_round_q;
+  gram_t loading_term;
+  gram_t loading_round_q;
 
   always_comb begin
-    for (int b = 0; b < GramWidth; b++) begin
+    for (int b = 0; b < DiagGramWidth; b++) begin
       gram_keep[b] = gram_q[b] && !gram_clear_q[b/GramSlice];
       gram_term[b] = sum_a_q[b] && gram_add_q[b/GramSlice];
     end
-    for (int b = 0; b < GramWidth; b++) begin
-      noise_term[b] = noise_round_q[b] && noise_add_q[b/GramSlice];
+    for (int b = 0; b < DiagGramWidth; b++) begin
+      loading_term[b] = loading_round_q[b] && noise_add_q[b/GramSlice];
     end
   end
 
-  // N0 of active users plus the rounding constant of the conversion, registered ahead
+  // The loading of an active column plus the rounding constant of the conversion, registered
+  // ahead. The Gram diagonal and a loading up to 2^40 need two more bits than the Gram.
   always_ff @(posedge clk_i) begin
-    noise_round_q <= (active_i ? GramWidth'(noise_i) : '0) + GramWidth'(1 << (ShiftGram - 1));
-    gram_q <= gram_keep + gram_term + noise_term;
+    loading_round_q <= (active_i ? DiagGramWidth'(loading_i) : '0) + DiagGramWidth'(1 << (ShiftGram - 1));
+    gram_q <= gram_keep + gram_term + loading_term;
   end
 
   // pivot

@@ -6,6 +6,7 @@ package lup_bpu_pkg;
   localparam int unsigned AccWidth = 24;
   localparam int unsigned RootWidth = 25;
   localparam int unsigned GramWidth = 40;
+  localparam int unsigned DiagGramWidth = LoadWidth + 2;
   localparam int unsigned XWidth = 25;
   localparam int unsigned YWidth = 26;
   localparam int unsigned SplitWidth = 13;
@@ -84,6 +85,9 @@ package lup_bpu_pkg;
   endfunction
 
   typedef cplx24_t [Users-1:0] acc_vec_t;
+
+  // diagonal loading of every column, LSB 2^-30
+  typedef logic [Users-1:0][LoadWidth-1:0] load_vec_t;
 
   // multiplier use, issued with the operands
   typedef enum logic [2:0] {

@@ -280,6 +280,11 @@
     job_ctx[slot^1].users = UserCntWidth'(other_users);
     job_ctx[slot^1].columns = UserCntWidth'(other_users);
     job_ctx[slot^1].noise_var = 32'($urandom);
+    // without soft input every column's loading is N0
+    for (int c = 0; c < Users; c++) begin
+      job_ctx[slot].loading[c] = LoadWidth'(noise_var);
+      job_ctx[slot^1].loading[c] = LoadWidth'(job_ctx[slot^1].noise_var);
+    end
   endfunction
 
   function automatic void expect_matrix(slot_t slot, group_t group);
