@@ -23,3 +23,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lup_delay.sv" -match "*: 'rst_ni'
 // The soft-input terms of the 16-layer build are over 8,192 bits wide, and a
 // '0 that clears them is reported as a long replication.
 lint_off -rule WIDTHCONCAT -file "*rtl/*" -match "*Replication of more that*"
+
+// A RAM small enough for flops has no macro to reset, which leaves its reset
+// unused.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lup_ram_sp.sv" -match "*: 'rst_ni'"

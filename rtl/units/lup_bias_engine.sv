@@ -2,17 +2,24 @@ module lup_bias_engine
   import lup_pkg::*;
   import lup_bpu_tables_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
-  input  logic        [       Users-1:0] active_i,
-  input  logic                           row_valid_i,
-  input  logic                           row_first_i,
-  input  logic                           row_last_i,
-  input  user_vec_t                      w_i,
-  input  user_vec_t                      h_i,
-  output logic                           terms_valid_o,
-  output user_terms_t                    terms_o,
-  output logic        [UserCntWidth-1:0] sat_count_o
+  input  logic                                       clk_i,
+  input  logic                                       rst_ni,
+  input  logic                    [       Users-1:0] active_i,
+  input  logic                                       row_valid_i,
+  input  logic                                       row_first_i,
+  input  logic                                       row_last_i,
+  input  user_vec_t                                  w_i,
+  input  user_vec_t                                  h_i,
+  input  logic                                       soft_i,
+  input  logic                    [  NoiseWidth-1:0] noise_i,
+  input  logic                                       unit_valid_i,
+  input  logic                    [UserIdxWidth-1:0] unit_index_i,
+  input  logic                                       unit_last_i,
+  input  lup_bpu_pkg::power_vec_t                    power_i,
+  output logic                                       terms_valid_o,
+  output user_terms_t                                terms_o,
+  output soft_terms_t                                soft_terms_o,
+  output logic                    [  UserCntWidth:0] sat_count_o
 );
 
   localparam int unsigned MantWidth = 12;
@@ -167,7 +174,7 @@ module lup_bias_engine
   endfunction
 
   // mu, then both reciprocals: table seed and one Newton step
-  localparam int unsigned HoldDepth = 9;
+  localparam int unsigned HoldDepth = 10;
   localparam int unsigned AtRecip = 6;
   localparam int unsigned AtSinr = 8;
 
@@ -268,7 +275,13 @@ module lup_bias_engine
           + sinr_round_q[u];
       if (done_q[TermsLatency-1]) begin
         terms_o[u].inv_bias <= active_i[u] ? inv_bias_q[u] : '0;
-        terms_o[u].sinr <= active_i[u] ? sinr_shift_q[u] : '0;
+        if (!active_i[u]) begin
+          terms_o[u].sinr <= '0;
+        end else if (soft_i) begin
+          terms_o[u].sinr <= SinrWidth'(mu_hold_q[HoldDepth-1][u]);
+        end else begin
+          terms_o[u].sinr <= sinr_shift_q[u];
+        end
       end
     end
   end
@@ -341,6 +354,148 @@ module lup_bias_engine
 
   assign sat_count = UserCntWidth'($countones(inv_bias_sat_q & active_i));
 
+  // S = sum of |W|^2 over the antennas, exact
+  localparam int unsigned SquareWidth = 2 * SampleWidth;
+  localparam int unsigned PowerSumWidth = SquareWidth + AntIdxWidth;
+
+  logic [Users-1:0][  SquareWidth-2:0] w_square_re_q;
+  logic [Users-1:0][  SquareWidth-2:0] w_square_im_q;
+  logic [Users-1:0][  SquareWidth-1:0] w_square_q;
+  logic [Users-1:0][PowerSumWidth-1:0] w_power_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int u = 0; u < Users; u++) begin
+      w_square_re_q[u] <= (SquareWidth - 1)'(w_q[u].re * w_q[u].re);
+      w_square_im_q[u] <= (SquareWidth - 1)'(w_q[u].im * w_q[u].im);
+      w_square_q[u] <= valid_q[1] ? SquareWidth'(w_square_re_q[u]) + SquareWidth'(w_square_im_q[u]) : '0;
+      w_power_q[u] <= (first_q[2] ? '0 : w_power_q[u]) + PowerSumWidth'(w_square_q[u]);
+    end
+  end
+
+  // T of the users' unit columns, the other users' entries only
+  t_block_t t_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int u = 0; u < Users; u++) begin
+      for (int j = 0; j < Users; j++) begin
+        if (row_valid_i && row_first_i) begin
+          t_q[u][j] <= '0;
+        end else if (unit_valid_i && unit_index_i == UserIdxWidth'(j)) begin
+          t_q[u][j] <= active_i[u] && active_i[j] && u != j ? t_entry_t'(w_i[u]) : '0;
+        end
+      end
+    end
+  end
+
+  // n = sat_u(rs(N0 S + 2^6 P, 24), 24), one user a cycle: N0 S over two stages, then the sum
+  localparam int unsigned PowerWait = 4;
+  localparam int unsigned NoiseSplit = NoiseWidth / 2;
+  localparam int unsigned PowerSplit = (PowerSumWidth + 1) / 2;
+  localparam int unsigned PartWidth = NoiseSplit + PowerSplit;
+  localparam int unsigned ProductWidth = NoiseWidth + PowerSumWidth;
+  localparam int unsigned NoiseSumWidth = ProductWidth + 1;
+  localparam int unsigned NoiseShift = 24;
+  localparam int unsigned PowerShift = 6;
+  localparam int unsigned NoiseStages = 4;
+
+  logic [PowerWait-1:0] unit_last_q;
+  logic step_busy_q;
+  logic [UserIdxWidth-1:0] step_user_q;
+  logic [NoiseStages-1:0] noise_valid_q;
+  logic [NoiseStages-1:0][UserIdxWidth-1:0] noise_user_q;
+  logic [PowerSumWidth-1:0] pick_power_q;
+  logic [lup_bpu_pkg::PowerWidth-1:0] pick_unit_q;
+  logic [lup_bpu_pkg::PowerWidth-1:0] unit_power_q;
+  logic [lup_bpu_pkg::PowerWidth-1:0] unit_power_qq;
+  logic [3:0][PartWidth-1:0] noise_part_q;
+  logic [ProductWidth-1:0] noise_product_q;
+  logic [NoiseSumWidth-NoiseShift-1:0] noise_sum_q;
+  logic [Users-1:0][NoiseTermWidth-1:0] n_q;
+  logic [UserCntWidth-1:0] n_sat_q;
+  logic n_done;
+
+  always_ff @(posedge clk_i) begin
+    pick_power_q <= w_power_q[step_user_q];
+    pick_unit_q <= power_i[step_user_q];
+    unit_power_q <= pick_unit_q;
+    unit_power_qq <= unit_power_q;
+    noise_part_q[0] <= noise_i[NoiseSplit-1:0] * pick_power_q[PowerSplit-1:0];
+    noise_part_q[1] <= noise_i[NoiseWidth-1:NoiseSplit] * pick_power_q[PowerSplit-1:0];
+    noise_part_q[2] <= noise_i[NoiseSplit-1:0] * PowerSplit'(pick_power_q[PowerSumWidth-1:PowerSplit]);
+    noise_part_q[3] <= noise_i[NoiseWidth-1:NoiseSplit] * PowerSplit'(pick_power_q[PowerSumWidth-1:PowerSplit]);
+    noise_product_q <= ProductWidth'(noise_part_q[0]) + (ProductWidth'(noise_part_q[1]) << NoiseSplit)
+        + (ProductWidth'(noise_part_q[2]) << PowerSplit)
+        + (ProductWidth'(noise_part_q[3]) << (NoiseSplit + PowerSplit));
+    noise_sum_q <= (NoiseSumWidth - NoiseShift)'((NoiseSumWidth'(noise_product_q) +
+        (NoiseSumWidth'(unit_power_qq) << PowerShift) + NoiseSumWidth'(1 << (NoiseShift - 1))) >>
+        NoiseShift);
+  end
+
+  logic [NoiseSumWidth-NoiseShift-1:0] noise_shifted;
+  logic noise_sat;
+  logic [UserIdxWidth-1:0] noise_user;
+
+  assign noise_shifted = noise_sum_q;
+  assign noise_sat = |noise_shifted[NoiseSumWidth-NoiseShift-1:NoiseTermWidth];
+  assign noise_user = noise_user_q[NoiseStages-1];
+  assign n_done = noise_valid_q[NoiseStages-1] && noise_user == UserIdxWidth'(Users - 1);
+
+  always_ff @(posedge clk_i) begin
+    if (noise_valid_q[NoiseStages-1]) begin
+      if (!active_i[noise_user]) begin
+        n_q[noise_user] <= '0;
+      end else if (noise_sat) begin
+        n_q[noise_user] <= '1;
+      end else begin
+        n_q[noise_user] <= noise_shifted[NoiseTermWidth-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_last_q <= '0;
+      step_busy_q <= 1'b0;
+      step_user_q <= '0;
+      noise_valid_q <= '0;
+      noise_user_q <= '0;
+      n_sat_q <= '0;
+    end else begin
+      unit_last_q <= {unit_last_q[PowerWait-2:0], unit_last_i};
+      if (unit_last_q[PowerWait-1]) begin
+        step_busy_q <= 1'b1;
+        step_user_q <= '0;
+      end else if (step_busy_q) begin
+        step_user_q <= step_user_q + UserIdxWidth'(1);
+        if (step_user_q == UserIdxWidth'(Users - 1)) begin
+          step_busy_q <= 1'b0;
+        end
+      end
+      noise_valid_q <= {noise_valid_q[NoiseStages-2:0], step_busy_q};
+      noise_user_q  <= {noise_user_q[NoiseStages-2:0], step_user_q};
+      if (unit_last_q[PowerWait-1]) begin
+        n_sat_q <= '0;
+      end else if (noise_valid_q[NoiseStages-1] && active_i[noise_user] && noise_sat) begin
+        n_sat_q <= n_sat_q + UserCntWidth'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    soft_terms_o.t = t_q;
+    soft_terms_o.n = n_q;
+  end
+
+  // a soft-input matrix's terms wait for both mu and n
+  logic mu_done;
+  logic mu_ready_q;
+  logic n_ready_q;
+  logic soft_fire;
+  logic [UserCntWidth-1:0] bias_sat_q;
+
+  assign mu_done   = done_q[TermsLatency-1];
+  assign soft_fire = soft_i && (mu_done || mu_ready_q) && (n_done || n_ready_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -351,6 +506,9 @@ module lup_bias_engine
       done_q <= '0;
       terms_valid_o <= 1'b0;
       sat_count_o <= '0;
+      mu_ready_q <= 1'b0;
+      n_ready_q <= 1'b0;
+      bias_sat_q <= '0;
     end else begin
       valid_q <= {valid_q[FrontDepth-4:0], row_valid_i};
       term_valid_q <= {Users{valid_q[FrontDepth-3]}};
@@ -358,8 +516,24 @@ module lup_bias_engine
       last_q <= {last_q[FrontDepth-2:0], row_valid_i && row_last_i};
       acc_first_q <= {Users{first_q[FrontDepth-2]}};
       done_q <= {done_q[TermsLatency-2:0], last_q[FrontDepth-1]};
-      terms_valid_o <= done_q[TermsLatency-1];
-      sat_count_o <= done_q[TermsLatency-1] ? sat_count : '0;
+      if (soft_i) begin
+        terms_valid_o <= soft_fire;
+        sat_count_o <= soft_fire ? (UserCntWidth + 1)'(mu_done ? sat_count : bias_sat_q) +
+            (UserCntWidth + 1)'(n_done && active_i[noise_user] && noise_sat) + (UserCntWidth + 1)'(n_sat_q) : '0;
+      end else begin
+        terms_valid_o <= mu_done;
+        sat_count_o   <= mu_done ? (UserCntWidth + 1)'(sat_count) : '0;
+      end
+      if (soft_fire) begin
+        mu_ready_q <= 1'b0;
+        n_ready_q  <= 1'b0;
+      end else begin
+        mu_ready_q <= soft_i && (mu_done || mu_ready_q);
+        n_ready_q  <= soft_i && (n_done || n_ready_q);
+      end
+      if (mu_done) begin
+        bias_sat_q <= sat_count;
+      end
     end
   end
 
@@ -369,6 +543,12 @@ module lup_bias_engine
 
   terms_pulse_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) terms_valid_o |=> !terms_valid_o);
+
+  unit_rows_after_w_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_valid_i |-> soft_i && !row_valid_i);
+
+  one_noise_walk_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_last_q[PowerWait-1] |-> !step_busy_q);
 
   for (genvar u = 0; u < Users; u++) begin : g_mu_positive
     mu_positive_a :

@@ -47,6 +47,8 @@ module lup_bpu
   logic [UserCntWidth-1:0] users_q;
   logic [UserCntWidth-1:0] columns_q;
   load_vec_t loading_q;
+  logic [NoiseWidth-1:0] noise_q;
+  logic soft_q;
   logic [Users-1:0] user_active;
   logic [Users-1:0] column_active;
 
@@ -106,6 +108,8 @@ module lup_bpu
       users_q <= '0;
       columns_q <= '0;
       loading_q <= '0;
+      noise_q <= '0;
+      soft_q <= 1'b0;
     end else begin
       if (frame_hit && !building_q) begin
         capture_q <= 1'b1;
@@ -115,6 +119,8 @@ module lup_bpu
         users_q <= job_ctx_i[in_slot].users;
         columns_q <= job_ctx_i[in_slot].columns;
         loading_q <= job_ctx_i[in_slot].loading;
+        noise_q <= job_ctx_i[in_slot].noise_var;
+        soft_q <= Cfg.has_soft_input && job_ctx_i[in_slot].soft_input;
       end
       if (take_row) begin
         row_index_q <= row_index_q + AntIdxWidth'(1);
@@ -173,6 +179,12 @@ module lup_bpu
   logic back;
   logic done;
   logic terms_valid;
+  logic [UserCntWidth-1:0] unit_columns;
+  logic unit_read;
+  logic [UserIdxWidth-1:0] unit_addr;
+
+  // a soft-input matrix takes one unit column for every active column
+  assign unit_columns = soft_q ? columns_q : '0;
 
   lup_bpu_ctrl u_ctrl (
     .clk_i        (clk_i),
@@ -182,11 +194,14 @@ module lup_bpu
     .row_last_i   (row_last_q),
     .w_free_i     (w_free_i),
     .terms_valid_i(terms_valid),
+    .units_i      (unit_columns),
     .cmd_o        (cmd),
     .h_read_o     (h_read),
     .h_addr_o     (h_addr),
     .z_read_o     (z_read),
     .z_addr_o     (z_addr),
+    .unit_read_o  (unit_read),
+    .unit_addr_o  (unit_addr),
     .solve_o      (solving),
     .back_o       (back),
     .done_o       (done)
@@ -195,8 +210,12 @@ module lup_bpu
   // H and Z RAMs
   logic [RowWidth-1:0] h_rdata;
   logic [RowWidth-1:0] z_rdata;
+  logic [RowWidth-1:0] z_ram_rdata;
+  logic [RowWidth-1:0] unit_rdata;
   logic z_write;
-  logic [AntIdxWidth-1:0] z_wr_addr_q;
+  logic unit_write;
+  logic [RowCountWidth-1:0] z_rows_q;
+  logic unit_rd_q;
   user_vec_t solved_row;
   logic solved_valid;
 
@@ -213,7 +232,9 @@ module lup_bpu
     .rdata_o(h_rdata)
   );
 
-  assign z_write = solved_valid && !back;
+  // forward results: antenna rows in the Z RAM, unit columns in a store of their own
+  assign z_write = solved_valid && !back && z_rows_q < RowCountWidth'(Antennas);
+  assign unit_write = solved_valid && !back && z_rows_q >= RowCountWidth'(Antennas);
 
   lup_ram_sp #(
     .Depth(Antennas),
@@ -223,18 +244,39 @@ module lup_bpu
     .rst_ni (rst_ni),
     .req_i  (z_write || z_read),
     .we_i   (z_write),
-    .addr_i (z_write ? z_wr_addr_q : z_addr),
+    .addr_i (z_write ? z_rows_q[AntIdxWidth-1:0] : z_addr),
     .wdata_i(solved_row),
-    .rdata_o(z_rdata)
+    .rdata_o(z_ram_rdata)
+  );
+
+  lup_ram_sp #(
+    .Depth(Users),
+    .Width(RowWidth)
+  ) u_unit_ram (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .req_i  (unit_write || (unit_read && back)),
+    .we_i   (unit_write),
+    .addr_i (unit_write ? UserIdxWidth'(z_rows_q - RowCountWidth'(Antennas)) : unit_addr),
+    .wdata_i(solved_row),
+    .rdata_o(unit_rdata)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      z_wr_addr_q <= '0;
-    end else if (z_write) begin
-      z_wr_addr_q <= z_wr_addr_q + AntIdxWidth'(1);
+      z_rows_q  <= '0;
+      unit_rd_q <= 1'b0;
+    end else begin
+      if (back) begin
+        z_rows_q <= '0;
+      end else if (solved_valid) begin
+        z_rows_q <= z_rows_q + RowCountWidth'(1);
+      end
+      unit_rd_q <= unit_read && back;
     end
   end
+
+  assign z_rdata = unit_rd_q ? unit_rdata : z_ram_rdata;
 
   // Copies of the phase, one per position and use, a cycle behind the controller. The phase
   // changes only while the skew, the array and the deskew are empty, which an assertion checks.
@@ -264,12 +306,13 @@ module lup_bpu
   logic [Users-1:0] inj_valid_q;
   acc_vec_t inj_q;
   logic [Users-1:0] inj_sat_q;
+  logic [Users-1:0] inj_sat_im_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
     end else begin
-      rd_valid_q <= back ? z_read : h_read && solving;
+      rd_valid_q <= back ? z_read || unit_read : (h_read || unit_read) && solving;
     end
   end
 
@@ -292,23 +335,174 @@ module lup_bpu
     );
   end
 
-  // injection: sat_s(conj(h) 2^8, 24) forward, z 2^4 back
+  // Loading of each unit column with the floor's addition, lambda = l + 16 f, its shift
+  // k = floor((18 - msb(lambda)) / 2) and the forward initial value sat_s(rs(lambda, 1 - k), 24),
+  // one column a cycle from the start of the forward substitution
+  localparam int unsigned LambdaWidth = LoadWidth + 1;
+  localparam int unsigned ShiftWidth = 5;
+  localparam int unsigned ShiftTarget = 18;
+  localparam int unsigned FloorScale = 4;
+
+  typedef logic signed [ShiftWidth-1:0] unit_shift_t;
+
+  floor_vec_t floor_add;
+  logic solve_q;
+  logic prep_busy_q;
+  logic [UserIdxWidth-1:0] prep_column_q;
+  logic [2:0] prep_valid_q;
+  logic [2:0][UserIdxWidth-1:0] prep_index_q;
+  logic [LambdaWidth-1:0] lambda_q;
+  logic [LambdaWidth-1:0] lambda_d_q;
+  unit_shift_t prep_shift_q;
+  unit_shift_t prep_shift_d_q;
+  logic [LambdaWidth+1:0] lambda_round_q;
+  unit_shift_t [Users-1:0] unit_shift_q;
+  logic [Users-1:0][AccWidth-1:0] unit_init_q;
+  logic [Users-1:0] unit_init_sat_q;
+
+  function automatic unit_shift_t lambda_shift(input logic [LambdaWidth-1:0] lambda);
+    int position;
+    position = 0;
+    for (int b = 0; b < LambdaWidth; b++) begin
+      if (lambda[b]) begin
+        position = b;
+      end
+    end
+    if (lambda == '0) begin
+      return '0;
+    end
+    return unit_shift_t'((int'(ShiftTarget) - position) >>> 1);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      solve_q <= 1'b0;
+      prep_busy_q <= 1'b0;
+      prep_column_q <= '0;
+      prep_valid_q <= '0;
+      prep_index_q <= '0;
+    end else begin
+      solve_q <= solving;
+      if (solving && !solve_q && !back) begin
+        prep_busy_q   <= 1'b1;
+        prep_column_q <= '0;
+      end else if (prep_busy_q) begin
+        prep_column_q <= prep_column_q + UserIdxWidth'(1);
+        if (prep_column_q == UserIdxWidth'(Users - 1)) begin
+          prep_busy_q <= 1'b0;
+        end
+      end
+      prep_valid_q <= {prep_valid_q[1:0], prep_busy_q};
+      prep_index_q <= {prep_index_q[1:0], prep_column_q};
+    end
+  end
+
+  // the rounding constant 2^-k of a right shift is added ahead of the shift
+  always_ff @(posedge clk_i) begin
+    lambda_q <= LambdaWidth'(loading_q[prep_column_q]) +
+        (LambdaWidth'(floor_add[prep_column_q]) << FloorScale);
+    lambda_d_q <= lambda_q;
+    prep_shift_q <= lambda_shift(lambda_q);
+    prep_shift_d_q <= prep_shift_q;
+    lambda_round_q <= (LambdaWidth + 2)'(lambda_d_q) +
+        (prep_shift_q <= 0 ? (LambdaWidth + 2)'(1) << (-prep_shift_q) : '0);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prep_valid_q[2]) begin
+      logic [LambdaWidth+ShiftWidth+8:0] value;
+      if (prep_shift_d_q <= 0) begin
+        value = (LambdaWidth + ShiftWidth + 9)'(lambda_round_q) >> (1 - prep_shift_d_q);
+      end else begin
+        value = (LambdaWidth + ShiftWidth + 9)'(lambda_round_q) << (prep_shift_d_q - 1);
+      end
+      unit_shift_q[prep_index_q[2]] <= prep_shift_d_q;
+      unit_init_sat_q[prep_index_q[2]] <= value > (LambdaWidth + ShiftWidth + 9)'(AccMax);
+      unit_init_q[prep_index_q[2]] <= value > (LambdaWidth + ShiftWidth + 9)'(AccMax) ? AccMax :
+          AccWidth'(value);
+    end
+  end
+
+  // Rows of each skewed position since its stream started: rows from 64 on are unit columns.
+  // The rows of a phase are back to back, and phases are apart.
+  logic [Users-1:0][RowCountWidth-1:0] lane_rows_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_rows_q <= '0;
+    end else begin
+      for (int p = 0; p < Users; p++) begin
+        lane_rows_q[p] <= skew_valid[p] ? lane_rows_q[p] + RowCountWidth'(1) : '0;
+      end
+    end
+  end
+
+  // injection: sat_s(conj(h) 2^8, 24) forward, z 2^4 back, and for unit column j the loading
+  // forward and sat_s(rs(z, k - 4), 24) back
+  localparam int unsigned BackShift = InitShiftBack;
+  localparam int unsigned WideWidth = SampleWidth + 16;
+
+  function automatic acc_sat_t unit_back(input logic signed [SampleWidth-1:0] value,
+                                         input unit_shift_t shift);
+    logic signed [WideWidth-1:0] wide;
+    logic signed [WideWidth-1:0] scaled;
+    int amount;
+    acc_sat_t result;
+    wide   = WideWidth'(value);
+    amount = int'(shift) - int'(BackShift);
+    if (amount > 0) begin
+      scaled = (wide + (WideWidth'(1) <<< (amount - 1))) >>> amount;
+    end else begin
+      scaled = wide <<< (-amount);
+    end
+    result = acc_sat(SumWidth'(scaled));
+    return result;
+  endfunction
+
+  logic [Users-1:0] unit_lane;
+  logic [Users-1:0][UserIdxWidth-1:0] unit_lane_index;
+  acc_sat_t back_re[Users];
+  acc_sat_t back_im[Users];
+
+  for (genvar p = 0; p < Users; p++) begin : g_unit_lane
+    assign unit_lane[p] = lane_rows_q[p] >= RowCountWidth'(Antennas);
+    assign unit_lane_index[p] = UserIdxWidth'(lane_rows_q[p] - RowCountWidth'(Antennas));
+    assign back_re[p] = unit_back(skew_row[p].re, unit_shift_q[unit_lane_index[p]]);
+    assign back_im[p] = unit_back(skew_row[p].im, unit_shift_q[unit_lane_index[p]]);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inj_valid_q <= '0;
-      inj_sat_q   <= '0;
+      inj_sat_q <= '0;
+      inj_sat_im_q <= '0;
     end else begin
       inj_valid_q <= skew_valid;
       for (int p = 0; p < Users; p++) begin
-        inj_sat_q[p] <= skew_valid[p] && !inj_back_q[p] && column_active[p] &&
-            skew_row[p].im == SampleMin;
+        inj_sat_im_q[p] <= unit_lane[p] && inj_back_q[p] && skew_valid[p] &&
+            column_active[Last-p] && back_im[p].event_flag;
+        if (unit_lane[p] && !inj_back_q[p]) begin
+          inj_sat_q[p] <= skew_valid[p] && unit_lane_index[p] == UserIdxWidth'(p) &&
+              unit_init_sat_q[p];
+        end else if (unit_lane[p]) begin
+          inj_sat_q[p] <= skew_valid[p] && column_active[Last-p] && back_re[p].event_flag;
+        end else begin
+          inj_sat_q[p] <= skew_valid[p] && !inj_back_q[p] && column_active[p] &&
+              skew_row[p].im == SampleMin;
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < Users; p++) begin
-      if (inj_back_q[p]) begin
+      if (unit_lane[p] && inj_back_q[p]) begin
+        inj_q[p].re <= back_re[p].value;
+        inj_q[p].im <= back_im[p].value;
+      end else if (unit_lane[p]) begin
+        inj_q[p].re <= unit_lane_index[p] == UserIdxWidth'(p) ? unit_init_q[p] : '0;
+        inj_q[p].im <= '0;
+      end else if (inj_back_q[p]) begin
         inj_q[p].re <= AccWidth'(skew_row[p].re) <<< InitShiftBack;
         inj_q[p].im <= AccWidth'(skew_row[p].im) <<< InitShiftBack;
       end else begin
@@ -325,6 +519,7 @@ module lup_bpu
   user_vec_t diag_out;
   logic [SatCountWidth-1:0] array_sat;
   logic [UserCntWidth-1:0] array_floors;
+  power_vec_t unit_power;
 
   lup_bpu_array u_array (
     .clk_i        (clk_i),
@@ -332,13 +527,16 @@ module lup_bpu
     .cmd_i        (cmd),
     .active_i     (column_active),
     .loading_i    (loading_q),
+    .users_i      (users_q),
     .h_row_i      (gram_row_q),
     .inj_valid_i  (inj_valid_q),
     .inj_i        (inj_q),
     .out_valid_o  (diag_valid),
     .out_o        (diag_out),
     .sat_count_o  (array_sat),
-    .floor_count_o(array_floors)
+    .floor_count_o(array_floors),
+    .floor_add_o  (floor_add),
+    .power_o      (unit_power)
   );
 
   // output deskew: position p leaves the array ChainStep * (Last - p) cycles ahead of the last
@@ -369,16 +567,26 @@ module lup_bpu
 
   assign solved_valid = deskew_valid[0];
 
-  // bias engine
-  logic [AntIdxWidth-1:0] w_index_q;
-  logic [UserCntWidth-1:0] bias_sat;
+  // bias engine: the antenna rows' W, then the unit columns' T
+  logic [RowCountWidth-1:0] w_rows_q;
+  logic w_row;
+  logic unit_row;
+  logic [UserIdxWidth-1:0] unit_index;
+  logic [UserCntWidth:0] bias_sat;
   user_terms_t terms;
+  soft_terms_t soft_terms;
+
+  assign w_row = solved_valid && back && w_rows_q < RowCountWidth'(Antennas);
+  assign unit_row = solved_valid && back && w_rows_q >= RowCountWidth'(Antennas);
+  assign unit_index = UserIdxWidth'(w_rows_q - RowCountWidth'(Antennas));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_index_q <= '0;
-    end else if (solved_valid && back) begin
-      w_index_q <= w_index_q + AntIdxWidth'(1);
+      w_rows_q <= '0;
+    end else if (!back) begin
+      w_rows_q <= '0;
+    end else if (solved_valid) begin
+      w_rows_q <= w_rows_q + RowCountWidth'(1);
     end
   end
 
@@ -386,13 +594,20 @@ module lup_bpu
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .active_i     (user_active),
-    .row_valid_i  (solved_valid && back),
-    .row_first_i  (w_index_q == '0),
-    .row_last_i   (w_index_q == AntIdxWidth'(Antennas - 1)),
+    .row_valid_i  (w_row),
+    .row_first_i  (w_rows_q == '0),
+    .row_last_i   (w_rows_q == RowCountWidth'(Antennas - 1)),
     .w_i          (solved_row),
     .h_i          (h_rdata),
+    .soft_i       (soft_q),
+    .noise_i      (noise_q),
+    .unit_valid_i (unit_row),
+    .unit_index_i (unit_index),
+    .unit_last_i  (unit_row && UserCntWidth'(unit_index) == columns_q - UserCntWidth'(1)),
+    .power_i      (unit_power),
     .terms_valid_o(terms_valid),
     .terms_o      (terms),
+    .soft_terms_o (soft_terms),
     .sat_count_o  (bias_sat)
   );
 
@@ -408,7 +623,11 @@ module lup_bpu
       sat_total_q   <= '0;
       floor_total_q <= '0;
     end else begin
-      sat_total_q   <= sat_total_q + CountWidth'(array_sat) + CountWidth'($countones(inj_sat_q));
+      sat_total_q <= sat_total_q + CountWidth'(array_sat) + CountWidth'($countones(
+          inj_sat_q
+      )) + CountWidth'($countones(
+          inj_sat_im_q
+      ));
       floor_total_q <= floor_total_q + CountWidth'(array_floors);
     end
   end
@@ -428,7 +647,7 @@ module lup_bpu
       building_q <= 1'b0;
       stat_o <= '0;
     end else begin
-      out_row_valid_q <= solved_valid && back;
+      out_row_valid_q <= w_row;
       out_terms_valid_q <= terms_valid;
       done_o <= done;
       stat_o <= '0;
@@ -449,7 +668,7 @@ module lup_bpu
   end
 
   always_ff @(posedge clk_i) begin
-    if (solved_valid && back) begin
+    if (w_row) begin
       out_row_q <= solved_row;
     end
     if (terms_valid) begin
@@ -464,6 +683,7 @@ module lup_bpu
     out_o.row = out_row_q;
     out_o.terms_valid = out_terms_valid_q;
     out_o.terms = out_terms_q;
+    out_o.soft_terms = soft_terms;
     out_o.slot = slot_q;
     out_o.group = group_q;
     out_o.set = set_q;
@@ -500,10 +720,16 @@ module lup_bpu
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_last_q |-> row_index_q == '0);
 
   z_rows_complete_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) z_read && z_addr == '0 |-> z_wr_addr_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      back
+  ) |-> z_rows_q == RowCountWidth'(Antennas) + RowCountWidth'(unit_columns));
 
   w_rows_complete_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) terms_valid |-> w_index_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    terms_valid |-> w_rows_q == RowCountWidth'(Antennas) + RowCountWidth'(unit_columns));
+
+  unit_rows_soft_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_read |-> soft_q);
 
   ram_port_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(row_valid_q && h_read) && !(z_write && z_read));

@@ -7,13 +7,16 @@ module lup_bpu_array
   input  array_cmd_t                     cmd_i,
   input  logic       [        Users-1:0] active_i,
   input  load_vec_t                      loading_i,
+  input  logic       [ UserCntWidth-1:0] users_i,
   input  user_vec_t                      h_row_i,
   input  logic       [        Users-1:0] inj_valid_i,
   input  acc_vec_t                       inj_i,
   output logic       [        Users-1:0] out_valid_o,
   output user_vec_t                      out_o,
   output logic       [SatCountWidth-1:0] sat_count_o,
-  output logic       [ UserCntWidth-1:0] floor_count_o
+  output logic       [ UserCntWidth-1:0] floor_count_o,
+  output floor_vec_t                     floor_add_o,
+  output power_vec_t                     power_o
 );
 
   localparam int unsigned Last = Users - 1;
@@ -159,6 +162,7 @@ module lup_bpu_array
           .cmd_i           (cmd_pe[r][c]),
           .active_i        (active_i[r]),
           .loading_i       (loading_i[r]),
+          .users_i         (users_i),
           .h_i             (h_row_q[r]),
           .lrow_i          (lrow_q[r]),
           .acc_valid_fwd_i (r == 0 ? inj_valid[0] : acc_valid[r][(r+Last)%Users]),
@@ -172,7 +176,9 @@ module lup_bpu_array
           .root_o          (root[r]),
           .root_next_o     (root_next[r]),
           .sat_o           (sat[r][c]),
-          .floor_o         (floored[r])
+          .floor_o         (floored[r]),
+          .floor_add_o     (floor_add_o[r]),
+          .power_o         (power_o[r])
         );
         assign acc_valid[r][c] = 1'b0;
         assign acc[r][c] = '0;

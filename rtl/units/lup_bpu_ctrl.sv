@@ -2,21 +2,24 @@ module lup_bpu_ctrl
   import lup_pkg::*;
   import lup_bpu_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  logic                         row_valid_i,
-  input  logic                         row_first_i,
-  input  logic                         row_last_i,
-  input  logic                         w_free_i,
-  input  logic                         terms_valid_i,
-  output array_cmd_t                   cmd_o,
-  output logic                         h_read_o,
-  output logic       [AntIdxWidth-1:0] h_addr_o,
-  output logic                         z_read_o,
-  output logic       [AntIdxWidth-1:0] z_addr_o,
-  output logic                         solve_o,
-  output logic                         back_o,
-  output logic                         done_o
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  logic                          row_valid_i,
+  input  logic                          row_first_i,
+  input  logic                          row_last_i,
+  input  logic                          w_free_i,
+  input  logic                          terms_valid_i,
+  input  logic       [UserCntWidth-1:0] units_i,
+  output array_cmd_t                    cmd_o,
+  output logic                          h_read_o,
+  output logic       [ AntIdxWidth-1:0] h_addr_o,
+  output logic                          z_read_o,
+  output logic       [ AntIdxWidth-1:0] z_addr_o,
+  output logic                          unit_read_o,
+  output logic       [UserIdxWidth-1:0] unit_addr_o,
+  output logic                          solve_o,
+  output logic                          back_o,
+  output logic                          done_o
 );
 
   // build schedule, in cycles after the last Gram row
@@ -37,7 +40,7 @@ module lup_bpu_ctrl
 
   localparam int unsigned StepWidth = 8;
 
-  if (SolveLength > 2 ** StepWidth || ColumnLength > 2 ** StepWidth) begin : g_bad_step
+  if (SolveLength + Users > 2 ** StepWidth || ColumnLength > 2 ** StepWidth) begin : g_bad_step
     $error("lup_bpu_ctrl: a phase of %0d cycles overflows the step counter", SolveLength);
   end
 
@@ -57,7 +60,11 @@ module lup_bpu_ctrl
   logic [UserIdxWidth-1:0] column_q;
 
   logic last_column;
+  logic last_step;
   assign last_column = column_q == UserIdxWidth'(Users - 1);
+
+  // a soft-input matrix streams its unit columns after the antenna rows
+  assign last_step   = step_q == StepWidth'(SolveLength - 1) + StepWidth'(units_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,7 +103,7 @@ module lup_bpu_ctrl
           end
         end
         StForward: begin
-          if (step_q == StepWidth'(SolveLength - 1)) begin
+          if (last_step) begin
             state_q <= StWait;
           end
         end
@@ -107,7 +114,7 @@ module lup_bpu_ctrl
           end
         end
         StBack: begin
-          if (step_q == StepWidth'(SolveLength - 1)) begin
+          if (last_step) begin
             state_q <= StTerms;
           end
         end
@@ -173,6 +180,9 @@ module lup_bpu_ctrl
     h_addr_o = step_q[AntIdxWidth-1:0];
     z_read_o = 1'b0;
     z_addr_o = step_q[AntIdxWidth-1:0];
+    unit_read_o = state_q inside {StForward, StBack} && step_q >= StepWidth'(Antennas) &&
+        step_q < StepWidth'(Antennas) + StepWidth'(units_i);
+    unit_addr_o = UserIdxWidth'(step_q - StepWidth'(Antennas));
     if (state_q == StForward) begin
       h_read_o = step_q < StepWidth'(Antennas);
     end else if (state_q == StBack) begin
@@ -188,7 +198,13 @@ module lup_bpu_ctrl
 
   // assertions
   step_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q inside {StForward, StBack} |-> step_q < StepWidth'(SolveLength));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q inside {StForward, StBack} |-> step_q < StepWidth'(SolveLength) + StepWidth'(units_i));
+
+  units_steady_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != StIdle |=> $stable(
+      units_i
+  ) || state_q == StIdle);
 
   no_row_while_building_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

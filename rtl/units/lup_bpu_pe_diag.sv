@@ -9,6 +9,7 @@ module lup_bpu_pe_diag
   input  array_cmd_t                    cmd_i,
   input  logic                          active_i,
   input  logic       [   LoadWidth-1:0] loading_i,
+  input  logic       [UserCntWidth-1:0] users_i,
   input  cplx16_t                       h_i,
   input  cplx24_t                       lrow_i,
   input  logic                          acc_valid_fwd_i,
@@ -22,7 +23,9 @@ module lup_bpu_pe_diag
   output logic       [   RootWidth-1:0] root_o,
   output logic       [   RootWidth-1:0] root_next_o,
   output logic       [DiagSatWidth-1:0] sat_o,
-  output logic                          floor_o
+  output logic                          floor_o,
+  output logic       [    AccWidth-1:0] floor_add_o,
+  output logic       [  PowerWidth-1:0] power_o
 );
 
   localparam int unsigned Parts = 2;
@@ -293,6 +296,13 @@ module lup_bpu_pe_diag
     end
   end
 
+  // what the floor added to the pivot, u24
+  always_ff @(posedge clk_i) begin
+    if (pivot_start) begin
+      floor_add_o <= floored ? AccWidth'(PivotFloor) - pivot_q : '0;
+    end
+  end
+
   // the root a cycle ahead, for operand registers outside the PE
   assign root_next_o = root_valid ? root : root_o;
 
@@ -319,19 +329,96 @@ module lup_bpu_pe_diag
     chain_o <= chain_next_o;
   end
 
-  // stored entry, W = sat_s(rs(w, 6), 16) back, z as it is forward
+  // rows out of the PE in this phase, the unit columns after the antenna rows
+  logic [RowCountWidth-1:0] rows_q;
+  logic unit_row;
+  logic [UserIdxWidth-1:0] unit_index;
+  logic t_counted;
+  logic power_taken;
+
+  assign unit_row = chain_back_q[0] && rows_q >= RowCountWidth'(Antennas);
+  assign unit_index = UserIdxWidth'(rows_q - RowCountWidth'(Antennas));
+  assign t_counted = UserCntWidth'(Row) < users_i && UserCntWidth'(unit_index) < users_i &&
+      unit_index != UserIdxWidth'(Row);
+  assign power_taken = chain_valid_q && unit_row && UserCntWidth'(unit_index) >= users_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rows_q <= '0;
+    end else if (cmd.mul_op != MulSolve) begin
+      rows_q <= '0;
+    end else if (chain_valid_q) begin
+      rows_q <= rows_q + RowCountWidth'(1);
+    end
+  end
+
+  // stored entry, W = sat_s(rs(w, 6), 16) back, T = sat_s(rs(-w, 8), 16) of a unit column, z
+  // as it is forward
   sample_sat_t out_sat_re;
   sample_sat_t out_sat_im;
-  logic [PeSatWidth-1:0] out_sat_d;
+  sample_sat_t t_sat_re;
+  sample_sat_t t_sat_im;
+  logic [DiagSatWidth-1:0] out_sat_d;
 
   assign out_sat_re = sample_sat((sum_t'(chain_o.re) + sum_t'(1 << (ShiftW - 1))) >>> ShiftW);
   assign out_sat_im = sample_sat((sum_t'(chain_o.im) + sum_t'(1 << (ShiftW - 1))) >>> ShiftW);
-  assign out_sat_d = chain_valid_q && chain_back_q[0] && active_i
-                   ? PeSatWidth'(out_sat_re.event_flag) + PeSatWidth'(out_sat_im.event_flag) : '0;
+  assign t_sat_re   = sample_sat((sum_t'(1 << (ShiftT - 1)) - sum_t'(chain_o.re)) >>> ShiftT);
+  assign t_sat_im   = sample_sat((sum_t'(1 << (ShiftT - 1)) - sum_t'(chain_o.im)) >>> ShiftT);
+
+  always_comb begin
+    out_sat_d = '0;
+    if (chain_valid_q && unit_row && t_counted) begin
+      out_sat_d = DiagSatWidth'(t_sat_re.event_flag) + DiagSatWidth'(t_sat_im.event_flag);
+    end else if (chain_valid_q && chain_back_q[0] && !unit_row && active_i) begin
+      out_sat_d = DiagSatWidth'(out_sat_re.event_flag) + DiagSatWidth'(out_sat_im.event_flag);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    out_o.re <= chain_back_q[0] ? out_sat_re.value : chain_o.re[SampleWidth-1:0];
-    out_o.im <= chain_back_q[1] ? out_sat_im.value : chain_o.im[SampleWidth-1:0];
+    if (unit_row) begin
+      out_o.re <= t_sat_re.value;
+      out_o.im <= t_sat_im.value;
+    end else begin
+      out_o.re <= chain_back_q[0] ? out_sat_re.value : chain_o.re[SampleWidth-1:0];
+      out_o.im <= chain_back_q[1] ? out_sat_im.value : chain_o.im[SampleWidth-1:0];
+    end
+  end
+
+  // power of the interference columns' unit columns, each square over two stages
+  localparam int unsigned SquareSplit = 12;
+  localparam int unsigned SquareWidth = 2 * AccWidth - 1;
+
+  typedef logic signed [SquareWidth+1:0] square_t;
+
+  logic signed [AccWidth+SquareSplit:0] square_lo_q[Parts];
+  logic signed [2*AccWidth-SquareSplit-1:0] square_hi_q[Parts];
+  square_t square_q[Parts];
+  square_t square_sum_q;
+  logic [2:0] power_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < Parts; p++) begin
+      logic signed [AccWidth-1:0] part;
+      part = p == 0 ? chain_o.re : chain_o.im;
+      square_lo_q[p] <= part * signed'({1'b0, part[SquareSplit-1:0]});
+      square_hi_q[p] <= part * signed'(part[AccWidth-1:SquareSplit]);
+      square_q[p] <= square_t'(square_lo_q[p]) + (square_t'(square_hi_q[p]) <<< SquareSplit);
+    end
+    square_sum_q <= square_q[0] + square_q[1];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_valid_q <= '0;
+      power_o <= '0;
+    end else begin
+      power_valid_q <= {power_valid_q[1:0], power_taken};
+      if (!cmd.back) begin
+        power_o <= '0;
+      end else if (power_valid_q[2]) begin
+        power_o <= power_o + PowerWidth'(square_sum_q);
+      end
+    end
   end
 
   // events of active users
@@ -350,7 +437,7 @@ module lup_bpu_pe_diag
         sat_d = DiagSatWidth'(z_sat_re.event_flag) + DiagSatWidth'(z_sat_im.event_flag);
       end
     end
-    sat_d += DiagSatWidth'(out_sat_d);
+    sat_d += out_sat_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -89,6 +89,15 @@ package lup_bpu_pkg;
   // diagonal loading of every column, LSB 2^-30
   typedef logic [Users-1:0][LoadWidth-1:0] load_vec_t;
 
+  // soft input: the floor's additions, LSB 2^-20, and the interference columns' power of every
+  // row of the unit columns, LSB 2^-40
+  localparam int unsigned PowerWidth = 51;
+  localparam int unsigned RowCountWidth = AntIdxWidth + 1;
+  localparam int unsigned ShiftT = 8;
+
+  typedef logic [Users-1:0][AccWidth-1:0] floor_vec_t;
+  typedef logic [Users-1:0][PowerWidth-1:0] power_vec_t;
+
   // multiplier use, issued with the operands
   typedef enum logic [2:0] {
     MulNone   = 3'd0,
