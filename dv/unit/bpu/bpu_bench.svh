@@ -51,6 +51,7 @@
   int rows_seen;
   bit terms_seen;
   term_t got_terms[Users];
+  soft_terms_t got_soft;
   bit stat_seen;
   stat_inc_t got_stat;
   longint unsigned terms_cycle;
@@ -106,6 +107,7 @@
         terms_seen  = 1'b1;
         terms_cycle = cycle;
         for (int u = 0; u < Users; u++) got_terms[u] = out.terms[u];
+        got_soft = out.soft_terms;
         if (!done) begin
           $error("terms without done");
           errors++;
@@ -375,6 +377,45 @@
       mismatches++;
     end
   endtask
+
+  // a soft-input context: the precisions' loadings from the model, as the job engine gives them
+  function automatic void set_soft_context(slot_t slot, int users, int columns,
+                                           int unsigned noise_var, int unsigned precision[Users],
+                                           output longint loadings[Users]);
+    model.job_loadings(users, columns, noise_var, 1'b1, precision, loadings);
+    job_ctx[slot].soft_input = 1'b1;
+    for (int c = 0; c < Users; c++) job_ctx[slot].loading[c] = LoadWidth'(loadings[c]);
+  endfunction
+
+  // T block and noise term bit-exact against the reference model, zero outside the users
+  function automatic void check_soft_terms(string label, shortint t_re[Users][Users],
+                                           shortint t_im[Users][Users], int unsigned n[Users],
+                                           inout int mismatches);
+    for (int u = 0; u < Users; u++) begin
+      checks++;
+      if (got_soft.n[u] != NoiseTermWidth'(n[u])) begin
+        $error("%s: n[%0d] = %0d, model %0d", label, u, got_soft.n[u], n[u]);
+        mismatches++;
+      end
+      for (int j = 0; j < Users; j++) begin
+        checks++;
+        if (got_soft.t[u][j].re != TWidth'(t_re[u][j]) || got_soft.t[u][j].im != TWidth'(t_im[u][j]))
+        begin
+          if (mismatches < 8) begin
+            $error("%s: T[%0d][%0d] = (%0d, %0d), model (%0d, %0d)", label, u, j,
+                   $signed(got_soft.t[u][j].re), $signed(got_soft.t[u][j].im), t_re[u][j],
+                   t_im[u][j]);
+          end
+          mismatches++;
+        end
+      end
+    end
+  endfunction
+
+  // precisions of the users, LSB 2^-8, from 1.0 to 255.996
+  function automatic void random_precision(int users, output int unsigned precision[Users]);
+    for (int u = 0; u < Users; u++) precision[u] = u < users ? $urandom_range(65535, 256) : 0;
+  endfunction
 
   task automatic reset_unit();
     job_ctx = '0;

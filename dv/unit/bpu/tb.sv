@@ -2,7 +2,13 @@ module tb;
   import lup_pkg::*;
   import lup_model_pkg::*;
 
-  localparam cfg_t Cfg = CfgFr2;
+  // the FR2 build's unit with the soft-input option
+  function automatic cfg_t soft_cfg(cfg_t cfg);
+    cfg.has_soft_input = 1'b1;
+    return cfg;
+  endfunction
+
+  localparam cfg_t Cfg = soft_cfg(CfgFr2);
   localparam int unsigned MaxCycles = 600;
 
   `include "bpu_bench.svh"
@@ -212,6 +218,117 @@ module tb;
     run_irc_case(label, users, users, noise_var, hr, hi, use_hi, slot, free_delay, regular);
   endtask
 
+  // A soft-input matrix: W rows, terms with mu in the SINR field, the T block, n and the events
+  // bit-exact against the reference model's soft-input basepoint unit.
+  task automatic run_soft_case(input string label, input int users, input int columns,
+                               input int unsigned noise_var, input int unsigned precision[Users],
+                               input plane_t hr, input plane_t hi, input bit use_hi,
+                               input slot_t slot);
+    shortint wr[Antennas][Users];
+    shortint wi[Antennas][Users];
+    int unsigned inv_bias[Users];
+    int unsigned mu[Users];
+    shortint t_re[Users][Users];
+    shortint t_im[Users][Users];
+    int unsigned n[Users];
+    longint loadings[Users];
+    int sat;
+    int floors;
+    int mismatches = 0;
+    longint unsigned start;
+    group_t group = group_t'($urandom);
+
+    for (int s = 0; s < Slots; s++) job_ctx[s] = '0;
+    set_context(slot, users, columns, noise_var, Users);
+    set_soft_context(slot, users, columns, noise_var, precision, loadings);
+    expect_matrix(slot, group);
+    w_free <= 1'b1;
+    model.bpu_soft(users, columns, noise_var, loadings, 1'b1, hr, hi, wr, wi, inv_bias, mu, t_re,
+                   t_im, n, sat, floors);
+
+    @(posedge clk);
+    start = cycle;
+    first_row_cycle = cycle;
+    send_frame(hr, hi, use_hi, slot, group);
+    while (!terms_seen && cycle - start < TimeoutCycles) @(posedge clk);
+    @(posedge clk);
+    if (!terms_seen) begin
+      $error("%s: no terms after %0d cycles", label, TimeoutCycles);
+      errors++;
+      return;
+    end
+
+    check_model(label, wr, wi, inv_bias, mu, mismatches);
+    check_soft_terms(label, t_re, t_im, n, mismatches);
+    check_stat(label, slot, sat, floors, mismatches);
+    check_latency(label, first_row_cycle, MaxCycles, 0, mismatches);
+
+    $display("%s: soft input, users %0d columns %0d N0 %0d, %0d cycles, %0d saturations, %s",
+             label, users, columns, noise_var, terms_cycle - first_row_cycle, got_stat.saturations,
+             $sformatf("%0d floors, %0d mismatches", got_stat.floors, mismatches));
+    errors += mismatches;
+  endtask
+
+  // soft-input matrices, with plain ones in between
+  task automatic soft_cases();
+    plane_t hr;
+    plane_t hi;
+    int unsigned precision[Users];
+
+    random_channel(Users, NominalRms, hr, hi);
+    random_precision(Users, precision);
+    run_soft_case("soft, eight users 20 dB", Users, Users, noise_for(20.0), precision, hr, hi, 1'b0,
+                  0);
+    run_case("plain after soft", Users, noise_for(20.0), hr, hi, 1'b1, 1, 0, 1'b1);
+    foreach (precision[u]) precision[u] = u < Users ? 256 : 0;
+    run_soft_case("soft, precisions 1.0", Users, Users, noise_for(20.0), precision, hr, hi, 1'b1,
+                  1);
+    foreach (precision[u]) precision[u] = u < Users ? 65535 : 0;
+    run_soft_case("soft, precisions 255.996", Users, Users, noise_for(20.0), precision, hr, hi,
+                  1'b0, 0);
+    for (int u = 0; u < Users; u++) precision[u] = u % 2 ? 65535 : 256;
+    run_soft_case("soft, precisions 1.0 and 255.996", Users, Users, noise_for(30.0), precision, hr,
+                  hi, 1'b1, 1);
+
+    random_channel(1, NominalRms, hr, hi);
+    random_precision(1, precision);
+    run_soft_case("soft, one user", 1, 1, noise_for(10.0), precision, hr, hi, 1'b0, 0);
+    run_case("plain one user after soft", 1, noise_for(10.0), hr, hi, 1'b0, 1, 0, 1'b1);
+
+    random_channel(Users, NominalRms, hr, hi);
+    random_precision(6, precision);
+    run_soft_case("soft, six users, two interferers", 6, Users, noise_for(20.0), precision, hr, hi,
+                  1'b1, 1);
+    random_precision(1, precision);
+    run_soft_case("soft, one user, seven interferers", 1, Users, noise_for(25.0), precision, hr, hi,
+                  1'b0, 0);
+    random_channel(5, NominalRms, hr, hi);
+    random_precision(3, precision);
+    run_soft_case("soft, three users, two interferers", 3, 5, noise_for(15.0), precision, hr, hi,
+                  1'b1, 0);
+    run_irc_case("plain three users, two interferers", 3, 5, noise_for(15.0), hr, hi, 1'b0, 1, 0,
+                 1'b1);
+
+    // two users on one beam without noise, with priors on both: a pivot floors
+    random_channel(2, NominalRms, hr, hi);
+    same_beam(hr, hi, 1, 0);
+    random_precision(2, precision);
+    run_soft_case("soft, rank deficient", 2, 2, 0, precision, hr, hi, 1'b0, 1);
+    random_channel(Users, NominalRms, hr, hi);
+    same_beam(hr, hi, 5, 2);
+    random_precision(Users, precision);
+    run_soft_case("soft, rank deficient among eight", Users, Users, 0, precision, hr, hi, 1'b1, 0);
+    run_case("plain rank deficient among eight", Users, 0, hr, hi, 1'b0, 1, 0, 1'b0);
+
+    // full scale, every kind of saturation
+    full_scale_channel(hr, hi);
+    random_precision(Users, precision);
+    run_soft_case("soft, full scale", Users, Users, noise_for(0.0), precision, hr, hi, 1'b1, 1);
+    zero_channel(hr, hi);
+    random_precision(3, precision);
+    run_soft_case("soft, zero channel", 3, 4, 0, precision, hr, hi, 1'b0, 0);
+  endtask
+
   initial begin
     plane_t hr;
     plane_t hi;
@@ -289,6 +406,7 @@ module tb;
     scale_column(hr, hi, 7, $sqrt(10.0));
     run_irc_case("strong interferer", 7, 8, noise_for(30.0), hr, hi, 1'b0, 1, 0, 1'b0);
 
+    soft_cases();
     finish_bench();
   end
 

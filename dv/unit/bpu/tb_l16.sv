@@ -2,7 +2,14 @@ module tb;
   import lup_pkg::*;
   import lup_model_pkg::*;
 
-  localparam cfg_t Cfg = CfgL16;
+  // the 16-layer build's unit with the soft-input option
+  function automatic cfg_t soft_cfg(cfg_t cfg);
+    cfg.has_soft_input = 1'b1;
+    return cfg;
+  endfunction
+
+  localparam cfg_t Cfg = soft_cfg(CfgL16);
+  localparam int unsigned SoftPeriodBudget = 930;
   localparam int unsigned PeriodBudget = 900;
   localparam int unsigned TermsBudget = 880;
 
@@ -157,6 +164,117 @@ module tb;
                  first_row);
   endtask
 
+  // A soft-input matrix sent at once, back to back with the one before, and checked
+  // bit-exact against the reference model's soft-input basepoint unit.
+  task automatic run_soft_case(input string label, input int users, input int columns,
+                               input int unsigned noise_var, input int unsigned precision[Users],
+                               input plane_t hr, input plane_t hi, input slot_t slot,
+                               output longint unsigned first_row);
+    shortint wr[Antennas][Users];
+    shortint wi[Antennas][Users];
+    int unsigned inv_bias[Users];
+    int unsigned mu[Users];
+    shortint t_re[Users][Users];
+    shortint t_im[Users][Users];
+    int unsigned n[Users];
+    longint loadings[Users];
+    int sat;
+    int floors;
+    int mismatches = 0;
+    longint unsigned start;
+    group_t group = group_t'($urandom);
+
+    job_ctx[slot] = '0;
+    set_context(slot, users, columns, noise_var, $urandom_range(Users));
+    set_soft_context(slot, users, columns, noise_var, precision, loadings);
+    model.bpu_soft(users, columns, noise_var, loadings, 1'b1, hr, hi, wr, wi, inv_bias, mu, t_re,
+                   t_im, n, sat, floors);
+    expect_matrix(slot, group);
+    w_free <= 1'b1;
+
+    fork
+      send_frame(hr, hi, UnitIndex, slot, group);
+    join_none
+    start = cycle;
+    forever begin
+      @(posedge clk);
+      if (out.terms_valid || cycle - start >= TimeoutCycles) break;
+    end
+    @(negedge clk);
+    wait fork;
+    first_row = sof_cycle;
+    if (!terms_seen) begin
+      $error("%s: no terms after %0d cycles", label, TimeoutCycles);
+      errors++;
+      return;
+    end
+
+    check_model(label, wr, wi, inv_bias, mu, mismatches);
+    check_soft_terms(label, t_re, t_im, n, mismatches);
+    check_stat(label, slot, sat, floors, mismatches);
+    $display("%s: soft input, users %0d columns %0d N0 %0d, %0d cycles to the terms, %s", label,
+             users, columns, noise_var, terms_cycle - sof_cycle,
+             $sformatf("%0d saturations, %0d floors, %0d mismatches", got_stat.saturations,
+                       got_stat.floors, mismatches));
+    errors += mismatches;
+  endtask
+
+  // soft-input matrices back to back, with plain ones in between
+  task automatic soft_cases();
+    plane_t hr;
+    plane_t hi;
+    int unsigned precision[Users];
+    longint unsigned first_row;
+    longint unsigned previous_row;
+    longint unsigned period_figure;
+
+    random_channel(Users, NominalRms, hr, hi);
+    random_precision(Users, precision);
+    run_soft_case("soft, sixteen users 20 dB", Users, Users, noise_for(20.0), precision, hr, hi, 0,
+                  first_row);
+    previous_row = first_row;
+    foreach (precision[u]) precision[u] = 65535;
+    run_soft_case("soft, precisions 255.996 back to back", Users, Users, noise_for(20.0), precision,
+                  hr, hi, 1, first_row);
+    period_figure = first_row - previous_row;
+    previous_row  = first_row;
+    foreach (precision[u]) precision[u] = 256;
+    run_soft_case("soft, precisions 1.0 back to back", Users, Users, noise_for(30.0), precision, hr,
+                  hi, 0, first_row);
+    if (first_row - previous_row > period_figure) period_figure = first_row - previous_row;
+    $display(
+        "soft input: cycles from the first H row to the next frame's first row: %0d (budget %0d)",
+        period_figure, SoftPeriodBudget);
+    checks++;
+    if (period_figure > SoftPeriodBudget) begin
+      $error("soft-input unit period %0d cycles, budget %0d", period_figure, SoftPeriodBudget);
+      errors++;
+    end
+    run_case("plain after soft", Users, noise_for(20.0), hr, hi, 1, 0, 1'b1, 1'b0, first_row);
+
+    random_channel(1, NominalRms, hr, hi);
+    random_precision(1, precision);
+    run_soft_case("soft, one user", 1, 1, noise_for(10.0), precision, hr, hi, 1, first_row);
+    random_channel(Users, NominalRms, hr, hi);
+    random_precision(12, precision);
+    run_soft_case("soft, twelve users, four interferers", 12, Users, noise_for(20.0), precision, hr,
+                  hi, 0, first_row);
+    random_precision(1, precision);
+    run_soft_case("soft, one user, fifteen interferers", 1, Users, noise_for(25.0), precision, hr,
+                  hi, 1, first_row);
+    run_irc_case("plain one user, fifteen interferers", 1, Users, noise_for(25.0), hr, hi, 0, 0,
+                 1'b0, 1'b0, first_row);
+
+    random_channel(Users, NominalRms, hr, hi);
+    same_beam(hr, hi, 11, 4);
+    random_precision(Users, precision);
+    run_soft_case("soft, rank deficient among sixteen", Users, Users, 0, precision, hr, hi, 1,
+                  first_row);
+    full_scale_channel(hr, hi);
+    run_soft_case("soft, full scale", Users, Users, noise_for(0.0), precision, hr, hi, 0,
+                  first_row);
+  endtask
+
   initial begin
     plane_t hr;
     plane_t hi;
@@ -301,6 +419,8 @@ module tb;
     random_channel(Users, NominalRms, hr, hi);
     scale_column(hr, hi, 15, $sqrt(10.0));
     run_irc_case("strong interferer", 12, 16, noise_for(30.0), hr, hi, 0, 0, 1'b0, 1'b0, first_row);
+
+    soft_cases();
 
     finish_bench();
   end
