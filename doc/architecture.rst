@@ -685,3 +685,54 @@ The tag of every frame carries the job's option (``soft_input``), so jobs
 with and without soft input follow each other back to back. The
 configuration field ``has_soft_input`` enables the option in a build and
 sets ``BUILD.SOFT``.
+
+Basepoint unit and bias engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each diagonal PE adds the loading ``l[c]`` of its column from the job
+context where it added ``N0``, in the same cycle of the schedule, so a job
+without soft input keeps its values and its 523 cycles (852 in the 16-layer
+build). The diagonal PE also keeps what the pivot floor added to its column.
+
+In a soft-input matrix both substitutions stream ``C`` unit columns right
+after the 64 antenna rows, one per cycle in increasing column order, so each
+phase is ``C`` cycles longer. The unit's controller computes each column's
+loading with the floor's addition, its shift and its forward initial value
+once per matrix, one column a cycle from the start of the forward
+substitution. The forward results of the unit columns are kept in a RAM of
+``M`` rows of their own beside the Z RAM, and the back substitution reads
+them after the antenna rows. The H RAM does not grow.
+
+The back substitution's result of a unit column never leaves the unit as a W
+row. Each diagonal PE rounds its entry to ``T`` and sends it on the W row's
+path to the bias engine, and it sums the squares of its entries of the
+interference columns. The bias engine stores the users' ``T`` block, and
+after the last unit column it forms the noise term of one user a cycle, from
+``N0``, the sum of the squared W entries of the user and the PE's sum.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Job without soft input
+     - Soft-input job
+   * - ``out.row_valid``, ``out.row``
+     - 64 W rows
+     - 64 W rows, the same cycles after ``w_free``
+   * - ``out.terms_valid``
+     - one cycle, 523 cycles after the first H row (852 in the 16-layer build)
+     - one cycle, once both ``mu`` and every ``n`` are formed, at most 537
+       cycles after the first H row at ``C`` = 8 (890 at ``C`` = 16 in the
+       16-layer build)
+   * - ``out.terms``
+     - ``inv_bias`` and the SINR term
+     - ``inv_bias`` and ``mu`` in the SINR term's field
+   * - ``out.soft_terms``
+     - not valid
+     - ``T[u][j]`` for users ``u != j`` and ``n[u]``, zero elsewhere, valid
+       with ``out.terms_valid``
+
+The 16-layer unit takes a new H frame one cycle after ``done``, so its
+soft-input period is 891 cycles at ``C`` = 16 against a budget of 930. The
+saturations of the unit columns, of ``T`` and of ``n`` join the matrix's count
+in the same statistics update as today.
