@@ -399,8 +399,8 @@
       end
       for (int j = 0; j < Users; j++) begin
         checks++;
-        if (got_soft.t[u][j].re != TWidth'(t_re[u][j]) || got_soft.t[u][j].im != TWidth'(t_im[u][j]))
-        begin
+        if (got_soft.t[u][j].re != TWidth'(t_re[u][j])
+            || got_soft.t[u][j].im != TWidth'(t_im[u][j])) begin
           if (mismatches < 8) begin
             $error("%s: T[%0d][%0d] = (%0d, %0d), model (%0d, %0d)", label, u, j,
                    $signed(got_soft.t[u][j].re), $signed(got_soft.t[u][j].im), t_re[u][j],
