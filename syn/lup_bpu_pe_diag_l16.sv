@@ -6,7 +6,8 @@ module lup_bpu_pe_diag_l16
   input  logic                          rst_ni,
   input  array_cmd_t                    cmd_i,
   input  logic                          active_i,
-  input  logic       [  NoiseWidth-1:0] noise_i,
+  input  logic       [   LoadWidth-1:0] loading_i,
+  input  logic       [UserCntWidth-1:0] users_i,
   input  cplx16_t                       h_i,
   input  cplx24_t                       lrow_i,
   input  logic                          acc_valid_fwd_i,
@@ -20,7 +21,9 @@ module lup_bpu_pe_diag_l16
   output logic       [   RootWidth-1:0] root_o,
   output logic       [   RootWidth-1:0] root_next_o,
   output logic       [DiagSatWidth-1:0] sat_o,
-  output logic                          floor_o
+  output logic                          floor_o,
+  output logic       [    AccWidth-1:0] floor_add_o,
+  output logic       [  PowerWidth-1:0] power_o
 );
 
   // the last row, which compares the widest column index
@@ -31,7 +34,8 @@ module lup_bpu_pe_diag_l16
     .rst_ni          (rst_ni),
     .cmd_i           (cmd_i),
     .active_i        (active_i),
-    .noise_i         (noise_i),
+    .loading_i       (loading_i),
+    .users_i         (users_i),
     .h_i             (h_i),
     .lrow_i          (lrow_i),
     .acc_valid_fwd_i (acc_valid_fwd_i),
@@ -45,7 +49,9 @@ module lup_bpu_pe_diag_l16
     .root_o          (root_o),
     .root_next_o     (root_next_o),
     .sat_o           (sat_o),
-    .floor_o         (floor_o)
+    .floor_o         (floor_o),
+    .floor_add_o     (floor_add_o),
+    .power_o         (power_o)
   );
 
 endmodule
