@@ -413,16 +413,19 @@ module lup_bias_engine
   logic [Users-1:0][NoiseTermWidth-1:0] n_q;
   logic [UserCntWidth-1:0] n_sat_q;
   logic n_done;
+  logic [NoiseWidth-1:0] noise_q;
 
+  // N0 is steady through a matrix, so its register costs no cycle
   always_ff @(posedge clk_i) begin
+    noise_q <= noise_i;
     pick_power_q <= w_power_q[step_user_q];
     pick_unit_q <= power_i[step_user_q];
     unit_power_q <= pick_unit_q;
     unit_power_qq <= unit_power_q;
-    noise_part_q[0] <= noise_i[NoiseSplit-1:0] * pick_power_q[PowerSplit-1:0];
-    noise_part_q[1] <= noise_i[NoiseWidth-1:NoiseSplit] * pick_power_q[PowerSplit-1:0];
-    noise_part_q[2] <= noise_i[NoiseSplit-1:0] * PowerSplit'(pick_power_q[PowerSumWidth-1:PowerSplit]);
-    noise_part_q[3] <= noise_i[NoiseWidth-1:NoiseSplit] * PowerSplit'(pick_power_q[PowerSumWidth-1:PowerSplit]);
+    noise_part_q[0] <= noise_q[NoiseSplit-1:0] * pick_power_q[PowerSplit-1:0];
+    noise_part_q[1] <= noise_q[NoiseWidth-1:NoiseSplit] * pick_power_q[PowerSplit-1:0];
+    noise_part_q[2] <= noise_q[NoiseSplit-1:0] * PowerSplit'(pick_power_q[PowerSumWidth-1:PowerSplit]);
+    noise_part_q[3] <= noise_q[NoiseWidth-1:NoiseSplit] * PowerSplit'(pick_power_q[PowerSumWidth-1:PowerSplit]);
     noise_product_q <= ProductWidth'(noise_part_q[0]) + (ProductWidth'(noise_part_q[1]) << NoiseSplit)
         + (ProductWidth'(noise_part_q[2]) << PowerSplit)
         + (ProductWidth'(noise_part_q[3]) << (NoiseSplit + PowerSplit));
