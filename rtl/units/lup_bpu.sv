@@ -424,16 +424,34 @@ module lup_bpu
   end
 
   // Rows of each skewed position since its stream started: rows from 64 on are unit columns.
-  // The rows of a phase are back to back, and phases are apart.
+  // The rows of a phase are back to back, and phases are apart. The unit column's flag and
+  // shift are registered from the next count, so the injection starts from registers.
   logic [Users-1:0][RowCountWidth-1:0] lane_rows_q;
+  logic [Users-1:0] unit_lane_q;
+  logic [Users-1:0] unit_own_q;
+  unit_shift_t [Users-1:0] lane_shift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_rows_q <= '0;
+      unit_lane_q <= '0;
+      unit_own_q  <= '0;
     end else begin
       for (int p = 0; p < Users; p++) begin
-        lane_rows_q[p] <= skew_valid[p] ? lane_rows_q[p] + RowCountWidth'(1) : '0;
+        logic [RowCountWidth-1:0] rows_next;
+        rows_next = skew_valid[p] ? lane_rows_q[p] + RowCountWidth'(1) : '0;
+        lane_rows_q[p] <= rows_next;
+        unit_lane_q[p] <= rows_next >= RowCountWidth'(Antennas);
+        unit_own_q[p]  <= rows_next == RowCountWidth'(Antennas + p);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < Users; p++) begin
+      logic [RowCountWidth-1:0] rows_next;
+      rows_next = skew_valid[p] ? lane_rows_q[p] + RowCountWidth'(1) : '0;
+      lane_shift_q[p] <= unit_shift_q[UserIdxWidth'(rows_next-RowCountWidth'(Antennas))];
     end
   end
 
@@ -459,16 +477,12 @@ module lup_bpu
     return result;
   endfunction
 
-  logic [Users-1:0] unit_lane;
-  logic [Users-1:0][UserIdxWidth-1:0] unit_lane_index;
   acc_sat_t back_re[Users];
   acc_sat_t back_im[Users];
 
   for (genvar p = 0; p < Users; p++) begin : g_unit_lane
-    assign unit_lane[p] = lane_rows_q[p] >= RowCountWidth'(Antennas);
-    assign unit_lane_index[p] = UserIdxWidth'(lane_rows_q[p] - RowCountWidth'(Antennas));
-    assign back_re[p] = unit_back(skew_row[p].re, unit_shift_q[unit_lane_index[p]]);
-    assign back_im[p] = unit_back(skew_row[p].im, unit_shift_q[unit_lane_index[p]]);
+    assign back_re[p] = unit_back(skew_row[p].re, lane_shift_q[p]);
+    assign back_im[p] = unit_back(skew_row[p].im, lane_shift_q[p]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -479,12 +493,11 @@ module lup_bpu
     end else begin
       inj_valid_q <= skew_valid;
       for (int p = 0; p < Users; p++) begin
-        inj_sat_im_q[p] <= unit_lane[p] && inj_back_q[p] && skew_valid[p] &&
+        inj_sat_im_q[p] <= unit_lane_q[p] && inj_back_q[p] && skew_valid[p] &&
             column_active[Last-p] && back_im[p].event_flag;
-        if (unit_lane[p] && !inj_back_q[p]) begin
-          inj_sat_q[p] <= skew_valid[p] && unit_lane_index[p] == UserIdxWidth'(p) &&
-              unit_init_sat_q[p];
-        end else if (unit_lane[p]) begin
+        if (unit_lane_q[p] && !inj_back_q[p]) begin
+          inj_sat_q[p] <= skew_valid[p] && unit_own_q[p] && unit_init_sat_q[p];
+        end else if (unit_lane_q[p]) begin
           inj_sat_q[p] <= skew_valid[p] && column_active[Last-p] && back_re[p].event_flag;
         end else begin
           inj_sat_q[p] <= skew_valid[p] && !inj_back_q[p] && column_active[p] &&
@@ -496,11 +509,11 @@ module lup_bpu
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < Users; p++) begin
-      if (unit_lane[p] && inj_back_q[p]) begin
+      if (unit_lane_q[p] && inj_back_q[p]) begin
         inj_q[p].re <= back_re[p].value;
         inj_q[p].im <= back_im[p].value;
-      end else if (unit_lane[p]) begin
-        inj_q[p].re <= unit_lane_index[p] == UserIdxWidth'(p) ? unit_init_q[p] : '0;
+      end else if (unit_lane_q[p]) begin
+        inj_q[p].re <= unit_own_q[p] ? unit_init_q[p] : '0;
         inj_q[p].im <= '0;
       end else if (inj_back_q[p]) begin
         inj_q[p].re <= AccWidth'(skew_row[p].re) <<< InitShiftBack;
