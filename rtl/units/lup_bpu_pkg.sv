@@ -6,6 +6,7 @@ package lup_bpu_pkg;
   localparam int unsigned AccWidth = 24;
   localparam int unsigned RootWidth = 25;
   localparam int unsigned GramWidth = 40;
+  localparam int unsigned DiagGramWidth = LoadWidth + 2;
   localparam int unsigned XWidth = 25;
   localparam int unsigned YWidth = 26;
   localparam int unsigned SplitWidth = 13;
@@ -84,6 +85,18 @@ package lup_bpu_pkg;
   endfunction
 
   typedef cplx24_t [Users-1:0] acc_vec_t;
+
+  // diagonal loading of every column, LSB 2^-30
+  typedef logic [Users-1:0][LoadWidth-1:0] load_vec_t;
+
+  // soft input: the floor's additions, LSB 2^-20, and the interference columns' power of every
+  // row of the unit columns, LSB 2^-40
+  localparam int unsigned PowerWidth = 51;
+  localparam int unsigned RowCountWidth = AntIdxWidth + 1;
+  localparam int unsigned ShiftT = 8;
+
+  typedef logic [Users-1:0][AccWidth-1:0] floor_vec_t;
+  typedef logic [Users-1:0][PowerWidth-1:0] power_vec_t;
 
   // multiplier use, issued with the operands
   typedef enum logic [2:0] {
