@@ -681,3 +681,39 @@ The tag of every frame carries the job's option (``soft_input``), so jobs
 with and without soft input follow each other back to back. The
 configuration field ``has_soft_input`` enables the option in a build and
 sets ``BUILD.SOFT``.
+
+LLR unit
+~~~~~~~~
+
+The LLR unit passes the equalizer's ``done`` and every end-of-job token
+through a delay line of ``PicDelay`` stages (``lup_delay``). When a frame
+leaves it, the unit copies the equalizer's sums and terms into its own holding
+register and latches the tag's slot, group, symbol and lane mask with the
+job's user count and bits per symbol, and the walk starts in the next cycle.
+The equalizer's register still holds the frame then, because its next
+``done`` comes at least 64 cycles after the last. The walk reads only the
+copy, so it may run until ``PicDelay`` + 64 cycles after the frame's ``done``.
+Tokens leave the delay line in their own order with the frames, so a token
+still waits behind the walk of the frame before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Loaded
+     - Held until
+   * - delay line, valid bit reset
+     - every cycle
+     - ``PicDelay`` cycles later
+   * - holding register, x and terms of 16 lanes and every user slot
+     - as the frame leaves the delay line
+     - the next frame leaves it
+
+A frame's walk never starts before the walk of the frame before it has
+ended, and a frame's sums are never overwritten before they are copied. Both
+are concurrent assertions of the unit.
+
+The delay lengthens the loop of the LLR queue's credit by 32 cycles. The
+queue therefore holds 64 entries in every build (section Equalizer and LLR
+unit), which keeps the credit from holding back the lane feeder in the FR2
+carrier.

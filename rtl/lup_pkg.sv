@@ -170,6 +170,9 @@ package lup_pkg;
   // prior bytes of a lane in each cycle of a Y frame
   localparam int unsigned PriorBytesPerCycle = Users > 8 ? 2 : 1;
 
+  // cycles from the equalizer's done to the start of the LLR walk, every frame
+  localparam int unsigned PicDelay = 32;
+
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [GroupWidth-1:0] group_t;
