@@ -214,6 +214,13 @@ llr_l16_2.seed := 2
 llr_l16_2.args := +seed=2
 llr_l16_2.random :=
 
+TESTS += pic_mapper_1
+pic_mapper_1.f := dv/unit/pic/test_mapper.f
+pic_mapper_1.top := tb_mapper
+pic_mapper_1.seed := 1
+pic_mapper_1.args := +seed=1
+pic_mapper_1.random := lup_pic_mapper
+
 # reference model self-checks and the cross-check against the NumPy model
 TESTS += model_fft model_bpu model_llr model_job model_cross
 model_fft.f := dv/model/tests/test.f

@@ -173,6 +173,10 @@ package lup_pkg;
   // cycles from the equalizer's done to the start of the LLR walk, every frame
   localparam int unsigned PicDelay = 32;
 
+  // soft mapper: bits of a symbol at most, and the variance e (u16, LSB 2^-14)
+  localparam int unsigned SymbolBits = 8;
+  localparam int unsigned SoftVarWidth = 16;
+
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [GroupWidth-1:0] group_t;

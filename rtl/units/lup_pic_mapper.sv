@@ -1,0 +1,287 @@
+module lup_pic_mapper
+  import lup_pkg::*;
+  import lup_pic_tables_pkg::*;
+(
+  input  logic                                       clk_i,
+  input  logic                                       rst_ni,
+  input  logic                                       valid_i,
+  input  logic    [     QmWidth-1:0]                 bits_i,
+  input  logic    [  SymbolBits-1:0][PriorWidth-1:0] prior_i,
+  output logic                                       valid_o,
+  output cplx16_t                                    mean_o,
+  output logic    [SoftVarWidth-1:0]                 var_o
+);
+
+  localparam int unsigned Levels = SymbolBits / 2;
+  localparam int unsigned SignWidth = 14;
+  localparam int unsigned SechWidth = 13;
+  localparam int unsigned LevelWidth = 16;
+  localparam int unsigned ProdWidth = SignWidth + LevelWidth + 1;
+  localparam int unsigned SquareWidth = 2 * LevelWidth;
+  localparam int unsigned PowerWidth = SquareWidth - 12;
+  localparam int unsigned VarTermWidth = SechWidth + PowerWidth;
+  localparam int unsigned AxisVarWidth = VarTermWidth + 2;
+  localparam int unsigned VarSumWidth = AxisVarWidth + 1;
+  localparam int unsigned MeanWidth = SignWidth + LevelWidth + 1;
+  localparam int unsigned ScaledMeanWidth = MeanWidth + 17;
+  localparam int unsigned ScaledVarWidth = VarSumWidth + 16;
+  localparam int unsigned One = 4096;
+
+  localparam logic [3:0][15:0] MeanScale = {16'd40211, 16'd40450, 16'd41449, 16'd46341};
+  localparam logic [3:0][15:0] VarScale = {16'd24672, 16'd24966, 16'd26214, 16'd32768};
+
+  typedef logic signed [SignWidth-1:0] sign_t;
+  typedef logic [SechWidth-1:0] sech_t;
+  typedef logic [LevelWidth-1:0] level_t;
+
+  // one axis of a symbol on its way through the recursion
+  typedef struct packed {
+    sign_t [Levels-1:0]  t;
+    sech_t [Levels-1:0]  s;
+    level_t [Levels-1:0] a;
+  } axis_t;
+
+  typedef struct packed {
+    logic [1:0]  modulation;
+    logic [2:0]  top;         // m - 1
+    axis_t [1:0] axis;        // 0 is I, 1 is Q
+  } work_t;
+
+  function automatic sign_t sign_mean(logic signed [PriorWidth-1:0] prior);
+    logic [PriorWidth-1:0] magnitude;
+    magnitude = prior[PriorWidth-1] ? -prior : prior;
+    return prior[PriorWidth-1] ? -sign_t'(Tanh[magnitude]) : sign_t'(Tanh[magnitude]);
+  endfunction
+
+  function automatic sech_t sign_var(logic signed [PriorWidth-1:0] prior);
+    logic [PriorWidth-1:0] magnitude;
+    magnitude = prior[PriorWidth-1] ? -prior : prior;
+    return Sech[magnitude];
+  endfunction
+
+  // table look-up
+  logic  look_valid_q;
+  work_t look_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_valid_q <= 1'b0;
+    end else begin
+      look_valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    look_q.modulation <= 2'(bits_i[QmWidth-1:1] - 1'b1);
+    look_q.top        <= 3'(bits_i[QmWidth-1:1] - 1'b1);
+    for (int x = 0; x < 2; x++) begin
+      for (int k = 0; k < Levels; k++) begin
+        look_q.axis[x].t[k] <= sign_mean(prior_i[2*k+x]);
+        // bits past the symbol's own add no variance
+        look_q.axis[x].s[k] <= 32'(k) < 32'(bits_i[QmWidth-1:1]) ? sign_var(prior_i[2*k+x]) : '0;
+        look_q.axis[x].a[k] <= level_t'(One);
+      end
+    end
+  end
+
+  // recursion a_k = 2^(m-1-k+12) - rs(t_(k+1) a_(k+1), 12), two stages a level
+  logic [Levels-2:0] step_valid_q;
+  work_t [Levels-2:0] prod_work_q;
+  logic signed [ProdWidth-1:0] prod_q[Levels-1][2];
+  work_t [Levels-1:0] level_work;
+  logic [Levels-1:0] level_valid;
+  work_t [Levels-2:0] level_work_q;
+  logic [Levels-2:0] level_valid_q;
+
+  assign level_work[Levels-1]  = look_q;
+  assign level_valid[Levels-1] = look_valid_q;
+
+  for (genvar k = 0; k < Levels - 1; k++) begin : g_level
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        step_valid_q[k]  <= 1'b0;
+        level_valid_q[k] <= 1'b0;
+      end else begin
+        step_valid_q[k]  <= level_valid[k+1];
+        level_valid_q[k] <= step_valid_q[k];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      prod_work_q[k] <= level_work[k+1];
+      for (int x = 0; x < 2; x++) begin
+        prod_q[k][x] <= level_work[k+1].axis[x].t[k+1] *
+            $signed({1'b0, level_work[k+1].axis[x].a[k+1]});
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      level_work_q[k] <= prod_work_q[k];
+      for (int x = 0; x < 2; x++) begin
+        if (3'(k) < prod_work_q[k].top) begin
+          logic signed [ProdWidth-1:0] rounded;
+          rounded = (prod_q[k][x] + ProdWidth'(2 ** 11)) >>> 12;
+          level_work_q[k].axis[x].a[k] <=
+              level_t'((ProdWidth'(1) << (32'(prod_work_q[k].top) - k + 12)) - rounded);
+        end
+      end
+    end
+
+    assign level_work[k]  = level_work_q[k];
+    assign level_valid[k] = level_valid_q[k];
+  end
+
+  // mean t_0 a_0 and the squares of the levels
+  logic moment_valid_q;
+  work_t moment_work_q;
+  logic signed [MeanWidth-1:0] mean_q[2];
+  logic [1:0][Levels-1:0][SquareWidth-1:0] square_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      moment_valid_q <= 1'b0;
+    end else begin
+      moment_valid_q <= level_valid[0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    moment_work_q <= level_work[0];
+    for (int x = 0; x < 2; x++) begin
+      mean_q[x] <= level_work[0].axis[x].t[0] * $signed({1'b0, level_work[0].axis[x].a[0]});
+      for (int k = 0; k < Levels; k++) begin
+        square_q[x][k] <= level_work[0].axis[x].a[k] * level_work[0].axis[x].a[k];
+      end
+    end
+  end
+
+  // variance terms s_k rs(a_k^2, 12)
+  logic term_valid_q;
+  logic [1:0] term_modulation_q;
+  logic signed [MeanWidth-1:0] term_mean_q[2];
+  logic [1:0][Levels-1:0][VarTermWidth-1:0] term_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_valid_q <= 1'b0;
+    end else begin
+      term_valid_q <= moment_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    term_modulation_q <= moment_work_q.modulation;
+    term_mean_q       <= mean_q;
+    for (int x = 0; x < 2; x++) begin
+      for (int k = 0; k < Levels; k++) begin
+        term_q[x][k] <= moment_work_q.axis[x].s[k] *
+            PowerWidth'((square_q[x][k] + SquareWidth'(2 ** 11)) >> 12);
+      end
+    end
+  end
+
+  // variance of each axis
+  logic sum_valid_q;
+  logic [1:0] sum_modulation_q;
+  logic signed [MeanWidth-1:0] sum_mean_q[2];
+  logic [1:0][AxisVarWidth-1:0] axis_var_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+    end else begin
+      sum_valid_q <= term_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum_modulation_q <= term_modulation_q;
+    sum_mean_q       <= term_mean_q;
+    for (int x = 0; x < 2; x++) begin
+      axis_var_q[x] <= AxisVarWidth'(term_q[x][0]) + AxisVarWidth'(term_q[x][1]) +
+          AxisVarWidth'(term_q[x][2]) + AxisVarWidth'(term_q[x][3]);
+    end
+  end
+
+  // normalization products
+  logic scale_valid_q;
+  logic [1:0] scale_modulation_q;
+  logic signed [ScaledMeanWidth-1:0] scaled_mean_q[2];
+  logic [ScaledVarWidth-1:0] scaled_var_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scale_valid_q <= 1'b0;
+    end else begin
+      scale_valid_q <= sum_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    scale_modulation_q <= sum_modulation_q;
+    for (int x = 0; x < 2; x++) begin
+      scaled_mean_q[x] <= sum_mean_q[x] * $signed({1'b0, MeanScale[sum_modulation_q]});
+    end
+    scaled_var_q <= ScaledVarWidth'(VarSumWidth'(axis_var_q[0]) + VarSumWidth'(axis_var_q[1])) *
+        ScaledVarWidth'(VarScale[sum_modulation_q]);
+  end
+
+  // rounding by 25 + m and 24 + 2m
+  logic out_valid_q;
+  cplx16_t mean_out_q;
+  logic [SoftVarWidth-1:0] var_out_q;
+  logic signed [ScaledMeanWidth-1:0] mean_rounded[2];
+  logic [ScaledVarWidth-1:0] var_rounded;
+  int unsigned mean_shift;
+  int unsigned var_shift;
+
+  assign mean_shift = 26 + 32'(scale_modulation_q);
+  assign var_shift  = 26 + 2 * 32'(scale_modulation_q);
+
+  always_comb begin
+    for (int x = 0; x < 2; x++) begin
+      mean_rounded[x] = (scaled_mean_q[x] + (ScaledMeanWidth'(1) << (mean_shift - 1))) >>>
+          mean_shift;
+    end
+    var_rounded = (scaled_var_q + (ScaledVarWidth'(1) << (var_shift - 1))) >> var_shift;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= scale_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mean_out_q.re <= mean_rounded[0][SampleWidth-1:0];
+    mean_out_q.im <= mean_rounded[1][SampleWidth-1:0];
+    var_out_q     <= var_rounded[SoftVarWidth-1:0];
+  end
+
+  logic unused_top;
+  assign unused_top = ^moment_work_q.top;
+
+  assign valid_o = out_valid_q;
+  assign mean_o  = mean_out_q;
+  assign var_o   = var_out_q;
+
+  // assertions
+  // verilog_format: off
+  bits_known_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_i |-> bits_i inside {4'd2, 4'd4, 4'd6, 4'd8})
+  else $error("lup_pic_mapper: %0d bits per symbol", bits_i);
+
+  mean_fits_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    scale_valid_q |-> mean_rounded[0] >= -(2 ** (SampleWidth - 1)) &&
+        mean_rounded[0] < 2 ** (SampleWidth - 1) && mean_rounded[1] >= -(2 ** (SampleWidth - 1)) &&
+        mean_rounded[1] < 2 ** (SampleWidth - 1))
+  else $error("lup_pic_mapper: soft symbol mean beyond 16 bits");
+
+  var_fits_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    scale_valid_q |-> var_rounded < 2 ** SoftVarWidth)
+  else $error("lup_pic_mapper: soft symbol variance beyond 16 bits");
+  // verilog_format: on
+
+endmodule
