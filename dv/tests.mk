@@ -221,6 +221,13 @@ pic_mapper_1.seed := 1
 pic_mapper_1.args := +seed=1
 pic_mapper_1.random := lup_pic_mapper
 
+TESTS += llr_sinr_1
+llr_sinr_1.f := dv/unit/llr/test_sinr.f
+llr_sinr_1.top := tb_sinr
+llr_sinr_1.seed := 1
+llr_sinr_1.args := +seed=1
+llr_sinr_1.random := lup_llr_sinr
+
 # reference model self-checks and the cross-check against the NumPy model
 TESTS += model_fft model_bpu model_llr model_job model_cross
 model_fft.f := dv/model/tests/test.f
