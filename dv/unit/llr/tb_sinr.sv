@@ -29,6 +29,7 @@ module tb_sinr;
     .sinr_o (sinr)
   );
 
+  lup_model_pkg::lup_ref_model model;
   longint recip_table[256];
   case_t expected[$];
   int checked;
@@ -80,6 +81,7 @@ module tb_sinr;
 
   initial begin
     start_bench();
+    model = new(1'b0, 1'b1);
     for (int i = 0; i < 256; i++) begin
       recip_table[i] = longint'($floor(16777216.0 / (real'(i) + 256.5) + 0.5));
     end
@@ -95,7 +97,13 @@ module tb_sinr;
       automatic case_t c;
       c.npi  = random_npi();
       c.mu   = pick(4) == 0 ? 65535 - pick(64) : 1 + pick(65535);
-      c.sinr = element_sinr(c.npi, c.mu);
+      c.sinr = longint'(model.element_sinr(c.mu, c.npi));
+      // the bench's own formulas must agree with the model
+      if (element_sinr(c.npi, c.mu) != c.sinr) begin
+        $error("model and bench differ for npi %0d mu %0d: %0d against %0d", c.npi, c.mu, c.sinr,
+               element_sinr(c.npi, c.mu));
+        errors++;
+      end
       if (c.npi == 0) zero_cases++;
       else if (c.sinr == SinrLimit) clamped_cases++;
       if (c.npi != 0 && msb(c.npi) < 5) short_cases++;

@@ -32,6 +32,7 @@ module tb_mapper;
     .var_o  (variance)
   );
 
+  lup_model_pkg::lup_ref_model model;
   longint tanh_table[129];
   longint sech_table[129];
   symbol_t expected[$];
@@ -82,6 +83,25 @@ module tb_mapper;
     return 1'b1;
   endfunction
 
+  // the reference model gives the expected values, and the bench's own formulas must agree
+  function automatic void check_model(ref symbol_t sym);
+    byte prior_bytes[lup_model_pkg::MaxBitsPerSymbol];
+    shortint mean_re;
+    shortint mean_im;
+    int unsigned variance_value;
+    foreach (prior_bytes[q]) prior_bytes[q] = sym.prior[q];
+    model.soft_map(sym.bits, prior_bytes, mean_re, mean_im, variance_value);
+    if (int'(mean_re) != sym.mean_re || int'(mean_im) != sym.mean_im ||
+        int'(variance_value) != sym.variance) begin
+      $error("model and bench differ: %0d %0d %0d against %0d %0d %0d", mean_re, mean_im,
+             variance_value, sym.mean_re, sym.mean_im, sym.variance);
+      errors++;
+    end
+    sym.mean_re  = int'(mean_re);
+    sym.mean_im  = int'(mean_im);
+    sym.variance = int'(variance_value);
+  endfunction
+
   function automatic byte random_prior(int kind);
     case (kind)
       0: return 8'sd0;
@@ -93,6 +113,7 @@ module tb_mapper;
 
   initial begin
     start_bench();
+    model = new(1'b0, 1'b1);
     for (int i = 0; i < 129; i++) begin
       tanh_table[i] = round_half_up(4096.0 * $tanh(real'(i) / 8.0));
       sech_table[i] = round_half_up(4096.0 / ($cosh(real'(i) / 8.0) ** 2));
@@ -111,6 +132,7 @@ module tb_mapper;
       sym.bits = 2 * (1 + pick(4));
       foreach (sym.prior[q]) sym.prior[q] = random_prior(kind);
       soft_symbol(sym);
+      check_model(sym);
       if (kind == 0) zero_cases++;
       if (kind == 1) saturated_cases++;
       seen_bits[sym.bits/2-1]++;
