@@ -23,3 +23,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lup_delay.sv" -match "*: 'rst_ni'
 // The soft-input terms of the 16-layer build are over 8,192 bits wide, and a
 // '0 that clears them is reported as a long replication.
 lint_off -rule WIDTHCONCAT -file "*rtl/*" -match "*Replication of more that*"
+
+// The soft mapper's and the per-element SINR's widths are used by units that
+// no build instantiates yet.
+lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'SymbolBits'"
+lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'SoftVarWidth'"
+lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'NpiWidth'"
+lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'SinrMuWidth'"

@@ -180,7 +180,7 @@ package lup_pkg;
   // noise and interference power of a lane and user, u50 with LSB 2^-38
   localparam int unsigned NpiWidth = 50;
   // bias mu of a soft-input frame, u16 with LSB 2^-16 in the SINR term's field
-  localparam int unsigned MuWidth = 16;
+  localparam int unsigned SinrMuWidth = 16;
 
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [SlotWidth-1:0] slot_t;

@@ -2,13 +2,13 @@ module lup_llr_sinr
   import lup_pkg::*;
   import lup_bpu_tables_pkg::Recip;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic                 valid_i,
-  input  logic [ NpiWidth-1:0] npi_i,
-  input  logic [  MuWidth-1:0] mu_i,
-  output logic                 valid_o,
-  output logic [SinrWidth-1:0] sinr_o
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  input  logic                   valid_i,
+  input  logic [   NpiWidth-1:0] npi_i,
+  input  logic [SinrMuWidth-1:0] mu_i,
+  output logic                   valid_o,
+  output logic [  SinrWidth-1:0] sinr_o
 );
 
   localparam int unsigned ShiftWidth = $clog2(NpiWidth);
@@ -19,7 +19,7 @@ module lup_llr_sinr
   localparam int unsigned ResidualWidth = 33;
   localparam int unsigned RefineWidth = SeedWidth + ResidualWidth;
   localparam int unsigned RecipWidth = 24;
-  localparam int unsigned ScaleWidth = MuWidth + RecipWidth;
+  localparam int unsigned ScaleWidth = SinrMuWidth + RecipWidth;
   localparam int unsigned LeftShift = 5;
   localparam int unsigned WideWidth = ScaleWidth + LeftShift;
   localparam logic [SinrWidth-1:0] SinrMax = '1;
@@ -27,9 +27,9 @@ module lup_llr_sinr
   // The zero-NPI rule keeps its own flag down the pipeline, because the
   // reciprocal of zero is not formed.
   typedef struct packed {
-    logic                  zero;
-    logic [ShiftWidth-1:0] shift;
-    logic [MuWidth-1:0]    mu;
+    logic                   zero;
+    logic [ShiftWidth-1:0]  shift;
+    logic [SinrMuWidth-1:0] mu;
   } side_t;
 
   localparam int unsigned Stages = 11;

@@ -15,7 +15,7 @@ module tb_sinr;
 
   logic valid;
   logic [NpiWidth-1:0] npi;
-  logic [MuWidth-1:0] mu;
+  logic [SinrMuWidth-1:0] mu;
   logic out_valid;
   logic [SinrWidth-1:0] sinr;
 
@@ -111,7 +111,7 @@ module tb_sinr;
       @(negedge clk);
       valid = 1'b1;
       npi   = NpiWidth'(c.npi);
-      mu    = MuWidth'(c.mu);
+      mu    = SinrMuWidth'(c.mu);
       if (pick(5) == 0) begin
         @(negedge clk);
         valid = 1'b0;
