@@ -52,7 +52,9 @@ package lup_pkg;
   localparam int unsigned ApbDataWidth = 32;
   localparam int unsigned StagingBytes = 32768;
   localparam int unsigned StagingWords = StagingBytes / (RdDataWidth / 8);
-  localparam int unsigned LlrQueueEntries = Users > 8 ? 64 : 32;
+  // The LLR queue's credit covers the frames from the lane feeder to the LLR
+  // walk, which include the fixed delay of soft input.
+  localparam int unsigned LlrQueueEntries = 64;
   localparam int unsigned DescriptorBytes = Users > 8 ? 256 : 128;
   localparam int unsigned DescBeats = DescriptorBytes / (RdDataWidth / 8);
 
@@ -172,6 +174,18 @@ package lup_pkg;
   // delay repeats the latency of lup_fft.
   localparam int unsigned PriorHeaderBytes = 128;
   localparam int unsigned FftLatency = 1 + (Antennas - 1) + 6 * 4 + 1;
+
+  // cycles from the equalizer's done to the start of the LLR walk, every frame
+  localparam int unsigned PicDelay = 32;
+
+  // soft mapper: bits of a symbol at most, and the variance e (u16, LSB 2^-14)
+  localparam int unsigned SymbolBits = 8;
+  localparam int unsigned SoftVarWidth = 16;
+
+  // noise and interference power of a lane and user, u50 with LSB 2^-38
+  localparam int unsigned NpiWidth = 50;
+  // bias mu of a soft-input frame, u16 with LSB 2^-16 in the SINR term's field
+  localparam int unsigned SinrMuWidth = 16;
 
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [SlotWidth-1:0] slot_t;
