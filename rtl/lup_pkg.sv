@@ -175,9 +175,6 @@ package lup_pkg;
   localparam int unsigned PriorHeaderBytes = 128;
   localparam int unsigned FftLatency = 1 + (Antennas - 1) + 6 * 4 + 1;
 
-  // cycles from the equalizer's done to the start of the LLR walk, every frame
-  localparam int unsigned PicDelay = 32;
-
   // soft mapper: bits of a symbol at most, and the variance e (u16, LSB 2^-14)
   localparam int unsigned SymbolBits = 8;
   localparam int unsigned SoftVarWidth = 16;

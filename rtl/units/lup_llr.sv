@@ -68,48 +68,6 @@ module lup_llr
     return size;
   endfunction
 
-  // Every frame and token waits PicDelay cycles for the cancellation terms.
-  // The equalizer takes the next frame's sums 64 cycles after a done, before
-  // the walk has read them all, so the walk reads its own copy.
-  typedef struct packed {
-    logic  done;
-    slot_t eoj_slot;
-  } arrival_t;
-
-  typedef struct packed {
-    user_vec_t [Lanes-1:0] x;
-    lane_terms_t           terms;
-  } held_t;
-
-  logic arrive_valid;
-  arrival_t arrive;
-  logic start;
-  logic arrive_eoj;
-  slot_t arrive_eoj_slot;
-  held_t held_q;
-
-  lup_delay #(
-    .Depth (PicDelay),
-    .data_t(arrival_t)
-  ) u_arrival (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(in_i.done || in_i.eoj),
-    .data_i ('{done: in_i.done, eoj_slot: in_i.eoj_slot}),
-    .valid_o(arrive_valid),
-    .data_o (arrive)
-  );
-
-  assign start = arrive_valid && arrive.done;
-  assign arrive_eoj = arrive_valid && !arrive.done;
-  assign arrive_eoj_slot = arrive.eoj_slot;
-
-  always_ff @(posedge clk_i) begin
-    if (start) begin
-      held_q <= '{x: in_i.x, terms: in_i.terms};
-    end
-  end
-
   // frame walk, a user every Steps cycles
   logic walk_q;
   logic [UserIdxWidth-1:0] user_q;
@@ -142,7 +100,7 @@ module lup_llr
       users_q      <= '0;
       qm_q         <= '0;
       lane_count_q <= '0;
-    end else if (start) begin
+    end else if (in_i.done) begin
       walk_q       <= ctx_users != '0;
       user_q       <= '0;
       step_q       <= '0;
@@ -177,9 +135,9 @@ module lup_llr
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .flush_i    (1'b0),
-    .in_valid_i (arrive_eoj),
+    .in_valid_i (in_i.eoj),
     .in_ready_o (token_in_ready),
-    .in_data_i  (arrive_eoj_slot),
+    .in_data_i  (in_i.eoj_slot),
     .out_valid_o(token_out_valid),
     .out_ready_i(token_pop),
     .out_data_o (token_out_slot),
@@ -191,7 +149,7 @@ module lup_llr
       blocked_q <= '0;
     end else if (walk_end) begin
       blocked_q <= '0;
-    end else if (arrive_eoj && walk_q) begin
+    end else if (in_i.eoj && walk_q) begin
       blocked_q <= blocked_q + 1'b1;
     end
   end
@@ -262,8 +220,8 @@ module lup_llr
     ) u_lane (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .x_i         (held_q.x[l][user_q]),
-      .term_i      (held_q.terms[l][user_q]),
+      .x_i         (in_i.x[l][user_q]),
+      .term_i      (in_i.terms[l][user_q]),
       .modulation_i(modulation),
       .load_i      (load),
       .step_i      (step),
@@ -429,20 +387,16 @@ module lup_llr
   // assertions
   // verilog_format: off
   tokens_never_overflow_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    arrive_eoj |-> token_in_ready)
+    in_i.eoj |-> token_in_ready)
   else $error("lup_llr: more end-of-job tokens pending than job slots allow");
 
   blocked_bounded_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     blocked_q <= token_count)
   else $error("lup_llr: more blocked tokens than tokens");
 
-  walk_after_walk_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start |-> !walk_q || walk_end)
-  else $error("lup_llr: walk of a frame started before the last walk ended");
-
-  sums_copied_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_i.done |=> !in_i.done [* PicDelay])
-  else $error("lup_llr: next frame's sums arrived before the last ones were copied");
+  frame_after_walk_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_i.done |-> !walk_q || walk_end)
+  else $error("lup_llr: frame result arrived before the last one was walked");
 
   done_not_token_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(in_i.done && in_i.eoj))
