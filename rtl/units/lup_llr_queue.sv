@@ -29,7 +29,7 @@ module lup_llr_queue
   localparam int unsigned EntryWidth = $clog2(QueueEntries);
   localparam int unsigned EntryCountWidth = $clog2(QueueEntries + 1);
   // four banks let the 16-layer walk write a word every cycle beside the reads
-  localparam int unsigned Banks = 4;
+  localparam int unsigned Banks = Users > 8 ? 4 : 2;
   localparam int unsigned BankIdxWidth = $clog2(Banks);
   localparam int unsigned WordsPerBank = ChunkWords / Banks;
   localparam int unsigned HalfShift = $clog2(WordsPerBank);
