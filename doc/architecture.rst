@@ -851,112 +851,19 @@ normalization products follow, each in its own stage.
 LLR unit
 ~~~~~~~~
 
-The LLR unit passes the equalizer's ``done`` and every end-of-job token
-through a delay line of ``PicDelay`` stages (``lup_delay``). When a frame
-leaves it, the unit copies the equalizer's sums and terms into its own holding
-register and latches the tag's slot, group, symbol and lane mask with the
-job's user count and bits per symbol, and the walk starts in the next cycle.
-The equalizer's register still holds the frame then, because its next
-``done`` comes at least 64 cycles after the last. The walk reads only the
-copy, so it may run until ``PicDelay`` + 64 cycles after the frame's ``done``.
-Tokens leave the delay line in their own order with the frames, so a token
-still waits behind the walk of the frame before it.
+The LLR unit is to pass the equalizer's ``done`` and every end-of-job token
+through a delay line of ``PicDelay`` = 32 stages and copy the equalizer's
+sums and terms into a holding register of its own as a frame leaves it, so
+that the walk may run until ``PicDelay`` + 64 cycles after the frame's
+``done`` while the equalizer's register already takes the next frame. Tokens
+leave the delay line in order with the frames. A frame's walk must never start
+before the walk of the frame before it has ended.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Content
-   * - ``tag``
-     - the frame's tag, ``soft_input`` included
-   * - ``terms[k]``
-     - the soft-input terms of the half of unit k that the frame read, with
-       a zero diagonal. Zero for a unit that the frame does not use
-   * - ``interp[l]``
-     - ``left`` and ``right`` unit and ``weight`` c of lane l
-
-The lane's units and weight are exactly those that its W row and terms take
-(number format specification, Interpolation). A lane between two valid
-basepoint lanes names the unit of the basepoint at or below it as ``left``,
-the unit of the next one as ``right``, and its weight ``c = round(1024 n / S)``.
-A basepoint lane and a valid lane past the last basepoint of a partial group
-name that basepoint's unit as both ``left`` and ``right`` with ``c = 0``. At
-stride 15 the lanes 0 to 14 take the pair's first unit as ``left`` and lane 15
-takes the second. Lanes outside the lane mask carry zeros and must be ignored.
-
-The halves are read at the output, four cycles after the frame's last sample
-has released them. Their soft-input terms are still held then, because a new
-build writes its terms only after its 64 rows. An assertion and the formal
-proofs of the halves check that no terms are written into a half between a
-frame's last sample and its ``soft_o``.
-
-``ipu_busy`` is registered and follows the halves one cycle late. It rises
-late only after the first row of a build has claimed a half, and the unit
-that sends that row shows the slot in ``bpu_busy`` until its terms, at least
-64 cycles later. It falls late, which can only keep a slot one cycle longer.
-The job engine frees a slot only when both are low, so a slot is never freed
-while a half holds its data.
-
-   * - Frame
-     - ``prior_o``
-   * - Y frame with soft input, cycle b, lane l in the lane mask
-     - ``valid``, ``sof``, ``eof`` and ``slot`` of the frame, ``soft_input``
-       set, and byte b (bytes 2b and 2b+1 in the 16-layer build) of the
-       lane's sequence: user j's Q[j] priors of the lane, bytes ``l*Q[j]`` to
-       ``l*Q[j] + Q[j] - 1`` of prior word j, for j from 0 to U-1. Bytes past
-       the sequence are zero
-   * - the same, lane outside the lane mask
-     - zero bytes
-   * - Y frame without soft input
-     - ``valid``, ``sof``, ``eof`` and ``slot``, ``soft_input`` low, zero
-       bytes
-   * - H frame, end-of-job token, idle cycle
-     - ``valid`` low
-
-The frame tag's ``soft_input`` is set on every Y frame of a soft-input job.
-
-   * - Output
-     - Job without soft input
-     - Soft-input job
-   * - ``out.row_valid``, ``out.row``
-     - 64 W rows
-     - 64 W rows, the same cycles after ``w_free``
-   * - ``out.terms_valid``
-     - one cycle, 523 cycles after the first H row (852 in the 16-layer build)
-     - one cycle, once both ``mu`` and every ``n`` are formed, at most 537
-       cycles after the first H row at ``C`` = 8 (890 at ``C`` = 16 in the
-       16-layer build)
-   * - ``out.terms``
-     - ``inv_bias`` and the SINR term
-     - ``inv_bias`` and ``mu`` in the SINR term's field
-   * - ``out.soft_terms``
-     - not valid
-     - ``T[u][j]`` for users ``u != j`` and ``n[u]``, zero elsewhere, valid
-       with ``out.terms_valid``
-
-The 16-layer unit takes a new H frame one cycle after ``done``, so its
-soft-input period is 891 cycles at ``C`` = 16 against a budget of 930. The
-saturations of the unit columns, of ``T`` and of ``n`` join the matrix's count
-in the same statistics update as today.
-
-   * - Register
-     - Loaded
-     - Held until
-   * - delay line, valid bit reset
-     - every cycle
-     - ``PicDelay`` cycles later
-   * - holding register, x and terms of 16 lanes and every user slot
-     - as the frame leaves the delay line
-     - the next frame leaves it
-
-A frame's walk never starts before the walk of the frame before it has
-ended, and a frame's sums are never overwritten before they are copied. Both
-are concurrent assertions of the unit.
-
-The delay lengthens the loop of the LLR queue's credit by 32 cycles. The
-queue therefore holds 64 entries in every build (section Equalizer and LLR
-unit), which keeps the credit from holding back the lane feeder in the FR2
-carrier.
+The delay lengthens the loop of the LLR queue's credit by 32 cycles. With a
+32-entry queue the credit then holds back the lane feeder behind the FR2
+build's FFT, and the FR2 carrier takes about 52,550 cycles, so the 8-user
+builds' queue needs 64 entries, as the 16-layer build's has. The delay is not
+in the present RTL (see the README's known issues).
 
 The per-element SINR of a soft-input frame (``lup_llr_sinr``) is formed from
 the lane's interpolated ``mu`` and the NPI in 11 stages: the leading one of
