@@ -313,6 +313,7 @@ bit for bit in every top-level test.
 | The 16-layer interpolator misses the clock in unit synthesis | With T and n stored in its halves, unit synthesis of the 16-layer interpolator misses 2,220 ps by 34.1 ps (total negative slack -127.7 ps) on the existing weighted-difference products, which had +113.8 ps before. The 8-user interpolator meets it by +90.1 ps. The interpolator's file also holds about 640 lines of logic, past the house limit of about 600. |
 | The fixed delay of every frame is not built | The architecture specification delays every frame and end-of-job token by 32 cycles on their way to the LLR walk (Soft input, LLR unit). A first build of it, with the 8-user builds' LLR queue grown to 64 entries so that the FR2 carrier kept within 52,000 cycles (49,273), made `l16_reset_write_bursts` fail: with the reset held until 64 write bursts were open, 91 LLR bytes of one chunk that had been written before the reset read as zero. The cause was not found, so the delay and the larger queue were taken out again, and the LLR unit is that of release 1.3. |
 | Units changed for soft input have not been laid out again | The job engine, read DMA, lane feeder, basepoint unit and interpolator changed. Unit synthesis was run on some of them (the job engine, the 8-user basepoint unit, the 16-layer bias engine and the interpolators meet 2,220 ps apart from the 16-layer interpolator), and the layout table above comes from earlier sources. |
+| CI on 2 cores is over its 75 minutes with the soft-input tests | `.ci/run` on a clean clone under `taskset -c 0,1`, on the sources one change before these (which still held the fixed delay), had finished `make test` (246 passed and `l16_reset_write_bursts` failing, see above), `make mutants` (70 rows passed) and all but the last proofs after 75 minutes, with `make coverage` beside them still running. The run was not completed, and these sources were not timed on 2 cores. The soft-input benches, the larger basepoint unit bench and the model's soft-input code in every top-level bench add the time. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants that the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
 | Strong interferers overflow the Cholesky input | The array's Cholesky input clips at 8.0 in its own scale, 9 dB above a nominal user. An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and about a quarter of it stays in the users' estimates: `make study` gives the users of the 8-user builds up to 34 dB below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors. The front end must keep every column, interference vectors included, within 6 dB of the nominal level (number format specification, Strong interferers). |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis gives +1.5 ps at the bias engine's check product, and the whole unit has no layout, so its timing rests on synthesis alone and on the layouts of its parts. |
