@@ -38,8 +38,8 @@ SUMMARY_RE = re.compile(r"( +)(line|toggle|branch|expr|fsm_state|fsm_arc)\s*:\s*
 SECTIONS = ("Coverage Summary:", "Hierarchy Coverage Summary:", "Design Unit Coverage Summary:")
 
 # units of rtl/units/lup_<name>[_<part>].sv
-UNITS = ["bpu", "bias_engine", "eq", "fft", "ipu", "job_engine", "lane_feeder", "llr", "rd_dma",
-         "wr_dma"]
+UNITS = ["bpu", "bias_engine", "eq", "fft", "ipu", "job_engine", "lane_feeder", "llr", "pic",
+         "rd_dma", "wr_dma"]
 UNIT_ALIASES = {"bias_engine": "bpu"}
 
 # package constant that sets a build apart, with the value that lup_pkg takes
