@@ -182,6 +182,17 @@ package lup_pkg;
   // bias mu of a soft-input frame, u16 with LSB 2^-16 in the SINR term's field
   localparam int unsigned SinrMuWidth = 16;
 
+  // cancellation term of a lane and user, s22 per part with LSB 2^-13
+  localparam int unsigned CancelWidth = 22;
+
+  // Every frame and end-of-job token reaches the LLR walk PicDelay cycles after
+  // the equalizer's done. lup_pic gives user u of a soft-input frame in the cycle
+  // PicOutOffset + u * WalkSteps after that done, ahead of the walk by the
+  // per-element SINR's stages.
+  localparam int unsigned PicDelay = 32;
+  localparam int unsigned WalkSteps = Users > 8 ? 4 : 8;
+  localparam int unsigned PicOutOffset = 20;
+
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [GroupWidth-1:0] group_t;
@@ -209,31 +220,31 @@ package lup_pkg;
 
   // job context, decoded from a checked descriptor
   typedef struct packed {
-    logic                          valid;
-    logic [RingIdxWidth-1:0]       desc_index;
-    logic [CookieWidth-1:0]        cookie;
-    logic [NscWidth-1:0]           nsc;
-    logic [GroupWidth-1:0]         groups;
-    lane_mask_t                    last_mask;
-    logic [SymWidth-1:0]           nsym;
-    logic [UserCntWidth-1:0]       users;
-    logic [UserCntWidth-1:0]       columns;     // users and interference vectors
-    logic [Users-1:0][QmWidth-1:0] qm;
-    logic                          stride15;
-    logic                          beamspace;
-    logic [ThrWidth-1:0]           thr_data;
-    logic [ThrWidth-1:0]           thr_matrix;
-    logic [NoiseWidth-1:0]         noise_var;
-    addr_t                         h_base;
-    addr_t                         y_base;
-    addr_t                         y_pitch;
-    addr_t [Users-1:0]             llr_base;
-    logic [MaxSymbols-1:0]         set_starts;  // bit s: a set starts at symbol s
-    logic [SetWidth:0]             sets;
-    addr_t                         set_pitch;
-    logic                          soft_input;        // soft-input option
-    addr_t                         prior_base;
-    logic [Users-1:0][LoadWidth-1:0] loading;   // l[c] per matrix column
+    logic                            valid;
+    logic [RingIdxWidth-1:0]         desc_index;
+    logic [CookieWidth-1:0]          cookie;
+    logic [NscWidth-1:0]             nsc;
+    logic [GroupWidth-1:0]           groups;
+    lane_mask_t                      last_mask;
+    logic [SymWidth-1:0]             nsym;
+    logic [UserCntWidth-1:0]         users;
+    logic [UserCntWidth-1:0]         columns;     // users and interference vectors
+    logic [Users-1:0][QmWidth-1:0]   qm;
+    logic                            stride15;
+    logic                            beamspace;
+    logic [ThrWidth-1:0]             thr_data;
+    logic [ThrWidth-1:0]             thr_matrix;
+    logic [NoiseWidth-1:0]           noise_var;
+    addr_t                           h_base;
+    addr_t                           y_base;
+    addr_t                           y_pitch;
+    addr_t [Users-1:0]               llr_base;
+    logic [MaxSymbols-1:0]           set_starts;  // bit s: a set starts at symbol s
+    logic [SetWidth:0]               sets;
+    addr_t                           set_pitch;
+    logic                            soft_input;  // soft-input option
+    addr_t                           prior_base;
+    logic [Users-1:0][LoadWidth-1:0] loading;     // l[c] per matrix column
   } job_ctx_t;
 
   typedef job_ctx_t [Slots-1:0] job_ctx_array_t;
@@ -315,12 +326,12 @@ package lup_pkg;
   typedef logic [PriorBytesPerCycle-1:0][PriorWidth-1:0] prior_lane_t;
 
   typedef struct packed {
-    logic                     valid;
-    logic                     sof;
-    logic                     eof;
-    slot_t                    slot;
-    logic                     soft_input;
-    prior_lane_t [Lanes-1:0]  bytes;
+    logic                    valid;
+    logic                    sof;
+    logic                    eof;
+    slot_t                   slot;
+    logic                    soft_input;
+    prior_lane_t [Lanes-1:0] bytes;
   } prior_beat_t;
 
   // soft-input terms of one basepoint: T[u][j] and the noise term n[u]
@@ -332,7 +343,7 @@ package lup_pkg;
   typedef t_entry_t [Users-1:0][Users-1:0] t_block_t;  // [u][j], diagonal unused
 
   typedef struct packed {
-    t_block_t                         t;
+    t_block_t                             t;
     logic [Users-1:0][NoiseTermWidth-1:0] n;
   } soft_terms_t;
 
@@ -343,12 +354,26 @@ package lup_pkg;
     logic [InterpWeightWidth-1:0] weight;
   } lane_interp_t;
 
+  typedef struct packed {
+    logic signed [CancelWidth-1:0] re;
+    logic signed [CancelWidth-1:0] im;
+  } cancel_t;
+
+  // lup_pic to the LLR unit, one user of a soft-input frame
+  typedef struct packed {
+    logic                           valid;
+    slot_t                          slot;
+    logic [UserIdxWidth-1:0]        user;
+    cancel_t [Lanes-1:0]            cancel;
+    logic [Lanes-1:0][NpiWidth-1:0] npi;
+  } pic_out_t;
+
   // interpolator to lup_pic, one pulse at the eof of each Y frame
   typedef struct packed {
-    logic                          valid;
-    frame_tag_t                    tag;
-    soft_terms_t [Bpus-1:0]        terms;
-    lane_interp_t [Lanes-1:0]      interp;
+    logic                     valid;
+    frame_tag_t               tag;
+    soft_terms_t [Bpus-1:0]   terms;
+    lane_interp_t [Lanes-1:0] interp;
   } ipu_soft_t;
 
   // basepoint unit to interpolator: W rows, then the terms
