@@ -1,0 +1,484 @@
+module lup_pic_lane
+  import lup_pkg::*;
+(
+  input  logic                                                 clk_i,
+  input  logic                                                 rst_ni,
+  input  logic                                                 map_valid_i,
+  input  logic         [     QmWidth-1:0]                      map_bits_i,
+  input  logic         [  SymbolBits-1:0][     PriorWidth-1:0] map_prior_i,
+  input  logic                                                 write_valid_i,
+  input  logic                                                 write_bank_i,
+  input  logic         [UserIdxWidth-1:0]                      write_user_i,
+  input  logic                                                 step_valid_i,
+  input  logic                                                 step_first_i,
+  input  logic                                                 step_last_i,
+  input  logic         [UserIdxWidth-1:0]                      step_user_i,
+  input  logic         [UserCntWidth-1:0]                      step_users_i,
+  input  logic         [UserIdxWidth-1:0]                      step_group_i,
+  input  logic                                                 step_bank_i,
+  input  logic                                                 lane_valid_i,
+  input  lane_interp_t                                         interp_i,
+  input  t_entry_t     [        Bpus-1:0][Users/WalkSteps-1:0] unit_t_i,
+  input  logic         [        Bpus-1:0][ NoiseTermWidth-1:0] unit_n_i,
+  output logic                                                 valid_o,
+  output cancel_t                                              cancel_o,
+  output logic         [    NpiWidth-1:0]                      npi_o
+);
+
+  localparam int unsigned GroupSize = Users / WalkSteps;
+  localparam int unsigned TreeDepth = $clog2(GroupSize);
+  localparam int unsigned WeightShift = 10;
+  localparam int unsigned DiffWidth = TWidth + 1;
+  localparam int unsigned ProdWidth = DiffWidth + InterpWeightWidth + 1;
+  localparam int unsigned NoiseDiffWidth = NoiseTermWidth + 1;
+  localparam int unsigned NoiseProdWidth = NoiseDiffWidth + InterpWeightWidth + 1;
+  localparam int unsigned SymbolWidth = 2 * TWidth;
+  localparam int unsigned CrossWidth = SymbolWidth + 1;
+  localparam int unsigned HalfWidth = SymbolWidth / 2;
+  localparam int unsigned PowerWidth = SymbolWidth + SoftVarWidth;
+  localparam int unsigned CancelSumWidth = CrossWidth + TreeDepth;
+  localparam int unsigned PowerSumWidth = PowerWidth + TreeDepth;
+  localparam int unsigned CancelAccWidth = CrossWidth + UserIdxWidth + 1;
+  localparam int unsigned NpiAccWidth = PowerWidth + UserIdxWidth + 1;
+  localparam int unsigned CancelShift = 13;
+  localparam int unsigned NoiseShift = 16;
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    first;
+    logic                    last;
+    logic [UserIdxWidth-1:0] user;
+    logic [UserCntWidth-1:0] users;
+    logic [UserIdxWidth-1:0] group;
+    logic                    bank;
+    logic                    lane_valid;
+  } ctl_t;
+
+  typedef struct packed {
+    logic signed [DiffWidth-1:0] re;
+    logic signed [DiffWidth-1:0] im;
+  } diff_t;
+
+  typedef struct packed {
+    logic signed [ProdWidth-1:0] re;
+    logic signed [ProdWidth-1:0] im;
+  } prod_t;
+
+  typedef struct packed {
+    cplx16_t                 mean;
+    logic [SoftVarWidth-1:0] variance;
+  } symbol_t;
+
+  // soft mapper
+  logic map_out_valid;
+  cplx16_t map_mean;
+  logic [SoftVarWidth-1:0] map_var;
+
+  lup_pic_mapper u_mapper (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(map_valid_i),
+    .bits_i (map_bits_i),
+    .prior_i(map_prior_i),
+    .valid_o(map_out_valid),
+    .mean_o (map_mean),
+    .var_o  (map_var)
+  );
+
+  // soft symbols of two frames
+  symbol_t [1:0][Users-1:0] symbol_q;
+
+  always_ff @(posedge clk_i) begin
+    if (write_valid_i) begin
+      symbol_q[write_bank_i][write_user_i] <= '{mean: map_mean, variance: map_var};
+    end
+  end
+
+  // stage 2: the lane's two basepoints, base and difference
+  ctl_t ctl2_q;
+  t_entry_t [GroupSize-1:0] base2_q;
+  diff_t [GroupSize-1:0] diff2_q;
+  logic [NoiseTermWidth-1:0] noise_base2_q;
+  logic signed [NoiseDiffWidth-1:0] noise_diff2_q;
+  logic [InterpWeightWidth-1:0] weight2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl2_q <= '0;
+    end else begin
+      ctl2_q.valid      <= step_valid_i;
+      ctl2_q.first      <= step_first_i;
+      ctl2_q.last       <= step_last_i;
+      ctl2_q.user       <= step_user_i;
+      ctl2_q.users      <= step_users_i;
+      ctl2_q.group      <= step_group_i;
+      ctl2_q.bank       <= step_bank_i;
+      ctl2_q.lane_valid <= lane_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_valid_i) begin
+      weight2_q <= interp_i.weight;
+      noise_base2_q <= unit_n_i[interp_i.left];
+      noise_diff2_q <= NoiseDiffWidth'({1'b0, unit_n_i[interp_i.right]}) -
+          NoiseDiffWidth'({1'b0, unit_n_i[interp_i.left]});
+      for (int i = 0; i < GroupSize; i++) begin
+        base2_q[i] <= unit_t_i[interp_i.left][i];
+        diff2_q[i].re <= DiffWidth'(unit_t_i[interp_i.right][i].re) -
+            DiffWidth'(unit_t_i[interp_i.left][i].re);
+        diff2_q[i].im <= DiffWidth'(unit_t_i[interp_i.right][i].im) -
+            DiffWidth'(unit_t_i[interp_i.left][i].im);
+      end
+    end
+  end
+
+  // stage 3: weighted difference
+  ctl_t ctl3_q;
+  t_entry_t [GroupSize-1:0] base3_q;
+  prod_t [GroupSize-1:0] prod3_q;
+  logic [NoiseTermWidth-1:0] noise_base3_q;
+  logic signed [NoiseProdWidth-1:0] noise_prod3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl3_q <= '0;
+    end else begin
+      ctl3_q <= ctl2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctl2_q.valid) begin
+      base3_q       <= base2_q;
+      noise_base3_q <= noise_base2_q;
+      noise_prod3_q <= noise_diff2_q * $signed({1'b0, weight2_q});
+      for (int i = 0; i < GroupSize; i++) begin
+        prod3_q[i].re <= diff2_q[i].re * $signed({1'b0, weight2_q});
+        prod3_q[i].im <= diff2_q[i].im * $signed({1'b0, weight2_q});
+      end
+    end
+  end
+
+  // stage 4: interpolated T and n, and the symbols of the group
+  function automatic logic signed [TWidth-1:0] blend(logic signed [TWidth-1:0] base,
+                                                     logic signed [ProdWidth-1:0] prod);
+    logic signed [ProdWidth:0] sum;
+    sum = ((ProdWidth + 1)'(base) <<< WeightShift) + (ProdWidth + 1)'(prod) +
+        (ProdWidth + 1)'(2 ** (WeightShift - 1));
+    return TWidth'(sum >>> WeightShift);
+  endfunction
+
+  ctl_t ctl4_q;
+  t_entry_t [GroupSize-1:0] t4_q;
+  logic [NoiseTermWidth-1:0] noise4_q;
+  symbol_t [GroupSize-1:0] symbol4_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl4_q <= '0;
+    end else begin
+      ctl4_q <= ctl3_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctl3_q.valid) begin
+      logic signed [NoiseProdWidth:0] noise_sum;
+      noise_sum = ((NoiseProdWidth + 1)'({1'b0, noise_base3_q}) <<< WeightShift) +
+          (NoiseProdWidth + 1)'(noise_prod3_q) + (NoiseProdWidth + 1)'(2 ** (WeightShift - 1));
+      noise4_q <= NoiseTermWidth'(noise_sum >>> WeightShift);
+      for (int i = 0; i < GroupSize; i++) begin
+        logic [UserIdxWidth:0] other;
+        t4_q[i].re <= blend(base3_q[i].re, prod3_q[i].re);
+        t4_q[i].im <= blend(base3_q[i].im, prod3_q[i].im);
+        // a user's own symbol and padded users add nothing
+        other = (UserIdxWidth + 1)'(ctl3_q.group) * (UserIdxWidth + 1)'(GroupSize) +
+            (UserIdxWidth + 1)'(i);
+        if (other != {1'b0, ctl3_q.user} && other < (UserIdxWidth + 1)'(ctl3_q.users)) begin
+          symbol4_q[i] <= symbol_q[ctl3_q.bank][UserIdxWidth'(other)];
+        end else begin
+          symbol4_q[i] <= '0;
+        end
+      end
+    end
+  end
+
+  // stage 5: products with the symbol and squares
+  typedef struct packed {
+    logic signed [SymbolWidth-1:0] re_re;
+    logic signed [SymbolWidth-1:0] im_im;
+    logic signed [SymbolWidth-1:0] re_im;
+    logic signed [SymbolWidth-1:0] im_re;
+    logic signed [SymbolWidth-1:0] square_re;
+    logic signed [SymbolWidth-1:0] square_im;
+  } products_t;
+
+  ctl_t ctl5_q;
+  products_t [GroupSize-1:0] prod5_q;
+  logic [GroupSize-1:0][SoftVarWidth-1:0] var5_q;
+  logic [NoiseTermWidth-1:0] noise5_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl5_q <= '0;
+    end else begin
+      ctl5_q <= ctl4_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctl4_q.valid) begin
+      noise5_q <= noise4_q;
+      for (int i = 0; i < GroupSize; i++) begin
+        var5_q[i]            <= symbol4_q[i].variance;
+        prod5_q[i].re_re     <= t4_q[i].re * symbol4_q[i].mean.re;
+        prod5_q[i].im_im     <= t4_q[i].im * symbol4_q[i].mean.im;
+        prod5_q[i].re_im     <= t4_q[i].re * symbol4_q[i].mean.im;
+        prod5_q[i].im_re     <= t4_q[i].im * symbol4_q[i].mean.re;
+        prod5_q[i].square_re <= t4_q[i].re * t4_q[i].re;
+        prod5_q[i].square_im <= t4_q[i].im * t4_q[i].im;
+      end
+    end
+  end
+
+  // stage 6: complex product and |T|^2
+  typedef struct packed {
+    logic signed [CrossWidth-1:0] re;
+    logic signed [CrossWidth-1:0] im;
+  } term_t;
+
+  ctl_t ctl6_q;
+  term_t [GroupSize-1:0] term6_q;
+  logic [GroupSize-1:0][SymbolWidth-1:0] magnitude6_q;
+  logic [GroupSize-1:0][SoftVarWidth-1:0] var6_q;
+  logic [NoiseTermWidth-1:0] noise6_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl6_q <= '0;
+    end else begin
+      ctl6_q <= ctl5_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctl5_q.valid) begin
+      noise6_q <= noise5_q;
+      var6_q   <= var5_q;
+      for (int i = 0; i < GroupSize; i++) begin
+        term6_q[i].re   <= CrossWidth'(prod5_q[i].re_re) - CrossWidth'(prod5_q[i].im_im);
+        term6_q[i].im   <= CrossWidth'(prod5_q[i].re_im) + CrossWidth'(prod5_q[i].im_re);
+        magnitude6_q[i] <= SymbolWidth'(prod5_q[i].square_re) + SymbolWidth'(prod5_q[i].square_im);
+      end
+    end
+  end
+
+  // stage 7: |T|^2 e in two halves
+  ctl_t ctl7_q;
+  term_t [GroupSize-1:0] term7_q;
+  logic [GroupSize-1:0][SymbolWidth-1:0] power_high7_q;
+  logic [GroupSize-1:0][SymbolWidth-1:0] power_low7_q;
+  logic [NoiseTermWidth-1:0] noise7_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl7_q <= '0;
+    end else begin
+      ctl7_q <= ctl6_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctl6_q.valid) begin
+      noise7_q <= noise6_q;
+      term7_q  <= term6_q;
+      for (int i = 0; i < GroupSize; i++) begin
+        power_high7_q[i] <= magnitude6_q[i][SymbolWidth-1:HalfWidth] * var6_q[i];
+        power_low7_q[i]  <= magnitude6_q[i][HalfWidth-1:0] * var6_q[i];
+      end
+    end
+  end
+
+  // stage 8: joined power term
+  ctl_t ctl8_q;
+  term_t [GroupSize-1:0] term8_q;
+  logic [GroupSize-1:0][PowerWidth-1:0] power8_q;
+  logic [NoiseTermWidth-1:0] noise8_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl8_q <= '0;
+    end else begin
+      ctl8_q <= ctl7_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctl7_q.valid) begin
+      noise8_q <= noise7_q;
+      term8_q  <= term7_q;
+      for (int i = 0; i < GroupSize; i++) begin
+        power8_q[i] <= (PowerWidth'(power_high7_q[i]) << HalfWidth) + PowerWidth'(power_low7_q[i]);
+      end
+    end
+  end
+
+  // adder tree over the group, one level a stage
+  ctl_t [TreeDepth:0] tree_ctl;
+  logic [TreeDepth:0][NoiseTermWidth-1:0] tree_noise;
+  logic signed [CancelSumWidth-1:0] tree_re[TreeDepth+1][GroupSize];
+  logic signed [CancelSumWidth-1:0] tree_im[TreeDepth+1][GroupSize];
+  logic [PowerSumWidth-1:0] tree_power[TreeDepth+1][GroupSize];
+
+  assign tree_ctl[0]   = ctl8_q;
+  assign tree_noise[0] = noise8_q;
+
+  for (genvar i = 0; i < GroupSize; i++) begin : g_leaf
+    assign tree_re[0][i]    = CancelSumWidth'(term8_q[i].re);
+    assign tree_im[0][i]    = CancelSumWidth'(term8_q[i].im);
+    assign tree_power[0][i] = PowerSumWidth'(power8_q[i]);
+  end
+
+  for (genvar level = 1; level <= TreeDepth; level++) begin : g_tree
+    localparam int unsigned Nodes = GroupSize >> level;
+
+    ctl_t ctl_q;
+    logic [NoiseTermWidth-1:0] noise_q;
+    logic signed [CancelSumWidth-1:0] re_q[Nodes];
+    logic signed [CancelSumWidth-1:0] im_q[Nodes];
+    logic [PowerSumWidth-1:0] power_q[Nodes];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ctl_q <= '0;
+      end else begin
+        ctl_q <= tree_ctl[level-1];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (tree_ctl[level-1].valid) begin
+        noise_q <= tree_noise[level-1];
+        for (int n = 0; n < Nodes; n++) begin
+          re_q[n]    <= tree_re[level-1][2*n] + tree_re[level-1][2*n+1];
+          im_q[n]    <= tree_im[level-1][2*n] + tree_im[level-1][2*n+1];
+          power_q[n] <= tree_power[level-1][2*n] + tree_power[level-1][2*n+1];
+        end
+      end
+    end
+
+    assign tree_ctl[level]   = ctl_q;
+    assign tree_noise[level] = noise_q;
+
+    for (genvar n = 0; n < GroupSize; n++) begin : g_node
+      if (n < Nodes) begin : g_used
+        assign tree_re[level][n]    = re_q[n];
+        assign tree_im[level][n]    = im_q[n];
+        assign tree_power[level][n] = power_q[n];
+      end else begin : g_unused
+        assign tree_re[level][n]    = '0;
+        assign tree_im[level][n]    = '0;
+        assign tree_power[level][n] = '0;
+      end
+    end
+  end
+
+  // accumulation over the groups of a user; the first group starts from 2^16 n
+  ctl_t acc_ctl_q;
+  logic signed [CancelAccWidth-1:0] acc_re_q;
+  logic signed [CancelAccWidth-1:0] acc_im_q;
+  logic [NpiAccWidth-1:0] acc_npi_q;
+  ctl_t sum_ctl;
+
+  assign sum_ctl = tree_ctl[TreeDepth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_ctl_q <= '0;
+    end else begin
+      acc_ctl_q <= sum_ctl;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sum_ctl.valid) begin
+      acc_re_q <= (sum_ctl.first ? '0 : acc_re_q) + CancelAccWidth'(tree_re[TreeDepth][0]);
+      acc_im_q <= (sum_ctl.first ? '0 : acc_im_q) + CancelAccWidth'(tree_im[TreeDepth][0]);
+      acc_npi_q <= (sum_ctl.first ?
+          NpiAccWidth'(tree_noise[TreeDepth]) << NoiseShift : acc_npi_q) +
+          NpiAccWidth'(tree_power[TreeDepth][0]);
+    end
+  end
+
+  // rounding of the cancellation term, lanes outside the mask give zero
+  function automatic logic signed [CancelAccWidth-1:0] round_cancel(
+      logic signed [CancelAccWidth-1:0] acc);
+    return (acc + CancelAccWidth'(2 ** (CancelShift - 1))) >>> CancelShift;
+  endfunction
+
+  logic out_valid_q;
+  cancel_t cancel_q;
+  logic [NpiWidth-1:0] npi_q;
+  logic signed [CancelAccWidth-1:0] rounded_re;
+  logic signed [CancelAccWidth-1:0] rounded_im;
+  logic emit;
+
+  assign rounded_re = round_cancel(acc_re_q);
+  assign rounded_im = round_cancel(acc_im_q);
+  assign emit       = acc_ctl_q.valid && acc_ctl_q.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= emit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit) begin
+      if (acc_ctl_q.lane_valid) begin
+        cancel_q.re <= CancelWidth'(rounded_re);
+        cancel_q.im <= CancelWidth'(rounded_im);
+        npi_q       <= NpiWidth'(acc_npi_q);
+      end else begin
+        cancel_q <= '0;
+        npi_q    <= '0;
+      end
+    end
+  end
+
+  logic unused_ctl;
+  assign unused_ctl = ^acc_ctl_q;
+
+  assign valid_o  = out_valid_q;
+  assign cancel_o = cancel_q;
+  assign npi_o    = npi_q;
+
+  // assertions
+  // verilog_format: off
+  symbol_tag_in_step_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    map_out_valid == write_valid_i)
+  else $error("lup_pic_lane: soft symbol and its user out of step");
+
+  group_in_row_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step_valid_i |-> 32'(step_group_i) < WalkSteps && UserCntWidth'(step_user_i) < step_users_i)
+  else $error("lup_pic_lane: group %0d of user %0d", step_group_i, step_user_i);
+
+  weight_in_range_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step_valid_i && lane_valid_i |-> interp_i.weight <= InterpWeightWidth'(1024))
+  else $error("lup_pic_lane: interpolation weight %0d", interp_i.weight);
+
+  cancel_fits_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    emit && acc_ctl_q.lane_valid |->
+        rounded_re >= -(2 ** (CancelWidth - 1)) && rounded_re < 2 ** (CancelWidth - 1) &&
+        rounded_im >= -(2 ** (CancelWidth - 1)) && rounded_im < 2 ** (CancelWidth - 1))
+  else $error("lup_pic_lane: cancellation term beyond %0d bits", CancelWidth);
+
+  npi_fits_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    emit && acc_ctl_q.lane_valid |-> acc_npi_q[NpiAccWidth-1:NpiWidth] == '0)
+  else $error("lup_pic_lane: interference power beyond %0d bits", NpiWidth);
+  // verilog_format: on
+
+endmodule
