@@ -256,6 +256,20 @@ pic_mapper_1.seed := 1
 pic_mapper_1.args := +seed=1
 pic_mapper_1.random := lup_pic_mapper
 
+TESTS += pic_1
+pic_1.f := dv/unit/pic/test.f
+pic_1.top := tb
+pic_1.seed := 1
+pic_1.args := +seed=1
+pic_1.random := lup_pic
+
+TESTS += pic_l16
+pic_l16.f := dv/unit/pic/test_l16.f
+pic_l16.top := tb
+pic_l16.seed := 1
+pic_l16.args := +seed=1
+pic_l16.random := lup_pic
+
 TESTS += llr_sinr_1
 llr_sinr_1.f := dv/unit/llr/test_sinr.f
 llr_sinr_1.top := tb_sinr
