@@ -1,0 +1,6 @@
+rtl/lup_pkg.sv
+rtl/common/lup_delay.sv
+rtl/units/lup_pic_tables_pkg.sv
+rtl/units/lup_pic_mapper.sv
+rtl/units/lup_pic_lane.sv
+rtl/units/lup_pic.sv

@@ -1,0 +1,8 @@
+syn/lup_l16_defines.sv
+rtl/lup_pkg.sv
+rtl/common/lup_delay.sv
+rtl/units/lup_pic_tables_pkg.sv
+rtl/units/lup_pic_mapper.sv
+rtl/units/lup_pic_lane.sv
+rtl/units/lup_pic.sv
+syn/lup_pic_l16.sv
