@@ -92,6 +92,8 @@ module tb;
   int tight_triples;
   longint min_prior_to_done;
   longint max_prior_to_done;
+  longint min_read_margin;
+  longint min_rewrite_margin;
 
   function automatic longint signed_field(longint value, int width);
     return (value <<< (64 - width)) >>> (64 - width);
@@ -380,6 +382,8 @@ module tb;
     max_users_frames = 0;
     tight_triples = 0;
     min_prior_to_done = 1 << 30;
+    min_read_margin = 1 << 30;
+    min_rewrite_margin = 1 << 30;
     max_prior_to_done = 0;
     foreach (seen_kind[k]) seen_kind[k] = 0;
     foreach (seen_bits[m]) seen_bits[m] = 0;
@@ -443,6 +447,12 @@ module tb;
              plain_frames, beats_checked, lanes_checked);
     $display("last prior byte to done: %0d to %0d cycles", min_prior_to_done, max_prior_to_done);
     $display("%0d soft frames back to back after a frame of every user", tight_triples);
+    $display("symbols read at least %0d cycles after they were written", min_read_margin);
+    $display("symbols written again at least %0d cycles after their last read", min_rewrite_margin);
+    if (min_read_margin < 0 || min_rewrite_margin < 0) begin
+      $error("symbol read and written in the wrong order");
+      errors++;
+    end
     finish_test();
   end
 
@@ -480,6 +490,41 @@ module tb;
       $error("beat of user %0d due in cycle %0d missing", expected[0].user, expected[0].cycle);
       errors++;
       void'(expected.pop_front());
+    end
+  end
+
+  // Slack of the symbol banks, seen at the design's write port and at the lanes'
+  // read stage: a symbol may be read from the cycle after its write, and written
+  // again in the cycle of its last read.
+  longint written_at[2][MaxUsers];
+  longint read_at[2][MaxUsers];
+  int read_frame[2][MaxUsers];
+  bit read_once[2][MaxUsers];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.write_valid) begin
+        automatic int bank = int'(u_dut.write_tag.seq[0]);
+        automatic int user = int'(u_dut.write_tag.user);
+        if (read_once[bank][user] && read_frame[bank][user] != int'(u_dut.write_tag.seq) &&
+            cycle - read_at[bank][user] < min_rewrite_margin) begin
+          min_rewrite_margin = cycle - read_at[bank][user];
+        end
+        written_at[bank][user] = cycle;
+      end
+      for (int j = 0; j < MaxUsers; j++) begin
+        if (u_dut.read_needs[j]) begin
+          automatic int frame = int'(u_dut.read_frame_q[1]);
+          automatic int bank = frame % 2;
+          if (!(read_once[bank][j] && read_frame[bank][j] == frame) &&
+              cycle - written_at[bank][j] - 1 < min_read_margin) begin
+            min_read_margin = cycle - written_at[bank][j] - 1;
+          end
+          read_at[bank][j] = cycle;
+          read_frame[bank][j] = frame;
+          read_once[bank][j] = 1'b1;
+        end
+      end
     end
   end
 
