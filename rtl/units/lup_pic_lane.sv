@@ -29,9 +29,15 @@ module lup_pic_lane
   localparam int unsigned TreeDepth = $clog2(GroupSize);
   localparam int unsigned WeightShift = 10;
   localparam int unsigned DiffWidth = TWidth + 1;
-  localparam int unsigned ProdWidth = DiffWidth + InterpWeightWidth + 1;
+  localparam int unsigned SplitBits = (DiffWidth + 1) / 2;
+  localparam int unsigned HighWidth = DiffWidth - SplitBits + InterpWeightWidth + 1;
+  localparam int unsigned LowWidth = SplitBits + InterpWeightWidth;
+  localparam int unsigned BlendWidth = DiffWidth + InterpWeightWidth + 2;
   localparam int unsigned NoiseDiffWidth = NoiseTermWidth + 1;
-  localparam int unsigned NoiseProdWidth = NoiseDiffWidth + InterpWeightWidth + 1;
+  localparam int unsigned NoiseSplitBits = (NoiseDiffWidth + 1) / 2;
+  localparam int unsigned NoiseHighWidth = NoiseDiffWidth - NoiseSplitBits + InterpWeightWidth + 1;
+  localparam int unsigned NoiseLowWidth = NoiseSplitBits + InterpWeightWidth;
+  localparam int unsigned NoiseBlendWidth = NoiseDiffWidth + InterpWeightWidth + 2;
   localparam int unsigned SymbolWidth = 2 * TWidth;
   localparam int unsigned CrossWidth = SymbolWidth + 1;
   localparam int unsigned HalfWidth = SymbolWidth / 2;
@@ -58,11 +64,6 @@ module lup_pic_lane
     logic signed [DiffWidth-1:0] re;
     logic signed [DiffWidth-1:0] im;
   } diff_t;
-
-  typedef struct packed {
-    logic signed [ProdWidth-1:0] re;
-    logic signed [ProdWidth-1:0] im;
-  } prod_t;
 
   typedef struct packed {
     cplx16_t                 mean;
@@ -133,12 +134,35 @@ module lup_pic_lane
     end
   end
 
-  // stage 3: weighted difference
+  // stage 3: weighted difference, in two parts as in the interpolator
+  typedef struct packed {
+    logic signed [HighWidth-1:0] high;
+    logic [LowWidth-1:0]         low;
+  } parts_t;
+
+  typedef struct packed {
+    parts_t re;
+    parts_t im;
+  } prod_t;
+
+  typedef struct packed {
+    logic signed [NoiseHighWidth-1:0] high;
+    logic [NoiseLowWidth-1:0]         low;
+  } noise_parts_t;
+
+  function automatic parts_t weigh(logic signed [DiffWidth-1:0] diff,
+                                   logic [InterpWeightWidth-1:0] weight);
+    parts_t parts;
+    parts.high = $signed(diff[DiffWidth-1:SplitBits]) * $signed({1'b0, weight});
+    parts.low  = diff[SplitBits-1:0] * weight;
+    return parts;
+  endfunction
+
   ctl_t ctl3_q;
   t_entry_t [GroupSize-1:0] base3_q;
   prod_t [GroupSize-1:0] prod3_q;
   logic [NoiseTermWidth-1:0] noise_base3_q;
-  logic signed [NoiseProdWidth-1:0] noise_prod3_q;
+  noise_parts_t noise_prod3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,22 +174,26 @@ module lup_pic_lane
 
   always_ff @(posedge clk_i) begin
     if (ctl2_q.valid) begin
-      base3_q       <= base2_q;
+      base3_q <= base2_q;
       noise_base3_q <= noise_base2_q;
-      noise_prod3_q <= noise_diff2_q * $signed({1'b0, weight2_q});
+      noise_prod3_q.high <= $signed(
+          noise_diff2_q[NoiseDiffWidth-1:NoiseSplitBits]
+      ) * $signed(
+          {1'b0, weight2_q}
+      );
+      noise_prod3_q.low <= noise_diff2_q[NoiseSplitBits-1:0] * weight2_q;
       for (int i = 0; i < GroupSize; i++) begin
-        prod3_q[i].re <= diff2_q[i].re * $signed({1'b0, weight2_q});
-        prod3_q[i].im <= diff2_q[i].im * $signed({1'b0, weight2_q});
+        prod3_q[i].re <= weigh(diff2_q[i].re, weight2_q);
+        prod3_q[i].im <= weigh(diff2_q[i].im, weight2_q);
       end
     end
   end
 
   // stage 4: interpolated T and n, and the symbols of the group
-  function automatic logic signed [TWidth-1:0] blend(logic signed [TWidth-1:0] base,
-                                                     logic signed [ProdWidth-1:0] prod);
-    logic signed [ProdWidth:0] sum;
-    sum = ((ProdWidth + 1)'(base) <<< WeightShift) + (ProdWidth + 1)'(prod) +
-        (ProdWidth + 1)'(2 ** (WeightShift - 1));
+  function automatic logic signed [TWidth-1:0] blend(logic signed [TWidth-1:0] base, parts_t prod);
+    logic signed [BlendWidth-1:0] sum;
+    sum = (BlendWidth'(base) <<< WeightShift) + (BlendWidth'(prod.high) <<< SplitBits) +
+        BlendWidth'({1'b0, prod.low}) + BlendWidth'(2 ** (WeightShift - 1));
     return TWidth'(sum >>> WeightShift);
   endfunction
 
@@ -184,9 +212,11 @@ module lup_pic_lane
 
   always_ff @(posedge clk_i) begin
     if (ctl3_q.valid) begin
-      logic signed [NoiseProdWidth:0] noise_sum;
-      noise_sum = ((NoiseProdWidth + 1)'({1'b0, noise_base3_q}) <<< WeightShift) +
-          (NoiseProdWidth + 1)'(noise_prod3_q) + (NoiseProdWidth + 1)'(2 ** (WeightShift - 1));
+      logic signed [NoiseBlendWidth-1:0] noise_sum;
+      noise_sum = (NoiseBlendWidth'({1'b0, noise_base3_q}) <<< WeightShift) +
+          (NoiseBlendWidth'(noise_prod3_q.high) <<< NoiseSplitBits) +
+          NoiseBlendWidth'({1'b0, noise_prod3_q.low}) +
+          NoiseBlendWidth'(2 ** (WeightShift - 1));
       noise4_q <= NoiseTermWidth'(noise_sum >>> WeightShift);
       for (int i = 0; i < GroupSize; i++) begin
         logic [UserIdxWidth:0] other;
@@ -204,18 +234,17 @@ module lup_pic_lane
     end
   end
 
-  // stage 5: products with the symbol and squares
+  // stage 5: products with the symbol
   typedef struct packed {
     logic signed [SymbolWidth-1:0] re_re;
     logic signed [SymbolWidth-1:0] im_im;
     logic signed [SymbolWidth-1:0] re_im;
     logic signed [SymbolWidth-1:0] im_re;
-    logic signed [SymbolWidth-1:0] square_re;
-    logic signed [SymbolWidth-1:0] square_im;
   } products_t;
 
   ctl_t ctl5_q;
   products_t [GroupSize-1:0] prod5_q;
+  t_entry_t [GroupSize-1:0] t5_q;
   logic [GroupSize-1:0][SoftVarWidth-1:0] var5_q;
   logic [NoiseTermWidth-1:0] noise5_q;
 
@@ -230,19 +259,18 @@ module lup_pic_lane
   always_ff @(posedge clk_i) begin
     if (ctl4_q.valid) begin
       noise5_q <= noise4_q;
+      t5_q     <= t4_q;
       for (int i = 0; i < GroupSize; i++) begin
-        var5_q[i]            <= symbol4_q[i].variance;
-        prod5_q[i].re_re     <= t4_q[i].re * symbol4_q[i].mean.re;
-        prod5_q[i].im_im     <= t4_q[i].im * symbol4_q[i].mean.im;
-        prod5_q[i].re_im     <= t4_q[i].re * symbol4_q[i].mean.im;
-        prod5_q[i].im_re     <= t4_q[i].im * symbol4_q[i].mean.re;
-        prod5_q[i].square_re <= t4_q[i].re * t4_q[i].re;
-        prod5_q[i].square_im <= t4_q[i].im * t4_q[i].im;
+        var5_q[i]        <= symbol4_q[i].variance;
+        prod5_q[i].re_re <= t4_q[i].re * symbol4_q[i].mean.re;
+        prod5_q[i].im_im <= t4_q[i].im * symbol4_q[i].mean.im;
+        prod5_q[i].re_im <= t4_q[i].re * symbol4_q[i].mean.im;
+        prod5_q[i].im_re <= t4_q[i].im * symbol4_q[i].mean.re;
       end
     end
   end
 
-  // stage 6: complex product and |T|^2
+  // stage 6: complex product, and the squares of T from a copy of their own
   typedef struct packed {
     logic signed [CrossWidth-1:0] re;
     logic signed [CrossWidth-1:0] im;
@@ -250,7 +278,8 @@ module lup_pic_lane
 
   ctl_t ctl6_q;
   term_t [GroupSize-1:0] term6_q;
-  logic [GroupSize-1:0][SymbolWidth-1:0] magnitude6_q;
+  logic [GroupSize-1:0][SymbolWidth-1:0] square_re6_q;
+  logic [GroupSize-1:0][SymbolWidth-1:0] square_im6_q;
   logic [GroupSize-1:0][SoftVarWidth-1:0] var6_q;
   logic [NoiseTermWidth-1:0] noise6_q;
 
@@ -269,16 +298,17 @@ module lup_pic_lane
       for (int i = 0; i < GroupSize; i++) begin
         term6_q[i].re   <= CrossWidth'(prod5_q[i].re_re) - CrossWidth'(prod5_q[i].im_im);
         term6_q[i].im   <= CrossWidth'(prod5_q[i].re_im) + CrossWidth'(prod5_q[i].im_re);
-        magnitude6_q[i] <= SymbolWidth'(prod5_q[i].square_re) + SymbolWidth'(prod5_q[i].square_im);
+        square_re6_q[i] <= SymbolWidth'(t5_q[i].re * t5_q[i].re);
+        square_im6_q[i] <= SymbolWidth'(t5_q[i].im * t5_q[i].im);
       end
     end
   end
 
-  // stage 7: |T|^2 e in two halves
+  // stage 7: |T|^2
   ctl_t ctl7_q;
   term_t [GroupSize-1:0] term7_q;
-  logic [GroupSize-1:0][SymbolWidth-1:0] power_high7_q;
-  logic [GroupSize-1:0][SymbolWidth-1:0] power_low7_q;
+  logic [GroupSize-1:0][SymbolWidth-1:0] magnitude7_q;
+  logic [GroupSize-1:0][SoftVarWidth-1:0] var7_q;
   logic [NoiseTermWidth-1:0] noise7_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -293,17 +323,18 @@ module lup_pic_lane
     if (ctl6_q.valid) begin
       noise7_q <= noise6_q;
       term7_q  <= term6_q;
+      var7_q   <= var6_q;
       for (int i = 0; i < GroupSize; i++) begin
-        power_high7_q[i] <= magnitude6_q[i][SymbolWidth-1:HalfWidth] * var6_q[i];
-        power_low7_q[i]  <= magnitude6_q[i][HalfWidth-1:0] * var6_q[i];
+        magnitude7_q[i] <= square_re6_q[i] + square_im6_q[i];
       end
     end
   end
 
-  // stage 8: joined power term
+  // stage 8: |T|^2 e in two halves
   ctl_t ctl8_q;
   term_t [GroupSize-1:0] term8_q;
-  logic [GroupSize-1:0][PowerWidth-1:0] power8_q;
+  logic [GroupSize-1:0][SymbolWidth-1:0] power_high8_q;
+  logic [GroupSize-1:0][SymbolWidth-1:0] power_low8_q;
   logic [NoiseTermWidth-1:0] noise8_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -319,7 +350,32 @@ module lup_pic_lane
       noise8_q <= noise7_q;
       term8_q  <= term7_q;
       for (int i = 0; i < GroupSize; i++) begin
-        power8_q[i] <= (PowerWidth'(power_high7_q[i]) << HalfWidth) + PowerWidth'(power_low7_q[i]);
+        power_high8_q[i] <= magnitude7_q[i][SymbolWidth-1:HalfWidth] * var7_q[i];
+        power_low8_q[i]  <= magnitude7_q[i][HalfWidth-1:0] * var7_q[i];
+      end
+    end
+  end
+
+  // stage 9: joined power term
+  ctl_t ctl9_q;
+  term_t [GroupSize-1:0] term9_q;
+  logic [GroupSize-1:0][PowerWidth-1:0] power9_q;
+  logic [NoiseTermWidth-1:0] noise9_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl9_q <= '0;
+    end else begin
+      ctl9_q <= ctl8_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctl8_q.valid) begin
+      noise9_q <= noise8_q;
+      term9_q  <= term8_q;
+      for (int i = 0; i < GroupSize; i++) begin
+        power9_q[i] <= (PowerWidth'(power_high8_q[i]) << HalfWidth) + PowerWidth'(power_low8_q[i]);
       end
     end
   end
@@ -331,13 +387,13 @@ module lup_pic_lane
   logic signed [CancelSumWidth-1:0] tree_im[TreeDepth+1][GroupSize];
   logic [PowerSumWidth-1:0] tree_power[TreeDepth+1][GroupSize];
 
-  assign tree_ctl[0]   = ctl8_q;
-  assign tree_noise[0] = noise8_q;
+  assign tree_ctl[0]   = ctl9_q;
+  assign tree_noise[0] = noise9_q;
 
   for (genvar i = 0; i < GroupSize; i++) begin : g_leaf
-    assign tree_re[0][i]    = CancelSumWidth'(term8_q[i].re);
-    assign tree_im[0][i]    = CancelSumWidth'(term8_q[i].im);
-    assign tree_power[0][i] = PowerSumWidth'(power8_q[i]);
+    assign tree_re[0][i]    = CancelSumWidth'(term9_q[i].re);
+    assign tree_im[0][i]    = CancelSumWidth'(term9_q[i].im);
+    assign tree_power[0][i] = PowerSumWidth'(power9_q[i]);
   end
 
   for (genvar level = 1; level <= TreeDepth; level++) begin : g_tree
