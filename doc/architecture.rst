@@ -848,6 +848,81 @@ users of fewer than 4 bits per axis pass the upper steps unchanged. The
 squares of the levels, the variance terms, their sums and the two
 normalization products follow, each in its own stage.
 
+Every lane has its own mapper. The unit collects the prior bytes of a
+soft-input frame user by user, and each lane's mapper takes a user's Q bytes
+in the cycle after the last of them, so the users of a frame leave the
+mappers in order. The soft symbols of every lane and user are kept in flops
+in two banks, one soft-input frame each in turn, because the next frame's
+symbols arrive while the last users of a frame are still being computed. At
+``soft_o`` of a soft-input frame the unit takes the T block (without its
+diagonal) and n of all four units, the lanes' units and weights and the lane
+mask into one of two banks of its own in the same order, since a frame's last
+user is computed after the next frame's ``soft_o``. Frames without soft input
+take no bank and leave no trace in the output. A symbol bank holds 48 bits a
+lane and user, and a term bank ``4 * (U(U - 1) * 32 + U * 24)`` bits for
+``U`` = 8 or 16 user slots.
+
+The walk of a soft-input frame starts a fixed time after its ``done`` from
+the equalizer and takes one user every ``WalkSteps`` cycles. A user's T row
+is read in ``WalkSteps`` groups of ``Users / WalkSteps`` entries, one entry a
+cycle in the 8-user builds and four in the 16-layer build. For each group all
+16 lanes pass through the stages below, and an accumulator per lane adds the
+group's sums to those of the user's earlier groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - the group's T entries and the user's n of each unit, from the frame's bank
+   * - 2 to 4
+     - interpolation of each part, ``V_b - V_a``, its product with ``c`` in
+       two parts and the rounding add, and the read of the group's soft
+       symbols
+   * - 5 and 6
+     - the four products of ``T_l[u][j] xh[j]``, then their sums and the
+       squares of ``T_l[u][j]``
+   * - 7 to 9
+     - ``|T_l[u][j]|^2``, its product with ``e[j]`` as two 16 x 16 products
+       of its halves, then their sum
+   * - tree
+     - the four entries of a group summed in two stages (16-layer build only)
+   * - accumulator
+     - the group's sums added, with ``2^16 n_l[u]`` in place of the sum of
+       the user's earlier groups at its first group
+   * - output
+     - ``cancel`` rounded once, lanes outside the mask set to zero
+
+The user's own symbol and the symbols of padded users enter the products as
+zero. The sums are exact. The beat of user u leaves in the cycle
+``PicOutOffset + u * WalkSteps`` after the ``done``, with the values of the
+number format specification, Soft input.
+
+A symbol bank is written again two soft-input frames later. The margins below
+hold for the top's latencies, with the equalizer's ``done`` 11 cycles after
+the frame's last beat on ``prior_o``. A later ``done`` would add to the
+first margin and take as much from the second. The 16-layer build holds its
+prior bytes back 3 cycles on entry, which moves 3 cycles from the first
+margin to the second. Without the delay the frame two ahead would write the
+first symbols of a frame of 16 users in the cycle of their last read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Margin, cycles
+     - 8-user builds
+     - 16-layer build
+   * - last symbol write to the first read of the symbol, 64 prior bytes a lane (128 in the 16-layer build)
+     - 9
+     - 4
+   * - last read of a symbol to its rewrite by the frame two ahead, frames back to back
+     - 7
+     - 3
+   * - terms taken at ``soft_o`` to their first read
+     - 7
+     - 9
+
 LLR unit
 ~~~~~~~~
 
