@@ -356,11 +356,10 @@ module lup_pic_lane
     end
   end
 
-  // stage 9: joined power term
+  // stage 9: joined power term, with 2^16 n in the first entry of a user's first group
   ctl_t ctl9_q;
   term_t [GroupSize-1:0] term9_q;
   logic [GroupSize-1:0][PowerWidth-1:0] power9_q;
-  logic [NoiseTermWidth-1:0] noise9_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -372,23 +371,22 @@ module lup_pic_lane
 
   always_ff @(posedge clk_i) begin
     if (ctl8_q.valid) begin
-      noise9_q <= noise8_q;
-      term9_q  <= term8_q;
+      term9_q <= term8_q;
       for (int i = 0; i < GroupSize; i++) begin
-        power9_q[i] <= (PowerWidth'(power_high8_q[i]) << HalfWidth) + PowerWidth'(power_low8_q[i]);
+        power9_q[i] <= (PowerWidth'(power_high8_q[i]) << HalfWidth) +
+            PowerWidth'(power_low8_q[i]) +
+            (i == 0 && ctl8_q.first ? PowerWidth'(noise8_q) << NoiseShift : '0);
       end
     end
   end
 
   // adder tree over the group, one level a stage
   ctl_t [TreeDepth:0] tree_ctl;
-  logic [TreeDepth:0][NoiseTermWidth-1:0] tree_noise;
   logic signed [CancelSumWidth-1:0] tree_re[TreeDepth+1][GroupSize];
   logic signed [CancelSumWidth-1:0] tree_im[TreeDepth+1][GroupSize];
   logic [PowerSumWidth-1:0] tree_power[TreeDepth+1][GroupSize];
 
-  assign tree_ctl[0]   = ctl9_q;
-  assign tree_noise[0] = noise9_q;
+  assign tree_ctl[0] = ctl9_q;
 
   for (genvar i = 0; i < GroupSize; i++) begin : g_leaf
     assign tree_re[0][i]    = CancelSumWidth'(term9_q[i].re);
@@ -400,7 +398,6 @@ module lup_pic_lane
     localparam int unsigned Nodes = GroupSize >> level;
 
     ctl_t ctl_q;
-    logic [NoiseTermWidth-1:0] noise_q;
     logic signed [CancelSumWidth-1:0] re_q[Nodes];
     logic signed [CancelSumWidth-1:0] im_q[Nodes];
     logic [PowerSumWidth-1:0] power_q[Nodes];
@@ -415,7 +412,6 @@ module lup_pic_lane
 
     always_ff @(posedge clk_i) begin
       if (tree_ctl[level-1].valid) begin
-        noise_q <= tree_noise[level-1];
         for (int n = 0; n < Nodes; n++) begin
           re_q[n]    <= tree_re[level-1][2*n] + tree_re[level-1][2*n+1];
           im_q[n]    <= tree_im[level-1][2*n] + tree_im[level-1][2*n+1];
@@ -424,8 +420,7 @@ module lup_pic_lane
       end
     end
 
-    assign tree_ctl[level]   = ctl_q;
-    assign tree_noise[level] = noise_q;
+    assign tree_ctl[level] = ctl_q;
 
     for (genvar n = 0; n < GroupSize; n++) begin : g_node
       if (n < Nodes) begin : g_used
@@ -440,7 +435,9 @@ module lup_pic_lane
     end
   end
 
-  // accumulation over the groups of a user; the first group starts from 2^16 n
+  // accumulation over the groups of a user. The first group's sums are taken as
+  // they are, so that the flag selects between two finished sums and stays off
+  // the path of the add.
   ctl_t acc_ctl_q;
   logic signed [CancelAccWidth-1:0] acc_re_q;
   logic signed [CancelAccWidth-1:0] acc_im_q;
@@ -459,11 +456,12 @@ module lup_pic_lane
 
   always_ff @(posedge clk_i) begin
     if (sum_ctl.valid) begin
-      acc_re_q <= (sum_ctl.first ? '0 : acc_re_q) + CancelAccWidth'(tree_re[TreeDepth][0]);
-      acc_im_q <= (sum_ctl.first ? '0 : acc_im_q) + CancelAccWidth'(tree_im[TreeDepth][0]);
-      acc_npi_q <= (sum_ctl.first ?
-          NpiAccWidth'(tree_noise[TreeDepth]) << NoiseShift : acc_npi_q) +
-          NpiAccWidth'(tree_power[TreeDepth][0]);
+      acc_re_q <= sum_ctl.first ? CancelAccWidth'(tree_re[TreeDepth][0]) :
+          acc_re_q + CancelAccWidth'(tree_re[TreeDepth][0]);
+      acc_im_q <= sum_ctl.first ? CancelAccWidth'(tree_im[TreeDepth][0]) :
+          acc_im_q + CancelAccWidth'(tree_im[TreeDepth][0]);
+      acc_npi_q <= sum_ctl.first ? NpiAccWidth'(tree_power[TreeDepth][0]) :
+          acc_npi_q + NpiAccWidth'(tree_power[TreeDepth][0]);
     end
   end
 
