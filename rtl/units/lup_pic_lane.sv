@@ -101,7 +101,8 @@ module lup_pic_lane
   diff_t [GroupSize-1:0] diff2_q;
   logic [NoiseTermWidth-1:0] noise_base2_q;
   logic signed [NoiseDiffWidth-1:0] noise_diff2_q;
-  logic [InterpWeightWidth-1:0] weight2_q;
+  // one copy of the weight for each entry and one for n, to share out its fan-out
+  logic [GroupSize:0][InterpWeightWidth-1:0] weight2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,7 +121,7 @@ module lup_pic_lane
 
   always_ff @(posedge clk_i) begin
     if (step_valid_i) begin
-      weight2_q <= interp_i.weight;
+      weight2_q <= {(GroupSize + 1) {interp_i.weight}};
       noise_base2_q <= unit_n_i[interp_i.left];
       noise_diff2_q <= NoiseDiffWidth'({1'b0, unit_n_i[interp_i.right]}) -
           NoiseDiffWidth'({1'b0, unit_n_i[interp_i.left]});
@@ -179,12 +180,12 @@ module lup_pic_lane
       noise_prod3_q.high <= $signed(
           noise_diff2_q[NoiseDiffWidth-1:NoiseSplitBits]
       ) * $signed(
-          {1'b0, weight2_q}
+          {1'b0, weight2_q[GroupSize]}
       );
-      noise_prod3_q.low <= noise_diff2_q[NoiseSplitBits-1:0] * weight2_q;
+      noise_prod3_q.low <= noise_diff2_q[NoiseSplitBits-1:0] * weight2_q[GroupSize];
       for (int i = 0; i < GroupSize; i++) begin
-        prod3_q[i].re <= weigh(diff2_q[i].re, weight2_q);
-        prod3_q[i].im <= weigh(diff2_q[i].im, weight2_q);
+        prod3_q[i].re <= weigh(diff2_q[i].re, weight2_q[i]);
+        prod3_q[i].im <= weigh(diff2_q[i].im, weight2_q[i]);
       end
     end
   end
@@ -198,9 +199,10 @@ module lup_pic_lane
   endfunction
 
   ctl_t ctl4_q;
-  t_entry_t [GroupSize-1:0] t4_q;
+  // two copies of T and of the symbols, each feeding two of the four products
+  t_entry_t [1:0][GroupSize-1:0] t4_q;
   logic [NoiseTermWidth-1:0] noise4_q;
-  symbol_t [GroupSize-1:0] symbol4_q;
+  symbol_t [1:0][GroupSize-1:0] symbol4_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,15 +222,19 @@ module lup_pic_lane
       noise4_q <= NoiseTermWidth'(noise_sum >>> WeightShift);
       for (int i = 0; i < GroupSize; i++) begin
         logic [UserIdxWidth:0] other;
-        t4_q[i].re <= blend(base3_q[i].re, prod3_q[i].re);
-        t4_q[i].im <= blend(base3_q[i].im, prod3_q[i].im);
+        t4_q[0][i].re <= blend(base3_q[i].re, prod3_q[i].re);
+        t4_q[0][i].im <= blend(base3_q[i].im, prod3_q[i].im);
+        t4_q[1][i].re <= blend(base3_q[i].re, prod3_q[i].re);
+        t4_q[1][i].im <= blend(base3_q[i].im, prod3_q[i].im);
         // a user's own symbol and padded users add nothing
         other = (UserIdxWidth + 1)'(ctl3_q.group) * (UserIdxWidth + 1)'(GroupSize) +
             (UserIdxWidth + 1)'(i);
         if (other != {1'b0, ctl3_q.user} && other < (UserIdxWidth + 1)'(ctl3_q.users)) begin
-          symbol4_q[i] <= symbol_q[ctl3_q.bank][UserIdxWidth'(other)];
+          symbol4_q[0][i] <= symbol_q[ctl3_q.bank][UserIdxWidth'(other)];
+          symbol4_q[1][i] <= symbol_q[ctl3_q.bank][UserIdxWidth'(other)];
         end else begin
-          symbol4_q[i] <= '0;
+          symbol4_q[0][i] <= '0;
+          symbol4_q[1][i] <= '0;
         end
       end
     end
@@ -259,13 +265,13 @@ module lup_pic_lane
   always_ff @(posedge clk_i) begin
     if (ctl4_q.valid) begin
       noise5_q <= noise4_q;
-      t5_q     <= t4_q;
+      t5_q     <= t4_q[1];
       for (int i = 0; i < GroupSize; i++) begin
-        var5_q[i]        <= symbol4_q[i].variance;
-        prod5_q[i].re_re <= t4_q[i].re * symbol4_q[i].mean.re;
-        prod5_q[i].im_im <= t4_q[i].im * symbol4_q[i].mean.im;
-        prod5_q[i].re_im <= t4_q[i].re * symbol4_q[i].mean.im;
-        prod5_q[i].im_re <= t4_q[i].im * symbol4_q[i].mean.re;
+        var5_q[i]        <= symbol4_q[0][i].variance;
+        prod5_q[i].re_re <= t4_q[0][i].re * symbol4_q[0][i].mean.re;
+        prod5_q[i].im_im <= t4_q[0][i].im * symbol4_q[0][i].mean.im;
+        prod5_q[i].re_im <= t4_q[1][i].re * symbol4_q[1][i].mean.im;
+        prod5_q[i].im_re <= t4_q[1][i].im * symbol4_q[1][i].mean.re;
       end
     end
   end
@@ -435,40 +441,48 @@ module lup_pic_lane
     end
   end
 
-  // accumulation over the groups of a user. The first group's sums are taken as
-  // they are, so that the flag selects between two finished sums and stays off
-  // the path of the add.
+  // Running sums over the walk, and their values ahead of each user's first
+  // group. A user's sums are the differences, which are exact although the
+  // running sums wrap, and no select sits in front of the adds.
   ctl_t acc_ctl_q;
   logic signed [CancelAccWidth-1:0] acc_re_q;
   logic signed [CancelAccWidth-1:0] acc_im_q;
   logic [NpiAccWidth-1:0] acc_npi_q;
+  logic signed [CancelAccWidth-1:0] base_re_q;
+  logic signed [CancelAccWidth-1:0] base_im_q;
+  logic [NpiAccWidth-1:0] base_npi_q;
   ctl_t sum_ctl;
 
   assign sum_ctl = tree_ctl[TreeDepth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_ctl_q <= '0;
+      acc_ctl_q  <= '0;
+      acc_re_q   <= '0;
+      acc_im_q   <= '0;
+      acc_npi_q  <= '0;
+      base_re_q  <= '0;
+      base_im_q  <= '0;
+      base_npi_q <= '0;
     end else begin
       acc_ctl_q <= sum_ctl;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (sum_ctl.valid) begin
-      acc_re_q <= sum_ctl.first ? CancelAccWidth'(tree_re[TreeDepth][0]) :
-          acc_re_q + CancelAccWidth'(tree_re[TreeDepth][0]);
-      acc_im_q <= sum_ctl.first ? CancelAccWidth'(tree_im[TreeDepth][0]) :
-          acc_im_q + CancelAccWidth'(tree_im[TreeDepth][0]);
-      acc_npi_q <= sum_ctl.first ? NpiAccWidth'(tree_power[TreeDepth][0]) :
-          acc_npi_q + NpiAccWidth'(tree_power[TreeDepth][0]);
+      if (sum_ctl.valid) begin
+        acc_re_q  <= acc_re_q + CancelAccWidth'(tree_re[TreeDepth][0]);
+        acc_im_q  <= acc_im_q + CancelAccWidth'(tree_im[TreeDepth][0]);
+        acc_npi_q <= acc_npi_q + NpiAccWidth'(tree_power[TreeDepth][0]);
+      end
+      if (sum_ctl.valid && sum_ctl.first) begin
+        base_re_q  <= acc_re_q;
+        base_im_q  <= acc_im_q;
+        base_npi_q <= acc_npi_q;
+      end
     end
   end
 
   // rounding of the cancellation term, lanes outside the mask give zero
   function automatic logic signed [CancelAccWidth-1:0] round_cancel(
-      logic signed [CancelAccWidth-1:0] acc);
-    return (acc + CancelAccWidth'(2 ** (CancelShift - 1))) >>> CancelShift;
+      logic signed [CancelAccWidth-1:0] acc, logic signed [CancelAccWidth-1:0] base);
+    return (acc - base + CancelAccWidth'(2 ** (CancelShift - 1))) >>> CancelShift;
   endfunction
 
   logic out_valid_q;
@@ -476,10 +490,12 @@ module lup_pic_lane
   logic [NpiWidth-1:0] npi_q;
   logic signed [CancelAccWidth-1:0] rounded_re;
   logic signed [CancelAccWidth-1:0] rounded_im;
+  logic [NpiAccWidth-1:0] user_npi;
   logic emit;
 
-  assign rounded_re = round_cancel(acc_re_q);
-  assign rounded_im = round_cancel(acc_im_q);
+  assign rounded_re = round_cancel(acc_re_q, base_re_q);
+  assign rounded_im = round_cancel(acc_im_q, base_im_q);
+  assign user_npi   = acc_npi_q - base_npi_q;
   assign emit       = acc_ctl_q.valid && acc_ctl_q.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -495,7 +511,7 @@ module lup_pic_lane
       if (acc_ctl_q.lane_valid) begin
         cancel_q.re <= CancelWidth'(rounded_re);
         cancel_q.im <= CancelWidth'(rounded_im);
-        npi_q       <= NpiWidth'(acc_npi_q);
+        npi_q       <= NpiWidth'(user_npi);
       end else begin
         cancel_q <= '0;
         npi_q    <= '0;
@@ -531,7 +547,7 @@ module lup_pic_lane
   else $error("lup_pic_lane: cancellation term beyond %0d bits", CancelWidth);
 
   npi_fits_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    emit && acc_ctl_q.lane_valid |-> acc_npi_q[NpiAccWidth-1:NpiWidth] == '0)
+    emit && acc_ctl_q.lane_valid |-> user_npi[NpiAccWidth-1:NpiWidth] == '0)
   else $error("lup_pic_lane: interference power beyond %0d bits", NpiWidth);
   // verilog_format: on
 
