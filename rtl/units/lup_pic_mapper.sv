@@ -23,12 +23,29 @@ module lup_pic_mapper
   localparam int unsigned AxisVarWidth = VarTermWidth + 2;
   localparam int unsigned VarSumWidth = AxisVarWidth + 1;
   localparam int unsigned MeanWidth = SignWidth + LevelWidth + 1;
-  localparam int unsigned ScaledMeanWidth = MeanWidth + 17;
-  localparam int unsigned ScaledVarWidth = VarSumWidth + 16;
+  localparam int unsigned VarTotalWidth = VarSumWidth + 1;
   localparam int unsigned One = 4096;
 
-  localparam logic [3:0][15:0] MeanScale = {16'd40211, 16'd40450, 16'd41449, 16'd46341};
-  localparam logic [3:0][15:0] VarScale = {16'd24672, 16'd24966, 16'd26214, 16'd32768};
+  // N_Q << (3 - modulation) and V_Q << (6 - 2 modulation), so that every
+  // modulation rounds at the same bit
+  localparam int unsigned MeanShift = 29;
+  localparam int unsigned VarShift = 32;
+  localparam int unsigned MeanScaleWidth = 19;
+  localparam int unsigned VarScaleWidth = 22;
+  localparam int unsigned MeanSplit = 10;
+  localparam int unsigned VarSplit = 11;
+  localparam logic [3:0][MeanScaleWidth-1:0] MeanScale = {
+    19'd40211, 19'd80900, 19'd165796, 19'd370728
+  };
+  localparam logic [3:0][VarScaleWidth-1:0] VarScale = {
+    22'd24672, 22'd99864, 22'd419424, 22'd2097152
+  };
+  localparam int unsigned MeanHighWidth = MeanWidth + MeanScaleWidth - MeanSplit + 1;
+  localparam int unsigned MeanLowWidth = MeanWidth + MeanSplit + 1;
+  localparam int unsigned ScaledMeanWidth = MeanWidth + MeanScaleWidth + 1;
+  localparam int unsigned VarHighWidth = VarTotalWidth + VarScaleWidth - VarSplit;
+  localparam int unsigned VarLowWidth = VarTotalWidth + VarSplit;
+  localparam int unsigned ScaledVarWidth = VarTotalWidth + VarScaleWidth;
 
   typedef logic signed [SignWidth-1:0] sign_t;
   typedef logic [SechWidth-1:0] sech_t;
@@ -47,19 +64,29 @@ module lup_pic_mapper
     axis_t [1:0] axis;        // 0 is I, 1 is Q
   } work_t;
 
-  function automatic sign_t sign_mean(logic signed [PriorWidth-1:0] prior);
-    logic [PriorWidth-1:0] magnitude;
-    magnitude = prior[PriorWidth-1] ? -prior : prior;
-    return prior[PriorWidth-1] ? -sign_t'(Tanh[magnitude]) : sign_t'(Tanh[magnitude]);
+  // the tables by the byte itself, so that the look-up takes no magnitude or negation
+  localparam int unsigned Bytes = 2 ** PriorWidth;
+
+  function automatic logic [Bytes-1:0][SignWidth-1:0] sign_mean_table();
+    logic [Bytes-1:0][SignWidth-1:0] entries;
+    for (int b = 0; b < Bytes; b++) begin
+      entries[b] = b < Bytes / 2 ? SignWidth'(Tanh[b]) : -SignWidth'(Tanh[Bytes-b]);
+    end
+    return entries;
   endfunction
 
-  function automatic sech_t sign_var(logic signed [PriorWidth-1:0] prior);
-    logic [PriorWidth-1:0] magnitude;
-    magnitude = prior[PriorWidth-1] ? -prior : prior;
-    return Sech[magnitude];
+  function automatic logic [Bytes-1:0][SechWidth-1:0] sign_var_table();
+    logic [Bytes-1:0][SechWidth-1:0] entries;
+    for (int b = 0; b < Bytes; b++) begin
+      entries[b] = b < Bytes / 2 ? Sech[b] : Sech[Bytes-b];
+    end
+    return entries;
   endfunction
 
-  // table look-up
+  localparam logic [Bytes-1:0][SignWidth-1:0] SignMean = sign_mean_table();
+  localparam logic [Bytes-1:0][SechWidth-1:0] SignVar = sign_var_table();
+
+  // entries look-up
   logic  look_valid_q;
   work_t look_q;
 
@@ -76,9 +103,9 @@ module lup_pic_mapper
     look_q.top        <= 3'(bits_i[QmWidth-1:1] - 1'b1);
     for (int x = 0; x < 2; x++) begin
       for (int k = 0; k < Levels; k++) begin
-        look_q.axis[x].t[k] <= sign_mean(prior_i[2*k+x]);
+        look_q.axis[x].t[k] <= SignMean[prior_i[2*k+x]];
         // bits past the symbol's own add no variance
-        look_q.axis[x].s[k] <= 32'(k) < 32'(bits_i[QmWidth-1:1]) ? sign_var(prior_i[2*k+x]) : '0;
+        look_q.axis[x].s[k] <= 32'(k) < 32'(bits_i[QmWidth-1:1]) ? SignVar[prior_i[2*k+x]] : '0;
         look_q.axis[x].a[k] <= level_t'(One);
       end
     end
@@ -155,11 +182,15 @@ module lup_pic_mapper
     end
   end
 
-  // variance terms s_k rs(a_k^2, 12)
+  // variance terms s_k rs(a_k^2, 12), and the mean's normalization product in two parts
   logic term_valid_q;
   logic [1:0] term_modulation_q;
-  logic signed [MeanWidth-1:0] term_mean_q[2];
+  logic signed [MeanHighWidth-1:0] mean_high_q[2];
+  logic signed [MeanLowWidth-1:0] mean_low_q[2];
   logic [1:0][Levels-1:0][VarTermWidth-1:0] term_q;
+  logic [MeanScaleWidth-1:0] mean_scale;
+
+  assign mean_scale = MeanScale[moment_work_q.modulation];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,8 +202,9 @@ module lup_pic_mapper
 
   always_ff @(posedge clk_i) begin
     term_modulation_q <= moment_work_q.modulation;
-    term_mean_q       <= mean_q;
     for (int x = 0; x < 2; x++) begin
+      mean_high_q[x] <= mean_q[x] * $signed({1'b0, mean_scale[MeanScaleWidth-1:MeanSplit]});
+      mean_low_q[x]  <= mean_q[x] * $signed({1'b0, mean_scale[MeanSplit-1:0]});
       for (int k = 0; k < Levels; k++) begin
         term_q[x][k] <= moment_work_q.axis[x].s[k] *
             PowerWidth'((square_q[x][k] + SquareWidth'(2 ** 11)) >> 12);
@@ -180,11 +212,11 @@ module lup_pic_mapper
     end
   end
 
-  // variance of each axis
+  // variance of the symbol, and the scaled mean
   logic sum_valid_q;
   logic [1:0] sum_modulation_q;
-  logic signed [MeanWidth-1:0] sum_mean_q[2];
-  logic [1:0][AxisVarWidth-1:0] axis_var_q;
+  logic signed [ScaledMeanWidth-1:0] scaled_mean_q[2];
+  logic [VarTotalWidth-1:0] var_total_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,18 +228,31 @@ module lup_pic_mapper
 
   always_ff @(posedge clk_i) begin
     sum_modulation_q <= term_modulation_q;
-    sum_mean_q       <= term_mean_q;
     for (int x = 0; x < 2; x++) begin
-      axis_var_q[x] <= AxisVarWidth'(term_q[x][0]) + AxisVarWidth'(term_q[x][1]) +
-          AxisVarWidth'(term_q[x][2]) + AxisVarWidth'(term_q[x][3]);
+      scaled_mean_q[x] <= (ScaledMeanWidth'(mean_high_q[x]) <<< MeanSplit) +
+          ScaledMeanWidth'(mean_low_q[x]);
     end
+    var_total_q <= VarTotalWidth'(term_q[0][0]) + VarTotalWidth'(term_q[0][1]) +
+        VarTotalWidth'(term_q[0][2]) + VarTotalWidth'(term_q[0][3]) +
+        VarTotalWidth'(term_q[1][0]) + VarTotalWidth'(term_q[1][1]) +
+        VarTotalWidth'(term_q[1][2]) + VarTotalWidth'(term_q[1][3]);
   end
 
-  // normalization products
+  // variance's normalization product in two parts, and the mean rounded by 25 + m
   logic scale_valid_q;
-  logic [1:0] scale_modulation_q;
-  logic signed [ScaledMeanWidth-1:0] scaled_mean_q[2];
-  logic [ScaledVarWidth-1:0] scaled_var_q;
+  cplx16_t scale_mean_q;
+  logic [VarHighWidth-1:0] var_high_q;
+  logic [VarLowWidth-1:0] var_low_q;
+  logic signed [ScaledMeanWidth-1:0] mean_rounded[2];
+  logic [VarScaleWidth-1:0] var_scale;
+
+  assign var_scale = VarScale[sum_modulation_q];
+
+  always_comb begin
+    for (int x = 0; x < 2; x++) begin
+      mean_rounded[x] = (scaled_mean_q[x] + ScaledMeanWidth'(2 ** (MeanShift - 1))) >>> MeanShift;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,46 +263,49 @@ module lup_pic_mapper
   end
 
   always_ff @(posedge clk_i) begin
-    scale_modulation_q <= sum_modulation_q;
-    for (int x = 0; x < 2; x++) begin
-      scaled_mean_q[x] <= sum_mean_q[x] * $signed({1'b0, MeanScale[sum_modulation_q]});
-    end
-    scaled_var_q <= ScaledVarWidth'(VarSumWidth'(axis_var_q[0]) + VarSumWidth'(axis_var_q[1])) *
-        ScaledVarWidth'(VarScale[sum_modulation_q]);
+    scale_mean_q.re <= mean_rounded[0][SampleWidth-1:0];
+    scale_mean_q.im <= mean_rounded[1][SampleWidth-1:0];
+    var_high_q      <= var_total_q * var_scale[VarScaleWidth-1:VarSplit];
+    var_low_q       <= var_total_q * var_scale[VarSplit-1:0];
   end
 
-  // rounding by 25 + m and 24 + 2m
+  // joined variance product
+  logic join_valid_q;
+  cplx16_t join_mean_q;
+  logic [ScaledVarWidth-1:0] scaled_var_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_valid_q <= 1'b0;
+    end else begin
+      join_valid_q <= scale_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    join_mean_q  <= scale_mean_q;
+    scaled_var_q <= (ScaledVarWidth'(var_high_q) << VarSplit) + ScaledVarWidth'(var_low_q);
+  end
+
+  // variance rounded by 24 + 2m
   logic out_valid_q;
   cplx16_t mean_out_q;
   logic [SoftVarWidth-1:0] var_out_q;
-  logic signed [ScaledMeanWidth-1:0] mean_rounded[2];
   logic [ScaledVarWidth-1:0] var_rounded;
-  int unsigned mean_shift;
-  int unsigned var_shift;
 
-  assign mean_shift = 26 + 32'(scale_modulation_q);
-  assign var_shift  = 26 + 2 * 32'(scale_modulation_q);
-
-  always_comb begin
-    for (int x = 0; x < 2; x++) begin
-      mean_rounded[x] = (scaled_mean_q[x] + (ScaledMeanWidth'(1) << (mean_shift - 1))) >>>
-          mean_shift;
-    end
-    var_rounded = (scaled_var_q + (ScaledVarWidth'(1) << (var_shift - 1))) >> var_shift;
-  end
+  assign var_rounded = (scaled_var_q + (ScaledVarWidth'(1) << (VarShift - 1))) >> VarShift;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= scale_valid_q;
+      out_valid_q <= join_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    mean_out_q.re <= mean_rounded[0][SampleWidth-1:0];
-    mean_out_q.im <= mean_rounded[1][SampleWidth-1:0];
-    var_out_q     <= var_rounded[SoftVarWidth-1:0];
+    mean_out_q <= join_mean_q;
+    var_out_q  <= var_rounded[SoftVarWidth-1:0];
   end
 
   logic unused_top;
@@ -274,13 +322,13 @@ module lup_pic_mapper
   else $error("lup_pic_mapper: %0d bits per symbol", bits_i);
 
   mean_fits_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    scale_valid_q |-> mean_rounded[0] >= -(2 ** (SampleWidth - 1)) &&
+    sum_valid_q |-> mean_rounded[0] >= -(2 ** (SampleWidth - 1)) &&
         mean_rounded[0] < 2 ** (SampleWidth - 1) && mean_rounded[1] >= -(2 ** (SampleWidth - 1)) &&
         mean_rounded[1] < 2 ** (SampleWidth - 1))
   else $error("lup_pic_mapper: soft symbol mean beyond 16 bits");
 
   var_fits_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    scale_valid_q |-> var_rounded < 2 ** SoftVarWidth)
+    join_valid_q |-> var_rounded < 2 ** SoftVarWidth)
   else $error("lup_pic_mapper: soft symbol variance beyond 16 bits");
   // verilog_format: on
 
