@@ -443,7 +443,8 @@ module lup_pic_lane
 
   // Running sums over the walk, and their values ahead of each user's first
   // group. A user's sums are the differences, which are exact although the
-  // running sums wrap, and no select sits in front of the adds.
+  // running sums wrap, and no select sits in front of the adds. The bases of
+  // the cancellation term take its rounding constant.
   ctl_t acc_ctl_q;
   logic signed [CancelAccWidth-1:0] acc_re_q;
   logic signed [CancelAccWidth-1:0] acc_im_q;
@@ -472,8 +473,8 @@ module lup_pic_lane
         acc_npi_q <= acc_npi_q + NpiAccWidth'(tree_power[TreeDepth][0]);
       end
       if (sum_ctl.valid && sum_ctl.first) begin
-        base_re_q  <= acc_re_q;
-        base_im_q  <= acc_im_q;
+        base_re_q  <= acc_re_q - CancelAccWidth'(2 ** (CancelShift - 1));
+        base_im_q  <= acc_im_q - CancelAccWidth'(2 ** (CancelShift - 1));
         base_npi_q <= acc_npi_q;
       end
     end
@@ -482,7 +483,7 @@ module lup_pic_lane
   // rounding of the cancellation term, lanes outside the mask give zero
   function automatic logic signed [CancelAccWidth-1:0] round_cancel(
       logic signed [CancelAccWidth-1:0] acc, logic signed [CancelAccWidth-1:0] base);
-    return (acc - base + CancelAccWidth'(2 ** (CancelShift - 1))) >>> CancelShift;
+    return (acc - base) >>> CancelShift;
   endfunction
 
   logic out_valid_q;
