@@ -100,8 +100,8 @@ lup_lane_feeder_l16.syn := syn/lup_lane_feeder_l16.f syn/unit.sdc $(BUILD_DIR)/s
 
 # the soft-input unit of the 8-user builds and of the 16-layer build
 SYN_UNITS += lup_pic lup_pic_l16
-lup_pic.syn := syn/lup_pic.f syn/unit.sdc $(BUILD_DIR)/synth/lup_pic
-lup_pic_l16.syn := syn/lup_pic_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_pic_l16
+lup_pic.syn := syn/lup_pic.f syn/unit.sdc $(BUILD_DIR)/synth/lup_pic keep
+lup_pic_l16.syn := syn/lup_pic_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_pic_l16 keep
 
 # Synthesis of both builds whole at the slow corner, RAM macros as black boxes.
 # A netlist is made again when a file of its list, the SDC or the script changes.
