@@ -21,7 +21,8 @@ module lup_pic
   localparam int unsigned LaneLatency = 10 + TreeDepth;
   localparam int unsigned StartDelay = PicOutOffset - WalkSteps - LaneLatency;
   // The 16-layer build holds its prior bytes back, so that a frame's first symbols land after
-  // the walk of the frame two ahead has read that bank and still in time for its own walk.
+  // the walk of the soft frame two before it has read that bank, and its last ones still in
+  // time for its own walk.
   localparam int unsigned PriorDelay = Users > 8 ? 2 : 0;
   localparam int unsigned PosWidth = QmWidth;
 
