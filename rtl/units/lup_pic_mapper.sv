@@ -163,6 +163,7 @@ module lup_pic_mapper
   work_t moment_work_q;
   logic signed [MeanWidth-1:0] mean_q[2];
   logic [1:0][Levels-1:0][SquareWidth-1:0] square_q;
+  logic [MeanScaleWidth-1:0] mean_scale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,6 +175,7 @@ module lup_pic_mapper
 
   always_ff @(posedge clk_i) begin
     moment_work_q <= level_work[0];
+    mean_scale_q  <= MeanScale[level_work[0].modulation];
     for (int x = 0; x < 2; x++) begin
       mean_q[x] <= level_work[0].axis[x].t[0] * $signed({1'b0, level_work[0].axis[x].a[0]});
       for (int k = 0; k < Levels; k++) begin
@@ -182,41 +184,71 @@ module lup_pic_mapper
     end
   end
 
-  // variance terms s_k rs(a_k^2, 12), and the mean's normalization product in two parts
-  logic term_valid_q;
-  logic [1:0] term_modulation_q;
+  // rs(a_k^2, 12), and the mean's normalization product in two parts
+  logic power_valid_q;
+  logic [1:0] power_modulation_q;
+  sech_t [1:0][Levels-1:0] power_sech_q;
+  logic [1:0][Levels-1:0][PowerWidth-1:0] power_q;
   logic signed [MeanHighWidth-1:0] mean_high_q[2];
   logic signed [MeanLowWidth-1:0] mean_low_q[2];
-  logic [1:0][Levels-1:0][VarTermWidth-1:0] term_q;
-  logic [MeanScaleWidth-1:0] mean_scale;
 
-  assign mean_scale = MeanScale[moment_work_q.modulation];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_valid_q <= 1'b0;
+    end else begin
+      power_valid_q <= moment_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    power_modulation_q <= moment_work_q.modulation;
+    for (int x = 0; x < 2; x++) begin
+      mean_high_q[x] <= mean_q[x] * $signed({1'b0, mean_scale_q[MeanScaleWidth-1:MeanSplit]});
+      mean_low_q[x]  <= mean_q[x] * $signed({1'b0, mean_scale_q[MeanSplit-1:0]});
+      for (int k = 0; k < Levels; k++) begin
+        power_sech_q[x][k] <= moment_work_q.axis[x].s[k];
+        power_q[x][k]      <= PowerWidth'((square_q[x][k] + SquareWidth'(2 ** 11)) >> 12);
+      end
+    end
+  end
+
+  // variance terms s_k rs(a_k^2, 12), and the scaled mean
+  logic term_valid_q;
+  logic [1:0] term_modulation_q;
+  logic signed [ScaledMeanWidth-1:0] scaled_mean_q[2];
+  logic [1:0][Levels-1:0][VarTermWidth-1:0] term_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       term_valid_q <= 1'b0;
     end else begin
-      term_valid_q <= moment_valid_q;
+      term_valid_q <= power_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    term_modulation_q <= moment_work_q.modulation;
+    term_modulation_q <= power_modulation_q;
     for (int x = 0; x < 2; x++) begin
-      mean_high_q[x] <= mean_q[x] * $signed({1'b0, mean_scale[MeanScaleWidth-1:MeanSplit]});
-      mean_low_q[x]  <= mean_q[x] * $signed({1'b0, mean_scale[MeanSplit-1:0]});
+      scaled_mean_q[x] <= (ScaledMeanWidth'(mean_high_q[x]) <<< MeanSplit) +
+          ScaledMeanWidth'(mean_low_q[x]);
       for (int k = 0; k < Levels; k++) begin
-        term_q[x][k] <= moment_work_q.axis[x].s[k] *
-            PowerWidth'((square_q[x][k] + SquareWidth'(2 ** 11)) >> 12);
+        term_q[x][k] <= power_sech_q[x][k] * power_q[x][k];
       end
     end
   end
 
-  // variance of the symbol, and the scaled mean
+  // variance of the symbol, and the mean rounded by 25 + m
   logic sum_valid_q;
-  logic [1:0] sum_modulation_q;
-  logic signed [ScaledMeanWidth-1:0] scaled_mean_q[2];
+  cplx16_t sum_mean_q;
   logic [VarTotalWidth-1:0] var_total_q;
+  logic [VarScaleWidth-1:0] var_scale_q;
+  logic signed [ScaledMeanWidth-1:0] mean_rounded[2];
+
+  always_comb begin
+    for (int x = 0; x < 2; x++) begin
+      mean_rounded[x] = (scaled_mean_q[x] + ScaledMeanWidth'(2 ** (MeanShift - 1))) >>> MeanShift;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,32 +259,20 @@ module lup_pic_mapper
   end
 
   always_ff @(posedge clk_i) begin
-    sum_modulation_q <= term_modulation_q;
-    for (int x = 0; x < 2; x++) begin
-      scaled_mean_q[x] <= (ScaledMeanWidth'(mean_high_q[x]) <<< MeanSplit) +
-          ScaledMeanWidth'(mean_low_q[x]);
-    end
-    var_total_q <= VarTotalWidth'(term_q[0][0]) + VarTotalWidth'(term_q[0][1]) +
+    var_scale_q <= VarScale[term_modulation_q];
+    sum_mean_q.re <= mean_rounded[0][SampleWidth-1:0];
+    sum_mean_q.im <= mean_rounded[1][SampleWidth-1:0];
+    var_total_q   <= VarTotalWidth'(term_q[0][0]) + VarTotalWidth'(term_q[0][1]) +
         VarTotalWidth'(term_q[0][2]) + VarTotalWidth'(term_q[0][3]) +
         VarTotalWidth'(term_q[1][0]) + VarTotalWidth'(term_q[1][1]) +
         VarTotalWidth'(term_q[1][2]) + VarTotalWidth'(term_q[1][3]);
   end
 
-  // variance's normalization product in two parts, and the mean rounded by 25 + m
+  // variance's normalization product in two parts
   logic scale_valid_q;
   cplx16_t scale_mean_q;
   logic [VarHighWidth-1:0] var_high_q;
   logic [VarLowWidth-1:0] var_low_q;
-  logic signed [ScaledMeanWidth-1:0] mean_rounded[2];
-  logic [VarScaleWidth-1:0] var_scale;
-
-  assign var_scale = VarScale[sum_modulation_q];
-
-  always_comb begin
-    for (int x = 0; x < 2; x++) begin
-      mean_rounded[x] = (scaled_mean_q[x] + ScaledMeanWidth'(2 ** (MeanShift - 1))) >>> MeanShift;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,10 +283,9 @@ module lup_pic_mapper
   end
 
   always_ff @(posedge clk_i) begin
-    scale_mean_q.re <= mean_rounded[0][SampleWidth-1:0];
-    scale_mean_q.im <= mean_rounded[1][SampleWidth-1:0];
-    var_high_q      <= var_total_q * var_scale[VarScaleWidth-1:VarSplit];
-    var_low_q       <= var_total_q * var_scale[VarSplit-1:0];
+    scale_mean_q <= sum_mean_q;
+    var_high_q   <= var_total_q * var_scale_q[VarScaleWidth-1:VarSplit];
+    var_low_q    <= var_total_q * var_scale_q[VarSplit-1:0];
   end
 
   // joined variance product
@@ -322,7 +341,7 @@ module lup_pic_mapper
   else $error("lup_pic_mapper: %0d bits per symbol", bits_i);
 
   mean_fits_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sum_valid_q |-> mean_rounded[0] >= -(2 ** (SampleWidth - 1)) &&
+    term_valid_q |-> mean_rounded[0] >= -(2 ** (SampleWidth - 1)) &&
         mean_rounded[0] < 2 ** (SampleWidth - 1) && mean_rounded[1] >= -(2 ** (SampleWidth - 1)) &&
         mean_rounded[1] < 2 ** (SampleWidth - 1))
   else $error("lup_pic_mapper: soft symbol mean beyond 16 bits");
