@@ -17,13 +17,13 @@ module lup_pic
   localparam int unsigned Couplings = Users * (Users - 1);
   localparam int unsigned GroupIdxWidth = $clog2(WalkSteps);
   localparam int unsigned SeqWidth = 2;
-  localparam int unsigned MapperLatency = 13;
+  localparam int unsigned MapperLatency = 14;
   localparam int unsigned LaneLatency = 10 + TreeDepth;
   localparam int unsigned StartDelay = PicOutOffset - WalkSteps - LaneLatency;
   // The 16-layer build holds its prior bytes back, so that a frame's first symbols land after
   // the walk of the soft frame two before it has read that bank, and its last ones still in
   // time for its own walk.
-  localparam int unsigned PriorDelay = Users > 8 ? 2 : 0;
+  localparam int unsigned PriorDelay = Users > 8 ? 1 : 0;
   localparam int unsigned PosWidth = QmWidth;
 
   typedef logic [SeqWidth-1:0] seq_t;
