@@ -137,8 +137,11 @@ module lup_pic_mapper
     always_ff @(posedge clk_i) begin
       prod_work_q[k] <= level_work[k+1];
       for (int x = 0; x < 2; x++) begin
-        prod_q[k][x] <= level_work[k+1].axis[x].t[k+1] *
-            $signed({1'b0, level_work[k+1].axis[x].a[k+1]});
+        // a level below the top is below 2^(m-1-k) in the value domain, so a_(k+1) has
+        // 15 - k bits and the product takes no more
+        prod_q[k][x] <= level_work[k+1].axis[x].t[k+1] * $signed(
+            {1'b0, level_work[k+1].axis[x].a[k+1][LevelWidth-2-k:0]}
+        );
       end
     end
 
