@@ -40,6 +40,9 @@ module lup_pic_lane
   localparam int unsigned NoiseBlendWidth = NoiseDiffWidth + InterpWeightWidth + 2;
   localparam int unsigned SymbolWidth = 2 * TWidth;
   localparam int unsigned CrossWidth = SymbolWidth + 1;
+  localparam int unsigned SymbolSplit = SampleWidth / 2;
+  localparam int unsigned PartHighWidth = TWidth + SampleWidth - SymbolSplit;
+  localparam int unsigned PartLowWidth = TWidth + SymbolSplit + 1;
   localparam int unsigned HalfWidth = SymbolWidth / 2;
   localparam int unsigned PowerWidth = SymbolWidth + SoftVarWidth;
   localparam int unsigned CancelSumWidth = CrossWidth + TreeDepth;
@@ -240,13 +243,29 @@ module lup_pic_lane
     end
   end
 
-  // stage 5: products with the symbol
+  // stage 5: products with the symbol, each in two parts by the symbol's upper and lower byte
   typedef struct packed {
-    logic signed [SymbolWidth-1:0] re_re;
-    logic signed [SymbolWidth-1:0] im_im;
-    logic signed [SymbolWidth-1:0] re_im;
-    logic signed [SymbolWidth-1:0] im_re;
+    logic signed [PartHighWidth-1:0] high;
+    logic signed [PartLowWidth-1:0]  low;
+  } split_t;
+
+  typedef struct packed {
+    split_t re_re;
+    split_t im_im;
+    split_t re_im;
+    split_t im_re;
   } products_t;
+
+  function automatic split_t times(logic signed [TWidth-1:0] t, logic signed [SampleWidth-1:0] x);
+    split_t product;
+    product.high = t * $signed(x[SampleWidth-1:SymbolSplit]);
+    product.low  = t * $signed({1'b0, x[SymbolSplit-1:0]});
+    return product;
+  endfunction
+
+  function automatic logic signed [CrossWidth-1:0] joined(split_t product);
+    return (CrossWidth'(product.high) <<< SymbolSplit) + CrossWidth'(product.low);
+  endfunction
 
   ctl_t ctl5_q;
   products_t [GroupSize-1:0] prod5_q;
@@ -268,10 +287,10 @@ module lup_pic_lane
       t5_q     <= t4_q[1];
       for (int i = 0; i < GroupSize; i++) begin
         var5_q[i]        <= symbol4_q[0][i].variance;
-        prod5_q[i].re_re <= t4_q[0][i].re * symbol4_q[0][i].mean.re;
-        prod5_q[i].im_im <= t4_q[0][i].im * symbol4_q[0][i].mean.im;
-        prod5_q[i].re_im <= t4_q[1][i].re * symbol4_q[1][i].mean.im;
-        prod5_q[i].im_re <= t4_q[1][i].im * symbol4_q[1][i].mean.re;
+        prod5_q[i].re_re <= times(t4_q[0][i].re, symbol4_q[0][i].mean.re);
+        prod5_q[i].im_im <= times(t4_q[0][i].im, symbol4_q[0][i].mean.im);
+        prod5_q[i].re_im <= times(t4_q[1][i].re, symbol4_q[1][i].mean.im);
+        prod5_q[i].im_re <= times(t4_q[1][i].im, symbol4_q[1][i].mean.re);
       end
     end
   end
@@ -302,8 +321,8 @@ module lup_pic_lane
       noise6_q <= noise5_q;
       var6_q   <= var5_q;
       for (int i = 0; i < GroupSize; i++) begin
-        term6_q[i].re   <= CrossWidth'(prod5_q[i].re_re) - CrossWidth'(prod5_q[i].im_im);
-        term6_q[i].im   <= CrossWidth'(prod5_q[i].re_im) + CrossWidth'(prod5_q[i].im_re);
+        term6_q[i].re   <= joined(prod5_q[i].re_re) - joined(prod5_q[i].im_im);
+        term6_q[i].im   <= joined(prod5_q[i].re_im) + joined(prod5_q[i].im_re);
         square_re6_q[i] <= SymbolWidth'(t5_q[i].re * t5_q[i].re);
         square_im6_q[i] <= SymbolWidth'(t5_q[i].im * t5_q[i].im);
       end
@@ -314,7 +333,7 @@ module lup_pic_lane
   ctl_t ctl7_q;
   term_t [GroupSize-1:0] term7_q;
   logic [GroupSize-1:0][SymbolWidth-1:0] magnitude7_q;
-  logic [GroupSize-1:0][SoftVarWidth-1:0] var7_q;
+  logic [1:0][GroupSize-1:0][SoftVarWidth-1:0] var7_q;
   logic [NoiseTermWidth-1:0] noise7_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -329,7 +348,7 @@ module lup_pic_lane
     if (ctl6_q.valid) begin
       noise7_q <= noise6_q;
       term7_q  <= term6_q;
-      var7_q   <= var6_q;
+      var7_q   <= {var6_q, var6_q};
       for (int i = 0; i < GroupSize; i++) begin
         magnitude7_q[i] <= square_re6_q[i] + square_im6_q[i];
       end
@@ -356,13 +375,14 @@ module lup_pic_lane
       noise8_q <= noise7_q;
       term8_q  <= term7_q;
       for (int i = 0; i < GroupSize; i++) begin
-        power_high8_q[i] <= magnitude7_q[i][SymbolWidth-1:HalfWidth] * var7_q[i];
-        power_low8_q[i]  <= magnitude7_q[i][HalfWidth-1:0] * var7_q[i];
+        power_high8_q[i] <= magnitude7_q[i][SymbolWidth-1:HalfWidth] * var7_q[1][i];
+        power_low8_q[i]  <= magnitude7_q[i][HalfWidth-1:0] * var7_q[0][i];
       end
     end
   end
 
-  // stage 9: joined power term, with 2^16 n in the first entry of a user's first group
+  // stage 9: joined power term, and 2^16 n and the rounding constant of the cancellation
+  // term in the first entry of a user's first group
   ctl_t ctl9_q;
   term_t [GroupSize-1:0] term9_q;
   logic [GroupSize-1:0][PowerWidth-1:0] power9_q;
@@ -378,6 +398,10 @@ module lup_pic_lane
   always_ff @(posedge clk_i) begin
     if (ctl8_q.valid) begin
       term9_q <= term8_q;
+      if (ctl8_q.first) begin
+        term9_q[0].re <= term8_q[0].re + CrossWidth'(2 ** (CancelShift - 1));
+        term9_q[0].im <= term8_q[0].im + CrossWidth'(2 ** (CancelShift - 1));
+      end
       for (int i = 0; i < GroupSize; i++) begin
         power9_q[i] <= (PowerWidth'(power_high8_q[i]) << HalfWidth) +
             PowerWidth'(power_low8_q[i]) +
@@ -443,8 +467,7 @@ module lup_pic_lane
 
   // Running sums over the walk, and their values ahead of each user's first
   // group. A user's sums are the differences, which are exact although the
-  // running sums wrap, and no select sits in front of the adds. The bases of
-  // the cancellation term take its rounding constant.
+  // running sums wrap, and no select sits in front of the adds.
   ctl_t acc_ctl_q;
   logic signed [CancelAccWidth-1:0] acc_re_q;
   logic signed [CancelAccWidth-1:0] acc_im_q;
@@ -473,8 +496,8 @@ module lup_pic_lane
         acc_npi_q <= acc_npi_q + NpiAccWidth'(tree_power[TreeDepth][0]);
       end
       if (sum_ctl.valid && sum_ctl.first) begin
-        base_re_q  <= acc_re_q - CancelAccWidth'(2 ** (CancelShift - 1));
-        base_im_q  <= acc_im_q - CancelAccWidth'(2 ** (CancelShift - 1));
+        base_re_q  <= acc_re_q;
+        base_im_q  <= acc_im_q;
         base_npi_q <= acc_npi_q;
       end
     end
