@@ -164,9 +164,10 @@ module lup_pic_mapper
   // mean t_0 a_0 and the squares of the levels
   logic moment_valid_q;
   work_t moment_work_q;
-  logic signed [MeanWidth-1:0] mean_q[2];
+  // a copy of the mean and of its constant for each part of the product
+  logic signed [MeanWidth-1:0] mean_q[2][2];
   logic [1:0][Levels-1:0][SquareWidth-1:0] square_q;
-  logic [MeanScaleWidth-1:0] mean_scale_q;
+  logic [1:0][MeanScaleWidth-1:0] mean_scale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,9 +179,11 @@ module lup_pic_mapper
 
   always_ff @(posedge clk_i) begin
     moment_work_q <= level_work[0];
-    mean_scale_q  <= MeanScale[level_work[0].modulation];
+    mean_scale_q  <= {2{MeanScale[level_work[0].modulation]}};
     for (int x = 0; x < 2; x++) begin
-      mean_q[x] <= level_work[0].axis[x].t[0] * $signed({1'b0, level_work[0].axis[x].a[0]});
+      for (int c = 0; c < 2; c++) begin
+        mean_q[x][c] <= level_work[0].axis[x].t[0] * $signed({1'b0, level_work[0].axis[x].a[0]});
+      end
       for (int k = 0; k < Levels; k++) begin
         square_q[x][k] <= level_work[0].axis[x].a[k] * level_work[0].axis[x].a[k];
       end
@@ -206,8 +209,8 @@ module lup_pic_mapper
   always_ff @(posedge clk_i) begin
     power_modulation_q <= moment_work_q.modulation;
     for (int x = 0; x < 2; x++) begin
-      mean_high_q[x] <= mean_q[x] * $signed({1'b0, mean_scale_q[MeanScaleWidth-1:MeanSplit]});
-      mean_low_q[x]  <= mean_q[x] * $signed({1'b0, mean_scale_q[MeanSplit-1:0]});
+      mean_high_q[x] <= mean_q[x][1] * $signed({1'b0, mean_scale_q[1][MeanScaleWidth-1:MeanSplit]});
+      mean_low_q[x] <= mean_q[x][0] * $signed({1'b0, mean_scale_q[0][MeanSplit-1:0]});
       for (int k = 0; k < Levels; k++) begin
         power_sech_q[x][k] <= moment_work_q.axis[x].s[k];
         power_q[x][k]      <= PowerWidth'((square_q[x][k] + SquareWidth'(2 ** 11)) >> 12);
