@@ -43,8 +43,9 @@ module lup_pic_lane
   localparam int unsigned SymbolSplit = SampleWidth / 2;
   localparam int unsigned PartHighWidth = TWidth + SampleWidth - SymbolSplit;
   localparam int unsigned PartLowWidth = TWidth + SymbolSplit + 1;
-  localparam int unsigned HalfWidth = SymbolWidth / 2;
   localparam int unsigned PowerWidth = SymbolWidth + SoftVarWidth;
+  localparam int unsigned PowerParts = SymbolWidth / 8;
+  localparam int unsigned PowerPartWidth = 8 + SoftVarWidth;
   localparam int unsigned CancelSumWidth = CrossWidth + TreeDepth;
   localparam int unsigned PowerSumWidth = PowerWidth + TreeDepth;
   localparam int unsigned CancelAccWidth = CrossWidth + UserIdxWidth + 1;
@@ -202,8 +203,8 @@ module lup_pic_lane
   endfunction
 
   ctl_t ctl4_q;
-  // two copies of T and of the symbols, each feeding two of the four products
-  t_entry_t [1:0][GroupSize-1:0] t4_q;
+  // a copy of T for each of the four products, and two of the symbols
+  t_entry_t [3:0][GroupSize-1:0] t4_q;
   logic [NoiseTermWidth-1:0] noise4_q;
   symbol_t [1:0][GroupSize-1:0] symbol4_q;
 
@@ -225,10 +226,10 @@ module lup_pic_lane
       noise4_q <= NoiseTermWidth'(noise_sum >>> WeightShift);
       for (int i = 0; i < GroupSize; i++) begin
         logic [UserIdxWidth:0] other;
-        t4_q[0][i].re <= blend(base3_q[i].re, prod3_q[i].re);
-        t4_q[0][i].im <= blend(base3_q[i].im, prod3_q[i].im);
-        t4_q[1][i].re <= blend(base3_q[i].re, prod3_q[i].re);
-        t4_q[1][i].im <= blend(base3_q[i].im, prod3_q[i].im);
+        for (int c = 0; c < 4; c++) begin
+          t4_q[c][i].re <= blend(base3_q[i].re, prod3_q[i].re);
+          t4_q[c][i].im <= blend(base3_q[i].im, prod3_q[i].im);
+        end
         // a user's own symbol and padded users add nothing
         other = (UserIdxWidth + 1)'(ctl3_q.group) * (UserIdxWidth + 1)'(GroupSize) +
             (UserIdxWidth + 1)'(i);
@@ -284,13 +285,13 @@ module lup_pic_lane
   always_ff @(posedge clk_i) begin
     if (ctl4_q.valid) begin
       noise5_q <= noise4_q;
-      t5_q     <= t4_q[1];
+      t5_q     <= t4_q[3];
       for (int i = 0; i < GroupSize; i++) begin
         var5_q[i]        <= symbol4_q[0][i].variance;
         prod5_q[i].re_re <= times(t4_q[0][i].re, symbol4_q[0][i].mean.re);
-        prod5_q[i].im_im <= times(t4_q[0][i].im, symbol4_q[0][i].mean.im);
-        prod5_q[i].re_im <= times(t4_q[1][i].re, symbol4_q[1][i].mean.im);
-        prod5_q[i].im_re <= times(t4_q[1][i].im, symbol4_q[1][i].mean.re);
+        prod5_q[i].im_im <= times(t4_q[1][i].im, symbol4_q[0][i].mean.im);
+        prod5_q[i].re_im <= times(t4_q[2][i].re, symbol4_q[1][i].mean.im);
+        prod5_q[i].im_re <= times(t4_q[3][i].im, symbol4_q[1][i].mean.re);
       end
     end
   end
@@ -355,11 +356,11 @@ module lup_pic_lane
     end
   end
 
-  // stage 8: |T|^2 e in two halves
+  // stage 8: |T|^2 e in four parts by the bytes of |T|^2, and the rounding constant of the
+  // cancellation term in the first entry of a user's first group
   ctl_t ctl8_q;
   term_t [GroupSize-1:0] term8_q;
-  logic [GroupSize-1:0][SymbolWidth-1:0] power_high8_q;
-  logic [GroupSize-1:0][SymbolWidth-1:0] power_low8_q;
+  logic [GroupSize-1:0][PowerParts-1:0][PowerPartWidth-1:0] power8_q;
   logic [NoiseTermWidth-1:0] noise8_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -374,15 +375,19 @@ module lup_pic_lane
     if (ctl7_q.valid) begin
       noise8_q <= noise7_q;
       term8_q  <= term7_q;
+      if (ctl7_q.first) begin
+        term8_q[0].re <= term7_q[0].re + CrossWidth'(2 ** (CancelShift - 1));
+        term8_q[0].im <= term7_q[0].im + CrossWidth'(2 ** (CancelShift - 1));
+      end
       for (int i = 0; i < GroupSize; i++) begin
-        power_high8_q[i] <= magnitude7_q[i][SymbolWidth-1:HalfWidth] * var7_q[1][i];
-        power_low8_q[i]  <= magnitude7_q[i][HalfWidth-1:0] * var7_q[0][i];
+        for (int b = 0; b < PowerParts; b++) begin
+          power8_q[i][b] <= magnitude7_q[i][8*b+:8] * var7_q[b/2][i];
+        end
       end
     end
   end
 
-  // stage 9: joined power term, and 2^16 n and the rounding constant of the cancellation
-  // term in the first entry of a user's first group
+  // stage 9: joined power term, and 2^16 n in the first entry of a user's first group
   ctl_t ctl9_q;
   term_t [GroupSize-1:0] term9_q;
   logic [GroupSize-1:0][PowerWidth-1:0] power9_q;
@@ -398,13 +403,9 @@ module lup_pic_lane
   always_ff @(posedge clk_i) begin
     if (ctl8_q.valid) begin
       term9_q <= term8_q;
-      if (ctl8_q.first) begin
-        term9_q[0].re <= term8_q[0].re + CrossWidth'(2 ** (CancelShift - 1));
-        term9_q[0].im <= term8_q[0].im + CrossWidth'(2 ** (CancelShift - 1));
-      end
       for (int i = 0; i < GroupSize; i++) begin
-        power9_q[i] <= (PowerWidth'(power_high8_q[i]) << HalfWidth) +
-            PowerWidth'(power_low8_q[i]) +
+        power9_q[i] <= (PowerWidth'(power8_q[i][3]) << 24) + (PowerWidth'(power8_q[i][2]) << 16) +
+            (PowerWidth'(power8_q[i][1]) << 8) + PowerWidth'(power8_q[i][0]) +
             (i == 0 && ctl8_q.first ? PowerWidth'(noise8_q) << NoiseShift : '0);
       end
     end
