@@ -891,9 +891,9 @@ group's sums to those of the user's earlier groups.
      - the four products of ``T_l[u][j] xh[j]``, each in two parts by the
        bytes of ``xh[j]``, then their sums and the squares of ``T_l[u][j]``
    * - 7 to 9
-     - ``|T_l[u][j]|^2``, its product with ``e[j]`` as two 16 x 16 products
-       of its halves, then their sum, with ``2^16 n_l[u]`` and the rounding
-       constant of ``cancel`` added at the user's first group
+     - ``|T_l[u][j]|^2``, its product with ``e[j]`` as four 8 x 16 products
+       of its bytes, then their sum, with the rounding constant of ``cancel``
+       and ``2^16 n_l[u]`` added at the user's first group
    * - tree
      - the four entries of a group summed in two stages (16-layer build only)
    * - accumulator
@@ -924,7 +924,7 @@ to the second, so that neither is below 3 cycles.
    * - last symbol write to the first read of the symbol, 64 prior bytes a lane (128 in the 16-layer build)
      - 7
      - 4
-   * - last read of a symbol to its rewrite by the frame two ahead, frames back to back
+   * - last read of a symbol to its rewrite by the soft-input frame two later, frames back to back
      - 9
      - 3
    * - terms taken at ``soft_o`` to their first read
