@@ -164,10 +164,10 @@ module lup_pic_mapper
   // mean t_0 a_0 and the squares of the levels
   logic moment_valid_q;
   work_t moment_work_q;
-  // a copy of the mean and of its constant for each part of the product
+  // a copy of the mean and of its constant for each part of each axis's product
   logic signed [MeanWidth-1:0] mean_q[2][2];
   logic [1:0][Levels-1:0][SquareWidth-1:0] square_q;
-  logic [1:0][MeanScaleWidth-1:0] mean_scale_q;
+  logic [1:0][1:0][MeanScaleWidth-1:0] mean_scale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,7 +179,7 @@ module lup_pic_mapper
 
   always_ff @(posedge clk_i) begin
     moment_work_q <= level_work[0];
-    mean_scale_q  <= {2{MeanScale[level_work[0].modulation]}};
+    mean_scale_q  <= {4{MeanScale[level_work[0].modulation]}};
     for (int x = 0; x < 2; x++) begin
       for (int c = 0; c < 2; c++) begin
         mean_q[x][c] <= level_work[0].axis[x].t[0] * $signed({1'b0, level_work[0].axis[x].a[0]});
@@ -209,8 +209,10 @@ module lup_pic_mapper
   always_ff @(posedge clk_i) begin
     power_modulation_q <= moment_work_q.modulation;
     for (int x = 0; x < 2; x++) begin
-      mean_high_q[x] <= mean_q[x][1] * $signed({1'b0, mean_scale_q[1][MeanScaleWidth-1:MeanSplit]});
-      mean_low_q[x] <= mean_q[x][0] * $signed({1'b0, mean_scale_q[0][MeanSplit-1:0]});
+      mean_high_q[x] <= mean_q[x][1] * $signed(
+          {1'b0, mean_scale_q[x][1][MeanScaleWidth-1:MeanSplit]}
+      );
+      mean_low_q[x] <= mean_q[x][0] * $signed({1'b0, mean_scale_q[x][0][MeanSplit-1:0]});
       for (int k = 0; k < Levels; k++) begin
         power_sech_q[x][k] <= moment_work_q.axis[x].s[k];
         power_q[x][k]      <= PowerWidth'((square_q[x][k] + SquareWidth'(2 ** 11)) >> 12);
