@@ -270,7 +270,8 @@ module lup_pic_lane
 
   ctl_t ctl5_q;
   products_t [GroupSize-1:0] prod5_q;
-  t_entry_t [GroupSize-1:0] t5_q;
+  // a copy of T for each operand of the squares
+  t_entry_t [1:0][GroupSize-1:0] t5_q;
   logic [GroupSize-1:0][SoftVarWidth-1:0] var5_q;
   logic [NoiseTermWidth-1:0] noise5_q;
 
@@ -285,7 +286,7 @@ module lup_pic_lane
   always_ff @(posedge clk_i) begin
     if (ctl4_q.valid) begin
       noise5_q <= noise4_q;
-      t5_q     <= t4_q[3];
+      t5_q     <= {t4_q[3], t4_q[2]};
       for (int i = 0; i < GroupSize; i++) begin
         var5_q[i]        <= symbol4_q[0][i].variance;
         prod5_q[i].re_re <= times(t4_q[0][i].re, symbol4_q[0][i].mean.re);
@@ -324,8 +325,8 @@ module lup_pic_lane
       for (int i = 0; i < GroupSize; i++) begin
         term6_q[i].re   <= joined(prod5_q[i].re_re) - joined(prod5_q[i].im_im);
         term6_q[i].im   <= joined(prod5_q[i].re_im) + joined(prod5_q[i].im_re);
-        square_re6_q[i] <= SymbolWidth'(t5_q[i].re * t5_q[i].re);
-        square_im6_q[i] <= SymbolWidth'(t5_q[i].im * t5_q[i].im);
+        square_re6_q[i] <= SymbolWidth'(t5_q[0][i].re * t5_q[1][i].re);
+        square_im6_q[i] <= SymbolWidth'(t5_q[0][i].im * t5_q[1][i].im);
       end
     end
   end
