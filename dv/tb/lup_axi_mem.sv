@@ -173,7 +173,9 @@ module lup_axi_mem
 
   // Take one W beat into the burst at the head of the AW queue. Its strobed bytes are held
   // until the last beat, because an error range anywhere in the burst keeps every byte of it
-  // out of the image.
+  // out of the image. They are noted in the shadow map at the last beat too, so that a check
+  // of the bytes written so far never takes in a burst whose bytes are not yet in the image,
+  // and a burst cut by a reset writes nothing.
   function automatic void apply_w_beat(axi_w_t beat);
     burst_t burst = aw_queue[0];
     int unsigned offset = int'(burst.addr % longint'(WrBytes));
@@ -185,7 +187,6 @@ module lup_axi_mem
         continue;
       end
       if (beat.strb[i]) begin
-        cfg.shadow.note_write(addr + longint'(i));
         wr_addrs.push_back(addr + longint'(i));
         wr_bytes.push_back(beat.data[8*i+:8]);
       end
@@ -202,6 +203,7 @@ module lup_axi_mem
     if (beat.last || wr_beat == burst.len) begin
       b_entry_t entry;
       logic [1:0] strobed;
+      foreach (wr_addrs[i]) cfg.shadow.note_write(wr_addrs[i]);
       strobed = cfg.strobed_resp(wr_addrs);
       if (!burst.resp[1]) burst.resp = strobed;
       if (!burst.resp[1]) foreach (wr_addrs[i]) cfg.mem.write8(wr_addrs[i], wr_bytes[i]);
