@@ -412,29 +412,27 @@ together, so a user takes 4 cycles and 16 users fit in the 64 cycles of a
 frame. The queue feeds the write DMA through a valid-ready handshake, and each
 entry that leaves returns one credit to the lane feeder.
 
-The queue holds ``llr_queue_entries`` entries (32 with 8 users, 64 with 16).
-Chunk data are kept in single-port RAM banks of 64 words of 256 bits
+The queue holds ``llr_queue_entries`` entries, 64 in every build. The credit
+must cover every frame between the lane feeder's issue and the LLR walk, and
+with the fixed delay of soft input (section Soft input) 32 entries no longer
+cover four frames of 8 users in the FR2 build, whose FFT lengthens that path.
+Chunk data are kept in four single-port RAM banks of 64 words of 256 bits
 (``lup_ram_sp``, one ASAP7 macro each), and chunk headers and end-of-job tokens
 in a register FIFO (``lup_fifo``). Each chunk has a data slot of four words,
-and word j holds bits 2j and 2j+1 of all 16 lanes. Lanes outside the lane mask
-are written as zeros. The words are written as the lanes produce them.
+word j holds bits 2j and 2j+1 of all 16 lanes and is placed in bank j at the
+slot's row. Lanes outside the lane mask are written as zeros. The words are
+written as the lanes produce them.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - Banks
-     - Place of word j
      - Word writes
      - Header enters the FIFO
    * - 8 users
-     - 2
-     - bank j mod 2, upper half of the slot's rows for j of 2 or 3
-     - at most one in every second cycle, the two banks in turn
+     - at most one in every second cycle, the four banks in turn
      - one cycle after the chunk's last step leaves the lanes
    * - 16 users
-     - 4
-     - bank j, at the slot's row
      - one in every cycle, the four banks in turn
      - as the chunk's last step leaves the lanes, because the next chunk's
        first word follows at once
@@ -443,11 +441,9 @@ The output stage takes the entry at the head of the FIFO, reads the chunk's
 Q/2 words and places their bytes in memory order in a 1,024-bit register. A
 write always has priority on its bank because the walk cannot wait, and a
 read of that bank waits one cycle. The walk never writes one bank in two
-consecutive cycles, so the last word of a chunk is read at most 2 cycles
-after its header is taken with 8 users and at most 1 cycle after with 16.
-Without such waits the entry is offered to the write DMA 2 cycles after it was
-taken for Q of 2 or 4, 3 cycles after for Q of 6 or 8 with two banks, 2 cycles
-after for every Q with four banks, and 1 cycle after for a token. The entry
+consecutive cycles, so the last word of a chunk is read at most 1 cycle after
+its header is taken. Without such waits the entry is offered to the write DMA
+2 cycles after it was taken, and 1 cycle after for a token. The entry
 leaves the queue, and returns its credit, when the write DMA takes it. Its
 data slot is freed once its last word has been read.
 
@@ -506,8 +502,8 @@ write bursts and a 64-entry LLR queue.
      - on the lane path, two basepoints a frame
      - on the matrix port, one basepoint a frame
    * - LLR unit
-     - one LLR per lane and cycle, 32 queue entries
-     - two LLRs per lane and cycle, 64 queue entries
+     - one LLR per lane and cycle
+     - two LLRs per lane and cycle
    * - basepoint H and Z RAMs, matrix halves
      - 64 x 256 bits
      - 64 x 512 bits

@@ -338,4 +338,4 @@ margins are the thinnest and are watched by the tests named.
      - 0.5 writes and, to keep up, 0.5 reads per cycle at 256-QAM need at
        least two banks
      - ``llr_1`` with random backpressure and the queue's assertions; the
-       chunk data lie in two banks, which the walk's writes take in turn
+       chunk data lie in four banks, one word of a chunk in each

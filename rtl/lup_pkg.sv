@@ -52,7 +52,9 @@ package lup_pkg;
   localparam int unsigned ApbDataWidth = 32;
   localparam int unsigned StagingBytes = 32768;
   localparam int unsigned StagingWords = StagingBytes / (RdDataWidth / 8);
-  localparam int unsigned LlrQueueEntries = Users > 8 ? 64 : 32;
+  // The LLR queue's credit covers the frames from the lane feeder to the LLR
+  // walk, which include the fixed delay of soft input.
+  localparam int unsigned LlrQueueEntries = 64;
   localparam int unsigned DescriptorBytes = Users > 8 ? 256 : 128;
   localparam int unsigned DescBeats = DescriptorBytes / (RdDataWidth / 8);
 

@@ -29,20 +29,16 @@ module lup_llr_queue
   localparam int unsigned EntryWidth = $clog2(QueueEntries);
   localparam int unsigned EntryCountWidth = $clog2(QueueEntries + 1);
   // four banks let the 16-layer walk write a word every cycle beside the reads
-  localparam int unsigned Banks = Users > 8 ? 4 : 2;
+  localparam int unsigned Banks = 4;
   localparam int unsigned BankIdxWidth = $clog2(Banks);
-  localparam int unsigned WordsPerBank = ChunkWords / Banks;
-  localparam int unsigned HalfShift = $clog2(WordsPerBank);
-  localparam int unsigned BankDepth = QueueEntries * WordsPerBank;
-  localparam int unsigned RowWidth = $clog2(BankDepth);
+  localparam int unsigned BankDepth = QueueEntries;
   localparam int unsigned WordWidth = 2 * Lanes * LlrWidth;
   // last word of a chunk read at most this many cycles after its header is taken
-  localparam int unsigned ReadDelay = Banks == 4 ? 1 : 2;
+  localparam int unsigned ReadDelay = 1;
 
   typedef logic [ChunkBytes-1:0][7:0] chunk_bytes_t;
   typedef logic [Lanes-1:0][LlrWidth-1:0] bit_bytes_t;
   typedef bit_bytes_t [1:0] word_t;
-  typedef logic [RowWidth-1:0] row_t;
   typedef logic [EntryWidth-1:0] entry_t;
 
   // queue entry without its bytes
@@ -56,14 +52,13 @@ module lup_llr_queue
     logic [QmWidth-1:0]         bits;
   } head_t;
 
-  if (ChunkWords != 4 || WordsPerBank * Banks != ChunkWords || WordsPerBank > 2) begin : g_bad_queue
-    $error("lup_llr_queue: a chunk takes four words in two or four banks");
+  if (ChunkWords != 4 || Banks != ChunkWords) begin : g_bad_queue
+    $error("lup_llr_queue: a chunk takes four words, one in each bank");
   end
 
   // chunk bytes in memory order from the arriving words
   function automatic chunk_bytes_t place(chunk_bytes_t bytes, word_t [Banks-1:0] rdata,
-                                         logic [Banks-1:0] arrive, logic [Banks-1:0] upper,
-                                         logic [QmWidth-1:0] bits);
+                                         logic [Banks-1:0] arrive, logic [QmWidth-1:0] bits);
     chunk_bytes_t result;
     result = bytes;
     for (int m = 1; m <= 4; m++) begin
@@ -73,8 +68,8 @@ module lup_llr_queue
         end
         for (int l = 0; l < Lanes; l++) begin
           for (int q = 0; q < 2 * m; q++) begin
-            if (arrive[(q/2)%Banks] && upper[(q/2)%Banks] == 1'((q / 2) / Banks)) begin
-              result[l*2*m+q] = rdata[(q/2)%Banks][q%2][l];
+            if (arrive[q/2]) begin
+              result[l*2*m+q] = rdata[q/2][q%2][l];
             end
           end
         end
@@ -91,10 +86,6 @@ module lup_llr_queue
       words[j] = !eoj && 32'(bits) > 2 * j;
     end
     return words;
-  endfunction
-
-  function automatic row_t row_of(entry_t entry, logic half);
-    return (row_t'(entry) << HalfShift) | row_t'(half);
   endfunction
 
   // headers and tokens in queue order
@@ -137,20 +128,18 @@ module lup_llr_queue
     .count_o    (head_count)
   );
 
-  // chunk words, word j in bank j mod Banks
+  // chunk words, word j in bank j
   entry_t wr_entry_q;
   entry_t rd_entry_q;
   logic [EntryCountWidth-1:0] data_count_q;
   logic [BankIdxWidth-1:0] wr_bank;
-  logic wr_half;
   logic [Banks-1:0] bank_wr;
   logic [Banks-1:0] bank_rd;
   logic [Banks-1:0] bank_req;
-  row_t [Banks-1:0] bank_row;
+  entry_t [Banks-1:0] bank_row;
   word_t [Banks-1:0] bank_rdata;
 
   assign wr_bank = BankIdxWidth'(word_idx_i);
-  assign wr_half = WordsPerBank > 1 && word_idx_i[WordIdxWidth-1];
 
   // output stage
   logic out_have_q;
@@ -158,12 +147,9 @@ module lup_llr_queue
   chunk_bytes_t out_bytes_q;
   logic [ChunkWords-1:0] pending_q;
   logic [Banks-1:0] arrive_q;
-  logic [Banks-1:0] arrive_upper_q;
   logic leave;
   logic [ChunkWords-1:0] pending;
   logic [ChunkWords-1:0] rd_words;
-  logic [Banks-1:0] rd_upper;
-  logic [Banks-1:0] bank_pending;
   logic release_entry;
 
   assign chunk_valid_o = out_have_q && pending_q == '0 && arrive_q == '0;
@@ -176,18 +162,11 @@ module lup_llr_queue
     pending  = head_pop ? chunk_words(head.eoj, head.bits) : pending_q;
     rd_words = '0;
     for (int b = 0; b < Banks; b++) begin
-      bank_pending[b] = 1'b0;
-      for (int h = 0; h < WordsPerBank; h++) begin
-        bank_pending[b] |= pending[h*Banks+b];
-      end
       bank_wr[b]  = word_write_i && wr_bank == BankIdxWidth'(b);
-      rd_upper[b] = WordsPerBank > 1 && !pending[b];
-      bank_rd[b]  = bank_pending[b] && !bank_wr[b];
-      if (bank_rd[b]) begin
-        rd_words[(b+Banks*int'(rd_upper[b]))%ChunkWords] = 1'b1;
-      end
+      bank_rd[b]  = pending[b] && !bank_wr[b];
+      rd_words[b] = bank_rd[b];
       bank_req[b] = bank_wr[b] || bank_rd[b];
-      bank_row[b] = bank_wr[b] ? row_of(wr_entry_q, wr_half) : row_of(rd_entry_q, rd_upper[b]);
+      bank_row[b] = bank_wr[b] ? wr_entry_q : rd_entry_q;
     end
   end
 
@@ -227,15 +206,13 @@ module lup_llr_queue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_have_q     <= 1'b0;
-      out_head_q     <= '0;
-      pending_q      <= '0;
-      arrive_q       <= '0;
-      arrive_upper_q <= '0;
+      out_have_q <= 1'b0;
+      out_head_q <= '0;
+      pending_q  <= '0;
+      arrive_q   <= '0;
     end else begin
-      pending_q      <= pending & ~rd_words;
-      arrive_q       <= bank_rd;
-      arrive_upper_q <= rd_upper;
+      pending_q <= pending & ~rd_words;
+      arrive_q  <= bank_rd;
       if (head_pop) begin
         out_have_q <= 1'b1;
         out_head_q <= head;
@@ -250,7 +227,7 @@ module lup_llr_queue
     if (head_pop && head.eoj) begin
       out_bytes_q <= '0;
     end else if (arrive_q != '0) begin
-      out_bytes_q <= place(out_bytes_q, bank_rdata, arrive_q, arrive_upper_q, out_head_q.bits);
+      out_bytes_q <= place(out_bytes_q, bank_rdata, arrive_q, out_head_q.bits);
     end
   end
 
