@@ -37,6 +37,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'SymbolBits'"
 lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'SoftVarWidth'"
 lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'NpiWidth'"
 lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'SinrMuWidth'"
-lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'PicDelay'"
 lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'WalkSteps'"
 lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'PicOutOffset'"

@@ -2,6 +2,7 @@ syn/lup_l16_defines.sv
 rtl/lup_pkg.sv
 rtl/common/lup_fifo.sv
 rtl/common/lup_ram_sp.sv
+rtl/common/lup_delay.sv
 rtl/units/lup_llr_lane.sv
 rtl/units/lup_llr_queue.sv
 rtl/units/lup_llr.sv

@@ -68,6 +68,48 @@ module lup_llr
     return size;
   endfunction
 
+  // fixed delay of every frame and token
+  typedef struct packed {
+    logic  done;
+    slot_t eoj_slot;
+  } arrival_t;
+
+  // x and terms of the walked frame
+  typedef struct packed {
+    user_vec_t [Lanes-1:0] x;
+    lane_terms_t           terms;
+  } held_t;
+
+  logic arrive_valid;
+  arrival_t arrive;
+  logic start;
+  logic arrive_eoj;
+  held_t held_q;
+
+  lup_delay #(
+    .Depth (PicDelay),
+    .data_t(arrival_t)
+  ) u_arrival (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(in_i.done || in_i.eoj),
+    .data_i ('{done: in_i.done, eoj_slot: in_i.eoj_slot}),
+    .valid_o(arrive_valid),
+    .data_o (arrive)
+  );
+
+  assign start = arrive_valid && arrive.done;
+  assign arrive_eoj = arrive_valid && !arrive.done;
+
+  // The equalizer's register takes the next frame's sums 64 cycles after a
+  // done, while the walk runs until PicDelay + 64 cycles after it, so the walk
+  // reads a copy made as the frame leaves the delay line.
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      held_q <= '{x: in_i.x, terms: in_i.terms};
+    end
+  end
+
   // frame walk, a user every Steps cycles
   logic walk_q;
   logic [UserIdxWidth-1:0] user_q;
@@ -100,7 +142,7 @@ module lup_llr
       users_q      <= '0;
       qm_q         <= '0;
       lane_count_q <= '0;
-    end else if (in_i.done) begin
+    end else if (start) begin
       walk_q       <= ctx_users != '0;
       user_q       <= '0;
       step_q       <= '0;
@@ -135,9 +177,9 @@ module lup_llr
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .flush_i    (1'b0),
-    .in_valid_i (in_i.eoj),
+    .in_valid_i (arrive_eoj),
     .in_ready_o (token_in_ready),
-    .in_data_i  (in_i.eoj_slot),
+    .in_data_i  (arrive.eoj_slot),
     .out_valid_o(token_out_valid),
     .out_ready_i(token_pop),
     .out_data_o (token_out_slot),
@@ -149,7 +191,7 @@ module lup_llr
       blocked_q <= '0;
     end else if (walk_end) begin
       blocked_q <= '0;
-    end else if (in_i.eoj && walk_q) begin
+    end else if (arrive_eoj && walk_q) begin
       blocked_q <= blocked_q + 1'b1;
     end
   end
@@ -220,8 +262,8 @@ module lup_llr
     ) u_lane (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .x_i         (in_i.x[l][user_q]),
-      .term_i      (in_i.terms[l][user_q]),
+      .x_i         (held_q.x[l][user_q]),
+      .term_i      (held_q.terms[l][user_q]),
       .modulation_i(modulation),
       .load_i      (load),
       .step_i      (step),
@@ -387,16 +429,20 @@ module lup_llr
   // assertions
   // verilog_format: off
   tokens_never_overflow_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_i.eoj |-> token_in_ready)
+    arrive_eoj |-> token_in_ready)
   else $error("lup_llr: more end-of-job tokens pending than job slots allow");
 
   blocked_bounded_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     blocked_q <= token_count)
   else $error("lup_llr: more blocked tokens than tokens");
 
-  frame_after_walk_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_i.done |-> !walk_q || walk_end)
-  else $error("lup_llr: frame result arrived before the last one was walked");
+  walk_after_walk_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start |-> !walk_q || walk_end)
+  else $error("lup_llr: walk of a frame started before the last walk ended");
+
+  sums_copied_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_i.done |=> !in_i.done [* PicDelay])
+  else $error("lup_llr: next frame's sums arrived before the last ones were copied");
 
   done_not_token_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(in_i.done && in_i.eoj))

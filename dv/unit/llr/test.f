@@ -4,6 +4,7 @@ rtl/common/macros/fakeram7_64x256.sv
 rtl/common/macros/fakeram7_256x256.sv
 rtl/common/lup_fifo.sv
 rtl/common/lup_ram_sp.sv
+rtl/common/lup_delay.sv
 rtl/units/lup_llr_lane.sv
 rtl/units/lup_llr_queue.sv
 rtl/units/lup_llr.sv
