@@ -31,11 +31,6 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/lup_top.sv" -match "*'prior_o'"
 // unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lup_ram_sp.sv" -match "*: 'rst_ni'"
 
-// The soft mapper's and the per-element SINR's widths are used by units that
-// no build instantiates yet.
+// The soft mapper's widths are used by a unit that no build instantiates yet.
 lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'SymbolBits'"
 lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'SoftVarWidth'"
-lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'NpiWidth'"
-lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'SinrMuWidth'"
-lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'WalkSteps'"
-lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'PicOutOffset'"

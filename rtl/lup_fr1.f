@@ -40,6 +40,8 @@ rtl/units/lup_bias_engine.sv
 rtl/units/lup_ipu.sv
 rtl/units/lup_eq.sv
 rtl/units/lup_llr_lane.sv
+rtl/units/lup_llr_sinr.sv
+rtl/units/lup_llr_soft.sv
 rtl/units/lup_llr_queue.sv
 rtl/units/lup_llr.sv
 rtl/units/lup_wr_dma_offset.sv

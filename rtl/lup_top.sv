@@ -306,6 +306,7 @@ module lup_top
     .rst_ni          (rst_n),
     .job_ctx_i       (job_ctx),
     .in_i            (eq_out),
+    .pic_i           ('0),
     .chunk_valid_o   (chunk_valid),
     .chunk_ready_i   (chunk_ready),
     .chunk_o         (chunk),

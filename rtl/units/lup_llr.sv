@@ -7,6 +7,7 @@ module lup_llr
   input  logic                              rst_ni,
   input  job_ctx_array_t                    job_ctx_i,
   input  eq_out_t                           in_i,
+  input  pic_out_t                          pic_i,
   output logic                              chunk_valid_o,
   input  logic                              chunk_ready_i,
   output chunk_t                            chunk_o,
@@ -35,6 +36,8 @@ module lup_llr
   localparam int unsigned EventWidth = $clog2(2 * Lanes + 1);
   localparam int unsigned ChunkWords = BitsPerUser / 2;
   localparam int unsigned WordIdxWidth = $clog2(ChunkWords);
+  // users whose beat comes before the walk's copy of the frame is made
+  localparam int unsigned EarlyUsers = (PicDelay - PicOutOffset) / Steps + 1;
 
   typedef logic [Lanes-1:0][LlrWidth-1:0] bit_bytes_t;
   // word j holds bits 2j and 2j+1 of every lane
@@ -57,6 +60,10 @@ module lup_llr
     slot_t                      token_slot;
     logic [CountWidth-1:0]      count;
   } op_t;
+
+  if (Steps != WalkSteps) begin : g_bad_steps
+    $error("lup_llr: the walk takes %0d cycles a user, lup_pic expects %0d", Steps, WalkSteps);
+  end
 
   function automatic logic [ChunkCountWidth-1:0] chunk_size(logic [LaneCountWidth-1:0] lanes,
                                                             logic [QmWidth-1:1] symbol_pairs);
@@ -121,6 +128,7 @@ module lup_llr
   logic [UserCntWidth-1:0] users_q;
   logic [Users-1:0][QmWidth-1:0] qm_q;
   logic [LaneCountWidth-1:0] lane_count_q;
+  logic soft_q;
   logic walk_end;
   logic [UserCntWidth-1:0] ctx_users;
   logic [Users-1:0][QmWidth-1:0] ctx_qm;
@@ -142,6 +150,7 @@ module lup_llr
       users_q      <= '0;
       qm_q         <= '0;
       lane_count_q <= '0;
+      soft_q       <= 1'b0;
     end else if (start) begin
       walk_q       <= ctx_users != '0;
       user_q       <= '0;
@@ -153,6 +162,7 @@ module lup_llr
       users_q      <= ctx_users;
       qm_q         <= ctx_qm;
       lane_count_q <= LaneCountWidth'($countones(in_i.tag.lane_mask));
+      soft_q       <= in_i.tag.soft_input;
     end else if (walk_q) begin
       step_q <= step_q + 1'b1;
       if (step_q == StepWidth'(Steps - 1)) begin
@@ -200,6 +210,52 @@ module lup_llr
   assign token_pop = token_out_valid && token_count > blocked_q &&
       !(walk_q && step_q == StepWidth'(Steps - 1));
 
+  // soft input: the beat's x and mu come from the equalizer's register until
+  // the walk's copy is made, and from the copy after
+  logic beat_early;
+  cplx16_t [Lanes-1:0] beat_x;
+  logic [Lanes-1:0][SinrMuWidth-1:0] beat_mu;
+  lane_mask_t beat_mask;
+  cplx16_t [Lanes-1:0] xs;
+  logic [Lanes-1:0][1:0] xs_sat;
+  logic [Lanes-1:0][SinrWidth-1:0] element_sinr;
+  logic [EventWidth-1:0] xs_events;
+
+  assign beat_early = pic_i.user < UserIdxWidth'(EarlyUsers);
+  assign beat_mask  = beat_early ? in_i.tag.lane_mask : lane_mask_q;
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      beat_x[l] = beat_early ? in_i.x[l][pic_i.user] : held_q.x[l][pic_i.user];
+      beat_mu[l] = beat_early ? SinrMuWidth'(in_i.terms[l][pic_i.user].sinr) :
+          SinrMuWidth'(held_q.terms[l][pic_i.user].sinr);
+    end
+  end
+
+  lup_llr_soft #(
+    .Steps(Steps)
+  ) u_soft (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .pic_i      (pic_i),
+    .x_i        (beat_x),
+    .mu_i       (beat_mu),
+    .lane_mask_i(beat_mask),
+    .user_i     (user_q),
+    .xs_o       (xs),
+    .xs_sat_o   (xs_sat),
+    .sinr_o     (element_sinr)
+  );
+
+  always_comb begin
+    xs_events = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      if (lane_mask_q[l]) begin
+        xs_events += EventWidth'(xs_sat[l][1]) + EventWidth'(xs_sat[l][0]);
+      end
+    end
+  end
+
   // issue
   op_t issue;
   op_t [Stages:1] op_q;
@@ -220,6 +276,7 @@ module lup_llr
     issue.nbytes     = chunk_size(lane_count_q, qm_q[user_q][QmWidth-1:1]);
     issue.token      = token_pop;
     issue.token_slot = token_out_slot;
+    issue.count      = soft_q && issue.first ? CountWidth'(xs_events) : '0;
   end
 
   assign op = {op_q, issue};
@@ -254,6 +311,14 @@ module lup_llr
   assign level = (LevelWidth'(1) << (LevelShift + 32'(op[StageV].bits[QmWidth-1:1]))) >> level_step;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    cplx16_t x;
+    term_t   term;
+
+    assign x = soft_q ? xs[l] : held_q.x[l][user_q];
+    assign term = soft_q ?
+        '{inv_bias: held_q.terms[l][user_q].inv_bias, sinr: element_sinr[l]}
+        : held_q.terms[l][user_q];
+
     lup_llr_lane #(
       .LevelWidth (LevelWidth),
       .LoadStages (LoadStages),
@@ -262,8 +327,8 @@ module lup_llr
     ) u_lane (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .x_i         (held_q.x[l][user_q]),
-      .term_i      (held_q.terms[l][user_q]),
+      .x_i         (x),
+      .term_i      (term),
       .modulation_i(modulation),
       .load_i      (load),
       .step_i      (step),
@@ -444,6 +509,59 @@ module lup_llr
     in_i.done |=> !in_i.done [* PicDelay])
   else $error("lup_llr: next frame's sums arrived before the last ones were copied");
 
+  // verilog_format: on
+
+  // Each beat of lup_pic is due at a fixed cycle after the done of a
+  // soft-input frame, and no beat comes at any other cycle.
+`ifndef SYNTHESIS
+  localparam int unsigned DueWidth = PicOutOffset + (Users - 1) * Steps;
+
+  logic [DueWidth-1:0] beat_due_q;
+  logic [DueWidth-1:0] beat_pattern;
+  logic soft_done;
+
+  assign soft_done = in_i.done && in_i.tag.soft_input;
+
+  always_comb begin
+    beat_pattern = '0;
+    for (int u = 0; u < Users; u++) begin
+      if (UserCntWidth'(u) < ctx_users) begin
+        beat_pattern[PicOutOffset+u*Steps-1] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_due_q <= '0;
+    end else begin
+      beat_due_q <= (beat_due_q >> 1) | (soft_done ? beat_pattern : '0);
+    end
+  end
+
+  for (genvar u = 0; u < Users; u++) begin : g_beat_assert
+    // verilog_format: off
+    beat_on_time_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      soft_done && UserCntWidth'(u) < ctx_users |-> ##(PicOutOffset + u * Steps)
+        pic_i.valid && pic_i.user == UserIdxWidth'(u))
+    else $error("lup_llr: beat of user %0d missing or wrong", u);
+    // verilog_format: on
+  end
+
+  // verilog_format: off
+  beat_expected_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pic_i.valid |-> beat_due_q[0])
+  else $error("lup_llr: beat of lup_pic that no soft-input frame is due");
+  // verilog_format: on
+`endif
+
+  // verilog_format: off
+  beat_slot_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pic_i.valid |-> pic_i.slot == (beat_early ? in_i.tag.slot : slot_q))
+  else $error("lup_llr: beat of slot %0d for a frame of another slot", pic_i.slot);
+  // verilog_format: on
+
+  // verilog_format: off
   done_not_token_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(in_i.done && in_i.eoj))
   else $error("lup_llr: frame result and token in one cycle");
