@@ -5,6 +5,9 @@ module tb;
   localparam int QueueEntries = int'(Cfg.llr_queue_entries);
   localparam int BitsPerUser = 8;
   localparam int NumJobs = 120;
+  // jobs of soft input and without it, mixed, after the first two halves
+  localparam int SoftJobs = 60;
+  localparam int AllJobs = NumJobs + SoftJobs;
   localparam int TimeoutCycles = 400000;
   localparam int MinFrameSpacing = 64;
 
@@ -21,6 +24,7 @@ module tb;
     int columns;
     int qm[Users];
     int frames;
+    bit soft_input;
   } job_t;
 
   typedef struct {
@@ -39,6 +43,7 @@ module tb;
   // design ports
   job_ctx_array_t job_ctx;
   eq_out_t eq;
+  pic_out_t pic;
   logic chunk_valid;
   logic chunk_ready;
   chunk_t chunk;
@@ -53,6 +58,7 @@ module tb;
     .rst_ni          (rst_n),
     .job_ctx_i       (job_ctx),
     .in_i            (eq),
+    .pic_i           (pic),
     .chunk_valid_o   (chunk_valid),
     .chunk_ready_i   (chunk_ready),
     .chunk_o         (chunk),
@@ -78,6 +84,14 @@ module tb;
   int full_mixed_frames;
   int full_rate_frames;
   int interference_frames;
+  int soft_frames;
+  int soft_after_plain;
+  int plain_after_soft;
+  int soft_one_user;
+  int soft_all_users;
+  int xs_saturations;
+  int npi_zeros;
+  bit last_soft;
 
   function automatic shortint random_x(data_kind_e kind);
     case (kind)
@@ -106,6 +120,24 @@ module tb;
     return term;
   endfunction
 
+  // lup_pic's beat of one user: cancellation terms from small to past the range of xs, and NPI
+  // over its whole range with some zeros
+  function automatic pic_out_t random_beat(int slot, int user);
+    pic_out_t beat;
+    beat = '0;
+    beat.valid = 1'b1;
+    beat.slot = slot_t'(slot);
+    beat.user = UserIdxWidth'(user);
+    for (int l = 0; l < Lanes; l++) begin
+      int cancel_shift = pick(4) == 0 ? 0 : 6 + pick(4);
+      beat.cancel[l].re = CancelWidth'(signed'($urandom()) >>> (32 - CancelWidth + cancel_shift));
+      beat.cancel[l].im = CancelWidth'(signed'($urandom()) >>> (32 - CancelWidth + cancel_shift));
+      beat.npi[l] = NpiWidth'({$urandom(), $urandom()}) >> pick(NpiWidth);
+      if (pick(16) == 0) beat.npi[l] = '0;
+    end
+    return beat;
+  endfunction
+
   // job context of a slot, only the fields the LLR unit reads are meaningful
   task automatic start_job(job_t job);
     job_ctx_t ctx;
@@ -118,7 +150,8 @@ module tb;
   endtask
 
   // reference chunks of one frame
-  function automatic void predict(input job_t job, input int job_idx, input eq_out_t frame);
+  function automatic void predict(input job_t job, input int job_idx, input eq_out_t frame,
+                                  input pic_out_t beats[Users]);
     int lanes = $countones(frame.tag.lane_mask);
     byte lane_llr[Lanes][Users][BitsPerUser];
     int frame_sat = 0;
@@ -139,7 +172,30 @@ module tb;
         inv_bias[u] = int'(frame.terms[l][u].inv_bias);
         sinr[u] = int'(frame.terms[l][u].sinr);
       end
-      model.llr_lane(job.users, qm, xr, xi, inv_bias, sinr, llr, zr, zi, sat);
+      if (job.soft_input) begin
+        longint cancel_re[lup_dv_pkg::MaxUsers];
+        longint cancel_im[lup_dv_pkg::MaxUsers];
+        for (int u = 0; u < lup_dv_pkg::MaxUsers; u++) begin
+          cancel_re[u] = 0;
+          cancel_im[u] = 0;
+          if (u < job.users) begin
+            longint npi = longint'(beats[u].npi[l]);
+            cancel_re[u] = longint'(beats[u].cancel[l].re);
+            cancel_im[u] = longint'(beats[u].cancel[l].im);
+            sinr[u] = model.element_sinr(longint'(frame.terms[l][u].sinr), npi);
+            if (frame.tag.lane_mask[l]) begin
+              if (npi == 0) npi_zeros++;
+              if (longint'(xr[u]) - cancel_re[u] > 32767 || longint'(xr[u]) - cancel_re[u] < -32768 ||
+                  longint'(xi[u]) - cancel_im[u] > 32767 || longint'(xi[u]) - cancel_im[u] < -32768)
+                xs_saturations++;
+            end
+          end
+        end
+        model.llr_lane_soft(job.users, qm, xr, xi, cancel_re, cancel_im, inv_bias, sinr, llr, zr,
+                            zi, sat);
+      end else begin
+        model.llr_lane(job.users, qm, xr, xi, inv_bias, sinr, llr, zr, zi, sat);
+      end
       for (int u = 0; u < Users; u++) begin
         for (int q = 0; q < BitsPerUser; q++) lane_llr[l][u][q] = llr[u][q];
       end
@@ -187,6 +243,7 @@ module tb;
     eq_request_e kind;
     eq_out_t     frame;
     slot_t       slot;
+    pic_out_t    beats[Users];
   } eq_request_t;
 
   eq_request_t eq_q[$];
@@ -198,6 +255,7 @@ module tb;
   // one equalizer result, held until the next
   task automatic send_frame(job_t job, int job_idx, int symbol, int group);
     eq_out_t frame;
+    pic_out_t beats[Users] = '{default: '0};
     data_kind_e kind = data_kind_e'(pick(DataKinds));
     wait_credit(job.users);
     credits -= job.users;
@@ -208,6 +266,7 @@ module tb;
     frame.tag.slot = slot_t'(job.slot);
     frame.tag.group = group_t'(group);
     frame.tag.index = SymWidth'(symbol);
+    frame.tag.soft_input = job.soft_input;
     case (pick(
         4
     ))
@@ -231,12 +290,30 @@ module tb;
       end
     end
     if (job.columns > job.users) interference_frames++;
-    predict(job, job_idx, frame);
+    if (job.soft_input) begin
+      // the SINR term's field carries mu, and lanes outside the mask may hold zero
+      for (int l = 0; l < Lanes; l++) begin
+        for (int u = 0; u < job.users; u++) begin
+          frame.terms[l][u].sinr = SinrWidth'(1 + pick(65535));
+          if (!frame.tag.lane_mask[l] && pick(4) == 0) frame.terms[l][u].sinr = '0;
+        end
+      end
+      for (int u = 0; u < job.users; u++) beats[u] = random_beat(job.slot, u);
+      soft_frames++;
+      if (job.users == 1) soft_one_user++;
+      if (job.users == Users) soft_all_users++;
+    end
+    if (frames_sent != 0 && cycle + 1 - last_done == MinFrameSpacing) begin
+      if (job.soft_input && !last_soft) soft_after_plain++;
+      if (!job.soft_input && last_soft) plain_after_soft++;
+    end
+    last_soft = job.soft_input;
+    predict(job, job_idx, frame, beats);
     frames_sent++;
     if (job.users == Users && cycle + 1 - last_done == MinFrameSpacing) full_rate_frames++;
     // the beat set now is sampled at cycle + 1
     last_done = cycle + 1;
-    eq_q.push_back('{kind: EqFrame, frame: frame, slot: '0});
+    eq_q.push_back('{kind: EqFrame, frame: frame, slot: '0, beats: beats});
     @(posedge clk);
   endtask
 
@@ -248,7 +325,7 @@ module tb;
     e.slot = slot;
     e.job  = job_idx;
     expected.push_back(e);
-    eq_q.push_back('{kind: EqToken, frame: '0, slot: slot_t'(slot)});
+    eq_q.push_back('{kind: EqToken, frame: '0, slot: slot_t'(slot), beats: '{default: '0}});
     @(posedge clk);
   endtask
 
@@ -257,9 +334,10 @@ module tb;
   int min_credits;
   int entries_at_reset;
 
-  task automatic run_jobs(ref job_t jobs[NumJobs], input int from, input int to);
+  task automatic run_jobs(ref job_t jobs[AllJobs], input int from, input int to);
     for (int j = from; j < to; j++) begin
-      if (j >= from + Slots) begin
+      // a slot is free once its last job's token has left, across the start of the soft jobs too
+      if (j >= from + Slots || from == NumJobs) begin
         while (!token_seen.exists(j - Slots)) @(posedge clk);
       end
       start_job(jobs[j]);
@@ -283,18 +361,20 @@ module tb;
   endtask
 
   initial begin
-    job_t jobs[NumJobs];
+    job_t jobs[AllJobs];
     start_bench();
     model = new(1'b0);
     credits = QueueEntries;
     min_credits = QueueEntries;
     first_job = 0;
     eq = '0;
+    pic = '0;
     job_ctx = '0;
     apply_reset();
 
-    foreach (jobs[j]) begin
-      jobs[j].slot  = j % Slots;
+    for (int j = 0; j < NumJobs; j++) begin
+      jobs[j].soft_input = 1'b0;
+      jobs[j].slot = j % Slots;
       jobs[j].users = (pick(3) == 0) ? Users : 1 + pick(Users);
       for (int u = 0; u < Users; u++) jobs[j].qm[u] = 2 * (1 + pick(4));
       jobs[j].frames  = (pick(5) == 0) ? 0 : 1 + pick(6);
@@ -318,7 +398,7 @@ module tb;
     entries_at_reset = expected.size();
     $display("reset at cycle %0d with %0d entries in flight", cycle, entries_at_reset);
     rst_n <= 1'b0;
-    eq_q.push_back('{kind: EqClear, frame: '0, slot: '0});
+    eq_q.push_back('{kind: EqClear, frame: '0, slot: '0, beats: '{default: '0}});
     repeat (4) @(posedge clk);
     expected.delete();
     credits = QueueEntries;
@@ -330,6 +410,27 @@ module tb;
     first_job = NumJobs / 2;
     tokens_checked = 0;
     run_jobs(jobs, NumJobs / 2, NumJobs);
+
+    // soft input and plain jobs mixed, with one or all users in many of them
+    for (int j = NumJobs; j < AllJobs; j++) begin
+      jobs[j].slot = j % Slots;
+      jobs[j].soft_input = pick(2) == 0;
+      case (pick(
+          3
+      ))
+        0: jobs[j].users = 1;
+        1: jobs[j].users = Users;
+        default: jobs[j].users = 1 + pick(Users);
+      endcase
+      for (int u = 0; u < Users; u++) jobs[j].qm[u] = 2 * (1 + pick(4));
+      jobs[j].frames  = 1 + pick(4);
+      jobs[j].columns = jobs[j].users;
+      if (pick(4) == 0 && jobs[j].users < Users) begin
+        jobs[j].columns = jobs[j].users + 1 + pick(Users - jobs[j].users);
+        for (int u = jobs[j].users; u < jobs[j].columns; u++) jobs[j].qm[u] = 8;
+      end
+    end
+    run_jobs(jobs, NumJobs, AllJobs);
   end
 
   // write DMA side: random backpressure in phases
@@ -446,15 +547,23 @@ module tb;
     full_mixed_frames = 0;
     full_rate_frames = 0;
     interference_frames = 0;
+    soft_frames = 0;
+    soft_after_plain = 0;
+    plain_after_soft = 0;
+    soft_one_user = 0;
+    soft_all_users = 0;
+    xs_saturations = 0;
+    npi_zeros = 0;
+    last_soft = 1'b0;
     foreach (modulation_seen[m]) modulation_seen[m] = 0;
     foreach (stat_sum[s]) stat_sum[s] = 0;
     wait (rst_n === 1'b1);
     wait (first_job != 0);
-    while (cycle < TimeoutCycles && tokens_checked < NumJobs - first_job) @(posedge clk);
+    while (cycle < TimeoutCycles && tokens_checked < AllJobs - first_job) @(posedge clk);
     repeat (20) @(posedge clk);
-    if (tokens_checked != NumJobs - first_job || expected.size() != 0) begin
+    if (tokens_checked != AllJobs - first_job || expected.size() != 0) begin
       $error("timeout: %0d of %0d jobs, %0d entries outstanding", tokens_checked,
-             NumJobs - first_job, expected.size());
+             AllJobs - first_job, expected.size());
       errors++;
     end
     if (credits != QueueEntries) begin
@@ -481,6 +590,19 @@ module tb;
              full_mixed_frames, full_rate_frames);
       errors++;
     end
+    if (soft_frames == 0 || soft_after_plain == 0 || plain_after_soft == 0 || soft_one_user == 0 ||
+        soft_all_users == 0 || xs_saturations == 0 || npi_zeros == 0) begin
+      $error("stimulus missed a case: %0d soft frames, %0d soft after plain, %0d plain after soft",
+             soft_frames, soft_after_plain, plain_after_soft);
+      $error(
+          "stimulus missed a case: %0d soft of one user, %0d of all, %0d xs saturated, %0d NPI 0",
+          soft_one_user, soft_all_users, xs_saturations, npi_zeros);
+      errors++;
+    end
+    $display("soft frames %0d, %0d after a plain frame and %0d before one at the shortest spacing",
+             soft_frames, soft_after_plain, plain_after_soft);
+    $display("soft frames of one user %0d, of all users %0d, saturated xs %0d, zero NPI %0d",
+             soft_one_user, soft_all_users, xs_saturations, npi_zeros);
     $display("jobs %0d, frames %0d (saturating %0d, partial %0d, interference %0d), chunks %0d",
              tokens_checked, frames_sent, saturating_frames, partial_frames, interference_frames,
              chunks_checked);
@@ -493,25 +615,58 @@ module tb;
     finish_test();
   end
 
-  // a frame or a token for one cycle, with the results held until the next frame
+  // lup_pic's beats of soft-input frames, each with the cycles left until it is due
+  typedef struct {
+    int       wait_cycles;
+    pic_out_t beat;
+  } planned_beat_t;
+
+  planned_beat_t beat_plan[$];
+
+  // a frame or a token for one cycle, with the results held until the next frame, and each beat
+  // of a soft-input frame PicOutOffset + u * WalkSteps cycles after the frame
   always @(negedge clk) begin
-    eq_out_t next;
+    eq_out_t  next;
+    pic_out_t next_beat;
     next = eq;
     next.done = 1'b0;
     next.eoj = 1'b0;
+    next_beat = '0;
+    for (int i = beat_plan.size() - 1; i >= 0; i--) begin
+      beat_plan[i].wait_cycles--;
+      if (beat_plan[i].wait_cycles == 0) begin
+        next_beat = beat_plan[i].beat;
+        beat_plan.delete(i);
+      end
+    end
     while (eq_q.size() != 0) begin
       eq_request_t request;
       request = eq_q.pop_front();
       case (request.kind)
-        EqFrame: next = request.frame;
+        EqFrame: begin
+          next = request.frame;
+          if (request.frame.tag.soft_input) begin
+            for (int u = 0; u < Users; u++) begin
+              if (request.beats[u].valid) begin
+                beat_plan.push_back('{wait_cycles: PicOutOffset + u * WalkSteps,
+                                    beat: request.beats[u]});
+              end
+            end
+          end
+        end
         EqToken: begin
           next.eoj = 1'b1;
           next.eoj_slot = request.slot;
         end
-        default: next = '0;
+        default: begin
+          next = '0;
+          next_beat = '0;
+          beat_plan.delete();
+        end
       endcase
     end
-    eq <= next;
+    eq  <= next;
+    pic <= next_beat;
   end
 
 endmodule
