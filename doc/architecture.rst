@@ -847,19 +847,60 @@ normalization products follow, each in its own stage.
 LLR unit
 ~~~~~~~~
 
-The LLR unit is to pass the equalizer's ``done`` and every end-of-job token
-through a delay line of ``PicDelay`` = 32 stages and copy the equalizer's
-sums and terms into a holding register of its own as a frame leaves it, so
-that the walk may run until ``PicDelay`` + 64 cycles after the frame's
-``done`` while the equalizer's register already takes the next frame. Tokens
-leave the delay line in order with the frames. A frame's walk must never start
-before the walk of the frame before it has ended.
+The LLR unit passes the equalizer's ``done`` and every end-of-job token
+through a delay line of ``PicDelay`` = 32 stages (``lup_delay``). As a frame
+leaves it, the unit copies the equalizer's sums and terms into a holding
+register of its own and latches the tag and the job's context, and the walk
+starts in the next cycle. The equalizer's register still holds the frame then,
+because its next ``done`` comes at least 64 cycles later. The walk reads only
+the copy, so it may run until ``PicDelay`` + 64 cycles after the frame's
+``done``. Tokens leave the delay line in order with the frames and wait behind
+the walk of the frame before them as before. Concurrent assertions check that
+a frame's walk never starts before the walk of the frame before it has ended
+and that no ``done`` follows another within ``PicDelay`` cycles.
 
 The delay lengthens the loop of the LLR queue's credit by 32 cycles. With a
 32-entry queue the credit then holds back the lane feeder behind the FR2
-build's FFT, and the FR2 carrier takes about 52,550 cycles, so the 8-user
-builds' queue needs 64 entries, as the 16-layer build's has. The delay is not
-in the present RTL (see the README's known issues).
+build's FFT, and the FR2 carrier takes about 52,550 cycles, so the queue has
+64 entries in every build (section Equalizer and LLR unit).
+
+With a frame's ``done`` in cycle t and S = ``WalkSteps`` cycles a user, the
+walk loads user u into the lanes in cycle t + 33 + u*S. lup_pic gives the
+user's beat 13 cycles earlier, in cycle t + 20 + u*S, and ``lup_llr_soft``
+aligns it to the walk:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cycle
+     - Step for user u of a soft-input frame
+   * - t + 20 + u*S
+     - beat arrives. Each lane forms ``xs = sat_s(x - cancel, 16)`` and its
+       two saturation flags into entry u mod R of a small register file, and
+       its ``lup_llr_sinr`` takes ``mu`` and the NPI
+   * - t + 31 + u*S
+     - the per-element SINR leaves its 11 stages into a hold register
+   * - t + 33 + u*S
+     - the walk loads xs and the SINR in place of x and the SINR term, and
+       adds the saturation events of xs in the lanes of the lane mask to the
+       user's count with its first step
+
+R is 2 in the 8-user builds and 4 in the 16-layer build, the fewest entries
+that keep a user's xs for the 13 cycles while the beats of the next users
+arrive. The subtraction and the saturation take one stage, because their
+inputs come from registers. The x and ``mu`` of the beat's user are taken from
+the equalizer's register for the users whose beat comes by cycle t + 32
+(users 0 and 1, or 0 to 3 in the 16-layer build) and from the holding register
+for the others, because the equalizer's register may take the next frame from
+cycle t + 64 and the copy is made in cycle t + 32. ``mu`` is the low 16 bits of
+the SINR term's field. The SINR unit of a lane outside the lane mask takes no
+beat, so that lane's ``mu`` may be zero. A frame without soft input takes x
+and the SINR term from the holding register, as in release 1.3.
+
+The unit asserts that each user's beat of a soft-input frame arrives in its
+cycle with its user number and the frame's slot, and that no beat arrives in
+any other cycle, for a frame without soft input in particular.
 
 The per-element SINR of a soft-input frame (``lup_llr_sinr``) is formed from
 the lane's interpolated ``mu`` and the NPI in 11 stages: the leading one of
