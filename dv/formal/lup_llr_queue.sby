@@ -24,7 +24,7 @@ cover: mode cover
 cover: depth 16
 
 [engines]
-order: smtbmc yices
+order: smtbmc bitwuzla
 credit: smtbmc yices
 order16: smtbmc bitwuzla
 credit16: smtbmc yices
