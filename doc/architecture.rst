@@ -412,29 +412,27 @@ together, so a user takes 4 cycles and 16 users fit in the 64 cycles of a
 frame. The queue feeds the write DMA through a valid-ready handshake, and each
 entry that leaves returns one credit to the lane feeder.
 
-The queue holds ``llr_queue_entries`` entries (32 with 8 users, 64 with 16).
-Chunk data are kept in single-port RAM banks of 64 words of 256 bits
+The queue holds ``llr_queue_entries`` entries, 64 in every build. The credit
+must cover every frame between the lane feeder's issue and the LLR walk, and
+with the fixed delay of soft input (section Soft input) 32 entries no longer
+cover four frames of 8 users in the FR2 build, whose FFT lengthens that path.
+Chunk data are kept in four single-port RAM banks of 64 words of 256 bits
 (``lup_ram_sp``, one ASAP7 macro each), and chunk headers and end-of-job tokens
 in a register FIFO (``lup_fifo``). Each chunk has a data slot of four words,
-and word j holds bits 2j and 2j+1 of all 16 lanes. Lanes outside the lane mask
-are written as zeros. The words are written as the lanes produce them.
+word j holds bits 2j and 2j+1 of all 16 lanes and is placed in bank j at the
+slot's row. Lanes outside the lane mask are written as zeros. The words are
+written as the lanes produce them.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - Banks
-     - Place of word j
      - Word writes
      - Header enters the FIFO
    * - 8 users
-     - 2
-     - bank j mod 2, upper half of the slot's rows for j of 2 or 3
-     - at most one in every second cycle, the two banks in turn
+     - at most one in every second cycle, the four banks in turn
      - one cycle after the chunk's last step leaves the lanes
    * - 16 users
-     - 4
-     - bank j, at the slot's row
      - one in every cycle, the four banks in turn
      - as the chunk's last step leaves the lanes, because the next chunk's
        first word follows at once
@@ -443,11 +441,9 @@ The output stage takes the entry at the head of the FIFO, reads the chunk's
 Q/2 words and places their bytes in memory order in a 1,024-bit register. A
 write always has priority on its bank because the walk cannot wait, and a
 read of that bank waits one cycle. The walk never writes one bank in two
-consecutive cycles, so the last word of a chunk is read at most 2 cycles
-after its header is taken with 8 users and at most 1 cycle after with 16.
-Without such waits the entry is offered to the write DMA 2 cycles after it was
-taken for Q of 2 or 4, 3 cycles after for Q of 6 or 8 with two banks, 2 cycles
-after for every Q with four banks, and 1 cycle after for a token. The entry
+consecutive cycles, so the last word of a chunk is read at most 1 cycle after
+its header is taken. Without such waits the entry is offered to the write DMA
+2 cycles after it was taken, and 1 cycle after for a token. The entry
 leaves the queue, and returns its credit, when the write DMA takes it. Its
 data slot is freed once its last word has been read.
 
@@ -506,8 +502,8 @@ write bursts and a 64-entry LLR queue.
      - on the lane path, two basepoints a frame
      - on the matrix port, one basepoint a frame
    * - LLR unit
-     - one LLR per lane and cycle, 32 queue entries
-     - two LLRs per lane and cycle, 64 queue entries
+     - one LLR per lane and cycle
+     - two LLRs per lane and cycle
    * - basepoint H and Z RAMs, matrix halves
      - 64 x 256 bits
      - 64 x 512 bits
@@ -934,19 +930,60 @@ to the second, so that neither is below 3 cycles.
 LLR unit
 ~~~~~~~~
 
-The LLR unit is to pass the equalizer's ``done`` and every end-of-job token
-through a delay line of ``PicDelay`` = 32 stages and copy the equalizer's
-sums and terms into a holding register of its own as a frame leaves it, so
-that the walk may run until ``PicDelay`` + 64 cycles after the frame's
-``done`` while the equalizer's register already takes the next frame. Tokens
-leave the delay line in order with the frames. A frame's walk must never start
-before the walk of the frame before it has ended.
+The LLR unit passes the equalizer's ``done`` and every end-of-job token
+through a delay line of ``PicDelay`` = 32 stages (``lup_delay``). As a frame
+leaves it, the unit copies the equalizer's sums and terms into a holding
+register of its own and latches the tag and the job's context, and the walk
+starts in the next cycle. The equalizer's register still holds the frame then,
+because its next ``done`` comes at least 64 cycles later. The walk reads only
+the copy, so it may run until ``PicDelay`` + 64 cycles after the frame's
+``done``. Tokens leave the delay line in order with the frames and wait behind
+the walk of the frame before them as before. Concurrent assertions check that
+a frame's walk never starts before the walk of the frame before it has ended
+and that no ``done`` follows another within ``PicDelay`` cycles.
 
 The delay lengthens the loop of the LLR queue's credit by 32 cycles. With a
 32-entry queue the credit then holds back the lane feeder behind the FR2
-build's FFT, and the FR2 carrier takes about 52,550 cycles, so the 8-user
-builds' queue needs 64 entries, as the 16-layer build's has. The delay is not
-in the present RTL (see the README's known issues).
+build's FFT, and the FR2 carrier takes about 52,550 cycles, so the queue has
+64 entries in every build (section Equalizer and LLR unit).
+
+With a frame's ``done`` in cycle t and S = ``WalkSteps`` cycles a user, the
+walk loads user u into the lanes in cycle t + 33 + u*S. lup_pic gives the
+user's beat 13 cycles earlier, in cycle t + 20 + u*S, and ``lup_llr_soft``
+aligns it to the walk:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cycle
+     - Step for user u of a soft-input frame
+   * - t + 20 + u*S
+     - beat arrives. Each lane forms ``xs = sat_s(x - cancel, 16)`` and its
+       two saturation flags into entry u mod R of a small register file, and
+       its ``lup_llr_sinr`` takes ``mu`` and the NPI
+   * - t + 31 + u*S
+     - the per-element SINR leaves its 11 stages into a hold register
+   * - t + 33 + u*S
+     - the walk loads xs and the SINR in place of x and the SINR term, and
+       adds the saturation events of xs in the lanes of the lane mask to the
+       user's count with its first step
+
+R is 2 in the 8-user builds and 4 in the 16-layer build, the fewest entries
+that keep a user's xs for the 13 cycles while the beats of the next users
+arrive. The subtraction and the saturation take one stage, because their
+inputs come from registers. The x and ``mu`` of the beat's user are taken from
+the equalizer's register for the users whose beat comes by cycle t + 32
+(users 0 and 1, or 0 to 3 in the 16-layer build) and from the holding register
+for the others, because the equalizer's register may take the next frame from
+cycle t + 64 and the copy is made in cycle t + 32. ``mu`` is the low 16 bits of
+the SINR term's field. The SINR unit of a lane outside the lane mask takes no
+beat, so that lane's ``mu`` may be zero. A frame without soft input takes x
+and the SINR term from the holding register, as in release 1.3.
+
+The unit asserts that each user's beat of a soft-input frame arrives in its
+cycle with its user number and the frame's slot, and that no beat arrives in
+any other cycle, for a frame without soft input in particular.
 
 The per-element SINR of a soft-input frame (``lup_llr_sinr``) is formed from
 the lane's interpolated ``mu`` and the NPI in 11 stages: the leading one of
