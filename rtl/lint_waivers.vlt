@@ -24,9 +24,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lup_delay.sv" -match "*: 'rst_ni'
 // '0 that clears them is reported as a long replication.
 lint_off -rule WIDTHCONCAT -file "*rtl/*" -match "*Replication of more that*"
 
-// The lane feeder's prior beats have no consumer at the top level yet.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/lup_top.sv" -match "*'prior_o'"
-
 // A RAM small enough for flops has no macro to reset, which leaves its reset
 // unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lup_ram_sp.sv" -match "*: 'rst_ni'"

@@ -3,6 +3,7 @@
 rtl/lup_pkg.sv
 rtl/units/lup_bpu_tables_pkg.sv
 rtl/units/lup_bpu_pkg.sv
+rtl/units/lup_pic_tables_pkg.sv
 rtl/common/lup_rst_sync.sv
 rtl/common/lup_skid.sv
 rtl/common/lup_fifo.sv
@@ -43,6 +44,9 @@ rtl/units/lup_bpu.sv
 rtl/units/lup_bias_engine.sv
 rtl/units/lup_ipu.sv
 rtl/units/lup_eq.sv
+rtl/units/lup_pic_mapper.sv
+rtl/units/lup_pic_lane.sv
+rtl/units/lup_pic.sv
 rtl/units/lup_llr_lane.sv
 rtl/units/lup_llr_sinr.sv
 rtl/units/lup_llr_soft.sv

@@ -83,7 +83,7 @@ package lup_pkg;
       matrix_port: 1'b0,
       h_staging_bytes: 32'(HStagingBytes),
       wr_data_width: 16'(WrDataWidth),
-      has_soft_input: 1'b0
+      has_soft_input: 1'b1
   };
 
   localparam cfg_t CfgFr1 = '{
@@ -104,7 +104,7 @@ package lup_pkg;
       matrix_port: 1'b0,
       h_staging_bytes: 32'(HStagingBytes),
       wr_data_width: 16'(WrDataWidth),
-      has_soft_input: 1'b0
+      has_soft_input: 1'b1
   };
 
   // the 16-layer build has the FR1 build's options
@@ -126,7 +126,7 @@ package lup_pkg;
       matrix_port: 1'b1,
       h_staging_bytes: 32'(HStagingBytes),
       wr_data_width: 16'(WrDataWidth),
-      has_soft_input: 1'b0
+      has_soft_input: 1'b1
   };
 
   // widths of derived fields

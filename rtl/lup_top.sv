@@ -66,10 +66,13 @@ module lup_top
   lane_beat_t feeder_lane;
   lane_beat_t fft_lane;
   ipu_out_t ipu_out;
-  /* verilator lint_off UNUSEDSIGNAL */
   ipu_soft_t ipu_soft;
-  /* verilator lint_on UNUSEDSIGNAL */
   eq_out_t eq_out;
+
+  // soft input
+  prior_beat_t feeder_prior;
+  pic_out_t pic_out;
+
   logic chunk_valid;
   logic chunk_ready;
   chunk_t chunk;
@@ -223,7 +226,7 @@ module lup_top
     .llr_credit_i      (llr_credit_entries),
     .lane_o            (feeder_lane),
     .mx_o              (mx),
-    .prior_o           (),
+    .prior_o           (feeder_prior),
     .busy_o            (feeder_busy),
     .act_o             (act_frame)
   );
@@ -298,6 +301,19 @@ module lup_top
     .stat_o   (stats[StatEq])
   );
 
+  // cancellation terms of soft-input frames
+  lup_pic #(
+    .Cfg(Cfg)
+  ) u_pic (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_n),
+    .job_ctx_i(job_ctx),
+    .prior_i  (feeder_prior),
+    .soft_i   (ipu_soft),
+    .eq_i     (eq_out),
+    .pic_o    (pic_out)
+  );
+
   // LLR unit
   lup_llr #(
     .Cfg(Cfg)
@@ -306,7 +322,7 @@ module lup_top
     .rst_ni          (rst_n),
     .job_ctx_i       (job_ctx),
     .in_i            (eq_out),
-    .pic_i           ('0),
+    .pic_i           (pic_out),
     .chunk_valid_o   (chunk_valid),
     .chunk_ready_i   (chunk_ready),
     .chunk_o         (chunk),
