@@ -1964,6 +1964,7 @@ TEST_FULL_ONLY += l16_random_2 l16_random_3 l16_random_4 l16_random_5 l16_random
 TEST_FULL_ONLY += l16_random_7 l16_random_8 l16_random_10
 TEST_FULL_ONLY += l16_carrier_stride15 top_irc_carrier_beamspace
 TEST_FULL_ONLY += top_cs_carrier_beamspace top_cs_carrier_stride5
+TEST_FULL_ONLY += top_soft_carrier_beamspace
 
 # coverage in CI
 
@@ -2028,6 +2029,10 @@ COVERAGE_FULL_ONLY += top_cs_carrier top_cs_carrier_beamspace top_cs_carrier_str
 COVERAGE_FULL_ONLY += fr1_cs_carrier l16_cs_carrier
 COVERAGE_FULL_ONLY += top_cs_random fr1_cs_random l16_cs_random
 
+# the carriers with priors and the random seeds with soft input
+COVERAGE_FULL_ONLY += top_soft_carrier top_soft_carrier_beamspace fr1_soft_carrier
+COVERAGE_FULL_ONLY += l16_soft_carrier top_soft_random fr1_soft_random l16_soft_random
+
 # resets with write bursts open at several points of a job, in the 16-layer build
 TESTS += l16_reset_write_bursts
 l16_reset_write_bursts.f := dv/tb/tb_l16.f
@@ -2070,6 +2075,126 @@ l16_soft_small.top := tb
 l16_soft_small.seed := 1
 l16_soft_small.args := +test=soft_small
 l16_soft_small.random :=
+
+# soft input at the top level: the carriers with priors, job shapes, the other features
+# beside priors, read errors, abort and watchdog, traffic and reset, and random jobs with +soft
+TESTS += top_soft_carrier top_soft_carrier_beamspace fr1_soft_carrier l16_soft_carrier
+top_soft_carrier.f := dv/tb/tb_fr2.f
+top_soft_carrier.top := tb
+top_soft_carrier.seed := 1
+top_soft_carrier.args := +test=soft_carrier
+top_soft_carrier.random :=
+top_soft_carrier_beamspace.f := dv/tb/tb_fr2.f
+top_soft_carrier_beamspace.top := tb
+top_soft_carrier_beamspace.seed := 1
+top_soft_carrier_beamspace.args := +test=soft_carrier +mode=1
+top_soft_carrier_beamspace.random :=
+fr1_soft_carrier.f := dv/tb/tb_fr1.f
+fr1_soft_carrier.top := tb
+fr1_soft_carrier.seed := 1
+fr1_soft_carrier.args := +test=soft_carrier
+fr1_soft_carrier.random :=
+l16_soft_carrier.f := dv/tb/tb_l16.f
+l16_soft_carrier.top := tb
+l16_soft_carrier.seed := 1
+l16_soft_carrier.args := +test=soft_carrier
+l16_soft_carrier.random :=
+TESTS += top_soft_shapes fr1_soft_shapes l16_soft_shapes
+top_soft_shapes.f := dv/tb/tb_fr2.f
+top_soft_shapes.top := tb
+top_soft_shapes.seed := 1
+top_soft_shapes.args := +test=soft_shapes
+top_soft_shapes.random :=
+fr1_soft_shapes.f := dv/tb/tb_fr1.f
+fr1_soft_shapes.top := tb
+fr1_soft_shapes.seed := 1
+fr1_soft_shapes.args := +test=soft_shapes
+fr1_soft_shapes.random :=
+l16_soft_shapes.f := dv/tb/tb_l16.f
+l16_soft_shapes.top := tb
+l16_soft_shapes.seed := 1
+l16_soft_shapes.args := +test=soft_shapes
+l16_soft_shapes.random :=
+TESTS += top_soft_limits fr1_soft_limits l16_soft_limits
+top_soft_limits.f := dv/tb/tb_fr2.f
+top_soft_limits.top := tb
+top_soft_limits.seed := 1
+top_soft_limits.args := +test=soft_limits
+top_soft_limits.random :=
+fr1_soft_limits.f := dv/tb/tb_fr1.f
+fr1_soft_limits.top := tb
+fr1_soft_limits.seed := 1
+fr1_soft_limits.args := +test=soft_limits
+fr1_soft_limits.random :=
+l16_soft_limits.f := dv/tb/tb_l16.f
+l16_soft_limits.top := tb
+l16_soft_limits.seed := 1
+l16_soft_limits.args := +test=soft_limits
+l16_soft_limits.random :=
+TESTS += top_soft_errors fr1_soft_errors l16_soft_errors
+top_soft_errors.f := dv/tb/tb_fr2.f
+top_soft_errors.top := tb
+top_soft_errors.seed := 1
+top_soft_errors.args := +test=soft_errors
+top_soft_errors.random :=
+fr1_soft_errors.f := dv/tb/tb_fr1.f
+fr1_soft_errors.top := tb
+fr1_soft_errors.seed := 1
+fr1_soft_errors.args := +test=soft_errors
+fr1_soft_errors.random :=
+l16_soft_errors.f := dv/tb/tb_l16.f
+l16_soft_errors.top := tb
+l16_soft_errors.seed := 1
+l16_soft_errors.args := +test=soft_errors
+l16_soft_errors.random :=
+TESTS += top_soft_abort_wdog fr1_soft_abort_wdog l16_soft_abort_wdog
+top_soft_abort_wdog.f := dv/tb/tb_fr2.f
+top_soft_abort_wdog.top := tb
+top_soft_abort_wdog.seed := 1
+top_soft_abort_wdog.args := +test=soft_abort_wdog
+top_soft_abort_wdog.random :=
+fr1_soft_abort_wdog.f := dv/tb/tb_fr1.f
+fr1_soft_abort_wdog.top := tb
+fr1_soft_abort_wdog.seed := 1
+fr1_soft_abort_wdog.args := +test=soft_abort_wdog
+fr1_soft_abort_wdog.random :=
+l16_soft_abort_wdog.f := dv/tb/tb_l16.f
+l16_soft_abort_wdog.top := tb
+l16_soft_abort_wdog.seed := 1
+l16_soft_abort_wdog.args := +test=soft_abort_wdog
+l16_soft_abort_wdog.random :=
+TESTS += top_soft_traffic fr1_soft_traffic l16_soft_traffic
+top_soft_traffic.f := dv/tb/tb_fr2.f
+top_soft_traffic.top := tb
+top_soft_traffic.seed := 1
+top_soft_traffic.args := +test=soft_traffic
+top_soft_traffic.random :=
+fr1_soft_traffic.f := dv/tb/tb_fr1.f
+fr1_soft_traffic.top := tb
+fr1_soft_traffic.seed := 1
+fr1_soft_traffic.args := +test=soft_traffic
+fr1_soft_traffic.random :=
+l16_soft_traffic.f := dv/tb/tb_l16.f
+l16_soft_traffic.top := tb
+l16_soft_traffic.seed := 1
+l16_soft_traffic.args := +test=soft_traffic
+l16_soft_traffic.random :=
+TESTS += top_soft_random fr1_soft_random l16_soft_random
+top_soft_random.f := dv/tb/tb_fr2.f
+top_soft_random.top := tb
+top_soft_random.seed := 1
+top_soft_random.args := +test=random +soft
+top_soft_random.random :=
+fr1_soft_random.f := dv/tb/tb_fr1.f
+fr1_soft_random.top := tb
+fr1_soft_random.seed := 1
+fr1_soft_random.args := +test=random +soft
+fr1_soft_random.random :=
+l16_soft_random.f := dv/tb/tb_l16.f
+l16_soft_random.top := tb
+l16_soft_random.seed := 1
+l16_soft_random.args := +test=random +soft
+l16_soft_random.random :=
 
 # soft input: whole jobs of the reference model against the NumPy model, which join the list
 # with their case files

@@ -83,6 +83,7 @@ module tb;
   localparam longint unsigned HRegion = 64'h1000_0000_0000;
   localparam longint unsigned YRegion = 64'h2000_0000_0000;
   localparam longint unsigned LlrRegion = 64'h3000_0000_0000;
+  localparam longint unsigned PriorRegion = 64'h5000_0000_0000;
   localparam longint unsigned JobStride = 64'h0000_0400_0000;
   localparam longint unsigned UserStride = 64'h0000_0020_0000;
 
@@ -106,6 +107,15 @@ module tb;
   localparam bit Fr1Build = 1'b1;
 `else
   localparam bit Fr1Build = 1'b0;
+`endif
+
+  // configuration of the build under test
+`ifdef LUP_L16
+  localparam cfg_t BuildCfg = CfgL16;
+`elsif LUP_FR1
+  localparam cfg_t BuildCfg = CfgFr1;
+`else
+  localparam cfg_t BuildCfg = CfgFr2;
 `endif
 
   logic clk;
@@ -401,10 +411,21 @@ module tb;
                 "%s reads 0x%08x, expected 0x%08x under mask 0x%08x", name, value, expected, mask));
   endtask
 
-  // BUILD of the interface specification: USERS, ANTENNAS, LANES, then CSETS, IRC, GATING, FFT
-  // and VARIANT
+  // BUILD of the interface specification: USERS, ANTENNAS, LANES, then SOFT, CSETS, IRC, GATING,
+  // FFT and VARIANT
   function automatic logic [31:0] build_value();
-    return {8'(Users), 8'd64, 8'd16, 3'h0, 1'b1, 1'b1, !Fr1Build, !Fr1Build, Fr1Build};
+    return {
+      8'(Users),
+      8'd64,
+      8'd16,
+      2'h0,
+      BuildCfg.has_soft_input,
+      1'b1,
+      1'b1,
+      !Fr1Build,
+      !Fr1Build,
+      Fr1Build
+    };
   endfunction
 
   // engine bring-up
@@ -414,7 +435,7 @@ module tb;
     logic [31:0] expected = build_value();
     reg_check(RegId, IdValue, '1, "ID");
     u_apb.read_ok(RegBuild, build);
-    expect_true(build[2:0] == expected[2:0], $sformatf("BUILD options 0x%08x", build));
+    expect_true(build[7:0] == expected[7:0], $sformatf("BUILD options 0x%08x", build));
     expect_true(build[31:8] == expected[31:8], $sformatf("BUILD dimensions 0x%08x", build));
     reg_check(RegStatus, 32'h0, '1, "STATUS after reset");
     u_apb.write_ok(RegSqBaseLo, SqBase[31:0]);
@@ -1116,6 +1137,12 @@ module tb;
   // tests of soft input
   `LUP_TB_TEST(soft_desc_checks)
   `LUP_TB_TEST(soft_small)
+  `LUP_TB_TEST(soft_carrier)
+  `LUP_TB_TEST(soft_shapes)
+  `LUP_TB_TEST(soft_limits)
+  `LUP_TB_TEST(soft_errors)
+  `LUP_TB_TEST(soft_abort_wdog)
+  `LUP_TB_TEST(soft_traffic)
 
 `undef LUP_TB_TEST
 
@@ -1134,12 +1161,14 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     mem_cfg = new(longint'(seed));
     sb = new(mem_cfg, Fr1Build);
+    sb.model.soft_build = BuildCfg.has_soft_input;
     if (!$value$plusargs("dump=%s", sb.dump_prefix)) sb.dump_prefix = "";
     case (test_name)
       "fr2_carrier": timeout_cycles = 400000;
       "fr1_carrier": timeout_cycles = 1000000;
       "irc_carrier": timeout_cycles = Fr1Build ? 1000000 : 400000;
       "cs_carrier": timeout_cycles = Fr1Build ? 1000000 : 400000;
+      "soft_carrier": timeout_cycles = Fr1Build ? 1000000 : 400000;
       "random": timeout_cycles = 3000000;
       default: timeout_cycles = 200000;
     endcase

@@ -1,7 +1,6 @@
   // tests of soft input
 
   localparam int unsigned BuildSoft = 5;
-  localparam longint unsigned PriorRegion = 64'h5000_0000_0000;
 
   // BUILD.SOFT, which the model's checks follow
   task automatic read_soft_build(output bit soft_build);
@@ -20,6 +19,43 @@
     desc.prior_base = PriorRegion + longint'(jobs_built) * JobStride;
     return desc;
   endfunction
+
+  function automatic bit soft_on();
+    return sb.model.soft_build;
+  endfunction
+
+  // a plant slot with the numerology of the build and priors at mutual information `info`
+  function automatic lup_plant soft_plant(lup_job_desc desc, int salt, real info);
+    lup_plant plant = draw(desc, salt);
+    if (Fr1Build) begin
+      plant.spacing_hz = 30.0e3;
+      plant.delay_spread_s = 100.0e-9;
+    end
+    plant.prior_info = info;
+    return plant;
+  endfunction
+
+  function automatic void soft_slot(lup_job_desc desc, lup_plant plant);
+    plant.build(desc, mem_cfg.mem);
+    plant.write_priors(desc, mem_cfg.mem);
+  endfunction
+
+  // A soft-input job with the outcome the build gives it: the status asked for, or check 0x0C
+  // with BUILD.SOFT = 0. The outcome is also compared with the model's own checks of the
+  // descriptor and header in memory.
+  task automatic soft_submit(input lup_job_desc desc, input lup_plant plant,
+                             output lup_sb_job job, input int status = JobOk);
+    int index = sq_tail;
+    int code;
+    int expected;
+    if (!soft_on()) submit(desc, null, job, JobDescError, int'(DescReserved));
+    else submit(desc, status == JobOk ? plant : null, job, status);
+    code = sb.model.job_error(mem_cfg.mem, SqBase + longint'(index) * DescBytes);
+    expected = job.status == JobDescError ? job.detail : 0;
+    expect_true(code == expected, $sformatf(
+                "job %0d: the model's checks give 0x%02x, the test expects 0x%02x", job.number,
+                code, expected));
+  endtask
 
   // a header with every active precision at 1.0, then one byte changed
   function automatic void soft_header(lup_job_desc desc, int offset = -1, int value = 0);
@@ -165,4 +201,428 @@
     desc = make_job(2, 1, 5, 24, 0, qm);
     submit_drawn(desc, 4201, job);
     run_jobs(2, job, 1);
+  endtask
+
+  // Read bursts of each kind from burst `first` of the monitor on, per group of the job.
+  function automatic void report_read_bursts(lup_job_desc desc, int first);
+    longint unsigned h = 0;
+    longint unsigned y = 0;
+    longint unsigned prior = 0;
+    longint unsigned other = 0;
+    real groups = real'(desc.groups());
+    for (int i = first; i < read_lo.size(); i++) begin
+      if (read_lo[i] >= desc.h_base && read_lo[i] < desc.h_base + desc.h_bytes()) h++;
+      else if (read_lo[i] >= desc.y_base && read_lo[i] < desc.y_addr(desc.symbols, 0)) y++;
+      else if (read_lo[i] >= desc.prior_base + PriorHeaderSize &&
+               read_lo[i] < desc.prior_base + desc.prior_bytes())
+        prior++;
+      else other++;
+    end
+    $display("%s: read bursts per group period: %.1f (H %.1f, Y %.1f, priors %.1f), %0d others",
+             test_name, real'(h + y + prior) / groups, real'(h) / groups, real'(y) / groups,
+             real'(prior) / groups, other);
+  endfunction
+
+  // The carrier of the build with priors at a mutual information of 0.5: 13 symbols at stride
+  // 5, one set, 8 users at 256-QAM (16 in the 16-layer build), FR2 in either mode (+mode=1).
+  task automatic test_soft_carrier();
+    int qm[MaxUsers] = '{8, 8, 8, 8, 8, 8, 8, 8};
+    int mode = 0;
+    int nsc = Fr1Build ? 3276 : 792;
+    longint unsigned limit = Fr1Build ? Fr1CarrierLimit : CarrierLimit;
+    lup_job_desc desc;
+    lup_plant plant;
+    lup_sb_job job;
+    bit soft_build;
+    int first_burst;
+    longint unsigned elapsed;
+    void'($value$plusargs("mode=%d", mode));
+    desc = make_soft_job(int'(Users), 13, 5, nsc, qm);
+    desc.mode = mode;
+    plant = soft_plant(desc, 4300, 0.5);
+    soft_slot(desc, plant);
+    mem_cfg.read_latency = 200;
+    mem_cfg.drop_period = 8;
+
+    engine_init(0);
+    read_soft_build(soft_build);
+    soft_submit(desc, plant, job);
+    first_burst = read_lo.size();
+    run_jobs(1, job, 0);
+    if (!soft_build) begin
+      $display("%s: BUILD.SOFT is 0, the carrier is refused with 0x0C and not timed", test_name);
+      soft_untouched(desc, 1'b0, "refused carrier");
+      return;
+    end
+    elapsed = first_irq_cycle - doorbell_cycle;
+    $display("%s: %0d users, %0d cycles from doorbell to completion interrupt, limit %0d",
+             test_name, desc.users, elapsed, limit);
+    $display("%s: peak outstanding %0d reads, %0d writes", test_name,
+             mem_cfg.peak_read_outstanding, mem_cfg.peak_write_outstanding);
+    report_read_bursts(desc, first_burst);
+    for (int u = 0; u < desc.users; u++)
+      $display("%s: user %0d precision %0d", test_name, u, plant.precision[u]);
+    expect_true(elapsed <= limit, $sformatf("carrier took %0d cycles", elapsed));
+  endtask
+
+  // Job shapes with priors, back to back from reset: a partial last group at stride 15 on
+  // units 1 and 2, one user, mixed Q over every user slot (beamspace in the FR2 build), priors
+  // all zero, priors all saturated, and a prior block across a 4 KB page.
+  task automatic test_soft_shapes();
+    int qm_pair[MaxUsers] = '{8, 6, 4, 2, 0, 0, 0, 0};
+    int qm_one[MaxUsers] = '{8, 0, 0, 0, 0, 0, 0, 0};
+    int qm_mixed[MaxUsers] = '{2, 4, 6, 8, 8, 6, 4, 2};
+    int qm_wide[MaxUsers] = '{6, 8, 4, 8, 2, 6, 8, 4};
+    real infos[3] = '{0.0, 1.0, 0.5};
+    lup_job_desc desc;
+    lup_plant plant;
+    lup_sb_job job;
+    bit soft_build;
+    int jobs = 0;
+
+    engine_init(0);
+    read_soft_build(soft_build);
+
+    // The first stride-15 group-segment after reset takes pair 0, so the partial last group
+    // of 8 lanes takes pair 1.
+    desc = make_soft_job(4, 3, 15, 24, qm_pair);
+    plant = soft_plant(desc, 4400, 0.5);
+    soft_slot(desc, plant);
+    soft_submit(desc, plant, job);
+    jobs++;
+
+    desc = make_soft_job(1, 2, 5, 36, qm_one);
+    plant = soft_plant(desc, 4401, 0.7);
+    soft_slot(desc, plant);
+    soft_submit(desc, plant, job);
+    jobs++;
+
+    desc = make_soft_job(int'(Users), 2, 5, 48, qm_mixed);
+    desc.mode = Fr1Build ? 0 : 1;
+    plant = soft_plant(desc, 4402, 0.5);
+    plant.los = 1'b1;
+    soft_slot(desc, plant);
+    soft_submit(desc, plant, job);
+    jobs++;
+
+    // zero priors with r = 1.0, saturated ones with r at its largest, and then priors at 0.5
+    // whose first block spans a 4 KB page
+    foreach (infos[i]) begin
+      desc = make_soft_job(4, 2, i == 1 ? 15 : 5, 60, qm_wide);
+      if (i == 2) desc.prior_base += 64'(int'(lup_pkg::PageBytes) - 3 * int'(PriorWordBytes));
+      plant = soft_plant(desc, 4403 + i, infos[i]);
+      soft_slot(desc, plant);
+      for (int u = 0; u < desc.users; u++)
+        if (i < 2)
+          expect_true(plant.precision[u] == (i == 0 ? 256 : 65535), $sformatf(
+                      "user %0d precision %0d with priors at %.1f", u, plant.precision[u],
+                      infos[i]));
+      if (i == 2)
+        expect_true((desc.prior_word_addr(0, 0, 0) % lup_pkg::PageBytes) + longint'(desc.users) *
+                        PriorWordBytes > lup_pkg::PageBytes, "the first prior block is within a page");
+      soft_submit(desc, plant, job);
+      jobs++;
+    end
+    run_jobs(jobs, job, jobs - 1);
+  endtask
+
+  // Priors beside the other features: interference vectors with U + K at the build's limit,
+  // U at the limit with stride 15, three channel sets on a moving channel, and two users on
+  // one beam with zero noise variance and priors on both.
+  task automatic test_soft_limits();
+    int qm[MaxUsers] = '{8, 6, 4, 2, 8, 6, 4, 2};
+    int qm_pair[MaxUsers] = '{4, 4, 0, 0, 0, 0, 0, 0};
+    lup_job_desc desc;
+    lup_plant plant;
+    lup_sb_job job;
+    bit soft_build;
+    int jobs = 0;
+
+    engine_init(0);
+    read_soft_build(soft_build);
+    check_irc_build();
+    check_cs_build();
+
+    desc = make_soft_job(int'(Users) - 2, 2, 5, 36, qm);
+    desc.interferers = 2;
+    plant = soft_plant(desc, 4500, 0.5);
+    soft_slot(desc, plant);
+    soft_submit(desc, plant, job);
+    jobs++;
+
+    desc = make_soft_job(int'(Users), 2, 15, 48, qm);
+    plant = soft_plant(desc, 4501, 0.3);
+    soft_slot(desc, plant);
+    soft_submit(desc, plant, job);
+    jobs++;
+
+    desc = make_soft_job(4, 6, 5, 36, qm);
+    desc.set_starts = (1 << 2) | (1 << 4);
+    plant = soft_plant(desc, 4502, 0.5);
+    plant.doppler_hz = CsDopplerShare * plant.spacing_hz;
+    soft_slot(desc, plant);
+    soft_submit(desc, plant, job);
+    jobs++;
+
+    desc = make_soft_job(2, 1, 5, 24, qm_pair);
+    plant = soft_plant(desc, 4503, 0.5);
+    plant.same_beam_users = 1;
+    plant.noiseless = 1'b1;
+    plant.perfect_estimate = 1'b1;
+    soft_slot(desc, plant);
+    expect_true(desc.noise_var == 0, "noise variance is not zero");
+    soft_submit(desc, null, job);
+    if (soft_build) begin
+      $display("%s: rank-deficient job, %0d pivots floored and %0d saturations in the model",
+               test_name, job.result.floors, job.result.saturations);
+      expect_true(job.result.floors > 0,
+                  "the model floors no pivot, so the case is not exercised");
+    end
+    jobs++;
+    run_jobs(jobs, job, jobs - 1);
+  endtask
+
+  // A read error on a prior block of the last group while the next job prefetches, a read
+  // error on a header, and a job without the option after them.
+  task automatic test_soft_errors();
+    int qm[MaxUsers] = '{6, 4, 8, 2, 4, 6, 2, 8};
+    int users = Users > 8 ? int'(Users) : 2;
+    lup_job_desc first;
+    lup_job_desc second;
+    lup_job_desc third;
+    lup_job_desc fourth;
+    lup_plant plant;
+    lup_sb_job job;
+    bit soft_build;
+    int key;
+
+    first = make_soft_job(users, 13, 5, 72, qm);
+    plant = soft_plant(first, 4600, 0.5);
+    soft_slot(first, plant);
+    mem_cfg.add_error_range(1'b0, first.prior_word_addr(0, 6, first.groups() - 1),
+                            longint'(users) * PriorWordBytes);
+    second = make_soft_job(users, 2, 15, 36, qm);
+    plant = soft_plant(second, 4601, 0.5);
+    soft_slot(second, plant);
+    key = job_key(second);
+
+    engine_init(0);
+    read_soft_build(soft_build);
+    soft_submit(first, null, job, JobReadError);
+    soft_submit(second, plant, job);
+
+    third = make_soft_job(users, 2, 5, 36, qm);
+    plant = soft_plant(third, 4602, 0.5);
+    soft_slot(third, plant);
+    mem_cfg.add_error_range(1'b0, third.prior_base, PriorHeaderSize, RespSlverr, 1);
+    soft_submit(third, null, job, JobReadError);
+
+    fourth = make_job(users, 2, 5, 36, 0, qm);
+    submit_drawn(fourth, 4603, job);
+    run_jobs(4, job, 3);
+    soft_untouched(third, soft_build, "job of the header read error");
+    if (!soft_build) begin
+      soft_untouched(first, 1'b0, "refused job");
+      soft_untouched(second, 1'b0, "refused job");
+      return;
+    end
+    $display("%s: next job's first H read in cycle %0d, first error beat in %0d", test_name,
+             first_h_read.exists(key) ? first_h_read[key] : 0, read_error_cycle);
+    expect_true(mem_cfg.read_errors_sent >= 2, $sformatf(
+                "%0d read errors were sent for two", mem_cfg.read_errors_sent));
+    expect_true(read_error_cycle != 0 && first_h_read.exists(key) &&
+                first_h_read[key] < read_error_cycle,
+                "the error came before the next job's H read");
+  endtask
+
+  // An abort and a watchdog kill, each while the prior blocks of a job are read, and a
+  // restart with priors after each.
+  task automatic test_soft_abort_wdog();
+    int qm[MaxUsers] = '{8, 8, 6, 4, 8, 8, 6, 4};
+    int users = Users > 8 ? 8 : 2;
+    lup_job_desc desc;
+    lup_plant plant;
+    lup_sb_job job;
+    logic [31:0] value;
+    bit soft_build;
+
+    desc = make_soft_job(users, 13, 5, 96, qm);
+    plant = soft_plant(desc, 4700, 0.5);
+    soft_slot(desc, plant);
+    watch_lo = desc.prior_base + PriorHeaderSize;
+    watch_hi = desc.prior_base + desc.prior_bytes();
+    watch_ar_cycle = 0;
+    engine_init(0);
+    read_soft_build(soft_build);
+    soft_submit(desc, null, job, JobAborted);
+    doorbell();
+    if (!soft_build) begin
+      $display("%s: BUILD.SOFT is 0, the jobs are refused and nothing is aborted", test_name);
+      drain(1);
+      desc = make_soft_job(users, 2, 5, 36, qm);
+      soft_submit(desc, null, job);
+      doorbell();
+      drain(1);
+      check_idle(job, 1);
+      return;
+    end
+
+    // abort half a read latency after the first prior burst
+    while (watch_ar_cycle == 0 && !irq) @(negedge clk);
+    expect_true(watch_ar_cycle != 0, "the job ended before it read a prior block");
+    while (cycle < watch_ar_cycle + longint'(mem_cfg.read_latency) / 2 && !irq) @(negedge clk);
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlAbort));
+    drain(1);
+    reg_check(RegHaltCause, 32'd1, 32'hff, "HALT_CAUSE after abort");
+    u_apb.read_ok(RegStatus, value);
+    expect_true(!value[CtrlEnable] && value[StatusHalted] && !value[StatusBusy], $sformatf(
+                "STATUS 0x%08x after abort", value));
+
+    // the watchdog expires on held reads of prior blocks
+    u_apb.write_ok(RegWdogLimit, WdogQuiet);
+    u_apb.write_ok(RegIrqEnable, 32'((1 << IrqDone) | (1 << IrqHalt) | (1 << IrqWdog)));
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    desc = make_soft_job(users, 4, 5, 96, qm);
+    plant = soft_plant(desc, 4701, 0.5);
+    soft_slot(desc, plant);
+    watch_lo = desc.prior_base + PriorHeaderSize;
+    watch_hi = desc.prior_base + desc.prior_bytes();
+    watch_ar_cycle = 0;
+    soft_submit(desc, null, job, JobTimeout);
+    doorbell();
+    while (watch_ar_cycle == 0 && !irq) @(negedge clk);
+    expect_true(watch_ar_cycle != 0, "the job ended before it read a prior block");
+    mem_cfg.stall_read_data = 1'b1;
+    while (!irq) @(negedge clk);
+    release_wdog_stall();
+
+    // priors again after the restart
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    desc = make_soft_job(users, 3, 15, 48, qm);
+    plant = soft_plant(desc, 4702, 0.5);
+    soft_slot(desc, plant);
+    soft_submit(desc, plant, job);
+    doorbell();
+    drain(1);
+    check_idle(job, 2, 4);
+  endtask
+
+  // Soft-input and plain jobs back to back in both orders under write backpressure, then a
+  // reset of block and memory while a job runs and the next job's header read is open.
+  task automatic test_soft_traffic();
+    int qm[4][MaxUsers] = '{
+        '{8, 2, 4, 6, 8, 2, 4, 6},
+        '{4, 6, 8, 2, 4, 6, 8, 2},
+        '{2, 8, 6, 4, 2, 8, 6, 4},
+        '{6, 4, 2, 8, 8, 6, 4, 2}
+    };
+    bit with_priors[5] = '{1'b1, 1'b0, 1'b1, 1'b1, 1'b0};
+    int users[5] = '{4, 3, 5, 2, 4};
+    int symbols[5] = '{3, 3, 2, 2, 2};
+    int stride[5] = '{5, 15, 5, 15, 5};
+    int nsc[5] = '{60, 48, 36, 72, 36};
+    lup_job_desc desc[5];
+    lup_job_desc first;
+    lup_job_desc second;
+    lup_plant plant;
+    lup_sb_job job;
+    logic [31:0] value;
+    longint unsigned reads;
+    longint unsigned writes;
+    bit soft_build;
+
+    if (Users > 8) users = '{12, 9, 16, 7, 14};
+    mem_cfg.write_latency = 150;
+    mem_cfg.drop_period = 4;
+    engine_init(0);
+    read_soft_build(soft_build);
+    for (int j = 0; j < 5; j++) begin
+      int mode = (j == 2 && !Fr1Build) ? 1 : 0;
+      if (with_priors[j]) begin
+        desc[j] = make_soft_job(users[j], symbols[j], stride[j], nsc[j], qm[j%4]);
+        desc[j].mode = mode;
+        plant = soft_plant(desc[j], 4800 + j, j == 3 ? 0.9 : 0.5);
+        soft_slot(desc[j], plant);
+        soft_submit(desc[j], plant, job);
+      end else begin
+        desc[j] = make_job(users[j], symbols[j], stride[j], nsc[j], mode, qm[j%4]);
+        submit_drawn(desc[j], 4800 + j, job);
+      end
+    end
+    doorbell();
+    fork
+      drain(5);
+      for (int j = 1; j < 5; j++) begin
+        int key = job_key(desc[j]);
+        while (!first_h_read.exists(key) && sb.pending.size() > 0) @(negedge clk);
+        if (!first_h_read.exists(key)) break;
+        for (int burst = 0; burst < 4; burst++) begin
+          mem_cfg.stall_writes = 1'b1;
+          repeat (300) @(negedge clk);
+          mem_cfg.stall_writes = 1'b0;
+          repeat (60) @(negedge clk);
+        end
+      end
+    join
+    for (int j = 1; j < 5; j++) begin
+      int key = job_key(desc[j]);
+      if (soft_build || !with_priors[j] && !with_priors[j-1])
+        expect_true(first_h_read.exists(key) && entries_at_h_read[key] < longint'(j), $sformatf(
+                    "job %0d was done before the H reads of job %0d began", j - 1, j));
+    end
+    check_idle(job, 4);
+
+    // The reset comes in the first cycle after the header's burst is accepted, with the
+    // first job's bursts open.
+    mem_cfg.write_latency = 50;
+    first = make_soft_job(3, 13, 5, 96, qm[0]);
+    plant = soft_plant(first, 4810, 0.5);
+    soft_slot(first, plant);
+    second = make_soft_job(3, 2, 5, 36, qm[1]);
+    plant = soft_plant(second, 4811, 0.5);
+    soft_slot(second, plant);
+    soft_submit(first, null, job, JobAborted);
+    soft_submit(second, null, job, JobAborted);
+    watch_lo = second.prior_base;
+    watch_hi = second.prior_base + PriorHeaderSize;
+    watch_ar_cycle = 0;
+    doorbell();
+    if (soft_build) begin
+      while (watch_ar_cycle == 0 && sb.pending.size() == 2 && !irq) @(negedge clk);
+      expect_true(watch_ar_cycle != 0, "the next job's header was not read");
+      expect_true(u_mem.open_bursts() > 1, $sformatf(
+                  "%0d bursts open at the header read", u_mem.open_bursts()));
+    end else begin
+      $display("%s: BUILD.SOFT is 0, so no header is read and the reset comes in traffic alone",
+               test_name);
+      drain(2);
+      desc[0] = make_job(3, 13, 5, 96, 0, qm[0]);
+      plant = draw(desc[0], 4812);
+      plant.build(desc[0], mem_cfg.mem);
+      submit(desc[0], null, job, JobAborted);
+      reads = mem_cfg.read_bursts;
+      writes = mem_cfg.write_bursts;
+      doorbell();
+      while (mem_cfg.read_bursts < reads + 8 || mem_cfg.write_bursts < writes + 1) @(negedge clk);
+    end
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // the first access waits out the block's reset synchronizer
+    u_apb.allow_wait_states = 1'b1;
+    u_apb.read_ok(RegId, value);
+    u_apb.allow_wait_states = 1'b0;
+    expect_true(value == IdValue, $sformatf("ID reads 0x%08x after reset", value));
+    forget_jobs();
+    reg_check(RegSqHead, 32'h0, '1, "SQ_HEAD after reset");
+    reg_check(RegCqTail, 32'h0, '1, "CQ_TAIL after reset");
+    reg_check(RegLastStatus, 32'h0, '1, "LAST_STATUS after reset");
+
+    engine_init(0);
+    first = make_soft_job(3, 2, 5, 48, qm[2]);
+    plant = soft_plant(first, 4813, 0.5);
+    soft_slot(first, plant);
+    soft_submit(first, plant, job);
+    run_jobs(1, job, 0);
   endtask
