@@ -2,6 +2,9 @@
 
   localparam int unsigned BuildSoft = 5;
 
+  // low enough that most LLRs of the directed jobs stay below saturation
+  localparam real SoftSnr = 12.0;
+
   // BUILD.SOFT, which the model's checks follow
   task automatic read_soft_build(output bit soft_build);
     logic [31:0] value;
@@ -32,6 +35,8 @@
       plant.delay_spread_s = 100.0e-9;
     end
     plant.prior_info = info;
+    plant.snr_db = SoftSnr;
+    plant.est_snr_db = SoftSnr;
     return plant;
   endfunction
 
@@ -240,6 +245,8 @@
     desc = make_soft_job(int'(Users), 13, 5, nsc, qm);
     desc.mode = mode;
     plant = soft_plant(desc, 4300, 0.5);
+    plant.snr_db = 30.0;
+    plant.est_snr_db = 30.0;
     soft_slot(desc, plant);
     mem_cfg.read_latency = 200;
     mem_cfg.drop_period = 8;
