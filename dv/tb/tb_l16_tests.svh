@@ -312,11 +312,12 @@
 
     check_reset_values("after power-up");
     u_apb.read_ok(RegBuild, value);
-    expect_true(value == 32'h1040_1019, $sformatf(
-                "BUILD reads 0x%08x, expected USERS 16, ANTENNAS 64, LANES 16, CSETS, IRC and VARIANT FR1",
-                value));
+    expect_true(value == build_value() && value[31:6] == 26'(32'h1040_1019 >> 6) &&
+                    value[4:0] == 5'h19, $sformatf(
+                "BUILD reads 0x%08x, expected USERS 16, ANTENNAS 64, LANES 16, CSETS, IRC and VARIANT FR1, and SOFT %0d",
+                value, BuildCfg.has_soft_input));
     u_apb.write_ok(RegBuild, 32'h0);
-    reg_check(RegBuild, 32'h1040_1019, '1, "BUILD after a write");
+    reg_check(RegBuild, build_value(), '1, "BUILD after a write");
 
     u_apb.write_ok(RegSqBaseLo, 32'hffff_ffff);
     reg_check(RegSqBaseLo, 32'hffff_ff00, '1, "SQ_BASE_LO low bits");

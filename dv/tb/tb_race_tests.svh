@@ -73,7 +73,7 @@
     logic [31:0] expected = build_value();
     reg_check(RegId, IdValue, '1, {"ID ", when});
     u_apb.read_ok(RegBuild, build);
-    expect_true(build[2:0] == expected[2:0] && build[31:8] == expected[31:8], $sformatf(
+    expect_true(build == expected, $sformatf(
                 "BUILD 0x%08x %s", build, when));
     foreach (ZeroAtReset[i])
       reg_check(ZeroAtReset[i], 32'h0, '1, $sformatf("register 0x%03x %s", ZeroAtReset[i], when));

@@ -393,10 +393,12 @@
     int sq_start;
     int cq_start;
     logic [31:0] value;
+    logic [31:0] build = build_value();
     reg_check(RegId, IdValue, '1, "ID");
     u_apb.read_ok(RegBuild, value);
     expect_true(value[0] == Fr1Build && value[1] == !Fr1Build && value[2] == !Fr1Build &&
-                value[31:8] == {8'(Users), 16'h40_10}, $sformatf("BUILD 0x%08x", value));
+                value[5] == build[5] && value[31:8] == {8'(Users), 16'h40_10}, $sformatf(
+                "BUILD 0x%08x", value));
     u_apb.write_ok(RegSqBaseLo, SqBase[31:0]);
     u_apb.write_ok(RegSqBaseHi, {16'h0, SqBase[47:32]});
     u_apb.write_ok(RegCqBaseLo, CqBase[31:0]);

@@ -3,7 +3,7 @@
   localparam int unsigned BuildSoft = 5;
 
   // low enough that most LLRs of the directed jobs stay below saturation
-  localparam real SoftSnr = 12.0;
+  localparam real SoftSnr = 3.0;
 
   // BUILD.SOFT, which the model's checks follow
   task automatic read_soft_build(output bit soft_build);
