@@ -1279,6 +1279,120 @@ the floating-point detector for every user. The float detector does not
 apply to ``cs_rank_deficient``, whose set 0 has no LMMSE solution without
 noise.
 
+Soft input
+~~~~~~~~~~
+
+The tests below give jobs priors (interface specification, Soft input) in
+every build, with the build's prefix (``top_``, ``fr1_``, ``l16_``). Umax is
+the build's user count. The plant draws the priors as in Priors above, at
+``I_A`` = 0.5 unless stated, and writes the header and the blocks in the prior
+layout. Every job that completes OK has its LLRs, statistics and completion
+entry compared with the reference model, which reads the job's priors from
+memory. The directed jobs run at 3 dB, where most LLRs stay below
+saturation, and the carriers at 30 dB with the hard decisions checked. The
+expected code of every job with the option is also compared with the model's
+own checks of its descriptor and header in memory.
+
+Each test reads ``BUILD.SOFT``, and the bench's expected ``BUILD`` takes bit 5
+from ``has_soft_input`` of the build's configuration. With ``BUILD.SOFT`` = 0
+every job with the option must complete with 0x0C and read nothing past its
+descriptor. The carriers' timing and the abort, watchdog kill and reset
+during prior reads then cannot run, and each test says so in its log.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 42 16
+
+   * - Test
+     - Requirement or finding
+     - Stimulus and checks
+     - Status
+   * - ``soft_desc_checks``
+     - checks 0x0C, 0x0E and 0x0F, the header read, a read error on a
+       header
+     - ``prior_base`` without the option (0x0E); options bit 1 with and
+       without bit 0 (0x0C); a misaligned ``prior_base`` and a prior region
+       past 2^48 (0x0E); a bad stride before a bad ``prior_base`` and header
+       (0x04, no header read); a header with a precision below 256, with a
+       precision in an inactive slot, and with a reserved byte set (0x0F,
+       the header read and nothing else); an error response on the header
+       (status 0x02, nothing else read or written); then a plain job
+     - passing with ``BUILD.SOFT`` = 0 only
+   * - ``soft_small``
+     - one small job with priors
+     - 4 users at QPSK to 256-QAM, 2 symbols, 36 subcarriers, ``I_A`` = 0.6,
+       then a plain job
+     - passing with ``BUILD.SOFT`` = 0 only
+   * - ``soft_carrier``
+     - carriers with priors: FR2 within 52,000 cycles in both modes, FR1
+       and 16-layer within 212,000; review finding SI.1
+     - 13 symbols at stride 5, one set, 8 users at 256-QAM (16 in the
+       16-layer build), 200-cycle reads, one ready cycle in eight dropped.
+       FR2: 792 subcarriers, antenna mode (``top_soft_carrier``) and
+       beamspace mode (``top_soft_carrier_beamspace``, in the full list
+       only). FR1 and 16-layer: 3,276 subcarriers. Prints the cycles from
+       the doorbell write to the completion interrupt and fails above the
+       limit, and prints the read port's bursts per group period (H, Y and
+       prior blocks), which have no target
+     - passing with ``BUILD.SOFT`` = 0 only
+   * - ``soft_shapes``
+     - a partial last group at stride 15 on units 1 and 2; U = 1; mixed Q;
+       all priors zero; all priors saturated; a prior block across 4 KB
+     - back to back from reset: 4 users and 24 subcarriers at stride 15,
+       whose partial group is the second stride-15 group-segment and takes
+       pair 1; one user at 256-QAM with ``I_A`` = 0.7; Umax users at QPSK
+       to 256-QAM in beamspace mode (antenna mode in the FR1 and 16-layer
+       builds); ``I_A`` = 0, every r at 256; ``I_A`` = 1, every r at 65,535;
+       ``prior_base`` 3,712 bytes into a page, so that the first block of 4
+       users spans the page boundary
+     - passing with ``BUILD.SOFT`` = 0 only
+   * - ``soft_limits``
+     - priors beside interference vectors, U at its limit, channel sets and
+       a rank-deficient matrix; review finding SI.4
+     - U + K = Umax with K = 2; U = Umax at stride 15 with ``I_A`` = 0.3;
+       three sets in 6 symbols with f_max at 5% of the spacing; two users on
+       one beam with zero noise variance and exact estimates and priors on
+       both, where the model must floor pivots
+     - passing with ``BUILD.SOFT`` = 0 only
+   * - ``soft_errors``
+     - a read error on a prior block while the next job prefetches; a read
+       error on a header
+     - 72 subcarriers and 13 symbols, 2 users (16 in the 16-layer build),
+       with an error response on the block of symbol 6 of the last group,
+       then a job with priors at stride 15. The next job's first H read must
+       come before the error beat, the first job must complete with status
+       0x02 and the next one OK. Then a job whose header read gets an error
+       (status 0x02, nothing read past the header), then a plain job
+     - passing with ``BUILD.SOFT`` = 0 only
+   * - ``soft_abort_wdog``
+     - an abort and a watchdog kill while prior blocks are read
+     - 96 subcarriers and 13 symbols, 2 users (8 in the 16-layer build),
+       aborted half a read latency after its first prior burst (status
+       0x04, ``HALT_CAUSE`` 1). Then a watchdog limit of 3,000 and a job of
+       4 symbols whose read data are held from its first prior burst on
+       (status 0x05, ``HALT_CAUSE`` 4). Then a job with priors after the
+       restart
+     - passing with ``BUILD.SOFT`` = 0 only
+   * - ``soft_traffic``
+     - jobs with and without priors back to back in both orders under
+       write backpressure (review finding SI.2); a reset during a header
+       read
+     - five jobs, with, without, with, with and without priors, whose
+       users, strides and, in the FR2 build, mode change, with 150-cycle
+       write responses, one ready cycle in four dropped and the writes held
+       four times for 300 cycles from the first H read of each next job.
+       Each next job's H reads must start before the job before it
+       completes. Then a job of 13 symbols with a second job behind it, and
+       block and memory are reset in the cycle after the second job's
+       header burst is accepted, with the first job's bursts open. After
+       the reset, a job with priors
+     - passing with ``BUILD.SOFT`` = 0 only
+   * - ``random`` with ``+soft``
+     - random jobs with priors
+     - see Random test; seed 1 (``top_soft_random``, ``fr1_soft_random``,
+       ``l16_soft_random``)
+     - passing with ``BUILD.SOFT`` = 0 only
+
 Random test
 ~~~~~~~~~~~
 
@@ -1330,6 +1444,11 @@ faults are drawn, which is otherwise the case in two seeds out of three.
      - with ``+irc`` only: 0 to Umax - U, drawn after every other field of
        the job; for half the jobs that fail the users check, U + K =
        Umax + 1 instead of U = 0
+   * - soft input
+     - with ``+soft`` only, drawn after every other field: the option in
+       40% of the jobs, ``I_A`` of 0, 0.3, 0.5, 0.8 or 1, ``prior_base`` in
+       128-byte steps above the job's region, and check 0x0E or 0x0F failed
+       by 8% of them
    * - cookie
      - 64 random bits
 
@@ -1342,6 +1461,12 @@ C columns. The option draws nothing for the seeds that run without it, whose
 jobs are those of the table below, and a seed run with it fails unless a job
 with vectors ran. Seeds 11 and 12 of the FR2 and FR1 builds and seeds 9 and
 10 of the 16-layer build run with it.
+
+With ``+soft``, a read fault of a job with priors falls on its header in one
+case out of ten and on a prior block in three, and the expected code of every
+such job is compared with the model's own checks. A seed run with it fails
+unless a job with priors ran, or with ``BUILD.SOFT`` = 0 unless a job was
+refused for the option. Seed 1 of every build runs with it.
 
 The memory's read and write latencies are drawn below a maximum of 1 to 300
 cycles per seed and drawn again from time to time. Every channel drops its
@@ -1816,6 +1941,24 @@ Requirements
      - every other test, whose plant draws are unchanged for a static
        channel, and the random seeds without ``+cs``
      - passing
+   * - FR2 carrier with priors within 52,000 cycles in both modes, FR1 and
+       16-layer within 212,000
+     - ``top_soft_carrier``, ``top_soft_carrier_beamspace``,
+       ``fr1_soft_carrier``, ``l16_soft_carrier``
+     - passing with ``BUILD.SOFT`` = 0 only
+   * - LLRs, statistics and completion entries of jobs with priors equal the
+       model's, with every other feature, in every build
+     - ``soft_small``, ``soft_shapes``, ``soft_limits``, ``soft_errors``,
+       ``soft_traffic``, the random seeds with ``+soft``
+     - passing with ``BUILD.SOFT`` = 0 only
+   * - checks 0x0C, 0x0E and 0x0F, the header read, and ``BUILD`` bit 5
+       equal to ``has_soft_input``
+     - ``soft_desc_checks`` in every build, ``regs``, ``l16_regs``
+     - passing with ``BUILD.SOFT`` = 0 only
+   * - a job without soft input gives the results it gave before
+     - every other test, and the random seeds without ``+soft``, which
+       draw the jobs they drew before the option was added
+     - passing
 
 Corner cases
 ------------
@@ -1871,6 +2014,25 @@ Corner cases
        prefetches
      - ``irc_read_error`` in every build
      - passing
+   * - priors all zero (r = 256), all saturated (r = 65,535), one user,
+       Umax users of mixed Q, a partial last group on units 1 and 2, a prior
+       block across 4 KB
+     - ``soft_shapes`` in every build
+     - passing with ``BUILD.SOFT`` = 0 only
+   * - priors on two users on one beam with zero noise variance
+     - ``soft_limits`` in every build
+     - passing with ``BUILD.SOFT`` = 0 only
+   * - a read error on a header, and on a prior block while the next job
+       prefetches
+     - ``soft_errors`` in every build; ``soft_desc_checks``
+     - passing with ``BUILD.SOFT`` = 0 only
+   * - an abort, a watchdog kill and a reset while priors are read
+     - ``soft_abort_wdog``, ``soft_traffic`` in every build
+     - passing with ``BUILD.SOFT`` = 0 only
+   * - jobs with and without priors back to back in both orders under
+       write backpressure
+     - ``soft_traffic`` in every build
+     - passing with ``BUILD.SOFT`` = 0 only
    * - EXOKAY on R beats of descriptor fetches and of H and Y reads, which
        is no error
      - ``top_read_exokay``, ``l16_read_exokay`` (``e2e_small`` with
@@ -2286,8 +2448,8 @@ closure and before every release. The tests left out are the random seeds
 beyond the first of each build with and without interference vectors, and
 the carriers that repeat a build and mode that another carrier of the same
 target measures: ``l16_carrier_stride15`` beside ``l16_carrier``, and the
-beamspace carriers of interference vectors and channel sets beside their
-antenna-mode carriers, whose beamspace mode ``top_fr2_carrier_beamspace``
+beamspace carriers of interference vectors, channel sets and priors beside
+their antenna-mode carriers, whose beamspace mode ``top_fr2_carrier_beamspace``
 measures. The FR2 stride-5 carrier with two channel sets, which has no
 target, runs in ``make test-full`` alone. Every unit bench, every directed
 top-level test and one carrier for each throughput target stay in CI.
