@@ -3,6 +3,7 @@
 rtl/lup_pkg.sv
 rtl/units/lup_bpu_tables_pkg.sv
 rtl/units/lup_bpu_pkg.sv
+rtl/units/lup_ipu_pkg.sv
 rtl/common/lup_rst_sync.sv
 rtl/common/lup_skid.sv
 rtl/common/lup_fifo.sv
@@ -37,6 +38,7 @@ rtl/units/lup_bpu_pe_offdiag.sv
 rtl/units/lup_bpu_rsqrt.sv
 rtl/units/lup_bpu.sv
 rtl/units/lup_bias_engine.sv
+rtl/units/lup_ipu_lane.sv
 rtl/units/lup_ipu.sv
 rtl/units/lup_eq.sv
 rtl/units/lup_llr_lane.sv

@@ -1,3 +1,5 @@
 rtl/lup_pkg.sv
 rtl/common/lup_ram_sp.sv
+rtl/units/lup_ipu_pkg.sv
+rtl/units/lup_ipu_lane.sv
 rtl/units/lup_ipu.sv

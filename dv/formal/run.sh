@@ -18,6 +18,8 @@ sources=(
   rtl/common/lup_ram_sp.sv
   rtl/common/macros/fakeram7_64x256.sv
   rtl/common/macros/fakeram7_256x256.sv
+  rtl/units/lup_ipu_pkg.sv
+  rtl/units/lup_ipu_lane.sv
   rtl/units/lup_ipu.sv
   rtl/units/lup_job_engine.sv
   rtl/units/lup_job_engine_check.sv

@@ -1,5 +1,6 @@
 module lup_ipu
   import lup_pkg::*;
+  import lup_ipu_pkg::*;
 #(
   parameter cfg_t Cfg = CfgFr2
 ) (
@@ -15,47 +16,9 @@ module lup_ipu
   output logic        [Slots-1:0] busy_o
 );
 
-  localparam int unsigned Halves = 2;
   localparam int unsigned RowWidth = $bits(user_vec_t);
-  localparam int unsigned WeightWidth = 11;
-  localparam int unsigned WeightShift = 10;
-  localparam int unsigned DiffWidth = SampleWidth + 1;
-  localparam int unsigned ProdWidth = DiffWidth + WeightWidth;
-  localparam int unsigned SplitBits = (DiffWidth + 1) / 2;
-  localparam int unsigned LowWidth = SplitBits + WeightWidth;
-  localparam int unsigned HighWidth = DiffWidth - SplitBits + WeightWidth;
-  localparam int unsigned TermDiffWidth = SinrWidth + 1;
-  localparam int unsigned TermProdWidth = TermDiffWidth + WeightWidth;
-  localparam int unsigned TermSplitBits = (TermDiffWidth + 1) / 2;
-  localparam int unsigned TermLowWidth = TermSplitBits + WeightWidth;
-  localparam int unsigned TermHighWidth = TermDiffWidth - TermSplitBits + WeightWidth;
-  localparam int unsigned ShortStride = 5;
-  localparam int unsigned LongStride = 15;
   localparam logic [AntIdxWidth-1:0] LastRow = AntIdxWidth'(Antennas - 1);
   localparam int unsigned Couplings = Users * (Users - 1);
-
-  typedef logic [WeightWidth-1:0] weight_t;
-  typedef logic [BpuIdxWidth-1:0] unit_idx_t;
-
-  // interpolation weights round(1024 n / S)
-  localparam weight_t WeightShort[ShortStride] = '{11'd0, 11'd205, 11'd410, 11'd614, 11'd819};
-  localparam weight_t WeightLong[LongStride] = '{
-      11'd0,
-      11'd68,
-      11'd137,
-      11'd205,
-      11'd273,
-      11'd341,
-      11'd410,
-      11'd478,
-      11'd546,
-      11'd614,
-      11'd683,
-      11'd751,
-      11'd819,
-      11'd887,
-      11'd956
-  };
 
   typedef enum logic [1:0] {
     HalfFree    = 2'd0,
@@ -106,95 +69,6 @@ module lup_ipu
     end
     terms.n = store.n;
     return terms;
-  endfunction
-
-  // Each lane blends a fixed pair of units with one of two fixed weights, so the weighting is a
-  // product by a constant and the unit selection a choice between two constant indexes.
-  typedef enum logic [1:0] {
-    BlendNone  = 2'd0,
-    BlendShort = 2'd1,
-    BlendLong  = 2'd2
-  } blend_e;
-
-  typedef blend_e [Lanes-1:0] frame_blend_t;
-
-  function automatic unit_idx_t short_lower(int unsigned lane);
-    return (lane == Lanes - 1) ? unit_idx_t'(Bpus - 1) : unit_idx_t'(lane / ShortStride);
-  endfunction
-
-  function automatic unit_idx_t short_upper(int unsigned lane);
-    return (lane == Lanes - 1) ? unit_idx_t'(Bpus - 1) : unit_idx_t'(lane / ShortStride + 1);
-  endfunction
-
-  // stride-15 unit pairs {0, 3} and {1, 2}
-  function automatic unit_idx_t pair_first(logic pair);
-    return pair ? unit_idx_t'(1) : unit_idx_t'(0);
-  endfunction
-
-  function automatic unit_idx_t pair_second(logic pair);
-    return pair ? unit_idx_t'(Bpus - 2) : unit_idx_t'(Bpus - 1);
-  endfunction
-
-  function automatic unit_idx_t long_lower(int unsigned lane, logic pair);
-    return (lane == Lanes - 1) ? pair_second(pair) : pair_first(pair);
-  endfunction
-
-  function automatic frame_blend_t lane_blend(logic stride15, lane_mask_t lane_mask);
-    frame_blend_t modes;
-    for (int l = 0; l < Lanes; l++) begin
-      modes[l] = BlendNone;
-      if (l != 0 && l != Lanes - 1) begin
-        if (stride15) begin
-          if (lane_mask[Lanes-1]) begin
-            modes[l] = BlendLong;
-          end
-        end else if (l % ShortStride != 0 && lane_mask[ShortStride*(l/ShortStride+1)]) begin
-          modes[l] = BlendShort;
-        end
-      end
-    end
-    return modes;
-  endfunction
-
-  function automatic logic [Bpus-1:0] units_needed(logic stride15, logic pair,
-                                                   lane_mask_t lane_mask);
-    logic [Bpus-1:0] wanted;
-    for (int k = 0; k < Bpus; k++) begin
-      if (stride15) begin
-        wanted[k] = (unit_idx_t'(k) == pair_first(pair) && lane_mask[0]) ||
-            (unit_idx_t'(k) == pair_second(pair) && lane_mask[Lanes-1]);
-      end else begin
-        wanted[k] = lane_mask[ShortStride*k];
-      end
-    end
-    return wanted;
-  endfunction
-
-  // units and weight that the lane's blend applies, the left unit alone where the weight is zero
-  function automatic lane_interp_t [Lanes-1:0] lane_interp(logic stride15, logic pair,
-                                                           lane_mask_t lane_mask);
-    lane_interp_t [Lanes-1:0] interp;
-    frame_blend_t modes;
-    modes = lane_blend(stride15, lane_mask);
-    for (int l = 0; l < Lanes; l++) begin
-      interp[l] = '0;
-      if (lane_mask[l]) begin
-        interp[l].left  = stride15 ? long_lower(l, pair) : short_lower(l);
-        interp[l].right = interp[l].left;
-        case (modes[l])
-          BlendShort: begin
-            interp[l].right  = short_upper(l);
-            interp[l].weight = WeightShort[l%ShortStride];
-          end
-          BlendLong: begin
-            interp[l].right  = pair_second(pair);
-            interp[l].weight = WeightLong[l%LongStride];
-          end
-          default: ;
-        endcase
-      end
-    end
-    return interp;
   endfunction
 
   // half state
@@ -416,105 +290,63 @@ module lup_ipu
     end
   end
 
-  // stage 2: basepoint difference of every lane
-  typedef struct packed {
-    logic signed [DiffWidth-1:0] re;
-    logic signed [DiffWidth-1:0] im;
-  } diff_t;
-
-  // The weight multiplies the upper and the lower half of the difference apart, and the next
-  // stage adds both parts to the base. The carry chains of this stage then span half the product.
-  typedef struct packed {
-    logic signed [HighWidth-1:0] high;
-    logic [LowWidth-1:0] low;
-  } parts_t;
-
-  typedef struct packed {
-    parts_t re;
-    parts_t im;
-  } prod_t;
-
+  // stages 2 and 3: the sample's beat beside the lane datapath
   lane_beat_t s2_q;
-  user_vec_t [Lanes-1:0] s2_base_q;
-  diff_t [Lanes-1:0][Users-1:0] s2_diff_q;
-  frame_blend_t s2_blend_q;
+  lane_beat_t s3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_q <= '0;
-    end else begin
-      s2_q <= s1_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s1_q.valid) begin
-      for (int l = 0; l < Lanes; l++) begin
-        user_vec_t lower;
-        user_vec_t upper;
-        lower = s1_stride15_q ? unit_row[long_lower(l, s1_pair_q)] : unit_row[short_lower(l)];
-        upper = s1_stride15_q ? unit_row[pair_second(s1_pair_q)] : unit_row[short_upper(l)];
-        s2_blend_q[l] <= s1_blend_q[l];
-        s2_base_q[l]  <= lower;
-        for (int u = 0; u < Users; u++) begin
-          s2_diff_q[l][u].re <= DiffWidth'(upper[u].re) - DiffWidth'(lower[u].re);
-          s2_diff_q[l][u].im <= DiffWidth'(upper[u].im) - DiffWidth'(lower[u].im);
-        end
-      end
-    end
-  end
-
-  // stage 3: weighted difference
-  function automatic parts_t split(logic signed [DiffWidth-1:0] diff, weight_t weight);
-    parts_t parts;
-    parts.high = $signed(diff[DiffWidth-1:SplitBits]) * $signed({1'b0, weight});
-    parts.low  = diff[SplitBits-1:0] * weight;
-    return parts;
-  endfunction
-
-  function automatic parts_t weigh(logic signed [DiffWidth-1:0] diff, blend_e mode,
-                                   int unsigned lane);
-    case (mode)
-      BlendShort: return split(diff, WeightShort[lane%ShortStride]);
-      BlendLong: return split(diff, WeightLong[lane%LongStride]);
-      default: return '0;
-    endcase
-  endfunction
-
-  lane_beat_t s3_q;
-  user_vec_t [Lanes-1:0] s3_base_q;
-  prod_t [Lanes-1:0][Users-1:0] s3_prod_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
       s3_q <= '0;
     end else begin
+      s2_q <= s1_q;
       s3_q <= s2_q;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (s2_q.valid) begin
-      s3_base_q <= s2_base_q;
-      for (int l = 0; l < Lanes; l++) begin
-        for (int u = 0; u < Users; u++) begin
-          s3_prod_q[l][u].re <= weigh(s2_diff_q[l][u].re, s2_blend_q[l], l);
-          s3_prod_q[l][u].im <= weigh(s2_diff_q[l][u].im, s2_blend_q[l], l);
-        end
-      end
+  // terms: one user per cycle during the first samples of the frame
+  logic term_valid_s2_q;
+  logic [UserIdxWidth-1:0] term_user_s2_q;
+  logic term_valid_s3_q;
+  logic [UserIdxWidth-1:0] term_user_s3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_valid_s2_q <= 1'b0;
+      term_user_s2_q  <= '0;
+      term_valid_s3_q <= 1'b0;
+      term_user_s3_q  <= '0;
+    end else begin
+      term_valid_s2_q <= s1_q.valid && s1_q.tag.kind == FrameY && s1_row_q < AntIdxWidth'(Users);
+      term_user_s2_q  <= UserIdxWidth'(s1_row_q);
+      term_valid_s3_q <= term_valid_s2_q;
+      term_user_s3_q  <= term_user_s2_q;
     end
   end
 
-  // stage 4: rounded interpolated row, invalid lanes masked
-  function automatic logic signed [SampleWidth-1:0] blend(logic signed [SampleWidth-1:0] base,
-                                                          parts_t prod);
-    logic signed [ProdWidth+1:0] sum;
-    sum = (ProdWidth + 2)'(base) * (2 ** WeightShift) +
-          (ProdWidth + 2)'(prod.high) * (2 ** SplitBits) + (ProdWidth + 2)'(prod.low) +
-          (ProdWidth + 2)'(2 ** (WeightShift - 1));
-    return SampleWidth'(sum >>> WeightShift);
-  endfunction
+  user_vec_t [Lanes-1:0] lane_w;
+  lane_terms_t lane_terms;
 
+  lup_ipu_lane u_lane (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .s1_valid_i     (s1_q.valid),
+    .s1_stride15_i  (s1_stride15_q),
+    .s1_pair_i      (s1_pair_q),
+    .s1_blend_i     (s1_blend_q),
+    .s1_rows_i      (unit_row),
+    .s1_terms_i     (unit_term_s1_q),
+    .s2_valid_i     (s2_q.valid),
+    .s3_valid_i     (s3_q.valid),
+    .s3_eof_i       (s3_q.eof),
+    .s3_lane_mask_i (s3_q.tag.lane_mask),
+    .s3_term_valid_i(term_valid_s3_q),
+    .s3_term_user_i (term_user_s3_q),
+    .w_o            (lane_w),
+    .terms_o        (lane_terms)
+  );
+
+  // stage 4: control and samples of the output beat
   typedef struct packed {
     logic       valid;
     logic       sof;
@@ -526,8 +358,6 @@ module lup_ipu
 
   ctl_t out_ctl_q;
   lane_vec_t out_y_q;
-  user_vec_t [Lanes-1:0] out_w_q;
-  lane_terms_t out_terms_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -550,122 +380,6 @@ module lup_ipu
   always_ff @(posedge clk_i) begin
     if (s3_q.valid) begin
       out_y_q <= s3_q.data;
-      for (int l = 0; l < Lanes; l++) begin
-        for (int u = 0; u < Users; u++) begin
-          if (s3_q.tag.lane_mask[l]) begin
-            out_w_q[l][u].re <= blend(s3_base_q[l][u].re, s3_prod_q[l][u].re);
-            out_w_q[l][u].im <= blend(s3_base_q[l][u].im, s3_prod_q[l][u].im);
-          end else begin
-            out_w_q[l][u] <= '0;
-          end
-        end
-      end
-    end
-  end
-
-  // terms: one user per cycle during the first samples of the frame
-  typedef struct packed {
-    logic signed [TermDiffWidth-1:0] inv_bias;
-    logic signed [TermDiffWidth-1:0] sinr;
-  } term_diff_t;
-
-  typedef struct packed {
-    logic signed [TermHighWidth-1:0] high;
-    logic [TermLowWidth-1:0] low;
-  } term_parts_t;
-
-  typedef struct packed {
-    term_parts_t inv_bias;
-    term_parts_t sinr;
-  } term_prod_t;
-
-  logic term_valid_s2_q;
-  logic [UserIdxWidth-1:0] term_user_s2_q;
-  term_t [Lanes-1:0] term_base_s2_q;
-  term_diff_t [Lanes-1:0] term_diff_s2_q;
-  logic term_valid_s3_q;
-  logic [UserIdxWidth-1:0] term_user_s3_q;
-  term_t [Lanes-1:0] term_base_s3_q;
-  term_prod_t [Lanes-1:0] term_prod_s3_q;
-  lane_terms_t terms_work_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      term_valid_s2_q <= 1'b0;
-      term_user_s2_q  <= '0;
-      term_valid_s3_q <= 1'b0;
-      term_user_s3_q  <= '0;
-    end else begin
-      term_valid_s2_q <= s1_q.valid && s1_q.tag.kind == FrameY && s1_row_q < AntIdxWidth'(Users);
-      term_user_s2_q  <= UserIdxWidth'(s1_row_q);
-      term_valid_s3_q <= term_valid_s2_q;
-      term_user_s3_q  <= term_user_s2_q;
-    end
-  end
-
-  function automatic term_parts_t split_term(logic signed [TermDiffWidth-1:0] diff,
-                                             weight_t weight);
-    term_parts_t parts;
-    parts.high = $signed(diff[TermDiffWidth-1:TermSplitBits]) * $signed({1'b0, weight});
-    parts.low  = diff[TermSplitBits-1:0] * weight;
-    return parts;
-  endfunction
-
-  function automatic term_parts_t weigh_term(logic signed [TermDiffWidth-1:0] diff, blend_e mode,
-                                             int unsigned lane);
-    case (mode)
-      BlendShort: return split_term(diff, WeightShort[lane%ShortStride]);
-      BlendLong: return split_term(diff, WeightLong[lane%LongStride]);
-      default: return '0;
-    endcase
-  endfunction
-
-  always_ff @(posedge clk_i) begin
-    for (int l = 0; l < Lanes; l++) begin
-      term_t lower;
-      term_t upper;
-      lower = s1_stride15_q ? unit_term_s1_q[long_lower(l, s1_pair_q)] :
-          unit_term_s1_q[short_lower(l)];
-      upper = s1_stride15_q ? unit_term_s1_q[pair_second(s1_pair_q)] :
-          unit_term_s1_q[short_upper(l)];
-      term_base_s2_q[l] <= lower;
-      term_diff_s2_q[l].inv_bias <= TermDiffWidth'(upper.inv_bias) - TermDiffWidth'(lower.inv_bias);
-      term_diff_s2_q[l].sinr <= TermDiffWidth'(upper.sinr) - TermDiffWidth'(lower.sinr);
-      term_base_s3_q[l] <= term_base_s2_q[l];
-      term_prod_s3_q[l].inv_bias <= weigh_term(term_diff_s2_q[l].inv_bias, s2_blend_q[l], l);
-      term_prod_s3_q[l].sinr <= weigh_term(term_diff_s2_q[l].sinr, s2_blend_q[l], l);
-    end
-  end
-
-  function automatic logic [SinrWidth-1:0] blend_term(logic [SinrWidth-1:0] base,
-                                                      term_parts_t prod);
-    logic signed [TermProdWidth+1:0] sum;
-    sum = (TermProdWidth + 2)'({1'b0, base}) * (2 ** WeightShift) +
-          (TermProdWidth + 2)'(prod.high) * (2 ** TermSplitBits) + (TermProdWidth + 2)'(prod.low) +
-          (TermProdWidth + 2)'(2 ** (WeightShift - 1));
-    return SinrWidth'(sum >>> WeightShift);
-  endfunction
-
-  always_ff @(posedge clk_i) begin
-    if (term_valid_s3_q) begin
-      for (int l = 0; l < Lanes; l++) begin
-        if (s3_q.tag.lane_mask[l]) begin
-          terms_work_q[l][term_user_s3_q].inv_bias <= TermWidth'(blend_term(
-              SinrWidth'(term_base_s3_q[l].inv_bias), term_prod_s3_q[l].inv_bias
-          ));
-          terms_work_q[l][term_user_s3_q].sinr <= blend_term(
-              term_base_s3_q[l].sinr, term_prod_s3_q[l].sinr
-          );
-        end else begin
-          terms_work_q[l][term_user_s3_q] <= '0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s3_q.valid && s3_q.eof) begin
-      out_terms_q <= terms_work_q;
     end
   end
 
@@ -738,8 +452,8 @@ module lup_ipu
   assign out_o.eof      = out_ctl_q.valid && out_ctl_q.eof;
   assign out_o.tag      = out_ctl_q.tag;
   assign out_o.y        = out_y_q;
-  assign out_o.w        = out_w_q;
-  assign out_o.terms    = out_terms_q;
+  assign out_o.w        = lane_w;
+  assign out_o.terms    = lane_terms;
   assign out_o.eoj      = out_ctl_q.eoj;
   assign out_o.eoj_slot = out_ctl_q.eoj_slot;
 
