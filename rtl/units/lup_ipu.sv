@@ -309,6 +309,8 @@ module lup_ipu
   logic [UserIdxWidth-1:0] term_user_s2_q;
   logic term_valid_s3_q;
   logic [UserIdxWidth-1:0] term_user_s3_q;
+  logic term_valid_s4_q;
+  logic [UserIdxWidth-1:0] term_user_s4_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,35 +318,17 @@ module lup_ipu
       term_user_s2_q  <= '0;
       term_valid_s3_q <= 1'b0;
       term_user_s3_q  <= '0;
+      term_valid_s4_q <= 1'b0;
+      term_user_s4_q  <= '0;
     end else begin
       term_valid_s2_q <= s1_q.valid && s1_q.tag.kind == FrameY && s1_row_q < AntIdxWidth'(Users);
       term_user_s2_q  <= UserIdxWidth'(s1_row_q);
       term_valid_s3_q <= term_valid_s2_q;
       term_user_s3_q  <= term_user_s2_q;
+      term_valid_s4_q <= term_valid_s3_q;
+      term_user_s4_q  <= term_user_s3_q;
     end
   end
-
-  user_vec_t [Lanes-1:0] lane_w;
-  lane_terms_t lane_terms;
-
-  lup_ipu_lane u_lane (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .s1_valid_i     (s1_q.valid),
-    .s1_stride15_i  (s1_stride15_q),
-    .s1_pair_i      (s1_pair_q),
-    .s1_blend_i     (s1_blend_q),
-    .s1_rows_i      (unit_row),
-    .s1_terms_i     (unit_term_s1_q),
-    .s2_valid_i     (s2_q.valid),
-    .s3_valid_i     (s3_q.valid),
-    .s3_eof_i       (s3_q.eof),
-    .s3_lane_mask_i (s3_q.tag.lane_mask),
-    .s3_term_valid_i(term_valid_s3_q),
-    .s3_term_user_i (term_user_s3_q),
-    .w_o            (lane_w),
-    .terms_o        (lane_terms)
-  );
 
   // stage 4: control and samples of the output beat
   typedef struct packed {
@@ -382,6 +366,29 @@ module lup_ipu
       out_y_q <= s3_q.data;
     end
   end
+
+  user_vec_t [Lanes-1:0] lane_w;
+  lane_terms_t lane_terms;
+
+  lup_ipu_lane u_lane (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .s1_valid_i     (s1_q.valid),
+    .s1_stride15_i  (s1_stride15_q),
+    .s1_pair_i      (s1_pair_q),
+    .s1_blend_i     (s1_blend_q),
+    .s1_rows_i      (unit_row),
+    .s1_terms_i     (unit_term_s1_q),
+    .s2_valid_i     (s2_q.valid),
+    .s3_valid_i     (s3_q.valid),
+    .s3_eof_i       (s3_q.eof),
+    .s3_lane_mask_i (s3_q.tag.lane_mask),
+    .s4_term_valid_i(term_valid_s4_q),
+    .s4_term_user_i (term_user_s4_q),
+    .s4_lane_mask_i (out_ctl_q.tag.lane_mask),
+    .w_o            (lane_w),
+    .terms_o        (lane_terms)
+  );
 
   // soft-input view of each Y frame: the halves it read and every lane's blend, taken at its last
   // sample and shown with its eof at the output
