@@ -256,8 +256,11 @@ format-check:
 
 MUTANT_TIMEOUT ?= 300
 
+# the rows to run, every row of the table when empty
+MUTANTS ?=
+
 mutants:
-	@MUTANT_JOBS=$(JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) SLANG=$(SLANG) dv/mutants/run.sh
+	@MUTANT_JOBS=$(JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) SLANG=$(SLANG) dv/mutants/run.sh $(MUTANTS)
 
 # one test of the list against a mutant copy, its file list given as NAME.f=...
 mutant-sim:
