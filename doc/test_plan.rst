@@ -5219,6 +5219,15 @@ equivalent, and m41, whose waiver is not proved).
 m95, the round 11 row first numbered m77, was run alone after its new number
 (``dv/mutants/run.sh m95``) and is killed by ``ipu_2``.
 
+The interpolator was later split into ``lup_ipu`` and its lane datapath
+``lup_ipu_lane``. The select lines of m78 and m95 moved into
+``lup_ipu_lane``, where they read the units' rows from a port, so both rows
+were retired. Round 12 drew the two moved lines again, as listed in
+``dv/mutants/round12_lines.txt``, as m96 (left basepoint) and m97 (right
+basepoint). m40 keeps its text at a new line. The three interpolator rows
+(``make mutants MUTANTS="m40 m96 m97" JOBS=2``) took 45 s of wall time, and
+each is killed by ``ipu_1``.
+
 The waiver of m41 is argued, and proved only in part.
 The lane feeder takes its build from its ``Cfg`` parameter, and the line of
 m41 lies in the branch of the 16-layer build's matrix port. The script read
