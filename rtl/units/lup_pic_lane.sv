@@ -43,6 +43,9 @@ module lup_pic_lane
   localparam int unsigned SymbolSplit = SampleWidth / 2;
   localparam int unsigned PartHighWidth = TWidth + SampleWidth - SymbolSplit;
   localparam int unsigned PartLowWidth = TWidth + SymbolSplit + 1;
+  localparam int unsigned SquareHighWidth = 2 * (TWidth - SymbolSplit);
+  localparam int unsigned SquareMiddleWidth = TWidth + 1;
+  localparam int unsigned SquareLowWidth = 2 * SymbolSplit;
   localparam int unsigned PowerWidth = SymbolWidth + SoftVarWidth;
   localparam int unsigned PowerParts = SymbolWidth / 8;
   localparam int unsigned PowerPartWidth = 8 + SoftVarWidth;
@@ -105,8 +108,8 @@ module lup_pic_lane
   diff_t [GroupSize-1:0] diff2_q;
   logic [NoiseTermWidth-1:0] noise_base2_q;
   logic signed [NoiseDiffWidth-1:0] noise_diff2_q;
-  // one copy of the weight for each entry and one for n, to share out its fan-out
-  logic [GroupSize:0][InterpWeightWidth-1:0] weight2_q;
+  // one copy of the weight for each entry and two for n, to share out its fan-out
+  logic [GroupSize+1:0][InterpWeightWidth-1:0] weight2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,7 +128,7 @@ module lup_pic_lane
 
   always_ff @(posedge clk_i) begin
     if (step_valid_i) begin
-      weight2_q <= {(GroupSize + 1) {interp_i.weight}};
+      weight2_q <= {(GroupSize + 2) {interp_i.weight}};
       noise_base2_q <= unit_n_i[interp_i.left];
       noise_diff2_q <= NoiseDiffWidth'({1'b0, unit_n_i[interp_i.right]}) -
           NoiseDiffWidth'({1'b0, unit_n_i[interp_i.left]});
@@ -186,7 +189,7 @@ module lup_pic_lane
       ) * $signed(
           {1'b0, weight2_q[GroupSize]}
       );
-      noise_prod3_q.low <= noise_diff2_q[NoiseSplitBits-1:0] * weight2_q[GroupSize];
+      noise_prod3_q.low <= noise_diff2_q[NoiseSplitBits-1:0] * weight2_q[GroupSize+1];
       for (int i = 0; i < GroupSize; i++) begin
         prod3_q[i].re <= weigh(diff2_q[i].re, weight2_q[i]);
         prod3_q[i].im <= weigh(diff2_q[i].im, weight2_q[i]);
@@ -297,16 +300,37 @@ module lup_pic_lane
     end
   end
 
-  // stage 6: complex product, and the squares of T from a copy of their own
+  // stage 6: complex product, and the squares of T from copies of their own, in three parts
+  // by the bytes of T
   typedef struct packed {
     logic signed [CrossWidth-1:0] re;
     logic signed [CrossWidth-1:0] im;
   } term_t;
 
+  typedef struct packed {
+    logic [SquareHighWidth-1:0]          high;
+    logic signed [SquareMiddleWidth-1:0] middle;
+    logic [SquareLowWidth-1:0]           low;
+  } square_t;
+
+  function automatic square_t square(logic signed [TWidth-1:0] a, logic signed [TWidth-1:0] b);
+    square_t parts;
+    parts.high =
+        SquareHighWidth'($signed(a[TWidth-1:SymbolSplit]) * $signed(b[TWidth-1:SymbolSplit]));
+    parts.middle = $signed(a[TWidth-1:SymbolSplit]) * $signed({1'b0, b[SymbolSplit-1:0]});
+    parts.low = a[SymbolSplit-1:0] * b[SymbolSplit-1:0];
+    return parts;
+  endfunction
+
+  function automatic logic [SymbolWidth-1:0] squared(square_t parts);
+    return (SymbolWidth'(parts.high) << (2 * SymbolSplit)) +
+        SymbolWidth'(SymbolWidth'(parts.middle) <<< (SymbolSplit + 1)) + SymbolWidth'(parts.low);
+  endfunction
+
   ctl_t ctl6_q;
   term_t [GroupSize-1:0] term6_q;
-  logic [GroupSize-1:0][SymbolWidth-1:0] square_re6_q;
-  logic [GroupSize-1:0][SymbolWidth-1:0] square_im6_q;
+  square_t [GroupSize-1:0] square_re6_q;
+  square_t [GroupSize-1:0] square_im6_q;
   logic [GroupSize-1:0][SoftVarWidth-1:0] var6_q;
   logic [NoiseTermWidth-1:0] noise6_q;
 
@@ -325,8 +349,8 @@ module lup_pic_lane
       for (int i = 0; i < GroupSize; i++) begin
         term6_q[i].re   <= joined(prod5_q[i].re_re) - joined(prod5_q[i].im_im);
         term6_q[i].im   <= joined(prod5_q[i].re_im) + joined(prod5_q[i].im_re);
-        square_re6_q[i] <= SymbolWidth'(t5_q[0][i].re * t5_q[1][i].re);
-        square_im6_q[i] <= SymbolWidth'(t5_q[0][i].im * t5_q[1][i].im);
+        square_re6_q[i] <= square(t5_q[0][i].re, t5_q[1][i].re);
+        square_im6_q[i] <= square(t5_q[0][i].im, t5_q[1][i].im);
       end
     end
   end
@@ -352,7 +376,7 @@ module lup_pic_lane
       term7_q  <= term6_q;
       var7_q   <= {var6_q, var6_q};
       for (int i = 0; i < GroupSize; i++) begin
-        magnitude7_q[i] <= square_re6_q[i] + square_im6_q[i];
+        magnitude7_q[i] <= squared(square_re6_q[i]) + squared(square_im6_q[i]);
       end
     end
   end
