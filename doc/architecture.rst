@@ -889,7 +889,8 @@ group's sums to those of the user's earlier groups.
        symbols
    * - 5 and 6
      - the four products of ``T_l[u][j] xh[j]``, each in two parts by the
-       bytes of ``xh[j]``, then their sums and the squares of ``T_l[u][j]``
+       bytes of ``xh[j]``, then their sums and the squares of the parts of
+       ``T_l[u][j]`` in three parts by its bytes
    * - 7 to 9
      - ``|T_l[u][j]|^2``, its product with ``e[j]`` as four 8 x 16 products
        of its bytes, then their sum, with the rounding constant of ``cancel``
