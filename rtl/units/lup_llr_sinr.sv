@@ -90,13 +90,26 @@ module lup_llr_sinr
   logic [SeedWidth-1:0] seed_s5;
   logic [RefineWidth-1:0] refine_s6;
   logic [RecipWidth-1:0] recip_s7;
+  logic [2*SeedWidth-1:0] check_or;
+  logic [ResidualWidth-1:0] residual;
+
+  // 2^32 - n T0 bit by bit from the OR of the lower bits, formed as a prefix
+  // tree, because synthesis builds the subtraction as a carry chain that
+  // misses the clock
+  always_comb begin
+    check_or = check_s4;
+    for (int s = 1; s < 2 * SeedWidth; s *= 2) begin
+      check_or = check_or | (check_or << s);
+    end
+    residual = {!check_or[2*SeedWidth-1], check_s4 ^ (check_or << 1)};
+  end
 
   always_ff @(posedge clk_i) begin
     side_q[3]   <= side_q[2];
     check_s4    <= norm_s3 * seed_s3;
     seed_s4     <= seed_s3;
     side_q[4]   <= side_q[3];
-    residual_s5 <= (ResidualWidth'(1) << 32) - ResidualWidth'(check_s4);
+    residual_s5 <= residual;
     seed_s5     <= seed_s4;
     side_q[5]   <= side_q[4];
     refine_s6   <= seed_s5 * residual_s5;
@@ -108,6 +121,9 @@ module lup_llr_sinr
   logic [ScaleWidth-1:0] scale_s8;
   logic [RecipWidth-1:0] half_s9;
   logic [ScaleWidth-1:0] sinr_s10;
+  logic right_s10;
+  logic [ShiftWidth-1:0] down_shift_s10;
+  logic [ShiftWidth-1:0] up_shift_s10;
 
   always_ff @(posedge clk_i) begin
     side_q[7] <= side_q[6];
@@ -118,25 +134,44 @@ module lup_llr_sinr
     sinr_s10  <= side_q[8].mu * half_s9;
   end
 
-  // rs by pn - 5, which shifts left for a leading one below bit 5, and the clamp
-  logic [WideWidth-1:0] shifted;
+  // shift amounts of the last stage, registered apart to cut their fan-out
+  always_ff @(posedge clk_i) begin
+    right_s10      <= side_q[8].shift > ShiftWidth'(LeftShift);
+    down_shift_s10 <= side_q[8].shift - ShiftWidth'(LeftShift + 1);
+    up_shift_s10   <= ShiftWidth'(LeftShift) - side_q[8].shift;
+  end
+
+  // rs by pn - 5, which shifts left for a leading one below bit 5, and the
+  // clamp. The right shift stops one bit short and rounds with a short
+  // increment, because a rounding add ahead of the shift misses the clock.
+  // The increment takes its carries from a prefix tree of ANDs for the same
+  // reason.
+  logic [WideWidth-1:0] down;
+  logic [WideWidth-1:0] up;
+  logic [SinrWidth:0] down_ones;
+  logic [SinrWidth:0] down_rounded;
+  logic down_max;
+  logic up_max;
   logic [SinrWidth-1:0] sinr_s11;
 
   always_comb begin
-    if (side_q[9].shift > ShiftWidth'(LeftShift)) begin
-      shifted = (WideWidth'(sinr_s10) + (WideWidth'(1) << (side_q[9].shift - ShiftWidth'(LeftShift + 1))))
-          >> (side_q[9].shift - ShiftWidth'(LeftShift));
-    end else begin
-      shifted = WideWidth'(sinr_s10) << (ShiftWidth'(LeftShift) - side_q[9].shift);
+    down = WideWidth'(sinr_s10) >> down_shift_s10;
+    up = WideWidth'(sinr_s10) << up_shift_s10;
+    down_ones = down[SinrWidth:0];
+    for (int s = 1; s <= SinrWidth; s *= 2) begin
+      down_ones = down_ones & ((down_ones << s) | (SinrWidth + 1)'((1 << s) - 1));
     end
+    down_rounded = down[SinrWidth:0] ^ {down_ones[SinrWidth-1:0], 1'b1};
+    down_max = down[WideWidth-1:SinrWidth+1] != '0 || down_ones[SinrWidth];
+    up_max = up[WideWidth-1:SinrWidth] != '0;
   end
 
   always_ff @(posedge clk_i) begin
     side_q[10] <= side_q[9];
-    if (side_q[9].zero || shifted > WideWidth'(SinrMax)) begin
+    if (side_q[9].zero || (right_s10 ? down_max : up_max)) begin
       sinr_s11 <= SinrMax;
     end else begin
-      sinr_s11 <= SinrWidth'(shifted);
+      sinr_s11 <= right_s10 ? down_rounded[SinrWidth:1] : up[SinrWidth-1:0];
     end
   end
 
@@ -144,7 +179,7 @@ module lup_llr_sinr
   assign sinr_o  = sinr_s11;
 
   logic unused_side;
-  assign unused_side = ^side_q[10];
+  assign unused_side = ^{side_q[10], down_rounded[0]};
 
   // assertions
   // verilog_format: off
