@@ -36,8 +36,10 @@ module lup_llr
   localparam int unsigned EventWidth = $clog2(2 * Lanes + 1);
   localparam int unsigned ChunkWords = BitsPerUser / 2;
   localparam int unsigned WordIdxWidth = $clog2(ChunkWords);
-  // users whose beat comes before the walk's copy of the frame is made
+  // users whose mu, and whose x a cycle later, are read before the walk's copy
+  // of the frame is made
   localparam int unsigned EarlyUsers = (PicDelay - PicOutOffset) / Steps + 1;
+  localparam int unsigned EarlyUsersX = (PicDelay - PicOutOffset - 1) / Steps + 1;
 
   typedef logic [Lanes-1:0][LlrWidth-1:0] bit_bytes_t;
   // word j holds bits 2j and 2j+1 of every lane
@@ -213,6 +215,8 @@ module lup_llr
   // soft input: the beat's x and mu come from the equalizer's register until
   // the walk's copy is made, and from the copy after
   logic beat_early;
+  logic [UserIdxWidth-1:0] x_user;
+  logic x_early;
   cplx16_t [Lanes-1:0] beat_x;
   logic [Lanes-1:0][SinrMuWidth-1:0] beat_mu;
   lane_mask_t beat_mask;
@@ -223,10 +227,11 @@ module lup_llr
 
   assign beat_early = pic_i.user < UserIdxWidth'(EarlyUsers);
   assign beat_mask  = beat_early ? in_i.tag.lane_mask : lane_mask_q;
+  assign x_early    = x_user < UserIdxWidth'(EarlyUsersX);
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      beat_x[l] = beat_early ? in_i.x[l][pic_i.user] : held_q.x[l][pic_i.user];
+      beat_x[l] = x_early ? in_i.x[l][x_user] : held_q.x[l][x_user];
       beat_mu[l] = beat_early ? SinrMuWidth'(in_i.terms[l][pic_i.user].sinr) :
           SinrMuWidth'(held_q.terms[l][pic_i.user].sinr);
     end
@@ -238,6 +243,7 @@ module lup_llr
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .pic_i      (pic_i),
+    .x_user_o   (x_user),
     .x_i        (beat_x),
     .mu_i       (beat_mu),
     .lane_mask_i(beat_mask),

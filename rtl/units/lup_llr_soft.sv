@@ -6,6 +6,7 @@ module lup_llr_soft
   input  logic                                           clk_i,
   input  logic                                           rst_ni,
   input  pic_out_t                                       pic_i,
+  output logic       [UserIdxWidth-1:0]                  x_user_o,
   input  cplx16_t    [       Lanes-1:0]                  x_i,
   input  logic       [       Lanes-1:0][SinrMuWidth-1:0] mu_i,
   input  lane_mask_t                                     lane_mask_i,
@@ -16,9 +17,9 @@ module lup_llr_soft
 );
 
   localparam int unsigned DiffWidth = CancelWidth + 1;
-  // A beat leads the walk's load of its user by Lead cycles, so xs is kept
-  // for that many users.
-  localparam int unsigned Lead = PicDelay + 1 - PicOutOffset;
+  // xs is formed a cycle after the beat and is kept the Lead cycles to the
+  // walk's load of its user.
+  localparam int unsigned Lead = PicDelay - PicOutOffset;
   localparam int unsigned RingEntries = 2 ** $clog2((Lead + Steps - 1) / Steps);
   localparam int unsigned EntryIdxWidth = RingEntries > 1 ? $clog2(RingEntries) : 1;
   localparam int unsigned SinrStages = 11;
@@ -45,23 +46,47 @@ module lup_llr_soft
     return value[EqOutWidth-1:0];
   endfunction
 
+  // The cancellation term is registered first, because the beat's user
+  // selects x in every lane.
+  logic beat_valid_q;
+  logic [UserIdxWidth-1:0] beat_user_q;
+  cancel_t [Lanes-1:0] cancel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+      beat_user_q  <= '0;
+    end else begin
+      beat_valid_q <= pic_i.valid;
+      beat_user_q  <= pic_i.user;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pic_i.valid) begin
+      cancel_q <= pic_i.cancel;
+    end
+  end
+
+  assign x_user_o = beat_user_q;
+
   // xs of the last users, by user number
   logic [EntryIdxWidth-1:0] wr_idx;
   logic [EntryIdxWidth-1:0] rd_idx;
   xs_entry_t [RingEntries-1:0][Lanes-1:0] ring_q;
 
-  assign wr_idx = EntryIdxWidth'(pic_i.user);
+  assign wr_idx = EntryIdxWidth'(beat_user_q);
   assign rd_idx = EntryIdxWidth'(user_i);
 
   always_ff @(posedge clk_i) begin
-    if (pic_i.valid) begin
+    if (beat_valid_q) begin
       for (int l = 0; l < Lanes; l++) begin
         logic signed [DiffWidth-1:0] diff_re;
         logic signed [DiffWidth-1:0] diff_im;
         logic sat_re;
         logic sat_im;
-        diff_re = DiffWidth'(x_i[l].re) - DiffWidth'(pic_i.cancel[l].re);
-        diff_im = DiffWidth'(x_i[l].im) - DiffWidth'(pic_i.cancel[l].im);
+        diff_re = DiffWidth'(x_i[l].re) - DiffWidth'(cancel_q[l].re);
+        diff_im = DiffWidth'(x_i[l].im) - DiffWidth'(cancel_q[l].im);
         ring_q[wr_idx][l].xs.re <= saturate(diff_re, sat_re);
         ring_q[wr_idx][l].xs.im <= saturate(diff_im, sat_im);
         ring_q[wr_idx][l].sat   <= {sat_re, sat_im};
@@ -102,6 +127,6 @@ module lup_llr_soft
   end
 
   logic unused_beat;
-  assign unused_beat = ^{pic_i.slot, user_i};
+  assign unused_beat = ^{pic_i.slot, pic_i.user, user_i, beat_user_q};
 
 endmodule
