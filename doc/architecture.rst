@@ -876,9 +876,11 @@ aligns it to the walk:
    * - Cycle
      - Step for user u of a soft-input frame
    * - t + 20 + u*S
-     - beat arrives. Each lane forms ``xs = sat_s(x - cancel, 16)`` and its
-       two saturation flags into entry u mod R of a small register file, and
-       its ``lup_llr_sinr`` takes ``mu`` and the NPI
+     - beat arrives. Its cancellation terms and user number are registered,
+       and each lane's ``lup_llr_sinr`` takes ``mu`` and the NPI
+   * - t + 21 + u*S
+     - each lane forms ``xs = sat_s(x - cancel, 16)`` and its two saturation
+       flags into entry u mod R of a small register file
    * - t + 31 + u*S
      - the per-element SINR leaves its 11 stages into a hold register
    * - t + 33 + u*S
@@ -887,12 +889,12 @@ aligns it to the walk:
        user's count with its first step
 
 R is 2 in the 8-user builds and 4 in the 16-layer build, the fewest entries
-that keep a user's xs for the 13 cycles while the beats of the next users
+that keep a user's xs for the 12 cycles while the beats of the next users
 arrive. The subtraction and the saturation take one stage, because their
-inputs come from registers. The x and ``mu`` of the beat's user are taken from
-the equalizer's register for the users whose beat comes by cycle t + 32
-(users 0 and 1, or 0 to 3 in the 16-layer build) and from the holding register
-for the others, because the equalizer's register may take the next frame from
+inputs come from registers. The ``mu`` and x of the beat's user are taken from
+the equalizer's register when they are read by cycle t + 32 (users 0 and 1,
+or users 0 to 3 for ``mu`` and 0 to 2 for x in the 16-layer build) and from
+the holding register for the others, because the equalizer's register may take the next frame from
 cycle t + 64 and the copy is made in cycle t + 32. ``mu`` is the low 16 bits of
 the SINR term's field. The SINR unit of a lane outside the lane mask takes no
 beat, so that lane's ``mu`` may be zero. A frame without soft input takes x
