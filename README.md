@@ -308,10 +308,10 @@ bit for bit in every top-level test.
 | The whole-build slack of both builds rests on the draw of the cells' order | On the release 1.3 sources `make synth` meets 2,220 ps in both builds at the default draw, with +27.9 ps (FR2) and +23.0 ps (FR1). On the sources just before, which differed only in the interpolator, the FR2 build missed by 84.5 ps at the partial products of a diagonal PE fed by `x_gram_q` through one small cell with 28 loads, and by 33.8 ps at an FFT stage's rounding with the second draw, which also missed FR1 by 22.2 ps. In release 1.2 the FR1 build missed by 4.2 ps at an off-diagonal PE's entry `a_o`, the endpoint that is closest in FR2 now. None of those units changed, and each unit meets the clock with margin alone and after layout, so the misses are those of the whole-build synthesis's buffering of high fan-out select and operand copies, and a later change of any unit can bring them back. Splitting those copies in the RTL would remove the dependence, and it has not been done (House tools, Full-design synthesis). |
 | Thin timing margins after layout | With hold repaired to 20 ps, routing leaves fast-corner hold slack of +6.5 ps in the 8-user LLR unit (between two stages of a lane's products), +11.5 ps in the 8-user lane feeder and +13.8 ps in the 16-layer one. The 16-layer interpolator meets setup at the slow corner by +28.2 ps, on the path from the half state to the output `busy_o`. A small later change could fail any of them. |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries, but its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it, so the errors are those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
-| Soft-input equalization is not enabled in any build | Every build has `has_soft_input` = 0, so `BUILD.SOFT` reads 0 and a descriptor with bit 0 of its options byte fails check 0x0C (interface specification, Soft input). The specification of the option is complete in the interface, number format and architecture specifications. Of the units, the job engine (option, check 0x0E, header read, check 0x0F, loadings), the read DMA (header reads, prior blocks), the lane feeder (prior words on `prior_o`), the basepoint unit and bias engine (loading per column, unit columns, T and n), the interpolator (T and n in the halves, `soft_o`), lup_pic's soft mapper (`lup_pic_mapper`) and the per-element SINR (`lup_llr_sinr`) are built and pass their unit benches against the reference model or the benches' own models. Not yet built: the fixed delay of every frame (below), lup_pic's cancellation and interference power, the LLR unit's soft-frame path, and the top-level connection of `prior_o` and `soft_o`. No soft-input job has run through the block, and the soft-input cross-check of the two reference models (`model_cross_soft`) is defined but out of the test list, because the two models' case formats still differ. |
+| Soft-input equalization is not enabled in any build | Every build has `has_soft_input` = 0, so `BUILD.SOFT` reads 0 and a descriptor with bit 0 of its options byte fails check 0x0C (interface specification, Soft input). The specification of the option is complete in the interface, number format and architecture specifications. Of the units, the job engine (option, check 0x0E, header read, check 0x0F, loadings), the read DMA (header reads, prior blocks), the lane feeder (prior words on `prior_o`), the basepoint unit and bias engine (loading per column, unit columns, T and n), the interpolator (T and n in the halves, `soft_o`), lup_pic's soft mapper (`lup_pic_mapper`) and the per-element SINR (`lup_llr_sinr`) are built and pass their unit benches against the reference model or the benches' own models. Not yet built: lup_pic's cancellation and interference power, the LLR unit's soft-frame path, and the top-level connection of `prior_o` and `soft_o`. No soft-input job has run through the block, and the soft-input cross-check of the two reference models (`model_cross_soft`) is defined but out of the test list, because the two models' case formats still differ. |
 | The soft-input accuracy study misses its gain target in a reduced run | A reduced soft-input run of `format_study.py` (2 sets of each kind, stride 5, 8 users at 256-QAM, 30 dB) met the SINR and mutual-information targets against the float detector, but at I_A of 0.9 soft input lowered each set's mean SINR by 0.01 to 0.02 dB, and the float detector gained nothing either. With 64 antennas the multi-user interference left after the filter is far below the channel-estimation and interpolation error, which priors cannot cancel. The full `make study` has not been run with soft input. |
 | The 16-layer interpolator misses the clock in unit synthesis | With T and n stored in its halves, unit synthesis of the 16-layer interpolator misses 2,220 ps by 34.1 ps (total negative slack -127.7 ps) on the existing weighted-difference products, which had +113.8 ps before. The 8-user interpolator meets it by +90.1 ps. The interpolator's file also holds about 640 lines of logic, past the house limit of about 600. |
-| The fixed delay of every frame is not built | The architecture specification delays every frame and end-of-job token by 32 cycles on their way to the LLR walk (Soft input, LLR unit). A first build of it, with the 8-user builds' LLR queue grown to 64 entries so that the FR2 carrier kept within 52,000 cycles (49,273), made `l16_reset_write_bursts` fail: with the reset held until 64 write bursts were open, 91 LLR bytes of one chunk that had been written before the reset read as zero. The cause was not found, so the delay and the larger queue were taken out again, and the LLR unit is that of release 1.3. |
+| `l16_reset_write_bursts` failed on the first build of the fixed delay | The bench's memory model noted a write burst's bytes as written at each W beat but put them in its image only at the last beat, so the check of the bytes written before the reset took in 91 bytes of a burst still open as the 64th burst opened, and read them as zero. The model now notes the bytes at the last beat, and the fixed delay with its 64-entry LLR queue is built (architecture specification, Soft input, LLR unit). The FR2 and FR1 carriers take 30 cycles more than in release 1.3 (49,273 and 197,959), but the 16-layer carrier takes 35 more (177,131), above the 32 allowed. A 16-layer queue of 128 entries gave the same count, so the LLR queue's credit is not the cause, and the cause is not yet found. |
 | Units changed for soft input have not been laid out again | The job engine, read DMA, lane feeder, basepoint unit and interpolator changed. Unit synthesis was run on some of them (the job engine, the 8-user basepoint unit, the 16-layer bias engine and the interpolators meet 2,220 ps apart from the 16-layer interpolator), and the layout table above comes from earlier sources. |
 | CI on 2 cores is over its 75 minutes with the soft-input tests | `.ci/run` on a clean clone under `taskset -c 0,1`, on the sources one change before these (which still held the fixed delay), had finished `make test` (246 passed and `l16_reset_write_bursts` failing, see above), `make mutants` (70 rows passed) and all but the last proofs after 75 minutes, with `make coverage` beside them still running. The run was not completed, and these sources were not timed on 2 cores. The soft-input benches, the larger basepoint unit bench and the model's soft-input code in every top-level bench add the time. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants that the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
