@@ -85,34 +85,22 @@ module lup_llr_sinr
 
   // Newton step d = 2^32 - n T0, then T = rs(T0 d, 24)
   logic [2*SeedWidth-1:0] check_s4;
-  logic [SeedWidth-1:0] seed_s4;
-  logic [ResidualWidth-1:0] residual_s5;
-  logic [SeedWidth-1:0] seed_s5;
+  logic [  SeedWidth-1:0] seed_s4;
+  logic [2*SeedWidth-1:0] residual_s5;
+  logic [  SeedWidth-1:0] seed_s5;
   logic [RefineWidth-1:0] refine_s6;
-  logic [RecipWidth-1:0] recip_s7;
-  logic [2*SeedWidth-1:0] check_or;
-  logic [ResidualWidth-1:0] residual;
-
-  // 2^32 - n T0 bit by bit from the OR of the lower bits, formed as a prefix
-  // tree, because synthesis builds the subtraction as a carry chain that
-  // misses the clock
-  always_comb begin
-    check_or = check_s4;
-    for (int s = 1; s < 2 * SeedWidth; s *= 2) begin
-      check_or = check_or | (check_or << s);
-    end
-    residual = {!check_or[2*SeedWidth-1], check_s4 ^ (check_or << 1)};
-  end
-
+  logic [ RecipWidth-1:0] recip_s7;
+  // 2^32 - n T0 is kept as ~(n T0), and the product adds T0 back, because
+  // synthesis builds the subtraction as a carry chain that misses the clock
   always_ff @(posedge clk_i) begin
     side_q[3]   <= side_q[2];
     check_s4    <= norm_s3 * seed_s3;
     seed_s4     <= seed_s3;
     side_q[4]   <= side_q[3];
-    residual_s5 <= residual;
+    residual_s5 <= ~check_s4;
     seed_s5     <= seed_s4;
     side_q[5]   <= side_q[4];
-    refine_s6   <= seed_s5 * residual_s5;
+    refine_s6   <= seed_s5 * residual_s5 + RefineWidth'(seed_s5);
     side_q[6]   <= side_q[5];
     recip_s7    <= RecipWidth'((refine_s6 + RefineWidth'(2 ** 23)) >> 24);
   end
@@ -142,44 +130,39 @@ module lup_llr_sinr
   end
 
   // rs by pn - 5, which shifts left for a leading one below bit 5, and the
-  // clamp. The right shift stops one bit short and rounds with a short
-  // increment, because a rounding add ahead of the shift misses the clock.
-  // The increment takes its carries from a prefix tree of ANDs for the same
-  // reason.
+  // clamp. The right shift stops one bit short, and the rounding increment
+  // follows the last register, because neither a rounding add ahead of the
+  // shift nor an increment after it fits the stage.
   logic [WideWidth-1:0] down;
   logic [WideWidth-1:0] up;
-  logic [SinrWidth:0] down_ones;
-  logic [SinrWidth:0] down_rounded;
   logic down_max;
   logic up_max;
-  logic [SinrWidth-1:0] sinr_s11;
+  logic max_s11;
+  logic round_s11;
+  logic [SinrWidth-1:0] value_s11;
+  logic [SinrWidth-1:0] sinr_rounded;
 
   always_comb begin
     down = WideWidth'(sinr_s10) >> down_shift_s10;
     up = WideWidth'(sinr_s10) << up_shift_s10;
-    down_ones = down[SinrWidth:0];
-    for (int s = 1; s <= SinrWidth; s *= 2) begin
-      down_ones = down_ones & ((down_ones << s) | (SinrWidth + 1)'((1 << s) - 1));
-    end
-    down_rounded = down[SinrWidth:0] ^ {down_ones[SinrWidth-1:0], 1'b1};
-    down_max = down[WideWidth-1:SinrWidth+1] != '0 || down_ones[SinrWidth];
+    down_max = down[WideWidth-1:SinrWidth+1] != '0 || down[SinrWidth:0] == '1;
     up_max = up[WideWidth-1:SinrWidth] != '0;
   end
 
   always_ff @(posedge clk_i) begin
     side_q[10] <= side_q[9];
-    if (side_q[9].zero || (right_s10 ? down_max : up_max)) begin
-      sinr_s11 <= SinrMax;
-    end else begin
-      sinr_s11 <= right_s10 ? down_rounded[SinrWidth:1] : up[SinrWidth-1:0];
-    end
+    max_s11    <= side_q[9].zero || (right_s10 ? down_max : up_max);
+    round_s11  <= right_s10 && down[0];
+    value_s11  <= right_s10 ? down[SinrWidth:1] : up[SinrWidth-1:0];
   end
 
+  assign sinr_rounded = max_s11 ? SinrMax : value_s11 + SinrWidth'(round_s11);
+
   assign valid_o = valid_q[Stages-1];
-  assign sinr_o  = sinr_s11;
+  assign sinr_o = sinr_rounded;
 
   logic unused_side;
-  assign unused_side = ^{side_q[10], down_rounded[0]};
+  assign unused_side = ^side_q[10];
 
   // assertions
   // verilog_format: off
