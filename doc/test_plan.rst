@@ -2280,6 +2280,14 @@ slower machines. It aims at half an hour on 8 cores. On 2 cores every step
 waits for a core, so the run takes about half of the CPU time of all steps,
 and that total must stay below about 140 minutes.
 
+``.ci/run`` prints the wall time of ``make check``, ``make mutants`` and
+``make formal`` as each ends, and ``make coverage`` prints its own at the end
+of ``build/coverage.log``. The CPU time (user and system) of each of the four
+steps is left in ``build/ci-check.cpu``, ``build/ci-mutants.cpu``,
+``build/ci-formal.cpu`` and ``build/ci-coverage.cpu``, in the form of the
+records of single tests, so that a CI run gives the share of each step even
+where a step keeps no records of its parts (lint and synthesis lint).
+
 CI's ``make test`` leaves out the tests of ``TEST_FULL_ONLY`` in
 ``dv/tests.mk``, and ``make test-full`` runs every test of the list, in every
 closure and before every release. The tests left out are the random seeds
@@ -2426,6 +2434,12 @@ was still compiled in the build.
    * - FIFO unit bench with coverage counters, verilation and build, with a
        run-time library of its own / with the shared one
      - 26.0 / 7.9 s
+   * - job engine unit bench (FR2) with coverage counters, verilation /
+       whole build, from the build log and record of ``make coverage``
+     - 177 / 292 s
+   * - the same without counters in the bench (Verilator's ``coverage_off``
+       for ``dv/``), verilation / whole build
+     - 160 / 267 s
    * - Verilator's run-time library with coverage counters, once a folder
      - 26 s
    * - FR2 / FR1 / 16-layer top-level bench in the simulator, compilation
@@ -2463,6 +2477,15 @@ machine, pointed both ways again: default threads against one thread took
 135 / 114 s of CPU time for ``l16_random_1``, 60 / 79 s for
 ``top_fr2_random_1`` and 25 / 19 s for ``l16_e2e_small``, with the same
 logs.
+``top_fr2_carrier``, both at once under ``taskset -c 2-7`` on a loaded
+machine, took 43.5 / 44.2 s.
+
+The benches and the model keep their coverage counters, although the report
+reads only those of the RTL and the cover points. Without them the job engine
+bench built in 9% less CPU time (see Other steps), with the same points of
+the RTL, but Verilator's random start values then fell differently and the
+bench drew other jobs (46 instead of 41 soft-input jobs in
+``job_engine_1``), so the tests would no longer check what they check now.
 
 Measured runs
 ~~~~~~~~~~~~~
