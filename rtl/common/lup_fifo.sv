@@ -1,6 +1,7 @@
 module lup_fifo #(
   parameter int unsigned Depth = 2,
-  parameter type data_t = logic
+  parameter type data_t = logic,
+  parameter bit WriteFree = 1'b0
 ) (
   input  logic                        clk_i,
   input  logic                        rst_ni,
@@ -31,6 +32,7 @@ module lup_fifo #(
   logic ready_q;
   logic push;
   logic pop;
+  logic write;
 
   // ready comes from a flop that resets low, so nothing is taken in reset
   assign in_ready_o = ready_q;
@@ -76,9 +78,13 @@ module lup_fifo #(
     end
   end
 
+  // WriteFree writes the free entry in every cycle with room, which keeps the input valid off the
+  // storage enables. The entry holds nothing until a push moves the write pointer past it.
+  assign write = WriteFree ? in_ready_o : push;
+
   // storage
   always_ff @(posedge clk_i) begin
-    if (push && !flush_i) begin
+    if (write && !flush_i) begin
       mem_q[wr_ptr_q] <= in_data_i;
     end
   end
