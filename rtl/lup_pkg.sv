@@ -279,6 +279,12 @@ package lup_pkg;
     logic                   soft_input;
   } frame_tag_t;
 
+  // unit of a stride-15 pair: pair p puts the left basepoint on unit p and the right one on
+  // unit Bpus-1-p
+  function automatic logic [BpuIdxWidth-1:0] pair_unit(logic pair, logic right);
+    return right ? BpuIdxWidth'(Bpus - 1 - int'(pair)) : BpuIdxWidth'(pair);
+  endfunction
+
   // one cycle of the lane path, with the end-of-job sideband
   typedef struct packed {
     logic       valid;

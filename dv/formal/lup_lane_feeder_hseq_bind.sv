@@ -13,7 +13,7 @@ bind lup_lane_feeder_hseq lup_lane_feeder_hseq_props #(
   .free_valid_o    (free_valid_o),
   .free_words_o    (free_words_o),
   .issue           (issue),
-  .issue_targets   (nxt_q.targets),
+  .issue_targets   (nxt_targets),
   .design_busy     (unit_busy_q),
   .nxt_valid       (nxt_valid_q),
   .nxt_loading     (nxt_loading_q),

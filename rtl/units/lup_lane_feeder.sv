@@ -95,6 +95,12 @@ module lup_lane_feeder
   logic        [       Slots-1:0]              seq_busy;
   logic                                        seq_act;
 
+  // unit pairs of stride-15 group-segments, H sequencer to Y sequencer
+  logic                                        pair_valid;
+  slot_t                                       pair_slot;
+  logic                                        pair;
+  logic        [       Slots-1:0]              pair_ready;
+
   lup_lane_feeder_seq #(
     .Cfg          (Cfg),
     .SegQueueDepth(SegQueueDepth)
@@ -108,6 +114,10 @@ module lup_lane_feeder
     .seg_ready_o       (seg_ready_o),
     .seg_i             (seg_i),
     .half_ready_i      (half_ready_i),
+    .pair_valid_i      (pair_valid),
+    .pair_slot_i       (pair_slot),
+    .pair_i            (pair),
+    .pair_ready_o      (pair_ready),
     .llr_credit_valid_i(llr_credit_valid_i),
     .llr_credit_i      (llr_credit_i),
     .hold_i            (seq_hold),
@@ -296,6 +306,10 @@ module lup_lane_feeder
     .issue_o         (h_issue),
     .issue_slot_o    (h_issue_slot),
     .issue_group_o   (h_issue_group),
+    .pair_valid_o    (pair_valid),
+    .pair_slot_o     (pair_slot),
+    .pair_o          (pair),
+    .pair_ready_i    (pair_ready),
     .free_valid_o    (hstg_free_valid_o),
     .free_words_o    (hstg_free_words_o),
     .busy_o          (h_busy),

@@ -32,6 +32,10 @@ module lup_lane_feeder_hseq
   output logic                               issue_o,
   output slot_t                              issue_slot_o,
   output group_t                             issue_group_o,
+  output logic                               pair_valid_o,
+  output slot_t                              pair_slot_o,
+  output logic                               pair_o,
+  input  logic           [        Slots-1:0] pair_ready_i,
   output logic                               free_valid_o,
   output logic           [  HStgAddrWidth:0] free_words_o,
   output logic           [        Slots-1:0] busy_o,
@@ -60,12 +64,12 @@ module lup_lane_feeder_hseq
     logic [UserCntWidth-1:0]  columns;
     logic                     stride15;
     logic                     beamspace;
-    logic                     pair;
     logic [BpuIdxWidth-1:0]   bpu_lo;
     logic                     bpu_lo_valid;
     logic [BpuIdxWidth-1:0]   bpu_hi;
     logic                     bpu_hi_valid;
     logic [Bpus-1:0]          targets;
+    logic [Bpus-1:0]          pair_targets;
     lane_mask_t               mask;
     logic [HStgAddrWidth-1:0] base;
     logic [BeatsWidth-1:0]    beats;
@@ -86,8 +90,6 @@ module lup_lane_feeder_hseq
   ctx_view_t                                        head_ctx;
   ctx_view_t [        Slots-1:0]                    ctx_q;
   item_t                                            head_item;
-  logic                                             head_new_segment;
-  logic                                             head_pair;
   logic                                             unused_head;
   logic                                             push;
   logic      [QueueCntWidth-1:0]                    queue_count;
@@ -97,10 +99,9 @@ module lup_lane_feeder_hseq
   logic                                             last_pair_q;
   logic                                             last_key_valid_q;
   key_t                                             last_key_q;
-  logic                                             prior_issue;
-  logic                                             prior_pair;
-  logic                                             prior_valid;
-  key_t                                             prior_key;
+  logic                                             new_segment;
+  logic                                             nxt_pair;
+  logic      [         Bpus-1:0]                    nxt_targets;
 
   // next frame, word 0 loaded ahead of issue
   logic                                             nxt_valid_q;
@@ -112,6 +113,7 @@ module lup_lane_feeder_hseq
   logic                                             cur_valid_q;
   logic      [  AntIdxWidth-1:0]                    cur_count_q;
   item_t                                            cur_q;
+  logic                                             cur_pair_q;
   logic                                             cur_loading_q;
 
   logic      [         Bpus-1:0]                    unit_busy_q;
@@ -120,6 +122,7 @@ module lup_lane_feeder_hseq
   logic                                             port_free;
   logic                                             region0_free;
   logic                                             units_idle;
+  logic                                             pair_room;
   logic                                             drop;
   logic                                             issue;
   logic                                             start_word0;
@@ -131,8 +134,9 @@ module lup_lane_feeder_hseq
   assign push = seg_valid_i && seg_ready_o;
 
   lup_fifo #(
-    .Depth (SegQueueDepth),
-    .data_t(seg_t)
+    .Depth    (SegQueueDepth),
+    .data_t   (seg_t),
+    .WriteFree(1'b1)
   ) u_seg_queue (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -163,13 +167,12 @@ module lup_lane_feeder_hseq
 
   assign head_ctx = ctx_q[head.slot];
 
-  // pair of the head's group-segment, from the last stride-15 frame issued
-  assign prior_issue = issue && nxt_q.stride15;
-  assign prior_pair = prior_issue ? nxt_q.pair : last_pair_q;
-  assign prior_valid = prior_issue || last_key_valid_q;
-  assign prior_key = prior_issue ? nxt_q.key : last_key_q;
-  assign head_new_segment = !prior_valid || prior_key != key_t'{head.slot, head.group, head.set};
-  assign head_pair = head_ctx.stride15 && (head_new_segment ? !prior_pair : prior_pair);
+  // Unit of a basepoint. The frame names a stride-15 basepoint by its unit in pair 0, 0 or
+  // LastUnit, until its pair is known at issue.
+  function automatic logic [BpuIdxWidth-1:0] unit_of(logic stride15, logic pair,
+                                                     logic [BpuIdxWidth-1:0] basepoint);
+    return stride15 ? pair_unit(pair, basepoint != '0) : basepoint;
+  endfunction
 
   // decode against the job context
   always_comb begin
@@ -187,8 +190,7 @@ module lup_lane_feeder_hseq
       column_mask[c] = UserCntWidth'(c) < head_ctx.columns;
     end
 
-    // A stride-15 frame names the pair's first unit 0 and its second 3, and pair 1 turns them
-    // into 1 and 2. Lane 15's basepoint is served by the second unit.
+    // basepoints of the frame
     if (LanePath) begin
       lo = head_ctx.stride15 ? '0 : {head.index[0], 1'b0};
       hi = head_ctx.stride15 ? LastUnit : {head.index[0], 1'b1};
@@ -204,21 +206,22 @@ module lup_lane_feeder_hseq
     head_item.columns      = head_ctx.columns;
     head_item.stride15     = head_ctx.stride15;
     head_item.beamspace    = head_ctx.beamspace;
-    head_item.pair         = head_pair;
-    head_item.bpu_lo       = lo ^ BpuIdxWidth'(head_pair);
+    head_item.bpu_lo       = lo;
     head_item.bpu_lo_valid = served[lo];
     head_item.base         = head.base[HStgAddrWidth-1:0];
     head_item.beats        = head.beats;
 
     if (LanePath) begin
-      head_item.bpu_hi = hi ^ BpuIdxWidth'(head_pair);
+      head_item.bpu_hi = hi;
       head_item.bpu_hi_valid = served[hi];
       head_item.mask = {served[hi] ? column_mask : '0, served[lo] ? column_mask : '0};
-      head_item.targets      = (Bpus'(served[lo]) << head_item.bpu_lo) |
-                               (Bpus'(served[hi]) << head_item.bpu_hi);
+      head_item.targets = (Bpus'(served[lo]) << lo) | (Bpus'(served[hi]) << hi);
+      head_item.pair_targets = (Bpus'(served[lo]) << unit_of(1'b1, 1'b1, lo)) |
+          (Bpus'(served[hi]) << unit_of(1'b1, 1'b1, hi));
     end else begin
       head_item.bpu_lo_valid = 1'b1;
-      head_item.targets      = Bpus'(1) << head_item.bpu_lo;
+      head_item.targets      = Bpus'(1) << lo;
+      head_item.pair_targets = Bpus'(1) << unit_of(1'b1, 1'b1, lo);
       for (int l = 0; l < Lanes; l++) begin
         head_item.mask[l] = UserCntWidth'(l) < head_ctx.columns;
       end
@@ -229,17 +232,24 @@ module lup_lane_feeder_hseq
     head.kind, head.index[SymWidth-1:BpuIdxWidth], head.base[StgAddrWidth-1:HStgAddrWidth]
   };
 
+  // The pair of a stride-15 frame is named at issue: the last pair used for its group-segment's
+  // first frame, and the other pair for the first frame of a new group-segment.
+  assign new_segment = !last_key_valid_q || last_key_q != nxt_q.key;
+  assign nxt_pair = nxt_q.stride15 && (new_segment ? !last_pair_q : last_pair_q);
+  assign nxt_targets = nxt_pair ? nxt_q.pair_targets : nxt_q.targets;
+
   // issue conditions
   assign drop_pending = nxt_valid_q && (nxt_q.err || kill_i[nxt_q.key.slot]);
   assign port_free = !cur_valid_q || (cur_count_q == LastIndex);
   assign region0_free = !cur_valid_q || (cur_count_q >= HalfIndex);
-  assign units_idle = (nxt_q.targets & unit_busy_q) == '0;
+  assign units_idle = (nxt_targets & unit_busy_q) == '0;
+  assign pair_room = !(nxt_q.stride15 && new_segment) || pair_ready_i[nxt_q.key.slot];
 
   // Drops wait for the frame ahead to finish its reads so that words are freed in ring order.
   assign drop = drop_pending && !nxt_loading_q && !cur_loading_q;
 
   assign want_o = nxt_valid_q && !drop_pending && nxt_loaded_q && port_free && units_idle &&
-                  !cur_loading_q && !load_busy_i;
+                  !cur_loading_q && !load_busy_i && pair_room;
   assign issue = want_o && !hold_i;
 
   assign start_word0 = nxt_valid_q && !drop_pending && !nxt_loaded_q && !nxt_loading_q &&
@@ -288,8 +298,8 @@ module lup_lane_feeder_hseq
       last_pair_q      <= 1'b1;
       last_key_valid_q <= 1'b0;
       last_key_q       <= '0;
-    end else if (prior_issue) begin
-      last_pair_q      <= nxt_q.pair;
+    end else if (issue && nxt_q.stride15) begin
+      last_pair_q      <= nxt_pair;
       last_key_valid_q <= 1'b1;
       last_key_q       <= nxt_q.key;
     end else if (job_start_i.valid && job_start_i.slot == last_key_q.slot) begin
@@ -303,11 +313,13 @@ module lup_lane_feeder_hseq
       cur_valid_q   <= 1'b0;
       cur_count_q   <= '0;
       cur_q         <= '0;
+      cur_pair_q    <= 1'b0;
       cur_loading_q <= 1'b0;
     end else if (issue) begin
       cur_valid_q   <= 1'b1;
       cur_count_q   <= '0;
       cur_q         <= nxt_q;
+      cur_pair_q    <= nxt_pair;
       cur_loading_q <= 1'b1;
     end else begin
       if (cur_valid_q) begin
@@ -341,11 +353,11 @@ module lup_lane_feeder_hseq
     beat_tag_o.lane_mask    = cur_q.mask;
     beat_tag_o.stride15     = cur_q.stride15;
     beat_tag_o.beamspace    = cur_q.beamspace;
-    beat_tag_o.bpu_lo       = cur_q.bpu_lo;
+    beat_tag_o.bpu_lo       = unit_of(cur_q.stride15, cur_pair_q, cur_q.bpu_lo);
     beat_tag_o.bpu_lo_valid = cur_q.bpu_lo_valid;
-    beat_tag_o.bpu_hi       = cur_q.bpu_hi;
+    beat_tag_o.bpu_hi       = unit_of(cur_q.stride15, cur_pair_q, cur_q.bpu_hi);
     beat_tag_o.bpu_hi_valid = cur_q.bpu_hi_valid;
-    beat_tag_o.pair         = cur_q.pair;
+    beat_tag_o.pair         = cur_pair_q;
   end
 
   assign beat_valid_o  = cur_valid_q;
@@ -358,12 +370,17 @@ module lup_lane_feeder_hseq
   assign issue_slot_o  = nxt_q.key.slot;
   assign issue_group_o = nxt_q.key.group;
 
+  // pair of a stride-15 group-segment, given with its first H frame for its Y frames
+  assign pair_valid_o  = issue && nxt_q.stride15 && new_segment;
+  assign pair_slot_o   = nxt_q.key.slot;
+  assign pair_o        = nxt_pair;
+
   // basepoint units marked busy from H issue to done
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unit_busy_q <= '0;
     end else begin
-      unit_busy_q <= (unit_busy_q & ~bpu_done_i) | (issue ? nxt_q.targets : '0);
+      unit_busy_q <= (unit_busy_q & ~bpu_done_i) | (issue ? nxt_targets : '0);
     end
   end
 
@@ -442,7 +459,7 @@ module lup_lane_feeder_hseq
 
   h_unit_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue |-> (nxt_q.targets & unit_busy_q) == '0)
+    issue |-> (nxt_targets & unit_busy_q) == '0)
   else $error("H frame issued to a busy basepoint unit");
 
   done_from_busy_unit_a :

@@ -13,6 +13,10 @@ module lup_lane_feeder_seq
   output logic                                           seg_ready_o,
   input  seg_t                                           seg_i,
   input  bpu_halves_t    [        Bpus-1:0]              half_ready_i,
+  input  logic                                           pair_valid_i,
+  input  slot_t                                          pair_slot_i,
+  input  logic                                           pair_i,
+  output logic           [       Slots-1:0]              pair_ready_o,
   input  logic                                           llr_credit_valid_i,
   input  logic           [UserCntWidth-1:0]              llr_credit_i,
   input  logic                                           hold_i,
@@ -54,6 +58,8 @@ module lup_lane_feeder_seq
   localparam int unsigned CreditWidth = $bits(Cfg.llr_queue_entries);
   localparam int unsigned BasepointStride = 5;
   localparam int unsigned Halves = 2;
+  localparam int unsigned HeldSegments = 7;
+  localparam int unsigned HeldWidth = $clog2(HeldSegments + 1);
   localparam logic [AntIdxWidth-1:0] LastIndex = AntIdxWidth'(Antennas - 1);
   localparam logic [AntIdxWidth-1:0] HalfIndex = AntIdxWidth'(Antennas / 2);
 
@@ -87,6 +93,15 @@ module lup_lane_feeder_seq
     logic                          soft_input;
     logic [Users-1:0][QmWidth-1:0] qm;
   } ctx_view_t;
+
+  // units of a stride-15 pair, the second only when lane 15 holds a basepoint
+  function automatic logic [Bpus-1:0] pair_units(logic pair, logic right_served);
+    logic [Bpus-1:0] targets;
+    targets = '0;
+    targets[pair_unit(pair, 1'b0)] = 1'b1;
+    targets[pair_unit(pair, 1'b1)] = right_served;
+    return targets;
+  endfunction
 
   function automatic item_t decode(seg_t seg, ctx_view_t ctx);
     item_t                   item;
@@ -127,10 +142,10 @@ module lup_lane_feeder_seq
     item.tag.lane_mask = group_mask;
     item.tag.last = (seg.index == ctx.last_index) || set_ends;
 
-    // at stride 15 lane 15 takes the pair's second unit, 3 or 2
+    // at stride 15 the units of pair 0, and of pair 1 beside them
     if (ctx.stride15) begin
-      item.targets      = {served[Bpus-1], 2'b00, 1'b1};
-      item.pair_targets = {1'b0, served[Bpus-1], 1'b1, 1'b0};
+      item.targets      = pair_units(1'b0, served[Bpus-1]);
+      item.pair_targets = pair_units(1'b1, served[Bpus-1]);
     end else begin
       item.targets = served;
     end
@@ -169,6 +184,15 @@ module lup_lane_feeder_seq
   logic       [         Bpus-1:0]                    half_match_q;
   credit_t                                           credit_q;
 
+  // unit pairs of the stride-15 group-segments whose H frames went out, per slot
+  logic       [        Slots-1:0]                    held_pair_q;
+  logic       [        Slots-1:0][    HeldWidth-1:0] held_count_q;
+  logic                                              pair_sel;
+  logic                                              pair_ok;
+  logic                                              pair_sel_q;
+  logic                                              pair_ok_q;
+  logic                                              pair_done;
+
   logic                                              nxt_frame;
   logic                                              nxt_drop_pending;
   logic                                              act_free;
@@ -194,8 +218,9 @@ module lup_lane_feeder_seq
   assign push = seg_valid_i && seg_ready_o;
 
   lup_fifo #(
-    .Depth (SegQueueDepth),
-    .data_t(seg_t)
+    .Depth    (SegQueueDepth),
+    .data_t   (seg_t),
+    .WriteFree(1'b1)
   ) u_seg_queue (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -243,8 +268,8 @@ module lup_lane_feeder_seq
   assign act_free = !cur_valid_q || (cur_count_q == LastIndex);
   assign region0_free = !cur_valid_q || (cur_count_q >= HalfIndex);
   assign halves_first = (nxt_q.targets & ~half_match_q) == '0;
-  assign halves_second = nxt_q.tag.stride15 && (nxt_q.pair_targets & ~half_match_q) == '0;
-  assign halves_ok = halves_first || halves_second;
+  assign halves_second = (nxt_q.pair_targets & ~half_match_q) == '0;
+  assign halves_ok = pair_sel_q ? halves_second : halves_first;
   assign credit_ok = credit_q >= credit_t'(nxt_q.users);
 
   // Drops wait for the frame ahead to finish its reads so that words are freed in ring order.
@@ -254,7 +279,7 @@ module lup_lane_feeder_seq
 
   assign issue_frame = nxt_frame && !nxt_drop_pending && nxt_loaded_q && act_free &&
                        !cur_loading_q && !load_busy_i && !hold_i && halves_ok && credit_ok &&
-                       priors_ok;
+                       priors_ok && pair_ok_q;
 
   assign issue_token = nxt_valid_q && (nxt_q.kind == SegEoj) && act_free && !cur_loading_q &&
                        !hold_i && (credit_q != '0);
@@ -342,8 +367,7 @@ module lup_lane_feeder_seq
       cur_valid_q    <= 1'b1;
       cur_count_q    <= '0;
       cur_tag_q      <= nxt_q.tag;
-      // Only the pair that took the group-segment's H frames can hold its matrices.
-      cur_tag_q.pair <= !halves_first;
+      cur_tag_q.pair <= pair_sel_q;
       cur_beats_q    <= nxt_q.beats;
       cur_loading_q  <= 1'b1;
     end else begin
@@ -404,6 +428,58 @@ module lup_lane_feeder_seq
     end
   end
 
+  // Pairs come from the H sequencer as each stride-15 group-segment's first H frame issues, and
+  // leave with the group-segment's last Y frame or when the slot is killed. A slot's group-segments
+  // are consecutive in the H stream, so the pairs it holds alternate, and the oldest pair and a
+  // count describe them.
+  assign pair_done = issue_frame && nxt_q.tag.stride15 && nxt_q.tag.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_pair_q  <= '0;
+      held_count_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        logic push_pair;
+        logic pop_pair;
+        push_pair = pair_valid_i && pair_slot_i == slot_t'(s);
+        pop_pair  = pair_done && nxt_q.tag.slot == slot_t'(s);
+        if (kill_i[s]) begin
+          held_count_q[s] <= '0;
+        end else begin
+          held_count_q[s] <= held_count_q[s] + HeldWidth'(push_pair) - HeldWidth'(pop_pair);
+          if (push_pair && (held_count_q[s] == '0 || (pop_pair && held_count_q[s] == HeldWidth'(1)))) begin
+            held_pair_q[s] <= pair_i;
+          end else if (pop_pair) begin
+            held_pair_q[s] <= !held_pair_q[s];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      pair_ready_o[s] = held_count_q[s] != HeldWidth'(HeldSegments);
+    end
+  end
+
+  // The next item's pair is registered to keep the slot select off the issue path. It lags the
+  // held pairs by one cycle, which no issue sees: a new next item waits longer for its word 0,
+  // and the halves of a group-segment are ready long after its pair arrived.
+  assign pair_sel = nxt_q.tag.stride15 && held_pair_q[nxt_q.tag.slot];
+  assign pair_ok  = !nxt_q.tag.stride15 || (held_count_q[nxt_q.tag.slot] != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_sel_q <= 1'b0;
+      pair_ok_q  <= 1'b0;
+    end else begin
+      pair_sel_q <= pair_sel;
+      pair_ok_q  <= pair_ok;
+    end
+  end
+
   // LLR queue credit
   always_comb begin
     credit_take = '0;
@@ -448,7 +524,7 @@ module lup_lane_feeder_seq
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      busy_o[s] = (queued[s] != '0) ||
+      busy_o[s] = (queued[s] != '0) || (held_count_q[s] != '0) ||
                   (nxt_valid_q && nxt_q.tag.slot == slot_t'(s)) ||
                   (cur_valid_q && cur_tag_q.slot == slot_t'(s)) ||
                   (tok_valid_q && tok_slot_q == slot_t'(s));
@@ -495,10 +571,27 @@ module lup_lane_feeder_seq
     push && seg_i.beats != '0 |-> seg_i.base == ring_next_q)
   else $error("segment not contiguous with the one before it in the staging ring");
 
-  one_pair_ready_a :
+  pair_current_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_frame |-> !(halves_first && halves_second))
-  else $error("matrices of one group-segment ready in both unit pairs");
+    issue_frame |-> pair_sel_q == pair_sel && pair_ok_q == pair_ok)
+  else $error("Y frame issued with the pair of an earlier next item or held state");
+
+  carried_pair_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_frame && nxt_q.tag.stride15 |->
+    (pair_sel ? halves_second && !halves_first : halves_first && !halves_second))
+  else $error("ready halves of a stride-15 Y frame not in the pair its H frames took");
+
+  pair_alternates_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pair_valid_i && held_count_q[pair_slot_i] != '0 && !kill_i[pair_slot_i] |->
+    pair_i == (held_pair_q[pair_slot_i] ^ held_count_q[pair_slot_i][0]))
+  else $error("unit pair of a slot's group-segment not the other of the one before");
+
+  pair_with_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pair_valid_i |-> pair_ready_o[pair_slot_i])
+  else $error("unit pair given to a slot that holds the most it can");
 
   credit_not_negative_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_take <= credit_q)
