@@ -68,6 +68,8 @@ module lup_rd_dma_walk
   addr_t prior_user_stride;
   addr_t prior_sym_stride;
   logic [Slots-1:0][PriorStrideWidth-1:0] blocks_per_sym_q;
+  logic [Slots-1:0][UserCntWidth-1:0] prior_users_q;
+  addr_t [Slots-1:0] prior_base_q;
 
   logic [CreditWidth-1:0] stg_credit;
   logic [StgAddrWidth-1:0] stg_wptr;
@@ -102,17 +104,20 @@ module lup_rd_dma_walk
   assign next_set_start = cur_starts[sym_q+SymWidth'(1)];
   assign cur_soft = job_ctx_i[cur_slot_q].soft_input;
 
-  // prior strides of a job: the word count G * U of a symbol is formed at its start
+  // Prior strides and base of a job are taken at its start, which keeps the context port off
+  // the address adds. The walk reads them from the cycle after.
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < Slots; s++) begin
       if (job_start_i.valid && job_start_i.slot == slot_t'(s)) begin
         blocks_per_sym_q[s] <= PriorStrideWidth'(job_ctx_i[s].groups) *
                                PriorStrideWidth'(job_ctx_i[s].users);
+        prior_users_q[s] <= job_ctx_i[s].users;
+        prior_base_q[s] <= job_ctx_i[s].prior_base;
       end
     end
   end
 
-  assign prior_user_stride = addr_t'(job_ctx_i[cur_slot_q].users) << BeatShift;
+  assign prior_user_stride = addr_t'(prior_users_q[cur_slot_q]) << BeatShift;
   assign prior_sym_stride = addr_t'(blocks_per_sym_q[cur_slot_q]) << BeatShift;
   assign prior_next_group = prior_group_q + prior_user_stride;
 
@@ -197,7 +202,7 @@ module lup_rd_dma_walk
           set_d = '0;
           y_group_d = job_ctx_i[cur_slot_d].y_base;
           y_offset_d = '0;
-          prior_group_d = job_ctx_i[cur_slot_d].prior_base + addr_t'(PriorHeaderBytes);
+          prior_group_d = prior_base_q[cur_slot_d] + addr_t'(PriorHeaderBytes);
           prior_sym_d = prior_group_d;
           state_d = kill_i[cur_slot_d] ? WalkEnd : WalkData;
         end
