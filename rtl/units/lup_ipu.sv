@@ -126,13 +126,13 @@ module lup_ipu
     return (lane == Lanes - 1) ? unit_idx_t'(Bpus - 1) : unit_idx_t'(lane / ShortStride + 1);
   endfunction
 
-  // stride-15 unit pairs {0, 3} and {1, 2}
+  // stride-15 unit pairs
   function automatic unit_idx_t pair_first(logic pair);
-    return pair ? unit_idx_t'(1) : unit_idx_t'(0);
+    return unit_idx_t'(pair_unit(pair, 1'b0));
   endfunction
 
   function automatic unit_idx_t pair_second(logic pair);
-    return pair ? unit_idx_t'(Bpus - 2) : unit_idx_t'(Bpus - 1);
+    return unit_idx_t'(pair_unit(pair, 1'b1));
   endfunction
 
   function automatic unit_idx_t long_lower(int unsigned lane, logic pair);
