@@ -314,6 +314,12 @@ package lup_pkg;
     logic [SegBeatsWidth-1:0] beats;
   } seg_t;
 
+  // a Y segment in the lane feeder's queue, with the base of its prior words
+  typedef struct packed {
+    seg_t                    seg;
+    logic [StgAddrWidth-1:0] prior_base;
+  } seg_entry_t;
+
   // matrix port of the 16-layer build: one H row (every user at one antenna)
   // a cycle, 64 rows a frame with no gap, to the basepoint unit named
   typedef struct packed {

@@ -21,7 +21,7 @@ module lup_lane_feeder_props
   input logic                           nxt_valid,
   input seg_kind_e                      nxt_kind,
   input frame_tag_t                     nxt_tag,
-  input seg_t                           queue_mem         [QueueDepth],
+  input seg_entry_t                     queue_mem         [QueueDepth],
   input logic       [QueuePtrWidth-1:0] queue_rd_ptr,
   input logic       [QueuePtrWidth-1:0] queue_wr_ptr,
   input logic       [  QueuePtrWidth:0] queue_count
@@ -49,7 +49,7 @@ module lup_lane_feeder_props
         && int'(queue_wr_ptr) == (int'(queue_rd_ptr) + int'(queue_count)) % QueueDepth;
     for (int i = 0; i < QueueDepth; i++) begin
       if (i < int'(queue_count)) begin
-        kinds_legal &= queue_mem[(int'(queue_rd_ptr) + i) % QueueDepth].kind inside {SegY, SegEoj};
+        kinds_legal &= queue_mem[(int'(queue_rd_ptr)+i)%QueueDepth].seg.kind inside {SegY, SegEoj};
       end
     end
   end

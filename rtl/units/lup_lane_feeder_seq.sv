@@ -103,7 +103,7 @@ module lup_lane_feeder_seq
     return targets;
   endfunction
 
-  function automatic item_t decode(seg_t seg, ctx_view_t ctx);
+  function automatic item_t decode(seg_t seg, logic [StgAddrWidth-1:0] prior_base, ctx_view_t ctx);
     item_t                   item;
     lane_mask_t              group_mask;
     logic       [  Bpus-1:0] served;
@@ -129,8 +129,7 @@ module lup_lane_feeder_seq
     item.beats = seg.beats;
     item.qm = ctx.qm;
 
-    // the prior words close the segment, one for each user
-    item.prior_base = seg.base + StgAddrWidth'(seg.beats) - StgAddrWidth'(ctx.users);
+    item.prior_base = prior_base;
     item.tag.kind = FrameY;
     item.tag.slot = seg.slot;
     item.tag.group = seg.group;
@@ -160,6 +159,8 @@ module lup_lane_feeder_seq
   ctx_view_t  [        Slots-1:0]                    ctx_d;
   ctx_view_t  [        Slots-1:0]                    ctx_q;
   logic                                              push;
+  seg_entry_t                                        queue_in;
+  seg_entry_t                                        head_entry;
   logic       [QueueCntWidth-1:0]                    queue_count;
   logic       [        Slots-1:0][QueueCntWidth-1:0] queued;
 
@@ -217,9 +218,20 @@ module lup_lane_feeder_seq
 
   assign push = seg_valid_i && seg_ready_o;
 
+  // The prior words close the segment, one for each user. Their base is formed as the segment
+  // is queued, which keeps the add off the decode path.
+  assign head = head_entry.seg;
+
+  always_comb begin
+    queue_in = '0;
+    queue_in.seg = seg_i;
+    queue_in.prior_base = seg_i.base + StgAddrWidth'(seg_i.beats) -
+                          StgAddrWidth'(job_ctx_i[seg_i.slot].users);
+  end
+
   lup_fifo #(
     .Depth    (SegQueueDepth),
-    .data_t   (seg_t),
+    .data_t   (seg_entry_t),
     .WriteFree(1'b1)
   ) u_seg_queue (
     .clk_i      (clk_i),
@@ -227,10 +239,10 @@ module lup_lane_feeder_seq
     .flush_i    (1'b0),
     .in_valid_i (seg_valid_i),
     .in_ready_o (seg_ready_o),
-    .in_data_i  (seg_i),
+    .in_data_i  (queue_in),
     .out_valid_o(head_valid),
     .out_ready_i(pop),
-    .out_data_o (head),
+    .out_data_o (head_entry),
     .count_o    (queue_count)
   );
 
@@ -340,7 +352,7 @@ module lup_lane_feeder_seq
       nxt_loaded_q  <= 1'b0;
     end else if (pop) begin
       nxt_valid_q   <= 1'b1;
-      nxt_q         <= decode(head, head_ctx);
+      nxt_q         <= decode(head, head_entry.prior_base, head_ctx);
       nxt_loading_q <= 1'b0;
       nxt_loaded_q  <= 1'b0;
     end else if (drop || issue_frame || issue_token) begin
@@ -654,6 +666,12 @@ module lup_lane_feeder_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_start_i.valid |-> !busy_o[job_start_i.slot])
   else $error("job started in a slot that still holds segments");
+
+  prior_base_current_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid |->
+    head_entry.prior_base == head.base + StgAddrWidth'(head.beats) - StgAddrWidth'(head_ctx.users))
+  else $error("prior base of a segment formed against a context that changed since");
 
   head_context_current_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid |-> head_ctx == ctx_d[head.slot])
