@@ -224,11 +224,9 @@ offset, both kept with running adds. In the 8-user builds a group-segment
 needs one H segment at stride 15 and two at stride 5, and in the 16-layer build
 one for each basepoint, except that a partial last group needs fewer when its
 basepoints fit in fewer. The Y stream gives the Y segments of each group for
-symbols 0 to nsym-1, each tagged with the set that holds its symbol, and marks
-(``last``) the segment of the last symbol of each group-segment, from which the
-lane feeder sets ``last`` in the Y frame's tag. When the H stream has walked a
-job's last group-segment, it goes on with the next job as soon as that job has
-started.
+symbols 0 to nsym-1, each tagged with the set that holds its symbol. When the H
+stream has walked a job's last group-segment, it goes on with the next job as
+soon as that job has started.
 
 An H segment holds, in memory order, the C vectors of one basepoint (the
 users' channel estimates, then the interference vectors), followed by those

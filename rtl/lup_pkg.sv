@@ -309,7 +309,6 @@ package lup_pkg;
     group_t                   group;
     set_t                     set;
     logic [SymWidth-1:0]      index;
-    logic                     last;   // Y segment of the last symbol of its group-segment
     logic                     err;
     logic [StgAddrWidth-1:0]  base;
     logic [SegBeatsWidth-1:0] beats;

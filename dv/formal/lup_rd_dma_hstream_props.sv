@@ -68,7 +68,6 @@ module lup_rd_dma_hstream_props
     group_t                   group;
     set_t                     set;
     logic [SymWidth-1:0]      index;
-    logic                     last;
     addr_t                    addr;
     logic [BeatsWidth-1:0]    beats;
     logic [HStgAddrWidth-1:0] base;
@@ -79,7 +78,6 @@ module lup_rd_dma_hstream_props
     group_t                   group;
     set_t                     set;
     logic [SymWidth-1:0]      index;
-    logic                     last;
     logic [HStgAddrWidth-1:0] base;
     logic [BeatsWidth-1:0]    beats;
     logic                     killed;

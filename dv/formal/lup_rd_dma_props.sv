@@ -98,7 +98,6 @@ module lup_rd_dma_props
     group_t                  group;
     set_t                    set;
     logic [SymWidth-1:0]     index;
-    logic                    last;
     addr_t                   addr;
     logic [BeatsWidth-1:0]   beats;
     addr_t                   prior_addr;
@@ -112,7 +111,6 @@ module lup_rd_dma_props
     group_t                  group;
     set_t                    set;
     logic [SymWidth-1:0]     index;
-    logic                    last;
     logic [StgAddrWidth-1:0] base;
     logic [BeatsWidth-1:0]   beats;
     logic                    killed;

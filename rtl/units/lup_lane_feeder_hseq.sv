@@ -229,7 +229,7 @@ module lup_lane_feeder_hseq
   end
 
   assign unused_head = ^{
-    head.kind, head.index[SymWidth-1:BpuIdxWidth], head.last, head.base[StgAddrWidth-1:HStgAddrWidth]
+    head.kind, head.index[SymWidth-1:BpuIdxWidth], head.base[StgAddrWidth-1:HStgAddrWidth]
   };
 
   // The pair of a stride-15 frame is named at issue: the last pair used for its group-segment's

@@ -84,6 +84,8 @@ module lup_lane_feeder_seq
   typedef struct packed {
     group_t                        last_group;
     lane_mask_t                    last_mask;
+    logic [SymWidth-1:0]           last_index;
+    logic [MaxSymbols-1:0]         set_starts;
     logic [UserCntWidth-1:0]       users;
     logic [UserCntWidth-1:0]       columns;
     logic                          stride15;
@@ -102,9 +104,11 @@ module lup_lane_feeder_seq
   endfunction
 
   function automatic item_t decode(seg_t seg, logic [StgAddrWidth-1:0] prior_base, ctx_view_t ctx);
-    item_t                 item;
-    lane_mask_t            group_mask;
-    logic       [Bpus-1:0] served;
+    item_t                   item;
+    lane_mask_t              group_mask;
+    logic       [  Bpus-1:0] served;
+    logic       [SymWidth:0] next_index;
+    logic                    set_ends;
 
     group_mask = (seg.group == ctx.last_group) ? ctx.last_mask : '1;
 
@@ -112,6 +116,9 @@ module lup_lane_feeder_seq
     for (int k = 0; k < Bpus; k++) begin
       served[k] = group_mask[BasepointStride*k];
     end
+
+    next_index = {1'b0, seg.index} + 1'b1;
+    set_ends = next_index < (SymWidth + 1)'(MaxSymbols) && ctx.set_starts[next_index[SymWidth-1:0]];
 
     item = '0;
     item.kind = seg.kind;
@@ -132,7 +139,7 @@ module lup_lane_feeder_seq
     item.tag.beamspace = ctx.beamspace;
     item.tag.soft_input = ctx.soft_input;
     item.tag.lane_mask = group_mask;
-    item.tag.last = seg.last;
+    item.tag.last = (seg.index == ctx.last_index) || set_ends;
 
     // at stride 15 the units of pair 0, and of pair 1 beside them
     if (ctx.stride15) begin
@@ -246,6 +253,8 @@ module lup_lane_feeder_seq
     for (int s = 0; s < Slots; s++) begin
       ctx_d[s].last_group = job_ctx_i[s].groups - 1'b1;
       ctx_d[s].last_mask  = job_ctx_i[s].last_mask;
+      ctx_d[s].last_index = job_ctx_i[s].nsym - 1'b1;
+      ctx_d[s].set_starts = job_ctx_i[s].set_starts;
       ctx_d[s].users      = job_ctx_i[s].users;
       ctx_d[s].columns    = job_ctx_i[s].columns;
       ctx_d[s].stride15   = job_ctx_i[s].stride15;

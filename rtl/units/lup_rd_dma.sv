@@ -64,7 +64,6 @@ module lup_rd_dma
     group_t                  group;
     set_t                    set;
     logic [SymWidth-1:0]     index;
-    logic                    last;
     addr_t                   addr;
     logic [BeatsWidth-1:0]   beats;
     addr_t                   prior_addr;
@@ -78,7 +77,6 @@ module lup_rd_dma
     group_t                  group;
     set_t                    set;
     logic [SymWidth-1:0]     index;
-    logic                    last;
     logic [StgAddrWidth-1:0] base;
     logic [BeatsWidth-1:0]   beats;
     logic                    killed;
@@ -458,7 +456,6 @@ module lup_rd_dma
     retire.group = order_head.entry.group;
     retire.set = order_head.entry.set;
     retire.index = order_head.entry.index;
-    retire.last = order_head.entry.last;
     retire.base = order_head.entry.base;
     retire.beats = order_head.entry.beats;
     retire.err = order_head.kind != SegEoj && (order_head.entry.killed

@@ -38,7 +38,6 @@ module lup_rd_dma_hstream
     group_t                   group;
     set_t                     set;
     logic [SymWidth-1:0]      index;
-    logic                     last;
     addr_t                    addr;
     logic [BeatsWidth-1:0]    beats;
     logic [HStgAddrWidth-1:0] base;
@@ -49,7 +48,6 @@ module lup_rd_dma_hstream
     group_t                   group;
     set_t                     set;
     logic [SymWidth-1:0]      index;
-    logic                     last;
     logic [HStgAddrWidth-1:0] base;
     logic [BeatsWidth-1:0]    beats;
     logic                     killed;
@@ -199,7 +197,6 @@ module lup_rd_dma_hstream
     retire.group = order_head.group;
     retire.set = order_head.set;
     retire.index = order_head.index;
-    retire.last = order_head.last;
     retire.base = StgAddrWidth'(order_head.base);
     retire.beats = order_head.beats;
     retire.err = order_head.killed || (err_seen_i[order_head.slot] && !order_err_dist[SeqWidth-1]);

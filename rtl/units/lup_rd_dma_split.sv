@@ -86,7 +86,6 @@ module lup_rd_dma_split
     order_o.group = seg_q.group;
     order_o.set = seg_q.set;
     order_o.index = seg_q.index;
-    order_o.last = seg_q.last;
     order_o.base = seg_q.base;
     order_o.beats = seg_q.beats;
     order_o.killed = kill;

@@ -173,7 +173,6 @@ module lup_rd_dma_walk
     out_o.group = group_q;
     out_o.set = set_q;
     out_o.index = sym_q;
-    out_o.last = cand_kind == SegY && (cur_last_sym || next_set_start);
     out_o.addr = cand_addr;
     out_o.beats = cand_beats;
     out_o.prior_addr = prior_sym_q;

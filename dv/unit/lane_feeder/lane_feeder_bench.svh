@@ -450,7 +450,6 @@
     s.group = group_t'(segs[id].group);
     s.set   = set_t'(segs[id].set);
     s.index = SymWidth'(segs[id].index);
-    s.last  = segs[id].kind == SegY && last_of_set(segs[id].job, segs[id].index);
     s.err   = segs[id].err;
     s.base  = StgAddrWidth'(segs[id].base);
     s.beats = SegBeatsWidth'(segs[id].beats);

@@ -19,7 +19,6 @@
     int group;
     int set;
     int index;
-    bit last;
     int beats;
     longint unsigned addr;
     longint unsigned prior_addr;
@@ -345,7 +344,7 @@
 
   function automatic bit seg_matches(seg_t s, exp_seg_t e, string tag);
     if (e.kind != int'(s.kind) || e.group != int'(s.group) || e.set != int'(s.set)
-        || e.index != int'(s.index) || e.last != s.last || e.beats != int'(s.beats)) begin
+        || e.index != int'(s.index) || e.beats != int'(s.beats)) begin
       fail($sformatf(
            "%s set %0d beats %0d: expected kind %0d group %0d set %0d index %0d beats %0d",
            tag,

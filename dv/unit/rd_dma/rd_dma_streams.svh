@@ -60,7 +60,6 @@
             e.group = g;
             e.set   = d;
             e.index = seg_index[i];
-            e.last  = 0;
             e.beats = 2 * columns * seg_bps[i];
             e.addr  = h_base + longint'((d * total_p + q) * columns) * VectorBytes;
             e.prior_addr = 0;
@@ -76,7 +75,6 @@
           e.group = g;
           e.set   = set_of(s);
           e.index = s;
-          e.last  = s == nsym - 1 || set_starts[s+1];
           e.beats = 2 * lanes;
           e.addr  = y_base + longint'(s) * y_pitch + longint'(g * 16) * VectorBytes;
           e.prior_addr = 0;
@@ -99,7 +97,6 @@
             group: 0,
             set: 0,
             index: 0,
-            last: 0,
             beats: 0,
             addr: 0,
             prior_addr: 0,
