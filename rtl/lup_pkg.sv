@@ -281,6 +281,12 @@ package lup_pkg;
     logic                   soft_input;
   } frame_tag_t;
 
+  // unit of a stride-15 pair: pair p puts the left basepoint on unit p and the right one on
+  // unit Bpus-1-p
+  function automatic logic [BpuIdxWidth-1:0] pair_unit(logic pair, logic right);
+    return right ? BpuIdxWidth'(Bpus - 1 - int'(pair)) : BpuIdxWidth'(pair);
+  endfunction
+
   // one cycle of the lane path, with the end-of-job sideband
   typedef struct packed {
     logic       valid;
@@ -309,6 +315,12 @@ package lup_pkg;
     logic [StgAddrWidth-1:0]  base;
     logic [SegBeatsWidth-1:0] beats;
   } seg_t;
+
+  // a Y segment in the lane feeder's queue, with the base of its prior words
+  typedef struct packed {
+    seg_t                    seg;
+    logic [StgAddrWidth-1:0] prior_base;
+  } seg_entry_t;
 
   // matrix port of the 16-layer build: one H row (every user at one antenna)
   // a cycle, 64 rows a frame with no gap, to the basepoint unit named
