@@ -3,8 +3,9 @@
 
 Inputs come from a fixed seed and expected outputs from the NumPy model of the
 number format. Each file starts with its stage name and case count, which the
-sets with interference vectors or channel sets precede with a note line. The
-channel-set cases are whole jobs, their inputs and results in one block each.
+sets with interference vectors, channel sets or soft input precede with a note
+line. The channel-set and soft-input cases are whole jobs, their inputs and
+results in one block each.
 """
 
 import argparse
@@ -579,6 +580,11 @@ def soft_job(rng, name, users, symbols, stride, nsc, info=0.5, soft=True, interf
     info, and the precisions from the priors unless given. duplicate makes column 1
     of every estimate equal to column 0. inputs reuses another case's draws, so
     that a plain job and a soft one see the same slot.
+
+    The block holds the header with the options word last, Q and the precisions
+    of every user slot (zero without soft input), H and Y as in the channel-set
+    cases, each user's priors in the order of its LLRs when the options word is
+    1, each user's z and LLRs, and the seven counts of the channel-set cases.
     """
     columns = users + interferers
     if qm is None:
@@ -637,6 +643,7 @@ def soft_job(rng, name, users, symbols, stride, nsc, info=0.5, soft=True, interf
         arrays += [result.z_r[u], result.z_i[u], result.llr[u]]
     counts = [result.fft.saturations, result.bpu.saturations, result.eq.saturations,
               result.llr_unit.saturations, result.floors, result.gated, result.matrices]
+    arrays.append(counts)
     print(f"{name}: soft {int(soft)}, precisions {header_precisions[:users]}, counts {counts}",
           flush=True)
     return header, arrays, inputs
@@ -653,41 +660,41 @@ def soft_cases(rng):
 
     if USERS == 8:
         for q in MODULATIONS:
-            add(f"all_q{q}", 4, 2, 5, 16, info=0.5, qm=[q] * 4)
+            add(f"all_q{q}", 4, 2, 5, 24, info=0.5, qm=[q] * 4)
         add("mixed_q_s15", 8, 2, 15, 24, info=0.5)
-        add("one_user", 1, 2, 5, 16, info=0.9, qm=[8])
-        add("full_u5_k3", 5, 2, 5, 16, info=0.5, interferers=3)
-        add("full_u8", 8, 1, 15, 16, info=0.9, qm=[8] * 8)
-        add("zero_priors", 6, 2, 5, 16, info=0.0)
-        add("zero_priors_r_one", 6, 2, 15, 16, info=0.0, precisions=[256] * 6)
-        add("saturated_priors", 4, 2, 5, 16, info=1.0, qm=[8, 6, 4, 2])
-        add("saturated_priors_k2", 4, 1, 15, 16, info=1.0, interferers=2, precisions=[top] * 4)
+        add("one_user", 1, 2, 5, 24, info=0.9, qm=[8])
+        add("full_u5_k3", 5, 2, 5, 24, info=0.5, interferers=3)
+        add("full_u8", 8, 1, 15, 24, info=0.9, qm=[8] * 8)
+        add("zero_priors", 6, 2, 5, 24, info=0.0)
+        add("zero_priors_r_one", 6, 2, 15, 24, info=0.0, precisions=[256] * 6)
+        add("saturated_priors", 4, 2, 5, 24, info=1.0, qm=[8, 6, 4, 2])
+        add("saturated_priors_k2", 4, 1, 15, 24, info=1.0, interferers=2, precisions=[top] * 4)
         add("rank_deficient", 3, 2, 5, 12, info=0.5, noise=0, duplicate=True)
         add("rank_deficient_saturated", 2, 1, 15, 12, info=1.0, noise=0, duplicate=True,
             qm=[8, 8])
-        add("partial_group_v4", 5, 2, 5, 20, info=0.5)
-        add("partial_group_v12_s15", 5, 2, 15, 44, info=0.5)
-        add("mixed_precisions", 4, 2, 5, 16, info=0.5, precisions=[256, 300, 4096, top])
-        add("beamspace", 6, 2, 5, 16, info=0.5, mode=1, thr=(64, 16))
+        add("partial_group_v4", 5, 2, 5, 36, info=0.5)
+        add("partial_group_v12_s15", 5, 2, 15, 60, info=0.5)
+        add("mixed_precisions", 4, 2, 5, 24, info=0.5, precisions=[256, 300, 4096, top])
+        add("beamspace", 6, 2, 5, 24, info=0.5, mode=1, thr=(64, 16))
         add("fr1_sets", 4, 4, 15, 24, info=0.5, fr1=1, set_starts=starts_of(2))
-        add("low_snr", 4, 2, 5, 16, info=0.5, noise=noise_for_snr(0.0))
+        add("low_snr", 4, 2, 5, 24, info=0.5, noise=noise_for_snr(0.0))
 
         # the same slot alternately without and with soft input
-        inputs = add("alternate_plain_0", 4, 2, 5, 16, soft=False)
-        add("alternate_soft_1", 4, 2, 5, 16, info=0.5, inputs=inputs)
-        add("alternate_plain_2", 4, 2, 5, 16, soft=False, inputs=inputs)
-        add("alternate_soft_3", 4, 2, 5, 16, info=0.9, inputs=inputs)
+        inputs = add("alternate_plain_0", 4, 2, 5, 24, soft=False)
+        add("alternate_soft_1", 4, 2, 5, 24, info=0.5, inputs=inputs)
+        add("alternate_plain_2", 4, 2, 5, 24, soft=False, inputs=inputs)
+        add("alternate_soft_3", 4, 2, 5, 24, info=0.9, inputs=inputs)
         return cases
 
-    add("mixed_q_s15", 16, 1, 15, 16, info=0.5)
-    add("one_user", 1, 2, 5, 16, info=0.9, qm=[8])
-    add("full_u12_k4", 12, 1, 5, 16, info=0.5, interferers=4)
-    add("zero_priors", 10, 1, 5, 16, info=0.0)
-    add("saturated_priors", 16, 1, 15, 16, info=1.0)
+    add("mixed_q_s15", 16, 1, 15, 24, info=0.5)
+    add("one_user", 1, 2, 5, 24, info=0.9, qm=[8])
+    add("full_u12_k4", 12, 1, 5, 24, info=0.5, interferers=4)
+    add("zero_priors", 10, 1, 5, 24, info=0.0)
+    add("saturated_priors", 16, 1, 15, 24, info=1.0)
     add("rank_deficient", 3, 1, 5, 12, info=0.5, noise=0, duplicate=True)
-    add("partial_group_v4", 8, 1, 5, 20, info=0.5)
-    inputs = add("alternate_plain_0", 9, 1, 15, 16, soft=False)
-    add("alternate_soft_1", 9, 1, 15, 16, info=0.5, inputs=inputs)
+    add("partial_group_v4", 8, 1, 5, 36, info=0.5)
+    inputs = add("alternate_plain_0", 9, 1, 15, 24, soft=False)
+    add("alternate_soft_1", 9, 1, 15, 24, info=0.5, inputs=inputs)
     return cases
 
 
