@@ -2071,8 +2071,9 @@ l16_soft_small.seed := 1
 l16_soft_small.args := +test=soft_small
 l16_soft_small.random :=
 
-# soft input: whole jobs of the reference model against the NumPy model, which join the list
-# with their case files
+# soft input: whole jobs of the reference model against the NumPy model, with and without
+# priors
+TESTS += model_cross_soft model_cross_l16_soft
 model_cross_soft.f := dv/model/tests/test.f
 model_cross_soft.top := lup_model_cross_tb
 model_cross_soft.seed := 1

@@ -318,9 +318,10 @@ module lup_model_cross_tb;
 
   // Whole jobs with channel sets, or with soft input. The inputs go through the descriptor
   // class and the memory image as the bench places them, and every estimate, LLR and count is
-  // compared. A soft-input case gives the precisions of every user slot after the bits per
-  // symbol, and the prior words after the received vectors, in the order of the prior region
-  // (symbol, group, user, 128 bytes each).
+  // compared. A case of the soft stage gives its options word after the basepoint count, the
+  // precisions of every user slot after the bits per symbol, and each user's priors after the
+  // received vectors in the order of its LLRs. The ignored bytes of the prior words hold a
+  // nonzero pattern, so that a model that reads them departs from NumPy.
   task automatic run_cs(input string stage = "cs");
     localparam longint unsigned DescAddr = 64'h0000_0000_0000_1000;
     localparam longint unsigned HBase = 64'h0000_0010_0000_0000;
@@ -369,13 +370,25 @@ module lup_model_cross_tb;
       d.set_starts = 32'(read_value());
       sets = int'(read_value());
       basepoints = int'(read_value());
+      if (soft_case) begin
+        longint options = read_value();
+        if (options != 0 && options != OptionSoftInput)
+          $fatal(1, "%s: case %s has options %0d", file_name, name, options);
+        d.options = int'(options);
+        d.prior_base = d.soft_input() ? PriorBase : 0;
+      end
       foreach (d.qm[u]) d.qm[u] = int'(read_value());
       if (soft_case) begin
-        d.options = OptionSoftInput;
-        d.prior_base = PriorBase;
-        for (int u = 0; u < MaxUsers; u++)
-        mem.write_word(PriorBase + longint'(2 * u), 64'(read_value()), 2);
-        for (int i = 2 * MaxUsers; i < PriorHeaderSize; i++) mem.write8(PriorBase + 64'(i), 0);
+        longint unsigned precisions[MaxUsers];
+        foreach (precisions[u]) precisions[u] = 64'(read_value());
+        if (d.soft_input()) begin
+          foreach (precisions[u]) mem.write_word(PriorBase + longint'(2 * u), precisions[u], 2);
+          for (int i = 2 * MaxUsers; i < PriorHeaderSize; i++) mem.write8(PriorBase + 64'(i), 0);
+        end else begin
+          foreach (precisions[u])
+          if (precisions[u] != 0)
+            $fatal(1, "%s: case %s has a precision without soft input", file_name, name);
+        end
       end
       d.h_base  = HBase;
       d.y_base  = YBase;
@@ -416,15 +429,20 @@ module lup_model_cross_tb;
         for (int b = 0; b < Antennas; b++)
         mem.write_cplx(addr + longint'(4 * b), y_re[n][b], y_im[n][b]);
       end
-      if (soft_case) begin
+      if (d.soft_input()) begin
         for (int s = 0; s < d.symbols; s++)
         for (int g = 0; g < d.groups(); g++)
         for (int u = 0; u < d.users; u++)
-        for (int i = 0; i < PriorWordBytes; i++) begin
+        for (int i = 0; i < PriorWordBytes; i++)
+        mem.write8(d.prior_word_addr(u, s, g) + 64'(i), 8'(8'h5a ^ i));
+        for (int u = 0; u < d.users; u++)
+        for (int s = 0; s < d.symbols; s++)
+        for (int k = 0; k < d.nsc; k++)
+        for (int q = 0; q < d.qm[u]; q++) begin
           longint value = read_value();
           if (value < -128 || value > 127)
             $fatal(1, "%s: prior %0d is not an s8 value", file_name, value);
-          mem.write8(d.prior_word_addr(u, s, g) + 64'(i), 8'(value));
+          mem.write8(d.prior_addr(u, s, k, q), 8'(value));
         end
       end
 
