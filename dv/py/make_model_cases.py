@@ -684,6 +684,18 @@ def soft_cases(rng):
         add("alternate_soft_1", 4, 2, 5, 24, info=0.5, inputs=inputs)
         add("alternate_plain_2", 4, 2, 5, 24, soft=False, inputs=inputs)
         add("alternate_soft_3", 4, 2, 5, 24, info=0.9, inputs=inputs)
+
+        # At 30 dB the cancellation term of most elements is below an LSB of x, so these
+        # cases carry the cancellation and the per-element SINR into the LLRs.
+        add("low_snr_u8_s15", 8, 2, 15, 24, info=0.9, noise=noise_for_snr(10.0))
+        add("low_snr_k3_beamspace", 5, 2, 5, 24, info=0.5, interferers=3, mode=1, thr=(64, 16),
+            noise=noise_for_snr(10.0))
+        add("low_snr_partial_group", 6, 2, 15, 36, info=0.9, qm=[2, 4, 6, 8, 8, 8],
+            noise=noise_for_snr(0.0))
+
+        # two users on one beam, no noise, r = 1
+        add("rank_deficient_r_one", 2, 2, 5, 12, info=0.5, noise=0, duplicate=True,
+            precisions=[256, 256])
         return cases
 
     add("mixed_q_s15", 16, 1, 15, 24, info=0.5)
@@ -695,6 +707,10 @@ def soft_cases(rng):
     add("partial_group_v4", 8, 1, 5, 36, info=0.5)
     inputs = add("alternate_plain_0", 9, 1, 15, 24, soft=False)
     add("alternate_soft_1", 9, 1, 15, 24, info=0.5, inputs=inputs)
+    add("low_snr", 16, 1, 5, 24, info=0.9, noise=noise_for_snr(10.0))
+    add("low_snr_k4", 12, 1, 15, 36, info=0.5, interferers=4, noise=noise_for_snr(5.0))
+    add("rank_deficient_r_one", 2, 1, 15, 12, info=0.5, noise=0, duplicate=True,
+        precisions=[256, 256])
     return cases
 
 
