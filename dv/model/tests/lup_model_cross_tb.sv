@@ -316,6 +316,85 @@ module lup_model_cross_tb;
     $display("interp: %0d cases", cases);
   endtask
 
+  // soft mapper of one user's prior bytes
+  task automatic run_soft_map();
+    int cases = open_cases("soft_map");
+    for (int c = 0; c < cases; c++) begin
+      string name;
+      int qm;
+      byte prior[MaxBitsPerSymbol];
+      shortint xh_re, xh_im;
+      int unsigned e;
+      expect_word("case");
+      name = read_word();
+      qm = int'(read_value());
+      foreach (prior[q]) prior[q] = byte'(read_value());
+      model.soft_map(qm, prior, xh_re, xh_im, e);
+      check($sformatf("soft_map %s xh re", name), longint'(xh_re), read_value());
+      check($sformatf("soft_map %s xh im", name), longint'(xh_im), read_value());
+      check($sformatf("soft_map %s e", name), longint'(e), read_value());
+    end
+    close_cases();
+    $display("soft_map: %0d cases", cases);
+  endtask
+
+  // basepoint unit of a soft-input job: W, inverse bias, mu, T, n and event counts
+  task automatic run_soft_bpu();
+    int cases = open_cases("soft_bpu");
+    for (int c = 0; c < cases; c++) begin
+      string name;
+      int users, columns;
+      int unsigned noise_var;
+      int unsigned precision[MaxUsers];
+      longint loadings[MaxUsers];
+      shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
+      shortint ewr[Antennas][MaxUsers], ewi[Antennas][MaxUsers];
+      shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
+      shortint t_re[MaxUsers][MaxUsers], t_im[MaxUsers][MaxUsers];
+      int unsigned einv[MaxUsers], emu[MaxUsers], en[MaxUsers];
+      int unsigned inv_bias[MaxUsers], mu[MaxUsers], n[MaxUsers];
+      int sat, floors;
+      expect_word("case");
+      name = read_word();
+      users = int'(read_value());
+      columns = int'(read_value());
+      noise_var = 32'(read_value());
+      read_terms(precision);
+      read_matrix(hr, hi);
+      read_matrix(ewr, ewi);
+      read_terms(einv);
+      read_terms(emu);
+      model.job_loadings(users, columns, noise_var, 1'b1, precision, loadings);
+      model.bpu_soft(users, columns, noise_var, loadings, 1'b1, hr, hi, wr, wi, inv_bias, mu, t_re,
+                     t_im, n, sat, floors);
+      foreach (wr[b, u]) begin
+        check($sformatf("soft_bpu %s W[%0d][%0d] re", name, b, u), longint'(wr[b][u]),
+              longint'(ewr[b][u]));
+        check($sformatf("soft_bpu %s W[%0d][%0d] im", name, b, u), longint'(wi[b][u]),
+              longint'(ewi[b][u]));
+      end
+      foreach (t_re[u, j])
+      check($sformatf("soft_bpu %s T[%0d][%0d] re", name, u, j), longint'(t_re[u][j]),
+            read_value());
+      foreach (t_im[u, j])
+      check($sformatf("soft_bpu %s T[%0d][%0d] im", name, u, j), longint'(t_im[u][j]),
+            read_value());
+      read_terms(en);
+      for (int u = 0; u < MaxUsers; u++) begin
+        check($sformatf("soft_bpu %s user %0d inv_bias", name, u), longint'(inv_bias[u]),
+              longint'(einv[u]));
+        check($sformatf("soft_bpu %s user %0d mu", name, u), longint'(mu[u]), longint'(emu[u]));
+        check($sformatf("soft_bpu %s user %0d n", name, u), longint'(n[u]), longint'(en[u]));
+      end
+      check($sformatf("soft_bpu %s saturations", name), longint'(sat), read_value());
+      check($sformatf("soft_bpu %s floors", name), longint'(floors), read_value());
+      $display("soft_bpu %s: %0d users, %0d columns, %0d saturations, %0d floors", name, users,
+               columns, sat, floors);
+    end
+    close_cases();
+    $display("soft_bpu: %0d cases", cases);
+  endtask
+
   // Whole jobs with channel sets, or with soft input. The inputs go through the descriptor
   // class and the memory image as the bench places them, and every estimate, LLR and count is
   // compared. A case of the soft stage gives its options word after the basepoint count, the
@@ -500,6 +579,8 @@ module lup_model_cross_tb;
     model_ungated = new(1'b1);
     model_fr1 = new(1'b1);
     if ($test$plusargs("soft")) begin
+      run_soft_map();
+      run_soft_bpu();
       run_cs("soft");
     end else if ($test$plusargs("cs")) begin
       run_cs();
