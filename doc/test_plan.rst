@@ -555,6 +555,12 @@ listed under 16-layer build.
        model bit for bit, and the plant, descriptor writer and scoreboard
        with the block stood in for
      - passing
+   * - ``model_soft``, ``model_cross_soft``
+     - the model's soft mapper, unit columns, cancellation, per-element SINR
+       and soft-input descriptor checks against properties of the
+       specifications, and the model against the NumPy model bit for bit on
+       soft-input cases (see Soft input)
+     - passing
    * - ``formal_...``
      - the 20 tests of the formal proofs description (Formal proofs,
        Simulation), which run the proofs' properties as concurrent
@@ -805,6 +811,9 @@ the bench computes from the addresses and data it staged.
        ``model_cross_l16``, ``bench_parts_l16``
      - the reference model's self-checks at 16 users, the model against the
        NumPy model bit for bit, and the bench parts over every user slot
+     - passing
+   * - ``model_soft_l16``, ``model_cross_l16_soft``
+     - ``model_soft`` and ``model_cross_soft`` at 16 user slots
      - passing
 
 A watchdog limit below about 900 cycles was seen to kill a small job of this
@@ -1278,6 +1287,47 @@ of ``top_cs_irc`` give to ``lmmse_sinr.py`` a model SINR within 0.01 dB of
 the floating-point detector for every user. The float detector does not
 apply to ``cs_rank_deficient``, whose set 0 has no LMMSE solution without
 noise.
+
+Soft input
+~~~~~~~~~~
+
+No build enables soft input yet, so no soft-input job has run through the
+block (README, known issues). The reference model is checked against the
+bit-accurate NumPy model of the number format from the cases that
+``dv/py/make_model_cases.py --soft`` writes to ``dv/tests/cases/soft`` and,
+with ``--users 16``, to ``dv/tests/cases/l16_soft``. A whole-job case gives
+the descriptor's fields with the options word last, then Q and the precision
+of every user slot (zero without soft input), the estimates and received
+vectors as in the channel-set cases, and each user's priors in the order of
+its LLRs, ``((s*N + k)*Q + q)``. The bench writes the priors to the prior
+region at the addresses of the interface specification, Soft input, and
+fills the bytes that the block ignores with a nonzero pattern.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Test
+     - Stimulus and checks
+     - Status
+   * - ``model_cross_soft``, ``model_cross_l16_soft``
+     - 108 soft-mapper cases (each Q with bytes of 0, plus or minus 1, 38,
+       39, 41 and 42, 127, -128, random bytes and small random bytes); 24
+       soft-input basepoints
+       with precisions from 1.0 to 255.996, interference columns, zero noise
+       variance, two equal columns, a zero vector and weak and strong
+       channels, whose W, inverse bias, ``mu``, ``T``, ``n``, saturations and
+       floors are compared; and whole jobs, 28 at 8 user slots and 12 at 16:
+       each Q, mixed Q, one user to every slot, interference vectors, zero and
+       saturated priors, ``r`` = 1, rank-deficient estimates, partial groups
+       of 4 and 12 lanes, beamspace mode with gating, the FR1 build with two
+       sets, 0 to 10 dB SNR, and plain and soft-input jobs in turn on one
+       slot. Every z, LLR and count is compared bit for bit
+     - passing
+
+At 30 dB SNR the cancellation term of most elements is below an LSB of the
+equalizer output and nearly every LLR saturates, so the cases at 0 to 10 dB
+carry most of the check of the cancellation and the per-element SINR.
 
 Random test
 ~~~~~~~~~~~
@@ -1816,6 +1866,23 @@ Requirements
      - every other test, whose plant draws are unchanged for a static
        channel, and the random seeds without ``+cs``
      - passing
+   * - with soft input, SINR within 0.3 dB and the LLRs' mutual information
+       within 0.02 bit of the float soft-input detector at I_A of 0, 0.5 and
+       0.9, 8 line-of-sight and 8 other sets at 30 dB, both strides, every
+       build and mode
+     - ``make study`` (``format_study.py --soft``, the NumPy model of the
+       number format)
+     - failing. 8 users at stride 5: the SINR is met (worst 0.214 dB), the
+       mutual information is met on the other sets (worst 0.0095 bit) and
+       missed on the line-of-sight sets, worst 0.051 bit (antenna mode, I_A
+       of 0), 0.035 bit (beamspace mode, I_A of 0.5) and 0.023 bit
+       (beamspace mode, I_A of 0.9)
+   * - soft input at I_A of 0.9 raises each set's mean SINR over the same
+       job without soft input
+     - ``make study``
+     - failing. 8 users at stride 5: the least rise is -0.03 dB (antenna
+       mode, line of sight) and -0.01 to -0.02 dB in the other kinds of
+       set, and the float detector gains at least 0.00 dB (see Soft input)
 
 Corner cases
 ------------
