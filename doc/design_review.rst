@@ -256,9 +256,11 @@ Soft-input equalization
 
 One reviewer who had no part in the plan read the requirements and the whole
 plan and worked cases through the soft-input section, in ordinary operation,
-at limits, errors and mode changes, and against the budgets. No covering
-test of this section has run yet, because no build enables the option
-(``BUILD.SOFT`` reads 0, see the README's known issues).
+at limits, errors and mode changes, and against the budgets. No build
+enables the option yet (``BUILD.SOFT`` reads 0, see the README's known
+issues), so no covering test at the top level has run. The unit benches, the
+reference model's checks and the study named below have run, with the
+results given.
 
 .. list-table::
    :header-rows: 1
@@ -278,7 +280,11 @@ test of this section has run yet, because no build enables the option
        header. A period then needs 43 bursts (47 in the 16-layer build)
        against about 73.
      - the three soft-input carriers within their targets, with the read
-       port's bursts per period reported. Not yet run
+       port's bursts per period reported. Not yet run, because no
+       soft-input carrier is in the test list and no build enables the
+       option. The layout of the fix is checked at the read port by
+       ``rd_dma_soft`` and ``rd_dma_l16_soft`` (one burst of U beats for
+       each group and symbol, split at 4 KB), passing
    * - SI.2. With a fixed delay D for the cancellation term, a later LLR walk
        reads the next frame's sums from the equalizer's single holding
        register, and a delay for soft-input frames alone lets a plain frame
@@ -288,14 +294,18 @@ test of this section has run yet, because no build enables the option
        with a second holding stage for the sums.
      - soft-input and plain jobs back to back in both orders under write
        backpressure, and an assertion that the LLR unit never starts a frame
-       before the previous walk ends. Not yet run
+       before the previous walk ends. Not yet run, because the fixed delay
+       and the LLR unit's soft-frame path are not built and neither check
+       exists yet
    * - SI.3. The 16-layer unit period with 16 unit columns: 890 cycles to the
        last unit column plus T, n and the turnaround exceed 900.
      - low
      - The 16-layer soft-input unit period is budgeted at 930 cycles and the
        carrier at about 193,000 against 212,000.
-     - ``bpu_l16`` measuring the soft-input period, and the 16-layer
-       soft-input carrier. Not yet run
+     - ``bpu_l16`` measuring the soft-input period, passing with 891
+       cycles from the first H row to the next frame's first row against
+       the budget of 930. The 16-layer soft-input carrier is not yet run,
+       because it is not in the test list and no build enables the option
    * - SI.4. Two users on one beam with zero noise variance and r = 1:
        T = I - A^-1 diag(l) gives T[0][1] = 0 and NPI = 0, while the real
        filter has W1 = 0, so user 1 gets confident LLRs from z = 0.
@@ -303,14 +313,38 @@ test of this section has run yet, because no build enables the option
      - T = I - A_f^-1 diag(l + f) with the floor's additions f kept per
        column, and a stated saturation for the reciprocal of a zero NPI.
      - the rank-deficient soft-input case with priors on both users, LLRs,
-       floors and saturations compared with the model. Not yet run
+       floors and saturations compared with the model. At the top level not
+       yet run. On the models, ``model_soft`` and ``model_soft_l16`` (one
+       floored pivot, loading ``16 f`` on column 1 alone, ``T[0][1]`` equal
+       to ``f / 64``), ``bpu_1`` and ``bpu_l16`` (rank-deficient soft-input
+       matrices against the model) and ``model_cross_soft`` and
+       ``model_cross_l16_soft`` (case ``rank_deficient_r_one``, two users on
+       one beam, zero noise variance, r = 1 and priors on both) pass. The
+       failing case is not cleared for the floored column: in
+       ``rank_deficient_r_one`` at 8 user slots ``T[1][0]`` and ``n[1]`` are
+       zero, so ``npi`` of user 1 is zero and its ``sinr`` takes the maximum.
+       Every LLR of user 1 saturates (mean magnitude 127.6), while the same
+       job without soft input gives user 1 a mean magnitude of 2.0. Open
    * - SI.5. Zero priors match the plain detector only at basepoint lanes:
        between basepoints the plain path interpolates the SINR term while
        the soft path interpolates mu, T and n.
      - low
      - Agreement is claimed at basepoint lanes only, and the comparison is
        reported without a target.
-     - the study's zero-prior comparison per lane position. Not yet run
+     - the study's zero-prior comparison per lane position, reported by
+       ``make study`` without a target. At 30 dB the two do not agree at
+       the basepoint lanes either: 8 users at stride 5 give a mean
+       difference of the SINR terms at basepoint lanes of 4.7 and 4.0 dB
+       (antenna mode, line-of-sight and other sets) and 6.4 and 4.4 dB
+       (beamspace mode), and 2.6 to 5.6 dB between them. Most of the
+       difference is the plain job's SINR term, formed from ``mu`` alone,
+       whose error reaches several dB at the 43 to 49 dB that these users
+       reach at the basepoints. In set 0 of both kinds (antenna mode) the
+       zero-prior term stays within 0.03 dB of the float ``mu / (1 - mu)``
+       at the basepoint lanes below its clamp, while the plain term departs
+       by up to 7.6 dB. The LLR bytes are equal for 92.5
+       to 95.1% of the line-of-sight sets' elements and 99.0 to 100% of the
+       others'
 
 Budget watch items
 ------------------
