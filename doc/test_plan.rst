@@ -1329,6 +1329,15 @@ At 30 dB SNR the cancellation term of most elements is below an LSB of the
 equalizer output and nearly every LLR saturates, so the cases at 0 to 10 dB
 carry most of the check of the cancellation and the per-element SINR.
 
+The study's target that soft input raises each set's mean SINR fails (see
+Requirements), and the float soft-input detector, with the same estimates,
+basepoints and interpolation, gains no more. With 64 antennas and 8 or 16
+users at 30 dB the interference that the LMMSE filter leaves is far below the
+errors that priors cannot remove: the other users' symbols leaking through
+the estimation error of their channels and, between basepoints, through the
+interpolated filter. Neither is in ``T``, which is formed from the same
+estimates at the basepoints.
+
 Random test
 ~~~~~~~~~~~
 
