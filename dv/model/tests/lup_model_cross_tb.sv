@@ -327,7 +327,7 @@ module lup_model_cross_tb;
       int unsigned e;
       expect_word("case");
       name = read_word();
-      qm = int'(read_value());
+      qm   = int'(read_value());
       foreach (prior[q]) prior[q] = byte'(read_value());
       model.soft_map(qm, prior, xh_re, xh_im, e);
       check($sformatf("soft_map %s xh re", name), longint'(xh_re), read_value());
