@@ -336,14 +336,16 @@ results given.
        the basepoint lanes either: 8 users at stride 5 give a mean
        difference of the SINR terms at basepoint lanes of 4.7 and 4.0 dB
        (antenna mode, line-of-sight and other sets) and 6.4 and 4.4 dB
-       (beamspace mode), and 2.6 to 5.6 dB between them. Most of the
+       (beamspace mode), and 2.6 to 5.6 dB between them. The other runs
+       give 3.8 to 6.5 dB at the basepoint lanes (8 users at stride 15, 16
+       users at both strides). Most of the
        difference is the plain job's SINR term, formed from ``mu`` alone,
        whose error reaches several dB at the 43 to 49 dB that these users
        reach at the basepoints. In set 0 of both kinds (antenna mode) the
        zero-prior term stays within 0.03 dB of the float ``mu / (1 - mu)``
        at the basepoint lanes below its clamp, while the plain term departs
        by up to 7.6 dB. The LLR bytes are equal for 92.5
-       to 95.1% of the line-of-sight sets' elements and 99.0 to 100% of the
+       to 95.1% of the line-of-sight sets' elements and 97.9 to 100% of the
        others'
 
 Budget watch items

@@ -1881,17 +1881,23 @@ Requirements
        build and mode
      - ``make study`` (``format_study.py --soft``, the NumPy model of the
        number format)
-     - failing. 8 users at stride 5: the SINR is met (worst 0.214 dB), the
-       mutual information is met on the other sets (worst 0.0095 bit) and
-       missed on the line-of-sight sets, worst 0.051 bit (antenna mode, I_A
-       of 0), 0.035 bit (beamspace mode, I_A of 0.5) and 0.023 bit
-       (beamspace mode, I_A of 0.9)
+     - failing in ``make study`` on the present sources. The SINR is met in
+       every run (worst 0.249 dB, 8 users at stride 15 in beamspace mode).
+       The mutual information is met on the other sets (worst 0.0196 bit)
+       and missed on the line-of-sight sets: 8 users at stride 5 0.051 bit
+       (antenna mode, I_A of 0) and 0.035 bit (beamspace mode, I_A of 0.5),
+       at stride 15 0.039 and 0.033 bit; 16 users 0.036 bit at stride 5 and
+       0.045 bit at stride 15. In the 8-user antenna-mode sets at stride 5
+       and I_A of 0 the largest differences are those of users of low SINR
+       (7 to 20 dB, users that share a direction), whose LLRs do not
+       saturate and whose SINR agrees with the float detector within 0.1
+       dB. The cause is not established
    * - soft input at I_A of 0.9 raises each set's mean SINR over the same
        job without soft input
      - ``make study``
-     - failing. 8 users at stride 5: the least rise is -0.03 dB (antenna
-       mode, line of sight) and -0.01 to -0.02 dB in the other kinds of
-       set, and the float detector gains at least 0.00 dB (see Soft input)
+     - failing in ``make study`` in every run: the least rise is -0.03 to
+       -0.00 dB, and the float detector gains at least 0.00 dB (0.01 dB for
+       16 users at stride 5 on line of sight), see Soft input
 
 Corner cases
 ------------
