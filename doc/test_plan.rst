@@ -555,6 +555,12 @@ listed under 16-layer build.
        model bit for bit, and the plant, descriptor writer and scoreboard
        with the block stood in for
      - passing
+   * - ``model_soft``, ``model_cross_soft``
+     - the model's soft mapper, unit columns, cancellation, per-element SINR
+       and soft-input descriptor checks against properties of the
+       specifications, and the model against the NumPy model bit for bit on
+       soft-input cases (see Soft input)
+     - passing
    * - ``formal_...``
      - the 20 tests of the formal proofs description (Formal proofs,
        Simulation), which run the proofs' properties as concurrent
@@ -805,6 +811,9 @@ the bench computes from the addresses and data it staged.
        ``model_cross_l16``, ``bench_parts_l16``
      - the reference model's self-checks at 16 users, the model against the
        NumPy model bit for bit, and the bench parts over every user slot
+     - passing
+   * - ``model_soft_l16``, ``model_cross_l16_soft``
+     - ``model_soft`` and ``model_cross_soft`` at 16 user slots
      - passing
 
 A watchdog limit below about 900 cycles was seen to kill a small job of this
@@ -1393,6 +1402,51 @@ during prior reads then cannot run, and each test says so in its log.
        ``l16_soft_random``)
      - passing with ``BUILD.SOFT`` = 0 only
 
+The reference model is checked against the bit-accurate NumPy model of the number format from the cases that
+``dv/py/make_model_cases.py --soft`` writes to ``dv/tests/cases/soft`` and,
+with ``--users 16``, to ``dv/tests/cases/l16_soft``. A whole-job case gives
+the descriptor's fields with the options word last, then Q and the precision
+of every user slot (zero without soft input), the estimates and received
+vectors as in the channel-set cases, and each user's priors in the order of
+its LLRs, ``((s*N + k)*Q + q)``. The bench writes the priors to the prior
+region at the addresses of the interface specification, Soft input, and
+fills the bytes that the block ignores with a nonzero pattern.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Test
+     - Stimulus and checks
+     - Status
+   * - ``model_cross_soft``, ``model_cross_l16_soft``
+     - 108 soft-mapper cases (each Q with bytes of 0, plus or minus 1, 38,
+       39, 41 and 42, 127, -128, random bytes and small random bytes); 24
+       soft-input basepoints
+       with precisions from 1.0 to 255.996, interference columns, zero noise
+       variance, two equal columns, a zero vector and weak and strong
+       channels, whose W, inverse bias, ``mu``, ``T``, ``n``, saturations and
+       floors are compared; and whole jobs, 28 at 8 user slots and 12 at 16:
+       each Q, mixed Q, one user to every slot, interference vectors, zero and
+       saturated priors, ``r`` = 1, rank-deficient estimates, partial groups
+       of 4 and 12 lanes, beamspace mode with gating, the FR1 build with two
+       sets, 0 to 10 dB SNR, and plain and soft-input jobs in turn on one
+       slot. Every z, LLR and count is compared bit for bit
+     - passing
+
+At 30 dB SNR the cancellation term of most elements is below an LSB of the
+equalizer output and nearly every LLR saturates, so the cases at 0 to 10 dB
+carry most of the check of the cancellation and the per-element SINR.
+
+The study's target that soft input raises each set's mean SINR fails (see
+Requirements), and the float soft-input detector, with the same estimates,
+basepoints and interpolation, gains no more. With 64 antennas and 8 or 16
+users at 30 dB the interference that the LMMSE filter leaves is far below the
+errors that priors cannot remove: the other users' symbols leaking through
+the estimation error of their channels and, between basepoints, through the
+interpolated filter. Neither is in ``T``, which is formed from the same
+estimates at the basepoints.
+
 Random test
 ~~~~~~~~~~~
 
@@ -1959,6 +2013,30 @@ Requirements
      - every other test, and the random seeds without ``+soft``, which
        draw the jobs they drew before the option was added
      - passing
+
+   * - with soft input, SINR within 0.3 dB and the LLRs' mutual information
+       within 0.02 bit of the float soft-input detector at I_A of 0, 0.5 and
+       0.9, 8 line-of-sight and 8 other sets at 30 dB, both strides, every
+       build and mode
+     - ``make study`` (``format_study.py --soft``, the NumPy model of the
+       number format)
+     - failing in ``make study`` on the present sources. The SINR is met in
+       every run (worst 0.249 dB, 8 users at stride 15 in beamspace mode).
+       The mutual information is met on the other sets (worst 0.0196 bit)
+       and missed on the line-of-sight sets: 8 users at stride 5 0.051 bit
+       (antenna mode, I_A of 0) and 0.035 bit (beamspace mode, I_A of 0.5),
+       at stride 15 0.039 and 0.033 bit; 16 users 0.036 bit at stride 5 and
+       0.045 bit at stride 15. In the 8-user antenna-mode sets at stride 5
+       and I_A of 0 the largest differences are those of users of low SINR
+       (7 to 20 dB, users that share a direction), whose LLRs do not
+       saturate and whose SINR agrees with the float detector within 0.1
+       dB. The cause is not established
+   * - soft input at I_A of 0.9 raises each set's mean SINR over the same
+       job without soft input
+     - ``make study``
+     - failing in ``make study`` in every run: the least rise is -0.03 to
+       -0.00 dB, and the float detector gains at least 0.00 dB (0.01 dB for
+       16 users at stride 5 on line of sight), see Soft input
 
 Corner cases
 ------------

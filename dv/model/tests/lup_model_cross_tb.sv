@@ -316,11 +316,91 @@ module lup_model_cross_tb;
     $display("interp: %0d cases", cases);
   endtask
 
+  // soft mapper of one user's prior bytes
+  task automatic run_soft_map();
+    int cases = open_cases("soft_map");
+    for (int c = 0; c < cases; c++) begin
+      string name;
+      int qm;
+      byte prior[MaxBitsPerSymbol];
+      shortint xh_re, xh_im;
+      int unsigned e;
+      expect_word("case");
+      name = read_word();
+      qm   = int'(read_value());
+      foreach (prior[q]) prior[q] = byte'(read_value());
+      model.soft_map(qm, prior, xh_re, xh_im, e);
+      check($sformatf("soft_map %s xh re", name), longint'(xh_re), read_value());
+      check($sformatf("soft_map %s xh im", name), longint'(xh_im), read_value());
+      check($sformatf("soft_map %s e", name), longint'(e), read_value());
+    end
+    close_cases();
+    $display("soft_map: %0d cases", cases);
+  endtask
+
+  // basepoint unit of a soft-input job: W, inverse bias, mu, T, n and event counts
+  task automatic run_soft_bpu();
+    int cases = open_cases("soft_bpu");
+    for (int c = 0; c < cases; c++) begin
+      string name;
+      int users, columns;
+      int unsigned noise_var;
+      int unsigned precision[MaxUsers];
+      longint loadings[MaxUsers];
+      shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
+      shortint ewr[Antennas][MaxUsers], ewi[Antennas][MaxUsers];
+      shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
+      shortint t_re[MaxUsers][MaxUsers], t_im[MaxUsers][MaxUsers];
+      int unsigned einv[MaxUsers], emu[MaxUsers], en[MaxUsers];
+      int unsigned inv_bias[MaxUsers], mu[MaxUsers], n[MaxUsers];
+      int sat, floors;
+      expect_word("case");
+      name = read_word();
+      users = int'(read_value());
+      columns = int'(read_value());
+      noise_var = 32'(read_value());
+      read_terms(precision);
+      read_matrix(hr, hi);
+      read_matrix(ewr, ewi);
+      read_terms(einv);
+      read_terms(emu);
+      model.job_loadings(users, columns, noise_var, 1'b1, precision, loadings);
+      model.bpu_soft(users, columns, noise_var, loadings, 1'b1, hr, hi, wr, wi, inv_bias, mu, t_re,
+                     t_im, n, sat, floors);
+      foreach (wr[b, u]) begin
+        check($sformatf("soft_bpu %s W[%0d][%0d] re", name, b, u), longint'(wr[b][u]),
+              longint'(ewr[b][u]));
+        check($sformatf("soft_bpu %s W[%0d][%0d] im", name, b, u), longint'(wi[b][u]),
+              longint'(ewi[b][u]));
+      end
+      foreach (t_re[u, j])
+      check($sformatf("soft_bpu %s T[%0d][%0d] re", name, u, j), longint'(t_re[u][j]),
+            read_value());
+      foreach (t_im[u, j])
+      check($sformatf("soft_bpu %s T[%0d][%0d] im", name, u, j), longint'(t_im[u][j]),
+            read_value());
+      read_terms(en);
+      for (int u = 0; u < MaxUsers; u++) begin
+        check($sformatf("soft_bpu %s user %0d inv_bias", name, u), longint'(inv_bias[u]),
+              longint'(einv[u]));
+        check($sformatf("soft_bpu %s user %0d mu", name, u), longint'(mu[u]), longint'(emu[u]));
+        check($sformatf("soft_bpu %s user %0d n", name, u), longint'(n[u]), longint'(en[u]));
+      end
+      check($sformatf("soft_bpu %s saturations", name), longint'(sat), read_value());
+      check($sformatf("soft_bpu %s floors", name), longint'(floors), read_value());
+      $display("soft_bpu %s: %0d users, %0d columns, %0d saturations, %0d floors", name, users,
+               columns, sat, floors);
+    end
+    close_cases();
+    $display("soft_bpu: %0d cases", cases);
+  endtask
+
   // Whole jobs with channel sets, or with soft input. The inputs go through the descriptor
   // class and the memory image as the bench places them, and every estimate, LLR and count is
-  // compared. A soft-input case gives the precisions of every user slot after the bits per
-  // symbol, and the prior words after the received vectors, in the order of the prior region
-  // (symbol, group, user, 128 bytes each).
+  // compared. A case of the soft stage gives its options word after the basepoint count, the
+  // precisions of every user slot after the bits per symbol, and each user's priors after the
+  // received vectors in the order of its LLRs. The ignored bytes of the prior words hold a
+  // nonzero pattern, so that a model that reads them departs from NumPy.
   task automatic run_cs(input string stage = "cs");
     localparam longint unsigned DescAddr = 64'h0000_0000_0000_1000;
     localparam longint unsigned HBase = 64'h0000_0010_0000_0000;
@@ -369,13 +449,25 @@ module lup_model_cross_tb;
       d.set_starts = 32'(read_value());
       sets = int'(read_value());
       basepoints = int'(read_value());
+      if (soft_case) begin
+        longint options = read_value();
+        if (options != 0 && options != OptionSoftInput)
+          $fatal(1, "%s: case %s has options %0d", file_name, name, options);
+        d.options = int'(options);
+        d.prior_base = d.soft_input() ? PriorBase : 0;
+      end
       foreach (d.qm[u]) d.qm[u] = int'(read_value());
       if (soft_case) begin
-        d.options = OptionSoftInput;
-        d.prior_base = PriorBase;
-        for (int u = 0; u < MaxUsers; u++)
-        mem.write_word(PriorBase + longint'(2 * u), 64'(read_value()), 2);
-        for (int i = 2 * MaxUsers; i < PriorHeaderSize; i++) mem.write8(PriorBase + 64'(i), 0);
+        longint unsigned precisions[MaxUsers];
+        foreach (precisions[u]) precisions[u] = 64'(read_value());
+        if (d.soft_input()) begin
+          foreach (precisions[u]) mem.write_word(PriorBase + longint'(2 * u), precisions[u], 2);
+          for (int i = 2 * MaxUsers; i < PriorHeaderSize; i++) mem.write8(PriorBase + 64'(i), 0);
+        end else begin
+          foreach (precisions[u])
+          if (precisions[u] != 0)
+            $fatal(1, "%s: case %s has a precision without soft input", file_name, name);
+        end
       end
       d.h_base  = HBase;
       d.y_base  = YBase;
@@ -416,15 +508,20 @@ module lup_model_cross_tb;
         for (int b = 0; b < Antennas; b++)
         mem.write_cplx(addr + longint'(4 * b), y_re[n][b], y_im[n][b]);
       end
-      if (soft_case) begin
+      if (d.soft_input()) begin
         for (int s = 0; s < d.symbols; s++)
         for (int g = 0; g < d.groups(); g++)
         for (int u = 0; u < d.users; u++)
-        for (int i = 0; i < PriorWordBytes; i++) begin
+        for (int i = 0; i < PriorWordBytes; i++)
+        mem.write8(d.prior_word_addr(u, s, g) + 64'(i), 8'(8'h5a ^ i));
+        for (int u = 0; u < d.users; u++)
+        for (int s = 0; s < d.symbols; s++)
+        for (int k = 0; k < d.nsc; k++)
+        for (int q = 0; q < d.qm[u]; q++) begin
           longint value = read_value();
           if (value < -128 || value > 127)
             $fatal(1, "%s: prior %0d is not an s8 value", file_name, value);
-          mem.write8(d.prior_word_addr(u, s, g) + 64'(i), 8'(value));
+          mem.write8(d.prior_addr(u, s, k, q), 8'(value));
         end
       end
 
@@ -482,6 +579,8 @@ module lup_model_cross_tb;
     model_ungated = new(1'b1);
     model_fr1 = new(1'b1);
     if ($test$plusargs("soft")) begin
+      run_soft_map();
+      run_soft_bpu();
       run_cs("soft");
     end else if ($test$plusargs("cs")) begin
       run_cs();
