@@ -27,10 +27,10 @@ ALL_TESTS := $(TESTS) $(KNOWN_ISSUES)
 # carriers. The 16-layer error sequence, the longest run of make coverage, comes
 # before the FR1 carriers, so that coverage builds the 16-layer bench first.
 LONG_TESTS := l16_carrier_stride15 l16_carrier l16_irc_carrier l16_cs_carrier l16_soft_carrier \
-  $(filter l16_random_%,$(ALL_TESTS)) l16_cs_random l16_soft_random \
+  $(filter l16_random_%,$(ALL_TESTS)) l16_cs_random \
   l16_read_write_errors fr1_carrier fr1_irc_carrier fr1_cs_carrier fr1_soft_carrier \
   $(filter top_fr2_random_%,$(ALL_TESTS)) \
-  $(filter fr1_random_%,$(ALL_TESTS)) top_cs_random fr1_cs_random top_soft_random fr1_soft_random \
+  $(filter fr1_random_%,$(ALL_TESTS)) top_cs_random fr1_cs_random \
   top_fr2_carrier top_fr2_carrier_beamspace top_irc_carrier top_irc_carrier_beamspace \
   top_cs_carrier top_cs_carrier_beamspace top_cs_carrier_stride5 top_soft_carrier \
   top_soft_carrier_beamspace

@@ -1387,10 +1387,9 @@ during prior reads then cannot run, and each test says so in its log.
        header burst is accepted, with the first job's bursts open. After
        the reset, a job with priors
      - passing with ``BUILD.SOFT`` = 0 only
-   * - ``random`` with ``+soft``
+   * - ``random``
      - random jobs with priors
-     - see Random test; seed 1 (``top_soft_random``, ``fr1_soft_random``,
-       ``l16_soft_random``)
+     - every seed, see Random test
      - passing with ``BUILD.SOFT`` = 0 only
 
 Random test
@@ -1445,10 +1444,10 @@ faults are drawn, which is otherwise the case in two seeds out of three.
        the job; for half the jobs that fail the users check, U + K =
        Umax + 1 instead of U = 0
    * - soft input
-     - with ``+soft`` only, drawn after every other field: the option in
-       40% of the jobs, ``I_A`` of 0, 0.3, 0.5, 0.8 or 1, ``prior_base`` in
-       128-byte steps above the job's region, and check 0x0E or 0x0F failed
-       by 8% of them
+     - from a generator of its own, after every other draw of the job: the
+       option in 30% of the jobs (never the long job of ``+wide_job``),
+       ``I_A`` of 0, 0.3, 0.5, 0.8 or 1, ``prior_base`` in 128-byte steps
+       above the job's region, and check 0x0E or 0x0F failed by 8% of them
    * - cookie
      - 64 random bits
 
@@ -1462,11 +1461,14 @@ jobs are those of the table below, and a seed run with it fails unless a job
 with vectors ran. Seeds 11 and 12 of the FR2 and FR1 builds and seeds 9 and
 10 of the 16-layer build run with it.
 
-With ``+soft``, a read fault of a job with priors falls on its header in one
-case out of ten and on a prior block in three, and the expected code of every
-such job is compared with the model's own checks. A seed run with it fails
-unless a job with priors ran, or with ``BUILD.SOFT`` = 0 unless a job was
-refused for the option. Seed 1 of every build runs with it.
+The soft-input draws come from a generator seeded from ``+seed`` beside the
+other three, so a job without the option is the job its seed drew before the
+option was added. A read fault of a job with priors falls on its header in
+one case out of ten and on a prior block in three, and the expected code of
+every job with the option is compared with the model's own checks. A job that
+fails an earlier check keeps its code, and with ``BUILD.SOFT`` = 0 the option
+fails 0x0C. A seed of 20 jobs or more fails unless it drew the option. Seed 1
+drew it for 9 jobs in the FR2 build and 8 in the FR1 build.
 
 The memory's read and write latencies are drawn below a maximum of 1 to 300
 cycles per seed and drawn again from time to time. Every channel drops its
@@ -1949,15 +1951,15 @@ Requirements
    * - LLRs, statistics and completion entries of jobs with priors equal the
        model's, with every other feature, in every build
      - ``soft_small``, ``soft_shapes``, ``soft_limits``, ``soft_errors``,
-       ``soft_traffic``, the random seeds with ``+soft``
+       ``soft_traffic``, the random seeds
      - passing with ``BUILD.SOFT`` = 0 only
    * - checks 0x0C, 0x0E and 0x0F, the header read, and ``BUILD`` bit 5
        equal to ``has_soft_input``
      - ``soft_desc_checks`` in every build, ``regs``, ``l16_regs``
      - passing with ``BUILD.SOFT`` = 0 only
    * - a job without soft input gives the results it gave before
-     - every other test, and the random seeds without ``+soft``, which
-       draw the jobs they drew before the option was added
+     - every other test, and the random seeds, whose jobs without the
+       option are those they drew before it was added
      - passing
 
 Corner cases

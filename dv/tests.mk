@@ -2029,9 +2029,9 @@ COVERAGE_FULL_ONLY += top_cs_carrier top_cs_carrier_beamspace top_cs_carrier_str
 COVERAGE_FULL_ONLY += fr1_cs_carrier l16_cs_carrier
 COVERAGE_FULL_ONLY += top_cs_random fr1_cs_random l16_cs_random
 
-# the carriers with priors and the random seeds with soft input
+# the carriers with priors
 COVERAGE_FULL_ONLY += top_soft_carrier top_soft_carrier_beamspace fr1_soft_carrier
-COVERAGE_FULL_ONLY += l16_soft_carrier top_soft_random fr1_soft_random l16_soft_random
+COVERAGE_FULL_ONLY += l16_soft_carrier
 
 # resets with write bursts open at several points of a job, in the 16-layer build
 TESTS += l16_reset_write_bursts
@@ -2077,7 +2077,7 @@ l16_soft_small.args := +test=soft_small
 l16_soft_small.random :=
 
 # soft input at the top level: the carriers with priors, job shapes, the other features
-# beside priors, read errors, abort and watchdog, traffic and reset, and random jobs with +soft
+# beside priors, read errors, abort and watchdog, and traffic and reset
 TESTS += top_soft_carrier top_soft_carrier_beamspace fr1_soft_carrier l16_soft_carrier
 top_soft_carrier.f := dv/tb/tb_fr2.f
 top_soft_carrier.top := tb
@@ -2179,22 +2179,6 @@ l16_soft_traffic.top := tb
 l16_soft_traffic.seed := 1
 l16_soft_traffic.args := +test=soft_traffic
 l16_soft_traffic.random :=
-TESTS += top_soft_random fr1_soft_random l16_soft_random
-top_soft_random.f := dv/tb/tb_fr2.f
-top_soft_random.top := tb
-top_soft_random.seed := 1
-top_soft_random.args := +test=random +soft
-top_soft_random.random :=
-fr1_soft_random.f := dv/tb/tb_fr1.f
-fr1_soft_random.top := tb
-fr1_soft_random.seed := 1
-fr1_soft_random.args := +test=random +soft
-fr1_soft_random.random :=
-l16_soft_random.f := dv/tb/tb_l16.f
-l16_soft_random.top := tb
-l16_soft_random.seed := 1
-l16_soft_random.args := +test=random +soft
-l16_soft_random.random :=
 
 # soft input: whole jobs of the reference model against the NumPy model, which join the list
 # with their case files

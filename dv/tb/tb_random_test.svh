@@ -8,6 +8,11 @@
   localparam longint unsigned LlrBurstBytes = 160;
   localparam longint unsigned AddrTop = 64'h1 << AddrWidth;
 
+  // share of the jobs with priors, in percent, and the plan size from which a seed must have
+  // drawn one
+  localparam int RandomSoftShare = 30;
+  localparam int unsigned RandomSoftJobs = 20;
+
   typedef enum int {
     FaultNone,
     FaultRead,
@@ -27,11 +32,10 @@
     random_fault_e fault;
     int            interferers;
     int unsigned   set_starts;
-    bit            soft_input;
-    real           prior_info;
   } random_job_t;
 
   lup_rng          plan_rng;
+  lup_rng          prior_rng;
   lup_rng          soft_rng;
   lup_rng          stall_rng;
   random_job_t     random_plan[$];
@@ -62,7 +66,6 @@
   int              irc_jobs;
   bit              cs_draws;
   int              cs_jobs;
-  bit              soft_draws;
   int              soft_jobs;
   int              soft_refused;
   int              irc_rejected;
@@ -232,20 +235,6 @@
         !(long_job && wide_forced) && !(Fr1Build && spec.mode == 1) && chance(plan_rng, 5)) begin
       spec.set_starts[draw_range(plan_rng, spec.symbols, int'(JobSymbols) - 1)] = 1'b1;
       spec.bad_code = int'(DescSetStarts);
-    end
-
-    // Soft input is drawn last, and only with +soft, for the same reason. Two jobs in five
-    // take the option, so that the first seed of every build runs several, and a few of them
-    // fail check 0x0E or 0x0F.
-    spec.soft_input = 1'b0;
-    spec.prior_info = 0.0;
-    if (soft_draws && chance(plan_rng, 40)) begin
-      real infos[5] = '{0.0, 0.3, 0.5, 0.8, 1.0};
-      spec.soft_input = 1'b1;
-      spec.prior_info = infos[plan_rng.below(5)];
-      if (spec.bad_code == 0 && !(long_job && wide_forced) && !(Fr1Build && spec.mode == 1) &&
-          chance(plan_rng, 8))
-        spec.bad_code = chance(plan_rng, 50) ? int'(DescPriorBase) : int'(DescPriorHdr);
     end
     return spec;
   endfunction
@@ -424,6 +413,61 @@
     reg_check(RegStatus, 32'(1 << CtrlEnable), 32'h3f, "STATUS after enable");
   endtask
 
+  // Soft input, drawn for every job from a generator of its own once the job's other draws
+  // are made, so that the jobs without the option are those the seed drew before the option
+  // was added. A job that fails an earlier check keeps its code, and without BUILD.SOFT the
+  // option fails check 0x0C. A read fault of a job with priors moves to its header or to a
+  // prior block in two cases out of five.
+  task automatic random_soft(input int index, input lup_job_desc desc, input lup_plant plant,
+                             inout int status, inout int detail);
+    real infos[5] = '{0.0, 0.3, 0.5, 0.8, 1.0};
+    int bad = 0;
+    if (index == wide_index || !chance(prior_rng, RandomSoftShare)) return;
+    desc.options = OptionSoftInput;
+    desc.prior_base = PriorRegion + longint'(jobs_built - 1) * JobStride +
+        128 * longint'(prior_rng.below(64));
+    if (chance(prior_rng, 8)) bad = chance(prior_rng, 50) ? int'(DescPriorBase) : int'(DescPriorHdr);
+
+    if (status == JobDescError) begin
+      if (!sb.model.soft_build && detail > int'(DescReserved)) detail = int'(DescReserved);
+      return;
+    end
+    if (!sb.model.soft_build || bad != 0) begin
+      if (status == JobReadError) injected_read--;
+      if (status == JobWriteError) injected_write--;
+      status = JobDescError;
+    end
+
+    if (!sb.model.soft_build) begin
+      detail = int'(DescReserved);
+      soft_refused++;
+    end else if (bad == int'(DescPriorBase)) begin
+      desc.prior_base += 64;
+      detail = bad;
+    end else if (bad == int'(DescPriorHdr)) begin
+      if (chance(prior_rng, 50)) soft_header(desc, 2 * int'(prior_rng.below(desc.users)) + 1, 0);
+      else
+        soft_header(desc, 2 * int'(Users) + int'(prior_rng.below(128 - 2 * Users)),
+                    1 + int'(prior_rng.below(255)));
+      detail = bad;
+    end else begin
+      plant.prior_info = infos[prior_rng.below(5)];
+      plant.write_priors(desc, mem_cfg.mem);
+      soft_jobs++;
+      if (status == JobReadError && chance(prior_rng, 40)) begin
+        void'(mem_cfg.error_ranges.pop_back());
+        if (chance(prior_rng, 25)) begin
+          mem_cfg.add_error_range(1'b0, desc.prior_base, PriorHeaderSize, RespSlverr, 1);
+        end else begin
+          int symbol = int'(prior_rng.below(desc.symbols));
+          int group = int'(prior_rng.below(desc.groups()));
+          mem_cfg.add_error_range(1'b0, desc.prior_word_addr(0, symbol, group),
+                                  longint'(desc.users) * PriorWordBytes);
+        end
+      end
+    end
+  endtask
+
   // posting
 
   task automatic random_submit(int index);
@@ -435,6 +479,7 @@
     int status = JobOk;
     int detail = 0;
     int order[Users];
+    lup_plant plant = null;
     jobs_built++;
 
     // geometry and addresses
@@ -446,10 +491,6 @@
     desc.qm = spec.qm;
     desc.interferers = spec.interferers;
     desc.set_starts = spec.set_starts;
-    if (spec.soft_input) begin
-      desc.options = OptionSoftInput;
-      desc.prior_base = PriorRegion + base + 128 * longint'(plan_rng.below(64));
-    end
     desc.h_base = HRegion + base + 128 * longint'(plan_rng.below(32));
     desc.y_base = YRegion + base + 128 * longint'(plan_rng.below(32));
     desc.y_pitch = longint'(desc.nsc * VectorBytes) + 128 * longint'(plan_rng.below(4));
@@ -486,24 +527,11 @@
         desc.llr_base[1] = AddrTop - desc.llr_bytes(1) + 1 + plan_rng.below(64);
       status = JobDescError;
       detail = spec.bad_code;
-
-      // without BUILD.SOFT the option fails check 0x0C, before the later checks
-      if (spec.soft_input && !sb.model.soft_build && detail > int'(DescReserved))
-        detail = int'(DescReserved);
-      if (spec.bad_code == int'(DescPriorBase)) desc.prior_base += 64;
-      if (spec.bad_code == int'(DescPriorHdr)) begin
-        if (chance(plan_rng, 50)) soft_header(desc, 2 * int'(plan_rng.below(desc.users)) + 1, 0);
-        else soft_header(desc, 2 * int'(Users) + int'(plan_rng.below(128 - 2 * Users)),
-                         1 + int'(plan_rng.below(255)));
-      end
     end else if (desc.mode == 1 && Fr1Build) begin
       status = JobDescError;
       detail = int'(DescMode);
-    end else if (spec.soft_input && !sb.model.soft_build) begin
-      status = JobDescError;
-      detail = int'(DescReserved);
     end else begin
-      lup_plant plant = draw(desc, 5000 + index);
+      plant = draw(desc, 5000 + index);
       plant.los = chance(plan_rng, 50);
       plant.snr_db = real'(plan_rng.below(36));
       plant.est_snr_db = chance(plan_rng, 50) ? plant.snr_db : real'(5 + plan_rng.below(36));
@@ -524,11 +552,6 @@
         if (desc.sets() > 1) cs_jobs++;
       end
       plant.build(desc, mem_cfg.mem);
-      if (spec.soft_input) begin
-        plant.prior_info = spec.prior_info;
-        plant.write_priors(desc, mem_cfg.mem);
-        soft_jobs++;
-      end
       if (chance(plan_rng, 10)) desc.noise_var = 0;
       else if (chance(plan_rng, 20)) desc.noise_var = 32'(plan_rng.next64() >> plan_rng.below(64));
       groups_posted += longint'(desc.groups());
@@ -538,17 +561,7 @@
     case (spec.fault)
       FaultRead:
       if (status == JobOk) begin
-        // a soft-input job's error may fall on its header or on a prior block
-        if (spec.soft_input && chance(plan_rng, 40)) begin
-          if (chance(plan_rng, 25)) begin
-            mem_cfg.add_error_range(1'b0, desc.prior_base, PriorHeaderSize, RespSlverr, 1);
-          end else begin
-            int symbol = int'(plan_rng.below(desc.symbols));
-            int group = int'(plan_rng.below(desc.groups()));
-            mem_cfg.add_error_range(1'b0, desc.prior_word_addr(0, symbol, group),
-                                    longint'(desc.users) * PriorWordBytes);
-          end
-        end else if (chance(plan_rng, 30)) begin
+        if (chance(plan_rng, 30)) begin
           int point = int'(plan_rng.below(desc.basepoints()));
           int column = int'(plan_rng.below(desc.users + desc.interferers));
           int set = cs_draws ? int'(plan_rng.below(desc.sets())) : 0;
@@ -578,6 +591,7 @@
       end
       default: ;
     endcase
+    random_soft(index, desc, plant, status, detail);
 
     desc.write_to(mem_cfg.mem, SqBase + longint'(sq_tail) * DescBytes);
     if (spec.bad_code == int'(DescReserved))
@@ -592,14 +606,12 @@
     end
     job = sb.expect_job(desc, sq_tail, status, detail, status != JobDescError);
     random_jobs.push_back(job);
-    if (spec.soft_input) begin
+    if (desc.soft_input()) begin
       int code = sb.model.job_error(mem_cfg.mem, SqBase + longint'(sq_tail) * DescBytes);
       int expected = status == JobDescError ? detail : 0;
       expect_true(code == expected, $sformatf(
                   "job %0d: the model's checks give 0x%02x, the test expects 0x%02x", job.number,
                   code, expected));
-      if (status == JobDescError && detail == int'(DescReserved) && spec.bad_code == 0)
-        soft_refused++;
     end
     if (status == JobWriteError) begin
       lup_error_range range = mem_cfg.error_ranges[$];
@@ -992,6 +1004,7 @@
     int unsigned drop_periods[7] = '{0, 2, 3, 4, 6, 8, 16};
 
     plan_rng = new(longint'(seed) * 64'h2545_f491 + 17);
+    prior_rng = new(longint'(seed) * 64'hc2b2_ae35 + 59);
     soft_rng = new(longint'(seed) * 64'h9e37_79b1 + 29);
     stall_rng = new(longint'(seed) * 64'h85eb_ca6b + 43);
     faults = int'(plan_rng.below(3) != 0);
@@ -1003,7 +1016,6 @@
     irc_jobs = 0;
     cs_draws = $test$plusargs("cs");
     cs_jobs = 0;
-    soft_draws = $test$plusargs("soft");
     soft_jobs = 0;
     soft_refused = 0;
     irc_rejected = 0;
@@ -1129,12 +1141,11 @@
       $display("%s: %0d jobs with channel sets run", test_name, cs_jobs);
       expect_true(cs_jobs > 0, "no job with channel sets ran with +cs");
     end
-    if (soft_draws) begin
-      $display("%s: %0d jobs with priors run, %0d refused with BUILD.SOFT = 0", test_name,
-               soft_jobs, soft_refused);
-      if (sb.model.soft_build) expect_true(soft_jobs > 0, "no job with priors ran with +soft");
-      else expect_true(soft_refused > 0, "no job with the option was drawn with +soft");
-    end
+    $display("%s: %0d jobs with priors run, %0d refused with BUILD.SOFT = 0", test_name,
+             soft_jobs, soft_refused);
+    if (random_plan.size() >= RandomSoftJobs)
+      expect_true(soft_jobs + soft_refused > 0, $sformatf(
+                  "%0d jobs and none with priors", random_plan.size()));
     $display(
         "random seed %0d %s: %0d jobs (%0d completed, %0d lost to reset), %0d groups, %0d LLR bytes checked, errors injected: %0d read, %0d write, %0d descriptor read, %0d completion write, %0d abort, %0d watchdog, %0d reset; %0d cycles",
         seed, Users > 8 ? "16-layer" : Fr1Build ? "FR1" : "FR2", random_plan.size(), jobs_completed, jobs_lost,
