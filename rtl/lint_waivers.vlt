@@ -24,19 +24,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lup_delay.sv" -match "*: 'rst_ni'
 // '0 that clears them is reported as a long replication.
 lint_off -rule WIDTHCONCAT -file "*rtl/*" -match "*Replication of more that*"
 
-// The lane feeder's prior beats have no consumer at the top level yet.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/lup_top.sv" -match "*'prior_o'"
-
 // A RAM small enough for flops has no macro to reset, which leaves its reset
 // unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lup_ram_sp.sv" -match "*: 'rst_ni'"
 
-// The soft mapper's and the per-element SINR's widths are used by units that
-// no build instantiates yet.
+// The soft mapper's widths are used by a unit that no build instantiates yet.
 lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'SymbolBits'"
 lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'SoftVarWidth'"
-lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'NpiWidth'"
-lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'SinrMuWidth'"
-lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'PicDelay'"
-lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'WalkSteps'"
-lint_off -rule UNUSEDPARAM -file "*rtl/lup_pkg.sv" -match "*: 'PicOutOffset'"

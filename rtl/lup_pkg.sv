@@ -52,7 +52,9 @@ package lup_pkg;
   localparam int unsigned ApbDataWidth = 32;
   localparam int unsigned StagingBytes = 32768;
   localparam int unsigned StagingWords = StagingBytes / (RdDataWidth / 8);
-  localparam int unsigned LlrQueueEntries = Users > 8 ? 64 : 32;
+  // The LLR queue's credit covers the frames from the lane feeder to the LLR
+  // walk, which include the fixed delay of soft input.
+  localparam int unsigned LlrQueueEntries = 64;
   localparam int unsigned DescriptorBytes = Users > 8 ? 256 : 128;
   localparam int unsigned DescBeats = DescriptorBytes / (RdDataWidth / 8);
 
@@ -81,7 +83,7 @@ package lup_pkg;
       matrix_port: 1'b0,
       h_staging_bytes: 32'(HStagingBytes),
       wr_data_width: 16'(WrDataWidth),
-      has_soft_input: 1'b0
+      has_soft_input: 1'b1
   };
 
   localparam cfg_t CfgFr1 = '{
@@ -102,7 +104,7 @@ package lup_pkg;
       matrix_port: 1'b0,
       h_staging_bytes: 32'(HStagingBytes),
       wr_data_width: 16'(WrDataWidth),
-      has_soft_input: 1'b0
+      has_soft_input: 1'b1
   };
 
   // the 16-layer build has the FR1 build's options
@@ -124,7 +126,7 @@ package lup_pkg;
       matrix_port: 1'b1,
       h_staging_bytes: 32'(HStagingBytes),
       wr_data_width: 16'(WrDataWidth),
-      has_soft_input: 1'b0
+      has_soft_input: 1'b1
   };
 
   // widths of derived fields

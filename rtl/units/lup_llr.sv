@@ -7,6 +7,7 @@ module lup_llr
   input  logic                              rst_ni,
   input  job_ctx_array_t                    job_ctx_i,
   input  eq_out_t                           in_i,
+  input  pic_out_t                          pic_i,
   output logic                              chunk_valid_o,
   input  logic                              chunk_ready_i,
   output chunk_t                            chunk_o,
@@ -35,6 +36,10 @@ module lup_llr
   localparam int unsigned EventWidth = $clog2(2 * Lanes + 1);
   localparam int unsigned ChunkWords = BitsPerUser / 2;
   localparam int unsigned WordIdxWidth = $clog2(ChunkWords);
+  // users whose mu, and whose x a cycle later, are read before the walk's copy
+  // of the frame is made
+  localparam int unsigned EarlyUsers = (PicDelay - PicOutOffset) / Steps + 1;
+  localparam int unsigned EarlyUsersX = (PicDelay - PicOutOffset - 1) / Steps + 1;
 
   typedef logic [Lanes-1:0][LlrWidth-1:0] bit_bytes_t;
   // word j holds bits 2j and 2j+1 of every lane
@@ -58,6 +63,10 @@ module lup_llr
     logic [CountWidth-1:0]      count;
   } op_t;
 
+  if (Steps != WalkSteps) begin : g_bad_steps
+    $error("lup_llr: the walk takes %0d cycles a user, lup_pic expects %0d", Steps, WalkSteps);
+  end
+
   function automatic logic [ChunkCountWidth-1:0] chunk_size(logic [LaneCountWidth-1:0] lanes,
                                                             logic [QmWidth-1:1] symbol_pairs);
     logic [ChunkCountWidth-1:0] size;
@@ -67,6 +76,48 @@ module lup_llr
     if (symbol_pairs[3]) size += ChunkCountWidth'(lanes) << 3;
     return size;
   endfunction
+
+  // fixed delay of every frame and token
+  typedef struct packed {
+    logic  done;
+    slot_t eoj_slot;
+  } arrival_t;
+
+  // x and terms of the walked frame
+  typedef struct packed {
+    user_vec_t [Lanes-1:0] x;
+    lane_terms_t           terms;
+  } held_t;
+
+  logic arrive_valid;
+  arrival_t arrive;
+  logic start;
+  logic arrive_eoj;
+  held_t held_q;
+
+  lup_delay #(
+    .Depth (PicDelay),
+    .data_t(arrival_t)
+  ) u_arrival (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(in_i.done || in_i.eoj),
+    .data_i ('{done: in_i.done, eoj_slot: in_i.eoj_slot}),
+    .valid_o(arrive_valid),
+    .data_o (arrive)
+  );
+
+  assign start = arrive_valid && arrive.done;
+  assign arrive_eoj = arrive_valid && !arrive.done;
+
+  // The equalizer's register takes the next frame's sums 64 cycles after a
+  // done, while the walk runs until PicDelay + 64 cycles after it, so the walk
+  // reads a copy made as the frame leaves the delay line.
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      held_q <= '{x: in_i.x, terms: in_i.terms};
+    end
+  end
 
   // frame walk, a user every Steps cycles
   logic walk_q;
@@ -79,6 +130,7 @@ module lup_llr
   logic [UserCntWidth-1:0] users_q;
   logic [Users-1:0][QmWidth-1:0] qm_q;
   logic [LaneCountWidth-1:0] lane_count_q;
+  logic soft_q;
   logic walk_end;
   logic [UserCntWidth-1:0] ctx_users;
   logic [Users-1:0][QmWidth-1:0] ctx_qm;
@@ -100,7 +152,8 @@ module lup_llr
       users_q      <= '0;
       qm_q         <= '0;
       lane_count_q <= '0;
-    end else if (in_i.done) begin
+      soft_q       <= 1'b0;
+    end else if (start) begin
       walk_q       <= ctx_users != '0;
       user_q       <= '0;
       step_q       <= '0;
@@ -111,6 +164,7 @@ module lup_llr
       users_q      <= ctx_users;
       qm_q         <= ctx_qm;
       lane_count_q <= LaneCountWidth'($countones(in_i.tag.lane_mask));
+      soft_q       <= in_i.tag.soft_input;
     end else if (walk_q) begin
       step_q <= step_q + 1'b1;
       if (step_q == StepWidth'(Steps - 1)) begin
@@ -135,9 +189,9 @@ module lup_llr
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .flush_i    (1'b0),
-    .in_valid_i (in_i.eoj),
+    .in_valid_i (arrive_eoj),
     .in_ready_o (token_in_ready),
-    .in_data_i  (in_i.eoj_slot),
+    .in_data_i  (arrive.eoj_slot),
     .out_valid_o(token_out_valid),
     .out_ready_i(token_pop),
     .out_data_o (token_out_slot),
@@ -149,7 +203,7 @@ module lup_llr
       blocked_q <= '0;
     end else if (walk_end) begin
       blocked_q <= '0;
-    end else if (in_i.eoj && walk_q) begin
+    end else if (arrive_eoj && walk_q) begin
       blocked_q <= blocked_q + 1'b1;
     end
   end
@@ -157,6 +211,56 @@ module lup_llr
   // a token may not share the cycle in which a user's chunk completes
   assign token_pop = token_out_valid && token_count > blocked_q &&
       !(walk_q && step_q == StepWidth'(Steps - 1));
+
+  // soft input: the beat's x and mu come from the equalizer's register until
+  // the walk's copy is made, and from the copy after
+  logic beat_early;
+  logic [UserIdxWidth-1:0] x_user;
+  logic x_early;
+  cplx16_t [Lanes-1:0] beat_x;
+  logic [Lanes-1:0][SinrMuWidth-1:0] beat_mu;
+  lane_mask_t beat_mask;
+  cplx16_t [Lanes-1:0] xs;
+  logic [Lanes-1:0][1:0] xs_sat;
+  logic [Lanes-1:0][SinrWidth-1:0] element_sinr;
+  logic [EventWidth-1:0] xs_events;
+
+  assign beat_early = pic_i.user < UserIdxWidth'(EarlyUsers);
+  assign beat_mask  = beat_early ? in_i.tag.lane_mask : lane_mask_q;
+  assign x_early    = x_user < UserIdxWidth'(EarlyUsersX);
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      beat_x[l] = x_early ? in_i.x[l][x_user] : held_q.x[l][x_user];
+      beat_mu[l] = beat_early ? SinrMuWidth'(in_i.terms[l][pic_i.user].sinr) :
+          SinrMuWidth'(held_q.terms[l][pic_i.user].sinr);
+    end
+  end
+
+  lup_llr_soft #(
+    .Steps(Steps)
+  ) u_soft (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .pic_i      (pic_i),
+    .x_user_o   (x_user),
+    .x_i        (beat_x),
+    .mu_i       (beat_mu),
+    .lane_mask_i(beat_mask),
+    .user_i     (user_q),
+    .xs_o       (xs),
+    .xs_sat_o   (xs_sat),
+    .sinr_o     (element_sinr)
+  );
+
+  always_comb begin
+    xs_events = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      if (lane_mask_q[l]) begin
+        xs_events += EventWidth'(xs_sat[l][1]) + EventWidth'(xs_sat[l][0]);
+      end
+    end
+  end
 
   // issue
   op_t issue;
@@ -178,6 +282,7 @@ module lup_llr
     issue.nbytes     = chunk_size(lane_count_q, qm_q[user_q][QmWidth-1:1]);
     issue.token      = token_pop;
     issue.token_slot = token_out_slot;
+    issue.count      = soft_q && issue.first ? CountWidth'(xs_events) : '0;
   end
 
   assign op = {op_q, issue};
@@ -212,6 +317,14 @@ module lup_llr
   assign level = (LevelWidth'(1) << (LevelShift + 32'(op[StageV].bits[QmWidth-1:1]))) >> level_step;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    cplx16_t x;
+    term_t   term;
+
+    assign x = soft_q ? xs[l] : held_q.x[l][user_q];
+    assign term = soft_q ?
+        '{inv_bias: held_q.terms[l][user_q].inv_bias, sinr: element_sinr[l]}
+        : held_q.terms[l][user_q];
+
     lup_llr_lane #(
       .LevelWidth (LevelWidth),
       .LoadStages (LoadStages),
@@ -220,8 +333,8 @@ module lup_llr
     ) u_lane (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .x_i         (in_i.x[l][user_q]),
-      .term_i      (in_i.terms[l][user_q]),
+      .x_i         (x),
+      .term_i      (term),
       .modulation_i(modulation),
       .load_i      (load),
       .step_i      (step),
@@ -387,17 +500,74 @@ module lup_llr
   // assertions
   // verilog_format: off
   tokens_never_overflow_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_i.eoj |-> token_in_ready)
+    arrive_eoj |-> token_in_ready)
   else $error("lup_llr: more end-of-job tokens pending than job slots allow");
 
   blocked_bounded_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     blocked_q <= token_count)
   else $error("lup_llr: more blocked tokens than tokens");
 
-  frame_after_walk_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_i.done |-> !walk_q || walk_end)
-  else $error("lup_llr: frame result arrived before the last one was walked");
+  walk_after_walk_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start |-> !walk_q || walk_end)
+  else $error("lup_llr: walk of a frame started before the last walk ended");
 
+  sums_copied_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_i.done |=> !in_i.done [* PicDelay])
+  else $error("lup_llr: next frame's sums arrived before the last ones were copied");
+
+  // verilog_format: on
+
+  // Each beat of lup_pic is due at a fixed cycle after the done of a
+  // soft-input frame, and no beat comes at any other cycle.
+`ifndef SYNTHESIS
+  localparam int unsigned DueWidth = PicOutOffset + (Users - 1) * Steps;
+
+  logic [DueWidth-1:0] beat_due_q;
+  logic [DueWidth-1:0] beat_pattern;
+  logic soft_done;
+
+  assign soft_done = in_i.done && in_i.tag.soft_input;
+
+  always_comb begin
+    beat_pattern = '0;
+    for (int u = 0; u < Users; u++) begin
+      if (UserCntWidth'(u) < ctx_users) begin
+        beat_pattern[PicOutOffset+u*Steps-1] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_due_q <= '0;
+    end else begin
+      beat_due_q <= (beat_due_q >> 1) | (soft_done ? beat_pattern : '0);
+    end
+  end
+
+  for (genvar u = 0; u < Users; u++) begin : g_beat_assert
+    // verilog_format: off
+    beat_on_time_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      soft_done && UserCntWidth'(u) < ctx_users |-> ##(PicOutOffset + u * Steps)
+        pic_i.valid && pic_i.user == UserIdxWidth'(u))
+    else $error("lup_llr: beat of user %0d missing or wrong", u);
+    // verilog_format: on
+  end
+
+  // verilog_format: off
+  beat_expected_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pic_i.valid |-> beat_due_q[0])
+  else $error("lup_llr: beat of lup_pic that no soft-input frame is due");
+  // verilog_format: on
+`endif
+
+  // verilog_format: off
+  beat_slot_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pic_i.valid |-> pic_i.slot == (beat_early ? in_i.tag.slot : slot_q))
+  else $error("lup_llr: beat of slot %0d for a frame of another slot", pic_i.slot);
+  // verilog_format: on
+
+  // verilog_format: off
   done_not_token_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(in_i.done && in_i.eoj))
   else $error("lup_llr: frame result and token in one cycle");
