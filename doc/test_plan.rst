@@ -1297,7 +1297,8 @@ Each test reads ``BUILD.SOFT``, and the bench's expected ``BUILD`` takes bit 5
 from ``has_soft_input`` of the build's configuration. With ``BUILD.SOFT`` = 0
 every job with the option must complete with 0x0C and read nothing past its
 descriptor. The carriers' timing and the abort, watchdog kill and reset
-during prior reads then cannot run, and each test says so in its log.
+during prior reads then cannot run, and each test says so in its log. Every
+test below also passes in every build with ``BUILD.SOFT`` = 0.
 
 .. list-table::
    :header-rows: 1
@@ -1317,12 +1318,14 @@ during prior reads then cannot run, and each test says so in its log.
        precision in an inactive slot, and with a reserved byte set (0x0F,
        the header read and nothing else); an error response on the header
        (status 0x02, nothing else read or written); then a plain job
-     - passing with ``BUILD.SOFT`` = 0 only
+     - passing in the FR2 build with the option; the other builds with
+       ``BUILD.SOFT`` = 0 only
    * - ``soft_small``
      - one small job with priors
      - 4 users at QPSK to 256-QAM, 2 symbols, 36 subcarriers, ``I_A`` = 0.6,
        then a plain job
-     - passing with ``BUILD.SOFT`` = 0 only
+     - passing in the FR2 build with the option; the other builds with
+       ``BUILD.SOFT`` = 0 only
    * - ``soft_carrier``
      - carriers with priors: FR2 within 52,000 cycles in both modes, FR1
        and 16-layer within 212,000; review finding SI.1
@@ -1334,7 +1337,10 @@ during prior reads then cannot run, and each test says so in its log.
        the doorbell write to the completion interrupt and fails above the
        limit, and prints the read port's bursts per group period (H, Y and
        prior blocks), which have no target
-     - passing with ``BUILD.SOFT`` = 0 only
+     - passing in antenna mode: 49,500 cycles in the FR2 build, 198,188 in
+       FR1 and 200,282 in the 16-layer build, with 57.8, 58.2 and 65.5 read
+       bursts per group period (priors 16.2, 16.2 and 19.5). The beamspace
+       carrier not yet run with the option
    * - ``soft_shapes``
      - a partial last group at stride 15 on units 1 and 2; U = 1; mixed Q;
        all priors zero; all priors saturated; a prior block across 4 KB
@@ -1345,7 +1351,7 @@ during prior reads then cannot run, and each test says so in its log.
        builds); ``I_A`` = 0, every r at 256; ``I_A`` = 1, every r at 65,535;
        ``prior_base`` 3,712 bytes into a page, so that the first block of 4
        users spans the page boundary
-     - passing with ``BUILD.SOFT`` = 0 only
+     - passing in every build
    * - ``soft_limits``
      - priors beside interference vectors, U at its limit, channel sets and
        a rank-deficient matrix; review finding SI.4
@@ -1353,7 +1359,7 @@ during prior reads then cannot run, and each test says so in its log.
        three sets in 6 symbols with f_max at 5% of the spacing; two users on
        one beam with zero noise variance and exact estimates and priors on
        both, where the model must floor pivots
-     - passing with ``BUILD.SOFT`` = 0 only
+     - passing in every build
    * - ``soft_errors``
      - a read error on a prior block while the next job prefetches; a read
        error on a header
@@ -1363,7 +1369,7 @@ during prior reads then cannot run, and each test says so in its log.
        come before the error beat, the first job must complete with status
        0x02 and the next one OK. Then a job whose header read gets an error
        (status 0x02, nothing read past the header), then a plain job
-     - passing with ``BUILD.SOFT`` = 0 only
+     - passing in every build
    * - ``soft_abort_wdog``
      - an abort and a watchdog kill while prior blocks are read
      - 96 subcarriers and 13 symbols, 2 users (8 in the 16-layer build),
@@ -1372,7 +1378,7 @@ during prior reads then cannot run, and each test says so in its log.
        4 symbols whose read data are held from its first prior burst on
        (status 0x05, ``HALT_CAUSE`` 4). Then a job with priors after the
        restart
-     - passing with ``BUILD.SOFT`` = 0 only
+     - passing in every build
    * - ``soft_traffic``
      - jobs with and without priors back to back in both orders under
        write backpressure (review finding SI.2); a reset during a header
@@ -1386,11 +1392,12 @@ during prior reads then cannot run, and each test says so in its log.
        block and memory are reset in the cycle after the second job's
        header burst is accepted, with the first job's bursts open. After
        the reset, a job with priors
-     - passing with ``BUILD.SOFT`` = 0 only
+     - passing in every build
    * - ``random``
      - random jobs with priors
      - every seed, see Random test
-     - passing with ``BUILD.SOFT`` = 0 only
+     - seed 1 of the FR2 build passing with 6 jobs with priors; the other
+       seeds not yet run with the option
 
 Random test
 ~~~~~~~~~~~
@@ -1947,16 +1954,17 @@ Requirements
        16-layer within 212,000
      - ``top_soft_carrier``, ``top_soft_carrier_beamspace``,
        ``fr1_soft_carrier``, ``l16_soft_carrier``
-     - passing with ``BUILD.SOFT`` = 0 only
+     - passing in antenna mode: 49,500, 198,188 and 200,282 cycles. The
+       beamspace carrier not yet run with the option
    * - LLRs, statistics and completion entries of jobs with priors equal the
        model's, with every other feature, in every build
      - ``soft_small``, ``soft_shapes``, ``soft_limits``, ``soft_errors``,
        ``soft_traffic``, the random seeds
-     - passing with ``BUILD.SOFT`` = 0 only
+     - passing in every build; random seed 1 of the FR2 build
    * - checks 0x0C, 0x0E and 0x0F, the header read, and ``BUILD`` bit 5
        equal to ``has_soft_input``
      - ``soft_desc_checks`` in every build, ``regs``, ``l16_regs``
-     - passing with ``BUILD.SOFT`` = 0 only
+     - passing in the FR2 build with the option, and ``l16_regs``
    * - a job without soft input gives the results it gave before
      - every other test, and the random seeds, whose jobs without the
        option are those they drew before it was added
@@ -2020,21 +2028,21 @@ Corner cases
        Umax users of mixed Q, a partial last group on units 1 and 2, a prior
        block across 4 KB
      - ``soft_shapes`` in every build
-     - passing with ``BUILD.SOFT`` = 0 only
+     - passing in every build
    * - priors on two users on one beam with zero noise variance
      - ``soft_limits`` in every build
-     - passing with ``BUILD.SOFT`` = 0 only
+     - passing in every build
    * - a read error on a header, and on a prior block while the next job
        prefetches
      - ``soft_errors`` in every build; ``soft_desc_checks``
-     - passing with ``BUILD.SOFT`` = 0 only
+     - passing in every build
    * - an abort, a watchdog kill and a reset while priors are read
      - ``soft_abort_wdog``, ``soft_traffic`` in every build
-     - passing with ``BUILD.SOFT`` = 0 only
+     - passing in every build
    * - jobs with and without priors back to back in both orders under
        write backpressure
      - ``soft_traffic`` in every build
-     - passing with ``BUILD.SOFT`` = 0 only
+     - passing in every build
    * - EXOKAY on R beats of descriptor fetches and of H and Y reads, which
        is no error
      - ``top_read_exokay``, ``l16_read_exokay`` (``e2e_small`` with
