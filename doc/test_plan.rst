@@ -1339,8 +1339,8 @@ test below also passes in every build with ``BUILD.SOFT`` = 0.
        prior blocks), which have no target
      - passing in antenna mode: 49,500 cycles in the FR2 build, 198,188 in
        FR1 and 200,282 in the 16-layer build, with 57.8, 58.2 and 65.5 read
-       bursts per group period (priors 16.2, 16.2 and 19.5). The beamspace
-       carrier not yet run with the option
+       bursts per group period (priors 16.2, 16.2 and 19.5); 49,500 cycles
+       in FR2 beamspace mode
    * - ``soft_shapes``
      - a partial last group at stride 15 on units 1 and 2; U = 1; mixed Q;
        all priors zero; all priors saturated; a prior block across 4 KB
@@ -1396,8 +1396,8 @@ test below also passes in every build with ``BUILD.SOFT`` = 0.
    * - ``random``
      - random jobs with priors
      - every seed, see Random test
-     - seed 1 of the FR2 build passing with 6 jobs with priors; the other
-       seeds not yet run with the option
+     - seed 1 passing in the FR2 and FR1 builds, with 6 and 5 jobs with
+       priors; the other seeds not yet run with the option
 
 Random test
 ~~~~~~~~~~~
@@ -1954,8 +1954,8 @@ Requirements
        16-layer within 212,000
      - ``top_soft_carrier``, ``top_soft_carrier_beamspace``,
        ``fr1_soft_carrier``, ``l16_soft_carrier``
-     - passing in antenna mode: 49,500, 198,188 and 200,282 cycles. The
-       beamspace carrier not yet run with the option
+     - passing: 49,500 cycles in either FR2 mode, 198,188 in the FR1 build
+       and 200,282 in the 16-layer build
    * - LLRs, statistics and completion entries of jobs with priors equal the
        model's, with every other feature, in every build
      - ``soft_small``, ``soft_shapes``, ``soft_limits``, ``soft_errors``,
