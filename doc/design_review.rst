@@ -280,9 +280,13 @@ results given.
        header. A period then needs 43 bursts (47 in the 16-layer build)
        against about 73.
      - the three soft-input carriers within their targets, with the read
-       port's bursts per period reported. Not yet run, because no
-       soft-input carrier is in the test list and no build enables the
-       option. The layout of the fix is checked at the read port by
+       port's bursts per period reported: ``top_soft_carrier`` 49,500
+       cycles (57.8 bursts a period, 16.2 of them prior blocks),
+       ``fr1_soft_carrier`` 198,188 (58.2) and ``l16_soft_carrier`` 200,282
+       (65.5), passing. The Y segments take about 38 bursts a period where
+       the plan counted 26, so a period needs more bursts than the fix
+       states, still below the 73 that the outstanding bursts allow. The
+       layout of the fix is checked at the read port by
        ``rd_dma_soft`` and ``rd_dma_l16_soft`` (one burst of U beats for
        each group and symbol, split at 4 KB), passing
    * - SI.2. With a fixed delay D for the cancellation term, a later LLR walk
@@ -294,9 +298,10 @@ results given.
        with a second holding stage for the sums.
      - soft-input and plain jobs back to back in both orders under write
        backpressure, and an assertion that the LLR unit never starts a frame
-       before the previous walk ends. Not yet run, because the fixed delay
-       and the LLR unit's soft-frame path are not built and neither check
-       exists yet
+       before the previous walk ends: ``top_soft_traffic``,
+       ``fr1_soft_traffic`` and ``l16_soft_traffic`` and the assertion of
+       the LLR unit, passing, and ``llr_1`` and ``llr_l16`` with soft-input
+       and plain frames back to back in both orders, passing
    * - SI.3. The 16-layer unit period with 16 unit columns: 890 cycles to the
        last unit column plus T, n and the turnaround exceed 900.
      - low
@@ -304,8 +309,8 @@ results given.
        carrier at about 193,000 against 212,000.
      - ``bpu_l16`` measuring the soft-input period, passing with 891
        cycles from the first H row to the next frame's first row against
-       the budget of 930. The 16-layer soft-input carrier is not yet run,
-       because it is not in the test list and no build enables the option
+       the budget of 930, and ``l16_soft_carrier`` with 200,282 cycles
+       against 212,000, passing
    * - SI.4. Two users on one beam with zero noise variance and r = 1:
        T = I - A^-1 diag(l) gives T[0][1] = 0 and NPI = 0, while the real
        filter has W1 = 0, so user 1 gets confident LLRs from z = 0.
@@ -313,8 +318,9 @@ results given.
      - T = I - A_f^-1 diag(l + f) with the floor's additions f kept per
        column, and a stated saturation for the reciprocal of a zero NPI.
      - the rank-deficient soft-input case with priors on both users, LLRs,
-       floors and saturations compared with the model. At the top level not
-       yet run. On the models, ``model_soft`` and ``model_soft_l16`` (one
+       floors and saturations compared with the model: at the top level
+       ``top_soft_limits``, ``fr1_soft_limits`` and ``l16_soft_limits``,
+       passing. On the models, ``model_soft`` and ``model_soft_l16`` (one
        floored pivot, loading ``16 f`` on column 1 alone, ``T[0][1]`` equal
        to ``f / 64``), ``bpu_1`` and ``bpu_l16`` (rank-deficient soft-input
        matrices against the model) and ``model_cross_soft`` and

@@ -54,6 +54,11 @@ array and interpolated between them, and writes max-log LLRs for QPSK to
   matrices built from its own set's estimates, in group-segments whose H
   frames are read and staged in a stream and ring of their own (architecture
   specification, Channel sets and group-segments)
+- soft-input equalization: a job may give a-priori LLRs of its users' bits
+  and a precision per user, and the block then loads each matrix column with
+  its own precision, cancels the other users' expected symbols from each
+  estimate and writes extrinsic LLRs with a per-element SINR (architecture
+  specification, Soft input)
 - descriptor and completion rings, two jobs in flight, abort, watchdog,
   per-job statistics, level interrupt
 - three builds from the same sources: FR2 (`lup_fr2`, with the FFT and
@@ -104,7 +109,7 @@ Other targets:
 | Target | What it runs |
 | --- | --- |
 | `make test-full` | every test of the list in the simulator |
-| `make study` | accuracy and gating study of the number format against the float detector, with and without interference vectors, and with channel sets on a moving channel, and with soft input at I_A of 0, 0.5 and 0.9: sixteen independent runs, `JOBS` at a time, each with its log and status in `build/study`; the twelve runs without soft input took 32 minutes with `JOBS=3` on a loaded machine, and the four soft-input runs have not been timed |
+| `make study` | accuracy and gating study of the number format against the float detector, with and without interference vectors, and with channel sets on a moving channel, and with soft input at I_A of 0, 0.5 and 0.9: sixteen independent runs, `JOBS` at a time, each with its log and status in `build/study`; the twelve runs without soft input took 32 minutes with `JOBS=3` on a loaded machine, and the four soft-input runs 13 to 49 minutes each on a loaded machine |
 | `make synth-units` | synthesis of every unit that is laid out, each alone |
 | `make synth` | synthesis of the FR2 and FR1 builds whole, about 20 minutes and 9 GB each; `SYN_SEED=N` draws the order of the cells again, in a folder of its own |
 | `make gls` | `top_e2e_small` on the synthesized FR2 netlist from unknown values, with a reset check |
@@ -294,6 +299,31 @@ number format (`dv/py/lup_format.py`), which the reference model matches bit
 for bit (`make test`, `model_cross`), and the RTL matches the reference model
 bit for bit in every top-level test.
 
+### Soft-input equalization
+
+A job sets bit 0 of the options byte and gives `prior_base`, and BUILD bit 5
+tells software that the block takes it (interface specification, Soft
+input). The job engine reads the prior header after the descriptor's checks,
+the read DMA reads one prior block of U words after each Y segment, and the
+new unit `lup_pic` maps the priors to soft symbols and gives the LLR unit the
+cancellation term and interference power of every lane and user. Every frame
+and end-of-job token reaches the LLR walk 32 cycles after the equalizer's
+output, with or without soft input. A job without the option gives the LLRs,
+statistics and completion entries of release 1.3.
+
+| Result | Value | Target | Make target |
+| --- | --- | --- | --- |
+| FR2 carrier with priors at I_A of 0.5, 8 users at 256-QAM, 13 symbols, stride 5, antenna / beamspace mode | 49,500 / 49,500 cycles | 52,000 | `make test` (`top_soft_carrier`), `make test-full` (`top_soft_carrier_beamspace`) |
+| FR1 carrier with priors | 198,188 cycles | 212,000 | `make test` (`fr1_soft_carrier`) |
+| 16-layer carrier with priors, 16 users | 200,282 cycles | 212,000 | `make test` (`l16_soft_carrier`) |
+| Read bursts per group period of the carriers with priors: FR2, FR1, 16-layer | 57.8 (4.0 H, 37.6 Y, 16.2 prior), 58.2, 65.5 | none (the plan's count is 43 and 47) | `make test` |
+| Carriers without priors: FR2, FR1, 16-layer | 49,273, 197,959 and 177,131 cycles (release 1.3: 49,243, 197,929 and 177,096) | at most 32 cycles above release 1.3 | `make test` (`top_fr2_carrier`, `fr1_carrier`, `l16_carrier`) |
+| Top-level soft-input tests in every build: carriers, job shapes (stride 15 on the pair {1, 2}, one user, mixed Q, zero and saturated priors, a block across 4 KB), limits (interference vectors, channel sets, a rank-deficient matrix), read errors on the header and a prior block, abort and watchdog, jobs with and without priors back to back under write backpressure, reset after a header burst, descriptor checks, and the random seeds drawing the option | all pass | all pass | `make test` |
+| Unit benches of `lup_pic`, the soft mapper, the LLR unit's soft path and the per-element SINR against the reference model, and the two reference models against each other on soft-input cases | all pass | all pass | `make test` (`pic_1`, `pic_l16`, `pic_mapper_1`, `llr_1`, `llr_l16`, `llr_sinr_1`, `model_cross_soft`, `model_cross_l16_soft`) |
+| Worst SINR difference to the float soft-input detector, I_A of 0, 0.5 and 0.9, every run | 0.249 dB | 0.3 dB | `make study` |
+| Worst mutual-information difference of the output LLRs to the float detector, line-of-sight / other sets | 0.051 / 0.0196 bit | 0.02 bit | `make study` |
+| Least rise of a set's mean SINR at I_A of 0.9 over the same job without priors | -0.03 dB | above 0 | `make study` |
+
 ## Known issues
 
 | Issue | Reason |
@@ -308,12 +338,11 @@ bit for bit in every top-level test.
 | The whole-build slack of both builds rests on the draw of the cells' order | On the release 1.3 sources `make synth` meets 2,220 ps in both builds at the default draw, with +27.9 ps (FR2) and +23.0 ps (FR1). On the sources just before, which differed only in the interpolator, the FR2 build missed by 84.5 ps at the partial products of a diagonal PE fed by `x_gram_q` through one small cell with 28 loads, and by 33.8 ps at an FFT stage's rounding with the second draw, which also missed FR1 by 22.2 ps. In release 1.2 the FR1 build missed by 4.2 ps at an off-diagonal PE's entry `a_o`, the endpoint that is closest in FR2 now. None of those units changed, and each unit meets the clock with margin alone and after layout, so the misses are those of the whole-build synthesis's buffering of high fan-out select and operand copies, and a later change of any unit can bring them back. Splitting those copies in the RTL would remove the dependence, and it has not been done (House tools, Full-design synthesis). |
 | Thin timing margins after layout | With hold repaired to 20 ps, routing leaves fast-corner hold slack of +6.5 ps in the 8-user LLR unit (between two stages of a lane's products), +11.5 ps in the 8-user lane feeder and +13.8 ps in the 16-layer one. The 16-layer interpolator meets setup at the slow corner by +28.2 ps, on the path from the half state to the output `busy_o`. A small later change could fail any of them. |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries, but its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it, so the errors are those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
-| Soft-input equalization is not enabled in any build | Every build has `has_soft_input` = 0, so `BUILD.SOFT` reads 0 and a descriptor with bit 0 of its options byte fails check 0x0C (interface specification, Soft input). The specification of the option is complete in the interface, number format and architecture specifications. Of the units, the job engine (option, check 0x0E, header read, check 0x0F, loadings), the read DMA (header reads, prior blocks), the lane feeder (prior words on `prior_o`), the basepoint unit and bias engine (loading per column, unit columns, T and n), the interpolator (T and n in the halves, `soft_o`), lup_pic's soft mapper (`lup_pic_mapper`) and the per-element SINR (`lup_llr_sinr`) are built and pass their unit benches against the reference model or the benches' own models. Not yet built: lup_pic's cancellation and interference power, the LLR unit's soft-frame path, and the top-level connection of `prior_o` and `soft_o`. No soft-input job has run through the block, and the soft-input cross-check of the two reference models (`model_cross_soft`) is defined but out of the test list, because the two models' case formats still differ. |
-| The soft-input accuracy study misses its gain target in a reduced run | A reduced soft-input run of `format_study.py` (2 sets of each kind, stride 5, 8 users at 256-QAM, 30 dB) met the SINR and mutual-information targets against the float detector, but at I_A of 0.9 soft input lowered each set's mean SINR by 0.01 to 0.02 dB, and the float detector gained nothing either. With 64 antennas the multi-user interference left after the filter is far below the channel-estimation and interpolation error, which priors cannot cancel. The full `make study` has not been run with soft input. |
-| The 16-layer interpolator misses the clock in unit synthesis | With T and n stored in its halves, unit synthesis of the 16-layer interpolator misses 2,220 ps by 34.1 ps (total negative slack -127.7 ps) on the existing weighted-difference products, which had +113.8 ps before. The 8-user interpolator meets it by +90.1 ps. The interpolator's file also holds about 640 lines of logic, past the house limit of about 600. |
-| `l16_reset_write_bursts` failed on the first build of the fixed delay | The bench's memory model noted a write burst's bytes as written at each W beat but put them in its image only at the last beat, so the check of the bytes written before the reset took in 91 bytes of a burst still open as the 64th burst opened, and read them as zero. The model now notes the bytes at the last beat, and the fixed delay with its 64-entry LLR queue is built (architecture specification, Soft input, LLR unit). The FR2 and FR1 carriers take 30 cycles more than in release 1.3 (49,273 and 197,959), but the 16-layer carrier takes 35 more (177,131), above the 32 allowed. A 16-layer queue of 128 entries gave the same count, so the LLR queue's credit is not the cause, and the cause is not yet found. |
+| The soft-input rule for an NPI of zero gives a useless user the largest SINR | Two users on one beam with zero noise variance (design review, SI.4): the floored user's filter has no gain, so its `T` entries and noise term are zero, its NPI is zero, and the number format specification then gives it the largest SINR. Every LLR of that user saturates (mean magnitude 127.6), where the same job without priors gives 2.0. The RTL and both models follow the specification, and `soft_limits` and `model_cross_soft` check it. The rule needs a decision in the specification, for example an SINR of zero when both `mu` and the NPI are at their least. The case needs a noise variance of zero, which a receiver does not give. |
+| The soft-input study misses its rise and mutual-information targets | In the four soft-input runs of `make study`, soft input at I_A of 0.9 does not raise every set's mean SINR (least rise -0.03 dB), and the float detector gains no more (at least 0.00 dB). With 64 antennas at 30 dB the interference that the LMMSE filter leaves (about -51 dB on line-of-sight sets, -101 dB on the others, with the true channel at every lane) is far below what priors cannot remove: the other users leaking through the channel estimation error (about -24 and -35 dB) and through the interpolated filter. At 10 dB, 16 users gain in every set. The target needs the lead's decision (a bound on the loss at 30 dB, or the rise asked in a scenario where interference dominates). The mutual information of the line-of-sight sets is 0.023 to 0.051 bit from the float detector's against 0.02, while their SINR agrees, and the cause is not established. The precision's largest value, 255.996, holds I_A of 1 to +0.44 dB on line-of-sight sets. |
+| The 16-layer carrier takes 35 cycles more than in release 1.3 | With the fixed delay every job may take at most 32 cycles more. The FR2 and FR1 carriers take 30 more (49,273 and 197,959 cycles), the 16-layer carrier 35 more (177,131). A 16-layer LLR queue of 128 entries gives the same count, so its credit is not the cause, and the cause is not yet found. |
 | Units changed for soft input have not been laid out again | The job engine, read DMA, lane feeder, basepoint unit and interpolator changed. Unit synthesis was run on some of them (the job engine, the 8-user basepoint unit, the 16-layer bias engine and the interpolators meet 2,220 ps apart from the 16-layer interpolator), and the layout table above comes from earlier sources. |
-| CI on 2 cores is over its 75 minutes with the soft-input tests | `.ci/run` on a clean clone under `taskset -c 0,1`, on the sources one change before these (which still held the fixed delay), had finished `make test` (246 passed and `l16_reset_write_bursts` failing, see above), `make mutants` (70 rows passed) and all but the last proofs after 75 minutes, with `make coverage` beside them still running. The run was not completed, and these sources were not timed on 2 cores. The soft-input benches, the larger basepoint unit bench and the model's soft-input code in every top-level bench add the time. |
+| CI on 2 cores is over its 75 minutes | `.ci/run` on a clean clone under `taskset -c 0,1`, on the sources just before lup_pic was connected, with the other six cores loaded, had finished the lint steps, `make test` (247 passed, 69 minutes, 77.7 minutes of CPU time) and `make mutants` (71 rows passed) after 97 minutes, with `make formal` and `make coverage` still running, and was stopped there. The CPU time of all steps is about 170 to over 200 minutes, so a 2-core run takes 85 minutes or more. The coverage builds alone take about 70 minutes of CPU time, 25 to 33 of them for the 16-layer bench, whose 136 basepoint PEs each elaborate with their own parameters. The present sources, with the soft-input tests, were not timed on 2 cores. On 8 cores CI takes about 35 minutes. `.ci/run` now prints the wall time of each step and leaves its CPU time in `build/ci-STEP.cpu`. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants that the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
 | Strong interferers overflow the Cholesky input | The array's Cholesky input clips at 8.0 in its own scale, 9 dB above a nominal user. An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and about a quarter of it stays in the users' estimates: `make study` gives the users of the 8-user builds up to 34 dB below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors. The front end must keep every column, interference vectors included, within 6 dB of the nominal level (number format specification, Strong interferers). |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis gives +1.5 ps at the bias engine's check product, and the whole unit has no layout, so its timing rests on synthesis alone and on the layouts of its parts. |
