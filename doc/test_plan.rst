@@ -1327,14 +1327,12 @@ test below also passes in every build with ``BUILD.SOFT`` = 0.
        precision in an inactive slot, and with a reserved byte set (0x0F,
        the header read and nothing else); an error response on the header
        (status 0x02, nothing else read or written); then a plain job
-     - passing in the FR2 build with the option; the other builds with
-       ``BUILD.SOFT`` = 0 only
+     - passing in every build with the option
    * - ``soft_small``
      - one small job with priors
      - 4 users at QPSK to 256-QAM, 2 symbols, 36 subcarriers, ``I_A`` = 0.6,
        then a plain job
-     - passing in the FR2 build with the option; the other builds with
-       ``BUILD.SOFT`` = 0 only
+     - passing in every build with the option
    * - ``soft_carrier``
      - carriers with priors: FR2 within 52,000 cycles in both modes, FR1
        and 16-layer within 212,000; review finding SI.1
