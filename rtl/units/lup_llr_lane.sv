@@ -149,7 +149,8 @@ module lup_llr_lane
   logic signed [LevelWidth-1:0] t_re_q;
   logic signed [LevelWidth-1:0] t_im_q;
   logic signed [LevelWidth-1:0] t_s6[Llrs];
-  logic [GWidth-1:0] g_s6;
+  // g for each LLR product of its own, because the pair's products on one copy miss the clock
+  (* keep = "true" *) logic [Llrs-1:0][GWidth-1:0] g_s6;
   logic [AbsWidth-1:0] re_abs;
   logic [AbsWidth-1:0] im_abs;
   logic signed [AbsWidth-1:0] re_next;
@@ -162,7 +163,7 @@ module lup_llr_lane
 
   always_ff @(posedge clk_i) begin
     if (load_i[5]) begin
-      g_s6 <= g_s5;
+      g_s6 <= {Llrs{g_s5}};
     end
   end
 
@@ -207,8 +208,8 @@ module lup_llr_lane
     logic signed [PartWidth-1:0] part_hi_s7;
 
     always_ff @(posedge clk_i) begin
-      part_lo_s7 <= t_s6[i] * $signed({1'b0, g_s6[GSplit-1:0]});
-      part_hi_s7 <= t_s6[i] * $signed({1'b0, g_s6[GWidth-1:GSplit]});
+      part_lo_s7 <= t_s6[i] * $signed({1'b0, g_s6[i][GSplit-1:0]});
+      part_hi_s7 <= t_s6[i] * $signed({1'b0, g_s6[i][GWidth-1:GSplit]});
     end
 
     logic signed [ShiftedWidth-1:0] shifted_s8;
