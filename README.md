@@ -311,7 +311,7 @@ bit for bit in every top-level test.
 | Soft-input equalization is not enabled in any build | Every build has `has_soft_input` = 0, so `BUILD.SOFT` reads 0 and a descriptor with bit 0 of its options byte fails check 0x0C (interface specification, Soft input). The specification of the option is complete in the interface, number format and architecture specifications. Of the units, the job engine (option, check 0x0E, header read, check 0x0F, loadings), the read DMA (header reads, prior blocks), the lane feeder (prior words on `prior_o`), the basepoint unit and bias engine (loading per column, unit columns, T and n), the interpolator (T and n in the halves, `soft_o`), lup_pic's soft mapper (`lup_pic_mapper`) and the per-element SINR (`lup_llr_sinr`) are built and pass their unit benches against the reference model or the benches' own models. Not yet built: lup_pic's cancellation and interference power, the LLR unit's soft-frame path, and the top-level connection of `prior_o` and `soft_o`. No soft-input job has run through the block, and the soft-input cross-check of the two reference models (`model_cross_soft`) is defined but out of the test list, because the two models' case formats still differ. |
 | The soft-input accuracy study misses its gain target in a reduced run | A reduced soft-input run of `format_study.py` (2 sets of each kind, stride 5, 8 users at 256-QAM, 30 dB) met the SINR and mutual-information targets against the float detector, but at I_A of 0.9 soft input lowered each set's mean SINR by 0.01 to 0.02 dB, and the float detector gained nothing either. With 64 antennas the multi-user interference left after the filter is far below the channel-estimation and interpolation error, which priors cannot cancel. The full `make study` has not been run with soft input. |
 | The 16-layer interpolator misses the clock in unit synthesis | With T and n stored in its halves, unit synthesis of the 16-layer interpolator misses 2,220 ps by 34.1 ps (total negative slack -127.7 ps) on the existing weighted-difference products, which had +113.8 ps before. The 8-user interpolator meets it by +90.1 ps. The interpolator's file also holds about 640 lines of logic, past the house limit of about 600. |
-| `l16_reset_write_bursts` failed on the first build of the fixed delay | The bench's memory model noted a write burst's bytes as written at each W beat but put them in its image only at the last beat, so the check of the bytes written before the reset took in 91 bytes of a burst still open as the 64th burst opened, and read them as zero. The model now notes the bytes at the last beat, and the fixed delay with its 64-entry LLR queue is built (architecture specification, Soft input, LLR unit). The FR2 and FR1 carriers take 30 cycles more than in release 1.3 (49,273 and 197,959), but the 16-layer carrier takes 35 more (177,131), above the 32 allowed. A 16-layer queue of 128 entries gave the same count, so the LLR queue's credit is not the cause, and the cause is not yet found. |
+| `l16_reset_write_bursts` failed on the first build of the fixed delay | The bench's memory model noted a write burst's bytes as written at each W beat but put them in its image only at the last beat, so the check of the bytes written before the reset took in 91 bytes of a burst still open as the 64th burst opened, and read them as zero. The model now notes the bytes at the last beat, and the fixed delay with its 64-entry LLR queue is built (architecture specification, Soft input, LLR unit). The FR2 and FR1 carriers take 30 cycles more than in release 1.3 (49,273 and 197,959), but the 16-layer carrier takes 35 more (177,131), above the 32 allowed. In the 16-layer carrier the LLR unit puts out every chunk and the end-of-job token exactly 32 cycles later than in release 1.3, and the other 3 cycles are spent after it, in the write bursts and their responses. The bench's memory model draws each cycle's dropped ready signals, and the drop of each due write response, from one random sequence, so writes that come 32 cycles later meet other drops. With no drops, a 16-layer carrier of 396 subcarriers takes 23,193 cycles on the release 1.3 sources and 23,225 with the delay, exactly 32 more. The 35 cycles of the full carrier stand as measured. |
 | Units changed for soft input have not been laid out again | The job engine, read DMA, lane feeder, basepoint unit and interpolator changed. Unit synthesis was run on some of them (the job engine, the 8-user basepoint unit, the 16-layer bias engine and the interpolators meet 2,220 ps apart from the 16-layer interpolator), and the layout table above comes from earlier sources. |
 | CI on 2 cores is over its 75 minutes with the soft-input tests | `.ci/run` on a clean clone under `taskset -c 0,1`, on the sources one change before these (which still held the fixed delay), had finished `make test` (246 passed and `l16_reset_write_bursts` failing, see above), `make mutants` (70 rows passed) and all but the last proofs after 75 minutes, with `make coverage` beside them still running. The run was not completed, and these sources were not timed on 2 cores. The soft-input benches, the larger basepoint unit bench and the model's soft-input code in every top-level bench add the time. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants that the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
