@@ -320,6 +320,7 @@ statistics and completion entries of release 1.3.
 | Carriers without priors: FR2, FR1, 16-layer | 49,273, 197,959 and 177,131 cycles (release 1.3: 49,243, 197,929 and 177,096) | at most 32 cycles above release 1.3 | `make test` (`top_fr2_carrier`, `fr1_carrier`, `l16_carrier`) |
 | Top-level soft-input tests in every build: carriers, job shapes (stride 15 on the pair {1, 2}, one user, mixed Q, zero and saturated priors, a block across 4 KB), limits (interference vectors, channel sets, a rank-deficient matrix), read errors on the header and a prior block, abort and watchdog, jobs with and without priors back to back under write backpressure, reset after a header burst, descriptor checks, and the random seeds drawing the option | all pass | all pass | `make test` |
 | Unit benches of `lup_pic`, the soft mapper, the LLR unit's soft path and the per-element SINR against the reference model, and the two reference models against each other on soft-input cases | all pass | all pass | `make test` (`pic_1`, `pic_l16`, `pic_mapper_1`, `llr_1`, `llr_l16`, `llr_sinr_1`, `model_cross_soft`, `model_cross_l16_soft`) |
+| Unit synthesis at 2,220 ps of the units that changed: job engine, read DMA and lane feeder (both user counts), LLR unit (both user counts), interpolator (both user counts), `lup_pic` (both user counts) | read DMA +63.6 / +26.5 ps, lane feeder +121.3 / +264.9 ps, LLR unit +35.8 / +88.3 ps, interpolator +131.6 / +1.5 ps, `lup_pic` -47.5 / -125.7 ps (see Known issues) | 0 ps | `make synth-units` |
 | Worst SINR difference to the float soft-input detector, I_A of 0, 0.5 and 0.9, every run | 0.249 dB | 0.3 dB | `make study` |
 | Worst mutual-information difference of the output LLRs to the float detector, line-of-sight / other sets | 0.051 / 0.0196 bit | 0.02 bit | `make study` |
 | Least rise of a set's mean SINR at I_A of 0.9 over the same job without priors | -0.03 dB | above 0 | `make study` |
@@ -342,7 +343,9 @@ statistics and completion entries of release 1.3.
 | The cancellation term's widths do not hold every 16-layer extreme | The number format specification gives the cancellation sum as exact in 35 bits and the term in 22. With 15 other users, each `T` entry near its bound of 8 and corner symbols, the sum reaches about 2^34.1 in its LSB and the term 276 against its range of 256. The 8-user builds stay inside. The RTL asserts that the sum fits, and the `lup_pic` bench draws its terms again when the model's result would not fit, so that case is not compared. The specification needs a saturation rule or wider fields for the 16-layer build. |
 | The soft-input study misses its rise and mutual-information targets | In the four soft-input runs of `make study`, soft input at I_A of 0.9 does not raise every set's mean SINR (least rise -0.03 dB), and the float detector gains no more (at least 0.00 dB). With 64 antennas at 30 dB the interference that the LMMSE filter leaves (about -51 dB on line-of-sight sets, -101 dB on the others, with the true channel at every lane) is far below what priors cannot remove: the other users leaking through the channel estimation error (about -24 and -35 dB) and through the interpolated filter. At 10 dB, 16 users gain in every set. The target needs the lead's decision (a bound on the loss at 30 dB, or the rise asked in a scenario where interference dominates). The mutual information of the line-of-sight sets is 0.023 to 0.051 bit from the float detector's against 0.02, while their SINR agrees, and the cause is not established. The precision's largest value, 255.996, holds I_A of 1 to +0.44 dB on line-of-sight sets. |
 | The 16-layer carrier takes 35 cycles more than in release 1.3 | With the fixed delay every job may take at most 32 cycles more. The FR2 and FR1 carriers take 30 more (49,273 and 197,959 cycles), the 16-layer carrier 35 more (177,131). In the 16-layer carrier the LLR unit puts out every chunk and the end-of-job token exactly 32 cycles later than in release 1.3, and the other 3 cycles are spent after it, in the write bursts and their responses. The bench's memory model draws each cycle's dropped ready signals, and the drop of each due write response, from one random sequence, so writes that come 32 cycles later meet other drops. With no drops, a 16-layer carrier of 396 subcarriers takes 23,193 cycles on the release 1.3 sources and 23,225 with the delay, exactly 32 more. The 35 cycles of the full carrier stand as measured. |
-| Units changed for soft input have not been laid out again | The job engine, read DMA, lane feeder, basepoint unit and interpolator changed. Unit synthesis was run on some of them (the job engine, the 8-user basepoint unit, the 16-layer bias engine and the interpolators meet 2,220 ps apart from the 16-layer interpolator), and the layout table above comes from earlier sources. |
+| Units changed for soft input have not been laid out again | The job engine, read DMA, lane feeder, basepoint unit, interpolator and LLR unit changed, and `lup_pic` is new. Their unit synthesis meets 2,220 ps apart from `lup_pic` (below), and the layout table above comes from earlier sources. |
+| `lup_pic` misses the clock in unit synthesis | `make synth-units` gives -47.5 ps for `lup_pic` (83,411 um2) and -125.7 ps for its 16-layer build (167,197 um2), each path a product in its own stage of the soft mapper or the lane datapath. Synthesis estimates the clock as met with about 335 ps to spare before its final report, and repeated runs of the same sources differ by up to about 100 ps. Booth-digit operands registered a stage ahead gave -52.6 and -75.6 ps at 17 to 18% more area, within that spread, and were not taken. |
+| The 16-layer interpolator meets the clock by 1.5 ps | After the T and n storage its weighted products were split and given per-blend copies, and unit synthesis gives +1.5 ps at a sample product, so a later change to the unit can lose the clock again. |
 | CI on 2 cores is over its 75 minutes | `.ci/run` on a clean clone under `taskset -c 0,1`, on the sources just before lup_pic was connected, with the other six cores loaded, had finished the lint steps, `make test` (247 passed, 69 minutes, 77.7 minutes of CPU time) and `make mutants` (71 rows passed) after 97 minutes, with `make formal` and `make coverage` still running, and was stopped there. The CPU time of all steps is about 170 to over 200 minutes, so a 2-core run takes 85 minutes or more. The coverage builds alone take about 70 minutes of CPU time, 25 to 33 of them for the 16-layer bench, whose 136 basepoint PEs each elaborate with their own parameters. The present sources, with the soft-input tests, were not timed on 2 cores. On 8 cores CI takes about 35 minutes. `.ci/run` now prints the wall time of each step and leaves its CPU time in `build/ci-STEP.cpu`. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants that the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
 | Strong interferers overflow the Cholesky input | The array's Cholesky input clips at 8.0 in its own scale, 9 dB above a nominal user. An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and about a quarter of it stays in the users' estimates: `make study` gives the users of the 8-user builds up to 34 dB below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors. The front end must keep every column, interference vectors included, within 6 dB of the nominal level (number format specification, Strong interferers). |
