@@ -276,7 +276,7 @@ def unit_of(path):
     if name == "bias_engine":
         return "bpu"
     for unit in ("rd_dma", "wr_dma", "lane_feeder", "job_engine", "bpu", "fft", "llr", "ipu",
-                 "eq"):
+                 "eq", "pic"):
         if name == unit or name.startswith(unit + "_"):
             return unit
     return name
