@@ -344,7 +344,7 @@ statistics and completion entries of release 1.3.
 | The soft-input study misses its rise and mutual-information targets | In the four soft-input runs of `make study`, soft input at I_A of 0.9 does not raise every set's mean SINR (least rise -0.03 dB), and the float detector gains no more (at least 0.00 dB). With 64 antennas at 30 dB the interference that the LMMSE filter leaves (about -51 dB on line-of-sight sets, -101 dB on the others, with the true channel at every lane) is far below what priors cannot remove: the other users leaking through the channel estimation error (about -24 and -35 dB) and through the interpolated filter. At 10 dB, 16 users gain in every set. The target needs the lead's decision (a bound on the loss at 30 dB, or the rise asked in a scenario where interference dominates). The mutual information of the line-of-sight sets is 0.023 to 0.051 bit from the float detector's against 0.02, while their SINR agrees, and the cause is not established. The precision's largest value, 255.996, holds I_A of 1 to +0.44 dB on line-of-sight sets. |
 | The 16-layer carrier takes 35 cycles more than in release 1.3 | With the fixed delay every job may take at most 32 cycles more. The FR2 and FR1 carriers take 30 more (49,273 and 197,959 cycles), the 16-layer carrier 35 more (177,131). In the 16-layer carrier the LLR unit puts out every chunk and the end-of-job token exactly 32 cycles later than in release 1.3, and the other 3 cycles are spent after it, in the write bursts and their responses. The bench's memory model draws each cycle's dropped ready signals, and the drop of each due write response, from one random sequence, so writes that come 32 cycles later meet other drops. With no drops, a 16-layer carrier of 396 subcarriers takes 23,193 cycles on the release 1.3 sources and 23,225 with the delay, exactly 32 more. The 35 cycles of the full carrier stand as measured. |
 | Units changed for soft input have not been laid out again | The job engine, read DMA, lane feeder, basepoint unit, interpolator and LLR unit changed, and `lup_pic` is new. Their unit synthesis meets 2,220 ps apart from `lup_pic` (below), and the layout table above comes from earlier sources. |
-| Soft-input lines have no mutant rows yet | A draw of 12 rows over the soft-input lines (lup_pic, the soft mapper, the LLR unit's soft path, the job engine's prior checks, the read DMA's prior blocks, the bias engine's T and n, the basepoint unit's unit columns) killed 11 with the unit benches. The row that ends the basepoint unit's forward and back substitution one cycle early survives `bpu_1`, `bpu_l16`, `top_soft_small` and `l16_soft_small`: the phases have one spare cycle, and the basepoint bench checks the unit's cycle count against its budget of 600, not against the 523 and 537 cycles of the architecture specification. The rows are not in the table until a check of the exact count closes that gap, because a surviving row fails `make mutants`. |
+| Soft-input lines have no mutant rows yet | A draw of 12 rows over the soft-input lines (lup_pic, the soft mapper, the LLR unit's soft path, the job engine's prior checks, the read DMA's prior blocks, the bias engine's T and n, the basepoint unit's unit columns) killed 11 with the unit benches. The row that ends the basepoint unit's forward and back substitution one cycle early survives `bpu_1`, `bpu_l16`, `top_soft_small` and `l16_soft_small`: the phases appear to have one spare cycle, and the basepoint bench checks the unit's cycle count against its budget of 600, not against the 523 and 537 cycles of the architecture specification. The rows are not in the table until a check of the exact count closes that gap, because a surviving row fails `make mutants`. |
 | Soft-input cover points are not in the coverage run | Cover points for each Q with priors, mixed Q, a prior block across 4 KB, a floored pivot and a zero NPI in a soft-input job, soft-input and plain frames in both orders, checks 0x0E and 0x0F and a header read error are written, but no coverage run has shown that CI's coverage tests hit them, and CI requires every cover point to be hit. |
 | `lup_pic` misses the clock in unit synthesis | `make synth-units` gives -47.5 ps for `lup_pic` (83,411 um2) and -125.7 ps for its 16-layer build (167,197 um2), each path a product in its own stage of the soft mapper or the lane datapath. Synthesis estimates the clock as met with about 335 ps to spare before its final report, and repeated runs of the same sources differ by up to about 100 ps. Booth-digit operands registered a stage ahead gave -52.6 and -75.6 ps at 17 to 18% more area, within that spread, and were not taken. |
 | The 16-layer interpolator meets the clock by 1.5 ps | After the T and n storage its weighted products were split and given per-blend copies, and unit synthesis gives +1.5 ps at a sample product, so a later change to the unit can lose the clock again. |
