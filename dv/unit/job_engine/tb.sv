@@ -555,10 +555,11 @@ module tb;
     end
   end
 
-  // a descriptor burst stays within its 4 KB page
+  // a descriptor burst stays within its 4 KB page, and a prior header is one beat
   desc_in_page_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    desc_req_valid |-> (64'(desc_req_addr) % 4096) + DescSize <= 4096)
+    desc_req_valid |->
+        (64'(desc_req_addr) % 4096) + (desc_req_header ? PriorHeaderBytes : DescSize) <= 4096)
   else begin
     errors++;
     $error("descriptor request at 0x%0h crosses a 4 KB boundary", desc_req_addr);
