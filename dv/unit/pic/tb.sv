@@ -194,6 +194,9 @@ module tb;
         int unit_a = int'(f.interp[l].left);
         int unit_b = int'(f.interp[l].right);
         int sat;
+        longint cancel_re;
+        longint cancel_im;
+        longint npi;
         beats[u].valid_lane[l] = l < f.valid_lanes;
         beats[u].cancel_re[l] = 0;
         beats[u].cancel_im[l] = 0;
@@ -207,8 +210,10 @@ module tb;
         end
         model.cancel_user(job.users, u, int'(f.interp[l].weight), ta_re, ta_im,
                           int'(f.terms[unit_a].n[u]), tb_re, tb_im, int'(f.terms[unit_b].n[u]),
-                          xh_re[l], xh_im[l], e[l], beats[u].cancel_re[l], beats[u].cancel_im[l],
-                          beats[u].npi[l], sat);
+                          xh_re[l], xh_im[l], e[l], cancel_re, cancel_im, npi, sat);
+        beats[u].cancel_re[l] = cancel_re;
+        beats[u].cancel_im[l] = cancel_im;
+        beats[u].npi[l] = npi;
         if (beats[u].cancel_re[l] != signed_field(
                 beats[u].cancel_re[l], CancelWidth
             ) || beats[u].cancel_im[l] != signed_field(
@@ -357,15 +362,12 @@ module tb;
   endfunction
 
   // time from a frame's last prior byte to its done
-  function automatic void note_prior_time(const ref frame_t f, input job_t job);
+  function automatic longint prior_to_done(input frame_t f, input job_t job);
     int bytes = 0;
     longint last_byte;
-    longint gap;
     for (int j = 0; j < job.users; j++) bytes += job.qm[j];
     last_byte = f.start + (bytes + PriorBytesPerCycle - 1) / PriorBytesPerCycle - 1;
-    gap = f.start + FrameBeats - 1 + IpuLatency + EqLatency - last_byte;
-    if (gap < min_prior_to_done) min_prior_to_done = gap;
-    if (gap > max_prior_to_done) max_prior_to_done = gap;
+    return f.start + FrameBeats - 1 + IpuLatency + EqLatency - last_byte;
   endfunction
 
   longint end_cycle;
@@ -397,8 +399,11 @@ module tb;
       end
       if (frames[n].soft_input) begin
         automatic int b = 0;
+        automatic longint gap;
         while (b + 1 < batch_start.size() && batch_start[b+1] <= frames[n].start) b++;
-        note_prior_time(frames[n], batch_jobs[b][frames[n].slot]);
+        gap = prior_to_done(frames[n], batch_jobs[b][frames[n].slot]);
+        if (gap < min_prior_to_done) min_prior_to_done = gap;
+        if (gap > max_prior_to_done) max_prior_to_done = gap;
       end
     end
     end_cycle = expected[$].cycle + 50;
