@@ -348,7 +348,7 @@ statistics and completion entries of release 1.3.
 | Soft-input cover points are not in the coverage run | Cover points for each Q with priors, mixed Q, a prior block across 4 KB, a floored pivot and a zero NPI in a soft-input job, soft-input and plain frames in both orders, checks 0x0E and 0x0F and a header read error are written, but no coverage run has shown that CI's coverage tests hit them, and CI requires every cover point to be hit. |
 | `lup_pic` misses the clock in unit synthesis | `make synth-units` gives -47.5 ps for `lup_pic` (83,411 um2) and -125.7 ps for its 16-layer build (167,197 um2), each path a product in its own stage of the soft mapper or the lane datapath. Synthesis estimates the clock as met with about 335 ps to spare before its final report, and repeated runs of the same sources differ by up to about 100 ps. Booth-digit operands registered a stage ahead gave -52.6 and -75.6 ps at 17 to 18% more area, within that spread, and were not taken. |
 | The 16-layer interpolator meets the clock by 1.5 ps | After the T and n storage its weighted products were split and given per-blend copies, and unit synthesis gives +1.5 ps at a sample product, so a later change to the unit can lose the clock again. |
-| CI on 2 cores is over its 75 minutes | `.ci/run` on a clean clone under `taskset -c 0,1`, on the sources just before lup_pic was connected, with the other six cores loaded, had finished the lint steps, `make test` (247 passed, 69 minutes, 77.7 minutes of CPU time) and `make mutants` (71 rows passed) after 97 minutes, with `make formal` and `make coverage` still running, and was stopped there. The CPU time of all steps is about 170 to over 200 minutes, so a 2-core run takes 85 minutes or more. The coverage builds alone take about 70 minutes of CPU time, 25 to 33 of them for the 16-layer bench, whose 136 basepoint PEs each elaborate with their own parameters. The present sources, with the soft-input tests, were not timed on 2 cores. On 8 cores CI takes about 35 minutes. `.ci/run` now prints the wall time of each step and leaves its CPU time in `build/ci-STEP.cpu`. |
+| CI on 2 cores is over its 75 minutes | A `.ci/run` of the present sources (before two bench fixes) on a clean clone under `taskset -c 0,1` had not finished `make check` after 95 minutes, beside a second run on the other six cores, and was stopped. An earlier 2-core run of the sources just before lup_pic was connected took 69 minutes for `make test` alone (77.7 minutes of CPU time). The CPU time of all steps is about 170 to over 200 minutes. The coverage builds alone take about 70 minutes of it, 25 to 33 of them for the 16-layer bench, whose 136 basepoint PEs each elaborate with their own parameters. On six cores (`JOBS=4`, `COVERAGE_JOBS=3`) `.ci/run` took 74 minutes: `make check` 1,887 s (269 passed, the known issue failing), `make mutants` 139 s (68 rows passed), `make formal` 431 s (57 passed) and `make coverage` 4,458 s (98.0% of lines, 96.5% of branches, 164 of 164 cover points). It failed on two bench faults that the coverage run's simulator found and that are fixed: the job engine bench took a prior header for a two-beat descriptor in its page check, and the lup_pic bench did not compile there. `.ci/run` prints the wall time of each step and leaves its CPU time in `build/ci-STEP.cpu`. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants that the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
 | Strong interferers overflow the Cholesky input | The array's Cholesky input clips at 8.0 in its own scale, 9 dB above a nominal user. An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and about a quarter of it stays in the users' estimates: `make study` gives the users of the 8-user builds up to 34 dB below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors. The front end must keep every column, interference vectors included, within 6 dB of the nominal level (number format specification, Strong interferers). |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis gives +1.5 ps at the bias engine's check product, and the whole unit has no layout, so its timing rests on synthesis alone and on the layouts of its parts. |
