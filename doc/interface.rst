@@ -120,13 +120,13 @@ AXI4 read manager
 
 The read manager issues only the AR channel and accepts R. Its properties:
 
-* every burst uses ARID 0, so data return in request order;
-* ARSIZE is 7 (128 bytes), ARBURST is INCR, ARLEN is at most 15;
-* no burst crosses a 4 KB boundary, and every address is 128-byte aligned;
-* at most 16 bursts are outstanding;
-* ARLOCK, ARCACHE, ARPROT and ARQOS are zero;
+* every burst uses ARID 0, so data return in request order
+* ARSIZE is 7 (128 bytes), ARBURST is INCR, ARLEN is at most 15
+* no burst crosses a 4 KB boundary, and every address is 128-byte aligned
+* at most 16 bursts are outstanding
+* ARLOCK, ARCACHE, ARPROT and ARQOS are zero
 * RREADY is low in reset, rises in the first cycle after the block leaves
-  reset and then stays high.
+  reset and then stays high
 
 A descriptor fetch is a single-beat burst in the 8-user builds and a two-beat
 burst (ARLEN 1) in the 16-layer build. An R beat whose RRESP has bit 1 set
@@ -138,19 +138,19 @@ AXI4 write manager
 
 The write manager issues AW and W and accepts B. Its properties:
 
-* every burst uses AWID 0;
+* every burst uses AWID 0
 * AWSIZE is 5 (32 bytes) in the 8-user builds and 6 (64 bytes) in the
   16-layer build, AWBURST is INCR, and a burst carries at most one LLR chunk
-  (at most 5 beats in the 8-user builds, 3 in the 16-layer build);
+  (at most 5 beats in the 8-user builds, 3 in the 16-layer build)
 * no burst crosses a 4 KB boundary, and every address is aligned to the beat
-  size (32 bytes, 64 in the 16-layer build);
+  size (32 bytes, 64 in the 16-layer build)
 * WSTRB marks exactly the bytes the block writes, and bytes outside the LLR
-  buffers and completion entries are never written;
+  buffers and completion entries are never written
 * at most 32 bursts are outstanding in the 8-user builds, and at most 64 in
-  the 16-layer build;
-* AWLOCK, AWCACHE, AWPROT and AWQOS are zero;
+  the 16-layer build
+* AWLOCK, AWCACHE, AWPROT and AWQOS are zero
 * BREADY is low in reset, rises in the first cycle after the block leaves
-  reset and then stays high.
+  reset and then stays high
 
 As AXI4 permits, W beats may be presented before their AW is accepted. A B
 response whose BRESP has bit 1 set is an error.
@@ -313,8 +313,7 @@ otherwise.
 ID and BUILD
 ~~~~~~~~~~~~
 
-``ID`` identifies the block and its version, and reads 0x4C55_5013 in
-release 1.3.
+``ID`` identifies the block and its version (release 1.3).
 
 .. list-table::
    :header-rows: 1
@@ -1001,8 +1000,8 @@ descriptor size, so no descriptor fetch crosses a 4 KB boundary. The
 submission ring holds ``(SQ_TAIL - SQ_HEAD) mod 64`` descriptors, so it is
 empty when the indices are equal and holds at most 63. Software writes
 descriptors at ``SQ_TAIL`` and then advances ``SQ_TAIL``. The block does not
-check the value written: a tail that passes the head makes the block take the
-ring as holding ``(SQ_TAIL - SQ_HEAD) mod 64`` descriptors. ``SQ_HEAD``
+check the value written, and a tail that passes the head makes the block take
+the ring as holding ``(SQ_TAIL - SQ_HEAD) mod 64`` descriptors. ``SQ_HEAD``
 advances when the block has fetched and checked a descriptor and given it a
 job slot.
 
@@ -1019,7 +1018,9 @@ Normal operation
 
 Software writes ``SQ_BASE``, ``CQ_BASE`` and ``WDOG_LIMIT``, sets
 ``IRQ_ENABLE`` and ``CTRL.ENABLE``, and then submits descriptors by advancing
-``SQ_TAIL``. While enabled, the block fetches the descriptor at ``SQ_HEAD``
+``SQ_TAIL``. The job engine waits for newly written ring bases to settle
+before its first fetch, so ``CTRL.ENABLE`` may be written in the APB transfer
+that follows the last base write. While enabled, the block fetches the descriptor at ``SQ_HEAD``
 whenever the submission ring is not empty and the next job slot is free. The
 slots are used alternately, so two jobs overlap, and a descriptor is fetched
 only once the slot of the job two places before it has been freed. A
