@@ -304,15 +304,15 @@ was issued.
 
 The lane feeder issues a frame only when all of the following hold:
 
-* its segment is staged, and its corner-turn data are ready;
+* its segment is staged, and its corner-turn data are ready
 * for an H frame, the target units are idle (marked busy by the feeder at
-  issue, idle again at the unit's ``done`` pulse);
+  issue, idle again at the unit's ``done`` pulse)
 * for a Y frame of group g, set d and slot j, every unit that serves a
   basepoint of the group has a half tagged (j, g, d) that is READY or IN USE
   (``half_ready``), and at stride 15 these are the units of the pair in its
-  tag;
+  tag
 * for a Y frame, the LLR queue has room for U chunks, where U is the job's
-  user count; for an end-of-job token, room for one entry. The feeder keeps
+  user count, and for an end-of-job token room for one entry. The feeder keeps
   this credit, which starts at ``llr_queue_entries`` and is returned by the
   LLR unit (``credit_valid``, ``credit_entries``) as entries leave its queue.
 
@@ -356,11 +356,12 @@ Matrix path
 A basepoint unit takes the rows of the H frames aimed at it (lanes 0 to 7 when
 ``bpu_lo`` equals its index, lanes 8 to 15 when ``bpu_hi`` does), one row
 (all columns at one antenna) per cycle. It builds the matrix on a fixed
-schedule, then waits for ``w_free`` before it emits the 64 W rows in arrival order on
-``out.row_valid``, followed some cycles later (about 20 in the present design) by
-one cycle of ``out.terms_valid``, all tagged with the slot, group and set. The
-schedule takes 523 cycles from the first H row to the terms. It pulses ``done`` once the terms are out. ``busy[slot]``
-is high from the first H row until ``done``.
+schedule, then waits for ``w_free`` before it emits the 64 W rows in arrival
+order on ``out.row_valid``. About 20 cycles later it gives one cycle of
+``out.terms_valid``. Rows and terms are tagged with the slot, group and set.
+The schedule takes 523 cycles from the first H row to the terms, and the unit
+pulses ``done`` once the terms are out. ``busy[slot]`` is high from the first
+H row until ``done``.
 
 The interpolator keeps two halves per basepoint unit, each FREE, FILLING,
 READY or IN USE with the slot, group and set it was built for. ``w_free[k]``
@@ -413,9 +414,8 @@ frame. The queue feeds the write DMA through a valid-ready handshake, and each
 entry that leaves returns one credit to the lane feeder.
 
 The queue holds ``llr_queue_entries`` entries, 64 in every build. The credit
-must cover every frame between the lane feeder's issue and the LLR walk, and
-with the fixed delay of soft input (section Soft input) 32 entries no longer
-cover four frames of 8 users in the FR2 build, whose FFT lengthens that path.
+must cover every frame between the lane feeder's issue and the LLR walk, which
+the fixed delay of soft input lengthens (Soft input, LLR unit).
 Chunk data are kept in four single-port RAM banks of 64 words of 256 bits
 (``lup_ram_sp``, one ASAP7 macro each), and chunk headers and end-of-job tokens
 in a register FIFO (``lup_fifo``). Each chunk has a data slot of four words,
@@ -479,8 +479,8 @@ The 16-layer build (``lup_l16``) detects up to 16 users with the FR1 build's
 options: no FFT, no gating, and beamspace descriptors rejected. It is built
 from the same sources. The user count and the write data width are set by the
 build's file list (``LUP_USERS`` and ``LUP_WR_DATA_WIDTH``), and the package
-derives every width from them, so the 8-user builds compile exactly as
-before. Its configuration ``CfgL16`` sets ``matrix_port``, 64 outstanding
+derives every width from them, so the 16-user values leave the 8-user
+builds unchanged. Its configuration ``CfgL16`` sets ``matrix_port``, 64 outstanding
 write bursts and a 64-entry LLR queue.
 
 .. list-table::
@@ -635,7 +635,7 @@ the block cancels the other users' expected symbols from each estimate
 (interface specification, Soft input). The matrices and the lane path keep
 their shape. The basepoint units build the filter with a loading per column
 instead of one noise variance and also derive the effective channel T and a
-noise term per user. The interpolator keeps them in its halves, and a new unit
+noise term per user. The interpolator keeps them in its halves, and a unit
 beside the lane path, ``lup_pic``, turns each lane's priors into soft symbols
 and feeds the LLR unit the cancellation term and interference power (NPI) of
 every lane and user. The number format specification, Soft input, defines
@@ -707,7 +707,8 @@ the product G x U for the slot, and it keeps the address of the group's first
 block and of the current block: a new symbol adds ``G*U*128`` and a new group
 adds ``U*128`` to the group's address. The read port's outstanding limit and
 the in-order tracker are those of a job without soft input, and such a job
-reads the same bursts in the same order and cycles as before.
+reads the same bursts in the same order and cycles as on a block without soft
+input.
 
 Lane feeder
 ~~~~~~~~~~~
@@ -753,8 +754,8 @@ request), and ``job_start`` pulses only after the header has passed check
 beats, descriptor checks and ``SQ_HEAD``, header request, header beat, check
 0x0F and loadings, ``job_start``. The descriptor path carries one request at a
 time, so the next descriptor is fetched only after the header beat has been
-taken and checked. This keeps two jobs in flight as before, because the
-header read of one job overlaps the run of the job in the other slot.
+taken and checked. Two jobs still overlap, because the header read of one
+job overlaps the run of the job in the other slot.
 
 .. list-table::
    :header-rows: 1
@@ -948,14 +949,15 @@ starts in the next cycle. The equalizer's register still holds the frame then,
 because its next ``done`` comes at least 64 cycles later. The walk reads only
 the copy, so it may run until ``PicDelay`` + 64 cycles after the frame's
 ``done``. Tokens leave the delay line in order with the frames and wait behind
-the walk of the frame before them as before. Concurrent assertions check that
+the walk of the frame before them. Concurrent assertions check that
 a frame's walk never starts before the walk of the frame before it has ended
 and that no ``done`` follows another within ``PicDelay`` cycles.
 
-The delay lengthens the loop of the LLR queue's credit by 32 cycles. With a
-32-entry queue the credit then holds back the lane feeder behind the FR2
-build's FFT, and the FR2 carrier takes about 52,550 cycles, so the queue has
-64 entries in every build (section Equalizer and LLR unit).
+The delay lengthens the loop of the LLR queue's credit by 32 cycles. A
+32-entry queue would then no longer cover four frames of 8 users behind the
+FR2 build's FFT, and its credit would hold back the lane feeder until the FR2
+carrier took about 52,550 cycles. The queue therefore has 64 entries in every
+build.
 
 With a frame's ``done`` in cycle t and S = ``WalkSteps`` cycles a user, the
 walk loads user u into the lanes in cycle t + 33 + u*S. lup_pic gives the
@@ -987,8 +989,8 @@ arrive. The subtraction and the saturation take one stage, because their
 inputs come from registers. The ``mu`` and x of the beat's user are taken from
 the equalizer's register when they are read by cycle t + 32 (users 0 and 1,
 or users 0 to 3 for ``mu`` and 0 to 2 for x in the 16-layer build) and from
-the holding register for the others, because the equalizer's register may take the next frame from
-cycle t + 64 and the copy is made in cycle t + 32. ``mu`` is the low 16 bits of
+the holding register for the others, because the equalizer's register may
+take the next frame from cycle t + 64 and the copy is made in cycle t + 32. ``mu`` is the low 16 bits of
 the SINR term's field. The SINR unit of a lane outside the lane mask takes no
 beat, so that lane's ``mu`` may be zero. A frame without soft input takes x
 and the SINR term from the holding register, as in release 1.3.
