@@ -82,15 +82,14 @@ The twiddle ``tw(k)`` is ``(round(16384 cos(2 pi k / 64)),
 round(-16384 sin(2 pi k / 64)))`` with ``round(v) = floor(v + 0.5)``, a pair
 of ``s16`` values with LSB ``2^-14``. Inputs enter stage 1 multiplied by 4, as
 ``s20`` values with LSB ``2^-17``, so the stages carry two guard bits below the
-input's LSB. Without them the rounding of the six stages cost up to 0.4 dB of
-SINR on line-of-sight channels. The scaling schedule is ``sigma = (1, 0, 1, 0, 1, 0)`` for stages 1 to 6,
-a total gain of 1/8. Because ``F / 8`` is unitary for a 64-point transform, the
+input's LSB (section Accuracy gives their reason). The scaling schedule is
+``sigma = (1, 0, 1, 0, 1, 0)`` for stages 1 to 6, a total gain of 1/8. Because ``F / 8`` is unitary for a 64-point transform, the
 Gram matrix, the noise variance and the LMMSE matrix keep their antenna-domain
 scale, and the regularization term needs a scale factor of exactly one in
 beamspace mode.
 
-The output of the transform is ``sat_s(rs(x[k], 2), 16)`` at cycle ``k`` of the frame,
-which is beam ``bitrev6(k)``. Nothing downstream restores the order. Saturation
+The output of the transform is ``sat_s(rs(x[k], 2), 16)`` at cycle ``k`` of
+the frame, which is beam ``bitrev6(k)``. Nothing downstream restores the order. Saturation
 events at every stage and at the output are counted.
 
 In antenna mode the FFT passes each sample through unchanged, with the same
@@ -132,8 +131,7 @@ The loading ``l[i]`` is the noise variance ``N0`` in a job without soft input
 and is given in the section Soft input otherwise. The sum over the antennas
 cannot overflow 40 bits, and the loaded diagonal fits in 41. The Cholesky
 input, ``s24`` with LSB ``2^-20``, is ``A[i][j] = sat_s(rs(G[i][j], 4), 24)``
-for active columns. For every padded
-column ``i >= C`` the row is replaced by a unit diagonal: ``A[i][i] = 2^20``
+for active columns. For every padded column ``i >= C`` the row is replaced by a unit diagonal: ``A[i][i] = 2^20``
 and ``A[i][j] = 0``. The diagonal is real, and its imaginary part is neither
 stored nor updated.
 
@@ -213,8 +211,8 @@ of antenna ``b`` and column ``u`` is ``W[b][u] = sat_s(rs(w[u], 6), 16)`` per
 part, LSB ``2^-8``, range plus or minus 128. The range covers the entries of
 a regularized matrix at the nominal level unless two users differ in a single
 beam by about the noise amplitude, where a beamspace entry can reach
-``1 / (2 sqrt(N0))`` and clips. Rows are stored and read in
-the order the antennas arrived, which is beam order ``bitrev6(b)`` in
+``1 / (2 sqrt(N0))`` and clips. Rows are stored and read in the order the
+antennas arrived, which is beam order ``bitrev6(b)`` in
 beamspace mode.
 
 A rank-deficient matrix (two users on one beam with zero noise variance) is
@@ -309,7 +307,7 @@ hold, with ``mag(v) = max(abs1(re), abs1(im))`` on the 16-bit fixed-point
 values and the descriptor's ``u16`` thresholds in the same LSB as the value
 compared. Zero thresholds therefore gate nothing. The FR1 build has no gating.
 The W entries of columns at or above ``U``, interference columns included, are
-masked like those of padded users: their MACs are not performed, are not
+masked like those of padded users. Their MACs are not performed, are not
 counted as gated and give no estimate.
 
 LLR unit
@@ -363,16 +361,16 @@ Soft input
 
 In a soft-input job the LLR unit works on each user's estimate after the
 expected symbols of the other users have been subtracted, and it takes the
-SINR of each resource element from the variance that the priors leave. The basepoint unit loads each matrix column with its own
-precision and forms the effective channel ``T = W H`` of the filter and a
+SINR of each resource element from the variance that the priors leave. The
+basepoint unit loads each matrix column with its own precision and forms the effective channel ``T = W H`` of the filter and a
 noise term ``n`` per user. The lane side maps each prior to a soft symbol,
 subtracts the cancellation term from the equalizer output and forms the
 SINR. Every value of a job without soft input is the value given by the
 sections above, and the value units of ``T`` and ``n`` are those of the
 estimate ``x``, in which each user's symbol has unit power.
 
-Every frame and end-of-job token reaches the LLR unit 32 cycles later than in
-release 1.3, with or without soft input. The delay changes no value.
+The fixed delay of every frame and end-of-job token on its way to the LLR
+unit (architecture specification, Soft input) changes no value.
 
 Precision and loading
 ~~~~~~~~~~~~~~~~~~~~~
@@ -430,7 +428,7 @@ substitution, ``s24`` with LSB ``2^-20``, is entry ``i`` of column ``j`` of
 
    w_j[i] = delta(i, j) - T[i][j]
 
-No W entry is formed from a unit column, and no conjugate is taken: the
+No W entry is formed from a unit column, and no conjugate is taken. The
 entry of row ``u`` of unit column ``j`` gives ``T[u][j]``. For ``u != j`` the
 entries are bounded by ``|T[u][j]| <= sqrt(lambda[j] / lambda[u]) / 2``,
 which is ``sqrt(r[j] / r[u]) / 2`` and below 8 when no pivot is floored.
@@ -460,15 +458,15 @@ precisions that differ between users.
 
 A user whose own pivot is floored at the basepoint (``f[u]`` nonzero) takes
 the largest noise term, ``n[u] = 2^24 - 1``, in place of the value above.
-Such a column is not resolved within the format: its filter row has almost no
+Such a column is not resolved within the format. Its filter row has almost no
 gain, so ``mu``, the user's ``T`` entries and ``S[u]`` all fall toward zero
 together, and their quotient says nothing of the element, at a noise variance
 of zero and at small ones alike. With the largest term, every lane that takes
 this basepoint with interpolation weight ``w`` has ``n_l[u] >= 4 w``, so the
 per-element SINR of that user stays near zero there, as the SINR term of a
 job without soft input does for the same column. The replacement is not a
-saturation event. A saturation of ``n[u]`` by the formula above is counted
-as before, whether or not the value is then replaced.
+saturation event. A saturation of ``n[u]`` by the formula above is counted,
+whether or not the value is then replaced.
 
 Terms of the bias engine
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -605,8 +603,9 @@ reciprocal of the section Bias engine, applied to ``npi`` with
 
 An ``npi`` of zero gives ``sinr = 2^22 - 1``. It needs a noise variance of
 zero, a user whose pivot is not floored, and other users whose priors leave
-no variance or whose ``T`` entries are zero. The clamp holds the SINR at about 48 dB, the largest SINR term of a job
-without soft input, whose ``mu`` is clamped for the same reason. Users of a
+no variance or whose ``T`` entries are zero. The clamp holds the SINR at
+about 48 dB, the largest SINR term of a job without soft input, whose ``mu``
+is clamped for the same reason. Users of a
 line-of-sight channel at 30 dB SNR reach it in ordinary operation, so, like
 the clamp of ``mu``, it is not a saturation event and neither end is
 counted.
@@ -644,9 +643,9 @@ values of the unit columns are counted in the basepoint unit like those of
 the antenna rows, ``T[u][j]`` and ``n[u]`` in the bias engine for users
 below ``U``, and ``xs`` in the LLR unit for valid lanes and users below
 ``U``. The soft mapper, the interpolation, the cancellation term and ``npi``
-never saturate, and the clamp of the per-element ``sinr`` is not counted. The floored-pivot count is
-the number of floored pivots of the columns below ``C``, interference columns
-included. The gated count is the number of gated complex MACs of valid lanes
+never saturate, and the clamp of the per-element ``sinr`` is not counted.
+The floored-pivot count is the number of floored pivots of the columns below
+``C``, interference columns included. The gated count is the number of gated complex MACs of valid lanes
 and users below ``U``.
 
 Strong interferers
@@ -697,9 +696,8 @@ interferer near the direction of a user or of another clipped interferer, on
 a user's beam in beamspace mode, or among the many columns of the 16-layer
 build), the pivot can fall below ``2^-14`` and is floored and counted. The
 back substitution then carries the error into every user, and the W entries
-and terms of users far from the interferer can saturate as well. The
-SINR that remains is measured by the study and reported in the section
-Accuracy (``make study``).
+and terms of users far from the interferer can saturate as well. The section
+Accuracy gives the SINR that remains.
 
 An interferer received at a user's power never reaches these limits. Nor does
 a stronger one when the front end's gain control holds every column,
@@ -713,14 +711,13 @@ The 16-layer build
 
 The 16-layer build uses every width, rounding and saturation point of this
 specification unchanged, apart from the exact sums over users of the section
-Soft input, and it has neither the beamspace FFT nor gating. Only
-the number of user slots ``M`` is 16, so the basepoint unit factors a 16 by 16
-matrix (136 entries in the lower triangle) and each substitution runs over 16
-users. Apart from the sums of the section Soft input, no value of the datapath
-is a sum over users. The Cholesky update and
-both substitutions subtract up to 15 terms from a running value instead of 7,
-and each term is saturated to 24 bits as it is subtracted, so no width grows
-with ``M``.
+Soft input, and it has neither the beamspace FFT nor gating. Only the number
+of user slots ``M`` is 16, so the basepoint unit factors a 16 by 16 matrix
+(136 entries in the lower triangle) and each substitution runs over 16 users.
+Apart from the sums of the section Soft input, no value of the datapath is a
+sum over users. The Cholesky update and both substitutions subtract up to 15
+terms from a running value (7 in the 8-user builds), and each term is
+saturated to 24 bits as it is subtracted, so no width grows with ``M``.
 
 The quantities below follow the user count.
 
@@ -757,8 +754,8 @@ The quantities below follow the user count.
 
 The count of saturation events takes 16 lanes, every user and 12 saturation
 points a user (``z`` and ``v`` in both parts and up to 8 LLRs), and 2 more
-with soft input (``xs`` in both parts). The sums of the section
-Soft input are exact and grow with the number of users, which the last three
+with soft input (``xs`` in both parts). The sums of the section Soft input
+are exact and grow with the number of users, which the last three
 rows give.
 
 Accuracy
@@ -770,9 +767,8 @@ same basepoints and interpolation of the matrix and the inverse bias. It uses
 8 line-of-sight and 8 non-line-of-sight seeded channel sets, 8 users at
 256-QAM, 30 dB SNR and channel estimates with an error at the same SNR, and
 compares each user's post-equalization SINR of the unbiased estimates. The
-figures of this section were measured on the present sources by ``make study``,
-and those of the threshold sweep by ``format_study.py --sweep``. They equal
-the figures of release 1.2.
+figures of this section come from ``make study``, and those of the threshold
+sweep from ``format_study.py --sweep``.
 
 .. list-table::
    :header-rows: 1
