@@ -652,7 +652,7 @@ interference-rejection combining (IRC) filter ``H^H (H H^H + R)^-1``, and it
 writes no LLRs for the interference vectors. With K = 0, R is ``N0 I`` and
 the filter is the plain LMMSE filter.
 
-The job's matrix has ``C = U + K`` columns: columns 0 to U-1 are the users'
+The job's matrix has ``C = U + K`` columns. Columns 0 to U-1 are the users'
 channel estimates and columns U to C-1 the interference vectors, in this order
 at every basepoint.
 
@@ -720,7 +720,7 @@ cancellation and the SINR of each resource element follow that element's own
 priors. Interference vectors have no precision and no priors.
 
 The block of symbol s and group g holds U words of 128 bytes, one for each
-user. Word u holds user u's priors of the group's 16 subcarriers: the prior
+user. Word u holds user u's priors of the group's 16 subcarriers. The prior
 of bit q of subcarrier ``16g + l`` is at byte ``l*Q[u] + q`` of the word, in
 the format and bit order of the LLR output (a signed byte in units of 1/4 of
 the natural-log likelihood ratio, positive favouring a 0 bit). The bytes from
@@ -795,7 +795,7 @@ must not overlap another region of the same job (the block checks overlaps
 between users only). When LLR regions of two jobs overlap, the order of their
 writes is free, and the overlapping bytes are undefined. The same holds for a
 prior region that overlaps an LLR region of its own job or of the other job
-in flight: the order of the prior reads and the LLR writes is free, so the
+in flight. The order of the prior reads and the LLR writes is free, so the
 priors read there and every LLR that depends on them are undefined. Software
 that feeds a pass's output back must therefore write the next pass's priors
 to a region of their own, which is what the layout above requires anyway.
