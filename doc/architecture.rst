@@ -232,7 +232,7 @@ An H segment holds, in memory order, the C vectors of one basepoint (the
 users' channel estimates, then the interference vectors), followed by those
 of the next basepoint when the frame carries two. A Y segment holds the
 received vectors of the group's valid lanes in subcarrier order. Every vector
-takes two staging words: word 0 holds antennas 0 to 31 and word 1 antennas 32
+takes two staging words. Word 0 holds antennas 0 to 31 and word 1 antennas 32
 to 63, sample b in bits ``32*(b mod 32) +: 32`` with I in the low half.
 
 Each ring holds 1,024-bit words, and the read DMA owns the allocation of both.
@@ -247,9 +247,10 @@ error response is pushed with ``err`` set. The lane feeder never issues such a
 segment, and it returns the words of every segment it has read out or dropped,
 through ``hstg_free_*`` for the H ring and ``stg_free_*`` for the Y ring. The
 read DMA's free-word counts start at the ring sizes. Because the returns carry
-a count only, they come back in ring order: every reserved segment is pushed,
-a killed or errored one with ``err`` set, segments are contiguous in their
-ring, and an end-of-job marker has no words.
+a count only, they must come back in ring order. This holds because every
+reserved segment is pushed (a killed or errored one with ``err`` set),
+segments are contiguous in their ring, and an end-of-job marker has no
+words.
 
 The H segments in flight are limited in number as well as in words. The read
 DMA reserves an H segment only while fewer than 16 of its H segments wait to
@@ -287,7 +288,7 @@ A Y frame carries one data symbol of a group. Its lane mask marks the group's
 valid lanes (4, 8, 12 or 16 from lane 0), ``set`` names its channel set,
 ``pair`` names the unit pair of its group-segment at stride 15, and ``last``
 marks the last symbol of its group-segment. An H frame carries the vectors of
-one or two basepoints: lanes 0 to 7 carry columns 0 to 7 of the basepoint
+one or two basepoints. Lanes 0 to 7 carry columns 0 to 7 of the basepoint
 served by unit ``bpu_lo`` and lanes 8 to 15 those of the basepoint served by
 unit ``bpu_hi``. At stride 5 the first H frame of a group-segment targets
 units 0 and 1 and the second units 2 and 3. At stride 15 the single H frame
@@ -704,7 +705,7 @@ kills the job like any other data read error.
 
 Block addresses are kept with running adds. At job start the walker registers
 the product G x U for the slot, and it keeps the address of the group's first
-block and of the current block: a new symbol adds ``G*U*128`` and a new group
+block and of the current block. A new symbol adds ``G*U*128`` and a new group
 adds ``U*128`` to the group's address. The read port's outstanding limit and
 the in-order tracker are those of a job without soft input, and such a job
 reads the same bursts in the same order and cycles as on a block without soft
@@ -715,7 +716,7 @@ Lane feeder
 
 The lane feeder finds a soft-input Y frame's U prior words at the end of its
 segment, from ``seg.base + seg.beats - U``. The load engine reads them, one a
-cycle, into a field buffer of the next frame: for each lane and user it keeps
+cycle, into a field buffer of the next frame. For each lane and user it keeps
 the 8 bytes from byte ``l*Q[u]`` of the user's word. The prior words are read
 after the current frame's word-1 load and ahead of the next frame's word-0
 load, because they need no free region of the turn buffer, and a soft-input
