@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. Each worked concrete cases
 through it (ordinary operation, limits and errors, budgets) and reported only
 faults that could be shown with a failing case. The plan was fixed as listed
-below. The last column names the test of ``make test`` that covers each
-finding, with its result on the current sources.
+below. The last column names the tests that cover each finding. The figures
+that the README's Measured results give for these tests are not repeated
+here.
 
 Findings
 --------
@@ -28,8 +29,9 @@ Findings
        H frame, and only the unit's done pulse, after its last W row and
        terms, clears the mark.
      - ``top_stride15_idle`` (FR2 build, antenna then beamspace mode, LLRs
-       against the model) and ``fr1_stride15_idle``, passing; the basepoint
-       unit's assertion against an H row while building, active in every test
+       against the model) and ``fr1_stride15_idle``, passing. The basepoint
+       unit's assertion against an H row while building is active in every
+       test.
    * - A read error hits symbol 6 of a group whose half is IN USE while the
        next group's half is READY. The dropped symbols never bring the last Y
        frame, so the halves are never released and the next job waits
@@ -70,12 +72,12 @@ Findings
        and floors, saturations and gated MACs are counted only for active
        users and valid lanes.
      - ``top_rank_deficient`` (floored-pivot count and LLRs against the model)
-       and the rank-deficient case of ``bpu_1``, passing; the basepoint unit's
-       positive-pivot assertion
+       and the rank-deficient case of ``bpu_1``, passing, and the basepoint
+       unit's positive-pivot assertion
    * - The plan's carrier sum counted the first period's H frames twice.
      - low
      - Corrected to 49,980 cycles for the FR2 carrier.
-     - ``top_fr2_carrier`` measures 49,242 cycles in ``make test``, passing
+     - ``top_fr2_carrier`` in ``make test``, passing
 
 16-layer build
 --------------
@@ -102,8 +104,8 @@ had no part in it, given the requirements, the plan and the documents of the
        zero.
      - ``job_engine_l16`` (SQ_BASE bit 7 reads back clear, entries 15, 31, 47
        and 63 below a 4 KB boundary, assertion against a descriptor burst
-       across 4 KB) and ``l16_ring_4k`` at the top level, passing; the memory
-       model's 4 KB assertions in every top-level test
+       across 4 KB) and ``l16_ring_4k`` at the top level, passing, and the
+       memory model's 4 KB assertions in every top-level test
    * - The plan let a Y frame reserve 16 LLR queue entries, while the LLR unit
        returns one per active user. With 8 users and a credit of 64, the
        eighth Y frame of the first group never issues and the job hangs until
@@ -125,17 +127,15 @@ had no part in it, given the requirements, the plan and the documents of the
        H frames and Y frames independently, each in its own ring order.
      - ``rd_dma_l16`` (H runs ahead while Y is held, H first on the port),
        the lane feeder's cover point ``h_issued_ahead_of_y_c``, and
-       ``l16_carrier``, passing with 855 cycles per group against the
-       900-cycle period
+       ``l16_carrier`` within the 900-cycle period, passing
    * - A basepoint unit that meets 900 cycles to its terms still adds the
        turnaround from ``done`` to the next frame's first row, so the period
        passes 900.
      - medium
      - The budget is the unit's period, first row to the next frame's first
        row, at most 900 cycles, about 880 of them to the terms.
-     - ``bpu_l16`` reports both figures at 16 users and fails above 880 or
-       900, passing with 852 cycles to the terms and a period of 853 with
-       back-to-back frames
+     - ``bpu_l16``, which reports both figures at 16 users with back-to-back
+       frames and fails above 880 or 900, passing
    * - 16 users at 256-QAM. The walk writes one 256-bit word every cycle and
        the output reads as many, so two single-port banks are fully used, and
        with writes first every chunk loses a read cycle, a group takes 1,040
@@ -215,10 +215,8 @@ budgets and the descriptor checks.
        sets without idle lane cycles.
      - ``top_cs_segment_budget``, ``fr1_cs_segment_budget`` and
        ``l16_cs_segment_budget`` (13 sets at both strides on smaller jobs,
-       and at stride 5 a last group with a single H frame), passing in
-       ``make test``. Mean cycles per group-segment at stride 15 / 5: FR2
-       310.1 / 611.4, FR1 264.4 / 522.4, 16-layer 435.6 / 855.0, each within
-       its limit
+       and at stride 5 a last group with a single H frame), each within its
+       limit of mean cycles per group-segment, passing in ``make test``
    * - CU.2. At stride 5 both segments of a group need all four units, so a
        group takes about 2 x Pb = 1,220 cycles and the two-set FR2 carrier
        about 63,300, not the 61,600 of the plan. With 13 sets at stride 15,
@@ -228,9 +226,8 @@ budgets and the descriptor checks.
      - The figures are restated as about 63,300 cycles for the stride-5
        carrier and about 12 groups of 13 sets in a slot. Neither has a target,
        and full-carrier jobs with channel sets use stride 15.
-     - ``top_cs_carrier_stride5`` reports the stride-5 two-set FR2 carrier
-       without a target, in the full list only: 62,611 cycles in
-       ``make test-full``
+     - ``top_cs_carrier_stride5`` in ``make test-full``, which reports the
+       stride-5 two-set FR2 carrier without a target
    * - CU.3. The 16-layer two-set carrier was summed with 880 cycles a group
        and no completion tail, while the unit period of that build is
        budgeted at 900 cycles.
@@ -238,7 +235,7 @@ budgets and the descriptor checks.
      - Restated as 2,000 + 205 x 900 + 800 = 187,300 cycles, under the
        212,000-cycle target.
      - ``l16_cs_carrier`` (two sets starting at symbols 0 and 7, stride 15)
-       against 212,000 cycles, passing in ``make test`` with 176,967 cycles
+       against 212,000 cycles, passing in ``make test``
    * - CU.4. S = 4 with a set start at symbol 4, and an ``h_base`` whose
        region holds one set but not two. Counting every set bit gives two sets
        and code 0x07, counting the valid starts gives one set and code 0x0D,
@@ -278,13 +275,12 @@ reference model's checks and the study, with the results given.
        group-symbol read as one burst, with the precisions in the region's
        header. A period then needs 43 bursts (47 in the 16-layer build)
        against about 73.
-     - the three soft-input carriers within their targets, with the read
-       port's bursts per period reported: ``top_soft_carrier`` 49,500
-       cycles (57.8 bursts a period, 16.2 of them prior blocks),
-       ``fr1_soft_carrier`` 198,188 (58.2) and ``l16_soft_carrier`` 200,282
-       (65.5), passing. The Y segments take about 38 bursts a period where
-       the plan counted 26, so a period needs more bursts than the fix
-       states, still below the 73 that the outstanding bursts allow. The
+     - the three soft-input carriers ``top_soft_carrier``,
+       ``fr1_soft_carrier`` and ``l16_soft_carrier`` within their targets,
+       with the read port's bursts per period reported, passing. The Y
+       segments take about 38 bursts a period where the plan counted 26, so
+       a period needs more bursts than the fix states, but still fewer than
+       the 73 that the outstanding bursts allow. The
        layout of the fix is checked at the read port by
        ``rd_dma_soft`` and ``rd_dma_l16_soft`` (one burst of U beats for
        each group and symbol, split at 4 KB), passing
@@ -296,11 +292,11 @@ reference model's checks and the study, with the results given.
      - Every frame and end-of-job token takes the same delay of 32 cycles,
        with a second holding stage for the sums.
      - soft-input and plain jobs back to back in both orders under write
-       backpressure, and an assertion that the LLR unit never starts a frame
-       before the previous walk ends: ``top_soft_traffic``,
-       ``fr1_soft_traffic`` and ``l16_soft_traffic`` and the assertion of
-       the LLR unit, passing, and ``llr_1`` and ``llr_l16`` with soft-input
-       and plain frames back to back in both orders, passing
+       backpressure (``top_soft_traffic``, ``fr1_soft_traffic`` and
+       ``l16_soft_traffic``), with the LLR unit's assertion that no frame
+       starts before the previous walk ends, passing. ``llr_1`` and
+       ``llr_l16`` run soft-input and plain frames back to back in both
+       orders, passing.
    * - SI.3. The 16-layer unit period with 16 unit columns: 890 cycles to the
        last unit column plus T, n and the turnaround exceed 900.
      - low
@@ -308,16 +304,17 @@ reference model's checks and the study, with the results given.
        carrier at about 193,000 against 212,000.
      - ``bpu_l16`` measuring the soft-input period, passing with 891
        cycles from the first H row to the next frame's first row against
-       the budget of 930, and ``l16_soft_carrier`` with 200,282 cycles
-       against 212,000, passing
+       the budget of 930, and ``l16_soft_carrier`` against 212,000 cycles,
+       passing
    * - SI.4. Two users on one beam with zero noise variance and r = 1:
        T = I - A^-1 diag(l) gives T[0][1] = 0 and NPI = 0, while the real
        filter has W1 = 0, so user 1 gets confident LLRs from z = 0.
      - low
      - T = I - A_f^-1 diag(l + f) with the floor's additions f kept per
-       column, the stated clamp of the SINR for a zero NPI, and a user
-       whose own pivot is floored takes the largest noise term, ``n[u] = 2^24 - 1``, so that its per-element SINR stays
-       below ``mu^2 / 4``. The replacement is not a saturation event.
+       column, and the stated clamp of the SINR for a zero NPI. A user whose
+       own pivot is floored takes the largest noise term,
+       ``n[u] = 2^24 - 1``, so that its per-element SINR stays below
+       ``mu^2 / 4``. The replacement is not a saturation event.
      - ``top_soft_floored``, ``fr1_soft_floored`` and ``l16_soft_floored``
        (two users on one beam, exact estimates, priors on both, a noise
        variance of 0 and of 256) pass, with one floored pivot per matrix,
@@ -347,15 +344,14 @@ reference model's checks and the study, with the results given.
        (antenna mode, line-of-sight and other sets) and 6.4 and 4.4 dB
        (beamspace mode), and 2.6 to 5.6 dB between them. The other runs
        give 3.8 to 6.5 dB at the basepoint lanes (8 users at stride 15, 16
-       users at both strides). Most of the
-       difference is the plain job's SINR term, formed from ``mu`` alone,
+       users at both strides). Most of the difference is the plain job's
+       SINR term, formed from ``mu`` alone,
        whose error reaches several dB at the 43 to 49 dB that these users
        reach at the basepoints. In set 0 of both kinds (antenna mode) the
        zero-prior term stays within 0.03 dB of the float ``mu / (1 - mu)``
        at the basepoint lanes below its clamp, while the plain term departs
-       by up to 7.6 dB. The LLR bytes are equal for 92.5
-       to 95.1% of the line-of-sight sets' elements and 97.9 to 100% of the
-       others'
+       by up to 7.6 dB. The LLR bytes are equal for 92.5 to 95.1% of the
+       line-of-sight sets' elements and 97.9 to 100% of the others'.
 
 Budget watch items
 ------------------
@@ -374,13 +370,13 @@ margins are the thinnest and are watched by the tests named.
      - ``top_fr2_carrier`` in ``make test``: a peak of 12 bursts outstanding
    * - Basepoint unit, first H row to last W row and terms
      - about 580 of 600 cycles without overlapped Cholesky columns
-     - ``bpu_1``, which fails over 600 cycles: 523 cycles in ``make test``
+     - ``bpu_1``, which fails over 600 cycles
    * - Staging RAM bank conflicts
      - 0.875 writes and 0.5 reads per cycle need at least two banks
-     - ``top_fr2_carrier`` and ``top_fr2_carrier_beamspace``, 49,242
-       cycles in both modes in ``make test`` against the plan's 49,980
+     - ``top_fr2_carrier`` and ``top_fr2_carrier_beamspace`` in
+       ``make test``, against the plan's 49,980 cycles
    * - LLR output queue written and read in the same cycles
      - 0.5 writes and, to keep up, 0.5 reads per cycle at 256-QAM need at
        least two banks
-     - ``llr_1`` with random backpressure and the queue's assertions; the
-       chunk data lie in four banks, one word of a chunk in each
+     - ``llr_1`` with random backpressure and the queue's assertions. The
+       chunk data lie in four banks, one word of a chunk in each.
