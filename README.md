@@ -154,7 +154,7 @@ builds and of the checks that cover all three builds.
 | Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order | Release 1.3 sources: 0 / 0 ps (worst slack +27.9 / +23.0 ps, total negative slack 0 / 0 ps, 2,809,738 / 2,526,089 cells, 493,861.3 / 445,843.4 um2). The margin moves between unchanged paths (see Known issues). | 0 ps | `make synth` |
 | The same with the second draw of the cells' order | -33.8 / -22.2 ps on the release 1.3 sources before the interpolator's split products (see Known issues). Not run on later sources. | 0 ps | `make synth SYN_SEED=1` |
 | FR2 netlist of the default draw: `top_e2e_small` and control outputs known after reset | Release 1.3 sources: passed, 3,469 cycles as in RTL. On the release 1.2 sources the netlists of both draws passed. | pass | `make gls` (release 1.2 also `make gls SYN_SEED=1`) |
-| Layout of every unit at 2,220 ps: setup, hold, recovery and removal slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | every unit passes with the reset timed (table below) | pass | `make pnr-UNIT` for each unit |
+| Layout of every unit at 2,220 ps: setup, hold, recovery and removal slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | every unit of the FR2 and FR1 builds passes with the reset timed (table below) | pass | `make pnr-UNIT` for each unit |
 | Worst SINR difference to the float detector, 8 line-of-sight and 8 other sets, 30 dB, 8 users at 256-QAM, stride 5, antenna / beamspace mode | 0.157 / 0.238 dB | 0.3 dB | `make study` |
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
@@ -211,7 +211,7 @@ other inputs. Every layout times recovery and removal at both corners from a
 reset tree that the layout's repair steps buffer. Only the block's own reset
 port keeps a false path. Every row with recovery and removal figures comes
 from a layout of the present sources under these constraints, and each
-passes. The units with the widest ports have dies sized by their pins, and
+passes apart from the 16-layer interpolator (see Known issues). The units with the widest ports have dies sized by their pins, and
 the interpolators place pins on M6 and M7 as well (and on M3 in the 16-layer
 build). The synthesis and layout figures of each unit, with the sources each
 comes from, are in the synthesis and layout notes of `tools/README.rst`.
