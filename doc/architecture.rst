@@ -232,7 +232,7 @@ An H segment holds, in memory order, the C vectors of one basepoint (the
 users' channel estimates, then the interference vectors), followed by those
 of the next basepoint when the frame carries two. A Y segment holds the
 received vectors of the group's valid lanes in subcarrier order. Every vector
-takes two staging words: word 0 holds antennas 0 to 31 and word 1 antennas 32
+takes two staging words. Word 0 holds antennas 0 to 31 and word 1 antennas 32
 to 63, sample b in bits ``32*(b mod 32) +: 32`` with I in the low half.
 
 Each ring holds 1,024-bit words, and the read DMA owns the allocation of both.
@@ -247,9 +247,10 @@ error response is pushed with ``err`` set. The lane feeder never issues such a
 segment, and it returns the words of every segment it has read out or dropped,
 through ``hstg_free_*`` for the H ring and ``stg_free_*`` for the Y ring. The
 read DMA's free-word counts start at the ring sizes. Because the returns carry
-a count only, they come back in ring order: every reserved segment is pushed,
-a killed or errored one with ``err`` set, segments are contiguous in their
-ring, and an end-of-job marker has no words.
+a count only, they must come back in ring order. This holds because every
+reserved segment is pushed (a killed or errored one with ``err`` set),
+segments are contiguous in their ring, and an end-of-job marker has no
+words.
 
 The H segments in flight are limited in number as well as in words. The read
 DMA reserves an H segment only while fewer than 16 of its H segments wait to
@@ -287,7 +288,7 @@ A Y frame carries one data symbol of a group. Its lane mask marks the group's
 valid lanes (4, 8, 12 or 16 from lane 0), ``set`` names its channel set,
 ``pair`` names the unit pair of its group-segment at stride 15, and ``last``
 marks the last symbol of its group-segment. An H frame carries the vectors of
-one or two basepoints: lanes 0 to 7 carry columns 0 to 7 of the basepoint
+one or two basepoints. Lanes 0 to 7 carry columns 0 to 7 of the basepoint
 served by unit ``bpu_lo`` and lanes 8 to 15 those of the basepoint served by
 unit ``bpu_hi``. At stride 5 the first H frame of a group-segment targets
 units 0 and 1 and the second units 2 and 3. At stride 15 the single H frame
@@ -304,15 +305,15 @@ was issued.
 
 The lane feeder issues a frame only when all of the following hold:
 
-* its segment is staged, and its corner-turn data are ready;
+* its segment is staged, and its corner-turn data are ready
 * for an H frame, the target units are idle (marked busy by the feeder at
-  issue, idle again at the unit's ``done`` pulse);
+  issue, idle again at the unit's ``done`` pulse)
 * for a Y frame of group g, set d and slot j, every unit that serves a
   basepoint of the group has a half tagged (j, g, d) that is READY or IN USE
   (``half_ready``), and at stride 15 these are the units of the pair in its
-  tag;
+  tag
 * for a Y frame, the LLR queue has room for U chunks, where U is the job's
-  user count; for an end-of-job token, room for one entry. The feeder keeps
+  user count, and for an end-of-job token room for one entry. The feeder keeps
   this credit, which starts at ``llr_queue_entries`` and is returned by the
   LLR unit (``credit_valid``, ``credit_entries``) as entries leave its queue.
 
@@ -356,11 +357,12 @@ Matrix path
 A basepoint unit takes the rows of the H frames aimed at it (lanes 0 to 7 when
 ``bpu_lo`` equals its index, lanes 8 to 15 when ``bpu_hi`` does), one row
 (all columns at one antenna) per cycle. It builds the matrix on a fixed
-schedule, then waits for ``w_free`` before it emits the 64 W rows in arrival order on
-``out.row_valid``, followed some cycles later (about 20 in the present design) by
-one cycle of ``out.terms_valid``, all tagged with the slot, group and set. The
-schedule takes 523 cycles from the first H row to the terms. It pulses ``done`` once the terms are out. ``busy[slot]``
-is high from the first H row until ``done``.
+schedule, then waits for ``w_free`` before it emits the 64 W rows in arrival
+order on ``out.row_valid``. About 20 cycles later it gives one cycle of
+``out.terms_valid``. Rows and terms are tagged with the slot, group and set.
+The schedule takes 523 cycles from the first H row to the terms, and the unit
+pulses ``done`` once the terms are out. ``busy[slot]`` is high from the first
+H row until ``done``.
 
 The interpolator keeps two halves per basepoint unit, each FREE, FILLING,
 READY or IN USE with the slot, group and set it was built for. ``w_free[k]``
@@ -413,9 +415,8 @@ frame. The queue feeds the write DMA through a valid-ready handshake, and each
 entry that leaves returns one credit to the lane feeder.
 
 The queue holds ``llr_queue_entries`` entries, 64 in every build. The credit
-must cover every frame between the lane feeder's issue and the LLR walk, and
-with the fixed delay of soft input (section Soft input) 32 entries no longer
-cover four frames of 8 users in the FR2 build, whose FFT lengthens that path.
+must cover every frame between the lane feeder's issue and the LLR walk, which
+the fixed delay of soft input lengthens (Soft input, LLR unit).
 Chunk data are kept in four single-port RAM banks of 64 words of 256 bits
 (``lup_ram_sp``, one ASAP7 macro each), and chunk headers and end-of-job tokens
 in a register FIFO (``lup_fifo``). Each chunk has a data slot of four words,
@@ -479,8 +480,8 @@ The 16-layer build (``lup_l16``) detects up to 16 users with the FR1 build's
 options: no FFT, no gating, and beamspace descriptors rejected. It is built
 from the same sources. The user count and the write data width are set by the
 build's file list (``LUP_USERS`` and ``LUP_WR_DATA_WIDTH``), and the package
-derives every width from them, so the 8-user builds compile exactly as
-before. Its configuration ``CfgL16`` sets ``matrix_port``, 64 outstanding
+derives every width from them, so the 16-user values leave the 8-user
+builds unchanged. Its configuration ``CfgL16`` sets ``matrix_port``, 64 outstanding
 write bursts and a 64-entry LLR queue.
 
 .. list-table::
@@ -635,7 +636,7 @@ the block cancels the other users' expected symbols from each estimate
 (interface specification, Soft input). The matrices and the lane path keep
 their shape. The basepoint units build the filter with a loading per column
 instead of one noise variance and also derive the effective channel T and a
-noise term per user. The interpolator keeps them in its halves, and a new unit
+noise term per user. The interpolator keeps them in its halves, and a unit
 beside the lane path, ``lup_pic``, turns each lane's priors into soft symbols
 and feeds the LLR unit the cancellation term and interference power (NPI) of
 every lane and user. The number format specification, Soft input, defines
@@ -704,17 +705,18 @@ kills the job like any other data read error.
 
 Block addresses are kept with running adds. At job start the walker registers
 the product G x U for the slot, and it keeps the address of the group's first
-block and of the current block: a new symbol adds ``G*U*128`` and a new group
+block and of the current block. A new symbol adds ``G*U*128`` and a new group
 adds ``U*128`` to the group's address. The read port's outstanding limit and
 the in-order tracker are those of a job without soft input, and such a job
-reads the same bursts in the same order and cycles as before.
+reads the same bursts in the same order and cycles as on a block without soft
+input.
 
 Lane feeder
 ~~~~~~~~~~~
 
 The lane feeder finds a soft-input Y frame's U prior words at the end of its
 segment, from ``seg.base + seg.beats - U``. The load engine reads them, one a
-cycle, into a field buffer of the next frame: for each lane and user it keeps
+cycle, into a field buffer of the next frame. For each lane and user it keeps
 the 8 bytes from byte ``l*Q[u]`` of the user's word. The prior words are read
 after the current frame's word-1 load and ahead of the next frame's word-0
 load, because they need no free region of the turn buffer, and a soft-input
@@ -753,8 +755,8 @@ request), and ``job_start`` pulses only after the header has passed check
 beats, descriptor checks and ``SQ_HEAD``, header request, header beat, check
 0x0F and loadings, ``job_start``. The descriptor path carries one request at a
 time, so the next descriptor is fetched only after the header beat has been
-taken and checked. This keeps two jobs in flight as before, because the
-header read of one job overlaps the run of the job in the other slot.
+taken and checked. Two jobs still overlap, because the header read of one
+job overlaps the run of the job in the other slot.
 
 .. list-table::
    :header-rows: 1
@@ -948,14 +950,15 @@ starts in the next cycle. The equalizer's register still holds the frame then,
 because its next ``done`` comes at least 64 cycles later. The walk reads only
 the copy, so it may run until ``PicDelay`` + 64 cycles after the frame's
 ``done``. Tokens leave the delay line in order with the frames and wait behind
-the walk of the frame before them as before. Concurrent assertions check that
+the walk of the frame before them. Concurrent assertions check that
 a frame's walk never starts before the walk of the frame before it has ended
 and that no ``done`` follows another within ``PicDelay`` cycles.
 
-The delay lengthens the loop of the LLR queue's credit by 32 cycles. With a
-32-entry queue the credit then holds back the lane feeder behind the FR2
-build's FFT, and the FR2 carrier takes about 52,550 cycles, so the queue has
-64 entries in every build (section Equalizer and LLR unit).
+The delay lengthens the loop of the LLR queue's credit by 32 cycles. A
+32-entry queue would then no longer cover four frames of 8 users behind the
+FR2 build's FFT, and its credit would hold back the lane feeder until the FR2
+carrier took about 52,550 cycles. The queue therefore has 64 entries in every
+build.
 
 With a frame's ``done`` in cycle t and S = ``WalkSteps`` cycles a user, the
 walk loads user u into the lanes in cycle t + 33 + u*S. lup_pic gives the
@@ -987,8 +990,8 @@ arrive. The subtraction and the saturation take one stage, because their
 inputs come from registers. The ``mu`` and x of the beat's user are taken from
 the equalizer's register when they are read by cycle t + 32 (users 0 and 1,
 or users 0 to 3 for ``mu`` and 0 to 2 for x in the 16-layer build) and from
-the holding register for the others, because the equalizer's register may take the next frame from
-cycle t + 64 and the copy is made in cycle t + 32. ``mu`` is the low 16 bits of
+the holding register for the others, because the equalizer's register may
+take the next frame from cycle t + 64 and the copy is made in cycle t + 32. ``mu`` is the low 16 bits of
 the SINR term's field. The SINR unit of a lane outside the lane mask takes no
 beat, so that lane's ``mu`` may be zero. A frame without soft input takes x
 and the SINR term from the holding register, as in release 1.3.
