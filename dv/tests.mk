@@ -2302,3 +2302,123 @@ l16_reset_hole.top := tb
 l16_reset_hole.seed := 1
 l16_reset_hole.args := +test=reset_hole
 l16_reset_hole.random := lup_top
+
+# register corners
+TESTS += top_regs_fields fr1_regs_fields l16_regs_fields
+top_regs_fields.f := dv/tb/tb_fr2.f
+top_regs_fields.top := tb
+top_regs_fields.seed := 1
+top_regs_fields.args := +test=regs_fields
+top_regs_fields.random := lup_top
+fr1_regs_fields.f := dv/tb/tb_fr1.f
+fr1_regs_fields.top := tb
+fr1_regs_fields.seed := 1
+fr1_regs_fields.args := +test=regs_fields
+fr1_regs_fields.random := lup_top
+l16_regs_fields.f := dv/tb/tb_l16.f
+l16_regs_fields.top := tb
+l16_regs_fields.seed := 1
+l16_regs_fields.args := +test=regs_fields
+l16_regs_fields.random := lup_top
+
+TESTS += top_cpl_reg_timing fr1_cpl_reg_timing l16_cpl_reg_timing
+top_cpl_reg_timing.f := dv/tb/tb_fr2.f
+top_cpl_reg_timing.top := tb
+top_cpl_reg_timing.seed := 1
+top_cpl_reg_timing.args := +test=cpl_reg_timing
+top_cpl_reg_timing.random := lup_top
+fr1_cpl_reg_timing.f := dv/tb/tb_fr1.f
+fr1_cpl_reg_timing.top := tb
+fr1_cpl_reg_timing.seed := 1
+fr1_cpl_reg_timing.args := +test=cpl_reg_timing
+fr1_cpl_reg_timing.random := lup_top
+l16_cpl_reg_timing.f := dv/tb/tb_l16.f
+l16_cpl_reg_timing.top := tb
+l16_cpl_reg_timing.seed := 1
+l16_cpl_reg_timing.args := +test=cpl_reg_timing
+l16_cpl_reg_timing.random := lup_top
+
+TESTS += top_sq_head_timing fr1_sq_head_timing l16_sq_head_timing
+top_sq_head_timing.f := dv/tb/tb_fr2.f
+top_sq_head_timing.top := tb
+top_sq_head_timing.seed := 1
+top_sq_head_timing.args := +test=sq_head_timing
+top_sq_head_timing.random := lup_top
+fr1_sq_head_timing.f := dv/tb/tb_fr1.f
+fr1_sq_head_timing.top := tb
+fr1_sq_head_timing.seed := 1
+fr1_sq_head_timing.args := +test=sq_head_timing
+fr1_sq_head_timing.random := lup_top
+l16_sq_head_timing.f := dv/tb/tb_l16.f
+l16_sq_head_timing.top := tb
+l16_sq_head_timing.seed := 1
+l16_sq_head_timing.args := +test=sq_head_timing
+l16_sq_head_timing.random := lup_top
+
+TESTS += top_irq_bits fr1_irq_bits l16_irq_bits
+top_irq_bits.f := dv/tb/tb_fr2.f
+top_irq_bits.top := tb
+top_irq_bits.seed := 1
+top_irq_bits.args := +test=irq_bits
+top_irq_bits.random := lup_top
+fr1_irq_bits.f := dv/tb/tb_fr1.f
+fr1_irq_bits.top := tb
+fr1_irq_bits.seed := 1
+fr1_irq_bits.args := +test=irq_bits
+fr1_irq_bits.random := lup_top
+l16_irq_bits.f := dv/tb/tb_l16.f
+l16_irq_bits.top := tb
+l16_irq_bits.seed := 1
+l16_irq_bits.args := +test=irq_bits
+l16_irq_bits.random := lup_top
+
+TESTS += top_w1c_halt_race fr1_w1c_halt_race l16_w1c_halt_race
+top_w1c_halt_race.f := dv/tb/tb_fr2.f
+top_w1c_halt_race.top := tb
+top_w1c_halt_race.seed := 1
+top_w1c_halt_race.args := +test=w1c_halt_race
+top_w1c_halt_race.random := lup_top
+fr1_w1c_halt_race.f := dv/tb/tb_fr1.f
+fr1_w1c_halt_race.top := tb
+fr1_w1c_halt_race.seed := 1
+fr1_w1c_halt_race.args := +test=w1c_halt_race
+fr1_w1c_halt_race.random := lup_top
+l16_w1c_halt_race.f := dv/tb/tb_l16.f
+l16_w1c_halt_race.top := tb
+l16_w1c_halt_race.seed := 1
+l16_w1c_halt_race.args := +test=w1c_halt_race
+l16_w1c_halt_race.random := lup_top
+
+TESTS += top_halt_cause_order fr1_halt_cause_order l16_halt_cause_order
+top_halt_cause_order.f := dv/tb/tb_fr2.f
+top_halt_cause_order.top := tb
+top_halt_cause_order.seed := 1
+top_halt_cause_order.args := +test=halt_cause_order
+top_halt_cause_order.random := lup_top
+fr1_halt_cause_order.f := dv/tb/tb_fr1.f
+fr1_halt_cause_order.top := tb
+fr1_halt_cause_order.seed := 1
+fr1_halt_cause_order.args := +test=halt_cause_order
+fr1_halt_cause_order.random := lup_top
+l16_halt_cause_order.f := dv/tb/tb_l16.f
+l16_halt_cause_order.top := tb
+l16_halt_cause_order.seed := 1
+l16_halt_cause_order.args := +test=halt_cause_order
+l16_halt_cause_order.random := lup_top
+
+TESTS += top_ctrl_timing fr1_ctrl_timing l16_ctrl_timing
+top_ctrl_timing.f := dv/tb/tb_fr2.f
+top_ctrl_timing.top := tb
+top_ctrl_timing.seed := 1
+top_ctrl_timing.args := +test=ctrl_timing
+top_ctrl_timing.random := lup_top
+fr1_ctrl_timing.f := dv/tb/tb_fr1.f
+fr1_ctrl_timing.top := tb
+fr1_ctrl_timing.seed := 1
+fr1_ctrl_timing.args := +test=ctrl_timing
+fr1_ctrl_timing.random := lup_top
+l16_ctrl_timing.f := dv/tb/tb_l16.f
+l16_ctrl_timing.top := tb
+l16_ctrl_timing.seed := 1
+l16_ctrl_timing.args := +test=ctrl_timing
+l16_ctrl_timing.random := lup_top

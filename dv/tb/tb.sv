@@ -1038,6 +1038,7 @@ module tb;
   `include "tb_reset_tests.svh"
   `include "tb_cs_edge_tests.svh"
   `include "tb_soft_tests.svh"
+  `include "tb_regs_edge_tests.svh"
 
   // One process per test. Verilator compiles the tasks that a process calls into that
   // process's own function, and one process holding every test is too large for the
@@ -1148,6 +1149,15 @@ module tb;
   `LUP_TB_TEST(soft_traffic)
   `LUP_TB_TEST(soft_zero_npi)
   `LUP_TB_TEST(soft_back_to_back)
+
+  // register corners
+  `LUP_TB_TEST(regs_fields)
+  `LUP_TB_TEST(cpl_reg_timing)
+  `LUP_TB_TEST(sq_head_timing)
+  `LUP_TB_TEST(irq_bits)
+  `LUP_TB_TEST(w1c_halt_race)
+  `LUP_TB_TEST(halt_cause_order)
+  `LUP_TB_TEST(ctrl_timing)
 
 `undef LUP_TB_TEST
 

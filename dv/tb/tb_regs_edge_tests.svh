@@ -1,0 +1,756 @@
+  // register corners
+
+  // last R beat of every descriptor fetch, from the AR order
+  longint unsigned desc_r_cycle;
+  longint unsigned desc_r_count;
+  longint unsigned error_beats;
+  bit read_in_sq[$];
+
+  initial begin
+    desc_r_cycle = 0;
+    desc_r_count = 0;
+    error_beats = 0;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      read_in_sq.delete();
+    end else begin
+      if (rd_req.ar_valid && rd_rsp.ar_ready) read_in_sq.push_back(in_sq_ring(longint'(rd_req.ar.addr)));
+      if (rd_rsp.r_valid && rd_req.r_ready && rd_rsp.r.resp[1]) error_beats++;
+      if (rd_rsp.r_valid && rd_req.r_ready && rd_rsp.r.last && read_in_sq.size() > 0) begin
+        if (read_in_sq.pop_front()) begin
+          desc_r_cycle = cycle;
+          desc_r_count++;
+        end
+      end
+    end
+  end
+
+  // SQ_HEAD moves this many cycles after the last beat of a descriptor
+  localparam longint unsigned CheckDelay = Users > 8 ? 132 : 40;
+  localparam int unsigned StatusStopping = 2;
+  localparam logic [31:0] SqBaseLoMask = Users > 8 ? 32'hffff_ff00 : 32'hffff_ff80;
+
+  // helpers
+
+  // Reads addr count times back to back, the first with its access phase in cycle access.
+  // Read i is set up in cycle access - 1 + 2i.
+  task automatic read_train(input logic [ApbAddrWidth-1:0] addr, input int count,
+                            input longint unsigned access, output logic [31:0] rdata[$]);
+    logic [ApbAddrWidth-1:0] addrs[$];
+    bit writes[$];
+    logic [31:0] values[$];
+    logic slverr[$];
+    for (int i = 0; i < count; i++) begin
+      addrs.push_back(addr);
+      writes.push_back(1'b0);
+      values.push_back(32'h0);
+    end
+    to_cycle(access - 2);
+    u_apb.train(addrs, writes, values, rdata, slverr);
+    foreach (slverr[i]) expect_true(!slverr[i], $sformatf("PSLVERR on a read of 0x%03x", addr));
+  endtask
+
+  // a write with its access phase in cycle access, and irq in the two cycles after it
+  task automatic write_irq_at(input longint unsigned access, input logic [ApbAddrWidth-1:0] addr,
+                              input logic [31:0] data, output bit irq_next,
+                              output bit irq_after);
+    logic [31:0] unused;
+    logic slverr;
+    apb_at(access, 1'b1, addr, data, unused, slverr);
+    expect_true(!slverr, $sformatf("PSLVERR on a write of 0x%03x", addr));
+    to_cycle(access + 1);
+    irq_next = irq === 1'b1;
+    to_cycle(access + 2);
+    irq_after = irq === 1'b1;
+  endtask
+
+  // Places both rings at index with the engine disabled and idle, then enables it again.
+  task automatic place_rings(input int index);
+    u_apb.write_ok(RegCtrl, 32'h0);
+    wait_status(32'(1 << StatusBusy), 32'h0, 100000, "before the rings are placed");
+    u_apb.write_ok(RegSqHead, 32'(index));
+    u_apb.write_ok(RegSqTail, 32'(index));
+    u_apb.write_ok(RegCqTail, 32'(index));
+    u_apb.write_ok(RegCqHead, 32'(index));
+    reg_check(RegSqHead, 32'(index), '1, "SQ_HEAD placed");
+    reg_check(RegCqTail, 32'(index), '1, "CQ_TAIL placed");
+    sq_tail = index;
+    cq_head = index;
+    sb.cq_first = index - sb.jobs_submitted;
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+  endtask
+
+  function automatic logic [31:0] strobe_bytes(logic [3:0] strobe);
+    return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+  endfunction
+
+  // Every strobe pattern with two data patterns. A register that takes the write keeps the
+  // strobed bytes of its field bits, and any other register keeps its value.
+  task automatic strobe_sweep(input logic [ApbAddrWidth-1:0] addr, input logic [31:0] bits,
+                              input bit takes, input string name);
+    logic [31:0] patterns[2] = '{32'h5a3c_9617, 32'ha5c3_69e8};
+    logic [31:0] expected;
+    logic [31:0] value;
+    logic slverr;
+    u_apb.read_ok(addr, expected);
+    for (int strobe = 0; strobe < 16; strobe++) begin
+      logic [31:0] data;
+      logic [31:0] written;
+      data = patterns[strobe % 2];
+      written = strobe_bytes(4'(strobe)) & bits;
+      u_apb.write(addr, data, slverr, 4'(strobe));
+      expect_true(!slverr, $sformatf("PSLVERR on a write of %s with strobes %04b", name,
+                                     4'(strobe)));
+      if (takes) expected = (expected & ~written) | (data & written);
+      reg_check(addr, expected, '1, $sformatf("%s after 0x%08x with strobes %04b", name, data,
+                                              4'(strobe)));
+    end
+    u_apb.write_ok(addr, 32'hffff_ffff);
+    if (takes) expected = bits;
+    reg_check(addr, expected, '1, $sformatf("%s after all ones", name));
+    u_apb.write_ok(addr, 32'h0);
+    if (takes) expected = 32'h0;
+    reg_check(addr, expected, '1, $sformatf("%s after zero", name));
+  endtask
+
+  // tests
+
+  // Byte strobes and reserved bits of every writable register, the locks while enabled and
+  // their release on a halt, CTRL's reserved bits, and every word address past the map
+  task automatic test_regs_fields();
+    logic [ApbAddrWidth-1:0] writable[$] = '{
+        RegIrqEnable,
+        RegWdogLimit,
+        RegSqBaseLo,
+        RegSqBaseHi,
+        RegSqTail,
+        RegSqHead,
+        RegCqBaseLo,
+        RegCqBaseHi,
+        RegCqHead,
+        RegCqTail
+    };
+    logic [31:0] field_bits[$] = '{
+        32'h7,
+        32'hffff_ffff,
+        SqBaseLoMask,
+        32'hffff,
+        32'h3f,
+        32'h3f,
+        32'hffff_ffe0,
+        32'hffff,
+        32'h3f,
+        32'h3f
+    };
+    logic [ApbAddrWidth-1:0] locked[$] = '{
+        RegSqBaseLo, RegSqBaseHi, RegCqBaseLo, RegCqBaseHi, RegSqHead, RegCqTail
+    };
+    logic [31:0] locked_bits[$] = '{SqBaseLoMask, 32'hffff, 32'hffff_ffe0, 32'hffff, 32'h3f, 32'h3f};
+    logic [31:0] held[$] = '{32'h0001_2300, 32'h0000_0045, 32'h0006_7820, 32'h0000_0009, 32'h0, 32'h0};
+    logic [31:0] value;
+    logic slverr;
+    int holes = 0;
+    int qm[MaxUsers] = '{4, 2, 0, 0, 0, 0, 0, 0};
+    lup_job_desc desc;
+    lup_sb_job job;
+
+    // disabled and idle, every register takes its writes
+    reg_check(RegStatus, 32'h0, '1, "STATUS after reset");
+    foreach (writable[i])
+      strobe_sweep(writable[i], field_bits[i], 1'b1, $sformatf("register 0x%03x", writable[i]));
+    expect_true(!irq, "irq high with IRQ_STATUS clear");
+
+    // enabled with an empty ring, the bases and the ring positions are locked
+    foreach (locked[i]) u_apb.write_ok(locked[i], held[i]);
+    u_apb.write_ok(RegSqTail, 32'h0);
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    reg_check(RegStatus, 32'(1 << CtrlEnable), '1, "STATUS enabled with an empty ring");
+    foreach (locked[i])
+      reg_check(locked[i], held[i], '1, $sformatf("register 0x%03x before the lock", locked[i]));
+    foreach (locked[i])
+      strobe_sweep(locked[i], locked_bits[i], 1'b0, $sformatf("locked register 0x%03x", locked[i]));
+    expect_true(desc_ar_count == 0, "a descriptor was fetched from an empty ring");
+
+    // halted by an abort, they take writes again
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlAbort));
+    reg_check(RegStatus, 32'(1 << StatusHalted), '1, "STATUS after an idle abort");
+    foreach (locked[i])
+      strobe_sweep(locked[i], locked_bits[i], 1'b1, $sformatf("halted register 0x%03x", locked[i]));
+
+    // reserved bits of CTRL, then ENABLE alone in byte 0
+    u_apb.write_ok(RegCtrl, 32'hffff_fffc);
+    reg_check(RegCtrl, 32'h0, '1, "CTRL after its reserved bits");
+    reg_check(RegStatus, 32'(1 << StatusHalted), '1, "STATUS after CTRL's reserved bits");
+    reg_check(RegHaltCause, 32'd1, '1, "HALT_CAUSE after CTRL's reserved bits");
+    u_apb.write(RegCtrl, 32'hffff_fffd, slverr, 4'b0001);
+    reg_check(RegCtrl, 32'(1 << CtrlEnable), '1, "CTRL after ENABLE with reserved bits");
+    reg_check(RegStatus, 32'(1 << CtrlEnable), '1, "STATUS after ENABLE with reserved bits");
+    u_apb.write_ok(RegIrqStatus, 32'hffff_fff8);
+    reg_check(RegIrqStatus, 32'h0, '1, "IRQ_STATUS after its reserved bits");
+
+    // every word past the map, each with one low address bit pattern, fails and reads zero
+    u_apb.write_ok(RegWdogLimit, 32'h0000_1234);
+    u_apb.write_ok(RegIrqEnable, 32'h5);
+    for (int addr = 12'h05c; addr <= 12'hffc; addr += 4) begin
+      logic [ApbAddrWidth-1:0] hole = ApbAddrWidth'(addr) | ApbAddrWidth'((addr >> 2) & 3);
+      u_apb.read(hole, value, slverr);
+      if (!slverr || value != 0) begin
+        expect_true(1'b0, $sformatf("read of 0x%03x: PSLVERR %b PRDATA 0x%08x", hole, slverr,
+                                    value));
+      end
+      u_apb.write(hole, 32'hffff_ffff, slverr);
+      if (!slverr) expect_true(1'b0, $sformatf("write of 0x%03x completed without PSLVERR", hole));
+      holes++;
+    end
+    expect_true(holes == 1001, $sformatf("%0d holes swept", holes));
+    reg_check(RegCtrl, 32'(1 << CtrlEnable), '1, "CTRL after the holes");
+    reg_check(RegStatus, 32'(1 << CtrlEnable), '1, "STATUS after the holes");
+    reg_check(RegIrqStatus, 32'h0, '1, "IRQ_STATUS after the holes");
+    reg_check(RegIrqEnable, 32'h5, '1, "IRQ_ENABLE after the holes");
+    reg_check(RegHaltCause, 32'd1, '1, "HALT_CAUSE after the holes");
+    reg_check(RegWdogLimit, 32'h0000_1234, '1, "WDOG_LIMIT after the holes");
+    foreach (locked[i])
+      reg_check(locked[i], 32'h0, '1, $sformatf("register 0x%03x after the holes", locked[i]));
+    reg_check(RegSqTail, 32'h0, '1, "SQ_TAIL after the holes");
+    reg_check(RegCqHead, 32'h0, '1, "CQ_HEAD after the holes");
+    reg_check(RegLastStatus, 32'h0, '1, "LAST_STATUS after the holes");
+    expect_true(desc_ar_count == 0 && mem_cfg.write_bursts == 0, "the sweep reached the bus");
+
+    // a job from the bases written last
+    u_apb.write_ok(RegCtrl, 32'h0);
+    engine_init(0);
+    desc = make_job(2, 1, 5, 24, 0, qm);
+    submit_drawn(desc, 4000, job);
+    run_jobs(1, job, 0, 1);
+  endtask
+
+  // CQ_TAIL, IRQ_STATUS.DONE and the last-job registers take their new values in cycle c+3
+  // of the completion's B handshake in cycle c, and irq rises in c+4. Each register is read
+  // back to back across the change, set up once in c+2 and once in c+3. The rings are placed
+  // so that both wrap.
+  task automatic test_cpl_reg_timing();
+    localparam int Reads = 12;
+    logic [ApbAddrWidth-1:0] regs[6] = '{
+        RegCqTail, RegIrqStatus, RegLastStatus, RegLastSequence, RegLastCookieLo, RegLastCookieHi
+    };
+    logic [31:0] old_values[6];
+    logic [31:0] new_values[6];
+    bit seen_old[6];
+    bit seen_new[6];
+    logic [31:0] rdata[$];
+    lup_sb_job job;
+    longint unsigned rung;
+    longint unsigned delay;
+    longint unsigned access;
+    longint unsigned done;
+    int entries = 0;
+    int code;
+
+    mem_cfg.drop_period = 0;
+    mem_cfg.read_latency = 30;
+    mem_cfg.write_latency = 20;
+    engine_init(0);
+    place_rings(60);
+    foreach (regs[i]) old_values[i] = 32'h0;
+    old_values[0] = 32'd60;
+
+    // the first entry gives the delay from the doorbell to its response
+    for (int round = 0; round <= 2 * $size(regs); round++) begin
+      int which = (round - 1) / 2;
+      int phase = (round - 1) % 2;
+      longint unsigned count = cpl_b_count;
+      code = 1 + round % 12;
+      foreach (regs[i]) reg_check(regs[i], old_values[i], '1, "before the entry");
+      submit_bad(code, job);
+      new_values[0] = 32'((cq_head + 1) & RingMask);
+      new_values[1] = 32'(1 << IrqDone);
+      new_values[2] = 32'h8000_0000 | 32'(job.ring_index << 16) | 32'(code << 8) | 32'(JobDescError);
+      new_values[3] = 32'(entries);
+      new_values[4] = job.desc.cookie[31:0];
+      new_values[5] = job.desc.cookie[63:32];
+      doorbell();
+      rung = apb_done_cycle;
+
+      // read 5 is set up in c+2 in phase 0 and in c+3 in phase 1
+      if (round > 0) begin
+        access = rung + delay + 2 + longint'(phase) + 1 - 10;
+        read_train(regs[which], Reads, access, rdata);
+      end
+      while (cpl_b_count == count && cycle < rung + 5000) @(negedge clk);
+      done = cpl_b_cycle;
+      expect_true(cpl_b_count == count + 1, $sformatf("round %0d: no entry response", round));
+      if (round == 0) begin
+        delay = done - rung;
+        $display("%s: entry response %0d cycles after the doorbell", test_name, delay);
+      end else begin
+        foreach (rdata[i]) begin
+          longint unsigned setup = access - 1 + 2 * longint'(i);
+          bit is_new = setup >= done + 3;
+          expect_true(rdata[i] == (is_new ? new_values[which] : old_values[which]), $sformatf(
+                      "register 0x%03x set up %0d cycles from c reads 0x%08x, expected 0x%08x",
+                      regs[which], longint'(setup) - longint'(done), rdata[i],
+                      is_new ? new_values[which] : old_values[which]));
+          if (setup == done + 2) seen_old[which] = 1'b1;
+          if (setup == done + 3) seen_new[which] = 1'b1;
+        end
+      end
+      repeat (4) @(negedge clk);
+      expect_true(irq_rise_cycle == done + 4, $sformatf(
+                  "entry response in cycle %0d, irq rose in %0d", done, irq_rise_cycle));
+      take_completions(1);
+      entries++;
+      old_values = new_values;
+      old_values[1] = 32'h0;
+    end
+    foreach (regs[i])
+      expect_true(seen_old[i] && seen_new[i], $sformatf(
+                  "register 0x%03x was not read in both c+2 and c+3", regs[i]));
+
+    // a job with data after the wrap
+    begin
+      int qm[MaxUsers] = '{6, 2, 0, 0, 0, 0, 0, 0};
+      lup_job_desc desc = make_job(2, 1, 5, 24, 0, qm);
+      submit_drawn(desc, 4100, job);
+      run_jobs(1, job, entries);
+    end
+  endtask
+
+  // SQ_HEAD holds the next index from cycle r+40 (r+132 in the 16-layer build) of the last
+  // R beat of the descriptor in cycle r, for a failing and a passing descriptor alike.
+  // SQ_HEAD is read back to back across the change, set up once in the cycle before and once
+  // in the cycle itself, with the ring wrapping from 63 to 0.
+  task automatic test_sq_head_timing();
+    localparam int Reads = 12;
+    logic [31:0] rdata[$];
+    lup_sb_job job;
+    longint unsigned rung;
+    longint unsigned delay;
+    longint unsigned access;
+    longint unsigned beat;
+    longint unsigned count;
+    bit seen_old[2];
+    bit seen_new[2];
+    int index;
+
+    mem_cfg.drop_period = 0;
+    mem_cfg.read_latency = 30;
+    mem_cfg.write_latency = 20;
+    engine_init(0);
+    place_rings(61);
+
+    // the first descriptor gives the delay from the doorbell to its last beat
+    count = desc_r_count;
+    submit_bad(int'(DescNsc), job);
+    doorbell();
+    rung = apb_done_cycle;
+    while (desc_r_count == count && cycle < rung + 5000) @(negedge clk);
+    delay = desc_r_cycle - rung;
+    $display("%s: last descriptor beat %0d cycles after the doorbell", test_name, delay);
+    take_completions(1);
+
+    for (int round = 0; round < 8; round++) begin
+      int passing = (round / 2) % 2;
+      int phase = round % 2;
+      index = sq_tail;
+      count = desc_r_count;
+      if (passing != 0) submit_small(4200 + round, job);
+      else submit_bad(1 + round % 12, job);
+      doorbell();
+      rung = apb_done_cycle;
+
+      // read 5 is set up in r+D-1 in phase 0 and in r+D in phase 1
+      access = rung + delay + CheckDelay - 1 + longint'(phase) + 1 - 10;
+      read_train(RegSqHead, Reads, access, rdata);
+      beat = desc_r_cycle;
+      expect_true(desc_r_count == count + 1, $sformatf("round %0d: %0d descriptor fetches", round,
+                                                       desc_r_count - count));
+      foreach (rdata[i]) begin
+        longint unsigned setup = access - 1 + 2 * longint'(i);
+        bit is_new = setup >= beat + CheckDelay;
+        logic [31:0] expected = is_new ? 32'((index + 1) & RingMask) : 32'(index);
+        expect_true(rdata[i] == expected, $sformatf(
+                    "%s descriptor %0d: SQ_HEAD set up %0d cycles from r reads 0x%08x, expected 0x%08x",
+                    passing != 0 ? "passing" : "failing", index, longint'(setup) - longint'(beat),
+                    rdata[i], expected));
+        if (setup == beat + CheckDelay - 1) seen_old[passing] = 1'b1;
+        if (setup == beat + CheckDelay) seen_new[passing] = 1'b1;
+      end
+      take_completions(1);
+    end
+    foreach (seen_old[i])
+      expect_true(seen_old[i] && seen_new[i], $sformatf(
+                  "SQ_HEAD of a %s descriptor was not read in both r+%0d and r+%0d",
+                  i != 0 ? "passing" : "failing", CheckDelay - 1, CheckDelay));
+    expect_true(sq_tail < 61, "the ring did not wrap");
+    check_idle(job, 8);
+  endtask
+
+  // The three interrupt bits set with IRQ_ENABLE clear, irq under every mask one cycle after
+  // the register, W1C of each bit alone, and writes that must not set a bit
+  task automatic test_irq_bits();
+    logic [31:0] status;
+    bit irq_next;
+    bit irq_after;
+    lup_sb_job job;
+    longint unsigned rose;
+    int masks[16] = '{1, 3, 2, 6, 7, 5, 4, 0, 0, 2, 0, 4, 1, 7, 0, 7};
+    int mask = 0;
+
+    mem_cfg.drop_period = 0;
+    mem_cfg.read_latency = 30;
+    engine_init(0);
+    u_apb.write_ok(RegIrqEnable, 32'h0);
+    rose = irq_rise_cycle;
+
+    // watchdog expiry on a held descriptor, then the halt once it returns
+    u_apb.write_ok(RegWdogLimit, 32'd200);
+    mem_cfg.stall_read_data = 1'b1;
+    submit_small(4300, job, 2);
+    doorbell();
+    wait_status(32'(1 << StatusHung), 32'(1 << StatusHung), 5000, "on the held descriptor");
+    reg_check(RegIrqStatus, 32'(1 << IrqWdog), '1, "IRQ_STATUS when hung");
+    mem_cfg.stall_read_data = 1'b0;
+    wait_status(32'h3f, 32'(1 << StatusHalted), 5000, "after the held descriptor returned");
+    reg_check(RegIrqStatus, 32'((1 << IrqWdog) | (1 << IrqHalt)), '1, "IRQ_STATUS after the halt");
+    reg_check(RegHaltCause, 32'd4, '1, "HALT_CAUSE after the watchdog");
+    reg_check(RegSqHead, 32'h0, '1, "SQ_HEAD after the watchdog");
+
+    // the dropped descriptor runs after a restart and sets DONE
+    u_apb.write_ok(RegWdogLimit, 32'h0);
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    wait_status(32'h3f, 32'(1 << CtrlEnable), 100000, "after the restart");
+    do u_apb.read_ok(RegCqTail, status); while (status == 32'h0);
+    repeat (4) @(negedge clk);
+    reg_check(RegIrqStatus, 32'h7, '1, "IRQ_STATUS with every cause");
+    expect_true(irq_rise_cycle == rose && !irq, "irq rose with IRQ_ENABLE clear");
+
+    // every mask, irq one cycle after IRQ_ENABLE
+    foreach (masks[i]) begin
+      longint unsigned access = cycle + 4;
+      write_irq_at(access, RegIrqEnable, 32'(masks[i]), irq_next, irq_after);
+      expect_true(irq_next == (mask != 0) && irq_after == (masks[i] != 0), $sformatf(
+                  "IRQ_ENABLE 0x%0x to 0x%0x with IRQ_STATUS 0x7: irq %0d then %0d", mask,
+                  masks[i], irq_next, irq_after));
+      mask = masks[i];
+    end
+
+    // W1C of a masked bit leaves irq high
+    write_irq_at(cycle + 4, RegIrqEnable, 32'(1 << IrqHalt), irq_next, irq_after);
+    write_irq_at(cycle + 4, RegIrqStatus, 32'(1 << IrqWdog), irq_next, irq_after);
+    expect_true(irq_next && irq_after, "irq fell after WDOG was cleared under a HALT mask");
+    reg_check(RegIrqStatus, 32'((1 << IrqDone) | (1 << IrqHalt)), '1, "IRQ_STATUS after W1C of WDOG");
+
+    // the cleared bit stays clear, and neither zeros nor reserved bits clear anything
+    write_irq_at(cycle + 4, RegIrqEnable, 32'(1 << IrqWdog), irq_next, irq_after);
+    expect_true(irq_next && !irq_after, "irq under the WDOG mask with WDOG clear");
+    u_apb.write_ok(RegIrqStatus, 32'h0);
+    u_apb.write_ok(RegIrqStatus, 32'hffff_fff8);
+    u_apb.write_ok(RegIrqStatus, 32'(1 << IrqWdog));
+    reg_check(RegIrqStatus, 32'((1 << IrqDone) | (1 << IrqHalt)), '1,
+              "IRQ_STATUS after writes of zeros, reserved bits and a clear bit");
+    expect_true(!irq, "irq high under the WDOG mask");
+
+    // HALT then DONE under the full mask
+    write_irq_at(cycle + 4, RegIrqEnable, 32'h7, irq_next, irq_after);
+    expect_true(!irq_next && irq_after, "irq after the full mask");
+    write_irq_at(cycle + 4, RegIrqStatus, 32'(1 << IrqHalt), irq_next, irq_after);
+    expect_true(irq_next && irq_after, "irq fell with DONE still set");
+    reg_check(RegIrqStatus, 32'(1 << IrqDone), '1, "IRQ_STATUS after W1C of HALT");
+    write_irq_at(cycle + 4, RegIrqStatus, 32'(1 << IrqDone), irq_next, irq_after);
+    expect_true(irq_next && !irq_after, "irq after the last bit was cleared");
+    reg_check(RegIrqStatus, 32'h0, '1, "IRQ_STATUS after every clear");
+
+    take_completions(1);
+    check_idle(job, 0, 4);
+  endtask
+
+  // W1C of IRQ_STATUS.HALT swept across the cycle in which a descriptor read error halts the
+  // engine. The descriptor fails on every fetch, and each restart fetches it again.
+  task automatic test_w1c_halt_race();
+    bit irq_next;
+    bit irq_after;
+    logic [31:0] value;
+    logic slverr;
+    lup_sb_job job;
+    longint unsigned enable_at;
+    longint unsigned delay;
+    longint unsigned set_at;
+    longint unsigned access;
+    int early = 0;
+    int same = 0;
+    int late = 0;
+
+    mem_cfg.drop_period = 0;
+    mem_cfg.read_latency = 30;
+    engine_init(0);
+    u_apb.write_ok(RegIrqEnable, 32'(1 << IrqHalt));
+    u_apb.write_ok(RegCtrl, 32'h0);
+    mem_cfg.add_error_range(1'b0, SqBase, DescBytes, RespSlverr);
+    submit_small(4400, job, 2);
+    u_apb.write_ok(RegSqTail, 32'(sq_tail));
+
+    // the delay from the enable to the bit
+    enable_at = cycle + 4;
+    apb_at(enable_at, 1'b1, RegCtrl, 32'(1 << CtrlEnable), value, slverr);
+    while (irq_rise_cycle <= enable_at && cycle < enable_at + 5000) @(negedge clk);
+    delay = irq_rise_cycle - 1 - enable_at;
+    $display("%s: HALT set %0d cycles after the enable", test_name, delay);
+    reg_check(RegHaltCause, 32'd2, '1, "HALT_CAUSE after the descriptor error");
+    reg_check(RegSqHead, 32'h0, '1, "SQ_HEAD after the descriptor error");
+    write_irq_at(cycle + 4, RegIrqStatus, 32'(1 << IrqHalt), irq_next, irq_after);
+    expect_true(irq_next && !irq_after, "irq after HALT was cleared");
+
+    // The bit is set in the cycle before irq rises. A write in that cycle or earlier leaves
+    // it set, and a later one clears it.
+    for (int k = -3; k <= 3; k++) begin
+      wait_status(32'h3f, 32'(1 << StatusHalted), 5000, "before the restart");
+      enable_at = cycle + 4;
+      apb_at(enable_at, 1'b1, RegCtrl, 32'(1 << CtrlEnable), value, slverr);
+      access = enable_at + delay - 1 + longint'(k);
+      apb_at(access, 1'b1, RegIrqStatus, 32'(1 << IrqHalt), value, slverr);
+      while (irq_rise_cycle <= enable_at && cycle < enable_at + 5000) @(negedge clk);
+      set_at = irq_rise_cycle - 1;
+      repeat (4) @(negedge clk);
+      u_apb.read_ok(RegIrqStatus, value);
+      $display("%s: W1C in cycle %0d, HALT set in %0d, HALT reads %0d", test_name, access,
+               set_at, value[IrqHalt]);
+      if (access < set_at) begin
+        expect_true(value[IrqHalt] && irq, $sformatf(
+                    "W1C in cycle %0d, HALT set in %0d: HALT %0d irq %0d, expected set", access,
+                    set_at, value[IrqHalt], irq));
+        if (access + 1 == set_at) same++;
+        else early++;
+        u_apb.write_ok(RegIrqStatus, 32'(1 << IrqHalt));
+      end else begin
+        expect_true(!value[IrqHalt] && !irq && irq_fall_cycle == access + 2, $sformatf(
+                    "W1C in cycle %0d, HALT set in %0d: HALT %0d, irq fell in %0d", access,
+                    set_at, value[IrqHalt], irq_fall_cycle));
+        late++;
+      end
+      reg_check(RegHaltCause, 32'd2, '1, "HALT_CAUSE after the descriptor error");
+    end
+    expect_true(
+        early > 0 && same > 0 && late > 0, $sformatf(
+        "sweep missed a case: %0d before, %0d in the same cycle, %0d after", early, same, late));
+
+    // the descriptor runs once its reads succeed
+    mem_cfg.error_ranges.delete();
+    u_apb.write_ok(RegIrqEnable, 32'(1 << IrqDone));
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    drain(1);
+    check_idle(job, 0, 2);
+  endtask
+
+  // The first cause of a halt is kept, and IRQ_STATUS.HALT follows the first one: an abort
+  // followed by a descriptor read error and by a completion write error, then a descriptor
+  // read error and a completion write error each followed by an abort.
+  task automatic test_halt_cause_order();
+    int qm[MaxUsers] = '{6, 4, 0, 0, 0, 0, 0, 0};
+    lup_job_desc desc;
+    lup_sb_job first;
+    lup_sb_job second;
+    logic [31:0] value;
+    longint unsigned count;
+    int entries = 0;
+
+    mem_cfg.drop_period = 0;
+    mem_cfg.read_latency = 40;
+    engine_init(0);
+    u_apb.write_ok(RegIrqEnable, 32'h0);
+
+    // abort with a descriptor fetch held, whose beat then fails
+    mem_cfg.add_error_range(1'b0, SqBase, DescBytes, RespSlverr, 1);
+    mem_cfg.stall_read_data = 1'b1;
+    submit_small(4500, first, 2);
+    doorbell();
+    while (desc_ar_count == 0) @(negedge clk);
+    repeat (8) @(negedge clk);
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlAbort));
+    reg_check(RegStatus, 32'((1 << StatusBusy) | (1 << StatusStopping)), 32'h3f, "STATUS aborted with a fetch held");
+    mem_cfg.stall_read_data = 1'b0;
+    wait_status(32'h3f, 32'(1 << StatusHalted), 5000, "after the aborted fetch failed");
+    expect_true(mem_cfg.read_errors_sent == 1, "the held descriptor did not fail");
+    reg_check(RegHaltCause, 32'd1, '1, "HALT_CAUSE after an abort and a descriptor error");
+    reg_check(RegIrqStatus, 32'h0, '1, "IRQ_STATUS after an abort and a descriptor error");
+    reg_check(RegSqHead, 32'h0, '1, "SQ_HEAD after an abort and a descriptor error");
+    expect_true(cpl_aw_count == 0, "an entry was written for the dropped descriptor");
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    take_completions(1);
+    entries++;
+
+    // abort with a completion entry held, whose write then fails
+    mem_cfg.add_error_range(1'b1, CqBase + longint'(cq_head) * CplEntryBytes, CplEntryBytes,
+                            RespSlverr, 1);
+    set_cpl_hold(1'b1);
+    count = cpl_aw_count;
+    submit_small(4501, first, 2);
+    sb.lose_entry(first);
+    doorbell();
+    while (cpl_aw_count == count) @(negedge clk);
+    repeat (8) @(negedge clk);
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlAbort));
+    reg_check(RegStatus, 32'((1 << StatusBusy) | (1 << StatusStopping)), 32'h3f, "STATUS aborted with an entry held");
+    set_cpl_hold(1'b0);
+    wait_status(32'h3f, 32'(1 << StatusHalted), 5000, "after the held entry failed");
+    expect_true(cpl_b_errors == 1, "the held entry did not fail");
+    reg_check(RegHaltCause, 32'd1, '1, "HALT_CAUSE after an abort and an entry error");
+    reg_check(RegIrqStatus, 32'h0, '1, "IRQ_STATUS after an abort and an entry error");
+    reg_check(RegCqTail, 32'(cq_head), '1, "CQ_TAIL after an abort and an entry error");
+    reg_check(RegLastSequence, 32'(entries - 1), '1, "LAST_SEQUENCE after an entry error");
+    sb.retire_lost_jobs();
+    entries++;
+
+    // a descriptor read error while the first job runs, then an abort
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    mem_cfg.add_error_range(1'b0, SqBase + longint'((sq_tail + 1) & RingMask) * DescBytes,
+                            DescBytes, RespSlverr, 1);
+    desc = make_job(2, 13, 5, 96, 0, qm);
+    submit(desc, null, first, JobAborted);
+    submit_small(4502, second);
+    count = error_beats;
+    doorbell();
+    while (error_beats == count) @(negedge clk);
+    repeat (4) @(negedge clk);
+    u_apb.read_ok(RegStatus, value);
+    expect_true(value[5:0] == 6'((1 << StatusBusy) | (1 << StatusStopping)), $sformatf(
+                "STATUS 0x%08x after the descriptor error", value));
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlAbort));
+    wait_status(32'h3f, 32'(1 << StatusHalted), 50000, "after a descriptor error and an abort");
+    reg_check(RegHaltCause, 32'd2, '1, "HALT_CAUSE after a descriptor error and an abort");
+    reg_check(RegIrqStatus, 32'((1 << IrqDone) | (1 << IrqHalt)), '1,
+              "IRQ_STATUS after a descriptor error and an abort");
+    reg_check(RegSqHead, 32'((sq_tail - 1) & RingMask), '1, "SQ_HEAD after a descriptor error");
+    take_completions(1);
+    entries++;
+    u_apb.write_ok(RegIrqStatus, 32'h7);
+
+    // a completion write error while the next job runs, then an abort
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    take_completions(1);
+    entries++;
+    mem_cfg.add_error_range(1'b1, CqBase + longint'(cq_head) * CplEntryBytes, CplEntryBytes,
+                            RespSlverr, 1);
+    count = cpl_b_errors;
+    submit_small(4503, first);
+    desc = make_job(2, 13, 5, 96, 0, qm);
+    submit(desc, null, second, JobAborted);
+    sb.lose_entry(first);
+    doorbell();
+    while (cpl_b_errors == count) @(negedge clk);
+    repeat (4) @(negedge clk);
+    u_apb.read_ok(RegStatus, value);
+    expect_true(value[5:0] == 6'((1 << StatusBusy) | (1 << StatusStopping)), $sformatf(
+                "STATUS 0x%08x after the entry error", value));
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlAbort));
+    wait_status(32'h3f, 32'(1 << StatusHalted), 50000, "after an entry error and an abort");
+    reg_check(RegHaltCause, 32'd3, '1, "HALT_CAUSE after an entry error and an abort");
+    reg_check(RegIrqStatus, 32'((1 << IrqDone) | (1 << IrqHalt)), '1,
+              "IRQ_STATUS after an entry error and an abort");
+    take_completions(1);
+    u_apb.write_ok(RegIrqStatus, 32'h7);
+
+    // a last job after a restart
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    submit_small(4504, first, 2);
+    doorbell();
+    take_completions(1);
+    check_idle(first, entries + 2, 3);
+  endtask
+
+  // A CTRL write with its access phase in cycle a, then STATUS read back to back from a+1.
+  // The first read must show the write's effect.
+  task automatic ctrl_reads(input logic [31:0] data, input int reads, output logic [31:0] rdata[$]);
+    logic [ApbAddrWidth-1:0] addrs[$];
+    bit writes[$];
+    logic [31:0] values[$];
+    logic slverr[$];
+    longint unsigned access = cycle + 4;
+    addrs.push_back(RegCtrl);
+    writes.push_back(1'b1);
+    values.push_back(data);
+    for (int i = 0; i < reads; i++) begin
+      addrs.push_back(RegStatus);
+      writes.push_back(1'b0);
+      values.push_back(32'h0);
+    end
+    to_cycle(access - 2);
+    u_apb.train(addrs, writes, values, rdata, slverr);
+    foreach (slverr[i]) expect_true(!slverr[i], "PSLVERR in a CTRL train");
+    void'(rdata.pop_front());
+    expect_true(apb_done_cycle == access + 2 * longint'(reads), $sformatf(
+                "CTRL train ended in cycle %0d, access in %0d", apb_done_cycle, access));
+  endtask
+
+  // CTRL takes effect in the cycle after its access phase: ENABLE set, cleared and set again
+  // after a halt while idle, ENABLE cleared and an abort while a job runs
+  task automatic test_ctrl_timing();
+    localparam int Reads = 4;
+    int qm[MaxUsers] = '{6, 6, 0, 0, 0, 0, 0, 0};
+    logic [31:0] rdata[$];
+    lup_job_desc desc;
+    lup_sb_job job;
+    logic [31:0] stopping = 32'((1 << StatusBusy) | (1 << StatusStopping));
+    logic [31:0] halted = 32'(1 << StatusHalted);
+    longint unsigned bursts;
+
+    mem_cfg.drop_period = 0;
+    mem_cfg.read_latency = 40;
+    engine_init(0);
+    u_apb.write_ok(RegCtrl, 32'h0);
+
+    // idle
+    ctrl_reads(32'(1 << CtrlEnable), Reads, rdata);
+    foreach (rdata[i])
+      expect_true(rdata[i] == 32'(1 << CtrlEnable), $sformatf(
+                  "STATUS 0x%08x in cycle a+%0d after ENABLE was set", rdata[i], 2 * i + 1));
+    ctrl_reads(32'h0, Reads, rdata);
+    foreach (rdata[i])
+      expect_true(rdata[i] == 32'h0, $sformatf(
+                  "STATUS 0x%08x in cycle a+%0d after ENABLE was cleared", rdata[i], 2 * i + 1));
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlAbort));
+    reg_check(RegStatus, halted, '1, "STATUS after an idle abort");
+    ctrl_reads(32'(1 << CtrlEnable), Reads, rdata);
+    foreach (rdata[i])
+      expect_true(rdata[i] == 32'(1 << CtrlEnable), $sformatf(
+                  "STATUS 0x%08x in cycle a+%0d after a halted engine was enabled", rdata[i],
+                  2 * i + 1));
+
+    // ENABLE cleared while a job runs: it finishes, and the engine does not halt
+    desc = make_job(2, 13, 5, 96, 0, qm);
+    submit_drawn(desc, 4600, job);
+    bursts = mem_cfg.read_bursts;
+    doorbell();
+    while (mem_cfg.read_bursts < bursts + 12) @(negedge clk);
+    ctrl_reads(32'h0, Reads, rdata);
+    foreach (rdata[i])
+      expect_true(rdata[i][5:0] == 6'(1 << StatusBusy), $sformatf(
+                  "STATUS 0x%08x in cycle a+%0d after ENABLE was cleared in a job", rdata[i],
+                  2 * i + 1));
+    take_completions(1);
+    reg_check(RegStatus, 32'h0, '1, "STATUS after the job");
+
+    // abort while a job runs: stopping from the next cycle until it halts
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    desc = make_job(2, 13, 5, 96, 0, qm);
+    submit(desc, null, job, JobAborted);
+    bursts = mem_cfg.read_bursts;
+    doorbell();
+    while (mem_cfg.read_bursts < bursts + 12) @(negedge clk);
+    ctrl_reads(32'(1 << CtrlAbort), Reads, rdata);
+    expect_true(rdata[0][5:0] == 6'(stopping), $sformatf(
+                "STATUS 0x%08x in cycle a+1 after an abort in a job", rdata[0]));
+    foreach (rdata[i])
+      expect_true(rdata[i][5:0] == 6'(stopping) || rdata[i] == halted, $sformatf(
+                  "STATUS 0x%08x in cycle a+%0d after an abort in a job", rdata[i], 2 * i + 1));
+    wait_status(32'h3f, halted, 50000, "after an abort in a job");
+    reg_check(RegHaltCause, 32'd1, '1, "HALT_CAUSE after an abort in a job");
+    take_completions(1);
+
+    // a job after the restart
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    desc = make_job(2, 1, 5, 24, 0, qm);
+    submit_drawn(desc, 4601, job);
+    run_jobs(1, job, 2, 1);
+  endtask
