@@ -2422,3 +2422,20 @@ l16_ctrl_timing.top := tb
 l16_ctrl_timing.seed := 1
 l16_ctrl_timing.args := +test=ctrl_timing
 l16_ctrl_timing.random := lup_top
+
+TESTS += top_doorbell_race fr1_doorbell_race l16_doorbell_race
+top_doorbell_race.f := dv/tb/tb_fr2.f
+top_doorbell_race.top := tb
+top_doorbell_race.seed := 1
+top_doorbell_race.args := +test=doorbell_race
+top_doorbell_race.random := lup_top
+fr1_doorbell_race.f := dv/tb/tb_fr1.f
+fr1_doorbell_race.top := tb
+fr1_doorbell_race.seed := 1
+fr1_doorbell_race.args := +test=doorbell_race
+fr1_doorbell_race.random := lup_top
+l16_doorbell_race.f := dv/tb/tb_l16.f
+l16_doorbell_race.top := tb
+l16_doorbell_race.seed := 1
+l16_doorbell_race.args := +test=doorbell_race
+l16_doorbell_race.random := lup_top

@@ -1158,6 +1158,7 @@ module tb;
   `LUP_TB_TEST(w1c_halt_race)
   `LUP_TB_TEST(halt_cause_order)
   `LUP_TB_TEST(ctrl_timing)
+  `LUP_TB_TEST(doorbell_race)
 
 `undef LUP_TB_TEST
 

@@ -754,3 +754,192 @@
     submit_drawn(desc, 4601, job);
     run_jobs(1, job, 2, 1);
   endtask
+
+  // A doorbell with its access phase in cycle d, then CTRL written in cycle a = d + offset
+  // and STATUS read in a+2 (set up in a+1). Returns a and the STATUS read.
+  task automatic doorbell_then_ctrl(input int offset, input logic [31:0] data,
+                                    output longint unsigned access, output logic [31:0] status);
+    logic [ApbAddrWidth-1:0] addrs[$];
+    bit writes[$];
+    logic [31:0] values[$];
+    logic [31:0] rdata[$];
+    logic slverr[$];
+    logic [31:0] unused;
+    logic error;
+    longint unsigned rung = cycle + 4;
+    if (offset == 2) begin
+      addrs = '{RegSqTail, RegCtrl, RegStatus};
+      writes = '{1'b1, 1'b1, 1'b0};
+      values = '{32'(sq_tail), data, 32'h0};
+      to_cycle(rung - 2);
+    end else begin
+      addrs = '{RegCtrl, RegStatus};
+      writes = '{1'b1, 1'b0};
+      values = '{data, 32'h0};
+      apb_at(rung, 1'b1, RegSqTail, 32'(sq_tail), unused, error);
+      if (offset > 3) to_cycle(rung + longint'(offset) - 2);
+    end
+    u_apb.train(addrs, writes, values, rdata, slverr);
+    foreach (slverr[i]) expect_true(!slverr[i], "PSLVERR in a doorbell train");
+    access = apb_done_cycle - 2;
+    status = rdata[rdata.size()-1];
+    expect_true(access == rung + longint'(offset), $sformatf(
+                "CTRL written in cycle %0d, %0d after the doorbell, expected %0d", access,
+                access - rung, offset));
+  endtask
+
+  // CTRL.ENABLE cleared, and then an abort, in each cycle from just after a doorbell to the
+  // end of the descriptor's checks. A descriptor whose fetch has begun when ENABLE clears
+  // must still start, and no fetch may begin later. After an abort, a descriptor that has no
+  // slot yet is dropped with SQ_HEAD on it and no entry. One that holds a slot completes,
+  // aborted or with its own status.
+  task automatic test_doorbell_race();
+    int offsets[$];
+    logic [31:0] status;
+    logic [31:0] value;
+    lup_sb_job job;
+    longint unsigned access;
+    longint unsigned rung;
+    longint unsigned fetch_at;
+    longint unsigned beat_at;
+    longint unsigned fetched;
+    longint unsigned beats;
+    longint unsigned entries;
+    int index;
+    int started = 0;
+    int dropped = 0;
+    int halted_at_once = 0;
+    int taken = 0;
+
+    mem_cfg.drop_period = 0;
+    mem_cfg.read_latency = 30;
+    mem_cfg.write_latency = 20;
+    engine_init(0);
+    u_apb.write_ok(RegIrqEnable, 32'h0);
+
+    // fetch and check times of a descriptor from the doorbell
+    submit_bad(int'(DescStride), job);
+    doorbell();
+    rung = apb_done_cycle;
+    while (desc_r_count == 0 && cycle < rung + 5000) @(negedge clk);
+    fetch_at = desc_ar_cycle - rung;
+    beat_at = desc_r_cycle - rung;
+    $display("%s: descriptor read %0d cycles after the doorbell, last beat after %0d", test_name,
+             fetch_at, beat_at);
+    take_completions(1);
+    taken++;
+    for (int k = 2; k <= int'(fetch_at) + 6; k++) offsets.push_back(k);
+    foreach (offsets[i]) if (offsets[i] == int'(beat_at)) offsets.delete(i);
+    offsets.push_back(int'(beat_at));
+    offsets.push_back(int'(beat_at) + 1);
+    offsets.push_back(int'(beat_at) + int'(CheckDelay) / 2);
+    for (int k = -1; k <= 2; k++) offsets.push_back(int'(beat_at + CheckDelay) + k);
+
+    // ENABLE cleared
+    foreach (offsets[i]) begin
+      index = sq_tail;
+      fetched = desc_ar_count;
+      entries = cpl_b_count;
+      submit_bad(1 + i % 12, job);
+      doorbell_then_ctrl(offsets[i], 32'h0, access, status);
+      expect_true(!status[CtrlEnable], $sformatf("STATUS 0x%08x after ENABLE was cleared", status));
+      repeat (int'(beat_at + CheckDelay) + 100) @(negedge clk);
+      if (desc_ar_count > fetched) begin
+        expect_true(desc_ar_count == fetched + 1 && desc_ar_cycle <= access + 1, $sformatf(
+                    "ENABLE cleared in cycle %0d: %0d fetches, the last in cycle %0d", access,
+                    desc_ar_count - fetched, desc_ar_cycle));
+        expect_true(cpl_b_count == entries + 1, $sformatf(
+                    "ENABLE cleared %0d cycles after the doorbell: the fetched descriptor did not complete",
+                    offsets[i]));
+        reg_check(RegSqHead, 32'((index + 1) & RingMask), '1, "SQ_HEAD after a fetch that started");
+        take_completions(1);
+        u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+        started++;
+      end else begin
+        expect_true(cpl_b_count == entries, "an entry with no fetch");
+        reg_check(RegSqHead, 32'(index), '1, "SQ_HEAD with no fetch");
+        reg_check(RegStatus, 32'h0, '1, "STATUS with no fetch");
+        u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+        take_completions(1);
+        dropped++;
+      end
+      taken++;
+      reg_check(RegHaltCause, 32'h0, '1, "HALT_CAUSE after ENABLE was cleared");
+    end
+    $display("%s: ENABLE cleared, %0d descriptors started and %0d never fetched", test_name,
+             started, dropped);
+    expect_true(started > 0, "no clear fell after the fetch");
+
+    // aborts
+    started = 0;
+    dropped = 0;
+    foreach (offsets[i]) begin
+      index = sq_tail;
+      fetched = desc_ar_count;
+      beats = desc_r_count;
+      entries = cpl_b_count;
+      submit_bad(1 + i % 12, job);
+      job.allow_status(JobAborted);
+      doorbell_then_ctrl(offsets[i], 32'(1 << CtrlAbort), access, status);
+      if (status == 32'(1 << StatusHalted)) halted_at_once++;
+      else
+        expect_true(status[5:0] == 6'((1 << StatusBusy) | (1 << StatusStopping)), $sformatf(
+                    "STATUS 0x%08x in cycle a+1 after an abort %0d cycles after the doorbell",
+                    status, offsets[i]));
+      // a fetch still waiting for its data at the abort must be seen as stopping
+      if (desc_ar_count > fetched && desc_ar_cycle <= access &&
+          (desc_r_count == beats || desc_r_cycle > access))
+        expect_true(status != 32'(1 << StatusHalted), $sformatf(
+                    "halted at once by an abort in cycle %0d with a fetch from cycle %0d waiting for its data",
+                    access, desc_ar_cycle));
+      wait_status(32'h3f, 32'(1 << StatusHalted), 5000, "after the abort");
+      repeat (20) @(negedge clk);
+      expect_true(desc_ar_count <= fetched + 1 &&
+                      (desc_ar_count == fetched || desc_ar_cycle <= access + 1), $sformatf(
+                  "abort in cycle %0d: %0d fetches, the last in cycle %0d", access,
+                  desc_ar_count - fetched, desc_ar_cycle));
+      if (status == 32'(1 << StatusHalted))
+        expect_true(desc_ar_count == fetched || desc_ar_cycle <= access, $sformatf(
+                    "a fetch in cycle %0d after STATUS read halted, abort in cycle %0d",
+                    desc_ar_cycle, access));
+      reg_check(RegHaltCause, 32'd1, '1, "HALT_CAUSE after the abort");
+      reg_check(RegIrqStatus, 32'h0, 32'((1 << IrqHalt) | (1 << IrqWdog)), "IRQ_STATUS after the abort");
+      u_apb.read_ok(RegSqHead, value);
+      if (value == 32'((index + 1) & RingMask)) begin
+        expect_true(cpl_b_count == entries + 1, $sformatf(
+                    "abort %0d cycles after the doorbell: the job in a slot wrote no entry",
+                    offsets[i]));
+        take_completions(1);
+        u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+        started++;
+      end else begin
+        expect_true(value == 32'(index), $sformatf("SQ_HEAD %0d after the abort, expected %0d",
+                                                   value, index));
+        expect_true(cpl_b_count == entries, $sformatf(
+                    "abort %0d cycles after the doorbell: an entry for a dropped descriptor",
+                    offsets[i]));
+        fetched = desc_ar_count;
+        u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+        take_completions(1);
+        expect_true(desc_ar_count == fetched + 1, "the dropped descriptor was not fetched again");
+        u_apb.read_ok(RegLastStatus, value);
+        expect_true(value[7:0] == 8'(JobDescError), $sformatf(
+                    "LAST_STATUS 0x%08x after the dropped descriptor ran", value));
+        dropped++;
+      end
+      taken++;
+    end
+    $display("%s: aborts, %0d halted at once, %0d descriptors in a slot, %0d dropped", test_name,
+             halted_at_once, started, dropped);
+    expect_true(started > 0 && dropped > 0 && halted_at_once > 0,
+                "the aborts did not fall on every side of the fetch");
+
+    // a job with data
+    begin
+      int qm[MaxUsers] = '{2, 8, 0, 0, 0, 0, 0, 0};
+      lup_job_desc desc = make_job(2, 1, 5, 24, 0, qm);
+      u_apb.write_ok(RegIrqEnable, 32'(1 << IrqDone));
+      submit_drawn(desc, 4700, job);
+      run_jobs(1, job, taken, 1);
+    end
+  endtask
