@@ -2439,3 +2439,20 @@ l16_doorbell_race.top := tb
 l16_doorbell_race.seed := 1
 l16_doorbell_race.args := +test=doorbell_race
 l16_doorbell_race.random := lup_top
+
+TESTS += top_halt_cause_race fr1_halt_cause_race l16_halt_cause_race
+top_halt_cause_race.f := dv/tb/tb_fr2.f
+top_halt_cause_race.top := tb
+top_halt_cause_race.seed := 1
+top_halt_cause_race.args := +test=halt_cause_race
+top_halt_cause_race.random := lup_top
+fr1_halt_cause_race.f := dv/tb/tb_fr1.f
+fr1_halt_cause_race.top := tb
+fr1_halt_cause_race.seed := 1
+fr1_halt_cause_race.args := +test=halt_cause_race
+fr1_halt_cause_race.random := lup_top
+l16_halt_cause_race.f := dv/tb/tb_l16.f
+l16_halt_cause_race.top := tb
+l16_halt_cause_race.seed := 1
+l16_halt_cause_race.args := +test=halt_cause_race
+l16_halt_cause_race.random := lup_top

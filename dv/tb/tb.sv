@@ -1159,6 +1159,7 @@ module tb;
   `LUP_TB_TEST(halt_cause_order)
   `LUP_TB_TEST(ctrl_timing)
   `LUP_TB_TEST(doorbell_race)
+  `LUP_TB_TEST(halt_cause_race)
 
 `undef LUP_TB_TEST
 

@@ -152,12 +152,29 @@
     logic [31:0] value;
     logic slverr;
     int holes = 0;
+    int tails[4] = '{0, 1, 62, 63};
     int qm[MaxUsers] = '{4, 2, 0, 0, 0, 0, 0, 0};
     lup_job_desc desc;
     lup_sb_job job;
 
     // disabled and idle, every register takes its writes
     reg_check(RegStatus, 32'h0, '1, "STATUS after reset");
+
+    // CQ_FULL for every head around tails at both ends of the ring
+    foreach (tails[t]) begin
+      u_apb.write_ok(RegCqTail, 32'(tails[t]));
+      for (int head = 0; head < int'(RingSize); head++) begin
+        bit full = ((tails[t] + 1) % int'(RingSize)) == head;
+        u_apb.write_ok(RegCqHead, 32'(head));
+        u_apb.read_ok(RegStatus, value);
+        if (value != 32'(full) << StatusCqFull)
+          expect_true(1'b0, $sformatf("STATUS 0x%08x with CQ_TAIL %0d and CQ_HEAD %0d", value,
+                                      tails[t], head));
+        checks++;
+      end
+    end
+    u_apb.write_ok(RegCqTail, 32'h0);
+    u_apb.write_ok(RegCqHead, 32'h0);
     foreach (writable[i])
       strobe_sweep(writable[i], field_bits[i], 1'b1, $sformatf("register 0x%03x", writable[i]));
     expect_true(!irq, "irq high with IRQ_STATUS clear");
@@ -942,4 +959,127 @@
       submit_drawn(desc, 4700, job);
       run_jobs(1, job, taken, 1);
     end
+  endtask
+
+  // An abort swept across the cycle of a completion write error and of a descriptor read
+  // error. The specification does not give the cycle in which either error counts, so each
+  // outcome is ranked: the abort first (HALT_CAUSE 1, IRQ_STATUS.HALT clear), the error first
+  // (its own cause, HALT set), or the abort after the error's halt has ended (a new halt,
+  // HALT_CAUSE 1, HALT still set). The rank must not fall as the abort moves later, an abort
+  // 4 cycles before the error must come first, and one 3 cycles after it must not.
+  function automatic int halt_rank(int cause, bit halt_irq, int error_cause, string when);
+    if (cause == 1 && !halt_irq) return 0;
+    if (cause == error_cause && halt_irq) return 1;
+    if (cause == 1 && halt_irq) return 2;
+    expect_true(1'b0, $sformatf("%s: HALT_CAUSE %0d with IRQ_STATUS.HALT %0d", when, cause,
+                                halt_irq));
+    return -1;
+  endfunction
+
+  task automatic test_halt_cause_race();
+    localparam int Earliest = -4;
+    localparam int Latest = 3;
+    logic [31:0] value;
+    logic [31:0] irq_status;
+    logic slverr;
+    lup_sb_job job;
+    lup_sb_job held;
+    longint unsigned rung;
+    longint unsigned delay;
+    longint unsigned access;
+    longint unsigned error_at;
+    longint unsigned count;
+    string when;
+    int rank;
+    int last_rank;
+    int cause;
+    int writes = 0;
+
+    mem_cfg.drop_period = 0;
+    mem_cfg.read_latency = 30;
+    mem_cfg.write_latency = 20;
+    engine_init(0);
+    u_apb.write_ok(RegIrqEnable, 32'h0);
+
+    // every entry at ring index 0 fails, and the first gives the delay to its response
+    mem_cfg.add_error_range(1'b1, CqBase, CplEntryBytes, RespSlverr);
+    last_rank = 0;
+    for (int k = Earliest - 1; k <= Latest; k++) begin
+      count = cpl_b_errors;
+      submit_bad(1 + (k + 5) % 12, job);
+      sb.lose_entry(job);
+      rung = cycle + 4;
+      apb_at(rung, 1'b1, RegSqTail, 32'(sq_tail), value, slverr);
+      if (k >= Earliest) begin
+        access = rung + delay + longint'(k);
+        apb_at(access, 1'b1, RegCtrl, 32'(1 << CtrlAbort), value, slverr);
+      end
+      while (cpl_b_errors == count && cycle < rung + 5000) @(negedge clk);
+      error_at = cpl_b_cycle;
+      if (k < Earliest) delay = error_at - rung;
+      wait_status(32'h3f, 32'(1 << StatusHalted), 5000, "after an entry error");
+      sb.retire_lost_jobs();
+      writes++;
+      u_apb.read_ok(RegHaltCause, value);
+      u_apb.read_ok(RegIrqStatus, irq_status);
+      cause = int'(value);
+      when = k < Earliest ? "entry error alone" :
+          $sformatf("abort in cycle %0d, entry error in %0d", access, error_at);
+      rank = halt_rank(cause, irq_status[IrqHalt], 3, when);
+      $display("%s: %s, HALT_CAUSE %0d, IRQ_STATUS 0x%0x", test_name, when, cause, irq_status);
+      if (k < Earliest) expect_true(rank == 1, {when, ": not halted by the error"});
+      else if (k == Earliest) expect_true(rank == 0, {when, ": the abort did not come first"});
+      else expect_true(rank >= last_rank, {when, ": the outcome moved back"});
+      if (k == Latest) expect_true(rank >= 1, {when, ": the abort came first"});
+      if (k >= Earliest) last_rank = rank;
+      expect_true(irq_status[IrqDone] == 1'b0 && irq_status[IrqWdog] == 1'b0, $sformatf(
+                  "%s: IRQ_STATUS 0x%0x", when, irq_status));
+      reg_check(RegCqTail, 32'h0, '1, "CQ_TAIL after an entry error");
+      reg_check(RegLastSequence, 32'h0, '1, "LAST_SEQUENCE after entry errors alone");
+      u_apb.write_ok(RegIrqStatus, 32'h7);
+      u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    end
+    mem_cfg.error_ranges.delete();
+
+    // the descriptor fails on every fetch, and each restart fetches it again
+    mem_cfg.add_error_range(1'b0, SqBase + longint'(sq_tail) * DescBytes, DescBytes, RespSlverr);
+    u_apb.write_ok(RegCtrl, 32'h0);
+    submit_small(4800, held, 2);
+    u_apb.write_ok(RegSqTail, 32'(sq_tail));
+    last_rank = 0;
+    for (int k = Earliest - 1; k <= Latest; k++) begin
+      count = desc_r_count;
+      rung = cycle + 4;
+      apb_at(rung, 1'b1, RegCtrl, 32'(1 << CtrlEnable), value, slverr);
+      if (k >= Earliest) begin
+        access = rung + delay + longint'(k);
+        apb_at(access, 1'b1, RegCtrl, 32'(1 << CtrlAbort), value, slverr);
+      end
+      while (desc_r_count == count && cycle < rung + 5000) @(negedge clk);
+      error_at = desc_r_cycle;
+      if (k < Earliest) delay = error_at - rung;
+      wait_status(32'h3f, 32'(1 << StatusHalted), 5000, "after a descriptor error");
+      u_apb.read_ok(RegHaltCause, value);
+      u_apb.read_ok(RegIrqStatus, irq_status);
+      cause = int'(value);
+      when = k < Earliest ? "descriptor error alone" :
+          $sformatf("abort in cycle %0d, descriptor error in %0d", access, error_at);
+      rank = halt_rank(cause, irq_status[IrqHalt], 2, when);
+      $display("%s: %s, HALT_CAUSE %0d, IRQ_STATUS 0x%0x", test_name, when, cause, irq_status);
+      if (k < Earliest) expect_true(rank == 1, {when, ": not halted by the error"});
+      else if (k == Earliest) expect_true(rank == 0, {when, ": the abort did not come first"});
+      else expect_true(rank >= last_rank, {when, ": the outcome moved back"});
+      if (k == Latest) expect_true(rank >= 1, {when, ": the abort came first"});
+      if (k >= Earliest) last_rank = rank;
+      reg_check(RegSqHead, 32'((sq_tail - 1) & RingMask), '1, "SQ_HEAD after a descriptor error");
+      expect_true(cpl_b_count == longint'(writes), "an entry for the failing descriptor");
+      u_apb.write_ok(RegIrqStatus, 32'h7);
+    end
+
+    // the held descriptor runs once its reads succeed
+    mem_cfg.error_ranges.delete();
+    u_apb.write_ok(RegIrqEnable, 32'(1 << IrqDone));
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    drain(1);
+    check_idle(held, writes, cause);
   endtask
