@@ -476,6 +476,83 @@ The status is that of seed 1 on the current sources. Tests from
        from the new ones in both halves. A second round after an idle abort
        writes ``CQ_BASE`` last (``top_``, ``fr1_``, ``l16_ring_base_enable``)
      - passing in every build, the first read 3 cycles after the enable write
+   * - ``regs_fields``
+     - every writable register written with each of the 16 strobe patterns
+       and two data patterns while disabled and idle, then the locked
+       registers (``SQ_BASE``, ``CQ_BASE``, ``SQ_HEAD``, ``CQ_TAIL``) while
+       enabled with an empty ring and again after an idle abort; reserved
+       bits of ``CTRL`` and ``IRQ_STATUS``; ``STATUS.CQ_FULL`` for all 64
+       heads with ``CQ_TAIL`` at 0, 1, 62 and 63; a read and an all-ones
+       write of each of the 1,001 word addresses from 0x05C to 0xFFC (with
+       address bits 1:0 varied) must give PSLVERR and zero data and change
+       no register; a job from the bases written last
+     - passing in the FR2, FR1 and 16-layer builds
+   * - ``cpl_reg_timing``
+     - descriptor-error jobs with both rings placed at 60 so that they
+       wrap. With the entry's B handshake in cycle c, ``CQ_TAIL``,
+       ``IRQ_STATUS``, ``LAST_STATUS``, ``LAST_SEQUENCE`` and both cookie
+       registers are each read back to back across the change, set up once
+       in c+2 and once in c+3, and must give the old value before c+3 and
+       the new one from c+3; irq must rise in c+4
+     - passing in the FR2, FR1 and 16-layer builds
+   * - ``sq_head_timing``
+     - failing and passing descriptors with the ring wrapping from 63 to
+       0. With the descriptor's last R beat in cycle r, ``SQ_HEAD`` is read
+       back to back across r+40 (r+132 in the 16-layer build), set up once
+       in the cycle before and once in that cycle, and must give the next
+       index from that cycle on
+     - passing in the FR2, FR1 and 16-layer builds
+   * - ``irq_bits``
+     - ``IRQ_STATUS`` = 0x7 built with ``IRQ_ENABLE`` clear (a watchdog
+       expiry on a held descriptor, the halt, then the dropped descriptor's
+       completion) and irq low throughout; 16 ``IRQ_ENABLE`` writes with irq
+       checked in the two cycles after each; W1C of each bit under masks
+       that hide and show it; writes of zeros, reserved bits and a clear
+       bit set nothing
+     - passing in the FR2, FR1 and 16-layer builds
+   * - ``w1c_halt_race``
+     - a descriptor that fails on every fetch, restarted eight times; a W1C
+       of ``IRQ_STATUS.HALT`` swept over 7 cycles around the cycle the halt
+       sets it, before, in and after that cycle
+     - passing in the FR2, FR1 and 16-layer builds
+   * - ``halt_cause_order``
+     - an abort with a descriptor fetch held whose beat then fails, and an
+       abort with a completion entry held whose write then fails (both
+       HALT_CAUSE 1, no ``IRQ_STATUS.HALT``, ``SQ_HEAD`` or ``CQ_TAIL``
+       held); a descriptor read error and a completion write error each
+       followed by an abort while the other job runs (HALT_CAUSE 2 and 3
+       kept, ``IRQ_STATUS.HALT`` set, the running job completes with status
+       0x04, STOPPING set while it drains)
+     - passing in the FR2, FR1 and 16-layer builds
+   * - ``ctrl_timing``
+     - ``CTRL`` writes each followed by back-to-back ``STATUS`` reads from
+       the next cycle: ``ENABLE`` set and cleared while idle, ``ENABLE``
+       set on a halted engine, ``ENABLE`` cleared in a job (the job
+       finishes, no halt) and an abort in a job (STOPPING from the next
+       cycle until HALTED)
+     - passing in the FR2, FR1 and 16-layer builds
+   * - ``doorbell_race``
+     - ``CTRL.ENABLE`` cleared, and in a second sweep an abort written,
+       from 2 to 9 cycles after a doorbell and around the descriptor's last
+       beat and the end of its checks. A fetch begun when ENABLE clears must
+       start its job and no later fetch may begin. After an abort, a fetch
+       still waiting for data must show STOPPING, a descriptor without a
+       slot is dropped with ``SQ_HEAD`` on it and no entry and runs after
+       the restart, and one holding a slot writes its entry; HALT_CAUSE 1
+       and no ``IRQ_STATUS.HALT``
+     - passing in the FR2, FR1 and 16-layer builds
+   * - ``halt_cause_race``
+     - an abort swept from 4 cycles before to 3 cycles after an error
+       response to a completion entry, and after a descriptor's failing
+       last beat. Each outcome is ranked as the abort first (HALT_CAUSE 1,
+       no ``IRQ_STATUS.HALT``), the error first (its cause with HALT set) or
+       a new halt after the error's halt (HALT_CAUSE 1 with HALT set). The
+       rank must not fall as the abort moves later, must be the first at 4
+       cycles before and must not be the first at 3 cycles after. The
+       interface specification gives no cycle in which these errors count
+       against an abort, so the cycle of each boundary is printed and not
+       checked
+     - passing in the FR2, FR1 and 16-layer builds
    * - ``random``
      - constrained-random jobs, bus behavior, register traffic and faults
        drawn from the seed, see Random test; seeds 1 to 10 in each build
@@ -756,6 +833,15 @@ byte for byte, with the shadow map on.
        0). Before each reset every LLR byte written equals the model's, after
        it every register holds its reset value, and a job from the last reset
        completes with the model's LLRs
+     - passing
+   * - ``l16_regs_fields``, ``l16_cpl_reg_timing``,
+       ``l16_sq_head_timing``, ``l16_irq_bits``, ``l16_w1c_halt_race``,
+       ``l16_halt_cause_order``, ``l16_ctrl_timing``, ``l16_doorbell_race``,
+       ``l16_halt_cause_race``
+     - register strobes, reserved bits and holes, register timing, interrupt
+       bits and races, and the order of halt causes
+     - the tests of the same names, with the 16-layer ``SQ_BASE`` mask and
+       the check delay of 132 cycles
      - passing
    * - ``l16_abort_idle_status``, ``l16_reset_hole``
      - an idle abort halts at once, and a transfer set up in reset waits for
@@ -2009,6 +2095,24 @@ Requirements
      - passing
    * - interrupt one cycle after IRQ_STATUS and IRQ_ENABLE
      - ``w1c_race``
+     - passing
+   * - byte strobes and reserved bits of every register, every hole
+     - ``regs_fields`` in every build
+     - passing
+   * - ``CQ_TAIL``, ``DONE`` and the last-job registers from cycle c+3,
+       ``SQ_HEAD`` from r+40 (r+132), ``CTRL`` from the next cycle
+     - ``cpl_reg_timing``, ``sq_head_timing``, ``ctrl_timing`` in every
+       build
+     - passing
+   * - every interrupt bit under every mask, W1C of ``HALT`` in the cycle
+       it is set
+     - ``irq_bits``, ``w1c_halt_race`` in every build
+     - passing
+   * - the first cause of a halt is kept, and ``IRQ_STATUS.HALT`` follows it
+     - ``halt_cause_order``, ``halt_cause_race`` in every build
+     - passing
+   * - ``ENABLE`` cleared or an abort written as a descriptor fetch begins
+     - ``doorbell_race`` in every build
      - passing
    * - ring indices, full ring, tail passing the head
      - ``ring_full``
