@@ -553,6 +553,25 @@ The status is that of seed 1 on the current sources. Tests from
        against an abort, so the cycle of each boundary is printed and not
        checked
      - passing in the FR2, FR1 and 16-layer builds
+   * - ``cq_full_race``
+     - descriptor-error jobs, each with ``CQ_HEAD`` written to ``CQ_TAIL`` + 1
+       (a full ring) with its access phase swept from 4 cycles before to 3
+       cycles after the cycle the entry's AW would come. An AW may begin no
+       later than the cycle after the write's access phase. A later entry
+       must wait with ``CQ_FULL``, BUSY and one slot in ``STATUS`` and
+       ``CQ_TAIL`` held, and is written once ``CQ_HEAD`` frees the ring
+     - failing in the FR2, FR1 and 16-layer builds (known issue): with the
+       write's access phase 2 or 3 cycles before the AW, the entry is still
+       written into the full ring, and ``CQ_TAIL`` advances onto
+       ``CQ_HEAD``, so the ring reads empty
+   * - ``status_fields``
+     - ``STATUS`` read back to back while two jobs overlap, while an abort
+       drains two jobs and while the watchdog holds two jobs hung. Every
+       read must have its reserved bits clear, ``SLOTS`` at most 2, BUSY
+       with any slot in use, BUSY and ``ENABLED`` clear with STOPPING or
+       HUNG, and nothing but HALTED with HALTED. ``SLOTS`` must read both 1
+       and 2 with two jobs
+     - passing in the FR2, FR1 and 16-layer builds
    * - ``random``
      - constrained-random jobs, bus behavior, register traffic and faults
        drawn from the seed, see Random test; seeds 1 to 10 in each build
@@ -837,12 +856,14 @@ byte for byte, with the shadow map on.
    * - ``l16_regs_fields``, ``l16_cpl_reg_timing``,
        ``l16_sq_head_timing``, ``l16_irq_bits``, ``l16_w1c_halt_race``,
        ``l16_halt_cause_order``, ``l16_ctrl_timing``, ``l16_doorbell_race``,
-       ``l16_halt_cause_race``
+       ``l16_halt_cause_race``, ``l16_cq_full_race``, ``l16_status_fields``
      - register strobes, reserved bits and holes, register timing, interrupt
-       bits and races, and the order of halt causes
+       bits and races, the order of halt causes, a ring made full as an
+       entry starts, and the rules between the fields of ``STATUS``
      - the tests of the same names, with the 16-layer ``SQ_BASE`` mask and
        the check delay of 132 cycles
-     - passing
+     - passing, except ``l16_cq_full_race`` (known issue, see
+       ``cq_full_race``)
    * - ``l16_abort_idle_status``, ``l16_reset_hole``
      - an idle abort halts at once, and a transfer set up in reset waits for
        the end of reset and fails on a hole
@@ -2113,6 +2134,14 @@ Requirements
      - passing
    * - ``ENABLE`` cleared or an abort written as a descriptor fetch begins
      - ``doorbell_race`` in every build
+     - passing
+   * - a ``CQ_HEAD`` write that fills the completion ring as an entry
+       starts
+     - ``cq_full_race`` in every build
+     - failing (known issue)
+   * - the fields of ``STATUS`` agree with each other in traffic, stops and
+       hangs, and ``SLOTS`` reaches 2
+     - ``status_fields`` in every build
      - passing
    * - ring indices, full ring, tail passing the head
      - ``ring_full``

@@ -2456,3 +2456,38 @@ l16_halt_cause_race.top := tb
 l16_halt_cause_race.seed := 1
 l16_halt_cause_race.args := +test=halt_cause_race
 l16_halt_cause_race.random := lup_top
+
+# An entry AW can still start 1 or 2 cycles after a CQ_HEAD write has made the ring full.
+KNOWN_ISSUES += top_cq_full_race fr1_cq_full_race l16_cq_full_race
+top_cq_full_race.f := dv/tb/tb_fr2.f
+top_cq_full_race.top := tb
+top_cq_full_race.seed := 1
+top_cq_full_race.args := +test=cq_full_race
+top_cq_full_race.random := lup_top
+fr1_cq_full_race.f := dv/tb/tb_fr1.f
+fr1_cq_full_race.top := tb
+fr1_cq_full_race.seed := 1
+fr1_cq_full_race.args := +test=cq_full_race
+fr1_cq_full_race.random := lup_top
+l16_cq_full_race.f := dv/tb/tb_l16.f
+l16_cq_full_race.top := tb
+l16_cq_full_race.seed := 1
+l16_cq_full_race.args := +test=cq_full_race
+l16_cq_full_race.random := lup_top
+
+TESTS += top_status_fields fr1_status_fields l16_status_fields
+top_status_fields.f := dv/tb/tb_fr2.f
+top_status_fields.top := tb
+top_status_fields.seed := 1
+top_status_fields.args := +test=status_fields
+top_status_fields.random := lup_top
+fr1_status_fields.f := dv/tb/tb_fr1.f
+fr1_status_fields.top := tb
+fr1_status_fields.seed := 1
+fr1_status_fields.args := +test=status_fields
+fr1_status_fields.random := lup_top
+l16_status_fields.f := dv/tb/tb_l16.f
+l16_status_fields.top := tb
+l16_status_fields.seed := 1
+l16_status_fields.args := +test=status_fields
+l16_status_fields.random := lup_top

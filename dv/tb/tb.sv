@@ -1160,6 +1160,8 @@ module tb;
   `LUP_TB_TEST(ctrl_timing)
   `LUP_TB_TEST(doorbell_race)
   `LUP_TB_TEST(halt_cause_race)
+  `LUP_TB_TEST(cq_full_race)
+  `LUP_TB_TEST(status_fields)
 
 `undef LUP_TB_TEST
 

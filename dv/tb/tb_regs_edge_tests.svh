@@ -1083,3 +1083,177 @@
     drain(1);
     check_idle(held, writes, cause);
   endtask
+
+  // CQ_HEAD written so that the completion ring is full, in each cycle around the start of an
+  // entry write. An entry whose AW began before the write took effect is written, and
+  // otherwise the finished job waits until software frees an entry.
+  task automatic test_cq_full_race();
+    logic [31:0] value;
+    logic slverr;
+    lup_sb_job job;
+    longint unsigned rung;
+    longint unsigned delay;
+    longint unsigned access;
+    longint unsigned count;
+    int index;
+    int written = 0;
+    int held = 0;
+    int entries = 0;
+
+    mem_cfg.drop_period = 0;
+    mem_cfg.read_latency = 30;
+    mem_cfg.write_latency = 20;
+    engine_init(0);
+    u_apb.write_ok(RegIrqEnable, 32'h0);
+
+    // the delay from the doorbell to the entry's AW
+    count = cpl_aw_count;
+    submit_bad(int'(DescUsers), job);
+    doorbell();
+    rung = apb_done_cycle;
+    while (cpl_aw_count == count && cycle < rung + 5000) @(negedge clk);
+    delay = cpl_aw_cycle - rung;
+    $display("%s: entry AW %0d cycles after the doorbell", test_name, delay);
+    take_completions(1);
+    entries++;
+
+    for (int k = -4; k <= 3; k++) begin
+      index = cq_head;
+      count = cpl_aw_count;
+      submit_bad(1 + (k + 4) % 12, job);
+      rung = cycle + 4;
+      apb_at(rung, 1'b1, RegSqTail, 32'(sq_tail), value, slverr);
+      access = rung + delay + longint'(k);
+      apb_at(access, 1'b1, RegCqHead, 32'((index + 1) & RingMask), value, slverr);
+      repeat (200) @(negedge clk);
+      if (cpl_aw_count > count) begin
+        $display("%s: ring full in cycle %0d, entry AW in %0d", test_name, access + 1, cpl_aw_cycle);
+        expect_true(cpl_aw_cycle <= access + 1, $sformatf(
+                    "entry AW in cycle %0d with the ring full from cycle %0d", cpl_aw_cycle,
+                    access + 1));
+        reg_check(RegCqTail, 32'((index + 1) & RingMask), '1, "CQ_TAIL after the entry");
+        written++;
+      end else begin
+        $display("%s: ring full in cycle %0d, entry held", test_name, access + 1);
+        u_apb.read_ok(RegStatus, value);
+        expect_true(value[StatusCqFull] && value[StatusBusy] && value[9:8] == 2'd1, $sformatf(
+                    "STATUS 0x%08x with the finished job waiting", value));
+        reg_check(RegCqTail, 32'(index), '1, "CQ_TAIL with the ring full");
+        u_apb.write_ok(RegCqHead, 32'(index));
+        held++;
+      end
+      take_completions(1);
+      entries++;
+    end
+    expect_true(written > 0 && held > 0, $sformatf(
+                "the full ring did not fall on both sides of the AW: %0d written, %0d held", written,
+                held));
+
+    begin
+      int qm[MaxUsers] = '{8, 4, 0, 0, 0, 0, 0, 0};
+      lup_job_desc desc = make_job(2, 1, 5, 24, 0, qm);
+      u_apb.write_ok(RegIrqEnable, 32'(1 << IrqDone));
+      submit_drawn(desc, 4900, job);
+      run_jobs(1, job, entries);
+    end
+  endtask
+
+  // STATUS read back to back while two jobs overlap, while an abort drains them and while the
+  // watchdog has them hung, with the rules between its fields checked on every read
+  int status_reads;
+  int slots_seen[3];
+
+  function automatic void check_status_rules(logic [31:0] value, string when);
+    bit enabled = value[CtrlEnable];
+    bit busy = value[StatusBusy];
+    bit stopping = value[StatusStopping];
+    bit halted = value[StatusHalted];
+    bit hung = value[StatusHung];
+    int slots = int'(value[9:8]);
+    status_reads++;
+    if (slots <= 2) slots_seen[slots]++;
+    if ((value & 32'hffff_fcc0) != 0 || slots > 2 || (slots > 0 && !busy) ||
+        ((stopping || hung) && (!busy || enabled)) ||
+        (halted && (busy || stopping || hung || enabled || slots != 0)))
+      expect_true(1'b0, $sformatf("STATUS 0x%08x %s", value, when));
+  endfunction
+
+  task automatic poll_status(input logic [31:0] mask, input logic [31:0] target, input string when);
+    logic [31:0] rdata[$];
+    longint unsigned start = cycle;
+    forever begin
+      read_train(RegStatus, 16, cycle + 4, rdata);
+      foreach (rdata[i]) check_status_rules(rdata[i], when);
+      if ((rdata[rdata.size()-1] & mask) == target) break;
+      if (cycle > start + 100000) begin
+        expect_true(1'b0, $sformatf("STATUS 0x%08x %s after 100000 cycles", rdata[15], when));
+        break;
+      end
+    end
+  endtask
+
+  task automatic test_status_fields();
+    int qm[MaxUsers] = '{4, 6, 0, 0, 0, 0, 0, 0};
+    lup_job_desc desc;
+    lup_sb_job first;
+    lup_sb_job second;
+
+    status_reads = 0;
+    mem_cfg.read_latency = 60;
+    engine_init(0);
+    u_apb.write_ok(RegIrqEnable, 32'h0);
+
+    // two jobs in flight
+    desc = make_job(2, 4, 5, 48, 0, qm);
+    submit_drawn(desc, 5000, first);
+    desc = make_job(2, 4, 15, 48, 0, qm);
+    submit_drawn(desc, 5001, second);
+    doorbell();
+    poll_status(32'(1 << StatusBusy), 32'h0, "with two jobs");
+    expect_true(slots_seen[2] > 0 && slots_seen[1] > 0, $sformatf(
+                "SLOTS read 1 %0d times and 2 %0d times with two jobs", slots_seen[1],
+                slots_seen[2]));
+    take_completions(2);
+
+    // an abort of two jobs
+    desc = make_job(2, 4, 5, 48, 0, qm);
+    submit(desc, null, first, JobAborted);
+    desc = make_job(2, 4, 15, 48, 0, qm);
+    submit(desc, null, second, JobAborted);
+    slots_seen = '{0, 0, 0};
+    doorbell();
+    while (desc_ar_count < 4) @(negedge clk);
+    repeat (300) @(negedge clk);
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlAbort));
+    poll_status(32'h3f, 32'(1 << StatusHalted), "after an abort of two jobs");
+    take_completions(2);
+
+    // two jobs hung on held reads, then timed out
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    u_apb.write_ok(RegWdogLimit, Users > 8 ? 32'd1200 : 32'd400);
+    desc = make_job(2, 4, 5, 48, 0, qm);
+    submit(desc, null, first, JobTimeout);
+    desc = make_job(2, 4, 15, 48, 0, qm);
+    submit(desc, null, second, JobTimeout);
+    doorbell();
+    while (desc_ar_count < 6) @(negedge clk);
+    repeat (300) @(negedge clk);
+    mem_cfg.stall_read_data = 1'b1;
+    poll_status(32'(1 << StatusHung), 32'(1 << StatusHung), "while the watchdog runs");
+    repeat (100) @(negedge clk);
+    poll_status(32'(1 << StatusHung), 32'(1 << StatusHung), "while hung");
+    mem_cfg.stall_read_data = 1'b0;
+    poll_status(32'h3f, 32'(1 << StatusHalted), "after the watchdog");
+    take_completions(2);
+    reg_check(RegHaltCause, 32'd4, '1, "HALT_CAUSE after the watchdog");
+    $display("%s: %0d STATUS reads, SLOTS 0, 1 and 2 read %0d, %0d and %0d times", test_name,
+             status_reads, slots_seen[0], slots_seen[1], slots_seen[2]);
+
+    u_apb.write_ok(RegWdogLimit, 32'h0);
+    u_apb.write_ok(RegIrqStatus, 32'h7);
+    u_apb.write_ok(RegIrqEnable, 32'(1 << IrqDone));
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    desc = make_job(2, 1, 5, 24, 0, qm);
+    submit_drawn(desc, 5002, first);
+    run_jobs(1, first, 6, 4);
+  endtask
