@@ -572,6 +572,16 @@ The status is that of seed 1 on the current sources. Tests from
        HUNG, and nothing but HALTED with HALTED. ``SLOTS`` must read both 1
        and 2 with two jobs
      - passing in the FR2, FR1 and 16-layer builds
+   * - ``enable_at_halt``
+     - a job aborted 200 cycles after its doorbell, 13 times. The first
+       round finds from back-to-back ``STATUS`` reads the last cycle read
+       STOPPING and the first read HALTED. The others write
+       ``CTRL.ENABLE`` = 1 in each cycle from 6 before to 5 after that
+       point, followed by back-to-back ``STATUS`` reads checked as in
+       ``status_fields``. A write while STOPPING must be ignored and leave
+       the engine halted, and a write once HALTED must restart it, with
+       HALT_CAUSE 1 and the aborted entry either way
+     - passing in the FR2, FR1 and 16-layer builds
    * - ``random``
      - constrained-random jobs, bus behavior, register traffic and faults
        drawn from the seed, see Random test; seeds 1 to 10 in each build
@@ -856,7 +866,8 @@ byte for byte, with the shadow map on.
    * - ``l16_regs_fields``, ``l16_cpl_reg_timing``,
        ``l16_sq_head_timing``, ``l16_irq_bits``, ``l16_w1c_halt_race``,
        ``l16_halt_cause_order``, ``l16_ctrl_timing``, ``l16_doorbell_race``,
-       ``l16_halt_cause_race``, ``l16_cq_full_race``, ``l16_status_fields``
+       ``l16_halt_cause_race``, ``l16_cq_full_race``, ``l16_status_fields``,
+       ``l16_enable_at_halt``
      - register strobes, reserved bits and holes, register timing, interrupt
        bits and races, the order of halt causes, a ring made full as an
        entry starts, and the rules between the fields of ``STATUS``
@@ -2142,6 +2153,9 @@ Requirements
    * - the fields of ``STATUS`` agree with each other in traffic, stops and
        hangs, and ``SLOTS`` reaches 2
      - ``status_fields`` in every build
+     - passing
+   * - ``CTRL.ENABLE`` = 1 in the cycles around the end of a stop
+     - ``enable_at_halt`` in every build
      - passing
    * - ring indices, full ring, tail passing the head
      - ``ring_full``

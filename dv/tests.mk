@@ -2491,3 +2491,20 @@ l16_status_fields.top := tb
 l16_status_fields.seed := 1
 l16_status_fields.args := +test=status_fields
 l16_status_fields.random := lup_top
+
+TESTS += top_enable_at_halt fr1_enable_at_halt l16_enable_at_halt
+top_enable_at_halt.f := dv/tb/tb_fr2.f
+top_enable_at_halt.top := tb
+top_enable_at_halt.seed := 1
+top_enable_at_halt.args := +test=enable_at_halt
+top_enable_at_halt.random := lup_top
+fr1_enable_at_halt.f := dv/tb/tb_fr1.f
+fr1_enable_at_halt.top := tb
+fr1_enable_at_halt.seed := 1
+fr1_enable_at_halt.args := +test=enable_at_halt
+fr1_enable_at_halt.random := lup_top
+l16_enable_at_halt.f := dv/tb/tb_l16.f
+l16_enable_at_halt.top := tb
+l16_enable_at_halt.seed := 1
+l16_enable_at_halt.args := +test=enable_at_halt
+l16_enable_at_halt.random := lup_top

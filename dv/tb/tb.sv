@@ -1162,6 +1162,7 @@ module tb;
   `LUP_TB_TEST(halt_cause_race)
   `LUP_TB_TEST(cq_full_race)
   `LUP_TB_TEST(status_fields)
+  `LUP_TB_TEST(enable_at_halt)
 
 `undef LUP_TB_TEST
 

@@ -1257,3 +1257,114 @@
     submit_drawn(desc, 5002, first);
     run_jobs(1, first, 6, 4);
   endtask
+
+  // CTRL.ENABLE = 1 written in each cycle around the end of an abort's drain. While STOPPING
+  // the write is ignored and the engine halts, and once HALTED it restarts the engine. STATUS
+  // is read back to back after each write, with the rules between its fields checked.
+  task automatic test_enable_at_halt();
+    localparam int Reads = 24;
+    int qm[MaxUsers] = '{4, 4, 0, 0, 0, 0, 0, 0};
+    logic [ApbAddrWidth-1:0] addrs[$];
+    bit writes[$];
+    logic [31:0] values[$];
+    logic [31:0] rdata[$];
+    logic slverr[$];
+    logic [31:0] value;
+    lup_job_desc desc;
+    lup_sb_job job;
+    longint unsigned rung;
+    longint unsigned abort_at;
+    longint unsigned drain;
+    longint unsigned access;
+    int ignored = 0;
+    int accepted = 0;
+    int entries = 0;
+    bit was_accepted = 1'b0;
+
+    mem_cfg.drop_period = 0;
+    mem_cfg.read_latency = 40;
+    mem_cfg.write_latency = 20;
+    status_reads = 0;
+    engine_init(0);
+    u_apb.write_ok(RegIrqEnable, 32'h0);
+
+    for (int round = 0; round <= 12; round++) begin
+      desc = make_job(2, 2, 5, 48, 0, qm);
+      submit(desc, null, job, JobAborted);
+      rung = cycle + 4;
+      apb_at(rung, 1'b1, RegSqTail, 32'(sq_tail), value, slverr[0]);
+      abort_at = rung + 200;
+      apb_at(abort_at, 1'b1, RegCtrl, 32'(1 << CtrlAbort), value, slverr[0]);
+
+      // the first round finds the first read set up after the drain
+      if (round == 0) begin
+        forever begin
+          read_train(RegStatus, Reads, cycle + 4, rdata);
+          foreach (rdata[i]) check_status_rules(rdata[i], "while an abort drains");
+          if (rdata[Reads-1] == 32'(1 << StatusHalted)) break;
+        end
+        foreach (rdata[i]) begin
+          if (rdata[i] == 32'(1 << StatusHalted)) begin
+            drain = apb_done_cycle - 2 * longint'(Reads - 1 - i) - 1 - abort_at;
+            break;
+          end
+        end
+        $display("%s: HALTED read from a setup %0d cycles after the abort", test_name, drain);
+      end else begin
+        access = abort_at + drain + longint'(round) - 8;
+        addrs = '{RegCtrl};
+        writes = '{1'b1};
+        values = '{32'(1 << CtrlEnable)};
+        repeat (Reads) begin
+          addrs.push_back(RegStatus);
+          writes.push_back(1'b0);
+          values.push_back(32'h0);
+        end
+        to_cycle(access - 2);
+        u_apb.train(addrs, writes, values, rdata, slverr);
+        void'(rdata.pop_front());
+        foreach (rdata[i]) check_status_rules(rdata[i], $sformatf(
+                                              "after ENABLE = 1 %0d cycles after the abort",
+                                              access - abort_at));
+        wait_status(32'(1 << StatusStopping), 32'h0, 5000, "after the drain");
+        u_apb.read_ok(RegStatus, value);
+        if (value == 32'(1 << CtrlEnable)) begin
+          accepted++;
+          was_accepted = 1'b1;
+        end else begin
+          expect_true(value == 32'(1 << StatusHalted), $sformatf(
+                      "STATUS 0x%08x after ENABLE = 1 %0d cycles after the abort", value,
+                      access - abort_at));
+          expect_true(!was_accepted, $sformatf(
+                      "ENABLE = 1 %0d cycles after the abort ignored after an earlier one took",
+                      access - abort_at));
+          ignored++;
+        end
+        $display("%s: ENABLE = 1 %0d cycles after the abort, STATUS 0x%08x", test_name,
+                 access - abort_at, value);
+
+        // the first round read STOPPING in drain - 2 and HALTED in drain
+        if (access - abort_at >= drain)
+          expect_true(value == 32'(1 << CtrlEnable), $sformatf(
+                      "ENABLE = 1 ignored %0d cycles after the abort, HALTED from %0d at the latest",
+                      access - abort_at, drain));
+        if (access - abort_at <= drain - 2)
+          expect_true(value == 32'(1 << StatusHalted), $sformatf(
+                      "ENABLE = 1 taken %0d cycles after the abort, STOPPING until %0d at least",
+                      access - abort_at, drain - 2));
+      end
+      wait_status(32'(1 << StatusStopping), 32'h0, 5000, "after the drain");
+      reg_check(RegHaltCause, 32'd1, '1, "HALT_CAUSE after the abort");
+      take_completions(1);
+      entries++;
+      u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    end
+    expect_true(ignored > 0 && accepted > 0, $sformatf(
+                "the writes did not fall on both sides of the halt: %0d ignored, %0d accepted",
+                ignored, accepted));
+
+    desc = make_job(2, 1, 5, 24, 0, qm);
+    u_apb.write_ok(RegIrqEnable, 32'(1 << IrqDone));
+    submit_drawn(desc, 5100, job);
+    run_jobs(1, job, entries, 1);
+  endtask
