@@ -493,7 +493,9 @@ The status is that of seed 1 on the current sources. Tests from
        ``IRQ_STATUS``, ``LAST_STATUS``, ``LAST_SEQUENCE`` and both cookie
        registers are each read back to back across the change, set up once
        in c+2 and once in c+3, and must give the old value before c+3 and
-       the new one from c+3; irq must rise in c+4
+       the new one from c+3; irq must rise in c+4. ``LAST_SATURATIONS`` is
+       read the same way across jobs with data, each after a descriptor
+       error that reports none, against the model's count
      - passing in the FR2, FR1 and 16-layer builds
    * - ``sq_head_timing``
      - failing and passing descriptors with the ring wrapping from 63 to

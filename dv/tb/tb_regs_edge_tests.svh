@@ -256,6 +256,7 @@
     logic [31:0] new_values[6];
     bit seen_old[6];
     bit seen_new[6];
+    bit seen_saturations[2];
     logic [31:0] rdata[$];
     lup_sb_job job;
     longint unsigned rung;
@@ -325,13 +326,49 @@
       expect_true(seen_old[i] && seen_new[i], $sformatf(
                   "register 0x%03x was not read in both c+2 and c+3", regs[i]));
 
-    // a job with data after the wrap
-    begin
-      int qm[MaxUsers] = '{6, 2, 0, 0, 0, 0, 0, 0};
-      lup_job_desc desc = make_job(2, 1, 5, 24, 0, qm);
-      submit_drawn(desc, 4100, job);
-      run_jobs(1, job, entries);
+    // LAST_SATURATIONS of jobs with data, each after a descriptor error that reports none
+    for (int round = 0; round < 3; round++) begin
+      int phase = round - 1;
+      longint unsigned count;
+      logic [31:0] saturations;
+      submit_bad(int'(DescMode), job);
+      doorbell();
+      take_completions(1);
+      entries++;
+      reg_check(RegLastSaturations, 32'h0, '1, "LAST_SATURATIONS after a descriptor error");
+      count = cpl_b_count;
+      submit_small(4100 + round, job, 2, 1, 24);
+      saturations = job.result.saturations > 64'hffff_ffff ? 32'hffff_ffff :
+          32'(job.result.saturations);
+      expect_true(saturations != 0, "the model counts no saturation, so the change is not seen");
+      doorbell();
+      rung = apb_done_cycle;
+      if (round > 0) begin
+        access = rung + delay + 2 + longint'(phase) + 1 - 10;
+        read_train(RegLastSaturations, Reads, access, rdata);
+      end
+      while (cpl_b_count == count && cycle < rung + 20000) @(negedge clk);
+      done = cpl_b_cycle;
+      if (round == 0) begin
+        delay = done - rung;
+        $display("%s: entry response of a job with data %0d cycles after the doorbell",
+                 test_name, delay);
+      end else begin
+        foreach (rdata[i]) begin
+          longint unsigned setup = access - 1 + 2 * longint'(i);
+          bit is_new = setup >= done + 3;
+          expect_true(rdata[i] == (is_new ? saturations : 32'h0), $sformatf(
+                      "LAST_SATURATIONS set up %0d cycles from c reads 0x%08x, expected 0x%08x",
+                      longint'(setup) - longint'(done), rdata[i], is_new ? saturations : 32'h0));
+          if (setup == done + 2 + longint'(phase)) seen_saturations[phase] = 1'b1;
+        end
+      end
+      take_completions(1);
+      entries++;
     end
+    expect_true(seen_saturations[0] && seen_saturations[1],
+                "LAST_SATURATIONS was not read in both c+2 and c+3");
+    check_idle(job, entries - 1);
   endtask
 
   // SQ_HEAD holds the next index from cycle r+40 (r+132 in the 16-layer build) of the last
