@@ -16,7 +16,8 @@
     if (!rst_n) begin
       read_in_sq.delete();
     end else begin
-      if (rd_req.ar_valid && rd_rsp.ar_ready) read_in_sq.push_back(in_sq_ring(longint'(rd_req.ar.addr)));
+      if (rd_req.ar_valid && rd_rsp.ar_ready)
+        read_in_sq.push_back(in_sq_ring(longint'(rd_req.ar.addr)));
       if (rd_rsp.r_valid && rd_req.r_ready && rd_rsp.r.resp[1]) error_beats++;
       if (rd_rsp.r_valid && rd_req.r_ready && rd_rsp.r.last && read_in_sq.size() > 0) begin
         if (read_in_sq.pop_front()) begin
@@ -147,8 +148,12 @@
     logic [ApbAddrWidth-1:0] locked[$] = '{
         RegSqBaseLo, RegSqBaseHi, RegCqBaseLo, RegCqBaseHi, RegSqHead, RegCqTail
     };
-    logic [31:0] locked_bits[$] = '{SqBaseLoMask, 32'hffff, 32'hffff_ffe0, 32'hffff, 32'h3f, 32'h3f};
-    logic [31:0] held[$] = '{32'h0001_2300, 32'h0000_0045, 32'h0006_7820, 32'h0000_0009, 32'h0, 32'h0};
+    logic [31:0] locked_bits[$] = '{
+        SqBaseLoMask, 32'hffff, 32'hffff_ffe0, 32'hffff, 32'h3f, 32'h3f
+    };
+    logic [31:0] held[$] = '{
+        32'h0001_2300, 32'h0000_0045, 32'h0006_7820, 32'h0000_0009, 32'h0, 32'h0
+    };
     logic [31:0] value;
     logic slverr;
     int holes = 0;
@@ -284,7 +289,8 @@
       submit_bad(code, job);
       new_values[0] = 32'((cq_head + 1) & RingMask);
       new_values[1] = 32'(1 << IrqDone);
-      new_values[2] = 32'h8000_0000 | 32'(job.ring_index << 16) | 32'(code << 8) | 32'(JobDescError);
+      new_values[2] = 32'h8000_0000 | 32'(job.ring_index << 16) | 32'(code << 8) |
+          32'(JobDescError);
       new_values[3] = 32'(entries);
       new_values[4] = job.desc.cookie[31:0];
       new_values[5] = job.desc.cookie[63:32];
@@ -494,7 +500,8 @@
     write_irq_at(cycle + 4, RegIrqEnable, 32'(1 << IrqHalt), irq_next, irq_after);
     write_irq_at(cycle + 4, RegIrqStatus, 32'(1 << IrqWdog), irq_next, irq_after);
     expect_true(irq_next && irq_after, "irq fell after WDOG was cleared under a HALT mask");
-    reg_check(RegIrqStatus, 32'((1 << IrqDone) | (1 << IrqHalt)), '1, "IRQ_STATUS after W1C of WDOG");
+    reg_check(RegIrqStatus, 32'((1 << IrqDone) | (1 << IrqHalt)), '1,
+              "IRQ_STATUS after W1C of WDOG");
 
     // the cleared bit stays clear, and neither zeros nor reserved bits clear anything
     write_irq_at(cycle + 4, RegIrqEnable, 32'(1 << IrqWdog), irq_next, irq_after);
@@ -622,7 +629,8 @@
     while (desc_ar_count == 0) @(negedge clk);
     repeat (8) @(negedge clk);
     u_apb.write_ok(RegCtrl, 32'(1 << CtrlAbort));
-    reg_check(RegStatus, 32'((1 << StatusBusy) | (1 << StatusStopping)), 32'h3f, "STATUS aborted with a fetch held");
+    reg_check(RegStatus, 32'((1 << StatusBusy) | (1 << StatusStopping)), 32'h3f,
+              "STATUS aborted with a fetch held");
     mem_cfg.stall_read_data = 1'b0;
     wait_status(32'h3f, 32'(1 << StatusHalted), 5000, "after the aborted fetch failed");
     expect_true(mem_cfg.read_errors_sent == 1, "the held descriptor did not fail");
@@ -645,7 +653,8 @@
     while (cpl_aw_count == count) @(negedge clk);
     repeat (8) @(negedge clk);
     u_apb.write_ok(RegCtrl, 32'(1 << CtrlAbort));
-    reg_check(RegStatus, 32'((1 << StatusBusy) | (1 << StatusStopping)), 32'h3f, "STATUS aborted with an entry held");
+    reg_check(RegStatus, 32'((1 << StatusBusy) | (1 << StatusStopping)), 32'h3f,
+              "STATUS aborted with an entry held");
     set_cpl_hold(1'b0);
     wait_status(32'h3f, 32'(1 << StatusHalted), 5000, "after the held entry failed");
     expect_true(cpl_b_errors == 1, "the held entry did not fail");
@@ -957,7 +966,8 @@
                     "a fetch in cycle %0d after STATUS read halted, abort in cycle %0d",
                     desc_ar_cycle, access));
       reg_check(RegHaltCause, 32'd1, '1, "HALT_CAUSE after the abort");
-      reg_check(RegIrqStatus, 32'h0, 32'((1 << IrqHalt) | (1 << IrqWdog)), "IRQ_STATUS after the abort");
+      reg_check(RegIrqStatus, 32'h0, 32'((1 << IrqHalt) | (1 << IrqWdog)),
+                "IRQ_STATUS after the abort");
       u_apb.read_ok(RegSqHead, value);
       if (value == 32'((index + 1) & RingMask)) begin
         expect_true(cpl_b_count == entries + 1, $sformatf(
@@ -1164,7 +1174,8 @@
       apb_at(access, 1'b1, RegCqHead, 32'((index + 1) & RingMask), value, slverr);
       repeat (200) @(negedge clk);
       if (cpl_aw_count > count) begin
-        $display("%s: ring full in cycle %0d, entry AW in %0d", test_name, access + 1, cpl_aw_cycle);
+        $display("%s: ring full in cycle %0d, entry AW in %0d", test_name, access + 1,
+                 cpl_aw_cycle);
         expect_true(cpl_aw_cycle <= access + 1, $sformatf(
                     "entry AW in cycle %0d with the ring full from cycle %0d", cpl_aw_cycle,
                     access + 1));
@@ -1183,8 +1194,8 @@
       entries++;
     end
     expect_true(written > 0 && held > 0, $sformatf(
-                "the full ring did not fall on both sides of the AW: %0d written, %0d held", written,
-                held));
+                "the full ring did not fall on both sides of the AW: %0d written, %0d held",
+                written, held));
 
     begin
       int qm[MaxUsers] = '{8, 4, 0, 0, 0, 0, 0, 0};
