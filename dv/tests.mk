@@ -2302,3 +2302,209 @@ l16_reset_hole.top := tb
 l16_reset_hole.seed := 1
 l16_reset_hole.args := +test=reset_hole
 l16_reset_hole.random := lup_top
+
+# register corners
+TESTS += top_regs_fields fr1_regs_fields l16_regs_fields
+top_regs_fields.f := dv/tb/tb_fr2.f
+top_regs_fields.top := tb
+top_regs_fields.seed := 1
+top_regs_fields.args := +test=regs_fields
+top_regs_fields.random := lup_top
+fr1_regs_fields.f := dv/tb/tb_fr1.f
+fr1_regs_fields.top := tb
+fr1_regs_fields.seed := 1
+fr1_regs_fields.args := +test=regs_fields
+fr1_regs_fields.random := lup_top
+l16_regs_fields.f := dv/tb/tb_l16.f
+l16_regs_fields.top := tb
+l16_regs_fields.seed := 1
+l16_regs_fields.args := +test=regs_fields
+l16_regs_fields.random := lup_top
+
+TESTS += top_cpl_reg_timing fr1_cpl_reg_timing l16_cpl_reg_timing
+top_cpl_reg_timing.f := dv/tb/tb_fr2.f
+top_cpl_reg_timing.top := tb
+top_cpl_reg_timing.seed := 1
+top_cpl_reg_timing.args := +test=cpl_reg_timing
+top_cpl_reg_timing.random := lup_top
+fr1_cpl_reg_timing.f := dv/tb/tb_fr1.f
+fr1_cpl_reg_timing.top := tb
+fr1_cpl_reg_timing.seed := 1
+fr1_cpl_reg_timing.args := +test=cpl_reg_timing
+fr1_cpl_reg_timing.random := lup_top
+l16_cpl_reg_timing.f := dv/tb/tb_l16.f
+l16_cpl_reg_timing.top := tb
+l16_cpl_reg_timing.seed := 1
+l16_cpl_reg_timing.args := +test=cpl_reg_timing
+l16_cpl_reg_timing.random := lup_top
+
+TESTS += top_sq_head_timing fr1_sq_head_timing l16_sq_head_timing
+top_sq_head_timing.f := dv/tb/tb_fr2.f
+top_sq_head_timing.top := tb
+top_sq_head_timing.seed := 1
+top_sq_head_timing.args := +test=sq_head_timing
+top_sq_head_timing.random := lup_top
+fr1_sq_head_timing.f := dv/tb/tb_fr1.f
+fr1_sq_head_timing.top := tb
+fr1_sq_head_timing.seed := 1
+fr1_sq_head_timing.args := +test=sq_head_timing
+fr1_sq_head_timing.random := lup_top
+l16_sq_head_timing.f := dv/tb/tb_l16.f
+l16_sq_head_timing.top := tb
+l16_sq_head_timing.seed := 1
+l16_sq_head_timing.args := +test=sq_head_timing
+l16_sq_head_timing.random := lup_top
+
+TESTS += top_irq_bits fr1_irq_bits l16_irq_bits
+top_irq_bits.f := dv/tb/tb_fr2.f
+top_irq_bits.top := tb
+top_irq_bits.seed := 1
+top_irq_bits.args := +test=irq_bits
+top_irq_bits.random := lup_top
+fr1_irq_bits.f := dv/tb/tb_fr1.f
+fr1_irq_bits.top := tb
+fr1_irq_bits.seed := 1
+fr1_irq_bits.args := +test=irq_bits
+fr1_irq_bits.random := lup_top
+l16_irq_bits.f := dv/tb/tb_l16.f
+l16_irq_bits.top := tb
+l16_irq_bits.seed := 1
+l16_irq_bits.args := +test=irq_bits
+l16_irq_bits.random := lup_top
+
+TESTS += top_w1c_halt_race fr1_w1c_halt_race l16_w1c_halt_race
+top_w1c_halt_race.f := dv/tb/tb_fr2.f
+top_w1c_halt_race.top := tb
+top_w1c_halt_race.seed := 1
+top_w1c_halt_race.args := +test=w1c_halt_race
+top_w1c_halt_race.random := lup_top
+fr1_w1c_halt_race.f := dv/tb/tb_fr1.f
+fr1_w1c_halt_race.top := tb
+fr1_w1c_halt_race.seed := 1
+fr1_w1c_halt_race.args := +test=w1c_halt_race
+fr1_w1c_halt_race.random := lup_top
+l16_w1c_halt_race.f := dv/tb/tb_l16.f
+l16_w1c_halt_race.top := tb
+l16_w1c_halt_race.seed := 1
+l16_w1c_halt_race.args := +test=w1c_halt_race
+l16_w1c_halt_race.random := lup_top
+
+TESTS += top_halt_cause_order fr1_halt_cause_order l16_halt_cause_order
+top_halt_cause_order.f := dv/tb/tb_fr2.f
+top_halt_cause_order.top := tb
+top_halt_cause_order.seed := 1
+top_halt_cause_order.args := +test=halt_cause_order
+top_halt_cause_order.random := lup_top
+fr1_halt_cause_order.f := dv/tb/tb_fr1.f
+fr1_halt_cause_order.top := tb
+fr1_halt_cause_order.seed := 1
+fr1_halt_cause_order.args := +test=halt_cause_order
+fr1_halt_cause_order.random := lup_top
+l16_halt_cause_order.f := dv/tb/tb_l16.f
+l16_halt_cause_order.top := tb
+l16_halt_cause_order.seed := 1
+l16_halt_cause_order.args := +test=halt_cause_order
+l16_halt_cause_order.random := lup_top
+
+TESTS += top_ctrl_timing fr1_ctrl_timing l16_ctrl_timing
+top_ctrl_timing.f := dv/tb/tb_fr2.f
+top_ctrl_timing.top := tb
+top_ctrl_timing.seed := 1
+top_ctrl_timing.args := +test=ctrl_timing
+top_ctrl_timing.random := lup_top
+fr1_ctrl_timing.f := dv/tb/tb_fr1.f
+fr1_ctrl_timing.top := tb
+fr1_ctrl_timing.seed := 1
+fr1_ctrl_timing.args := +test=ctrl_timing
+fr1_ctrl_timing.random := lup_top
+l16_ctrl_timing.f := dv/tb/tb_l16.f
+l16_ctrl_timing.top := tb
+l16_ctrl_timing.seed := 1
+l16_ctrl_timing.args := +test=ctrl_timing
+l16_ctrl_timing.random := lup_top
+
+TESTS += top_doorbell_race fr1_doorbell_race l16_doorbell_race
+top_doorbell_race.f := dv/tb/tb_fr2.f
+top_doorbell_race.top := tb
+top_doorbell_race.seed := 1
+top_doorbell_race.args := +test=doorbell_race
+top_doorbell_race.random := lup_top
+fr1_doorbell_race.f := dv/tb/tb_fr1.f
+fr1_doorbell_race.top := tb
+fr1_doorbell_race.seed := 1
+fr1_doorbell_race.args := +test=doorbell_race
+fr1_doorbell_race.random := lup_top
+l16_doorbell_race.f := dv/tb/tb_l16.f
+l16_doorbell_race.top := tb
+l16_doorbell_race.seed := 1
+l16_doorbell_race.args := +test=doorbell_race
+l16_doorbell_race.random := lup_top
+
+TESTS += top_halt_cause_race fr1_halt_cause_race l16_halt_cause_race
+top_halt_cause_race.f := dv/tb/tb_fr2.f
+top_halt_cause_race.top := tb
+top_halt_cause_race.seed := 1
+top_halt_cause_race.args := +test=halt_cause_race
+top_halt_cause_race.random := lup_top
+fr1_halt_cause_race.f := dv/tb/tb_fr1.f
+fr1_halt_cause_race.top := tb
+fr1_halt_cause_race.seed := 1
+fr1_halt_cause_race.args := +test=halt_cause_race
+fr1_halt_cause_race.random := lup_top
+l16_halt_cause_race.f := dv/tb/tb_l16.f
+l16_halt_cause_race.top := tb
+l16_halt_cause_race.seed := 1
+l16_halt_cause_race.args := +test=halt_cause_race
+l16_halt_cause_race.random := lup_top
+
+# An entry AW can still start 1 or 2 cycles after a CQ_HEAD write has made the ring full.
+KNOWN_ISSUES += top_cq_full_race fr1_cq_full_race l16_cq_full_race
+top_cq_full_race.f := dv/tb/tb_fr2.f
+top_cq_full_race.top := tb
+top_cq_full_race.seed := 1
+top_cq_full_race.args := +test=cq_full_race
+top_cq_full_race.random := lup_top
+fr1_cq_full_race.f := dv/tb/tb_fr1.f
+fr1_cq_full_race.top := tb
+fr1_cq_full_race.seed := 1
+fr1_cq_full_race.args := +test=cq_full_race
+fr1_cq_full_race.random := lup_top
+l16_cq_full_race.f := dv/tb/tb_l16.f
+l16_cq_full_race.top := tb
+l16_cq_full_race.seed := 1
+l16_cq_full_race.args := +test=cq_full_race
+l16_cq_full_race.random := lup_top
+
+TESTS += top_status_fields fr1_status_fields l16_status_fields
+top_status_fields.f := dv/tb/tb_fr2.f
+top_status_fields.top := tb
+top_status_fields.seed := 1
+top_status_fields.args := +test=status_fields
+top_status_fields.random := lup_top
+fr1_status_fields.f := dv/tb/tb_fr1.f
+fr1_status_fields.top := tb
+fr1_status_fields.seed := 1
+fr1_status_fields.args := +test=status_fields
+fr1_status_fields.random := lup_top
+l16_status_fields.f := dv/tb/tb_l16.f
+l16_status_fields.top := tb
+l16_status_fields.seed := 1
+l16_status_fields.args := +test=status_fields
+l16_status_fields.random := lup_top
+
+TESTS += top_enable_at_halt fr1_enable_at_halt l16_enable_at_halt
+top_enable_at_halt.f := dv/tb/tb_fr2.f
+top_enable_at_halt.top := tb
+top_enable_at_halt.seed := 1
+top_enable_at_halt.args := +test=enable_at_halt
+top_enable_at_halt.random := lup_top
+fr1_enable_at_halt.f := dv/tb/tb_fr1.f
+fr1_enable_at_halt.top := tb
+fr1_enable_at_halt.seed := 1
+fr1_enable_at_halt.args := +test=enable_at_halt
+fr1_enable_at_halt.random := lup_top
+l16_enable_at_halt.f := dv/tb/tb_l16.f
+l16_enable_at_halt.top := tb
+l16_enable_at_halt.seed := 1
+l16_enable_at_halt.args := +test=enable_at_halt
+l16_enable_at_halt.random := lup_top
