@@ -265,6 +265,14 @@ module tb;
   // one transfer from a falling edge, the bus idle at the falling edge after it
   task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                               input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    apb_setup(write, addr, wdata, strb);
+    #0.2;
+    apb_complete(rdata, err);
+  endtask
+
+  // setup phase, then penable at the next falling edge
+  task automatic apb_setup(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                           input logic [3:0] strb);
     apb_req.psel = 1'b1;
     apb_req.penable = 1'b0;
     apb_req.pwrite = write;
@@ -273,7 +281,10 @@ module tb;
     apb_req.pstrb = write ? strb : 4'h0;
     @(negedge clk);
     apb_req.penable = 1'b1;
-    #0.2;
+  endtask
+
+  // wait for pready, then idle at the falling edge after it
+  task automatic apb_complete(output logic [31:0] rdata, output logic err);
     while (!apb_rsp.pready) begin
       @(negedge clk);
       #0.2;
@@ -713,6 +724,24 @@ module tb;
     wr(RegCqBaseHi, cq_base[63:32]);
   endtask
 
+  // the block's reset returns the slots, the rings and the sequence number to zero
+  function automatic void clear_ring_model();
+    submitted = 0;
+    sequence_number = 0;
+    sq_tail_model = 0;
+    cq_tail_model = 0;
+    cq_head_written = 0;
+  endfunction
+
+  // reset held low for the given falling edges, released just after the last
+  task automatic pulse_reset(input int unsigned cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    #0.2;
+    expect_eq("pready in reset", apb_rsp.pready, 0);
+    rst_n = 1'b1;
+  endtask
+
   // tests
 
   // A transfer set up while the block is in reset waits for pready and completes
@@ -723,27 +752,12 @@ module tb;
                                 output logic err);
     @(negedge clk);
     rst_n = 1'b0;
-    apb_req.psel = 1'b1;
-    apb_req.penable = 1'b0;
-    apb_req.pwrite = write;
-    apb_req.paddr = addr;
-    apb_req.pwdata = wdata;
-    apb_req.pstrb = write ? 4'hf : 4'h0;
-    @(negedge clk);
-    apb_req.penable = 1'b1;
+    apb_setup(write, addr, wdata, 4'hf);
     repeat (held) @(negedge clk);
     #0.2;
     expect_eq("pready in reset", apb_rsp.pready, 0);
     rst_n = 1'b1;
-    while (!apb_rsp.pready) begin
-      @(negedge clk);
-      #0.2;
-    end
-    rdata = apb_rsp.prdata;
-    err   = apb_rsp.pslverr;
-    @(negedge clk);
-    apb_req.psel = 1'b0;
-    apb_req.penable = 1'b0;
+    apb_complete(rdata, err);
   endtask
 
   task automatic test_reset_access();
@@ -1198,11 +1212,7 @@ module tb;
     check_reg(RegCtrl, 0);
     // reset returns every register to its reset value
     @(negedge clk);
-    rst_n = 1'b0;
-    repeat (2) @(negedge clk);
-    #0.2;
-    expect_eq("pready in reset", apb_rsp.pready, 0);
-    rst_n = 1'b1;
+    pulse_reset(2);
     for (logic [11:0] a = RegCtrl; a <= RegLastCookieHi; a += 4) check_reg(a, 0);
     expect_eq("irq after reset", irq, 0);
   endtask
@@ -1926,11 +1936,7 @@ module tb;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     cpl_writes.delete();
-    submitted = 0;
-    sequence_number = 0;
-    sq_tail_model = 0;
-    cq_tail_model = 0;
-    cq_head_written = 0;
+    clear_ring_model();
     for (logic [11:0] a = RegCtrl; a <= RegLastCookieHi; a += 4) check_reg(a, 0);
     init_rings();
     wr(RegCtrl, 32'h1);
@@ -1991,11 +1997,7 @@ module tb;
     probe_index = '0;
     rst_n = 1'b1;
     #0.5;
-    rst_n = 1'b0;
-    repeat (3) @(negedge clk);
-    #0.2;
-    expect_eq("pready in reset", apb_rsp.pready, 0);
-    rst_n = 1'b1;
+    pulse_reset(3);
     test_reset_access();
     test_registers();
     test_normal(12);
@@ -2021,12 +2023,7 @@ module tb;
     end
     test_cpl_error();
     test_hang_and_reset();
-    // the reset returns the slots, the rings and the sequence number to zero
-    submitted = 0;
-    sequence_number = 0;
-    sq_tail_model = 0;
-    cq_tail_model = 0;
-    cq_head_written = 0;
+    clear_ring_model();
     init_rings();
     test_ring_probe();
     test_ring_base_timing();
