@@ -347,6 +347,14 @@
     end
   endfunction
 
+  // a case whose terms never came ends with this error
+  function automatic bit terms_missing(string label);
+    if (terms_seen) return 1'b0;
+    $error("%s: no terms after %0d cycles", label, TimeoutCycles);
+    errors++;
+    return 1'b1;
+  endfunction
+
   function automatic void check_latency(string label, longint unsigned first_row, int limit,
                                         int free_delay, inout int mismatches);
     checks++;
@@ -383,13 +391,20 @@
     end
   endfunction
 
-  // a late w_free delays the W rows only, and the terms follow them as in a plain matrix
-  function automatic void check_late_schedule(string label, inout int mismatches);
-    checks++;
+  // the late and soft-input schedules are compared with the first plain matrix
+  function automatic bit plain_schedule_known(string label, inout int mismatches);
     if (!plain_seen) begin
       $error("%s: no plain matrix before to compare the schedule with", label);
       mismatches++;
-    end else if (terms_cycle - first_w_cycle != plain_terms_span) begin
+    end
+    return plain_seen;
+  endfunction
+
+  // a late w_free delays the W rows only, and the terms follow them as in a plain matrix
+  function automatic void check_late_schedule(string label, inout int mismatches);
+    checks++;
+    if (!plain_schedule_known(label, mismatches)) return;
+    if (terms_cycle - first_w_cycle != plain_terms_span) begin
       $error("%s: terms %0d cycles after the first W row, %0d in a plain matrix", label,
              terms_cycle - first_w_cycle, plain_terms_span);
       mismatches++;
@@ -409,11 +424,7 @@
     longint unsigned span = terms_cycle - first_w_cycle;
     longint unsigned expected;
     checks += 2;
-    if (!plain_seen) begin
-      $error("%s: no plain matrix before to compare the schedule with", label);
-      mismatches++;
-      return;
-    end
+    if (!plain_schedule_known(label, mismatches)) return;
     if (first_w_cycle - first_row != plain_rows_at + columns) begin
       $error("%s: first W row %0d cycles after the first H row, expected %0d (%0d columns)", label,
              first_w_cycle - first_row, plain_rows_at + columns, columns);

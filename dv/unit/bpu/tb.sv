@@ -136,6 +136,11 @@ module tb;
     lane <= '0;
   endtask
 
+  task automatic wait_terms(input longint unsigned start);
+    while (!terms_seen && cycle - start < TimeoutCycles) @(posedge clk);
+    @(posedge clk);
+  endtask
+
   // A matrix of columns columns, the users followed by the interference vectors. The bias terms
   // and their events are those of the users alone.
   task automatic run_irc_case(input string label, input int users, input int columns,
@@ -180,13 +185,8 @@ module tb;
         end
       end
     join
-    while (!terms_seen && cycle - start < TimeoutCycles) @(posedge clk);
-    @(posedge clk);
-    if (!terms_seen) begin
-      $error("%s: no terms after %0d cycles", label, TimeoutCycles);
-      errors++;
-      return;
-    end
+    wait_terms(start);
+    if (terms_missing(label)) return;
 
     // bit-exact against the reference model and the bench's own terms
     check_model(label, wr, wi, inv_bias, sinr, mismatches);
@@ -253,13 +253,8 @@ module tb;
     start = cycle;
     first_row_cycle = cycle;
     send_frame(hr, hi, use_hi, slot, group);
-    while (!terms_seen && cycle - start < TimeoutCycles) @(posedge clk);
-    @(posedge clk);
-    if (!terms_seen) begin
-      $error("%s: no terms after %0d cycles", label, TimeoutCycles);
-      errors++;
-      return;
-    end
+    wait_terms(start);
+    if (terms_missing(label)) return;
 
     check_model(label, wr, wi, inv_bias, mu, mismatches);
     check_soft_terms(label, t_re, t_im, n, mismatches);

@@ -72,6 +72,16 @@ module tb;
     send_frame(hr, hi, OtherIndex, slot, group_t'($urandom));
   endtask
 
+  // The terms are taken at the edge, and the monitor has stored them by the falling edge.
+  task automatic wait_terms();
+    longint unsigned start = cycle;
+    forever begin
+      @(posedge clk);
+      if (out.terms_valid || cycle - start >= TimeoutCycles) break;
+    end
+    @(negedge clk);
+  endtask
+
   // One matrix: the frame goes out at once, the outputs are checked as soon as the terms are
   // out, and the task returns in the cycle after done, so the next call follows back to back.
   // With foreign set, a frame for another unit passes on the port while the unit builds.
@@ -91,7 +101,6 @@ module tb;
     int unsigned model_sinr[Users];
     int model_bias_sat;
     int mismatches = 0;
-    longint unsigned start;
     group_t group = group_t'($urandom);
 
     job_ctx[slot] = '0;
@@ -118,20 +127,10 @@ module tb;
         end
       end
     join_none
-    // the terms are taken at the edge, and the monitor has stored them by the falling edge
-    start = cycle;
-    forever begin
-      @(posedge clk);
-      if (out.terms_valid || cycle - start >= TimeoutCycles) break;
-    end
-    @(negedge clk);
+    wait_terms();
     wait fork;
     first_row = sof_cycle;
-    if (!terms_seen) begin
-      $error("%s: no terms after %0d cycles", label, TimeoutCycles);
-      errors++;
-      return;
-    end
+    if (terms_missing(label)) return;
 
     // every W row and term bit-exact against the reference model
     check_model(label, wr, wi, inv_bias, sinr, mismatches);
@@ -184,7 +183,6 @@ module tb;
     int sat;
     int floors;
     int mismatches = 0;
-    longint unsigned start;
     group_t group = group_t'($urandom);
 
     job_ctx[slot] = '0;
@@ -198,19 +196,10 @@ module tb;
     fork
       send_frame(hr, hi, UnitIndex, slot, group);
     join_none
-    start = cycle;
-    forever begin
-      @(posedge clk);
-      if (out.terms_valid || cycle - start >= TimeoutCycles) break;
-    end
-    @(negedge clk);
+    wait_terms();
     wait fork;
     first_row = sof_cycle;
-    if (!terms_seen) begin
-      $error("%s: no terms after %0d cycles", label, TimeoutCycles);
-      errors++;
-      return;
-    end
+    if (terms_missing(label)) return;
 
     check_model(label, wr, wi, inv_bias, mu, mismatches);
     check_soft_terms(label, t_re, t_im, n, mismatches);
