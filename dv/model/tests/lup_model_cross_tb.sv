@@ -120,6 +120,17 @@ module lup_model_cross_tb;
     $display("fft: %0d cases", cases);
   endtask
 
+  function automatic void check_w(string label, string name, shortint wr[Antennas][MaxUsers],
+                                  shortint wi[Antennas][MaxUsers], shortint ewr[Antennas][MaxUsers],
+                                  shortint ewi[Antennas][MaxUsers]);
+    foreach (wr[b, u]) begin
+      check($sformatf("%s %s W[%0d][%0d] re", label, name, b, u), longint'(wr[b][u]),
+            longint'(ewr[b][u]));
+      check($sformatf("%s %s W[%0d][%0d] im", label, name, b, u), longint'(wi[b][u]),
+            longint'(ewi[b][u]));
+    end
+  endfunction
+
   // one basepoint case from its H rows on: W, terms and event counts against the file
   task automatic check_bpu_case(string label, string name, int users, int columns,
                                 int unsigned noise_var, output int sat, output int floors);
@@ -132,14 +143,7 @@ module lup_model_cross_tb;
     read_terms(einv);
     read_terms(esinr);
     model.bpu(users, columns, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
-    for (int b = 0; b < Antennas; b++) begin
-      for (int u = 0; u < MaxUsers; u++) begin
-        check($sformatf("%s %s W[%0d][%0d] re", label, name, b, u), longint'(wr[b][u]),
-              longint'(ewr[b][u]));
-        check($sformatf("%s %s W[%0d][%0d] im", label, name, b, u), longint'(wi[b][u]),
-              longint'(ewi[b][u]));
-      end
-    end
+    check_w(label, name, wr, wi, ewr, ewi);
     for (int u = 0; u < MaxUsers; u++) begin
       check($sformatf("%s %s user %0d inv_bias", label, name, u), longint'(inv_bias[u]),
             longint'(einv[u]));
@@ -367,12 +371,7 @@ module lup_model_cross_tb;
       model.job_loadings(users, columns, noise_var, 1'b1, precision, loadings);
       model.bpu_soft(users, columns, noise_var, loadings, 1'b1, hr, hi, wr, wi, inv_bias, mu, t_re,
                      t_im, n, sat, floors);
-      foreach (wr[b, u]) begin
-        check($sformatf("soft_bpu %s W[%0d][%0d] re", name, b, u), longint'(wr[b][u]),
-              longint'(ewr[b][u]));
-        check($sformatf("soft_bpu %s W[%0d][%0d] im", name, b, u), longint'(wi[b][u]),
-              longint'(ewi[b][u]));
-      end
+      check_w("soft_bpu", name, wr, wi, ewr, ewi);
       foreach (t_re[u, j])
       check($sformatf("soft_bpu %s T[%0d][%0d] re", name, u, j), longint'(t_re[u][j]),
             read_value());
