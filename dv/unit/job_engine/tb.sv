@@ -51,6 +51,8 @@ module tb;
 
   // block "LUP", version 1.0
   localparam logic [31:0] IdValue = {"LUP", 4'd1, 4'd3};
+  localparam logic [31:0] BuildValue = (Fr1 ? 32'h1 : 32'h6) | 32'h18 | (Soft ? 32'h20 : 32'h0) |
+      (32'd16 << 8) | (32'd64 << 16) | (32'(MaxU) << 24);
 
   localparam logic [31:0] StEnabled = 32'h01;
   localparam logic [31:0] StBusy = 32'h02;
@@ -760,30 +762,35 @@ module tb;
     apb_complete(rdata, err);
   endtask
 
+  task automatic reset_read(input string name, input logic [11:0] addr, input int unsigned held,
+                            input logic err_expected, input logic [31:0] data_expected);
+    logic [31:0] data;
+    logic        err;
+    reset_transfer(1'b0, addr, '0, held, data, err);
+    expect_eq($sformatf("read of %s set up in reset, error (%0d)", name, held), err, err_expected);
+    expect_eq($sformatf("read of %s set up in reset, data (%0d)", name, held), data, data_expected);
+  endtask
+
+  task automatic reset_write(input string name, input logic [11:0] addr, input logic [31:0] wdata,
+                             input int unsigned held, input logic err_expected);
+    logic [31:0] unused_data;
+    logic        err;
+    reset_transfer(1'b1, addr, wdata, held, unused_data, err);
+    expect_eq($sformatf("write of %s set up in reset, error (%0d)", name, held), err, err_expected);
+  endtask
+
   task automatic test_reset_access();
     logic [31:0] data;
     logic        err;
-    logic [31:0] build;
-    build = (Fr1 ? 32'h1 : 32'h6) | 32'h18 | (Soft ? 32'h20 : 32'h0) | (32'd16 << 8) |
-        (32'd64 << 16) | (32'(MaxU) << 24);
     for (int held = 0; held < 3; held++) begin
-      reset_transfer(1'b0, 12'h05c, '0, held, data, err);
-      expect_eq($sformatf("read of a hole set up in reset, error (%0d)", held), err, 1);
-      expect_eq($sformatf("read of a hole set up in reset, data (%0d)", held), data, 0);
-      reset_transfer(1'b0, RegId, '0, held, data, err);
-      expect_eq($sformatf("read of ID set up in reset, error (%0d)", held), err, 0);
-      expect_eq($sformatf("read of ID set up in reset, data (%0d)", held), data, IdValue);
-      reset_transfer(1'b0, RegBuild, '0, held, data, err);
-      expect_eq($sformatf("read of BUILD set up in reset, error (%0d)", held), err, 0);
-      expect_eq($sformatf("read of BUILD set up in reset, data (%0d)", held), data, build);
-      reset_transfer(1'b1, 12'hffc, 32'hffff_ffff, held, data, err);
-      expect_eq($sformatf("write of a hole set up in reset, error (%0d)", held), err, 1);
+      reset_read("a hole", 12'h05c, held, 1'b1, 32'h0);
+      reset_read("ID", RegId, held, 1'b0, IdValue);
+      reset_read("BUILD", RegBuild, held, 1'b0, BuildValue);
+      reset_write("a hole", 12'hffc, 32'hffff_ffff, held, 1'b1);
       for (logic [11:0] a = RegCtrl; a <= RegLastCookieHi; a += 4) check_reg(a, 0);
-      reset_transfer(1'b1, RegWdogLimit, 32'h0001_2345 + held, held, data, err);
-      expect_eq($sformatf("write of WDOG_LIMIT set up in reset, error (%0d)", held), err, 0);
+      reset_write("WDOG_LIMIT", RegWdogLimit, 32'h0001_2345 + held, held, 1'b0);
       check_reg(RegWdogLimit, 32'h0001_2345 + held);
-      reset_transfer(1'b1, RegIrqEnable, 32'h5, held, data, err);
-      expect_eq($sformatf("write of IRQ_ENABLE set up in reset, error (%0d)", held), err, 0);
+      reset_write("IRQ_ENABLE", RegIrqEnable, 32'h5, held, 1'b0);
       check_reg(RegIrqEnable, 32'h5);
       check_reg(RegWdogLimit, 0);
     end
@@ -795,11 +802,8 @@ module tb;
   task automatic test_registers();
     logic [31:0] data;
     logic        err;
-    logic [31:0] build;
-    build = (Fr1 ? 32'h1 : 32'h6) | 32'h18 | (Soft ? 32'h20 : 32'h0) | (32'd16 << 8) |
-        (32'd64 << 16) | (32'(MaxU) << 24);
     check_reg(RegId, IdValue);
-    check_reg(RegBuild, build);
+    check_reg(RegBuild, BuildValue);
     for (logic [11:0] a = RegCtrl; a <= RegLastCookieHi; a += 4) check_reg(a, 0);
     apb(1'b0, 12'h05c, '0, '0, data, err);
     expect_eq("unmapped read error", err, 1);
