@@ -397,6 +397,12 @@
   localparam real FlooredLlrMean = 2.0;
   localparam int ConfidentLlr = 100;
 
+  // one user's LLRs as the block wrote them to memory
+  function automatic void read_user_llrs(lup_job_desc desc, int u, output byte llrs[]);
+    llrs = new[int'(desc.llr_bytes(u))];
+    foreach (llrs[i]) llrs[i] = byte'(mem_cfg.mem.read8(desc.llr_base[u] + longint'(i)));
+  endfunction
+
   // The LLRs of one user, the block's from memory or the model's, against the plant's bits
   function automatic void check_floored_llrs(lup_job_desc desc, lup_plant plant, lup_sb_job job,
                                              int u, bit from_model);
@@ -407,9 +413,10 @@
     int wrong = 0;
     int largest = 0;
     real mean = 0.0;
+    byte block_llrs[];
+    if (!from_model) read_user_llrs(desc, u, block_llrs);
     for (int i = 0; i < count; i++) begin
-      byte llr = from_model ? job.result.llr[u][i] :
-          byte'(mem_cfg.mem.read8(desc.llr_base[u] + longint'(i)));
+      byte llr = from_model ? job.result.llr[u][i] : block_llrs[i];
       int magnitude = (llr < 0) ? -int'(llr) : int'(llr);
       mean += real'(magnitude);
       if (magnitude > largest) largest = magnitude;
@@ -761,8 +768,10 @@
     int count = int'(desc.llr_bytes(u));
     int wrong = 0;
     int smallest = 128;
-    for (int i = 0; i < count; i++) begin
-      byte llr = byte'(mem_cfg.mem.read8(desc.llr_base[u] + longint'(i)));
+    byte llrs[];
+    read_user_llrs(desc, u, llrs);
+    foreach (llrs[i]) begin
+      byte llr = llrs[i];
       int magnitude = (llr < 0) ? -int'(llr) : int'(llr);
       if (magnitude < smallest) smallest = magnitude;
       if (llr == 0 || (llr > 0) == (plant.bits[u][i] != 0)) wrong++;
