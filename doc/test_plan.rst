@@ -5521,10 +5521,10 @@ file lists compile the row's file.
 Results
 ~~~~~~~
 
-The whole table (``make mutants JOBS=2``) gives 87 rows: 84 killed, m99
-proved, and m31 and m41 waived, m31 with its proof of equivalence. No row
-survives. The run took 363 s of wall time and 398 s of CPU time, including
-the baselines of the 39 tests that the rows name and the proof of m99.
+The whole table (``make mutants JOBS=2``) gives 87 rows: 84 killed, m31 and
+m99 proved, and m41 waived. No row survives. The run took 296 s of wall time
+and 463 s of CPU time, including the baselines of the 38 tests that the rows
+name and the proofs of m31 and m99.
 "Killed by" names the first of a row's tests that failed.
 
 .. list-table::
@@ -5668,7 +5668,7 @@ the baselines of the 39 tests that the rows name and the proof of m99.
      - datapath
      - ``1 <<`` to ``0 <<``
      - none
-     - waived, proved equivalent
+     - proved
    * - m33
      - diagonal PE, pivot floor
      - datapath
@@ -6065,10 +6065,14 @@ builds use, and m72 to m74 in the off-diagonal PE's registered operand
 select, which only the 16-layer build uses. m83 (the high part of the H region's end) is caught by
 ``job_engine_l16`` alone, and m87, m91 and m92 by the 8-user tests alone.
 
-m99 changes the comparison ``value > AccMax`` that selects a unit column's
-forward initial value into ``value >= AccMax``. At ``value`` equal to
-``AccMax`` both branches give ``AccMax``, so no test can kill the row. The
-runner proves it with ``dv/mutants/prove.sh m99 --cone unit_init_q``.
+Two rows pass every test and are proved equivalent in every run, each on the
+cone of the register that its line assigns. m31 removes the ``1 << MuWidth``
+term from the bias engine's second argument, which the ``MuWidth``-bit cast
+drops anyway. The runner proves it with ``dv/mutants/prove.sh m31 --cone
+arg_q``. m99 changes the comparison ``value > AccMax`` that selects a unit
+column's forward initial value into ``value >= AccMax``. At ``value`` equal
+to ``AccMax`` both branches give ``AccMax``. The runner proves it with
+``dv/mutants/prove.sh m99 --cone unit_init_q``.
 
 Two bench checks catch rows that would otherwise survive or time out. The
 lane feeder benches require an activity pulse at most five cycles before
@@ -6082,25 +6086,22 @@ time limit.
 Waivers
 ~~~~~~~
 
-m31 removes the ``1 << MuWidth`` term from the bias engine's second
-argument, which the ``MuWidth``-bit cast drops anyway. ``dv/mutants/prove.sh
-m31`` proves the row equivalent.
-
-The waiver of m41 is argued and proved only in part. The row sets the lane
-tag register to all ones between frames. Its line lies in the branch of the
-lane feeder's 16-layer matrix port, so the row names the 16-layer lane feeder
-tests, which it passes. The same clocked block loads ``lane_q.valid`` from
-``beat_valid`` under the same reset, so ``lane_o.tag`` differs only while
-``lane_o.valid`` is low. No other logic of the unit reads ``lane_q``, and its
-assertions read the tag only with valid high. Because this is a difference
-at the ports, an equivalence check of the ports cannot prove the row, and
-the check read as the 16-layer build (``dv/mutants/prove.sh m41
-Cfg=lup_pkg::CfgL16``) did not finish within 25 minutes. In the 16-layer
-build the lane feeder's output reaches the basepoint units, whose lane input
-drives no logic there, and the interpolator, which carries the tag down its
-pipeline to the equalizer. The proof ``eq_tag4`` (Formal proofs, Proofs)
-shows that the equalizer never reads its input tag while valid is low. The
-basepoint units and the interpolator are not proved.
+m41 is the only waived row, and its waiver is argued and proved only in part.
+The row sets the lane tag register to all ones between frames. Its line lies
+in the branch of the lane feeder's 16-layer matrix port, so the row names the
+16-layer lane feeder tests, which it passes. The same clocked block loads
+``lane_q.valid`` from ``beat_valid`` under the same reset, so ``lane_o.tag``
+differs only while ``lane_o.valid`` is low. No other logic of the unit reads
+``lane_q``, and its assertions read the tag only with valid high. The row
+changes the register and the unit's output, so it is equivalent neither on
+the register's cone, as m31 and m99 are, nor at the ports, and
+``dv/mutants/prove.sh`` cannot prove it. A check of the cone of ``lane_q``,
+read as the 16-layer build, fails on the tag bits alone. In the 16-layer build the lane
+feeder's output reaches the basepoint units, whose lane input drives no
+logic there, and the interpolator, which carries the tag down its pipeline
+to the equalizer. The proof ``eq_tag4`` (Formal proofs, Proofs) shows that
+the equalizer never reads its input tag while valid is low. The basepoint
+units and the interpolator are not proved.
 
 Retired rows
 ~~~~~~~~~~~~
