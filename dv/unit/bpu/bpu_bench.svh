@@ -347,7 +347,6 @@
     end
   endfunction
 
-  // a case whose terms never came ends with this error
   function automatic bit terms_missing(string label);
     if (terms_seen) return 1'b0;
     $error("%s: no terms after %0d cycles", label, TimeoutCycles);

@@ -735,7 +735,7 @@ module tb;
     cq_head_written = 0;
   endfunction
 
-  // reset held low for the given falling edges, released just after the last
+  // reset over the given falling edges
   task automatic pulse_reset(input int unsigned cycles);
     rst_n = 1'b0;
     repeat (cycles) @(negedge clk);
