@@ -51,6 +51,8 @@ module tb;
 
   // block "LUP", version 1.0
   localparam logic [31:0] IdValue = {"LUP", 4'd1, 4'd3};
+  localparam logic [31:0] BuildValue = (Fr1 ? 32'h1 : 32'h6) | 32'h18 | (Soft ? 32'h20 : 32'h0) |
+      (32'd16 << 8) | (32'd64 << 16) | (32'(MaxU) << 24);
 
   localparam logic [31:0] StEnabled = 32'h01;
   localparam logic [31:0] StBusy = 32'h02;
@@ -265,6 +267,14 @@ module tb;
   // one transfer from a falling edge, the bus idle at the falling edge after it
   task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                               input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    apb_setup(write, addr, wdata, strb);
+    #0.2;
+    apb_complete(rdata, err);
+  endtask
+
+  // setup phase, then penable at the next falling edge
+  task automatic apb_setup(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                           input logic [3:0] strb);
     apb_req.psel = 1'b1;
     apb_req.penable = 1'b0;
     apb_req.pwrite = write;
@@ -273,7 +283,10 @@ module tb;
     apb_req.pstrb = write ? strb : 4'h0;
     @(negedge clk);
     apb_req.penable = 1'b1;
-    #0.2;
+  endtask
+
+  // wait for pready, then idle at the falling edge after it
+  task automatic apb_complete(output logic [31:0] rdata, output logic err);
     while (!apb_rsp.pready) begin
       @(negedge clk);
       #0.2;
@@ -713,6 +726,24 @@ module tb;
     wr(RegCqBaseHi, cq_base[63:32]);
   endtask
 
+  // the block's reset returns the slots, the rings and the sequence number to zero
+  function automatic void clear_ring_model();
+    submitted = 0;
+    sequence_number = 0;
+    sq_tail_model = 0;
+    cq_tail_model = 0;
+    cq_head_written = 0;
+  endfunction
+
+  // reset over the given falling edges
+  task automatic pulse_reset(input int unsigned cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    #0.2;
+    expect_eq("pready in reset", apb_rsp.pready, 0);
+    rst_n = 1'b1;
+  endtask
+
   // tests
 
   // A transfer set up while the block is in reset waits for pready and completes
@@ -723,53 +754,43 @@ module tb;
                                 output logic err);
     @(negedge clk);
     rst_n = 1'b0;
-    apb_req.psel = 1'b1;
-    apb_req.penable = 1'b0;
-    apb_req.pwrite = write;
-    apb_req.paddr = addr;
-    apb_req.pwdata = wdata;
-    apb_req.pstrb = write ? 4'hf : 4'h0;
-    @(negedge clk);
-    apb_req.penable = 1'b1;
+    apb_setup(write, addr, wdata, 4'hf);
     repeat (held) @(negedge clk);
     #0.2;
     expect_eq("pready in reset", apb_rsp.pready, 0);
     rst_n = 1'b1;
-    while (!apb_rsp.pready) begin
-      @(negedge clk);
-      #0.2;
-    end
-    rdata = apb_rsp.prdata;
-    err   = apb_rsp.pslverr;
-    @(negedge clk);
-    apb_req.psel = 1'b0;
-    apb_req.penable = 1'b0;
+    apb_complete(rdata, err);
+  endtask
+
+  task automatic reset_read(input string name, input logic [11:0] addr, input int unsigned held,
+                            input logic err_expected, input logic [31:0] data_expected);
+    logic [31:0] data;
+    logic        err;
+    reset_transfer(1'b0, addr, '0, held, data, err);
+    expect_eq($sformatf("read of %s set up in reset, error (%0d)", name, held), err, err_expected);
+    expect_eq($sformatf("read of %s set up in reset, data (%0d)", name, held), data, data_expected);
+  endtask
+
+  task automatic reset_write(input string name, input logic [11:0] addr, input logic [31:0] wdata,
+                             input int unsigned held, input logic err_expected);
+    logic [31:0] unused_data;
+    logic        err;
+    reset_transfer(1'b1, addr, wdata, held, unused_data, err);
+    expect_eq($sformatf("write of %s set up in reset, error (%0d)", name, held), err, err_expected);
   endtask
 
   task automatic test_reset_access();
     logic [31:0] data;
     logic        err;
-    logic [31:0] build;
-    build = (Fr1 ? 32'h1 : 32'h6) | 32'h18 | (Soft ? 32'h20 : 32'h0) | (32'd16 << 8) |
-        (32'd64 << 16) | (32'(MaxU) << 24);
     for (int held = 0; held < 3; held++) begin
-      reset_transfer(1'b0, 12'h05c, '0, held, data, err);
-      expect_eq($sformatf("read of a hole set up in reset, error (%0d)", held), err, 1);
-      expect_eq($sformatf("read of a hole set up in reset, data (%0d)", held), data, 0);
-      reset_transfer(1'b0, RegId, '0, held, data, err);
-      expect_eq($sformatf("read of ID set up in reset, error (%0d)", held), err, 0);
-      expect_eq($sformatf("read of ID set up in reset, data (%0d)", held), data, IdValue);
-      reset_transfer(1'b0, RegBuild, '0, held, data, err);
-      expect_eq($sformatf("read of BUILD set up in reset, error (%0d)", held), err, 0);
-      expect_eq($sformatf("read of BUILD set up in reset, data (%0d)", held), data, build);
-      reset_transfer(1'b1, 12'hffc, 32'hffff_ffff, held, data, err);
-      expect_eq($sformatf("write of a hole set up in reset, error (%0d)", held), err, 1);
+      reset_read("a hole", 12'h05c, held, 1'b1, 32'h0);
+      reset_read("ID", RegId, held, 1'b0, IdValue);
+      reset_read("BUILD", RegBuild, held, 1'b0, BuildValue);
+      reset_write("a hole", 12'hffc, 32'hffff_ffff, held, 1'b1);
       for (logic [11:0] a = RegCtrl; a <= RegLastCookieHi; a += 4) check_reg(a, 0);
-      reset_transfer(1'b1, RegWdogLimit, 32'h0001_2345 + held, held, data, err);
-      expect_eq($sformatf("write of WDOG_LIMIT set up in reset, error (%0d)", held), err, 0);
+      reset_write("WDOG_LIMIT", RegWdogLimit, 32'h0001_2345 + held, held, 1'b0);
       check_reg(RegWdogLimit, 32'h0001_2345 + held);
-      reset_transfer(1'b1, RegIrqEnable, 32'h5, held, data, err);
-      expect_eq($sformatf("write of IRQ_ENABLE set up in reset, error (%0d)", held), err, 0);
+      reset_write("IRQ_ENABLE", RegIrqEnable, 32'h5, held, 1'b0);
       check_reg(RegIrqEnable, 32'h5);
       check_reg(RegWdogLimit, 0);
     end
@@ -781,11 +802,8 @@ module tb;
   task automatic test_registers();
     logic [31:0] data;
     logic        err;
-    logic [31:0] build;
-    build = (Fr1 ? 32'h1 : 32'h6) | 32'h18 | (Soft ? 32'h20 : 32'h0) | (32'd16 << 8) |
-        (32'd64 << 16) | (32'(MaxU) << 24);
     check_reg(RegId, IdValue);
-    check_reg(RegBuild, build);
+    check_reg(RegBuild, BuildValue);
     for (logic [11:0] a = RegCtrl; a <= RegLastCookieHi; a += 4) check_reg(a, 0);
     apb(1'b0, 12'h05c, '0, '0, data, err);
     expect_eq("unmapped read error", err, 1);
@@ -1198,11 +1216,7 @@ module tb;
     check_reg(RegCtrl, 0);
     // reset returns every register to its reset value
     @(negedge clk);
-    rst_n = 1'b0;
-    repeat (2) @(negedge clk);
-    #0.2;
-    expect_eq("pready in reset", apb_rsp.pready, 0);
-    rst_n = 1'b1;
+    pulse_reset(2);
     for (logic [11:0] a = RegCtrl; a <= RegLastCookieHi; a += 4) check_reg(a, 0);
     expect_eq("irq after reset", irq, 0);
   endtask
@@ -1926,11 +1940,7 @@ module tb;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     cpl_writes.delete();
-    submitted = 0;
-    sequence_number = 0;
-    sq_tail_model = 0;
-    cq_tail_model = 0;
-    cq_head_written = 0;
+    clear_ring_model();
     for (logic [11:0] a = RegCtrl; a <= RegLastCookieHi; a += 4) check_reg(a, 0);
     init_rings();
     wr(RegCtrl, 32'h1);
@@ -1991,11 +2001,7 @@ module tb;
     probe_index = '0;
     rst_n = 1'b1;
     #0.5;
-    rst_n = 1'b0;
-    repeat (3) @(negedge clk);
-    #0.2;
-    expect_eq("pready in reset", apb_rsp.pready, 0);
-    rst_n = 1'b1;
+    pulse_reset(3);
     test_reset_access();
     test_registers();
     test_normal(12);
@@ -2021,12 +2027,7 @@ module tb;
     end
     test_cpl_error();
     test_hang_and_reset();
-    // the reset returns the slots, the rings and the sequence number to zero
-    submitted = 0;
-    sequence_number = 0;
-    sq_tail_model = 0;
-    cq_tail_model = 0;
-    cq_head_written = 0;
+    clear_ring_model();
     init_rings();
     test_ring_probe();
     test_ring_base_timing();
