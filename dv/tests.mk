@@ -2253,6 +2253,90 @@ l16_soft_back_to_back.seed := 1
 l16_soft_back_to_back.args := +test=soft_back_to_back
 l16_soft_back_to_back.random :=
 
+# soft input at its edges in every build: decoded users beside users without priors and
+# extrinsic LLRs, abort and watchdog at a held header, checks 0x0E and 0x0F at their limits,
+# and a channel set at every symbol
+TESTS += top_soft_decoded_users fr1_soft_decoded_users l16_soft_decoded_users
+TESTS += top_soft_header_kill fr1_soft_header_kill l16_soft_header_kill
+TESTS += top_soft_check_edges fr1_soft_check_edges l16_soft_check_edges
+TESTS += top_soft_every_symbol fr1_soft_every_symbol l16_soft_every_symbol
+TESTS += top_soft_check_timing fr1_soft_check_timing l16_soft_check_timing
+top_soft_decoded_users.f := dv/tb/tb_fr2.f
+top_soft_decoded_users.top := tb
+top_soft_decoded_users.seed := 1
+top_soft_decoded_users.args := +test=soft_decoded_users
+top_soft_decoded_users.random :=
+fr1_soft_decoded_users.f := dv/tb/tb_fr1.f
+fr1_soft_decoded_users.top := tb
+fr1_soft_decoded_users.seed := 1
+fr1_soft_decoded_users.args := +test=soft_decoded_users
+fr1_soft_decoded_users.random :=
+l16_soft_decoded_users.f := dv/tb/tb_l16.f
+l16_soft_decoded_users.top := tb
+l16_soft_decoded_users.seed := 1
+l16_soft_decoded_users.args := +test=soft_decoded_users
+l16_soft_decoded_users.random :=
+top_soft_header_kill.f := dv/tb/tb_fr2.f
+top_soft_header_kill.top := tb
+top_soft_header_kill.seed := 1
+top_soft_header_kill.args := +test=soft_header_kill
+top_soft_header_kill.random :=
+fr1_soft_header_kill.f := dv/tb/tb_fr1.f
+fr1_soft_header_kill.top := tb
+fr1_soft_header_kill.seed := 1
+fr1_soft_header_kill.args := +test=soft_header_kill
+fr1_soft_header_kill.random :=
+l16_soft_header_kill.f := dv/tb/tb_l16.f
+l16_soft_header_kill.top := tb
+l16_soft_header_kill.seed := 1
+l16_soft_header_kill.args := +test=soft_header_kill
+l16_soft_header_kill.random :=
+top_soft_check_edges.f := dv/tb/tb_fr2.f
+top_soft_check_edges.top := tb
+top_soft_check_edges.seed := 1
+top_soft_check_edges.args := +test=soft_check_edges
+top_soft_check_edges.random :=
+fr1_soft_check_edges.f := dv/tb/tb_fr1.f
+fr1_soft_check_edges.top := tb
+fr1_soft_check_edges.seed := 1
+fr1_soft_check_edges.args := +test=soft_check_edges
+fr1_soft_check_edges.random :=
+l16_soft_check_edges.f := dv/tb/tb_l16.f
+l16_soft_check_edges.top := tb
+l16_soft_check_edges.seed := 1
+l16_soft_check_edges.args := +test=soft_check_edges
+l16_soft_check_edges.random :=
+top_soft_every_symbol.f := dv/tb/tb_fr2.f
+top_soft_every_symbol.top := tb
+top_soft_every_symbol.seed := 1
+top_soft_every_symbol.args := +test=soft_every_symbol
+top_soft_every_symbol.random :=
+fr1_soft_every_symbol.f := dv/tb/tb_fr1.f
+fr1_soft_every_symbol.top := tb
+fr1_soft_every_symbol.seed := 1
+fr1_soft_every_symbol.args := +test=soft_every_symbol
+fr1_soft_every_symbol.random :=
+l16_soft_every_symbol.f := dv/tb/tb_l16.f
+l16_soft_every_symbol.top := tb
+l16_soft_every_symbol.seed := 1
+l16_soft_every_symbol.args := +test=soft_every_symbol
+l16_soft_every_symbol.random :=
+top_soft_check_timing.f := dv/tb/tb_fr2.f
+top_soft_check_timing.top := tb
+top_soft_check_timing.seed := 1
+top_soft_check_timing.args := +test=soft_check_timing
+top_soft_check_timing.random :=
+fr1_soft_check_timing.f := dv/tb/tb_fr1.f
+fr1_soft_check_timing.top := tb
+fr1_soft_check_timing.seed := 1
+fr1_soft_check_timing.args := +test=soft_check_timing
+fr1_soft_check_timing.random :=
+l16_soft_check_timing.f := dv/tb/tb_l16.f
+l16_soft_check_timing.top := tb
+l16_soft_check_timing.seed := 1
+l16_soft_check_timing.args := +test=soft_check_timing
+l16_soft_check_timing.random :=
+
 # soft input: whole jobs of the reference model against the NumPy model, with and without
 # priors
 TESTS += model_cross_soft model_cross_l16_soft

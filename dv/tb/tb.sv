@@ -1038,6 +1038,7 @@ module tb;
   `include "tb_reset_tests.svh"
   `include "tb_cs_edge_tests.svh"
   `include "tb_soft_tests.svh"
+  `include "tb_soft_edge_tests.svh"
 
   // One process per test. Verilator compiles the tasks that a process calls into that
   // process's own function, and one process holding every test is too large for the
@@ -1148,6 +1149,11 @@ module tb;
   `LUP_TB_TEST(soft_traffic)
   `LUP_TB_TEST(soft_zero_npi)
   `LUP_TB_TEST(soft_back_to_back)
+  `LUP_TB_TEST(soft_decoded_users)
+  `LUP_TB_TEST(soft_header_kill)
+  `LUP_TB_TEST(soft_check_edges)
+  `LUP_TB_TEST(soft_every_symbol)
+  `LUP_TB_TEST(soft_check_timing)
 
 `undef LUP_TB_TEST
 
