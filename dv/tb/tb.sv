@@ -1154,6 +1154,7 @@ module tb;
   `LUP_TB_TEST(soft_check_edges)
   `LUP_TB_TEST(soft_every_symbol)
   `LUP_TB_TEST(soft_check_timing)
+  `LUP_TB_TEST(soft_cancel_saturation)
 
 `undef LUP_TB_TEST
 

@@ -33,14 +33,14 @@
   // loadings. It leaves the unit columns and loadings in the model's state.
   function automatic void basepoint_terms(lup_job_desc desc, int p,
                                           output shortint t_re[lup_dv_pkg::MaxUsers][lup_dv_pkg::MaxUsers],
-                                          output shortint t_im[lup_dv_pkg::MaxUsers][lup_dv_pkg::MaxUsers]);
+                                          output shortint t_im[lup_dv_pkg::MaxUsers][lup_dv_pkg::MaxUsers],
+                                          output shortint wr[lup_pkg::Antennas][lup_dv_pkg::MaxUsers],
+                                          output shortint wi[lup_pkg::Antennas][lup_dv_pkg::MaxUsers],
+                                          output int unsigned n[lup_dv_pkg::MaxUsers]);
     shortint hr[lup_pkg::Antennas][lup_dv_pkg::MaxUsers];
     shortint hi[lup_pkg::Antennas][lup_dv_pkg::MaxUsers];
-    shortint wr[lup_pkg::Antennas][lup_dv_pkg::MaxUsers];
-    shortint wi[lup_pkg::Antennas][lup_dv_pkg::MaxUsers];
     int unsigned inv_bias[lup_dv_pkg::MaxUsers];
     int unsigned mu[lup_dv_pkg::MaxUsers];
-    int unsigned n[lup_dv_pkg::MaxUsers];
     int unsigned precision[lup_dv_pkg::MaxUsers];
     longint loadings[lup_dv_pkg::MaxUsers];
     int sat, floors;
@@ -90,6 +90,9 @@
     lup_sb_job job[4];
     shortint t_re[lup_dv_pkg::MaxUsers][lup_dv_pkg::MaxUsers];
     shortint t_im[lup_dv_pkg::MaxUsers][lup_dv_pkg::MaxUsers];
+    shortint wr[lup_pkg::Antennas][lup_dv_pkg::MaxUsers];
+    shortint wi[lup_pkg::Antennas][lup_dv_pkg::MaxUsers];
+    int unsigned n[lup_dv_pkg::MaxUsers];
     bit soft_build;
     int changed;
     int largest_shift;
@@ -117,7 +120,7 @@
     end
 
     // the cancellation carries most of user 1's symbol in user 0's estimate
-    basepoint_terms(desc[0], 0, t_re, t_im);
+    basepoint_terms(desc[0], 0, t_re, t_im, wr, wi, n);
     $display("%s: model T[0][1] at basepoint 0 is (%0d, %0d) in 2^-12", test_name, t_re[0][1],
              t_im[0][1]);
     expect_true(t_re[0][1] > 2048 || t_re[0][1] < -2048,
@@ -125,7 +128,7 @@
 
     // at the largest noise variance the decoded columns' shifts are negative and their forward
     // initial values saturate
-    basepoint_terms(desc[3], 0, t_re, t_im);
+    basepoint_terms(desc[3], 0, t_re, t_im, wr, wi, n);
     largest_shift = 0;
     for (int c = 0; c < users; c++)
       if (sb.model.last_unit_shift[c] < largest_shift) largest_shift = sb.model.last_unit_shift[c];
@@ -392,6 +395,111 @@
       soft_submit(desc[j], plant[j], job[j]);
       if (soft_build && j == 0 && !Fr1Build)
         expect_true(job[j].result.gated > 0, "the thresholds gate nothing in the model");
+    end
+    run_jobs(2, job[1], 1);
+    if (!soft_build) begin
+      $display("%s: BUILD.SOFT is 0, the jobs are refused with 0x0C", test_name);
+      foreach (desc[j]) soft_untouched(desc[j], 1'b0, $sformatf("refused job %0d", j));
+    end
+  endtask
+
+  // Estimates of column c at every basepoint of set 0 scaled by num / den, saturated to 16 bits.
+  // The received vectors keep the plant's channel.
+  function automatic void scale_estimates(lup_job_desc desc, int c, int num, int den);
+    for (int p = 0; p < desc.basepoints(); p++) begin
+      for (int b = 0; b < int'(lup_pkg::Antennas); b++) begin
+        longint unsigned addr = desc.h_addr(p, c) + longint'(4 * b);
+        shortint re, im;
+        longint scaled_re, scaled_im;
+        mem_cfg.mem.read_cplx(addr, re, im);
+        scaled_re = longint'(re) * num / den;
+        scaled_im = longint'(im) * num / den;
+        if (scaled_re > 32767) scaled_re = 32767;
+        if (scaled_re < -32768) scaled_re = -32768;
+        if (scaled_im > 32767) scaled_im = 32767;
+        if (scaled_im < -32768) scaled_im = -32768;
+        mem_cfg.mem.write_cplx(addr, shortint'(scaled_re), shortint'(scaled_im));
+      end
+    end
+  endfunction
+
+  // Elements of the basepoint lanes whose xs saturates, from the model's functions on the
+  // antenna-mode job in memory.
+  function automatic int basepoint_xs_saturations(lup_job_desc desc);
+    shortint t_re[lup_dv_pkg::MaxUsers][lup_dv_pkg::MaxUsers];
+    shortint t_im[lup_dv_pkg::MaxUsers][lup_dv_pkg::MaxUsers];
+    shortint wr[lup_pkg::Antennas][lup_dv_pkg::MaxUsers];
+    shortint wi[lup_pkg::Antennas][lup_dv_pkg::MaxUsers];
+    int unsigned n[lup_dv_pkg::MaxUsers];
+    shortint yr[lup_pkg::Antennas];
+    shortint yi[lup_pkg::Antennas];
+    shortint xr[lup_dv_pkg::MaxUsers];
+    shortint xi[lup_dv_pkg::MaxUsers];
+    shortint xh_re[lup_dv_pkg::MaxUsers];
+    shortint xh_im[lup_dv_pkg::MaxUsers];
+    int unsigned e[lup_dv_pkg::MaxUsers];
+    int count = 0;
+    int sat, gated;
+    for (int g = 0; g < desc.groups(); g++) begin
+      for (int i = 0; i < desc.group_basepoints(g); i++) begin
+        int k = g * int'(lup_pkg::Lanes) + desc.basepoint_lane(i);
+        basepoint_terms(desc, desc.basepoint_index(g, i), t_re, t_im, wr, wi, n);
+        for (int s = 0; s < desc.symbols; s++) begin
+          for (int b = 0; b < int'(lup_pkg::Antennas); b++)
+            mem_cfg.mem.read_cplx(desc.y_addr(s, k) + longint'(4 * b), yr[b], yi[b]);
+          sb.model.eq_lane(desc.users, 0, 0, yr, yi, wr, wi, xr, xi, sat, gated);
+          sb.model.soft_symbols(desc, mem_cfg.mem, s, k, xh_re, xh_im, e);
+          for (int u = 0; u < desc.users; u++) begin
+            longint cancel_re, cancel_im, npi;
+            longint xs_re, xs_im;
+            int none;
+            sb.model.cancel_npi(desc.users, u, t_re[u], t_im[u], n[u], xh_re, xh_im, e,
+                                cancel_re, cancel_im, npi, none);
+            xs_re = longint'(xr[u]) - cancel_re;
+            xs_im = longint'(xi[u]) - cancel_im;
+            if (xs_re > 32767 || xs_re < -32768 || xs_im > 32767 || xs_im < -32768) count++;
+          end
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // Two decoded users whose priors are all wrong, on the beam of a user without priors and
+  // with their estimates 7 dB above their received level, so that the cancellation pushes xs
+  // past its range. The ignored prior bytes of the partial last group carry noise, which must
+  // not add saturations of lanes outside the mask. At stride 5 and at stride 15.
+  task automatic test_soft_cancel_saturation();
+    int qm[MaxUsers] = '{8, 8, 8, 4, 2, 8, 6, 4};
+    int users = 4;
+    int stride[2] = '{5, 15};
+    int nsc[2] = '{36, 60};
+    lup_job_desc desc[2];
+    lup_plant plant[2];
+    lup_sb_job job[2];
+    bit soft_build;
+    int saturated;
+
+    engine_init(0);
+    read_soft_build(soft_build);
+    foreach (desc[j]) begin
+      desc[j] = make_soft_job(users, 4, stride[j], nsc[j], qm);
+      plant[j] = soft_plant(desc[j], 5500 + j, 0.5);
+      plant[j].snr_db = 20.0;
+      plant[j].est_snr_db = 30.0;
+      plant[j].same_beam_users = 2;
+      plant[j].gain_spread_db = 0.0;
+      soft_slot(desc[j], plant[j]);
+      set_user_priors(desc[j], plant[j], 0, 0, PrecisionOne);
+      for (int u = 1; u < 3; u++) begin
+        scale_estimates(desc[j], u, 9, 4);
+        set_user_priors(desc[j], plant[j], u, -127, PrecisionMax);
+      end
+      saturated = basepoint_xs_saturations(desc[j]);
+      $display("%s: job %0d, %0d saturations of xs at the basepoint lanes", test_name, j,
+               saturated);
+      expect_true(saturated > 0, $sformatf("job %0d: xs saturates at no basepoint lane", j));
+      soft_submit(desc[j], plant[j], job[j]);
     end
     run_jobs(2, job[1], 1);
     if (!soft_build) begin
