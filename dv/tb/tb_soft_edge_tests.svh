@@ -2,6 +2,9 @@
 
   localparam int unsigned PrecisionMax = 65535;
 
+  typedef shortint term_block_t[lup_dv_pkg::MaxUsers][lup_dv_pkg::MaxUsers];
+  typedef shortint w_rows_t[lup_pkg::Antennas][lup_dv_pkg::MaxUsers];
+
   // expected code of a job with the option: with BUILD.SOFT = 0 the option fails 0x0C unless an
   // earlier check fails first
   function automatic int soft_code(int code);
@@ -31,14 +34,12 @@
 
   // The model's basepoint unit on basepoint p of set 0 of an antenna-mode job, with the job's
   // loadings. It leaves the unit columns and loadings in the model's state.
-  function automatic void basepoint_terms(lup_job_desc desc, int p,
-                                          output shortint t_re[lup_dv_pkg::MaxUsers][lup_dv_pkg::MaxUsers],
-                                          output shortint t_im[lup_dv_pkg::MaxUsers][lup_dv_pkg::MaxUsers],
-                                          output shortint wr[lup_pkg::Antennas][lup_dv_pkg::MaxUsers],
-                                          output shortint wi[lup_pkg::Antennas][lup_dv_pkg::MaxUsers],
+  function automatic void basepoint_terms(lup_job_desc desc, int p, output term_block_t t_re,
+                                          output term_block_t t_im, output w_rows_t wr,
+                                          output w_rows_t wi,
                                           output int unsigned n[lup_dv_pkg::MaxUsers]);
-    shortint hr[lup_pkg::Antennas][lup_dv_pkg::MaxUsers];
-    shortint hi[lup_pkg::Antennas][lup_dv_pkg::MaxUsers];
+    w_rows_t hr;
+    w_rows_t hi;
     int unsigned inv_bias[lup_dv_pkg::MaxUsers];
     int unsigned mu[lup_dv_pkg::MaxUsers];
     int unsigned precision[lup_dv_pkg::MaxUsers];
@@ -88,14 +89,14 @@
     lup_job_desc desc[4];
     lup_plant plant[4];
     lup_sb_job job[4];
-    shortint t_re[lup_dv_pkg::MaxUsers][lup_dv_pkg::MaxUsers];
-    shortint t_im[lup_dv_pkg::MaxUsers][lup_dv_pkg::MaxUsers];
-    shortint wr[lup_pkg::Antennas][lup_dv_pkg::MaxUsers];
-    shortint wi[lup_pkg::Antennas][lup_dv_pkg::MaxUsers];
+    term_block_t t_re;
+    term_block_t t_im;
+    w_rows_t wr;
+    w_rows_t wi;
     int unsigned n[lup_dv_pkg::MaxUsers];
     bit soft_build;
     int changed;
-    int largest_shift;
+    int lowest_shift;
 
     engine_init(0);
     read_soft_build(soft_build);
@@ -129,13 +130,13 @@
     // at the largest noise variance the decoded columns' shifts are negative and their forward
     // initial values saturate
     basepoint_terms(desc[3], 0, t_re, t_im, wr, wi, n);
-    largest_shift = 0;
+    lowest_shift = 0;
     for (int c = 0; c < users; c++)
-      if (sb.model.last_unit_shift[c] < largest_shift) largest_shift = sb.model.last_unit_shift[c];
+      if (sb.model.last_unit_shift[c] < lowest_shift) lowest_shift = sb.model.last_unit_shift[c];
     $display("%s: largest noise variance: loading of column 1 %0d, unit shift %0d, %0d saturations",
              test_name, sb.model.last_lambda[1], sb.model.last_unit_shift[1],
              sb.model.last_matrix_sat);
-    expect_true(largest_shift < 0 && sb.model.last_matrix_sat > 0,
+    expect_true(lowest_shift < 0 && sb.model.last_matrix_sat > 0,
                 "the largest noise variance gives no negative unit shift or no saturation");
 
     run_jobs(4, job[3], 3);
@@ -360,15 +361,16 @@
     run_jobs(jobs.size(), job, checked.size() + jobs.size() - 1);
   endtask
 
-  // A channel set at every data symbol with priors: at stride 15 with a last group of 8 lanes,
-  // in beamspace mode with gating thresholds in the FR2 build, and at stride 5 with a last
-  // group of 4 lanes and an interference vector. Each symbol's cancellation must take the T
+  // A channel set at every data symbol with priors: 13 symbols at stride 15 with a last group
+  // of 8 lanes, in beamspace mode with gating thresholds in the FR2 build, and 7 symbols at
+  // stride 5 with a last group of 4 lanes and an interference vector. Each symbol's cancellation must take the T
   // block and noise term of its own set.
   task automatic test_soft_every_symbol();
     int qm[MaxUsers] = '{8, 4, 6, 2, 2, 6, 4, 8};
     int users[2] = '{Users > 8 ? 6 : 3, Users > 8 ? 5 : 3};
     int stride[2] = '{15, 5};
     int nsc[2] = '{24, 36};
+    int symbols[2] = '{13, 7};
     lup_job_desc desc[2];
     lup_plant plant[2];
     lup_sb_job job[2];
@@ -379,8 +381,8 @@
     check_cs_build();
     check_irc_build();
     foreach (desc[j]) begin
-      desc[j] = make_soft_job(users[j], 13, stride[j], nsc[j], qm);
-      desc[j].set_starts = EverySymbol;
+      desc[j] = make_soft_job(users[j], symbols[j], stride[j], nsc[j], qm);
+      desc[j].set_starts = EverySymbol & ((1 << symbols[j]) - 1);
       if (j == 0 && !Fr1Build) begin
         desc[j].mode = 1;
         desc[j].thr_data = 32'h0100;
@@ -391,7 +393,8 @@
       plant[j].doppler_hz = CsDopplerShare * plant[j].spacing_hz;
       plant[j].los = j == 0;
       soft_slot(desc[j], plant[j]);
-      expect_true(desc[j].sets() == 13, $sformatf("job %0d has %0d sets", j, desc[j].sets()));
+      expect_true(desc[j].sets() == symbols[j], $sformatf("job %0d has %0d sets", j,
+                                                          desc[j].sets()));
       soft_submit(desc[j], plant[j], job[j]);
       if (soft_build && j == 0 && !Fr1Build)
         expect_true(job[j].result.gated > 0, "the thresholds gate nothing in the model");
@@ -426,10 +429,10 @@
   // Elements of the basepoint lanes whose xs saturates, from the model's functions on the
   // antenna-mode job in memory.
   function automatic int basepoint_xs_saturations(lup_job_desc desc);
-    shortint t_re[lup_dv_pkg::MaxUsers][lup_dv_pkg::MaxUsers];
-    shortint t_im[lup_dv_pkg::MaxUsers][lup_dv_pkg::MaxUsers];
-    shortint wr[lup_pkg::Antennas][lup_dv_pkg::MaxUsers];
-    shortint wi[lup_pkg::Antennas][lup_dv_pkg::MaxUsers];
+    term_block_t t_re;
+    term_block_t t_im;
+    w_rows_t wr;
+    w_rows_t wi;
     int unsigned n[lup_dv_pkg::MaxUsers];
     shortint yr[lup_pkg::Antennas];
     shortint yi[lup_pkg::Antennas];
