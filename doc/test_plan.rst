@@ -1483,6 +1483,79 @@ test below also passes in every build with ``BUILD.SOFT`` = 0.
        before the first Y read of the last group of the job before, and its
        first LLR write within 64 cycles of the last LLR write before
      - passing in every build, with 30 to 46 cycles between those writes
+   * - ``soft_decoded_users``
+     - precisions that differ by the largest ratio, extrinsic LLRs, a
+       loading beyond the array's range
+     - Umax/2 users at 15 dB, users 0 and 1 on one beam, odd users decoded
+       (every prior at 127 or -128 toward its bit, ``r`` = 65,535) and even
+       users without priors (``r`` = 256): 36 subcarriers at stride 5, the
+       same slot again with user 0's own priors all wrong and the header
+       unchanged, 60 subcarriers at stride 15 with user 2 at ``I_A`` = 0.5,
+       and the first mix at a noise variance of 2^32 - 1. User 0's LLRs
+       must be equal in the first two jobs and another user's must differ.
+       The model's ``T[0][1]`` at the first basepoint must exceed 0.5, and
+       at the largest noise variance a unit shift must be negative and the
+       matrix must saturate
+     - passing in every build, ``T[0][1]`` 0.94 to 0.95, no LLR of user 0
+       changed and 349 to 364 of the other users' changed, unit shift -11
+   * - ``soft_header_kill``
+     - abort and watchdog expiry before ``job_start`` (architecture
+       specification, Job engine), a kill before a failing header
+     - the header beat of a 2-user job held from its AR: an abort 40 cycles
+       later, with a header that passes and with one that fails check
+       0x0F, then a watchdog limit of 3,000. While the beat is held
+       ``SQ_HEAD`` must stand past the job, no entry may be written and the
+       engine must not halt (and stay hung after the expiry). After the
+       beat the job completes with 0x04 (``HALT_CAUSE`` 1) or 0x05
+       (``HALT_CAUSE`` 4) having read its header alone, then a job with
+       priors runs
+     - passing in every build
+   * - ``soft_check_edges``
+     - checks 0x0E and 0x0F at their limits, the smallest code beside a
+       bad ``prior_base``
+     - the largest prior region (S = 13, N = 3,300, Umax users) ending on
+       the last byte below 2^48 with the last header byte set (0x0F) and
+       one step past it (0x0E); ``prior_base`` with bit 47 alone without
+       the option (0x0E); a start at S, an LLR overlap and a reserved byte
+       each beside a bad ``prior_base`` (0x0D, 0x0B, 0x0C); a precision of
+       1.0 in the slot of the first interference vector and one below 1.0
+       in slot Umax - 1 (0x0F). Then two jobs run, one whose first block
+       follows a 2^31-byte boundary, where the region end carries into bit
+       24 of its 128-byte units, and one whose region ends on the last byte
+       below 2^48
+     - passing in every build
+   * - ``soft_every_symbol``
+     - priors with a channel set at every symbol, beside gating and an
+       interference vector
+     - a moving channel at 3 dB. 13 symbols and 13 sets at stride 15 with a
+       last group of 8 lanes (3 users, 6 in the 16-layer build), in
+       beamspace mode with the thresholds of ``gating`` in the FR2 build,
+       which must gate in the model. 7 symbols and 7 sets at stride 5 with
+       a last group of 4 lanes, 3 users (5) and one interference vector
+     - passing in every build, 4,545 gated MACs in the FR2 build
+   * - ``soft_check_timing``
+     - the check time of a descriptor with soft input (interface
+       specification, Descriptor checks), the header read after it, the
+       next descriptor after the header beat
+     - a plain descriptor, a soft-input one, and soft-input ones failing
+       0x0C, 0x0E and 0x0F, each twice from idle with reads of ``SQ_HEAD``
+       whose setup phase is in cycle r+39 and r+40 (r+131 and r+132 in the
+       16-layer build), which must give the old and the new index. A header
+       AR must come after the advance. Then a soft-input job with a plain
+       one behind it, whose descriptor must be read after the header beat
+     - passing in every build, every header read in the cycle after the
+       advance, and the next descriptor read 15 cycles (23 in the 16-layer
+       build) after the header beat
+   * - ``soft_cancel_saturation``
+     - the saturation of ``xs`` and its count, lanes outside the mask
+     - 4 users at 20 dB, users 1 and 2 on user 0's beam with their
+       estimates scaled by 9/4, decoded with every prior wrong (``r`` =
+       65,535), user 0 without priors, 4 symbols: 36 subcarriers at stride 5
+       and 60 at stride 15, whose last groups have noise in their ignored
+       prior bytes. The model's functions, run on the basepoint lanes, must
+       saturate ``xs``
+     - passing in every build, 4 and 2 saturations of ``xs`` at the
+       basepoint lanes
    * - ``random``
      - random jobs with priors
      - every seed, see Random test
