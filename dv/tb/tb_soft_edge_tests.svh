@@ -363,8 +363,8 @@
 
   // A channel set at every data symbol with priors: 13 symbols at stride 15 with a last group
   // of 8 lanes, in beamspace mode with gating thresholds in the FR2 build, and 7 symbols at
-  // stride 5 with a last group of 4 lanes and an interference vector. Each symbol's cancellation must take the T
-  // block and noise term of its own set.
+  // stride 5 with a last group of 4 lanes and an interference vector. Each symbol's
+  // cancellation must take the T block and noise term of its own set.
   task automatic test_soft_every_symbol();
     int qm[MaxUsers] = '{8, 4, 6, 2, 2, 6, 4, 8};
     int users[2] = '{Users > 8 ? 6 : 3, Users > 8 ? 5 : 3};
@@ -549,6 +549,7 @@
     int jobs = 0;
     longint unsigned ar_cycle;
     longint unsigned r_cycle;
+    longint unsigned header_base;
     longint unsigned header_ar;
     longint unsigned header_r;
     longint unsigned next_ar;
@@ -562,7 +563,8 @@
         if (kind == 0) desc = make_job(2, 1, 5, 12, 0, qm);
         else desc = make_soft_job(2, 1, 5, 12, qm);
         plant = soft_plant(desc, 5400 + 2 * kind + probe, 0.5);
-        soft_slot(desc, plant);
+        if (kind == 0) plant.build(desc, mem_cfg.mem);
+        else soft_slot(desc, plant);
         case (kind)
           0: submit(desc, plant, job);
           1: soft_submit(desc, plant, job);
@@ -609,12 +611,11 @@
     plant = soft_plant(desc, 5420, 0.5);
     soft_slot(desc, plant);
     soft_submit(desc, plant, job);
-    header_ar = desc.prior_base;
+    header_base = desc.prior_base;
     desc = make_job(2, 1, 5, 12, 0, qm);
     submit_drawn(desc, 5421, job);
     doorbell();
-    last_beat_after(header_ar, header_ar + PriorHeaderSize, ar_cycle, header_r);
-    header_ar = ar_cycle;
+    last_beat_after(header_base, header_base + PriorHeaderSize, header_ar, header_r);
     last_beat_after(SqBase, SqBase + RingSize * DescBytes, next_ar, r_cycle);
     $display("%s: header read in cycle %0d, its beat in %0d, next descriptor read in %0d",
              test_name, header_ar, header_r, next_ar);
