@@ -1556,6 +1556,17 @@ test below also passes in every build with ``BUILD.SOFT`` = 0.
        saturate ``xs``
      - passing in every build, 4 and 2 saturations of ``xs`` at the
        basepoint lanes
+   * - ``soft_header_race``
+     - a read error on a header beside an abort (interface specification,
+       Completion entry)
+     - 60-cycle reads. A 2-user job whose header read gets an error gives
+       the delay from the header's AR to its beat, then six such jobs take
+       an abort whose access cycle runs from the cycle before the beat's R
+       handshake r to r+4. The job must end with 0x04 when the abort comes
+       in cycle r or before and with 0x02 from r+1 on, where the error and
+       the abort count in the same cycle, having read its header alone. Then
+       a job with priors runs
+     - passing in every build
    * - ``random``
      - random jobs with priors
      - every seed, see Random test

@@ -2255,14 +2255,15 @@ l16_soft_back_to_back.random :=
 
 # soft input at its edges in every build: decoded users beside users without priors and
 # extrinsic LLRs, abort and watchdog at a held header, checks 0x0E and 0x0F at their limits,
-# a channel set at every symbol, the check time of soft-input descriptors, and a cancellation
-# that saturates xs
+# a channel set at every symbol, the check time of soft-input descriptors, a cancellation
+# that saturates xs, and an abort around a read error on a header
 TESTS += top_soft_decoded_users fr1_soft_decoded_users l16_soft_decoded_users
 TESTS += top_soft_header_kill fr1_soft_header_kill l16_soft_header_kill
 TESTS += top_soft_check_edges fr1_soft_check_edges l16_soft_check_edges
 TESTS += top_soft_every_symbol fr1_soft_every_symbol l16_soft_every_symbol
 TESTS += top_soft_check_timing fr1_soft_check_timing l16_soft_check_timing
 TESTS += top_soft_cancel_saturation fr1_soft_cancel_saturation l16_soft_cancel_saturation
+TESTS += top_soft_header_race fr1_soft_header_race l16_soft_header_race
 top_soft_decoded_users.f := dv/tb/tb_fr2.f
 top_soft_decoded_users.top := tb
 top_soft_decoded_users.seed := 1
@@ -2353,6 +2354,21 @@ l16_soft_cancel_saturation.top := tb
 l16_soft_cancel_saturation.seed := 1
 l16_soft_cancel_saturation.args := +test=soft_cancel_saturation
 l16_soft_cancel_saturation.random :=
+top_soft_header_race.f := dv/tb/tb_fr2.f
+top_soft_header_race.top := tb
+top_soft_header_race.seed := 1
+top_soft_header_race.args := +test=soft_header_race
+top_soft_header_race.random :=
+fr1_soft_header_race.f := dv/tb/tb_fr1.f
+fr1_soft_header_race.top := tb
+fr1_soft_header_race.seed := 1
+fr1_soft_header_race.args := +test=soft_header_race
+fr1_soft_header_race.random :=
+l16_soft_header_race.f := dv/tb/tb_l16.f
+l16_soft_header_race.top := tb
+l16_soft_header_race.seed := 1
+l16_soft_header_race.args := +test=soft_header_race
+l16_soft_header_race.random :=
 
 # soft input: whole jobs of the reference model against the NumPy model, with and without
 # priors

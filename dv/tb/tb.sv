@@ -1155,6 +1155,7 @@ module tb;
   `LUP_TB_TEST(soft_every_symbol)
   `LUP_TB_TEST(soft_check_timing)
   `LUP_TB_TEST(soft_cancel_saturation)
+  `LUP_TB_TEST(soft_header_race)
 
 `undef LUP_TB_TEST
 

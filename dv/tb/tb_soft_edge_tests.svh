@@ -623,3 +623,81 @@
     drain(2);
     check_idle(job, jobs + 1);
   endtask
+
+  // A read error on a header beat and an abort around it. The error counts in the cycle after
+  // the beat's R handshake and the abort in the access cycle of its CTRL write, and a read
+  // error ranks before an abort in the same cycle, so the job ends with 0x04 only when the
+  // abort comes in or before the handshake cycle. A first job without an abort gives the
+  // delay from the header's AR to its beat.
+  task automatic test_soft_header_race();
+    int qm[MaxUsers] = '{2, 6, 4, 8, 2, 6, 4, 8};
+    lup_job_desc desc;
+    lup_sb_job job;
+    logic [31:0] value;
+    logic slverr;
+    bit soft_build;
+    int jobs = 0;
+    longint unsigned delay = 0;
+    longint unsigned access;
+
+    mem_cfg.drop_period = 0;
+    mem_cfg.read_latency = 60;
+    engine_init(0);
+    read_soft_build(soft_build);
+    if (!soft_build) begin
+      $display("%s: BUILD.SOFT is 0, no header is read", test_name);
+      desc = make_soft_job(2, 1, 5, 12, qm);
+      soft_header(desc);
+      soft_submit(desc, null, job);
+      run_jobs(1, job, 0);
+      return;
+    end
+
+    for (int offset = -3; offset <= 3; offset++) begin
+      desc = make_soft_job(2, 1, 5, 12, qm);
+      soft_header(desc);
+      mem_cfg.add_error_range(1'b0, desc.prior_base, PriorHeaderSize, RespSlverr, 1);
+      submit(desc, null, job, JobReadError);
+      job.allow_status(JobAborted);
+      watch_lo = desc.prior_base;
+      watch_hi = desc.prior_base + PriorHeaderSize;
+      watch_ar_cycle = 0;
+      read_error_cycle = 0;
+      doorbell();
+      while (watch_ar_cycle == 0 && !irq) @(negedge clk);
+      expect_true(watch_ar_cycle != 0, "the header was not read");
+      if (offset == -3) begin
+        drain(1);
+        delay = read_error_cycle - watch_ar_cycle;
+        $display("%s: header AR in cycle %0d, error beat in %0d", test_name, watch_ar_cycle,
+                 read_error_cycle);
+        expect_true(job.status == JobReadError, $sformatf("status 0x%02x without an abort",
+                                                          job.status));
+      end else begin
+        access = watch_ar_cycle + delay + 1 + longint'(offset);
+        apb_at(access, 1'b1, RegCtrl, 32'(1 << CtrlAbort), value, slverr);
+        drain(1);
+        $display("%s: error beat in cycle %0d, abort in %0d, status 0x%02x", test_name,
+                 read_error_cycle, access, job.status);
+        expect_true(read_error_cycle != 0, "no error beat");
+        expect_true((job.status == JobAborted) == (access <= read_error_cycle), $sformatf(
+                    "error beat in cycle %0d, abort in %0d: status 0x%02x", read_error_cycle,
+                    access, job.status));
+        reg_check(RegHaltCause, 32'd1, 32'hff, "HALT_CAUSE after the abort");
+        u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+      end
+      jobs++;
+      soft_untouched(desc, 1'b1, $sformatf("job %0d", jobs - 1));
+    end
+
+    // the engine goes on with priors
+    desc = make_soft_job(2, 2, 5, 36, qm);
+    begin
+      lup_plant plant = soft_plant(desc, 5600, 0.5);
+      soft_slot(desc, plant);
+      soft_submit(desc, plant, job);
+    end
+    doorbell();
+    drain(1);
+    check_idle(job, jobs, 1);
+  endtask
