@@ -650,7 +650,9 @@ listed under 16-layer build.
        FR1 build (``BUILD``, beamspace mode refused); the cycles from every
        checked descriptor's last beat to the advance of ``SQ_HEAD`` and to
        ``job_start`` against the check time of the architecture
-       specification (Jobs and slots), over passed and failed descriptors;
+       specification (Jobs and slots), over passed and failed descriptors,
+       and from a soft-input job's header beat to its ``job_start`` against
+       the 12 and 20 cycles of the architecture specification (Soft input);
        an abort of an idle engine read back to back, a watchdog expiry in
        the cycle after the last write response, STOPPING and HUNG only with
        BUSY in every cycle, and reads and writes of holes and registers set

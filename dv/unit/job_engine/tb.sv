@@ -1981,8 +1981,9 @@ module tb;
   int unsigned                    checks_passed;
   int unsigned                    checks_failed;
 
-  // start of each soft-input job, from its header beat
-  localparam int unsigned StartAfterHeaderLimit = MaxU + 8;
+  // start of each soft-input job, from its header beat (12 cycles in the 8-user
+  // builds and 20 in the 16-layer build)
+  localparam int unsigned StartAfterHeader = MaxU + 4;
   int unsigned header_edge;
   bit          header_pending;
   int unsigned soft_starts;
@@ -2128,10 +2129,10 @@ module tb;
             soft_start_min = check_edges - header_edge;
           if (check_edges - header_edge > soft_start_max)
             soft_start_max = check_edges - header_edge;
-          if (check_edges - header_edge > StartAfterHeaderLimit) begin
+          if (check_edges - header_edge != StartAfterHeader) begin
             fail($sformatf(
-                 "a soft-input job started %0d cycles after its header beat",
-                 check_edges - header_edge
+                 "a soft-input job started %0d cycles after its header beat, not %0d",
+                 check_edges - header_edge, StartAfterHeader
                  ));
           end
         end
