@@ -148,7 +148,7 @@ builds and of the checks that cover all three builds.
 | Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 96.7% (1,957 of 1,995 lines, 2,585 of 2,674 branches) | 90% | `make coverage` |
 | Cover points of the test plan hit, CI's subset | 192 of 192 | all | `make coverage` |
 | Every test of the list with coverage counters: tests, lines / branches, cover points | Release 1.3 sources: 247 passed, 0 failed, 98.1% / 96.6% (1,446 of 1,474 lines, 1,931 of 1,998 branches), 164 of 164, in 33 minutes on 8 cores. Two units fall below 90% alone, which has no target: the interpolator's lines (53 of 59 in each user count) and the 16-layer equalizer's branches (49 of 56). The interpolator's misses are `case` items that are a `return`, which the tool does not count. The equalizer's are one such `return` and six branches of a gating function that the 16-layer build never calls, because it has no gating. | 90%, all | `make coverage-full` |
-| Mutants | 87 of 87: 84 killed, m99 proved equivalent in every run, m31 and m41 waived (m31 with a proof of equivalence run once) | at most 2 waived | `make mutants` |
+| Mutants | 87 of 87: 84 killed, m31 and m99 proved equivalent in every run, m41 waived | at most 2 waived | `make mutants` |
 | The test list in Verilator without coverage counters | Release 1.1 sources: 165 passed, 0 failed, in two runs. Not run whole on later sources. CI's coverage run above runs its subset in Verilator. | all pass | `make test-verilator` |
 | Formal proofs | 57 passed (42 unbounded, 2 bounded, 13 covers) | all pass | `make formal` |
 | Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order | Release 1.3 sources: 0 / 0 ps (worst slack +27.9 / +23.0 ps, total negative slack 0 / 0 ps, 2,809,738 / 2,526,089 cells, 493,861.3 / 445,843.4 um2). The margin moves between unchanged paths (see Known issues). | 0 ps | `make synth` |
@@ -360,5 +360,5 @@ statistics and completion entries of release 1.3.
 | The 16-layer stride-15 budget of a one-set job is not settled | A 16-layer job with one set at stride 15 takes about 855 cycles a group, against the 848 that the two-group-segment budget of the architecture specification gives for it. The budget test runs 13 sets, and the carrier `l16_carrier_stride15` is well within its target (16-layer build). |
 | Bench edits can change the simulator's random draws | The simulator's random streams follow the order of module-level variables with an initial value, so adding such a variable to a bench changes its random stimulus (in the read DMA bench, from the first scenario on). Such a change passes silently. A bench edit is therefore checked by comparing the logs of its tests before and after with `dv/compare_logs.py BASE_DIR NEW_DIR`, which fails on a missing or unfinished log. |
 | Repeated code remains | The repeated-code listing of the tree pairs the lane feeder's H and Y sequencers, the read DMA's H and Y walkers and their retire paths in the RTL, and the read DMA's H and Y stream property modules, whose queue-entry views differ in width and fields. The Makefile's check of file lists does not read the nested lists that the benches share, so a file missing from one is reported by the simulator's build instead. |
-| The waiver of mutant row m41 is proved only in part | The row sets the lane feeder's output tag to all ones between frames in the 16-layer build. Inside the lane feeder this changes only the tag while `valid` is low, and the formal proof `eq_tag4` shows, with 4 users, that the equalizer never reads its input tag while `valid` is low. The basepoint units, whose lane input drives no logic in this build, and the interpolator, which carries the tag down its pipeline to the equalizer, are not proved. The row therefore keeps its waiver, one of the two that the requirements allow. |
+| The waiver of mutant row m41 is proved only in part | The row sets the lane feeder's output tag to all ones between frames in the 16-layer build. Inside the lane feeder this changes only the tag while `valid` is low, and the formal proof `eq_tag4` shows, with 4 users, that the equalizer never reads its input tag while `valid` is low. The basepoint units, whose lane input drives no logic in this build, and the interpolator, which carries the tag down its pipeline to the equalizer, are not proved. A proof on the cone of the lane feeder's output register fails on 15 tag bits, because the row does change the tag while `valid` is low. The row therefore keeps its waiver, the only one of the two that the requirements allow. |
 | The matrix-port watchdog test has small margins | `l16_wdog_matrix` relies on gaps of about 663 cycles between H frames and 855 cycles between Y frames around its limit of 760 cycles, so a change of the basepoint unit's period could make it fail. |
