@@ -460,6 +460,12 @@ response is outstanding, and ``err[slot]`` records a write error response.
 All three are cleared by ``job_start`` of the slot. A completion entry
 (``cpl_req``, 32 bytes at a 32-byte aligned address) is written as one beat
 with exactly its 32 strobes set, and its response returns on ``cpl_rsp``.
+The job engine composes an entry only while the completion ring has room, but
+a ``CQ_HEAD`` write can fill the ring while the entry is on its way. The write
+DMA therefore takes the full test as ``cpl_hold`` and keeps an entry whose AW
+has not been issued in its issue stage while ``cpl_hold`` is high, ahead of
+any chunk. A held entry counts as write activity, so the watchdog restarts
+while it waits.
 
 With 16 users the write manager is 512 bits wide, so a chunk takes at most 3
 beats, and up to 64 bursts (``wr_outstanding``) are outstanding. A completion

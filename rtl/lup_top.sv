@@ -93,6 +93,7 @@ module lup_top
   cpl_req_t cpl_req;
   logic cpl_rsp_valid;
   logic cpl_rsp_err;
+  logic cpl_hold;
 
   // slot status toward the job engine
   logic [Slots-1:0] rd_busy;
@@ -151,6 +152,7 @@ module lup_top
     .cpl_req_o        (cpl_req),
     .cpl_rsp_valid_i  (cpl_rsp_valid),
     .cpl_rsp_err_i    (cpl_rsp_err),
+    .cpl_hold_o       (cpl_hold),
     .act_rd_i         (act_rd),
     .act_wr_i         (act_wr),
     .act_frame_i      (act_frame),
@@ -352,6 +354,7 @@ module lup_top
     .cpl_req_i      (cpl_req),
     .cpl_rsp_valid_o(cpl_rsp_valid),
     .cpl_rsp_err_o  (cpl_rsp_err),
+    .cpl_hold_i     (cpl_hold),
     .eoj_o          (wr_eoj),
     .idle_o         (wr_idle),
     .err_o          (wr_err),

@@ -12,7 +12,8 @@ module lup_wr_dma_formal
   input logic                       chunk_valid_i,
   input chunk_t                     chunk_i,
   input logic                       cpl_req_valid_i,
-  input cpl_req_t                   cpl_req_i
+  input cpl_req_t                   cpl_req_i,
+  input logic                       cpl_hold_i
 );
 
   function automatic cfg_t formal_cfg();
@@ -52,6 +53,7 @@ module lup_wr_dma_formal
     .cpl_req_i      (cpl_req_i),
     .cpl_rsp_valid_o(cpl_rsp_valid),
     .cpl_rsp_err_o  (cpl_rsp_err),
+    .cpl_hold_i     (cpl_hold_i),
     .eoj_o          (eoj),
     .idle_o         (idle),
     .err_o          (err),

@@ -35,6 +35,7 @@ module lup_job_engine
   output cpl_req_t                         cpl_req_o,
   input  logic                             cpl_rsp_valid_i,
   input  logic                             cpl_rsp_err_i,
+  output logic                             cpl_hold_o,
   input  logic                             act_rd_i,
   input  logic                             act_wr_i,
   input  logic                             act_frame_i,
@@ -732,6 +733,10 @@ module lup_job_engine
   assign job_ctx_o = job_ctx_q;
   assign job_start_o = job_start_q;
   assign kill_o = kill_q;
+
+  // Entries are composed only while the ring has room, but a CQ_HEAD write can fill it before the
+  // AW. The write DMA takes the full test here and holds an entry that has not started its AW.
+  assign cpl_hold_o = cq_full;
 
   // assertions
   // verilog_format: off

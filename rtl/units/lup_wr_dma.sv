@@ -20,6 +20,7 @@ module lup_wr_dma
   input  cpl_req_t                   cpl_req_i,
   output logic                       cpl_rsp_valid_o,
   output logic                       cpl_rsp_err_o,
+  input  logic                       cpl_hold_i,
   output logic           [Slots-1:0] eoj_o,
   output logic           [Slots-1:0] idle_o,
   output logic           [Slots-1:0] err_o,
@@ -86,6 +87,7 @@ module lup_wr_dma
   logic [1:0] issue_sent_q;
   logic issue_load;
   logic issue_drop;
+  logic cpl_held;
   logic issue_handoff;
   logic issue_leave;
   logic [SpanWidth-1:0] issue_span;
@@ -252,10 +254,14 @@ module lup_wr_dma
   assign issue_first_beats = issue_split ? beat_cnt_t'(issue_room) : issue_beats;
   assign issue_bursts = issue_split ? 2'd2 : 2'd1;
 
+  // An entry that reaches the issue stage with the ring full waits there before its AW, because
+  // AWVALID cannot be withdrawn once raised.
+  assign cpl_held = issue_valid_q && issue_cpl_q && issue_sent_q == '0 && cpl_hold_i;
+
   // a killed chunk is dropped only before its first AW
   assign issue_drop = issue_valid_q && !issue_cpl_q && issue_sent_q == '0 && kill_i[issue_slot_q];
   assign aw_load = issue_valid_q && !issue_drop && issue_sent_q != issue_bursts
-                 && aw_in_ready && info_in_ready;
+                 && aw_in_ready && info_in_ready && !cpl_held;
   assign issue_last_aw = aw_load && issue_sent_q + 2'd1 == issue_bursts;
   assign issue_aws_done = issue_sent_q == issue_bursts || issue_last_aw;
   assign issue_handoff = issue_valid_q && !issue_drop && issue_aws_done && pack_ready;
@@ -397,7 +403,8 @@ module lup_wr_dma
 
   assign cpl_rsp_valid_o = cpl_rsp_valid_q;
   assign cpl_rsp_err_o = cpl_rsp_err_q;
-  assign act_o = b_valid_q;
+  // a held entry restarts the watchdog, as a finished job waiting for room does
+  assign act_o = b_valid_q || cpl_held;
 
   // per-slot state
   logic [Slots-1:0] chunk_add;

@@ -74,6 +74,7 @@ module tb;
       .cpl_req_i      (cpl_req),
       .cpl_rsp_valid_o(cpl_rsp_valid),
       .cpl_rsp_err_o  (cpl_rsp_err),
+      .cpl_hold_i     (1'b0),
       .eoj_o          (eoj),
       .idle_o         (idle),
       .err_o          (err),
