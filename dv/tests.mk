@@ -2457,8 +2457,7 @@ l16_halt_cause_race.seed := 1
 l16_halt_cause_race.args := +test=halt_cause_race
 l16_halt_cause_race.random := lup_top
 
-# An entry AW can still start 1 or 2 cycles after a CQ_HEAD write has made the ring full.
-KNOWN_ISSUES += top_cq_full_race fr1_cq_full_race l16_cq_full_race
+TESTS += top_cq_full_race fr1_cq_full_race l16_cq_full_race
 top_cq_full_race.f := dv/tb/tb_fr2.f
 top_cq_full_race.top := tb
 top_cq_full_race.seed := 1
