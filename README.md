@@ -179,8 +179,8 @@ that `pnr/summary.py` makes.
 
 | Unit | Cells | Area (um2) | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Worst recovery / removal slack of both corners (ps) | DRC, unrouted, wiring faults | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| job engine | 54,477 | 6,672.0 | +393.1 / +815.9 | +23.0 / +4.3 | +1,374.0 / +40.2 | 0, 0, 0 | proved |
-| job engine, FR1 | 54,064 | 6,634.2 | +424.8 / +841.6 | +27.0 / +7.7 | +1,109.9 / +38.5 | 0, 0, 0 | proved |
+| job engine | 53,393 | 6,575.7 | +492.6 / +853.7 | +19.5 / +8.7 | +972.3 / +47.7 | 0, 0, 0 | proved |
+| job engine, FR1 | 53,130 | 6,565.5 | +434.4 / +849.3 | +24.9 / +7.8 | +1,346.6 / +56.3 | 0, 0, 0 | proved |
 | read DMA | 34,923 | 4,041.4 | +237.2 / +907.0 | +27.1 / +6.9 | +1,389.5 / +76.3 | 0, 0, 0 | proved |
 | lane feeder, 24 staging macros | 537,079 | 106,473.0 | +233.2 / +782.6 | +42.4 / +9.6 | +660.7 / +75.6 | 0, 0, 0 | proved |
 | FFT lane | 24,853 | 3,472.0 | +416.0 / +1,084.1 | +38.2 / +8.2 | +1,539.3 / +47.7 | 0, 0, 0 | proved |
@@ -190,10 +190,10 @@ that `pnr/summary.py` makes.
 | equalizer lane, FR1 | 33,910 | 3,933.3 | +522.8 / +1,176.3 | +26.8 / +9.2 | +1,265.6 / +47.9 | 0, 0, 0 | proved |
 | LLR unit, 4 queue macros | 326,513 | 42,813.7 | +281.4 / +859.8 | +43.2 / +9.9 | +1,046.9 / +61.9 | 0, 0, 0 | proved |
 | soft-input unit `lup_pic` | 926,891 | 113,053.3 | +277.2 / +893.7 | +15.5 / +13.9 | +590.8 / +168.7 | 0, 0, 0 | proved |
-| write DMA | 41,244 | 4,819.0 | +535.1 / +882.5 | +15.6 / +8.0 | +1,442.7 / +45.4 | 0, 0, 0 | proved |
-| job engine, 16-layer | 80,715 | 9,753.1 | +401.1 / +824.6 | +11.5 / +7.6 | +1,082.7 / +57.2 | 0, 0, 0 | proved |
+| write DMA | 40,836 | 4,815.3 | +500.5 / +868.9 | +28.6 / +8.5 | +1,406.8 / +56.9 | 0, 0, 0 | proved |
+| job engine, 16-layer | 81,560 | 9,813.7 | +422.8 / +830.3 | +20.0 / +7.0 | +797.9 / +47.3 | 0, 0, 0 | proved |
 | read DMA, 16-layer | 35,016 | 4,066.5 | +251.7 / +921.0 | +12.3 / +9.0 | +1,389.2 / +40.2 | 0, 0, 0 | proved |
-| write DMA, 16-layer, 64 outstanding bursts | 55,376 | 6,476.0 | +505.3 / +901.0 | +16.1 / +9.0 | +1,311.9 / +67.7 | 0, 0, 0 | proved |
+| write DMA, 16-layer, 64 outstanding bursts | 55,845 | 6,529.0 | +505.0 / +861.5 | +31.1 / +8.7 | +1,282.9 / +81.1 | 0, 0, 0 | proved |
 | LLR unit, 16-layer, 4 queue macros | 445,482 | 57,205.3 | +184.4 / +702.3 | +49.5 / +8.1 | +948.9 / +67.2 | 0, 0, 0 | proved |
 | soft-input unit, 16-layer: one lane with its soft mapper | 89,449 | 10,923.5 | +318.9 / +959.0 | +31.0 / +13.5 | +1,018.4 / +80.4 | 0, 0, 0 | proved |
 | equalizer lane, 16-layer | 68,857 | 7,907.1 | +527.8 / +1,097.6 | +6.2 / +8.3 | +1,466.9 / +44.8 | 0, 0, 0 | proved |
@@ -338,7 +338,7 @@ statistics and completion entries of release 1.3.
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, which needs some 25 GB at the FR1 build's memory per cell, more than the 24 GB of the build machine. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
 | The 16-layer basepoint and soft-input units are laid out only as parts | The basepoint unit (1.8 million cells) is too large for one layout on the build machine. Its diagonal PE, off-diagonal PE, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. Of the soft-input unit, one of its sixteen lanes, which holds its soft mapper, is laid out alone. The logic and wiring of that unit's own body (the prior gather, the term banks, the walk and the tag delays) have no layout. |
 | The whole-build slack of both builds depends on the draw of the cells' order | `make synth` meets 2,220 ps in both builds at the default draw on the release 1.3 sources (Measured results). On sources that differed from them only in the interpolator, the FR2 build missed by 84.5 ps at the partial products of a diagonal PE, which `x_gram_q` feeds through one small cell with 28 loads. With the second draw the same sources missed by 33.8 ps (FR2) and 22.2 ps (FR1) at an FFT stage's rounding. None of those units changed, and each meets the clock with margin alone and after layout. The misses therefore come from the way whole-build synthesis buffers high-fan-out select and operand copies, and a change of any unit can bring them back. Splitting those copies in the RTL would remove the dependence (House tools, Full-design synthesis). |
-| Thin timing margins after layout | Fast-corner hold slack is +3.9 ps in the 16-layer bias engine, +4.3 ps in the job engine and +4.5 ps in the 8-user basepoint unit. The 16-layer equalizer lane holds by +6.2 ps at the slow corner (on `valid_i`). The 8-user basepoint unit meets setup at the slow corner by +116.5 ps, at the bias engine's squares of W. A small change could fail any of them. |
+| Thin timing margins after layout | Fast-corner hold slack is +3.9 ps in the 16-layer bias engine and +4.5 ps in the 8-user basepoint unit. The 16-layer equalizer lane holds by +6.2 ps at the slow corner (on `valid_i`). The 8-user basepoint unit meets setup at the slow corner by +116.5 ps, at the bias engine's squares of W. A small change could fail any of them. |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries. Its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it. The errors are therefore those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
 | The bit error check applies at stride 5 only | The scoreboard compares every LLR byte with the reference model at both strides, but it bounds the hard-decision bit error rate (1e-3) only in jobs at stride 5. Nothing bounds it at stride 15. In `top_irc_stride_backpressure` a stride-15 job has users at up to 8.7e-3, which no check flags. The accuracy of stride 15 is bounded only by `make study`, against the float detector. |
 | The soft-input study misses its rise and mutual-information targets | At I_A of 0.9, soft input does not raise every set's mean SINR (least rise -0.03 dB), and the float detector gains no more (at least 0.00 dB). With 64 antennas at 30 dB, the interference that the LMMSE filter leaves is far below what priors cannot remove. With the true channel at every lane the filter leaves about -51 dB on line-of-sight sets and -101 dB on the others, while the other users leak through the channel estimation error (about -24 and -35 dB) and through the interpolated filter. At 10 dB, 16 users gain in every set. The target needs a decision: a bound on the loss at 30 dB, or the rise asked in a scenario where interference dominates. The mutual information of the line-of-sight sets is 0.023 to 0.051 bit from the float detector's against a limit of 0.02, while their SINR agrees, and the cause is not established. The precision's largest value, 255.996, holds I_A of 1 to +0.44 dB on line-of-sight sets. |
