@@ -2591,6 +2591,23 @@ l16_cq_full_race.seed := 1
 l16_cq_full_race.args := +test=cq_full_race
 l16_cq_full_race.random := lup_top
 
+TESTS += top_cq_hold_wdog fr1_cq_hold_wdog l16_cq_hold_wdog
+top_cq_hold_wdog.f := dv/tb/tb_fr2.f
+top_cq_hold_wdog.top := tb
+top_cq_hold_wdog.seed := 1
+top_cq_hold_wdog.args := +test=cq_hold_wdog
+top_cq_hold_wdog.random := lup_top
+fr1_cq_hold_wdog.f := dv/tb/tb_fr1.f
+fr1_cq_hold_wdog.top := tb
+fr1_cq_hold_wdog.seed := 1
+fr1_cq_hold_wdog.args := +test=cq_hold_wdog
+fr1_cq_hold_wdog.random := lup_top
+l16_cq_hold_wdog.f := dv/tb/tb_l16.f
+l16_cq_hold_wdog.top := tb
+l16_cq_hold_wdog.seed := 1
+l16_cq_hold_wdog.args := +test=cq_hold_wdog
+l16_cq_hold_wdog.random := lup_top
+
 TESTS += top_status_fields fr1_status_fields l16_status_fields
 top_status_fields.f := dv/tb/tb_fr2.f
 top_status_fields.top := tb

@@ -1169,6 +1169,7 @@ module tb;
   `LUP_TB_TEST(doorbell_race)
   `LUP_TB_TEST(halt_cause_race)
   `LUP_TB_TEST(cq_full_race)
+  `LUP_TB_TEST(cq_hold_wdog)
   `LUP_TB_TEST(status_fields)
   `LUP_TB_TEST(enable_at_halt)
 

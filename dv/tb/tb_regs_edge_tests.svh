@@ -119,7 +119,7 @@
   // tests
 
   // Byte strobes and reserved bits of every writable register, the locks while enabled and
-  // their release on a halt, CTRL's reserved bits, and every word address past the map
+  // their freed on a halt, CTRL's reserved bits, and every word address past the map
   task automatic test_regs_fields();
     logic [ApbAddrWidth-1:0] writable[$] = '{
         RegIrqEnable,
@@ -1204,6 +1204,93 @@
       submit_drawn(desc, 4900, job);
       run_jobs(1, job, entries);
     end
+  endtask
+
+  // A completion entry waits on a full ring for 40 watchdog limits. The held entry counts as
+  // write activity, so the watchdog must not expire, and the entry is written once CQ_HEAD
+  // frees the ring.
+  localparam int unsigned HoldLimit = 60;
+  localparam int unsigned HoldCycles = 40 * HoldLimit;
+
+  task automatic test_cq_hold_wdog();
+    logic [31:0] value;
+    logic slverr;
+    lup_sb_job job;
+    longint unsigned rung;
+    longint unsigned delay;
+    longint unsigned access;
+    longint unsigned freed;
+    longint unsigned count;
+    int index;
+    int written = 0;
+    int held = 0;
+    int entries = 0;
+
+    mem_cfg.drop_period = 0;
+    mem_cfg.read_latency = 30;
+    mem_cfg.write_latency = 20;
+    engine_init(HoldLimit);
+    u_apb.write_ok(RegIrqEnable, 32'((1 << IrqDone) | (1 << IrqHalt) | (1 << IrqWdog)));
+
+    // the delay from the doorbell to the entry's AW
+    count = cpl_aw_count;
+    submit_bad(int'(DescUsers), job);
+    doorbell();
+    rung = apb_done_cycle;
+    while (cpl_aw_count == count && cycle < rung + 5000) @(negedge clk);
+    delay = cpl_aw_cycle - rung;
+    $display("%s: entry AW %0d cycles after the doorbell", test_name, delay);
+    take_completions(1);
+    entries++;
+
+    // ring filled in each cycle around the entry's AW
+    for (int k = -6; k <= 2; k++) begin
+      index = cq_head;
+      count = cpl_aw_count;
+      submit_bad(1 + (k + 6) % 12, job);
+      rung = cycle + 4;
+      apb_at(rung, 1'b1, RegSqTail, 32'(sq_tail), value, slverr);
+      access = rung + delay + longint'(k);
+      apb_at(access, 1'b1, RegCqHead, 32'((index + 1) & RingMask), value, slverr);
+      repeat (HoldCycles) @(negedge clk);
+
+      if (cpl_aw_count > count) begin
+        $display("%s: ring full in cycle %0d, entry AW in %0d", test_name, access + 1,
+                 cpl_aw_cycle);
+        expect_true(cpl_aw_cycle <= access + 1, $sformatf(
+                    "entry AW in cycle %0d with the ring full from cycle %0d", cpl_aw_cycle,
+                    access + 1));
+        written++;
+      end else begin
+        $display("%s: ring full in cycle %0d, entry held for %0d cycles", test_name, access + 1,
+                 HoldCycles);
+        expect_true(!irq, "irq high while the entry is held");
+        reg_check(RegIrqStatus, 32'h0, '1, "IRQ_STATUS while the entry is held");
+        reg_check(RegHaltCause, 32'h0, '1, "HALT_CAUSE while the entry is held");
+        u_apb.read_ok(RegStatus, value);
+        expect_true(value[StatusCqFull] && value[StatusBusy] && value[CtrlEnable] &&
+                    !value[StatusHung] && !value[StatusStopping] && value[9:8] == 2'd1,
+                    $sformatf("STATUS 0x%08x while the entry is held", value));
+        reg_check(RegCqTail, 32'(index), '1, "CQ_TAIL while the entry is held");
+
+        freed = cycle + 4;
+        apb_at(freed, 1'b1, RegCqHead, 32'(index), value, slverr);
+        while (!irq && cycle < freed + 2000) @(negedge clk);
+        expect_true(cpl_aw_count > count && cpl_aw_cycle > freed, $sformatf(
+                    "entry AW count %0d, last in cycle %0d, after the ring was freed in cycle %0d",
+                    cpl_aw_count - count, cpl_aw_cycle, freed + 1));
+        expect_true(irq, "no interrupt after the held entry");
+        reg_check(RegIrqStatus, 32'(1 << IrqDone), '1, "IRQ_STATUS after the held entry");
+        held++;
+      end
+      reg_check(RegCqTail, 32'((index + 1) & RingMask), '1, "CQ_TAIL after the entry");
+      take_completions(1);
+      entries++;
+    end
+    expect_true(written > 0 && held > 0, $sformatf(
+                "the full ring did not fall on both sides of the AW: %0d written, %0d held",
+                written, held));
+    check_idle(job, entries - 1);
   endtask
 
   // STATUS read back to back while two jobs overlap, while an abort drains them and while the
