@@ -186,6 +186,20 @@ wr_dma_l16_2.seed := 2
 wr_dma_l16_2.args := +seed=2
 wr_dma_l16_2.random :=
 
+TESTS += wr_dma_hold
+wr_dma_hold.f := dv/unit/wr_dma/test.f
+wr_dma_hold.top := tb
+wr_dma_hold.seed := 1
+wr_dma_hold.args := +seed=1 +hold
+wr_dma_hold.random := lup_wr_dma
+
+TESTS += wr_dma_l16_hold
+wr_dma_l16_hold.f := dv/unit/wr_dma/test_l16.f
+wr_dma_l16_hold.top := tb
+wr_dma_l16_hold.seed := 1
+wr_dma_l16_hold.args := +seed=1 +hold
+wr_dma_l16_hold.random := lup_wr_dma
+
 TESTS += job_engine_1
 job_engine_1.f := dv/unit/job_engine/test.f
 job_engine_1.top := tb

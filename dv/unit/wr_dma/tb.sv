@@ -53,6 +53,7 @@ module tb;
   logic [Slots-1:0] idle;
   logic [Slots-1:0] err;
   logic act;
+  logic cpl_hold;
 
   lup_wr_dma #(
       .Cfg         (Cfg),
@@ -74,7 +75,7 @@ module tb;
       .cpl_req_i      (cpl_req),
       .cpl_rsp_valid_o(cpl_rsp_valid),
       .cpl_rsp_err_o  (cpl_rsp_err),
-      .cpl_hold_i     (1'b0),
+      .cpl_hold_i     (cpl_hold),
       .eoj_o          (eoj),
       .idle_o         (idle),
       .err_o          (err),
@@ -161,6 +162,23 @@ module tb;
   bit              b_err_q          [$];
   int              b_job_q          [$];
 
+  // owner and chunk of every burst in AW order, taken from the first strobed byte
+  bit burst_log;
+  bit aw_stall;
+  int burst_owner[$];
+  int burst_chunk[$];
+
+  function automatic void log_burst(longint unsigned beat_addr);
+    longint unsigned addr;
+    for (int j = 0; j < BeatBytes; j++) begin
+      if (!axi_req.w.strb[j]) continue;
+      addr = beat_addr + longint'(j);
+      burst_owner.push_back(exp_owner.exists(addr) ? exp_owner[addr] : -1);
+      burst_chunk.push_back(exp_chunk.exists(addr) ? exp_chunk[addr] : -1);
+      return;
+    end
+  endfunction
+
   function automatic bit drop(int unsigned n);
     return n != 0 && $urandom_range(n - 1) == 0;
   endfunction
@@ -174,6 +192,7 @@ module tb;
       return;
     end
     beat_addr = aw_addr_q[0] + longint'(w_beat) * BeatBytes;
+    if (w_beat == 0 && burst_log) log_burst(beat_addr);
     for (int j = 0; j < BeatBytes; j++) begin
       if (!axi_req.w.strb[j]) continue;
       addr = beat_addr + longint'(j);
@@ -260,7 +279,7 @@ module tb;
       if (out_of_reset && !axi_req.b_ready) fail("BREADY low after reset");
       out_of_reset = 1'b1;
 
-      axi_rsp.aw_ready <= !drop(aw_drop_n);
+      axi_rsp.aw_ready <= !drop(aw_drop_n) && !aw_stall;
       axi_rsp.w_ready  <= !drop(w_drop_n);
       if (b_due_q.size() != 0 && b_due_q[0] <= cycle + 1 && !drop(b_drop_n)) begin
         axi_rsp.b_valid <= 1'b1;
@@ -269,6 +288,21 @@ module tb;
       end else begin
         axi_rsp.b_valid <= 1'b0;
       end
+    end
+  end
+
+  // an AW once raised stays unchanged until AWREADY
+  logic aw_pending;
+  axi_ax_t aw_pending_value;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_pending <= 1'b0;
+    end else begin
+      if (aw_pending && (!axi_req.aw_valid || axi_req.aw != aw_pending_value))
+        fail("AW withdrawn or changed before AWREADY");
+      aw_pending <= axi_req.aw_valid && !axi_rsp.aw_ready;
+      aw_pending_value <= axi_req.aw;
     end
   end
 
@@ -682,6 +716,125 @@ module tb;
       fail($sformatf("peak of %0d bursts outstanding, %0d allowed", out_peak, MaxOutstanding));
   endtask
 
+  // The entry of a job is held on its way to the AW channel. Without started, cpl_hold rises in
+  // the cycle after cpl_req is taken, so the entry is still in the issue stage. With started,
+  // AWREADY is opened one cycle at a time until the entry's AW waits on the bus, and cpl_hold
+  // rises then.
+  task automatic hold_entry(tb_job job, bit started, int cycles, output longint unsigned taken,
+                            output longint unsigned dropped);
+    longint unsigned entry_beat = job.cpl_addr & ~64'(BeatBytes - 1);
+    bit on_bus = 1'b0;
+    bit accepted = 1'b0;
+    int checked = 0;
+
+    @(negedge clk);
+    while (!(cpl_req_valid && 64'(cpl_req.addr) == job.cpl_addr)) @(negedge clk);
+    if (started) aw_stall = 1'b1;
+    while (!cpl_req_ready) @(negedge clk);
+    taken = cycle;
+
+    if (started) begin
+      for (int i = 0; i < 1000 && !on_bus; i++) begin
+        @(negedge clk);
+        on_bus = axi_req.aw_valid && 64'(axi_req.aw.addr) == entry_beat;
+        if (on_bus && axi_rsp.aw_ready) fail($sformatf("job %0d: entry AW taken before the hold",
+                                                       job.index));
+        aw_stall = !(axi_req.aw_valid && !on_bus && aw_stall);
+      end
+      if (!on_bus) fail($sformatf("job %0d: entry AW never reached the bus", job.index));
+    end
+
+    @(posedge clk);
+    cpl_hold <= 1'b1;
+    for (int i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      if (axi_req.aw_valid && 64'(axi_req.aw.addr) == entry_beat) begin
+        if (axi_rsp.aw_ready) accepted = 1'b1;
+        if (!started) fail($sformatf("job %0d: entry AW while the entry is held", job.index));
+      end
+      if (!started && !axi_req.aw_valid) begin
+        checked++;
+        if (!act) fail($sformatf("job %0d: act_o low while the entry is held", job.index));
+      end
+      if (started && i == cycles / 2) aw_stall = 1'b0;
+      dropped = cycle + 1;
+      @(posedge clk);
+    end
+    cpl_hold <= 1'b0;
+    aw_stall = 1'b0;
+
+    if (started && !accepted) fail($sformatf("job %0d: started entry AW not taken during the hold",
+                                             job.index));
+    if (!started && checked == 0) fail($sformatf("job %0d: act_o never checked", job.index));
+    $display("hold of job %0d: entry taken in cycle %0d, held until %0d, act_o checked in %0d cycles",
+             job.index, taken, dropped, checked);
+  endtask
+
+  // a small job whose entry is held while the chunks of a large job in the other slot queue
+  // behind it
+  task automatic hold_case(bit started, int cycles);
+    int first = jobs.size();
+    tb_job entry_job;
+    tb_job behind;
+    longint unsigned taken;
+    longint unsigned dropped;
+    int position = -1;
+    int last_chunk = -1;
+    int waited = 0;
+
+    aw_drop_n = 0;
+    w_drop_n = 0;
+    b_drop_n = 0;
+    b_lat_min = 20;
+    b_lat_max = 60;
+    gap_percent = 0;
+    entry_job = make_job(first, -1, 1'b0, 1'b0);
+    behind = make_job(first + 1, -1, 1'b0, 1'b0);
+    behind.users = Users;
+    behind.columns = Users;
+    behind.nsc = 192;
+    behind.nsym = 2;
+    behind.groups = 12;
+    for (int u = 0; u < Users; u++) begin
+      behind.qm[u]   = 8;
+      behind.base[u] = place(behind.nsym * behind.nsc * 8, 3 * u, 1'b0);
+    end
+    jobs.push_back(entry_job);
+    jobs.push_back(behind);
+    build_chunks(entry_job);
+    build_chunks(behind);
+
+    burst_owner.delete();
+    burst_chunk.delete();
+    burst_log = 1'b1;
+    fork
+      starter(first, 2);
+      source(2);
+      completer(2);
+      hold_entry(entry_job, started, cycles, taken, dropped);
+    join
+    burst_log = 1'b0;
+
+    // chunks of the large job in order, none taken after the entry written ahead of it, and some
+    // taken before the hold fell written after it
+    foreach (burst_owner[i]) begin
+      int id = burst_chunk[i];
+      if (burst_owner[i] == CplJob + entry_job.index) position = i;
+      if (burst_owner[i] != behind.index) continue;
+      if (id < last_chunk) fail($sformatf("chunk %0d written after chunk %0d", id, last_chunk));
+      if (!started && position < 0 && chunk_accept[id] >= taken) begin
+        fail($sformatf("chunk %0d taken in cycle %0d written before the entry taken in cycle %0d",
+                       id, chunk_accept[id], taken));
+      end
+      if (id != last_chunk && position >= 0 && chunk_accept[id] < dropped) waited++;
+      last_chunk = id;
+    end
+    if (position < 0) fail($sformatf("job %0d: entry not written", entry_job.index));
+    if (!started && waited == 0) fail("no chunk waited behind the held entry");
+    $display("hold%s: %0d chunks taken before the hold fell and written after the entry",
+             started ? " after the AW" : "", waited);
+  endtask
+
   initial begin
     int unsigned seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -692,11 +845,21 @@ module tb;
     chunk = '0;
     cpl_req_valid = 1'b0;
     cpl_req = '0;
+    cpl_hold = 1'b0;
     foreach (cov_offset[q, o]) cov_offset[q][o] = 0;
     foreach (cov_lanes[q]) cov_lanes[q] = 0;
     repeat (5) step();
     rst_n <= 1'b1;
     repeat (5) step();
+
+    if ($test$plusargs("hold")) begin
+      hold_case(1'b0, 400);
+      hold_case(1'b0, 1500);
+      hold_case(1'b1, 400);
+      if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     aw_drop_n = 7;
     w_drop_n = 5;
