@@ -109,6 +109,7 @@ module tb;
   int unsigned                 b_lat_max = 200;
   int unsigned                 gap_percent = 0;
   int unsigned                 interference_percent = 0;
+  bit                          aw_stall;
 
   // expected bytes and what was written
   int                          exp_owner                            [longint unsigned];
@@ -163,10 +164,9 @@ module tb;
   int              b_job_q          [$];
 
   // owner and chunk of every burst in AW order, taken from the first strobed byte
-  bit burst_log;
-  bit aw_stall;
-  int burst_owner[$];
-  int burst_chunk[$];
+  bit              burst_log;
+  int              burst_owner      [$];
+  int              burst_chunk      [$];
 
   function automatic void log_burst(longint unsigned beat_addr);
     longint unsigned addr;
@@ -737,8 +737,8 @@ module tb;
       for (int i = 0; i < 1000 && !on_bus; i++) begin
         @(negedge clk);
         on_bus = axi_req.aw_valid && 64'(axi_req.aw.addr) == entry_beat;
-        if (on_bus && axi_rsp.aw_ready) fail($sformatf("job %0d: entry AW taken before the hold",
-                                                       job.index));
+        if (on_bus && axi_rsp.aw_ready)
+          fail($sformatf("job %0d: entry AW taken before the hold", job.index));
         aw_stall = !(axi_req.aw_valid && !on_bus && aw_stall);
       end
       if (!on_bus) fail($sformatf("job %0d: entry AW never reached the bus", job.index));
@@ -763,11 +763,12 @@ module tb;
     cpl_hold <= 1'b0;
     aw_stall = 1'b0;
 
-    if (started && !accepted) fail($sformatf("job %0d: started entry AW not taken during the hold",
-                                             job.index));
+    if (started && !accepted)
+      fail($sformatf("job %0d: started entry AW not taken during the hold", job.index));
     if (!started && checked == 0) fail($sformatf("job %0d: act_o never checked", job.index));
-    $display("hold of job %0d: entry taken in cycle %0d, held until %0d, act_o checked in %0d cycles",
-             job.index, taken, dropped, checked);
+    $display(
+        "hold of job %0d: entry taken in cycle %0d, held until %0d, act_o checked in %0d cycles",
+        job.index, taken, dropped, checked);
   endtask
 
   // a small job whose entry is held while the chunks of a large job in the other slot queue
@@ -823,8 +824,12 @@ module tb;
       if (burst_owner[i] != behind.index) continue;
       if (id < last_chunk) fail($sformatf("chunk %0d written after chunk %0d", id, last_chunk));
       if (!started && position < 0 && chunk_accept[id] >= taken) begin
-        fail($sformatf("chunk %0d taken in cycle %0d written before the entry taken in cycle %0d",
-                       id, chunk_accept[id], taken));
+        fail($sformatf(
+             "chunk %0d taken in cycle %0d written before the entry taken in cycle %0d",
+             id,
+             chunk_accept[id],
+             taken
+             ));
       end
       if (id != last_chunk && position >= 0 && chunk_accept[id] < dropped) waited++;
       last_chunk = id;
