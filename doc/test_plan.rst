@@ -566,6 +566,19 @@ The status is that of seed 1 on the current sources. Tests from
        write's access phase 2 or 3 cycles before the AW, the entry is still
        written into the full ring, and ``CQ_TAIL`` advances onto
        ``CQ_HEAD``, so the ring reads empty
+   * - ``cq_hold_wdog``
+     - ``WDOG_LIMIT`` of 60 and descriptor-error jobs, each with ``CQ_HEAD``
+       written to ``CQ_TAIL`` + 1 with its access phase swept from 6 cycles
+       before to 2 cycles after the cycle the entry's AW would come. An entry
+       that is not written must wait 2,400 cycles (40 limits) with no
+       interrupt, ``IRQ_STATUS`` and ``HALT_CAUSE`` 0, ``CQ_FULL``, BUSY,
+       ``ENABLED`` and one slot in ``STATUS`` and neither HUNG nor STOPPING.
+       Once a ``CQ_HEAD`` write frees the ring, its AW must follow, the
+       interrupt must rise with only ``IRQ_STATUS.DONE``, ``CQ_TAIL`` must
+       advance by one and the entry must match the model. Entries must be
+       both held and written over the sweep, and the idle state is checked
+       at the end
+     - passing in the FR2, FR1 and 16-layer builds
    * - ``status_fields``
      - ``STATUS`` read back to back while two jobs overlap, while an abort
        drains two jobs and while the watchdog holds two jobs hung. Every
@@ -643,6 +656,18 @@ listed under 16-layer build.
    * - ``wr_dma_1``, ``wr_dma_2``
      - every byte and strobe of the LLR chunks and completion entries,
        unaligned starts, 4 KB splits, write errors and kills
+     - passing
+   * - ``wr_dma_hold``
+     - ``cpl_hold`` raised in the cycle after an entry is taken, for 400 and
+       1,500 cycles, while the chunks of a large job in the other slot queue
+       behind it. No AW of the entry may appear while it is held, and
+       ``act_o`` must be high in every held cycle without a pending AW. The
+       chunks must be written in order, none taken after the entry may be
+       written ahead of it, and some taken before ``cpl_hold`` fell must be
+       written after it. A third entry is held once its AW waits on the bus
+       with AWREADY low, and that AW must stay unchanged until it is taken
+       while ``cpl_hold`` is still high. Every AW of the bench must stay
+       unchanged until AWREADY
      - passing
    * - ``job_engine_1``, ``job_engine_2``, ``job_engine_fr1``
      - registers, descriptor fetches and checks, completion entries field
@@ -879,6 +904,10 @@ byte for byte, with the shadow map on.
        the check delay of 132 cycles
      - passing, except ``l16_cq_full_race`` (known issue, see
        ``cq_full_race``)
+   * - ``l16_cq_hold_wdog``
+     - a completion entry held by a full ring for 40 watchdog limits
+     - ``cq_hold_wdog``
+     - passing
    * - ``l16_abort_idle_status``, ``l16_reset_hole``
      - an idle abort halts at once, and a transfer set up in reset waits for
        the end of reset and fails on a hole
@@ -977,6 +1006,9 @@ the bench computes from the addresses and data it staged.
      - every byte and strobe of 512-bit beats, unaligned starts, 4 KB
        splits, 64 bursts outstanding, the completion entry as one beat with
        32 strobes, write errors and kills
+     - passing
+   * - ``wr_dma_l16_hold``
+     - ``wr_dma_hold`` with 512-bit beats and 16 users
      - passing
    * - ``model_bpu_l16``, ``model_llr_l16``, ``model_job_l16``,
        ``model_cross_l16``, ``bench_parts_l16``
@@ -2238,6 +2270,12 @@ Requirements
        starts
      - ``cq_full_race`` in every build
      - failing (known issue)
+   * - a completion entry held by a full ring counts as write activity, so
+       the watchdog does not expire, and the entry is written once the ring
+       has room
+     - ``cq_hold_wdog`` in every build, ``wr_dma_hold``,
+       ``wr_dma_l16_hold``
+     - passing
    * - the fields of ``STATUS`` agree with each other in traffic, stops and
        hangs, and ``SLOTS`` reaches 2
      - ``status_fields`` in every build
