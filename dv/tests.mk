@@ -186,6 +186,20 @@ wr_dma_l16_2.seed := 2
 wr_dma_l16_2.args := +seed=2
 wr_dma_l16_2.random :=
 
+TESTS += wr_dma_hold
+wr_dma_hold.f := dv/unit/wr_dma/test.f
+wr_dma_hold.top := tb
+wr_dma_hold.seed := 1
+wr_dma_hold.args := +seed=1 +hold
+wr_dma_hold.random := lup_wr_dma
+
+TESTS += wr_dma_l16_hold
+wr_dma_l16_hold.f := dv/unit/wr_dma/test_l16.f
+wr_dma_l16_hold.top := tb
+wr_dma_l16_hold.seed := 1
+wr_dma_l16_hold.args := +seed=1 +hold
+wr_dma_l16_hold.random := lup_wr_dma
+
 TESTS += job_engine_1
 job_engine_1.f := dv/unit/job_engine/test.f
 job_engine_1.top := tb
@@ -2590,6 +2604,23 @@ l16_cq_full_race.top := tb
 l16_cq_full_race.seed := 1
 l16_cq_full_race.args := +test=cq_full_race
 l16_cq_full_race.random := lup_top
+
+TESTS += top_cq_hold_wdog fr1_cq_hold_wdog l16_cq_hold_wdog
+top_cq_hold_wdog.f := dv/tb/tb_fr2.f
+top_cq_hold_wdog.top := tb
+top_cq_hold_wdog.seed := 1
+top_cq_hold_wdog.args := +test=cq_hold_wdog
+top_cq_hold_wdog.random := lup_top
+fr1_cq_hold_wdog.f := dv/tb/tb_fr1.f
+fr1_cq_hold_wdog.top := tb
+fr1_cq_hold_wdog.seed := 1
+fr1_cq_hold_wdog.args := +test=cq_hold_wdog
+fr1_cq_hold_wdog.random := lup_top
+l16_cq_hold_wdog.f := dv/tb/tb_l16.f
+l16_cq_hold_wdog.top := tb
+l16_cq_hold_wdog.seed := 1
+l16_cq_hold_wdog.args := +test=cq_hold_wdog
+l16_cq_hold_wdog.random := lup_top
 
 TESTS += top_status_fields fr1_status_fields l16_status_fields
 top_status_fields.f := dv/tb/tb_fr2.f
