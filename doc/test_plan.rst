@@ -562,10 +562,7 @@ The status is that of seed 1 on the current sources. Tests from
        later than the cycle after the write's access phase. A later entry
        must wait with ``CQ_FULL``, BUSY and one slot in ``STATUS`` and
        ``CQ_TAIL`` held, and is written once ``CQ_HEAD`` frees the ring
-     - failing in the FR2, FR1 and 16-layer builds (known issue): with the
-       write's access phase 2 or 3 cycles before the AW, the entry is still
-       written into the full ring, and ``CQ_TAIL`` advances onto
-       ``CQ_HEAD``, so the ring reads empty
+     - passing in the FR2, FR1 and 16-layer builds
    * - ``cq_hold_wdog``
      - ``WDOG_LIMIT`` of 60 and descriptor-error jobs, each with ``CQ_HEAD``
        written to ``CQ_TAIL`` + 1 with its access phase swept from 6 cycles
@@ -902,8 +899,7 @@ byte for byte, with the shadow map on.
        entry starts, and the rules between the fields of ``STATUS``
      - the tests of the same names, with the 16-layer ``SQ_BASE`` mask and
        the check delay of 132 cycles
-     - passing, except ``l16_cq_full_race`` (known issue, see
-       ``cq_full_race``)
+     - passing
    * - ``l16_cq_hold_wdog``
      - a completion entry held by a full ring for 40 watchdog limits
      - ``cq_hold_wdog``
@@ -2269,7 +2265,7 @@ Requirements
    * - a ``CQ_HEAD`` write that fills the completion ring as an entry
        starts
      - ``cq_full_race`` in every build
-     - failing (known issue)
+     - passing
    * - a completion entry held by a full ring counts as write activity, so
        the watchdog does not expire, and the entry is written once the ring
        has room
