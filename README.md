@@ -348,7 +348,7 @@ statistics and completion entries of release 1.3.
 | The soft-input schedule of the basepoint unit is checked only in part | The architecture specification makes each substitution of a soft-input matrix C cycles longer, and the basepoint benches check that its first W row comes exactly C cycles after a plain matrix's. The terms also wait for the noise terms, whose delay the specification does not give. The benches take that delay from the first soft-input matrix of a run and check every later one against it. The terms come 523 + C + max(0, C - 2) cycles after the first H row in the 8-user build and 852 + 2C + 6 in the 16-layer build. |
 | The FR2 and FR1 builds share their cover point counts | The coverage report adds the points of builds with the same user count. The rule that every cover point is hit in every build is therefore enforced between the 8-user and the 16-layer builds, but not between FR2 and FR1. For the soft-input points the hits of each build were read from the tests' coverage files, and each build hits all of them. The two points of a soft-input frame meeting a plain one in the LLR unit count a frame that arrives within the unit's 10-stage lane pipeline of the other kind's walk. The bind file repeats that depth as a constant, and each point is hit only by `soft_back_to_back` (the 16-layer build with 2 cycles to spare). |
 | `lup_pic` misses the clock in unit synthesis | With `rst_ni` timed, `make synth-units` gives -27.5 ps for `lup_pic` (636,780 cells, 87,146.6 um2), and +7.3 ps with the reset under a false path. The 16-layer lane that is laid out alone gives -3.8 ps, at an input of the mapper's look-up register. The 16-layer unit gives +48.8 ps (173,955 um2) under either constraint. The layouts of `lup_pic` and of the lane meet every path. Synthesis estimates the clock as met with over 300 ps to spare before its final report, and the paths that miss in that report pass through the smallest cells driving 11 to 17 loads, with slews of 400 to 620 ps against the library's limit of 320 ps. A run repeats its figures exactly on the same sources, but a change in one stage moves unchanged paths of other stages by up to 120 ps. |
-| The 8-user basepoint unit misses the clock in unit synthesis | `make synth-units` gives -38.3 ps for `lup_bpu` (16-layer build table), at the row injection register `inj_q`. Its shift bit `lane_shift_q` drives 35 to 37 loads through the smallest cells. As in whole-build synthesis, the miss moves between unchanged paths when other logic changes. A second shift register and registered copies of the shift were each tried. Every form either missed elsewhere in this unit or made the 16-layer unit, which shares the line, miss at the same register, so none is used (House tools, Unit synthesis of the 16-layer build). The layout meets the clock. |
+| The 8-user basepoint unit misses the clock in unit synthesis | `make synth-units` gives -38.3 ps for `lup_bpu` (16-layer build table), at the row injection register `inj_q`. Its shift bit `lane_shift_q` drives 35 to 37 loads through the smallest cells. As in whole-build synthesis, the miss moves between unchanged paths when other logic changes. A second shift register and registered copies of the shift were each tried. Every form either missed elsewhere in this unit or made the 16-layer unit, which shares the line, miss at the same register, so none is used (House tools, Basepoint units). The layout meets the clock. |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis meets by +0.6 ps at the row injection register `inj_q` (16-layer build table). The unit has no whole layout, so its timing rests on synthesis and on the layouts of its parts. |
 | CI on 2 cores is over its 75 minutes | `.ci/run` passes every step in 89.8 minutes on 2 cores (Measured results). Its CPU time is 48.4 minutes in `make check`, 111.6 in `make coverage`, 11.4 in `make formal` and 6.3 in `make mutants`. The 16-layer bench takes the largest share of coverage, because Verilator writes and compiles separate code for every one of its 136 basepoint PE instances, whether the PEs take their position as parameters or as constant ports (test plan, CI and run times). Every off-diagonal PE also forms its Booth products in every cycle, whether or not a phase uses them. Registering them only when needed would shorten the runs, at the cost of an enable on each product register of a laid-out unit. `.ci/run` prints the wall time of each step and leaves its CPU time in `build/ci-STEP.cpu`. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants, which the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
