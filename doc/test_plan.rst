@@ -3098,6 +3098,63 @@ The run of ``l16_desc_errors`` printed the same log with both builds. With
 the position as ports the build is larger in files and no smaller in CPU
 time, so this change does not bring CI under its limit.
 
+Hierarchical verilation of the two PE modules (a ``hier_block`` for each,
+with ``--hierarchical``) builds each PE module once instead of once for every
+instance. It is not used, because the coverage files of its runs are wrong.
+The 16-layer bench with coverage counters was built with and without it, one
+build at a time, and its runs were measured two at a time.
+
+.. list-table:: Verilator, 16-layer top-level bench with coverage counters,
+   PEs flat and as hierarchical blocks
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Figure
+     - Flat
+     - Hierarchical
+     - Unit
+   * - C++ of the build, from Verilator's own report
+     - 421
+     - 161
+     - MB
+   * - Verilation, from Verilator's own report
+     - 356
+     - 144
+     - s CPU
+   * - Whole build
+     - 1,198
+     - 711
+     - s CPU
+   * - Peak memory of the build
+     - 3.0
+     - 1.0
+     - GB
+   * - ``l16_e2e_small`` / ``l16_soft_small`` / ``l16_desc_errors``, run
+       only
+     - 26.5 / 30.3 / 65.1
+     - 19.2 / 21.7 / 45.0
+     - s CPU
+   * - Points of the PE files hit by each of these runs, of 223
+     - 211 or 212
+     - 223
+     - points
+
+The runs printed the same LLRs, statistics, completion entries and cycle
+counts, and their coverage files name the same 223 points of the PE files.
+The counts of these points are not the PEs' own, however. Each PE instance
+is a library model, which the library's wrapper deletes in its final block
+before Verilator writes the coverage file, so the counters are read from
+freed memory. Line 297 of the diagonal PE, which no flat run reaches, reads
+23,092,955,604. Every PE library also holds a copy of the bench's and the
+model's package counters, with the same fault. Each wrapper adds 7 line
+points of its own, in a file of the build folder that the report cannot map
+to a unit, and it evaluates the PE's outputs more often, which raises the
+counts of the branches of ``lup_bpu`` that depend on them.
+
+Without comments in the C++ (``--decorations none``) the same flat build was
+263 MB of C++ and took 1,258 s of CPU time, no less than with them, so the
+default is kept.
+
 The job engine bench's class functions (see Verilator builds) take about 6
 minutes off the coverage builds: its three builds took 515 s in the run
 above. At about 170 minutes of CPU time the present sources stay above the
