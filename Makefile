@@ -118,13 +118,13 @@ test-results: $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TEST_ORDER)))
 # the bench runs. The C++ compiler takes its jobs from the calling make. Long
 # functions are split, because the compiler's optimization time grows faster
 # than their length. Files are kept large, because every file loads the
-# precompiled header of the model first, which takes about a second. Only the
-# top-level benches (dv/tb/tb_*.f) are compiled with optimization: their runs
-# take minutes, and those of the unit benches take seconds, less than the
-# optimization would cost. Of a top-level bench, only the design's evaluation
-# and the classes are optimized (see below).
+# precompiled header of the model first. Only the top-level benches
+# (dv/tb/tb_*.f) are compiled with optimization: their runs take minutes, and
+# those of the unit benches take seconds, less than the optimization would
+# cost. Of a top-level bench, only the design's evaluation and the classes are
+# optimized (see below).
 VERILATOR_FLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --output-split 40000 --output-split-cfuncs 1000
+  --x-assign unique --x-initial unique --output-split 200000 --output-split-cfuncs 1000
 VERILATOR_OPT ?= -O1
 VERILATOR_UNIT_OPT ?= -O0
 bench_opt = $(if $(filter dv/tb/tb_%,$(1)),$(VERILATOR_OPT),$(VERILATOR_UNIT_OPT))

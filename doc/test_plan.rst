@@ -2789,9 +2789,9 @@ test-verilator`` alike, and every test of the bench runs from that build.
   evaluation code and the classes of the model and the bench stay
   optimized.
 * Functions are split at 1,000 statements (``--output-split-cfuncs``) and
-  files at 40,000 (``--output-split``). Every file loads the precompiled
-  header of the model, which takes about a second, so larger files save
-  that cost many times over.
+  files at 200,000 (``--output-split``). Every file loads the precompiled
+  header of the model, which takes 0.4 s of CPU time in the 16-layer bench,
+  so larger files save that cost many times over.
 * Verilator's run-time library is compiled once for each folder, with
   ``-O1``, and copied into every build of it.
 * The job engine bench keeps its descriptor rules (the packing, the
@@ -3098,62 +3098,121 @@ The run of ``l16_desc_errors`` printed the same log with both builds. With
 the position as ports the build is larger in files and no smaller in CPU
 time, so this change does not bring CI under its limit.
 
-Hierarchical verilation of the two PE modules (a ``hier_block`` for each,
-with ``--hierarchical``) builds each PE module once instead of once for every
-instance. It is not used, because the coverage files of its runs are wrong.
-The 16-layer bench with coverage counters was built with and without it, one
-build at a time, and its runs were measured two at a time.
+Files are split at 200,000 statements. At 40,000 the 16-layer bench was
+401 files, of which the off-diagonal PE class alone filled 218. The larger
+split leaves fewer files that hold only the bench's own processes (6
+instead of 30 in the 16-layer bench), so about 8 MB of that code is now
+compiled with ``-O1``, and the builds still take less CPU time. Hierarchical
+verilation of the two PE modules (a ``hier_block`` for each, with
+``--hierarchical``, measured with files split at 40,000) builds each PE
+module once instead of once for every instance. It is not used, because the
+coverage files of its runs are wrong. The benches with coverage counters were built one or two at a time, and the
+runs were measured two at a time, each beside the same run of the other
+build.
 
-.. list-table:: Verilator, 16-layer top-level bench with coverage counters,
-   PEs flat and as hierarchical blocks
+.. list-table:: Verilator, 16-layer top-level bench with coverage counters
+   by file split, and with the PEs as hierarchical blocks
    :header-rows: 1
-   :widths: 52 16 16 16
+   :widths: 40 15 15 15 15
 
    * - Figure
-     - Flat
+     - 40,000
+     - 200,000
      - Hierarchical
      - Unit
    * - C++ of the build, from Verilator's own report
      - 421
+     - 421
      - 161
      - MB
+   * - C++ files
+     - 401
+     - 150
+     - 328
+     - files
    * - Verilation, from Verilator's own report
      - 356
+     - 327
      - 144
      - s CPU
    * - Whole build
      - 1,198
+     - 1,072
      - 711
      - s CPU
    * - Peak memory of the build
      - 3.0
+     - 3.0
      - 1.0
      - GB
    * - ``l16_e2e_small`` / ``l16_soft_small`` / ``l16_desc_errors``, run
-       only
+       only, beside the hierarchical runs
      - 26.5 / 30.3 / 65.1
+     -
      - 19.2 / 21.7 / 45.0
      - s CPU
-   * - Points of the PE files hit by each of these runs, of 223
+   * - ``l16_e2e_small`` / ``l16_desc_errors``, run only, beside the runs
+       of files split at 200,000
+     - 20.2 / 48.6
+     - 20.6 / 48.3
+     -
+     - s CPU
+   * - Points of the PE files hit by each of the three runs, of 223
+     - 211 or 212
      - 211 or 212
      - 223
      - points
 
-The runs printed the same LLRs, statistics, completion entries and cycle
-counts, and their coverage files name the same 223 points of the PE files.
-The counts of these points are not the PEs' own, however. Each PE instance
-is a library model, which the library's wrapper deletes in its final block
-before Verilator writes the coverage file, so the counters are read from
-freed memory. Line 297 of the diagonal PE, which no flat run reaches, reads
-23,092,955,604. Every PE library also holds a copy of the bench's and the
-model's package counters, with the same fault. Each wrapper adds 7 line
-points of its own, in a file of the build folder that the report cannot map
-to a unit, and it evaluates the PE's outputs more often, which raises the
-counts of the branches of ``lup_bpu`` that depend on them.
+.. list-table:: Verilator, FR2 and FR1 top-level benches with coverage
+   counters by file split
+   :header-rows: 1
+   :widths: 52 16 16 16
 
-Without comments in the C++ (``--decorations none``) the same flat build was
-263 MB of C++ and took 1,258 s of CPU time, no less than with them, so the
-default is kept.
+   * - Figure
+     - 40,000
+     - 200,000
+     - Unit
+   * - C++ files, FR2 / FR1
+     - 180 / 177
+     - 98 / 98
+     - files
+   * - Verilation, FR2 / FR1, from Verilator's own report
+     - 141 / 107
+     - 106 / 105
+     - s CPU
+   * - Whole build, FR2 / FR1
+     - 499 / 418
+     - 446 / 431
+     - s CPU
+   * - ``top_e2e_small`` / ``top_two_jobs``, run only, side by side
+     - 1.8 / 3.5
+     - 1.8 / 3.2
+     - s CPU
+   * - ``fr1_e2e_small`` / ``fr1_desc_errors``, run only, side by side
+     - 1.4 / 2.1
+     - 1.5 / 2.0
+     - s CPU
+
+The three builds took 2,115 s of CPU time with files split at 40,000 and
+1,949 s at 200,000. The FR1 build took 13 s more. Verilation, which the
+split does not change, varied by up to 35 s between builds, so differences
+of that size are the load of the machine. Every run of both splits printed the
+same log, and the coverage files hold the same lines once sorted. The runs
+of the hierarchical build printed the same LLRs, statistics, completion
+entries and cycle counts, and their coverage files name the same 223 points
+of the PE files. The counts of these points are not the PEs' own, however.
+Each PE instance is a library model, which the library's wrapper deletes in
+its final block before Verilator writes the coverage file, so the counters
+are read from freed memory. Line 297 of the diagonal PE, which no flat run
+reaches, reads 23,092,955,604. Every PE library also holds a copy of the
+bench's and the model's package counters, with the same fault. Each wrapper
+adds 7 line points of its own, in a file of the build folder that the report
+cannot map to a unit, and it evaluates the PE's outputs more often, which
+raises the counts of the branches of ``lup_bpu`` that depend on them.
+
+Without comments in the C++ (``--decorations none``) the 16-layer build with
+files split at 40,000 was 263 MB of C++ and took 1,258 s of CPU time, no less
+than with them, so the default is kept.
 
 The job engine bench's class functions (see Verilator builds) take about 6
 minutes off the coverage builds: its three builds took 515 s in the run
