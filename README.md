@@ -143,7 +143,7 @@ builds and of the checks that cover all three builds.
 | FR1 carrier, 3,276 subcarriers | 197,959 cycles | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
 | Tests of CI's list in all three builds, among them the first constrained-random seed of each build with and without interference vectors, and one of each build drawing channel-set starts | 285 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing (in `.ci/run`) | all pass | `make test` |
-| Every test of the list, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 312 passed, 0 failed, and the known issue failing, with 2 jobs and 61.4 minutes of CPU time. The run predates `soft_zero_npi` and `soft_back_to_back` of the three builds, and the list holds 318 tests and the known issue. | all pass | `make test-full` |
+| Every test of the list, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 380 passed, 0 failed, and the known issue failing, with 4 jobs and 51.9 minutes of CPU time | all pass | `make test-full` |
 | CI's coverage run: its subset of the test list in Verilator, with coverage counters | 188 passed, 0 failed (in `.ci/run`) | all pass | `make coverage` |
 | Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 96.7% (1,957 of 1,995 lines, 2,585 of 2,674 branches) | 90% | `make coverage` |
 | Cover points of the test plan hit, CI's subset | 192 of 192 | all | `make coverage` |
