@@ -362,3 +362,6 @@ statistics and completion entries of release 1.3.
 | Repeated code remains | The repeated-code listing of the tree pairs the lane feeder's H and Y sequencers, the read DMA's H and Y walkers and their retire paths in the RTL, and the read DMA's H and Y stream property modules, whose queue-entry views differ in width and fields. The Makefile's check of file lists does not read the nested lists that the benches share, so a file missing from one is reported by the simulator's build instead. |
 | The waiver of mutant row m41 is proved only in part | The row sets the lane feeder's output tag to all ones between frames in the 16-layer build. Inside the lane feeder this changes only the tag while `valid` is low, and the formal proof `eq_tag4` shows, with 4 users, that the equalizer never reads its input tag while `valid` is low. The basepoint units, whose lane input drives no logic in this build, and the interpolator, which carries the tag down its pipeline to the equalizer, are not proved. A proof on the cone of the lane feeder's output register fails on 15 tag bits, because the row does change the tag while `valid` is low. The row therefore keeps its waiver, the only one of the two that the requirements allow. |
 | The matrix-port watchdog test has small margins | `l16_wdog_matrix` relies on gaps of about 663 cycles between H frames and 855 cycles between Y frames around its limit of 760 cycles, so a change of the basepoint unit's period could make it fail. |
+| The cycle in which an error counts against an abort is not specified | The interface specification does not say in which cycle a descriptor read error or a completion write error wins over an abort written near it. In the 8-user builds an abort in the handshake cycle of the failing beat gives `HALT_CAUSE` 1, and in the 16-layer build an abort in the cycle of the last beat gives 2. For an entry error in cycle c, an abort in c or c+1 gives 1 and one in c+2 gives 3. `halt_cause_race` checks only that the outcomes are consistent and in order, and prints each boundary. An abort written 2 to 3 cycles after an error halt ends starts a new halt with `HALT_CAUSE` 1 while `IRQ_STATUS.HALT` stays set from the first. |
+| Some new tests reach their case by a small margin | `soft_cancel_saturation` saturates `xs` at only 4 and 2 basepoint lanes, from channel estimates scaled by 9/4. `soft_header_race` takes the delay from the header's AR to its beat from its own first job. Of the steps that `cq_hold_wdog` sweeps, only one (the ring made full 2 cycles before the AW) holds the entry in the write DMA. The others hold it in the job engine, and the test does not check which unit holds it. A change of timing or of the plant could leave a case unreached while the test still passes. |
+| The completion hold has no mutant rows | The lines of the write DMA and the job engine that hold an entry while the completion ring is full were checked against three faults planted by hand (the watchdog term, the AW gate and a withdrawn AW), which `cq_hold_wdog`, `wr_dma_hold` and `wr_dma_l16_hold` fail on. No fault lets chunks overtake a held entry, and `make mutants` has no rows for these lines. |
