@@ -13,13 +13,17 @@ export CORE_AREA = 2 2 698 698
 export PLACE_DENSITY = 0.55
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M3 M5 M7
-# The ends of the top and bottom edges stay free of pins: there the port nets
-# of both edges cross, and the router left shorts and end-of-line faults
-# between them within 50 um of each corner.
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks \
-  -exclude top:0-60 -exclude top:640-700 -exclude bottom:0-60 -exclude bottom:640-700
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/macros.tcl
 export POST_FLOORPLAN_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/ports.tcl
+
+# Detailed routing leaves a few shorts and end-of-line faults between port
+# nets where the pins of two edges meet at a corner. The post-route hook
+# mends what it leaves before the layout is written.
+#
+# Pins are kept in those corners. Closing the ends of the top and bottom
+# edges to pins put a pin on every M3, M5 and M7 track next to the closed
+# stretches, and global routing then overflowed there.
 export POST_DETAIL_ROUTE_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/../../tools/pnr_finish_route.tcl
 
 # Hold is repaired to 20 ps, as for the 8-user basepoint unit, since 10 ps
