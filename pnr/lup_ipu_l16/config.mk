@@ -15,7 +15,7 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M3 M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/macros.tcl
-export POST_FLOORPLAN_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/ports.tcl
+export POST_FLOORPLAN_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/../output_slew.tcl
 
 # Detailed routing leaves a few shorts and end-of-line faults between port
 # nets where the pins of two edges meet at a corner. The post-route hook

@@ -8,7 +8,7 @@ export DIE_AREA = 0 0 440 440
 export CORE_AREA = 2 2 438 438
 export PLACE_DENSITY = 0.60
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-export POST_FLOORPLAN_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/ports.tcl
+export POST_FLOORPLAN_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/../output_slew.tcl
 
 export HOLD_SLACK_MARGIN = 20
 
