@@ -17,13 +17,14 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/macros.tcl
 export POST_FLOORPLAN_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/../output_slew.tcl
 
-# Detailed routing leaves a few shorts and end-of-line faults between port
-# nets where the pins of two edges meet at a corner. The post-route hook
-# mends what it leaves before the layout is written.
+# Detailed routing leaves shorts and end-of-line faults between port nets
+# at the top and bottom edges, where the pins take every M3, M5 and M7 track
+# near the corners. The post-route hook mends what it can and has the router
+# go on from there, which about halves them.
 #
-# Pins are kept in those corners. Closing the ends of the top and bottom
-# edges to pins put a pin on every M3, M5 and M7 track next to the closed
-# stretches, and global routing then overflowed there.
+# The ends of those edges stay open to pins. Closed to pins, they put a pin
+# on every track of the 100 um beside them, and global routing overflowed
+# there.
 export POST_DETAIL_ROUTE_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/../../tools/pnr_finish_route.tcl
 
 # Hold is repaired to 20 ps, as for the 8-user basepoint unit, since 10 ps
