@@ -15,7 +15,17 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M3 M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/macros.tcl
-export POST_FLOORPLAN_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/ports.tcl
+export POST_FLOORPLAN_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/../output_slew.tcl
+
+# Detailed routing leaves shorts and end-of-line faults between port nets
+# at the top and bottom edges, where the pins take every M3, M5 and M7 track
+# near the corners. The post-route hook mends what it can and has the router
+# go on from there, which about halves them.
+#
+# The ends of those edges stay open to pins. Closed to pins, they put a pin
+# on every track of the 100 um beside them, and global routing overflowed
+# there.
+export POST_DETAIL_ROUTE_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/../../tools/pnr_finish_route.tcl
 
 # Hold is repaired to 20 ps, as for the 8-user basepoint unit, since 10 ps
 # left an internal path 2 ps short after routing.
