@@ -3226,25 +3226,18 @@ cover points), ``make formal`` 9.7 (57 passed) and ``make mutants`` 4.3 (74
 rows, 72 killed, m31 proved equivalent, m41 waived).
 
 ``.ci/run`` of the present sources on a clean clone with an empty HOME
-under ``taskset -c 0,1``, while layouts and tests of other work ran on the
-other six cores, passed every step in 89.8 minutes of wall time, over the
-75 minutes it is held to. The recorded steps took 177.7 minutes of CPU
-time: ``make check`` 48.4 (285 passed, 0 failed, the known issue
-``top_irc_stride_backpressure`` failing), ``make coverage`` 111.6 (188
-tests, 98.1% of the lines and 96.7% of the branches, 192 of 192 cover
-points), ``make formal`` 11.4 (57 passed) and ``make mutants`` 6.3
-(87 rows).
+under ``taskset -c 0,1`` passed every step in 70.5 minutes of wall time. A
+layout ran on three other cores for its first 20 minutes, and the machine
+was otherwise idle. The recorded steps took 140.5 minutes of CPU time:
+``make check`` 44.3 (347 passed, 0 failed, the known issue
+``top_irc_stride_backpressure`` failing), ``make coverage`` 82.7 (250
+tests, 98.1% of the lines and 97.0% of the branches, 192 of 192 cover
+points), ``make formal`` 9.1 (57 passed) and ``make mutants`` 4.4 (87
+rows).
 
-The run before it, of the sources before the job engine bench's class
-functions and with the basepoint unit and interpolator benches in CI's
-coverage, ran on a clean clone with an empty HOME under ``taskset -c 6,7``
-while other jobs kept the load average of the 8-core machine between 17 and
-36, so its CPU times are upper bounds. It passed every step in 102 minutes
-of wall time. ``make check`` took 61 minutes (269 passed, 0 failed, the
-known issue ``top_irc_stride_backpressure`` failing), ``make mutants`` 4 (68
-rows) and ``make formal`` 16 (57 passed), and ``make coverage`` beside them
-took 101 minutes (176 tests, 98.1% of the lines and 96.8% of the branches,
-164 of 164 cover points). The recorded steps took 176 minutes of CPU time.
+The table below splits the CPU time of a run of the soft-input sources
+before the register and soft-input corner tests joined the list, on a
+loaded machine, so its figures are upper bounds.
 
 .. list-table:: CPU minutes of the CI steps
    :header-rows: 1
@@ -3252,7 +3245,7 @@ took 101 minutes (176 tests, 98.1% of the lines and 96.8% of the branches,
 
    * - Step
      - Release 1.3
-     - Present sources
+     - Soft input, loaded machine
    * - ``make test``, the simulator's batch
      - 32.3
      - 56.7

@@ -142,10 +142,10 @@ builds and of the checks that cover all three builds.
 | The same in beamspace mode | 49,273 cycles | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
 | FR1 carrier, 3,276 subcarriers | 197,959 cycles | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
-| Tests of CI's list in all three builds, among them the first constrained-random seed of each build with and without interference vectors, and one of each build drawing channel-set starts | 285 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing (in `.ci/run`) | all pass | `make test` |
+| Tests of CI's list in all three builds, among them the first constrained-random seed of each build with and without interference vectors, and one of each build drawing channel-set starts | 347 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing (in `.ci/run`) | all pass | `make test` |
 | Every test of the list, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 380 passed, 0 failed, and the known issue failing, with 4 jobs and 51.9 minutes of CPU time | all pass | `make test-full` |
-| CI's coverage run: its subset of the test list in Verilator, with coverage counters | 188 passed, 0 failed (in `.ci/run`) | all pass | `make coverage` |
-| Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 96.7% (1,957 of 1,995 lines, 2,585 of 2,674 branches) | 90% | `make coverage` |
+| CI's coverage run: its subset of the test list in Verilator, with coverage counters | 250 passed, 0 failed (in `.ci/run`) | all pass | `make coverage` |
+| Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 97.0% (1,957 of 1,995 lines, 2,594 of 2,674 branches) | 90% | `make coverage` |
 | Cover points of the test plan hit, CI's subset | 192 of 192 | all | `make coverage` |
 | Every test of the list with coverage counters: tests, lines / branches, cover points | Release 1.3 sources: 247 passed, 0 failed, 98.1% / 96.6% (1,446 of 1,474 lines, 1,931 of 1,998 branches), 164 of 164, in 33 minutes on 8 cores. Two units fall below 90% alone, which has no target: the interpolator's lines (53 of 59 in each user count) and the 16-layer equalizer's branches (49 of 56). The interpolator's misses are `case` items that are a `return`, which the tool does not count. The equalizer's are one such `return` and six branches of a gating function that the 16-layer build never calls, because it has no gating. | 90%, all | `make coverage-full` |
 | Mutants | 87 of 87: 84 killed, m31 and m99 proved equivalent in every run, m41 waived | at most 2 waived | `make mutants` |
@@ -159,7 +159,7 @@ builds and of the checks that cover all three builds.
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
 | The same: least share of complex MACs gated | 0.2% | 40% (missed) | `make study` |
-| CI, `.ci/run` on a clean clone with an empty HOME | 89.8 minutes on 2 cores (`taskset -c 0,1`) with other work on the other six, every step passing, 177.7 minutes of CPU time (see Known issues). Not run on 8 cores. | 75 minutes on 2 (limit 120), half an hour on 8 (aim) | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | 70.5 minutes on 2 cores (`taskset -c 0,1`), every step passing, 140.5 minutes of CPU time: `make check` 44.3, `make coverage` 82.7, `make formal` 9.1, `make mutants` 4.4. A layout ran on three other cores for the first 20 minutes, and the machine was otherwise idle. Not run on 8 cores. | 75 minutes on 2 (limit 120), half an hour on 8 (aim) | `.ci/run` |
 
 Carrier cycle counts run from the cycle in which the APB write of `SQ_TAIL`
 completes to the first cycle in which `irq_o` is high, with
@@ -350,7 +350,6 @@ statistics and completion entries of release 1.3.
 | `lup_pic` misses the clock in unit synthesis | With `rst_ni` timed, `make synth-units` gives -27.5 ps for `lup_pic` (636,780 cells, 87,146.6 um2), and +7.3 ps with the reset under a false path. The 16-layer lane that is laid out alone gives -3.8 ps, at an input of the mapper's look-up register. The 16-layer unit gives +48.8 ps (173,955 um2) under either constraint. The layouts of `lup_pic` and of the lane meet every path. Synthesis estimates the clock as met with over 300 ps to spare before its final report, and the paths that miss in that report pass through the smallest cells driving 11 to 17 loads, with slews of 400 to 620 ps against the library's limit of 320 ps. A run repeats its figures exactly on the same sources, but a change in one stage moves unchanged paths of other stages by up to 120 ps. |
 | The 8-user basepoint unit misses the clock in unit synthesis | `make synth-units` gives -38.3 ps for `lup_bpu` (16-layer build table), at the row injection register `inj_q`. Its shift bit `lane_shift_q` drives 35 to 37 loads through the smallest cells. As in whole-build synthesis, the miss moves between unchanged paths when other logic changes. A second shift register and registered copies of the shift were each tried. Every form either missed elsewhere in this unit or made the 16-layer unit, which shares the line, miss at the same register, so none is used (House tools, Basepoint units). The layout meets the clock. |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis meets by +0.6 ps at the row injection register `inj_q` (16-layer build table). The unit has no whole layout, so its timing rests on synthesis and on the layouts of its parts. |
-| CI on 2 cores is over its 75 minutes | `.ci/run` passes every step in 89.8 minutes on 2 cores (Measured results). Its CPU time is 48.4 minutes in `make check`, 111.6 in `make coverage`, 11.4 in `make formal` and 6.3 in `make mutants`. The 16-layer bench takes the largest share of coverage, because Verilator writes and compiles separate code for every one of its 136 basepoint PE instances, whether the PEs take their position as parameters or as constant ports (test plan, CI and run times). Every off-diagonal PE also forms its Booth products in every cycle, whether or not a phase uses them. Registering them only when needed would shorten the runs, at the cost of an enable on each product register of a laid-out unit. `.ci/run` prints the wall time of each step and leaves its CPU time in `build/ci-STEP.cpu`. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants, which the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
 | Strong interferers overflow the Cholesky input | The array's Cholesky input clips at 8.0 in its own scale, 9 dB above a nominal user. An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and about a quarter of it stays in the users' estimates. In `make study` the users of the 8-user builds fall up to 34 dB below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors. The front end must keep every column, interference vectors included, within 6 dB of the nominal level (number format specification, Strong interferers). |
 | Job cycle counts of the FR2 and FR1 builds are not checked exactly | The specification gives no cycle bound for a single job of these builds, only the carriers' limits, which the carrier tests check. The cycle counts of their jobs without interference vectors were compared with release 1.1 by reading the logs. `l16_k0_budget` checks the 16-layer build's budgets on such jobs at both strides, with a bound about 1,150 cycles above the measured count. |
@@ -365,3 +364,5 @@ statistics and completion entries of release 1.3.
 | The cycle in which an error counts against an abort is not specified | The interface specification does not say in which cycle a descriptor read error or a completion write error wins over an abort written near it. In the 8-user builds an abort in the handshake cycle of the failing beat gives `HALT_CAUSE` 1, and in the 16-layer build an abort in the cycle of the last beat gives 2. For an entry error in cycle c, an abort in c or c+1 gives 1 and one in c+2 gives 3. `halt_cause_race` checks only that the outcomes are consistent and in order, and prints each boundary. An abort written 2 to 3 cycles after an error halt ends starts a new halt with `HALT_CAUSE` 1 while `IRQ_STATUS.HALT` stays set from the first. |
 | Some new tests reach their case by a small margin | `soft_cancel_saturation` saturates `xs` at only 4 and 2 basepoint lanes, from channel estimates scaled by 9/4. `soft_header_race` takes the delay from the header's AR to its beat from its own first job. Of the steps that `cq_hold_wdog` sweeps, only one (the ring made full 2 cycles before the AW) holds the entry in the write DMA. The others hold it in the job engine, and the test does not check which unit holds it. A change of timing or of the plant could leave a case unreached while the test still passes. |
 | The completion hold has no mutant rows | The lines of the write DMA and the job engine that hold an entry while the completion ring is full were checked against three faults planted by hand (the watchdog term, the AW gate and a withdrawn AW), which `cq_hold_wdog`, `wr_dma_hold` and `wr_dma_l16_hold` fail on. No fault lets chunks overtake a held entry, and `make mutants` has no rows for these lines. |
+
+| CI on 2 cores has a small margin | `.ci/run` takes 70.5 of its 75 minutes on 2 cores (Measured results), and `make coverage` is most of its CPU time. Verilator writes and compiles separate code for each of the 136 basepoint PE instances of the 16-layer bench. Hierarchical verilation of the PEs builds that bench in 711 s of CPU time instead of 1,198 s and runs it about a quarter faster, but Verilator's wrapper frees each PE model before the coverage file is written, so the PE counts are garbage and it is not used (test plan, CI and run times). A harness that writes the coverage file before the models are freed would make it usable. Every off-diagonal PE also forms its Booth products in every cycle, and registering them only when a phase uses them would shorten the runs, at the cost of an enable on each product register of a laid-out unit. `.ci/run` prints the wall time of each step and leaves its CPU time in `build/ci-STEP.cpu`. |
