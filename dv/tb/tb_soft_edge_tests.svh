@@ -71,9 +71,12 @@
 
   // LLR bytes of user u that differ between two jobs of the same shape
   function automatic int llr_differences(lup_job_desc a, lup_job_desc b, int u);
+    byte first[];
+    byte second[];
     int count = 0;
-    for (longint unsigned i = 0; i < a.llr_bytes(u); i++)
-      if (mem_cfg.mem.read8(a.llr_base[u] + i) != mem_cfg.mem.read8(b.llr_base[u] + i)) count++;
+    read_user_llrs(a, u, first);
+    read_user_llrs(b, u, second);
+    foreach (first[i]) if (first[i] != second[i]) count++;
     return count;
   endfunction
 

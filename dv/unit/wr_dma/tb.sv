@@ -673,6 +673,20 @@ module tb;
              out_peak);
   endtask
 
+  // Every user of the build at 256-QAM over 192 subcarriers, with new buffers whose offset
+  // within a beat steps from user to user.
+  function automatic void widen_job(tb_job job, int nsym, int offset, int offset_step);
+    job.users = Users;
+    job.columns = Users;
+    job.nsc = 192;
+    job.nsym = nsym;
+    job.groups = 12;
+    for (int u = 0; u < Users; u++) begin
+      job.qm[u]   = 8;
+      job.base[u] = place(job.nsym * job.nsc * 8, offset + offset_step * u, 1'b0);
+    end
+  endfunction
+
   // back-to-back chunks of one large job with 200-cycle responses
   task automatic throughput();
     tb_job job;
@@ -687,16 +701,8 @@ module tb;
     b_lat_max = 200;
     gap_percent = 0;
     job = make_job(first, -1, 1'b0, 1'b0);
-    job.users = Users;
-    job.columns = Users;
-    job.nsc = 192;
-    job.nsym = 4;
-    job.groups = 12;
     alloc_next += 64'h10000;
-    for (int u = 0; u < Users; u++) begin
-      job.qm[u]   = 8;
-      job.base[u] = place(job.nsym * job.nsc * 8, 7 + 2 * u, 1'b0);
-    end
+    widen_job(job, 4, 7, 2);
     jobs.push_back(job);
     build_chunks(job);
     out_peak = 0;
@@ -791,15 +797,7 @@ module tb;
     gap_percent = 0;
     entry_job = make_job(first, -1, 1'b0, 1'b0);
     behind = make_job(first + 1, -1, 1'b0, 1'b0);
-    behind.users = Users;
-    behind.columns = Users;
-    behind.nsc = 192;
-    behind.nsym = 2;
-    behind.groups = 12;
-    for (int u = 0; u < Users; u++) begin
-      behind.qm[u]   = 8;
-      behind.base[u] = place(behind.nsym * behind.nsc * 8, 3 * u, 1'b0);
-    end
+    widen_job(behind, 2, 0, 3);
     jobs.push_back(entry_job);
     jobs.push_back(behind);
     build_chunks(entry_job);
