@@ -5845,11 +5845,13 @@ of one register is proved in under a minute.
 Rounds
 ~~~~~~
 
-The table holds 87 rows, 49 in control logic and 38 in datapath. Rounds 9 to
-13 drew from lists of candidate lines, given as file and line in
+The table holds 90 rows, 52 in control logic and 38 in datapath. Rounds 9 to
+14 drew from lists of candidate lines, given as file and line in
 ``dv/mutants/roundN_lines.txt``, which ``dv/mutants/draw.py --changed``
 writes and ``--lines`` reads. A draw names only the tests of the unit whose
-file lists compile the row's file.
+file lists compile the row's file. From round 14 on, a row's test list is
+cut after its first run to the tests that kill it, because every listed test
+adds a baseline run and a surviving row runs them all.
 
 .. list-table::
    :header-rows: 1
@@ -5895,14 +5897,24 @@ file lists compile the row's file.
        ``lup_pic`` and its soft mapper, the LLR unit's soft path, the job
        engine's prior checks, the read DMA's prior blocks, the bias engine's
        ``T`` and ``n``, and the basepoint unit's unit columns and loadings
+   * - 14
+     - m110 to m112 (3)
+     - the 3 logic lines of the write DMA that the completion hold added or
+       changed. The job engine's only new line passes ``cq_full`` to
+       ``cpl_hold_o`` and has no operator that the fault list can change.
 
 Results
 ~~~~~~~
 
-The whole table (``make mutants JOBS=2``) gives 87 rows: 84 killed, m31 and
-m99 proved, and m41 waived. No row survives. The run took 296 s of wall time
-and 463 s of CPU time, including the baselines of the 38 tests that the rows
-name and the proofs of m31 and m99.
+The whole table (``make mutants JOBS=2``) gives 90 rows: 87 killed, m31 and
+m99 proved, and m41 waived. No row survives. The run took 420 s of wall time
+and 714 s of CPU time under ``taskset -c 0,1``, including the baselines of
+the 39 tests that the rows name and the proofs of m31 and m99. The machine
+carried a load of about 16 on its 8 cores, so both figures are upper bounds
+(the 87 rows before round 14 took 296 s and 463 s on a quieter machine).
+Round 14 adds 6.4 s of CPU time in that run: 1.4 s for m110, 1.7 s for m111,
+1.9 s for m112 and 1.4 s for the baseline of ``wr_dma_hold``, the only test
+that no earlier row names.
 "Killed by" names the first of a row's tests that failed.
 
 .. list-table::
@@ -6437,11 +6449,34 @@ name and the proofs of m31 and m99.
      - ``&&`` to ``||``
      - ``rd_dma_1``
      - killed
+   * - m110
+     - write DMA, completion entry held before its AW
+     - control
+     - held low
+     - ``wr_dma_hold``
+     - killed
+   * - m111
+     - write DMA, AW of a held entry
+     - control
+     - ``!`` dropped
+     - ``wr_dma_1``
+     - killed
+   * - m112
+     - write DMA, write activity toward the watchdog
+     - control
+     - held high
+     - ``wr_dma_1``
+     - killed
 
 m45 lies in the basepoint unit's lane-path input, which only the 8-user
 builds use, and m72 to m74 in the off-diagonal PE's registered operand
 select, which only the 16-layer build uses. m83 (the high part of the H region's end) is caught by
 ``job_engine_l16`` alone, and m87, m91 and m92 by the 8-user tests alone.
+m110 passes ``wr_dma_1``, ``wr_dma_2``, ``wr_dma_l16`` and ``wr_dma_l16_2``,
+which keep ``cpl_hold`` low. ``wr_dma_hold`` fails on it with an AW of the
+entry while the entry is held and with ``act_o`` low during the hold. m111
+stops every AW, which hangs the first job of ``wr_dma_1``, and m112 fails
+that test's count of one ``act_o`` pulse for each write response.
 
 Two rows pass every test and are proved equivalent in every run, each on the
 cone of the register that its line assigns. m31 removes the ``1 << MuWidth``
