@@ -480,25 +480,40 @@ HALT_CAUSE
 ~~~~~~~~~~
 
 Bits 7:0 hold the cause of the latest halt and keep it until the next halt.
-When several causes arise during one halt, the first one is kept. Of causes
-that arise in the same cycle, a watchdog expiry is kept first, then a
-descriptor read error, a completion write error and an abort.
+A halt begins in the cycle in which its first cause arises and ends in the
+first later cycle in which ``STATUS.HALTED`` is set. The first cause is kept,
+and ``HALT_CAUSE`` holds it from the next cycle. A cause that arises later in
+the same halt has its other effects (Errors and stops) but changes neither
+``HALT_CAUSE`` nor ``IRQ_STATUS.HALT``. A cause that arises in the cycle in
+which a halt ends, or later, begins a new halt. Each cause arises in the cycle
+that the table gives, in every build. Of causes that arise in the same cycle,
+a watchdog expiry is kept first, then a descriptor read error, a completion
+write error and an abort.
 
 .. list-table::
    :header-rows: 1
+   :widths: 10 40 50
 
    * - Value
      - Cause
+     - Cycle in which it arises
    * - 0
      - none since reset
+     -
    * - 1
      - abort
+     - the access cycle of the ``CTRL`` write
    * - 2
      - read error on a descriptor fetch
+     - the cycle after the R handshake of the first beat of the descriptor
+       with an error response
    * - 3
      - error response to a completion entry write
+     - two cycles after the B handshake of that response
    * - 4
      - watchdog expiry
+     - the cycle in which the watchdog expires, one cycle before
+       ``IRQ_STATUS.WDOG`` is set
 
 Last-job registers
 ~~~~~~~~~~~~~~~~~~
@@ -1087,6 +1102,10 @@ Errors and stops
      - The finished job keeps its slot until software frees an entry, and the
        watchdog does not count meanwhile.
 
+A stop that arises while another halt is in progress, such as an abort written
+while the engine drains after a completion write error, has the effects the
+table gives, and ``HALT_CAUSE`` keeps the cause that arose first (HALT_CAUSE).
+
 While ``STATUS.STOPPING`` is set, the killed jobs drain and complete in order,
 and a completion entry is still written for each of them. Once every slot is
 free and no descriptor fetch is outstanding, ``STOPPING`` clears and
@@ -1130,6 +1149,9 @@ Concurrent requests
      - ``ENABLE`` cleared, engine halted at once, no entry written
    * - abort while a completion entry is being written
      - the entry is written with its own status, the other job is killed
+   * - abort, descriptor read error, completion write error or watchdog
+       expiry within a few cycles of each other
+     - ``HALT_CAUSE`` follows the cycle in which each arises, see HALT_CAUSE
    * - overlapping LLR regions in one job
      - descriptor error 0x0B
    * - overlapping LLR regions of two jobs
