@@ -243,6 +243,13 @@ module tb;
   int unsigned       ready_percent = 70;
   int unsigned       cpl_latency = 0;
 
+  // Responses held back until a case sets their cycle, and a fixed gap between the beats of a
+  // descriptor (0 draws it). They have no initial value, so that the random draws of the other
+  // cases stay as they were.
+  bit                desc_hold;
+  bit                cpl_hold;
+  int unsigned       desc_beat_gap;
+
   // expected completion entries, in order
   typedef struct {
     longint unsigned cookie;
@@ -365,7 +372,7 @@ module tb;
       fetches.push_back('{addr: a, due: cycle + $urandom_range(2, 40) + extra,
                         header: desc_req_header});
     end
-    if (fetches.size() != 0 && fetches[0].due <= cycle && fetches[0].header) begin
+    if (!desc_hold && fetches.size() != 0 && fetches[0].due <= cycle && fetches[0].header) begin
       automatic fetch_t f = fetches.pop_front();
       expect_eq("prior header alignment", f.addr % 128, 0);
       expect_eq("no header read amid a descriptor's beats", beat, 0);
@@ -374,7 +381,7 @@ module tb;
       desc_rsp_err   = header_fault.exists(f.addr);
       desc_rsp_last  = 1'b1;
       rsp_header     = 1'b1;
-    end else if (fetches.size() != 0 && fetches[0].due <= cycle) begin
+    end else if (!desc_hold && fetches.size() != 0 && fetches[0].due <= cycle) begin
       automatic fetch_t f = fetches[0];
       automatic int unsigned index = int'((f.addr - sq_base) / DescSize) % 64;
       automatic logic [DescSize*8-1:0] bytes = rules::pack(ring[index]);
@@ -391,7 +398,7 @@ module tb;
         beat = 0;
       end else begin
         beat++;
-        fetches[0].due = cycle + $urandom_range(1, 3);
+        fetches[0].due = cycle + (desc_beat_gap != 0 ? desc_beat_gap : $urandom_range(1, 3));
       end
     end
   end
@@ -424,7 +431,7 @@ module tb;
                            due: cycle + (cpl_latency != 0 ? cpl_latency : $urandom_range(1, 30))});
       cpl_fault_next = 1'b0;
     end
-    if (cpl_writes.size() != 0 && cpl_writes[0].due <= cycle) begin
+    if (cpl_writes.size() != 0 && cpl_writes[0].due <= cycle && !cpl_hold) begin
       automatic write_t w = cpl_writes.pop_front();
       cpl_rsp_valid = 1'b1;
       cpl_rsp_err   = w.err;
@@ -1995,6 +2002,272 @@ module tb;
     return by_cookie.exists(cookie) && rules::soft_of(by_cookie[cookie]);
   endfunction
 
+  // halt cause rule
+  //
+  // The read DMA registers an R beat once on its way to desc_rsp and the write DMA registers a
+  // B response twice on its way to cpl_rsp. At these ports a descriptor read error therefore
+  // arises in the cycle of its beat and a completion write error in the cycle of its response.
+  typedef struct {
+    int unsigned begin_cycle;
+    int unsigned end_cycle;
+    logic [7:0]  cause;
+  } halt_record_t;
+
+  halt_record_t       halt_log         [$];
+  bit                 rule_in_halt;
+  logic         [7:0] rule_cause;
+  bit                 rule_desc_failed;
+  int unsigned        abort_cycle;
+  int unsigned        desc_error_cycle;
+  int unsigned        cpl_error_cycle;
+  int unsigned        wdog_cycle;
+
+  // the halt that began in the given cycle
+  function automatic halt_record_t halt_from(input int unsigned begin_cycle);
+    for (int i = halt_log.size() - 1; i >= 0; i--) begin
+      if (halt_log[i].begin_cycle == begin_cycle) return halt_log[i];
+    end
+    errors++;
+    $error("no halt began in cycle %0d", begin_cycle);
+    return '{default: 0};
+  endfunction
+
+  // just after the falling edge that starts the given cycle
+  task automatic to_cycle(input int unsigned target);
+    do begin
+      @(negedge clk);
+      #0.1;
+    end while (cycle < target);
+  endtask
+
+  // a CTRL abort whose access phase is in the given cycle
+  task automatic abort_at(input int unsigned target);
+    logic [31:0] unused_data;
+    logic        err;
+    if (cycle + 1 >= target) begin
+      fail($sformatf("abort for cycle %0d set up too late, in cycle %0d", target, cycle));
+      return;
+    end
+    to_cycle(target - 1);
+    apb_setup(1'b1, RegCtrl, 32'h2, 4'hf);
+    #0.2;
+    apb_complete(unused_data, err);
+    if (err) fail("abort answered with an error");
+  endtask
+
+  int unsigned abort_first_hits;
+  int unsigned tie_hits;
+  int unsigned kept_hits;
+  int unsigned end_hits;
+
+  // HALT_CAUSE and IRQ_STATUS.HALT after an abort k cycles after an error that arose in
+  // error_at with the given cause
+  task automatic check_race(input string what, input int k, input int unsigned error_at,
+                            input logic [7:0] error_cause);
+    logic [31:0] cause;
+    logic [31:0] irq_status;
+    halt_record_t first;
+    wait_status(StHalted, StHalted);
+    rd(RegHaltCause, cause);
+    rd(RegIrqStatus, irq_status);
+    if (int'(abort_cycle - error_at) != k) begin
+      fail($sformatf(
+           "%s, abort at %0d: abort in cycle %0d, error in %0d", what, k, abort_cycle, error_at));
+    end
+    if (k < 0) begin
+      expect_eq($sformatf("%s, abort at %0d: HALT_CAUSE", what, k), cause, 1);
+      expect_eq($sformatf("%s, abort at %0d: IRQ_STATUS.HALT", what, k), irq_status & IrqHalt, 0);
+      $display("%s, abort at %0d: HALT_CAUSE %0d, IRQ_STATUS 0x%0h", what, k, cause, irq_status);
+      if (k == -1) abort_first_hits++;
+      return;
+    end
+    first = halt_from(error_at);
+    expect_eq($sformatf("%s, abort at %0d: cause of the error's halt", what, k), first.cause,
+              error_cause);
+    expect_eq($sformatf("%s, abort at %0d: IRQ_STATUS.HALT", what, k), irq_status & IrqHalt,
+              IrqHalt);
+    if (error_at + k < first.end_cycle) begin
+      expect_eq($sformatf("%s, abort at %0d: HALT_CAUSE", what, k), cause, error_cause);
+      if (k == 0) tie_hits++;
+      else kept_hits++;
+    end else begin
+      expect_eq($sformatf("%s, abort at %0d: HALT_CAUSE", what, k), cause, 1);
+      if (error_at + k == first.end_cycle) end_hits++;
+    end
+    $display("%s, abort at %0d: HALT_CAUSE %0d, IRQ_STATUS 0x%0h, halt %0d to %0d", what, k, cause,
+             irq_status, first.begin_cycle, first.end_cycle);
+  endtask
+
+  // An abort swept across a descriptor read error. A long job in the other slot keeps the halt
+  // going, and without it the halt ends once the fetch is over.
+  task automatic sweep_desc_abort(input logic [3:0] fault_beats, input bit with_job);
+    string what = $sformatf("descriptor error on beats %b", fault_beats[Beats-1:0]);
+    if (with_job) what = {what, " beside a job"};
+    for (int k = -2; k <= 3; k++) begin
+      int unsigned bad;
+      int unsigned error_at;
+      wait_status(StBusy, 0);
+      wr(RegIrqStatus, 32'h7);
+      if (with_job) begin
+        submit(random_desc(take_cookie()), plain(3000), 1'b1, 4);
+        wait_status(32'h300, 32'h100);
+      end
+
+      desc_hold = 1'b1;
+      bad = sq_tail_model;
+      desc_fault[sq_base+DescSize*bad] = fault_beats;
+      submit(random_desc(take_cookie()), plain(30), 1'b0);
+      do begin
+        @(negedge clk);
+        #0.1;
+      end while (fetches.size() == 0);
+      fetches[0].due = cycle + 8;
+      error_at = fault_beats[0] ? cycle + 8 : cycle + 9;
+      desc_beat_gap = 1;
+      desc_hold = 1'b0;
+      abort_at(error_at + k);
+      check_race(what, k, error_at, 8'd2);
+      expect_eq($sformatf("%s, abort at %0d: error cycle", what, k), desc_error_cycle, error_at);
+      check_reg(RegSqHead, bad);
+
+      desc_beat_gap = 0;
+      desc_fault.delete(sq_base + DescSize * bad);
+      expected.push_back('{cookie: ring[bad].cookie, status: 0, detail: 0, index: bad});
+      wr(RegIrqStatus, 32'h7);
+      wr(RegCtrl, 32'h1);
+      wait_completions(1);
+    end
+  endtask
+
+  // An abort swept across a completion write error, alone or beside a long job, which the
+  // error leaves running and the abort kills. The response is released just after the falling
+  // edge before its cycle and not given a due cycle, because the completion responder may see
+  // the cycle count before or after that edge's increment.
+  task automatic sweep_cpl_abort(input bit with_job);
+    string what = with_job ? "entry error beside a job" : "entry error";
+    for (int k = -2; k <= 3; k++) begin
+      int unsigned error_at;
+      wait_status(StBusy, 0);
+      wr(RegIrqStatus, 32'h7);
+
+      cpl_hold = 1'b1;
+      cpl_fault_next = 1'b1;
+      submit(random_desc(take_cookie()), plain(40));
+      if (with_job) submit(random_desc(take_cookie()), plain(3000), 1'b1, 4);
+      do begin
+        @(negedge clk);
+        #0.1;
+      end while (cpl_writes.size() == 0 || (with_job && !(job_ctx[0].valid && job_ctx[1].valid)));
+      cpl_writes[0].due = cycle;
+      error_at = cycle + 8;
+      fork
+        begin
+          to_cycle(error_at - 1);
+          cpl_hold = 1'b0;
+        end
+        abort_at(error_at + k);
+      join
+      check_race(what, k, error_at, 8'd3);
+      expect_eq($sformatf("%s, abort at %0d: error cycle", what, k), cpl_error_cycle, error_at);
+
+      wr(RegIrqStatus, 32'h7);
+      wr(RegCtrl, 32'h1);
+    end
+  endtask
+
+  // A descriptor read error swept across a watchdog expiry. The first fetch is held until the
+  // watchdog expires, which gives the expiry's distance from the request, and the failing
+  // descriptor is then fetched again with its beat placed around that cycle.
+  int unsigned wdog_tie_hits;
+
+  task automatic sweep_wdog_desc();
+    int unsigned bad;
+    int unsigned request;
+    int unsigned delay;
+    int unsigned previous;
+    logic [31:0] cause;
+    wait_status(StBusy, 0);
+    wr(RegIrqStatus, 32'h7);
+    wr(RegWdogLimit, 40);
+    desc_hold = 1'b1;
+    bad = sq_tail_model;
+    desc_fault[sq_base+DescSize*bad] = 4'b0001;
+    submit(random_desc(take_cookie()), plain(30), 1'b0);
+    do begin
+      @(negedge clk);
+      #0.1;
+    end while (fetches.size() == 0);
+    request  = cycle;
+    previous = wdog_cycle;
+    while (wdog_cycle == previous) @(negedge clk);
+    delay = wdog_cycle - request;
+    fetches[0].due = cycle + 2;
+    desc_hold = 1'b0;
+    wait_status(StHalted, StHalted);
+    check_reg(RegHaltCause, 4);
+
+    for (int k = -2; k <= 2; k++) begin
+      int unsigned error_at;
+      int unsigned expiry;
+      logic [7:0] expect_cause;
+      wr(RegIrqStatus, 32'h7);
+      desc_hold = 1'b1;
+      wr(RegCtrl, 32'h1);
+      do begin
+        @(negedge clk);
+        #0.1;
+      end while (fetches.size() == 0);
+      request = cycle;
+      error_at = request + delay + k;
+      fetches[0].due = error_at;
+      desc_hold = 1'b0;
+      wait_status(StHalted, StHalted);
+      rd(RegHaltCause, cause);
+      expect_eq($sformatf("watchdog at %0d: error cycle", k), desc_error_cycle, error_at);
+
+      expiry = wdog_cycle > request ? wdog_cycle : 0;
+      if (expiry == 0) expect_cause = 2;
+      else if (expiry <= error_at) expect_cause = 4;
+      else if (expiry < halt_from(error_at).end_cycle) expect_cause = 2;
+      else expect_cause = 4;
+      if (expiry == error_at) wdog_tie_hits++;
+      expect_eq($sformatf("watchdog at %0d: HALT_CAUSE", k), cause, expect_cause);
+      $display("watchdog race %0d: expiry in cycle %0d, error in %0d, HALT_CAUSE %0d", k, expiry,
+               error_at, cause);
+    end
+
+    wr(RegWdogLimit, 0);
+    desc_fault.delete(sq_base + DescSize * bad);
+    expected.push_back('{cookie: ring[bad].cookie, status: 0, detail: 0, index: bad});
+    wr(RegIrqStatus, 32'h7);
+    wr(RegCtrl, 32'h1);
+    wait_completions(1);
+    if (wdog_tie_hits == 0) fail("no descriptor read error in the cycle of a watchdog expiry");
+  endtask
+
+  task automatic test_halt_races();
+    int unsigned percent = ready_percent;
+    ready_percent = 100;
+    wait_status(StBusy, 0);
+    wr(RegWdogLimit, 0);
+    wr(RegCtrl, 32'h1);
+    for (int with_job = 0; with_job < 2; with_job++) begin
+      sweep_desc_abort(4'b0001, with_job);
+      if (L16) begin
+        sweep_desc_abort(4'b0010, with_job);
+        sweep_desc_abort(4'b0011, with_job);
+      end
+      sweep_cpl_abort(with_job);
+    end
+    sweep_wdog_desc();
+    $display("halt races: aborts one cycle early %0d, same cycle %0d, later %0d, at the end %0d",
+             abort_first_hits, tie_hits, kept_hits, end_hits);
+    if (abort_first_hits == 0 || tie_hits == 0 || kept_hits == 0 || end_hits == 0) begin
+      fail("the abort sweeps missed a boundary of the halt cause rule");
+    end
+    ready_percent = percent;
+  endtask
+
   initial begin
     // an edge on the reset, so that a random initial state is cleared as well
     apb_req = '0;
@@ -2047,6 +2320,7 @@ module tb;
     end else begin
       test_soft_rejected();
     end
+    test_halt_races();
     if (expected.size() != 0)
       fail($sformatf("%0d expected entries never written", expected.size()));
     if (checks_passed == 0 || checks_failed == 0)
@@ -2151,6 +2425,45 @@ module tb;
         check_pending   = 1'b1;
         check_last_beat = check_edges;
       end
+    end
+  end
+
+  // The rule's model comes after every other process, so that their random streams stay as
+  // they were.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rule_in_halt = 1'b0;
+      rule_cause = 8'd0;
+      rule_desc_failed = 1'b0;
+    end else begin
+      automatic bit abort_now = apb_req.psel && apb_req.penable && apb_req.pwrite &&
+          apb_rsp.pready && apb_req.paddr[11:0] == RegCtrl && apb_req.pstrb[0] &&
+          apb_req.pwdata[1];
+      automatic bit desc_beat_now = desc_rsp_valid && !rsp_header;
+      automatic bit desc_error_now = desc_beat_now && desc_rsp_err && !rule_desc_failed;
+      automatic bit cpl_error_now = cpl_rsp_valid && cpl_rsp_err;
+      automatic bit wdog_now = dut.wdog_expire;
+
+      if (dut.halt_cause_q !== rule_cause) begin
+        fail($sformatf(
+             "cycle %0d: HALT_CAUSE %0d, the rule gives %0d", cycle, dut.halt_cause_q, rule_cause));
+      end
+
+      if (rule_in_halt && (dut.status_word & StHalted) != 0) begin
+        rule_in_halt = 1'b0;
+        halt_log[halt_log.size()-1].end_cycle = cycle;
+      end
+      if (!rule_in_halt && (abort_now || desc_error_now || cpl_error_now || wdog_now)) begin
+        rule_in_halt = 1'b1;
+        rule_cause   = wdog_now ? 8'd4 : desc_error_now ? 8'd2 : cpl_error_now ? 8'd3 : 8'd1;
+        halt_log.push_back('{begin_cycle: cycle, end_cycle: 0, cause: rule_cause});
+      end
+
+      if (desc_beat_now) rule_desc_failed = !desc_rsp_last && (rule_desc_failed || desc_rsp_err);
+      if (abort_now) abort_cycle = cycle;
+      if (desc_error_now) desc_error_cycle = cycle;
+      if (cpl_error_now) cpl_error_cycle = cycle;
+      if (wdog_now) wdog_cycle = cycle;
     end
   end
 
