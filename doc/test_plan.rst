@@ -550,10 +550,10 @@ The status is that of seed 1 on the current sources. Tests from
        no ``IRQ_STATUS.HALT``), the error first (its cause with HALT set) or
        a new halt after the error's halt (HALT_CAUSE 1 with HALT set). The
        rank must not fall as the abort moves later, must be the first at 4
-       cycles before and must not be the first at 3 cycles after. The
-       interface specification gives no cycle in which these errors count
-       against an abort, so the cycle of each boundary is printed and not
-       checked
+       cycles before and must not be the first at 3 cycles after. The cycle
+       of each boundary is printed and not checked here. The job engine
+       benches check each boundary of the rule in HALT_CAUSE (interface
+       specification) at the engine's ports
      - passing in the FR2, FR1 and 16-layer builds
    * - ``cq_full_race``
      - descriptor-error jobs, each with ``CQ_HEAD`` written to ``CQ_TAIL`` + 1
@@ -678,7 +678,19 @@ listed under 16-layer build.
        an abort of an idle engine read back to back, a watchdog expiry in
        the cycle after the last write response, STOPPING and HUNG only with
        BUSY in every cycle, and reads and writes of holes and registers set
-       up in reset
+       up in reset; ``HALT_CAUSE`` in every cycle against a model of the
+       rule of the interface specification (HALT_CAUSE). An abort is swept
+       from 2 cycles before to 3 after a descriptor read error and a
+       completion write error, with the other slot idle or running a job
+       that keeps the halt going, and a descriptor read error from 2 cycles
+       before to 2 after a watchdog expiry. At the engine's ports a
+       descriptor read error arises in the cycle of its beat and a completion
+       write error in the cycle of its response, because the read DMA
+       registers the R beat once and the write DMA the B response twice.
+       Every abort must fall in its cycle, and the sweeps must hit an abort
+       one cycle first, one in the same cycle, one later in the halt, one in
+       the cycle in which the halt ends and an error in the cycle of an
+       expiry
      - passing
    * - ``fft_1``
      - FFT frames against the model, full-scale frames and their
@@ -937,7 +949,8 @@ the bench computes from the addresses and data it staged.
        users 0 and 17, an overlap of users 3 and 14, the reserved tail,
        SQ_BASE bit 7 reading back clear, entries 15, 31, 47 and 63 below a
        4 KB boundary, fetch errors on either beat, the check time of this
-       build
+       build, and the halt races of the 8-user bench with a failing first,
+       second or both beats
      - passing
    * - ``rd_dma_l16``, ``rd_dma_l16_2``, ``rd_dma_l16_irc_random``
      - both segment streams against the descriptor fields, both rings'
@@ -2257,7 +2270,8 @@ Requirements
      - ``irq_bits``, ``w1c_halt_race`` in every build
      - passing
    * - the first cause of a halt is kept, and ``IRQ_STATUS.HALT`` follows it
-     - ``halt_cause_order``, ``halt_cause_race`` in every build
+     - ``halt_cause_order``, ``halt_cause_race`` in every build, and the
+       job engine benches against the cycles of the rule
      - passing
    * - ``ENABLE`` cleared or an abort written as a descriptor fetch begins
      - ``doorbell_race`` in every build
