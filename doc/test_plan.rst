@@ -1699,24 +1699,31 @@ test below also passes in every build with ``BUILD.SOFT`` = 0.
    * - ``soft_cancel_saturation``
      - the saturation of ``xs`` and its count, lanes outside the mask
      - 4 users at 20 dB, users 1 and 2 on user 0's beam with their
-       estimates scaled by 9/4, decoded with every prior wrong (``r`` =
+       estimates scaled by 4, decoded with every prior wrong (``r`` =
        65,535), user 0 without priors, 4 symbols: 36 subcarriers at stride 5
        and 60 at stride 15, whose last groups have noise in their ignored
        prior bytes. The model's functions, run on the basepoint lanes, must
-       saturate ``xs``
-     - passing in every build, 4 and 2 saturations of ``xs`` at the
-       basepoint lanes
+       saturate ``xs`` in at least a quarter of the elements (users times
+       symbols) there. The scale was chosen by running the model over three
+       plant draws of each job at scales of 9/4, 3, 4, 6, 8 and 16 in every
+       build. At 9/4 only 2 to 4 elements saturate, from 3 on 58% to 98% do,
+       and at 4 from 88% to 97%
+     - passing in every build, ``xs`` saturated in 132 of 144 and 107 of 112
+       elements at the basepoint lanes (131 of 144 in the FR1 and
+       16-layer builds)
    * - ``soft_header_race``
      - a read error on a header beside an abort (interface specification,
        Completion entry)
      - 60-cycle reads. A 2-user job whose header read gets an error gives
-       the delay from the header's AR to its beat, then six such jobs take
-       an abort whose access cycle runs from the cycle before the beat's R
-       handshake r to r+4. The job must end with 0x04 when the abort comes
-       in cycle r or before and with 0x02 from r+1 on, where the error and
-       the abort count in the same cycle, having read its header alone. Then
-       a job with priors runs
-     - passing in every build
+       the delay from the header's AR to its beat's R handshake r. Further
+       such jobs each take an abort aimed, with the delay seen in the job
+       before, at the first cycle from r-1 to r+2 that no abort has yet hit,
+       until all four are hit (at most 12 jobs). The job must end with 0x04
+       when the abort comes in cycle r or before and with 0x02 from r+1 on,
+       where the error and the abort count in the same cycle, having read
+       its header alone. Then a job with priors runs
+     - passing in every build, the four cycles hit by the first four
+       aborts
    * - ``random``
      - random jobs with priors
      - every seed, see Random test

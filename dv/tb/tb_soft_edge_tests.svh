@@ -472,24 +472,30 @@
   endfunction
 
   // Two decoded users whose priors are all wrong, on the beam of a user without priors and
-  // with their estimates 7 dB above their received level, so that the cancellation pushes xs
+  // with their estimates 12 dB above their received level, so that the cancellation pushes xs
   // past its range. The ignored prior bytes of the partial last group carry noise, which must
   // not add saturations of lanes outside the mask. At stride 5 and at stride 15.
+  // The model saturates xs in most basepoint-lane elements from an estimate scale of 3 on, and
+  // in almost none at 9/4, so a scale of 4 is used and a quarter of the elements is asked for.
+  localparam int SaturationScale = 4;
+
   task automatic test_soft_cancel_saturation();
     int qm[MaxUsers] = '{8, 8, 8, 4, 2, 8, 6, 4};
     int users = 4;
+    int symbols = 4;
     int stride[2] = '{5, 15};
     int nsc[2] = '{36, 60};
     lup_job_desc desc[2];
     lup_plant plant[2];
     lup_sb_job job[2];
     bit soft_build;
-    int saturated;
+    int saturated[2];
 
     engine_init(0);
     read_soft_build(soft_build);
     foreach (desc[j]) begin
-      desc[j] = make_soft_job(users, 4, stride[j], nsc[j], qm);
+      int elements = 0;
+      desc[j] = make_soft_job(users, symbols, stride[j], nsc[j], qm);
       plant[j] = soft_plant(desc[j], 5500 + j, 0.5);
       plant[j].snr_db = 20.0;
       plant[j].est_snr_db = 30.0;
@@ -498,13 +504,17 @@
       soft_slot(desc[j], plant[j]);
       set_user_priors(desc[j], plant[j], 0, 0, PrecisionOne);
       for (int u = 1; u < 3; u++) begin
-        scale_estimates(desc[j], u, 9, 4);
+        scale_estimates(desc[j], u, SaturationScale, 1);
         set_user_priors(desc[j], plant[j], u, -127, PrecisionMax);
       end
-      saturated = basepoint_xs_saturations(desc[j]);
-      $display("%s: job %0d, %0d saturations of xs at the basepoint lanes", test_name, j,
-               saturated);
-      expect_true(saturated > 0, $sformatf("job %0d: xs saturates at no basepoint lane", j));
+      for (int g = 0; g < desc[j].groups(); g++)
+        elements += desc[j].group_basepoints(g) * symbols * users;
+      saturated[j] = basepoint_xs_saturations(desc[j]);
+      $display("%s: job %0d, xs saturates in %0d of %0d elements at the basepoint lanes",
+               test_name, j, saturated[j], elements);
+      expect_true(4 * saturated[j] >= elements, $sformatf(
+                  "job %0d: xs saturates in only %0d of %0d elements at the basepoint lanes", j,
+                  saturated[j], elements));
       soft_submit(desc[j], plant[j], job[j]);
     end
     run_jobs(2, job[1], 1);
@@ -628,10 +638,15 @@
   endtask
 
   // A read error on a header beat and an abort around it. The error counts in the cycle after
-  // the beat's R handshake and the abort in the access cycle of its CTRL write, and a read
+  // the beat's R handshake r and the abort in the access cycle of its CTRL write, and a read
   // error ranks before an abort in the same cycle, so the job ends with 0x04 only when the
-  // abort comes in or before the handshake cycle. A first job without an abort gives the
-  // delay from the header's AR to its beat.
+  // abort comes in cycle r or before. Each job aims its abort from the delay between the
+  // header's AR and its beat in the job before, and the jobs go on until the aborts have
+  // fallen in every cycle from r-1 to r+2, so the edge is hit wherever the beat lies.
+  localparam int RaceFirst = -1;
+  localparam int RaceLast = 2;
+  localparam int RaceJobs = 12;
+
   task automatic test_soft_header_race();
     int qm[MaxUsers] = '{2, 6, 4, 8, 2, 6, 4, 8};
     lup_job_desc desc;
@@ -639,9 +654,12 @@
     logic [31:0] value;
     logic slverr;
     bit soft_build;
+    bit hit[int];
     int jobs = 0;
+    int missing;
     longint unsigned delay = 0;
     longint unsigned access;
+    longint offset;
 
     mem_cfg.drop_period = 0;
     mem_cfg.read_latency = 60;
@@ -656,7 +674,11 @@
       return;
     end
 
-    for (int offset = -3; offset <= 3; offset++) begin
+    for (int step = RaceFirst; step <= RaceLast; step++) hit[step] = 1'b0;
+    missing = RaceLast - RaceFirst + 1;
+    while (missing > 0 && jobs <= RaceJobs) begin
+      int aim = RaceFirst;
+      while (aim < RaceLast && hit[aim]) aim++;
       desc = make_soft_job(2, 1, 5, 12, qm);
       soft_header(desc);
       mem_cfg.add_error_range(1'b0, desc.prior_base, PriorHeaderSize, RespSlverr, 1);
@@ -669,29 +691,37 @@
       doorbell();
       while (watch_ar_cycle == 0 && !irq) @(negedge clk);
       expect_true(watch_ar_cycle != 0, "the header was not read");
-      if (offset == -3) begin
+      if (jobs == 0) begin
         drain(1);
-        delay = read_error_cycle - watch_ar_cycle;
         $display("%s: header AR in cycle %0d, error beat in %0d", test_name, watch_ar_cycle,
                  read_error_cycle);
         expect_true(job.status == JobReadError, $sformatf("status 0x%02x without an abort",
                                                           job.status));
       end else begin
-        access = watch_ar_cycle + delay + 1 + longint'(offset);
+        access = watch_ar_cycle + delay + longint'(aim);
         apb_at(access, 1'b1, RegCtrl, 32'(1 << CtrlAbort), value, slverr);
         drain(1);
-        $display("%s: error beat in cycle %0d, abort in %0d, status 0x%02x", test_name,
-                 read_error_cycle, access, job.status);
+        offset = longint'(access) - longint'(read_error_cycle);
+        $display("%s: error beat in cycle %0d, abort in %0d (%0d from the beat), status 0x%02x",
+                 test_name, read_error_cycle, access, offset, job.status);
         expect_true(read_error_cycle != 0, "no error beat");
         expect_true((job.status == JobAborted) == (access <= read_error_cycle), $sformatf(
                     "error beat in cycle %0d, abort in %0d: status 0x%02x", read_error_cycle,
                     access, job.status));
         reg_check(RegHaltCause, 32'd1, 32'hff, "HALT_CAUSE after the abort");
         u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+        if (hit.exists(int'(offset)) && !hit[int'(offset)]) begin
+          hit[int'(offset)] = 1'b1;
+          missing--;
+        end
       end
+      if (read_error_cycle > watch_ar_cycle) delay = read_error_cycle - watch_ar_cycle;
       jobs++;
       soft_untouched(desc, 1'b1, $sformatf("job %0d", jobs - 1));
     end
+    foreach (hit[step])
+      expect_true(hit[step], $sformatf("no abort in cycle r + %0d of the error beat in %0d jobs",
+                                       step, jobs));
 
     // the engine goes on with priors
     desc = make_soft_job(2, 2, 5, 36, qm);
