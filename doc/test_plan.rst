@@ -572,10 +572,25 @@ The status is that of seed 1 on the current sources. Tests from
        ``ENABLED`` and one slot in ``STATUS`` and neither HUNG nor STOPPING.
        Once a ``CQ_HEAD`` write frees the ring, its AW must follow, the
        interrupt must rise with only ``IRQ_STATUS.DONE``, ``CQ_TAIL`` must
-       advance by one and the entry must match the model. Entries must be
-       both held and written over the sweep, and the idle state is checked
-       at the end
-     - passing in the FR2, FR1 and 16-layer builds
+       advance by one and the entry must match the model. Each step is
+       classed by the delay from the freeing write's access cycle to the AW:
+       at most 2 cycles for an entry held at the write side, and more for
+       one the job engine had not yet composed. The sweep must reach all
+       three cases (held in the job engine, held at the write side,
+       written) in that order. Then an entry is held at the write side for
+       as long as the bench chooses: write responses are held and AWREADY
+       falls once the older of two jobs has sent its last W beat, and the
+       responses return once a chunk AW of the younger job waits. The
+       older job's entry then waits behind that AW while ``CQ_HEAD`` fills
+       the ring, and AWREADY returns. It must wait 40 limits with the same
+       checks and two slots in ``STATUS``, while the younger job waits
+       behind it (no AW on the bus after the first 64 held cycles, which
+       leave time for the chunks taken before the entry), and its AW must
+       come at most 2 cycles after the freeing write. The idle state is
+       checked at the end
+     - passing in the FR2, FR1 and 16-layer builds, 3 steps held in the job
+       engine (AW 4 cycles after the freeing write), 2 held at the write
+       side (2 cycles) and 4 written
    * - ``status_fields``
      - ``STATUS`` read back to back while two jobs overlap, while an abort
        drains two jobs and while the watchdog holds two jobs hung. Every
@@ -2274,8 +2289,8 @@ Requirements
      - ``cq_full_race`` in every build
      - passing
    * - a completion entry held by a full ring counts as write activity, so
-       the watchdog does not expire, and the entry is written once the ring
-       has room
+       the watchdog does not expire, also while the other job waits behind
+       it, and the entry is written once the ring has room
      - ``cq_hold_wdog`` in every build, ``wr_dma_hold``,
        ``wr_dma_l16_hold``
      - passing
@@ -6604,6 +6619,12 @@ Known gaps
   expiry window follows from the R beats and reads alone. ``l16_wdog_matrix``
   sees the Y frames of the 16-layer build through the spacing of their first
   LLR writes and the H frames only through the expiry that they hold off.
+* Where a held completion entry waits is not visible at the ports.
+  ``cq_hold_wdog`` tells the write side from the job engine by the delay
+  from the freeing ``CQ_HEAD`` write to the entry's AW, which is 2 cycles
+  against 4 in every build. In the sweep only the two steps that fill the
+  ring 1 and 2 cycles before the AW reach the write side, so the test also
+  holds an entry there behind a chunk AW for as long as it chooses.
 * The time a descriptor spends in its checks is not visible at the ports.
   ``wdog_drop`` places the expiry in the check with the smallest limit, one
   cycle after the descriptor's last beat, which the check time of the

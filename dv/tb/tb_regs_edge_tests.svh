@@ -1208,9 +1208,12 @@
 
   // A completion entry waits on a full ring for 40 watchdog limits. The held entry counts as
   // write activity, so the watchdog must not expire, and the entry is written once CQ_HEAD
-  // frees the ring.
+  // frees the ring. The delay from the freeing write to the AW tells where the entry waited.
+  // One held at the write side has its AW within HoldWriteSide cycles of the access phase,
+  // and one the job engine had not composed yet comes later.
   localparam int unsigned HoldLimit = 60;
   localparam int unsigned HoldCycles = 40 * HoldLimit;
+  localparam longint unsigned HoldWriteSide = 2;
 
   task automatic test_cq_hold_wdog();
     logic [31:0] value;
@@ -1222,9 +1225,10 @@
     longint unsigned freed;
     longint unsigned count;
     int index;
-    int written = 0;
-    int held = 0;
     int entries = 0;
+    int cases[3] = '{0, 0, 0};
+    int last_case = 0;
+    string names[3] = '{"held in the job engine", "held at the write side", "written"};
 
     mem_cfg.drop_period = 0;
     mem_cfg.read_latency = 30;
@@ -1245,6 +1249,7 @@
 
     // ring filled in each cycle around the entry's AW
     for (int k = -6; k <= 2; k++) begin
+      int reached;
       index = cq_head;
       count = cpl_aw_count;
       submit_bad(1 + (k + 6) % 12, job);
@@ -1260,7 +1265,7 @@
         expect_true(cpl_aw_cycle <= access + 1, $sformatf(
                     "entry AW in cycle %0d with the ring full from cycle %0d", cpl_aw_cycle,
                     access + 1));
-        written++;
+        reached = 2;
       end else begin
         $display("%s: ring full in cycle %0d, entry held for %0d cycles", test_name, access + 1,
                  HoldCycles);
@@ -1281,16 +1286,135 @@
                     cpl_aw_count - count, cpl_aw_cycle, freed + 1));
         expect_true(irq, "no interrupt after the held entry");
         reg_check(RegIrqStatus, 32'(1 << IrqDone), '1, "IRQ_STATUS after the held entry");
-        held++;
+        reached = cpl_aw_cycle <= freed + HoldWriteSide ? 1 : 0;
+        $display("%s: CQ_HEAD freed in access cycle %0d, entry AW %0d cycles later, %s",
+                 test_name, freed, cpl_aw_cycle - freed, names[reached]);
       end
+      expect_true(reached >= last_case, $sformatf("ring full from cycle %0d: %s after a step %s",
+                                                  access + 1, names[reached], names[last_case]));
+      last_case = reached;
+      cases[reached]++;
       reg_check(RegCqTail, 32'((index + 1) & RingMask), '1, "CQ_TAIL after the entry");
       take_completions(1);
       entries++;
     end
-    expect_true(written > 0 && held > 0, $sformatf(
-                "the full ring did not fall on both sides of the AW: %0d written, %0d held",
-                written, held));
+    $display("%s: %0d steps %s, %0d %s, %0d %s", test_name, cases[0], names[0], cases[1],
+             names[1], cases[2], names[2]);
+    foreach (cases[i]) expect_true(cases[i] > 0, $sformatf("no step %s", names[i]));
+
+    cq_hold_behind_chunk(entries, job);
     check_idle(job, entries - 1);
+  endtask
+
+  // An entry that waits at the write side behind a chunk AW of the younger job, which AWREADY
+  // holds, while the ring is made full. Write responses are held until that AW waits, so the
+  // older job finishes only then. Chunks the write DMA took before the entry may still go once
+  // AWREADY returns, and a frame's time is allowed for them. A chunk's AW starts at the chunk's first byte rounded down
+  // to the beat, and its range can reach into the next chunk's beat, so the older job's chunks
+  // are matched by that start.
+  task automatic cq_hold_behind_chunk(inout int entries, output lup_sb_job job);
+    int qm_small[MaxUsers] = '{8, 4, 0, 0, 0, 0, 0, 0};
+    int qm_large[MaxUsers] = '{8, 6, 4, 2, 0, 0, 0, 0};
+    lup_job_desc older = make_job(2, 1, 5, 24, 0, qm_small);
+    lup_job_desc younger = make_job(4, 2, 5, 48, 0, qm_large);
+    logic [31:0] value;
+    logic slverr;
+    longint unsigned starts[$];
+    longint unsigned aws = 0;
+    longint unsigned w_lasts = 0;
+    longint unsigned bs = 0;
+    longint unsigned older_aws = 0;
+    longint unsigned count;
+    longint unsigned start;
+    longint unsigned freed;
+    longint unsigned beat_mask = ~(longint'(WrDataWidth / 8) - 1);
+    int index = cq_head;
+    bit waiting = 1'b0;
+
+    for (int g = 0; g < older.groups(); g++)
+      for (int s = 0; s < int'(older.symbols); s++)
+        for (int u = 0; u < older.users; u++)
+          starts.push_back(older.llr_addr(u, s, int'(lup_pkg::Lanes) * g, 0) & beat_mask);
+    u_apb.write_ok(RegWdogLimit, 32'h0);
+    submit_drawn(older, 4910, job);
+    submit_drawn(younger, 4911, job);
+    count = cpl_aw_count;
+    mem_cfg.stall_write_resp = 1'b1;
+    doorbell();
+    start = cycle;
+
+    // AWREADY falls once the older job's last W beat is in
+    while (cycle < start + 20000) begin
+      @(negedge clk);
+      if (wr_req.aw_valid && wr_rsp.aw_ready) begin
+        aws++;
+        foreach (starts[i]) begin
+          if (starts[i] == longint'(wr_req.aw.addr)) begin
+            starts.delete(i);
+            older_aws = aws;
+            break;
+          end
+        end
+      end
+      if (wr_req.w_valid && wr_rsp.w_ready && wr_req.w.last) w_lasts++;
+      if (starts.size() == 0 && w_lasts >= older_aws) break;
+    end
+    expect_true(starts.size() == 0, $sformatf("%0d chunks of the older job not written",
+                                              starts.size()));
+    mem_cfg.stall_writes = 1'b1;
+
+    // responses given back once a chunk AW of the younger job waits
+    while (!waiting && cycle < start + 20000) begin
+      @(negedge clk);
+      for (int u = 0; u < younger.users; u++)
+        if (wr_req.aw_valid && !wr_rsp.aw_ready &&
+            longint'(wr_req.aw.addr) >= (younger.llr_base[u] & beat_mask) &&
+            longint'(wr_req.aw.addr) < younger.llr_base[u] + younger.llr_bytes(u))
+          waiting = 1'b1;
+    end
+    expect_true(waiting, "no chunk AW of the younger job came");
+    mem_cfg.stall_write_resp = 1'b0;
+    while (bs < older_aws && cycle < start + 20000) begin
+      @(negedge clk);
+      if (wr_rsp.b_valid && wr_req.b_ready) bs++;
+    end
+    repeat (16) @(negedge clk);
+    $display("%s: older job's chunks in the first %0d AWs, last response in cycle %0d", test_name,
+             older_aws, cycle - 16);
+    expect_true(wr_req.aw_valid && !wr_rsp.aw_ready && cpl_aw_count == count, $sformatf(
+                "the chunk AW no longer waits ahead of the older job's entry (%0d entry AWs)",
+                cpl_aw_count - count));
+
+    // ring made full, then AWREADY given back
+    apb_at(cycle + 4, 1'b1, RegCqHead, 32'((index + 1) & RingMask), value, slverr);
+    u_apb.write_ok(RegWdogLimit, HoldLimit);
+    @(negedge clk);
+    mem_cfg.stall_writes = 1'b0;
+    aws = 0;
+    for (int i = 0; i < int'(HoldCycles); i++) begin
+      @(negedge clk);
+      if (wr_req.aw_valid && wr_rsp.aw_ready && i >= int'(FrameCycles)) aws++;
+    end
+    expect_true(cpl_aw_count == count, "the entry was written with the ring full");
+    expect_true(aws == 0, $sformatf(
+                "%0d AWs while the entry is held, after the chunks ahead of it", aws));
+    expect_true(!irq, "irq high while the entry is held");
+    reg_check(RegIrqStatus, 32'h0, '1, "IRQ_STATUS while the entry is held");
+    u_apb.read_ok(RegStatus, value);
+    expect_true(value[StatusCqFull] && value[StatusBusy] && value[CtrlEnable] &&
+                !value[StatusHung] && !value[StatusStopping] && value[9:8] == 2'd2,
+                $sformatf("STATUS 0x%08x while the entry is held behind a chunk", value));
+
+    freed = cycle + 4;
+    apb_at(freed, 1'b1, RegCqHead, 32'(index), value, slverr);
+    while (cpl_aw_count == count && cycle < freed + 2000) @(negedge clk);
+    $display("%s: CQ_HEAD freed in access cycle %0d, entry AW %0d cycles later, behind a chunk",
+             test_name, freed, cpl_aw_cycle - freed);
+    expect_true(cpl_aw_count > count && cpl_aw_cycle <= freed + HoldWriteSide, $sformatf(
+                "entry AW in cycle %0d after CQ_HEAD freed the ring in access cycle %0d",
+                cpl_aw_cycle, freed));
+    take_completions(2);
+    entries += 2;
   endtask
 
   // STATUS read back to back while two jobs overlap, while an abort drains them and while the
