@@ -854,15 +854,24 @@ byte for byte, with the shadow map on.
    * - ``l16_wdog_matrix``
      - H frames on the matrix port restart the watchdog
      - a job of 4 users, 48 subcarriers, 13 symbols with a set at every
-       symbol, stride 5, limit 760 (above the 708-cycle gap that four H
-       frames leave in a 900-cycle unit period). Reads and write responses are
-       held once symbol 3 of group 0 is written. At least two gaps between
-       the first LLR writes of consecutive symbols, both later than the tail
-       budget (800 cycles) after the last R beat and B response, must exceed
-       the limit plus 37 cycles before the watchdog expires, no symbol is
-       written after the expiry, and the job then completes with status 0x05
-       and halt cause 4 (``+wdog_limit=N`` sets the limit)
-     - passing, gaps of 855 cycles, three of them on a quiet bus
+       symbol, stride 5. Reads and write responses are held once symbol 3 of
+       group 0 is written. The gaps between the first LLR writes of symbols
+       0 to 3 give the unit period, from P_min to P_max, and each must be
+       within the segment budget of 996 cycles. The four H frames of a
+       segment restart the count at most P_max - 187 cycles apart (three
+       frames of 64 cycles, and ``act`` up to 5 cycles early), and a Y gap
+       counts only above the limit plus 37 cycles. The limit is set in the
+       middle of that window, which must be at least 100 cycles wide. At
+       least two gaps between the first LLR writes of consecutive symbols,
+       both later than the tail budget (800 cycles) after the last R beat and
+       B response, must exceed the limit plus 37 cycles before the watchdog
+       expires, no symbol is written after the expiry, and the job then
+       completes with status 0x05 and halt cause 4 (``+wdog_limit=N`` sets
+       the limit instead)
+     - passing, a period of 855 cycles and a limit of 743, 75 cycles from
+       either end of the window, and three gaps of 855 cycles on a quiet
+       bus. With ``+wdog_limit=600`` it fails as it must, with the watchdog
+       expiring between H frames
    * - ``l16_cpl_error_odd``
      - a completion entry error at an odd ring entry
      - an error range on the 32 bytes of entry 1 only: entry 0 shares its

@@ -440,16 +440,22 @@
   endtask
 
   // A 16-layer job with a set at every symbol gives one Y frame per group-segment, a unit period
-  // apart, and its H frames go out on the matrix port in between. With the reads and write
-  // responses held, the staged segments still give Y frames whose spacing exceeds the limit,
-  // and only the H frames between them restart the count. The watchdog must not expire before
-  // the staged matrices run out, and the job then times out. A limit of 760 cycles is above the
-  // largest gap between H frames of 900 - 3 x 64 = 708 cycles (four frames of 64 cycles in a
-  // unit period of at most 900) and below the unit period, which the test measures from the
-  // first LLR write of each symbol.
+  // apart, and its four H frames go out back to back on the matrix port in between. With the
+  // reads and write responses held, the staged segments still give Y frames whose spacing
+  // exceeds the limit, and only the H frames between them restart the count. The watchdog must
+  // not expire before the staged matrices run out, and the job then times out.
+  // The limit follows the unit period P, measured between the first LLR writes of the symbols
+  // before the hold. The count restarts at most P - 3 x 64 + 5 cycles apart while H frames go,
+  // and a Y gap is only counted above the limit + 5 + SegmentSlack, so the limit is placed in
+  // the middle of that 150-cycle window, 75 cycles from either side.
+  localparam longint unsigned HFramesSpan = 3 * FrameCycles - 5;
+  localparam longint unsigned ExpirySlack = 5 + SegmentSlack;
+  localparam longint unsigned WdogMargin = 50;
+  localparam longint unsigned SegmentBudget = UnitPeriod + HWaitCycles + SegmentSlack;
+
   task automatic test_l16_wdog_matrix();
     int qm[MaxUsers] = '{2, 2, 2, 2, 2, 2, 2, 2};
-    int limit = 760;
+    int limit = 0;
     lup_job_desc desc;
     lup_plant plant;
     lup_sb_job job;
@@ -458,6 +464,10 @@
     longint unsigned expired_at;
     longint unsigned quiet_from;
     longint unsigned writes[$];
+    longint unsigned period_min = 0;
+    longint unsigned period_max = 0;
+    longint unsigned low;
+    longint unsigned high;
     int spanned;
 
     void'($value$plusargs("wdog_limit=%d", limit));
@@ -468,7 +478,7 @@
     mem_cfg.read_latency = 40;
     mem_cfg.write_latency = 20;
     mem_cfg.drop_period = 0;
-    engine_init(limit);
+    engine_init(32'(2 * SegmentBudget));
     u_apb.write_ok(RegIrqEnable, 32'((1 << IrqHalt) | (1 << IrqWdog)));
     cs_aw_cycle.delete();
     cs_aw_lo.delete();
@@ -482,6 +492,24 @@
     mem_cfg.stall_read_data = 1'b1;
     mem_cfg.stall_write_resp = 1'b1;
     stall_at = cycle;
+
+    // unit period from the symbols written so far
+    for (int s = 0; s < 3; s++) begin
+      longint unsigned gap = chunk_write_cycle(desc, 0, s + 1) - chunk_write_cycle(desc, 0, s);
+      expect_true(chunk_write_cycle(desc, 0, s) != 0 && gap <= SegmentBudget, $sformatf(
+                  "symbols %0d and %0d of group 0 written %0d cycles apart", s, s + 1, gap));
+      if (period_min == 0 || gap < period_min) period_min = gap;
+      if (gap > period_max) period_max = gap;
+    end
+    low = period_max - HFramesSpan;
+    high = period_min - ExpirySlack;
+    expect_true(high >= low + 2 * WdogMargin, $sformatf(
+                "unit period of %0d to %0d cycles leaves a limit window of %0d to %0d", period_min,
+                period_max, low, high));
+    if (limit == 0) limit = int'((low + high) / 2);
+    $display("%s: unit period %0d to %0d cycles, limit %0d between %0d and %0d", test_name,
+             period_min, period_max, limit, low, high);
+    u_apb.write_ok(RegWdogLimit, 32'(limit));
     while (irq_rise_cycle <= stall_at && cycle < stall_at + 30000) @(negedge clk);
     expect_true(irq_rise_cycle > stall_at, "the watchdog never expired with the reads held");
     expired_at = irq_rise_cycle - 1;
