@@ -572,10 +572,25 @@ The status is that of seed 1 on the current sources. Tests from
        ``ENABLED`` and one slot in ``STATUS`` and neither HUNG nor STOPPING.
        Once a ``CQ_HEAD`` write frees the ring, its AW must follow, the
        interrupt must rise with only ``IRQ_STATUS.DONE``, ``CQ_TAIL`` must
-       advance by one and the entry must match the model. Entries must be
-       both held and written over the sweep, and the idle state is checked
-       at the end
-     - passing in the FR2, FR1 and 16-layer builds
+       advance by one and the entry must match the model. Each step is
+       classed by the delay from the freeing write's access cycle to the AW:
+       at most 2 cycles for an entry held at the write side, and more for
+       one the job engine had not yet composed. The sweep must reach all
+       three cases (held in the job engine, held at the write side,
+       written) in that order. Then an entry is held at the write side for
+       as long as the bench chooses: write responses are held and AWREADY
+       falls once the older of two jobs has sent its last W beat, and the
+       responses return once a chunk AW of the younger job waits. The
+       older job's entry then waits behind that AW while ``CQ_HEAD`` fills
+       the ring, and AWREADY returns. It must wait 40 limits with the same
+       checks and two slots in ``STATUS``, while the younger job waits
+       behind it (no AW on the bus after the first 64 held cycles, which
+       leave time for the chunks taken before the entry), and its AW must
+       come at most 2 cycles after the freeing write. The idle state is
+       checked at the end
+     - passing in the FR2, FR1 and 16-layer builds, 3 steps held in the job
+       engine (AW 4 cycles after the freeing write), 2 held at the write
+       side (2 cycles) and 4 written
    * - ``status_fields``
      - ``STATUS`` read back to back while two jobs overlap, while an abort
        drains two jobs and while the watchdog holds two jobs hung. Every
@@ -851,15 +866,24 @@ byte for byte, with the shadow map on.
    * - ``l16_wdog_matrix``
      - H frames on the matrix port restart the watchdog
      - a job of 4 users, 48 subcarriers, 13 symbols with a set at every
-       symbol, stride 5, limit 760 (above the 708-cycle gap that four H
-       frames leave in a 900-cycle unit period). Reads and write responses are
-       held once symbol 3 of group 0 is written. At least two gaps between
-       the first LLR writes of consecutive symbols, both later than the tail
-       budget (800 cycles) after the last R beat and B response, must exceed
-       the limit plus 37 cycles before the watchdog expires, no symbol is
-       written after the expiry, and the job then completes with status 0x05
-       and halt cause 4 (``+wdog_limit=N`` sets the limit)
-     - passing, gaps of 855 cycles, three of them on a quiet bus
+       symbol, stride 5. Reads and write responses are held once symbol 3 of
+       group 0 is written. The gaps between the first LLR writes of symbols
+       0 to 3 give the unit period, from P_min to P_max, and each must be
+       within the segment budget of 996 cycles. The four H frames of a
+       segment restart the count at most P_max - 187 cycles apart (three
+       frames of 64 cycles, and ``act`` up to 5 cycles early), and a Y gap
+       counts only above the limit plus 37 cycles. The limit is set in the
+       middle of that window, which must be at least 100 cycles wide. At
+       least two gaps between the first LLR writes of consecutive symbols,
+       both later than the tail budget (800 cycles) after the last R beat and
+       B response, must exceed the limit plus 37 cycles before the watchdog
+       expires, no symbol is written after the expiry, and the job then
+       completes with status 0x05 and halt cause 4 (``+wdog_limit=N`` sets
+       the limit instead)
+     - passing, a period of 855 cycles and a limit of 743, 75 cycles from
+       either end of the window, and three gaps of 855 cycles on a quiet
+       bus. With ``+wdog_limit=600`` it fails as it must, with the watchdog
+       expiring between H frames
    * - ``l16_cpl_error_odd``
      - a completion entry error at an odd ring entry
      - an error range on the 32 bytes of entry 1 only: entry 0 shares its
@@ -1712,24 +1736,31 @@ test below also passes in every build with ``BUILD.SOFT`` = 0.
    * - ``soft_cancel_saturation``
      - the saturation of ``xs`` and its count, lanes outside the mask
      - 4 users at 20 dB, users 1 and 2 on user 0's beam with their
-       estimates scaled by 9/4, decoded with every prior wrong (``r`` =
+       estimates scaled by 4, decoded with every prior wrong (``r`` =
        65,535), user 0 without priors, 4 symbols: 36 subcarriers at stride 5
        and 60 at stride 15, whose last groups have noise in their ignored
        prior bytes. The model's functions, run on the basepoint lanes, must
-       saturate ``xs``
-     - passing in every build, 4 and 2 saturations of ``xs`` at the
-       basepoint lanes
+       saturate ``xs`` in at least a quarter of the elements (users times
+       symbols) there. The scale was chosen by running the model over three
+       plant draws of each job at scales of 9/4, 3, 4, 6, 8 and 16 in every
+       build. At 9/4 only 2 to 4 elements saturate, from 3 on 58% to 98% do,
+       and at 4 from 88% to 97%
+     - passing in every build, ``xs`` saturated in 132 of 144 and 107 of 112
+       elements at the basepoint lanes (131 of 144 in the FR1 and
+       16-layer builds)
    * - ``soft_header_race``
      - a read error on a header beside an abort (interface specification,
        Completion entry)
      - 60-cycle reads. A 2-user job whose header read gets an error gives
-       the delay from the header's AR to its beat, then six such jobs take
-       an abort whose access cycle runs from the cycle before the beat's R
-       handshake r to r+4. The job must end with 0x04 when the abort comes
-       in cycle r or before and with 0x02 from r+1 on, where the error and
-       the abort count in the same cycle, having read its header alone. Then
-       a job with priors runs
-     - passing in every build
+       the delay from the header's AR to its beat's R handshake r. Further
+       such jobs each take an abort aimed, with the delay seen in the job
+       before, at the first cycle from r-1 to r+2 that no abort has yet hit,
+       until all four are hit (at most 12 jobs). The job must end with 0x04
+       when the abort comes in cycle r or before and with 0x02 from r+1 on,
+       where the error and the abort count in the same cycle, having read
+       its header alone. Then a job with priors runs
+     - passing in every build, the four cycles hit by the first four
+       aborts
    * - ``random``
      - random jobs with priors
      - every seed, see Random test
@@ -2281,8 +2312,8 @@ Requirements
      - ``cq_full_race`` in every build
      - passing
    * - a completion entry held by a full ring counts as write activity, so
-       the watchdog does not expire, and the entry is written once the ring
-       has room
+       the watchdog does not expire, also while the other job waits behind
+       it, and the entry is written once the ring has room
      - ``cq_hold_wdog`` in every build, ``wr_dma_hold``,
        ``wr_dma_l16_hold``
      - passing
@@ -6646,6 +6677,12 @@ Known gaps
   expiry window follows from the R beats and reads alone. ``l16_wdog_matrix``
   sees the Y frames of the 16-layer build through the spacing of their first
   LLR writes and the H frames only through the expiry that they hold off.
+* Where a held completion entry waits is not visible at the ports.
+  ``cq_hold_wdog`` tells the write side from the job engine by the delay
+  from the freeing ``CQ_HEAD`` write to the entry's AW, which is 2 cycles
+  against 4 in every build. In the sweep only the two steps that fill the
+  ring 1 and 2 cycles before the AW reach the write side, so the test also
+  holds an entry there behind a chunk AW for as long as it chooses.
 * The time a descriptor spends in its checks is not visible at the ports.
   ``wdog_drop`` places the expiry in the check with the smallest limit, one
   cycle after the descriptor's last beat, which the check time of the
