@@ -361,9 +361,10 @@ $(COVERAGE_DIR)/run/%.result:
 # without a test counts as missed, is the coverage file of the first test
 # whose file list names the build's list. Verilator writes every point of the
 # model, hit or not, and such a bench holds the whole build, so no build of
-# the design alone is needed. Each universe counts the tests whose file lists
-# define the same package constants. A build without such a test gets the
-# name of a file that does not exist, and the report fails on it.
+# the design alone is needed. The lines and branches of a universe count the
+# tests whose file lists define the same package constants, and its cover
+# points count only the tests of its own build. A build without such a test
+# gets the name of a file that does not exist, and the report fails on it.
 COVERAGE_UNIVERSES := $(foreach pair,$(shell $(COVERAGE_SCRIPT) universes \
     --builds $(foreach build,$(BUILDS),rtl/lup_$(build).f) \
     --lists $(foreach t,$(COVERAGE_TESTS),$(t)=$($(t).f))), \

@@ -14,10 +14,11 @@
       does not name, has verilator_coverage report them per unit, and checks
       them against the threshold
 
-Builds whose file lists define other package constants (the user count) are
-compiled apart and counted apart: each test counts against the universe of the
-builds with its own constants, and their units are reported with the user
-count appended, such as bpu_u16.
+Lines and branches of builds whose file lists define other package constants
+(the user count) are compiled apart and counted apart: each test counts against
+the universe of the builds with its own constants, and their units are reported
+with the user count appended, such as bpu_u16. Cover points are counted for each
+build, against the build whose list the test's file list names.
 """
 
 import argparse
@@ -99,13 +100,15 @@ def rtl_key(fields, constant=CONSTANT_DEFAULT):
     return "".join(f"\x01{k}\x02{v}" for k, v in kept)
 
 
-Exclusion = collections.namedtuple("Exclusion", "pattern line kind reason where")
-EXCLUSION_RE = re.compile(r'(\S+)\s+(line|branch|all)\s+(?:"([^"]*)"\s+)?(\S+\s+\S+\s+\S+.*)')
+Exclusion = collections.namedtuple("Exclusion", "pattern line kind reason where point")
+EXCLUSION_RE = re.compile(
+    r'(\S+)\s+(line|branch|all|cover)\s+(?:"([^"]*)"\s+)?(\S+\s+\S+\s+\S+.*)')
 
 
 def read_exclusions(path):
     """Entries of PATH KIND ["TEXT"] REASON. TEXT names one line of PATH, and the points
-    whose span holds that line are excluded."""
+    whose span holds that line are excluded. A cover entry names a build's file list as
+    PATH and a cover point as TEXT."""
     exclusions = []
     for number, text in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
         text = text.strip()
@@ -114,8 +117,13 @@ def read_exclusions(path):
         where = f"{path}:{number}"
         match = EXCLUSION_RE.fullmatch(text)
         if not match:
-            raise CoverageError(f"{where}: needs a path, line, branch or all, and a reason")
+            raise CoverageError(f"{where}: needs a path, line, branch, all or cover, and a reason")
         pattern, kind, anchor, reason = match.groups()
+        if kind == "cover":
+            if anchor is None:
+                raise CoverageError(f"{where}: a cover entry needs the point's name in quotes")
+            exclusions.append(Exclusion(pattern, None, kind, reason, where, anchor))
+            continue
         line = None
         if anchor is not None:
             source = pathlib.Path(pattern).read_text().splitlines()
@@ -124,7 +132,7 @@ def read_exclusions(path):
                 raise CoverageError(f"{where}: {pattern} holds '{anchor}' on {len(lines)} lines,"
                                     " not on exactly one")
             line = lines[0]
-        exclusions.append(Exclusion(pattern, line, kind, reason, where))
+        exclusions.append(Exclusion(pattern, line, kind, reason, where, None))
     return exclusions
 
 
@@ -139,9 +147,17 @@ def point_lines(fields):
 
 def excluded(exclusions, fields):
     for exclusion in exclusions:
-        if (exclusion.kind in (fields["t"], "all")
+        if (exclusion.kind != "cover" and exclusion.kind in (fields["t"], "all")
                 and fnmatch.fnmatchcase(fields["f"], exclusion.pattern)
                 and (exclusion.line is None or exclusion.line in point_lines(fields))):
+            return exclusion
+    return None
+
+
+def cover_excluded(exclusions, build, name):
+    for exclusion in exclusions:
+        if (exclusion.kind == "cover" and exclusion.point == name
+                and fnmatch.fnmatchcase(build, exclusion.pattern)):
             return exclusion
     return None
 
@@ -155,12 +171,21 @@ def report(args):
     used = collections.Counter()
     rtl = {}
     covers = {}
+    cover_exclusions = {}
+    builds = []
     for buildlist, _, universe in (item.partition("=") for item in args.universes):
         constant = constant_of(buildlist)
+        build = build_name(buildlist)
+        builds.append(buildlist)
         rtl_points = 0
         for fields, _ in read_points(universe):
             if fields["t"] == "user" and fields["f"] == BIND_FILE:
-                covers[cover_key(fields, constant)] = 0
+                exclusion = cover_excluded(exclusions, buildlist, fields["o"])
+                if exclusion:
+                    used[exclusion.where] += 1
+                    cover_exclusions[(build, fields["o"])] = exclusion
+                else:
+                    covers[(build, fields["o"])] = 0
             elif fields["t"] in ("line", "branch") and fields["f"].startswith("rtl/"):
                 exclusion = excluded(exclusions, fields)
                 if exclusion:
@@ -193,6 +218,7 @@ def report(args):
     if not tests:
         raise CoverageError("no test of the list holds RTL")
     outside = 0
+    excluded_hits = collections.defaultdict(list)
     for test, filelist in tests:
         result = directory / "run" / f"{test}.result"
         status = result.read_text().strip() if result.is_file() else "no result"
@@ -200,11 +226,18 @@ def report(args):
             problems.append(f"test {test} did not pass ({status}), see {directory}/run/{test}.log")
             continue
         constant = constant_of(filelist)
+        build = None
         for fields, count in read_points(directory / "run" / f"{test}.dat"):
             if fields["t"] == "user" and fields["f"] == BIND_FILE:
-                key = cover_key(fields, constant)
+                build = build or build_of(test, filelist, builds)
+                key = (build, fields["o"])
+                if key in cover_exclusions:
+                    if count:
+                        excluded_hits[key].append(test)
+                    continue
                 if key not in covers:
-                    raise CoverageError(f"{test}: cover point {key} is not in the universe")
+                    raise CoverageError(f"{test}: cover point {fields['o']} is not in the"
+                                        f" universe of build {build}")
                 covers[key] += count
             elif fields["f"].startswith("rtl/") and fields["t"] in ("line", "branch"):
                 key = rtl_key(fields, constant)
@@ -248,9 +281,16 @@ def report(args):
                 below.append(f"{unit} {kind}")
         out.append(row)
 
-    hit = sorted(name for name, count in covers.items() if count)
-    missed = sorted(name for name, count in covers.items() if not count)
-    out.append(f"\ncover points: {len(hit)} of {len(covers)} hit")
+    names = [build_name(buildlist) for buildlist in builds]
+    missed = [f"{build} {name}" for build, name in sorted(covers, key=lambda key: (
+        names.index(key[0]), key[1])) if not covers[(build, name)]]
+    out.append(f"\ncover points: {sum(1 for count in covers.values() if count)} of {len(covers)}"
+               f" hit, {len(cover_exclusions)} excluded")
+    for build in names:
+        counts = [count for key, count in covers.items() if key[0] == build]
+        left = sum(1 for key in cover_exclusions if key[0] == build)
+        out.append(f"  {build:<6}{sum(1 for count in counts if count):>5} of {len(counts):<5}"
+                   f"{left:>3} excluded")
     out.extend(f"  not hit: {name}" for name in missed)
     out.append(f"\ntests run: {len(tests)}")
     out.extend(wrapped(test for test, _ in tests))
@@ -273,6 +313,9 @@ def report(args):
     if args.require_cover and missed:
         out.append(f"FAILED {len(missed)} cover points not hit")
         status = 1
+    for (build, name), hit_by in sorted(excluded_hits.items()):
+        problems.append(f"cover point {name} is excluded from build {build}, but"
+                        f" {', '.join(hit_by)} hit it")
     for problem in problems:
         out.append("FAILED " + problem)
         status = 1
@@ -292,7 +335,17 @@ def report(args):
                 stream.write(f"  {fields['f']}:{fields.get('S', fields['l'])} {fields['t']}"
                              f" {fields['o']}\n")
         stream.write("\ncover points\n")
-        stream.writelines(f"  {name} {count}\n" for name, count in sorted(covers.items()))
+        stream.write(f"  {'point':<38}" + "".join(f"{name:>10}" for name in names) + "\n")
+        for name in sorted({name for _, name in list(covers) + list(cover_exclusions)}):
+            cells = []
+            for build in names:
+                if (build, name) in covers:
+                    cells.append(f"{covers[(build, name)]:>10}")
+                elif (build, name) in cover_exclusions:
+                    cells.append(f"{'excluded':>10}")
+                else:
+                    cells.append(f"{'-':>10}")
+            stream.write(f"  {name:<38}" + "".join(cells) + "\n")
     subprocess.run([
         args.verilator_coverage, "--annotate", str(directory / "annotated"), "--annotate-points",
         str(directory / "rtl.dat")
@@ -329,10 +382,17 @@ def parse_summary(figures):
     return table
 
 
-def cover_key(fields, constant):
-    if constant == CONSTANT_DEFAULT:
-        return fields["o"]
-    return f"{fields['o']}{CONSTANT_TAG}{constant}"
+def build_name(buildlist):
+    return pathlib.PurePath(buildlist).stem.removeprefix("lup_")
+
+
+def build_of(test, filelist, builds):
+    """The build whose list the test's file list names. Its cover points count there."""
+    named = [buildlist for buildlist in builds if buildlist in listed(filelist)]
+    if len(named) != 1:
+        raise CoverageError(f"{test}: {filelist} holds cover points and names"
+                            f" {len(named)} build lists, not exactly one")
+    return build_name(named[0])
 
 
 def constant_of(filelist):
