@@ -2066,13 +2066,22 @@ COVERAGE_FULL_ONLY += top_cs_random fr1_cs_random l16_cs_random
 COVERAGE_FULL_ONLY += top_soft_carrier top_soft_carrier_beamspace fr1_soft_carrier
 COVERAGE_FULL_ONLY += l16_soft_carrier
 
-# resets with write bursts open at several points of a job, in the 16-layer build
+# resets with write bursts open at several points of a job, in the 16-layer and FR1
+# builds. In the FR1 build it is the only test of CI's coverage that hits
+# reset_write_open_c.
 TESTS += l16_reset_write_bursts
 l16_reset_write_bursts.f := dv/tb/tb_l16.f
 l16_reset_write_bursts.top := tb
 l16_reset_write_bursts.seed := 1
 l16_reset_write_bursts.args := +test=reset_write_bursts
 l16_reset_write_bursts.random :=
+
+TESTS += fr1_reset_write_bursts
+fr1_reset_write_bursts.f := dv/tb/tb_fr1.f
+fr1_reset_write_bursts.top := tb
+fr1_reset_write_bursts.seed := 1
+fr1_reset_write_bursts.args := +test=reset_write_bursts
+fr1_reset_write_bursts.random :=
 
 # soft input at the top level in every build: checks 0x0C, 0x0E and 0x0F, the header read and a
 # header read error, and one small job, each as BUILD.SOFT gives
