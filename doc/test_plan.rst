@@ -887,8 +887,10 @@ byte for byte, with the shadow map on.
        with the completion entry open (all LLRs written, ``CQ_TAIL`` still
        0). Before each reset every LLR byte written equals the model's, after
        it every register holds its reset value, and a job from the last reset
-       completes with the model's LLRs
-     - passing
+       completes with the model's LLRs. ``fr1_reset_write_bursts`` runs it in
+       the FR1 build, whose window is 32 bursts, and hits
+       ``reset_write_open_c`` there
+     - passing in both builds
    * - ``l16_regs_fields``, ``l16_cpl_reg_timing``,
        ``l16_sq_head_timing``, ``l16_irq_bits``, ``l16_w1c_halt_race``,
        ``l16_halt_cause_order``, ``l16_ctrl_timing``, ``l16_doorbell_race``,
@@ -2610,10 +2612,13 @@ line are added. The universe of each build of the Makefile's ``BUILDS`` is
 the coverage file of the first test whose file list names the build's list.
 Verilator writes every point of the model, reached or not, and that bench
 holds the whole build, so the universe lists every point of the build's RTL
-and a unit that no test reaches counts as missed. A build whose file list defines another user count
-(``LUP_USERS``) is compiled and counted apart: each test counts against the
-universe of the builds with its own user count, and the units and cover
-points of such a build are reported with the count appended (``bpu_u16``).
+and a unit that no test reaches counts as missed. The lines and branches of a
+build whose file list defines another user count (``LUP_USERS``) are compiled
+and counted apart: each test counts against the universe of the builds with
+its own user count, and the units of such a build are reported with the count
+appended (``bpu_u16``). Cover points are counted for each build. A test's hits
+count only in the build whose file list its own file list names, so FR2, FR1
+and 16-layer points are reported and required apart.
 The reference model's tests hold no RTL and are not run. The report, with
 the tests that it ran and those left out, every missed point and the
 annotated sources, is written to ``build/coverage/report.txt`` and
@@ -2623,7 +2628,9 @@ annotated sources, is written to ``build/coverage/report.txt`` and
 holds:
 
 * the lines or the branches of the RTL of all builds together are below 90%;
-* a cover point is not hit;
+* a cover point of a build is hit by none of that build's tests, unless it is
+  excluded for that build;
+* a cover point that is excluded for a build is hit by a test of that build;
 * a test that holds RTL and that the target runs does not pass or leaves no
   coverage file, or its bench does not build;
 * a name of ``COVERAGE_FULL_ONLY`` is not in the test list;
@@ -2634,8 +2641,33 @@ holds:
 
 Points are left out only through ``dv/coverage/exclusions.txt``, each entry
 with its reason. It holds the simulation models of the SRAM macros, which
-synthesis replaces, and the default arms of case statements that list every
-state of their register.
+synthesis replaces, the default arms of case statements that list every
+state of their register, and the seven cover points that the FR1 build cannot
+reach. A cover entry names the build's file list and the point, and the
+report prints the points it excluded. The FR1 build rejects every beamspace
+descriptor with check 0x05 and has neither FFT nor gating, so the points
+below are excluded there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Why the FR1 build cannot hit it
+   * - ``job_stride5_beamspace_c``, ``job_stride15_beamspace_c``,
+       ``job_irc_beamspace_c``
+     - no job in beamspace mode starts
+   * - ``job_mode_change_c``
+     - every job that starts is in antenna mode
+   * - ``y_frame_beamspace_c``
+     - no Y frame carries the beamspace tag
+   * - ``stat_fft_saturation_c``
+     - the FFT statistics increment is tied to zero (``has_fft`` is 0)
+   * - ``stat_gated_c``
+     - the equalizer gates no MAC (``has_gating`` is 0)
+
+The 16-layer build needs no cover entry, because the bind file compiles the
+points that it cannot reach into the 8-user builds only.
 
 .. list-table::
    :header-rows: 1
@@ -2654,19 +2686,20 @@ state of their register.
      - 96.6% (1,931 of 1,998)
    * - cover points hit
      - all
-     - 192 of 192
-     - 164 of 164
+     - 285 of 285 (FR2 100, FR1 93, 16-layer 92), 7 excluded
+     - 164 of 164, counted by user count
    * - tests run
      - all pass
      - 188 of 188 pass
      - 247 of 247 pass
 
 The ``make coverage`` column is a run of the present sources, which passed.
-``make coverage-full`` has not been run on them. The report counts a cover
-point of the FR2 build and of the FR1 build, which have the same user count,
-as one point, so that a point is shown hit in each of these builds only by
-the coverage files of its tests, as in the tables of soft input and channel
-sets below.
+Its FR2 and FR1 cover points were counted for each build from the coverage
+files of those builds' tests in CI's subset, with ``fr1_reset_write_bursts``
+added. The 16-layer points are those of the run in the column, in which that
+build was already counted apart. ``make coverage-full`` has not been run on
+the present sources, and its release 1.3 figure counted FR2 and FR1 hits
+together.
 
 No unit has a target of its own. In the run of the table only the 16-layer
 equalizer's branches stay below 90% alone (49 of 56), and no stimulus can
@@ -2697,7 +2730,13 @@ only while that burst's response is outstanding (1 cycle).
 resets, so every reset hits the point whatever the write DMA's timing (4
 cycles). No other test of that build hit ``completion_stall_c`` in the last
 full coverage run. There ``job_gating_c`` is hit by ``l16_gating``, whose
-thresholds the build ignores, and by random seeds.
+thresholds the build ignores, and by random seeds. In the FR1 build
+``reset_write_open_c`` is hit only by ``fr1_reset_write_bursts`` (4 cycles),
+because CI's subset runs no other FR1 test that resets the block with a write
+burst open. In that build ``write_error_c`` and ``cpl_write_error_c`` are hit
+in CI's subset only by ``fr1_random_1`` (4,055 and 2 cycles). In the FR2
+build ``reset_write_open_c`` is hit only by ``top_reset_traffic``, in 1
+cycle.
 
 .. list-table::
    :header-rows: 1
