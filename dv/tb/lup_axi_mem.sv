@@ -32,6 +32,7 @@ module lup_axi_mem
     int                 len;
     longint unsigned    due;
     logic [1:0]         resp;
+    int                 error_beat;
   } burst_t;
 
   typedef struct {
@@ -133,15 +134,20 @@ module lup_axi_mem
 
   // Reads match the error ranges by the byte span of the burst. Writes match them by their
   // strobed bytes once the last beat is in, so only the burst count applies here.
-  function automatic logic [1:0] burst_resp(bit is_write, longint unsigned addr, int len);
+  function automatic logic [1:0] burst_resp(bit is_write, longint unsigned addr, int len,
+                                            output int error_beat);
     longint unsigned bytes = ((longint'(len) + 1) << RdSize) - addr % longint'(RdBytes);
     logic [1:0] resp;
+    error_beat = -1;
     if (is_write) begin
       resp = cfg.write_error_countdown == 0 ? RespSlverr : RespOkay;
       if (cfg.write_error_countdown >= 0) cfg.write_error_countdown--;
     end else begin
-      resp = cfg.range_resp(1'b0, addr, bytes);
-      if (cfg.read_error_countdown == 0) resp = RespSlverr;
+      resp = cfg.range_resp(1'b0, addr, bytes, error_beat);
+      if (cfg.read_error_countdown == 0) begin
+        resp = RespSlverr;
+        error_beat = -1;
+      end
       if (cfg.read_error_countdown >= 0) cfg.read_error_countdown--;
     end
     return resp;
@@ -155,7 +161,7 @@ module lup_axi_mem
     burst.addr = longint'(ax.addr);
     burst.len  = int'(ax.len);
     burst.due  = due;
-    burst.resp = burst_resp(is_write, burst.addr, burst.len);
+    burst.resp = burst_resp(is_write, burst.addr, burst.len, burst.error_beat);
     return burst;
   endfunction
 
@@ -326,7 +332,8 @@ module lup_axi_mem
         longint unsigned addr;
         addr = rd_queue[0].addr + longint'(rd_beat * RdBytes);
         r_next.id = rd_queue[0].id;
-        r_next.resp = rd_queue[0].resp;
+        r_next.resp = rd_queue[0].error_beat < 0 || rd_beat == rd_queue[0].error_beat ?
+            rd_queue[0].resp : RespOkay;
         if (read_exokay_every != 0 && r_next.resp == RespOkay &&
             read_beats_sent % read_exokay_every == 0) begin
           r_next.resp = RespExokay;

@@ -229,6 +229,7 @@ package lup_tb_pkg;
     longint unsigned       hi;
     logic            [1:0] resp;
     int                    hits_left;
+    int                    beat;
   endclass
 
   // settings and state of the AXI memory model
@@ -296,23 +297,28 @@ package lup_tb_pkg;
       return rng.below(drop_period) == 0;
     endfunction
 
-    // hits limits the range to its first bursts, -1 for every burst
+    // hits limits the range to its first bursts, -1 for every burst. beat limits the error
+    // of a read burst to that beat, -1 for every beat.
     function void add_error_range(bit is_write, longint unsigned lo, longint unsigned len,
-                                  logic [1:0] resp = 2'b10, int hits = -1);
+                                  logic [1:0] resp = 2'b10, int hits = -1, int beat = -1);
       lup_error_range range = new();
       range.is_write = is_write;
       range.lo = lo;
       range.hi = lo + len;
       range.resp = resp;
       range.hits_left = hits;
+      range.beat = beat;
       error_ranges.push_back(range);
     endfunction
 
-    function logic [1:0] range_resp(bit is_write, longint unsigned lo, longint unsigned len);
+    function logic [1:0] range_resp(bit is_write, longint unsigned lo, longint unsigned len,
+                                    output int beat);
+      beat = -1;
       foreach (error_ranges[i]) begin
         if (error_ranges[i].is_write == is_write && lo < error_ranges[i].hi &&
             lo + len > error_ranges[i].lo && error_ranges[i].hits_left != 0) begin
           if (error_ranges[i].hits_left > 0) error_ranges[i].hits_left--;
+          beat = error_ranges[i].beat;
           return error_ranges[i].resp;
         end
       end
