@@ -1008,127 +1008,413 @@
     end
   endtask
 
-  // An abort swept across the cycle of a completion write error and of a descriptor read
-  // error. The specification does not give the cycle in which either error counts, so each
-  // outcome is ranked: the abort first (HALT_CAUSE 1, IRQ_STATUS.HALT clear), the error first
-  // (its own cause, HALT set), or the abort after the error's halt has ended (a new halt,
-  // HALT_CAUSE 1, HALT still set). The rank must not fall as the abort moves later, an abort
-  // 4 cycles before the error must come first, and one 3 cycles after it must not.
-  function automatic int halt_rank(int cause, bit halt_irq, int error_cause, string when);
-    if (cause == 1 && !halt_irq) return 0;
-    if (cause == error_cause && halt_irq) return 1;
-    if (cause == 1 && halt_irq) return 2;
-    expect_true(1'b0, $sformatf("%s: HALT_CAUSE %0d with IRQ_STATUS.HALT %0d", when, cause,
-                                halt_irq));
-    return -1;
+  // halt cause races
+
+  localparam int unsigned CauseAbort = 1;
+  localparam int unsigned CauseDesc = 2;
+  localparam int unsigned CauseEntry = 3;
+  localparam int unsigned CauseWdog = 4;
+  localparam int unsigned RaceWdogLimit = 100;
+  localparam longint unsigned RaceRelease = 24;
+  localparam int RaceCauseReads = 6;
+  localparam int RaceAbortPairs = 3;
+
+  typedef enum int {
+    RaceAlone,
+    RaceCauseTrain,
+    RaceStatusTrain,
+    RaceAbort
+  } race_step_e;
+
+  // One kind of race and what its rounds have measured. Every delay counts from the access
+  // cycle of the ENABLE write that starts a round, and the halt end is 0 until measured.
+  typedef struct {
+    int unsigned cause;
+    bit with_job;
+    int beat;
+    longint unsigned delay;
+    longint unsigned halt_end;
+    longint unsigned halt_seen;
+    longint unsigned stall;
+    longint unsigned running_until;
+    longint unsigned halted_from;
+    int unsigned old_cause;
+    int last_sequence;
+    bit seen_old;
+    bit seen_new;
+  } race_t;
+
+  function automatic string race_name(race_t race);
+    string name;
+    case (race.cause)
+      CauseDesc: name = "descriptor error";
+      CauseEntry: name = "entry error";
+      default: name = "watchdog expiry";
+    endcase
+    if (race.beat >= 0) name = $sformatf("%s on beat %0d", name, race.beat);
+    return race.with_job ? {name, " with a job"} : name;
   endfunction
 
-  task automatic test_halt_cause_race();
-    localparam int Earliest = -4;
-    localparam int Latest = 3;
+  // HALT_CAUSE in cycle s: the first cause of the round's halt from the cycle after it
+  // arises, and an abort from the cycle after it once the halt has ended
+  function automatic int unsigned race_cause_at(race_t race, longint unsigned s,
+                                                longint unsigned arise,
+                                                longint unsigned abort_at,
+                                                longint unsigned halt_end);
+    if (abort_at != 0 && (arise == 0 || abort_at < arise))
+      return s > abort_at ? CauseAbort : race.old_cause;
+    if (s <= arise) return race.old_cause;
+    if (abort_at != 0 && halt_end != 0 && abort_at >= halt_end && s > abort_at) return CauseAbort;
+    return race.cause;
+  endfunction
+
+  // An abort on an engine that an error has halted starts a new halt at once: HALT_CAUSE 1,
+  // IRQ_STATUS unchanged, nothing fetched or written.
+  task automatic abort_halted(inout race_t race);
+    logic [31:0] irq_status;
+    longint unsigned fetched = desc_ar_count;
+    longint unsigned writes = mem_cfg.write_bursts;
+    u_apb.read_ok(RegIrqStatus, irq_status);
+    u_apb.write_ok(RegCtrl, 32'(1 << CtrlAbort));
+    reg_check(RegHaltCause, 32'(CauseAbort), '1, "HALT_CAUSE after an abort of a halted engine");
+    reg_check(RegIrqStatus, irq_status, '1, "IRQ_STATUS after an abort of a halted engine");
+    reg_check(RegStatus, 32'(1 << StatusHalted), '1, "STATUS after an abort of a halted engine");
+    expect_true(desc_ar_count == fetched && mem_cfg.write_bursts == writes,
+                "an abort of a halted engine reached the bus");
+    race.old_cause = CauseAbort;
+  endtask
+
+  // One round from a disabled or halted engine. The round's jobs are written, ENABLE is set
+  // in cycle rung, and the step adds reads around the error, or an abort in cycle rung +
+  // offset followed by reads of HALT_CAUSE and STATUS.
+  task automatic race_round(inout race_t race, input race_step_e step,
+                            input longint unsigned offset = 0, input int phase = 0);
+    int qm[MaxUsers] = '{2, 4, 0, 0, 0, 0, 0, 0};
+    lup_job_desc desc;
+    lup_plant plant;
+    lup_sb_job job;
+    lup_sb_job lost;
     logic [31:0] value;
     logic [31:0] irq_status;
     logic slverr;
-    lup_sb_job job;
-    lup_sb_job held;
+    logic [31:0] rdata[$];
+    logic [ApbAddrWidth-1:0] addrs[$];
+    bit writes[$];
+    logic [31:0] values[$];
+    logic errors[$];
     longint unsigned rung;
-    longint unsigned delay;
-    longint unsigned access;
-    longint unsigned error_at;
+    longint unsigned arise;
+    longint unsigned abort_at = 0;
+    longint unsigned first = 0;
     longint unsigned count;
+    longint unsigned halt_end;
+    longint unsigned release_at;
+    int unsigned expected_cause;
+    int unsigned expected_irq;
+    int job_status = JobOk;
+    int head;
+    bit halt_irq;
     string when;
-    int rank;
-    int last_rank;
-    int cause;
-    int writes = 0;
+
+    u_apb.read_ok(RegHaltCause, value);
+    expect_true(value == 32'(race.old_cause), $sformatf(
+                "HALT_CAUSE %0d before a round, expected %0d", value, race.old_cause));
+
+    // jobs
+    mem_cfg.error_ranges.delete();
+    if (race.cause == CauseEntry) begin
+      mem_cfg.add_error_range(1'b1, CqBase + longint'(cq_head) * CplEntryBytes, CplEntryBytes,
+                              RespSlverr, 1);
+      submit_bad(1 + sb.jobs_submitted % 12, lost);
+    end
+    if (race.with_job) begin
+      desc = make_job(1, 1, 5, 12, 0, qm);
+      if (race.cause == CauseWdog)
+        job_status = step == RaceAbort && offset < race.delay ? JobAborted : JobTimeout;
+      else if (step == RaceAbort || step == RaceAlone) job_status = JobAborted;
+      plant = draw(desc, 5000 + sb.jobs_submitted);
+      plant.build(desc, mem_cfg.mem);
+      submit(desc, job_status == JobOk ? plant : null, job, job_status);
+    end
+    if (race.cause == CauseEntry) sb.lose_entry(lost);
+    head = sq_tail;
+    if (race.cause == CauseDesc)
+      mem_cfg.add_error_range(1'b0, SqBase + longint'(sq_tail) * DescBytes, DescBytes, RespSlverr,
+                              1, race.beat);
+    u_apb.write_ok(RegSqTail, 32'((sq_tail + (race.cause == CauseDesc ? 1 : 0)) & RingMask));
+    u_apb.write_ok(RegIrqStatus, 32'h7);
+    read_error_cycle = 0;
+    count = cpl_b_errors;
+
+    rung = cycle + 4;
+    apb_at(rung, 1'b1, RegCtrl, 32'(1 << CtrlEnable), value, slverr);
+
+    // The job's data is held from just after its first H read until the release, which a
+    // later step can outlast.
+    if (race.cause == CauseWdog) begin
+      if (race.stall == 0) begin
+        int key = int'((desc.h_base - HRegion) / JobStride);
+        while (!first_h_read.exists(key) && cycle < rung + 5000) @(negedge clk);
+        @(negedge clk);
+        race.stall = cycle - rung;
+      end
+      to_cycle(rung + race.stall);
+      mem_cfg.stall_read_data = 1'b1;
+      if (race.delay != 0) begin
+        release_at = rung + race.delay + RaceRelease;
+        fork
+          begin
+            to_cycle(release_at);
+            mem_cfg.stall_read_data = 1'b0;
+          end
+        join_none
+      end
+    end
+
+    case (step)
+      RaceCauseTrain: begin
+        first = rung + race.delay - 3 + longint'(phase);
+        read_train(RegHaltCause, RaceCauseReads, first + 1, rdata);
+      end
+      RaceStatusTrain: begin
+        first = race.halt_seen > race.delay + 30 ? race.halt_seen - 30 : race.delay - 3;
+        first = rung + first + longint'(phase);
+        read_train(RegStatus, 24, first + 1, rdata);
+      end
+      RaceAbort: begin
+        abort_at = rung + offset;
+        addrs.push_back(RegCtrl);
+        writes.push_back(1'b1);
+        values.push_back(32'(1 << CtrlAbort));
+        for (int i = 0; i < 2 * RaceAbortPairs; i++) begin
+          addrs.push_back(i % 2 == 0 ? RegHaltCause : RegStatus);
+          writes.push_back(1'b0);
+          values.push_back(32'h0);
+        end
+        to_cycle(abort_at - 2);
+        u_apb.train(addrs, writes, values, rdata, errors);
+        foreach (errors[i]) expect_true(!errors[i], "PSLVERR in an abort train");
+        void'(rdata.pop_front());
+      end
+      default: ;
+    endcase
+
+    // the cycle in which the error arises
+    case (race.cause)
+      CauseEntry: begin
+        while (cpl_b_errors == count && cycle < rung + 5000) @(negedge clk);
+        arise = cpl_b_errors > count ? cpl_b_cycle + 2 : 0;
+      end
+      CauseDesc: begin
+        while (read_error_cycle == 0 && cycle < rung + 5000) @(negedge clk);
+        arise = read_error_cycle != 0 ? read_error_cycle + 1 : 0;
+      end
+      default: begin
+        while (irq_rise_cycle <= rung &&
+               cycle < rung + (race.delay == 0 ? 5000 : race.delay + RaceRelease + 200))
+          @(negedge clk);
+        arise = irq_rise_cycle > rung ? irq_rise_cycle - 2 : 0;
+        if (race.delay == 0) begin
+          to_cycle(arise + RaceRelease);
+          mem_cfg.stall_read_data = 1'b0;
+        end
+      end
+    endcase
+
+    // A plain round with a job aborts it once the error has arisen, rather than let it run.
+    if (step == RaceAlone && race.with_job && race.cause != CauseWdog) begin
+      abort_at = cycle + 4;
+      apb_at(abort_at, 1'b1, RegCtrl, 32'(1 << CtrlAbort), value, slverr);
+    end
+    when = $sformatf("%s, ENABLE in cycle %0d, error arising in %0d", race_name(race), rung,
+                     arise);
+    if (abort_at != 0) when = $sformatf("%s, abort in %0d", when, abort_at);
+    expect_true(arise != 0, {when, ": the error never arose"});
+    if (race.delay == 0) begin
+      race.delay = arise - rung;
+      $display("%s: %s arises %0d cycles after ENABLE", test_name, race_name(race), race.delay);
+    end else if (abort_at == 0 || abort_at >= rung + race.delay || race.cause != CauseWdog) begin
+      expect_true(arise == rung + race.delay, {when, ": the error moved"});
+    end
+
+    // STATUS polled every three cycles, which bounds the halt's end for the status trains
+    do u_apb.read_ok(RegStatus, value); while (!value[StatusHalted] && cycle < rung + 5000);
+    expect_true(value[StatusHalted], $sformatf("%s: STATUS 0x%08x, not halted", when, value));
+    if (step == RaceAlone) race.halt_seen = apb_done_cycle - 1 - rung;
+    if (race.cause == CauseWdog) mem_cfg.stall_read_data = 1'b0;
+
+    // expected outcome
+    halt_end = race.halt_end != 0 ? rung + race.halt_end : 0;
+    halt_irq = abort_at == 0 || (arise != 0 && abort_at >= arise);
+    expected_cause = race_cause_at(race, cycle, arise, abort_at, halt_end);
+    expected_irq = (halt_irq ? 32'(1 << IrqHalt) : 0) | (race.with_job ? 32'(1 << IrqDone) : 0) |
+        (race.cause == CauseWdog ? 32'(1 << IrqWdog) : 0);
+    u_apb.read_ok(RegHaltCause, value);
+    u_apb.read_ok(RegIrqStatus, irq_status);
+    $display("%s: %s, HALT_CAUSE %0d, IRQ_STATUS 0x%0x", test_name, when, value, irq_status);
+    expect_true(value == 32'(expected_cause), $sformatf("%s: HALT_CAUSE %0d, expected %0d", when,
+                                                         value, expected_cause));
+    expect_true(irq_status == 32'(expected_irq), $sformatf(
+                "%s: IRQ_STATUS 0x%0x, expected 0x%0x", when, irq_status, expected_irq));
+    reg_check(RegStatus, 32'(1 << StatusHalted), '1, {when, ": STATUS after the halt"});
+    reg_check(RegSqHead, 32'(head), '1, {when, ": SQ_HEAD after the halt"});
+
+    // reads of the step
+    foreach (rdata[i]) begin
+      longint unsigned s;
+      case (step)
+        RaceCauseTrain: begin
+          s = first + 2 * longint'(i);
+          expected_cause = race_cause_at(race, s, arise, 0, 0);
+          expect_true(rdata[i] == 32'(expected_cause), $sformatf(
+                      "%s: HALT_CAUSE set up in cycle %0d reads %0d, expected %0d", when, s,
+                      rdata[i], expected_cause));
+          if (s == arise) race.seen_old = 1'b1;
+          if (s == arise + 1) race.seen_new = 1'b1;
+        end
+        RaceStatusTrain: begin
+          s = first + 2 * longint'(i);
+          if (rdata[i][StatusHalted]) begin
+            if (race.halted_from == 0 || s - rung < race.halted_from) race.halted_from = s - rung;
+            expect_true(rdata[i] == 32'(1 << StatusHalted), $sformatf(
+                        "%s: STATUS set up in cycle %0d reads 0x%08x", when, s, rdata[i]));
+          end else begin
+            if (s - rung > race.running_until) race.running_until = s - rung;
+          end
+        end
+        RaceAbort: begin
+          s = abort_at + 1 + 2 * longint'(i);
+          if (i % 2 == 0) begin
+            expected_cause = race_cause_at(race, s, arise, abort_at, halt_end);
+            expect_true(rdata[i] == 32'(expected_cause), $sformatf(
+                        "%s: HALT_CAUSE set up in cycle %0d reads %0d, expected %0d", when, s,
+                        rdata[i], expected_cause));
+          end else if (halt_end != 0 && abort_at >= halt_end) begin
+            expect_true(rdata[i] == 32'(1 << StatusHalted), $sformatf(
+                        "%s: STATUS set up in cycle %0d reads 0x%08x, expected 0x8", when, s,
+                        rdata[i]));
+          end else begin
+            expect_true(!rdata[i][CtrlEnable] &&
+                            (rdata[i][StatusStopping] || rdata[i][StatusHalted]), $sformatf(
+                        "%s: STATUS set up in cycle %0d reads 0x%08x", when, s, rdata[i]));
+          end
+        end
+        default: ;
+      endcase
+    end
+
+    // entries
+    if (race.with_job) begin
+      take_completions(1);
+      race.last_sequence = job.entry_sequence;
+      reg_check(RegLastStatus, 32'h8000_0000 | 32'(job.ring_index << 16) | 32'(job_status),
+                32'h80ff_00ff, {when, ": LAST_STATUS"});
+    end else begin
+      sb.retire_lost_jobs();
+    end
+    reg_check(RegCqTail, 32'(cq_head), '1, {when, ": CQ_TAIL"});
+    reg_check(RegLastSequence, 32'(race.last_sequence), '1, {when, ": LAST_SEQUENCE"});
+    u_apb.write_ok(RegIrqStatus, 32'h7);
+    race.old_cause = race_cause_at(race, cycle, arise, abort_at, halt_end);
+  endtask
+
+  // The first round gives the delay to the error, and an abort is then written in each cycle
+  // from earliest to latest around the cycle the error arises in. The job in the other slot
+  // keeps the halt going beyond the sweep.
+  task automatic race_sweep(inout race_t race, input int earliest, input int latest);
+    race.delay = 0;
+    race_round(race, RaceAlone);
+    for (int k = earliest; k <= latest; k++)
+      race_round(race, RaceAbort, race.delay + longint'(k));
+  endtask
+
+  // HALT_CAUSE read in every cycle around the error of a plain round, from a HALT_CAUSE of 1.
+  // With sweep_end, STATUS is read in every cycle around the end of the halt, and an abort is
+  // then written in each cycle around it.
+  task automatic race_halt_end(inout race_t race, input bit sweep_end);
+    longint unsigned earliest;
+    race.delay = 0;
+    race.halt_end = 0;
+    race.running_until = 0;
+    race.halted_from = 0;
+    race.seen_old = 1'b0;
+    race.seen_new = 1'b0;
+    race_round(race, RaceAlone);
+    for (int phase = 0; phase < 2; phase++) begin
+      abort_halted(race);
+      race_round(race, RaceCauseTrain, 0, phase);
+    end
+    expect_true(race.seen_old && race.seen_new, $sformatf(
+                "%s: HALT_CAUSE was not read in the cycle the error arose and the next",
+                race_name(race)));
+    if (!sweep_end) return;
+    for (int phase = 0; phase < 2; phase++) race_round(race, RaceStatusTrain, 0, phase);
+    expect_true(race.halted_from != 0 && race.halted_from == race.running_until + 1 &&
+                race.halted_from > race.delay, $sformatf(
+                "%s: STATUS running until %0d and halted from %0d cycles after ENABLE",
+                race_name(race), race.running_until, race.halted_from));
+    race.halt_end = race.halted_from;
+    $display("%s: %s halt ends %0d cycles after ENABLE", test_name, race_name(race),
+             race.halt_end);
+    earliest = race.halt_end > race.delay + 2 ? race.halt_end - 2 : race.delay;
+    for (longint unsigned offset = earliest; offset <= race.halt_end + 1; offset++)
+      race_round(race, RaceAbort, offset);
+    race.halt_end = 0;
+  endtask
+
+  // An abort written in every cycle around a completion write error, a descriptor read error
+  // and a watchdog expiry, each of which arises in the cycle that HALT_CAUSE gives. An abort
+  // before it is the first cause, and one in the same cycle or after it, in the same halt,
+  // leaves the error's cause. An abort once the halt has ended starts a new halt with
+  // HALT_CAUSE 1 and leaves IRQ_STATUS.HALT set from the error.
+  task automatic test_halt_cause_race();
+    race_t race;
+    lup_sb_job job;
+    int unsigned causes[3] = '{CauseEntry, CauseDesc, CauseWdog};
 
     mem_cfg.drop_period = 0;
     mem_cfg.read_latency = 30;
     mem_cfg.write_latency = 20;
     engine_init(0);
-    u_apb.write_ok(RegIrqEnable, 32'h0);
-
-    // every entry at ring index 0 fails, and the first gives the delay to its response
-    mem_cfg.add_error_range(1'b1, CqBase, CplEntryBytes, RespSlverr);
-    last_rank = 0;
-    for (int k = Earliest - 1; k <= Latest; k++) begin
-      count = cpl_b_errors;
-      submit_bad(1 + (k + 5) % 12, job);
-      sb.lose_entry(job);
-      rung = cycle + 4;
-      apb_at(rung, 1'b1, RegSqTail, 32'(sq_tail), value, slverr);
-      if (k >= Earliest) begin
-        access = rung + delay + longint'(k);
-        apb_at(access, 1'b1, RegCtrl, 32'(1 << CtrlAbort), value, slverr);
-      end
-      while (cpl_b_errors == count && cycle < rung + 5000) @(negedge clk);
-      error_at = cpl_b_cycle;
-      if (k < Earliest) delay = error_at - rung;
-      wait_status(32'h3f, 32'(1 << StatusHalted), 5000, "after an entry error");
-      sb.retire_lost_jobs();
-      writes++;
-      u_apb.read_ok(RegHaltCause, value);
-      u_apb.read_ok(RegIrqStatus, irq_status);
-      cause = int'(value);
-      when = k < Earliest ? "entry error alone" :
-          $sformatf("abort in cycle %0d, entry error in %0d", access, error_at);
-      rank = halt_rank(cause, irq_status[IrqHalt], 3, when);
-      $display("%s: %s, HALT_CAUSE %0d, IRQ_STATUS 0x%0x", test_name, when, cause, irq_status);
-      if (k < Earliest) expect_true(rank == 1, {when, ": not halted by the error"});
-      else if (k == Earliest) expect_true(rank == 0, {when, ": the abort did not come first"});
-      else expect_true(rank >= last_rank, {when, ": the outcome moved back"});
-      if (k == Latest) expect_true(rank >= 1, {when, ": the abort came first"});
-      if (k >= Earliest) last_rank = rank;
-      expect_true(irq_status[IrqDone] == 1'b0 && irq_status[IrqWdog] == 1'b0, $sformatf(
-                  "%s: IRQ_STATUS 0x%0x", when, irq_status));
-      reg_check(RegCqTail, 32'h0, '1, "CQ_TAIL after an entry error");
-      reg_check(RegLastSequence, 32'h0, '1, "LAST_SEQUENCE after entry errors alone");
-      u_apb.write_ok(RegIrqStatus, 32'h7);
-      u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
-    end
-    mem_cfg.error_ranges.delete();
-
-    // the descriptor fails on every fetch, and each restart fetches it again
-    mem_cfg.add_error_range(1'b0, SqBase + longint'(sq_tail) * DescBytes, DescBytes, RespSlverr);
+    u_apb.write_ok(RegIrqEnable, 32'(1 << IrqWdog));
     u_apb.write_ok(RegCtrl, 32'h0);
-    submit_small(4800, held, 2);
-    u_apb.write_ok(RegSqTail, 32'(sq_tail));
-    last_rank = 0;
-    for (int k = Earliest - 1; k <= Latest; k++) begin
-      count = desc_r_count;
-      rung = cycle + 4;
-      apb_at(rung, 1'b1, RegCtrl, 32'(1 << CtrlEnable), value, slverr);
-      if (k >= Earliest) begin
-        access = rung + delay + longint'(k);
-        apb_at(access, 1'b1, RegCtrl, 32'(1 << CtrlAbort), value, slverr);
+
+    race = '{default: 0};
+    foreach (causes[i]) begin
+      race.cause = causes[i];
+      race.with_job = 1'b1;
+      race.beat = -1;
+      race.stall = 0;
+      if (race.cause == CauseWdog) u_apb.write_ok(RegWdogLimit, RaceWdogLimit);
+
+      // The entry's response is late enough that the job behind it has a slot.
+      mem_cfg.write_latency = race.cause == CauseEntry ? int'(CheckDelay) + 60 : 20;
+      race_sweep(race, -2, 2);
+
+      // a 16-layer descriptor that fails on its second beat alone
+      if (race.cause == CauseDesc && DescBytes > RdDataWidth / 8) begin
+        race.beat = 1;
+        race_sweep(race, -1, 1);
+        race.beat = -1;
       end
-      while (desc_r_count == count && cycle < rung + 5000) @(negedge clk);
-      error_at = desc_r_cycle;
-      if (k < Earliest) delay = error_at - rung;
-      wait_status(32'h3f, 32'(1 << StatusHalted), 5000, "after a descriptor error");
-      u_apb.read_ok(RegHaltCause, value);
-      u_apb.read_ok(RegIrqStatus, irq_status);
-      cause = int'(value);
-      when = k < Earliest ? "descriptor error alone" :
-          $sformatf("abort in cycle %0d, descriptor error in %0d", access, error_at);
-      rank = halt_rank(cause, irq_status[IrqHalt], 2, when);
-      $display("%s: %s, HALT_CAUSE %0d, IRQ_STATUS 0x%0x", test_name, when, cause, irq_status);
-      if (k < Earliest) expect_true(rank == 1, {when, ": not halted by the error"});
-      else if (k == Earliest) expect_true(rank == 0, {when, ": the abort did not come first"});
-      else expect_true(rank >= last_rank, {when, ": the outcome moved back"});
-      if (k == Latest) expect_true(rank >= 1, {when, ": the abort came first"});
-      if (k >= Earliest) last_rank = rank;
-      reg_check(RegSqHead, 32'((sq_tail - 1) & RingMask), '1, "SQ_HEAD after a descriptor error");
-      expect_true(cpl_b_count == longint'(writes), "an entry for the failing descriptor");
-      u_apb.write_ok(RegIrqStatus, 32'h7);
+
+      // The watchdog's halt ends long after its expiry, once the held data is released, and
+      // its end is swept for the other causes only.
+      race.with_job = race.cause == CauseWdog;
+      mem_cfg.write_latency = 20;
+      race_halt_end(race, race.cause != CauseWdog);
     end
 
-    // the held descriptor runs once its reads succeed
+    // a job after the races
     mem_cfg.error_ranges.delete();
+    u_apb.write_ok(RegWdogLimit, 32'h0);
+    u_apb.write_ok(RegIrqStatus, 32'h7);
     u_apb.write_ok(RegIrqEnable, 32'(1 << IrqDone));
     u_apb.write_ok(RegCtrl, 32'(1 << CtrlEnable));
+    submit_small(5901, job, 2);
+    doorbell();
     drain(1);
-    check_idle(held, writes, cause);
+    check_idle(job, job.entry_sequence, int'(race.old_cause));
   endtask
 
   // CQ_HEAD written so that the completion ring is full, in each cycle around the start of an
