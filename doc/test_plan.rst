@@ -544,16 +544,19 @@ The status is that of seed 1 on the current sources. Tests from
        and no ``IRQ_STATUS.HALT``
      - passing in the FR2, FR1 and 16-layer builds
    * - ``halt_cause_race``
-     - an abort swept from 4 cycles before to 3 cycles after an error
-       response to a completion entry, and after a descriptor's failing
-       last beat. Each outcome is ranked as the abort first (HALT_CAUSE 1,
-       no ``IRQ_STATUS.HALT``), the error first (its cause with HALT set) or
-       a new halt after the error's halt (HALT_CAUSE 1 with HALT set). The
-       rank must not fall as the abort moves later, must be the first at 4
-       cycles before and must not be the first at 3 cycles after. The cycle
-       of each boundary is printed and not checked here. The job engine
-       benches check each boundary of the rule in HALT_CAUSE (interface
-       specification) at the engine's ports
+     - an abort written in each cycle from 2 before to 2 after the cycle in
+       which a completion write error, a descriptor read error and a
+       watchdog expiry arise (interface specification, HALT_CAUSE), with a
+       job in the other slot that keeps the halt going, and in the 16-layer
+       build a descriptor failing on its second beat alone from 1 before to
+       1 after. ``HALT_CAUSE`` is read in every cycle around each error
+       alone, from 1 after an abort of the halted engine. For the two errors
+       ``STATUS`` is read in every cycle around the end of the halt and an
+       abort is swept from the error's cycle to 1 after the end. Each round
+       checks ``HALT_CAUSE``, ``IRQ_STATUS``, ``STATUS``, ``SQ_HEAD``,
+       ``CQ_TAIL``, ``LAST_STATUS``, ``LAST_SEQUENCE`` and every completion
+       entry against the rule, and ``HALT_CAUSE`` and ``STATUS`` in the reads
+       after each abort
      - passing in the FR2, FR1 and 16-layer builds
    * - ``cq_full_race``
      - descriptor-error jobs, each with ``CQ_HEAD`` written to ``CQ_TAIL`` + 1
