@@ -329,6 +329,13 @@ COVERAGE_FLAGS := --coverage-line --coverage-user
 COVERAGE_SCOPE ?= ci
 COVERAGE_LEFT_OUT := $(if $(filter full,$(COVERAGE_SCOPE)),,$(COVERAGE_FULL_ONLY))
 
+# The coverage script runs when the Makefile is read, so the lists below are
+# made only for the goals that use them. The mutants alone call make a few
+# hundred times, at about half a second of CPU time each with the lists.
+COVERAGE_GOALS := coverage coverage-full coverage-builds coverage-results cpu-times \
+  $(COVERAGE_DIR)/%
+ifneq ($(filter $(COVERAGE_GOALS),$(MAKECMDGOALS)),)
+
 # Tests whose file list holds no RTL (the reference model's) add nothing and
 # are left out. Every build runs before the runs, because make starts a run
 # whose build has just finished after others that were waiting, and the
@@ -340,6 +347,7 @@ COVERAGE_TESTS := $(filter $(COVERAGE_TESTS),$(LONG_TESTS)) \
 
 $(foreach t,$(COVERAGE_TESTS), \
   $(eval $(COVERAGE_DIR)/run/$(t).result: $(call bench_build,$(COVERAGE_DIR),$(t))/sim))
+endif
 
 $(COVERAGE_DIR)/runtime/sim:
 	$(call runtime_recipe,$(COVERAGE_FLAGS))
@@ -364,7 +372,7 @@ $(COVERAGE_DIR)/run/%.result:
 # the design alone is needed. Each universe counts the tests whose file lists
 # define the same package constants. A build without such a test gets the
 # name of a file that does not exist, and the report fails on it.
-COVERAGE_UNIVERSES := $(foreach pair,$(shell $(COVERAGE_SCRIPT) universes \
+COVERAGE_UNIVERSES = $(foreach pair,$(shell $(COVERAGE_SCRIPT) universes \
     --builds $(foreach build,$(BUILDS),rtl/lup_$(build).f) \
     --lists $(foreach t,$(COVERAGE_TESTS),$(t)=$($(t).f))), \
   $(firstword $(subst =, ,$(pair)))=$(COVERAGE_DIR)/run/$(word 2,$(subst =, ,$(pair))).dat)
