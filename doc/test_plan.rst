@@ -3470,7 +3470,74 @@ reaches, reads 23,092,955,604. Every PE library also holds a copy of the
 bench's and the model's package counters, with the same fault. Each wrapper
 adds 7 line points of its own, in a file of the build folder that the report
 cannot map to a unit, and it evaluates the PE's outputs more often, which
-raises the counts of the branches of ``lup_bpu`` that depend on them.
+raises the counts of the branches of ``lup_bpu`` that depend on them. A
+harness that writes the coverage file before the final blocks would mend the
+freed counters, and the package copies and the wrapper's points could be
+summed or dropped by the report. The extra evaluations of the PE outputs
+would still change the counts of ``lup_bpu``, so the hierarchical build stays
+unused.
+
+The PEs are already classes of their own in the flat build, and Verilator
+still writes each of their functions once for every instance (the FR2
+off-diagonal PE files hold 584 functions named by instance). Keeping the
+PE modules apart (``no_inline``) therefore does not share their code.
+
+.. list-table:: C++ compilation of the FR2 top-level bench with coverage
+   counters, by compiler
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Figure
+     - GCC 12
+     - clang 19
+     - Unit
+   * - Files compiled without optimization (the bench's processes and
+       the slow code)
+     - 350.0
+     - 515.1
+     - s CPU
+   * - Files compiled with ``-O1``
+     - 454.3
+     - 370.1
+     - s CPU
+   * - Precompiled headers
+     - 24.6
+     - 13.1
+     - s CPU
+   * - All 103 compilations
+     - 828.9
+     - 898.3
+     - s CPU
+   * - Verilator's run-time library with coverage counters
+     - 21.5
+     - 29.8
+     - s CPU
+   * - ``top_e2e_small`` / ``top_two_jobs``, run only, side by side
+     - 4.7 / 8.4
+     - 4.1 / 8.6
+     - s CPU
+
+Both compilers took the C++ of one verilation, clang with the settings that
+Verilator's configure takes for it (``-std=gnu++20``, ``-include-pch``). The
+two compilations of each file ran at the same time, two files at a time, on
+the shared machine at a load average of 9 to 14, so both saw the same load.
+The runs printed the same logs with both builds, and their coverage files
+are identical. clang compiles the design's evaluation code faster, but the
+coroutines of the bench's processes cost it half as much again without
+optimization, so the builds stay with GCC. Whole builds of both, run at the
+same time an hour earlier, could not be compared, because other work filled
+the memory and their system time rose to 485 and 1,394 s.
+
+make reads the coverage lists (the tests and the universes) only for the
+goals that use them (``coverage``, ``coverage-full``, ``coverage-builds``,
+``coverage-results``, ``cpu-times`` and targets under ``build/coverage``),
+because the coverage script runs when the Makefile is read. ``make
+mutants`` calls make once for each baseline and each mutant run, 134 times
+with the present table. One such call (``make -n mutant-sim``) took 0.855 s
+of CPU time with the lists and 0.065 s without them, the mean of ten calls
+of each, interleaved, on the shared machine at a load average of 14. An
+earlier call at a lower load took 0.56 s with the lists, so ``make
+mutants`` saves between 1.1 and 1.8 minutes of CPU time.
 
 Without comments in the C++ (``--decorations none``) the 16-layer build with
 files split at 40,000 was 263 MB of C++ and took 1,258 s of CPU time, no less
