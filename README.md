@@ -146,9 +146,9 @@ builds and of the checks that cover all three builds.
 | Every test of the list, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 380 passed, 0 failed, and the known issue failing, with 4 jobs and 51.9 minutes of CPU time | all pass | `make test-full` |
 | CI's coverage run: its subset of the test list in Verilator, with coverage counters | 250 passed, 0 failed (in `.ci/run`) | all pass | `make coverage` |
 | Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 97.0% (1,957 of 1,995 lines, 2,594 of 2,674 branches) | 90% | `make coverage` |
-| Cover points of the test plan hit, CI's subset | 192 of 192 | all | `make coverage` |
-| Every test of the list with coverage counters: tests, lines / branches, cover points | Release 1.3 sources: 247 passed, 0 failed, 98.1% / 96.6% (1,446 of 1,474 lines, 1,931 of 1,998 branches), 164 of 164, in 33 minutes on 8 cores. Two units fall below 90% alone, which has no target: the interpolator's lines (53 of 59 in each user count) and the 16-layer equalizer's branches (49 of 56). The interpolator's misses are `case` items that are a `return`, which the tool does not count. The equalizer's are one such `return` and six branches of a gating function that the 16-layer build never calls, because it has no gating. | 90%, all | `make coverage-full` |
-| Mutants | 87 of 87: 84 killed, m31 and m99 proved equivalent in every run, m41 waived | at most 2 waived | `make mutants` |
+| Cover points of the test plan hit in each build, CI's subset | 285 of 285 (FR2 100, FR1 93, 16-layer 92), with the 7 points that the FR1 build cannot reach excluded with their reasons (test plan, Coverage) | all | `make coverage` |
+| Every test of the list with coverage counters: tests, lines / branches, cover points | Release 1.3 sources: 247 passed, 0 failed, 98.1% / 96.6% (1,446 of 1,474 lines, 1,931 of 1,998 branches), 164 of 164 cover points counted by user count, in 33 minutes on 8 cores. Two units fall below 90% alone, which has no target: the interpolator's lines (53 of 59 in each user count) and the 16-layer equalizer's branches (49 of 56). The interpolator's misses are `case` items that are a `return`, which the tool does not count. The equalizer's are one such `return` and six branches of a gating function that the 16-layer build never calls, because it has no gating. | 90%, all | `make coverage-full` |
+| Mutants | 90 of 90: 87 killed, m31 and m99 proved equivalent in every run, m41 waived | at most 2 waived | `make mutants` |
 | The test list in Verilator without coverage counters | Release 1.1 sources: 165 passed, 0 failed, in two runs. Not run whole on later sources. CI's coverage run above runs its subset in Verilator. | all pass | `make test-verilator` |
 | Formal proofs | 57 passed (42 unbounded, 2 bounded, 13 covers) | all pass | `make formal` |
 | Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order | Release 1.3 sources: 0 / 0 ps (worst slack +27.9 / +23.0 ps, total negative slack 0 / 0 ps, 2,809,738 / 2,526,089 cells, 493,861.3 / 445,843.4 um2). The margin moves between unchanged paths (see Known issues). | 0 ps | `make synth` |
@@ -346,7 +346,7 @@ statistics and completion entries of release 1.3.
 | The 16-layer interpolator has no passing layout | The soft-input terms bring the unit to 92,600 ports, which need a die of 700 um with pins on M3 to M7. With a single timing mode the ports' virtual clock takes its early latency from the fast corner's tree and its late latency from the slow one's, 480 to 830 ps apart on that die, and hold repair stops at -379.5 ps. The unit therefore times its ports in a mode of each corner (`pnr/lup_ipu_l16`), each against its own corner's tree with the same port delays. Hold then closes (-102.0 ps before repair, +20.0 ps after it, with about 466,000 hold buffers). Detailed routing leaves 105 router DRC violations between port nets of `bpu_i` and `soft_o`, and the post-route hook (the router's clean-up, a second routing call from its result and the clean-up again) brings them to 59, all within 1 um of the top and bottom edges where the pins take nearly every M3, M5 and M7 track (the bottom edge at 30 to 50 um and 640 to 700 um, the top edge at 650 to 670 um). Extraction refuses the remaining shorts, so the final timing report does not run. On the placement estimate setup is -4.8 ps at the slow corner. Closing the ends of those edges to pins moved the crowding beside them and global routing overflowed. A die whose pins stay below one in two tracks at every edge stretch, or fewer ports, would be needed. Detailed routing peaks at 16.9 GB. The routed netlist is proved equivalent. |
 | The 16-layer interpolator meets the clock by 1.5 ps in unit synthesis | Its weighted products are split, with copies for each blend, and unit synthesis meets at a sample product by +1.5 ps. A later change to the unit can lose the clock. |
 | The soft-input schedule of the basepoint unit is checked only in part | The architecture specification makes each substitution of a soft-input matrix C cycles longer, and the basepoint benches check that its first W row comes exactly C cycles after a plain matrix's. The terms also wait for the noise terms, whose delay the specification does not give. The benches take that delay from the first soft-input matrix of a run and check every later one against it. The terms come 523 + C + max(0, C - 2) cycles after the first H row in the 8-user build and 852 + 2C + 6 in the 16-layer build. |
-| The FR2 and FR1 builds share their cover point counts | The coverage report adds the points of builds with the same user count. The rule that every cover point is hit in every build is therefore enforced between the 8-user and the 16-layer builds, but not between FR2 and FR1. For the soft-input points the hits of each build were read from the tests' coverage files, and each build hits all of them. The two points of a soft-input frame meeting a plain one in the LLR unit count a frame that arrives within the unit's 10-stage lane pipeline of the other kind's walk. The bind file repeats that depth as a constant, and each point is hit only by `soft_back_to_back` (the 16-layer build with 2 cycles to spare). |
+| The soft and plain meeting points depend on the LLR unit's depth | The two points of a soft-input frame meeting a plain one in the LLR unit count a frame that arrives within the unit's 10-stage lane pipeline of the other kind's walk. The bind file repeats that depth as a constant. In each build the points are hit in CI's subset by `soft_back_to_back` (the 16-layer build with 2 cycles to spare), and in the FR1 build `plain_after_soft_c` also by `fr1_random_1`. In the FR1 build `write_error_c` and `cpl_write_error_c` are hit in CI's subset only by `fr1_random_1`, and in the FR2 build `reset_write_open_c` only by `top_reset_traffic`, in one cycle. |
 | `lup_pic` misses the clock in unit synthesis | With `rst_ni` timed, `make synth-units` gives -27.5 ps for `lup_pic` (636,780 cells, 87,146.6 um2), and +7.3 ps with the reset under a false path. The 16-layer lane that is laid out alone gives -3.8 ps, at an input of the mapper's look-up register. The 16-layer unit gives +48.8 ps (173,955 um2) under either constraint. The layouts of `lup_pic` and of the lane meet every path. Synthesis estimates the clock as met with over 300 ps to spare before its final report, and the paths that miss in that report pass through the smallest cells driving 11 to 17 loads, with slews of 400 to 620 ps against the library's limit of 320 ps. A run repeats its figures exactly on the same sources, but a change in one stage moves unchanged paths of other stages by up to 120 ps. |
 | The 8-user basepoint unit misses the clock in unit synthesis | `make synth-units` gives -38.3 ps for `lup_bpu` (16-layer build table), at the row injection register `inj_q`. Its shift bit `lane_shift_q` drives 35 to 37 loads through the smallest cells. As in whole-build synthesis, the miss moves between unchanged paths when other logic changes. A second shift register and registered copies of the shift were each tried. Every form either missed elsewhere in this unit or made the 16-layer unit, which shares the line, miss at the same register, so none is used (House tools, Basepoint units). The layout meets the clock. |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis meets by +0.6 ps at the row injection register `inj_q` (16-layer build table). The unit has no whole layout, so its timing rests on synthesis and on the layouts of its parts. |
@@ -360,9 +360,7 @@ statistics and completion entries of release 1.3.
 | Bench edits can change the simulator's random draws | The simulator's random streams follow the order of module-level variables with an initial value, so adding such a variable to a bench changes its random stimulus (in the read DMA bench, from the first scenario on). Such a change passes silently. A bench edit is therefore checked by comparing the logs of its tests before and after with `dv/compare_logs.py BASE_DIR NEW_DIR`, which fails on a missing or unfinished log. |
 | Repeated code remains | The repeated-code listing of the tree pairs the lane feeder's H and Y sequencers, the read DMA's H and Y walkers and their retire paths in the RTL, and the read DMA's H and Y stream property modules, whose queue-entry views differ in width and fields. The Makefile's check of file lists does not read the nested lists that the benches share, so a file missing from one is reported by the simulator's build instead. |
 | The waiver of mutant row m41 is proved only in part | The row sets the lane feeder's output tag to all ones between frames in the 16-layer build. Inside the lane feeder this changes only the tag while `valid` is low, and the formal proof `eq_tag4` shows, with 4 users, that the equalizer never reads its input tag while `valid` is low. The basepoint units, whose lane input drives no logic in this build, and the interpolator, which carries the tag down its pipeline to the equalizer, are not proved. A proof on the cone of the lane feeder's output register fails on 15 tag bits, because the row does change the tag while `valid` is low. The row therefore keeps its waiver, the only one of the two that the requirements allow. |
-| The matrix-port watchdog test has small margins | `l16_wdog_matrix` relies on gaps of about 663 cycles between H frames and 855 cycles between Y frames around its limit of 760 cycles, so a change of the basepoint unit's period could make it fail. |
-| The cycle in which an error counts against an abort is not specified | The interface specification does not say in which cycle a descriptor read error or a completion write error wins over an abort written near it. In the 8-user builds an abort in the handshake cycle of the failing beat gives `HALT_CAUSE` 1, and in the 16-layer build an abort in the cycle of the last beat gives 2. For an entry error in cycle c, an abort in c or c+1 gives 1 and one in c+2 gives 3. `halt_cause_race` checks only that the outcomes are consistent and in order, and prints each boundary. An abort written 2 to 3 cycles after an error halt ends starts a new halt with `HALT_CAUSE` 1 while `IRQ_STATUS.HALT` stays set from the first. |
-| Some new tests reach their case by a small margin | `soft_cancel_saturation` saturates `xs` at only 4 and 2 basepoint lanes, from channel estimates scaled by 9/4. `soft_header_race` takes the delay from the header's AR to its beat from its own first job. Of the steps that `cq_hold_wdog` sweeps, only one (the ring made full 2 cycles before the AW) holds the entry in the write DMA. The others hold it in the job engine, and the test does not check which unit holds it. A change of timing or of the plant could leave a case unreached while the test still passes. |
-| The completion hold has no mutant rows | The lines of the write DMA and the job engine that hold an entry while the completion ring is full were checked against three faults planted by hand (the watchdog term, the AW gate and a withdrawn AW), which `cq_hold_wdog`, `wr_dma_hold` and `wr_dma_l16_hold` fail on. No fault lets chunks overtake a held entry, and `make mutants` has no rows for these lines. |
+| Some halt races are specified only in part | The interface specification (HALT_CAUSE) gives the cycle in which each halt cause arises, and `halt_cause_race` checks every boundary of an abort against each error in every build. The Watchdog section does not say in which cycle a job is killed after an expiry, and the test expects status 0x05 for an abort in or after the expiry cycle and 0x04 before it. The end of a watchdog halt is not swept, and two errors meeting each other are swept only in the job engine benches. |
+| The completion hold is checked in part | Mutant rows m110 to m112 cover the write DMA's lines of the completion hold. The job engine's line that passes the full ring to the write DMA has no row, because the fault list has no fault for a bare name, and only `cq_hold_wdog` reaches it. No row removes the held entry from the write DMA's activity signal, which `wr_dma_hold` checks. The ports cannot show where a held entry waits, so `cq_hold_wdog` infers it from the delay from the freeing `CQ_HEAD` write to the entry's AW (2 or 4 cycles). In its case of an entry held behind a younger job's chunk, the younger job may issue AWs for 64 cycles after the hold begins, so a fault that let one chunk pass the held entry would not be caught. |
 
 | CI on 2 cores has a small margin | `.ci/run` takes 70.5 of its 75 minutes on 2 cores (Measured results), and `make coverage` is most of its CPU time. Verilator writes and compiles separate code for each of the 136 basepoint PE instances of the 16-layer bench. Hierarchical verilation of the PEs builds that bench in 711 s of CPU time instead of 1,198 s and runs it about a quarter faster, but Verilator's wrapper frees each PE model before the coverage file is written, so the PE counts are garbage and it is not used (test plan, CI and run times). A harness that writes the coverage file before the models are freed would make it usable. Every off-diagonal PE also forms its Booth products in every cycle, and registering them only when a phase uses them would shorten the runs, at the cost of an enable on each product register of a laid-out unit. `.ci/run` prints the wall time of each step and leaves its CPU time in `build/ci-STEP.cpu`. |
