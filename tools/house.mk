@@ -48,6 +48,10 @@ lup_ipu.syn := syn/lup_ipu.f syn/lup_ipu.sdc $(BUILD_DIR)/synth/lup_ipu
 lup_eq_lane.syn := syn/lup_eq.f syn/lup_eq.sdc $(BUILD_DIR)/synth/lup_eq_lane
 lup_fft_lane.syn := syn/lup_fft_lane.f syn/lup_fft_lane.sdc $(BUILD_DIR)/synth/lup_fft_lane
 
+# the whole FFT, every lane with the stage control they share
+SYN_UNITS += lup_fft
+lup_fft.syn := syn/lup_fft.f syn/unit.sdc $(BUILD_DIR)/synth/lup_fft
+
 # the 16-layer build's basepoint unit and its parts
 SYN_UNITS += lup_bpu_pe_diag_l16 lup_bpu_pe_offdiag_l16 lup_bpu_ctrl_l16
 lup_bpu_pe_diag_l16.syn := syn/lup_bpu_pe_diag_l16.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu_pe_diag_l16 keep
@@ -193,6 +197,9 @@ PNR_UNITS += lup_eq_lane_l16 lup_ipu_l16
 # the 16-layer basepoint unit, too large for one layout, as its parts
 PNR_UNITS += lup_bpu_pe_diag_l16 lup_bpu_pe_offdiag_l16 lup_bpu_rsqrt lup_bpu_ctrl_l16
 PNR_UNITS += lup_bias_engine_l16
+
+# the whole FFT, larger than the lane alone and laid out beside it
+PNR_UNITS += lup_fft
 
 # the soft-input unit of the 8-user builds
 PNR_UNITS += lup_pic
