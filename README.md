@@ -119,7 +119,7 @@ Other targets:
 | `make synth-units` | synthesis of every unit of the layout table, each alone, and of the 16-layer basepoint and soft-input units whole |
 | `make synth` | synthesis of the FR2 and FR1 builds whole, about 20 minutes and 9 GB each. `SYN_SEED=N` draws the order of the cells again, in a separate folder. |
 | `make gls` | `top_e2e_small` on the synthesized FR2 netlist from unknown values, with a reset check |
-| `make pnr` | layout of every unit alone, with an equivalence check of each routed netlist and a table of their figures, about two and a half hours. `make pnr-UNIT` runs one unit. |
+| `make pnr` | layout of every unit alone, with an equivalence check of each routed netlist and a table of their figures, which takes several hours (the house tools notes give each unit's time). `make pnr-UNIT` runs one unit. |
 | `make test-verilator` | the test list in Verilator, each bench built once |
 | `make coverage` | line, branch and cover-point coverage of CI's subset of the test list in Verilator, with the report in `build/coverage/report.txt` |
 | `make coverage-full` | the same for every test of the list |
@@ -153,6 +153,7 @@ builds and of the checks that cover all three builds.
 | Formal proofs | 57 passed (42 unbounded, 2 bounded, 13 covers) | all pass | `make formal` |
 | Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order | Release 1.3 sources: 0 / 0 ps (worst slack +27.9 / +23.0 ps, total negative slack 0 / 0 ps, 2,809,738 / 2,526,089 cells, 493,861.3 / 445,843.4 um2). The margin moves between unchanged paths (see Known issues). | 0 ps | `make synth` |
 | The same with the second draw of the cells' order | -33.8 / -22.2 ps on the release 1.3 sources before the interpolator's split products (see Known issues). Not run on later sources. | 0 ps | `make synth SYN_SEED=1` |
+| Unit synthesis of the whole FFT at 2,220 ps, ASAP7 slow corner, unplaced | -161.9 ps, total -791.6 ps (see Known issues). Its layout meets with +405.0 ps. | 0 ps | `make synth-units` (`lup_fft`) |
 | FR2 netlist of the default draw: `top_e2e_small` and control outputs known after reset | Release 1.3 sources: passed, 3,469 cycles as in RTL. On the release 1.2 sources the netlists of both draws passed. | pass | `make gls` (release 1.2 also `make gls SYN_SEED=1`) |
 | Layout of every unit at 2,220 ps: setup, hold, recovery and removal slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | every unit of the FR2 and FR1 builds passes with the reset timed (table below) | pass | `make pnr-UNIT` for each unit |
 | Worst SINR difference to the float detector, 8 line-of-sight and 8 other sets, 30 dB, 8 users at 256-QAM, stride 5, antenna / beamspace mode | 0.157 / 0.238 dB | 0.3 dB | `make study` |
@@ -168,8 +169,8 @@ completes to the first cycle in which `irq_o` is high, with
 The whole block is far larger than the layout flow takes in one piece, so it
 is laid out unit by unit from one configuration (`pnr/common.mk`) and one
 constraint file (`pnr/unit.sdc`). Every port has separate minimum and maximum
-delays, the reset included. The equalizer and the FFT are laid out as one
-lane each, and the FR1 build's units are laid out only where they differ from
+delays, the reset included. The equalizer is laid out as one lane, and the FFT
+both as one lane and whole (`lup_fft`, which only the FR2 build has), and the FR1 build's units are laid out only where they differ from
 the FR2 build's. The 16-layer build's units are laid out where they differ
 from the FR1 build's, each with `make pnr-UNIT` for its top module (such as
 `lup_llr_l16`). Its basepoint unit and its soft-input unit are laid out as
@@ -184,6 +185,7 @@ that `pnr/summary.py` makes.
 | read DMA | 34,923 | 4,041.4 | +237.2 / +907.0 | +27.1 / +6.9 | +1,389.5 / +76.3 | 0, 0, 0 | proved |
 | lane feeder, 24 staging macros | 537,079 | 106,473.0 | +233.2 / +782.6 | +42.4 / +9.6 | +660.7 / +75.6 | 0, 0, 0 | proved |
 | FFT lane | 24,853 | 3,472.0 | +416.0 / +1,084.1 | +38.2 / +8.2 | +1,539.3 / +47.7 | 0, 0, 0 | proved |
+| whole FFT | 388,352 | 53,847.5 | +405.0 / +1,117.8 | +55.6 / +6.4 | +861.7 / +116.9 | 0, 0, 0 | proved |
 | basepoint unit | 718,215 | 89,709.4 | +116.5 / +886.8 | +46.6 / +4.5 | +573.6 / +138.9 | 0, 0, 0 | proved in two chained checks |
 | interpolator, pins on M4 to M7 | 481,915 | 67,480.3 | +157.9 / +962.5 | +27.6 / +14.2 | +657.8 / +81.6 | 0, 0, 0 | proved |
 | equalizer lane | 35,449 | 4,073.6 | +513.7 / +1,145.0 | +23.0 / +6.7 | +1,460.3 / +42.7 | 0, 0, 0 | proved |
@@ -331,7 +333,7 @@ statistics and completion entries of release 1.3.
 | Issue | Reason |
 | --- | --- |
 | Gating skips far fewer MACs than the 40% target | On line-of-sight sets at least 0.2% of the complex MACs are gated. The users' beams fall between FFT bins, so each user leaks into every beam with a sidelobe amplitude that falls only as the inverse of the beam distance, and eight users leave almost no beam near the noise level. At a post-equalization SINR near 40 dB, a cost of 0.1 dB allows the gated terms about 56 dB less power than the signal. At most 2.5% of the MACs can be gated within that cost, and gating 40% costs 12 dB (number format specification, Accuracy). |
-| Parts of the block are not laid out | The FFT's stage control shared by the 16 lanes and the top-level wiring between the units have no layout. The whole design is synthesized and timed by `make synth`. The units were laid out one by one with `make pnr-UNIT`, and `make pnr` has not been run in one call. |
+| Parts of the block are not laid out | The top-level wiring between the units has no layout. The whole design is synthesized and timed by `make synth`. The units were laid out one by one with `make pnr-UNIT`, and `make pnr` has not been run in one call. |
 | Some lines and branches are not counted | Verilator counts no branch that ends in `return` inside a function, and no `case` item whose statement is a `return`. These account for 21 of the coverage misses and for the six interpolator lines of each user count that stay unhit (test plan, Coverage). |
 | The basepoint unit takes 523 cycles | This is within the 600-cycle budget but above the aim of 500. |
 | Some proofs are bounded or rest on assumptions | The write DMA's order and length proofs are bounded to 20 and 12 cycles. The read DMA's credit proof assumes a fact that its order proof states. The read DMA's H stream proofs run on the H stream alone, and assume that the last group's lane mask marks 4, 8, 12 or 16 lanes, that the job context is held while the walker holds the slot, and that a kill stays high until the slot is freed. |
@@ -349,6 +351,7 @@ statistics and completion entries of release 1.3.
 | The soft and plain meeting points depend on the LLR unit's depth | The two points of a soft-input frame meeting a plain one in the LLR unit count a frame that arrives within the unit's 10-stage lane pipeline of the other kind's walk. The bind file repeats that depth as a constant. In each build the points are hit in CI's subset by `soft_back_to_back` (the 16-layer build with 2 cycles to spare), and in the FR1 build `plain_after_soft_c` also by `fr1_random_1`. In the FR1 build `write_error_c` and `cpl_write_error_c` are hit in CI's subset only by `fr1_random_1`, and in the FR2 build `reset_write_open_c` only by `top_reset_traffic`, in one cycle. |
 | `lup_pic` misses the clock in unit synthesis | With `rst_ni` timed, `make synth-units` gives -27.5 ps for `lup_pic` (636,780 cells, 87,146.6 um2), and +7.3 ps with the reset under a false path. The 16-layer lane that is laid out alone gives -3.8 ps, at an input of the mapper's look-up register. The 16-layer unit gives +48.8 ps (173,955 um2) under either constraint. The layouts of `lup_pic` and of the lane meet every path. Synthesis estimates the clock as met with over 300 ps to spare before its final report, and the paths that miss in that report pass through the smallest cells driving 11 to 17 loads, with slews of 400 to 620 ps against the library's limit of 320 ps. A run repeats its figures exactly on the same sources, but a change in one stage moves unchanged paths of other stages by up to 120 ps. |
 | The 8-user basepoint unit misses the clock in unit synthesis | `make synth-units` gives -38.3 ps for `lup_bpu` (16-layer build table), at the row injection register `inj_q`. Its shift bit `lane_shift_q` drives 35 to 37 loads through the smallest cells. As in whole-build synthesis, the miss moves between unchanged paths when other logic changes. A second shift register and registered copies of the shift were each tried. Every form either missed elsewhere in this unit or made the 16-layer unit, which shares the line, miss at the same register, so none is used (House tools, Basepoint units). The layout meets the clock. |
+| The whole FFT misses the clock in unit synthesis | `make synth-units` gives -161.9 ps for `lup_fft` (275,015 cells, 43,388.4 um2), at the butterfly outputs of the last stage of lane 5. Synthesis merges equal select and twiddle registers of different lanes, so one register drives logic in several lanes, and it leaves the buffers of those nets to layout. Keeping every register made it miss by 399.2 ps. The layout meets the clock with +405.0 ps at the slow corner (House tools, Unit synthesis). |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis meets by +0.6 ps at the row injection register `inj_q` (16-layer build table). The unit has no whole layout, so its timing rests on synthesis and on the layouts of its parts. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants, which the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
 | Strong interferers overflow the Cholesky input | The array's Cholesky input clips at 8.0 in its own scale, 9 dB above a nominal user. An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and about a quarter of it stays in the users' estimates. In `make study` the users of the 8-user builds fall up to 34 dB below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors. The front end must keep every column, interference vectors included, within 6 dB of the nominal level (number format specification, Strong interferers). |
