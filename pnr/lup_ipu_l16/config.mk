@@ -1,30 +1,25 @@
 export DESIGN_NAME = lup_ipu_l16
 MACROS := fakeram7_64x256
 
-# The 92,600 ports set the die. Pins go on M4 and M6 at the left and right
-# edges and on M3, M5 and M7 at the top and bottom, which gives 140,672
-# positions on a die of 700 um, a pin on two tracks in three. The
-# layers that run across an edge carry about 46 nets a micron after the
-# global router's derating, and these ports bring 33, so a smaller die would
-# leave too little room at the edges for the logic's own wires. M3 is used,
-# rather than a still larger die, to keep the wires from the pins short.
-export DIE_AREA = 0 0 700 700
-export CORE_AREA = 2 2 698 698
+# The 92,600 ports set the die. Pins go on M4, M6 and M8 at the left and
+# right edges and on M3, M5, M7 and M9 at the top and bottom, at least two
+# tracks apart on each layer, so that every pin keeps a free track beside it
+# for the router. A die of 800 um gives 100,356 such positions, so the pins
+# take about 92% of them. At one pin a track, the pin placer filled every
+# track of some edge stretches, and the router left shorts between port nets
+# there. Signals route up to M9, whose tracks the pins need.
+export DIE_AREA = 0 0 800 800
+export CORE_AREA = 2 2 798 798
 export PLACE_DENSITY = 0.55
-export IO_PLACER_H = M4 M6
-export IO_PLACER_V = M3 M5 M7
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export MAX_ROUTING_LAYER = M9
+export IO_PLACER_H = M4 M6 M8
+export IO_PLACER_V = M3 M5 M7 M9
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/macros.tcl
 export POST_FLOORPLAN_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/../output_slew.tcl
 
-# Detailed routing leaves shorts and end-of-line faults between port nets
-# at the top and bottom edges, where the pins take every M3, M5 and M7 track
-# near the corners. The post-route hook mends what it can and has the router
-# go on from there, which about halves them.
-#
-# The ends of those edges stay open to pins. Closed to pins, they put a pin
-# on every track of the 100 um beside them, and global routing overflowed
-# there.
+# The post-route hook mends what detailed routing leaves and has the router
+# go on from there.
 export POST_DETAIL_ROUTE_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/../../tools/pnr_finish_route.tcl
 
 # Hold is repaired to 20 ps, as for the 8-user basepoint unit, since 10 ps

@@ -1,5 +1,12 @@
 source $::env(PLATFORM_DIR)/setRC.tcl
 
+# The platform's estimate stops at M7. M8 and M9 take the resistance of the
+# platform's extraction rules at minimum width, as setRC.tcl does for the
+# lower layers, and M7's capacitance, which their coupling and ground tables
+# at minimum spacing match within a few percent.
+set_layer_rc -layer M8 -resistance 8.44656E-03 -capacitance 1.47030E-01
+set_layer_rc -layer M9 -resistance 8.89465E-03 -capacitance 1.47030E-01
+
 # one mode per corner
 set constraints [file join $::env(OBJECTS_DIR) scenes.sdc]
 write_sdc $constraints
