@@ -200,7 +200,7 @@ that `pnr/summary.py` makes.
 | soft-input unit, 16-layer: one lane with its soft mapper | 89,449 | 10,923.5 | +318.9 / +959.0 | +31.0 / +13.5 | +1,018.4 / +80.4 | 0, 0, 0 | proved |
 | equalizer lane, 16-layer | 68,857 | 7,907.1 | +527.8 / +1,097.6 | +6.2 / +8.3 | +1,466.9 / +44.8 | 0, 0, 0 | proved |
 | lane feeder, 16-layer, 24 staging macros | 417,023 | 90,343.7 | +247.9 / +827.4 | +45.4 / +9.0 | +800.9 / +100.0 | 0, 0, 0 | proved |
-| interpolator, 16-layer, 16 macros, pins on M3 to M7, ports timed in a mode of each corner (missed, see Known issues) | 1,082,311 | 145,394.1 | -4.8 / +706.5 on the placement estimate | +53.2 / +4.3 on the placement estimate | +372.1 / +44.1 on the placement estimate | 59, 0, 0 | proved in two chained checks |
+| interpolator, 16-layer, 16 macros, pins two tracks apart on M3 to M9, ports timed in a mode of each corner (missed, see Known issues) | 1,136,390 | 150,307.4 | +224.6 / +866.6 | -9.4 / -35.4 | +435.8 / +92.6 | 108, 0, 0 | proved in two chained checks |
 | basepoint unit, 16-layer: diagonal PE | 18,295 | 2,179.9 | +380.3 / +1,013.7 | +28.9 / +8.7 | +1,566.8 / +41.9 | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: off-diagonal PE | 14,798 | 1,828.6 | +270.6 / +959.1 | +27.2 / +9.9 | +1,559.0 / +37.4 | 0, 0, 0 | proved |
 | basepoint unit: reciprocal square root (all builds) | 6,230 | 786.9 | +439.4 / +1,327.7 | +33.9 / +7.5 | +1,581.7 / +47.3 | 0, 0, 0 | proved |
@@ -214,8 +214,8 @@ reset tree that the layout's repair steps buffer. Only the block's own reset
 port keeps a false path. Every row with recovery and removal figures comes
 from a layout of the present sources under these constraints, and each
 passes apart from the 16-layer interpolator (see Known issues). The units with the widest ports have dies sized by their pins, and
-the interpolators place pins on M6 and M7 as well (and on M3 in the 16-layer
-build). The synthesis and layout figures of each unit, with the sources each
+the interpolators place pins on M6 and M7 as well (and on M3, M8 and M9,
+two tracks apart, in the 16-layer build). The synthesis and layout figures of each unit, with the sources each
 comes from, are in the synthesis and layout notes of `tools/README.rst`.
 
 ### 16-layer build
@@ -345,7 +345,7 @@ statistics and completion entries of release 1.3.
 | The bit error check applies at stride 5 only | The scoreboard compares every LLR byte with the reference model at both strides, but it bounds the hard-decision bit error rate (1e-3) only in jobs at stride 5. Nothing bounds it at stride 15. In `top_irc_stride_backpressure` a stride-15 job has users at up to 8.7e-3, which no check flags. The accuracy of stride 15 is bounded only by `make study`, against the float detector. |
 | The soft-input study misses its rise and mutual-information targets | At I_A of 0.9, soft input does not raise every set's mean SINR (least rise -0.03 dB), and the float detector gains no more (at least 0.00 dB). With 64 antennas at 30 dB, the interference that the LMMSE filter leaves is far below what priors cannot remove. With the true channel at every lane the filter leaves about -51 dB on line-of-sight sets and -101 dB on the others, while the other users leak through the channel estimation error (about -24 and -35 dB) and through the interpolated filter. At 10 dB, 16 users gain in every set. The target needs a decision: a bound on the loss at 30 dB, or the rise asked in a scenario where interference dominates. The mutual information of the line-of-sight sets is 0.023 to 0.051 bit from the float detector's against a limit of 0.02, while their SINR agrees, and the cause is not established. The precision's largest value, 255.996, holds I_A of 1 to +0.44 dB on line-of-sight sets. |
 | The 16-layer carrier takes 35 cycles more than in release 1.3 | The fixed delay of soft input allows every job at most 32 cycles more. The FR2 and FR1 carriers take 30 more, and the 16-layer carrier 35 more (Soft-input equalization). Its LLR unit puts out every chunk and the end-of-job token exactly 32 cycles later, and the other 3 cycles are spent in the write bursts and their responses. The bench's memory model draws each cycle's dropped ready signals, and the drop of each due write response, from one random sequence, so writes that come 32 cycles later meet other drops. With no drops a 16-layer carrier of 396 subcarriers takes exactly 32 cycles more (23,225 against 23,193). |
-| The 16-layer interpolator has no passing layout | The soft-input terms bring the unit to 92,600 ports, which need a die of 700 um with pins on M3 to M7. With a single timing mode the ports' virtual clock takes its early latency from the fast corner's tree and its late latency from the slow one's, 480 to 830 ps apart on that die, and hold repair stops at -379.5 ps. The unit therefore times its ports in a mode of each corner (`pnr/lup_ipu_l16`), each against its own corner's tree with the same port delays. Hold then closes (-102.0 ps before repair, +20.0 ps after it, with about 466,000 hold buffers). Detailed routing leaves 105 router DRC violations between port nets of `bpu_i` and `soft_o`, and the post-route hook (the router's clean-up, a second routing call from its result and the clean-up again) brings them to 59, all within 1 um of the top and bottom edges where the pins take nearly every M3, M5 and M7 track (the bottom edge at 30 to 50 um and 640 to 700 um, the top edge at 650 to 670 um). Extraction refuses the remaining shorts, so the final timing report does not run. On the placement estimate setup is -4.8 ps at the slow corner. Closing the ends of those edges to pins moved the crowding beside them and global routing overflowed. A die whose pins stay below one in two tracks at every edge stretch, or fewer ports, would be needed. Detailed routing peaks at 16.9 GB. The routed netlist is proved equivalent. |
+| The 16-layer interpolator has no passing layout | The soft-input terms bring the unit to 92,600 ports. Its die of 800 um places them on M3 to M9, at least two tracks apart on each layer, so that the router has a free track beside every pin, and it times its ports in a mode of each corner (`pnr/lup_ipu_l16`). With pins allowed on every track of M3 to M7 on a die of 700 um, the router had left shorts between port nets at the crowded ends of the top and bottom edges. The layout now routes every net with no short, meets setup at both corners (+224.6 ps at the slow corner) and recovery and removal, and is proved equivalent. It misses hold by -9.4 ps at the slow corner and -35.4 ps at the fast corner, on paths from `bpu_i` straight into the RAM macros' inputs and into `soft_o`, where hold repair stopped short. It leaves 108 router DRC violations, all minimum steps of M8 (a rule of 40 nm that M8 and M9 have and the lower layers lack): 80 where the router leaves an M8 pin of the left edge by a jog, and 28 at vias onto M8 along the bottom edge. A passing layout needs pins that the router can leave within that rule, or pins on M3 to M7 alone on a die of about 1,000 um, and hold repair at the RAM inputs. Its run peaks at 17.9 GB (House tools, Interpolators). |
 | The 16-layer interpolator meets the clock by 1.5 ps in unit synthesis | Its weighted products are split, with copies for each blend, and unit synthesis meets at a sample product by +1.5 ps. A later change to the unit can lose the clock. |
 | The soft-input schedule of the basepoint unit is checked only in part | The architecture specification makes each substitution of a soft-input matrix C cycles longer, and the basepoint benches check that its first W row comes exactly C cycles after a plain matrix's. The terms also wait for the noise terms, whose delay the specification does not give. The benches take that delay from the first soft-input matrix of a run and check every later one against it. The terms come 523 + C + max(0, C - 2) cycles after the first H row in the 8-user build and 852 + 2C + 6 in the 16-layer build. |
 | The soft and plain meeting points depend on the LLR unit's depth | The two points of a soft-input frame meeting a plain one in the LLR unit count a frame that arrives within the unit's 10-stage lane pipeline of the other kind's walk. The bind file repeats that depth as a constant. In each build the points are hit in CI's subset by `soft_back_to_back` (the 16-layer build with 2 cycles to spare), and in the FR1 build `plain_after_soft_c` also by `fr1_random_1`. In the FR1 build `write_error_c` and `cpl_write_error_c` are hit in CI's subset only by `fr1_random_1`, and in the FR2 build `reset_write_open_c` only by `top_reset_traffic`, in one cycle. |
