@@ -3312,15 +3312,17 @@ time: ``make test`` 32.3 (232 passed, 0 failed, the known issue
 cover points), ``make formal`` 9.7 (57 passed) and ``make mutants`` 4.3 (74
 rows, 72 killed, m31 proved equivalent, m41 waived).
 
-``.ci/run`` of the present sources on a clean clone with an empty HOME
-under ``taskset -c 0,1`` passed every step in 70.5 minutes of wall time. A
-layout ran on three other cores for its first 20 minutes, and the machine
-was otherwise idle. The recorded steps took 140.5 minutes of CPU time:
-``make check`` 44.3 (347 passed, 0 failed, the known issue
-``top_irc_stride_backpressure`` failing), ``make coverage`` 82.7 (250
-tests, 98.1% of the lines and 97.0% of the branches, 192 of 192 cover
-points), ``make formal`` 9.1 (57 passed) and ``make mutants`` 4.4 (87
-rows).
+``.ci/run`` of the previous sources on a clean clone with an empty HOME
+under ``taskset -c 0,1`` passed every step in 70.5 minutes of wall time,
+with 140.5 minutes of CPU time: ``make check`` 44.3, ``make coverage``
+82.7, ``make formal`` 9.1 and ``make mutants`` 4.4. A run of the present
+sources the same way, on an otherwise idle machine, was not finished:
+``make check`` passed (348 passed, 0 failed, the known issue
+``top_irc_stride_backpressure`` failing) in 93 minutes of wall time and
+111.4 minutes of CPU time, while the coverage builds were still compiling.
+Its test list differs from the previous one by a few short tests, so the
+factor of 2.5 in CPU time is the machine's, and the run says nothing of
+the 75-minute limit either way.
 
 The table below splits the CPU time of a run of the soft-input sources
 before the register and soft-input corner tests joined the list, on a

@@ -142,7 +142,7 @@ builds and of the checks that cover all three builds.
 | The same in beamspace mode | 49,273 cycles | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
 | FR1 carrier, 3,276 subcarriers | 197,959 cycles | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
-| Tests of CI's list in all three builds, among them the first constrained-random seed of each build with and without interference vectors, and one of each build drawing channel-set starts | 347 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing (in `.ci/run`) | all pass | `make test` |
+| Tests of CI's list in all three builds, among them the first constrained-random seed of each build with and without interference vectors, and one of each build drawing channel-set starts | 348 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing (in `.ci/run`) | all pass | `make test` |
 | Every test of the list, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 380 passed, 0 failed, and the known issue failing, with 4 jobs and 51.9 minutes of CPU time | all pass | `make test-full` |
 | CI's coverage run: its subset of the test list in Verilator, with coverage counters | 250 passed, 0 failed (in `.ci/run`) | all pass | `make coverage` |
 | Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 97.0% (1,957 of 1,995 lines, 2,594 of 2,674 branches) | 90% | `make coverage` |
@@ -160,7 +160,7 @@ builds and of the checks that cover all three builds.
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
 | The same: least share of complex MACs gated | 0.2% | 40% (missed) | `make study` |
-| CI, `.ci/run` on a clean clone with an empty HOME | 70.5 minutes on 2 cores (`taskset -c 0,1`), every step passing, 140.5 minutes of CPU time: `make check` 44.3, `make coverage` 82.7, `make formal` 9.1, `make mutants` 4.4. A layout ran on three other cores for the first 20 minutes, and the machine was otherwise idle. Not run on 8 cores. | 75 minutes on 2 (limit 120), half an hour on 8 (aim) | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | Not measured whole on the present sources. On 2 cores (`taskset -c 0,1`, the machine otherwise idle), `make check` passed in 93 minutes of wall time and 111.4 minutes of CPU time, 2.5 times the 44.3 CPU-minutes that the same step took on the previous sources with nearly the same test list, while the coverage builds were still compiling (see Known issues). | 75 minutes on 2 (limit 120), half an hour on 8 (aim) | `.ci/run` |
 
 Carrier cycle counts run from the cycle in which the APB write of `SQ_TAIL`
 completes to the first cycle in which `irq_o` is high, with
@@ -366,4 +366,4 @@ statistics and completion entries of release 1.3.
 | Some halt races are specified only in part | The interface specification (HALT_CAUSE) gives the cycle in which each halt cause arises, and `halt_cause_race` checks every boundary of an abort against each error in every build. The Watchdog section does not say in which cycle a job is killed after an expiry, and the test expects status 0x05 for an abort in or after the expiry cycle and 0x04 before it. The end of a watchdog halt is not swept, and two errors meeting each other are swept only in the job engine benches. |
 | The completion hold is checked in part | Mutant rows m110 to m112 cover the write DMA's lines of the completion hold. The job engine's line that passes the full ring to the write DMA has no row, because the fault list has no fault for a bare name, and only `cq_hold_wdog` reaches it. No row removes the held entry from the write DMA's activity signal, which `wr_dma_hold` checks. The ports cannot show where a held entry waits, so `cq_hold_wdog` infers it from the delay from the freeing `CQ_HEAD` write to the entry's AW (2 or 4 cycles). In its case of an entry held behind a younger job's chunk, the younger job may issue AWs for 64 cycles after the hold begins, so a fault that let one chunk pass the held entry would not be caught. |
 
-| CI on 2 cores has a small margin | `.ci/run` takes 70.5 of its 75 minutes on 2 cores (Measured results), and `make coverage` is most of its CPU time. Verilator writes and compiles separate code for each of the 136 basepoint PE instances of the 16-layer bench. Hierarchical verilation of the PEs builds that bench in 711 s of CPU time instead of 1,198 s and runs it about a quarter faster, but Verilator's wrapper frees each PE model before the coverage file is written, so the PE counts are garbage and it is not used (test plan, CI and run times). A harness that writes the coverage file before the models are freed would make it usable. Every off-diagonal PE also forms its Booth products in every cycle, and registering them only when a phase uses them would shorten the runs, at the cost of an enable on each product register of a laid-out unit. `.ci/run` prints the wall time of each step and leaves its CPU time in `build/ci-STEP.cpu`. |
+| CI on 2 cores is not confirmed within its limit | `.ci/run` of the previous sources took 70.5 of its 75 minutes on 2 cores. On the present sources a 2-core run's `make check` alone took 93 minutes and 2.5 times the CPU time of the earlier run, although the test list grew by only a few tests, so the machine ran slower than before, and the run was not finished. Whether the present sources meet 75 minutes on 2 cores is open. `make coverage` is most of its CPU time. Verilator writes and compiles separate code for each of the 136 basepoint PE instances of the 16-layer bench. Hierarchical verilation of the PEs builds that bench in 711 s of CPU time instead of 1,198 s and runs it about a quarter faster, but Verilator's wrapper frees each PE model before the coverage file is written, so the PE counts are garbage and it is not used (test plan, CI and run times). A harness that writes the coverage file before the models are freed would make it usable. Every off-diagonal PE also forms its Booth products in every cycle, and registering them only when a phase uses them would shorten the runs, at the cost of an enable on each product register of a laid-out unit. `.ci/run` prints the wall time of each step and leaves its CPU time in `build/ci-STEP.cpu`. |
