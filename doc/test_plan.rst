@@ -3321,8 +3321,8 @@ sources the same way, on an otherwise idle machine, was not finished:
 ``top_irc_stride_backpressure`` failing) in 93 minutes of wall time and
 111.4 minutes of CPU time, while the coverage builds were still compiling.
 Its test list differs from the previous one by a few short tests, so the
-factor of 2.5 in CPU time is the machine's, and the run says nothing of
-the 75-minute limit either way.
+factor of 2.5 in CPU time most likely comes from the machine, and the run
+does not settle the 75-minute limit.
 
 The table below splits the CPU time of a run of the soft-input sources
 before the register and soft-input corner tests joined the list, on a
