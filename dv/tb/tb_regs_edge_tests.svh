@@ -1595,9 +1595,9 @@
   // An entry that waits at the write side behind a chunk AW of the younger job, which AWREADY
   // holds, while the ring is made full. Write responses are held until that AW waits, so the
   // older job finishes only then. Chunks the write DMA took before the entry may still go once
-  // AWREADY returns, and a frame's time is allowed for them. A chunk's AW starts at the chunk's first byte rounded down
-  // to the beat, and its range can reach into the next chunk's beat, so the older job's chunks
-  // are matched by that start.
+  // AWREADY returns, and a frame's time is allowed for them. A chunk's AW starts at the chunk's
+  // first byte rounded down to the beat, and its range can reach into the next chunk's beat, so
+  // the older job's chunks are matched by that start.
   task automatic cq_hold_behind_chunk(inout int entries, output lup_sb_job job);
     int qm_small[MaxUsers] = '{8, 4, 0, 0, 0, 0, 0, 0};
     int qm_large[MaxUsers] = '{8, 6, 4, 2, 0, 0, 0, 0};

@@ -2040,6 +2040,14 @@ module tb;
     end while (cycle < target);
   endtask
 
+  // just after the falling edge of the first cycle with a descriptor fetch requested
+  task automatic wait_fetch();
+    do begin
+      @(negedge clk);
+      #0.1;
+    end while (fetches.size() == 0);
+  endtask
+
   // a CTRL abort whose access phase is in the given cycle
   task automatic abort_at(input int unsigned target);
     logic [31:0] unused_data;
@@ -2117,10 +2125,7 @@ module tb;
       bad = sq_tail_model;
       desc_fault[sq_base+DescSize*bad] = fault_beats;
       submit(random_desc(take_cookie()), plain(30), 1'b0);
-      do begin
-        @(negedge clk);
-        #0.1;
-      end while (fetches.size() == 0);
+      wait_fetch();
       fetches[0].due = cycle + 8;
       error_at = fault_beats[0] ? cycle + 8 : cycle + 9;
       desc_beat_gap = 1;
@@ -2193,10 +2198,7 @@ module tb;
     bad = sq_tail_model;
     desc_fault[sq_base+DescSize*bad] = 4'b0001;
     submit(random_desc(take_cookie()), plain(30), 1'b0);
-    do begin
-      @(negedge clk);
-      #0.1;
-    end while (fetches.size() == 0);
+    wait_fetch();
     request  = cycle;
     previous = wdog_cycle;
     while (wdog_cycle == previous) @(negedge clk);
@@ -2213,10 +2215,7 @@ module tb;
       wr(RegIrqStatus, 32'h7);
       desc_hold = 1'b1;
       wr(RegCtrl, 32'h1);
-      do begin
-        @(negedge clk);
-        #0.1;
-      end while (fetches.size() == 0);
+      wait_fetch();
       request = cycle;
       error_at = request + delay + k;
       fetches[0].due = error_at;
