@@ -114,8 +114,8 @@ is added to the received vectors, and its channel estimate, with the users'
 estimation error, is written as column U + j of every basepoint. The
 interferers draw from a generator of their own, seeded from the slot's seed,
 so a slot has the same users, symbols, estimation error and noise with or
-without them, and a job with K = 0 draws exactly what it drew before the
-interferers were added. A test can give interferer 0 the channel of a user,
+without them, and a job with K = 0 draws the slot of a plant without
+interferers. A test can give interferer 0 the channel of a user,
 so that with exact estimates its vector equals that user's estimate, or can
 write one vector as zeros while its interferer still transmits.
 
@@ -127,7 +127,8 @@ kHz, 35.68 us at 30 kHz). Data symbols are taken as consecutive OFDM symbols,
 so the reference-signal symbols between them and the longer first symbol of
 each half-subframe are left out. The channel is held constant within a
 symbol, so the plant models no inter-carrier interference. f_max is 0 unless
-a test sets it, and a static channel is evaluated exactly as before.
+a test sets it, and a static channel gives the slot of a plant without
+Doppler.
 
 For a job with channel sets, set d's estimates are the channel at the middle
 data symbol of the set (the lower one for an even count), with the
