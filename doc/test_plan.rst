@@ -263,11 +263,11 @@ The status is that of seed 1 on the current sources. Tests from
        read latency, one ready cycle in eight dropped; prints the cycles from
        the doorbell write to the completion interrupt and fails above 52,000;
        ``+mode=1`` runs it in beamspace mode (``top_fr2_carrier_beamspace``)
-     - passing, 49,242 cycles in both modes
+     - passing in both modes, cycles in the README (Measured results)
    * - ``fr1_carrier``
      - FR1 build, 3,276 subcarriers, 8 users at 256-QAM, 13 symbols; fails
        above 212,000 cycles
-     - passing, 197,930 cycles
+     - passing, cycles in the README (Measured results)
    * - ``one_rb``
      - one resource block, one user, one symbol; in the FR2 build from a
        random initial state of ``lup_top``
@@ -384,8 +384,8 @@ The status is that of seed 1 on the current sources. Tests from
        held, then, with the watchdog off, a job whose write responses are held
        and a limit of 1 written before the next doorbell, so that the
        watchdog's interrupt rises at most 8 cycles after that descriptor's
-       last beat and before any read of its job. In both parts the descriptor is dropped with
-       SQ_HEAD on it and no entry, the running job completes with status
+       last beat and before any read of its job. In both parts the
+       descriptor is dropped with SQ_HEAD on it and no entry, the running job completes with status
        0x05, halt cause 4 with IRQ_STATUS.WDOG and HALT, and the restart
        fetches the descriptor once more and runs it against the model
        (``+wdog_check_limit=N`` sets the second limit)
@@ -749,8 +749,8 @@ listed under 16-layer build.
      - the model's soft mapper, unit columns, cancellation, per-element SINR,
        the loading, ``T`` entries and noise terms of a floored column at a
        noise variance of 0 and of 256, and soft-input descriptor checks
-       against properties of the specifications, and the model against the NumPy model bit for bit on
-       soft-input cases (see Soft input)
+       against properties of the specifications, and the model against the
+       NumPy model bit for bit on soft-input cases (see Soft input)
      - passing
    * - ``formal_...``
      - the 20 tests of the formal proofs description (Formal proofs,
@@ -806,12 +806,13 @@ byte for byte, with the shadow map on.
        accepted while the Y reads of an earlier group are not done) and
        ``h_issued_ahead_of_y_c`` (lane feeder, an H frame issued while Y
        frames of an earlier group wait)
-     - passing, 177,096 cycles; 855 cycles per
-       group between first Y reads, 864 from the doorbell
+     - passing, cycles in the README (Measured results, 16-layer build)
    * - ``l16_carrier_stride15``
      - the same at stride 15
      - ``l16_carrier`` with ``+stride=15``
-     - passing, 176,968 cycles; 855 and 863
+     - passing, 855 cycles per group between first Y reads and 863 from
+       the doorbell, total cycles in the README (Measured results, 16-layer
+       build)
    * - ``l16_users``
      - 1 to 16 users
      - back-to-back jobs of 1, 7, 8, 15 and 16 users at mixed Q, each with
@@ -1058,9 +1059,9 @@ the bench computes from the addresses and data it staged.
      - ``model_soft`` and ``model_cross_soft`` at 16 user slots
      - passing
 
-A watchdog limit below about 900 cycles was seen to kill a small job of this
-build with a timeout. A job of one group-segment has no H frame left to send
-while its basepoint units build for about that long after the last read, so
+A watchdog limit below about 900 cycles can kill a small job of this build
+with a timeout. A job of one group-segment has no H frame left to send while
+its basepoint units build for about that long after the last read, so
 nothing restarts the count. The limits of ``l16_wdog`` (1,200) and
 ``l16_reset_traffic`` (7,777) are set above it for that reason.
 
