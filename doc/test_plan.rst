@@ -1104,8 +1104,8 @@ interferers are received at a user's nominal power unless stated.
        2 vectors. 16-layer: 3,276 subcarriers, 12 users and 4 vectors.
        Prints the cycles from the doorbell write to the completion interrupt
        and fails above the limit
-     - passing: FR2 49,231 cycles in both modes, FR1 197,922, 16-layer
-       177,081
+     - passing in every build and mode, cycles in the README (Measured
+       results, Interference-rejection combining)
    * - ``irc_limits``
      - K = Umax - U; U + K = Umax + 1; an all-zero vector; the H region of
        P x C vectors
@@ -1163,8 +1163,7 @@ interferers are received at a user's nominal power unless stated.
        written outside the users' buffers. The expected codes must equal
        the reference model's own descriptor checks
      - passing in every build (``top_irc_desc_checks``,
-       ``fr1_irc_desc_checks``, ``l16_irc_desc_checks``), 17, 13 and 21 s
-       of CPU time in the simulator
+       ``fr1_irc_desc_checks``, ``l16_irc_desc_checks``)
    * - ``irc_statistics``
      - the statistics of the interference columns (interface specification,
        Completion entry)
@@ -1182,8 +1181,7 @@ interferers are received at a user's nominal power unless stated.
        line-of-sight interferer 24 dB above a user, whose vector's H frames
        the model's FFT must saturate (6 events). Statistics and LLRs
        against the model
-     - passing in every build, 15, 10 and 31 s of CPU time in the simulator
-       (FR2, FR1, 16-layer)
+     - passing in every build
    * - ``irc_llr_saturations``
      - the LLR unit's saturations counted for the U users only (interface
        specification, Completion entry)
@@ -1199,7 +1197,7 @@ interferers are received at a user's nominal power unless stated.
        whose count must equal the model's (392 in the FR2 build, 768 in
        the 16-layer build). FR2 and 16-layer builds
        (``top_irc_llr_saturations``, ``l16_irc_llr_saturations``)
-     - passing in both builds, 17 and 37 s of CPU time in the simulator
+     - passing in both builds
    * - ``l16_k0_budget``
      - the budgets of the 16-layer build (architecture specification,
        Budgets of the 16-layer build) for jobs without interference vectors
@@ -1212,8 +1210,7 @@ interferers are received at a user's nominal power unless stated.
        within the 900-cycle period. The specification gives only these
        bounds, and none for the 8-user builds, so no exact cycle count is
        checked
-     - passing, 6,977 and 6,851 cycles, 855.2 and 855.0 cycles per group,
-       40 s of CPU time in the simulator
+     - passing, 6,977 and 6,851 cycles, 855.2 and 855.0 cycles per group
    * - ``random`` with ``+irc``
      - random jobs with interference vectors
      - seeds 11 and 12 of the FR2 and FR1 builds (``top_fr2_random_11``,
@@ -1345,10 +1342,9 @@ model's SINR of that user is 31.51 dB against 31.52 dB for the float
 detector, well within the 0.3 dB of the accuracy target. The errors are
 therefore those of the specified basepoints and held lanes on this channel,
 not a loss of the number format and not a fault of the block. The accuracy
-target bounds the difference to the float detector only, so it does not
-bound the bit error rate of such lanes, and the bench's 1e-3 limit is
-stricter than what the specified algorithm gives here. The check and the
-stimulus are kept as they are.
+target bounds only the difference to the float detector, not the bit error
+rate of such lanes, and here the bench's 1e-3 limit is stricter than the
+specified algorithm. The check and the stimulus are kept as they are.
 
 With ``+dump``, the plant files of ``top_irc_carrier`` give to
 ``lmmse_sinr.py`` a model SINR within 0.02 dB of the floating-point IRC
