@@ -1513,14 +1513,11 @@ sets leaves errors that are those of the estimates and not of the block.
        13 (``top_cs_random``, ``fr1_cs_random``, ``l16_cs_random``)
      - passing
 
-A one-set job is checked by every other test of the list against the model,
-and the seeds of the random test without ``+cs`` draw exactly the jobs they
-drew before the field was added.
+A one-set job is checked by every other test of the list against the model.
+The seeds of the random test without ``+cs`` draw no starts field, so their
+jobs do not depend on it.
 
-The expected results of these tests come from the reference model, and the
-parts that do not need the block were checked on the model alone. In every
-build the expected codes of ``cs_desc_checks`` equal the model's own checks of
-the descriptors in the ring. With ``+dump``, the plant files of the first job
+With ``+dump``, the plant files of the first job
 of ``top_cs_short_sets`` (two sets, the last a single symbol, stride 15) and
 of ``top_cs_irc`` give to ``lmmse_sinr.py`` a model SINR within 0.01 dB of
 the floating-point detector for every user. The float detector does not
