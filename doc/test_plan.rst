@@ -1580,10 +1580,9 @@ test below also passes in every build with ``BUILD.SOFT`` = 0.
        the doorbell write to the completion interrupt and fails above the
        limit, and prints the read port's bursts per group period (H, Y and
        prior blocks), which have no target
-     - passing in antenna mode: 49,500 cycles in the FR2 build, 198,188 in
-       FR1 and 200,282 in the 16-layer build, with 57.8, 58.2 and 65.5 read
-       bursts per group period (priors 16.2, 16.2 and 19.5); 49,500 cycles
-       in FR2 beamspace mode
+     - passing in every build and mode, cycles and read bursts in the README
+       (Measured results, Soft-input equalization). Prior bursts per group
+       period are 16.2 in the FR1 build and 19.5 in the 16-layer build
    * - ``soft_shapes``
      - a partial last group at stride 15 on units 1 and 2; U = 1; mixed Q;
        all priors zero; all priors saturated; a prior block across 4 KB
@@ -1741,10 +1740,9 @@ test below also passes in every build with ``BUILD.SOFT`` = 0.
        and 60 at stride 15, whose last groups have noise in their ignored
        prior bytes. The model's functions, run on the basepoint lanes, must
        saturate ``xs`` in at least a quarter of the elements (users times
-       symbols) there. The scale was chosen by running the model over three
-       plant draws of each job at scales of 9/4, 3, 4, 6, 8 and 16 in every
-       build. At 9/4 only 2 to 4 elements saturate, from 3 on 58% to 98% do,
-       and at 4 from 88% to 97%
+       symbols) there. The scale of 4 comes from model runs over three plant
+       draws of each job in every build: at 9/4 only 2 to 4 elements
+       saturate, from 3 on 58% to 98% do, and at 4 from 88% to 97%
      - passing in every build, ``xs`` saturated in 132 of 144 and 107 of 112
        elements at the basepoint lanes (131 of 144 in the FR1 and
        16-layer builds)
@@ -1767,9 +1765,10 @@ test below also passes in every build with ``BUILD.SOFT`` = 0.
      - seed 1 passing in the FR2 and FR1 builds, with 6 and 5 jobs with
        priors; the other seeds not yet run with the option
 
-The reference model is checked against the bit-accurate NumPy model of the number format from the cases that
-``dv/py/make_model_cases.py --soft`` writes to ``dv/tests/cases/soft`` and,
-with ``--users 16``, to ``dv/tests/cases/l16_soft``. A whole-job case gives
+The reference model is checked against the bit-accurate NumPy model of the
+number format from the cases that ``dv/py/make_model_cases.py --soft`` writes
+to ``dv/tests/cases/soft`` and, with ``--users 16``, to
+``dv/tests/cases/l16_soft``. A whole-job case gives
 the descriptor's fields with the options word last, then Q and the precision
 of every user slot (zero without soft input), the estimates and received
 vectors as in the channel-set cases, and each user's priors in the order of
@@ -1785,21 +1784,20 @@ fills the bytes that the block ignores with a nonzero pattern.
      - Stimulus and checks
      - Status
    * - ``model_cross_soft``, ``model_cross_l16_soft``
-     - 108 soft-mapper cases (each Q with bytes of 0, plus or minus 1, 38,
-       39, 41 and 42, 127, -128, random bytes and small random bytes); 25
-       soft-input basepoints
-       with precisions from 1.0 to 255.996, interference columns, zero noise
-       variance, two equal columns, a zero vector and weak and strong
-       channels (one with floored users whose noise term the formula also
-       saturates), whose W, inverse bias, ``mu``, ``T``, ``n``, saturations and
-       floors are compared; and whole jobs, 29 at 8 user slots and 13 at 16:
-       each Q, mixed Q, one user to every slot, interference vectors, zero and
-       saturated priors, ``r`` = 1, rank-deficient estimates (two users on
-       one beam with ``r`` = 1 at a noise variance of 0 and of 256, where
-       user 1's pivot is floored), partial groups
-       of 4 and 12 lanes, beamspace mode with gating, the FR1 build with two
-       sets, 0 to 10 dB SNR, and plain and soft-input jobs in turn on one
-       slot. Every z, LLR and count is compared bit for bit
+     - 108 soft-mapper cases (each Q with bytes of 0, plus or minus 1, 38, 39,
+       41 and 42, 127, -128, random bytes and small random bytes); 25
+       soft-input basepoints with precisions from 1.0 to 255.996, interference
+       columns, zero noise variance, two equal columns, a zero vector and weak
+       and strong channels (one with floored users whose noise term the formula
+       also saturates), whose W, inverse bias, ``mu``, ``T``, ``n``,
+       saturations and floors are compared; and whole jobs, 29 at 8 user slots
+       and 13 at 16: each Q, mixed Q, one user to every slot, interference
+       vectors, zero and saturated priors, ``r`` = 1, rank-deficient estimates
+       (two users on one beam with ``r`` = 1 at a noise variance of 0 and of
+       256, where user 1's pivot is floored), partial groups of 4 and 12 lanes,
+       beamspace mode with gating, the FR1 build with two sets, 0 to 10 dB SNR,
+       and plain and soft-input jobs in turn on one slot. Every z, LLR and
+       count is compared bit for bit
      - passing
 
 At 30 dB SNR the cancellation term of most elements is below an LSB of the
