@@ -1822,8 +1822,9 @@ from it: one for the jobs and their faults, one for the software and one for
 the memory stalls. The geometry and fault of every job are drawn before the
 run, and the rest of each job (addresses, thresholds, plant) from the same
 generator in job order, so that ``+jobs=N``, which keeps the first N jobs of
-the list, gives a shorter run of the same jobs for a reproduction. ``+faults=0`` or ``+faults=1`` sets whether
-faults are drawn, which is otherwise the case in two seeds out of three.
+the list, gives a shorter run of the same jobs for a reproduction.
+``+faults=0`` or ``+faults=1`` sets whether faults are drawn, which is
+otherwise the case in two seeds out of three.
 
 .. list-table::
    :header-rows: 1
@@ -1883,8 +1884,7 @@ with vectors ran. Seeds 11 and 12 of the FR2 and FR1 builds and seeds 9 and
 10 of the 16-layer build run with it.
 
 The soft-input draws come from a generator seeded from ``+seed`` beside the
-other three, so a job without the option is the job its seed drew before the
-option was added. A read fault of a job with priors falls on its header in
+other three, so a job without the option does not depend on them. A read fault of a job with priors falls on its header in
 one case out of ten and on a prior block in three, and the expected code of
 every job with the option is compared with the model's own checks. A job that
 fails an earlier check keeps its code, and with ``BUILD.SOFT`` = 0 the option
@@ -1962,12 +1962,10 @@ The draw is sized by an estimate of the lane-path cycles: each group costs
 64 cycles per symbol plus 128, at least 600 (the basepoint units), and each
 job 1,500 more. Jobs are drawn until the estimate reaches 250,000 cycles,
 with at least 12 and at most 60 jobs, which gives 100,000 to 220,000
-simulated cycles and takes under a minute of wall time in the simulator
-alone, and 1.2 to 2.5 minutes with two seeds running at once.
-``+budget=N`` sets another estimate.
+simulated cycles. ``+budget=N`` sets another estimate.
 
 The seeds of the test list draw these runs, each run alone from its entry in
-the test list on the current sources (the widest job in subcarriers). A reset
+the test list (the widest job in subcarriers). A reset
 loses the jobs in flight (10 of 19 at seed 9 in both builds), and a
 completion write error leaves one job without an entry.
 
@@ -2048,11 +2046,8 @@ completion entries of 32 bytes are written in 64-byte beats, two entries to a
 beat. The memory model matches an entry error by the bytes that the beat's
 strobes enable, so an error can be injected at any ring index without
 touching the entry that shares its beat. Seeds 7 and 8 each draw one at an
-odd index, which the test skipped while the model matched by the byte span
-of a beat, so their runs differ from that job on. In seed 7 the entry error
-and an abort replace the descriptor read error of the earlier run. The other
-six seeds give the same runs as before. ``l16_read_write_errors`` tests the
-entry error of this build at index 0.
+odd index, and ``l16_read_write_errors`` tests the entry error of this build
+at index 0.
 
 .. list-table::
    :header-rows: 1
@@ -2172,12 +2167,9 @@ The seeds with ``+irc`` draw these runs.
 None of these seeds drew a descriptor with U + K = Umax + 1, which
 ``irc_limits`` tests in every build.
 
-Every seed of the three builds passes in ``make test``. The first runs found irq
-rising four cycles after a completion response, where the interface
-specification then gave two. The registered response path of the write DMA
-was kept for its input timing, and the specification (Operation, Rings) now
-gives the new register values from the third cycle, with irq one cycle
-later.
+Every seed of the three builds passes. The write DMA registers the
+completion response for its input timing, so irq rises four cycles after the
+response, as the interface specification (Operation, Rings) gives.
 
 Requirements
 ------------
