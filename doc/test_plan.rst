@@ -2219,27 +2219,24 @@ Requirements
      - passing
    * - FR2 carrier within 52,000 cycles, both modes
      - ``fr2_carrier``, ``fr2_carrier`` with ``+mode=1``
-     - passing, 49,242 cycles
+     - passing
    * - FR1 carrier within 212,000 cycles
      - ``fr1_carrier``
-     - passing, 197,930 cycles
+     - passing
    * - FR1 carrier within 212,000 cycles with 16 users, both strides
      - ``l16_carrier``, ``l16_carrier_stride15``
-     - passing, 177,096 and 176,968 cycles
+     - passing
    * - SINR within 0.3 dB of floating point, 8 line-of-sight and 8
        non-line-of-sight sets at 30 dB
      - ``make study`` (bit-accurate NumPy model of the number format, both
        modes, both strides); ``tb_accuracy`` with ``lmmse_sinr.py`` (the SV
        reference model, antenna mode, stride 5)
-     - passing in ``make study`` on the present sources, worst difference
-       0.258 dB in the 8-user builds and 0.188 dB in the 16-layer build
-       (number format specification, Accuracy)
+     - passing in ``make study``, figures in the README (Measured results)
    * - default gating costs at most 0.1 dB and skips 40% of MACs on
        line-of-sight sets
      - ``make study`` at the default thresholds
-     - failing in ``make study`` on the present sources: the cost is met
-       (0.024 dB at stride 5, 0.010 dB at stride 15), and the least share of
-       gated MACs is 0.2% at either stride, far below 40%
+     - failing in ``make study``: the cost is met, and the share of gated
+       MACs is far below 40% at either stride (README, Measured results)
    * - descriptor checks and their order
      - ``desc_errors``, ``desc_bounds``
      - passing
@@ -2343,11 +2340,11 @@ Requirements
    * - FR2 carrier with 6 users and 2 interference vectors within 52,000
        cycles, both modes
      - ``top_irc_carrier``, ``top_irc_carrier_beamspace``
-     - passing, 49,231 cycles in both modes
+     - passing
    * - FR1 and 16-layer carriers with interference vectors within 212,000
        cycles
      - ``fr1_irc_carrier``, ``l16_irc_carrier``
-     - passing, 197,922 and 177,081 cycles
+     - passing
    * - statistics of jobs with interference vectors: floors and the
        saturations of the FFT's H frames and of the array over the C
        columns, the other events over the U users
@@ -2361,41 +2358,33 @@ Requirements
      - ``regs``, ``fr1_regs``, ``l16_regs`` and every test of
        Interference-rejection combining
      - passing
-   * - a job without interference vectors gives the results it gave before
-       they were specified
+   * - a job without interference vectors gives the results of release 1.1
      - every other test, whose plant draws are unchanged for K = 0
      - passing
    * - FR2 carrier with two sets at stride 15 within 52,000 cycles in both
        modes, FR1 and 16-layer within 212,000
      - ``top_cs_carrier``, ``top_cs_carrier_beamspace``, ``fr1_cs_carrier``,
        ``l16_cs_carrier``
-     - passing: 49,310 cycles in either FR2 mode, 197,934 in the FR1 build
-       and 176,967 in the 16-layer build
+     - passing
    * - budgets of a group-segment with 13 sets at both strides
      - ``cs_segment_budget`` in every build
-     - passing. Mean cycles per group-segment at stride 15 / 5, against
-       the limits: FR2 310.1 / 611.4 (353 / 706), FR1 264.4 / 522.4 (318 /
-       636), 16-layer 435.6 / 855.0 (498 / 996)
+     - passing, mean cycles per group-segment in the README (Measured
+       results, Per-symbol channel updates)
    * - SINR within 0.3 dB of floating point with a set at every symbol, f_max
        at 5% of the spacing, 30 dB, 8 line-of-sight and 8 other sets, both
        strides, every build and mode; the sets raise each set's mean SINR
        over one set estimated at symbol 6
      - ``make study`` (``format_study.py --csets``, the NumPy model of the
        number format), which also reports D = 2 and D = 4
-     - passing. Worst difference with a set at every symbol, line of sight
-       / other sets: 8 users at stride 5 0.071 / 0.021 dB (antenna) and
-       0.091 / 0.044 dB (beamspace), at stride 15 0.081 / 0.004 and 0.121
-       / 0.013 dB; 16 users 0.128 / 0.028 dB at stride 5 and 0.149 / 0.004
-       dB at stride 15. Least gain of a set's mean SINR over one set: 21.3
-       dB at stride 5 and 5.3 dB at stride 15 (8 users), 22.1 and 6.6 dB (16
-       users). D = 2 gains at least 3.1 dB and D = 4 at least 4.6 dB
+     - passing, figures in the README (Measured results, Per-symbol channel
+       updates). D = 2 gains at least 3.1 dB and D = 4 at least 4.6 dB
    * - starts field checks (0x0C, 0x0D) and ``BUILD`` bit 4
      - ``cs_desc_checks`` in every build
      - passing
    * - the ``h_base`` region of D sets at its end below 2^48
      - ``cs_region_bound`` in every build
      - passing
-   * - a job whose starts field is zero gives the results it gave before
+   * - a job whose starts field is zero gives the results of release 1.2
      - every other test, whose plant draws are unchanged for a static
        channel, and the random seeds without ``+cs``
      - passing
@@ -2403,8 +2392,7 @@ Requirements
        16-layer within 212,000
      - ``top_soft_carrier``, ``top_soft_carrier_beamspace``,
        ``fr1_soft_carrier``, ``l16_soft_carrier``
-     - passing: 49,500 cycles in either FR2 mode, 198,188 in the FR1 build
-       and 200,282 in the 16-layer build
+     - passing
    * - LLRs, statistics and completion entries of jobs with priors equal the
        model's, with every other feature, in every build
      - ``soft_small``, ``soft_shapes``, ``soft_limits``, ``soft_errors``,
@@ -2414,21 +2402,20 @@ Requirements
        equal to ``has_soft_input``
      - ``soft_desc_checks`` in every build, ``regs``, ``l16_regs``
      - passing in the FR2 build with the option, and ``l16_regs``
-   * - a job without soft input gives the results it gave before
+   * - a job without soft input gives the results of release 1.3
      - every other test, and the random seeds, whose jobs without the
-       option are those they drew before it was added
+       option do not depend on the soft-input draws
      - passing
-
    * - with soft input, SINR within 0.3 dB and the LLRs' mutual information
        within 0.02 bit of the float soft-input detector at I_A of 0, 0.5 and
        0.9, 8 line-of-sight and 8 other sets at 30 dB, both strides, every
        build and mode
      - ``make study`` (``format_study.py --soft``, the NumPy model of the
        number format)
-     - failing in ``make study`` on the present sources. The SINR is met in
-       every run (worst 0.249 dB, 8 users at stride 15 in beamspace mode).
-       The mutual information is met on the other sets (worst 0.0196 bit)
-       and missed on the line-of-sight sets: 8 users at stride 5 0.051 bit
+     - failing in ``make study`` (README, Measured results). The SINR is met
+       in every run (worst at 8 users, stride 15, beamspace mode). The mutual
+       information is met on the other sets and missed on the line-of-sight
+       sets: 8 users at stride 5 0.051 bit
        (antenna mode, I_A of 0) and 0.035 bit (beamspace mode, I_A of 0.5),
        at stride 15 0.039 and 0.033 bit; 16 users 0.036 bit at stride 5 and
        0.045 bit at stride 15. In the 8-user antenna-mode sets at stride 5
