@@ -2694,47 +2694,36 @@ points that it cannot reach into the 8-user builds only.
 
    * - Measure
      - Required
-     - ``make coverage``
-     - ``make coverage-full``, release 1.3 sources
    * - lines of the RTL
      - 90%
-     - 98.1% (1,957 of 1,995)
-     - 98.1% (1,446 of 1,474)
    * - branches of the RTL
      - 90%
-     - 96.7% (2,585 of 2,674)
-     - 96.6% (1,931 of 1,998)
    * - cover points hit
-     - all
-     - 285 of 285 (FR2 100, FR1 93, 16-layer 92), 7 excluded
-     - 164 of 164, counted by user count
+     - all, apart from the 7 excluded
    * - tests run
      - all pass
-     - 188 of 188 pass
-     - 247 of 247 pass
 
-The ``make coverage`` column is a run of the present sources, which passed.
-Its FR2 and FR1 cover points were counted for each build from the coverage
-files of those builds' tests in CI's subset, with ``fr1_reset_write_bursts``
-added. The 16-layer points are those of the run in the column, in which that
-build was already counted apart. ``make coverage-full`` has not been run on
-the present sources, and its release 1.3 figure counted FR2 and FR1 hits
-together.
+The README (Measured results) gives the figures of both targets. Its cover
+points of ``make coverage`` were counted for each build: the FR2 and FR1
+points from the coverage files of those builds' tests in CI's subset, with
+``fr1_reset_write_bursts`` added, and the 16-layer points from the run
+itself. ``make coverage-full`` has not been run on the present sources, and
+its release 1.3 figure counted FR2 and FR1 hits together.
 
-No unit has a target of its own. In the run of the table only the 16-layer
-equalizer's branches stay below 90% alone (49 of 56), and no stimulus can
-raise them or the interpolator's missed lines. Verilator 5.052 never counts a
-``case`` item or an ``if`` arm whose statement is a ``return``, although the
-function is counted at every call. This leaves the three items of each of the
-interpolator's weight functions (``weigh`` and ``weigh_term``) at zero in both
-user counts, six lines, although ``ipu_1`` calls ``weigh`` 3,621,120 times and
-``split`` through those items 2,248,832 times. The same holds for the ``if``
-arm of the equalizer's ``saturate``. The other six missed branches of the
-16-layer equalizer, and its one missed line, are the three conditional
-operators of ``magnitude``. That build has no gating (``has_gating`` is 0),
-and the gating condition tests the option before it takes either magnitude, so
-``magnitude`` is never called there. In ``eq_1`` the FR2 instance calls it and
-the FR1 instance does not.
+No unit has a target of its own. In a ``make coverage`` run of the present
+sources only the 16-layer equalizer's branches stay below 90% alone (49 of 56),
+and no stimulus can raise them or the interpolator's missed lines. Verilator
+5.052 never counts a ``case`` item or an ``if`` arm whose statement is a
+``return``, although the function is counted at every call. This leaves the
+three items of each of the interpolator's weight functions (``weigh`` and
+``weigh_term``) at zero in both user counts, six lines, although ``ipu_1``
+calls ``weigh`` 3,621,120 times and ``split`` through those items 2,248,832
+times. The same holds for the ``if`` arm of the equalizer's ``saturate``. The
+other six missed branches of the 16-layer equalizer, and its one missed line,
+are the three conditional operators of ``magnitude``. That build has no gating
+(``has_gating`` is 0), and the gating condition tests the option before it
+takes either magnitude, so ``magnitude`` is never called there. In ``eq_1`` the
+FR2 instance calls it and the FR1 instance does not.
 
 The cover points fall into the groups below. Most are hit by the tests of
 their feature. Two need traffic of their own: ``completion_stall_c`` is hit
@@ -2977,8 +2966,8 @@ Tests left out of CI's coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make coverage`` leaves out the tests below, which add CPU time but few
-lines and branches and no cover point. They were chosen from the coverage
-file of every test of a ``make coverage-full`` run. Each of them still runs
+lines and branches and no cover point, as the coverage file of every test of
+a ``make coverage-full`` run shows. Each of them still runs
 in ``make test`` (in CI) and in ``make test-verilator``, but a test left out
 of ``make coverage`` counts as covered only by ``make coverage-full``. A new
 test joins both targets unless ``COVERAGE_FULL_ONLY`` names it.
@@ -2994,55 +2983,44 @@ test joins both targets unless ``COVERAGE_FULL_ONLY`` names it.
      - ``top_fr2_carrier``, ``top_fr2_carrier_beamspace``, ``fr1_carrier``,
        ``l16_carrier``, ``l16_carrier_stride15``, ``fr1_irc_carrier``,
        ``l16_irc_carrier``
-     - the longest runs of each build (804 s of CPU time for the five before
-       interference-rejection combining, of which 628 s are the 16-layer
-       carriers); no line, branch or cover point that the other tests miss
+     - the longest runs of each build; no line, branch or cover point that
+       the other tests miss
    * - random seeds
      - every seed but seed 1 of the FR1 build
-     - 4,246 s of CPU time for the 28 seeds before interference-rejection
-       combining; the seeds left out add no cover point and one line. The
+     - long runs in every build; the seeds left out add no
+       cover point and one line. The report of the same coverage files without the
        first seeds with a wide job (9 in the FR2 and FR1 builds, 3 in the
-       16-layer build) were left out after a 2-core CI run had spent about
-       12 minutes of CPU time on the 16-layer one, since the report of the
-       same coverage files without them gave the same lines, branches and
-       cover points. Seeds 1 and 9 of the 16-layer build (1,717 s of CPU
-       time in the last 8-core CI run, seed 1 the last step to end) add two
-       branches of that build, the ``cond_then`` of line 311 of the basepoint
-       unit and the ``else`` of line 178 of the job engine's registers. Their
-       one cover point, ``job_gating_c`` of that build, is hit by
-       ``l16_gating``. Seeds 1 and 11 of the FR2 build and seed 11 of the FR1
-       build (358 s) add nothing
+       16-layer build) gives the same lines, branches and cover points.
+       Seeds 1 and 9 of the 16-layer build add two branches of that build,
+       the ``cond_then`` of line 311 of the basepoint unit and the ``else``
+       of line 178 of the job engine's registers, and their one cover point,
+       ``job_gating_c`` of that build, is hit by ``l16_gating``. Seeds 1 and
+       11 of the FR2 build and seed 11 of the FR1 build add nothing
    * - directed top-level tests
      - ``top_irc_carrier``, ``l16_users``, ``l16_ring_4k``,
        ``l16_read_error``, ``l16_abort``, ``l16_wr_backpressure_stride``,
        ``l16_reset_traffic``, ``l16_irc_limits``, ``l16_irc_read_error``
-     - 627 s of CPU time in the last 8-core CI run; every line, branch and
-       cover point that they reach is reached by the tests kept
+     - every line, branch and cover point that they reach is reached by the
+       tests kept
    * - unit benches
      - the skid buffer, RAM, reset synchronizer, lane feeder, write DMA,
        FFT, LLR, basepoint unit, interpolator and equalizer benches, and the
        job engine's FR1 bench
-     - each a Verilator build of its own (29, 42, 107 and 329 s of CPU
-       time for the lane feeder, write DMA, equalizer and 16-layer
-       basepoint unit benches); the top-level tests reach all of their lines
-       but 2 of the basepoint unit benches, and all of their branches but 2
-       of the earlier benches and 4 of the basepoint unit benches (from the
-       coverage files of a 2-core CI run of the sources before this list
-       took the basepoint unit and interpolator benches out)
+     - each a Verilator build of its own; the top-level tests reach all of
+       their lines but 2 of the basepoint unit benches, and all of their
+       branches but 2 of the other benches and 4 of the basepoint unit
+       benches (from the coverage files of a 2-core CI run that still
+       counted the basepoint unit and interpolator benches)
    * - formal property wrappers
      - every ``formal_...`` test
-     - 11 Verilator builds of their own (377 s of CPU time in all, 6 to 59 s
-       each); no line or branch that the other tests miss
+     - 11 Verilator builds of their own; no line or branch that the other
+       tests miss
 
 The FIFO, read DMA and job engine benches (the FR2 and 16-layer ones) stay
 in ``make coverage``, because they reach 6 lines and 11 branches that no
 top-level test reaches: the FIFO's flush, the read DMA's prefetch and abort
 paths, and the job engine's descriptor handshake, strobed register writes and
 counter saturation.
-
-With these tests left out, ``make coverage`` of the present sources ran 188
-tests in 3,362 s of wall time with ``JOBS=2`` on a shared machine, and
-5,521 s of CPU time, 2,558 s of it in the builds.
 
 CI and run times
 ----------------
