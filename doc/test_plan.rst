@@ -2987,15 +2987,15 @@ test joins both targets unless ``COVERAGE_FULL_ONLY`` names it.
        the other tests miss
    * - random seeds
      - every seed but seed 1 of the FR1 build
-     - long runs in every build; the seeds left out add no
-       cover point and one line. The report of the same coverage files without the
-       first seeds with a wide job (9 in the FR2 and FR1 builds, 3 in the
-       16-layer build) gives the same lines, branches and cover points.
-       Seeds 1 and 9 of the 16-layer build add two branches of that build,
-       the ``cond_then`` of line 311 of the basepoint unit and the ``else``
-       of line 178 of the job engine's registers, and their one cover point,
-       ``job_gating_c`` of that build, is hit by ``l16_gating``. Seeds 1 and
-       11 of the FR2 build and seed 11 of the FR1 build add nothing
+     - long runs in every build; the seeds left out add no cover point and one
+       line. The report of the same coverage files without the first seeds with
+       a wide job (9 in the FR2 and FR1 builds, 3 in the 16-layer build) gives
+       the same lines, branches and cover points. Seeds 1 and 9 of the 16-layer
+       build add two branches of that build, the ``cond_then`` of line 311 of
+       the basepoint unit and the ``else`` of line 178 of the job engine's
+       registers, and their one cover point, ``job_gating_c`` of that build, is
+       hit by ``l16_gating``. Seeds 1 and 11 of the FR2 build and seed 11 of
+       the FR1 build add nothing
    * - directed top-level tests
      - ``top_irc_carrier``, ``l16_users``, ``l16_ring_4k``,
        ``l16_read_error``, ``l16_abort``, ``l16_wr_backpressure_stride``,
