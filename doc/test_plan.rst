@@ -3054,8 +3054,9 @@ beamspace carriers of interference vectors, channel sets and priors beside
 their antenna-mode carriers, whose beamspace mode ``top_fr2_carrier_beamspace``
 measures. The FR2 stride-5 carrier with two channel sets, which has no
 target, runs in ``make test-full`` alone. Every unit bench, every directed
-top-level test and one carrier for each throughput target stay in CI.
-Together the seeds were over half of the CPU time of ``make test``.
+top-level test and one carrier for each throughput target stay in CI. The
+seeds are left out because together they took over half of the CPU time of
+``make test``.
 
 CI's coverage leaves out the tests of Tests left out of CI's coverage (see
 Coverage), which took most of the CPU time of coverage and added almost
@@ -3069,6 +3070,14 @@ longest build, starts before the others. ``make check`` lints the three
 builds side by side, ``JOBS`` at a time, and prints the output of each
 build in one piece.
 
+make reads the coverage lists (the tests and the universes) only for the
+goals that use them (``coverage``, ``coverage-full``, ``coverage-builds``,
+``coverage-results``, ``cpu-times`` and targets under ``build/coverage``),
+because the coverage script runs when the Makefile is read. ``make
+mutants`` calls make once for each baseline and each mutant run (134 times
+with the present table), and each call took 0.855 s of CPU time with the
+lists against 0.065 s without them.
+
 Simulator runs
 ~~~~~~~~~~~~~~
 
@@ -3077,15 +3086,22 @@ longest tests first (``LONG_TESTS``). The simulator compiles a bench once
 for every test with the same compile options (file list, top, and the
 module started from a random state with its seed) and runs ``JOBS`` tests at
 a time. Each test still leaves its log and result in ``build/test``, with
-the exit status at the end of the log, and passes on the same rule as
-before. A single test (``make TEST_DIR=DIR DIR/NAME.result``) and the
-mutants still compile on their own.
+the exit status at the end of the log, and passes on the same rule as a
+single run. A single test (``make TEST_DIR=DIR DIR/NAME.result``) and the
+mutants compile on their own.
+
+The simulator threads its runs by default. One thread was measured as an
+option, and it took less CPU time for ``l16_random_1`` and more for
+``top_fr2_random_1`` with the same logs, so the default is kept.
 
 Verilator builds
 ~~~~~~~~~~~~~~~~
 
 Verilator builds each bench once, in ``make coverage`` and in ``make
 test-verilator`` alike, and every test of the bench runs from that build.
+Each setting below gave the same logs and coverage files as the one it
+replaced. The CPU times were measured on the shared 8-core machine under the
+load of other work, so they are upper bounds.
 
 * The top-level benches (``dv/tb/tb_*.f``) are compiled with ``-O1`` and the
   unit benches without optimization.
@@ -3093,17 +3109,24 @@ test-verilator`` alike, and every test of the bench runs from that build.
   (its initial blocks, with the tasks they call) are moved to the slow list
   after verilation and compiled without optimization. The design's
   evaluation code and the classes of the model and the bench stay
-  optimized.
+  optimized. In the FR2 bench with coverage counters these 21 MB of C++
+  took 486 s of CPU time at ``-O1`` and 250 s without optimization.
 * Functions are split at 1,000 statements (``--output-split-cfuncs``) and
   files at 200,000 (``--output-split``). Every file loads the precompiled
   header of the model, which takes 0.4 s of CPU time in the 16-layer bench,
-  so larger files save that cost many times over.
+  so larger files save that cost many times over. At 40,000 the 16-layer
+  bench was 401 files, 218 of them of the off-diagonal PE class, and at
+  200,000 it is 150. The three top-level builds with coverage counters took
+  1,949 s of CPU time instead of 2,115 s.
 * Verilator's run-time library is compiled once for each folder, with
-  ``-O1``, and copied into every build of it.
+  ``-O1``, and copied into every build of it. This took the FIFO unit bench
+  from 26.0 s to 7.9 s of CPU time.
 * The job engine bench keeps its descriptor rules (the packing, the
   reference checks and the loadings) as static functions of a class in its
   own package. Verilator inlines a function of a module at every call, and
   with 72 inlined copies of the reference check the bench was 28 MB of C++.
+  The class functions took its FR2 and 16-layer builds and its build
+  without soft input from 248, 269 and 66 s of CPU time to 58, 64 and 32 s.
 
 The top-level bench starts each test in an initial block of its own.
 Verilator compiles every task that a process calls into the function of that
@@ -3116,132 +3139,9 @@ name in the list of known tests, waits for the start bit that the main
 process sets after reset, and calls ``test_NAME`` when ``+test`` names it.
 A new test is its task and one ``LUP_TB_TEST`` line.
 
-Measurements
-~~~~~~~~~~~~
-
-The figures below were taken on the shared 8-core machine under ``taskset
--c 2-7`` with ``/usr/bin/time -v``, at most two processes at a time. CPU time
-is user and system time. Other users' builds kept the load average between
-14 and 40, and under such load the same run took up to 1.8 times the CPU
-time of an earlier measurement on a quieter machine (``top_fr2_carrier`` in
-the simulator, 45 s against 25 s), so the figures are upper bounds. The
-LLRs, statistics, cycle counts and summary lines of every run compared
-below are the same before and after the change, and so are the coverage
-files of the Verilator runs.
-
-.. list-table:: Verilator, FR2 top-level bench with coverage counters
-   :header-rows: 1
-   :widths: 52 16 16 16
-
-   * - Step
-     - Before
-     - After
-     - Unit
-   * - Verilation
-     - 136
-     - 136
-     - s CPU
-   * - C++ files
-     - 431
-     - 124
-     - files
-   * - C++ build, run-time library included
-     - 1,160
-     - 597
-     - s CPU
-   * - The bench's own processes (21 MB of C++), ``-O1`` / none
-     - 486
-     - 250
-     - s CPU
-   * - 32 generated files (11 MB) compiled one by one / as one file
-     - 72.4
-     - 43.4
-     - s CPU
-   * - ``top_e2e_small``, run only
-     - 2.8
-     - 2.6
-     - s CPU
-   * - ``top_two_jobs``, run only
-     - 5.4
-     - 6.1
-     - s CPU
-   * - ``top_fr2_carrier``, run only
-     - 34.9
-     - 33.4
-     - s CPU
-   * - ``top_fr2_random_1``, run only
-     - 107.5
-     - 102.3
-     - s CPU
-
-"Before" is the build of the previous release (files split at 5,000
-statements, every fast file at ``-O1``, a run-time library of its own). Its
-C++ build is the sum of the files' compile times from two partial builds,
-one for the bench's processes at ``-O1`` and one for the rest. The middle
-row was measured with files split at 5,000. "After" is ``make`` of the
-build with the present Makefile, except that its run-time library (24.5 s)
-was still compiled in the build.
-
-.. list-table:: Other steps
-   :header-rows: 1
-   :widths: 70 30
-
-   * - Step
-     - CPU time
-   * - Verilation of the top-level benches with coverage counters, FR1 / FR2
-       / 16-layer, from Verilator's own report in the build logs
-     - 125 / 132 / 221 s
-   * - FIFO unit bench with coverage counters, verilation and build, with a
-       run-time library of its own / with the shared one
-     - 26.0 / 7.9 s
-   * - job engine unit bench with coverage counters, whole build, FR2 /
-       16-layer / without soft input, with the descriptor rules inlined /
-       as class functions (verilation of the FR2 bench 146 / 13 s)
-     - 248 / 269 / 66 s, 58 / 64 / 32 s
-   * - Verilator's run-time library with coverage counters, once a folder
-     - 26 s
-   * - FR2 / FR1 / 16-layer top-level bench in the simulator, compilation
-       and a register test
-     - 3.9 / 3.8 / 10.9 s
-   * - ``top_e2e_small`` in the simulator, compilation included
-     - 14 s
-   * - ``top_fr2_carrier`` in the simulator
-     - 45 s
-   * - ``top_fr2_random_1`` in the simulator, default threads / one thread,
-       both at once
-     - 76 / 93 s
-   * - ``l16_random_1`` in the simulator, default threads / one thread, one
-       after the other
-     - 274 / 201 s
-   * - three mutants (m04, m37, m46) with the seven baselines of their tests,
-       one job
-     - 59 s
-   * - a unit test in the simulator (``rd_dma_2``), compilation included
-     - 0.8 s
-   * - eight tests as one batch of the simulator (two FIFO, two read DMA,
-       ``top_e2e_small``, ``top_regs``, ``fr1_e2e_small``, ``top_two_jobs``),
-       7 compilations
-     - 62 s
-   * - ``make formal``, 43 proofs, sum of the proofs' own times in the last
-       8-core CI run
-     - 603 s
-   * - ``make lint-fr2`` / ``lint-fr1`` / ``lint-l16``, Verilator's part
-     - 33 / 34 / 99 s
-
-The simulator threads its runs by default. One thread was measured as an
-option, but the two runs above point in opposite directions, so the default
-is kept. A second measurement, one run at a time on two cores of a loaded
-machine, pointed both ways again: default threads against one thread took
-135 / 114 s of CPU time for ``l16_random_1``, 60 / 79 s for
-``top_fr2_random_1`` and 25 / 19 s for ``l16_e2e_small``, with the same
-logs.
-``top_fr2_carrier``, both at once under ``taskset -c 2-7`` on a loaded
-machine, took 43.5 / 44.2 s. Two copies at once on two cores took 31 to
-36 s each, against 22 to 26 s for one copy alone, with either setting.
-
 The benches and the model keep their coverage counters, although the report
-reads only those of the RTL and the cover points. Without them the job engine
-bench built in 9% less CPU time, with the same points of the RTL, but
+reads only those of the RTL and the cover points. Without them the job
+engine bench built in 9% less CPU time, with the same points of the RTL, but
 Verilator's random start values then fell differently and the bench drew
 other jobs (46 instead of 41 soft-input jobs in ``job_engine_1``), so the
 tests would no longer check what they check now. A change of the bench's
@@ -3250,353 +3150,73 @@ inside the bench module, Verilator no longer inlined the module, its
 variables took other random start values, and ``job_engine_1`` failed at
 time 0. In the bench package the variables keep their names and values.
 
-Measured runs
-~~~~~~~~~~~~~
-
-``.ci/run`` of the release 1.3 sources on a clean clone with an empty HOME
-under ``taskset -c 0,1``, on an otherwise idle machine, passed every step in
-55.5 minutes of wall time. The recorded steps took about 107 minutes of CPU
-time: ``make test`` 32.3 (232 passed, 0 failed, the known issue
-``top_irc_stride_backpressure`` failing), the coverage builds 37.4 and runs
-22.8 (142 tests, 98.1% of the lines and 96.5% of the branches, 164 of 164
-cover points), ``make formal`` 9.7 (57 passed) and ``make mutants`` 4.3 (74
-rows, 72 killed, m31 proved equivalent, m41 waived).
-
-``.ci/run`` of the previous sources on a clean clone with an empty HOME
-under ``taskset -c 0,1`` passed every step in 70.5 minutes of wall time,
-with 140.5 minutes of CPU time: ``make check`` 44.3, ``make coverage``
-82.7, ``make formal`` 9.1 and ``make mutants`` 4.4. A run of the present
-sources the same way, on an otherwise idle machine, was not finished:
-``make check`` passed (348 passed, 0 failed, the known issue
-``top_irc_stride_backpressure`` failing) in 93 minutes of wall time and
-111.4 minutes of CPU time, while the coverage builds were still compiling.
-Its test list differs from the previous one by a few short tests, so the
-factor of 2.5 in CPU time most likely comes from the machine, and the run
-does not settle the 75-minute limit.
-
-The table below splits the CPU time of a run of the soft-input sources
-before the register and soft-input corner tests joined the list, on a
-loaded machine, so its figures are upper bounds.
-
-.. list-table:: CPU minutes of the CI steps
-   :header-rows: 1
-   :widths: 52 24 24
-
-   * - Step
-     - Release 1.3
-     - Soft input, loaded machine
-   * - ``make test``, the simulator's batch
-     - 32.3
-     - 56.7
-   * - lint and synthesis lint
-     - not recorded
-     - 3.1
-   * - ``make mutants``
-     - 4.3
-     - 3.9
-   * - ``make formal``
-     - 9.7
-     - 14.3
-   * - coverage builds
-     - 37.4
-     - 71.0
-   * - coverage runs
-     - 22.8
-     - 27.0
-
-The rise has three causes. First, the 37 soft-input tests that ``make test``
-gained take 9.2 minutes of CPU time, each alone with its compilation
-(``l16_soft_carrier`` 164 s, ``fr1_soft_carrier`` 62 s,
-``top_soft_carrier`` 38 s, every other one below 25 s). Second, the design
-simulates slower in its 16-layer and FR1 builds, as the table below shows for
-tests without soft input. Third, ``make coverage`` runs 176 tests in 19
-Verilator builds instead of 142 in 8: the basepoint and interpolator unit
-benches, the soft-input unit benches and a third job engine bench joined it,
-and 13 more 16-layer runs.
-
-.. list-table:: Simulator CPU time of the same tests, each alone on two
-   cores with its compilation, in seconds
-   :header-rows: 1
-   :widths: 52 24 24
-
-   * - Test
-     - Release 1.3
-     - Present sources
-   * - ``top_e2e_small``
-     - 8.6
-     - 9.0
-   * - ``top_fr2_carrier``
-     - 30.2
-     - 25.8
-   * - ``fr1_carrier``
-     - 72.7
-     - 78.0
-   * - ``l16_e2e_small``
-     - 12.0
-     - 14.3
-   * - ``l16_carrier``
-     - 93.9
-     - 108.5
-
-The 16-layer bench is the largest item of ``make coverage``. Its 43 runs
-took 1,138 s, of which ``l16_cs_segment_budget`` took 104 s,
-``l16_cs_wdog_restart`` 96 s, ``l16_read_write_errors`` 88 s and the seven
-soft-input tests 174 s, and the 133 runs of the other benches took 485 s. A profile of ``l16_desc_errors``
-(``perf``) puts 72.5% of the run in the clocked blocks of the PEs, 16% in
-those of the rest of the design and under 0.1% in the classes of the bench
-and the model. Every PE registers new Booth products at every clock, whatever
-its command, and Verilator evaluates each of them.
+The 16-layer bench is the largest item of ``make coverage``. A profile of
+``l16_desc_errors`` (``perf``) puts 72.5% of the run in the clocked blocks
+of the PEs, 16% in those of the rest of the design and under 0.1% in the
+classes of the bench and the model. Every PE registers new Booth products at
+every clock, whatever its command, and Verilator evaluates each of them.
 
 The PEs take their position (row and column) as constant ports, so every
 diagonal PE is one module and every off-diagonal PE another. Verilator still
-emits code of its own for every PE instance: it optimizes each instance with
-the signals that drive its ports and with its constant position, and it
-writes the instance's name into each assertion message. The Verilator build
-of the 16-layer bench with coverage counters (``make
-'build/coverage/obj/dv+tb+tb_l16.f@tb/sim'``, with the run-time library
-already built) was measured with the PEs' position as parameters and as
-ports, one build at a time beside layouts and tests of other work.
+emits code of its own for every PE instance, because it optimizes each
+instance with the signals that drive its ports and its constant position and
+writes the instance's name into each assertion message. With the position as
+parameters the 16-layer bench with coverage counters was 364 C++ files and
+took 1,101 s of CPU time to build, against 430 files and 1,252 s with ports,
+with the same log of ``l16_desc_errors``. The settings below were measured on
+the top-level benches with coverage counters, the 16-layer one unless
+stated, and are not used.
 
-.. list-table:: Verilator, 16-layer top-level bench with coverage counters
+.. list-table::
    :header-rows: 1
-   :widths: 52 16 16 16
+   :widths: 30 70
 
-   * - Figure
-     - Parameters
-     - Ports
-     - Unit
-   * - C++ of the build, ``.cpp`` and ``.h``
-     - 464.1
-     - 439.8
-     - MB
-   * - C++ files
-     - 364
-     - 430
-     - files
-   * - C++ of the PEs (``lup_bpu_array`` with its PEs / off-diagonal PE
-       class and ``lup_bpu_array``)
-     - 316.6
-     - 288.7
-     - MB
-   * - Verilation, from Verilator's own report
-     - 313
-     - 337
-     - s CPU
-   * - Whole build
-     - 1,101
-     - 1,252
-     - s CPU
-   * - Peak memory of the build
-     - 3.0
-     - 3.0
-     - GB
-   * - ``l16_desc_errors``, run only
-     - 47.0
-     - 52.9
-     - s CPU
+   * - Setting
+     - Why it is not used
+   * - hierarchical verilation of the two PE modules (a ``hier_block``
+       for each, with ``--hierarchical``)
+     - With files split at 40,000, the build took 711 s of CPU time and 1.0 GB
+       instead of 1,198 s and 3.0 GB, and its runs about a quarter less CPU
+       time, with the same LLRs, statistics, completion entries and cycle
+       counts. Its coverage files are wrong, however. Each PE instance is a
+       library model, which the library's wrapper deletes in its final block
+       before Verilator writes the coverage file, so the counters are read from
+       freed memory (line 297 of the diagonal PE, which no flat run reaches,
+       reads 23,092,955,604). Every PE library also holds a copy of the bench's
+       and the model's package counters with the same fault, each wrapper adds
+       7 line points in a file of the build folder that the report cannot map
+       to a unit, and the wrapper evaluates the PE's outputs more often, which
+       raises the counts of the branches of ``lup_bpu`` that depend on them. A
+       harness that writes the coverage file before the final blocks would mend
+       the freed counters, and the report could sum or drop the package copies
+       and the wrapper's points, but the counts of ``lup_bpu`` would still
+       change.
+   * - the PE modules kept apart (``no_inline``)
+     - The PEs are already classes of their own in the flat build, and
+       Verilator still writes each of their functions once for every
+       instance (the FR2 off-diagonal PE files hold 584 functions named by
+       instance), so their code is not shared.
+   * - no comments in the C++ (``--decorations none``)
+     - 263 MB of C++ and 1,258 s of CPU time with files split at 40,000, no
+       less than with them
+   * - clang 19 instead of GCC 12, measured on the FR2 bench
+     - clang compiles the design's evaluation code faster (370.1 s against
+       454.3 s at ``-O1``), but the coroutines of the bench's processes
+       cost it half as much again without optimization (515.1 s against
+       350.0 s), and all 103 compilations took 898.3 s against 828.9 s,
+       with identical logs and coverage files
 
-The run of ``l16_desc_errors`` printed the same log with both builds. With
-the position as ports the build is larger in files and no smaller in CPU
-time, so this change does not bring CI under its limit.
+Measured runs
+~~~~~~~~~~~~~
 
-Files are split at 200,000 statements. At 40,000 the 16-layer bench was
-401 files, of which the off-diagonal PE class alone filled 218. The larger
-split leaves fewer files that hold only the bench's own processes (6
-instead of 30 in the 16-layer bench), so about 8 MB of that code is now
-compiled with ``-O1``, and the builds still take less CPU time. Hierarchical
-verilation of the two PE modules (a ``hier_block`` for each, with
-``--hierarchical``, measured with files split at 40,000) builds each PE
-module once instead of once for every instance. It is not used, because the
-coverage files of its runs are wrong. The benches with coverage counters were built one or two at a time, and the
-runs were measured two at a time, each beside the same run of the other
-build.
-
-.. list-table:: Verilator, 16-layer top-level bench with coverage counters
-   by file split, and with the PEs as hierarchical blocks
-   :header-rows: 1
-   :widths: 40 15 15 15 15
-
-   * - Figure
-     - 40,000
-     - 200,000
-     - Hierarchical
-     - Unit
-   * - C++ of the build, from Verilator's own report
-     - 421
-     - 421
-     - 161
-     - MB
-   * - C++ files
-     - 401
-     - 150
-     - 328
-     - files
-   * - Verilation, from Verilator's own report
-     - 356
-     - 327
-     - 144
-     - s CPU
-   * - Whole build
-     - 1,198
-     - 1,072
-     - 711
-     - s CPU
-   * - Peak memory of the build
-     - 3.0
-     - 3.0
-     - 1.0
-     - GB
-   * - ``l16_e2e_small`` / ``l16_soft_small`` / ``l16_desc_errors``, run
-       only, beside the hierarchical runs
-     - 26.5 / 30.3 / 65.1
-     -
-     - 19.2 / 21.7 / 45.0
-     - s CPU
-   * - ``l16_e2e_small`` / ``l16_desc_errors``, run only, beside the runs
-       of files split at 200,000
-     - 20.2 / 48.6
-     - 20.6 / 48.3
-     -
-     - s CPU
-   * - Points of the PE files hit by each of the three runs, of 223
-     - 211 or 212
-     - 211 or 212
-     - 223
-     - points
-
-.. list-table:: Verilator, FR2 and FR1 top-level benches with coverage
-   counters by file split
-   :header-rows: 1
-   :widths: 52 16 16 16
-
-   * - Figure
-     - 40,000
-     - 200,000
-     - Unit
-   * - C++ files, FR2 / FR1
-     - 180 / 177
-     - 98 / 98
-     - files
-   * - Verilation, FR2 / FR1, from Verilator's own report
-     - 141 / 107
-     - 106 / 105
-     - s CPU
-   * - Whole build, FR2 / FR1
-     - 499 / 418
-     - 446 / 431
-     - s CPU
-   * - ``top_e2e_small`` / ``top_two_jobs``, run only, side by side
-     - 1.8 / 3.5
-     - 1.8 / 3.2
-     - s CPU
-   * - ``fr1_e2e_small`` / ``fr1_desc_errors``, run only, side by side
-     - 1.4 / 2.1
-     - 1.5 / 2.0
-     - s CPU
-
-The three builds took 2,115 s of CPU time with files split at 40,000 and
-1,949 s at 200,000. The FR1 build took 13 s more. Verilation, which the
-split does not change, varied by up to 35 s between builds, so differences
-of that size are the load of the machine. Every run of both splits printed the
-same log, and the coverage files hold the same lines once sorted. The runs
-of the hierarchical build printed the same LLRs, statistics, completion
-entries and cycle counts, and their coverage files name the same 223 points
-of the PE files. The counts of these points are not the PEs' own, however.
-Each PE instance is a library model, which the library's wrapper deletes in
-its final block before Verilator writes the coverage file, so the counters
-are read from freed memory. Line 297 of the diagonal PE, which no flat run
-reaches, reads 23,092,955,604. Every PE library also holds a copy of the
-bench's and the model's package counters, with the same fault. Each wrapper
-adds 7 line points of its own, in a file of the build folder that the report
-cannot map to a unit, and it evaluates the PE's outputs more often, which
-raises the counts of the branches of ``lup_bpu`` that depend on them. A
-harness that writes the coverage file before the final blocks would mend the
-freed counters, and the package copies and the wrapper's points could be
-summed or dropped by the report. The extra evaluations of the PE outputs
-would still change the counts of ``lup_bpu``, so the hierarchical build stays
-unused.
-
-The PEs are already classes of their own in the flat build, and Verilator
-still writes each of their functions once for every instance (the FR2
-off-diagonal PE files hold 584 functions named by instance). Keeping the
-PE modules apart (``no_inline``) therefore does not share their code.
-
-.. list-table:: C++ compilation of the FR2 top-level bench with coverage
-   counters, by compiler
-   :header-rows: 1
-   :widths: 52 16 16 16
-
-   * - Figure
-     - GCC 12
-     - clang 19
-     - Unit
-   * - Files compiled without optimization (the bench's processes and
-       the slow code)
-     - 350.0
-     - 515.1
-     - s CPU
-   * - Files compiled with ``-O1``
-     - 454.3
-     - 370.1
-     - s CPU
-   * - Precompiled headers
-     - 24.6
-     - 13.1
-     - s CPU
-   * - All 103 compilations
-     - 828.9
-     - 898.3
-     - s CPU
-   * - Verilator's run-time library with coverage counters
-     - 21.5
-     - 29.8
-     - s CPU
-   * - ``top_e2e_small`` / ``top_two_jobs``, run only, side by side
-     - 4.7 / 8.4
-     - 4.1 / 8.6
-     - s CPU
-
-Both compilers took the C++ of one verilation, clang with the settings that
-Verilator's configure takes for it (``-std=gnu++20``, ``-include-pch``). The
-two compilations of each file ran at the same time, two files at a time, on
-the shared machine at a load average of 9 to 14, so both saw the same load.
-The runs printed the same logs with both builds, and their coverage files
-are identical. clang compiles the design's evaluation code faster, but the
-coroutines of the bench's processes cost it half as much again without
-optimization, so the builds stay with GCC. Whole builds of both, run at the
-same time an hour earlier, could not be compared, because other work filled
-the memory and their system time rose to 485 and 1,394 s.
-
-make reads the coverage lists (the tests and the universes) only for the
-goals that use them (``coverage``, ``coverage-full``, ``coverage-builds``,
-``coverage-results``, ``cpu-times`` and targets under ``build/coverage``),
-because the coverage script runs when the Makefile is read. ``make
-mutants`` calls make once for each baseline and each mutant run, 134 times
-with the present table. One such call (``make -n mutant-sim``) took 0.855 s
-of CPU time with the lists and 0.065 s without them, the mean of ten calls
-of each, interleaved, on the shared machine at a load average of 14. An
-earlier call at a lower load took 0.56 s with the lists, so ``make
-mutants`` saves between 1.1 and 1.8 minutes of CPU time.
-
-Without comments in the C++ (``--decorations none``) the 16-layer build with
-files split at 40,000 was 263 MB of C++ and took 1,258 s of CPU time, no less
-than with them, so the default is kept.
-
-The job engine bench's class functions (see Verilator builds) take about 6
-minutes off the coverage builds: its three builds took 515 s in the run
-above. At about 170 minutes of CPU time the present sources stay above the
-budget of 140 minutes, and a 2-core run on an idle machine would take about
-85 minutes.
-
-On all 8 cores, ``.ci/run`` of the sources before the last changes of the
-read error test, the cover points and the documents passed in 19.1 minutes,
+The README (Measured results and Known issues) gives the latest 2-core run
+of ``.ci/run``, whose ``make check`` passed on the present sources while the
+whole run was not finished. The last run that passed every step on 2 cores,
+on a clean clone with an empty HOME under ``taskset -c 0,1``, took 70.5
+minutes of wall time and 140.5 minutes of CPU time: ``make check`` 44.3,
+``make coverage`` 82.7, ``make formal`` 9.1 and ``make mutants`` 4.4. On
+all 8 cores, ``.ci/run`` of slightly older sources passed in 19.1 minutes,
 with two other jobs on the machine.
-
-Before the change of the test list, a 2-core run of release 1.2 as first
-released took 97.6 minutes. With the test list split and the package fields
-of channel sets, but before their RTL and tests, a 2-core run took 46.3
-minutes with the other cores busy (it failed a lane feeder bench fault, since
-fixed, which cut four short tests and eight mutant rows).
 
 CPU time of each check
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -3609,13 +3229,15 @@ formal`` left beside their results. A test run alone compiles its bench
 itself, while ``make test`` compiles each bench once for all of its tests, so
 each simulator row holds a compilation of a few seconds that CI pays once a
 bench. "In CI" says whether ``.ci/run`` runs it. The coverage, mutant and
-proof rows are the records of the 2-core run above, and the tests ran alone
-on another clone of the same sources, six at a time under ``taskset -c
-2-7``. In CI's share, the simulator's tests took 41.2 minutes of
-CPU time run alone (32.8 in the batch of the 2-core run), the coverage builds
-42.0, the coverage runs 24.3, the mutant rows and their baselines 4.2 and the
-proofs 10.4, 122.1 minutes in all. The tests that only ``make test-full`` runs
-add 29.4 minutes.
+proof rows are the records of a 2-core run of ``.ci/run``, and the tests ran
+alone on another clone of the same sources, six at a time under ``taskset -c
+2-7``. In CI's share, the simulator's tests took 41.2 minutes of CPU time
+run alone (32.8 in the batch of the 2-core run), the coverage builds 42.0,
+the coverage runs 24.3, the mutant rows and their baselines 4.2 and the
+proofs 10.4, 122.1 minutes in all. The tests that only ``make test-full``
+runs add 29.4 minutes. The table's rows are written by ``make cpu-times``
+and are left as it wrote them.
+
 The rows of ``top_wdog_drop``, ``fr1_wdog_drop``, ``l16_wdog_drop``,
 ``l16_cpl_error_odd`` and ``l16_wdog_matrix`` come from single runs of the
 sources that added them (``make TEST_DIR=... NAME.result``, two at a time
