@@ -5638,11 +5638,7 @@ The whole table (``make mutants JOBS=2``) gives 90 rows: 87 killed, m31 and
 m99 proved, and m41 waived. No row survives. The run took 420 s of wall time
 and 714 s of CPU time under ``taskset -c 0,1``, including the baselines of
 the 39 tests that the rows name and the proofs of m31 and m99. The machine
-carried a load of about 16 on its 8 cores, so both figures are upper bounds
-(the 87 rows before round 14 took 296 s and 463 s on a quieter machine).
-Round 14 adds 6.4 s of CPU time in that run: 1.4 s for m110, 1.7 s for m111,
-1.9 s for m112 and 1.4 s for the baseline of ``wr_dma_hold``, the only test
-that no earlier row names.
+carried a load of about 16 on its 8 cores, so both figures are upper bounds.
 "Killed by" names the first of a row's tests that failed.
 
 .. list-table::
@@ -6198,8 +6194,8 @@ that no earlier row names.
 
 m45 lies in the basepoint unit's lane-path input, which only the 8-user
 builds use, and m72 to m74 in the off-diagonal PE's registered operand
-select, which only the 16-layer build uses. m83 (the high part of the H region's end) is caught by
-``job_engine_l16`` alone, and m87, m91 and m92 by the 8-user tests alone.
+select, which only the 16-layer build uses. m83 (the high part of the H
+region's end) is caught by ``job_engine_l16`` alone, and m87, m91 and m92 by the 8-user tests alone.
 m110 passes ``wr_dma_1``, ``wr_dma_2``, ``wr_dma_l16`` and ``wr_dma_l16_2``,
 which keep ``cpl_hold`` low. ``wr_dma_hold`` fails on it with an AW of the
 entry while the entry is held and with ``act_o`` low during the hold. m111
@@ -6228,21 +6224,21 @@ Waivers
 ~~~~~~~
 
 m41 is the only waived row, and its waiver is argued and proved only in part.
-The row sets the lane tag register to all ones between frames. Its line lies
-in the branch of the lane feeder's 16-layer matrix port, so the row names the
+The row sets the lane tag register to all ones between frames. Its line lies in
+the branch of the lane feeder's 16-layer matrix port, so the row names the
 16-layer lane feeder tests, which it passes. The same clocked block loads
 ``lane_q.valid`` from ``beat_valid`` under the same reset, so ``lane_o.tag``
 differs only while ``lane_o.valid`` is low. No other logic of the unit reads
 ``lane_q``, and its assertions read the tag only with valid high. The row
-changes the register and the unit's output, so it is equivalent neither on
-the register's cone, as m31 and m99 are, nor at the ports, and
+changes the register and the unit's output, so it is equivalent neither on the
+register's cone, as m31 and m99 are, nor at the ports, and
 ``dv/mutants/prove.sh`` cannot prove it. A check of the cone of ``lane_q``,
-read as the 16-layer build, fails on the tag bits alone. In the 16-layer build the lane
-feeder's output reaches the basepoint units, whose lane input drives no
-logic there, and the interpolator, which carries the tag down its pipeline
-to the equalizer. The proof ``eq_tag4`` (Formal proofs, Proofs) shows that
-the equalizer never reads its input tag while valid is low. The basepoint
-units and the interpolator are not proved.
+read as the 16-layer build, fails on the tag bits alone. In the 16-layer build
+the lane feeder's output reaches the basepoint units, whose lane input drives
+no logic there, and the interpolator, which carries the tag down its pipeline
+to the equalizer. The proof ``eq_tag4`` (Formal proofs, Proofs) shows that the
+equalizer never reads its input tag while valid is low. The basepoint units and
+the interpolator are not proved.
 
 Retired rows
 ~~~~~~~~~~~~
