@@ -6377,13 +6377,11 @@ Known gaps
   burst follows as soon as software has programmed the engine.
 * With interference vectors, the lanes past the last basepoint of a partial
   group hold that basepoint's matrix, whose nulls and gains drift from the
-  channels. In ``top_irc_stride_backpressure`` a 256-QAM user beside 5
-  vectors at 30 dB makes 2 bit errors in 576 (3.5e-3) there, above the
-  scoreboard's 1e-3 limit, while its LLRs, statistics and entry equal the
-  model's. The floating-point IRC detector of the accuracy target makes the
-  same 2 errors on the same data (see Interference-rejection combining), so
-  the target, which bounds only the difference to that detector, does not
-  bound the error of these lanes. The test is a known issue for that reason.
+  channels. The accuracy target bounds only the difference to the
+  floating-point detector, which makes the same bit errors, and not the
+  error rate of these lanes, so ``top_irc_stride_backpressure`` fails the
+  scoreboard's bit error limit and is a known issue (see
+  Interference-rejection combining).
 * The unit pair that serves a stride-15 group-segment is not visible at the
   ports. ``cs_partial_pair`` gives the partial group to pair 1 by the count
   of stride-15 group-segments since reset, and only the LLRs against the
