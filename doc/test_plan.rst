@@ -383,10 +383,10 @@ The status is that of seed 1 on the current sources. Tests from
      - watchdog expiry (limit 400) while the next descriptor's read data is
        held, then, with the watchdog off, a job whose write responses are held
        and a limit of 1 written before the next doorbell, so that the
-       watchdog's interrupt rises at most 8 cycles after that descriptor's
-       last beat and before any read of its job. In both parts the
-       descriptor is dropped with SQ_HEAD on it and no entry, the running job completes with status
-       0x05, halt cause 4 with IRQ_STATUS.WDOG and HALT, and the restart
+       watchdog's interrupt rises at most 8 cycles after that descriptor's last
+       beat and before any read of its job. In both parts the descriptor is
+       dropped with SQ_HEAD on it and no entry, the running job completes with
+       status 0x05, halt cause 4 with IRQ_STATUS.WDOG and HALT, and the restart
        fetches the descriptor once more and runs it against the model
        (``+wdog_check_limit=N`` sets the second limit)
      - passing in the FR2, FR1 and 16-layer builds
