@@ -1884,12 +1884,13 @@ with vectors ran. Seeds 11 and 12 of the FR2 and FR1 builds and seeds 9 and
 10 of the 16-layer build run with it.
 
 The soft-input draws come from a generator seeded from ``+seed`` beside the
-other three, so a job without the option does not depend on them. A read fault of a job with priors falls on its header in
-one case out of ten and on a prior block in three, and the expected code of
-every job with the option is compared with the model's own checks. A job that
-fails an earlier check keeps its code, and with ``BUILD.SOFT`` = 0 the option
-fails 0x0C. A seed of 20 jobs or more fails unless it drew the option. Seed 1
-drew it for 9 jobs in the FR2 build and 8 in the FR1 build.
+other three, so a job without the option does not depend on them. A read fault
+of a job with priors falls on its header in one case out of ten and on a prior
+block in three, and the expected code of every job with the option is compared
+with the model's own checks. A job that fails an earlier check keeps its code,
+and with ``BUILD.SOFT`` = 0 the option fails 0x0C. A seed of 20 jobs or more
+fails unless it drew the option. Seed 1 drew it for 9 jobs in the FR2 build and
+8 in the FR1 build.
 
 The memory's read and write latencies are drawn below a maximum of 1 to 300
 cycles per seed and drawn again from time to time. Every channel drops its
