@@ -2623,27 +2623,27 @@ before the next edge.
 Coverage
 --------
 
-``make coverage-full`` runs every test of ``dv/tests.mk`` whose file list
-holds RTL in Verilator, with line and branch counters and the cover points of
+``make coverage-full`` runs every test of ``dv/tests.mk`` whose file list holds
+RTL in Verilator, with line and branch counters and the cover points of
 ``dv/coverage/lup_cover_bind.sv``, which is bound into ``lup_top`` of the
 top-level benches. ``make coverage``, which CI runs, leaves out the tests that
 ``COVERAGE_FULL_ONLY`` of the test list names (see Tests left out of CI's
-coverage below) and otherwise works the same way. The counts of every instance and parameter set of a source
-line are added. The universe of each build of the Makefile's ``BUILDS`` is
-the coverage file of the first test whose file list names the build's list.
-Verilator writes every point of the model, reached or not, and that bench
-holds the whole build, so the universe lists every point of the build's RTL
-and a unit that no test reaches counts as missed. The lines and branches of a
-build whose file list defines another user count (``LUP_USERS``) are compiled
-and counted apart: each test counts against the universe of the builds with
-its own user count, and the units of such a build are reported with the count
-appended (``bpu_u16``). Cover points are counted for each build. A test's hits
-count only in the build whose file list its own file list names, so FR2, FR1
-and 16-layer points are reported and required apart.
-The reference model's tests hold no RTL and are not run. The report, with
-the tests that it ran and those left out, every missed point and the
-annotated sources, is written to ``build/coverage/report.txt`` and
-``build/coverage/annotated`` by both targets.
+coverage below) and otherwise works the same way. The counts of every instance
+and parameter set of a source line are added. The universe of each build of the
+Makefile's ``BUILDS`` is the coverage file of the first test whose file list
+names the build's list. Verilator writes every point of the model, reached or
+not, and that bench holds the whole build, so the universe lists every point of
+the build's RTL and a unit that no test reaches counts as missed. The lines and
+branches of a build whose file list defines another user count (``LUP_USERS``)
+are compiled and counted apart: each test counts against the universe of the
+builds with its own user count, and the units of such a build are reported with
+the count appended (``bpu_u16``). Cover points are counted for each build. A
+test's hits count only in the build whose file list its own file list names, so
+FR2, FR1 and 16-layer points are reported and required apart. The reference
+model's tests hold no RTL and are not run. The report, with the tests that it
+ran and those left out, every missed point and the annotated sources, is
+written to ``build/coverage/report.txt`` and ``build/coverage/annotated`` by
+both targets.
 
 ``make coverage`` and ``make coverage-full`` fail when any of the following
 holds:
