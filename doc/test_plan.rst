@@ -6193,15 +6193,15 @@ carried a load of about 16 on its 8 cores, so both figures are upper bounds.
      - ``wr_dma_1``
      - killed
 
-m45 lies in the basepoint unit's lane-path input, which only the 8-user
-builds use, and m72 to m74 in the off-diagonal PE's registered operand
-select, which only the 16-layer build uses. m83 (the high part of the H
-region's end) is caught by ``job_engine_l16`` alone, and m87, m91 and m92 by the 8-user tests alone.
-m110 passes ``wr_dma_1``, ``wr_dma_2``, ``wr_dma_l16`` and ``wr_dma_l16_2``,
-which keep ``cpl_hold`` low. ``wr_dma_hold`` fails on it with an AW of the
-entry while the entry is held and with ``act_o`` low during the hold. m111
-stops every AW, which hangs the first job of ``wr_dma_1``, and m112 fails
-that test's count of one ``act_o`` pulse for each write response.
+m45 lies in the basepoint unit's lane-path input, which only the 8-user builds
+use, and m72 to m74 in the off-diagonal PE's registered operand select, which
+only the 16-layer build uses. m83 (the high part of the H region's end) is
+caught by ``job_engine_l16`` alone, and m87, m91 and m92 by the 8-user tests
+alone. m110 passes ``wr_dma_1``, ``wr_dma_2``, ``wr_dma_l16`` and
+``wr_dma_l16_2``, which keep ``cpl_hold`` low. ``wr_dma_hold`` fails on it with
+an AW of the entry while the entry is held and with ``act_o`` low during the
+hold. m111 stops every AW, which hangs the first job of ``wr_dma_1``, and m112
+fails that test's count of one ``act_o`` pulse for each write response.
 
 Two rows pass every test and are proved equivalent in every run, each on the
 cone of the register that its line assigns. m31 removes the ``1 << MuWidth``
