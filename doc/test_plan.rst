@@ -3076,8 +3076,8 @@ goals that use them (``coverage``, ``coverage-full``, ``coverage-builds``,
 ``coverage-results``, ``cpu-times`` and targets under ``build/coverage``),
 because the coverage script runs when the Makefile is read. ``make
 mutants`` calls make once for each baseline and each mutant run (134 times
-with the present table), and each call took 0.855 s of CPU time with the
-lists against 0.065 s without them.
+with the present table), and a call took 0.855 s of CPU time with the lists
+against 0.065 s without them, the mean of ten calls of each.
 
 Simulator runs
 ~~~~~~~~~~~~~~
