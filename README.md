@@ -130,11 +130,10 @@ and the steps they run, are described in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-The present sources are those of release 1.3, whose `ID` register reads
-0x4C55_5013 (interface specification, Registers), with soft-input
-equalization added. Every figure is of the present sources unless its row
-names older ones. The first table holds the results of the FR2 and FR1
-builds and of the checks that cover all three builds.
+The present sources are release 1.3 (interface specification, ID and BUILD)
+with soft-input equalization added. Every figure is of the present sources
+unless its row names older ones. The first table holds the results of the FR2
+and FR1 builds and of the checks that cover all three builds.
 
 | Result | Value | Target | Make target |
 | --- | --- | --- | --- |
@@ -143,18 +142,18 @@ builds and of the checks that cover all three builds.
 | FR1 carrier, 3,276 subcarriers | 197,959 cycles | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
 | Tests of CI's list in all three builds, among them the first constrained-random seed of each build with and without interference vectors, and one of each build drawing channel-set starts | 348 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing (in `.ci/run`) | all pass | `make test` |
-| Every test of the list, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 380 passed, 0 failed, and the known issue failing, with 4 jobs and 51.9 minutes of CPU time | all pass | `make test-full` |
-| CI's coverage run: its subset of the test list in Verilator, with coverage counters | 250 passed, 0 failed (in `.ci/run`) | all pass | `make coverage` |
-| Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 97.0% (1,957 of 1,995 lines, 2,594 of 2,674 branches) | 90% | `make coverage` |
+| Every test of the list, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 380 passed, 0 failed, and the known issue failing, in 51.9 minutes of CPU time. The run is of the present RTL but predates `fr1_reset_write_bursts` and the latest bench changes. | all pass | `make test-full` |
+| CI's coverage run: its subset of the test list in Verilator, with coverage counters | 250 passed, 0 failed (in `.ci/run`). The run is of the present RTL but predates `fr1_reset_write_bursts`, which makes the subset 251 tests, and the latest bench changes. | all pass | `make coverage` |
+| Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 97.0% (1,957 of 1,995 lines, 2,594 of 2,674 branches), in the run of the row above | 90% | `make coverage` |
 | Cover points of the test plan hit in each build, CI's subset | 285 of 285 (FR2 100, FR1 93, 16-layer 92), with the 7 points that the FR1 build cannot reach excluded with their reasons (test plan, Coverage) | all | `make coverage` |
-| Every test of the list with coverage counters: tests, lines / branches, cover points | Release 1.3 sources: 247 passed, 0 failed, 98.1% / 96.6% (1,446 of 1,474 lines, 1,931 of 1,998 branches), 164 of 164 cover points counted by user count, in 33 minutes on 8 cores. Two units fall below 90% alone, which has no target: the interpolator's lines (53 of 59 in each user count) and the 16-layer equalizer's branches (49 of 56). The interpolator's misses are `case` items that are a `return`, which the tool does not count. The equalizer's are one such `return` and six branches of a gating function that the 16-layer build never calls, because it has no gating. | 90%, all | `make coverage-full` |
+| Every test of the list with coverage counters: tests, lines / branches, cover points | Release 1.3 sources: 247 passed, 0 failed, 98.1% / 96.6% (1,446 of 1,474 lines, 1,931 of 1,998 branches), 164 of 164 cover points counted by user count. Two units fall below 90% alone, for which there is no target: the interpolator's lines (53 of 59 in each user count) and the 16-layer equalizer's branches (49 of 56), for the reasons under Known issues. | 90%, all | `make coverage-full` |
 | Mutants | 90 of 90: 87 killed, m31 and m99 proved equivalent in every run, m41 waived | at most 2 waived | `make mutants` |
-| The test list in Verilator without coverage counters | Release 1.1 sources: 165 passed, 0 failed, in two runs. Not run whole on later sources. CI's coverage run above runs its subset in Verilator. | all pass | `make test-verilator` |
+| The test list in Verilator without coverage counters | Not run on the present sources. Release 1.1 sources: 165 passed, 0 failed. CI's coverage run runs its subset in Verilator. | all pass | `make test-verilator` |
 | Formal proofs | 57 passed (42 unbounded, 2 bounded, 13 covers) | all pass | `make formal` |
 | Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order | Release 1.3 sources: 0 / 0 ps (worst slack +27.9 / +23.0 ps, total negative slack 0 / 0 ps, 2,809,738 / 2,526,089 cells, 493,861.3 / 445,843.4 um2). The margin moves between unchanged paths (see Known issues). | 0 ps | `make synth` |
 | The same with the second draw of the cells' order | -33.8 / -22.2 ps on the release 1.3 sources before the interpolator's split products (see Known issues). Not run on later sources. | 0 ps | `make synth SYN_SEED=1` |
 | Unit synthesis of the whole FFT at 2,220 ps, ASAP7 slow corner, unplaced | -161.9 ps, total -791.6 ps (see Known issues). Its layout meets with +405.0 ps. | 0 ps | `make synth-units` (`lup_fft`) |
-| FR2 netlist of the default draw: `top_e2e_small` and control outputs known after reset | Release 1.3 sources: passed, 3,469 cycles as in RTL. On the release 1.2 sources the netlists of both draws passed. | pass | `make gls` (release 1.2 also `make gls SYN_SEED=1`) |
+| FR2 netlist of the default draw: `top_e2e_small` and control outputs known after reset | Release 1.3 sources: passed, 3,469 cycles as in RTL | pass | `make gls` |
 | Layout of every unit at 2,220 ps: setup, hold, recovery and removal slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | every unit of the FR2 and FR1 builds passes with the reset timed (table below) | pass | `make pnr-UNIT` for each unit |
 | Worst SINR difference to the float detector, 8 line-of-sight and 8 other sets, 30 dB, 8 users at 256-QAM, stride 5, antenna / beamspace mode | 0.157 / 0.238 dB | 0.3 dB | `make study` |
 | The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
@@ -249,7 +248,7 @@ synthesis does not fit the build machine (see Known issues).
 A job gives K interference vectors at each basepoint (descriptor byte 0x06),
 and BUILD bit 3 tells software that the block takes them (interface
 specification, Interference vectors). A job with K = 0 gives the LLRs,
-statistics, completion entries and cycle counts of release 1.1.
+statistics and completion entries of release 1.1.
 
 | Result | Value | Target | Make target |
 | --- | --- | --- | --- |
@@ -262,8 +261,6 @@ statistics, completion entries and cycle counts of release 1.1.
 | Least gain of a set's mean SINR over the same detector without interference vectors, on the same data, stride 5 / 15: 8 users, 16 users | 8.26 / 0.30, 10.90 / 1.69 dB | above 0 | `make study` |
 | Mutant rows over the logic lines changed since release 1.1 (rounds 9 and 10 of the table) | 12 of 12 killed (m69, m71 and m77 retired) | every row killed or proved | `make mutants` |
 | Proofs of the read DMA's H segments of U + K vectors, both walkers | 3 passed (2 unbounded, 1 cover) | all pass | `make formal` |
-| Unit synthesis at 2,220 ps of the units whose RTL changed: job engine (three builds), read DMA and lane feeder (two user counts), equalizer lane (three builds), basepoint unit (two user counts) | worst negative slack 0 in each | 0 ps | `make synth-units` |
-| Layout of the units whose RTL changed, as in the table above | all pass, routed netlists proved | pass | `make pnr-UNIT` |
 
 With each interferer 10 dB above a user's power, which has no target, the
 Cholesky input clips the interferers' diagonals and IRC loses most of its
@@ -334,7 +331,7 @@ statistics and completion entries of release 1.3.
 | --- | --- |
 | Gating skips far fewer MACs than the 40% target | On line-of-sight sets at least 0.2% of the complex MACs are gated. The users' beams fall between FFT bins, so each user leaks into every beam with a sidelobe amplitude that falls only as the inverse of the beam distance, and eight users leave almost no beam near the noise level. At a post-equalization SINR near 40 dB, a cost of 0.1 dB allows the gated terms about 56 dB less power than the signal. At most 2.5% of the MACs can be gated within that cost, and gating 40% costs 12 dB (number format specification, Accuracy). |
 | Parts of the block are not laid out | The top-level wiring between the units has no layout. The whole design is synthesized and timed by `make synth`. The units were laid out one by one with `make pnr-UNIT`, and `make pnr` has not been run in one call. |
-| Some lines and branches are not counted | Verilator counts no branch that ends in `return` inside a function, and no `case` item whose statement is a `return`. These account for 21 of the coverage misses and for the six interpolator lines of each user count that stay unhit (test plan, Coverage). |
+| Some lines and branches are not counted | Verilator counts no branch that ends in `return` inside a function, and no `case` item whose statement is a `return`. These account for 21 of the coverage misses and for the six interpolator lines of each user count that stay unhit (test plan, Coverage). The 16-layer equalizer also holds six branches of a gating function that this build never calls, because it has no gating. |
 | The basepoint unit takes 523 cycles | This is within the 600-cycle budget but above the aim of 500. |
 | Some proofs are bounded or rest on assumptions | The write DMA's order and length proofs are bounded to 20 and 12 cycles. The read DMA's credit proof assumes a fact that its order proof states. The read DMA's H stream proofs run on the H stream alone, and assume that the last group's lane mask marks 4, 8, 12 or 16 lanes, that the job context is held while the walker holds the slot, and that a kill stays high until the slot is freed. |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, which needs some 25 GB at the FR1 build's memory per cell, more than the 24 GB of the build machine. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
