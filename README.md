@@ -152,7 +152,7 @@ and FR1 builds and of the checks that cover all three builds.
 | Formal proofs | 57 passed (42 unbounded, 2 bounded, 13 covers) | all pass | `make formal` |
 | Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order | Release 1.3 sources: 0 / 0 ps (worst slack +27.9 / +23.0 ps, total negative slack 0 / 0 ps, 2,809,738 / 2,526,089 cells, 493,861.3 / 445,843.4 um2). The margin moves between unchanged paths (see Known issues). | 0 ps | `make synth` |
 | The same with the second draw of the cells' order | -33.8 / -22.2 ps on the release 1.3 sources before the interpolator's split products (see Known issues). Not run on later sources. | 0 ps | `make synth SYN_SEED=1` |
-| Unit synthesis of the whole FFT at 2,220 ps, ASAP7 slow corner, unplaced | -161.9 ps, total -791.6 ps (see Known issues). Its layout meets with +405.0 ps. | 0 ps | `make synth-units` (`lup_fft`) |
+| Unit synthesis of the whole FFT at 2,220 ps, ASAP7 slow corner, unplaced | -161.9 ps, total -791.6 ps. Its layout meets the clock (see Known issues). | 0 ps | `make synth-units` (`lup_fft`) |
 | FR2 netlist of the default draw: `top_e2e_small` and control outputs known after reset | Release 1.3 sources: passed, 3,469 cycles as in RTL | pass | `make gls` |
 | Layout of every unit at 2,220 ps: setup, hold, recovery and removal slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | every unit of the FR2 and FR1 builds passes with the reset timed (table below) | pass | `make pnr-UNIT` for each unit |
 | Worst SINR difference to the float detector, 8 line-of-sight and 8 other sets, 30 dB, 8 users at 256-QAM, stride 5, antenna / beamspace mode | 0.157 / 0.238 dB | 0.3 dB | `make study` |
@@ -230,7 +230,7 @@ comes from, are in the synthesis and layout notes of `tools/README.rst`.
 | Unit synthesis at 2,220 ps, ASAP7 slow corner, unplaced: job engine, read DMA, write DMA, LLR unit, lane feeder, equalizer lane, interpolator | worst negative slack 0 in each | 0 ps | `make synth-units` |
 | Unit synthesis of the 136-PE basepoint unit, same conditions | worst negative slack 0 (worst slack +0.6 ps, 1,915,704 cells, 268,685.9 um2) | 0 ps | `make synth-units` (`lup_bpu_l16`) |
 | Unit synthesis of the 16-layer bias engine alone, same conditions | worst negative slack 0 (worst slack +52.0 ps, reset timed) | 0 ps | synthesis step of `make pnr-lup_bias_engine_l16` |
-| Unit synthesis of the 8-user basepoint unit, same conditions | -38.3 ps, total -452.2 ps, reset timed (see Known issues). Its layout meets with +116.5 ps. | 0 ps | `make synth-units` (`lup_bpu`) |
+| Unit synthesis of the 8-user basepoint unit, same conditions | -38.3 ps, total -452.2 ps, reset timed. Its layout meets the clock (see Known issues). | 0 ps | `make synth-units` (`lup_bpu`) |
 | Layout of the 16-layer build's units that differ from the FR1 build's, the basepoint unit as its parts, as in the table above | all pass with the reset timed, apart from the interpolator (see Known issues) | pass | `make pnr-UNIT` for each unit |
 
 Each off-diagonal PE of the 16-layer build registers its operands in the
@@ -317,7 +317,7 @@ statistics and completion entries of release 1.3.
 | FR1 carrier with priors | 198,188 cycles | 212,000 | `make test` (`fr1_soft_carrier`) |
 | 16-layer carrier with priors, 16 users | 200,282 cycles | 212,000 | `make test` (`l16_soft_carrier`) |
 | Read bursts per group period of the carriers with priors: FR2, FR1, 16-layer | 57.8 (4.0 H, 37.6 Y, 16.2 prior), 58.2, 65.5 | none (planned at 43 and 47) | `make test` |
-| Carriers without priors: FR2, FR1, 16-layer | 49,273, 197,959 and 177,131 cycles (release 1.3: 49,243, 197,929 and 177,096) | at most 32 cycles above release 1.3 | `make test` (`top_fr2_carrier`, `fr1_carrier`, `l16_carrier`) |
+| Carriers without priors: FR2, FR1, 16-layer | 30, 30 and 35 cycles above release 1.3 (49,243, 197,929 and 177,096 cycles), so the 16-layer carrier misses (see Known issues) | at most 32 cycles above release 1.3 | `make test` (`top_fr2_carrier`, `fr1_carrier`, `l16_carrier`) |
 | Top-level soft-input tests in every build: carriers, job shapes (stride 15 on the pair {1, 2}, one user, mixed Q, zero and saturated priors, a block across 4 KB), limits (interference vectors, channel sets, a rank-deficient matrix), two users on one beam whose floored user gets LLRs near zero at a noise variance of 0 and 256, read errors on the header and a prior block, abort and watchdog, jobs with and without priors back to back under write backpressure, reset after a header burst, descriptor checks, and the random seeds drawing the option | all pass | all pass | `make test` |
 | Unit benches of `lup_pic`, the soft mapper, the LLR unit's soft path and the per-element SINR against the reference model, and the two reference models against each other on soft-input cases | all pass | all pass | `make test` (`pic_1`, `pic_l16`, `pic_mapper_1`, `llr_1`, `llr_l16`, `llr_sinr_1`, `llr_sinr_l16`, `model_cross_soft`, `model_cross_l16_soft`) |
 | Unit synthesis at 2,220 ps of the units that changed: read DMA and lane feeder (both user counts), LLR unit (both user counts), interpolator (both user counts), `lup_pic` (both user counts) | read DMA +63.6 / +26.5 ps, lane feeder +121.3 / +264.9 ps, LLR unit +129.4 / +56.6 ps, interpolator +131.6 / +1.5 ps, `lup_pic` -27.5 / +48.8 ps (see Known issues) | 0 ps | `make synth-units` |
@@ -329,27 +329,27 @@ statistics and completion entries of release 1.3.
 
 | Issue | Reason |
 | --- | --- |
-| Gating skips far fewer MACs than the 40% target | On line-of-sight sets at least 0.2% of the complex MACs are gated. The users' beams fall between FFT bins, so each user leaks into every beam with a sidelobe amplitude that falls only as the inverse of the beam distance, and eight users leave almost no beam near the noise level. At a post-equalization SINR near 40 dB, a cost of 0.1 dB allows the gated terms about 56 dB less power than the signal. At most 2.5% of the MACs can be gated within that cost, and gating 40% costs 12 dB (number format specification, Accuracy). |
+| Gating skips far fewer MACs than its target | The users' beams fall between FFT bins, so each user leaks into every beam, and eight users leave almost no beam near the noise level. No pair of thresholds meets both the share and the cost target (number format specification, Gating thresholds). |
 | Parts of the block are not laid out | The top-level wiring between the units has no layout. The whole design is synthesized and timed by `make synth`. The units were laid out one by one with `make pnr-UNIT`, and `make pnr` has not been run in one call. |
 | Some lines and branches are not counted | Verilator counts no branch that ends in `return` inside a function, and no `case` item whose statement is a `return`. These account for 21 of the coverage misses and for the six interpolator lines of each user count that stay unhit (test plan, Coverage). The 16-layer equalizer also holds six branches of a gating function that this build never calls, because it has no gating. |
-| The basepoint unit takes 523 cycles | This is within the 600-cycle budget but above the aim of 500. |
+| The basepoint unit misses its cycle aim | It meets its budget from the first H row to the terms but not the aim (Measured results). |
 | Some proofs are bounded or rest on assumptions | The write DMA's order and length proofs are bounded to 20 and 12 cycles. The read DMA's credit proof assumes a fact that its order proof states. The read DMA's H stream proofs run on the H stream alone, and assume that the last group's lane mask marks 4, 8, 12 or 16 lanes, that the job context is held while the walker holds the slot, and that a kill stays high until the slot is freed. |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, which needs some 25 GB at the FR1 build's memory per cell, more than the 24 GB of the build machine. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
 | The 16-layer basepoint and soft-input units are laid out only as parts | The basepoint unit (1.8 million cells) is too large for one layout on the build machine. Its diagonal PE, off-diagonal PE, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. Of the soft-input unit, one of its sixteen lanes, which holds its soft mapper, is laid out alone. The logic and wiring of that unit's own body (the prior gather, the term banks, the walk and the tag delays) have no layout. |
-| The whole-build slack of both builds depends on the draw of the cells' order | `make synth` meets 2,220 ps in both builds at the default draw on the release 1.3 sources (Measured results). On sources that differed from them only in the interpolator, the FR2 build missed by 84.5 ps at the partial products of a diagonal PE, which `x_gram_q` feeds through one small cell with 28 loads. With the second draw the same sources missed by 33.8 ps (FR2) and 22.2 ps (FR1) at an FFT stage's rounding. None of those units changed, and each meets the clock with margin alone and after layout. The misses therefore come from the way whole-build synthesis buffers high-fan-out select and operand copies, and a change of any unit can bring them back. Splitting those copies in the RTL would remove the dependence (House tools, Full-design synthesis). |
-| Thin timing margins after layout | Fast-corner hold slack is +3.9 ps in the 16-layer bias engine and +4.5 ps in the 8-user basepoint unit. The 16-layer equalizer lane holds by +6.2 ps at the slow corner (on `valid_i`). The 8-user basepoint unit meets setup at the slow corner by +116.5 ps, at the bias engine's squares of W. A small change could fail any of them. |
+| The whole-build slack of both builds depends on the draw of the cells' order | `make synth` meets 2,220 ps in both builds at the default draw (Measured results). Sources that differed from them only in the interpolator missed by 84.5 ps in the FR2 build at the default draw, at the partial products of a diagonal PE, which `x_gram_q` feeds through one small cell with 28 loads, and in both builds at the second draw, at an FFT stage's rounding (Measured results). None of those units changed, and each meets the clock with margin alone and after layout. The misses therefore come from the way whole-build synthesis buffers high-fan-out select and operand copies, and a change of any unit can bring them back. Splitting those copies in the RTL would remove the dependence (House tools, Full-design synthesis). |
+| Thin timing margins after layout | The thinnest margins of the layout table are the fast-corner hold slack of the 16-layer bias engine and of the 8-user basepoint unit, the slow-corner hold slack of the 16-layer equalizer lane (on `valid_i`) and the slow-corner setup slack of the 8-user basepoint unit (at the bias engine's squares of W). A small change could fail any of them. |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries. Its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it. The errors are therefore those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
 | The bit error check applies at stride 5 only | The scoreboard compares every LLR byte with the reference model at both strides, but it bounds the hard-decision bit error rate (1e-3) only in jobs at stride 5. Nothing bounds it at stride 15. In `top_irc_stride_backpressure` a stride-15 job has users at up to 8.7e-3, which no check flags. The accuracy of stride 15 is bounded only by `make study`, against the float detector. |
-| The soft-input study misses its rise and mutual-information targets | At I_A of 0.9, soft input does not raise every set's mean SINR (least rise -0.03 dB), and the float detector gains no more (at least 0.00 dB). With 64 antennas at 30 dB, the interference that the LMMSE filter leaves is far below what priors cannot remove. With the true channel at every lane the filter leaves about -51 dB on line-of-sight sets and -101 dB on the others, while the other users leak through the channel estimation error (about -24 and -35 dB) and through the interpolated filter. At 10 dB, 16 users gain in every set. The target needs a decision: a bound on the loss at 30 dB, or the rise asked in a scenario where interference dominates. The mutual information of the line-of-sight sets is 0.023 to 0.051 bit from the float detector's against a limit of 0.02, while their SINR agrees, and the cause is not established. The precision's largest value, 255.996, holds I_A of 1 to +0.44 dB on line-of-sight sets. |
-| The 16-layer carrier takes 35 cycles more than in release 1.3 | The fixed delay of soft input allows every job at most 32 cycles more. The FR2 and FR1 carriers take 30 more, and the 16-layer carrier 35 more (Soft-input equalization). Its LLR unit puts out every chunk and the end-of-job token exactly 32 cycles later, and the other 3 cycles are spent in the write bursts and their responses. The bench's memory model draws each cycle's dropped ready signals, and the drop of each due write response, from one random sequence, so writes that come 32 cycles later meet other drops. With no drops a 16-layer carrier of 396 subcarriers takes exactly 32 cycles more (23,225 against 23,193). |
+| The soft-input study misses its rise and mutual-information targets | At I_A of 0.9, soft input does not raise every set's mean SINR (Soft-input equalization), and the float detector gains no more (at least 0.00 dB). With 64 antennas at 30 dB, the interference that the LMMSE filter leaves is far below what priors cannot remove. With the true channel at every lane the filter leaves about -51 dB on line-of-sight sets and -101 dB on the others, while the other users leak through the channel estimation error (about -24 and -35 dB) and through the interpolated filter. At 10 dB, 16 users gain in every set. The target needs a decision: a bound on the loss at 30 dB, or the rise asked in a scenario where interference dominates. The mutual information of every line-of-sight set is further from the float detector's than its limit allows, while their SINR agrees, and the cause is not established. The precision's largest value, 255.996, holds I_A of 1 to +0.44 dB on line-of-sight sets. |
+| The 16-layer carrier misses the delay limit of soft input | The fixed delay of soft input allows every job at most 32 cycles more than in release 1.3, which the 16-layer carrier exceeds (Soft-input equalization). Its LLR unit puts out every chunk and the end-of-job token exactly 32 cycles later, and the other 3 cycles are spent in the write bursts and their responses. The bench's memory model draws each cycle's dropped ready signals, and the drop of each due write response, from one random sequence, so writes that come 32 cycles later meet other drops. With no drops a 16-layer carrier of 396 subcarriers takes exactly 32 cycles more (23,225 against 23,193). |
 | The 16-layer interpolator has no passing layout | The soft-input terms bring the unit to 92,600 ports. Its die of 800 um places them on M3 to M9, at least two tracks apart on each layer, so that the router has a free track beside every pin, and it times its ports in a mode of each corner (`pnr/lup_ipu_l16`). With pins allowed on every track of M3 to M7 on a die of 700 um, the router had left shorts between port nets at the crowded ends of the top and bottom edges. The layout now routes every net with no short, meets setup at both corners (+224.6 ps at the slow corner) and recovery and removal, and is proved equivalent. It misses hold by -9.4 ps at the slow corner and -35.4 ps at the fast corner, on paths from `bpu_i` straight into the RAM macros' inputs and into `soft_o`, where hold repair stopped short. It leaves 108 router DRC violations, all minimum steps of M8 (a rule of 40 nm that M8 and M9 have and the lower layers lack): 80 where the router leaves an M8 pin of the left edge by a jog, and 28 at vias onto M8 along the bottom edge. A passing layout needs pins that the router can leave within that rule, or pins on M3 to M7 alone on a die of about 1,000 um, and hold repair at the RAM inputs. Its run peaks at 17.9 GB (House tools, Interpolators). |
-| The 16-layer interpolator meets the clock by 1.5 ps in unit synthesis | Its weighted products are split, with copies for each blend, and unit synthesis meets at a sample product by +1.5 ps. A later change to the unit can lose the clock. |
+| The 16-layer interpolator meets the clock only just in unit synthesis | Its weighted products are split, with copies for each blend, and unit synthesis meets with its least slack at a sample product (Soft-input equalization). A later change to the unit can lose the clock. |
 | The soft-input schedule of the basepoint unit is checked only in part | The architecture specification makes each substitution of a soft-input matrix C cycles longer, and the basepoint benches check that its first W row comes exactly C cycles after a plain matrix's. The terms also wait for the noise terms, whose delay the specification does not give. The benches take that delay from the first soft-input matrix of a run and check every later one against it. The terms come 523 + C + max(0, C - 2) cycles after the first H row in the 8-user build and 852 + 2C + 6 in the 16-layer build. |
 | The soft and plain meeting points depend on the LLR unit's depth | The two points of a soft-input frame meeting a plain one in the LLR unit count a frame that arrives within the unit's 10-stage lane pipeline of the other kind's walk. The bind file repeats that depth as a constant. In each build the points are hit in CI's subset by `soft_back_to_back` (the 16-layer build with 2 cycles to spare), and in the FR1 build `plain_after_soft_c` also by `fr1_random_1`. In the FR1 build `write_error_c` and `cpl_write_error_c` are hit in CI's subset only by `fr1_random_1`, and in the FR2 build `reset_write_open_c` only by `top_reset_traffic`, in one cycle. |
-| `lup_pic` misses the clock in unit synthesis | With `rst_ni` timed, `make synth-units` gives -27.5 ps for `lup_pic` (636,780 cells, 87,146.6 um2), and +7.3 ps with the reset under a false path. The 16-layer lane that is laid out alone gives -3.8 ps, at an input of the mapper's look-up register. The 16-layer unit gives +48.8 ps (173,955 um2) under either constraint. The layouts of `lup_pic` and of the lane meet every path. Synthesis estimates the clock as met with over 300 ps to spare before its final report, and the paths that miss in that report pass through the smallest cells driving 11 to 17 loads, with slews of 400 to 620 ps against the library's limit of 320 ps. A run repeats its figures exactly on the same sources, but a change in one stage moves unchanged paths of other stages by up to 120 ps. |
-| The 8-user basepoint unit misses the clock in unit synthesis | `make synth-units` gives -38.3 ps for `lup_bpu` (16-layer build table), at the row injection register `inj_q`. Its shift bit `lane_shift_q` drives 35 to 37 loads through the smallest cells. As in whole-build synthesis, the miss moves between unchanged paths when other logic changes. A second shift register and registered copies of the shift were each tried. Every form either missed elsewhere in this unit or made the 16-layer unit, which shares the line, miss at the same register, so none is used (House tools, Basepoint units). The layout meets the clock. |
-| The whole FFT misses the clock in unit synthesis | `make synth-units` gives -161.9 ps for `lup_fft` (275,015 cells, 43,388.4 um2), at the butterfly outputs of the last stage of lane 5. Synthesis merges equal select and twiddle registers of different lanes, so one register drives logic in several lanes, and it leaves the buffers of those nets to layout. Keeping every register made it miss by 399.2 ps. The layout meets the clock with +405.0 ps at the slow corner (House tools, Unit synthesis). |
-| The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis meets by +0.6 ps at the row injection register `inj_q` (16-layer build table). The unit has no whole layout, so its timing rests on synthesis and on the layouts of its parts. |
+| `lup_pic` misses the clock in unit synthesis | With `rst_ni` timed, `lup_pic` (636,780 cells, 87,146.6 um2) misses in `make synth-units` (Soft-input equalization), and it meets by +7.3 ps with the reset under a false path. The 16-layer lane that is laid out alone gives -3.8 ps, at an input of the mapper's look-up register. The 16-layer unit (173,955 um2) meets under either constraint. The layouts of `lup_pic` and of the lane meet every path. Synthesis estimates the clock as met with over 300 ps to spare before its final report, and the paths that miss in that report pass through the smallest cells driving 11 to 17 loads, with slews of 400 to 620 ps against the library's limit of 320 ps. A run repeats its figures exactly on the same sources, but a change in one stage moves unchanged paths of other stages by up to 120 ps. |
+| The 8-user basepoint unit misses the clock in unit synthesis | `make synth-units` misses for `lup_bpu` (16-layer build table) at the row injection register `inj_q`. Its shift bit `lane_shift_q` drives 35 to 37 loads through the smallest cells. As in whole-build synthesis, the miss moves between unchanged paths when other logic changes. A second shift register or registered copies of the shift do not help, because each form missed elsewhere in this unit or made the 16-layer unit, which shares the line, miss at the same register (House tools, Basepoint units). The layout meets the clock. |
+| The whole FFT misses the clock in unit synthesis | `make synth-units` misses for `lup_fft` (275,015 cells, 43,388.4 um2) at the butterfly outputs of the last stage of lane 5 (Measured results). Synthesis merges equal select and twiddle registers of different lanes, so one register drives logic in several lanes, and it leaves the buffers of those nets to layout. Keeping every register makes it miss by 399.2 ps. The layout meets the clock (House tools, Unit synthesis). |
+| The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis meets with its least slack at the row injection register `inj_q` (16-layer build table). The unit has no whole layout, so its timing rests on synthesis and on the layouts of its parts. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants, which the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
 | Strong interferers overflow the Cholesky input | The array's Cholesky input clips at 8.0 in its own scale, 9 dB above a nominal user. An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and about a quarter of it stays in the users' estimates. In `make study` the users of the 8-user builds fall up to 34 dB below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors. The front end must keep every column, interference vectors included, within 6 dB of the nominal level (number format specification, Strong interferers). |
 | Job cycle counts of the FR2 and FR1 builds are not checked exactly | The specification gives no cycle bound for a single job of these builds, only the carriers' limits, which the carrier tests check. The cycle counts of their jobs without interference vectors were compared with release 1.1 by reading the logs. `l16_k0_budget` checks the 16-layer build's budgets on such jobs at both strides, with a bound about 1,150 cycles above the measured count. |
