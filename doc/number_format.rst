@@ -767,45 +767,14 @@ same basepoints and interpolation of the matrix and the inverse bias. It uses
 8 line-of-sight and 8 non-line-of-sight seeded channel sets, 8 users at
 256-QAM, 30 dB SNR and channel estimates with an error at the same SNR, and
 compares each user's post-equalization SINR of the unbiased estimates. The
-figures of this section come from ``make study``, and those of the threshold
-sweep from ``format_study.py --sweep``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stride, mode
-     - Worst difference, line of sight
-     - Worst difference, other sets
-   * - 5, antenna
-     - 0.157 dB
-     - 0.043 dB
-   * - 5, beamspace
-     - 0.238 dB
-     - 0.078 dB
-   * - 15, antenna
-     - 0.258 dB
-     - 0.019 dB
-   * - 15, beamspace
-     - 0.241 dB
-     - 0.018 dB
+worst differences and the gains that have a target are given with it in the
+README, Measured results. The other figures of this section come from
+``make study``, and those of the threshold sweep from
+``format_study.py --sweep``.
 
 The 16-layer build was studied in the same way with 16 users in antenna mode,
-with the seeds of the 8-user sets, at 30 dB SNR and 256-QAM. Every user is
-within 0.3 dB of the float detector at the same stride, so the build needs no
-widening.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stride, 16 users
-     - Worst difference, line of sight
-     - Worst difference, other sets
-   * - 5
-     - 0.188 dB
-     - 0.089 dB
-   * - 15
-     - 0.129 dB
-     - 0.011 dB
+with the seeds of the 8-user sets, at 30 dB SNR and 256-QAM. Every user meets
+the accuracy target at both strides, so the build needs no widening.
 
 The study set three choices of this specification. The FFT stages carry two
 guard bits, without which the beamspace difference reached 0.44 dB. The
@@ -831,48 +800,9 @@ and the inverse bias as above. The format is also run without the
 interference vectors (K = 0) on the same received data, and the gain is the
 least, over the sets, of the rise of a set's mean SINR over that run.
 
-With each interferer at a user's power, every user is within 0.3 dB of the
-float IRC detector, and the interference vectors raise the mean SINR of
-every set. No value saturates and no pivot is floored.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build, mode, stride
-     - Worst difference, line of sight
-     - Worst difference, other sets
-     - Gain, line of sight
-     - Gain, other sets
-   * - 8 users, antenna, 5
-     - 0.168 dB
-     - 0.064 dB
-     - 8.26 dB
-     - 8.54 dB
-   * - 8 users, beamspace, 5
-     - 0.171 dB
-     - 0.077 dB
-     - 8.33 dB
-     - 8.53 dB
-   * - 8 users, antenna, 15
-     - 0.127 dB
-     - 0.009 dB
-     - 5.53 dB
-     - 0.30 dB
-   * - 8 users, beamspace, 15
-     - 0.198 dB
-     - 0.009 dB
-     - 5.54 dB
-     - 0.30 dB
-   * - 16 users, antenna, 5
-     - 0.157 dB
-     - 0.068 dB
-     - 10.90 dB
-     - 13.21 dB
-   * - 16 users, antenna, 15
-     - 0.243 dB
-     - 0.019 dB
-     - 10.72 dB
-     - 1.69 dB
+With each interferer at a user's power, every user meets the accuracy target
+against the float IRC detector, and the interference vectors raise the mean
+SINR of every set. No value saturates and no pivot is floored.
 
 The other sets gain least at stride 15, where the interpolation error of
 their multipath channels limits the SINR of both detectors to about 10 dB.
@@ -1027,8 +957,8 @@ that bound the trade-off.
      - 45%
      - 52%
 
-The recommended thresholds are 64 for the data and 16 for the matrix, which
-cost 0.024 dB at stride 5 and 0.010 dB at stride 15. No pair of the grid
+The recommended thresholds are 64 for the data and 16 for the matrix, the
+first row of the table, and they cost 0.010 dB at stride 15. No pair of the grid
 meets both gating targets. Within 0.1 dB at most 2.5% of the MACs are gated,
 by data 91 and matrix 32, which leave no margin on these sets and are not
 recommended for that reason. A least share of 40% is first reached at a cost

@@ -155,8 +155,8 @@ and FR1 builds and of the checks that cover all three builds.
 | Unit synthesis of the whole FFT at 2,220 ps, ASAP7 slow corner, unplaced | -161.9 ps, total -791.6 ps. Its layout meets the clock (see Known issues). | 0 ps | `make synth-units` (`lup_fft`) |
 | FR2 netlist of the default draw: `top_e2e_small` and control outputs known after reset | Release 1.3 sources: passed, 3,469 cycles as in RTL | pass | `make gls` |
 | Layout of every unit at 2,220 ps: setup, hold, recovery and removal slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | every unit of the FR2 and FR1 builds passes with the reset timed (table below) | pass | `make pnr-UNIT` for each unit |
-| Worst SINR difference to the float detector, 8 line-of-sight and 8 other sets, 30 dB, 8 users at 256-QAM, stride 5, antenna / beamspace mode | 0.157 / 0.238 dB | 0.3 dB | `make study` |
-| The same at stride 15 | 0.258 / 0.241 dB | 0.3 dB | `make study` |
+| Worst SINR difference to the float detector, 30 dB, 8 users at 256-QAM, stride 5, 8 line-of-sight / 8 other sets: antenna mode, beamspace mode | 0.157 / 0.043, 0.238 / 0.078 dB | 0.3 dB | `make study` |
+| The same at stride 15 | 0.258 / 0.019, 0.241 / 0.018 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
 | The same: least share of complex MACs gated | 0.2% | 40% (missed) | `make study` |
 | CI, `.ci/run` on a clean clone with an empty HOME | Not measured whole on the present sources. On 2 cores (`taskset -c 0,1`, the machine otherwise idle), `make check` passed in 93 minutes of wall time and 111.4 minutes of CPU time, 2.5 times the 44.3 CPU-minutes that the same step took on the previous sources with nearly the same test list, while the coverage builds were still compiling (see Known issues). | 75 minutes on 2 (limit 120), half an hour on 8 (aim) | `.ci/run` |
