@@ -94,8 +94,9 @@ runs three steps:
 
 `make test` leaves out the tests of `TEST_FULL_ONLY` in `dv/tests.mk`. These
 are the random seeds beyond the first of each build with and without
-interference vectors, and the carriers that repeat a build and mode that
-another carrier of the same target measures. `make test-full` runs every test
+interference vectors, the carriers that repeat a build and mode that another
+carrier of the same target measures, and the FR2 carrier of two channel sets
+at stride 5, which has no target. `make test-full` runs every test
 of the list, and it is run at every closure and before every release. Both
 end with one line `N passed, N failed` and write their logs to `build/test`
 and `build/test-full`.
@@ -115,7 +116,7 @@ Other targets:
 | Target | What it runs |
 | --- | --- |
 | `make test-full` | every test of the list in the simulator |
-| `make study` | accuracy and gating study of the number format against the float detector, without and with interference vectors, with channel sets on a moving channel, and with soft input at I_A of 0, 0.5 and 0.9. Its sixteen independent runs go `JOBS` at a time, each with its log and status in `build/study`. On a loaded machine the twelve runs without soft input take 32 minutes with `JOBS=3`, and each soft-input run takes 7 to 16 minutes. No channel set of the soft-input runs floors a pivot. |
+| `make study` | accuracy and gating study of the number format against the float detector, without and with interference vectors, with channel sets on a moving channel, and with soft input at I_A of 0, 0.5 and 0.9. Its sixteen independent runs go `JOBS` at a time, each with its log and status in `build/study`. On a loaded machine the twelve runs without soft input take 32 minutes with `JOBS=3`, and each soft-input run takes 7 to 16 minutes. |
 | `make synth-units` | synthesis of every unit of the layout table, each alone, and of the 16-layer basepoint and soft-input units whole |
 | `make synth` | synthesis of the FR2 and FR1 builds whole, about 20 minutes and 9 GB each. `SYN_SEED=N` draws the order of the cells again, in a separate folder. |
 | `make gls` | `top_e2e_small` on the synthesized FR2 netlist from unknown values, with a reset check |
@@ -169,8 +170,9 @@ The whole block is far larger than the layout flow takes in one piece, so it
 is laid out unit by unit from one configuration (`pnr/common.mk`) and one
 constraint file (`pnr/unit.sdc`). Every port has separate minimum and maximum
 delays, the reset included. The equalizer is laid out as one lane, and the FFT
-both as one lane and whole (`lup_fft`, which only the FR2 build has), and the FR1 build's units are laid out only where they differ from
-the FR2 build's. The 16-layer build's units are laid out where they differ
+both as one lane and whole (`lup_fft`, which only the FR2 build has). The FR1
+build's units are laid out only where they differ from the FR2 build's, and
+the 16-layer build's units are laid out where they differ
 from the FR1 build's, each with `make pnr-UNIT` for its top module (such as
 `lup_llr_l16`). Its basepoint unit and its soft-input unit are laid out as
 parts (see Known issues). Each unit's figures come from `make pnr-UNIT` with
@@ -239,7 +241,7 @@ Booth digits). The bias engine registers its reciprocal seed as Booth digits
 for its check products, rounds the inverse bias on its low 17 bits and takes
 the SINR shift's constant part apart. Both are chosen at elaboration for the
 16-user build alone (`lup_bpu_pkg`), so the 8-user builds keep their logic
-and figures, and the 16-layer schedule keeps 852 cycles to the terms. The
+and figures, and the 16-layer schedule keeps its cycles to the terms. The
 `lup_l16` build is synthesized and timed unit by unit, because whole-build
 synthesis does not fit the build machine (see Known issues).
 
@@ -307,9 +309,11 @@ input). The job engine reads the prior header after the descriptor's checks,
 and the read DMA reads one prior block of U words after each Y segment. The
 unit `lup_pic` maps the priors to soft symbols and gives the LLR unit the
 cancellation term and interference power of every lane and user. Every frame
-and end-of-job token reaches the LLR walk 32 cycles after the equalizer's
-output, with or without soft input. A job without the option gives the LLRs,
-statistics and completion entries of release 1.3.
+and end-of-job token reaches the LLR walk a fixed delay after the equalizer's
+output, with or without soft input (architecture specification, Soft input).
+A job without the option gives the LLRs, statistics and completion entries of
+release 1.3. No channel set of the soft-input runs of `make study` floors a
+pivot.
 
 | Result | Value | Target | Make target |
 | --- | --- | --- | --- |
@@ -351,11 +355,11 @@ statistics and completion entries of release 1.3.
 | The whole FFT misses the clock in unit synthesis | `make synth-units` misses for `lup_fft` (275,015 cells, 43,388.4 um2) at the butterfly outputs of the last stage of lane 5 (Measured results). Synthesis merges equal select and twiddle registers of different lanes, so one register drives logic in several lanes, and it leaves the buffers of those nets to layout. Keeping every register makes it miss by 399.2 ps. The layout meets the clock (House tools, Unit synthesis). |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis meets with its least slack at the row injection register `inj_q` (16-layer build table). The unit has no whole layout, so its timing rests on synthesis and on the layouts of its parts. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants, which the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
-| Strong interferers overflow the Cholesky input | The array's Cholesky input clips at 8.0 in its own scale, 9 dB above a nominal user. An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and about a quarter of it stays in the users' estimates. In `make study` the users of the 8-user builds fall up to 34 dB below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors. The front end must keep every column, interference vectors included, within 6 dB of the nominal level (number format specification, Strong interferers). |
-| Job cycle counts of the FR2 and FR1 builds are not checked exactly | The specification gives no cycle bound for a single job of these builds, only the carriers' limits, which the carrier tests check. The cycle counts of their jobs without interference vectors were compared with release 1.1 by reading the logs. `l16_k0_budget` checks the 16-layer build's budgets on such jobs at both strides, with a bound about 1,150 cycles above the measured count. |
-| H runs at most 22 segments ahead on jobs of small segments | With many small H segments (one user, 13 sets) the read DMA stops walking H once 22 segments are in flight, while most of the 128-word H ring is free. Of the 22, 16 are reserved and not yet taken by the lane feeder, and 6 are in the lane feeder's queue, its next frame and the frame on its port (architecture specification, Segment streams and staging). The rest follow at the pace of the basepoint units. The read DMA and lane feeder benches each check their own part and reach this state, and no bench sees the whole chain. `cs_read_error` therefore holds the read port to place its error after the next job's first H read. |
+| Strong interferers overflow the Cholesky input | An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and part of it stays in the users' estimates. In `make study` the users of the 8-user builds fall far below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors (number format specification, Accuracy). The front end's gain control must therefore hold every column, interference vectors included, near the nominal level (number format specification, Strong interferers). |
+| Job cycle counts of the FR2 and FR1 builds are not checked exactly | The specification gives no cycle bound for a single job of these builds, only the carriers' limits, which the carrier tests check. No test compares the cycle counts of their jobs with those of an earlier release. `l16_k0_budget` checks the 16-layer build's budgets on such jobs at both strides, with a bound about 1,150 cycles above the measured count. |
+| H runs only a few segments ahead on jobs of small segments | With many small H segments (one user, 13 sets) the read DMA reaches its limit of H segments in flight while most of the H ring is free (architecture specification, Segment streams and staging). The rest follow at the pace of the basepoint units. The read DMA and lane feeder benches each check their own part and reach this state, and no bench sees the whole chain. `cs_read_error` therefore holds the read port to place its error after the next job's first H read. |
 | The two read DMA streams share a set count only through the job context | The H walker counts `sets` and the Y walker reads `set_starts`. A simulation assertion checks that they agree at each job start, and the proofs assume it. |
-| The channel-set RTL has maintenance items | A reading of the units that changed for per-symbol channel updates found no fault of data, handshake or progress. The items below are left for a later release, because each changes RTL that is laid out. The channel-set field is followed three ways: the H walker's set count, the Y walker's starts and the Y sequencer's own end of each set. The read DMA's H stream repeats the Y stream's retire path. The ports behind the cover point `h_issued_ahead_of_y_c` stay in the unit layouts, and that cover point counts H frames of later groups only, not of a later set in the same group. |
+| The channel-set RTL has maintenance items | A reading of the units that changed for per-symbol channel updates found no fault of data, handshake or progress. The following items are left for a later release, because each changes RTL that is laid out. The channel-set field is followed three ways: the H walker's set count, the Y walker's starts and the Y sequencer's own end of each set. The read DMA's H stream repeats the Y stream's retire path. The ports behind the cover point `h_issued_ahead_of_y_c` stay in the unit layouts, and that cover point counts H frames of later groups only, not of a later set in the same group. |
 | The 16-layer stride-15 budget of a one-set job is not settled | A 16-layer job with one set at stride 15 takes about 855 cycles a group, against the 848 that the two-group-segment budget of the architecture specification gives for it. The budget test runs 13 sets, and the carrier `l16_carrier_stride15` is well within its target (16-layer build). |
 | Bench edits can change the simulator's random draws | The simulator's random streams follow the order of module-level variables with an initial value, so adding such a variable to a bench changes its random stimulus (in the read DMA bench, from the first scenario on). Such a change passes silently. A bench edit is therefore checked by comparing the logs of its tests before and after with `dv/compare_logs.py BASE_DIR NEW_DIR`, which fails on a missing or unfinished log. |
 | Repeated code remains | The repeated-code listing of the tree pairs the lane feeder's H and Y sequencers, the read DMA's H and Y walkers and their retire paths in the RTL, and the read DMA's H and Y stream property modules, whose queue-entry views differ in width and fields. The Makefile's check of file lists does not read the nested lists that the benches share, so a file missing from one is reported by the simulator's build instead. |
