@@ -467,9 +467,9 @@ has not been issued in its issue stage while ``cpl_hold`` is high, ahead of
 any chunk. A held entry counts as write activity, so the watchdog restarts
 while it waits.
 
-With 16 users the write manager is 512 bits wide, so a chunk takes at most 3
-beats, and up to 64 bursts (``wr_outstanding``) are outstanding. A completion
-entry then fills one half of its beat.
+With 16 users the write manager is wider (section 16-layer build), so a chunk
+takes at most 3 beats, and ``wr_outstanding`` bursts may be outstanding. A
+completion entry then fills one half of its beat.
 
 Statistics
 ----------
@@ -487,8 +487,8 @@ options: no FFT, no gating, and beamspace descriptors rejected. It is built
 from the same sources. The user count and the write data width are set by the
 build's file list (``LUP_USERS`` and ``LUP_WR_DATA_WIDTH``), and the package
 derives every width from them, so the 16-user values leave the 8-user
-builds unchanged. Its configuration ``CfgL16`` sets ``matrix_port``, 64 outstanding
-write bursts and a 64-entry LLR queue.
+builds unchanged. Its configuration ``CfgL16`` sets ``matrix_port`` and the
+write bursts outstanding of the table below.
 
 .. list-table::
    :header-rows: 1
@@ -797,8 +797,7 @@ The loadings are made by one multiplier shared by the columns in turn, one
 column a cycle, because they are needed once a job. Each column takes three
 stages: the 32 x 16 product N0 x r[c], the rounding add of its low 24 bits,
 and the carry into its high 24 bits. A column at or above U takes N0. A job
-without soft input takes N0 in every column with no product, so its
-``job_ctx`` is that of release 1.3 apart from the new fields.
+without soft input takes N0 in every column with no product.
 
 Interpolator
 ~~~~~~~~~~~~
@@ -963,8 +962,8 @@ and that no ``done`` follows another within ``PicDelay`` cycles.
 The delay lengthens the loop of the LLR queue's credit by 32 cycles. A
 32-entry queue would then no longer cover four frames of 8 users behind the
 FR2 build's FFT, and its credit would hold back the lane feeder until the FR2
-carrier took about 52,550 cycles. The queue therefore has 64 entries in every
-build.
+carrier took about 52,550 cycles. This sets the queue's size in every build
+(section Equalizer and LLR unit).
 
 With a frame's ``done`` in cycle t and S = ``WalkSteps`` cycles a user, the
 walk loads user u into the lanes in cycle t + 33 + u*S. lup_pic gives the
@@ -997,10 +996,10 @@ inputs come from registers. The ``mu`` and x of the beat's user are taken from
 the equalizer's register when they are read by cycle t + 32 (users 0 and 1,
 or users 0 to 3 for ``mu`` and 0 to 2 for x in the 16-layer build) and from
 the holding register for the others, because the equalizer's register may
-take the next frame from cycle t + 64 and the copy is made in cycle t + 32. ``mu`` is the low 16 bits of
-the SINR term's field. The SINR unit of a lane outside the lane mask takes no
-beat, so that lane's ``mu`` may be zero. A frame without soft input takes x
-and the SINR term from the holding register, as in release 1.3.
+take the next frame from cycle t + 64 and the copy is made in cycle t + 32.
+``mu`` is the low 16 bits of the SINR term's field. The SINR unit of a lane
+outside the lane mask takes no beat, so that lane's ``mu`` may be zero. A
+frame without soft input takes x and the SINR term from the holding register.
 
 The unit asserts that each user's beat of a soft-input frame arrives in its
 cycle with its user number and the frame's slot, and that no beat arrives in
