@@ -1035,12 +1035,12 @@ Software writes ``SQ_BASE``, ``CQ_BASE`` and ``WDOG_LIMIT``, sets
 ``IRQ_ENABLE`` and ``CTRL.ENABLE``, and then submits descriptors by advancing
 ``SQ_TAIL``. The job engine waits for newly written ring bases to settle
 before its first fetch, so ``CTRL.ENABLE`` may be written in the APB transfer
-that follows the last base write. While enabled, the block fetches the descriptor at ``SQ_HEAD``
-whenever the submission ring is not empty and the next job slot is free. The
-slots are used alternately, so two jobs overlap, and a descriptor is fetched
-only once the slot of the job two places before it has been freed. A
-descriptor that is already being fetched or checked when ``CTRL.ENABLE`` is
-cleared still starts.
+that follows the last base write. While enabled, the block fetches the
+descriptor at ``SQ_HEAD`` whenever the submission ring is not empty and the
+next job slot is free. The slots are used alternately, so two jobs overlap,
+and a descriptor is fetched only once the slot of the job two places before it
+has been freed. A descriptor that is already being fetched or checked when
+``CTRL.ENABLE`` is cleared still starts.
 
 A job completes once all its reads, LLR writes and write responses are done.
 The block then writes the completion entry and, when its write response

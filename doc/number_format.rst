@@ -83,14 +83,14 @@ round(-16384 sin(2 pi k / 64)))`` with ``round(v) = floor(v + 0.5)``, a pair
 of ``s16`` values with LSB ``2^-14``. Inputs enter stage 1 multiplied by 4, as
 ``s20`` values with LSB ``2^-17``, so the stages carry two guard bits below the
 input's LSB (section Accuracy gives their reason). The scaling schedule is
-``sigma = (1, 0, 1, 0, 1, 0)`` for stages 1 to 6, a total gain of 1/8. Because ``F / 8`` is unitary for a 64-point transform, the
-Gram matrix, the noise variance and the LMMSE matrix keep their antenna-domain
-scale, and the regularization term needs a scale factor of exactly one in
-beamspace mode.
+``sigma = (1, 0, 1, 0, 1, 0)`` for stages 1 to 6, a total gain of 1/8.
+Because ``F / 8`` is unitary for a 64-point transform, the Gram matrix, the
+noise variance and the LMMSE matrix keep their antenna-domain scale, and the
+regularization term needs a scale factor of exactly one in beamspace mode.
 
 The output of the transform is ``sat_s(rs(x[k], 2), 16)`` at cycle ``k`` of
-the frame, which is beam ``bitrev6(k)``. Nothing downstream restores the order. Saturation
-events at every stage and at the output are counted.
+the frame, which is beam ``bitrev6(k)``. Nothing downstream restores the
+order. Saturation events at every stage and at the output are counted.
 
 In antenna mode the FFT passes each sample through unchanged, with the same
 latency as in beamspace mode.
@@ -131,8 +131,8 @@ The loading ``l[i]`` is the noise variance ``N0`` in a job without soft input
 and is given in the section Soft input otherwise. The sum over the antennas
 cannot overflow 40 bits, and the loaded diagonal fits in 41. The Cholesky
 input, ``s24`` with LSB ``2^-20``, is ``A[i][j] = sat_s(rs(G[i][j], 4), 24)``
-for active columns. For every padded column ``i >= C`` the row is replaced by a unit diagonal: ``A[i][i] = 2^20``
-and ``A[i][j] = 0``. The diagonal is real, and its imaginary part is neither
+for active columns. For every padded column ``i >= C`` the row is replaced by
+a unit diagonal: ``A[i][i] = 2^20`` and ``A[i][j] = 0``. The diagonal is real, and its imaginary part is neither
 stored nor updated.
 
 Cholesky
@@ -362,8 +362,8 @@ Soft input
 In a soft-input job the LLR unit works on each user's estimate after the
 expected symbols of the other users have been subtracted, and it takes the
 SINR of each resource element from the variance that the priors leave. The
-basepoint unit loads each matrix column with its own precision and forms the effective channel ``T = W H`` of the filter and a
-noise term ``n`` per user. The lane side maps each prior to a soft symbol,
+basepoint unit loads each matrix column with its own precision and forms the
+effective channel ``T = W H`` of the filter and a noise term ``n`` per user. The lane side maps each prior to a soft symbol,
 subtracts the cancellation term from the equalizer output and forms the
 SINR. Every value of a job without soft input is the value given by the
 sections above, and the value units of ``T`` and ``n`` are those of the
@@ -645,8 +645,8 @@ below ``U``, and ``xs`` in the LLR unit for valid lanes and users below
 ``U``. The soft mapper, the interpolation, the cancellation term and ``npi``
 never saturate, and the clamp of the per-element ``sinr`` is not counted.
 The floored-pivot count is the number of floored pivots of the columns below
-``C``, interference columns included. The gated count is the number of gated complex MACs of valid lanes
-and users below ``U``.
+``C``, interference columns included. The gated count is the number of gated
+complex MACs of valid lanes and users below ``U``.
 
 Strong interferers
 ------------------
