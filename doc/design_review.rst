@@ -223,17 +223,18 @@ budgets and the descriptor checks.
        the 14 groups that the plan fitted in a slot take 57,810 cycles, above
        the slot.
      - low
-     - The figures are restated as about 63,300 cycles for the stride-5
-       carrier and about 12 groups of 13 sets in a slot. Neither has a target,
-       and full-carrier jobs with channel sets use stride 15.
+     - Both figures are restated (architecture specification, Budgets with
+       channel sets). Neither has a target, and full-carrier jobs with
+       channel sets use stride 15.
      - ``top_cs_carrier_stride5`` in ``make test-full``, which reports the
        stride-5 two-set FR2 carrier without a target
    * - CU.3. The 16-layer two-set carrier was summed with 880 cycles a group
        and no completion tail, while the unit period of that build is
        budgeted at 900 cycles.
      - low
-     - Restated as 2,000 + 205 x 900 + 800 = 187,300 cycles, under the
-       212,000-cycle target.
+     - Restated with the 900-cycle unit period and the completion tail,
+       under the carrier's target (architecture specification, Budgets with
+       channel sets).
      - ``l16_cs_carrier`` (two sets starting at symbols 0 and 7, stride 15)
        against 212,000 cycles, passing in ``make test``
    * - CU.4. S = 4 with a set start at symbol 4, and an ``h_base`` whose
