@@ -610,8 +610,8 @@ line-of-sight channel at 30 dB SNR reach it in ordinary operation, so, like
 the clamp of ``mu``, it is not a saturation event and neither end is
 counted.
 
-Changes to the LLR unit
-~~~~~~~~~~~~~~~~~~~~~~~
+LLR unit with soft input
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 In a soft-input job the LLR unit takes ``xs`` in place of ``x`` and the
 ``sinr`` above in place of the interpolated SINR term::
