@@ -52,9 +52,8 @@ The block has one clock and one reset. The request and response structs are
 type parameters of ``lup_top`` and default to the types of ``lup_pkg``. Their
 field names follow the AXI4 and APB4 signal names in lower case without the
 channel prefix (``ar.addr`` for ARADDR, ``r.last`` for RLAST, ``pready``).
-Every build has the ports below. The 16-layer build widens the write data to
-512 bits and the write strobes to 64 bits, and its other ports are those of
-the FR1 build.
+Every build has the ports below, with the write data width that the table
+above gives for it.
 
 .. list-table::
    :header-rows: 1
