@@ -290,7 +290,7 @@ group-segments alternate between the unit pairs {0, 3} and {1, 2}.
 | Worst SINR difference to the float detector with a set at every data symbol, f_max at 5% of the subcarrier spacing, 30 dB, 8 line-of-sight / 8 other sets, 8 users at 256-QAM: stride 5 antenna, stride 5 beamspace, stride 15 antenna, stride 15 beamspace | 0.071 / 0.021, 0.091 / 0.044, 0.081 / 0.004, 0.121 / 0.013 dB | 0.3 dB | `make study` |
 | The same with 16 users, stride 5 / stride 15 | 0.128 / 0.028, 0.149 / 0.004 dB | 0.3 dB | `make study` |
 | Least gain of a set's mean SINR with a set at every symbol over one set estimated at symbol 6, stride 5 / 15: 8 users, 16 users | 21.3 / 5.3, 22.1 / 6.6 dB | above 0 | `make study` |
-| Unit synthesis at 2,220 ps of the units whose RTL changed: read DMA (both user counts), job engine (three builds), lane feeder (both user counts), interpolator (both user counts) | Release 1.3 sources: worst negative slack 0 in each. Job engine FR2 / FR1 / 16-layer +181.3 / +179.8 / +208.1 ps. The present figures of the read DMA, lane feeder and interpolator are under Soft-input equalization. | 0 ps | `make synth-units` |
+| Unit synthesis at 2,220 ps of the job engine, FR2 / FR1 / 16-layer | Release 1.3 sources: +181.3 / +179.8 / +208.1 ps. The other units whose RTL changed for channel sets (read DMA, lane feeder, interpolator) are given under Soft-input equalization. | 0 ps | `make synth-units` |
 | Layout of the same units, routed netlists proved | all pass with the reset timed apart from the 16-layer interpolator (table above, Known issues) | pass | `make pnr-UNIT` |
 
 The channel of the study moves within the slot and is held within each
