@@ -569,6 +569,8 @@ Budgets of the 16-layer build
      - Budget
    * - basepoint unit period, first H row to the next frame's first row
      - at most 900 cycles, about 880 of them to the terms
+   * - the same for a soft-input matrix of 16 unit columns
+     - at most 930 cycles
    * - period, 16 users, 13 symbols, either stride
      - at most 900 cycles (13 Y frames take 832)
    * - doorbell to first Y frame
