@@ -511,7 +511,7 @@ write error and an abort.
      - two cycles after the B handshake of that response
    * - 4
      - watchdog expiry
-     - the cycle in which the watchdog expires, one cycle before
+     - the cycle in which the watchdog expires (Watchdog), one cycle before
        ``IRQ_STATUS.WDOG`` is set
 
 Last-job registers
@@ -1115,21 +1115,169 @@ repositioned the rings through ``SQ_HEAD`` and ``CQ_TAIL``.
 Watchdog
 ~~~~~~~~
 
-The watchdog counts clock cycles while a job waits on the bus or the lane
-path, that is while a started job has not finished or a descriptor fetch or
-completion entry write awaits its data or response. Every accepted R beat,
-every accepted B response and every frame issued on the lane path restarts
-the count. In the 16-layer build every H frame issued on the matrix port
-restarts it as well, because building a job's matrices is progress of the job
-as much as detecting its symbols is (architecture specification, Matrix port).
-A 16-layer job whose Y frames are further apart than ``WDOG_LIMIT`` cycles,
-such as a job with a channel set at every symbol, is therefore not killed as
-long as its H frames fill those gaps. The count also restarts while nothing
-waits and while the oldest finished job waits for room in the completion
-ring. The watchdog expires when the count reaches ``WDOG_LIMIT``, and the jobs
-are killed at most five cycles later than ``WDOG_LIMIT`` cycles after the last
-activity. A limit of 0 disables the watchdog at once. Any other new limit
-takes effect when the count next restarts.
+The watchdog counts clock cycles while something waits on the bus or the lane
+path. Something waits while a descriptor or prior header fetch awaits its
+data, while a started job has not finished and while a completion entry write
+awaits its response. The checks of a descriptor and of a prior header are not
+waits. The count restarts in the cycles that the first table gives. When the
+last restart was in cycle t, the count reaches ``WDOG_LIMIT`` and the
+watchdog expires in cycle e = t + ``WDOG_LIMIT`` + 2, the expiry cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Restart
+     - Cycle t
+   * - nothing waits, or the oldest finished job waits for room in the
+       completion ring
+     - every such cycle
+   * - R handshake of any beat in cycle a, with or without an error
+     - a+2
+   * - B handshake of any response in cycle b
+     - b+2
+   * - frame issued on the lane path, or in the 16-layer build on the matrix
+       port
+     - the cycle after the lane feeder's activity pulse (architecture
+       specification, Matrix port)
+   * - expiry
+     - every cycle from the expiry cycle to the end of its halt
+
+A handshake falls in the cycle whose rising clock edge samples both valid and
+ready high. In the 16-layer build the H frames count because building a job's
+matrices is progress of the job as much as detecting its symbols is. A
+16-layer job whose Y frames are further apart than ``WDOG_LIMIT`` cycles, such
+as a job with a channel set at every symbol, is therefore not killed as long
+as its H frames fill those gaps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Wait
+     - First cycle
+     - Last cycle
+   * - descriptor or prior header fetch
+     - the cycle in which the block requests it, which is the second cycle
+       after the access cycle of the ``SQ_TAIL`` or ``CTRL`` write that allows
+       it when nothing else is in flight
+     - the cycle after the R handshake of its last beat
+   * - job without soft input
+     - the cycle in which its descriptor's outcome takes effect (Descriptor
+       checks)
+     - the third cycle after the B handshake of its last LLR write, for a
+       job that is not killed
+   * - job with soft input
+     - the 13th cycle after the R handshake of its header beat (the 21st in
+       the 16-layer build)
+     - as above
+   * - completion entry write
+     - the cycle in which the block requests it
+     - the second cycle after its B handshake
+
+For example, when the R handshake of a descriptor's last beat falls in cycle r
+on an otherwise idle engine and the data of its job are held, the job waits from cycle r+40 and the last
+restart is in r+39, so the watchdog expires in cycle r + ``WDOG_LIMIT`` + 41
+(r + ``WDOG_LIMIT`` + 133 in the 16-layer build). While something waits in
+every cycle, an R or B handshake in cycle a that is the last restart gives an
+expiry in cycle a + ``WDOG_LIMIT`` + 4.
+
+A restart takes the limit that ``WDOG_LIMIT`` holds in its cycle, so a new
+limit applies from the first restart after the access cycle of its write. A
+limit of 0 written in access cycle c prevents every expiry from cycle c+2 on,
+and an expiry in cycle c+1 can still take place.
+
+In the expiry cycle every job in flight that has not finished is killed and
+completes with status 0x05. A job that waits for its prior header is killed as
+well, and so is one whose header check ends in the expiry cycle or later, even
+when the header would fail check 0x0F. The header check ends in the 12th cycle
+after the R handshake of the header beat (the 20th in the 16-layer build). A
+job that was killed before keeps the status of that kill. A read error that
+counts in the expiry cycle ranks first and gives status 0x02. A data read
+error counts in the second cycle after the R handshake of its beat, and a
+prior header read error in the cycle after it. A job that has finished keeps
+its own status, and an entry already being written is written unchanged. A
+descriptor whose outcome would take effect after the expiry cycle is dropped,
+and ``SQ_HEAD`` stays on it. One whose outcome took effect in the expiry cycle
+or before holds its slot, and a job that passed its checks is killed with the
+others.
+
+From the cycle after the expiry cycle, ``CTRL.ENABLE`` reads 0,
+``IRQ_STATUS.WDOG`` is set, and ``STATUS.STOPPING`` and ``STATUS.HUNG`` are set
+while anything is in flight. ``HALT_CAUSE`` reads 4 from then on unless
+another halt is in progress (HALT_CAUSE). When nothing is in flight in the
+expiry cycle, the engine halts at once, and ``STATUS.HALTED`` and
+``IRQ_STATUS.HALT`` are set from the next cycle.
+
+An abort or an error near the expiry cycle e gives the outcomes below.
+``IRQ_STATUS.WDOG`` is set whenever the watchdog expires, and
+``IRQ_STATUS.HALT`` is set at the end of every halt that did not begin with an
+abort. An error whose R or B handshake restarts the count does not stop the
+watchdog. When a job still waits after it, the watchdog expires
+``WDOG_LIMIT`` + 2 cycles after that restart unless something restarts it
+again, and it kills that job with status 0x05 while ``HALT_CAUSE`` keeps the
+error's cause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 16 52
+
+   * - Event
+     - Cycle
+     - Outcome
+   * - abort, in the access cycle c of its ``CTRL`` write
+     - c < e
+     - The jobs that the abort kills complete with status 0x04,
+       ``HALT_CAUSE`` reads 1 and ``IRQ_STATUS.HALT`` stays clear. The abort
+       does not restart the count, so a killed job or a dropped fetch that
+       still waits lets the watchdog expire in cycle e, which sets
+       ``IRQ_STATUS.WDOG`` and ``STATUS.HUNG``.
+   * -
+     - c >= e
+     - The jobs complete with status 0x05 and ``HALT_CAUSE`` reads 4. An abort
+       in the cycle in which the halt ends, or later, begins a new halt.
+   * - descriptor read error, in the cycle d after the R handshake of its
+       failing beat
+     - d <= e-2
+     - The handshake restarts the count, so the watchdog does not expire in
+       cycle e. ``HALT_CAUSE`` reads 2.
+   * -
+     - d = e-1
+     - The watchdog expires in cycle e. When a job holds the other slot or a
+       beat of the descriptor is still outstanding, ``HALT_CAUSE`` reads 2
+       and that job completes with status 0x05. Otherwise the error's halt
+       ends in cycle e, the expiry begins a new halt and ``HALT_CAUSE`` reads
+       4.
+   * -
+     - d = e
+     - ``HALT_CAUSE`` reads 4, because an expiry ranks before a descriptor
+       read error.
+   * -
+     - d > e
+     - The fetch was dropped in cycle e, so its error is no cause.
+       ``HALT_CAUSE`` reads 4.
+   * - completion write error, in the cycle x two cycles after its B
+       handshake
+     - x < e
+     - The handshake restarts the count, so the watchdog does not expire in
+       cycle e. ``HALT_CAUSE`` reads 3.
+   * -
+     - x >= e
+     - ``HALT_CAUSE`` reads 4. The entry is lost as Errors and stops gives,
+       and the next entry takes its ring index.
+
+In every row ``SQ_HEAD`` stays on a failing or dropped descriptor, and
+``CQ_TAIL`` advances only for entries whose response returns without error.
+
+A watchdog halt ends in the first cycle h in which no slot is in use and no
+fetch is outstanding. That is the third cycle after the B handshake of the
+last completion entry of the halt, or the second cycle after the R handshake
+of the last beat of a dropped fetch, whichever comes later. In cycle h
+``STATUS.STOPPING`` and ``STATUS.HUNG`` clear and ``STATUS.HALTED`` is set,
+and ``IRQ_STATUS.HALT`` is set from cycle h+1. ``CTRL.ENABLE`` stays 0. A
+write of ``ENABLE`` = 1 whose access cycle falls before h is ignored. One whose
+access cycle is h or later enables the engine and clears ``HALTED``, and
+fetching resumes at ``SQ_HEAD``.
 
 Concurrent requests
 ~~~~~~~~~~~~~~~~~~~
@@ -1151,6 +1299,7 @@ Concurrent requests
    * - abort, descriptor read error, completion write error or watchdog
        expiry within a few cycles of each other
      - ``HALT_CAUSE`` follows the cycle in which each arises, see HALT_CAUSE
+       and Watchdog
    * - overlapping LLR regions in one job
      - descriptor error 0x0B
    * - overlapping LLR regions of two jobs
