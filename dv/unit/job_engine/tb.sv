@@ -102,6 +102,14 @@ module tb;
   logic                             act_frame;
   stat_inc_t      [   NumStats-1:0] stats;
 
+  // Pulses that a sweep places on the read, write and frame activity inputs and on the read
+  // errors, and a read pulse with every descriptor and header beat while desc_act is set, which
+  // the read DMA raises in the cycle of the beat.
+  logic           [            2:0] act_probe = '0;
+  logic           [      Slots-1:0] rd_err_probe = '0;
+  bit                               desc_act = 1'b0;
+  logic                             act_desc = 1'b0;
+
   lup_job_engine #(
     .Cfg      (Cfg),
     .NumStats (NumStats),
@@ -125,7 +133,7 @@ module tb;
     .job_start_o      (job_start),
     .kill_o           (kill),
     .rd_busy_i        (rd_busy),
-    .rd_err_i         (rd_err),
+    .rd_err_i         (rd_err | rd_err_probe),
     .feeder_busy_i    (feeder_busy),
     .bpu_busy_i       (bpu_busy),
     .ipu_busy_i       (ipu_busy),
@@ -137,9 +145,9 @@ module tb;
     .cpl_req_o        (cpl_req),
     .cpl_rsp_valid_i  (cpl_rsp_valid),
     .cpl_rsp_err_i    (cpl_rsp_err),
-    .act_rd_i         (act_rd),
-    .act_wr_i         (act_wr),
-    .act_frame_i      (act_frame),
+    .act_rd_i         (act_rd || act_probe[0] || act_desc),
+    .act_wr_i         (act_wr || act_probe[1]),
+    .act_frame_i      (act_frame || act_probe[2]),
     .stats_i          (stats)
   );
 
@@ -233,6 +241,7 @@ module tb;
     bit          stall;
     bit          ignore_kill;
     bit          flood;
+    bit          quiet;
   } behaviour_t;
 
   desc_t             ring                  [64];
@@ -401,6 +410,7 @@ module tb;
         fetches[0].due = cycle + (desc_beat_gap != 0 ? desc_beat_gap : $urandom_range(1, 3));
       end
     end
+    act_desc = desc_act && desc_rsp_valid;
   end
 
   // a descriptor burst stays within its 4 KB page, and a prior header is one beat
@@ -605,7 +615,7 @@ module tb;
           finish = (!j.b.stall && j.t >= j.b.duration) || (j.kill_at >= 0 && j.t >= j.kill_at + 3);
           if (j.b.read_error && j.t == j.b.duration / 3) rd_err[s] = 1'b1;
           if (j.b.write_error && j.t == j.b.duration / 2) wr_err[s] = 1'b1;
-          if (!j.b.stall && j.kill_at < 0) begin
+          if (!j.b.stall && !j.b.quiet && j.kill_at < 0) begin
             act_frame = act_frame || (j.t % 4 == 0);
             act_rd = act_rd || (j.t % 7 == 0);
           end
@@ -2180,70 +2190,6 @@ module tb;
     end
   endtask
 
-  // A descriptor read error swept across a watchdog expiry. The first fetch is held until the
-  // watchdog expires, which gives the expiry's distance from the request, and the failing
-  // descriptor is then fetched again with its beat placed around that cycle.
-  int unsigned wdog_tie_hits;
-
-  task automatic sweep_wdog_desc();
-    int unsigned bad;
-    int unsigned request;
-    int unsigned delay;
-    int unsigned previous;
-    logic [31:0] cause;
-    wait_status(StBusy, 0);
-    wr(RegIrqStatus, 32'h7);
-    wr(RegWdogLimit, 40);
-    desc_hold = 1'b1;
-    bad = sq_tail_model;
-    desc_fault[sq_base+DescSize*bad] = 4'b0001;
-    submit(random_desc(take_cookie()), plain(30), 1'b0);
-    wait_fetch();
-    request  = cycle;
-    previous = wdog_cycle;
-    while (wdog_cycle == previous) @(negedge clk);
-    delay = wdog_cycle - request;
-    fetches[0].due = cycle + 2;
-    desc_hold = 1'b0;
-    wait_status(StHalted, StHalted);
-    check_reg(RegHaltCause, 4);
-
-    for (int k = -2; k <= 2; k++) begin
-      int unsigned error_at;
-      int unsigned expiry;
-      logic [7:0] expect_cause;
-      wr(RegIrqStatus, 32'h7);
-      desc_hold = 1'b1;
-      wr(RegCtrl, 32'h1);
-      wait_fetch();
-      request = cycle;
-      error_at = request + delay + k;
-      fetches[0].due = error_at;
-      desc_hold = 1'b0;
-      wait_status(StHalted, StHalted);
-      rd(RegHaltCause, cause);
-      expect_eq($sformatf("watchdog at %0d: error cycle", k), desc_error_cycle, error_at);
-
-      expiry = wdog_cycle > request ? wdog_cycle : 0;
-      if (expiry == 0) expect_cause = 2;
-      else if (expiry <= error_at) expect_cause = 4;
-      else if (expiry < halt_from(error_at).end_cycle) expect_cause = 2;
-      else expect_cause = 4;
-      if (expiry == error_at) wdog_tie_hits++;
-      expect_eq($sformatf("watchdog at %0d: HALT_CAUSE", k), cause, expect_cause);
-      $display("watchdog race %0d: expiry in cycle %0d, error in %0d, HALT_CAUSE %0d", k, expiry,
-               error_at, cause);
-    end
-
-    wr(RegWdogLimit, 0);
-    desc_fault.delete(sq_base + DescSize * bad);
-    expected.push_back('{cookie: ring[bad].cookie, status: 0, detail: 0, index: bad});
-    wr(RegIrqStatus, 32'h7);
-    wr(RegCtrl, 32'h1);
-    wait_completions(1);
-    if (wdog_tie_hits == 0) fail("no descriptor read error in the cycle of a watchdog expiry");
-  endtask
-
   task automatic test_halt_races();
     int unsigned percent = ready_percent;
     ready_percent = 100;
@@ -2258,12 +2204,598 @@ module tb;
       end
       sweep_cpl_abort(with_job);
     end
-    sweep_wdog_desc();
     $display("halt races: aborts one cycle early %0d, same cycle %0d, later %0d, at the end %0d",
              abort_first_hits, tie_hits, kept_hits, end_hits);
     if (abort_first_hits == 0 || tie_hits == 0 || kept_hits == 0 || end_hits == 0) begin
       fail("the abort sweeps missed a boundary of the halt cause rule");
     end
+    ready_percent = percent;
+  endtask
+
+  // watchdog rule
+  //
+  // At the engine's ports an activity input high in cycle y restarts the count in y+1, and with
+  // nothing else restarting it the watchdog expires in y + limit + 3. A wait that begins in cycle
+  // w follows a restart in w-1 and expires in w + limit + 1.
+  int unsigned expiries;
+  int unsigned start_cycle[Slots];
+  int unsigned fetch_request_cycle;
+  int unsigned cpl_request_cycle;
+  int unsigned last_beat_cycle;
+  int unsigned kill_rise[Slots];
+  int unsigned irq_rise;
+
+  function automatic behaviour_t stalled();
+    behaviour_t b = plain(100);
+    b.stall = 1'b1;
+    b.quiet = 1'b1;
+    return b;
+  endfunction
+
+  // one pulse on activity input 0 (read), 1 (write) or 2 (frame) in the given cycle
+  task automatic pulse_at(input int unsigned target, input int unsigned input_index);
+    if (cycle >= target) begin
+      fail($sformatf("activity pulse for cycle %0d set up too late, in cycle %0d", target, cycle));
+      return;
+    end
+    to_cycle(target);
+    act_probe[input_index] = 1'b1;
+    @(negedge clk);
+    act_probe[input_index] = 1'b0;
+  endtask
+
+  // a register write whose access phase is in the given cycle
+  task automatic write_at(input int unsigned target, input logic [11:0] addr,
+                          input logic [31:0] data);
+    logic [31:0] unused_data;
+    logic        err;
+    if (cycle + 1 >= target) begin
+      fail($sformatf("write of 0x%03h for cycle %0d set up too late, in cycle %0d", addr, target,
+                     cycle));
+      return;
+    end
+    to_cycle(target - 1);
+    apb_setup(1'b1, addr, data, 4'hf);
+    #0.2;
+    apb_complete(unused_data, err);
+    if (err) fail($sformatf("write of 0x%03h answered with an error", addr));
+  endtask
+
+  // the completion response held until the given cycle
+  task automatic respond_at(input int unsigned target);
+    if (cycle + 1 >= target) begin
+      fail($sformatf("response for cycle %0d set up too late, in cycle %0d", target, cycle));
+      return;
+    end
+    to_cycle(target - 1);
+    cpl_hold = 1'b0;
+  endtask
+
+  // just after the rising edge of this cycle, once the event records have seen it
+  task automatic past_edge();
+    @(posedge clk);
+    #0.1;
+  endtask
+
+  task automatic wait_last_beat();
+    do begin
+      @(negedge clk);
+      #0.1;
+    end while (!(desc_rsp_valid && desc_rsp_last && !rsp_header));
+  endtask
+
+  // A stalled job, with the limit written during its descriptor's check, so that a slow fetch
+  // cannot expire first.
+  task automatic start_stalled(input longint unsigned cookie, input int unsigned limit,
+                               input int unsigned status);
+    submit(random_desc(cookie), stalled(), 1'b1, status);
+    wait_last_beat();
+    wr(RegWdogLimit, limit);
+    wait_started(1);
+  endtask
+
+  task automatic wait_started(input int unsigned count);
+    int unsigned t0 = cycle;
+    while (running_jobs() < count && cycle - t0 < 5000) @(negedge clk);
+    #0.1;
+    if (running_jobs() < count) fail($sformatf("%0d jobs never started", count));
+  endtask
+
+  task automatic wait_running(input longint unsigned cookie);
+    int s = slot_of(cookie);
+    int unsigned t0 = cycle;
+    while (!(jobs[s].active && jobs[s].cookie == cookie) && cycle - t0 < 5000) @(negedge clk);
+    #0.1;
+    if (!(jobs[s].active && jobs[s].cookie == cookie)) fail("job never started");
+  endtask
+
+  function automatic int unsigned running_jobs();
+    int unsigned n = 0;
+    for (int s = 0; s < Slots; s++) if (jobs[s].active) n++;
+    return n;
+  endfunction
+
+  // descriptors take the slots in turn
+  function automatic int slot_of(input longint unsigned cookie);
+    return submitted_before[cookie] % Slots;
+  endfunction
+
+  int unsigned expiries_checked;
+
+  task automatic expect_expiry(input string what, input int unsigned earlier,
+                               input int unsigned expiry);
+    expiries_checked++;
+    expect_eq($sformatf("%s: expiries", what), expiries - earlier, 1);
+    expect_eq($sformatf("%s: expiry cycle", what), wdog_cycle, expiry);
+  endtask
+
+  task automatic expect_no_expiry(input string what, input int unsigned earlier);
+    expect_eq($sformatf("%s: expiries", what), expiries - earlier, 0);
+  endtask
+
+  // after the halt, with the watchdog off and the engine enabled again
+  task automatic wdog_restart();
+    wr(RegWdogLimit, 0);
+    wr(RegIrqStatus, 32'h7);
+    wr(RegCtrl, 32'h1);
+  endtask
+
+  // a stalled job, the limit written during its descriptor's check, expiring from its start
+  task automatic wdog_from_start(input int unsigned limit);
+    string what = $sformatf("limit %0d from the start", limit);
+    longint unsigned cookie = take_cookie();
+    int unsigned earlier;
+    int unsigned expiry;
+    int s;
+    wait_status(StBusy, 0);
+    wr(RegIrqStatus, 32'h7);
+    submit(random_desc(cookie), stalled(), 1'b1, 5);
+    wait_last_beat();
+    wr(RegWdogLimit, limit);
+    earlier = expiries;
+    wait_started(1);
+    s = slot_of(cookie);
+    expiry = start_cycle[s] + limit + 1;
+    wait_status(StHalted, StHalted, limit + 2000);
+    expect_expiry(what, earlier, expiry);
+    expect_eq($sformatf("%s: kill", what), kill_rise[s], expiry + 1);
+    expect_eq($sformatf("%s: irq", what), irq_rise, expiry + 2);
+    check_reg(RegHaltCause, 4);
+    check_reg(RegIrqStatus, IrqDone | IrqHalt | IrqWdog);
+    check_reg(RegCtrl, 0);
+    wdog_restart();
+  endtask
+
+  // a descriptor held from its request, dropped at the expiry and fetched again after the halt,
+  // which ends in the cycle after its last beat
+  task automatic wdog_from_fetch(input int unsigned limit);
+    string what = $sformatf("limit %0d from a fetch", limit);
+    int unsigned bad;
+    int unsigned earlier;
+    int unsigned expiry;
+    halt_record_t halt;
+    wait_status(StBusy, 0);
+    wr(RegIrqStatus, 32'h7);
+    wr(RegWdogLimit, limit);
+    earlier = expiries;
+    desc_hold = 1'b1;
+    bad = sq_tail_model;
+    submit(random_desc(take_cookie()), plain(30), 1'b0);
+    wait_fetch();
+    past_edge();
+    expiry = fetch_request_cycle + limit + 1;
+    while (cycle < expiry + 3) @(negedge clk);
+    fetches[0].due = cycle + 4;
+    desc_hold = 1'b0;
+    wait_status(StHalted, StHalted);
+    expect_expiry(what, earlier, expiry);
+    halt = halt_from(expiry);
+    expect_eq($sformatf("%s: end of the halt", what), halt.end_cycle, last_beat_cycle + 1);
+    check_reg(RegHaltCause, 4);
+    check_reg(RegIrqStatus, IrqHalt | IrqWdog);
+    check_reg(RegSqHead, bad);
+    expected.push_back('{cookie: ring[bad].cookie, status: 0, detail: 0, index: bad});
+    wdog_restart();
+    wait_completions(1);
+  endtask
+
+  // A pulse whose restart falls in the cycle before the expiry moves it, and one whose restart
+  // falls in the expiry cycle does not.
+  task automatic wdog_from_pulse(input int unsigned limit, input int unsigned input_index,
+                                 input bit late);
+    string what = $sformatf("limit %0d from a %s pulse on input %0d", limit, late ? "late" : "last",
+                            input_index);
+    longint unsigned cookie = take_cookie();
+    int unsigned earlier;
+    int unsigned started;
+    int unsigned pulse;
+    int unsigned expiry;
+    int s;
+    wait_status(StBusy, 0);
+    wr(RegIrqStatus, 32'h7);
+    submit(random_desc(cookie), stalled(), 1'b1, 5);
+    wait_last_beat();
+    started = cycle + CheckCycles;
+    wr(RegWdogLimit, limit);
+    earlier = expiries;
+    pulse = started + limit - 1 + late;
+    pulse_at(pulse, input_index);
+    expiry = late ? started + limit + 1 : pulse + limit + 3;
+    wait_status(StHalted, StHalted);
+    s = slot_of(cookie);
+    expect_eq($sformatf("%s: start", what), start_cycle[s], started);
+    expect_expiry(what, earlier, expiry);
+    expect_eq($sformatf("%s: kill", what), kill_rise[s], expiry + 1);
+    check_reg(RegHaltCause, 4);
+    wdog_restart();
+  endtask
+
+  task automatic sweep_wdog_expiry();
+    int unsigned limits[$] = '{1, 2, 3, 7, 40, 65535, 65536, 65537};
+    int unsigned enable;
+    rd(RegIrqEnable, enable);
+    wr(RegIrqEnable, IrqWdog);
+    foreach (limits[i]) begin
+      wdog_from_start(limits[i]);
+      if (limits[i] < 1000) begin
+        wr(RegIrqEnable, 0);
+        wdog_from_fetch(limits[i]);
+        wdog_from_pulse(limits[i], i % 3, 1'b0);
+        wdog_from_pulse(limits[i], (i + 1) % 3, 1'b1);
+        wr(RegIrqEnable, IrqWdog);
+      end
+    end
+    wr(RegIrqEnable, enable);
+  endtask
+
+  // A limit written in access cycle c applies from the first restart after c, and a limit of 0
+  // prevents every expiry from c+2 on. A job kept from expiring is then timed out by a short limit
+  // written later.
+  task automatic sweep_wdog_limit_write();
+    localparam int unsigned First = 30;
+    localparam int unsigned Second = 12;
+    for (int k = -1; k <= 2; k++) begin
+      string what = $sformatf("limit written %0d cycles after a pulse", k);
+      longint unsigned cookie = take_cookie();
+      int unsigned earlier;
+      int unsigned pulse;
+      int unsigned expiry;
+      int s;
+      wait_status(StBusy, 0);
+      wr(RegIrqStatus, 32'h7);
+      start_stalled(cookie, First, 5);
+      s = slot_of(cookie);
+      earlier = expiries;
+      pulse = start_cycle[s] + 10;
+      fork
+        pulse_at(pulse, 0);
+        write_at(pulse + k, RegWdogLimit, Second);
+      join
+      expiry = pulse + (k <= 0 ? Second : First) + 3;
+      wait_status(StHalted, StHalted);
+      expect_expiry(what, earlier, expiry);
+      wdog_restart();
+    end
+    for (int k = -3; k <= -1; k++) begin
+      string what = $sformatf("limit 0 written %0d cycles from the expiry", k);
+      longint unsigned cookie = take_cookie();
+      int unsigned earlier;
+      int unsigned expiry;
+      int unsigned pulse;
+      int s;
+      wait_status(StBusy, 0);
+      wr(RegIrqStatus, 32'h7);
+      start_stalled(cookie, First, 5);
+      s = slot_of(cookie);
+      earlier = expiries;
+      expiry = start_cycle[s] + First + 1;
+      write_at(expiry + k, RegWdogLimit, 0);
+      if (k >= -1) begin
+        wait_status(StHalted, StHalted);
+        expect_expiry(what, earlier, expiry);
+      end else begin
+        repeat (3 * First) @(negedge clk);
+        expect_no_expiry(what, earlier);
+        check_reg(RegStatus, StEnabled | StBusy | (32'd1 << 8), 32'h3ff);
+        wr(RegWdogLimit, 5);
+        pulse = cycle + 4;
+        pulse_at(pulse, 2);
+        wait_status(StHalted, StHalted);
+        expect_expiry({what, ", then limit 5"}, earlier, pulse + 8);
+      end
+      check_reg(RegHaltCause, 4);
+      wdog_restart();
+    end
+  endtask
+
+  // An abort swept across the expiry: a job aborted before it keeps status 0x04 and still lets the
+  // watchdog expire, one aborted in or after it times out.
+  task automatic sweep_wdog_abort();
+    localparam int unsigned Limit = 20;
+    for (int k = -2; k <= 2; k++) begin
+      string what = $sformatf("abort at %0d from the expiry", k);
+      longint unsigned cookie = take_cookie();
+      int unsigned killed;
+      int unsigned earlier;
+      int unsigned pulse;
+      int unsigned expiry;
+      int s;
+      wait_status(StBusy, 0);
+      wr(RegIrqStatus, 32'h7);
+      start_stalled(cookie, Limit, k < 0 ? 4 : 5);
+      s = slot_of(cookie);
+      earlier = expiries;
+      pulse = start_cycle[s] + 5;
+      expiry = pulse + Limit + 3;
+      fork
+        pulse_at(pulse, 1);
+        abort_at(expiry + k);
+      join
+      wait_status(StHalted, StHalted);
+      expect_expiry(what, earlier, expiry);
+      killed = k < 0 ? expiry + k + 1 : expiry + 1;
+      expect_eq($sformatf("%s: kill", what), kill_rise[s], killed);
+      check_reg(RegHaltCause, k < 0 ? 1 : 4);
+      check_reg(RegIrqStatus, k < 0 ? IrqDone | IrqWdog : IrqDone | IrqHalt | IrqWdog);
+      wdog_restart();
+    end
+  endtask
+
+  // The end of a watchdog halt, in the cycle after the response to the last entry, with a write
+  // of CTRL.ENABLE = 1 swept across it
+  int unsigned status_before_end;
+  int unsigned status_at_end;
+
+  task automatic sweep_wdog_halt_end();
+    localparam int unsigned Limit = 20;
+    int unsigned enable;
+    rd(RegIrqEnable, enable);
+    wr(RegIrqEnable, IrqHalt);
+    for (int k = -2; k <= 1; k++) begin
+      string what = $sformatf("enable at %0d from the end of the halt", k);
+      longint unsigned cookie = take_cookie();
+      int unsigned earlier;
+      int unsigned expiry;
+      int unsigned response;
+      halt_record_t halt;
+      logic [31:0] data;
+      int s;
+      wait_status(StBusy, 0);
+      wr(RegIrqStatus, 32'h7);
+      cpl_hold = 1'b1;
+      start_stalled(cookie, Limit, 5);
+      s = slot_of(cookie);
+      earlier = expiries;
+      expiry = start_cycle[s] + Limit + 1;
+      while (cpl_writes.size() == 0) @(negedge clk);
+      cpl_writes[0].due = cycle;
+      response = cycle + 6;
+      fork
+        respond_at(response);
+        write_at(response + 1 + k, RegCtrl, 32'h1);
+      join
+      repeat (4) @(negedge clk);
+      expect_expiry(what, earlier, expiry);
+      halt = halt_from(expiry);
+      expect_eq($sformatf("%s: end of the halt", what), halt.end_cycle, response + 1);
+      expect_eq($sformatf("%s: STATUS before the end", what), status_before_end & 32'h3ff,
+                StHung | StStopping | StBusy | (32'd1 << 8));
+      expect_eq($sformatf("%s: STATUS at the end", what), status_at_end & 32'h3ff, StHalted);
+      expect_eq($sformatf("%s: irq", what), irq_rise, response + 3);
+      check_reg(RegHaltCause, 4);
+      check_reg(RegIrqStatus, IrqDone | IrqHalt | IrqWdog);
+      rd(RegCtrl, data);
+      expect_eq($sformatf("%s: ENABLE", what), data, k < 0 ? 0 : 1);
+      check_reg(RegStatus, k < 0 ? StHalted : StEnabled, 32'h3ff);
+      wr(RegWdogLimit, 0);
+      wr(RegIrqStatus, 32'h7);
+      if (k < 0) wr(RegCtrl, 32'h1);
+    end
+    wr(RegIrqEnable, enable);
+  endtask
+
+  // A descriptor read error swept across the expiry, alone or beside a stalled job. The read
+  // DMA's pulse with each beat is given, so a beat restarts the count.
+  int unsigned wdog_tie_hits;
+
+  task automatic sweep_wdog_desc(input bit with_job);
+    localparam int unsigned Limit = 40;
+    for (int k = -2; k <= 2; k++) begin
+      string what = $sformatf("descriptor error at %0d from the expiry%s", k,
+                              with_job ? " beside a job" : "");
+      int unsigned bad;
+      int unsigned earlier;
+      int unsigned expiry;
+      int unsigned error_at;
+      int unsigned pulse;
+      logic [7:0] cause;
+      wait_status(StBusy, 0);
+      wr(RegIrqStatus, 32'h7);
+      desc_act = 1'b1;
+      desc_beat_gap = 1;
+      if (with_job) begin
+        submit(random_desc(take_cookie()), stalled(), 1'b1, 5);
+        wait_last_beat();
+      end
+      wr(RegWdogLimit, Limit);
+      desc_hold = 1'b1;
+      bad = sq_tail_model;
+      desc_fault[sq_base+DescSize*bad] = 4'b0001;
+      submit(random_desc(take_cookie()), plain(30), 1'b0);
+      wait_fetch();
+      past_edge();
+      earlier = expiries;
+      if (with_job) begin
+        pulse = fetch_request_cycle + 5;
+        expiry = pulse + Limit + 3;
+        fork
+          pulse_at(pulse, 2);
+        join_none
+      end else begin
+        expiry = fetch_request_cycle + Limit + 1;
+      end
+      error_at = expiry + k;
+      fetches[0].due = error_at;
+      desc_hold = 1'b0;
+      wait fork;
+      wait_status(StHalted, StHalted);
+      expect_eq($sformatf("%s: error cycle", what), desc_error_cycle, error_at);
+      if (k <= -2) begin
+        if (with_job)
+          expect_expiry({what, ", expiry after the beats"}, earlier, error_at + Beats + Limit + 2);
+        else expect_no_expiry(what, earlier);
+        cause = 2;
+      end else begin
+        expect_expiry(what, earlier, expiry);
+        if (k == -1) cause = (with_job || Beats > 1) ? 2 : 4;
+        else cause = 4;
+      end
+      if (k == 0) wdog_tie_hits++;
+      check_reg(RegHaltCause, cause);
+      check_reg(RegIrqStatus, (with_job ? IrqDone : 0) | IrqHalt |
+                (k <= -2 && !with_job ? 0 : IrqWdog));
+      check_reg(RegSqHead, bad);
+      $display("%s: HALT_CAUSE %0d", what, cause);
+
+      desc_act = 1'b0;
+      desc_beat_gap = 0;
+      desc_fault.delete(sq_base + DescSize * bad);
+      expected.push_back('{cookie: ring[bad].cookie, status: 0, detail: 0, index: bad});
+      wdog_restart();
+      wait_completions(1);
+    end
+  endtask
+
+  // A completion write error swept across the expiry, alone or beside a stalled job. The write
+  // DMA's pulse in the cycle before each response is given, so a response restarts the count.
+  task automatic sweep_wdog_cpl(input bit with_job);
+    localparam int unsigned Limit = 120;
+    for (int k = -2; k <= 2; k++) begin
+      string what = $sformatf("entry error at %0d from the expiry%s", k,
+                              with_job ? " beside a job" : "");
+      int unsigned earlier;
+      int unsigned expiry;
+      int unsigned error_at;
+      int unsigned pulse;
+      wait_status(StBusy, 0);
+      wr(RegIrqStatus, 32'h7);
+      if (!with_job) wr(RegWdogLimit, Limit);
+      cpl_hold = 1'b1;
+      cpl_fault_next = 1'b1;
+      begin
+        behaviour_t b = plain(20);
+        b.quiet = 1'b1;
+        submit(random_desc(take_cookie()), b);
+      end
+      if (with_job) begin
+        longint unsigned cookie = take_cookie();
+        submit(random_desc(cookie), stalled(), 1'b1, 5);
+        wait_running(cookie);
+      end
+      while (cpl_writes.size() == 0) @(negedge clk);
+      past_edge();
+      earlier = expiries;
+      if (with_job) begin
+        wr(RegWdogLimit, Limit);
+        pulse = cycle + 3;
+        expiry = pulse + Limit + 3;
+        pulse_at(pulse, 0);
+      end else begin
+        expiry = cpl_request_cycle + Limit + 1;
+      end
+      cpl_writes[0].due = cycle;
+      error_at = expiry + k;
+      fork
+        pulse_at(error_at - 1, 1);
+        respond_at(error_at);
+      join
+      wait_status(StHalted, StHalted);
+      expect_eq($sformatf("%s: error cycle", what), cpl_error_cycle, error_at);
+      if (k < 0) begin
+        if (with_job) expect_expiry({what, ", expiry after the response"}, earlier,
+                                    error_at + Limit + 2);
+        else expect_no_expiry(what, earlier);
+      end else begin
+        expect_expiry(what, earlier, expiry);
+      end
+      check_reg(RegHaltCause, k < 0 ? 3 : 4);
+      check_reg(RegIrqStatus, (with_job ? IrqDone : 0) | IrqHalt |
+                (k < 0 && !with_job ? 0 : IrqWdog));
+      $display("%s: HALT_CAUSE %0d", what, k < 0 ? 3 : 4);
+      wdog_restart();
+    end
+  endtask
+
+  // A job that finishes around the expiry beside a stalled one, and a read error of that job
+  // around it. A job is finished from the second cycle after the units report it done, and a
+  // read error counts in the cycle after its input, which comes with a read pulse.
+  task automatic sweep_wdog_finish();
+    localparam int unsigned Limit = 120;
+    for (int read_error = 0; read_error < 2; read_error++) begin
+      for (int k = -1; k <= 1; k++) begin
+        string what = $sformatf("%s at %0d from the expiry", read_error ? "read error" : "finish",
+                                k);
+        longint unsigned first = take_cookie();
+        int unsigned earlier;
+        int unsigned expiry;
+        int unsigned pulse;
+        int unsigned status;
+        int s;
+        if (read_error) status = k <= 0 ? 2 : 5;
+        else status = k <= 0 ? 0 : 5;
+        wait_status(StBusy, 0);
+        wr(RegIrqStatus, 32'h7);
+        submit(random_desc(first), stalled(), 1'b1, status);
+        submit(random_desc(take_cookie()), stalled(), 1'b1, 5);
+        wait_started(2);
+        wr(RegWdogLimit, Limit);
+        s = slot_of(first);
+        earlier = expiries;
+        pulse = cycle + 3;
+        expiry = pulse + Limit + 3;
+        pulse_at(pulse, 2);
+        if (read_error) begin
+          to_cycle(expiry + k - 1);
+          rd_err_probe[s] = 1'b1;
+          act_probe[0] = 1'b1;
+          @(negedge clk);
+          rd_err_probe[s] = 1'b0;
+          act_probe[0] = 1'b0;
+        end else begin
+          to_cycle(expiry + k - 3);
+          jobs[s].b.stall = 1'b0;
+          jobs[s].b.duration = 0;
+        end
+        wait_status(StHalted, StHalted);
+        if (read_error && k < 0) begin
+          expect_expiry({what, ", expiry after the error"}, earlier, expiry + k + Limit + 2);
+        end else begin
+          expect_expiry(what, earlier, expiry);
+        end
+        check_reg(RegHaltCause, 4);
+        wdog_restart();
+      end
+    end
+  endtask
+
+  task automatic test_watchdog_rule();
+    int unsigned percent = ready_percent;
+    ready_percent = 100;
+    wait_status(StBusy, 0);
+    wr(RegWdogLimit, 0);
+    wr(RegCtrl, 32'h1);
+    sweep_wdog_expiry();
+    sweep_wdog_limit_write();
+    sweep_wdog_abort();
+    sweep_wdog_halt_end();
+    for (int with_job = 0; with_job < 2; with_job++) begin
+      sweep_wdog_desc(with_job);
+      sweep_wdog_cpl(with_job);
+    end
+    sweep_wdog_finish();
+    if (wdog_tie_hits == 0) fail("no descriptor read error in the cycle of a watchdog expiry");
+    $display("watchdog rule: %0d expiries in their cycles, of %0d in all", expiries_checked,
+             expiries);
     ready_percent = percent;
   endtask
 
@@ -2320,6 +2852,7 @@ module tb;
       test_soft_rejected();
     end
     test_halt_races();
+    test_watchdog_rule();
     if (expected.size() != 0)
       fail($sformatf("%0d expected entries never written", expected.size()));
     if (checks_passed == 0 || checks_failed == 0)
@@ -2463,6 +2996,40 @@ module tb;
       if (desc_error_now) desc_error_cycle = cycle;
       if (cpl_error_now) cpl_error_cycle = cycle;
       if (wdog_now) wdog_cycle = cycle;
+    end
+  end
+
+  // events of the watchdog rule, recorded after every other process
+  logic [Slots-1:0] kill_seen;
+  logic             irq_seen;
+  logic             desc_req_seen;
+  logic             cpl_req_seen;
+  logic [     31:0] status_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_seen = '0;
+      irq_seen = 1'b0;
+      desc_req_seen = 1'b0;
+      cpl_req_seen = 1'b0;
+      status_seen = '0;
+    end else begin
+      if (dut.wdog_expire) expiries++;
+      if (job_start.valid) start_cycle[job_start.slot] = cycle;
+      if (desc_req_valid && !desc_req_seen) fetch_request_cycle = cycle;
+      if (cpl_req_valid && !cpl_req_seen) cpl_request_cycle = cycle;
+      if (desc_rsp_valid && desc_rsp_last) last_beat_cycle = cycle;
+      for (int s = 0; s < Slots; s++) if (kill[s] && !kill_seen[s]) kill_rise[s] = cycle;
+      if (irq && !irq_seen) irq_rise = cycle;
+      if ((dut.status_word & StHalted) != 0 && (status_seen & StHalted) == 0) begin
+        status_at_end = dut.status_word;
+        status_before_end = status_seen;
+      end
+      kill_seen = kill;
+      irq_seen = irq;
+      desc_req_seen = desc_req_valid;
+      cpl_req_seen = cpl_req_valid;
+      status_seen = dut.status_word;
     end
   end
 
