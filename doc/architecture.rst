@@ -93,9 +93,9 @@ build. ``SQ_HEAD`` holds the next index from that cycle on, and a descriptor
 that passed pulses ``job_start`` in it, unless it has soft input and first
 reads its prior header (Soft input). The time is set by the LLR overlap
 check, which compares one user pair per cycle (28 pairs with 8 users, 120 with
-16). A descriptor dropped by a stop during its check has no outcome. The check
-outlasts the five cycles within which the watchdog kills the jobs (interface
-specification, Watchdog), so an expiry can fall inside it.
+16). A descriptor dropped by a stop during its check has no outcome. An expiry
+can therefore fall inside the check, which the interface specification
+(Watchdog) rules on.
 
 ``kill[slot]`` is a level. It is raised by an abort, by the watchdog or by a
 read error of the slot's job, and it stays high until the slot is freed. A
