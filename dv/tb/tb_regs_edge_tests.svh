@@ -1209,11 +1209,17 @@
         while (read_error_cycle == 0 && cycle < rung + 5000) @(negedge clk);
         arise = read_error_cycle != 0 ? read_error_cycle + 1 : 0;
       end
+      // The job's data is held from before its first beat, so the expiry follows the
+      // descriptor's last beat by the limit and the checks (interface specification, Watchdog).
+      // IRQ_STATUS.WDOG, which irq follows, is set in the cycle after it.
       default: begin
         while (irq_rise_cycle <= rung &&
                cycle < rung + (race.delay == 0 ? 5000 : race.delay + RaceRelease + 200))
           @(negedge clk);
-        arise = irq_rise_cycle > rung ? irq_rise_cycle - 2 : 0;
+        arise = desc_r_cycle > rung ? desc_r_cycle + RaceWdogLimit + CheckDelay + 1 : 0;
+        expect_true(irq_rise_cycle == arise + 2, $sformatf(
+                    "%s: irq rose in cycle %0d, expected %0d for an expiry in %0d",
+                    race_name(race), irq_rise_cycle, arise + 2, arise));
         if (race.delay == 0) begin
           to_cycle(arise + RaceRelease);
           mem_cfg.stall_read_data = 1'b0;
