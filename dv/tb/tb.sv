@@ -1040,6 +1040,7 @@ module tb;
   `include "tb_soft_tests.svh"
   `include "tb_regs_edge_tests.svh"
   `include "tb_soft_edge_tests.svh"
+  `include "tb_wdog_tests.svh"
 
   // One process per test. Verilator compiles the tasks that a process calls into that
   // process's own function, and one process holding every test is too large for the
@@ -1172,6 +1173,7 @@ module tb;
   `LUP_TB_TEST(cq_hold_wdog)
   `LUP_TB_TEST(status_fields)
   `LUP_TB_TEST(enable_at_halt)
+  `LUP_TB_TEST(wdog_rule)
 
 `undef LUP_TB_TEST
 
