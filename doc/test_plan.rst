@@ -557,8 +557,41 @@ The status is that of seed 1 on the current sources. Tests from
        checks ``HALT_CAUSE``, ``IRQ_STATUS``, ``STATUS``, ``SQ_HEAD``,
        ``CQ_TAIL``, ``LAST_STATUS``, ``LAST_SEQUENCE`` and every completion
        entry against the rule, and ``HALT_CAUSE`` and ``STATUS`` in the reads
-       after each abort
+       after each abort. The expiry falls in the cycle that the job's
+       descriptor beat gives (r + limit + 41, r + limit + 133 in the 16-layer
+       build), because the job's data is held from its first read, and irq
+       must rise two cycles after it
      - passing in the FR2, FR1 and 16-layer builds
+   * - ``wdog_rule``
+     - every case of the watchdog rule (interface specification, Watchdog),
+       with each expiry cycle e taken from the handshakes and register
+       writes at the ports, and irq (``IRQ_ENABLE`` = 0x4) rising in e+2. A
+       descriptor fetch held from the ``SQ_TAIL`` or ``CTRL`` write that
+       allows it (access cycle w, e = w + limit + 3) with limits 1, 2, 3, 40
+       and 65,537: ``IRQ_STATUS``, ``CTRL``, ``STATUS`` and ``HALT_CAUSE``
+       each read in every cycle from e-4 to e+5 (every other cycle for
+       65,537), ``STATUS`` read around the end of the halt two cycles after
+       the last beat, then ``HALT_CAUSE`` 4, ``IRQ_STATUS`` 0x6, ``SQ_HEAD``
+       kept and no entry; a descriptor read error from e-2 to e+2 (in the
+       16-layer build failing the first beat with the second held, and
+       failing the second). A job whose data is held from its descriptor's
+       last beat (limits 1, 2, 40 and 1,000), with an abort from e-2 to e+2
+       and ``STATUS`` read after it, a data read error from e-3 to e, and an
+       end of the halt h (the entry's B handshake + 3) with ``CTRL.ENABLE`` =
+       1 written from h-2 to h+1 and ``STATUS``, ``CQ_TAIL`` and
+       ``IRQ_STATUS`` read in every cycle from h-4 to h+3, irq
+       (``IRQ_ENABLE`` = 0x2) rising in h+2. A job whose LLR responses are
+       held and set e: its last response from e-4 to e-1 beside a younger
+       job on held reads, a limit of 20 written from 1 before to 2 after a
+       response, a limit of 0 from e-3 to e-1, a descriptor read error from
+       e-2 to e+2, and a completion write error on its entry from e-2 to e+2
+       while the younger job waits. Every entry is checked against the model
+       or the status that the rule gives, and ``HALT_CAUSE``,
+       ``IRQ_STATUS`` and ``SQ_HEAD`` after each halt
+     - passing in the FR2 and FR1 builds. ``l16_wdog_rule`` is a known
+       issue (README, Known issues): beside a job on held responses, a
+       descriptor whose first beat fails two cycles before the expiry lets
+       the job complete with 0x00 and no expiry comes
    * - ``cq_full_race``
      - descriptor-error jobs, each with ``CQ_HEAD`` written to ``CQ_TAIL`` + 1
        (a full ring) with its access phase swept from 4 cycles before to 3
@@ -701,8 +734,18 @@ listed under 16-layer build.
        rule of the interface specification (HALT_CAUSE). An abort is swept
        from 2 cycles before to 3 after a descriptor read error and a
        completion write error, with the other slot idle or running a job
-       that keeps the halt going, and a descriptor read error from 2 cycles
-       before to 2 after a watchdog expiry. At the engine's ports a
+       that keeps the halt going. The watchdog rule is swept as well: the
+       expiry cycle from a job's start for limits 1, 2, 3, 7, 40, 65,535,
+       65,536 and 65,537, and for the limits below 1,000 from a held fetch
+       and from a pulse on each activity input whose restart falls in the
+       cycle before the expiry or in it; a limit written from 1 cycle before to 2 after a
+       restart and a limit of 0 from 3 to 1 cycles before the expiry; an
+       abort from 2 cycles before to 2 after the expiry; the end of the
+       halt with ``CTRL.ENABLE`` = 1 written from 2 cycles before it to 1
+       after; a descriptor read error and a completion write error from 2
+       cycles before to 2 after the expiry, alone and beside a stalled job;
+       and a job finishing and a read error from 1 cycle before to 1 after
+       it beside a stalled job. At the engine's ports a
        descriptor read error arises in the cycle of its beat and a completion
        write error in the cycle of its response, because the read DMA
        registers the R beat once and the write DMA the B response twice.
@@ -2289,8 +2332,9 @@ Requirements
      - ``irq_bits``, ``w1c_halt_race`` in every build
      - passing
    * - the first cause of a halt is kept, and ``IRQ_STATUS.HALT`` follows it
-     - ``halt_cause_order``, ``halt_cause_race`` in every build, and the
-       job engine benches against the cycles of the rule
+     - ``halt_cause_order``, ``halt_cause_race`` and ``wdog_rule`` in every
+       build (``l16_wdog_rule`` a known issue), and the job engine benches
+       against the cycles of the rule
      - passing
    * - ``ENABLE`` cleared or an abort written as a descriptor fetch begins
      - ``doorbell_race`` in every build
