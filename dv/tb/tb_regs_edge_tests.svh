@@ -1598,98 +1598,153 @@
     check_idle(job, entries - 1);
   endtask
 
-  // An entry that waits at the write side behind a chunk AW of the younger job, which AWREADY
-  // holds, while the ring is made full. Write responses are held until that AW waits, so the
-  // older job finishes only then. Chunks the write DMA took before the entry may still go once
-  // AWREADY returns, and a frame's time is allowed for them. A chunk's AW starts at the chunk's
-  // first byte rounded down to the beat, and its range can reach into the next chunk's beat, so
-  // the older job's chunks are matched by that start.
+  // whether a Y read of the job lies in segment first or later, counted group by group
+  function automatic bit late_y_read(lup_job_desc desc, int first, longint unsigned addr);
+    longint unsigned offset;
+    int segment;
+    if (addr < desc.y_base || addr >= desc.y_base + longint'(desc.symbols) * desc.y_pitch)
+      return 1'b0;
+    offset = addr - desc.y_base;
+    segment = int'((offset % desc.y_pitch) / longint'(lup_pkg::Lanes * VectorBytes)) *
+        desc.symbols + int'(offset / desc.y_pitch);
+    return segment >= first;
+  endfunction
+
+  // An entry held behind a chunk of the younger job. N is the number of write bursts that may
+  // be outstanding (32, and 64 in the 16-layer build). The younger job has one user, so each of
+  // its Y segments gives one chunk, and the memory returns the Y data of its first N + 1
+  // segments only. Write responses are held, so the older job's chunks and the younger job's
+  // first chunks take every burst. After the older job's responses, younger chunks 0 to N - 1
+  // are on the bus and chunk N is the last one in the block. The full ring keeps the older
+  // job's entry in the job engine until CQ_HEAD gives it room for 16 cycles, so that it
+  // reaches the write DMA behind chunk N, and the ring is full again before a burst is free.
+  // All responses and Y data are then given back, and chunk N alone, once, may be written
+  // until CQ_HEAD frees the ring.
   task automatic cq_hold_behind_chunk(inout int entries, output lup_sb_job job);
-    int qm_small[MaxUsers] = '{8, 4, 0, 0, 0, 0, 0, 0};
-    int qm_large[MaxUsers] = '{8, 6, 4, 2, 0, 0, 0, 0};
-    lup_job_desc older = make_job(2, 1, 5, 24, 0, qm_small);
-    lup_job_desc younger = make_job(4, 2, 5, 48, 0, qm_large);
+    int qm_older[MaxUsers] = '{8, 4, 0, 0, 0, 0, 0, 0};
+    int qm_younger[MaxUsers] = '{2, 0, 0, 0, 0, 0, 0, 0};
+    lup_job_desc older = make_job(2, 1, 5, 24, 0, qm_older);
+    lup_job_desc younger = make_job(1, int'(JobSymbols), 5, 96, 0, qm_younger);
+    int bursts = int'(mem_cfg.max_write_outstanding);
+    longint unsigned beat_mask = ~(longint'(WrDataWidth / 8) - 1);
+    longint unsigned younger_lo = younger.llr_base[0] & beat_mask;
+    longint unsigned younger_hi = younger.llr_base[0] + younger.llr_bytes(0);
+    longint unsigned older_starts[$];
+    longint unsigned chunks[$];
+    longint unsigned aw_addrs[$];
+    longint unsigned aw_cycles[$];
+    int older_aws = 0;
+    int younger_aws = 0;
+    int order_errors = 0;
+    longint unsigned responses = 0;
+    longint unsigned responses_let = 0;
+    bit gating = 1'b1;
+    bit watching = 1'b1;
     logic [31:0] value;
     logic slverr;
-    longint unsigned starts[$];
-    longint unsigned aws = 0;
-    longint unsigned w_lasts = 0;
-    longint unsigned bs = 0;
-    longint unsigned older_aws = 0;
     longint unsigned count;
     longint unsigned start;
     longint unsigned freed;
-    longint unsigned beat_mask = ~(longint'(WrDataWidth / 8) - 1);
+    longint unsigned full;
+    longint unsigned entry_aw;
+    longint unsigned last_aw = 0;
+    int held_aws = 0;
+    int behind;
     int index = cq_head;
-    bit waiting = 1'b0;
 
     for (int g = 0; g < older.groups(); g++)
       for (int s = 0; s < int'(older.symbols); s++)
         for (int u = 0; u < older.users; u++)
-          starts.push_back(older.llr_addr(u, s, int'(lup_pkg::Lanes) * g, 0) & beat_mask);
+          older_starts.push_back(older.llr_addr(u, s, int'(lup_pkg::Lanes) * g, 0) &
+                                 beat_mask);
+    for (int g = 0; g < younger.groups(); g++)
+      for (int s = 0; s < int'(younger.symbols); s++)
+        chunks.push_back(younger.llr_addr(0, s, int'(lup_pkg::Lanes) * g, 0) & beat_mask);
+
     u_apb.write_ok(RegWdogLimit, 32'h0);
     submit_drawn(older, 4910, job);
     submit_drawn(younger, 4911, job);
+    u_apb.write_ok(RegCqHead, 32'((index + 1) & RingMask));
     count = cpl_aw_count;
-    mem_cfg.stall_write_resp = 1'b1;
+
+    // The memory loads an R beat at the edge from the oldest burst, so the gate mirrors the
+    // bursts from the handshakes and stalls R data while the next beat would be held Y data.
+    fork
+      begin
+        longint unsigned reads[$];
+        while (watching) begin
+          @(negedge clk);
+          if (rd_rsp.r_valid && rd_req.r_ready && rd_rsp.r.last) void'(reads.pop_front());
+          if (rd_req.ar_valid && rd_rsp.ar_ready) reads.push_back(longint'(rd_req.ar.addr));
+          if (wr_rsp.b_valid && wr_req.b_ready) responses++;
+          if (wr_req.aw_valid && wr_rsp.aw_ready) begin
+            longint unsigned addr = longint'(wr_req.aw.addr);
+            aw_addrs.push_back(addr);
+            aw_cycles.push_back(cycle);
+            if (addr >= younger_lo && addr < younger_hi) begin
+              if (younger_aws >= chunks.size() || addr != chunks[younger_aws]) order_errors++;
+              younger_aws++;
+            end
+            foreach (older_starts[i]) if (older_starts[i] == addr) older_aws++;
+          end
+          mem_cfg.stall_read_data = gating && reads.size() > 0 &&
+              late_y_read(younger, bursts + 1, reads[0]);
+          mem_cfg.stall_write_resp = gating && responses >= responses_let;
+        end
+      end
+    join_none
     doorbell();
     start = cycle;
 
-    // AWREADY falls once the older job's last W beat is in
-    while (cycle < start + 20000) begin
+    // every burst taken and the Y data held, then time for the chunks of the staged segments
+    while (!(older_aws == older_starts.size() && younger_aws == bursts - older_starts.size() &&
+             mem_cfg.stall_read_data) && cycle < start + 40000)
       @(negedge clk);
-      if (wr_req.aw_valid && wr_rsp.aw_ready) begin
-        aws++;
-        foreach (starts[i]) begin
-          if (starts[i] == longint'(wr_req.aw.addr)) begin
-            starts.delete(i);
-            older_aws = aws;
-            break;
-          end
-        end
-      end
-      if (wr_req.w_valid && wr_rsp.w_ready && wr_req.w.last) w_lasts++;
-      if (starts.size() == 0 && w_lasts >= older_aws) break;
-    end
-    expect_true(starts.size() == 0, $sformatf("%0d chunks of the older job not written",
-                                              starts.size()));
-    mem_cfg.stall_writes = 1'b1;
+    repeat (64 * FrameCycles) @(negedge clk);
+    $display("%s: %0d chunk AWs of the older job and %0d of the younger one with responses held",
+             test_name, older_aws, younger_aws);
+    expect_true(older_aws == older_starts.size() && aw_addrs.size() == bursts &&
+                order_errors == 0 && mem_cfg.stall_read_data, $sformatf(
+                "%0d AWs (%0d of the older job, %0d of the younger) for %0d bursts",
+                aw_addrs.size(), older_aws, younger_aws, bursts));
 
-    // responses given back once a chunk AW of the younger job waits
-    while (!waiting && cycle < start + 20000) begin
-      @(negedge clk);
-      for (int u = 0; u < younger.users; u++)
-        if (wr_req.aw_valid && !wr_rsp.aw_ready &&
-            longint'(wr_req.aw.addr) >= (younger.llr_base[u] & beat_mask) &&
-            longint'(wr_req.aw.addr) < younger.llr_base[u] + younger.llr_bytes(u))
-          waiting = 1'b1;
-    end
-    expect_true(waiting, "no chunk AW of the younger job came");
-    mem_cfg.stall_write_resp = 1'b0;
-    while (bs < older_aws && cycle < start + 20000) begin
-      @(negedge clk);
-      if (wr_rsp.b_valid && wr_req.b_ready) bs++;
-    end
-    repeat (16) @(negedge clk);
-    $display("%s: older job's chunks in the first %0d AWs, last response in cycle %0d", test_name,
-             older_aws, cycle - 16);
-    expect_true(wr_req.aw_valid && !wr_rsp.aw_ready && cpl_aw_count == count, $sformatf(
-                "the chunk AW no longer waits ahead of the older job's entry (%0d entry AWs)",
-                cpl_aw_count - count));
+    // the older job's responses, whose bursts go to younger chunks while its entry waits
+    responses_let = older_starts.size();
+    while (younger_aws < bursts && cycle < start + 60000) @(negedge clk);
+    repeat (2 * FrameCycles) @(negedge clk);
+    expect_true(responses == older_starts.size() && younger_aws == bursts &&
+                order_errors == 0 && cpl_aw_count == count, $sformatf(
+                "%0d responses, then %0d younger chunk AWs and %0d entry AWs with the ring full",
+                responses, younger_aws, cpl_aw_count - count));
 
-    // ring made full, then AWREADY given back
-    apb_at(cycle + 4, 1'b1, RegCqHead, 32'((index + 1) & RingMask), value, slverr);
+    freed = cycle + 4;
+    apb_at(freed, 1'b1, RegCqHead, 32'(index), value, slverr);
+    full = freed + 16;
+    apb_at(full, 1'b1, RegCqHead, 32'((index + 1) & RingMask), value, slverr);
+    $display("%s: ring freed in access cycle %0d and full again in %0d", test_name, freed, full);
+    expect_true(cpl_aw_count == count, "the entry AW came while every burst was outstanding");
+
+    // every response and Y segment given back, and 40 limits more once the younger job has
+    // read its last data and waits behind the entry
     u_apb.write_ok(RegWdogLimit, HoldLimit);
-    @(negedge clk);
-    mem_cfg.stall_writes = 1'b0;
-    aws = 0;
-    for (int i = 0; i < int'(HoldCycles); i++) begin
+    gating = 1'b0;
+    while ((last_r_cycle < full || cycle < last_r_cycle + 16 * FrameCycles) &&
+           cycle < full + 40000)
       @(negedge clk);
-      if (wr_req.aw_valid && wr_rsp.aw_ready && i >= int'(FrameCycles)) aws++;
+    repeat (HoldCycles) @(negedge clk);
+    foreach (aw_cycles[i]) begin
+      if (aw_cycles[i] > full) begin
+        held_aws++;
+        if (aw_addrs[i] != chunks[bursts] || held_aws > 1)
+          expect_true(1'b0, $sformatf("AW at 0x%012x in cycle %0d with the entry held",
+                                      aw_addrs[i], aw_cycles[i]));
+      end
     end
+    $display("%s: %0d AWs in the %0d cycles the entry was held, where chunk %0d alone may come",
+             test_name, held_aws, cycle - full, bursts);
     expect_true(cpl_aw_count == count, "the entry was written with the ring full");
-    expect_true(aws == 0, $sformatf(
-                "%0d AWs while the entry is held, after the chunks ahead of it", aws));
+    expect_true(responses == longint'(older_starts.size() + bursts + held_aws), $sformatf(
+                "%0d responses for %0d AWs with the entry held", responses, aw_addrs.size()));
     expect_true(!irq, "irq high while the entry is held");
     reg_check(RegIrqStatus, 32'h0, '1, "IRQ_STATUS while the entry is held");
     u_apb.read_ok(RegStatus, value);
@@ -1697,16 +1752,31 @@
                 !value[StatusHung] && !value[StatusStopping] && value[9:8] == 2'd2,
                 $sformatf("STATUS 0x%08x while the entry is held behind a chunk", value));
 
+    // The younger job's frames come 64 cycles apart once its data are in, which a limit of
+    // 60 cycles would cut, so the watchdog is off again before the ring is freed.
+    u_apb.write_ok(RegWdogLimit, 32'h0);
+
+    // the chunks that waited behind the entry follow it, two beats each
     freed = cycle + 4;
     apb_at(freed, 1'b1, RegCqHead, 32'(index), value, slverr);
     while (cpl_aw_count == count && cycle < freed + 2000) @(negedge clk);
-    $display("%s: CQ_HEAD freed in access cycle %0d, entry AW %0d cycles later, behind a chunk",
-             test_name, freed, cpl_aw_cycle - freed);
-    expect_true(cpl_aw_count > count && cpl_aw_cycle <= freed + HoldWriteSide, $sformatf(
-                "entry AW in cycle %0d after CQ_HEAD freed the ring in access cycle %0d",
-                cpl_aw_cycle, freed));
+    entry_aw = cpl_aw_cycle;
     take_completions(2);
     entries += 2;
+    behind = chunks.size() - bursts - held_aws;
+    foreach (aw_cycles[i])
+      if (aw_addrs[i] >= younger_lo && aw_addrs[i] < younger_hi) last_aw = aw_cycles[i];
+    $display("%s: CQ_HEAD freed in access cycle %0d, entry AW %0d cycles later, %0d chunks in %0d",
+             test_name, freed, entry_aw - freed, behind, last_aw - entry_aw);
+    expect_true(cpl_aw_count > count && entry_aw <= freed + HoldWriteSide, $sformatf(
+                "entry AW in cycle %0d after CQ_HEAD freed the ring in access cycle %0d",
+                entry_aw, freed));
+    expect_true(younger_aws == chunks.size() && order_errors == 0 && last_aw > entry_aw &&
+                last_aw <= entry_aw + 4 * longint'(behind), $sformatf(
+                "%0d chunk AWs of the younger job for %0d chunks, %0d out of order, last in %0d",
+                younger_aws, chunks.size(), order_errors, last_aw));
+    watching = 1'b0;
+    @(negedge clk);
   endtask
 
   // STATUS read back to back while two jobs overlap, while an abort drains them and while the
