@@ -614,20 +614,29 @@ The status is that of seed 1 on the current sources. Tests from
        at most 2 cycles for an entry held at the write side, and more for
        one the job engine had not yet composed. The sweep must reach all
        three cases (held in the job engine, held at the write side,
-       written) in that order. Then an entry is held at the write side for
-       as long as the bench chooses: write responses are held and AWREADY
-       falls once the older of two jobs has sent its last W beat, and the
-       responses return once a chunk AW of the younger job waits. The
-       older job's entry then waits behind that AW while ``CQ_HEAD`` fills
-       the ring, and AWREADY returns. It must wait 40 limits with the same
-       checks and two slots in ``STATUS``, while the younger job waits
-       behind it (no AW on the bus after the first 64 held cycles, which
-       leave time for the chunks taken before the entry), and its AW must
-       come at most 2 cycles after the freeing write. The idle state is
-       checked at the end
+       written) in that order. Then an entry is held at the write side
+       behind a chunk of a younger job. N is the number of write bursts that
+       may be outstanding (32, and 64 in the 16-layer build). The younger job
+       has one user, 13 symbols and 96 subcarriers, so each of its 78 Y
+       segments gives one chunk. The memory returns the Y data of its first
+       N + 1 segments only and holds every write response, and the ring is
+       full from the start. The older job's responses are then returned,
+       after which the younger job's chunks 0 to N - 1 must be on the bus
+       in order and no entry AW may come. ``CQ_HEAD`` gives the ring room
+       for 16 cycles, so that the older job's entry reaches the write DMA
+       behind chunk N, and fills it again before a burst is free. All
+       responses and Y data are then returned, and until the freeing write,
+       16 frames and 40 limits after the younger job's last read, no AW
+       other than one of chunk N may come. The checks of the sweep apply, with two slots in
+       ``STATUS``. The watchdog is off again before the freeing write,
+       because the younger job's frames then come 64 cycles apart. The
+       entry's AW must come at most 2 cycles after the freeing write, and
+       the chunks that waited behind it must follow in order, within 4
+       cycles each. The idle state is checked at the end
      - passing in the FR2, FR1 and 16-layer builds, 3 steps held in the job
        engine (AW 4 cycles after the freeing write), 2 held at the write
-       side (2 cycles) and 4 written
+       side (2 cycles) and 4 written, and chunk N written once during the
+       hold
    * - ``status_fields``
      - ``STATUS`` read back to back while two jobs overlap, while an abort
        drains two jobs and while the watchdog holds two jobs hung. Every
@@ -6406,7 +6415,11 @@ Known gaps
   from the freeing ``CQ_HEAD`` write to the entry's AW, which is 2 cycles
   against 4 in every build. In the sweep only the two steps that fill the
   ring 1 and 2 cycles before the AW reach the write side, so the test also
-  holds an entry there behind a chunk AW for as long as it chooses.
+  holds an entry there behind a chunk of a younger job. Whether the last
+  chunk that the younger job has before the hold waits ahead of the entry
+  or behind it is not visible, so that chunk may be written during the
+  hold, and a fault that let it alone pass the entry would not be caught.
+  A fault that let a later chunk pass would be.
 * The time a descriptor spends in its checks is not visible at the ports.
   ``wdog_drop`` places the expiry in the check with the smallest limit, one
   cycle after the descriptor's last beat, which the check time of the
