@@ -1767,7 +1767,8 @@
     foreach (aw_cycles[i])
       if (aw_addrs[i] >= younger_lo && aw_addrs[i] < younger_hi) last_aw = aw_cycles[i];
     $display("%s: CQ_HEAD freed in access cycle %0d, entry AW %0d cycles later, %0d chunks in %0d",
-             test_name, freed, entry_aw - freed, behind, last_aw - entry_aw);
+             test_name, freed, longint'(entry_aw) - longint'(freed), behind,
+             longint'(last_aw) - longint'(entry_aw));
     expect_true(cpl_aw_count > count && entry_aw <= freed + HoldWriteSide, $sformatf(
                 "entry AW in cycle %0d after CQ_HEAD freed the ring in access cycle %0d",
                 entry_aw, freed));
