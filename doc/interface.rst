@@ -1158,9 +1158,10 @@ as its H frames fill those gaps.
      - First cycle
      - Last cycle
    * - descriptor or prior header fetch
-     - the cycle in which the block requests it, which is the second cycle
-       after the access cycle of the ``SQ_TAIL`` or ``CTRL`` write that allows
-       it when nothing else is in flight
+     - the cycle in which the block requests it. When nothing else is in
+       flight, that is cycle w+2 for the ``SQ_TAIL`` or ``CTRL`` write with
+       access cycle w that allows it, and ARVALID of the fetch first appears
+       at the ports one cycle later, in w+3
      - the cycle after the R handshake of its last beat
    * - job without soft input
      - the cycle in which its descriptor's outcome takes effect (Descriptor
@@ -1172,15 +1173,27 @@ as its H frames fill those gaps.
        the 16-layer build)
      - as above
    * - completion entry write
-     - the cycle in which the block requests it
+     - the cycle in which the block requests it, which is two cycles before
+       AWVALID of the entry first appears at the ports when no other write
+       is being issued
      - the second cycle after its B handshake
 
 For example, when the R handshake of a descriptor's last beat falls in cycle r
-on an otherwise idle engine and the data of its job are held, the job waits from cycle r+40 and the last
-restart is in r+39, so the watchdog expires in cycle r + ``WDOG_LIMIT`` + 41
-(r + ``WDOG_LIMIT`` + 133 in the 16-layer build). While something waits in
-every cycle, an R or B handshake in cycle a that is the last restart gives an
-expiry in cycle a + ``WDOG_LIMIT`` + 4.
+on an otherwise idle engine and the data of its job are held, the job waits
+from cycle r+40 and the last restart is in r+39, so the watchdog expires in
+cycle r + ``WDOG_LIMIT`` + 41 (r + ``WDOG_LIMIT`` + 133 in the 16-layer build).
+While something waits in every cycle, an R or B handshake in cycle a that is
+the last restart gives an expiry in cycle a + ``WDOG_LIMIT`` + 4.
+
+A job no longer waits while its statistics settle, from the end of its wait to
+the request of its entry. When its entry is the next to be written and the
+completion ring has room, the entry is requested in cycle b+12, where b is the
+B handshake of the job's last LLR write, and AWVALID of the entry first appears
+in b+14. With nothing else in flight the count therefore restarts in every
+cycle from b+4 to b+11, and when the entry's response is held the watchdog
+expires in cycle b + ``WDOG_LIMIT`` + 13, not in b + ``WDOG_LIMIT`` + 4. The
+request cycle cannot be seen at the ports, so a test must take it from b or
+from the entry's AWVALID.
 
 A restart takes the limit that ``WDOG_LIMIT`` holds in its cycle, so a new
 limit applies from the first restart after the access cycle of its write. A
@@ -1216,7 +1229,11 @@ abort. An error whose R or B handshake restarts the count does not stop the
 watchdog. When a job still waits after it, the watchdog expires
 ``WDOG_LIMIT`` + 2 cycles after that restart unless something restarts it
 again, and it kills that job with status 0x05 while ``HALT_CAUSE`` keeps the
-error's cause.
+error's cause. Every beat of a failing descriptor restarts the count, the
+beats after the failing one included. In the 16-layer build, when the first
+of the two beats fails with its R handshake in e-3 and the second follows in
+e-2, the count restarts in e-1 and e, so the watchdog expires in
+e + ``WDOG_LIMIT`` + 2 and ``HALT_CAUSE`` reads 2.
 
 .. list-table::
    :header-rows: 1
