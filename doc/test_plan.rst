@@ -1033,7 +1033,11 @@ the bench computes from the addresses and data it staged.
        SQ_BASE bit 7 reading back clear, entries 15, 31, 47 and 63 below a
        4 KB boundary, fetch errors on either beat, the check time of this
        build, and the halt races of the 8-user bench with a failing first,
-       second or both beats
+       second or both beats. In the watchdog sweeps of the 8-user bench the
+       failing first beat is followed by the second in the next cycle, so a
+       descriptor read error two cycles before the expiry beside a stalled
+       job must expire in e + limit + 2, counted from the second beat's
+       restart, with ``HALT_CAUSE`` 2
      - passing
    * - ``rd_dma_l16``, ``rd_dma_l16_2``, ``rd_dma_l16_irc_random``
      - both segment streams against the descriptor fields, both rings'
