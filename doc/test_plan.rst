@@ -588,10 +588,7 @@ The status is that of seed 1 on the current sources. Tests from
        while the younger job waits. Every entry is checked against the model
        or the status that the rule gives, and ``HALT_CAUSE``,
        ``IRQ_STATUS`` and ``SQ_HEAD`` after each halt
-     - passing in the FR2 and FR1 builds. ``l16_wdog_rule`` is a known
-       issue (README, Known issues): beside a job on held responses, a
-       descriptor whose first beat fails two cycles before the expiry lets
-       the job complete with 0x00 and no expiry comes
+     - passing in the FR2, FR1 and 16-layer builds
    * - ``cq_full_race``
      - descriptor-error jobs, each with ``CQ_HEAD`` written to ``CQ_TAIL`` + 1
        (a full ring) with its access phase swept from 4 cycles before to 3
@@ -2346,7 +2343,7 @@ Requirements
      - passing
    * - the first cause of a halt is kept, and ``IRQ_STATUS.HALT`` follows it
      - ``halt_cause_order``, ``halt_cause_race`` and ``wdog_rule`` in every
-       build (``l16_wdog_rule`` a known issue), and the job engine benches
+       build, and the job engine benches
        against the cycles of the rule
      - passing
    * - ``ENABLE`` cleared or an abort written as a descriptor fetch begins

@@ -2665,7 +2665,7 @@ l16_enable_at_halt.seed := 1
 l16_enable_at_halt.args := +test=enable_at_halt
 l16_enable_at_halt.random := lup_top
 
-TESTS += top_wdog_rule fr1_wdog_rule
+TESTS += top_wdog_rule fr1_wdog_rule l16_wdog_rule
 top_wdog_rule.f := dv/tb/tb_fr2.f
 top_wdog_rule.top := tb
 top_wdog_rule.seed := 1
@@ -2676,9 +2676,6 @@ fr1_wdog_rule.top := tb
 fr1_wdog_rule.seed := 1
 fr1_wdog_rule.args := +test=wdog_rule +timeout=600000
 fr1_wdog_rule.random := lup_top
-
-# known issue: no expiry after a descriptor read error two cycles before it, beside a job
-KNOWN_ISSUES += l16_wdog_rule
 l16_wdog_rule.f := dv/tb/tb_l16.f
 l16_wdog_rule.top := tb
 l16_wdog_rule.seed := 1

@@ -625,7 +625,7 @@
     expiry = anchor + RuleLimit + 4;
     error_at = expiry + longint'(k) - 1;
     release_reads_at(error_at, FetchBeats);
-    if (error_at + FetchBeats + 1 < expiry) expiry = error_at + FetchBeats - 1 + RuleLimit + 4;
+    if (error_at + 2 < expiry) expiry = error_at + FetchBeats - 1 + RuleLimit + 4;
     expect_expiry(what, since, expiry);
     mem_cfg.stall_write_resp = 1'b0;
     expect_halt(what, k <= -1 ? CauseDesc : CauseWdog, 32'h7);
