@@ -200,6 +200,22 @@ wr_dma_l16_hold.seed := 1
 wr_dma_l16_hold.args := +seed=1 +hold
 wr_dma_l16_hold.random := lup_wr_dma
 
+# known issue: the first W beat of a burst waits for AWREADY, so a subordinate that waits for WVALID
+# before AWREADY never takes the AW
+KNOWN_ISSUES += wr_dma_aw_waits_w
+wr_dma_aw_waits_w.f := dv/unit/wr_dma/test.f
+wr_dma_aw_waits_w.top := tb
+wr_dma_aw_waits_w.seed := 1
+wr_dma_aw_waits_w.args := +seed=1 +aw_waits_w
+wr_dma_aw_waits_w.random := lup_wr_dma
+
+KNOWN_ISSUES += wr_dma_l16_aw_waits_w
+wr_dma_l16_aw_waits_w.f := dv/unit/wr_dma/test_l16.f
+wr_dma_l16_aw_waits_w.top := tb
+wr_dma_l16_aw_waits_w.seed := 1
+wr_dma_l16_aw_waits_w.args := +seed=1 +aw_waits_w
+wr_dma_l16_aw_waits_w.random := lup_wr_dma
+
 TESTS += job_engine_1
 job_engine_1.f := dv/unit/job_engine/test.f
 job_engine_1.top := tb

@@ -110,6 +110,7 @@ module tb;
   int unsigned                 gap_percent = 0;
   int unsigned                 interference_percent = 0;
   bit                          aw_stall;
+  bit                          aw_waits_w;
 
   // expected bytes and what was written
   int                          exp_owner                            [longint unsigned];
@@ -279,8 +280,15 @@ module tb;
       if (out_of_reset && !axi_req.b_ready) fail("BREADY low after reset");
       out_of_reset = 1'b1;
 
-      axi_rsp.aw_ready <= !drop(aw_drop_n) && !aw_stall;
-      axi_rsp.w_ready  <= !drop(w_drop_n);
+      // A subordinate may hold AWREADY until it sees WVALID, and WREADY until it has the AW
+      // (AXI4, dependencies between channel handshake signals).
+      if (aw_waits_w) begin
+        axi_rsp.aw_ready <= axi_req.aw_valid && axi_req.w_valid && !axi_rsp.aw_ready;
+        axi_rsp.w_ready  <= aw_addr_q.size() != 0 && !drop(w_drop_n);
+      end else begin
+        axi_rsp.aw_ready <= !drop(aw_drop_n) && !aw_stall;
+        axi_rsp.w_ready  <= !drop(w_drop_n);
+      end
       if (b_due_q.size() != 0 && b_due_q[0] <= cycle + 1 && !drop(b_drop_n)) begin
         axi_rsp.b_valid <= 1'b1;
         axi_rsp.b.resp  <= b_err_q[0] ? AxiRespSlverr : AxiRespOkay;
@@ -303,6 +311,24 @@ module tb;
         fail("AW withdrawn or changed before AWREADY");
       aw_pending <= axi_req.aw_valid && !axi_rsp.aw_ready;
       aw_pending_value <= axi_req.aw;
+    end
+  end
+
+  // write channels that stop moving while an AW waits
+  int unsigned aw_wait_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (!axi_req.aw_valid || (axi_req.aw_valid && axi_rsp.aw_ready)
+          || (axi_req.w_valid && axi_rsp.w_ready)) begin
+        aw_wait_cycles <= 0;
+      end else begin
+        aw_wait_cycles <= aw_wait_cycles + 1;
+      end
+      if (aw_wait_cycles == 2000) begin
+        $fatal(1, "cycle %0d: AW at %h waited 2000 cycles with WVALID %0b and no transfer",
+               cycle, axi_req.aw.addr, axi_req.w_valid);
+      end
     end
   end
 
@@ -859,6 +885,17 @@ module tb;
       hold_case(1'b0, 400);
       hold_case(1'b0, 1500);
       hold_case(1'b1, 400);
+      if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if ($test$plusargs("aw_waits_w")) begin
+      aw_waits_w = 1'b1;
+      w_drop_n = 3;
+      b_lat_min = 20;
+      b_lat_max = 100;
+      run_phase("aw_waits_w", 8, -1, 1'b1, 1'b0, 0);
       if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
       $display("TEST PASSED");
       $finish;
