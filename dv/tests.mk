@@ -1346,6 +1346,22 @@ top_cpl_backpressure.seed := 1
 top_cpl_backpressure.args := +test=cpl_backpressure
 top_cpl_backpressure.random := lup_top
 
+# known issue: the write manager holds WVALID until AWREADY, so a memory that waits for WVALID before
+# AWREADY never takes the first AW
+KNOWN_ISSUES += top_aw_waits_w
+top_aw_waits_w.f := dv/tb/tb_fr2.f
+top_aw_waits_w.top := tb
+top_aw_waits_w.seed := 1
+top_aw_waits_w.args := +test=aw_waits_w +timeout=60000
+top_aw_waits_w.random := lup_top
+
+KNOWN_ISSUES += l16_aw_waits_w
+l16_aw_waits_w.f := dv/tb/tb_l16.f
+l16_aw_waits_w.top := tb
+l16_aw_waits_w.seed := 1
+l16_aw_waits_w.args := +test=aw_waits_w +timeout=60000
+l16_aw_waits_w.random :=
+
 TESTS += fr1_overlap_halves
 fr1_overlap_halves.f := dv/tb/tb_fr1.f
 fr1_overlap_halves.top := tb

@@ -387,7 +387,7 @@ module lup_axi_mem
       b_valid_q <= b_valid_next;
       b_q <= b_next;
       ar_ready_q <= !cfg.stall_reads && !cfg.drop();
-      aw_ready_q <= !cfg.stall_writes && !cfg.drop();
+      aw_ready_q <= !cfg.stall_writes && !cfg.drop() && (!cfg.aw_waits_w || wr_req_i.w_valid);
       w_ready_q <= !cfg.stall_writes && !cfg.drop();
     end
   end

@@ -1094,6 +1094,7 @@ module tb;
   `LUP_TB_TEST(random)
   `LUP_TB_TEST(overlap_halves)
   `LUP_TB_TEST(cpl_backpressure)
+  `LUP_TB_TEST(aw_waits_w)
   `LUP_TB_TEST(cpl_error_fetch)
 
   // tests of the 16-layer build

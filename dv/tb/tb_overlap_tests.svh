@@ -163,3 +163,21 @@
                 "job 0's last response did not return while job 1's AW was held (job %0d waits)",
                 hold));
   endtask
+
+  // The memory raises AWREADY only in the cycle after it sees WVALID, as AXI4 lets a
+  // subordinate do, and takes W beats ahead of their AW. Two jobs must complete with every LLR
+  // and both completion entries written.
+  task automatic test_aw_waits_w();
+    int qm[2][MaxUsers] = '{'{2, 4, 6, 4, 0, 0, 0, 0}, '{6, 2, 0, 0, 0, 0, 0, 0}};
+    lup_job_desc desc;
+    lup_sb_job job;
+
+    mem_cfg.aw_waits_w = 1'b1;
+    engine_init(0);
+    desc = make_job(4, 2, 5, 36, 0, qm[0]);
+    submit_drawn(desc, 3300, job);
+    desc = make_job(2, 3, 15, 48, 0, qm[1]);
+    submit_drawn(desc, 3301, job);
+    run_jobs(2, job, 1);
+    expect_true(mem_cfg.write_bursts > 2, $sformatf("%0d write bursts", mem_cfg.write_bursts));
+  endtask
