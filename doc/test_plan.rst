@@ -437,6 +437,14 @@ The status is that of seed 1 on the current sources. Tests from
        response must return while the port is held with an AW of the second
        job waiting
      - passing in both builds
+   * - ``aw_waits_w``
+     - two jobs (4 users over 36 subcarriers at stride 5, then 2 users over
+       48 subcarriers at stride 15) with a memory that raises AWREADY only in
+       the cycle after it sees WVALID and takes W beats ahead of their AW.
+       Both jobs must complete with their LLRs and entries exact within the
+       cycle limit of 60,000 (``+timeout``)
+     - known issue in the FR2 build (``top_aw_waits_w``), see Bus rules
+       checked
    * - ``read_error_prefetch``
      - read error on symbol 6 of the last group of a 13-symbol job, after
        the next job's first H read (checked from the port events)
@@ -724,6 +732,14 @@ listed under 16-layer build.
        while ``cpl_hold`` is still high. Every AW of the bench must stay
        unchanged until AWREADY
      - passing
+   * - ``wr_dma_aw_waits_w``
+     - eight jobs with buffers near 4 KB boundaries, against a
+       subordinate that raises AWREADY only in the cycle after it sees AWVALID
+       and WVALID together, and WREADY only once it holds an AW whose beats
+       are still due. Every byte and strobe is checked as in ``wr_dma_1``,
+       and the bench fails when an AW waits 2,000 cycles with no AW or W
+       transfer
+     - known issue, see Bus rules checked
    * - ``job_engine_1``, ``job_engine_2``, ``job_engine_fr1``
      - registers, descriptor fetches and checks, completion entries field
        by field, fetch and completion errors, in the FR2 build and in the
@@ -965,6 +981,10 @@ byte for byte, with the shadow map on.
      - a completion entry waiting for the write port
      - ``cpl_backpressure`` in this build, which hits ``completion_stall_c``
      - passing
+   * - ``l16_aw_waits_w``
+     - a memory that holds AWREADY until it sees WVALID
+     - ``aw_waits_w`` in this build
+     - known issue, see Bus rules checked
    * - ``l16_reset_bursts``
      - reset with bursts open
      - ``reset_traffic`` in this build, which hits ``reset_write_open_c``
@@ -1103,6 +1123,9 @@ the bench computes from the addresses and data it staged.
    * - ``wr_dma_l16_hold``
      - ``wr_dma_hold`` with 512-bit beats and 16 users
      - passing
+   * - ``wr_dma_l16_aw_waits_w``
+     - ``wr_dma_aw_waits_w`` with 512-bit beats and 16 users
+     - known issue, see Bus rules checked
    * - ``model_bpu_l16``, ``model_llr_l16``, ``model_job_l16``,
        ``model_cross_l16``, ``bench_parts_l16``
      - the reference model's self-checks at 16 users, the model against the
@@ -2673,6 +2696,20 @@ must rise together with RREADY, both must stay high until the next reset, and
 the block must leave reset within 64 cycles of the release. The resets of
 ``reset_sweep`` are asserted between clock edges, and the ports are checked
 before the next edge.
+
+The AMBA AXI protocol specification (Dependencies between channel handshake
+signals) lets a subordinate wait for WVALID before it raises AWREADY, and
+forbids a manager to wait for AWREADY before it raises WVALID. The memory
+model of ``aw_waits_w`` and the subordinate of ``wr_dma_aw_waits_w`` take
+that freedom. The write DMA sends the first W beat of a burst only after the
+burst's AW has been accepted, so no AW is ever taken and the block hangs
+with AWVALID high and WVALID low. The four tests (``top_aw_waits_w``,
+``l16_aw_waits_w``, ``wr_dma_aw_waits_w`` and ``wr_dma_l16_aw_waits_w``) are
+known issues for that reason. A copy of the RTL whose write DMA raises WVALID
+without waiting for the AW handshake, with the two assertions of that
+handshake in ``lup_wr_dma_pack`` removed, passed all four at seed 1. The
+unit bench's own rule that no W beat may precede its AW would then have to
+accept such beats, as the top-level memory model already does.
 
 Coverage
 --------
