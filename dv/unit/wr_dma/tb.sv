@@ -326,8 +326,8 @@ module tb;
         aw_wait_cycles <= aw_wait_cycles + 1;
       end
       if (aw_wait_cycles == 2000) begin
-        $fatal(1, "cycle %0d: AW at %h waited 2000 cycles with WVALID %0b and no transfer",
-               cycle, axi_req.aw.addr, axi_req.w_valid);
+        $fatal(1, "cycle %0d: AW at %h waited 2000 cycles with WVALID %0b and no transfer", cycle,
+               axi_req.aw.addr, axi_req.w_valid);
       end
     end
   end
@@ -892,9 +892,9 @@ module tb;
 
     if ($test$plusargs("aw_waits_w")) begin
       aw_waits_w = 1'b1;
-      w_drop_n = 3;
-      b_lat_min = 20;
-      b_lat_max = 100;
+      w_drop_n   = 3;
+      b_lat_min  = 20;
+      b_lat_max  = 100;
       run_phase("aw_waits_w", 8, -1, 1'b1, 1'b0, 0);
       if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
       $display("TEST PASSED");
