@@ -2679,13 +2679,14 @@ Bus rules checked
 -----------------
 
 The memory model fails the test on any of the following: an ID other than 0,
-a read size other than 128 bytes or a write size other than 32 bytes, a burst
-type other than INCR, a read longer than 16 beats or a write longer than 5, an
-unaligned address, a burst across a 4 KB boundary, a nonzero lock, cache,
-protection or QoS field, more than 16 read or 32 write bursts outstanding, a
-WLAST that does not match the burst length, a valid dropped or a payload
-changed before ready, RREADY or BREADY low while a response is valid, and any
-valid or ready high while ``rst_ni`` is low. The APB host fails a transfer
+a read size other than 128 bytes or a write size other than 32 bytes (64 in
+the 16-layer build), a burst type other than INCR, a read longer than 16
+beats or a write longer than 5 (3 in the 16-layer build), an unaligned
+address, a burst across a 4 KB boundary, a nonzero lock, cache, protection or
+QoS field, more than 16 read or 32 write bursts outstanding (64 write bursts
+in the 16-layer build), a WLAST that does not match the burst length, a valid
+dropped or a payload changed before ready, RREADY or BREADY low while a
+response is valid, and any valid or ready high while ``rst_ni`` is low. The APB host fails a transfer
 that needs a wait state, and an assertion checks that ``pready`` is low in
 reset.
 
