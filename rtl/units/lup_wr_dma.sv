@@ -40,7 +40,6 @@ module lup_wr_dma
   localparam int unsigned OffWidth = NscWidth + SymWidth + 4;
   localparam int unsigned MaxSlotChunks = 3;
   localparam int unsigned SlotChunkWidth = $clog2(MaxSlotChunks + 2);
-  localparam int unsigned MaxCredits = 4;
   localparam int unsigned CplOffWidth = $clog2(CplBytes);
   localparam logic [2:0] AwSize = 3'(BeatOffWidth);
 
@@ -264,6 +263,9 @@ module lup_wr_dma
                  && aw_in_ready && info_in_ready && !cpl_held;
   assign issue_last_aw = aw_load && issue_sent_q + 2'd1 == issue_bursts;
   assign issue_aws_done = issue_sent_q == issue_bursts || issue_last_aw;
+
+  // A chunk goes to the pack only once the AW skid buffer has taken all of its AWs. Its W bursts
+  // then follow AW order without waiting for AWREADY, which a subordinate may hold until WVALID.
   assign issue_handoff = issue_valid_q && !issue_drop && issue_aws_done && pack_ready;
   assign issue_leave = issue_drop || issue_handoff;
 
@@ -318,9 +320,8 @@ module lup_wr_dma
 
   // W beats
   lup_wr_dma_pack #(
-    .w_t       (axi_w_t),
-    .MaxBeats  (MaxBeats),
-    .MaxCredits(MaxCredits)
+    .w_t     (axi_w_t),
+    .MaxBeats(MaxBeats)
   ) u_pack (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -331,7 +332,6 @@ module lup_wr_dma
     .nbytes_i     (issue_nbytes_q),
     .beats_i      (issue_beats),
     .first_beats_i(issue_first_beats),
-    .aw_done_i    (aw_done),
     .w_valid_o    (pack_w_valid),
     .w_ready_i    (pack_w_ready),
     .w_o          (pack_w)
@@ -505,6 +505,10 @@ module lup_wr_dma
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_load |-> info_in_ready && aw_in_ready)
   else $error("AW issued without room");
 
+  held_entry_w_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_held |-> !issue_handoff)
+  else $error("W of a held completion entry handed on");
+
   for (genvar s = 0; s < Slots; s++) begin : g_slot_assert
     slot_chunks_no_underflow_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -566,5 +570,40 @@ module lup_wr_dma
     else $error("chunk spans too many beats");
   end
   // verilog_format: on
+
+`ifndef SYNTHESIS
+  // AWs taken by the skid buffer whose W burst has not left the pack. The chunk in the pack and
+  // the chunk in the issue stage hold at most two bursts each.
+  localparam int unsigned MaxAwAhead = 4;
+
+  typedef logic [$clog2(MaxAwAhead+1)-1:0] aw_ahead_t;
+
+  logic w_head_q;
+  logic w_head_done;
+  aw_ahead_t aw_ahead_q;
+
+  assign w_head_done = pack_w_valid && pack_w_ready && w_head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_head_q   <= 1'b1;
+      aw_ahead_q <= '0;
+    end else begin
+      if (pack_w_valid && pack_w_ready) begin
+        w_head_q <= pack_w.last;
+      end
+      aw_ahead_q <= aw_ahead_q + aw_ahead_t'(aw_load) - aw_ahead_t'(w_head_done);
+    end
+  end
+
+  w_after_aw_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_head_done |-> aw_ahead_q != '0)
+  else $error("W burst started before its AW was issued");
+
+  aw_ahead_bounded_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_load && !w_head_done |-> aw_ahead_q < aw_ahead_t'(MaxAwAhead))
+  else $error("more than %0d AWs ahead of their W bursts", MaxAwAhead);
+`endif
 
 endmodule

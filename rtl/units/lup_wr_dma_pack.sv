@@ -1,9 +1,8 @@
 module lup_wr_dma_pack
   import lup_pkg::*;
 #(
-  parameter type         w_t        = lup_pkg::axi_w_t,
-  parameter int unsigned MaxBeats   = 5,
-  parameter int unsigned MaxCredits = 4
+  parameter type         w_t      = lup_pkg::axi_w_t,
+  parameter int unsigned MaxBeats = 5
 ) (
   input  logic                                  clk_i,
   input  logic                                  rst_ni,
@@ -14,7 +13,6 @@ module lup_wr_dma_pack
   input  logic [      ChunkCountWidth-1:0]      nbytes_i,
   input  logic [   $clog2(MaxBeats+1)-1:0]      beats_i,
   input  logic [   $clog2(MaxBeats+1)-1:0]      first_beats_i,
-  input  logic                                  aw_done_i,
   output logic                                  w_valid_o,
   input  logic                                  w_ready_i,
   output w_t                                    w_o
@@ -24,12 +22,10 @@ module lup_wr_dma_pack
   localparam int unsigned PackBytes = MaxBeats * BeatBytes;
   localparam int unsigned PackPosWidth = $clog2(PackBytes + 1);
   localparam int unsigned BeatCntWidth = $clog2(MaxBeats + 1);
-  localparam int unsigned CreditWidth = $clog2(MaxCredits + 1);
 
   typedef logic [PackBytes-1:0][7:0] pack_data_t;
   typedef logic [PackBytes-1:0] pack_strb_t;
   typedef logic [BeatCntWidth-1:0] beat_cnt_t;
-  typedef logic [CreditWidth-1:0] credit_t;
 
   logic valid_q;
   pack_data_t data_q;
@@ -37,10 +33,8 @@ module lup_wr_dma_pack
   beat_cnt_t beat_q;
   beat_cnt_t beats_q;
   beat_cnt_t first_beats_q;
-  logic burst_head_q;
   logic [PackPosWidth-1:0] start_q;
   logic [PackPosWidth-1:0] end_q;
-  credit_t credit_q;
 
   // rotate the chunk to its byte offset within the first beat
   logic [ChunkBytes-1:0] chunk_mask;
@@ -56,17 +50,15 @@ module lup_wr_dma_pack
   assign rotated_data = pack_data_t'(bytes_i) << {offset_i, 3'b000};
   assign rotated_strb = pack_strb_t'(chunk_mask) << offset_i;
 
-  // beat issue, first beat of each burst waits for its AW
+  // beat issue
   logic chunk_last;
   logic burst_last;
   logic w_done;
-  logic head_done;
 
   assign chunk_last = beat_q == beats_q - beat_cnt_t'(1);
   assign burst_last = chunk_last || beat_q == first_beats_q - beat_cnt_t'(1);
-  assign w_valid_o = valid_q && (!burst_head_q || credit_q != '0);
+  assign w_valid_o = valid_q;
   assign w_done = w_valid_o && w_ready_i;
-  assign head_done = w_done && burst_head_q;
   assign ready_o = !valid_q || (w_done && chunk_last);
 
   always_comb begin
@@ -82,7 +74,6 @@ module lup_wr_dma_pack
       beat_q        <= '0;
       beats_q       <= '0;
       first_beats_q <= '0;
-      burst_head_q  <= 1'b0;
       start_q       <= '0;
       end_q         <= '0;
     end else if (load_i) begin
@@ -90,13 +81,11 @@ module lup_wr_dma_pack
       beat_q        <= '0;
       beats_q       <= beats_i;
       first_beats_q <= first_beats_i;
-      burst_head_q  <= 1'b1;
       start_q       <= PackPosWidth'(offset_i);
       end_q         <= PackPosWidth'(offset_i) + PackPosWidth'(nbytes_i);
     end else if (w_done) begin
-      valid_q      <= !chunk_last;
-      beat_q       <= beat_q + beat_cnt_t'(1);
-      burst_head_q <= burst_last;
+      valid_q <= !chunk_last;
+      beat_q  <= beat_q + beat_cnt_t'(1);
     end
   end
 
@@ -108,15 +97,6 @@ module lup_wr_dma_pack
     end else if (w_done) begin
       data_q <= pack_data_t'(data_q[PackBytes-1:BeatBytes]);
       strb_q <= pack_strb_t'(strb_q[PackBytes-1:BeatBytes]);
-    end
-  end
-
-  // bursts whose AW has been accepted and whose first beat has not been sent
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_q <= '0;
-    end else if (aw_done_i != head_done) begin
-      credit_q <= aw_done_i ? credit_q + credit_t'(1) : credit_q - credit_t'(1);
     end
   end
 
@@ -164,15 +144,6 @@ module lup_wr_dma_pack
     load_i |-> int'(offset_i) + int'(nbytes_i) <= int'(beats_i) * BeatBytes
               && int'(offset_i) + int'(nbytes_i) > (int'(beats_i) - 1) * BeatBytes)
   else $error("beat count does not match the chunk span");
-
-  w_after_aw_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_done |-> credit_q != '0)
-  else $error("W burst started before its AW");
-
-  aw_credit_bounded_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    aw_done_i && !head_done |-> credit_q < credit_t'(MaxCredits))
-  else $error("AW credit overflow");
 
   beat_in_chunk_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q |-> beat_q < beats_q)
