@@ -145,6 +145,7 @@ module tb;
   int unsigned                 cov_cpl_err = 0;
   int unsigned                 cov_both_slots_busy = 0;
   int unsigned                 cov_interference = 0;
+  int unsigned                 cov_w_ahead = 0;
   int unsigned                 b_count = 0;
   int unsigned                 act_count = 0;
   int unsigned                 out_now = 0;
@@ -154,9 +155,11 @@ module tb;
     return qm / 2 - 1;
   endfunction
 
-  // AXI write memory model
+  // AXI write memory model, which takes W beats ahead of their AW and writes them once it has it
   longint unsigned aw_addr_q        [$];
   int              aw_len_q         [$];
+  axi_w_t          w_data_q         [$];
+  longint unsigned w_taken_q        [$];
   int              w_beat = 0;
   int              burst_job = -1;
   bit              burst_err = 1'b0;
@@ -169,10 +172,15 @@ module tb;
   int              burst_owner      [$];
   int              burst_chunk      [$];
 
-  function automatic void log_burst(longint unsigned beat_addr);
+  // completion entry under a hold that started before its AW, and the cycles of that hold
+  int              held_owner = -1;
+  longint unsigned held_from = 0;
+  longint unsigned held_until = 0;
+
+  function automatic void log_burst(longint unsigned beat_addr, logic [BeatBytes-1:0] strb);
     longint unsigned addr;
     for (int j = 0; j < BeatBytes; j++) begin
-      if (!axi_req.w.strb[j]) continue;
+      if (!strb[j]) continue;
       addr = beat_addr + longint'(j);
       burst_owner.push_back(exp_owner.exists(addr) ? exp_owner[addr] : -1);
       burst_chunk.push_back(exp_chunk.exists(addr) ? exp_chunk[addr] : -1);
@@ -184,18 +192,14 @@ module tb;
     return n != 0 && $urandom_range(n - 1) == 0;
   endfunction
 
-  task automatic model_beat();
+  task automatic model_beat(axi_w_t beat, longint unsigned taken);
     longint unsigned beat_addr;
     longint unsigned addr;
     int owner;
-    if (aw_addr_q.size() == 0) begin
-      fail("W beat before its AW");
-      return;
-    end
     beat_addr = aw_addr_q[0] + longint'(w_beat) * BeatBytes;
-    if (w_beat == 0 && burst_log) log_burst(beat_addr);
+    if (w_beat == 0 && burst_log) log_burst(beat_addr, beat.strb);
     for (int j = 0; j < BeatBytes; j++) begin
-      if (!axi_req.w.strb[j]) continue;
+      if (!beat.strb[j]) continue;
       addr = beat_addr + longint'(j);
       if (err_beat.exists(addr >> 5)) burst_err = 1'b1;
       if (!exp_owner.exists(addr)) begin
@@ -203,7 +207,11 @@ module tb;
         continue;
       end
       owner = exp_owner[addr];
-      if (owner >= CplJob && (aw_len_q[0] != 0 || $countones(axi_req.w.strb) != CplBytes)) begin
+      if (owner == held_owner && taken >= held_from && taken <= held_until) begin
+        fail($sformatf("entry at %h: W beat taken in cycle %0d while the entry was held",
+                       aw_addr_q[0], taken));
+      end
+      if (owner >= CplJob && (aw_len_q[0] != 0 || $countones(beat.strb) != CplBytes)) begin
         fail($sformatf("completion entry at %h not written as one beat of %0d strobes",
                        aw_addr_q[0], CplBytes));
       end
@@ -214,13 +222,13 @@ module tb;
         continue;
       end
       if (job_done.exists(owner)) fail($sformatf("byte %h written after its job finished", addr));
-      if (axi_req.w.data[8*j+:8] != exp_value[addr]) begin
-        fail($sformatf("byte %h: %h, expected %h", addr, axi_req.w.data[8*j+:8], exp_value[addr]));
+      if (beat.data[8*j+:8] != exp_value[addr]) begin
+        fail($sformatf("byte %h: %h, expected %h", addr, beat.data[8*j+:8], exp_value[addr]));
       end
       written[addr] = 1'b1;
       if (exp_chunk[addr] >= 0) chunk_written[exp_chunk[addr]]++;
     end
-    if (axi_req.w.last != (w_beat == aw_len_q[0])) fail("WLAST does not match AWLEN");
+    if (beat.last != (w_beat == aw_len_q[0])) fail("WLAST does not match AWLEN");
     if (w_beat == aw_len_q[0]) begin
       if (burst_job < 0) fail("burst without strobes");
       b_due_q.push_back(cycle + 64'($urandom_range(b_lat_max, b_lat_min)));
@@ -246,6 +254,8 @@ module tb;
       axi_rsp <= '0;
       aw_addr_q.delete();
       aw_len_q.delete();
+      w_data_q.delete();
+      w_taken_q.delete();
       b_due_q.delete();
       b_err_q.delete();
       b_job_q.delete();
@@ -267,7 +277,14 @@ module tb;
           fail($sformatf("more than %0d bursts outstanding", MaxOutstanding));
         end
       end
-      if (axi_req.w_valid && axi_rsp.w_ready) model_beat();
+      if (axi_req.w_valid && axi_rsp.w_ready) begin
+        if (aw_addr_q.size() == 0) cov_w_ahead++;
+        w_data_q.push_back(axi_req.w);
+        w_taken_q.push_back(cycle);
+      end
+      while (aw_addr_q.size() != 0 && w_data_q.size() != 0) begin
+        model_beat(w_data_q.pop_front(), w_taken_q.pop_front());
+      end
       if (axi_rsp.b_valid && axi_req.b_ready) begin
         b_count++;
         out_now--;
@@ -780,6 +797,11 @@ module tb;
     cpl_hold <= 1'b1;
     for (int i = 0; i < cycles; i++) begin
       @(negedge clk);
+      if (!started) begin
+        held_owner = CplJob + job.index;
+        if (i == 0) held_from = cycle;
+        held_until = cycle;
+      end
       if (axi_req.aw_valid && 64'(axi_req.aw.addr) == entry_beat) begin
         if (axi_rsp.aw_ready) accepted = 1'b1;
         if (!started) fail($sformatf("job %0d: entry AW while the entry is held", job.index));
@@ -938,6 +960,9 @@ module tb;
     if (act_count != b_count)
       fail($sformatf("act_o pulsed %0d times for %0d responses", act_count, b_count));
     if (out_now != 0) fail("responses outstanding at the end");
+    if (w_data_q.size() != 0)
+      fail($sformatf("%0d W beats without an AW at the end", w_data_q.size()));
+    if (cov_w_ahead == 0) fail("no W beat was taken ahead of its AW");
     foreach (cov_offset[q, o]) begin
       if (cov_offset[q][o] == 0) fail($sformatf("no chunk of Q=%0d at offset %0d", 2 * q + 2, o));
     end
@@ -954,6 +979,7 @@ module tb;
     $display(
         "coverage: %0d chunks across 4 KB, killed chunks %0d dropped and %0d written, %0d error jobs, %0d completion errors",
         cov_split, cov_killed_dropped, cov_killed_written, cov_err_jobs, cov_cpl_err);
+    $display("coverage: %0d W beats taken ahead of their AW", cov_w_ahead);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
