@@ -200,16 +200,14 @@ wr_dma_l16_hold.seed := 1
 wr_dma_l16_hold.args := +seed=1 +hold
 wr_dma_l16_hold.random := lup_wr_dma
 
-# known issue: the first W beat of a burst waits for AWREADY, so a subordinate that waits for WVALID
-# before AWREADY never takes the AW
-KNOWN_ISSUES += wr_dma_aw_waits_w
+TESTS += wr_dma_aw_waits_w
 wr_dma_aw_waits_w.f := dv/unit/wr_dma/test.f
 wr_dma_aw_waits_w.top := tb
 wr_dma_aw_waits_w.seed := 1
 wr_dma_aw_waits_w.args := +seed=1 +aw_waits_w
 wr_dma_aw_waits_w.random := lup_wr_dma
 
-KNOWN_ISSUES += wr_dma_l16_aw_waits_w
+TESTS += wr_dma_l16_aw_waits_w
 wr_dma_l16_aw_waits_w.f := dv/unit/wr_dma/test_l16.f
 wr_dma_l16_aw_waits_w.top := tb
 wr_dma_l16_aw_waits_w.seed := 1
@@ -1346,16 +1344,14 @@ top_cpl_backpressure.seed := 1
 top_cpl_backpressure.args := +test=cpl_backpressure
 top_cpl_backpressure.random := lup_top
 
-# known issue: the write manager holds WVALID until AWREADY, so a memory that waits for WVALID before
-# AWREADY never takes the first AW
-KNOWN_ISSUES += top_aw_waits_w
+TESTS += top_aw_waits_w
 top_aw_waits_w.f := dv/tb/tb_fr2.f
 top_aw_waits_w.top := tb
 top_aw_waits_w.seed := 1
 top_aw_waits_w.args := +test=aw_waits_w +timeout=60000
 top_aw_waits_w.random := lup_top
 
-KNOWN_ISSUES += l16_aw_waits_w
+TESTS += l16_aw_waits_w
 l16_aw_waits_w.f := dv/tb/tb_l16.f
 l16_aw_waits_w.top := tb
 l16_aw_waits_w.seed := 1
