@@ -151,8 +151,9 @@ The write manager issues AW and W and accepts B. Its properties:
 * BREADY is low in reset, rises in the first cycle after the block leaves
   reset and then stays high
 
-As AXI4 permits, W beats may be presented before their AW is accepted. A B
-response whose BRESP has bit 1 set is an error.
+W bursts follow the order of their AWs. WVALID never waits for AWREADY, so a
+burst's W beats may be presented, and taken, before its AW is accepted, as
+AXI4 permits. A B response whose BRESP has bit 1 set is an error.
 
 Reset
 ~~~~~
