@@ -443,8 +443,7 @@ The status is that of seed 1 on the current sources. Tests from
        the cycle after it sees WVALID and takes W beats ahead of their AW.
        Both jobs must complete with their LLRs and entries exact within the
        cycle limit of 60,000 (``+timeout``)
-     - known issue in the FR2 build (``top_aw_waits_w``), see Bus rules
-       checked
+     - passing in the FR2 build
    * - ``read_error_prefetch``
      - read error on symbol 6 of the last group of a 13-symbol job, after
        the next job's first H read (checked from the port events)
@@ -718,13 +717,16 @@ listed under 16-layer build.
      - passing
    * - ``wr_dma_1``, ``wr_dma_2``
      - every byte and strobe of the LLR chunks and completion entries,
-       unaligned starts, 4 KB splits, write errors and kills
+       unaligned starts, 4 KB splits, write errors and kills. The
+       subordinate takes W beats ahead of their AW, and the test fails when
+       none was taken so
      - passing
    * - ``wr_dma_hold``
      - ``cpl_hold`` raised in the cycle after an entry is taken, for 400 and
        1,500 cycles, while the chunks of a large job in the other slot queue
-       behind it. No AW of the entry may appear while it is held, and
-       ``act_o`` must be high in every held cycle without a pending AW. The
+       behind it. Neither an AW nor a W beat of the entry may appear while it
+       is held, and ``act_o`` must be high in every held cycle without a
+       pending AW. The
        chunks must be written in order, none taken after the entry may be
        written ahead of it, and some taken before ``cpl_hold`` fell must be
        written after it. A third entry is held once its AW waits on the bus
@@ -739,7 +741,7 @@ listed under 16-layer build.
        are still due. Every byte and strobe is checked as in ``wr_dma_1``,
        and the bench fails when an AW waits 2,000 cycles with no AW or W
        transfer
-     - known issue, see Bus rules checked
+     - passing
    * - ``job_engine_1``, ``job_engine_2``, ``job_engine_fr1``
      - registers, descriptor fetches and checks, completion entries field
        by field, fetch and completion errors, in the FR2 build and in the
@@ -984,7 +986,7 @@ byte for byte, with the shadow map on.
    * - ``l16_aw_waits_w``
      - a memory that holds AWREADY until it sees WVALID
      - ``aw_waits_w`` in this build
-     - known issue, see Bus rules checked
+     - passing
    * - ``l16_reset_bursts``
      - reset with bursts open
      - ``reset_traffic`` in this build, which hits ``reset_write_open_c``
@@ -1125,7 +1127,7 @@ the bench computes from the addresses and data it staged.
      - passing
    * - ``wr_dma_l16_aw_waits_w``
      - ``wr_dma_aw_waits_w`` with 512-bit beats and 16 users
-     - known issue, see Bus rules checked
+     - passing
    * - ``model_bpu_l16``, ``model_llr_l16``, ``model_job_l16``,
        ``model_cross_l16``, ``bench_parts_l16``
      - the reference model's self-checks at 16 users, the model against the
@@ -2702,15 +2704,10 @@ The AMBA AXI protocol specification (Dependencies between channel handshake
 signals) lets a subordinate wait for WVALID before it raises AWREADY, and
 forbids a manager to wait for AWREADY before it raises WVALID. The memory
 model of ``aw_waits_w`` and the subordinate of ``wr_dma_aw_waits_w`` take
-that freedom. The write DMA sends the first W beat of a burst only after the
-burst's AW has been accepted, so no AW is ever taken and the block hangs
-with AWVALID high and WVALID low. The four tests (``top_aw_waits_w``,
-``l16_aw_waits_w``, ``wr_dma_aw_waits_w`` and ``wr_dma_l16_aw_waits_w``) are
-known issues for that reason. A copy of the RTL whose write DMA raises WVALID
-without waiting for the AW handshake, with the two assertions of that
-handshake in ``lup_wr_dma_pack`` removed, passed all four at seed 1. The
-unit bench's own rule that no W beat may precede its AW would then have to
-accept such beats, as the top-level memory model already does.
+that freedom, and a manager that held WVALID for AWREADY would hang there
+with AWVALID high and WVALID low. The top-level memory model and the
+subordinate of the write DMA unit bench take W beats ahead of their AW and
+write them once the AW arrives.
 
 Coverage
 --------
