@@ -196,6 +196,7 @@ module tb;
     longint unsigned beat_addr;
     longint unsigned addr;
     int owner;
+    bit held_reported = 1'b0;
     beat_addr = aw_addr_q[0] + longint'(w_beat) * BeatBytes;
     if (w_beat == 0 && burst_log) log_burst(beat_addr, beat.strb);
     for (int j = 0; j < BeatBytes; j++) begin
@@ -207,9 +208,10 @@ module tb;
         continue;
       end
       owner = exp_owner[addr];
-      if (owner == held_owner && taken >= held_from && taken <= held_until) begin
+      if (owner == held_owner && taken >= held_from && taken <= held_until && !held_reported) begin
         fail($sformatf("entry at %h: W beat taken in cycle %0d while the entry was held",
                        aw_addr_q[0], taken));
+        held_reported = 1'b1;
       end
       if (owner >= CplJob && (aw_len_q[0] != 0 || $countones(beat.strb) != CplBytes)) begin
         fail($sformatf("completion entry at %h not written as one beat of %0d strobes",
