@@ -2709,3 +2709,23 @@ l16_wdog_rule.top := tb
 l16_wdog_rule.seed := 1
 l16_wdog_rule.args := +test=wdog_rule +timeout=600000
 l16_wdog_rule.random := lup_top
+
+# write error responses at the first, a middle and the last LLR chunk of a job, and in both
+# slots at once. In the FR1 build it is the only directed test of CI's coverage that hits
+# write_error_c and cpl_write_error_c.
+TESTS += top_write_error_bursts fr1_write_error_bursts l16_write_error_bursts
+top_write_error_bursts.f := dv/tb/tb_fr2.f
+top_write_error_bursts.top := tb
+top_write_error_bursts.seed := 1
+top_write_error_bursts.args := +test=write_error_bursts
+top_write_error_bursts.random :=
+fr1_write_error_bursts.f := dv/tb/tb_fr1.f
+fr1_write_error_bursts.top := tb
+fr1_write_error_bursts.seed := 1
+fr1_write_error_bursts.args := +test=write_error_bursts
+fr1_write_error_bursts.random :=
+l16_write_error_bursts.f := dv/tb/tb_l16.f
+l16_write_error_bursts.top := tb
+l16_write_error_bursts.seed := 1
+l16_write_error_bursts.args := +test=write_error_bursts
+l16_write_error_bursts.random :=

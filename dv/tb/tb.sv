@@ -1176,6 +1176,9 @@ module tb;
   `LUP_TB_TEST(enable_at_halt)
   `LUP_TB_TEST(wdog_rule)
 
+  // errors at chosen LLR chunks
+  `LUP_TB_TEST(write_error_bursts)
+
 `undef LUP_TB_TEST
 
   // reset, test selection and verdict

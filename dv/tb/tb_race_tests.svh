@@ -1084,6 +1084,167 @@
     expect_true(mem_cfg.write_errors_sent > 0, "no write error was sent");
   endtask
 
+  // Back-to-back jobs with an error response to one LLR chunk each: the first chunk of a job,
+  // a middle one, the last one, and the first one again in the other slot while the job with
+  // the last-chunk error still waits for its entry. Write responses are held from that last
+  // chunk's AW until the next job's failing AW is accepted, so that both slots hold an error
+  // at once whatever the write DMA's timing. Every failed burst must be the chosen chunk at
+  // its place in the job's AW order, an error job must complete with 0x03 and the model's
+  // LLRs and statistics outside the failed chunk, and the jobs between them must be exact.
+  localparam int WriteErrorJobs = 7;
+  localparam int HeldJob = 3;
+  localparam int NoError = -1;
+  localparam int FirstChunk = 0;
+  localparam int MiddleChunk = 1;
+  localparam int LastChunk = 2;
+
+  task automatic test_write_error_bursts();
+    int qm[MaxUsers] = '{4, 6, 0, 0, 0, 0, 0, 0};
+    int kinds[WriteErrorJobs] = '{
+        FirstChunk, NoError, MiddleChunk, LastChunk, FirstChunk, NoError, NoError
+    };
+    string kind_names[3] = '{"first", "middle", "last"};
+    lup_job_desc desc[WriteErrorJobs];
+    longint unsigned chunk_lo[WriteErrorJobs];
+    longint unsigned chunk_len[WriteErrorJobs];
+    int keys[WriteErrorJobs];
+    lup_sb_job job;
+
+    // AWs of the test and what the responses showed
+    longint unsigned aw_lo[$];
+    longint unsigned aw_hi[$];
+    int aw_job[$];
+    int aw_place[$];
+    int llr_aws[WriteErrorJobs];
+    int errors[WriteErrorJobs];
+    int error_place[WriteErrorJobs];
+    longint unsigned error_lo[WriteErrorJobs];
+    longint unsigned error_hi[WriteErrorJobs];
+    bit error_in_both_slots[WriteErrorJobs];
+    int error_jobs = 0;
+    int entries = 0;
+    longint unsigned errors_before;
+    longint unsigned hold_cycle = 0;
+    longint unsigned release_cycle = 0;
+
+    mem_cfg.write_latency = 80;
+    engine_init(0);
+    errors_before = mem_cfg.write_errors_sent;
+    foreach (desc[j]) begin
+      lup_plant plant;
+      int u;
+      int s;
+      int g;
+      if (kinds[j] == NoError) desc[j] = make_job(2, 1, 5, 12, 0, qm);
+      else desc[j] = make_job(2, 2, 5, 24, 0, qm);
+      keys[j] = int'((desc[j].llr_base[0] - LlrRegion) / JobStride);
+      llr_aws[j] = 0;
+      errors[j] = 0;
+      error_place[j] = -1;
+      error_in_both_slots[j] = 1'b0;
+      plant = draw(desc[j], 7100 + j);
+      plant.build(desc[j], mem_cfg.mem);
+      if (kinds[j] == NoError) begin
+        submit(desc[j], plant, job);
+        continue;
+      end
+
+      // group, symbol and user of the chunk that fails
+      u = kinds[j] == FirstChunk ? 0 : desc[j].users - 1;
+      s = kinds[j] == FirstChunk ? 0 : desc[j].symbols - 1;
+      g = kinds[j] == LastChunk ? desc[j].groups() - 1 : 0;
+      chunk_lo[j] = desc[j].llr_addr(u, s, int'(lup_dv_pkg::Lanes) * g, 0);
+      chunk_len[j] = longint'(desc[j].group_lanes(g) * desc[j].qm[u]);
+      mem_cfg.add_error_range(1'b1, chunk_lo[j], 1, RespSlverr, 1);
+      submit(desc[j], plant, job, JobWriteError, 0, 1'b1);
+      job.free_bytes(chunk_lo[j], chunk_len[j]);
+      error_jobs++;
+    end
+    doorbell();
+
+    fork
+      drain(WriteErrorJobs);
+      while (entries < WriteErrorJobs) begin
+        @(negedge clk);
+        if (wr_req.aw_valid && wr_rsp.aw_ready) begin
+          longint unsigned lo = longint'(wr_req.aw.addr);
+          int owner = -1;
+          foreach (keys[j])
+            if (lo >= LlrRegion && (lo - LlrRegion) / JobStride == keys[j]) owner = j;
+          aw_lo.push_back(lo);
+          aw_hi.push_back(lo + (longint'(wr_req.aw.len) + 1) * longint'(WrDataWidth / 8));
+          aw_job.push_back(owner);
+          aw_place.push_back(owner >= 0 ? llr_aws[owner] : -1);
+          if (owner >= 0) llr_aws[owner]++;
+          if (owner == HeldJob && lo <= chunk_lo[owner] && chunk_lo[owner] < aw_hi[$] &&
+              hold_cycle == 0) begin
+            mem_cfg.stall_write_resp = 1'b1;
+            hold_cycle = cycle;
+          end else if (owner == HeldJob + 1 && lo <= chunk_lo[owner] &&
+                       chunk_lo[owner] < aw_hi[$] && release_cycle == 0) begin
+            mem_cfg.stall_write_resp = 1'b0;
+            release_cycle = cycle;
+          end
+        end
+
+        // The hold ends after 4,000 cycles at the latest, so a write DMA that waits for the
+        // responses fails the case below instead of the watchdog.
+        if (mem_cfg.stall_write_resp && cycle > hold_cycle + 4000) begin
+          mem_cfg.stall_write_resp = 1'b0;
+          release_cycle = cycle;
+        end
+
+        if (wr_rsp.b_valid && wr_req.b_ready && aw_lo.size() > 0) begin
+          longint unsigned lo = aw_lo.pop_front();
+          longint unsigned hi = aw_hi.pop_front();
+          int owner = aw_job.pop_front();
+          int place = aw_place.pop_front();
+          if (in_cq_ring(lo)) entries++;
+          if (wr_rsp.b.resp[1] && owner >= 0) begin
+            errors[owner]++;
+            error_place[owner] = place;
+            error_lo[owner] = lo;
+            error_hi[owner] = hi;
+            foreach (keys[j])
+              if (j != owner && errors[j] > 0 && entries <= j) error_in_both_slots[owner] = 1'b1;
+          end
+        end
+      end
+    join
+    check_idle(job, WriteErrorJobs - 1);
+    $display("%s: write responses held from cycle %0d to %0d", test_name, hold_cycle,
+             release_cycle);
+
+    foreach (desc[j]) begin
+      string what = kinds[j] == NoError ? "no" : kind_names[kinds[j]];
+      bit placed;
+      $display("%s: job %0d, %s chunk error, %0d LLR AWs, %0d error responses, failed AW %0d",
+               test_name, j, what, llr_aws[j], errors[j], error_place[j]);
+      if (kinds[j] == NoError) begin
+        expect_true(errors[j] == 0, $sformatf("job %0d: %0d error responses", j, errors[j]));
+        continue;
+      end
+      expect_true(errors[j] == 1, $sformatf("job %0d: %0d error responses", j, errors[j]));
+      if (errors[j] == 0) continue;
+      expect_true(error_lo[j] <= chunk_lo[j] && chunk_lo[j] + chunk_len[j] <= error_hi[j],
+                  $sformatf("job %0d: failed AW 0x%012x to 0x%012x holds no chunk at 0x%012x", j,
+                            error_lo[j], error_hi[j], chunk_lo[j]));
+      case (kinds[j])
+        FirstChunk: placed = error_place[j] == 0;
+        LastChunk: placed = error_place[j] == llr_aws[j] - 1;
+        default: placed = error_place[j] > 0 && error_place[j] < llr_aws[j] - 1;
+      endcase
+      expect_true(placed, $sformatf("job %0d: the failed AW is number %0d of %0d, not the %s",
+                                    j, error_place[j], llr_aws[j], what));
+    end
+    expect_true(error_in_both_slots[HeldJob + 1], $sformatf(
+                "job %0d got its error response with no error held in the other slot",
+                HeldJob + 1));
+    expect_true(mem_cfg.write_errors_sent - errors_before == longint'(error_jobs), $sformatf(
+                "%0d write errors sent for %0d jobs with an error",
+                mem_cfg.write_errors_sent - errors_before, error_jobs));
+  endtask
+
   // register rules while jobs run: decoding, read-only and strobed writes, locked registers
   // while busy, ENABLE cleared in flight, and the last-job registers read around completions
   task automatic test_regs_running();
