@@ -2094,9 +2094,9 @@ COVERAGE_FULL_ONLY += top_cs_random fr1_cs_random l16_cs_random
 COVERAGE_FULL_ONLY += top_soft_carrier top_soft_carrier_beamspace fr1_soft_carrier
 COVERAGE_FULL_ONLY += l16_soft_carrier
 
-# resets with write bursts open at several points of a job, in the 16-layer and FR1
-# builds. In the FR1 build it is the only test of CI's coverage that hits
-# reset_write_open_c.
+# resets with write bursts open at several points of a job, in every build. In the FR1
+# build it is the only test of CI's coverage that hits reset_write_open_c, and in the FR2
+# build the only one besides top_reset_traffic, whose single reset hits it in one cycle.
 TESTS += l16_reset_write_bursts
 l16_reset_write_bursts.f := dv/tb/tb_l16.f
 l16_reset_write_bursts.top := tb
@@ -2110,6 +2110,13 @@ fr1_reset_write_bursts.top := tb
 fr1_reset_write_bursts.seed := 1
 fr1_reset_write_bursts.args := +test=reset_write_bursts
 fr1_reset_write_bursts.random :=
+
+TESTS += top_reset_write_bursts
+top_reset_write_bursts.f := dv/tb/tb_fr2.f
+top_reset_write_bursts.top := tb
+top_reset_write_bursts.seed := 1
+top_reset_write_bursts.args := +test=reset_write_bursts
+top_reset_write_bursts.random :=
 
 # soft input at the top level in every build: checks 0x0C, 0x0E and 0x0F, the header read and a
 # header read error, and one small job, each as BUILD.SOFT gives
