@@ -467,6 +467,22 @@ The status is that of seed 1 on the current sources. Tests from
      - error response to one LLR write; the job still writes every byte of its
        buffers, and every byte outside the failed burst equals the model
      - passing
+   * - ``write_error_bursts``
+     - seven back-to-back jobs of 2 users at 16-QAM and 64-QAM, four of them
+       with 2 symbols of 24 subcarriers (8 chunks) and an error response to one
+       LLR chunk: the first chunk of a job, a middle one (group 0, symbol 1,
+       user 1), the last one, and the first one of the next job in the other
+       slot. The other three jobs have 1 symbol of 12 subcarriers. Write
+       responses are held from the AW of the last-chunk error until the next
+       job's failing AW is accepted, for at most 4,000 cycles, so that both
+       slots hold an error at once. Without the hold, the next job's error
+       response in the FR1 build comes after the entry of the job before it.
+       The test fails unless every error job gets exactly one error response,
+       on the burst of its chosen chunk at that place in the job's AW order,
+       and the next job's error response comes before the entry of the job with
+       the last-chunk error. Error jobs must complete with 0x03 and the model's
+       LLRs and statistics outside the failed chunk, the other jobs exactly
+     - passing in the FR2, FR1 and 16-layer builds
    * - ``regs_running``
      - address bits 1:0 and PPROT ignored; writes to unmapped and read-only
        addresses change no register; strobes of the W1C and ENABLE bits;
@@ -999,10 +1015,10 @@ byte for byte, with the shadow map on.
        with the completion entry open (all LLRs written, ``CQ_TAIL`` still
        0). Before each reset every LLR byte written equals the model's, after
        it every register holds its reset value, and a job from the last reset
-       completes with the model's LLRs. ``fr1_reset_write_bursts`` runs it in
-       the FR1 build, whose window is 32 bursts, and hits
-       ``reset_write_open_c`` there
-     - passing in both builds
+       completes with the model's LLRs. ``fr1_reset_write_bursts`` and
+       ``top_reset_write_bursts`` run it in the FR1 and FR2 builds, whose
+       window is 32 bursts, and hit ``reset_write_open_c`` there
+     - passing in the FR2, FR1 and 16-layer builds
    * - ``l16_regs_fields``, ``l16_cpl_reg_timing``,
        ``l16_sq_head_timing``, ``l16_irq_bits``, ``l16_w1c_halt_race``,
        ``l16_halt_cause_order``, ``l16_ctrl_timing``, ``l16_doorbell_race``,
@@ -2321,8 +2337,8 @@ Requirements
      - passing
    * - read error, write error, abort, watchdog
      - ``read_error``, ``read_error_prefetch``, ``write_error``,
-       ``write_error_all``, ``abort``, ``abort_idle``, ``abort_cpl``,
-       ``wdog_stall``
+       ``write_error_all``, ``write_error_bursts``, ``abort``, ``abort_idle``,
+       ``abort_cpl``, ``wdog_stall``
      - passing
    * - descriptor read error and completion write error
      - ``desc_read_error``, ``cpl_write_error``
