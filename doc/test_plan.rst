@@ -2849,9 +2849,13 @@ thresholds the build ignores, and by random seeds. In the FR1 build
 ``reset_write_open_c`` is hit only by ``fr1_reset_write_bursts`` (4 cycles),
 because CI's subset runs no other FR1 test that resets the block with a write
 burst open. In that build ``write_error_c`` and ``cpl_write_error_c`` are hit
-in CI's subset only by ``fr1_random_1`` (4,055 and 2 cycles). In the FR2
-build ``reset_write_open_c`` is hit only by ``top_reset_traffic``, in 1
-cycle.
+by ``fr1_write_error_bursts`` (2,887 cycles and 4 entries) and
+``fr1_random_1`` (4,055 and 2). In the FR2 build ``reset_write_open_c`` is hit
+by ``top_reset_write_bursts`` (4 resets) and ``top_reset_traffic`` (1).
+``reset_write_bursts`` fails when a reset finds no write burst open, and
+``write_error_bursts`` fails when a planned error response is not sent, a job
+ends with another status or the two slots never hold an error at once, so
+these points cannot be lost silently by a change of timing.
 
 .. list-table::
    :header-rows: 1
