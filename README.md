@@ -349,7 +349,7 @@ pivot.
 | The 16-layer interpolator has no passing layout | The soft-input terms bring the unit to 92,600 ports. Its die of 800 um places them on M3 to M9, at least two tracks apart on each layer, so that the router has a free track beside every pin, and it times its ports in a mode of each corner (`pnr/lup_ipu_l16`). With pins allowed on every track of M3 to M7 on a die of 700 um, the router had left shorts between port nets at the crowded ends of the top and bottom edges. The layout now routes every net with no short, meets setup at both corners (+224.6 ps at the slow corner) and recovery and removal, and is proved equivalent. It misses hold by -9.4 ps at the slow corner and -35.4 ps at the fast corner, on paths from `bpu_i` straight into the RAM macros' inputs and into `soft_o`, where hold repair stopped short. It leaves 108 router DRC violations, all minimum steps of M8 (a rule of 40 nm that M8 and M9 have and the lower layers lack): 80 where the router leaves an M8 pin of the left edge by a jog, and 28 at vias onto M8 along the bottom edge. A passing layout needs pins that the router can leave within that rule, or pins on M3 to M7 alone on a die of about 1,000 um, and hold repair at the RAM inputs. Its run peaks at 17.9 GB (House tools, Interpolators). |
 | The 16-layer interpolator meets the clock only just in unit synthesis | Its weighted products are split, with copies for each blend, and unit synthesis meets only just, with its worst path at a sample product (Soft-input equalization). A later change to the unit can lose the clock. |
 | The soft-input schedule of the basepoint unit is checked only in part | The architecture specification makes each substitution of a soft-input matrix C cycles longer, and the basepoint benches check that its first W row comes exactly C cycles after a plain matrix's. The terms also wait for the noise terms, whose delay the specification does not give. The benches take that delay from the first soft-input matrix of a run and check every later one against it. The terms come 523 + C + max(0, C - 2) cycles after the first H row in the 8-user build and 852 + 2C + 6 in the 16-layer build. |
-| The soft and plain meeting points depend on the LLR unit's depth | The two points of a soft-input frame meeting a plain one in the LLR unit count a frame that arrives within the unit's 10-stage lane pipeline of the other kind's walk. The bind file repeats that depth as a constant. In each build the points are hit in CI's subset by `soft_back_to_back` (the 16-layer build with 2 cycles to spare), and in the FR1 build `plain_after_soft_c` also by `fr1_random_1`. In the FR1 build `write_error_c` and `cpl_write_error_c` are hit in CI's subset only by `fr1_random_1`, and in the FR2 build `reset_write_open_c` only by `top_reset_traffic`, in one cycle. |
+| The soft and plain meeting points depend on the LLR unit's depth | The two points of a soft-input frame meeting a plain one in the LLR unit count a frame that arrives within the unit's 10-stage lane pipeline of the other kind's walk. The bind file repeats that depth as a constant. In each build the points are hit in CI's subset by `soft_back_to_back` (the 16-layer build with 2 cycles to spare), and in the FR1 build `plain_after_soft_c` also by `fr1_random_1`. In the FR1 build `write_error_c` and `cpl_write_error_c` are hit in CI's subset by `fr1_write_error_bursts` and `fr1_random_1`, and in the FR2 build `reset_write_open_c` by `top_reset_write_bursts` (four resets) and `top_reset_traffic` (one). |
 | `lup_pic` misses the clock in unit synthesis | With `rst_ni` timed, `lup_pic` (636,780 cells, 87,146.6 um2) misses in `make synth-units` (Soft-input equalization), and it meets by +7.3 ps with the reset under a false path. The 16-layer lane that is laid out alone gives -3.8 ps, at an input of the mapper's look-up register. The 16-layer unit (173,955 um2) meets under either constraint. The layouts of `lup_pic` and of the lane meet every path. Synthesis estimates the clock as met with over 300 ps to spare before its final report, and the paths that miss in that report pass through the smallest cells driving 11 to 17 loads, with slews of 400 to 620 ps against the library's limit of 320 ps. A run repeats its figures exactly on the same sources, but a change in one stage moves unchanged paths of other stages by up to 120 ps. |
 | The 8-user basepoint unit misses the clock in unit synthesis | `make synth-units` misses for `lup_bpu` (16-layer build table) at the row injection register `inj_q`. Its shift bit `lane_shift_q` drives 35 to 37 loads through the smallest cells. As in whole-build synthesis, the miss moves between unchanged paths when other logic changes. A second shift register or registered copies of the shift do not help, because each form missed elsewhere in this unit or made the 16-layer unit, which shares the line, miss at the same register (House tools, Basepoint units). The layout meets the clock. |
 | The whole FFT misses the clock in unit synthesis | `make synth-units` misses for `lup_fft` (275,015 cells, 43,388.4 um2) at the butterfly outputs of the last stage of lane 5 (Measured results). Synthesis merges equal select and twiddle registers of different lanes, so one register drives logic in several lanes, and it leaves the buffers of those nets to layout. Keeping every register makes it miss by 399.2 ps. The layout meets the clock (House tools, Unit synthesis). |
