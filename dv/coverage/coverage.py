@@ -13,6 +13,10 @@
       set, from every listed test whose file list holds RTL and that --left-out
       does not name, has verilator_coverage report them per unit, and checks
       them against the threshold
+  coverage.py compare BASE NEW [--files GLOB...] [--instances [--blocks MODULE...]]
+      compares two coverage files point by point, for the points of the files
+      that a GLOB matches (every file without one), and fails on a point whose
+      count differs or that only one file holds
 
 Lines and branches of builds whose file lists define other package constants
 (the user count) are compiled apart and counted apart: each test counts against
@@ -353,6 +357,43 @@ def report(args):
     return status
 
 
+def compare_key(fields, instances, blocks):
+    """A point without its page, and without its hierarchy unless instances are compared.
+    The model of a hierarchical block adds its module's name to every scope, which is
+    dropped."""
+    kept = {k: v for k, v in fields.items() if k not in ("h", "page")}
+    if instances:
+        scopes = fields.get("h", "").split(".")
+        if len(scopes) > 1 and scopes[-1] in blocks:
+            scopes.pop()
+        kept["h"] = ".".join(scopes)
+    return tuple(sorted(kept.items()))
+
+
+def compare(args):
+    counts = []
+    for path in (args.base, args.new):
+        points = collections.Counter()
+        for fields, count in read_points(path):
+            if not args.files or any(fnmatch.fnmatchcase(fields["f"], glob) for glob in args.files):
+                points[compare_key(fields, args.instances, args.blocks)] += count
+        counts.append(points)
+    base, new = counts
+    if not base:
+        raise CoverageError(f"{args.base}: no point matches")
+    differ = sorted(key for key in set(base) | set(new) if base.get(key) != new.get(key))
+    for key in differ:
+        fields = dict(key)
+        where = f"{fields['f']}:{fields.get('S', fields['l'])} {fields['t']} {fields['o']}"
+        if "h" in fields:
+            where += f" {fields['h']}"
+        print(f"{where}: {base.get(key, 'missing')} / {new.get(key, 'missing')}")
+    hit = [{key for key, count in points.items() if count} for points in counts]
+    print(f"{len(base)} / {len(new)} points, {len(differ)} differ,"
+          f" {len(hit[0] ^ hit[1])} hit in one file only")
+    return 1 if differ else 0
+
+
 def wrapped(names):
     return textwrap.wrap(" ".join(names), width=96, initial_indent="  ", subsequent_indent="  ",
                          break_on_hyphens=False)
@@ -459,6 +500,14 @@ def main():
     run.add_argument("--threshold", type=float, default=90.0)
     run.add_argument("--require-cover", action="store_true")
     run.add_argument("--verilator-coverage", default="verilator_coverage")
+    pair = commands.add_parser("compare")
+    pair.add_argument("base")
+    pair.add_argument("new")
+    pair.add_argument("--files", nargs="*", default=[], metavar="GLOB")
+    pair.add_argument("--instances", action="store_true",
+                      help="compare each instance, in files written per instance")
+    pair.add_argument("--blocks", nargs="*", default=[], metavar="MODULE",
+                      help="modules verilated as hierarchical blocks")
     args = parser.parse_args()
     try:
         if args.command == "bind":
@@ -477,6 +526,8 @@ def main():
                 if holds_rtl(filelist):
                     print(name)
             return 0
+        if args.command == "compare":
+            return compare(args)
         return report(args)
     except (CoverageError, OSError, ValueError, KeyError, subprocess.CalledProcessError) as error:
         print(f"FAILED {error}", file=sys.stderr)
