@@ -156,8 +156,8 @@ bench_slow = ( cd $(1) && \
 # build's own compilation. The copies are newer than the build's makefile, so
 # they are not compiled again. A build whose library is missing compiles its
 # own.
-# usage: $(call verilator_build,DIR,TOP,OPTIONS,C++ OPTIMIZATION[,LIBRARY BUILD])
-verilator_build = $(VERILATOR) $(VERILATOR_FLAGS) $(3) --cc --exe --main --Mdir $(1) -o sim \
+# usage: $(call verilator_build,DIR,TOP,OPTIONS,C++ OPTIMIZATION[,LIBRARY BUILD[,MAIN]])
+verilator_build = $(VERILATOR) $(VERILATOR_FLAGS) $(3) --cc --exe $(or $(6),--main) --Mdir $(1) -o sim \
     --top-module $(2) && $(call bench_slow,$(1),$(2)) && \
   $(if $(5),{ cp $(5)/verilated*.o $(1)/ 2> /dev/null || true; } &&) \
   $(MAKE) --no-print-directory -C $(1) -f V$(2).mk OPT_FAST=$(strip $(4)) OPT_GLOBAL=$(strip $(4))
@@ -172,6 +172,15 @@ define runtime_recipe
   > $(@D)/build.log 2>&1 && times > $(@D)/build.cpu || echo "Verilator's library failed to build, see $(@D)/build.log"
 endef
 
+# Modules verilated apart as hierarchical blocks, each once for all of its
+# instances, none by default (test plan, Verilator builds). Such a build runs
+# the coverage harness instead of Verilator's main.
+VERILATOR_HIER_BLOCKS ?=
+hier_main = $(if $(VERILATOR_HIER_BLOCKS),--hierarchical $(1)/hier_blocks.vlt \
+  $(abspath dv/coverage/coverage_main.cpp) -CFLAGS -DLUP_MODEL=V$(2))
+hier_config = $(if $(VERILATOR_HIER_BLOCKS),{ echo '`verilator_config'; \
+  printf 'hier_block -module "%s"\n' $(VERILATOR_HIER_BLOCKS); } > $(1)/hier_blocks.vlt &&)
+
 # A failed build leaves a mark, so that the runs do not build it again. The
 # options are taken by the shell first, so that a failed command in them
 # fails the build.
@@ -180,9 +189,9 @@ define bench_recipe
 @mkdir -p $(@D)
 @if [ -f $(@D)/build.failed ]; then echo "build failed, see $(@D)/build.log"; exit 1; fi
 @echo "Verilator build of $(call bench_top,$*) from $(call bench_list,$*)"
-@{ ( $(call check_list,$(call bench_list,$*)) ) && options="$(1)" && \
+@{ ( $(call check_list,$(call bench_list,$*)) ) && options="$(1)" && $(call hier_config,$(@D)) \
   $(call verilator_build,$(@D),$(call bench_top,$*),-f $(call bench_list,$*) $$options, \
-    $(call bench_opt,$(call bench_list,$*)),$(2)); } \
+    $(call bench_opt,$(call bench_list,$*)),$(2),$(call hier_main,$(@D),$(call bench_top,$*))); } \
   > $(@D)/build.log 2>&1 && times > $(@D)/build.cpu || \
   { touch $(@D)/build.failed; echo "build failed, see $(@D)/build.log"; exit 1; }
 endef
