@@ -359,14 +359,12 @@ def report(args):
 
 def compare_key(fields, instances, blocks):
     """A point without its page, and without its hierarchy unless instances are compared.
-    The model of a hierarchical block adds its module's name to every scope, which is
-    dropped."""
+    The model of a hierarchical block adds its module's name after the instance's
+    name in every scope of the block, and that name is dropped."""
     kept = {k: v for k, v in fields.items() if k not in ("h", "page")}
     if instances:
-        scopes = fields.get("h", "").split(".")
-        if len(scopes) > 1 and scopes[-1] in blocks:
-            scopes.pop()
-        kept["h"] = ".".join(scopes)
+        kept["h"] = ".".join(scope for scope in fields.get("h", "").split(".")
+                             if scope not in blocks)
     return tuple(sorted(kept.items()))
 
 
