@@ -3297,10 +3297,15 @@ stated, and are not used.
        7 line points in a file of the build folder that the report cannot map
        to a unit, and the wrapper evaluates the PE's outputs more often, which
        raises the counts of the branches of ``lup_bpu`` that depend on them. A
-       harness that writes the coverage file before the final blocks would mend
-       the freed counters, and the report could sum or drop the package copies
-       and the wrapper's points, but the counts of ``lup_bpu`` would still
-       change.
+       harness that writes the coverage file before the final blocks
+       (``dv/coverage/coverage_main.cpp``, used when ``VERILATOR_HIER_BLOCKS``
+       names the blocks) mends the freed counters. The counts still differ
+       from the flat build's at 69 of 2,305 RTL points in ``l16_e2e_small``
+       and 71 in ``l16_desc_errors`` (``coverage.py compare``), nearly all in
+       the PEs' combinational blocks, which the wrapper evaluates at both
+       clock edges and at every input change. No point is hit in one build
+       and missed in the other, but the counts are not the same, so CI keeps
+       the flat build.
    * - the PE modules kept apart (``no_inline``)
      - The PEs are already classes of their own in the flat build, and
        Verilator still writes each of their functions once for every
