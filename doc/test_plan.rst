@@ -5637,9 +5637,14 @@ the formal proofs description (Formal proofs, Proofs and Assumptions).
        duplicated; one credit per entry that leaves; a chunk read from its
        own data slot (4 entries)
      - k-induction
-   * - write DMA, job engine, lane feeder, interpolator, FIFO
+   * - write DMA, 32 outstanding writes
+     - at most 32 bursts outstanding, counted exactly; each B response routed
+       with its burst's slot and kind; no W beat before its AW; every W burst
+       of AWLEN + 1 beats
+     - k-induction
+   * - job engine, lane feeder, interpolator, FIFO
      - as listed in the formal proofs description
-     - PDR, k-induction, BMC
+     - PDR, k-induction
 
 Mutants
 -------

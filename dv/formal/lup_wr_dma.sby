@@ -1,31 +1,34 @@
 [tasks]
-counts4 prove_task
-route4 induct_task
-order4 bmc_task
-length4 bmc_task
+counts
+route
+order
+length
 cover
 
 [options]
-prove_task: mode prove
-induct_task: mode prove
-route4: depth 8
-bmc_task: mode bmc
-order4: depth 20
-length4: depth 12
+counts: mode prove
+counts: depth 1
+route: mode prove
+route: depth 1
+order: mode prove
+order: depth 1
+length: mode prove
+length: depth 1
 cover: mode cover
 cover: depth 16
 
 [engines]
-prove_task: abc pdr
-induct_task: smtbmc yices
-bmc_task: abc bmc3
+counts: smtbmc yices
+route: smtbmc yices
+order: smtbmc yices
+length: smtbmc yices
 cover: smtbmc boolector
 
 [script]
-counts4: read_slang -D FORMAL -D PROVE_COUNTS -G Outstanding=4 --top lup_wr_dma_formal lup_pkg.sv lup_skid.sv lup_fifo.sv lup_wr_dma_offset.sv lup_wr_dma_pack.sv lup_wr_dma.sv lup_reset_props.sv lup_track_props.sv lup_wr_dma_props.sv lup_wr_dma_bind.sv lup_wr_dma_formal.sv
-order4: read_slang -D FORMAL -D PROVE_ORDER -G Outstanding=4 --top lup_wr_dma_formal lup_pkg.sv lup_skid.sv lup_fifo.sv lup_wr_dma_offset.sv lup_wr_dma_pack.sv lup_wr_dma.sv lup_reset_props.sv lup_track_props.sv lup_wr_dma_props.sv lup_wr_dma_bind.sv lup_wr_dma_formal.sv
-length4: read_slang -D FORMAL -D PROVE_LENGTH -G Outstanding=4 --top lup_wr_dma_formal lup_pkg.sv lup_skid.sv lup_fifo.sv lup_wr_dma_offset.sv lup_wr_dma_pack.sv lup_wr_dma.sv lup_reset_props.sv lup_track_props.sv lup_wr_dma_props.sv lup_wr_dma_bind.sv lup_wr_dma_formal.sv
-route4: read_slang -D FORMAL -D PROVE_ROUTE -G Outstanding=4 --top lup_wr_dma_formal lup_pkg.sv lup_skid.sv lup_fifo.sv lup_wr_dma_offset.sv lup_wr_dma_pack.sv lup_wr_dma.sv lup_reset_props.sv lup_track_props.sv lup_wr_dma_props.sv lup_wr_dma_bind.sv lup_wr_dma_formal.sv
+counts: read_slang -D FORMAL -G Outstanding=32 --top lup_wr_dma_formal lup_pkg.sv lup_skid.sv lup_fifo.sv lup_wr_dma_offset.sv lup_wr_dma_pack.sv lup_wr_dma.sv lup_reset_props.sv lup_track_props.sv lup_wr_dma_props.sv lup_wr_dma_bind.sv lup_wr_dma_formal.sv
+route: read_slang -D FORMAL -D PROVE_ROUTE -G Outstanding=32 --top lup_wr_dma_formal lup_pkg.sv lup_skid.sv lup_fifo.sv lup_wr_dma_offset.sv lup_wr_dma_pack.sv lup_wr_dma.sv lup_reset_props.sv lup_track_props.sv lup_wr_dma_props.sv lup_wr_dma_bind.sv lup_wr_dma_formal.sv
+order: read_slang -D FORMAL -D PROVE_ORDER -G Outstanding=32 --top lup_wr_dma_formal lup_pkg.sv lup_skid.sv lup_fifo.sv lup_wr_dma_offset.sv lup_wr_dma_pack.sv lup_wr_dma.sv lup_reset_props.sv lup_track_props.sv lup_wr_dma_props.sv lup_wr_dma_bind.sv lup_wr_dma_formal.sv
+length: read_slang -D FORMAL -D PROVE_LENGTH -G Outstanding=32 --top lup_wr_dma_formal lup_pkg.sv lup_skid.sv lup_fifo.sv lup_wr_dma_offset.sv lup_wr_dma_pack.sv lup_wr_dma.sv lup_reset_props.sv lup_track_props.sv lup_wr_dma_props.sv lup_wr_dma_bind.sv lup_wr_dma_formal.sv
 cover: read_slang -D FORMAL -G Outstanding=4 --top lup_wr_dma_formal lup_pkg.sv lup_skid.sv lup_fifo.sv lup_wr_dma_offset.sv lup_wr_dma_pack.sv lup_wr_dma.sv lup_reset_props.sv lup_track_props.sv lup_wr_dma_props.sv lup_wr_dma_bind.sv lup_wr_dma_formal.sv
 prep -top lup_wr_dma_formal
 flatten

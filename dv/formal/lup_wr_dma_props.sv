@@ -4,34 +4,56 @@ module lup_wr_dma_props
   parameter int unsigned MaxOutstanding = 32,
   parameter int unsigned OutCntWidth = $clog2(MaxOutstanding + 1),
   parameter int unsigned InfoWidth = 1 + SlotWidth,
-  parameter int unsigned PtrWidth = $clog2(MaxOutstanding)
+  parameter int unsigned PtrWidth = $clog2(MaxOutstanding),
+  parameter int unsigned BeatCntWidth = 3,
+  parameter int unsigned CreditWidth = 3,
+  parameter int unsigned MaxBeats = 5
 ) (
-  input logic                          clk_i,
-  input logic                          rst_ni,
-  input axi_wr_req_t                   axi_wr_req_o,
+  input logic                              clk_i,
+  input logic                              rst_ni,
+  input axi_wr_req_t                       axi_wr_req_o,
   /* verilator lint_off UNUSEDSIGNAL */
-  input axi_wr_rsp_t                   axi_wr_rsp_i,
+  input axi_wr_rsp_t                       axi_wr_rsp_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input logic                          chunk_valid_i,
-  input logic                          chunk_ready_o,
-  input chunk_t                        chunk_i,
-  input logic                          cpl_req_valid_i,
-  input logic                          cpl_req_ready_o,
-  input cpl_req_t                      cpl_req_i,
-  input logic                          aw_load,
-  input logic        [  InfoWidth-1:0] info_in,
-  input logic                          b_valid_q,
-  input logic                          info_out_valid,
-  input logic        [  InfoWidth-1:0] info_out,
-  input logic        [OutCntWidth-1:0] info_count,
-  input logic        [OutCntWidth-1:0] out_q,
-  input logic        [  InfoWidth-1:0] info_mem       [MaxOutstanding],
-  input logic        [   PtrWidth-1:0] info_rd_ptr,
-  input logic        [   PtrWidth-1:0] info_wr_ptr,
-  input logic                          info_in_ready,
-  input logic                          aw_out_valid,
-  input logic                          aw_in_ready,
-  input logic                          aw_skid_valid
+  input logic                              chunk_valid_i,
+  input logic                              chunk_ready_o,
+  input chunk_t                            chunk_i,
+  input logic                              cpl_req_valid_i,
+  input logic                              cpl_req_ready_o,
+  input cpl_req_t                          cpl_req_i,
+  input logic                              aw_load,
+  input logic        [      InfoWidth-1:0] info_in,
+  input logic                              b_valid_q,
+  input logic                              info_out_valid,
+  input logic        [      InfoWidth-1:0] info_out,
+  input logic        [    OutCntWidth-1:0] info_count,
+  input logic        [    OutCntWidth-1:0] out_q,
+  input logic        [      InfoWidth-1:0] info_mem         [MaxOutstanding],
+  input logic        [       PtrWidth-1:0] info_rd_ptr,
+  input logic        [       PtrWidth-1:0] info_wr_ptr,
+  input logic                              info_in_ready,
+  input logic                              aw_out_valid,
+  input logic                              aw_in_ready,
+  input logic                              aw_skid_valid,
+  input logic        [                7:0] aw_skid_len,
+  input logic                              in_valid,
+  input logic        [ChunkCountWidth-1:0] in_nbytes,
+  input logic                              addr_valid,
+  input logic        [ChunkCountWidth-1:0] addr_nbytes,
+  input logic                              issue_valid,
+  input logic        [ChunkCountWidth-1:0] issue_nbytes,
+  input logic        [                1:0] issue_sent,
+  input logic        [   BeatCntWidth-1:0] issue_beats,
+  input logic        [   BeatCntWidth-1:0] issue_first_beats,
+  input logic                              pack_valid,
+  input logic                              pack_head,
+  input logic        [   BeatCntWidth-1:0] pack_beat,
+  input logic        [   BeatCntWidth-1:0] pack_beats,
+  input logic        [   BeatCntWidth-1:0] pack_first_beats,
+  input logic        [    CreditWidth-1:0] pack_credit,
+  input logic                              w_in_ready,
+  input logic                              w_skid_valid,
+  input logic                              w_skid_last
 );
 
   localparam int unsigned OpenWidth = OutCntWidth + 1;
@@ -141,6 +163,112 @@ module lup_wr_dma_props
         && (!aw_skid_valid || !aw_in_ready);
   end
 
+  // W bursts on their way to the port, oldest first: the beats of the port's current burst
+  // already sent, the W buffer's two beats, the packer's chunk and the bursts of the issue stage
+  // whose AW is loaded. Burst k of this list belongs to the k-th AW issued and not yet finished
+  // on W, so its beats must equal that AW's length plus one.
+  localparam int unsigned Pieces = 7;
+  localparam int unsigned MaxBursts = Pieces;
+
+  int unsigned piece_beats[Pieces];
+  logic piece_valid[Pieces];
+  logic piece_ends[Pieces];
+  int unsigned burst_beats[MaxBursts];
+  int unsigned bursts;
+  int unsigned partial;
+  int unsigned partial_before_pack;
+  int unsigned lasts_buffered;
+  logic pack_open;
+  logic pack_in_first;
+  logic stages_consistent;
+  logic pack_consistent;
+  logic w_buffer_consistent;
+  logic bursts_consistent;
+
+  always_comb begin
+    pack_open = pack_valid && !pack_head;
+    pack_in_first = pack_beat < pack_first_beats;
+
+    piece_valid[0] = beat_q != '0;
+    piece_beats[0] = int'(beat_q);
+    piece_ends[0] = 1'b0;
+    piece_valid[1] = axi_wr_req_o.w_valid;
+    piece_beats[1] = 1;
+    piece_ends[1] = axi_wr_req_o.w.last;
+    piece_valid[2] = w_skid_valid;
+    piece_beats[2] = 1;
+    piece_ends[2] = w_skid_last;
+    piece_valid[3] = pack_valid;
+    piece_beats[3] = pack_in_first ? int'(pack_first_beats) - int'(pack_beat)
+                                   : int'(pack_beats) - int'(pack_beat);
+    piece_ends[3] = 1'b1;
+    piece_valid[4] = pack_valid && pack_in_first && pack_first_beats != pack_beats;
+    piece_beats[4] = int'(pack_beats) - int'(pack_first_beats);
+    piece_ends[4] = 1'b1;
+    piece_valid[5] = issue_valid && issue_sent != '0;
+    piece_beats[5] = int'(issue_first_beats);
+    piece_ends[5] = 1'b1;
+    piece_valid[6] = issue_valid && issue_sent == 2'd2;
+    piece_beats[6] = int'(issue_beats) - int'(issue_first_beats);
+    piece_ends[6] = 1'b1;
+
+    bursts = 0;
+    partial = 0;
+    partial_before_pack = 0;
+    for (int i = 0; i < MaxBursts; i++) begin
+      burst_beats[i] = 0;
+    end
+    for (int i = 0; i < Pieces; i++) begin
+      if (i == 3) begin
+        partial_before_pack = partial;
+      end
+      if (piece_valid[i]) begin
+        partial += piece_beats[i];
+        if (piece_ends[i]) begin
+          burst_beats[bursts] = partial;
+          bursts += 1;
+          partial = 0;
+        end
+      end
+    end
+
+    lasts_buffered = int'(axi_wr_req_o.w_valid && axi_wr_req_o.w.last)
+        + int'(w_skid_valid && w_skid_last);
+
+    // every chunk on its way holds 1 to ChunkBytes bytes, and a chunk's bursts have their AWs
+    // loaded one by one
+    stages_consistent = (!in_valid || (in_nbytes != '0 && in_nbytes <= ChunkBytes))
+        && (!addr_valid || (addr_nbytes != '0 && addr_nbytes <= ChunkBytes))
+        && (!issue_valid || (issue_nbytes != '0 && issue_nbytes <= ChunkBytes
+            && issue_sent <= (issue_first_beats == issue_beats ? 2'd1 : 2'd2)))
+        && (issue_valid || issue_sent == '0);
+
+    // the packer's beat and burst counts stay inside its chunk
+    pack_consistent = !pack_valid
+        || (pack_first_beats != '0 && pack_first_beats <= pack_beats
+            && pack_beats <= MaxBeats && pack_beat < pack_beats
+            && pack_head == (pack_beat == '0 || pack_beat == pack_first_beats));
+
+    w_buffer_consistent = (!w_skid_valid || axi_wr_req_o.w_valid) && (!w_skid_valid || !w_in_ready);
+
+    // a burst that the packer has begun continues there, every other one is whole
+    bursts_consistent = (partial_before_pack != 0) == pack_open
+        && bursts == int'(w_owed_q) + int'(aw_pend_q)
+        && int'(w_owed_q) == int'(pack_credit) + int'(pack_open) + lasts_buffered
+        && int'(w_owed_q) + int'(wb_open_q) == int'(aw_open_q)
+        && (!axi_wr_req_o.aw_valid
+            || burst_beats[w_owed_q] == int'(axi_wr_req_o.aw.len) + 1)
+        && (!aw_skid_valid || burst_beats[w_owed_q + 1'b1] == int'(aw_skid_len) + 1);
+    for (int i = 0; i < MaxBursts; i++) begin
+      if (i < bursts) begin
+        bursts_consistent &= burst_beats[i] != 0 && burst_beats[i] <= MaxBeats;
+      end
+    end
+    if (len_held_q) begin
+      bursts_consistent &= len_ahead_q < w_owed_q && burst_beats[len_ahead_q] == int'(len_q) + 1;
+    end
+  end
+
   lup_reset_props u_reset (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
@@ -184,15 +312,22 @@ module lup_wr_dma_props
     end
   end
 
-  // the properties fall into four proofs, chosen by PROVE_COUNTS, PROVE_ORDER, PROVE_LENGTH and
-  // PROVE_ROUTE
+  // Every proof carries the accounting of the stages, queues and W bursts, which makes its
+  // properties inductive. PROVE_ORDER, PROVE_LENGTH and PROVE_ROUTE add their own properties.
+  // PROPERTIES_ONLY leaves the accounting out, so that a planted fault must fail a property.
   always_comb begin
     if (rst_ni) begin
-`ifdef PROVE_COUNTS
+`ifndef PROPERTIES_ONLY
       // outstanding bursts never above the limit, and the design counts them exactly
       assert (aw_open_q <= MaxOpen);
       assert (open_t'(out_q) == aw_open_q);
       assert (open_t'(info_count) == loads_open_q);
+      assert (queue_consistent);
+      assert (aw_buffer_consistent);
+      assert (stages_consistent);
+      assert (pack_consistent);
+      assert (w_buffer_consistent);
+      assert (bursts_consistent);
 `endif
 `ifdef PROVE_ORDER
       // no W beat without its accepted AW
@@ -207,10 +342,7 @@ module lup_wr_dma_props
       end
 `endif
 `ifdef PROVE_ROUTE
-      // the queue holds one entry per AW not yet answered, the tracked one at its place
-      assert (open_t'(info_count) == loads_open_q);
-      assert (queue_consistent);
-      assert (aw_buffer_consistent);
+      // the tracked burst's entry sits at its place in the queue
       if (info_held_q) begin
         assert (int'(info_ahead_q) < int'(info_count) && info_at_slot == info_q);
       end
@@ -301,6 +433,18 @@ module lup_wr_dma_props
 
   tracked_in_queue_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     info_held_q |-> int'(info_ahead_q) < int'(info_count) && info_at_slot == info_q);
+
+  stages_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stages_consistent);
+
+  pack_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pack_consistent);
+
+  w_buffer_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_buffer_consistent);
+
+  bursts_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bursts_consistent);
 
   // the bench must keep the assumptions of the proof
   b_after_w_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
