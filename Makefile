@@ -318,6 +318,12 @@ $(STUDY_DIR)/%.status:
 formal:
 	@FORMAL_JOBS=$(JOBS) dv/formal/run.sh $(BUILD_DIR)/formal
 
+# planted faults of dv/formal/faults.txt, each on its own copy of the sources, outside CI
+.PHONY: formal-faults
+
+formal-faults:
+	@dv/formal/plant.sh $(BUILD_DIR)/formal_faults
+
 # coverage: the tests in Verilator with line, branch and cover point counters,
 # reported for the RTL under rtl/ against the required minimum. make coverage,
 # which CI runs, leaves out the tests of COVERAGE_FULL_ONLY (dv/tests.mk), and

@@ -11,39 +11,7 @@ limit=${FORMAL_TIMEOUT:-600}
 list=dv/formal/proofs.txt
 
 # design sources as the formal front end reads them, without concurrent assertions
-sources=(
-  rtl/lup_pkg.sv
-  rtl/common/lup_fifo.sv
-  rtl/common/lup_skid.sv
-  rtl/common/lup_ram_sp.sv
-  rtl/common/macros/fakeram7_64x256.sv
-  rtl/common/macros/fakeram7_256x256.sv
-  rtl/units/lup_ipu_pkg.sv
-  rtl/units/lup_ipu_lane.sv
-  rtl/units/lup_ipu.sv
-  rtl/units/lup_job_engine.sv
-  rtl/units/lup_job_engine_check.sv
-  rtl/units/lup_job_engine_regs.sv
-  rtl/units/lup_job_engine_stats.sv
-  rtl/units/lup_job_engine_wdog.sv
-  rtl/units/lup_job_engine_ring_addr.sv
-  rtl/units/lup_job_engine_cpl.sv
-  rtl/units/lup_job_engine_prior.sv
-  rtl/units/lup_lane_feeder_occupancy.sv
-  rtl/units/lup_lane_feeder_seq.sv
-  rtl/units/lup_lane_feeder_hseq.sv
-  rtl/units/lup_llr_queue.sv
-  rtl/units/lup_rd_dma.sv
-  rtl/units/lup_rd_dma_credit.sv
-  rtl/units/lup_rd_dma_walk.sv
-  rtl/units/lup_rd_dma_hwalk.sv
-  rtl/units/lup_rd_dma_split.sv
-  rtl/units/lup_rd_dma_hstream.sv
-  rtl/units/lup_wr_dma.sv
-  rtl/units/lup_wr_dma_offset.sv
-  rtl/units/lup_wr_dma_pack.sv
-  rtl/units/lup_eq.sv
-)
+mapfile -t sources < dv/formal/sources.txt
 
 mkdir -p "$out"
 python3 dv/formal/strip_sva.py build/formal/src "${sources[@]}" > "$out/strip.log" || {
