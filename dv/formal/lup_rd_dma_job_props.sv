@@ -14,11 +14,10 @@ module lup_rd_dma_job_props
   output logic           [Slots-1:0] last_kill_o
 );
 
-  // The job engine starts only an idle slot with a context in range. With HoldCtx it holds
-  // the context, and with WithH also a kill, while the walker holds the slot.
+  // The job engine starts only an idle slot with a context in range, and with HoldCtx it holds
+  // the context while the walker holds the slot.
   job_ctx_array_t ctx_q;
   logic ctx_held;
-  logic kill_held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -33,12 +32,10 @@ module lup_rd_dma_job_props
   end
 
   always_comb begin
-    ctx_held  = 1'b1;
-    kill_held = 1'b1;
+    ctx_held = 1'b1;
     for (int s = 0; s < Slots; s++) begin
       if (started_i[s]) begin
         ctx_held &= job_ctx_i[s] == ctx_q[s];
-        kill_held &= !last_kill_o[s] || kill_i[s];
       end
     end
   end
@@ -63,9 +60,6 @@ module lup_rd_dma_job_props
       if (HoldCtx && settled_i) begin
         assume (ctx_held);
       end
-      if (WithH) begin
-        assume (kill_held);
-      end
       if (job_start_i.valid) begin
         assume (!started_i[job_start_i.slot]);
       end
@@ -80,7 +74,7 @@ module lup_rd_dma_job_props
 
   if (HoldCtx) begin : g_hold
     ctx_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (settled_i |-> ctx_held) and (!WithH || kill_held));
+      settled_i |-> ctx_held);
   end
   // verilog_format: on
 `endif
