@@ -5642,6 +5642,10 @@ the formal proofs description (Formal proofs, Proofs and Assumptions).
        with its burst's slot and kind; no W beat before its AW; every W burst
        of AWLEN + 1 beats
      - k-induction
+   * - job engine, 8 users
+     - a started job's context held until its slot is free; the slot kept in
+       its run state while the read DMA is busy with it
+     - k-induction
    * - job engine, lane feeder, interpolator, FIFO
      - as listed in the formal proofs description
      - PDR, k-induction

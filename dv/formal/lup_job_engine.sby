@@ -1,10 +1,13 @@
 [tasks]
 order
+hold
 sequence
 order16
 sequence16
 
 [options]
+hold: mode prove
+hold: depth 2
 order: mode prove
 order: depth 4
 sequence: mode prove
@@ -15,6 +18,7 @@ sequence16: mode prove
 sequence16: depth 8
 
 [engines]
+hold: smtbmc yices
 order: smtbmc yices
 sequence: smtbmc boolector
 order16: smtbmc yices
@@ -22,6 +26,7 @@ sequence16: smtbmc boolector
 
 [script]
 order: read_slang -D FORMAL -D PROVE_ORDER --top lup_job_engine lup_pkg.sv lup_job_engine_regs.sv lup_job_engine_check.sv lup_job_engine_stats.sv lup_job_engine_wdog.sv lup_job_engine_ring_addr.sv lup_job_engine_cpl.sv lup_job_engine_prior.sv lup_job_engine.sv lup_reset_props.sv lup_track_props.sv lup_job_engine_props.sv lup_job_engine_bind.sv
+hold: read_slang -D FORMAL -D PROVE_HOLD --top lup_job_engine lup_pkg.sv lup_job_engine_regs.sv lup_job_engine_check.sv lup_job_engine_stats.sv lup_job_engine_wdog.sv lup_job_engine_ring_addr.sv lup_job_engine_cpl.sv lup_job_engine_prior.sv lup_job_engine.sv lup_reset_props.sv lup_track_props.sv lup_job_engine_props.sv lup_job_engine_bind.sv
 sequence: read_slang -D FORMAL -D PROVE_SEQUENCE --top lup_job_engine lup_pkg.sv lup_job_engine_regs.sv lup_job_engine_check.sv lup_job_engine_stats.sv lup_job_engine_wdog.sv lup_job_engine_ring_addr.sv lup_job_engine_cpl.sv lup_job_engine_prior.sv lup_job_engine.sv lup_reset_props.sv lup_track_props.sv lup_job_engine_props.sv lup_job_engine_bind.sv
 order16: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_ORDER --top lup_job_engine lup_pkg.sv lup_job_engine_regs.sv lup_job_engine_check.sv lup_job_engine_stats.sv lup_job_engine_wdog.sv lup_job_engine_ring_addr.sv lup_job_engine_cpl.sv lup_job_engine_prior.sv lup_job_engine.sv lup_reset_props.sv lup_track_props.sv lup_job_engine_props.sv lup_job_engine_bind.sv
 sequence16: read_slang -D FORMAL -D LUP_USERS=16 -D LUP_WR_DATA_WIDTH=512 -D PROVE_SEQUENCE --top lup_job_engine lup_pkg.sv lup_job_engine_regs.sv lup_job_engine_check.sv lup_job_engine_stats.sv lup_job_engine_wdog.sv lup_job_engine_ring_addr.sv lup_job_engine_cpl.sv lup_job_engine_prior.sv lup_job_engine.sv lup_reset_props.sv lup_track_props.sv lup_job_engine_props.sv lup_job_engine_bind.sv

@@ -23,5 +23,9 @@ bind lup_job_engine lup_job_engine_props u_props (
   .cq_base          (cq_base),
   .cq_tail          (u_cpl.cq_tail_q),
   .cpl_addr         (u_cpl.cpl_addr),
-  .cpl_addr_settled (u_cpl.cpl_addr_settled)
+  .cpl_addr_settled (u_cpl.cpl_addr_settled),
+  .job_ctx          (job_ctx_o),
+  .job_start        (job_start_o),
+  .rd_busy          (rd_busy_q),
+  .slot_timer       (slot_timer_q)
 );

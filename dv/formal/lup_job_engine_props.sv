@@ -1,35 +1,43 @@
 module lup_job_engine_props
   import lup_pkg::*;
 (
-  input logic                                       clk_i,
-  input logic                                       rst_ni,
-  input logic                                       desc_rsp_valid_i,
-  input logic                                       cpl_rsp_valid_i,
-  input logic                                       fetch_wait,
-  input logic                                       cpl_wait,
-  input logic                                       allocate,
-  input slot_t                                      alloc_slot,
-  input logic                                       alloc_free,
-  input logic  [RingIdxWidth-1:0]                   sq_head,
-  input logic                                       cpl_compose,
-  input slot_t                                      cpl_slot,
-  input logic  [RingIdxWidth-1:0]                   cpl_index,
-  input logic  [   StatWidth-1:0]                   sequence_number,
-  input logic  [       Slots-1:0][             2:0] slot_state,
-  input logic  [       Slots-1:0][RingIdxWidth-1:0] slot_index,
-  input logic                                       fetch_busy,
-  input logic                                       cpl_busy,
-  input addr_t                                      sq_base,
-  input addr_t                                      desc_addr,
-  input logic                                       desc_addr_settled,
-  input addr_t                                      cq_base,
-  input logic  [RingIdxWidth-1:0]                   cq_tail,
-  input addr_t                                      cpl_addr,
-  input logic                                       cpl_addr_settled
+  input logic                                                clk_i,
+  input logic                                                rst_ni,
+  input logic                                                desc_rsp_valid_i,
+  input logic                                                cpl_rsp_valid_i,
+  input logic                                                fetch_wait,
+  input logic                                                cpl_wait,
+  input logic                                                allocate,
+  input slot_t                                               alloc_slot,
+  input logic                                                alloc_free,
+  input logic           [RingIdxWidth-1:0]                   sq_head,
+  input logic                                                cpl_compose,
+  input slot_t                                               cpl_slot,
+  input logic           [RingIdxWidth-1:0]                   cpl_index,
+  input logic           [   StatWidth-1:0]                   sequence_number,
+  input logic           [       Slots-1:0][             2:0] slot_state,
+  input logic           [       Slots-1:0][RingIdxWidth-1:0] slot_index,
+  input logic                                                fetch_busy,
+  input logic                                                cpl_busy,
+  input addr_t                                               sq_base,
+  input addr_t                                               desc_addr,
+  input logic                                                desc_addr_settled,
+  input addr_t                                               cq_base,
+  input logic           [RingIdxWidth-1:0]                   cq_tail,
+  input addr_t                                               cpl_addr,
+  input logic                                                cpl_addr_settled,
+  input job_ctx_array_t                                      job_ctx,
+  input job_start_t                                          job_start,
+  input logic           [       Slots-1:0]                   rd_busy,
+  input logic           [       Slots-1:0][             2:0] slot_timer
 );
 
   localparam logic [2:0] SlotFree = 3'd0;
+  localparam logic [2:0] SlotRun = 3'd1;
+  localparam logic [2:0] SlotFlush = 3'd2;
   localparam logic [2:0] SlotDone = 3'd3;
+  localparam logic [2:0] SlotHeader = 3'd4;
+  localparam int unsigned SettleCycles = 4;
 
   localparam int unsigned OpenWidth = SlotWidth + 2;
   localparam int unsigned DescAlign = $clog2(DescriptorBytes);
@@ -116,10 +124,64 @@ module lup_job_engine_props
         && slot_index[slot_q] == index_q;
   end
 
+  // A started job's slot runs, flushes and is done before it is free, its context holds
+  // until then, and it leaves its run state no earlier than SettleCycles after the start and
+  // only while the read DMA's registered busy flag is low. The read DMA raises that flag in the cycle after the start while a walker
+  // holds the slot, so its walkers see a held context.
+  logic settled_q;
+  job_ctx_array_t last_ctx_q;
+  logic [Slots-1:0][2:0] last_state_q;
+  logic [Slots-1:0] last_busy_q;
+  logic [Slots-1:0][2:0] run_age_q;
+  logic [Slots-1:0] slot_sequence;
+  logic [Slots-1:0] ctx_held;
+  logic [Slots-1:0] run_held;
+  logic [Slots-1:0] start_consistent;
+
+  always_ff @(posedge clk_i) begin
+    last_ctx_q   <= job_ctx;
+    last_state_q <= slot_state;
+    last_busy_q  <= rd_busy;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_age_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (slot_state[s] != SlotRun) begin
+          run_age_q[s] <= '0;
+        end else if (run_age_q[s] != 3'(SettleCycles)) begin
+          run_age_q[s] <= run_age_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      slot_sequence[s] = !settled_q
+          || (last_state_q[s] != SlotRun || slot_state[s] inside {SlotRun, SlotFlush})
+          && (last_state_q[s] != SlotFlush || slot_state[s] inside {SlotFlush, SlotDone})
+          && (last_state_q[s] != SlotDone || slot_state[s] inside {SlotDone, SlotFree});
+      ctx_held[s] = !settled_q || last_state_q[s] inside {SlotFree, SlotHeader}
+          || slot_state[s] == SlotFree || job_ctx[s] == last_ctx_q[s];
+      run_held[s] = !settled_q || last_state_q[s] != SlotRun || slot_state[s] == SlotRun
+          || (int'(run_age_q[s]) == SettleCycles && !last_busy_q[s]);
+      start_consistent[s] = (job_start.valid && job_start.slot == slot_t'(s))
+          == (slot_state[s] == SlotRun && run_age_q[s] == '0)
+          && (settled_q ? slot_state[s] == SlotRun || last_state_q[s] == SlotRun
+                          || run_age_q[s] == '0
+                        : slot_state[s] == SlotFree && run_age_q[s] == '0)
+          && int'(run_age_q[s]) <= SettleCycles
+          && (slot_state[s] != SlotRun || int'(slot_timer[s]) + int'(run_age_q[s]) == SettleCycles);
+    end
+  end
+
   lup_reset_props u_reset (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .settled_o()
+    .settled_o(settled_q)
   );
 
 `ifdef FORMAL
@@ -154,6 +216,20 @@ module lup_job_engine_props
       if (cpl_compose && held_q && ahead_q == '0) begin
         assert (cpl_slot == slot_q && cpl_index == index_q);
       end
+`endif
+`ifdef PROVE_HOLD
+      // contexts held, slots kept in their run state while the read DMA is busy
+      assert (slot_sequence == '1);
+      assert (ctx_held == '1);
+      assert (run_held == '1);
+`ifndef PROPERTIES_ONLY
+      if (allocate) begin
+        assert (alloc_free);
+      end
+      assert (open_q <= open_t'(Slots));
+      assert (slots_consistent);
+      assert (start_consistent == '1);
+`endif
 `endif
 `ifdef PROVE_SEQUENCE
       // completion entries are numbered 0, 1, 2 and so on
@@ -227,6 +303,18 @@ module lup_job_engine_props
 
   in_order_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cpl_compose && held_q && ahead_q == '0 |-> cpl_slot == slot_q && cpl_index == index_q);
+
+  slot_sequence_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slot_sequence == '1);
+
+  ctx_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctx_held == '1);
+
+  run_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    run_held == '1);
+
+  start_consistent_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_consistent == '1);
 
   // the bench must keep the assumptions of the proof
   desc_rsp_expected_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
