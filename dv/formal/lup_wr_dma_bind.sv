@@ -1,7 +1,6 @@
 bind lup_wr_dma lup_wr_dma_props #(
   .MaxOutstanding(MaxOutstanding),
   .BeatCntWidth  ($bits(issue_beats)),
-  .CreditWidth   ($clog2(MaxCredits + 1)),
   .MaxBeats      (MaxBeats)
 ) u_props (
   .clk_i            (clk_i),
@@ -15,6 +14,7 @@ bind lup_wr_dma lup_wr_dma_props #(
   .cpl_req_ready_o  (cpl_req_ready_o),
   .cpl_req_i        (cpl_req_i),
   .aw_load          (aw_load),
+  .aw_in            (aw_in),
   .info_in          (info_in),
   .b_valid_q        (b_valid_q),
   .info_out_valid   (info_out_valid),
@@ -28,7 +28,7 @@ bind lup_wr_dma lup_wr_dma_props #(
   .aw_out_valid     (aw_out_valid),
   .aw_in_ready      (aw_in_ready),
   .aw_skid_valid    (u_aw_skid.skid_valid_q),
-  .aw_skid_len      (u_aw_skid.skid_data_q.len),
+  .aw_skid          (u_aw_skid.skid_data_q),
   .in_valid         (in_valid_q),
   .in_nbytes        (in_nbytes_q),
   .addr_valid       (addr_valid_q),
@@ -38,12 +38,11 @@ bind lup_wr_dma lup_wr_dma_props #(
   .issue_sent       (issue_sent_q),
   .issue_beats      (issue_beats),
   .issue_first_beats(issue_first_beats),
+  .issue_handoff    (issue_handoff),
   .pack_valid       (u_pack.valid_q),
-  .pack_head        (u_pack.burst_head_q),
   .pack_beat        (u_pack.beat_q),
   .pack_beats       (u_pack.beats_q),
   .pack_first_beats (u_pack.first_beats_q),
-  .pack_credit      (u_pack.credit_q),
   .w_in_ready       (pack_w_ready),
   .w_skid_valid     (u_w_skid.skid_valid_q),
   .w_skid_last      (u_w_skid.skid_data_q.last)

@@ -6,7 +6,6 @@ module lup_wr_dma_props
   parameter int unsigned InfoWidth = 1 + SlotWidth,
   parameter int unsigned PtrWidth = $clog2(MaxOutstanding),
   parameter int unsigned BeatCntWidth = 3,
-  parameter int unsigned CreditWidth = 3,
   parameter int unsigned MaxBeats = 5
 ) (
   input logic                              clk_i,
@@ -22,6 +21,7 @@ module lup_wr_dma_props
   input logic                              cpl_req_ready_o,
   input cpl_req_t                          cpl_req_i,
   input logic                              aw_load,
+  input axi_ax_t                           aw_in,
   input logic        [      InfoWidth-1:0] info_in,
   input logic                              b_valid_q,
   input logic                              info_out_valid,
@@ -35,7 +35,7 @@ module lup_wr_dma_props
   input logic                              aw_out_valid,
   input logic                              aw_in_ready,
   input logic                              aw_skid_valid,
-  input logic        [                7:0] aw_skid_len,
+  input axi_ax_t                           aw_skid,
   input logic                              in_valid,
   input logic        [ChunkCountWidth-1:0] in_nbytes,
   input logic                              addr_valid,
@@ -45,12 +45,11 @@ module lup_wr_dma_props
   input logic        [                1:0] issue_sent,
   input logic        [   BeatCntWidth-1:0] issue_beats,
   input logic        [   BeatCntWidth-1:0] issue_first_beats,
+  input logic                              issue_handoff,
   input logic                              pack_valid,
-  input logic                              pack_head,
   input logic        [   BeatCntWidth-1:0] pack_beat,
   input logic        [   BeatCntWidth-1:0] pack_beats,
   input logic        [   BeatCntWidth-1:0] pack_first_beats,
-  input logic        [    CreditWidth-1:0] pack_credit,
   input logic                              w_in_ready,
   input logic                              w_skid_valid,
   input logic                              w_skid_last
@@ -71,29 +70,49 @@ module lup_wr_dma_props
   assign w_last_done = w_done && axi_wr_req_o.w.last;
   assign b_done      = axi_wr_rsp_i.b_valid && axi_wr_req_o.b_ready;
 
-  // port-level counts: AWs without a response, W bursts without a response
+  // port counts: accepted AWs and finished W bursts without a response
   open_t aw_open_q;
   open_t wb_open_q;
-  logic [1:0] aw_pend_q;
   logic [7:0] beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_open_q <= '0;
       wb_open_q <= '0;
-      aw_pend_q <= '0;
       beat_q    <= '0;
     end else begin
       aw_open_q <= aw_open_q + open_t'(aw_done) - open_t'(b_done);
       wb_open_q <= wb_open_q + open_t'(w_last_done) - open_t'(b_done);
-      aw_pend_q <= aw_pend_q + 2'(aw_load) - 2'(aw_done);
       if (w_done) begin
         beat_q <= w_last_done ? '0 : beat_q + 1'b1;
       end
     end
   end
 
-  // AWs without their W burst, and one tracked AW, whose W burst must carry len + 1 beats
+  // AWs issued to the skid buffer and not yet accepted, one of them tracked to the port
+  logic pick_aw;
+  open_t aw_pend_q;
+  logic aw_held_q;
+  axi_ax_t aw_q;
+  open_t aw_ahead_q;
+
+  lup_track_props #(
+    .key_t    (axi_ax_t),
+    .OpenWidth(OpenWidth)
+  ) u_aw_track (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .in_i    (aw_load),
+    .in_key_i(aw_in),
+    .out_i   (aw_done),
+    .pick_i  (pick_aw),
+    .open_o  (aw_pend_q),
+    .held_o  (aw_held_q),
+    .key_o   (aw_q),
+    .ahead_o (aw_ahead_q)
+  );
+
+  // AWs issued whose W burst has not finished, one of them tracked to its W burst
   logic pick_len;
   open_t w_owed_q;
   logic len_held_q;
@@ -106,8 +125,8 @@ module lup_wr_dma_props
   ) u_len_track (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .in_i    (aw_done),
-    .in_key_i(axi_wr_req_o.aw.len),
+    .in_i    (aw_load),
+    .in_key_i(aw_in.len),
     .out_i   (w_last_done),
     .pick_i  (pick_len),
     .open_o  (w_owed_q),
@@ -160,12 +179,25 @@ module lup_wr_dma_props
             || int'(info_wr_ptr) == int'(info_rd_ptr) + int'(info_count) - MaxOutstanding)
         && int'(loads_open_q) == int'(aw_pend_q) + int'(aw_open_q) + int'(b_valid_q);
     aw_buffer_consistent = int'(aw_pend_q) == int'(aw_out_valid) + int'(aw_skid_valid)
-        && (!aw_skid_valid || !aw_in_ready);
+        && (!aw_skid_valid || aw_out_valid)
+        && (aw_pend_q == '0 || aw_in_ready == !aw_skid_valid);
+    if (aw_held_q) begin
+      aw_buffer_consistent &= aw_ahead_q < aw_pend_q
+          && (aw_ahead_q != '0 || axi_wr_req_o.aw == aw_q)
+          && (aw_ahead_q == '0 || aw_skid == aw_q);
+    end
   end
+
+  // The AW at the port belongs to the chunk in the issue stage when that chunk has issued at
+  // least as many AWs as the skid buffer holds.
+  logic aw_waits_own_chunk;
+
+  assign aw_waits_own_chunk = axi_wr_req_o.aw_valid && issue_valid
+      && open_t'(issue_sent) >= aw_pend_q;
 
   // W bursts on their way to the port, oldest first: the beats of the port's current burst
   // already sent, the W buffer's two beats, the packer's chunk and the bursts of the issue stage
-  // whose AW is loaded. Burst k of this list belongs to the k-th AW issued and not yet finished
+  // whose AW is issued. Burst k of this list belongs to the k-th AW issued and not yet finished
   // on W, so its beats must equal that AW's length plus one.
   localparam int unsigned Pieces = 7;
   localparam int unsigned MaxBursts = Pieces;
@@ -177,7 +209,7 @@ module lup_wr_dma_props
   int unsigned bursts;
   int unsigned partial;
   int unsigned partial_before_pack;
-  int unsigned lasts_buffered;
+  logic pack_head;
   logic pack_open;
   logic pack_in_first;
   logic stages_consistent;
@@ -186,6 +218,7 @@ module lup_wr_dma_props
   logic bursts_consistent;
 
   always_comb begin
+    pack_head = pack_beat == '0 || pack_beat == pack_first_beats;
     pack_open = pack_valid && !pack_head;
     pack_in_first = pack_beat < pack_first_beats;
 
@@ -232,9 +265,6 @@ module lup_wr_dma_props
       end
     end
 
-    lasts_buffered = int'(axi_wr_req_o.w_valid && axi_wr_req_o.w.last)
-        + int'(w_skid_valid && w_skid_last);
-
     // every chunk on its way holds 1 to ChunkBytes bytes, and a chunk's bursts have their AWs
     // loaded one by one
     stages_consistent = (!in_valid || (in_nbytes != '0 && in_nbytes <= ChunkBytes))
@@ -246,19 +276,14 @@ module lup_wr_dma_props
     // the packer's beat and burst counts stay inside its chunk
     pack_consistent = !pack_valid
         || (pack_first_beats != '0 && pack_first_beats <= pack_beats
-            && pack_beats <= MaxBeats && pack_beat < pack_beats
-            && pack_head == (pack_beat == '0 || pack_beat == pack_first_beats));
+            && pack_beats <= MaxBeats && pack_beat < pack_beats);
 
     w_buffer_consistent = (!w_skid_valid || axi_wr_req_o.w_valid) && (!w_skid_valid || !w_in_ready);
 
     // a burst that the packer has begun continues there, every other one is whole
     bursts_consistent = (partial_before_pack != 0) == pack_open
-        && bursts == int'(w_owed_q) + int'(aw_pend_q)
-        && int'(w_owed_q) == int'(pack_credit) + int'(pack_open) + lasts_buffered
-        && int'(w_owed_q) + int'(wb_open_q) == int'(aw_open_q)
-        && (!axi_wr_req_o.aw_valid
-            || burst_beats[w_owed_q] == int'(axi_wr_req_o.aw.len) + 1)
-        && (!aw_skid_valid || burst_beats[w_owed_q + 1'b1] == int'(aw_skid_len) + 1);
+        && bursts == int'(w_owed_q)
+        && int'(w_owed_q) + int'(wb_open_q) == int'(aw_pend_q) + int'(aw_open_q);
     for (int i = 0; i < MaxBursts; i++) begin
       if (i < bursts) begin
         bursts_consistent &= burst_beats[i] != 0 && burst_beats[i] <= MaxBeats;
@@ -278,7 +303,7 @@ module lup_wr_dma_props
 `ifdef FORMAL
   localparam int unsigned PageOffsetWidth = $clog2(PageBytes);
 
-  // pick_len and pick_info stay undriven, so the proof chooses the tracked bursts freely
+  // pick_aw, pick_len and pick_info stay undriven, so the proof chooses the tracked bursts freely
   logic chunk_stall_q;
   logic cpl_stall_q;
   logic [$bits(chunk_t)-ChunkBytes*8-1:0] chunk_head_q;
@@ -330,9 +355,20 @@ module lup_wr_dma_props
       assert (bursts_consistent);
 `endif
 `ifdef PROVE_ORDER
-      // no W beat without its accepted AW
-      if (w_done) begin
+      // no W beat before its AW is issued
+      if (axi_wr_req_o.w_valid) begin
         assert (w_owed_q != '0);
+      end
+
+      // AWs reach the port in the order issued, unchanged
+      if (aw_held_q && aw_ahead_q == '0) begin
+        assert (axi_wr_req_o.aw_valid && axi_wr_req_o.aw == aw_q);
+      end
+
+      // An AW waiting at the port has its W burst handed on, unless older beats fill the packer
+      // or the outstanding limit holds back the chunk's second AW. Neither waits for AWREADY.
+      if (aw_waits_own_chunk) begin
+        assert (issue_handoff || pack_valid || !info_in_ready);
       end
 `endif
 `ifdef PROVE_LENGTH
@@ -363,6 +399,8 @@ module lup_wr_dma_props
       cover (w_last_done && len_held_q && len_ahead_q == '0 && len_q != '0);
       cover (b_valid_q && info_held_q && info_ahead_q == '0 && info_q[SlotWidth-1:0] != '0);
       cover (aw_open_q == MaxOpen);
+      cover (w_last_done && !aw_done && aw_open_q <= wb_open_q);
+      cover (aw_waits_own_chunk && axi_wr_rsp_i.w_ready && !axi_wr_rsp_i.aw_ready && pack_valid);
     end
   end
 `else
@@ -377,14 +415,19 @@ module lup_wr_dma_props
     end
   end
 
+  assign pick_aw   = pick_count_q[1];
   assign pick_len  = pick_count_q == '0;
   assign pick_info = pick_count_q[0];
 
+  int unsigned aw_checked = 0;
   int unsigned len_checked = 0;
   int unsigned info_checked = 0;
 
   // counted across resets, for the report at the end
   always @(posedge clk_i) begin
+    if (rst_ni && aw_done && aw_held_q && aw_ahead_q == '0) begin
+      aw_checked <= aw_checked + 1;
+    end
     if (rst_ni && w_last_done && len_held_q && len_ahead_q == '0) begin
       len_checked <= len_checked + 1;
     end
@@ -395,9 +438,9 @@ module lup_wr_dma_props
 
   // a run that never reached a tracked burst has not exercised the properties
   final begin
-    $display("write DMA properties: %0d burst lengths and %0d response routes checked",
-             len_checked, info_checked);
-    if (len_checked == 0 || info_checked == 0) begin
+    $display("write DMA properties: %0d AWs, %0d burst lengths and %0d response routes checked",
+             aw_checked, len_checked, info_checked);
+    if (aw_checked == 0 || len_checked == 0 || info_checked == 0) begin
       $error("no tracked burst completed");
     end
   end
@@ -413,7 +456,13 @@ module lup_wr_dma_props
     open_t'(info_count) == loads_open_q);
 
   w_after_aw_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    w_done |-> w_owed_q != '0);
+    axi_wr_req_o.w_valid |-> w_owed_q != '0);
+
+  aw_in_order_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_held_q && aw_ahead_q == '0 |-> axi_wr_req_o.aw_valid && axi_wr_req_o.aw == aw_q);
+
+  w_not_behind_aw_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_waits_own_chunk |-> issue_handoff || pack_valid || !info_in_ready);
 
   w_burst_length_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     w_done && len_held_q && len_ahead_q == '0 |->
