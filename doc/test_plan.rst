@@ -5639,8 +5639,9 @@ the formal proofs description (Formal proofs, Proofs and Assumptions).
      - k-induction
    * - write DMA, 32 outstanding writes
      - at most 32 bursts outstanding, counted exactly; each B response routed
-       with its burst's slot and kind; no W beat before its AW; every W burst
-       of AWLEN + 1 beats
+       with its burst's slot and kind; AWs at the port in issue order; no W
+       burst before its AW is issued, and W never held for AWREADY; W bursts
+       in AW order, each of AWLEN + 1 beats
      - k-induction
    * - job engine, 8 users
      - a started job's context held until its slot is free; the slot kept in
