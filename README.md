@@ -150,7 +150,7 @@ and FR1 builds and of the checks that cover all three builds.
 | Every test of the list with coverage counters: tests, lines / branches, cover points | Release 1.3 sources: 247 passed, 0 failed, 98.1% / 96.6% (1,446 of 1,474 lines, 1,931 of 1,998 branches), 164 of 164 cover points counted by user count. Two units fall below 90% alone, for which there is no target: the interpolator's lines (53 of 59 in each user count) and the 16-layer equalizer's branches (49 of 56), for the reasons under Known issues. | 90%, all | `make coverage-full` |
 | Mutants | 90 of 90: 87 killed, m31 and m99 proved equivalent in every run, m41 waived | at most 2 waived | `make mutants` |
 | The test list in Verilator without coverage counters | Not run on the present sources. Release 1.1 sources: 165 passed, 0 failed. CI's coverage run runs its subset in Verilator. | all pass | `make test-verilator` |
-| Formal proofs | 57 passed (42 unbounded, 2 bounded, 13 covers) | all pass | `make formal` |
+| Formal proofs | 58 passed (45 unbounded, 13 covers) | all pass | `make formal` |
 | Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order | Release 1.3 sources: 0 / 0 ps (worst slack +27.9 / +23.0 ps, total negative slack 0 / 0 ps, 2,809,738 / 2,526,089 cells, 493,861.3 / 445,843.4 um2). The margin moves between unchanged paths (see Known issues). | 0 ps | `make synth` |
 | The same with the second draw of the cells' order | -33.8 / -22.2 ps on the release 1.3 sources before the interpolator's split products (see Known issues). Not run on later sources. | 0 ps | `make synth SYN_SEED=1` |
 | Unit synthesis of the whole FFT at 2,220 ps, ASAP7 slow corner, unplaced | -161.9 ps, total -791.6 ps. Its layout meets the clock (see Known issues). | 0 ps | `make synth-units` (`lup_fft`) |
@@ -337,7 +337,7 @@ pivot.
 | Parts of the block are not laid out | The top-level wiring between the units has no layout. The whole design is synthesized and timed by `make synth`. The units were laid out one by one with `make pnr-UNIT`, and `make pnr` has not been run in one call. |
 | Some lines and branches are not counted | Verilator counts no branch that ends in `return` inside a function, and no `case` item whose statement is a `return`. These account for 21 of the coverage misses and for the six interpolator lines of each user count that stay unhit (test plan, Coverage). The 16-layer equalizer also holds six branches of a gating function that this build never calls, because it has no gating. |
 | The basepoint unit misses its cycle aim | It meets its budget from the first H row to the terms but not the aim (Measured results). |
-| Some proofs are bounded or rest on assumptions | The write DMA's order proof shows what an AW waiting at the port can wait for (older W beats in the packer or the outstanding limit), and that these clear without AWREADY is reasoning, not proof. The read DMA's credit proof assumes a fact that its order proof states. The read DMA's H stream proofs run on the H stream alone, and assume that the last group's lane mask marks 4, 8, 12 or 16 lanes, that the job context is held while the walker holds the slot, and that a kill stays high until the slot is freed. |
+| Some proofs rest on assumptions | The write DMA's order proof shows what an AW waiting at the port can wait for (older W beats in the packer or the outstanding limit), and that these clear without AWREADY is reasoning, not proof. The read DMA's credit proof assumes a fact that its order proof states. The read DMA's H stream proofs run on the H stream alone, and assume that the last group's lane mask marks 4, 8, 12 or 16 lanes and that the job context is held while the walker holds the slot. `job_engine_hold` proves the job engine's half of the second assumption in the 8-user build only, and the link to the read DMA's busy flag is argued, not proved. |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, which needs some 25 GB at the FR1 build's memory per cell, more than the 24 GB of the build machine. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
 | The 16-layer basepoint and soft-input units are laid out only as parts | The basepoint unit (1.8 million cells) is too large for one layout on the build machine. Its diagonal PE, off-diagonal PE, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. Of the soft-input unit, one of its sixteen lanes, which holds its soft mapper, is laid out alone. The logic and wiring of that unit's own body (the prior gather, the term banks, the walk and the tag delays) have no layout. |
 | The whole-build slack of both builds depends on the draw of the cells' order | `make synth` meets 2,220 ps in both builds at the default draw (Measured results). Sources that differed from them only in the interpolator missed by 84.5 ps in the FR2 build at the default draw, at the partial products of a diagonal PE, which `x_gram_q` feeds through one small cell with 28 loads, and in both builds at the second draw, at an FFT stage's rounding (Measured results). None of those units changed, and each meets the clock with margin alone and after layout. The misses therefore come from the way whole-build synthesis buffers high-fan-out select and operand copies, and a change of any unit can bring them back. Splitting those copies in the RTL would remove the dependence (House tools, Full-design synthesis). |
