@@ -1692,92 +1692,94 @@
           mem_cfg.stall_write_resp = gating && responses >= responses_let;
         end
       end
-    join_none
-    doorbell();
-    start = cycle;
+      begin
+      doorbell();
+      start = cycle;
 
-    // every burst taken and the Y data held, then time for the chunks of the staged segments
-    while (!(older_aws == older_starts.size() && younger_aws == bursts - older_starts.size() &&
-             mem_cfg.stall_read_data) && cycle < start + 40000)
-      @(negedge clk);
-    repeat (64 * FrameCycles) @(negedge clk);
-    $display("%s: %0d chunk AWs of the older job and %0d of the younger one with responses held",
-             test_name, older_aws, younger_aws);
-    expect_true(older_aws == older_starts.size() && aw_addrs.size() == bursts &&
-                order_errors == 0 && mem_cfg.stall_read_data, $sformatf(
-                "%0d AWs (%0d of the older job, %0d of the younger) for %0d bursts",
-                aw_addrs.size(), older_aws, younger_aws, bursts));
+      // every burst taken and the Y data held, then time for the chunks of the staged segments
+      while (!(older_aws == older_starts.size() && younger_aws == bursts - older_starts.size() &&
+               mem_cfg.stall_read_data) && cycle < start + 40000)
+        @(negedge clk);
+      repeat (64 * FrameCycles) @(negedge clk);
+      $display("%s: %0d chunk AWs of the older job and %0d of the younger one with responses held",
+               test_name, older_aws, younger_aws);
+      expect_true(older_aws == older_starts.size() && aw_addrs.size() == bursts &&
+                  order_errors == 0 && mem_cfg.stall_read_data, $sformatf(
+                  "%0d AWs (%0d of the older job, %0d of the younger) for %0d bursts",
+                  aw_addrs.size(), older_aws, younger_aws, bursts));
 
-    // the older job's responses, whose bursts go to younger chunks while its entry waits
-    responses_let = older_starts.size();
-    while (younger_aws < bursts && cycle < start + 60000) @(negedge clk);
-    repeat (2 * FrameCycles) @(negedge clk);
-    expect_true(responses == older_starts.size() && younger_aws == bursts &&
-                order_errors == 0 && cpl_aw_count == count, $sformatf(
-                "%0d responses, then %0d younger chunk AWs and %0d entry AWs with the ring full",
-                responses, younger_aws, cpl_aw_count - count));
+      // the older job's responses, whose bursts go to younger chunks while its entry waits
+      responses_let = older_starts.size();
+      while (younger_aws < bursts && cycle < start + 60000) @(negedge clk);
+      repeat (2 * FrameCycles) @(negedge clk);
+      expect_true(responses == older_starts.size() && younger_aws == bursts &&
+                  order_errors == 0 && cpl_aw_count == count, $sformatf(
+                  "%0d responses, then %0d younger chunk AWs and %0d entry AWs with the ring full",
+                  responses, younger_aws, cpl_aw_count - count));
 
-    freed = cycle + 4;
-    apb_at(freed, 1'b1, RegCqHead, 32'(index), value, slverr);
-    full = freed + 16;
-    apb_at(full, 1'b1, RegCqHead, 32'((index + 1) & RingMask), value, slverr);
-    $display("%s: ring freed in access cycle %0d and full again in %0d", test_name, freed, full);
-    expect_true(cpl_aw_count == count, "the entry AW came while every burst was outstanding");
+      freed = cycle + 4;
+      apb_at(freed, 1'b1, RegCqHead, 32'(index), value, slverr);
+      full = freed + 16;
+      apb_at(full, 1'b1, RegCqHead, 32'((index + 1) & RingMask), value, slverr);
+      $display("%s: ring freed in access cycle %0d and full again in %0d", test_name, freed, full);
+      expect_true(cpl_aw_count == count, "the entry AW came while every burst was outstanding");
 
-    // every response and Y segment given back, and 40 limits more once the younger job has
-    // read its last data and waits behind the entry
-    u_apb.write_ok(RegWdogLimit, HoldLimit);
-    gating = 1'b0;
-    while ((last_r_cycle < full || cycle < last_r_cycle + 16 * FrameCycles) &&
-           cycle < full + 40000)
-      @(negedge clk);
-    repeat (HoldCycles) @(negedge clk);
-    foreach (aw_cycles[i]) begin
-      if (aw_cycles[i] > full) begin
-        held_aws++;
-        if (aw_addrs[i] != chunks[bursts] || held_aws > 1)
-          expect_true(1'b0, $sformatf("AW at 0x%012x in cycle %0d with the entry held",
-                                      aw_addrs[i], aw_cycles[i]));
+      // every response and Y segment given back, and 40 limits more once the younger job has
+      // read its last data and waits behind the entry
+      u_apb.write_ok(RegWdogLimit, HoldLimit);
+      gating = 1'b0;
+      while ((last_r_cycle < full || cycle < last_r_cycle + 16 * FrameCycles) &&
+             cycle < full + 40000)
+        @(negedge clk);
+      repeat (HoldCycles) @(negedge clk);
+      foreach (aw_cycles[i]) begin
+        if (aw_cycles[i] > full) begin
+          held_aws++;
+          if (aw_addrs[i] != chunks[bursts] || held_aws > 1)
+            expect_true(1'b0, $sformatf("AW at 0x%012x in cycle %0d with the entry held",
+                                        aw_addrs[i], aw_cycles[i]));
+        end
       end
-    end
-    $display("%s: %0d AWs in the %0d cycles the entry was held, where chunk %0d alone may come",
-             test_name, held_aws, cycle - full, bursts);
-    expect_true(cpl_aw_count == count, "the entry was written with the ring full");
-    expect_true(responses == longint'(older_starts.size() + bursts + held_aws), $sformatf(
-                "%0d responses for %0d AWs with the entry held", responses, aw_addrs.size()));
-    expect_true(!irq, "irq high while the entry is held");
-    reg_check(RegIrqStatus, 32'h0, '1, "IRQ_STATUS while the entry is held");
-    u_apb.read_ok(RegStatus, value);
-    expect_true(value[StatusCqFull] && value[StatusBusy] && value[CtrlEnable] &&
-                !value[StatusHung] && !value[StatusStopping] && value[9:8] == 2'd2,
-                $sformatf("STATUS 0x%08x while the entry is held behind a chunk", value));
+      $display("%s: %0d AWs in the %0d cycles the entry was held, where chunk %0d alone may come",
+               test_name, held_aws, cycle - full, bursts);
+      expect_true(cpl_aw_count == count, "the entry was written with the ring full");
+      expect_true(responses == longint'(older_starts.size() + bursts + held_aws), $sformatf(
+                  "%0d responses for %0d AWs with the entry held", responses, aw_addrs.size()));
+      expect_true(!irq, "irq high while the entry is held");
+      reg_check(RegIrqStatus, 32'h0, '1, "IRQ_STATUS while the entry is held");
+      u_apb.read_ok(RegStatus, value);
+      expect_true(value[StatusCqFull] && value[StatusBusy] && value[CtrlEnable] &&
+                  !value[StatusHung] && !value[StatusStopping] && value[9:8] == 2'd2,
+                  $sformatf("STATUS 0x%08x while the entry is held behind a chunk", value));
 
-    // The younger job's frames come 64 cycles apart once its data are in, which a limit of
-    // 60 cycles would cut, so the watchdog is off again before the ring is freed.
-    u_apb.write_ok(RegWdogLimit, 32'h0);
+      // The younger job's frames come 64 cycles apart once its data are in, which a limit of
+      // 60 cycles would cut, so the watchdog is off again before the ring is freed.
+      u_apb.write_ok(RegWdogLimit, 32'h0);
 
-    // the chunks that waited behind the entry follow it, two beats each
-    freed = cycle + 4;
-    apb_at(freed, 1'b1, RegCqHead, 32'(index), value, slverr);
-    while (cpl_aw_count == count && cycle < freed + 2000) @(negedge clk);
-    entry_aw = cpl_aw_cycle;
-    take_completions(2);
-    entries += 2;
-    behind = chunks.size() - bursts - held_aws;
-    foreach (aw_cycles[i])
-      if (aw_addrs[i] >= younger_lo && aw_addrs[i] < younger_hi) last_aw = aw_cycles[i];
-    $display("%s: CQ_HEAD freed in access cycle %0d, entry AW %0d cycles later, %0d chunks in %0d",
-             test_name, freed, longint'(entry_aw) - longint'(freed), behind,
-             longint'(last_aw) - longint'(entry_aw));
-    expect_true(cpl_aw_count > count && entry_aw <= freed + HoldWriteSide, $sformatf(
-                "entry AW in cycle %0d after CQ_HEAD freed the ring in access cycle %0d",
-                entry_aw, freed));
-    expect_true(younger_aws == chunks.size() && order_errors == 0 && last_aw > entry_aw &&
-                last_aw <= entry_aw + 4 * longint'(behind), $sformatf(
-                "%0d chunk AWs of the younger job for %0d chunks, %0d out of order, last in %0d",
-                younger_aws, chunks.size(), order_errors, last_aw));
-    watching = 1'b0;
-    @(negedge clk);
+      // the chunks that waited behind the entry follow it, two beats each
+      freed = cycle + 4;
+      apb_at(freed, 1'b1, RegCqHead, 32'(index), value, slverr);
+      while (cpl_aw_count == count && cycle < freed + 2000) @(negedge clk);
+      entry_aw = cpl_aw_cycle;
+      take_completions(2);
+      entries += 2;
+      behind = chunks.size() - bursts - held_aws;
+      foreach (aw_cycles[i])
+        if (aw_addrs[i] >= younger_lo && aw_addrs[i] < younger_hi) last_aw = aw_cycles[i];
+      $display(
+          "%s: CQ_HEAD freed in access cycle %0d, entry AW %0d cycles later, %0d chunks in %0d",
+          test_name, freed, longint'(entry_aw) - longint'(freed), behind,
+          longint'(last_aw) - longint'(entry_aw));
+      expect_true(cpl_aw_count > count && entry_aw <= freed + HoldWriteSide, $sformatf(
+                  "entry AW in cycle %0d after CQ_HEAD freed the ring in access cycle %0d",
+                  entry_aw, freed));
+      expect_true(younger_aws == chunks.size() && order_errors == 0 && last_aw > entry_aw &&
+                  last_aw <= entry_aw + 4 * longint'(behind), $sformatf(
+                  "%0d chunk AWs of the younger job for %0d chunks, %0d out of order, last in %0d",
+                  younger_aws, chunks.size(), order_errors, last_aw));
+      watching = 1'b0;
+      end
+    join
   endtask
 
   // STATUS read back to back while two jobs overlap, while an abort drains them and while the
