@@ -611,7 +611,9 @@ The status is that of seed 1 on the current sources. Tests from
        while the younger job waits. Every entry is checked against the model
        or the status that the rule gives, and ``HALT_CAUSE``,
        ``IRQ_STATUS`` and ``SQ_HEAD`` after each halt
-     - passing in the FR2, FR1 and 16-layer builds
+     - passing in the FR2, FR1 and 16-layer builds in the simulator. In
+       Verilator from a random start the FR2 and FR1 runs fail, so all three
+       are known issues (README, Known issues)
    * - ``cq_full_race``
      - descriptor-error jobs, each with ``CQ_HEAD`` written to ``CQ_TAIL`` + 1
        (a full ring) with its access phase swept from 4 cycles before to 3
