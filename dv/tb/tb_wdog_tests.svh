@@ -24,18 +24,18 @@
   logic [31:0] rdata_unused;
   logic slverr_unused;
 
-  initial begin
-    rule_r_count = 0;
-    rule_aw_count = 0;
-    rule_w_lasts = 0;
-    llr_b_count = 0;
-    llr_b_cycle = 0;
-    rule_cause = 0;
-  end
+  initial rule_cause = 0;
 
+  // The counts restart in reset. A clock that starts high falls at time 0, before reset and
+  // with the block's outputs still random, and a handshake seen there would stay counted.
   always @(negedge clk) begin
     if (!rst_n) begin
       rule_aws.delete();
+      rule_r_count = 0;
+      rule_aw_count = 0;
+      rule_w_lasts = 0;
+      llr_b_count = 0;
+      llr_b_cycle = 0;
     end else begin
       if (rd_rsp.r_valid && rd_req.r_ready) rule_r_count++;
       if (wr_req.aw_valid && wr_rsp.aw_ready) begin
