@@ -2700,9 +2700,9 @@ l16_enable_at_halt.seed := 1
 l16_enable_at_halt.args := +test=enable_at_halt
 l16_enable_at_halt.random := lup_top
 
-# known issue: in Verilator from a random start, the FR2 and FR1 runs wait about 930,000
-# cycles before the held job of the last-response round and then miss one W burst
-KNOWN_ISSUES += top_wdog_rule fr1_wdog_rule l16_wdog_rule
+# known issue until it is run in Verilator from a random start
+KNOWN_ISSUES += l16_wdog_rule
+TESTS += top_wdog_rule fr1_wdog_rule
 top_wdog_rule.f := dv/tb/tb_fr2.f
 top_wdog_rule.top := tb
 top_wdog_rule.seed := 1
