@@ -611,9 +611,10 @@ The status is that of seed 1 on the current sources. Tests from
        while the younger job waits. Every entry is checked against the model
        or the status that the rule gives, and ``HALT_CAUSE``,
        ``IRQ_STATUS`` and ``SQ_HEAD`` after each halt
-     - passing in the FR2, FR1 and 16-layer builds in the simulator. In
-       Verilator from a random start the FR2 and FR1 runs fail, so all three
-       are known issues (README, Known issues)
+     - passing in the FR2, FR1 and 16-layer builds in the simulator, and in
+       Verilator from a random start in the FR2 and FR1 builds. The 16-layer
+       run in Verilator has not been made, so it is a known issue (README,
+       Known issues)
    * - ``cq_full_race``
      - descriptor-error jobs, each with ``CQ_HEAD`` written to ``CQ_TAIL`` + 1
        (a full ring) with its access phase swept from 4 cycles before to 3
