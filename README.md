@@ -142,7 +142,7 @@ and FR1 builds and of the checks that cover all three builds.
 | The same in beamspace mode | 49,273 cycles | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
 | FR1 carrier, 3,276 subcarriers | 197,959 cycles | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
-| Tests of CI's list in all three builds, among them the first constrained-random seed of each build with and without interference vectors, and one of each build drawing channel-set starts | 359 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing (in `.ci/run`), on the sources before the three `wdog_rule` tests, which passed among the 359, were listed as known issues | all pass | `make test` |
+| Tests of CI's list in all three builds, among them the first constrained-random seed of each build with and without interference vectors, and one of each build drawing channel-set starts | 359 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing (in `.ci/run`), on the sources before `l16_wdog_rule`, which passed among the 359, was listed as a known issue | all pass | `make test` |
 | Every test of the list, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 380 passed, 0 failed, and the known issue failing, in 51.9 minutes of CPU time. The run is of the present RTL but predates `fr1_reset_write_bursts` and the latest bench changes. | all pass | `make test-full` |
 | CI's coverage run: its subset of the test list in Verilator, with coverage counters | 250 passed, 0 failed (in `.ci/run`). The run is of the present RTL but predates `fr1_reset_write_bursts`, which makes the subset 251 tests, and the latest bench changes. | all pass | `make coverage` |
 | Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 97.0% (1,957 of 1,995 lines, 2,594 of 2,674 branches), in the run of the row above | 90% | `make coverage` |
@@ -160,7 +160,7 @@ and FR1 builds and of the checks that cover all three builds.
 | The same at stride 15 | 0.258 / 0.019, 0.241 / 0.018 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
 | The same: least share of complex MACs gated | 0.2% | 40% (missed) | `make study` |
-| CI, `.ci/run` on a clean clone with an empty HOME | Not measured whole on the present sources. On 2 cores (`taskset -c 0,1`), with other work on the remaining six, `make check` passed in 61 minutes of wall time and 64.9 CPU-minutes while `make coverage` shared the two cores, on the sources before the three `wdog_rule` tests were listed as known issues. The run was stopped before its coverage ended (see Known issues). | 75 minutes on 2 (limit 120), half an hour on 8 (aim) | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | Not measured whole on the present sources. On 2 cores (`taskset -c 0,1`), with other work on the remaining six, `make check` passed in 61 minutes of wall time and 64.9 CPU-minutes while `make coverage` shared the two cores, on the sources before `l16_wdog_rule` was listed as a known issue. The run was stopped before its coverage ended (see Known issues). | 75 minutes on 2 (limit 120), half an hour on 8 (aim) | `.ci/run` |
 
 Carrier cycle counts run from the cycle in which the APB write of `SQ_TAIL`
 completes to the first cycle in which `irq_o` is high, with
@@ -364,7 +364,7 @@ pivot.
 | Bench edits can change the simulator's random draws | The simulator's random streams follow the order of module-level variables with an initial value, so adding such a variable to a bench changes its random stimulus (in the read DMA bench, from the first scenario on). Such a change passes silently. A bench edit is therefore checked by comparing the logs of its tests before and after with `dv/compare_logs.py BASE_DIR NEW_DIR`, which fails on a missing or unfinished log. |
 | Repeated code remains | The repeated-code listing of the tree pairs the lane feeder's H and Y sequencers, the read DMA's H and Y walkers and their retire paths in the RTL, and the read DMA's H and Y stream property modules, whose queue-entry views differ in width and fields. The Makefile's check of file lists does not read the nested lists that the benches share, so a file missing from one is reported by the simulator's build instead. |
 | The waiver of mutant row m41 is proved only in part | The row sets the lane feeder's output tag to all ones between frames in the 16-layer build. Inside the lane feeder this changes only the tag while `valid` is low, and the formal proof `eq_tag4` shows, with 4 users, that the equalizer never reads its input tag while `valid` is low. The basepoint units, whose lane input drives no logic in this build, and the interpolator, which carries the tag down its pipeline to the equalizer, are not proved. A proof on the cone of the lane feeder's output register fails on 15 tag bits, because the row does change the tag while `valid` is low. The row therefore keeps its waiver, the only one of the two that the requirements allow. |
-| `l16_wdog_rule` has not run in Verilator | `wdog_rule` passes in the simulator in every build, and in Verilator from a random start (`+verilator+rand+reset+2`, seeds 1, 2, 3 and 16 in the FR2 build, 1 and 16 in the FR1 build). The 16-layer run in Verilator has not been made, so `l16_wdog_rule` stays listed as a known issue, which CI runs and reports without failing. |
+| `l16_wdog_rule` has not run in Verilator | `wdog_rule` passes in the simulator in every build, and in Verilator from a random start (`+verilator+rand+reset+2`, seeds 1, 2, 3 and 16 in the FR2 build, 1 and 16 in the FR1 build). The 16-layer run in Verilator has not been made, so `l16_wdog_rule` stays listed as a known issue, which CI runs and reports without failing. Its FR2 failure in Verilator came from a falling clock edge at time 0, before reset, whose random handshake the test's counters kept. Other bench monitors that count on the falling edge were not checked for the same fault. |
 | Some halt races are checked only at the job engine's ports | `wdog_rule` and `halt_cause_race` check the watchdog rule of the interface specification (Watchdog) in every build, with each expiry cycle taken from the handshakes and register writes at the block's ports. A restart by a frame on the lane path or the matrix port has no pulse at those ports, so the top-level tests hold a job's data from its first read, or let it finish before its responses are held, and only the job engine benches place such a restart around the expiry. A descriptor read error and a completion write error that arise within a few cycles of each other are also swept only in the job engine benches. At the top level `CTRL.ENABLE` is written around the end of a watchdog halt only where the last entry's response ends it, not a dropped fetch's last beat. |
 | The completion hold is checked in part | Mutant rows m110 to m112 cover the write DMA's lines of the completion hold. The job engine's line that passes the full ring to the write DMA has no row, because the fault list has no fault for a bare name, and only `cq_hold_wdog` reaches it. No row removes the held entry from the write DMA's activity signal, which `wr_dma_hold` checks. The ports cannot show where a held entry waits, so `cq_hold_wdog` infers it from the delay from the freeing `CQ_HEAD` write to the entry's AW (2 or 4 cycles). In its case of an entry held behind a younger job's chunk, only that one chunk may issue its AW during the hold, and every later chunk must follow the entry in order. Whether that chunk waits ahead of the entry or behind it cannot be seen at the ports, so a fault that let this chunk alone pass the entry would not be caught (test plan, Known gaps). |
 | CI on 2 cores is not confirmed within its limit | `.ci/run` of earlier sources took 70.5 of its 75 minutes on 2 cores on an otherwise idle machine, at 140.5 CPU-minutes. No run of the present sources was made on an idle machine. A 2-core run of the release 1.3 sources with soft-input equalization, beside other work on the remaining cores, took 122.6 minutes: `make check` 64 CPU-minutes, `make mutants` 6.5, `make formal` 14.1 and `make coverage` 154, about twice the coverage figure of the idle run. Since then the write DMA proofs run unbounded (about 145 s of CPU more), and new directed tests were added. A change of the completion hold test had made Verilator keep the top-level bench as a class of its own, which put the bench's processes in files that the Makefile's list of slow code does not match, so every top-level coverage build was compiled with optimization (25.9 CPU-minutes for the FR2 bench instead of 10.8). That test now runs its bus watcher inside a fork and join, and the build is back to 10.8, but the Makefile's match still fails silently if such a class returns. `make coverage` is most of the CPU time. Hierarchical verilation of the 16-layer PEs, with a harness (`VERILATOR_HIER_BLOCKS`) that writes the coverage file before the blocks are freed, saves about 10 CPU-minutes of that build and a quarter to two fifths of its runs, but its line and branch counts differ from the flat build's at about 70 points of a run, so CI keeps the flat build (test plan, CI and run times). `.ci/run` prints the wall time of each step and leaves its CPU time in `build/ci-STEP.cpu`. |
