@@ -346,7 +346,7 @@ pivot.
 | The bit error check applies at stride 5 only | The scoreboard compares every LLR byte with the reference model at both strides, but it bounds the hard-decision bit error rate (1e-3) only in jobs at stride 5. Nothing bounds it at stride 15. In `top_irc_stride_backpressure` a stride-15 job has users at up to 8.7e-3, which no check flags. The accuracy of stride 15 is bounded only by `make study`, against the float detector. |
 | The soft-input study misses its rise and mutual-information targets | At I_A of 0.9, soft input does not raise every set's mean SINR (Soft-input equalization), and the float detector gains no more (at least 0.00 dB). With 64 antennas at 30 dB, the interference that the LMMSE filter leaves is far below what priors cannot remove. With the true channel at every lane the filter leaves about -51 dB on line-of-sight sets and -101 dB on the others, while the other users leak through the channel estimation error (about -24 and -35 dB) and through the interpolated filter. At 10 dB, 16 users gain in every set. The target needs a decision: a bound on the loss at 30 dB, or the rise asked in a scenario where interference dominates. The mutual information of every line-of-sight set is further from the float detector's than its limit allows, while their SINR agrees, and the cause is not established. The precision's largest value, 255.996, holds I_A of 1 to +0.44 dB on line-of-sight sets. |
 | The 16-layer carrier misses the delay limit of soft input | The fixed delay of soft input allows every job at most 32 cycles more than in release 1.3, which the 16-layer carrier exceeds (Soft-input equalization). Its LLR unit puts out every chunk and the end-of-job token exactly 32 cycles later, and the other 3 cycles are spent in the write bursts and their responses. The bench's memory model draws each cycle's dropped ready signals, and the drop of each due write response, from one random sequence, so writes that come 32 cycles later meet other drops. With no drops a 16-layer carrier of 396 subcarriers takes exactly 32 cycles more (23,225 against 23,193). |
-| The 16-layer interpolator has no passing layout | The soft-input terms bring the unit to 92,600 ports. Its die of 800 um places them on M3 to M9, at least two tracks apart on each layer, so that the router has a free track beside every pin, and it times its ports in a mode of each corner (`pnr/lup_ipu_l16`). With pins allowed on every track of M3 to M7 on a die of 700 um, the router had left shorts between port nets at the crowded ends of the top and bottom edges. The layout now routes every net with no short, meets setup at both corners (+224.6 ps at the slow corner) and recovery and removal, and is proved equivalent. It misses hold by -9.4 ps at the slow corner and -35.4 ps at the fast corner, on paths from `bpu_i` straight into the RAM macros' inputs and into `soft_o`, where hold repair stopped short. It leaves 108 router DRC violations, all minimum steps of M8 (a rule of 40 nm that M8 and M9 have and the lower layers lack): 80 where the router leaves an M8 pin of the left edge by a jog, and 28 at vias onto M8 along the bottom edge. Pins on M3 to M7 alone on a die of 1,000 um missed setup, or, with the core held to 800 um, overflowed global routing at the core's corners. A hold repair on extracted wires after routing reached -9.3 ps and no further, because its rerouting left new router faults. A passing layout needs pins that the router can leave within the M8 rule and a hold repair at the RAM inputs that costs no routing faults (House tools, Interpolators). Its run peaks at 17.9 GB (House tools, Interpolators). |
+| The 16-layer interpolator has no passing layout | The soft-input terms bring the unit to 92,600 ports. Its die of 800 um places them on M3 to M9, at least two tracks apart on each layer, so that the router has a free track beside every pin, and it times its ports in a mode of each corner (`pnr/lup_ipu_l16`). With pins allowed on every track of M3 to M7 on a die of 700 um, the router had left shorts between port nets at the crowded ends of the top and bottom edges. The layout now routes every net with no short, meets setup at both corners (+224.6 ps at the slow corner) and recovery and removal, and is proved equivalent. It misses hold by -9.4 ps at the slow corner and -35.4 ps at the fast corner, on paths from `bpu_i` straight into the RAM macros' inputs and into `soft_o`, where hold repair stopped short. It leaves 108 router DRC violations, all minimum steps of M8 (a rule of 40 nm that M8 and M9 have and the lower layers lack): 80 where the router leaves an M8 pin of the left edge by a jog, and 28 at vias onto M8 along the bottom edge. Pins on M3 to M7 alone on a die of 1,000 um missed setup, or, with the core held to 800 um, overflowed global routing at the core's corners. A hold repair on extracted wires after routing reached -9.3 ps and no further, because its rerouting left new router faults. A passing layout needs pins that the router can leave within the M8 rule and a hold repair at the RAM inputs that costs no routing faults. Its run peaks at 17.9 GB (House tools, Interpolators). |
 | The 16-layer interpolator meets the clock only just in unit synthesis | Its weighted products are split, with copies for each blend, and unit synthesis meets only just, with its worst path at a sample product (Soft-input equalization). A later change to the unit can lose the clock. |
 | The soft-input schedule of the basepoint unit is checked only in part | The architecture specification makes each substitution of a soft-input matrix C cycles longer, and the basepoint benches check that its first W row comes exactly C cycles after a plain matrix's. The terms also wait for the noise terms, whose delay the specification does not give. The benches take that delay from the first soft-input matrix of a run and check every later one against it. The terms come 523 + C + max(0, C - 2) cycles after the first H row in the 8-user build and 852 + 2C + 6 in the 16-layer build. |
 | The soft and plain meeting points depend on the LLR unit's depth | The two points of a soft-input frame meeting a plain one in the LLR unit count a frame that arrives within the unit's 10-stage lane pipeline of the other kind's walk. The bind file repeats that depth as a constant. In each build the points are hit in CI's subset by `soft_back_to_back` (the 16-layer build with 2 cycles to spare), and in the FR1 build `plain_after_soft_c` also by `fr1_random_1`. In the FR1 build `write_error_c` and `cpl_write_error_c` are hit in CI's subset by `fr1_write_error_bursts` and `fr1_random_1`, and in the FR2 build `reset_write_open_c` by `top_reset_write_bursts` (four resets) and `top_reset_traffic` (one). |
