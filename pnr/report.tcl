@@ -79,4 +79,16 @@ foreach line [split [read $drc_report] "\n"] {
 close $drc_report
 puts $summary "drc_violations $violations"
 
+# registers and ports that no clock or constraint reaches, which no slack above counts
+sta::redirect_string_begin
+check_setup -verbose -unconstrained_endpoints -no_clock
+set setup_text [sta::redirect_string_end]
+set untimed 0
+foreach line [split $setup_text "\n"] {
+  if {[regexp {^Warning: There (?:are|is) ([0-9]+) } $line -> count]} {
+    incr untimed $count
+  }
+}
+puts $summary "untimed_endpoints $untimed"
+
 close $summary

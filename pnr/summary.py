@@ -26,6 +26,7 @@ COLUMNS = [
     ("drc_violations", "DRC"),
     ("unrouted_nets", "unrouted"),
     ("wiring_faults", "wiring"),
+    ("untimed_endpoints", "untimed"),
     ("equivalence_exit", "equivalence exit"),
     ("wall_s", "wall min"),
 ]
