@@ -90,7 +90,8 @@ synth-units:
 	  wns=$$(sed -n 's/^wns //p' $(BUILD_DIR)/synth/$(unit).log | tail -n 1); \
 	  area=$$(sed -n 's/^area //p' $(BUILD_DIR)/synth/$(unit).log | tail -n 1); \
 	  echo "$(unit): worst negative slack $${wns:-missing} ps, area $${area:-missing} um2"; \
-	  [ "$$wns" = 0.0000 ] || status=1;) \
+	  [ "$$wns" = 0.0000 ] || status=1; \
+	  ! grep -m 3 '^Warning: \[SDC-' $(BUILD_DIR)/synth/$(unit).log || status=1;) \
 	exit $$status
 
 # the 16-layer build's units that differ from the FR1 ones
@@ -148,7 +149,7 @@ syn_top_summary = log=$(SYN_TOP_DIR)/lup_$(1).log; \
   area=$$(sed -n 's/^area //p' $$log | tail -n 1); \
   echo "lup_$(1): worst negative slack $${wns:-missing} ps, total negative slack $${tns:-missing} ps," \
     "$${cells:-missing} cells ($${registers:-missing} registers), area $${area:-missing} um2"; \
-  [ "$$wns" = 0.0000 ]
+  ! grep -m 3 '^Warning: \[SDC-' $$log && [ "$$wns" = 0.0000 ]
 
 .PHONY: synth
 synth:
@@ -231,11 +232,12 @@ pnr:
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@$(syn_platform_check)
 	@echo "layout of $*, logs in $(BUILD_DIR)/pnr/$*"
-	@PNR_THREADS=$(PNR_THREADS) PNR_EQUIV_BUDGET=$(PNR_EQUIV_BUDGET) PNR_EQUIV=$($*.equiv) \
+	@rm -f $(BUILD_DIR)/pnr/$*/result.txt; \
+	PNR_THREADS=$(PNR_THREADS) PNR_EQUIV_BUDGET=$(PNR_EQUIV_BUDGET) PNR_EQUIV=$($*.equiv) \
 	  tools/pnr_unit.sh $* $(word 1,$($*.syn)) $(word 2,$($*.syn)) $(BUILD_DIR)/pnr/$* \
 	  $(word 4,$($*.syn)); \
 	status=$$?; \
-	$(call pnr_summary,$*); \
+	$(call pnr_summary,$*) || status=1; \
 	exit $$status
 
 # the two chained equivalence jobs alone, on a unit's finished layout

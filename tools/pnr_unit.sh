@@ -30,9 +30,10 @@ for macro in $macros; do
   macro_stubs+=("$platform/verilog/$macro.sv")
 done
 
-test -f "$config" || { echo "$unit: no layout config $config"; exit 1; }
+# results of an earlier run never stand for this one
 rm -rf "$out"
 mkdir -p "$out"
+test -f "$config" || { echo "$unit: no layout config $config"; echo "result FAIL" > "$out/result.txt"; exit 1; }
 out=$(realpath "$out")
 result=$out/result.txt
 : > "$result"
@@ -49,6 +50,10 @@ step_start=$(date +%s)
 if ! gatesyn tools/synth_stages.tcl "$threads" "$out/synth/stages" "$unit" "$filelist" "$sdc" \
     "$out/synth" $keep > "$out/synth.log" 2>&1; then
   fail "synthesis failed, see $out/synth.log"
+fi
+# a constraint that gatesyn could not apply leaves paths untimed
+if grep -q '^Warning: \[SDC-' "$out/synth.log"; then
+  fail "synthesis could not apply the constraints, see $out/synth.log"
 fi
 echo "synthesis_s $(($(date +%s) - step_start))" >> "$result"
 
@@ -127,11 +132,13 @@ value() {
 }
 for name in setup_wc setup_bc hold_wc hold_bc recovery_wc recovery_bc removal_wc removal_bc; do
   slack=$(value $name)
-  if [ -z "$slack" ] || ! awk -v s="$slack" 'BEGIN { exit !(s + 0 == s && s >= 0) }'; then
+  # a slack rounded to -0.0 is still negative
+  if [ -z "$slack" ] || [ "${slack#-}" != "$slack" ] ||
+      ! awk -v s="$slack" 'BEGIN { exit !(s + 0 == s && s >= 0) }'; then
     fail "$name slack ${slack:-missing}"
   fi
 done
-for name in unrouted_nets drc_violations wiring_faults; do
+for name in unrouted_nets drc_violations wiring_faults untimed_endpoints; do
   [ "$(value $name)" = 0 ] || fail "$name $(value $name)"
 done
 [ "$(value routed_nets)" -gt 0 ] 2> /dev/null || fail "no routed nets"
