@@ -32,8 +32,6 @@ module lup_pic_mapper
   localparam int unsigned VarShift = 32;
   localparam int unsigned MeanScaleWidth = 19;
   localparam int unsigned VarScaleWidth = 22;
-  localparam int unsigned MeanSplit = 10;
-  localparam int unsigned VarSplit = 11;
   localparam logic [3:0][MeanScaleWidth-1:0] MeanScale = {
     19'd40211, 19'd80900, 19'd165796, 19'd370728
   };
@@ -42,11 +40,7 @@ module lup_pic_mapper
   };
   localparam int unsigned LevelSplit = 8;
   localparam int unsigned LevelProdWidth = SignWidth + LevelSplit + 1;
-  localparam int unsigned MeanHighWidth = MeanWidth + MeanScaleWidth - MeanSplit + 1;
-  localparam int unsigned MeanLowWidth = MeanWidth + MeanSplit + 1;
   localparam int unsigned ScaledMeanWidth = MeanWidth + MeanScaleWidth + 1;
-  localparam int unsigned VarHighWidth = VarTotalWidth + VarScaleWidth - VarSplit;
-  localparam int unsigned VarLowWidth = VarTotalWidth + VarSplit;
   localparam int unsigned ScaledVarWidth = VarTotalWidth + VarScaleWidth;
 
   typedef logic signed [SignWidth-1:0] sign_t;
@@ -122,9 +116,9 @@ module lup_pic_mapper
   logic [Levels-1:0] level_valid;
   work_t [Levels-2:0] level_work_q;
   logic [Levels-2:0] level_valid_q;
-  // t_0 and a_0 once more for each copy of the mean, apart from the squares' operands
-  sign_t [1:0][1:0] mean_t_q;
-  level_t [1:0][1:0] mean_a_q;
+  // t_0 and a_0 once more for the mean, apart from the squares' operands
+  sign_t [1:0] mean_t_q;
+  level_t [1:0] mean_a_q;
 
   assign level_work[Levels-1]  = look_q;
   assign level_valid[Levels-1] = look_valid_q;
@@ -178,10 +172,8 @@ module lup_pic_mapper
     if (k == 0) begin : g_mean_operands
       always_ff @(posedge clk_i) begin
         for (int x = 0; x < 2; x++) begin
-          for (int c = 0; c < 2; c++) begin
-            mean_t_q[x][c] <= prod_work_q[k].axis[x].t[k];
-            mean_a_q[x][c] <= level[x];
-          end
+          mean_t_q[x] <= prod_work_q[k].axis[x].t[k];
+          mean_a_q[x] <= level[x];
         end
       end
     end
@@ -193,10 +185,8 @@ module lup_pic_mapper
   // mean t_0 a_0 and the squares of the levels
   logic moment_valid_q;
   work_t moment_work_q;
-  // a copy of the mean and of its constant for each part of each axis's product
-  logic signed [MeanWidth-1:0] mean_q[2][2];
+  logic signed [MeanWidth-1:0] mean_q[2];
   logic [1:0][Levels-1:0][SquareWidth-1:0] square_q;
-  logic [1:0][1:0][MeanScaleWidth-1:0] mean_scale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,24 +198,32 @@ module lup_pic_mapper
 
   always_ff @(posedge clk_i) begin
     moment_work_q <= level_work[0];
-    mean_scale_q  <= {4{MeanScale[level_work[0].modulation]}};
     for (int x = 0; x < 2; x++) begin
-      for (int c = 0; c < 2; c++) begin
-        mean_q[x][c] <= mean_t_q[x][c] * $signed({1'b0, mean_a_q[x][c]});
-      end
+      mean_q[x] <= mean_t_q[x] * $signed({1'b0, mean_a_q[x]});
       for (int k = 0; k < Levels; k++) begin
         square_q[x][k] <= level_work[0].axis[x].a[k] * level_work[0].axis[x].a[k];
       end
     end
   end
 
-  // rs(a_k^2, 12), and the mean's normalization product in two parts
+  // rs(a_k^2, 12), and the scaled mean
   logic power_valid_q;
   logic [1:0] power_modulation_q;
   sech_t [1:0][Levels-1:0] power_sech_q;
   logic [1:0][Levels-1:0][PowerWidth-1:0] power_q;
-  logic signed [MeanHighWidth-1:0] mean_high_q[2];
-  logic signed [MeanLowWidth-1:0] mean_low_q[2];
+  logic signed [ScaledMeanWidth-1:0] mean_product[2][4];
+  logic signed [ScaledMeanWidth-1:0] scaled_mean_q[2];
+
+  // Form the product with every constant and choose one after it. A register of
+  // the chosen constant would feed every partial product, and synthesis merges
+  // its copies into one net of high fanout ahead of the adder tree.
+  always_comb begin
+    for (int x = 0; x < 2; x++) begin
+      for (int m = 0; m < 4; m++) begin
+        mean_product[x][m] = mean_q[x] * $signed({1'b0, MeanScale[m]});
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -238,10 +236,7 @@ module lup_pic_mapper
   always_ff @(posedge clk_i) begin
     power_modulation_q <= moment_work_q.modulation;
     for (int x = 0; x < 2; x++) begin
-      mean_high_q[x] <= mean_q[x][1] * $signed(
-          {1'b0, mean_scale_q[x][1][MeanScaleWidth-1:MeanSplit]}
-      );
-      mean_low_q[x] <= mean_q[x][0] * $signed({1'b0, mean_scale_q[x][0][MeanSplit-1:0]});
+      scaled_mean_q[x] <= mean_product[x][moment_work_q.modulation];
       for (int k = 0; k < Levels; k++) begin
         power_sech_q[x][k] <= moment_work_q.axis[x].s[k];
         power_q[x][k]      <= PowerWidth'((square_q[x][k] + SquareWidth'(2 ** 11)) >> 12);
@@ -249,11 +244,18 @@ module lup_pic_mapper
     end
   end
 
-  // variance terms s_k rs(a_k^2, 12), and the scaled mean
+  // variance terms s_k rs(a_k^2, 12), and the mean rounded by 25 + m
   logic term_valid_q;
   logic [1:0] term_modulation_q;
-  logic signed [ScaledMeanWidth-1:0] scaled_mean_q[2];
+  cplx16_t term_mean_q;
   logic [1:0][Levels-1:0][VarTermWidth-1:0] term_q;
+  logic signed [ScaledMeanWidth-1:0] mean_rounded[2];
+
+  always_comb begin
+    for (int x = 0; x < 2; x++) begin
+      mean_rounded[x] = (scaled_mean_q[x] + ScaledMeanWidth'(2 ** (MeanShift - 1))) >>> MeanShift;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,27 +267,20 @@ module lup_pic_mapper
 
   always_ff @(posedge clk_i) begin
     term_modulation_q <= power_modulation_q;
+    term_mean_q.re    <= mean_rounded[0][SampleWidth-1:0];
+    term_mean_q.im    <= mean_rounded[1][SampleWidth-1:0];
     for (int x = 0; x < 2; x++) begin
-      scaled_mean_q[x] <= (ScaledMeanWidth'(mean_high_q[x]) <<< MeanSplit) +
-          ScaledMeanWidth'(mean_low_q[x]);
       for (int k = 0; k < Levels; k++) begin
         term_q[x][k] <= power_sech_q[x][k] * power_q[x][k];
       end
     end
   end
 
-  // variance of the symbol, and the mean rounded by 25 + m
+  // variance of the symbol
   logic sum_valid_q;
   cplx16_t sum_mean_q;
   logic [VarTotalWidth-1:0] var_total_q;
-  logic [VarScaleWidth-1:0] var_scale_q;
-  logic signed [ScaledMeanWidth-1:0] mean_rounded[2];
-
-  always_comb begin
-    for (int x = 0; x < 2; x++) begin
-      mean_rounded[x] = (scaled_mean_q[x] + ScaledMeanWidth'(2 ** (MeanShift - 1))) >>> MeanShift;
-    end
-  end
+  logic [1:0] sum_modulation_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,20 +291,25 @@ module lup_pic_mapper
   end
 
   always_ff @(posedge clk_i) begin
-    var_scale_q <= VarScale[term_modulation_q];
-    sum_mean_q.re <= mean_rounded[0][SampleWidth-1:0];
-    sum_mean_q.im <= mean_rounded[1][SampleWidth-1:0];
-    var_total_q   <= VarTotalWidth'(term_q[0][0]) + VarTotalWidth'(term_q[0][1]) +
+    sum_modulation_q <= term_modulation_q;
+    sum_mean_q       <= term_mean_q;
+    var_total_q      <= VarTotalWidth'(term_q[0][0]) + VarTotalWidth'(term_q[0][1]) +
         VarTotalWidth'(term_q[0][2]) + VarTotalWidth'(term_q[0][3]) +
         VarTotalWidth'(term_q[1][0]) + VarTotalWidth'(term_q[1][1]) +
         VarTotalWidth'(term_q[1][2]) + VarTotalWidth'(term_q[1][3]);
   end
 
-  // variance's normalization product in two parts
+  // scaled variance, chosen after the products as for the mean
   logic scale_valid_q;
   cplx16_t scale_mean_q;
-  logic [VarHighWidth-1:0] var_high_q;
-  logic [VarLowWidth-1:0] var_low_q;
+  logic [ScaledVarWidth-1:0] var_product[4];
+  logic [ScaledVarWidth-1:0] scaled_var_q;
+
+  always_comb begin
+    for (int m = 0; m < 4; m++) begin
+      var_product[m] = var_total_q * VarScale[m];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -321,14 +321,16 @@ module lup_pic_mapper
 
   always_ff @(posedge clk_i) begin
     scale_mean_q <= sum_mean_q;
-    var_high_q   <= var_total_q * var_scale_q[VarScaleWidth-1:VarSplit];
-    var_low_q    <= var_total_q * var_scale_q[VarSplit-1:0];
+    scaled_var_q <= var_product[sum_modulation_q];
   end
 
-  // joined variance product
+  // variance rounded by 24 + 2m
   logic join_valid_q;
   cplx16_t join_mean_q;
-  logic [ScaledVarWidth-1:0] scaled_var_q;
+  logic [SoftVarWidth-1:0] join_var_q;
+  logic [ScaledVarWidth-1:0] var_rounded;
+
+  assign var_rounded = (scaled_var_q + (ScaledVarWidth'(1) << (VarShift - 1))) >> VarShift;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -339,17 +341,14 @@ module lup_pic_mapper
   end
 
   always_ff @(posedge clk_i) begin
-    join_mean_q  <= scale_mean_q;
-    scaled_var_q <= (ScaledVarWidth'(var_high_q) << VarSplit) + ScaledVarWidth'(var_low_q);
+    join_mean_q <= scale_mean_q;
+    join_var_q  <= var_rounded[SoftVarWidth-1:0];
   end
 
-  // variance rounded by 24 + 2m
+  // output register
   logic out_valid_q;
   cplx16_t mean_out_q;
   logic [SoftVarWidth-1:0] var_out_q;
-  logic [ScaledVarWidth-1:0] var_rounded;
-
-  assign var_rounded = (scaled_var_q + (ScaledVarWidth'(1) << (VarShift - 1))) >> VarShift;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -361,7 +360,7 @@ module lup_pic_mapper
 
   always_ff @(posedge clk_i) begin
     mean_out_q <= join_mean_q;
-    var_out_q  <= var_rounded[SoftVarWidth-1:0];
+    var_out_q  <= join_var_q;
   end
 
   logic unused_top;
@@ -378,13 +377,13 @@ module lup_pic_mapper
   else $error("lup_pic_mapper: %0d bits per symbol", bits_i);
 
   mean_fits_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    term_valid_q |-> mean_rounded[0] >= -(2 ** (SampleWidth - 1)) &&
+    power_valid_q |-> mean_rounded[0] >= -(2 ** (SampleWidth - 1)) &&
         mean_rounded[0] < 2 ** (SampleWidth - 1) && mean_rounded[1] >= -(2 ** (SampleWidth - 1)) &&
         mean_rounded[1] < 2 ** (SampleWidth - 1))
   else $error("lup_pic_mapper: soft symbol mean beyond 16 bits");
 
   var_fits_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    join_valid_q |-> var_rounded < 2 ** SoftVarWidth)
+    scale_valid_q |-> var_rounded < 2 ** SoftVarWidth)
   else $error("lup_pic_mapper: soft symbol variance beyond 16 bits");
   // verilog_format: on
 
