@@ -41,7 +41,13 @@ module lup_pic_mapper
   localparam int unsigned LevelSplit = 8;
   localparam int unsigned LevelProdWidth = SignWidth + LevelSplit + 1;
   localparam int unsigned ScaledMeanWidth = MeanWidth + MeanScaleWidth + 1;
+  localparam int unsigned MeanSplit = 10;
+  localparam int unsigned MeanHighWidth = MeanWidth + MeanScaleWidth - MeanSplit + 1;
+  localparam int unsigned MeanLowWidth = MeanWidth + MeanSplit + 1;
   localparam int unsigned ScaledVarWidth = VarTotalWidth + VarScaleWidth;
+  localparam int unsigned VarSplit = 11;
+  localparam int unsigned VarHighWidth = VarTotalWidth + VarScaleWidth - VarSplit;
+  localparam int unsigned VarLowWidth = VarTotalWidth + VarSplit;
 
   typedef logic signed [SignWidth-1:0] sign_t;
   typedef logic [SechWidth-1:0] sech_t;
@@ -116,9 +122,9 @@ module lup_pic_mapper
   logic [Levels-1:0] level_valid;
   work_t [Levels-2:0] level_work_q;
   logic [Levels-2:0] level_valid_q;
-  // t_0 and a_0 once more for the mean, apart from the squares' operands
-  sign_t [1:0] mean_t_q;
-  level_t [1:0] mean_a_q;
+  // t_0 and a_0 once more for each copy of the mean, apart from the squares' operands
+  sign_t [1:0][1:0] mean_t_q;
+  level_t [1:0][1:0] mean_a_q;
 
   assign level_work[Levels-1]  = look_q;
   assign level_valid[Levels-1] = look_valid_q;
@@ -172,8 +178,10 @@ module lup_pic_mapper
     if (k == 0) begin : g_mean_operands
       always_ff @(posedge clk_i) begin
         for (int x = 0; x < 2; x++) begin
-          mean_t_q[x] <= prod_work_q[k].axis[x].t[k];
-          mean_a_q[x] <= level[x];
+          for (int c = 0; c < 2; c++) begin
+            mean_t_q[x][c] <= prod_work_q[k].axis[x].t[k];
+            mean_a_q[x][c] <= level[x];
+          end
         end
       end
     end
@@ -185,7 +193,8 @@ module lup_pic_mapper
   // mean t_0 a_0 and the squares of the levels
   logic moment_valid_q;
   work_t moment_work_q;
-  logic signed [MeanWidth-1:0] mean_q[2];
+  // a copy of the mean for each part of each axis's product
+  logic signed [MeanWidth-1:0] mean_q[2][2];
   logic [1:0][Levels-1:0][SquareWidth-1:0] square_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -199,28 +208,33 @@ module lup_pic_mapper
   always_ff @(posedge clk_i) begin
     moment_work_q <= level_work[0];
     for (int x = 0; x < 2; x++) begin
-      mean_q[x] <= mean_t_q[x] * $signed({1'b0, mean_a_q[x]});
+      for (int c = 0; c < 2; c++) begin
+        mean_q[x][c] <= mean_t_q[x][c] * $signed({1'b0, mean_a_q[x][c]});
+      end
       for (int k = 0; k < Levels; k++) begin
         square_q[x][k] <= level_work[0].axis[x].a[k] * level_work[0].axis[x].a[k];
       end
     end
   end
 
-  // rs(a_k^2, 12), and the scaled mean
+  // rs(a_k^2, 12), and the mean's normalization product in two parts
   logic power_valid_q;
   logic [1:0] power_modulation_q;
   sech_t [1:0][Levels-1:0] power_sech_q;
   logic [1:0][Levels-1:0][PowerWidth-1:0] power_q;
-  logic signed [ScaledMeanWidth-1:0] mean_product[2][4];
-  logic signed [ScaledMeanWidth-1:0] scaled_mean_q[2];
+  logic signed [MeanHighWidth-1:0] mean_high[2][4];
+  logic signed [MeanLowWidth-1:0] mean_low[2][4];
+  logic signed [MeanHighWidth-1:0] mean_high_q[2];
+  logic signed [MeanLowWidth-1:0] mean_low_q[2];
 
-  // Form the product with every constant and choose one after it. A register of
-  // the chosen constant would feed every partial product, and synthesis merges
-  // its copies into one net of high fanout ahead of the adder tree.
+  // Form each part with every constant and choose among the products. A register
+  // of the chosen constant would feed every partial product, and synthesis
+  // merges its copies into one net of high fanout ahead of the adder tree.
   always_comb begin
     for (int x = 0; x < 2; x++) begin
       for (int m = 0; m < 4; m++) begin
-        mean_product[x][m] = mean_q[x] * $signed({1'b0, MeanScale[m]});
+        mean_high[x][m] = mean_q[x][1] * $signed({1'b0, MeanScale[m][MeanScaleWidth-1:MeanSplit]});
+        mean_low[x][m]  = mean_q[x][0] * $signed({1'b0, MeanScale[m][MeanSplit-1:0]});
       end
     end
   end
@@ -236,7 +250,8 @@ module lup_pic_mapper
   always_ff @(posedge clk_i) begin
     power_modulation_q <= moment_work_q.modulation;
     for (int x = 0; x < 2; x++) begin
-      scaled_mean_q[x] <= mean_product[x][moment_work_q.modulation];
+      mean_high_q[x] <= mean_high[x][moment_work_q.modulation];
+      mean_low_q[x]  <= mean_low[x][moment_work_q.modulation];
       for (int k = 0; k < Levels; k++) begin
         power_sech_q[x][k] <= moment_work_q.axis[x].s[k];
         power_q[x][k]      <= PowerWidth'((square_q[x][k] + SquareWidth'(2 ** 11)) >> 12);
@@ -244,7 +259,7 @@ module lup_pic_mapper
     end
   end
 
-  // variance terms s_k rs(a_k^2, 12), and the mean rounded by 25 + m
+  // variance terms s_k rs(a_k^2, 12), and the mean joined and rounded by 25 + m
   logic term_valid_q;
   logic [1:0] term_modulation_q;
   cplx16_t term_mean_q;
@@ -253,7 +268,8 @@ module lup_pic_mapper
 
   always_comb begin
     for (int x = 0; x < 2; x++) begin
-      mean_rounded[x] = (scaled_mean_q[x] + ScaledMeanWidth'(2 ** (MeanShift - 1))) >>> MeanShift;
+      mean_rounded[x] = ((ScaledMeanWidth'(mean_high_q[x]) <<< MeanSplit) +
+          ScaledMeanWidth'(mean_low_q[x]) + ScaledMeanWidth'(2 ** (MeanShift - 1))) >>> MeanShift;
     end
   end
 
@@ -292,22 +308,25 @@ module lup_pic_mapper
 
   always_ff @(posedge clk_i) begin
     sum_modulation_q <= term_modulation_q;
-    sum_mean_q       <= term_mean_q;
+    sum_mean_q <= term_mean_q;
     var_total_q      <= VarTotalWidth'(term_q[0][0]) + VarTotalWidth'(term_q[0][1]) +
         VarTotalWidth'(term_q[0][2]) + VarTotalWidth'(term_q[0][3]) +
         VarTotalWidth'(term_q[1][0]) + VarTotalWidth'(term_q[1][1]) +
         VarTotalWidth'(term_q[1][2]) + VarTotalWidth'(term_q[1][3]);
   end
 
-  // scaled variance, chosen after the products as for the mean
+  // variance's normalization product in two parts, chosen as for the mean
   logic scale_valid_q;
   cplx16_t scale_mean_q;
-  logic [ScaledVarWidth-1:0] var_product[4];
-  logic [ScaledVarWidth-1:0] scaled_var_q;
+  logic [VarHighWidth-1:0] var_high[4];
+  logic [VarLowWidth-1:0] var_low[4];
+  logic [VarHighWidth-1:0] var_high_q;
+  logic [VarLowWidth-1:0] var_low_q;
 
   always_comb begin
     for (int m = 0; m < 4; m++) begin
-      var_product[m] = var_total_q * VarScale[m];
+      var_high[m] = var_total_q * VarScale[m][VarScaleWidth-1:VarSplit];
+      var_low[m]  = var_total_q * VarScale[m][VarSplit-1:0];
     end
   end
 
@@ -321,16 +340,18 @@ module lup_pic_mapper
 
   always_ff @(posedge clk_i) begin
     scale_mean_q <= sum_mean_q;
-    scaled_var_q <= var_product[sum_modulation_q];
+    var_high_q   <= var_high[sum_modulation_q];
+    var_low_q    <= var_low[sum_modulation_q];
   end
 
-  // variance rounded by 24 + 2m
+  // variance joined and rounded by 24 + 2m
   logic join_valid_q;
   cplx16_t join_mean_q;
   logic [SoftVarWidth-1:0] join_var_q;
   logic [ScaledVarWidth-1:0] var_rounded;
 
-  assign var_rounded = (scaled_var_q + (ScaledVarWidth'(1) << (VarShift - 1))) >> VarShift;
+  assign var_rounded = ((ScaledVarWidth'(var_high_q) << VarSplit) + ScaledVarWidth'(var_low_q) +
+      (ScaledVarWidth'(1) << (VarShift - 1))) >> VarShift;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
