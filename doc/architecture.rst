@@ -857,17 +857,18 @@ of two stages each, a product in two parts by the bytes of the level and a
 subtraction that joins them, and users of fewer than 4 bits per axis pass the
 upper steps unchanged. Then follow, each in its own stage, the squares of the
 levels, their rounding, the variance terms, their sum, the sum's
-normalization product and its rounding, ahead of the output register. The
-mean is formed beside the squares, from operands ``t_0`` and ``a_0`` that are
-registered apart from those of the squares. Its normalization product is
-formed beside the rounding of the squares and rounded beside the variance
-terms. Both normalization constants are shifted left by ``3 - (m - 1)`` and
-``6 - 2 (m - 1)`` bits, so that every modulation rounds at the same bit (29
-for the mean and 32 for the variance). Each normalization product is formed
-with all four constants, and the modulation chooses among the four products
-at the stage's register. A register holding the chosen constant would feed
-every partial product of the stage, and synthesis merges such registers, so
-the product would wait for a net of high fanout.
+normalization product in two parts, and the join of the parts with the
+rounding, ahead of the output register. The mean is formed beside the
+squares, in two copies whose operands ``t_0`` and ``a_0`` are registered
+apart from those of the squares. Its normalization product is formed in two
+parts beside the rounding of the squares, and the parts are joined and
+rounded beside the variance terms. Both normalization constants are shifted
+left by ``3 - (m - 1)`` and ``6 - 2 (m - 1)`` bits, so that every modulation
+rounds at the same bit (29 for the mean and 32 for the variance). Each part
+is formed with all four constants, and the modulation chooses among the four
+products at the stage's register. A register holding the chosen constant
+would feed every partial product of the stage, and synthesis merges such
+registers, so the product would wait for a net of high fanout.
 
 Every lane has its own mapper. The unit collects the prior bytes of a
 soft-input frame user by user, and each lane's mapper takes a user's Q bytes
