@@ -54,13 +54,22 @@ module lup_fft_stage
   sum_t input_ext;
   sum_t butterfly_out;
   sum_t butterfly_out_q;
-  logic butterfly_q;
+
+  // One select copy for each output word. The copies are kept apart in synthesis, which would
+  // otherwise join the equal selects of all lanes into one register.
+  localparam int unsigned SelOutRe = 0;
+  localparam int unsigned SelOutIm = 1;
+  localparam int unsigned SelLineRe = 2;
+  localparam int unsigned SelLineIm = 3;
+  localparam int unsigned SelCopies = 4;
+
+  (* keep = "true" *) logic [SelCopies-1:0] butterfly_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      butterfly_q <= 1'b0;
+      butterfly_q <= '0;
     end else begin
-      butterfly_q <= butterfly_i;
+      butterfly_q <= {SelCopies{butterfly_i}};
     end
   end
 
@@ -69,15 +78,10 @@ module lup_fft_stage
   assign input_ext.im = SumWidth'(im_i);
 
   always_comb begin
-    if (butterfly_q) begin
-      butterfly_out.re = line_out.re + input_ext.re;
-      butterfly_out.im = line_out.im + input_ext.im;
-      line_in.re = line_out.re - input_ext.re;
-      line_in.im = line_out.im - input_ext.im;
-    end else begin
-      butterfly_out = line_out;
-      line_in = input_ext;
-    end
+    butterfly_out.re = butterfly_q[SelOutRe] ? line_out.re + input_ext.re : line_out.re;
+    butterfly_out.im = butterfly_q[SelOutIm] ? line_out.im + input_ext.im : line_out.im;
+    line_in.re = butterfly_q[SelLineRe] ? line_out.re - input_ext.re : input_ext.re;
+    line_in.im = butterfly_q[SelLineIm] ? line_out.im - input_ext.im : input_ext.im;
   end
 
   always_ff @(posedge clk_i) begin
@@ -88,33 +92,48 @@ module lup_fft_stage
     butterfly_out_q <= butterfly_out;
   end
 
-  // twiddle, rounding and saturation
-  cplx16_t twiddle_q;
-  logic scale_q;
+  // Twiddle, rounding and saturation. Each lane keeps its own twiddle and scale registers, with
+  // a scale copy for each rounded word, for the same reason as the butterfly selects.
+  localparam int unsigned WordRe = 0;
+  localparam int unsigned WordIm = 1;
+
+  (* keep = "true" *) logic [1:0] scale_q;
   logic signed [RoundedWidth-1:0] rounded_re_q;
   logic signed [RoundedWidth-1:0] rounded_im_q;
 
-  always_ff @(posedge clk_i) begin
-    twiddle_q <= twiddle_i;
-    scale_q   <= scale_i;
+  if (Sigma != 0) begin : g_scale
+    always_ff @(posedge clk_i) begin
+      scale_q <= {2{scale_i}};
+    end
+  end else begin : g_no_scale
+    logic unused_scale;
+
+    assign scale_q = '0;
+    assign unused_scale = scale_i;
   end
 
   if (Trivial) begin : g_trivial
     // twiddles of the last two stages are 1 and -j, so the product is a swap
     logic signed [RotWidth-1:0] rot_re_q;
     logic signed [RotWidth-1:0] rot_im_q;
-    logic rotate;
+    (* keep = "true" *) logic [1:0] rotate_q;
     logic unused_twiddle;
 
-    assign rotate = twiddle_q.im[SampleWidth-1];
-    assign unused_twiddle = ^{twiddle_q.re, twiddle_q.im[SampleWidth-2:0]};
+    always_ff @(posedge clk_i) begin
+      rotate_q <= {2{twiddle_i.im[SampleWidth-1]}};
+    end
+
+    assign unused_twiddle = ^{twiddle_i.re, twiddle_i.im[SampleWidth-2:0]};
 
     always_ff @(posedge clk_i) begin
-      if (rotate) begin
+      if (rotate_q[0]) begin
         rot_re_q <= RotWidth'(butterfly_out_q.im);
-        rot_im_q <= -RotWidth'(butterfly_out_q.re);
       end else begin
         rot_re_q <= RotWidth'(butterfly_out_q.re);
+      end
+      if (rotate_q[1]) begin
+        rot_im_q <= -RotWidth'(butterfly_out_q.re);
+      end else begin
         rot_im_q <= RotWidth'(butterfly_out_q.im);
       end
     end
@@ -122,7 +141,7 @@ module lup_fft_stage
     if (Sigma == 0) begin : g_exact
       logic unused_scale;
 
-      assign unused_scale = scale_q;
+      assign unused_scale = ^scale_q;
 
       always_ff @(posedge clk_i) begin
         rounded_re_q <= RoundedWidth'(rot_re_q);
@@ -130,11 +149,14 @@ module lup_fft_stage
       end
     end else begin : g_halve
       always_ff @(posedge clk_i) begin
-        if (scale_q) begin
+        if (scale_q[WordRe]) begin
           rounded_re_q <= RoundedWidth'(rot_re_q + RotWidth'(1)) >>> 1;
-          rounded_im_q <= RoundedWidth'(rot_im_q + RotWidth'(1)) >>> 1;
         end else begin
           rounded_re_q <= RoundedWidth'(rot_re_q);
+        end
+        if (scale_q[WordIm]) begin
+          rounded_im_q <= RoundedWidth'(rot_im_q + RotWidth'(1)) >>> 1;
+        end else begin
           rounded_im_q <= RoundedWidth'(rot_im_q);
         end
       end
@@ -145,6 +167,7 @@ module lup_fft_stage
     localparam int unsigned SplitBit = SampleWidth / 2;
     localparam int unsigned PartWidth = SumWidth + SplitBit + 1;
 
+    (* keep = "true" *) cplx16_t twiddle_q;
     logic signed [PartWidth-1:0] rr_lo_q;
     logic signed [PartWidth-1:0] rr_hi_q;
     logic signed [PartWidth-1:0] ii_lo_q;
@@ -160,6 +183,10 @@ module lup_fft_stage
     logic signed [AccWidth-1:0] round_const;
     logic signed [AccWidth-1:0] acc_re;
     logic signed [AccWidth-1:0] acc_im;
+
+    always_ff @(posedge clk_i) begin
+      twiddle_q <= twiddle_i;
+    end
 
     assign twiddle_re_lo = $signed({1'b0, twiddle_q.re[SplitBit-1:0]});
     assign twiddle_im_lo = $signed({1'b0, twiddle_q.im[SplitBit-1:0]});
@@ -179,19 +206,22 @@ module lup_fft_stage
     end
 
     // complex sum with the rounding constant
-    assign round_const = (scale_q && Sigma != 0) ? AccWidth'(2 ** (TwiddleShift + Sigma - 1)) :
-        AccWidth'(2 ** (TwiddleShift - 1));
+    assign round_const = (scale_q[WordRe] && Sigma != 0) ?
+        AccWidth'(2 ** (TwiddleShift + Sigma - 1)) : AccWidth'(2 ** (TwiddleShift - 1));
     assign acc_re = (AccWidth'(rr_hi_q) <<< SplitBit) + AccWidth'(rr_lo_q) -
         (AccWidth'(ii_hi_q) <<< SplitBit) - AccWidth'(ii_lo_q) + round_const;
     assign acc_im = (AccWidth'(ri_hi_q) <<< SplitBit) + AccWidth'(ri_lo_q) +
         (AccWidth'(ir_hi_q) <<< SplitBit) + AccWidth'(ir_lo_q) + round_const;
 
     always_ff @(posedge clk_i) begin
-      if (scale_q && Sigma != 0) begin
+      if (scale_q[WordRe] && Sigma != 0) begin
         rounded_re_q <= RoundedWidth'(acc_re >>> (TwiddleShift + Sigma));
-        rounded_im_q <= RoundedWidth'(acc_im >>> (TwiddleShift + Sigma));
       end else begin
         rounded_re_q <= RoundedWidth'(acc_re >>> TwiddleShift);
+      end
+      if (scale_q[WordIm] && Sigma != 0) begin
+        rounded_im_q <= RoundedWidth'(acc_im >>> (TwiddleShift + Sigma));
+      end else begin
         rounded_im_q <= RoundedWidth'(acc_im >>> TwiddleShift);
       end
     end
