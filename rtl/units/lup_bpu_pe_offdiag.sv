@@ -39,14 +39,17 @@ module lup_bpu_pe_offdiag
   typedef logic signed [PartLoWidth-1:0] part_lo_t;
   typedef logic signed [PartHiWidth-1:0] part_hi_t;
 
-  // copies of the consumers' selects
+  // copies of the consumers' selects, the shifts' for each half of a word
   localparam int unsigned Halves = 2;
   localparam int unsigned HalfGram = GramWidth / Halves;
+  localparam int unsigned HalfDiff = DiffWidth / Halves;
   localparam int unsigned SelBaseRe = 0;
   localparam int unsigned SelBaseIm = 1;
   localparam int unsigned SelShiftRe = 2;
   localparam int unsigned SelShiftIm = 3;
-  localparam int unsigned SelCopies = 4;
+  localparam int unsigned SelShiftReHi = 4;
+  localparam int unsigned SelShiftImHi = 5;
+  localparam int unsigned SelCopies = 6;
 
   // own copy of the command
   array_cmd_t cmd;
@@ -183,17 +186,19 @@ module lup_bpu_pe_offdiag
 
     assign pass_o = pass_q[PassDelay-1];
   end else begin : g_operand_select
+    localparam int unsigned HalfX = (XWidth + 1) / Halves;
+
     x_t [Parts-1:0] x_part;
     y_t [Parts-1:0] y_part;
 
-    // Own copy of the command, with its decoded selects registered once per operand or word.
-    // The copies are kept apart in synthesis, so no select net fans out across the PE.
-    (* keep = "true" *) logic [Parts-1:0] x_gram_q;
-    (* keep = "true" *) logic [Parts-1:0] x_update_q;
-    (* keep = "true" *) logic [Parts-1:0] y_gram_q;
-    (* keep = "true" *) logic [Parts-1:0] y_scale_q;
-    (* keep = "true" *) logic [Parts-1:0] y_update_q;
-    (* keep = "true" *) logic [Parts-1:0] y_back_q;
+    // Own copy of the command, with its decoded selects registered once for each half of an
+    // operand. The copies are kept apart in synthesis, so no select net fans out across the PE.
+    (* keep = "true" *) logic [Parts-1:0][Halves-1:0] x_gram_q;
+    (* keep = "true" *) logic [Parts-1:0][Halves-1:0] x_update_q;
+    (* keep = "true" *) logic [Parts-1:0][Halves-1:0] y_gram_q;
+    (* keep = "true" *) logic [Parts-1:0][Halves-1:0] y_scale_q;
+    (* keep = "true" *) logic [Parts-1:0][Halves-1:0] y_update_q;
+    (* keep = "true" *) logic [Parts-1:0][Halves-1:0] y_back_q;
     (* keep = "true" *) logic [1:0] pass_back_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,40 +211,51 @@ module lup_bpu_pe_offdiag
         y_back_q <= '0;
         pass_back_q <= '0;
       end else begin
-        x_gram_q <= {Parts{cmd_i.mul_op == MulGram}};
-        x_update_q <= {Parts{cmd_i.mul_op == MulUpdate}};
-        y_gram_q <= {Parts{cmd_i.mul_op == MulGram}};
-        y_scale_q <= {Parts{cmd_i.mul_op == MulScale}};
-        y_update_q <= {Parts{cmd_i.mul_op == MulUpdate}};
-        y_back_q <= {Parts{cmd_i.back}};
+        x_gram_q <= {(Parts * Halves) {cmd_i.mul_op == MulGram}};
+        x_update_q <= {(Parts * Halves) {cmd_i.mul_op == MulUpdate}};
+        y_gram_q <= {(Parts * Halves) {cmd_i.mul_op == MulGram}};
+        y_scale_q <= {(Parts * Halves) {cmd_i.mul_op == MulScale}};
+        y_update_q <= {(Parts * Halves) {cmd_i.mul_op == MulUpdate}};
+        y_back_q <= {(Parts * Halves) {cmd_i.back}};
         pass_back_q <= {2{cmd_i.back}};
       end
     end
 
-    // parts Rr and Ri take the real part of x, Rr and Ir the real part of y
+    // Parts Rr and Ri take the real part of x, Rr and Ir the real part of y. The low half of
+    // y feeds the low product.
     always_comb begin
       for (int p = 0; p < Parts; p++) begin
         logic x_real;
         logic y_real;
+        x_t [Halves-1:0] x_pick;
+        y_t [Halves-1:0] y_pick;
         x_real = p == PartRr || p == PartRi;
         y_real = p == PartRr || p == PartIr;
-        if (x_gram_q[p]) begin
-          x_part[p] = XWidth'(x_real ? h_row_i.re : h_row_i.im);
-        end else if (x_update_q[p]) begin
-          x_part[p] = XWidth'(x_real ? lrow_self_i.re : lrow_self_i.im);
-        end else begin
-          x_part[p] = XWidth'(x_real ? a_o.re : a_o.im);
+        for (int h = 0; h < Halves; h++) begin
+          if (x_gram_q[p][h]) begin
+            x_pick[h] = XWidth'(x_real ? h_row_i.re : h_row_i.im);
+          end else if (x_update_q[p][h]) begin
+            x_pick[h] = XWidth'(x_real ? lrow_self_i.re : lrow_self_i.im);
+          end else begin
+            x_pick[h] = XWidth'(x_real ? a_o.re : a_o.im);
+          end
+          if (y_gram_q[p][h]) begin
+            y_pick[h] = YWidth'(y_real ? h_col_i.re : h_col_i.im);
+          end else if (y_update_q[p][h]) begin
+            y_pick[h] = YWidth'(y_real ? lrow_col_i.re : lrow_col_i.im);
+          end else if (y_scale_q[p][h]) begin
+            y_pick[h] = y_real ? YWidth'({1'b0, root_i}) : '0;
+          end else if (y_back_q[p][h]) begin
+            y_pick[h] = YWidth'(y_real ? pass_back_i.re : pass_back_i.im);
+          end else begin
+            y_pick[h] = YWidth'(y_real ? pass_fwd_i.re : pass_fwd_i.im);
+          end
         end
-        if (y_gram_q[p]) begin
-          y_part[p] = YWidth'(y_real ? h_col_i.re : h_col_i.im);
-        end else if (y_update_q[p]) begin
-          y_part[p] = YWidth'(y_real ? lrow_col_i.re : lrow_col_i.im);
-        end else if (y_scale_q[p]) begin
-          y_part[p] = y_real ? YWidth'({1'b0, root_i}) : '0;
-        end else if (y_back_q[p]) begin
-          y_part[p] = YWidth'(y_real ? pass_back_i.re : pass_back_i.im);
-        end else begin
-          y_part[p] = YWidth'(y_real ? pass_fwd_i.re : pass_fwd_i.im);
+        for (int b = 0; b < XWidth; b++) begin
+          x_part[p][b] = x_pick[b/HalfX][b];
+        end
+        for (int b = 0; b < YWidth; b++) begin
+          y_part[p][b] = b < SplitWidth ? y_pick[0][b] : y_pick[1][b];
         end
       end
     end
@@ -395,12 +411,11 @@ module lup_bpu_pe_offdiag
   logic update_en;
   logic signed [DiffWidth-1:0] shifted_re;
   logic signed [DiffWidth-1:0] shifted_im;
-  logic signed [DiffWidth-1:0] base_re;
-  logic signed [DiffWidth-1:0] base_im;
-  logic signed [DiffWidth-1:0] diff_narrow_re;
-  logic signed [DiffWidth-1:0] diff_narrow_im;
-  sum_t diff_re;
-  sum_t diff_im;
+  logic signed [DiffWidth-1:0] shifted_hi_re;
+  logic signed [DiffWidth-1:0] shifted_hi_im;
+  logic signed [AccWidth-1:0] base_re;
+  logic signed [AccWidth-1:0] base_im;
+  logic unused_shifted;
 
   assign update_en = op_q[Stages-1] == MulUpdate && later_q[Stages-1];
 
@@ -418,7 +433,7 @@ module lup_bpu_pe_offdiag
     return DiffWidth'(value >>> ShiftUpdate);
   endfunction
 
-  function automatic logic signed [DiffWidth-1:0] pick_base(
+  function automatic logic signed [AccWidth-1:0] pick_base(
       input logic signed [AccWidth-1:0] own_value, input logic signed [AccWidth-1:0] back_value,
       input logic signed [AccWidth-1:0] fwd_value, input logic scale, input logic back,
       input logic fwd);
@@ -426,12 +441,12 @@ module lup_bpu_pe_offdiag
       return '0;
     end
     if (back) begin
-      return DiffWidth'(back_value);
+      return back_value;
     end
     if (fwd) begin
-      return DiffWidth'(fwd_value);
+      return fwd_value;
     end
-    return DiffWidth'(own_value);
+    return own_value;
   endfunction
 
   always_comb begin
@@ -439,6 +454,12 @@ module lup_bpu_pe_offdiag
                             solve_fwd_q[SelShiftRe]);
     shifted_im = pick_shift(sum_im_q, scale_q[SelShiftIm], solve_back_q[SelShiftIm],
                             solve_fwd_q[SelShiftIm]);
+    shifted_hi_re = pick_shift(sum_re_q, scale_q[SelShiftReHi], solve_back_q[SelShiftReHi],
+                               solve_fwd_q[SelShiftReHi]);
+    shifted_hi_im = pick_shift(sum_im_q, scale_q[SelShiftImHi], solve_back_q[SelShiftImHi],
+                               solve_fwd_q[SelShiftImHi]);
+    shifted_re[DiffWidth-1:HalfDiff] = shifted_hi_re[DiffWidth-1:HalfDiff];
+    shifted_im[DiffWidth-1:HalfDiff] = shifted_hi_im[DiffWidth-1:HalfDiff];
     base_re = pick_base(
       a_o.re,
       acc_back_i.re,
@@ -455,11 +476,9 @@ module lup_bpu_pe_offdiag
       solve_back_q[SelBaseIm],
       solve_fwd_q[SelBaseIm]
     );
-    diff_narrow_re = base_re - shifted_re;
-    diff_narrow_im = base_im - shifted_im;
-    diff_re = sum_t'(diff_narrow_re);
-    diff_im = sum_t'(diff_narrow_im);
   end
+
+  assign unused_shifted = ^{shifted_hi_re[HalfDiff-1:0], shifted_hi_im[HalfDiff-1:0]};
 
   // Gram accumulator, written every cycle, with cleared or masked words adding zero
   gram_t gram_re_q;
@@ -502,36 +521,28 @@ module lup_bpu_pe_offdiag
     load_sat_im <= acc_sat(load_im);
   end
 
-  // The 16-user build subtracts on 26 bits, enough for every shifted value of 25 bits, and
-  // saturates a larger one at once, which keeps the carry chain short.
-  if (OperandStage) begin : g_short_diff
-    localparam int unsigned ShortWidth = AccWidth + 2;
+  // Subtract on 26 bits, enough for every shifted value of 25 bits, and saturate a larger one
+  // at once, which keeps the carry chain short.
+  localparam int unsigned ShortWidth = AccWidth + 2;
 
-    function automatic acc_sat_t short_diff_sat(input logic signed [AccWidth-1:0] base,
-                                                input logic signed [DiffWidth-1:0] shifted);
-      logic fits;
-      logic signed [ShortWidth-1:0] diff;
-      acc_sat_t result;
-      fits   = &shifted[DiffWidth-1:AccWidth] || !(|shifted[DiffWidth-1:AccWidth]);
-      diff   = ShortWidth'(base) - ShortWidth'(shifted);
-      result = acc_sat(sum_t'(diff));
-      if (!fits) begin
-        result.event_flag = 1'b1;
-        result.value = shifted[DiffWidth-1] ? {1'b0, {(AccWidth - 1) {1'b1}}} :
-            {1'b1, {(AccWidth - 1) {1'b0}}};
-      end
-      return result;
-    endfunction
+  function automatic acc_sat_t short_diff_sat(input logic signed [AccWidth-1:0] base,
+                                              input logic signed [DiffWidth-1:0] shifted);
+    logic fits;
+    logic signed [ShortWidth-1:0] diff;
+    acc_sat_t result;
+    fits   = &shifted[DiffWidth-1:AccWidth] || !(|shifted[DiffWidth-1:AccWidth]);
+    diff   = ShortWidth'(base) - ShortWidth'(shifted);
+    result = acc_sat(sum_t'(diff));
+    if (!fits) begin
+      result.event_flag = 1'b1;
+      result.value = shifted[DiffWidth-1] ? {1'b0, {(AccWidth - 1) {1'b1}}} :
+          {1'b1, {(AccWidth - 1) {1'b0}}};
+    end
+    return result;
+  endfunction
 
-    logic unused_diff;
-
-    assign diff_sat_re = short_diff_sat(base_re[AccWidth-1:0], shifted_re);
-    assign diff_sat_im = short_diff_sat(base_im[AccWidth-1:0], shifted_im);
-    assign unused_diff = ^{diff_re, diff_im};
-  end else begin : g_diff
-    assign diff_sat_re = acc_sat(diff_re);
-    assign diff_sat_im = acc_sat(diff_im);
-  end
+  assign diff_sat_re = short_diff_sat(base_re, shifted_re);
+  assign diff_sat_im = short_diff_sat(base_im, shifted_im);
 
   // matrix entry, A then L
   logic acc_valid;
