@@ -36,19 +36,21 @@ module lup_bpu_pe_diag
   typedef logic signed [PartLoWidth-1:0] part_lo_t;
   typedef logic signed [PartHiWidth-1:0] part_hi_t;
 
-  // Own copy of the command, with its decoded selects registered once per operand or word.
-  // The copies are kept apart in synthesis, so no select net fans out across the PE.
+  // Own copy of the command, with its decoded selects registered once for each half of an
+  // operand. The copies are kept apart in synthesis, so no select net fans out across the PE.
+  localparam int unsigned Halves = 2;
+  localparam int unsigned HalfX = (XWidth + 1) / Halves;
   localparam int unsigned GramCopies = 4;
   localparam int unsigned GramSlice = (DiagGramWidth + GramCopies - 1) / GramCopies;
   localparam int unsigned PairCopies = 4;
   localparam int unsigned PairSlice = (SumWidth + PairCopies - 1) / PairCopies;
 
   array_cmd_t cmd;
-  (* keep = "true" *) logic [Parts-1:0] x_gram_q;
-  (* keep = "true" *) logic [Parts-1:0] x_update_q;
-  (* keep = "true" *) logic [Parts-1:0] x_back_q;
-  (* keep = "true" *) logic [Parts-1:0] y_gram_q;
-  (* keep = "true" *) logic [Parts-1:0] y_update_q;
+  (* keep = "true" *) logic [Parts-1:0][Halves-1:0] x_gram_q;
+  (* keep = "true" *) logic [Parts-1:0][Halves-1:0] x_update_q;
+  (* keep = "true" *) logic [Parts-1:0][Halves-1:0] x_back_q;
+  (* keep = "true" *) logic [Parts-1:0][Halves-1:0] y_gram_q;
+  (* keep = "true" *) logic [Parts-1:0][Halves-1:0] y_update_q;
   (* keep = "true" *) logic [1:0] chain_sel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -62,11 +64,11 @@ module lup_bpu_pe_diag
       chain_sel_q <= '0;
     end else begin
       cmd <= cmd_i;
-      x_gram_q <= {Parts{cmd_i.mul_op == MulGram}};
-      x_update_q <= {Parts{cmd_i.mul_op == MulUpdate}};
-      x_back_q <= {Parts{cmd_i.back}};
-      y_gram_q <= {Parts{cmd_i.mul_op == MulGram}};
-      y_update_q <= {Parts{cmd_i.mul_op == MulUpdate}};
+      x_gram_q <= {(Parts * Halves) {cmd_i.mul_op == MulGram}};
+      x_update_q <= {(Parts * Halves) {cmd_i.mul_op == MulUpdate}};
+      x_back_q <= {(Parts * Halves) {cmd_i.back}};
+      y_gram_q <= {(Parts * Halves) {cmd_i.mul_op == MulGram}};
+      y_update_q <= {(Parts * Halves) {cmd_i.mul_op == MulUpdate}};
       chain_sel_q <= {2{cmd_i.back}};
     end
   end
@@ -83,7 +85,8 @@ module lup_bpu_pe_diag
 
   assign acc_valid = cmd.back ? acc_valid_back_i : acc_valid_fwd_i;
 
-  // operand select: part 0 takes the real parts, part 1 the imaginary parts
+  // Operand select: part 0 takes the real parts, part 1 the imaginary parts. The low half of y
+  // feeds the low product.
   x_t [Parts-1:0] x_part;
   y_t [Parts-1:0] y_part;
   logic pair;
@@ -91,21 +94,31 @@ module lup_bpu_pe_diag
 
   always_comb begin
     for (int p = 0; p < Parts; p++) begin
-      if (x_gram_q[p]) begin
-        x_part[p] = XWidth'(p == 0 ? h_i.re : h_i.im);
-      end else if (x_update_q[p]) begin
-        x_part[p] = XWidth'(p == 0 ? lrow_i.re : lrow_i.im);
-      end else if (x_back_q[p]) begin
-        x_part[p] = XWidth'(p == 0 ? acc_back_i.re : acc_back_i.im);
-      end else begin
-        x_part[p] = XWidth'(p == 0 ? acc_fwd_i.re : acc_fwd_i.im);
+      x_t [Halves-1:0] x_pick;
+      y_t [Halves-1:0] y_pick;
+      for (int h = 0; h < Halves; h++) begin
+        if (x_gram_q[p][h]) begin
+          x_pick[h] = XWidth'(p == 0 ? h_i.re : h_i.im);
+        end else if (x_update_q[p][h]) begin
+          x_pick[h] = XWidth'(p == 0 ? lrow_i.re : lrow_i.im);
+        end else if (x_back_q[p][h]) begin
+          x_pick[h] = XWidth'(p == 0 ? acc_back_i.re : acc_back_i.im);
+        end else begin
+          x_pick[h] = XWidth'(p == 0 ? acc_fwd_i.re : acc_fwd_i.im);
+        end
+        if (y_gram_q[p][h]) begin
+          y_pick[h] = YWidth'(p == 0 ? h_i.re : h_i.im);
+        end else if (y_update_q[p][h]) begin
+          y_pick[h] = YWidth'(p == 0 ? lrow_i.re : lrow_i.im);
+        end else begin
+          y_pick[h] = YWidth'({1'b0, root_o});
+        end
       end
-      if (y_gram_q[p]) begin
-        y_part[p] = YWidth'(p == 0 ? h_i.re : h_i.im);
-      end else if (y_update_q[p]) begin
-        y_part[p] = YWidth'(p == 0 ? lrow_i.re : lrow_i.im);
-      end else begin
-        y_part[p] = YWidth'({1'b0, root_o});
+      for (int b = 0; b < XWidth; b++) begin
+        x_part[p][b] = x_pick[b/HalfX][b];
+      end
+      for (int b = 0; b < YWidth; b++) begin
+        y_part[p][b] = b < SplitWidth ? y_pick[0][b] : y_pick[1][b];
       end
     end
   end
