@@ -194,6 +194,7 @@ module lup_bias_engine
   logic [Users-1:0][1:0][MuWidth+CheckSplit-1:0] check_lo_q;
   logic [Users-1:0][1:0][2*MuWidth-CheckSplit-1:0] check_hi_q;
   logic [Users-1:0][1:0][MuWidth-1:0] seed_dd_q;
+  (* keep = "true" *) logic [Users-1:0][1:0][MuWidth-1:0] seed_hi_dd_q;
   logic [Users-1:0][1:0][MuWidth+CheckSplit-1:0] check_lo;
   logic [Users-1:0][1:0][2*MuWidth-CheckSplit-1:0] check_hi;
   logic [Users-1:0][1:0][ResidualWidth-1:0] residual_q;
@@ -254,10 +255,12 @@ module lup_bias_engine
         residual_q[u][k] <= ~(ResidualWidth'(check_lo_q[u][k]) +
                               (ResidualWidth'(check_hi_q[u][k]) << CheckSplit));
         seed_dd_q[u][k] <= seed_d_q[u][k];
+        seed_hi_dd_q[u][k] <= seed_d_q[u][k];
 
-        // T = rs(T0 d, 24) = rs(T0 ~(n T0) + T0, 24), the product over two stages
+        // T = rs(T0 d, 24) = rs(T0 ~(n T0) + T0, 24), the product over two stages, the high half
+        // from a seed copy of its own
         refine_lo_q[u][k] <= seed_dd_q[u][k] * residual_q[u][k][MuWidth-1:0];
-        refine_hi_q[u][k] <= seed_dd_q[u][k] * residual_q[u][k][ResidualWidth-1:MuWidth];
+        refine_hi_q[u][k] <= seed_hi_dd_q[u][k] * residual_q[u][k][ResidualWidth-1:MuWidth];
         seed_ddd_q[u][k] <= seed_dd_q[u][k];
         recip_q[u][k] <= RecipWidth'((RefineWidth'(refine_lo_q[u][k]) + (RefineWidth'(refine_hi_q[u][k]) << MuWidth)
                                       + RefineWidth'(seed_ddd_q[u][k])
