@@ -32,11 +32,13 @@ rtl/units/lup_lane_feeder_staging.sv
 rtl/units/lup_lane_feeder_turn.sv
 rtl/units/lup_lane_feeder_prior.sv
 rtl/units/lup_lane_feeder.sv
+rtl/units/lup_bpu_buses.sv
 rtl/units/lup_bpu_array.sv
 rtl/units/lup_bpu_ctrl.sv
 rtl/units/lup_bpu_pe_diag.sv
 rtl/units/lup_bpu_pe_offdiag.sv
 rtl/units/lup_bpu_rsqrt.sv
+rtl/units/lup_bpu_feed.sv
 rtl/units/lup_bpu.sv
 rtl/units/lup_bias_engine.sv
 rtl/units/lup_ipu_lane.sv

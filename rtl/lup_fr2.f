@@ -36,11 +36,13 @@ rtl/units/lup_fft_count.sv
 rtl/units/lup_fft_lane.sv
 rtl/units/lup_fft_stage.sv
 rtl/units/lup_fft.sv
+rtl/units/lup_bpu_buses.sv
 rtl/units/lup_bpu_array.sv
 rtl/units/lup_bpu_ctrl.sv
 rtl/units/lup_bpu_pe_diag.sv
 rtl/units/lup_bpu_pe_offdiag.sv
 rtl/units/lup_bpu_rsqrt.sv
+rtl/units/lup_bpu_feed.sv
 rtl/units/lup_bpu.sv
 rtl/units/lup_bias_engine.sv
 rtl/units/lup_ipu_lane.sv
