@@ -62,6 +62,9 @@ lup_bpu_rsqrt.syn := syn/lup_bpu_rsqrt.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_
 lup_bias_engine_l16.syn := syn/lup_bias_engine_l16.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bias_engine_l16
 SYN_UNITS += lup_bpu_l16
 lup_bpu_l16.syn := syn/lup_bpu_l16.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu_l16 keep
+SYN_UNITS += lup_bpu_feed_l16 lup_bpu_buses_l16
+lup_bpu_feed_l16.syn := syn/lup_bpu_feed_l16.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu_feed_l16 keep
+lup_bpu_buses_l16.syn := syn/lup_bpu_buses_l16.f syn/lup_bpu.sdc $(BUILD_DIR)/synth/lup_bpu_buses_l16 keep
 
 # the other units of the FR2 build, and the FR1 units that differ from them
 SYN_UNITS += lup_job_engine lup_rd_dma lup_lane_feeder lup_wr_dma lup_llr
@@ -198,6 +201,7 @@ PNR_UNITS += lup_eq_lane_l16 lup_ipu_l16
 # the 16-layer basepoint unit, too large for one layout, as its parts
 PNR_UNITS += lup_bpu_pe_diag_l16 lup_bpu_pe_offdiag_l16 lup_bpu_rsqrt lup_bpu_ctrl_l16
 PNR_UNITS += lup_bias_engine_l16
+PNR_UNITS += lup_bpu_feed_l16 lup_bpu_buses_l16
 
 # the whole FFT, larger than the lane alone and laid out beside it
 PNR_UNITS += lup_fft
