@@ -175,7 +175,10 @@ build's units are laid out only where they differ from the FR2 build's, and
 the 16-layer build's units are laid out where they differ
 from the FR1 build's, each with `make pnr-UNIT` for its top module (such as
 `lup_llr_l16`). Its basepoint unit and its soft-input unit are laid out as
-parts (see Known issues). Each unit's figures come from `make pnr-UNIT` with
+parts (see Known issues). The basepoint unit's parts are its controller, its
+own logic (`lup_bpu_feed_l16`), the array's own logic (`lup_bpu_buses_l16`),
+one diagonal and one off-diagonal PE, the reciprocal square root and the bias
+engine. Each unit's figures come from `make pnr-UNIT` with
 2 or 3 threads, and `make pnr` runs every unit in turn and prints the table
 that `pnr/summary.py` makes.
 
@@ -207,6 +210,8 @@ that `pnr/summary.py` makes.
 | basepoint unit: reciprocal square root (all builds) | 6,230 | 786.9 | +439.4 / +1,327.7 | +33.9 / +7.5 | +1,581.7 / +47.3 | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: controller | 303 | 31.0 | +912.2 / +1,111.0 | +19.9 / +11.5 | +1,588.7 / +40.0 | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: bias engine | 307,824 | 35,125.6 | +433.0 / +1,041.4 | +36.0 / +3.9 | +902.7 / +67.8 | 0, 0, 0 | proved |
+| basepoint unit, 16-layer: feed (H intake, RAMs, skew, injection, deskew, outputs), 6 RAM macros | 287,272 | 46,539.7 | +66.9 / +623.5 | +34.7 / +10.7 | +422.7 / +117.9 | 0, 0, 0 | proved |
+| basepoint unit, 16-layer: array buses (command copies, operand stage, row buses, counts) | 58,587 | 5,933.0 | +230.1 / +708.4 | +43.4 / +9.8 | +929.7 / +62.6 | 0, 0, 0 | proved |
 
 In each unit, `rst_ni` is the release launched by the last register of the
 reset synchronizer, so the unit constraints give it the input delays of the
@@ -232,6 +237,8 @@ comes from, are in the synthesis and layout notes of `tools/README.rst`.
 | Unit synthesis at 2,220 ps, ASAP7 slow corner, unplaced: job engine, read DMA, write DMA, LLR unit, lane feeder, equalizer lane, interpolator | worst negative slack 0 in each | 0 ps | `make synth-units` |
 | Unit synthesis of the 136-PE basepoint unit, same conditions | worst negative slack 0 (worst slack +0.6 ps, 1,915,704 cells, 268,685.9 um2) | 0 ps | `make synth-units` (`lup_bpu_l16`) |
 | Unit synthesis of the 16-layer bias engine alone, same conditions | worst negative slack 0 (worst slack +52.0 ps, reset timed) | 0 ps | synthesis step of `make pnr-lup_bias_engine_l16` |
+| Unit synthesis of the 16-layer basepoint feed alone, same conditions | -10.4 ps, total -16.9 ps, at the row injection register `inj_q`. Its layout meets the clock (see Known issues). | 0 ps | synthesis step of `make pnr-lup_bpu_feed_l16` |
+| Unit synthesis of the 16-layer array buses alone, same conditions | worst negative slack 0 (worst slack +753.8 ps) | 0 ps | synthesis step of `make pnr-lup_bpu_buses_l16` |
 | Unit synthesis of the 8-user basepoint unit, same conditions | -38.3 ps, total -452.2 ps, reset timed. Its layout meets the clock (see Known issues). | 0 ps | `make synth-units` (`lup_bpu`) |
 | Layout of the 16-layer build's units that differ from the FR1 build's, the basepoint unit as its parts, as in the table above | all pass with the reset timed, apart from the interpolator (see Known issues) | pass | `make pnr-UNIT` for each unit |
 
@@ -339,7 +346,7 @@ pivot.
 | The basepoint unit misses its cycle aim | It meets its budget from the first H row to the terms but not the aim (Measured results). |
 | Some proofs rest on assumptions | The write DMA's order proof shows what an AW waiting at the port can wait for (older W beats in the packer or the outstanding limit), and that these clear without AWREADY is reasoning, not proof. The read DMA's credit proof assumes a fact that its order proof states. The read DMA's H stream proofs run on the H stream alone, and assume that the last group's lane mask marks 4, 8, 12 or 16 lanes and that the job context is held while the walker holds the slot. `job_engine_hold` proves the job engine's half of the second assumption in the 8-user build only, and the link to the read DMA's busy flag is argued, not proved. |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, which needs some 25 GB at the FR1 build's memory per cell, more than the 24 GB of the build machine. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
-| The 16-layer basepoint and soft-input units are laid out only as parts | The basepoint unit (1.8 million cells) is too large for one layout on the build machine. Its diagonal PE, off-diagonal PE, reciprocal square root, controller and bias engine are laid out alone, and the array's wiring between them has no layout. Of the soft-input unit, one of its sixteen lanes, which holds its soft mapper, is laid out alone. The logic and wiring of that unit's own body (the prior gather, the term banks, the walk and the tag delays) have no layout. |
+| The 16-layer basepoint and soft-input units are laid out only as parts | The basepoint unit (1.8 million cells) is too large for one layout on the build machine. Its diagonal PE, off-diagonal PE, reciprocal square root, controller and bias engine are laid out alone, and so are the unit's own logic (`lup_bpu_feed`, with its RAMs) and the array's own logic (`lup_bpu_buses`). Every line of the unit's logic is thus in some layout, but the wiring between these parts has no layout, and each part meets its ports against the unit budget of 20% of the period on either side. Of the soft-input unit, one of its sixteen lanes, which holds its soft mapper, is laid out alone. The logic and wiring of that unit's own body (the prior gather, the term banks, the walk and the tag delays) have no layout. |
 | The whole-build slack of both builds depends on the draw of the cells' order | `make synth` meets 2,220 ps in both builds at the default draw (Measured results). Sources that differed from them only in the interpolator missed by 84.5 ps in the FR2 build at the default draw, at the partial products of a diagonal PE, which `x_gram_q` feeds through one small cell with 28 loads, and in both builds at the second draw, at an FFT stage's rounding (Measured results). None of those units changed, and each meets the clock with margin alone and after layout. The misses therefore come from the way whole-build synthesis buffers high-fan-out select and operand copies, and a change of any unit can bring them back. Splitting those copies in the RTL would remove the dependence (House tools, Full-design synthesis). |
 | Thin timing margins after layout | The thinnest margins of the layout table are the fast-corner hold slack of the 16-layer bias engine and of the 8-user basepoint unit, the slow-corner hold slack of the 16-layer equalizer lane (on `valid_i`) and the slow-corner setup slack of the 8-user basepoint unit (at the bias engine's squares of W). A small change could fail any of them. |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries. Its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it. The errors are therefore those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
@@ -353,7 +360,7 @@ pivot.
 | `lup_pic` misses the clock in unit synthesis | With `rst_ni` timed, `lup_pic` (636,780 cells, 87,146.6 um2) misses in `make synth-units` (Soft-input equalization), and it meets by +7.3 ps with the reset under a false path. The 16-layer lane that is laid out alone gives -3.8 ps, at an input of the mapper's look-up register. The 16-layer unit (173,955 um2) meets under either constraint. The layouts of `lup_pic` and of the lane meet every path. Synthesis estimates the clock as met with over 300 ps to spare before its final report, and the paths that miss in that report pass through the smallest cells driving 11 to 17 loads, with slews of 400 to 620 ps against the library's limit of 320 ps. A run repeats its figures exactly on the same sources, but a change in one stage moves unchanged paths of other stages by up to 120 ps. |
 | The 8-user basepoint unit misses the clock in unit synthesis | `make synth-units` misses for `lup_bpu` (16-layer build table) at the row injection register `inj_q`. Its shift bit `lane_shift_q` drives 35 to 37 loads through the smallest cells. As in whole-build synthesis, the miss moves between unchanged paths when other logic changes. A second shift register or registered copies of the shift do not help, because each form missed elsewhere in this unit or made the 16-layer unit, which shares the line, miss at the same register (House tools, Basepoint units). The layout meets the clock. |
 | The whole FFT misses the clock in unit synthesis | `make synth-units` misses for `lup_fft` (275,015 cells, 43,388.4 um2) at the butterfly outputs of the last stage of lane 5 (Measured results). Synthesis merges equal select and twiddle registers of different lanes, so one register drives logic in several lanes, and it leaves the buffers of those nets to layout. Keeping every register makes it miss by 399.2 ps. The layout meets the clock (House tools, Unit synthesis). |
-| The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis meets only just, with its worst path at the row injection register `inj_q` (16-layer build table). The unit has no whole layout, so its timing rests on synthesis and on the layouts of its parts. |
+| The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis meets only just, with its worst path at the row injection register `inj_q` (16-layer build table). That figure was taken before the unit's own logic moved to `lup_bpu_feed` and has not been measured again. The feed alone misses in unit synthesis by 10.4 ps on the same path, where the back injection's shift step `lane_step_q` drives 37 loads, and its layout meets the clock with +66.9 ps at the slow corner. The unit has no whole layout, so its timing rests on synthesis and on the layouts of its parts. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants, which the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
 | Strong interferers overflow the Cholesky input | An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and part of it stays in the users' estimates. In `make study` the users of the 8-user builds fall far below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors (number format specification, Accuracy). The front end's gain control must therefore hold every column, interference vectors included, near the nominal level (number format specification, Strong interferers). |
 | Job cycle counts of the FR2 and FR1 builds are not checked exactly | The specification gives no cycle bound for a single job of these builds, only the carriers' limits, which the carrier tests check. No test compares the cycle counts of their jobs with those of an earlier release. `l16_k0_budget` checks the 16-layer build's budgets on such jobs at both strides, with a bound about 1,150 cycles above the measured count. |
