@@ -46,6 +46,7 @@ rtl/units/lup_ipu.sv
 rtl/units/lup_eq.sv
 rtl/units/lup_pic_mapper.sv
 rtl/units/lup_pic_lane.sv
+rtl/units/lup_pic_walk.sv
 rtl/units/lup_pic.sv
 rtl/units/lup_llr_lane.sv
 rtl/units/lup_llr_sinr.sv

@@ -4,5 +4,6 @@ rtl/common/lup_delay.sv
 rtl/units/lup_pic_tables_pkg.sv
 rtl/units/lup_pic_mapper.sv
 rtl/units/lup_pic_lane.sv
+rtl/units/lup_pic_walk.sv
 rtl/units/lup_pic.sv
 syn/lup_pic_l16.sv

@@ -580,18 +580,18 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.write_valid) begin
-        automatic int bank = int'(u_dut.write_tag.seq[0]);
-        automatic int user = int'(u_dut.write_tag.user);
-        if (read_once[bank][user] && read_frame[bank][user] != int'(u_dut.write_tag.seq) &&
+      if (u_dut.u_walk.write_valid) begin
+        automatic int bank = int'(u_dut.u_walk.write_tag.seq[0]);
+        automatic int user = int'(u_dut.u_walk.write_tag.user);
+        if (read_once[bank][user] && read_frame[bank][user] != int'(u_dut.u_walk.write_tag.seq) &&
             cycle - read_at[bank][user] < min_rewrite_margin) begin
           min_rewrite_margin = cycle - read_at[bank][user];
         end
         written_at[bank][user] = cycle;
       end
       for (int j = 0; j < MaxUsers; j++) begin
-        if (u_dut.read_needs[j]) begin
-          automatic int frame = int'(u_dut.read_frame_q[1]);
+        if (u_dut.u_walk.read_needs[j]) begin
+          automatic int frame = int'(u_dut.u_walk.read_frame_q[1]);
           automatic int bank = frame % 2;
           if (!(read_once[bank][j] && read_frame[bank][j] == frame) &&
               cycle - written_at[bank][j] - 1 < min_read_margin) begin
