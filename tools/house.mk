@@ -110,8 +110,9 @@ lup_lane_feeder_l16.syn := syn/lup_lane_feeder_l16.f syn/unit.sdc $(BUILD_DIR)/s
 SYN_UNITS += lup_pic lup_pic_l16
 lup_pic.syn := syn/lup_pic.f syn/unit.sdc $(BUILD_DIR)/synth/lup_pic keep
 lup_pic_l16.syn := syn/lup_pic_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_pic_l16 keep
-SYN_UNITS += lup_pic_lane_l16
+SYN_UNITS += lup_pic_lane_l16 lup_pic_walk_l16
 lup_pic_lane_l16.syn := syn/lup_pic_lane_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_pic_lane_l16 keep
+lup_pic_walk_l16.syn := syn/lup_pic_walk_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_pic_walk_l16 keep
 
 # Synthesis of both builds whole at the slow corner, RAM macros as black boxes.
 # A netlist is made again when a file of its list, the SDC or the script changes.
@@ -210,7 +211,8 @@ PNR_UNITS += lup_fft
 PNR_UNITS += lup_pic
 
 # the 16-layer soft-input unit, too large for one layout, as one of its lanes
-PNR_UNITS += lup_pic_lane_l16
+# and the walk that feeds them
+PNR_UNITS += lup_pic_lane_l16 lup_pic_walk_l16
 
 PNR_THREADS ?= 3
 PNR_EQUIV_BUDGET ?= 7200
