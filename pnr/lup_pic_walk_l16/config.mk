@@ -17,3 +17,13 @@ export POST_FLOORPLAN_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/../o
 export HOLD_SLACK_MARGIN = 20
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+
+# The ports are timed in a mode of each corner, as in the 16-layer
+# interpolator. In one mode the ports' virtual clock took its early latency
+# from the fast tree (350.7 ps) and its late one from the slow tree
+# (578.4 ps), so every input path at the fast corner needed about 270 ps of
+# hold buffers, and the hold repair of the clock tree step stalled at
+# -271.4 ps after 160,000 buffers in the rows behind the pins.
+export CORNERS =
+export LIB_FILES = $(WC_NLDM_LIB_FILES)
+export LAYER_PARASITICS_FILE = $(PNR_DIR)/lup_pic_walk_l16/scenes.tcl
