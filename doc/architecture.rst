@@ -950,6 +950,12 @@ to the second, so that neither is below 3 cycles.
      - 7
      - 9
 
+``lup_pic_walk`` holds the prior gather, the two term banks, the walk,
+stage 1 and the tags of the symbols and beats. Each of the sixteen
+``lup_pic_lane`` modules holds its lane's mapper, symbol banks and stages 2
+to output. ``lup_pic`` only wires the walk to the lanes, so that each can be
+laid out alone.
+
 LLR unit
 ~~~~~~~~
 

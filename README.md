@@ -143,8 +143,8 @@ and FR1 builds and of the checks that cover all three builds.
 | FR1 carrier, 3,276 subcarriers | 197,959 cycles | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
 | Tests of CI's list in all three builds, among them the first constrained-random seed of each build with and without interference vectors, and one of each build drawing channel-set starts | 359 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing (in `.ci/run`), on the sources before `l16_wdog_rule`, which passed among the 359, was listed as a known issue | all pass | `make test` |
-| Every test of the list, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 380 passed, 0 failed, and the known issue failing, in 51.9 minutes of CPU time. The run is of the present RTL but predates `fr1_reset_write_bursts` and the latest bench changes. | all pass | `make test-full` |
-| CI's coverage run: its subset of the test list in Verilator, with coverage counters | 250 passed, 0 failed (in `.ci/run`). The run is of the present RTL but predates `fr1_reset_write_bursts`, which makes the subset 251 tests, and the latest bench changes. | all pass | `make coverage` |
+| Every test of the list, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 380 passed, 0 failed, and the known issue failing, in 51.9 minutes of CPU time. The run predates `fr1_reset_write_bursts`, the latest bench changes and the move of the walk of `lup_pic` into `lup_pic_walk`, which changes no register. | all pass | `make test-full` |
+| CI's coverage run: its subset of the test list in Verilator, with coverage counters | 250 passed, 0 failed (in `.ci/run`). The run predates `fr1_reset_write_bursts`, which makes the subset 251 tests, the latest bench changes and the move of the walk of `lup_pic` into `lup_pic_walk`. | all pass | `make coverage` |
 | Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 97.0% (1,957 of 1,995 lines, 2,594 of 2,674 branches), in the run of the row above | 90% | `make coverage` |
 | Cover points of the test plan hit in each build, CI's subset | 285 of 285 (FR2 100, FR1 93, 16-layer 92), with the 7 points that the FR1 build cannot reach excluded with their reasons (test plan, Coverage) | all | `make coverage` |
 | Every test of the list with coverage counters: tests, lines / branches, cover points | Release 1.3 sources: 247 passed, 0 failed, 98.1% / 96.6% (1,446 of 1,474 lines, 1,931 of 1,998 branches), 164 of 164 cover points counted by user count. Two units fall below 90% alone, for which there is no target: the interpolator's lines (53 of 59 in each user count) and the 16-layer equalizer's branches (49 of 56), for the reasons under Known issues. | 90%, all | `make coverage-full` |
@@ -178,7 +178,8 @@ from the FR1 build's, each with `make pnr-UNIT` for its top module (such as
 parts (see Known issues). The basepoint unit's parts are its controller, its
 own logic (`lup_bpu_feed_l16`), the array's own logic (`lup_bpu_buses_l16`),
 one diagonal and one off-diagonal PE, the reciprocal square root and the bias
-engine. Each unit's figures come from `make pnr-UNIT` with
+engine. The soft-input unit's parts are one lane and the walk that feeds the
+lanes (`lup_pic_walk_l16`). Each unit's figures come from `make pnr-UNIT` with
 2 or 3 threads, and `make pnr` runs every unit in turn and prints the table
 that `pnr/summary.py` makes.
 
@@ -202,6 +203,7 @@ that `pnr/summary.py` makes.
 | write DMA, 16-layer, 64 outstanding bursts | 55,408 | 6,466.0 | +497.6 / +886.4 | +21.9 / +8.3 | +1,028.4 / +54.3 | 0, 0, 0 | proved |
 | LLR unit, 16-layer, 4 queue macros | 445,482 | 57,205.3 | +184.4 / +702.3 | +49.5 / +8.1 | +948.9 / +67.2 | 0, 0, 0 | proved |
 | soft-input unit, 16-layer: one lane with its soft mapper | 89,449 | 10,923.5 | +318.9 / +959.0 | +31.0 / +13.5 | +1,018.4 / +80.4 | 0, 0, 0 | proved |
+| soft-input unit, 16-layer: gather, term banks and walk, ports timed in a mode of each corner | 414,246 | 49,124.4 | +437.6 / +1,091.3 | +70.8 / +9.1 | +1,359.7 / +37.2 | 0, 0, 0 | proved |
 | equalizer lane, 16-layer | 68,857 | 7,907.1 | +527.8 / +1,097.6 | +6.2 / +8.3 | +1,466.9 / +44.8 | 0, 0, 0 | proved |
 | lane feeder, 16-layer, 24 staging macros | 417,023 | 90,343.7 | +247.9 / +827.4 | +45.4 / +9.0 | +800.9 / +100.0 | 0, 0, 0 | proved |
 | interpolator, 16-layer, 16 macros, pins two tracks apart on M3 to M9, ports timed in a mode of each corner (missed, see Known issues) | 1,136,390 | 150,307.4 | +224.6 / +866.6 | -9.4 / -35.4 | +435.8 / +92.6 | 108, 0, 0 | proved in two chained checks |
@@ -346,7 +348,7 @@ pivot.
 | The basepoint unit misses its cycle aim | It meets its budget from the first H row to the terms but not the aim (Measured results). |
 | Some proofs rest on assumptions | The write DMA's order proof shows what an AW waiting at the port can wait for (older W beats in the packer or the outstanding limit), and that these clear without AWREADY is reasoning, not proof. The read DMA's credit proof assumes a fact that its order proof states. The read DMA's H stream proofs run on the H stream alone, and assume that the last group's lane mask marks 4, 8, 12 or 16 lanes and that the job context is held while the walker holds the slot. `job_engine_hold` proves the job engine's half of the second assumption in the 8-user build only, and the link to the read DMA's busy flag is argued, not proved. |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, which needs some 25 GB at the FR1 build's memory per cell, more than the 24 GB of the build machine. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
-| The 16-layer basepoint and soft-input units are laid out only as parts | The basepoint unit (1.8 million cells) is too large for one layout on the build machine. Its diagonal PE, off-diagonal PE, reciprocal square root, controller and bias engine are laid out alone, and so are the unit's own logic (`lup_bpu_feed`, with its RAMs) and the array's own logic (`lup_bpu_buses`). Every line of the unit's logic is thus in some layout, but the wiring between these parts has no layout, and each part meets its ports against the unit budget of 20% of the period on either side. Of the soft-input unit, one of its sixteen lanes, which holds its soft mapper, is laid out alone. The logic and wiring of that unit's own body (the prior gather, the term banks, the walk and the tag delays) have no layout. |
+| The 16-layer basepoint and soft-input units are laid out only as parts | The basepoint unit (1.8 million cells) is too large for one layout on the build machine. Its diagonal PE, off-diagonal PE, reciprocal square root, controller and bias engine are laid out alone, and so are the unit's own logic (`lup_bpu_feed`, with its RAMs) and the array's own logic (`lup_bpu_buses`). The soft-input unit is laid out as one of its sixteen lanes, which holds its soft mapper, and as the walk that feeds the lanes (`lup_pic_walk_l16`: the prior gather, the term banks, the walk and the tag delays). Every line of both units' logic is thus in some layout, but the wiring between the parts has no layout, and each part meets its ports against the unit budget of 20% of the period on either side. |
 | The whole-build slack of both builds depends on the draw of the cells' order | `make synth` meets 2,220 ps in both builds at the default draw (Measured results). Sources that differed from them only in the interpolator missed by 84.5 ps in the FR2 build at the default draw, at the partial products of a diagonal PE, which `x_gram_q` feeds through one small cell with 28 loads, and in both builds at the second draw, at an FFT stage's rounding (Measured results). None of those units changed, and each meets the clock with margin alone and after layout. The misses therefore come from the way whole-build synthesis buffers high-fan-out select and operand copies, and a change of any unit can bring them back. Splitting those copies in the RTL would remove the dependence (House tools, Full-design synthesis). |
 | Thin timing margins after layout | The thinnest margins of the layout table are the fast-corner hold slack of the 16-layer bias engine and of the 8-user basepoint unit, the slow-corner hold slack of the 16-layer equalizer lane (on `valid_i`) and the slow-corner setup slack of the 8-user basepoint unit (at the bias engine's squares of W). A small change could fail any of them. |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries. Its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it. The errors are therefore those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
