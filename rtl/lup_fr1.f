@@ -42,6 +42,8 @@ rtl/units/lup_bpu_feed.sv
 rtl/units/lup_bpu.sv
 rtl/units/lup_bias_engine.sv
 rtl/units/lup_ipu_lane.sv
+rtl/units/lup_ipu_store.sv
+rtl/units/lup_ipu_ctrl.sv
 rtl/units/lup_ipu.sv
 rtl/units/lup_eq.sv
 rtl/units/lup_pic_mapper.sv

@@ -4,41 +4,66 @@ bind lup_ipu lup_ipu_props u_props (
   .kill_i(kill_i),
   .bpu_i(bpu_i),
   .w_free_o(w_free_o),
-  .in_q(in_q),
-  .match(match),
-  .half_q(half_q),
-  .fill_half_q(fill_half_q),
+  .in_q(u_ctrl.in_q),
+  .match({
+    g_unit[3].u_store.match,
+    g_unit[2].u_store.match,
+    g_unit[1].u_store.match,
+    g_unit[0].u_store.match
+  }),
+  .half_q({
+    g_unit[3].u_store.half_q,
+    g_unit[2].u_store.half_q,
+    g_unit[1].u_store.half_q,
+    g_unit[0].u_store.half_q
+  }),
+  .fill_half_q({
+    g_unit[3].u_store.fill_half_q,
+    g_unit[2].u_store.fill_half_q,
+    g_unit[1].u_store.fill_half_q,
+    g_unit[0].u_store.fill_half_q
+  }),
   .ram_req({
-    g_unit[3].g_half[1].req,
-    g_unit[3].g_half[0].req,
-    g_unit[2].g_half[1].req,
-    g_unit[2].g_half[0].req,
-    g_unit[1].g_half[1].req,
-    g_unit[1].g_half[0].req,
-    g_unit[0].g_half[1].req,
-    g_unit[0].g_half[0].req
+    g_unit[3].u_store.g_half[1].req,
+    g_unit[3].u_store.g_half[0].req,
+    g_unit[2].u_store.g_half[1].req,
+    g_unit[2].u_store.g_half[0].req,
+    g_unit[1].u_store.g_half[1].req,
+    g_unit[1].u_store.g_half[0].req,
+    g_unit[0].u_store.g_half[1].req,
+    g_unit[0].u_store.g_half[0].req
   }),
   .ram_we({
-    g_unit[3].g_half[1].write,
-    g_unit[3].g_half[0].write,
-    g_unit[2].g_half[1].write,
-    g_unit[2].g_half[0].write,
-    g_unit[1].g_half[1].write,
-    g_unit[1].g_half[0].write,
-    g_unit[0].g_half[1].write,
-    g_unit[0].g_half[0].write
+    g_unit[3].u_store.g_half[1].write,
+    g_unit[3].u_store.g_half[0].write,
+    g_unit[2].u_store.g_half[1].write,
+    g_unit[2].u_store.g_half[0].write,
+    g_unit[1].u_store.g_half[1].write,
+    g_unit[1].u_store.g_half[0].write,
+    g_unit[0].u_store.g_half[1].write,
+    g_unit[0].u_store.g_half[0].write
   }),
   .ram_addr({
-    g_unit[3].g_half[1].addr,
-    g_unit[3].g_half[0].addr,
-    g_unit[2].g_half[1].addr,
-    g_unit[2].g_half[0].addr,
-    g_unit[1].g_half[1].addr,
-    g_unit[1].g_half[0].addr,
-    g_unit[0].g_half[1].addr,
-    g_unit[0].g_half[0].addr
+    g_unit[3].u_store.g_half[1].addr,
+    g_unit[3].u_store.g_half[0].addr,
+    g_unit[2].u_store.g_half[1].addr,
+    g_unit[2].u_store.g_half[0].addr,
+    g_unit[1].u_store.g_half[1].addr,
+    g_unit[1].u_store.g_half[0].addr,
+    g_unit[0].u_store.g_half[1].addr,
+    g_unit[0].u_store.g_half[0].addr
   }),
-  .frame_pending_q(frame_pending_q),
-  .frame_used_q(frame_used_q),
-  .frame_half_q(frame_half_q)
+  .frame_pending_q(u_ctrl.frame_pending_q),
+  .frame_used_q({
+    g_unit[3].u_store.frame_used_q,
+    g_unit[2].u_store.frame_used_q,
+    g_unit[1].u_store.frame_used_q,
+    g_unit[0].u_store.frame_used_q
+  }),
+  .frame_half_q({
+    g_unit[3].u_store.frame_half_q,
+    g_unit[2].u_store.frame_half_q,
+    g_unit[1].u_store.frame_half_q,
+    g_unit[0].u_store.frame_half_q
+  })
 );

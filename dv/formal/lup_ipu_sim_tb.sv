@@ -282,12 +282,14 @@ module tb;
             {2'd2, 2'd0} : seen_ready_end++;
             default: ;
           endcase
-          if (u_dut.u_props.segment_end_q[k][h] && u_dut.half_q[k][h].set != '0) begin
+          if (u_dut.u_props.segment_end_q[k][h] &&
+              u_dut.u_props.half_q[k][h][SetWidth-1:0] != '0) begin
             seen_set_ends++;
           end
         end
       end
-      if (u_dut.in_q.tag.stride15 && (|u_dut.u_props.read[1] || |u_dut.u_props.read[2])) begin
+      if (u_dut.u_props.in_q.tag.stride15 &&
+          (|u_dut.u_props.read[1] || |u_dut.u_props.read[2])) begin
         seen_pair_reads++;
       end
     end

@@ -120,4 +120,57 @@ package lup_ipu_pkg;
     return interp;
   endfunction
 
+  typedef enum logic [1:0] {
+    HalfFree    = 2'd0,
+    HalfFilling = 2'd1,
+    HalfReady   = 2'd2,
+    HalfInUse   = 2'd3
+  } half_state_e;
+
+  typedef struct packed {
+    half_state_e state;
+    slot_t       slot;
+    group_t      group;
+    set_t        set;
+  } half_t;
+
+  localparam int unsigned Couplings = Users * (Users - 1);
+
+  // soft-input terms of a half, without the unused diagonal of T
+  typedef struct packed {
+    t_entry_t [Couplings-1:0]             t;
+    logic [Users-1:0][NoiseTermWidth-1:0] n;
+  } soft_store_t;
+
+  function automatic int unsigned coupling(int unsigned user, int unsigned other);
+    return user * (Users - 1) + (other < user ? other : other - 1);
+  endfunction
+
+  function automatic soft_store_t soft_pack(soft_terms_t terms);
+    soft_store_t store;
+    for (int u = 0; u < Users; u++) begin
+      for (int j = 0; j < Users; j++) begin
+        if (j != u) begin
+          store.t[coupling(u, j)] = terms.t[u][j];
+        end
+      end
+    end
+    store.n = terms.n;
+    return store;
+  endfunction
+
+  function automatic soft_terms_t soft_unpack(soft_store_t store);
+    soft_terms_t terms;
+    terms = '0;
+    for (int u = 0; u < Users; u++) begin
+      for (int j = 0; j < Users; j++) begin
+        if (j != u) begin
+          terms.t[u][j] = store.t[coupling(u, j)];
+        end
+      end
+    end
+    terms.n = store.n;
+    return terms;
+  endfunction
+
 endpackage

@@ -641,12 +641,21 @@ module tb;
     end
   end
 
+  // the half that each unit's store fills and the one that its soft output reads
+  logic [Bpus-1:0] dut_fill_half;
+  logic [Bpus-1:0] dut_soft_half;
+
+  for (genvar k = 0; k < Bpus; k++) begin : g_dut_half
+    assign dut_fill_half[k] = u_dut.g_unit[k].u_store.fill_half_q;
+    assign dut_soft_half[k] = u_dut.g_unit[k].u_store.soft_half_q;
+  end
+
   // halves whose build followed one dropped for a kill
   task automatic track_kills();
     for (int k = 0; k < Bpus; k++) begin
       if (bpu[k].terms_valid) begin
-        half_after_kill[k][u_dut.fill_half_q[k]] = half_killed[k][u_dut.fill_half_q[k]];
-        half_killed[k][u_dut.fill_half_q[k]] = kill[bpu[k].slot];
+        half_after_kill[k][dut_fill_half[k]] = half_killed[k][dut_fill_half[k]];
+        half_killed[k][dut_fill_half[k]] = kill[bpu[k].slot];
       end
     end
   endtask
@@ -679,7 +688,7 @@ module tb;
         $error("cycle %0d: soft terms of unit %0d differ", cycle, k);
         errors++;
       end
-      if (f.terms[k] != '0 && half_after_kill[k][u_dut.soft_half_q[k]]) soft_after_kill++;
+      if (f.terms[k] != '0 && half_after_kill[k][dut_soft_half[k]]) soft_after_kill++;
     end
     soft_checked++;
     soft_frames += f.tag.soft_input;
