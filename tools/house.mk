@@ -81,6 +81,10 @@ lup_eq_lane_fr1.syn := syn/lup_eq_fr1.f syn/unit.sdc $(BUILD_DIR)/synth/lup_eq_l
 SYN_UNITS += lup_ipu_l16 lup_eq_lane_l16
 lup_ipu_l16.syn := syn/lup_ipu_l16.f syn/lup_ipu.sdc $(BUILD_DIR)/synth/lup_ipu_l16
 lup_eq_lane_l16.syn := syn/lup_eq_l16.f syn/unit.sdc $(BUILD_DIR)/synth/lup_eq_lane_l16
+SYN_UNITS += lup_ipu_store_l16 lup_ipu_ctrl_l16 lup_ipu_lane_l16
+lup_ipu_store_l16.syn := syn/lup_ipu_store_l16.f syn/lup_ipu.sdc $(BUILD_DIR)/synth/lup_ipu_store_l16
+lup_ipu_ctrl_l16.syn := syn/lup_ipu_ctrl_l16.f syn/lup_ipu.sdc $(BUILD_DIR)/synth/lup_ipu_ctrl_l16
+lup_ipu_lane_l16.syn := syn/lup_ipu_lane_l16.f syn/lup_ipu.sdc $(BUILD_DIR)/synth/lup_ipu_lane_l16
 
 .PHONY: synth-units
 synth-units:
@@ -203,6 +207,10 @@ PNR_UNITS += lup_eq_lane_l16 lup_ipu_l16
 PNR_UNITS += lup_bpu_pe_diag_l16 lup_bpu_pe_offdiag_l16 lup_bpu_rsqrt lup_bpu_ctrl_l16
 PNR_UNITS += lup_bias_engine_l16
 PNR_UNITS += lup_bpu_feed_l16 lup_bpu_buses_l16
+
+# the 16-layer interpolator as its parts: a basepoint unit's store, the
+# shared control and the lane datapath
+PNR_UNITS += lup_ipu_store_l16 lup_ipu_ctrl_l16 lup_ipu_lane_l16
 
 # the whole FFT, larger than the lane alone and laid out beside it
 PNR_UNITS += lup_fft
