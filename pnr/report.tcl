@@ -37,9 +37,15 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# recovery and removal of the reset release at each corner, also counted in setup and hold above
+# Recovery and removal of the reset release at each corner, also counted in setup and hold above.
+# A unit whose registers have no asynchronous clear or set pin has neither, and says so.
+set async_pins [all_registers -async_pins]
 foreach corner $::env(CORNERS) {
   foreach {kind min_max} {recovery max removal min} {
+    if {[llength $async_pins] == 0} {
+      puts $summary "${kind}_[string tolower $corner] none"
+      continue
+    }
     set paths [find_timing_paths -path_delay $min_max -scenes $corner -path_group asynchronous \
       -group_path_count 1 -sort_by_slack]
     if {[llength $paths] == 0} {
