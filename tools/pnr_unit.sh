@@ -130,8 +130,12 @@ echo "wall_s $(($(date +%s) - start))" >> "$result"
 value() {
   sed -n "s/^$1 //p" "$result" | tail -n 1
 }
+# a unit with no asynchronous clear or set pin reports none for recovery and removal
 for name in setup_wc setup_bc hold_wc hold_bc recovery_wc recovery_bc removal_wc removal_bc; do
   slack=$(value $name)
+  case $name in
+    recovery_* | removal_*) [ "$slack" = none ] && continue ;;
+  esac
   # a slack rounded to -0.0 is still negative
   if [ -z "$slack" ] || [ "${slack#-}" != "$slack" ] ||
       ! awk -v s="$slack" 'BEGIN { exit !(s + 0 == s && s >= 0) }'; then
