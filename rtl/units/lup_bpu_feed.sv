@@ -180,7 +180,7 @@ module lup_bpu_feed
   end
 
   // The matrix takes the users' columns and the interference vectors behind them, and the
-  // bias terms_i are those of the users alone.
+  // bias terms are those of the users alone.
   for (genvar u = 0; u < Users; u++) begin : g_active
     assign user_active[u]   = UserCntWidth'(u) < users_q;
     assign column_active[u] = UserCntWidth'(u) < columns_q;
@@ -443,9 +443,9 @@ module lup_bpu_feed
   end
 
   // Rows of each skewed position since its stream started: rows from 64 on are unit columns.
-  // The rows of a phase are back_i to back_i, and phases are apart. The unit column's flag and
+  // The rows of a phase are back to back, and phases are apart. The unit column's flag and
   // shift are registered from the next count, so the injection starts from registers. The
-  // shift is kept as the step of the back_i injection's first shift, k - 5.
+  // shift is kept as the step of the back injection's first shift, k - 5.
   logic [Users-1:0][RowCountWidth-1:0] lane_rows_q;
   logic [Users-1:0] unit_lane_q;
   logic [Users-1:0] unit_own_q;
@@ -476,8 +476,8 @@ module lup_bpu_feed
     end
   end
 
-  // injection: sat_s(conj(h) 2^8, 24) forward, z 2^4 back_i, and for unit column j the loading
-  // forward and sat_s(rs(z, k - 4), 24) back_i
+  // injection: sat_s(conj(h) 2^8, 24) forward, z 2^4 back, and for unit column j the loading
+  // forward and sat_s(rs(z, k - 4), 24) back
   localparam int unsigned WideWidth = SampleWidth + 16;
 
   // The rounding right shift by k - 4 is a shift one place short, an increment and a halving,
