@@ -444,12 +444,11 @@ module lup_bpu_feed
 
   // Rows of each skewed position since its stream started: rows from 64 on are unit columns.
   // The rows of a phase are back to back, and phases are apart. The unit column's flag and
-  // shift are registered from the next count, so the injection starts from registers. The
-  // shift is kept as the step of the back injection's first shift, k - 5.
+  // shift are registered from the next count, so the injection starts from registers.
   logic [Users-1:0][RowCountWidth-1:0] lane_rows_q;
   logic [Users-1:0] unit_lane_q;
   logic [Users-1:0] unit_own_q;
-  unit_shift_t [Users-1:0] lane_step_q;
+  unit_shift_t [Users-1:0] lane_shift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -471,31 +470,28 @@ module lup_bpu_feed
     for (int p = 0; p < Users; p++) begin
       logic [RowCountWidth-1:0] rows_next;
       rows_next = skew_valid[p] ? lane_rows_q[p] + RowCountWidth'(1) : '0;
-      lane_step_q[p] <= unit_shift_q[UserIdxWidth'(rows_next-RowCountWidth'(Antennas))] -
-          unit_shift_t'(InitShiftBack + 1);
+      lane_shift_q[p] <= unit_shift_q[UserIdxWidth'(rows_next-RowCountWidth'(Antennas))];
     end
   end
 
   // injection: sat_s(conj(h) 2^8, 24) forward, z 2^4 back, and for unit column j the loading
   // forward and sat_s(rs(z, k - 4), 24) back
+  localparam int unsigned BackShift = InitShiftBack;
   localparam int unsigned WideWidth = SampleWidth + 16;
 
-  // The rounding right shift by k - 4 is a shift one place short, an increment and a halving,
-  // which keeps the shift's decode off the adder. A left shift comes out even, so the same
-  // increment and halving leave it exact.
   function automatic acc_sat_t unit_back(input logic signed [SampleWidth-1:0] value,
-                                         input unit_shift_t step);
+                                         input unit_shift_t shift);
     logic signed [WideWidth-1:0] wide;
-    logic signed [WideWidth-1:0] stepped;
-    logic signed [WideWidth:0] scaled;
+    logic signed [WideWidth-1:0] scaled;
+    int amount;
     acc_sat_t result;
-    wide = WideWidth'(value);
-    if (step >= 0) begin
-      stepped = wide >>> step;
+    wide   = WideWidth'(value);
+    amount = int'(shift) - int'(BackShift);
+    if (amount > 0) begin
+      scaled = (wide + (WideWidth'(1) <<< (amount - 1))) >>> amount;
     end else begin
-      stepped = wide <<< (-step);
+      scaled = wide <<< (-amount);
     end
-    scaled = ((WideWidth + 1)'(stepped) + (WideWidth + 1)'(1)) >>> 1;
     result = acc_sat(SumWidth'(scaled));
     return result;
   endfunction
@@ -504,8 +500,8 @@ module lup_bpu_feed
   acc_sat_t back_im[Users];
 
   for (genvar p = 0; p < Users; p++) begin : g_unit_lane
-    assign back_re[p] = unit_back(skew_row[p].re, lane_step_q[p]);
-    assign back_im[p] = unit_back(skew_row[p].im, lane_step_q[p]);
+    assign back_re[p] = unit_back(skew_row[p].re, lane_shift_q[p]);
+    assign back_im[p] = unit_back(skew_row[p].im, lane_shift_q[p]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
