@@ -212,7 +212,7 @@ that `pnr/summary.py` makes.
 | basepoint unit: reciprocal square root (all builds) | 6,230 | 786.9 | +439.4 / +1,327.7 | +33.9 / +7.5 | +1,581.7 / +47.3 | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: controller | 303 | 31.0 | +912.2 / +1,111.0 | +19.9 / +11.5 | +1,588.7 / +40.0 | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: bias engine | 307,824 | 35,125.6 | +433.0 / +1,041.4 | +36.0 / +3.9 | +902.7 / +67.8 | 0, 0, 0 | proved |
-| basepoint unit, 16-layer: feed (H intake, RAMs, skew, injection, deskew, outputs), 6 RAM macros | 287,272 | 46,539.7 | +66.9 / +623.5 | +34.7 / +10.7 | +422.7 / +117.9 | 0, 0, 0 | proved |
+| basepoint unit, 16-layer: feed (H intake, RAMs, skew, injection, deskew, outputs), 6 RAM macros | 288,208 | 46,671.0 | +66.1 / +619.1 | +52.9 / +6.0 | +826.7 / +97.1 | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: array buses (command copies, operand stage, row buses, counts) | 58,587 | 5,933.0 | +230.1 / +708.4 | +43.4 / +9.8 | +929.7 / +62.6 | 0, 0, 0 | proved |
 
 In each unit, `rst_ni` is the release launched by the last register of the
@@ -239,7 +239,7 @@ comes from, are in the synthesis and layout notes of `tools/README.rst`.
 | Unit synthesis at 2,220 ps, ASAP7 slow corner, unplaced: job engine, read DMA, write DMA, LLR unit, lane feeder, equalizer lane, interpolator | worst negative slack 0 in each | 0 ps | `make synth-units` |
 | Unit synthesis of the 136-PE basepoint unit, same conditions | worst negative slack 0 (worst slack +0.6 ps, 1,915,704 cells, 268,685.9 um2) | 0 ps | `make synth-units` (`lup_bpu_l16`) |
 | Unit synthesis of the 16-layer bias engine alone, same conditions | worst negative slack 0 (worst slack +52.0 ps, reset timed) | 0 ps | synthesis step of `make pnr-lup_bias_engine_l16` |
-| Unit synthesis of the 16-layer basepoint feed alone, same conditions | -10.4 ps, total -16.9 ps, at the row injection register `inj_q`. Its layout meets the clock (see Known issues). | 0 ps | synthesis step of `make pnr-lup_bpu_feed_l16` |
+| Unit synthesis of the 16-layer basepoint feed alone, same conditions | -122.8 ps, total -3,361.4 ps, at the row injection register `inj_q`. Its layout meets the clock (see Known issues). | 0 ps | synthesis step of `make pnr-lup_bpu_feed_l16` |
 | Unit synthesis of the 16-layer array buses alone, same conditions | worst negative slack 0 (worst slack +753.8 ps) | 0 ps | synthesis step of `make pnr-lup_bpu_buses_l16` |
 | Unit synthesis of the 8-user basepoint unit, same conditions | -38.3 ps, total -452.2 ps, reset timed. Its layout meets the clock (see Known issues). | 0 ps | `make synth-units` (`lup_bpu`) |
 | Layout of the 16-layer build's units that differ from the FR1 build's, the basepoint unit as its parts, as in the table above | all pass with the reset timed, apart from the interpolator (see Known issues) | pass | `make pnr-UNIT` for each unit |
@@ -362,7 +362,7 @@ pivot.
 | `lup_pic` misses the clock in unit synthesis | With `rst_ni` timed, `lup_pic` (636,780 cells, 87,146.6 um2) misses in `make synth-units` (Soft-input equalization), and it meets by +7.3 ps with the reset under a false path. The 16-layer lane that is laid out alone gives -3.8 ps, at an input of the mapper's look-up register. The 16-layer unit (173,955 um2) meets under either constraint. The layouts of `lup_pic` and of the lane meet every path. Synthesis estimates the clock as met with over 300 ps to spare before its final report, and the paths that miss in that report pass through the smallest cells driving 11 to 17 loads, with slews of 400 to 620 ps against the library's limit of 320 ps. A run repeats its figures exactly on the same sources, but a change in one stage moves unchanged paths of other stages by up to 120 ps. |
 | The 8-user basepoint unit misses the clock in unit synthesis | `make synth-units` misses for `lup_bpu` (16-layer build table) at the row injection register `inj_q`. Its shift bit `lane_shift_q` drives 35 to 37 loads through the smallest cells. As in whole-build synthesis, the miss moves between unchanged paths when other logic changes. A second shift register or registered copies of the shift do not help, because each form missed elsewhere in this unit or made the 16-layer unit, which shares the line, miss at the same register (House tools, Basepoint units). The layout meets the clock. |
 | The whole FFT misses the clock in unit synthesis | `make synth-units` misses for `lup_fft` (275,015 cells, 43,388.4 um2) at the butterfly outputs of the last stage of lane 5 (Measured results). Synthesis merges equal select and twiddle registers of different lanes, so one register drives logic in several lanes, and it leaves the buffers of those nets to layout. Keeping every register makes it miss by 399.2 ps. The layout meets the clock (House tools, Unit synthesis). |
-| The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis meets only just, with its worst path at the row injection register `inj_q` (16-layer build table). That figure was taken before the unit's own logic moved to `lup_bpu_feed` and has not been measured again. The feed alone misses in unit synthesis by 10.4 ps on the same path, where the back injection's shift step `lane_step_q` drives 37 loads, and its layout meets the clock with +66.9 ps at the slow corner. The unit has no whole layout, so its timing rests on synthesis and on the layouts of its parts. |
+| The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis meets only just, with its worst path at the row injection register `inj_q` (16-layer build table). That figure was taken before the unit's own logic moved to `lup_bpu_feed` and has not been measured again. The feed alone misses in unit synthesis by 122.8 ps on the same path, where a bit of the back injection's shift `lane_shift_q` drives 34 loads, and its layout meets the clock with +66.1 ps at the slow corner. The unit has no whole layout, so its timing rests on synthesis and on the layouts of its parts. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants, which the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
 | Strong interferers overflow the Cholesky input | An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and part of it stays in the users' estimates. In `make study` the users of the 8-user builds fall far below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors (number format specification, Accuracy). The front end's gain control must therefore hold every column, interference vectors included, near the nominal level (number format specification, Strong interferers). |
 | Job cycle counts of the FR2 and FR1 builds are not checked exactly | The specification gives no cycle bound for a single job of these builds, only the carriers' limits, which the carrier tests check. No test compares the cycle counts of their jobs with those of an earlier release. `l16_k0_budget` checks the 16-layer build's budgets on such jobs at both strides, with a bound about 1,150 cycles above the measured count. |
