@@ -201,15 +201,16 @@ PNR_UNITS := lup_eq_lane lup_fft_lane lup_ipu lup_bpu
 PNR_UNITS += lup_job_engine lup_rd_dma lup_lane_feeder lup_wr_dma lup_llr
 PNR_UNITS += lup_job_engine_fr1 lup_eq_lane_fr1
 PNR_UNITS += lup_job_engine_l16 lup_rd_dma_l16 lup_wr_dma_l16 lup_llr_l16 lup_lane_feeder_l16
-PNR_UNITS += lup_eq_lane_l16 lup_ipu_l16
+PNR_UNITS += lup_eq_lane_l16
 
 # the 16-layer basepoint unit, too large for one layout, as its parts
 PNR_UNITS += lup_bpu_pe_diag_l16 lup_bpu_pe_offdiag_l16 lup_bpu_rsqrt lup_bpu_ctrl_l16
 PNR_UNITS += lup_bias_engine_l16
 PNR_UNITS += lup_bpu_feed_l16 lup_bpu_buses_l16
 
-# the 16-layer interpolator as its parts: a basepoint unit's store, the
-# shared control and the lane datapath
+# the 16-layer interpolator, whose ports need a die too large for one layout,
+# as its parts: a basepoint unit's store, the shared control and the lane
+# datapath
 PNR_UNITS += lup_ipu_store_l16 lup_ipu_ctrl_l16 lup_ipu_lane_l16
 
 # the whole FFT, larger than the lane alone and laid out beside it
@@ -225,11 +226,9 @@ PNR_UNITS += lup_pic_lane_l16 lup_pic_walk_l16
 PNR_THREADS ?= 3
 PNR_EQUIV_BUDGET ?= 7200
 
-# The basepoint unit and the 16-layer interpolator are proved in two chained
-# jobs (equiv_unit.sh), since one job from the RTL to the routed netlist gave
-# no answer. The others take one.
+# The basepoint unit is proved in two chained jobs (equiv_unit.sh), since one
+# job from the RTL to the routed netlist gave no answer. The others take one.
 lup_bpu.equiv := split
-lup_ipu_l16.equiv := split
 
 # the figures of the units named, as one table
 pnr_summary = python3 pnr/summary.py $(BUILD_DIR)/pnr $(1)
