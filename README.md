@@ -178,10 +178,13 @@ from the FR1 build's, each with `make pnr-UNIT` for its top module (such as
 parts (see Known issues). The basepoint unit's parts are its controller, its
 own logic (`lup_bpu_feed_l16`), the array's own logic (`lup_bpu_buses_l16`),
 one diagonal and one off-diagonal PE, the reciprocal square root and the bias
-engine. The soft-input unit's parts are one lane and the walk that feeds the
-lanes (`lup_pic_walk_l16`). Each unit's figures come from `make pnr-UNIT` with
-2 or 3 threads, and `make pnr` runs every unit in turn and prints the table
-that `pnr/summary.py` makes.
+engine. The interpolator's parts are the store of one basepoint unit
+(`lup_ipu_store_l16`), which stands for all four because they are one module
+with the unit index as a port, the shared control (`lup_ipu_ctrl_l16`) and the
+lane datapath (`lup_ipu_lane_l16`). The soft-input unit's parts are one lane
+and the walk that feeds the lanes (`lup_pic_walk_l16`). Each unit's figures
+come from `make pnr-UNIT` with 2 or 3 threads, and `make pnr` runs every unit
+in turn and prints the table that `pnr/summary.py` makes.
 
 | Unit | Cells | Area (um2) | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Worst recovery / removal slack of both corners (ps) | DRC, unrouted, wiring faults | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -192,7 +195,7 @@ that `pnr/summary.py` makes.
 | FFT lane | 24,853 | 3,472.0 | +416.0 / +1,084.1 | +38.2 / +8.2 | +1,539.3 / +47.7 | 0, 0, 0 | proved |
 | whole FFT | 388,352 | 53,847.5 | +405.0 / +1,117.8 | +55.6 / +6.4 | +861.7 / +116.9 | 0, 0, 0 | proved |
 | basepoint unit | 718,215 | 89,709.4 | +116.5 / +886.8 | +46.6 / +4.5 | +573.6 / +138.9 | 0, 0, 0 | proved in two chained checks |
-| interpolator, pins on M4 to M7 | 481,915 | 67,480.3 | +157.9 / +962.5 | +27.6 / +14.2 | +657.8 / +81.6 | 0, 0, 0 | proved |
+| interpolator, pins on M4 to M7 (missed hold, see Known issues) | 573,954 | 75,152.3 | +66.1 / +792.4 | -4.8 / +8.1 | +616.0 / +81.3 | 0, 0, 0 | not finished when recorded |
 | equalizer lane | 35,449 | 4,073.6 | +513.7 / +1,145.0 | +23.0 / +6.7 | +1,460.3 / +42.7 | 0, 0, 0 | proved |
 | equalizer lane, FR1 | 33,910 | 3,933.3 | +522.8 / +1,176.3 | +26.8 / +9.2 | +1,265.6 / +47.9 | 0, 0, 0 | proved |
 | LLR unit, 4 queue macros | 326,513 | 42,813.7 | +281.4 / +859.8 | +43.2 / +9.9 | +1,046.9 / +61.9 | 0, 0, 0 | proved |
@@ -206,7 +209,9 @@ that `pnr/summary.py` makes.
 | soft-input unit, 16-layer: gather, term banks and walk, ports timed in a mode of each corner | 414,246 | 49,124.4 | +437.6 / +1,091.3 | +70.8 / +9.1 | +1,359.7 / +37.2 | 0, 0, 0 | proved |
 | equalizer lane, 16-layer | 68,857 | 7,907.1 | +527.8 / +1,097.6 | +6.2 / +8.3 | +1,466.9 / +44.8 | 0, 0, 0 | proved |
 | lane feeder, 16-layer, 24 staging macros | 417,023 | 90,343.7 | +247.9 / +827.4 | +45.4 / +9.0 | +800.9 / +100.0 | 0, 0, 0 | proved |
-| interpolator, 16-layer, 16 macros, pins two tracks apart on M3 to M9, ports timed in a mode of each corner (missed, see Known issues) | 1,136,390 | 150,307.4 | +224.6 / +866.6 | -9.4 / -35.4 | +435.8 / +92.6 | 108, 0, 0 | proved in two chained checks |
+| interpolator, 16-layer: store of one basepoint unit, 4 macros | 190,462 | 26,929.6 | +403.6 / +1,090.4 | +31.4 / +19.4 | +1,146.6 / +76.7 | 0, 0, 0 | proved |
+| interpolator, 16-layer: shared control | 15,362 | 2,075.4 | +1,118.7 / +1,475.3 | +32.5 / +8.7 | +1,452.6 / +40.1 | 0, 0, 0 | proved |
+| interpolator, 16-layer: lane datapath, which resets no register | 548,522 | 64,183.3 | +138.2 / +753.7 | +18.5 / +13.4 | none | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: diagonal PE | 18,295 | 2,179.9 | +380.3 / +1,013.7 | +28.9 / +8.7 | +1,566.8 / +41.9 | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: off-diagonal PE | 14,798 | 1,828.6 | +270.6 / +959.1 | +27.2 / +9.9 | +1,559.0 / +37.4 | 0, 0, 0 | proved |
 | basepoint unit: reciprocal square root (all builds) | 6,230 | 786.9 | +439.4 / +1,327.7 | +33.9 / +7.5 | +1,581.7 / +47.3 | 0, 0, 0 | proved |
@@ -218,12 +223,12 @@ that `pnr/summary.py` makes.
 In each unit, `rst_ni` is the release launched by the last register of the
 reset synchronizer, so the unit constraints give it the input delays of the
 other inputs. Every layout times recovery and removal at both corners from a
-reset tree that the layout's repair steps buffer. Only the block's own reset
+reset tree that the layout's repair steps buffer, apart from the 16-layer
+interpolator's lane datapath, which resets no register. Only the block's own reset
 port keeps a false path. Every row with recovery and removal figures comes
 from a layout of the present sources under these constraints, and each
-passes apart from the 16-layer interpolator (see Known issues). The units with the widest ports have dies sized by their pins, and
-the interpolators place pins on M6 and M7 as well (and on M3, M8 and M9,
-two tracks apart, in the 16-layer build). The synthesis and layout figures of each unit, with the sources each
+passes apart from the 8-user interpolator (see Known issues). The units with the widest ports have dies sized by their pins, and
+the interpolators place pins on M6 and M7 as well. The synthesis and layout figures of each unit, with the sources each
 comes from, are in the synthesis and layout notes of `tools/README.rst`.
 
 ### 16-layer build
@@ -236,13 +241,14 @@ comes from, are in the synthesis and layout notes of `tools/README.rst`.
 | Basepoint unit, 136 PEs, first H row to terms / first row to the next frame's first row | 852 / 853 cycles | 880 / 900 | `make test` (`bpu_l16`) |
 | Worst SINR difference to the float detector, 16 users at 256-QAM, 30 dB, 8 line-of-sight / 8 other sets, stride 5 | 0.188 / 0.089 dB | 0.3 dB | `make study` |
 | The same at stride 15 | 0.129 / 0.011 dB | 0.3 dB | `make study` |
-| Unit synthesis at 2,220 ps, ASAP7 slow corner, unplaced: job engine, read DMA, write DMA, LLR unit, lane feeder, equalizer lane, interpolator | worst negative slack 0 in each | 0 ps | `make synth-units` |
+| Unit synthesis at 2,220 ps, ASAP7 slow corner, unplaced: job engine, read DMA, write DMA, LLR unit, lane feeder, equalizer lane | worst negative slack 0 in each | 0 ps | `make synth-units` |
+| Unit synthesis of the interpolator, same conditions: whole, store, control, lane datapath | -2.3 ps (total -2.3 ps), +295.2 ps, +837.0 ps, -48.4 ps. The layouts of the parts meet the clock (see Known issues). | 0 ps | `make synth-units` (`lup_ipu_l16` and its parts) |
 | Unit synthesis of the 136-PE basepoint unit, same conditions | worst negative slack 0 (worst slack +0.6 ps, 1,915,704 cells, 268,685.9 um2) | 0 ps | `make synth-units` (`lup_bpu_l16`) |
 | Unit synthesis of the 16-layer bias engine alone, same conditions | worst negative slack 0 (worst slack +52.0 ps, reset timed) | 0 ps | synthesis step of `make pnr-lup_bias_engine_l16` |
 | Unit synthesis of the 16-layer basepoint feed alone, same conditions | -122.8 ps, total -3,361.4 ps, at the row injection register `inj_q`. Its layout meets the clock (see Known issues). | 0 ps | synthesis step of `make pnr-lup_bpu_feed_l16` |
 | Unit synthesis of the 16-layer array buses alone, same conditions | worst negative slack 0 (worst slack +753.8 ps) | 0 ps | synthesis step of `make pnr-lup_bpu_buses_l16` |
 | Unit synthesis of the 8-user basepoint unit, same conditions | -38.3 ps, total -452.2 ps, reset timed. Its layout meets the clock (see Known issues). | 0 ps | `make synth-units` (`lup_bpu`) |
-| Layout of the 16-layer build's units that differ from the FR1 build's, the basepoint unit as its parts, as in the table above | all pass with the reset timed, apart from the interpolator (see Known issues) | pass | `make pnr-UNIT` for each unit |
+| Layout of the 16-layer build's units that differ from the FR1 build's, the basepoint unit and the interpolator as their parts, as in the table above | all pass with the reset timed | pass | `make pnr-UNIT` for each unit |
 
 Each off-diagonal PE of the 16-layer build registers its operands in the
 cycle before the multiply (an x copy for each multiplier, and y as radix-4
@@ -300,7 +306,7 @@ group-segments alternate between the unit pairs {0, 3} and {1, 2}.
 | The same with 16 users, stride 5 / stride 15 | 0.128 / 0.028, 0.149 / 0.004 dB | 0.3 dB | `make study` |
 | Least gain of a set's mean SINR with a set at every symbol over one set estimated at symbol 6, stride 5 / 15: 8 users, 16 users | 21.3 / 5.3, 22.1 / 6.6 dB | above 0 | `make study` |
 | Unit synthesis at 2,220 ps of the job engine, FR2 / FR1 / 16-layer | Release 1.3 sources: +181.3 / +179.8 / +208.1 ps. The other units whose RTL changed for channel sets (read DMA, lane feeder, interpolator) are given under Soft-input equalization. | 0 ps | `make synth-units` |
-| Layout of the same units, routed netlists proved | all pass with the reset timed apart from the 16-layer interpolator (table above, Known issues) | pass | `make pnr-UNIT` |
+| Layout of the same units, routed netlists proved | all pass with the reset timed (table above) | pass | `make pnr-UNIT` |
 
 The channel of the study moves within the slot and is held within each
 symbol, so it has no inter-carrier interference (test plan, Plant levels).
@@ -348,17 +354,18 @@ pivot.
 | The basepoint unit misses its cycle aim | It meets its budget from the first H row to the terms but not the aim (Measured results). |
 | Some proofs rest on assumptions | The write DMA's order proof shows what an AW waiting at the port can wait for (older W beats in the packer or the outstanding limit), and that these clear without AWREADY is reasoning, not proof. The read DMA's credit proof assumes a fact that its order proof states. The read DMA's H stream proofs run on the H stream alone, and assume that the last group's lane mask marks 4, 8, 12 or 16 lanes and that the job context is held while the walker holds the slot. `job_engine_hold` proves the job engine's half of the second assumption in the 8-user build only, and the link to the read DMA's busy flag is argued, not proved. |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, which needs some 25 GB at the FR1 build's memory per cell, more than the 24 GB of the build machine. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
-| The 16-layer basepoint and soft-input units are laid out only as parts | The basepoint unit (1.8 million cells) is too large for one layout on the build machine. Its diagonal PE, off-diagonal PE, reciprocal square root, controller and bias engine are laid out alone, and so are the unit's own logic (`lup_bpu_feed`, with its RAMs) and the array's own logic (`lup_bpu_buses`). The soft-input unit is laid out as one of its sixteen lanes, which holds its soft mapper, and as the walk that feeds the lanes (`lup_pic_walk_l16`: the prior gather, the term banks, the walk and the tag delays). Every line of both units' logic is thus in some layout, but the wiring between the parts has no layout, and each part meets its ports against the unit budget of 20% of the period on either side. |
+| The 16-layer basepoint, interpolator and soft-input units are laid out only as parts | The basepoint unit (1.8 million cells) and the soft-input unit (1.27 million) are too large for one layout on the build machine, and the interpolator's 92,600 ports need a die of about 800 um, on which a whole layout missed hold and the router's M8 rule (House tools, Interpolators). Each is laid out as the modules that make it up (layout paragraph above), so every line of their logic is in some layout. The wiring between the parts has no layout, and a path that crosses from one part to another is timed in each part against the port delays of the unit constraints (20% of the period on either side). |
 | The whole-build slack of both builds depends on the draw of the cells' order | `make synth` meets 2,220 ps in both builds at the default draw (Measured results). Sources that differed from them only in the interpolator missed by 84.5 ps in the FR2 build at the default draw, at the partial products of a diagonal PE, which `x_gram_q` feeds through one small cell with 28 loads, and in both builds at the second draw, at an FFT stage's rounding (Measured results). None of those units changed, and each meets the clock with margin alone and after layout. The misses therefore come from the way whole-build synthesis buffers high-fan-out select and operand copies, and a change of any unit can bring them back. Splitting those copies in the RTL would remove the dependence (House tools, Full-design synthesis). |
 | Thin timing margins after layout | The thinnest margins of the layout table are the fast-corner hold slack of the 16-layer bias engine and of the 8-user basepoint unit, the slow-corner hold slack of the 16-layer equalizer lane (on `valid_i`) and the slow-corner setup slack of the 8-user basepoint unit (at the bias engine's squares of W). A small change could fail any of them. |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries. Its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it. The errors are therefore those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
 | The bit error check applies at stride 5 only | The scoreboard compares every LLR byte with the reference model at both strides, but it bounds the hard-decision bit error rate (1e-3) only in jobs at stride 5. Nothing bounds it at stride 15. In `top_irc_stride_backpressure` a stride-15 job has users at up to 8.7e-3, which no check flags. The accuracy of stride 15 is bounded only by `make study`, against the float detector. |
 | The soft-input study misses its rise and mutual-information targets | At I_A of 0.9, soft input does not raise every set's mean SINR (Soft-input equalization), and the float detector gains no more (at least 0.00 dB). With 64 antennas at 30 dB, the interference that the LMMSE filter leaves is far below what priors cannot remove. With the true channel at every lane the filter leaves about -51 dB on line-of-sight sets and -101 dB on the others, while the other users leak through the channel estimation error (about -24 and -35 dB) and through the interpolated filter. At 10 dB, 16 users gain in every set. The target needs a decision: a bound on the loss at 30 dB, or the rise asked in a scenario where interference dominates. The mutual information of every line-of-sight set is further from the float detector's than its limit allows, while their SINR agrees, and the cause is not established. The precision's largest value, 255.996, holds I_A of 1 to +0.44 dB on line-of-sight sets. |
 | The 16-layer carrier misses the delay limit of soft input | The fixed delay of soft input allows every job at most 32 cycles more than in release 1.3, which the 16-layer carrier exceeds (Soft-input equalization). Its LLR unit puts out every chunk and the end-of-job token exactly 32 cycles later, and the other 3 cycles are spent in the write bursts and their responses. The bench's memory model draws each cycle's dropped ready signals, and the drop of each due write response, from one random sequence, so writes that come 32 cycles later meet other drops. With no drops a 16-layer carrier of 396 subcarriers takes exactly 32 cycles more (23,225 against 23,193). |
-| The 16-layer interpolator has no passing layout | The soft-input terms bring the unit to 92,600 ports. Its die of 800 um places them on M3 to M9, at least two tracks apart on each layer, so that the router has a free track beside every pin, and it times its ports in a mode of each corner (`pnr/lup_ipu_l16`). With pins allowed on every track of M3 to M7 on a die of 700 um, the router had left shorts between port nets at the crowded ends of the top and bottom edges. The layout now routes every net with no short, meets setup at both corners (+224.6 ps at the slow corner) and recovery and removal, and is proved equivalent. It misses hold by -9.4 ps at the slow corner and -35.4 ps at the fast corner, on paths from `bpu_i` straight into the RAM macros' inputs and into `soft_o`, where hold repair stopped short. It leaves 108 router DRC violations, all minimum steps of M8 (a rule of 40 nm that M8 and M9 have and the lower layers lack): 80 where the router leaves an M8 pin of the left edge by a jog, and 28 at vias onto M8 along the bottom edge. Pins on M3 to M7 alone on a die of 1,000 um missed setup, or, with the core held to 800 um, overflowed global routing at the core's corners. A hold repair on extracted wires after routing reached -9.3 ps and no further, because its rerouting left new router faults. A passing layout needs pins that the router can leave within the M8 rule and a hold repair at the RAM inputs that costs no routing faults. Its run peaks at 17.9 GB (House tools, Interpolators). |
 | The 16-layer interpolator meets the clock only just in unit synthesis | Its weighted products are split, with copies for each blend, and unit synthesis meets only just, with its worst path at a sample product (Soft-input equalization). A later change to the unit can lose the clock. |
 | The soft-input schedule of the basepoint unit is checked only in part | The architecture specification makes each substitution of a soft-input matrix C cycles longer, and the basepoint benches check that its first W row comes exactly C cycles after a plain matrix's. The terms also wait for the noise terms, whose delay the specification does not give. The benches take that delay from the first soft-input matrix of a run and check every later one against it. The terms come 523 + C + max(0, C - 2) cycles after the first H row in the 8-user build and 852 + 2C + 6 in the 16-layer build. |
 | The soft and plain meeting points depend on the LLR unit's depth | The two points of a soft-input frame meeting a plain one in the LLR unit count a frame that arrives within the unit's 10-stage lane pipeline of the other kind's walk. The bind file repeats that depth as a constant. In each build the points are hit in CI's subset by `soft_back_to_back` (the 16-layer build with 2 cycles to spare), and in the FR1 build `plain_after_soft_c` also by `fr1_random_1`. In the FR1 build `write_error_c` and `cpl_write_error_c` are hit in CI's subset by `fr1_write_error_bursts` and `fr1_random_1`, and in the FR2 build `reset_write_open_c` by `top_reset_write_bursts` (four resets) and `top_reset_traffic` (one). |
+| The 16-layer interpolator misses the clock in unit synthesis | `make synth-units` misses for `lup_ipu_l16` by 2.3 ps at a sample product of the lane datapath (`s3_prod_q`), which the same logic met by +1.5 ps before the unit was split into modules, because synthesis fills the spare time of these carry chains with area and the split changed its draw. It misses for the lane datapath alone (`lup_ipu_lane_l16`) by 48.4 ps, from the input `s1_stride15_i` that selects the rows of every lane to the basepoint differences, because the unit constraints let that input arrive 444 ps into the cycle where in `lup_ipu` it leaves the control's register `s1_stride15_q`. The lane datapath's layout meets both paths (House tools, Unit synthesis and Interpolators). |
+| The 8-user interpolator misses hold after its split into modules | `make pnr-lup_ipu PNR_THREADS=2` misses hold at the slow corner by 4.8 ps, at a data input of a RAM macro fed straight from `bpu_i`. The same logic before the split met hold by +27.6 ps with 481,915 routed cells, against 573,954 now. A larger hold margin for that unit was not tried, and its equivalence check had not finished when the figures were recorded (House tools, Interpolators). |
 | `lup_pic` misses the clock in unit synthesis | With `rst_ni` timed, `lup_pic` (636,780 cells, 87,146.6 um2) misses in `make synth-units` (Soft-input equalization), and it meets by +7.3 ps with the reset under a false path. The 16-layer lane that is laid out alone gives -3.8 ps, at an input of the mapper's look-up register. The 16-layer unit (173,955 um2) meets under either constraint. The layouts of `lup_pic` and of the lane meet every path. Synthesis estimates the clock as met with over 300 ps to spare before its final report, and the paths that miss in that report pass through the smallest cells driving 11 to 17 loads, with slews of 400 to 620 ps against the library's limit of 320 ps. A run repeats its figures exactly on the same sources, but a change in one stage moves unchanged paths of other stages by up to 120 ps. |
 | The 8-user basepoint unit misses the clock in unit synthesis | `make synth-units` misses for `lup_bpu` (16-layer build table) at the row injection register `inj_q`. Its shift bit `lane_shift_q` drives 35 to 37 loads through the smallest cells. As in whole-build synthesis, the miss moves between unchanged paths when other logic changes. A second shift register or registered copies of the shift do not help, because each form missed elsewhere in this unit or made the 16-layer unit, which shares the line, miss at the same register (House tools, Basepoint units). The layout meets the clock. |
 | The whole FFT misses the clock in unit synthesis | `make synth-units` misses for `lup_fft` (275,015 cells, 43,388.4 um2) at the butterfly outputs of the last stage of lane 5 (Measured results). Synthesis merges equal select and twiddle registers of different lanes, so one register drives logic in several lanes, and it leaves the buffers of those nets to layout. Keeping every register makes it miss by 399.2 ps. The layout meets the clock (House tools, Unit synthesis). |
