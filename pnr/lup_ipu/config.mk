@@ -22,8 +22,9 @@ export RTLMP_FENCE_LY = 60
 export RTLMP_FENCE_UX = 285
 export RTLMP_FENCE_UY = 285
 
-# Hold is repaired to 20 ps, since at 10 ps the layout of the channel-set
-# sources missed hold by 0.5 ps at the slow corner on an input of the terms.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired to 40 ps. At 20 ps the routed layout missed hold by
+# 4.8 ps at the slow corner, at a RAM data input fed straight from bpu_i,
+# which routing delays less than the placement estimate.
+export HOLD_SLACK_MARGIN = 40
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
