@@ -6,9 +6,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# Hold is repaired to 20 ps rather than 10. With 10 ps the routed layout
-# missed hold by 0.1 ps at the fast corner, into the row injection register
-# (inj_q).
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired to 40 ps. With 20 ps the routed layout missed hold by
+# 4.2 ps at the fast corner, from row_q into the H RAM's data input.
+export HOLD_SLACK_MARGIN = 40
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
