@@ -224,12 +224,13 @@ module lup_pic_mapper
   logic [1:0][Levels-1:0][PowerWidth-1:0] power_q;
   logic signed [MeanHighWidth-1:0] mean_high[2][4];
   logic signed [MeanLowWidth-1:0] mean_low[2][4];
-  logic signed [MeanHighWidth-1:0] mean_high_q[2];
-  logic signed [MeanLowWidth-1:0] mean_low_q[2];
+  logic signed [MeanHighWidth-1:0] mean_high_q[2][4];
+  logic signed [MeanLowWidth-1:0] mean_low_q[2][4];
 
-  // Form each part with every constant and choose among the products. A register
-  // of the chosen constant would feed every partial product, and synthesis
-  // merges its copies into one net of high fanout ahead of the adder tree.
+  // Each part is formed with every constant and registered, and the next stage
+  // chooses among them. A register of the chosen constant would feed every
+  // partial product, and a choice ahead of the register lets synthesis fold
+  // the modulation back into the adder trees.
   always_comb begin
     for (int x = 0; x < 2; x++) begin
       for (int m = 0; m < 4; m++) begin
@@ -250,8 +251,8 @@ module lup_pic_mapper
   always_ff @(posedge clk_i) begin
     power_modulation_q <= moment_work_q.modulation;
     for (int x = 0; x < 2; x++) begin
-      mean_high_q[x] <= mean_high[x][moment_work_q.modulation];
-      mean_low_q[x]  <= mean_low[x][moment_work_q.modulation];
+      mean_high_q[x] <= mean_high[x];
+      mean_low_q[x]  <= mean_low[x];
       for (int k = 0; k < Levels; k++) begin
         power_sech_q[x][k] <= moment_work_q.axis[x].s[k];
         power_q[x][k]      <= PowerWidth'((square_q[x][k] + SquareWidth'(2 ** 11)) >> 12);
@@ -259,19 +260,12 @@ module lup_pic_mapper
     end
   end
 
-  // variance terms s_k rs(a_k^2, 12), and the mean joined and rounded by 25 + m
+  // variance terms s_k rs(a_k^2, 12), and the mean's parts of the modulation
   logic term_valid_q;
   logic [1:0] term_modulation_q;
-  cplx16_t term_mean_q;
+  logic signed [MeanHighWidth-1:0] term_mean_high_q[2];
+  logic signed [MeanLowWidth-1:0] term_mean_low_q[2];
   logic [1:0][Levels-1:0][VarTermWidth-1:0] term_q;
-  logic signed [ScaledMeanWidth-1:0] mean_rounded[2];
-
-  always_comb begin
-    for (int x = 0; x < 2; x++) begin
-      mean_rounded[x] = ((ScaledMeanWidth'(mean_high_q[x]) <<< MeanSplit) +
-          ScaledMeanWidth'(mean_low_q[x]) + ScaledMeanWidth'(2 ** (MeanShift - 1))) >>> MeanShift;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -283,19 +277,29 @@ module lup_pic_mapper
 
   always_ff @(posedge clk_i) begin
     term_modulation_q <= power_modulation_q;
-    term_mean_q.re    <= mean_rounded[0][SampleWidth-1:0];
-    term_mean_q.im    <= mean_rounded[1][SampleWidth-1:0];
     for (int x = 0; x < 2; x++) begin
+      term_mean_high_q[x] <= mean_high_q[x][power_modulation_q];
+      term_mean_low_q[x]  <= mean_low_q[x][power_modulation_q];
       for (int k = 0; k < Levels; k++) begin
         term_q[x][k] <= power_sech_q[x][k] * power_q[x][k];
       end
     end
   end
 
-  // variance of the symbol
+  // variance of the symbol, and the mean joined and rounded by 25 + m
   logic sum_valid_q;
   cplx16_t sum_mean_q;
   logic [VarTotalWidth-1:0] var_total_q;
+  logic signed [ScaledMeanWidth-1:0] mean_rounded[2];
+
+  always_comb begin
+    for (int x = 0; x < 2; x++) begin
+      mean_rounded[x] = ((ScaledMeanWidth'(term_mean_high_q[x]) <<< MeanSplit) +
+          ScaledMeanWidth'(term_mean_low_q[x]) +
+          ScaledMeanWidth'(2 ** (MeanShift - 1))) >>> MeanShift;
+    end
+  end
+
   logic [1:0] sum_modulation_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -308,7 +312,8 @@ module lup_pic_mapper
 
   always_ff @(posedge clk_i) begin
     sum_modulation_q <= term_modulation_q;
-    sum_mean_q <= term_mean_q;
+    sum_mean_q.re <= mean_rounded[0][SampleWidth-1:0];
+    sum_mean_q.im <= mean_rounded[1][SampleWidth-1:0];
     var_total_q      <= VarTotalWidth'(term_q[0][0]) + VarTotalWidth'(term_q[0][1]) +
         VarTotalWidth'(term_q[0][2]) + VarTotalWidth'(term_q[0][3]) +
         VarTotalWidth'(term_q[1][0]) + VarTotalWidth'(term_q[1][1]) +
@@ -320,8 +325,9 @@ module lup_pic_mapper
   cplx16_t scale_mean_q;
   logic [VarHighWidth-1:0] var_high[4];
   logic [VarLowWidth-1:0] var_low[4];
-  logic [VarHighWidth-1:0] var_high_q;
-  logic [VarLowWidth-1:0] var_low_q;
+  logic [1:0] scale_modulation_q;
+  logic [VarHighWidth-1:0] var_high_q[4];
+  logic [VarLowWidth-1:0] var_low_q[4];
 
   always_comb begin
     for (int m = 0; m < 4; m++) begin
@@ -340,8 +346,9 @@ module lup_pic_mapper
 
   always_ff @(posedge clk_i) begin
     scale_mean_q <= sum_mean_q;
-    var_high_q   <= var_high[sum_modulation_q];
-    var_low_q    <= var_low[sum_modulation_q];
+    scale_modulation_q <= sum_modulation_q;
+    var_high_q <= var_high;
+    var_low_q <= var_low;
   end
 
   // variance joined and rounded by 24 + 2m
@@ -350,7 +357,8 @@ module lup_pic_mapper
   logic [SoftVarWidth-1:0] join_var_q;
   logic [ScaledVarWidth-1:0] var_rounded;
 
-  assign var_rounded = ((ScaledVarWidth'(var_high_q) << VarSplit) + ScaledVarWidth'(var_low_q) +
+  assign var_rounded = ((ScaledVarWidth'(var_high_q[scale_modulation_q]) << VarSplit) +
+      ScaledVarWidth'(var_low_q[scale_modulation_q]) +
       (ScaledVarWidth'(1) << (VarShift - 1))) >> VarShift;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -398,7 +406,7 @@ module lup_pic_mapper
   else $error("lup_pic_mapper: %0d bits per symbol", bits_i);
 
   mean_fits_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    power_valid_q |-> mean_rounded[0] >= -(2 ** (SampleWidth - 1)) &&
+    term_valid_q |-> mean_rounded[0] >= -(2 ** (SampleWidth - 1)) &&
         mean_rounded[0] < 2 ** (SampleWidth - 1) && mean_rounded[1] >= -(2 ** (SampleWidth - 1)) &&
         mean_rounded[1] < 2 ** (SampleWidth - 1))
   else $error("lup_pic_mapper: soft symbol mean beyond 16 bits");
