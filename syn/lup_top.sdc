@@ -23,3 +23,8 @@ set_output_delay -min [expr {-$clock_period * $output_hold_fraction}] -clock clk
 # The reset port only clears the reset synchronizer, asynchronously, and its
 # release is retimed there by two registers, so no timing holds from the port.
 set_false_path -from [get_ports rst_ni]
+
+# Synthesis leaves the buffers of a high-fanout net to layout unless a limit
+# asks for them, and then times the bare net. The limit has it build them,
+# so that the netlist's own timing holds what layout would build.
+set_max_fanout 16 [current_design]
