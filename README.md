@@ -118,7 +118,7 @@ Other targets:
 | `make test-full` | every test of the list in the simulator |
 | `make study` | accuracy and gating study of the number format against the float detector, without and with interference vectors, with channel sets on a moving channel, and with soft input at I_A of 0, 0.5 and 0.9. Its sixteen independent runs go `JOBS` at a time, each with its log and status in `build/study`. On a loaded machine the twelve runs without soft input take 32 minutes with `JOBS=3`, and each soft-input run takes 7 to 16 minutes. |
 | `make synth-units` | synthesis of every unit of the layout table, each alone, and of the 16-layer basepoint and soft-input units whole |
-| `make synth` | synthesis of the FR2 and FR1 builds whole, about 20 minutes and 9 GB each. `SYN_SEED=N` draws the order of the cells again, in a separate folder. |
+| `make synth` | synthesis of the FR2 and FR1 builds whole, about 20 minutes and 10.5 GB each. `SYN_SEED=N` draws the order of the cells again, in a separate folder. |
 | `make gls` | `top_e2e_small` on the synthesized FR2 netlist from unknown values, with a reset check |
 | `make pnr` | layout of every unit alone, with an equivalence check of each routed netlist and a table of their figures, which takes several hours (the house tools notes give each unit's time). `make pnr-UNIT` runs one unit. |
 | `make test-verilator` | the test list in Verilator, each bench built once |
@@ -151,11 +151,11 @@ and FR1 builds and of the checks that cover all three builds.
 | Mutants | 90 of 90: 87 killed, m31 and m99 proved equivalent in every run, m41 waived | at most 2 waived | `make mutants` |
 | The test list in Verilator without coverage counters | Not run on the present sources. Release 1.1 sources: 165 passed, 0 failed. CI's coverage run runs its subset in Verilator. | all pass | `make test-verilator` |
 | Formal proofs | 58 passed (45 unbounded, 13 covers) | all pass | `make formal` |
-| Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order | Release 1.3 sources: 0 / 0 ps (worst slack +27.9 / +23.0 ps, total negative slack 0 / 0 ps, 2,809,738 / 2,526,089 cells, 493,861.3 / 445,843.4 um2). The margin moves between unchanged paths (see Known issues). | 0 ps | `make synth` |
+| Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order | FR1: -143.2 ps (total -1,290.8 ps, 3.77 million cells), missed. FR2: not measured on the present sources. See Known issues. | 0 ps | `make synth` |
 | The same with the second draw of the cells' order | -33.8 / -22.2 ps on the release 1.3 sources before the interpolator's split products (see Known issues). Not run on later sources. | 0 ps | `make synth SYN_SEED=1` |
 | Unit synthesis of the whole FFT at 2,220 ps, ASAP7 slow corner, unplaced | -161.9 ps, total -791.6 ps. Its layout meets the clock (see Known issues). | 0 ps | `make synth-units` (`lup_fft`) |
 | FR2 netlist of the default draw: `top_e2e_small` and control outputs known after reset | Release 1.3 sources: passed, 3,469 cycles as in RTL | pass | `make gls` |
-| Layout of every unit at 2,220 ps: setup, hold, recovery and removal slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | every unit of the FR2 and FR1 builds passes with the reset timed (table below), apart from the basepoint unit, which misses hold by 4.2 ps (see Known issues) | pass | `make pnr-UNIT` for each unit |
+| Layout of every unit at 2,220 ps: setup, hold, recovery and removal slack at the slow and fast corners, router DRC, routing, wiring, equivalence of the routed netlist with the RTL | every unit of the FR2 and FR1 builds passes with the reset timed (table below) | pass | `make pnr-UNIT` for each unit |
 | Worst SINR difference to the float detector, 30 dB, 8 users at 256-QAM, stride 5, 8 line-of-sight / 8 other sets: antenna mode, beamspace mode | 0.157 / 0.043, 0.238 / 0.078 dB | 0.3 dB | `make study` |
 | The same at stride 15 | 0.258 / 0.019, 0.241 / 0.018 dB | 0.3 dB | `make study` |
 | Gating at the default thresholds (data 64, matrix 16), line-of-sight sets: worst SINR cost | 0.024 dB | 0.1 dB | `make study` |
@@ -194,8 +194,8 @@ in turn and prints the table that `pnr/summary.py` makes.
 | lane feeder, 24 staging macros | 537,079 | 106,473.0 | +233.2 / +782.6 | +42.4 / +9.6 | +660.7 / +75.6 | 0, 0, 0 | proved |
 | FFT lane | 24,853 | 3,472.0 | +416.0 / +1,084.1 | +38.2 / +8.2 | +1,539.3 / +47.7 | 0, 0, 0 | proved |
 | whole FFT | 388,352 | 53,847.5 | +405.0 / +1,117.8 | +55.6 / +6.4 | +861.7 / +116.9 | 0, 0, 0 | proved |
-| basepoint unit (missed hold, see Known issues) | 718,607 | 90,489.1 | +232.8 / +869.7 | +29.8 / -4.2 | +550.4 / +109.2 | 0, 0, 0 | proved in two chained checks |
-| interpolator, pins on M4 to M7 (missed hold, see Known issues) | 573,954 | 75,152.3 | +66.1 / +792.4 | -4.8 / +8.1 | +616.0 / +81.3 | 0, 0, 0 | not finished when recorded |
+| basepoint unit | 770,528 | 94,318.5 | +190.0 / +885.2 | +43.9 / +7.5 | +560.7 / +100.5 | 0, 0, 0 | proved in two chained checks |
+| interpolator, pins on M4 to M7 | 590,820 | 77,646.9 | +32.1 / +753.9 | +17.0 / +30.2 | +549.5 / +76.4 | 0, 0, 0 | proved |
 | equalizer lane | 35,449 | 4,073.6 | +513.7 / +1,145.0 | +23.0 / +6.7 | +1,460.3 / +42.7 | 0, 0, 0 | proved |
 | equalizer lane, FR1 | 33,910 | 3,933.3 | +522.8 / +1,176.3 | +26.8 / +9.2 | +1,265.6 / +47.9 | 0, 0, 0 | proved |
 | LLR unit, 4 queue macros | 326,513 | 42,813.7 | +281.4 / +859.8 | +43.2 / +9.9 | +1,046.9 / +61.9 | 0, 0, 0 | proved |
@@ -227,7 +227,7 @@ reset tree that the layout's repair steps buffer, apart from the 16-layer
 interpolator's lane datapath, which resets no register. Only the block's own reset
 port keeps a false path. Every row with recovery and removal figures comes
 from a layout of the present sources under these constraints, and each
-passes apart from the 8-user interpolator (see Known issues). The units with the widest ports have dies sized by their pins, and
+passes, apart from the rows of units not laid out again on the present sources (see Known issues). The units with the widest ports have dies sized by their pins, and
 the interpolators place pins on M6 and M7 as well. The synthesis and layout figures of each unit, with the sources each
 comes from, are in the synthesis and layout notes of `tools/README.rst`.
 
@@ -355,7 +355,7 @@ pivot.
 | Some proofs rest on assumptions | The write DMA's order proof shows what an AW waiting at the port can wait for (older W beats in the packer or the outstanding limit), and that these clear without AWREADY is reasoning, not proof. The read DMA's credit proof assumes a fact that its order proof states. The read DMA's H stream proofs run on the H stream alone, and assume that the last group's lane mask marks 4, 8, 12 or 16 lanes and that the job context is held while the walker holds the slot. `job_engine_hold` proves the job engine's half of the second assumption in the 8-user build only, and the link to the read DMA's busy flag is argued, not proved. |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, which needs some 25 GB at the FR1 build's memory per cell, more than the 24 GB of the build machine. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
 | The 16-layer basepoint, interpolator and soft-input units are laid out only as parts | The basepoint unit (1.8 million cells) and the soft-input unit (1.27 million) are too large for one layout on the build machine, and the interpolator's 92,600 ports need a die of about 800 um, on which a whole layout missed hold and the router's M8 rule (House tools, Interpolators). Each is laid out as the modules that make it up (layout paragraph above), so every line of their logic is in some layout. The wiring between the parts has no layout, and a path that crosses from one part to another is timed in each part against the port delays of the unit constraints (20% of the period on either side). |
-| The whole-build slack of both builds depends on the draw of the cells' order | `make synth` meets 2,220 ps in both builds at the default draw (Measured results). Sources that differed from them only in the interpolator missed by 84.5 ps in the FR2 build at the default draw, at the partial products of a diagonal PE, which `x_gram_q` feeds through one small cell with 28 loads, and in both builds at the second draw, at an FFT stage's rounding (Measured results). None of those units changed, and each meets the clock with margin alone and after layout. The misses therefore come from the way whole-build synthesis buffers high-fan-out select and operand copies, and a change of any unit can bring them back. Splitting those copies in the RTL would remove the dependence (House tools, Full-design synthesis). |
+| `make synth` misses the clock | Whole-build synthesis misses 2,220 ps in the FR1 build by 143.2 ps, at the soft-input lanes' noise products (`noise_prod3_q` from `weight2_q`), the LLR unit's SINR refinement (`refine_s6` from `seed_s5`) and the reciprocal square root of the diagonal PEs (`prod_q` from `a_q`). The FR2 build was not synthesized on the present sources. Synthesis times its own netlist with ideal clocks and wires by fan-out, and the paths that miss move between unchanged units whenever any unit changes: on earlier sources of this release the same build missed by 169.1 ps at the soft mapper's normalization products, and by 43.5 to 84.5 ps at the basepoint PEs, the bias engine's injection and the mapper again after each of the mends. The soft mapper now registers its products of every constant and chooses among them a stage later, the PEs and FFT stages keep their select copies apart, and whole-build synthesis builds the buffer trees of nets over 16 loads (`set_max_fanout` in `syn/lup_top.sdc`). Every unit meets the clock after layout. The remaining paths need the same treatment in the RTL (House tools, Full-design synthesis). |
 | Thin timing margins after layout | The thinnest margins of the layout table are the fast-corner hold slack of the 16-layer bias engine and of the 16-layer basepoint feed, the slow-corner hold slack of the 16-layer equalizer lane (on `valid_i`) and the slow-corner setup slack of the 16-layer basepoint feed (from `floor_add_i` to `floored_o`). A small change could fail any of them. |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries. Its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it. The errors are therefore those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
 | The bit error check applies at stride 5 only | The scoreboard compares every LLR byte with the reference model at both strides, but it bounds the hard-decision bit error rate (1e-3) only in jobs at stride 5. Nothing bounds it at stride 15. In `top_irc_stride_backpressure` a stride-15 job has users at up to 8.7e-3, which no check flags. The accuracy of stride 15 is bounded only by `make study`, against the float detector. |
@@ -365,10 +365,9 @@ pivot.
 | The soft-input schedule of the basepoint unit is checked only in part | The architecture specification makes each substitution of a soft-input matrix C cycles longer, and the basepoint benches check that its first W row comes exactly C cycles after a plain matrix's. The terms also wait for the noise terms, whose delay the specification does not give. The benches take that delay from the first soft-input matrix of a run and check every later one against it. The terms come 523 + C + max(0, C - 2) cycles after the first H row in the 8-user build and 852 + 2C + 6 in the 16-layer build. |
 | The soft and plain meeting points depend on the LLR unit's depth | The two points of a soft-input frame meeting a plain one in the LLR unit count a frame that arrives within the unit's 10-stage lane pipeline of the other kind's walk. The bind file repeats that depth as a constant. In each build the points are hit in CI's subset by `soft_back_to_back` (the 16-layer build with 2 cycles to spare), and in the FR1 build `plain_after_soft_c` also by `fr1_random_1`. In the FR1 build `write_error_c` and `cpl_write_error_c` are hit in CI's subset by `fr1_write_error_bursts` and `fr1_random_1`, and in the FR2 build `reset_write_open_c` by `top_reset_write_bursts` (four resets) and `top_reset_traffic` (one). |
 | The 16-layer interpolator misses the clock in unit synthesis | `make synth-units` misses for `lup_ipu_l16` by 2.3 ps at a sample product of the lane datapath (`s3_prod_q`), which the same logic met by +1.5 ps before the unit was split into modules, because synthesis fills the spare time of these carry chains with area and the split changed its draw. It misses for the lane datapath alone (`lup_ipu_lane_l16`) by 48.4 ps, from the input `s1_stride15_i` that selects the rows of every lane to the basepoint differences, because the unit constraints let that input arrive 444 ps into the cycle where in `lup_ipu` it leaves the control's register `s1_stride15_q`. The lane datapath's layout meets both paths (House tools, Unit synthesis and Interpolators). |
-| The 8-user interpolator misses hold after its split into modules | `make pnr-lup_ipu PNR_THREADS=2` misses hold at the slow corner by 4.8 ps, at a data input of a RAM macro fed straight from `bpu_i`. The same logic before the split met hold by +27.6 ps with 481,915 routed cells, against 573,954 now. A larger hold margin for that unit was not tried, and its equivalence check had not finished when the figures were recorded (House tools, Interpolators). |
+| Layouts not run again on the present sources | The 8-user soft-input unit `lup_pic` was last laid out, and passed, before its walk moved into `lup_pic_walk` and before both mends of the soft mapper. The 16-layer soft-input lane passed on the first form of the mapper's mend, not the present one. Both change the mapper's registers but not its outputs. Layouts run before the count of untimed endpoints was added to the layout report have no such figure; `lup_pic_lane_l16`, `lup_bpu`, `lup_ipu` and `lup_bpu_ctrl_l16` were run with it and count 0. `make pnr` has not been run in one call. |
 | `lup_pic` misses the clock in unit synthesis | With `rst_ni` timed, `lup_pic` (636,780 cells, 87,146.6 um2) misses in `make synth-units` (Soft-input equalization), and it meets by +7.3 ps with the reset under a false path. The 16-layer lane that is laid out alone gives -3.8 ps, at an input of the mapper's look-up register. The 16-layer unit (173,955 um2) meets under either constraint. The layouts of `lup_pic` and of the lane meet every path. Synthesis estimates the clock as met with over 300 ps to spare before its final report, and the paths that miss in that report pass through the smallest cells driving 11 to 17 loads, with slews of 400 to 620 ps against the library's limit of 320 ps. A run repeats its figures exactly on the same sources, but a change in one stage moves unchanged paths of other stages by up to 120 ps. |
 | The 8-user basepoint unit meets the clock in unit synthesis only by the draw of its cells | With the unit's own logic in `lup_bpu_feed` and the array's in `lup_bpu_buses`, `lup_bpu` meets 2,220 ps with +57.9 ps at the row injection register `inj_q`, and the same logic before the move missed by 27.9 ps (House tools, Basepoint units). Its shift bit `lane_shift_q` drives 34 to 37 loads through the smallest cells. As in whole-build synthesis, the slack moves between unchanged paths when other logic or the hierarchy changes. A second shift register or registered copies of the shift do not help, because each form missed elsewhere in this unit or made the 16-layer unit, which shares the line, miss at the same register (House tools, Basepoint units). |
-| The 8-user basepoint unit misses hold after layout | `make pnr-lup_bpu` on the present sources misses hold at the fast corner by 4.2 ps, from the H row register `row_q` into the data input of the H RAM, and meets every other check. The same split sources before the earlier back injection was restored gave +7.1 ps there, so the miss comes from the draw of the layout. The layout repairs hold to 20 ps (`HOLD_SLACK_MARGIN`), and routing takes more than that back on this path. A larger hold margin or a hold repair at the RAM inputs after routing, as in the LLR units, is the likely mend, and has not been run. The routed netlist is proved equal to the RTL. |
 | The whole FFT misses the clock in unit synthesis | `make synth-units` misses for `lup_fft` (275,015 cells, 43,388.4 um2) at the butterfly outputs of the last stage of lane 5 (Measured results). Synthesis merges equal select and twiddle registers of different lanes, so one register drives logic in several lanes, and it leaves the buffers of those nets to layout. Keeping every register makes it miss by 399.2 ps. The layout meets the clock (House tools, Unit synthesis). |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis meets only just, with its worst path at the row injection register `inj_q` (16-layer build table). That figure was taken before the unit's own logic moved to `lup_bpu_feed` and has not been measured again. The feed alone misses in unit synthesis by 122.8 ps on the same path, where a bit of the back injection's shift `lane_shift_q` drives 34 loads, and its layout meets the clock with +66.1 ps at the slow corner. The unit has no whole layout, so its timing rests on synthesis and on the layouts of its parts. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants, which the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
