@@ -151,7 +151,7 @@ and FR1 builds and of the checks that cover all three builds.
 | Mutants | 90 of 90: 87 killed, m31 and m99 proved equivalent in every run, m41 waived | at most 2 waived | `make mutants` |
 | The test list in Verilator without coverage counters | Not run on the present sources. Release 1.1 sources: 165 passed, 0 failed. CI's coverage run runs its subset in Verilator. | all pass | `make test-verilator` |
 | Formal proofs | 58 passed (45 unbounded, 13 covers) | all pass | `make formal` |
-| Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order | FR1: -143.2 ps (total -1,290.8 ps, 3.77 million cells), missed. FR2: not measured on the present sources. See Known issues. | 0 ps | `make synth` |
+| Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order | -103.0 / -143.2 ps (total -1,297.9 / -1,290.8 ps), missed. See Known issues. | 0 ps | `make synth` |
 | The same with the second draw of the cells' order | -33.8 / -22.2 ps on the release 1.3 sources before the interpolator's split products (see Known issues). Not run on later sources. | 0 ps | `make synth SYN_SEED=1` |
 | Unit synthesis of the whole FFT at 2,220 ps, ASAP7 slow corner, unplaced | -161.9 ps, total -791.6 ps. Its layout meets the clock (see Known issues). | 0 ps | `make synth-units` (`lup_fft`) |
 | FR2 netlist of the default draw: `top_e2e_small` and control outputs known after reset | Release 1.3 sources: passed, 3,469 cycles as in RTL | pass | `make gls` |
@@ -355,7 +355,7 @@ pivot.
 | Some proofs rest on assumptions | The write DMA's order proof shows what an AW waiting at the port can wait for (older W beats in the packer or the outstanding limit), and that these clear without AWREADY is reasoning, not proof. The read DMA's credit proof assumes a fact that its order proof states. The read DMA's H stream proofs run on the H stream alone, and assume that the last group's lane mask marks 4, 8, 12 or 16 lanes and that the job context is held while the walker holds the slot. `job_engine_hold` proves the job engine's half of the second assumption in the 8-user build only, and the link to the read DMA's busy flag is argued, not proved. |
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, which needs some 25 GB at the FR1 build's memory per cell, more than the 24 GB of the build machine. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
 | The 16-layer basepoint, interpolator and soft-input units are laid out only as parts | The basepoint unit (1.8 million cells) and the soft-input unit (1.27 million) are too large for one layout on the build machine, and the interpolator's 92,600 ports need a die of about 800 um, on which a whole layout missed hold and the router's M8 rule (House tools, Interpolators). Each is laid out as the modules that make it up (layout paragraph above), so every line of their logic is in some layout. The wiring between the parts has no layout, and a path that crosses from one part to another is timed in each part against the port delays of the unit constraints (20% of the period on either side). |
-| `make synth` misses the clock | Whole-build synthesis misses 2,220 ps in the FR1 build by 143.2 ps, at the soft-input lanes' noise products (`noise_prod3_q` from `weight2_q`), the LLR unit's SINR refinement (`refine_s6` from `seed_s5`) and the reciprocal square root of the diagonal PEs (`prod_q` from `a_q`). The FR2 build was not synthesized on the present sources. Synthesis times its own netlist with ideal clocks and wires by fan-out, and the paths that miss move between unchanged units whenever any unit changes: on earlier sources of this release the same build missed by 169.1 ps at the soft mapper's normalization products, and by 43.5 to 84.5 ps at the basepoint PEs, the bias engine's injection and the mapper again after each of the mends. The soft mapper now registers its products of every constant and chooses among them a stage later, the PEs and FFT stages keep their select copies apart, and whole-build synthesis builds the buffer trees of nets over 16 loads (`set_max_fanout` in `syn/lup_top.sdc`). Every unit meets the clock after layout. The remaining paths need the same treatment in the RTL (House tools, Full-design synthesis). |
+| `make synth` misses the clock | Whole-build synthesis misses 2,220 ps in the FR1 build by 143.2 ps, at the soft-input lanes' noise products (`noise_prod3_q` from `weight2_q`), the LLR unit's SINR refinement (`refine_s6` from `seed_s5`) and the reciprocal square root of the diagonal PEs (`prod_q` from `a_q`). The FR2 build misses by 103.0 ps, at the FFT stages' twiddle products (`ir_hi_q`, `rr_hi_q` from `twiddle_q`) and the same noise products. Synthesis times its own netlist with ideal clocks and wires by fan-out, and the paths that miss move between unchanged units whenever any unit changes: on earlier sources of this release the same build missed by 169.1 ps at the soft mapper's normalization products, and by 43.5 to 84.5 ps at the basepoint PEs, the bias engine's injection and the mapper again after each of the mends. The soft mapper now registers its products of every constant and chooses among them a stage later, the PEs and FFT stages keep their select copies apart, and whole-build synthesis builds the buffer trees of nets over 16 loads (`set_max_fanout` in `syn/lup_top.sdc`). Every unit meets the clock after layout. The remaining paths need the same treatment in the RTL (House tools, Full-design synthesis). |
 | Thin timing margins after layout | The thinnest margins of the layout table are the fast-corner hold slack of the 16-layer bias engine and of the 16-layer basepoint feed, the slow-corner hold slack of the 16-layer equalizer lane (on `valid_i`) and the slow-corner setup slack of the 16-layer basepoint feed (from `floor_add_i` to `floored_o`). A small change could fail any of them. |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries. Its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it. The errors are therefore those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
 | The bit error check applies at stride 5 only | The scoreboard compares every LLR byte with the reference model at both strides, but it bounds the hard-decision bit error rate (1e-3) only in jobs at stride 5. Nothing bounds it at stride 15. In `top_irc_stride_backpressure` a stride-15 job has users at up to 8.7e-3, which no check flags. The accuracy of stride 15 is bounded only by `make study`, against the float detector. |
