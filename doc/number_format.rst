@@ -217,7 +217,8 @@ beamspace mode.
 
 A rank-deficient matrix (two users on one beam with zero noise variance) is
 kept finite by the pivot floor, but the entries of the affected users clip,
-and the clips are counted.
+and the clips are counted. These users are unresolved (section Bias engine,
+Unresolved users).
 
 With interference vectors, ``W`` is the joint LMMSE matrix of the users and the
 interference streams. Its columns ``u < U`` are the IRC filter of the users,
@@ -234,9 +235,11 @@ complex MACs on ``W[b][u]`` and ``h_b[u]``::
    mu_acc = sum over b of Re(vp(W[b][u]) * vp(h_b[u]))        exact, LSB 2^-23
    mu     = rs(mu_acc, 7) clamped to [1, 2^16 - 1]             u16, LSB 2^-16
 
-The bias of an LMMSE estimate lies strictly between 0 and 1, so the clamp of
-``mu`` removes only the rounding error of the sum near its ends and is not a
-saturation event. Neither end of the clamp is counted. Both terms below use
+The bias of a user that the format resolves lies between 0 and 1 up to the
+rounding of the sum, so the clamp of ``mu`` removes only that rounding error
+near its ends. A user whose bias leaves the range by more is unresolved
+(section Unresolved users), and its SINR term is not formed from ``mu``. The
+clamp is not a saturation event, and neither end of it is counted. Both terms below use
 the reciprocal ``recip(x)`` of a ``u16`` value ``x >= 1`` (LSB ``2^-16``),
 which returns the pair ``(T, p)``. A table seed is refined by one Newton
 step::
@@ -256,12 +259,75 @@ with ``RECIP[i] = round(2^24 / (i + 256.5))`` for ``i`` from 0 to 255, so that
    (Tq, pq)   = recip(2^16 - mu)
    sinr       = rs(mu * Tq, 17 + pq)                           u22, LSB 2^-6
 
-``sinr`` approximates ``mu / (1 - mu)``, the post-equalization SINR of the
-unbiased estimate. Its 22 bits hold every value the clamped ``mu`` can give
+For a resolved user ``sinr`` approximates ``mu / (1 - mu)``, the
+post-equalization SINR of the unbiased estimate. Its 22 bits hold every value the clamped ``mu`` can give
 (up to about 48 dB), so it never saturates. ``inv_bias`` saturates at and
 below a ``mu`` of 1/16, an SINR of about -12 dB. The terms of padded users
 are zero. The terms of the interference columns ``U`` to ``C - 1`` are never
 used, and the bias engine counts no event for them.
+
+Unresolved users
+~~~~~~~~~~~~~~~~
+
+The term ``mu / (1 - mu)`` is the SINR of the estimate only while the stored
+W is the LMMSE filter of the matrix up to rounding. Near a rank deficiency it
+is not. A floored pivot loads its column far beyond ``N0``, and the rounding
+of both substitutions, which the reciprocal of a small pivot amplifies,
+dominates the W entries of the columns that share it. The filter row of such
+a user then passes another column's symbol while ``mu`` stays near 1 or
+leaves the range of a bias. The bias engine therefore measures, for each user
+``u < U``, the gain of its filter row on the sum of the other active
+columns::
+
+   g_b[u]   = sum over j < C, j != u of h_b[j]                   exact, s20, LSB 2^-15
+   x_acc[u] = sum over b of vp(W[b][u]) * vpg(g_b[u])             exact, s44, LSB 2^-23
+   x[u]     = sat_s(rs(x_acc[u], 11), 16)                         per part, LSB 2^-12
+
+The product is the full complex product, and ``vpg`` is the variable-point
+conversion of the section Variable-point operands with the exponent in
+``0..8``, so that it takes the 20-bit parts of ``g``. The columns of the sum
+include the interference vectors. In a soft-input job the part of ``x`` that
+the effective channel of the unit columns does not account for is::
+
+   Tc[u][j] = sat_s(rs(-w_j[u], 8), 16)                           per part, LSB 2^-12
+   d[u]     = x[u] - sum over j < C, j != u of Tc[u][j]           exact, s21 per part
+
+``Tc[u][j]`` equals ``T[u][j]`` for the users' columns (section Effective
+channel and noise term) and is formed the same way for the interference
+columns.
+
+A user ``u < U`` is unresolved at the basepoint when any of the following
+holds:
+
+1. Its own pivot was floored in step 1 of the Cholesky factorization.
+2. ``rs(mu_acc, 7) > 2^16 + 2^12``, a bias above ``1 + 2^-4``.
+3. In a job without soft input, with ``mu`` the clamped value,
+   ``2^6 (Re(x)^2 + Im(x)^2) > max(mu (2^16 - mu), 2^28)``.
+4. In a soft-input job, with ``n[u]`` the value of the formula of the section
+   Effective channel and noise term before any replacement,
+   ``Re(d)^2 + Im(d)^2 > max(2^4 n[u], 2^22)``.
+
+In value terms, test 3 finds the other columns' gain ``|x|^2`` above both
+``4 mu (1 - mu)``, four times the noise and interference that the term
+assumes, and 1/4, which places another column's symbol within 6 dB of the
+user's own. Test 4 asks the same of the gain that the cancellation does not
+know of, against four times the noise term and the same 1/4. The floor of
+1/4 keeps both tests clear of the rounding of W at the nominal level, which
+leaves ``|x|`` below about 0.2 with 16 users on line-of-sight channels at
+30 dB SNR.
+
+In a job without soft input an unresolved user takes ``sinr = 0``. In a
+soft-input job it takes the largest noise term, ``n[u] = 2^24 - 1`` (section
+Effective channel and noise term). Its ``inv_bias``, and in a soft-input job
+its ``mu`` and ``T`` entries, are formed as for any other user. No test is a
+saturation event, and no saturation of ``x`` or of ``Tc`` of an interference
+column is counted. A floored user and a user whose row takes a floored
+user's symbol are unresolved by tests 1 and 3 (or 4) at every noise
+variance, and a close pair without a floored pivot by test 2 or 3. The
+claim of a resolved user is not bounded by these tests. Two columns of
+opposite gain in ``x`` can hide each other, and a lane between a basepoint
+where the user is unresolved and one where it is resolved takes the
+interpolated term of both.
 
 Interpolation
 -------------
@@ -456,15 +522,14 @@ range of ``n``, 4.0, is 16 times the largest noise term of the LMMSE filter
 with equal precisions, ``mu (1 - mu) <= 1/4``, which leaves room for
 precisions that differ between users.
 
-A user whose own pivot is floored at the basepoint (``f[u]`` nonzero) takes
-the largest noise term, ``n[u] = 2^24 - 1``, in place of the value above.
-Such a column is not resolved within the format. Its filter row has almost no
-gain, so ``mu``, the user's ``T`` entries and ``S[u]`` all fall toward zero
-together, and their quotient says nothing of the element, at a noise variance
-of zero and at small ones alike. With the largest term, every lane that takes
-this basepoint with interpolation weight ``w`` has ``n_l[u] >= 4 w``, so the
-per-element SINR of that user stays near zero there, as the SINR term of a
-job without soft input does for the same column. The replacement is not a
+A user that is unresolved at the basepoint (section Unresolved users), a
+user whose own pivot is floored among them, takes the largest noise term,
+``n[u] = 2^24 - 1``, in place of the value above. Its ``mu``, ``T`` entries
+and ``S[u]`` are dominated by rounding, and their quotient says nothing of
+the element. With the largest term, every lane that takes this basepoint
+with interpolation weight ``w`` has ``n_l[u] >= 4 w``, so the per-element
+SINR of that user stays near zero there, as the SINR term of a job without
+soft input, which is zero for the same user, does. The replacement is not a
 saturation event. A saturation of ``n[u]`` by the formula above is counted,
 whether or not the value is then replaced.
 
@@ -602,8 +667,8 @@ reciprocal of the section Bias engine, applied to ``npi`` with
    sinr     = rs(mu_l * a, pn - 5) clamped to [0, 2^22 - 1]     u22, LSB 2^-6
 
 An ``npi`` of zero gives ``sinr = 2^22 - 1``. It needs a noise variance of
-zero, a user whose pivot is not floored, and other users whose priors leave
-no variance or whose ``T`` entries are zero. The clamp holds the SINR at
+zero, a resolved user, and other users whose priors leave no variance or
+whose ``T`` entries are zero. The clamp holds the SINR at
 about 48 dB, the largest SINR term of a job without soft input, whose ``mu``
 is clamped for the same reason. Users of a
 line-of-sight channel at 30 dB SNR reach it in ordinary operation, so, like
