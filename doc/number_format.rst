@@ -321,13 +321,17 @@ soft-input job it takes the largest noise term, ``n[u] = 2^24 - 1`` (section
 Effective channel and noise term). Its ``inv_bias``, and in a soft-input job
 its ``mu`` and ``T`` entries, are formed as for any other user. No test is a
 saturation event, and no saturation of ``x`` or of ``Tc`` of an interference
-column is counted. A floored user and a user whose row takes a floored
-user's symbol are unresolved by tests 1 and 3 (or 4) at every noise
-variance, and a close pair without a floored pivot by test 2 or 3. The
-claim of a resolved user is not bounded by these tests. Two columns of
-opposite gain in ``x`` can hide each other, and a lane between a basepoint
-where the user is unresolved and one where it is resolved takes the
-interpolated term of both.
+column is counted.
+
+Test 1 holds for a floored user at every noise variance. Tests 3 and 4 hold
+for a user whose row passes the symbols of the other columns, floored or not,
+at more than a quarter of its own power, once its term would claim more than
+four times what that gain allows. Test 2 holds for a bias that only the
+rounding of an unresolved filter gives. The term of a user that no test
+finds is formed as above and is bounded by nothing else. Two columns of
+opposite gain can cancel in ``x``, and a lane between a basepoint where the
+user is unresolved and one where it is resolved takes the interpolated term
+of both.
 
 Interpolation
 -------------
