@@ -243,7 +243,7 @@ comes from, are in the synthesis and layout notes of `tools/README.rst`.
 | The same at stride 15 | 0.129 / 0.011 dB | 0.3 dB | `make study` |
 | Unit synthesis at 2,220 ps, ASAP7 slow corner, unplaced: job engine, read DMA, write DMA, LLR unit, lane feeder, equalizer lane | worst negative slack 0 in each | 0 ps | `make synth-units` |
 | Unit synthesis of the interpolator, same conditions: whole, store, control, lane datapath | -2.3 ps (total -2.3 ps), +295.2 ps, +837.0 ps, -48.4 ps. The layouts of the parts meet the clock (see Known issues). | 0 ps | `make synth-units` (`lup_ipu_l16` and its parts) |
-| Unit synthesis of the 136-PE basepoint unit, same conditions | worst negative slack 0 (worst slack +0.6 ps, 1,915,704 cells, 268,685.9 um2) | 0 ps | `make synth-units` (`lup_bpu_l16`) |
+| Unit synthesis of the 136-PE basepoint unit, same conditions | Sources before the unit's own logic moved into `lup_bpu_feed` and the array's into `lup_bpu_buses`: worst negative slack 0 (worst slack +0.6 ps, 1,915,704 cells, 268,685.9 um2). Not run on later sources. | 0 ps | `make synth-units` (`lup_bpu_l16`) |
 | Unit synthesis of the 16-layer bias engine alone, same conditions | worst negative slack 0 (worst slack +52.0 ps, reset timed) | 0 ps | synthesis step of `make pnr-lup_bias_engine_l16` |
 | Unit synthesis of the 16-layer basepoint feed alone, same conditions | -122.8 ps, total -3,361.4 ps, at the row injection register `inj_q`. Its layout meets the clock (see Known issues). | 0 ps | synthesis step of `make pnr-lup_bpu_feed_l16` |
 | Unit synthesis of the 16-layer array buses alone, same conditions | worst negative slack 0 (worst slack +753.8 ps) | 0 ps | synthesis step of `make pnr-lup_bpu_buses_l16` |
@@ -339,7 +339,7 @@ pivot.
 | Carriers without priors: FR2, FR1, 16-layer | 30, 30 and 35 cycles above release 1.3 (49,243, 197,929 and 177,096 cycles), so the 16-layer carrier misses (see Known issues) | at most 32 cycles above release 1.3 | `make test` (`top_fr2_carrier`, `fr1_carrier`, `l16_carrier`) |
 | Top-level soft-input tests in every build: carriers, job shapes (stride 15 on the pair {1, 2}, one user, mixed Q, zero and saturated priors, a block across 4 KB), limits (interference vectors, channel sets, a rank-deficient matrix), two users on one beam whose floored user gets LLRs near zero at a noise variance of 0 and 256, read errors on the header and a prior block, abort and watchdog, jobs with and without priors back to back under write backpressure, reset after a header burst, descriptor checks, and the random seeds drawing the option | all pass | all pass | `make test` |
 | Unit benches of `lup_pic`, the soft mapper, the LLR unit's soft path and the per-element SINR against the reference model, and the two reference models against each other on soft-input cases | all pass | all pass | `make test` (`pic_1`, `pic_l16`, `pic_mapper_1`, `llr_1`, `llr_l16`, `llr_sinr_1`, `llr_sinr_l16`, `model_cross_soft`, `model_cross_l16_soft`) |
-| Unit synthesis at 2,220 ps of the units that changed: read DMA and lane feeder (both user counts), LLR unit (both user counts), interpolator (both user counts), `lup_pic` (both user counts) | read DMA +63.6 / +26.5 ps, lane feeder +121.3 / +264.9 ps, LLR unit +129.4 / +56.6 ps, interpolator +131.6 / +1.5 ps, `lup_pic` -27.5 / +48.8 ps (see Known issues) | 0 ps | `make synth-units` |
+| Unit synthesis at 2,220 ps of the units that changed: read DMA and lane feeder (both user counts), LLR unit (both user counts), interpolator (both user counts), `lup_pic` (both user counts) | read DMA +63.6 / +26.5 ps, lane feeder +121.3 / +264.9 ps, LLR unit +129.4 / +56.6 ps, interpolator +131.6 ps (8 users, the 16-layer interpolator under 16-layer build), `lup_pic` -27.5 / +48.8 ps (see Known issues) | 0 ps | `make synth-units` |
 | Worst SINR difference to the float soft-input detector, I_A of 0, 0.5 and 0.9, every run | 0.249 dB | 0.3 dB | `make study` |
 | Worst mutual-information difference of the output LLRs to the float detector, line-of-sight / other sets | 0.051 / 0.0196 bit | 0.02 bit | `make study` |
 | Least rise of a set's mean SINR at I_A of 0.9 over the same job without priors | -0.03 dB | above 0 | `make study` |
@@ -361,7 +361,6 @@ pivot.
 | The bit error check applies at stride 5 only | The scoreboard compares every LLR byte with the reference model at both strides, but it bounds the hard-decision bit error rate (1e-3) only in jobs at stride 5. Nothing bounds it at stride 15. In `top_irc_stride_backpressure` a stride-15 job has users at up to 8.7e-3, which no check flags. The accuracy of stride 15 is bounded only by `make study`, against the float detector. |
 | The soft-input study misses its rise and mutual-information targets | At I_A of 0.9, soft input does not raise every set's mean SINR (Soft-input equalization), and the float detector gains no more (at least 0.00 dB). With 64 antennas at 30 dB, the interference that the LMMSE filter leaves is far below what priors cannot remove. With the true channel at every lane the filter leaves about -51 dB on line-of-sight sets and -101 dB on the others, while the other users leak through the channel estimation error (about -24 and -35 dB) and through the interpolated filter. At 10 dB, 16 users gain in every set. The target needs a decision: a bound on the loss at 30 dB, or the rise asked in a scenario where interference dominates. The mutual information of every line-of-sight set is further from the float detector's than its limit allows, while their SINR agrees, and the cause is not established. The precision's largest value, 255.996, holds I_A of 1 to +0.44 dB on line-of-sight sets. |
 | The 16-layer carrier misses the delay limit of soft input | The fixed delay of soft input allows every job at most 32 cycles more than in release 1.3, which the 16-layer carrier exceeds (Soft-input equalization). Its LLR unit puts out every chunk and the end-of-job token exactly 32 cycles later, and the other 3 cycles are spent in the write bursts and their responses. The bench's memory model draws each cycle's dropped ready signals, and the drop of each due write response, from one random sequence, so writes that come 32 cycles later meet other drops. With no drops a 16-layer carrier of 396 subcarriers takes exactly 32 cycles more (23,225 against 23,193). |
-| The 16-layer interpolator meets the clock only just in unit synthesis | Its weighted products are split, with copies for each blend, and unit synthesis meets only just, with its worst path at a sample product (Soft-input equalization). A later change to the unit can lose the clock. |
 | The soft-input schedule of the basepoint unit is checked only in part | The architecture specification makes each substitution of a soft-input matrix C cycles longer, and the basepoint benches check that its first W row comes exactly C cycles after a plain matrix's. The terms also wait for the noise terms, whose delay the specification does not give. The benches take that delay from the first soft-input matrix of a run and check every later one against it. The terms come 523 + C + max(0, C - 2) cycles after the first H row in the 8-user build and 852 + 2C + 6 in the 16-layer build. |
 | The soft and plain meeting points depend on the LLR unit's depth | The two points of a soft-input frame meeting a plain one in the LLR unit count a frame that arrives within the unit's 10-stage lane pipeline of the other kind's walk. The bind file repeats that depth as a constant. In each build the points are hit in CI's subset by `soft_back_to_back` (the 16-layer build with 2 cycles to spare), and in the FR1 build `plain_after_soft_c` also by `fr1_random_1`. In the FR1 build `write_error_c` and `cpl_write_error_c` are hit in CI's subset by `fr1_write_error_bursts` and `fr1_random_1`, and in the FR2 build `reset_write_open_c` by `top_reset_write_bursts` (four resets) and `top_reset_traffic` (one). |
 | The 16-layer interpolator misses the clock in unit synthesis | `make synth-units` misses for `lup_ipu_l16` by 2.3 ps at a sample product of the lane datapath (`s3_prod_q`), which the same logic met by +1.5 ps before the unit was split into modules, because synthesis fills the spare time of these carry chains with area and the split changed its draw. It misses for the lane datapath alone (`lup_ipu_lane_l16`) by 48.4 ps, from the input `s1_stride15_i` that selects the rows of every lane to the basepoint differences, because the unit constraints let that input arrive 444 ps into the cycle where in `lup_ipu` it leaves the control's register `s1_stride15_q`. The lane datapath's layout meets both paths (House tools, Unit synthesis and Interpolators). |
@@ -369,7 +368,7 @@ pivot.
 | `lup_pic` misses the clock in unit synthesis | With `rst_ni` timed, `lup_pic` (636,780 cells, 87,146.6 um2) misses in `make synth-units` (Soft-input equalization), and it meets by +7.3 ps with the reset under a false path. The 16-layer lane that is laid out alone gives -3.8 ps, at an input of the mapper's look-up register. The 16-layer unit (173,955 um2) meets under either constraint. The layouts of `lup_pic` and of the lane meet every path. Synthesis estimates the clock as met with over 300 ps to spare before its final report, and the paths that miss in that report pass through the smallest cells driving 11 to 17 loads, with slews of 400 to 620 ps against the library's limit of 320 ps. A run repeats its figures exactly on the same sources, but a change in one stage moves unchanged paths of other stages by up to 120 ps. |
 | The 8-user basepoint unit meets the clock in unit synthesis only by the draw of its cells | With the unit's own logic in `lup_bpu_feed` and the array's in `lup_bpu_buses`, `lup_bpu` meets 2,220 ps with +57.9 ps at the row injection register `inj_q`, and the same logic before the move missed by 27.9 ps (House tools, Basepoint units). Its shift bit `lane_shift_q` drives 34 to 37 loads through the smallest cells. As in whole-build synthesis, the slack moves between unchanged paths when other logic or the hierarchy changes. A second shift register or registered copies of the shift do not help, because each form missed elsewhere in this unit or made the 16-layer unit, which shares the line, miss at the same register (House tools, Basepoint units). |
 | The whole FFT misses the clock in unit synthesis | `make synth-units` misses for `lup_fft` (275,015 cells, 43,388.4 um2) at the butterfly outputs of the last stage of lane 5 (Measured results). Synthesis merges equal select and twiddle registers of different lanes, so one register drives logic in several lanes, and it leaves the buffers of those nets to layout. Keeping every register makes it miss by 399.2 ps. The layout meets the clock (House tools, Unit synthesis). |
-| The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis meets only just, with its worst path at the row injection register `inj_q` (16-layer build table). That figure was taken before the unit's own logic moved to `lup_bpu_feed` and has not been measured again. The feed alone misses in unit synthesis by 122.8 ps on the same path, where a bit of the back injection's shift `lane_shift_q` drives 34 loads, and its layout meets the clock with +66.1 ps at the slow corner. The unit has no whole layout, so its timing rests on synthesis and on the layouts of its parts. |
+| The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis of the whole unit met only just on older sources (16-layer build table), with its worst path at the row injection register `inj_q`. The feed alone misses in unit synthesis by 122.8 ps on the same path, where a bit of the back injection's shift `lane_shift_q` drives 34 loads, and its layout meets the clock with +66.1 ps at the slow corner. The unit has no whole layout, so its timing rests on synthesis and on the layouts of its parts. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants, which the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
 | Strong interferers overflow the Cholesky input | An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and part of it stays in the users' estimates. In `make study` the users of the 8-user builds fall far below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors (number format specification, Accuracy). The front end's gain control must therefore hold every column, interference vectors included, near the nominal level (number format specification, Strong interferers). |
 | Job cycle counts of the FR2 and FR1 builds are not checked exactly | The specification gives no cycle bound for a single job of these builds, only the carriers' limits, which the carrier tests check. No test compares the cycle counts of their jobs with those of an earlier release. `l16_k0_budget` checks the 16-layer build's budgets on such jobs at both strides, with a bound about 1,150 cycles above the measured count. |
