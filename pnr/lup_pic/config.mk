@@ -10,6 +10,8 @@ export PLACE_DENSITY = 0.60
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export POST_FLOORPLAN_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/../output_slew.tcl
 
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired to 40 ps. With 20 ps the routed layout missed hold by
+# 16.2 ps at the slow corner, at the walk's interp_q fed straight from soft_i.
+export HOLD_SLACK_MARGIN = 40
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
