@@ -2738,3 +2738,39 @@ l16_write_error_bursts.top := tb
 l16_write_error_bursts.seed := 1
 l16_write_error_bursts.args := +test=write_error_bursts
 l16_write_error_bursts.random :=
+
+# a pair of users that the format does not resolve beside an independent user, in every build:
+# equal channels at N0 0, 256 and 1016, then paths 1e-4 apart in sin(angle), without and with
+# priors
+TESTS += top_unresolved_pair fr1_unresolved_pair l16_unresolved_pair
+TESTS += top_soft_unresolved_pair fr1_soft_unresolved_pair l16_soft_unresolved_pair
+top_unresolved_pair.f := dv/tb/tb_fr2.f
+top_unresolved_pair.top := tb
+top_unresolved_pair.seed := 1
+top_unresolved_pair.args := +test=unresolved_pair
+top_unresolved_pair.random :=
+fr1_unresolved_pair.f := dv/tb/tb_fr1.f
+fr1_unresolved_pair.top := tb
+fr1_unresolved_pair.seed := 1
+fr1_unresolved_pair.args := +test=unresolved_pair
+fr1_unresolved_pair.random :=
+l16_unresolved_pair.f := dv/tb/tb_l16.f
+l16_unresolved_pair.top := tb
+l16_unresolved_pair.seed := 1
+l16_unresolved_pair.args := +test=unresolved_pair
+l16_unresolved_pair.random :=
+top_soft_unresolved_pair.f := dv/tb/tb_fr2.f
+top_soft_unresolved_pair.top := tb
+top_soft_unresolved_pair.seed := 1
+top_soft_unresolved_pair.args := +test=soft_unresolved_pair
+top_soft_unresolved_pair.random :=
+fr1_soft_unresolved_pair.f := dv/tb/tb_fr1.f
+fr1_soft_unresolved_pair.top := tb
+fr1_soft_unresolved_pair.seed := 1
+fr1_soft_unresolved_pair.args := +test=soft_unresolved_pair
+fr1_soft_unresolved_pair.random :=
+l16_soft_unresolved_pair.f := dv/tb/tb_l16.f
+l16_soft_unresolved_pair.top := tb
+l16_soft_unresolved_pair.seed := 1
+l16_soft_unresolved_pair.args := +test=soft_unresolved_pair
+l16_soft_unresolved_pair.random :=

@@ -357,6 +357,8 @@ package lup_tb_pkg;
     real              delay_spread_s;
     int               same_beam_users;
     bit               same_beam_apart;
+    bit               single_path;
+    real              pair_offset;
     string            dump_prefix;
 
     // largest Doppler shift of a path, 0 for a static channel
@@ -399,6 +401,7 @@ package lup_tb_pkg;
     protected real    steer_re         [Sources] [$];
     protected real    steer_im         [Sources] [$];
     protected real    path_doppler     [Sources] [$];
+    protected real    path_sine        [Sources] [$];
 
     function new(longint unsigned seed);
       rng = new(seed);
@@ -416,6 +419,8 @@ package lup_tb_pkg;
       delay_spread_s = 30.0e-9;
       same_beam_users = 0;
       same_beam_apart = 1'b0;
+      single_path = 1'b0;
+      pair_offset = 0.0;
       dump_prefix = "";
       interferer_qm = 8;
       interferer_level_db = 0.0;
@@ -566,15 +571,19 @@ package lup_tb_pkg;
       path_re[source].delete();
       path_im[source].delete();
       path_delay[source].delete();
+      path_sine[source].delete();
       steer_re[source].delete();
       steer_im[source].delete();
-      path_count[source] = los ? 3 : 6;
+      path_count[source] = single_path ? 1 : los ? 3 : 6;
       for (int p = 0; p < path_count[source]; p++) begin
         real angle = (2.0 * gen.uniform() - 1.0) * Pi / 3.0;
         real phase = 2.0 * Pi * gen.uniform();
         real power;
         real delay;
-        if (los) begin
+        if (single_path) begin
+          power = 1.0;
+          delay = 0.0;
+        end else if (los) begin
           power = (p == 0) ? 1.0 : 0.05 * gen.uniform();
           delay = (p == 0) ? 0.0 : 3.0 * delay_spread_s * gen.uniform();
         end else begin
@@ -584,6 +593,7 @@ package lup_tb_pkg;
         path_re[source].push_back($sqrt(power) * $cos(phase));
         path_im[source].push_back($sqrt(power) * $sin(phase));
         path_delay[source].push_back(delay);
+        path_sine[source].push_back($sin(angle));
         path_doppler[source].push_back(doppler_hz * $cos(2.0 * Pi * motion.uniform()));
         total += power;
         for (int m = 0; m < int'(Antennas); m++) begin
@@ -602,6 +612,7 @@ package lup_tb_pkg;
       path_re[to] = path_re[from];
       path_im[to] = path_im[from];
       path_delay[to] = path_delay[from];
+      path_sine[to] = path_sine[from];
       steer_re[to] = steer_re[from];
       steer_im[to] = steer_im[from];
       path_doppler[to] = path_doppler[from];
@@ -621,6 +632,19 @@ package lup_tb_pkg;
         copy_paths(u, 0);
         gain[u] = gain[0];
         if (same_beam_apart) path_doppler[u] = own_doppler;
+      end
+
+      // user 1's first path turned to pair_offset beside user 0's in sin(angle), with its own
+      // phase and Doppler shift
+      if (pair_offset != 0.0 && users > 1) begin
+        real sine = path_sine[0][0] + pair_offset;
+        path_sine[1][0] = sine;
+        path_delay[1][0] = path_delay[0][0];
+        for (int m = 0; m < int'(Antennas); m++) begin
+          steer_re[1][m] = $cos(Pi * real'(m) * sine);
+          steer_im[1][m] = $sin(Pi * real'(m) * sine);
+        end
+        gain[1] = gain[0];
       end
     endfunction
 
@@ -644,6 +668,46 @@ package lup_tb_pkg;
         copy_paths(int'(MaxUsers), interferer_user);
         interferer_gain[0] = gain[interferer_user];
       end
+    endfunction
+
+    // Unbiased LMMSE SINR of user u at subcarrier k from the true static channels of users 0
+    // to users - 1 and a noise variance per antenna: h^H R^-1 h with R the noise and the
+    // other users, whose inverse is built one rank-one update at a time.
+    function real lmmse_sinr(int u, int users, int k, real noise);
+      real g_re[Antennas];
+      real g_im[Antennas];
+      real w_re[MaxUsers][Antennas];
+      real w_im[MaxUsers][Antennas];
+      real scale[MaxUsers];
+      int count = 0;
+      for (int j = 0; j <= users; j++) begin
+        int source = (j == users) ? u : j;
+        real quad = 0.0;
+        if (j == u) continue;
+        channel(source, k, 0, g_re, g_im);
+        for (int m = 0; m < int'(Antennas); m++) begin
+          w_re[count][m] = g_re[m] / noise;
+          w_im[count][m] = g_im[m] / noise;
+        end
+        for (int i = 0; i < count; i++) begin
+          real dot_re = 0.0;
+          real dot_im = 0.0;
+          for (int m = 0; m < int'(Antennas); m++) begin
+            dot_re += w_re[i][m] * g_re[m] + w_im[i][m] * g_im[m];
+            dot_im += w_re[i][m] * g_im[m] - w_im[i][m] * g_re[m];
+          end
+          for (int m = 0; m < int'(Antennas); m++) begin
+            w_re[count][m] -= scale[i] * (w_re[i][m] * dot_re - w_im[i][m] * dot_im);
+            w_im[count][m] -= scale[i] * (w_re[i][m] * dot_im + w_im[i][m] * dot_re);
+          end
+        end
+        for (int m = 0; m < int'(Antennas); m++)
+          quad += g_re[m] * w_re[count][m] + g_im[m] * w_im[count][m];
+        if (j == users) return quad;
+        scale[count] = 1.0 / (1.0 + quad);
+        count++;
+      end
+      return 0.0;
     endfunction
 
     function real symbol_seconds();

@@ -1041,6 +1041,7 @@ module tb;
   `include "tb_regs_edge_tests.svh"
   `include "tb_soft_edge_tests.svh"
   `include "tb_wdog_tests.svh"
+  `include "tb_unresolved_tests.svh"
 
   // One process per test. Verilator compiles the tasks that a process calls into that
   // process's own function, and one process holding every test is too large for the
@@ -1178,6 +1179,10 @@ module tb;
 
   // errors at chosen LLR chunks
   `LUP_TB_TEST(write_error_bursts)
+
+  // users that the format does not resolve
+  `LUP_TB_TEST(unresolved_pair)
+  `LUP_TB_TEST(soft_unresolved_pair)
 
 `undef LUP_TB_TEST
 
