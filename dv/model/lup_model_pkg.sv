@@ -16,6 +16,12 @@ package lup_model_pkg;
   localparam int unsigned SinrBits = 22;
   localparam longint MuMax = 65535;
 
+  // limits of the tests of an unresolved user: the bias 1 + 2^-4 in LSB 2^-16, and the floors
+  // of the plain gain test (LSB 2^-30) and of the soft-input residual test (LSB 2^-24)
+  localparam longint BiasLimit = (1 << 16) + (1 << 12);
+  localparam longint GainFloor = longint'(1) << 28;
+  localparam longint ResidualFloor = longint'(1) << 22;
+
   // descriptor limits and check codes
   localparam int unsigned JobMaxSymbols = 13;
   localparam int unsigned SubcarrierStep = 12;
@@ -80,11 +86,13 @@ package lup_model_pkg;
     return longint'($floor(v + 0.5));
   endfunction
 
-  // variable-point operand: 12-bit mantissas with one shared exponent
+  // variable-point operand: 12-bit mantissas with one shared exponent, at most 7, or 8 for
+  // the 20-bit sums of the bias engine's gain
   function automatic void to_vp(input longint re, input longint im, output longint mant_re,
-                                output longint mant_im, output int exponent);
+                                output longint mant_im, output int exponent,
+                                input int top_exponent = 7);
     exponent = 0;
-    while (exponent < 7 &&
+    while (exponent < top_exponent &&
            ((re >>> exponent) < -2048 || (re >>> exponent) > 2047 ||
             (im >>> exponent) < -2048 || (im >>> exponent) > 2047))
     exponent++;
@@ -101,6 +109,25 @@ package lup_model_pkg;
     to_vp(b_re, b_im, mb_re, mb_im, eb);
     p_re = (ma_re * mb_re - ma_im * mb_im) <<< (ea + eb);
     p_im = (ma_re * mb_im + ma_im * mb_re) <<< (ea + eb);
+  endfunction
+
+  // full product of vp(W) and vpg(g), whose exponent reaches 8
+  function automatic void vp_gain_mul(input longint w_re, input longint w_im, input longint g_re,
+                                      input longint g_im, output longint p_re,
+                                      output longint p_im);
+    longint mw_re, mw_im, mg_re, mg_im;
+    int ew, eg;
+    to_vp(w_re, w_im, mw_re, mw_im, ew);
+    to_vp(g_re, g_im, mg_re, mg_im, eg, 8);
+    p_re = (mw_re * mg_re - mw_im * mg_im) <<< (ew + eg);
+    p_im = (mw_re * mg_im + mw_im * mg_re) <<< (ew + eg);
+  endfunction
+
+  // sat_s without an event
+  function automatic longint clamp_s(longint x, int n);
+    longint upper = (longint'(1) <<< (n - 1)) - 1;
+    longint lower = -(longint'(1) <<< (n - 1));
+    return (x > upper) ? upper : (x < lower) ? lower : x;
   endfunction
 
   // real part only, as in the bias engine
@@ -172,6 +199,14 @@ package lup_model_pkg;
     // Cholesky state of the last bpu() call, for the self-checks
     longint last_r[MaxUsers];
     longint last_pivot[MaxUsers];
+
+    // bias engine state of the last call: the gain x (LSB 2^-12) of each user's row on the
+    // other columns, the residual d of a soft-input job, and the users found unresolved
+    longint last_gain_re[MaxUsers];
+    longint last_gain_im[MaxUsers];
+    longint last_residual_re[MaxUsers];
+    longint last_residual_im[MaxUsers];
+    bit last_unresolved[MaxUsers];
 
     protected int events;
     protected bit counting;
@@ -317,35 +352,64 @@ package lup_model_pkg;
       refined = rs(seed_value * residual, 24);
     endfunction
 
-    // bias engine of one basepoint: inverse bias (LSB 2^-12) and SINR term (LSB 2^-6)
+    // Bias engine of one basepoint: inverse bias (LSB 2^-12) and SINR term (LSB 2^-6), or mu
+    // with soft input. The gain x of a user's row is taken on the other columns below
+    // `columns`, or below `users` when that is larger. Users found unresolved are marked in
+    // last_unresolved, and the soft-input test, which needs the noise term, is left to
+    // bpu_soft().
     function void bias_engine(
         input int users, input shortint wr[Antennas][MaxUsers],
         input shortint wi[Antennas][MaxUsers], input shortint hr[Antennas][MaxUsers],
         input shortint hi[Antennas][MaxUsers], output int unsigned inv_bias[MaxUsers],
-        output int unsigned sinr[MaxUsers], output int sat, input bit soft_input = 1'b0);
+        output int unsigned sinr[MaxUsers], output int sat, input bit soft_input = 1'b0,
+        input int columns = 0, input bit [MaxUsers-1:0] floored = '0);
+      int active = (columns > users) ? columns : users;
       events = 0;
       for (int u = 0; u < MaxUsers; u++) begin
         longint mu_acc = 0;
+        longint gain_re = 0;
+        longint gain_im = 0;
+        longint mu_raw;
         longint mu;
         longint recip_mu;
         longint recip_rest;
         longint sinr_value;
+        longint gain_power;
         int shift;
         int shift_q;
         counting = (u < users);
         inv_bias[u] = 0;
         sinr[u] = 0;
+        last_gain_re[u] = 0;
+        last_gain_im[u] = 0;
+        last_unresolved[u] = 1'b0;
         if (u >= users) continue;
         for (int b = 0; b < Antennas; b++) begin
+          longint sum_re = 0;
+          longint sum_im = 0;
+          longint p_re, p_im;
           mu_acc += vp_mul_re(longint'(wr[b][u]), longint'(wi[b][u]), longint'(hr[b][u]),
                               longint'(hi[b][u]));
+          for (int j = 0; j < active; j++) begin
+            if (j == u) continue;
+            sum_re += longint'(hr[b][j]);
+            sum_im += longint'(hi[b][j]);
+          end
+          vp_gain_mul(longint'(wr[b][u]), longint'(wi[b][u]), sum_re, sum_im, p_re, p_im);
+          gain_re += p_re;
+          gain_im += p_im;
         end
+        last_gain_re[u] = clamp_s(rs(gain_re, 11), 16);
+        last_gain_im[u] = clamp_s(rs(gain_im, 11), 16);
+
         // the clamp removes rounding error only and is not a saturation event
-        mu = rs(mu_acc, 7);
+        mu_raw = rs(mu_acc, 7);
+        mu = mu_raw;
         if (mu < 1) mu = 1;
         if (mu > MuMax) mu = MuMax;
         recip(mu, recip_mu, shift);
         inv_bias[u] = 32'(sat_u(rs(recip_mu, shift - 5), 16));
+        last_unresolved[u] = floored[u] || mu_raw > BiasLimit;
         if (soft_input) begin
           sinr[u] = 32'(mu);
           continue;
@@ -354,7 +418,10 @@ package lup_model_pkg;
         sinr_value = rs(mu * recip_rest, 17 + shift_q);
         if (sinr_value >= (longint'(1) <<< SinrBits))
           $error("sinr term %0d of mu %0d exceeds %0d bits", sinr_value, mu, SinrBits);
-        sinr[u] = 32'(sinr_value);
+        gain_power = last_gain_re[u] * last_gain_re[u] + last_gain_im[u] * last_gain_im[u];
+        if ((gain_power <<< 6) > max_value(mu * (65536 - mu), GainFloor))
+          last_unresolved[u] = 1'b1;
+        sinr[u] = last_unresolved[u] ? 0 : 32'(sinr_value);
       end
       counting = 1'b1;
       sat = events;
@@ -588,14 +655,24 @@ package lup_model_pkg;
       counting = 1'b1;
       last_matrix_sat = events;
 
-      bias_engine(users, wr, wi, hr, hi, inv_bias, sinr, bias_sat, soft_input);
+      begin
+        bit [MaxUsers-1:0] floored;
+        foreach (last_floor_add[j]) floored[j] = last_floor_add[j] != 0;
+        bias_engine(users, wr, wi, hr, hi, inv_bias, sinr, bias_sat, soft_input, columns, floored);
+      end
 
       // T block and noise term, counted for the users
+      foreach (last_residual_re[u]) begin
+        last_residual_re[u] = 0;
+        last_residual_im[u] = 0;
+      end
       if (soft_input) begin
         events = 0;
         for (int u = 0; u < users; u++) begin
           longint w_sum = 0;
           longint p_sum = 0;
+          longint residual_re = last_gain_re[u];
+          longint residual_im = last_gain_im[u];
           counting = 1'b1;
           for (int j = 0; j < users; j++) begin
             if (j == u) continue;
@@ -609,9 +686,27 @@ package lup_model_pkg;
               last_unit_im[c][u] * last_unit_im[c][u];
           n[u] = 32'(sat_u(noise_term(noise_var, w_sum, p_sum), 24));
 
-          // A floored own pivot leaves mu, T and S[u] all near zero, so their quotient is
-          // meaningless. The largest term replaces the formula after its saturation is counted.
-          if (last_floor_add[u] != 0) n[u] = NoiseMax;
+          // the gain that the cancellation does not know of, with the interference columns'
+          // terms formed like T and never counted
+          for (int j = 0; j < columns; j++) begin
+            if (j == u) continue;
+            if (j < users) begin
+              residual_re -= longint'(t_re[u][j]);
+              residual_im -= longint'(t_im[u][j]);
+            end else begin
+              residual_re -= clamp_s(rs(-last_unit_re[j][u], 8), 16);
+              residual_im -= clamp_s(rs(-last_unit_im[j][u], 8), 16);
+            end
+          end
+          last_residual_re[u] = residual_re;
+          last_residual_im[u] = residual_im;
+          if (residual_re * residual_re + residual_im * residual_im >
+              max_value(longint'(n[u]) <<< 4, ResidualFloor))
+            last_unresolved[u] = 1'b1;
+
+          // The terms of an unresolved user say nothing of the element, so the largest noise
+          // term replaces the formula after the formula's saturation is counted.
+          if (last_unresolved[u]) n[u] = NoiseMax;
         end
         counting = 1'b1;
         bias_sat += events;

@@ -35,6 +35,8 @@ class Counter:
         self.saturations = 0
         self.floors = 0
         self.gated = 0
+        self.unresolved = 0
+        self.resolved_gain = 0.0  # largest |x| of a resolved user, in value units
 
 
 def sat_s(x, bits, counter=None, mask=None):
@@ -134,11 +136,12 @@ def rsqrt(d):
     return y << (1 - s)
 
 
-def vp(re, im):
+def vp(re, im, top=7):
+    """Variable-point operand; top is 8 for the 20-bit gain sums of the bias engine."""
     re = np.asarray(re, dtype=np.int64)
     im = np.asarray(im, dtype=np.int64)
-    exp = np.full(re.shape, 7, dtype=np.int64)
-    for e in range(7, -1, -1):
+    exp = np.full(re.shape, top, dtype=np.int64)
+    for e in range(top, -1, -1):
         fits = ((re >> e) >= -VP_LIM) & ((re >> e) <= VP_LIM - 1) & ((im >> e) >= -VP_LIM) & ((im >> e) <= VP_LIM - 1)
         exp = np.where(fits, e, exp)
     return re >> exp, im >> exp, exp
@@ -160,13 +163,14 @@ def loading(noise_var, precisions, users, columns):
     return [int(rs(noise_var * int(r[c]), 8)) for c in range(columns)]
 
 
-def bpu(hr, hi, users, noise_var, counter, columns=None, precisions=None):
+def bpu(hr, hi, users, noise_var, counter, columns=None, precisions=None, unresolved=None):
     """hr, hi: [64][slots] rows as they leave the FFT, with 8 or 16 user slots.
 
     The matrix has `columns` active columns (the users, then the interference
     vectors, default the users alone), and the bias engine serves the users.
     Returns W (s16 pairs [64][slots]), inv_bias and sinr. With the users'
-    precisions (a soft-input job) it returns SoftTerms instead.
+    precisions (a soft-input job) it returns SoftTerms instead. A list given as
+    unresolved receives the basepoint's flags of every slot.
     """
     if columns is None:
         columns = users
@@ -269,14 +273,26 @@ def bpu(hr, hi, users, noise_var, counter, columns=None, precisions=None):
             z_r, z_i = forward(lambda i, cnt: sat_s(rs(total, 1 - shift), 24, cnt) if i == j else 0,
                               lambda i, cnt: 0)
             unit_r[j], unit_i[j] = back(z_r, z_i, lambda v, cnt: sat_s(rs(v, shift - 4), 24, cnt))
-    # bias engine
+    # bias engine, with the gain x of each user's row on the other active columns
     inv_bias = np.zeros(slots, dtype=np.int64)
     sinr = np.zeros(slots, dtype=np.int64)
+    flags = np.zeros(slots, dtype=bool)
+    gain_r = np.zeros(slots, dtype=np.int64)
+    gain_i = np.zeros(slots, dtype=np.int64)
+    column_r = hr[:, :columns].sum(axis=1)
+    column_i = hi[:, :columns].sum(axis=1)
     for u in range(users):
         mw_r, mw_i, ew = vp(w_r[:, u], w_i[:, u])
         mh_r, mh_i, eh = vp(hr[:, u], hi[:, u])
         mu_acc = int(np.sum((mw_r * mh_r - mw_i * mh_i) << (ew + eh)))
-        mu = int(np.clip(rs(mu_acc, 9 - (10 - W_FRAC)), 1, (1 << 16) - 1))
+        mg_r, mg_i, eg = vp(column_r - hr[:, u], column_i - hi[:, u], top=8)
+        x_r = int(np.sum((mw_r * mg_r - mw_i * mg_i) << (ew + eg)))
+        x_i = int(np.sum((mw_r * mg_i + mw_i * mg_r) << (ew + eg)))
+        gain_r[u] = sat_s(rs(x_r, W_FRAC + 3), 16)
+        gain_i[u] = sat_s(rs(x_i, W_FRAC + 3), 16)
+        mu_raw = int(rs(mu_acc, 9 - (10 - W_FRAC)))
+        mu = int(np.clip(mu_raw, 1, (1 << 16) - 1))
+        flags[u] = floor_add[u] != 0 or mu_raw > (1 << 16) + (1 << 12)
         t, p = recip(mu)
         inv_bias[u] = sat_u(rs_var(t, p - 5), 16, counter)
         if soft:
@@ -284,7 +300,13 @@ def bpu(hr, hi, users, noise_var, counter, columns=None, precisions=None):
             continue
         tq, pq = recip((1 << 16) - mu)
         sinr[u] = sat_u(rs_var(mu * tq, 17 + pq), 22, counter)
+        gain_power = int(gain_r[u]) ** 2 + int(gain_i[u]) ** 2
+        if gain_power << 6 > max(mu * ((1 << 16) - mu), 1 << 28):
+            flags[u] = True
+        if flags[u]:
+            sinr[u] = 0
     if not soft:
+        note_unresolved(counter, unresolved, flags, gain_r, gain_i, users)
         return w_r, w_i, inv_bias, sinr
 
     # effective channel and noise term
@@ -300,10 +322,37 @@ def bpu(hr, hi, users, noise_var, counter, columns=None, precisions=None):
         interference = sum(int(unit_r[c, u]) ** 2 + int(unit_i[c, u]) ** 2 for c in range(users, columns))
         noise[u] = int(sat_u(rs(noise_var * own + (interference << 6), 24), 24, counter))
 
-        # a floored own pivot takes the largest term, after the formula's saturation is counted
-        if floor_add[u]:
+        # the gain that the cancellation does not know of; the interference columns' terms
+        # are formed like T and never counted
+        d_r = int(gain_r[u])
+        d_i = int(gain_i[u])
+        for j in range(columns):
+            if j == u:
+                continue
+            if j < users:
+                d_r -= int(t_r[u, j])
+                d_i -= int(t_i[u, j])
+            else:
+                d_r -= int(sat_s(rs(-unit_r[j, u], 8), 16))
+                d_i -= int(sat_s(rs(-unit_i[j, u], 8), 16))
+        if d_r * d_r + d_i * d_i > max(int(noise[u]) << 4, 1 << 22):
+            flags[u] = True
+
+        # an unresolved user takes the largest term, after the formula's saturation is counted
+        if flags[u]:
             noise[u] = (1 << 24) - 1
+    note_unresolved(counter, unresolved, flags, gain_r, gain_i, users)
     return SoftTerms(w_r, w_i, inv_bias, sinr, t_r, t_i, noise)
+
+
+def note_unresolved(counter, unresolved, flags, gain_r, gain_i, users):
+    counter.unresolved += int(np.count_nonzero(flags[:users]))
+    for u in range(users):
+        if not flags[u]:
+            gain = float(np.hypot(int(gain_r[u]), int(gain_i[u]))) / 4096
+            counter.resolved_gain = max(counter.resolved_gain, gain)
+    if unresolved is not None:
+        unresolved.append(flags.copy())
 
 
 class SoftTerms(tuple):
