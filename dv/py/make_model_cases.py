@@ -5,7 +5,8 @@ Inputs come from a fixed seed and expected outputs from the NumPy model of the
 number format. Each file starts with its stage name and case count, which the
 sets with interference vectors, channel sets or soft input precede with a note
 line. The channel-set and soft-input cases are whole jobs, their inputs and
-results in one block each.
+results in one block each. A basepoint case ends with the flag of each user slot
+that the bias engine finds unresolved.
 """
 
 import argparse
@@ -188,13 +189,94 @@ def bpu_inputs(rng):
     return cases
 
 
-def make_bpu(rng, path):
+# users that the format does not resolve, and ordinary sets beside them
+
+def los_user(rng, sine, amplitude=NOMINAL_RMS):
+    """A line-of-sight column of sin(angle) `sine` and a random phase."""
+    phase = np.pi * np.arange(ANTENNAS) * sine + rng.uniform(0, 2 * np.pi)
+    return amplitude * np.exp(1j * phase)
+
+
+def estimated(rng, h, noise):
+    """Columns [antenna][column] with an estimation error of variance N0 in LSB units."""
+    error = np.sqrt(noise / 2.0) * (rng.standard_normal(h.shape) + 1j * rng.standard_normal(h.shape))
+    return split(h + error)
+
+
+def unresolved_inputs(rng):
+    """(name, users, noise, hr, hi, floored) of single basepoints. floored lists the users
+    whose own pivot is floored, and None marks an ordinary set, where no pivot is floored and
+    no user may be unresolved."""
+    shape = (ANTENNAS, USERS)
+    cases = []
+
+    # user 1 equal to user 0 and an independent user 2: floored up to N0 = 256
+    for noise in (0, 256, 1016):
+        for trial in range(2):
+            hr, hi = gauss_pair(rng, shape, NOMINAL_RMS)
+            hr[:, 1] = hr[:, 0]
+            hi[:, 1] = hi[:, 0]
+            hr, hi = zero_padded(hr, hi, 3)
+            cases.append((f"equal_pair_n{noise}_{trial}", 3, noise, hr, hi,
+                          [1] if noise < 1016 else []))
+
+    # two line-of-sight users 1e-4 apart in sin(angle) beside two others, at 35 dB
+    for trial in range(3):
+        sine = rng.uniform(-0.85, 0.85)
+        h = np.zeros(shape, dtype=complex)
+        h[:, 0] = los_user(rng, sine)
+        h[:, 1] = los_user(rng, sine + 1e-4)
+        for u in (2, 3):
+            h[:, u] = los_user(rng, rng.uniform(-0.85, 0.85))
+        hr, hi = estimated(rng, h, 83)
+        hr, hi = zero_padded(hr, hi, 4)
+        cases.append((f"close_los_pair_{trial}", 4, 83, hr, hi, []))
+
+    # ordinary sets at 30 dB, every slot a user, the line-of-sight users half a beam apart
+    hr, hi = gauss_pair(rng, shape, NOMINAL_RMS)
+    cases.append((f"ordinary_rayleigh_u{USERS}", USERS, NOISE_30DB, hr, hi, None))
+    for trial in range(2):
+        sines = []
+        while len(sines) < USERS:
+            sine = rng.uniform(-0.85, 0.85)
+            if all(abs(sine - other) >= 1 / 64 for other in sines):
+                sines.append(sine)
+        h = np.stack([los_user(rng, sine) for sine in sines], axis=1)
+        hr, hi = estimated(rng, h, NOISE_30DB)
+        cases.append((f"ordinary_los_u{USERS}_{trial}", USERS, NOISE_30DB, hr, hi, None))
+    return cases
+
+
+def check_unresolved(name, users, flags, floored, floors, terms, soft):
+    """Stops when the NumPy model's marks of one basepoint depart from what the number format
+    specification fixes for them."""
+    marked = [u for u in range(users) if flags[u]]
+    if floors != len(floored or []):
+        sys.exit(f"{name}: {floors} floored pivots, expected {len(floored or [])}")
+    if floored is None and marked:
+        sys.exit(f"{name}: users {marked} unresolved in an ordinary set")
+    for u in floored or []:
+        if not flags[u]:
+            sys.exit(f"{name}: floored user {u} is not unresolved")
+    for u in marked:
+        if soft and int(terms.noise[u]) != (1 << 24) - 1:
+            sys.exit(f"{name}: unresolved user {u} has the noise term {int(terms.noise[u])}")
+        if not soft and int(terms[3][u]) != 0:
+            sys.exit(f"{name}: unresolved user {u} has the SINR term {int(terms[3][u])}")
+
+
+def make_bpu(rng, path, extra):
     out = CaseFile(path, "bpu")
-    for name, users, noise, hr, hi in bpu_inputs(rng):
+    # the earlier cases carry no expectation of their marks
+    cases = [case + (False,) for case in bpu_inputs(rng)] + unresolved_inputs(extra)
+    for name, users, noise, hr, hi, floored in cases:
         counter = fmt.Counter()
-        wr, wi, inv_bias, sinr = fmt.bpu(hr, hi, users, noise, counter)
-        out.add(("case", name, users, noise), hr, hi, wr, wi, inv_bias, sinr,
-                [counter.saturations, counter.floors])
+        flags = []
+        terms = fmt.bpu(hr, hi, users, noise, counter, unresolved=flags)
+        if floored is not False:
+            check_unresolved(name, users, flags[0], floored, counter.floors, terms, False)
+        out.add(("case", name, users, noise), hr, hi, *terms,
+                [counter.saturations, counter.floors], flags[0])
     out.write()
 
 
@@ -408,9 +490,10 @@ def make_irc(rng, path):
     out = CaseFile(path, "irc", irc_note())
     for name, users, columns, noise, hr, hi in irc_inputs(rng):
         counter = fmt.Counter()
-        wr, wi, inv_bias, sinr = fmt.bpu(hr, hi, users, noise, counter, columns)
+        flags = []
+        wr, wi, inv_bias, sinr = fmt.bpu(hr, hi, users, noise, counter, columns, unresolved=flags)
         out.add(("case", name, users, columns, noise), hr, hi, wr, wi, inv_bias, sinr,
-                [counter.saturations, counter.floors])
+                [counter.saturations, counter.floors], flags[0])
     out.write()
 
 
@@ -783,15 +866,26 @@ def soft_bpu_inputs(rng, late):
     return cases
 
 
-def make_soft_bpu(rng, path, late):
+def make_soft_bpu(rng, path, late, extra):
+    """The cases of unresolved users take r = 1.0, apart from a copy of each ordinary set
+    with precisions spread from 1 to 16."""
     out = CaseFile(path, "soft_bpu", soft_note())
-    for name, users, columns, noise, precisions, hr, hi in soft_bpu_inputs(rng, late):
+    cases = [case + (False,) for case in soft_bpu_inputs(rng, late)]
+    for name, users, noise, hr, hi, floored in unresolved_inputs(extra):
+        cases.append((name, users, users, noise, [256] * users, hr, hi, floored))
+        if floored is None:
+            spread = [int(v) for v in extra.integers(256, 4097, users)]
+            cases.append((f"{name}_spread", users, users, noise, spread, hr, hi, None))
+    for name, users, columns, noise, precisions, hr, hi, floored in cases:
         counter = fmt.Counter()
+        flags = []
         header = list(precisions) + [0] * (USERS - users)
-        terms = fmt.bpu(hr, hi, users, noise, counter, columns, header)
+        terms = fmt.bpu(hr, hi, users, noise, counter, columns, header, unresolved=flags)
+        if floored is not False:
+            check_unresolved(name, users, flags[0], floored, counter.floors, terms, True)
         out.add(("case", name, users, columns, noise), header, hr, hi, terms.w_r, terms.w_i,
                 terms.inv_bias, terms.mu, terms.t_r, terms.t_i, terms.noise,
-                [counter.saturations, counter.floors])
+                [counter.saturations, counter.floors], flags[0])
     out.write()
 
 
@@ -880,7 +974,7 @@ def main():
     if args.soft:
         make_soft_map(rng, os.path.join(args.out, "model_soft_map.txt"))
         make_soft_bpu(rng, os.path.join(args.out, "model_soft_bpu.txt"),
-                      np.random.default_rng(args.seed + 2))
+                      np.random.default_rng(args.seed + 2), np.random.default_rng(args.seed + 3))
         make_soft(rng, os.path.join(args.out, "model_soft.txt"))
         return
     if args.irc:
@@ -888,7 +982,7 @@ def main():
         make_irc(rng, os.path.join(args.out, "model_irc.txt"))
         return
     make_fft(rng, os.path.join(args.out, "model_fft.txt"))
-    make_bpu(rng, os.path.join(args.out, "model_bpu.txt"))
+    make_bpu(rng, os.path.join(args.out, "model_bpu.txt"), np.random.default_rng(args.seed + 3))
     make_eq(rng, os.path.join(args.out, "model_eq.txt"))
     make_llr(rng, os.path.join(args.out, "model_llr.txt"))
     make_interp(rng, os.path.join(args.out, "model_interp.txt"))

@@ -26,8 +26,14 @@ module lup_model_bpu_tb;
   // N0 of 30 dB SNR at the nominal level, LSB 2^-30
   localparam int unsigned NoiseVar30dB = 262;
 
+  // N0 of the close line-of-sight pair, 35 dB below the nominal entry power
+  localparam int unsigned NoiseVarClose = 83;
+
   lup_ref_model model;
   int errors = 0;
+
+  // users found by each test of an unresolved user over the run, tests 1 to 3
+  int test_held[3] = '{0, 0, 0};
 
   // a vp truncation loses at most 2^e - 1 LSB of each part
   function automatic int vp_exponent(int re, int im);
@@ -37,6 +43,145 @@ module lup_model_bpu_tb;
     e++;
     return e;
   endfunction
+
+  // A basepoint whose unresolved users the bench finds by the tests of the specification. The
+  // model must mark the same users and give them a zero SINR term, and every other user the
+  // term of mu / (1 - mu). `floored_users` lists the pivots that must be floored, which makes
+  // those users unresolved, and an ordinary set must have no floor and no unresolved user.
+  task automatic check_unresolved(input string label, input int users, input int columns,
+                                  input int unsigned noise_var,
+                                  input shortint hr[Antennas][MaxUsers],
+                                  input shortint hi[Antennas][MaxUsers], input int floored_users[$],
+                                  input bit ordinary);
+    shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
+    int unsigned inv_bias[MaxUsers], sinr[MaxUsers];
+    int sat, floors;
+    int found = 0;
+    real largest = 0.0;
+    string marks = "";
+    model.bpu(users, columns, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
+    if (floors != floored_users.size()) begin
+      $error("%s: %0d floored pivots, expected %0d", label, floors, floored_users.size());
+      errors++;
+    end
+    foreach (floored_users[i]) begin
+      if (model.last_floor_add[floored_users[i]] == 0) begin
+        $error("%s: pivot %0d is not floored", label, floored_users[i]);
+        errors++;
+      end
+    end
+    for (int u = 0; u < users; u++) begin
+      longint mu_raw, mu, x_re, x_im, sinr_old, inv_old, limit;
+      bit held[3];
+      bit unresolved;
+      bench_gain(columns, u, hr, hi, wr, wi, mu_raw, x_re, x_im);
+      mu = (mu_raw < 1) ? 1 : (mu_raw > 65535) ? 65535 : mu_raw;
+      limit = mu * (65536 - mu);
+      if (limit < (longint'(1) <<< 28)) limit = longint'(1) <<< 28;
+      held[0] = model.last_floor_add[u] != 0;
+      held[1] = mu_raw > 65536 + 4096;
+      held[2] = ((x_re * x_re + x_im * x_im) <<< 6) > limit;
+      unresolved = held[0] || held[1] || held[2];
+      foreach (held[t]) test_held[t] += int'(held[t]);
+      inv_old = bench_inv_bias(mu);
+      sinr_old = bench_sinr_term(mu);
+      if (model.last_unresolved[u] != unresolved || model.last_gain_re[u] != x_re ||
+          model.last_gain_im[u] != x_im) begin
+        $error("%s: user %0d marked %0d with x (%0d, %0d), bench %0d with (%0d, %0d)", label, u,
+               model.last_unresolved[u], model.last_gain_re[u], model.last_gain_im[u], unresolved,
+               x_re, x_im);
+        errors++;
+      end
+      if (inv_bias[u] != inv_old || sinr[u] != (unresolved ? 0 : sinr_old)) begin
+        $error("%s: user %0d terms %0d %0d, bench %0d %0d (unresolved %0d)", label, u,
+               inv_bias[u], sinr[u], inv_old, unresolved ? 0 : sinr_old, unresolved);
+        errors++;
+      end
+      if (held[0] && !unresolved) begin
+        $error("%s: floored user %0d is resolved", label, u);
+        errors++;
+      end
+      if (ordinary && unresolved) begin
+        $error("%s: user %0d of an ordinary set is unresolved", label, u);
+        errors++;
+      end
+      if (unresolved) begin
+        found++;
+        marks = {marks, $sformatf(" %0d (tests%s%s%s)", u, held[0] ? " 1" : "", held[1] ? " 2" : "",
+                                  held[2] ? " 3" : "")};
+      end else begin
+        real gain = $sqrt(real'(x_re * x_re + x_im * x_im)) / 4096.0;
+        if (gain > largest) largest = gain;
+      end
+    end
+    $display("%s: %0d floors, %0d unresolved%s, largest |x| of a resolved user %.3f", label, floors,
+             found, marks, largest);
+  endtask
+
+  // user 1 equal to user 0, user 2 independent; user 1's pivot floors up to N0 = 256, and at
+  // 1016 the loading keeps it near 2 N0
+  task automatic check_equal_pair(input int unsigned noise_var, input int trial);
+    shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
+    int floored[$];
+    foreach (hr[b, u]) begin
+      hr[b][u] = (u < 3) ? to_s16(gauss() * 362.0) : 16'sd0;
+      hi[b][u] = (u < 3) ? to_s16(gauss() * 362.0) : 16'sd0;
+    end
+    for (int b = 0; b < Antennas; b++) begin
+      hr[b][1] = hr[b][0];
+      hi[b][1] = hi[b][0];
+    end
+    if (noise_var < 1016) floored.push_back(1);
+    check_unresolved($sformatf("equal pair, N0 %0d, trial %0d", noise_var, trial), 3, 3,
+                     noise_var, hr, hi, floored, 1'b0);
+  endtask
+
+  // two line-of-sight users 1e-4 apart in sin(angle), with two others
+  task automatic check_close_pair(input int trial);
+    shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
+    int floored[$];
+    real sine = 1.7 * uniform() - 0.85;
+    foreach (hr[b, u]) begin
+      hr[b][u] = 0;
+      hi[b][u] = 0;
+    end
+    los_column(0, sine, NoiseVarClose, hr, hi);
+    los_column(1, sine + 1e-4, NoiseVarClose, hr, hi);
+    los_column(2, 1.7 * uniform() - 0.85, NoiseVarClose, hr, hi);
+    los_column(3, 1.7 * uniform() - 0.85, NoiseVarClose, hr, hi);
+    check_unresolved($sformatf("close line-of-sight pair, trial %0d", trial), 4, 4, NoiseVarClose,
+                     hr, hi, floored, 1'b0);
+  endtask
+
+  // Every slot a user at 30 dB, Rayleigh or line of sight, and no user may be unresolved. The
+  // line-of-sight users keep half a beam apart in sin(angle), because a closer pair can leave a
+  // user unresolved.
+  task automatic check_ordinary(input bit los, input int trial);
+    shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
+    int floored[$];
+    real sines[$];
+    for (int u = 0; u < MaxUsers; u++) begin
+      if (los) begin
+        real sine;
+        bit near;
+        do begin
+          sine = 1.7 * uniform() - 0.85;
+          near = 1'b0;
+          foreach (sines[i]) if (abs_real(sine - sines[i]) < 1.0 / 64.0) near = 1'b1;
+        end while (near);
+        sines.push_back(sine);
+        los_column(u, sine, NoiseVar30dB, hr, hi);
+      end else begin
+        for (int b = 0; b < Antennas; b++) begin
+          hr[b][u] = to_s16(gauss() * 362.0);
+          hi[b][u] = to_s16(gauss() * 362.0);
+        end
+      end
+    end
+    check_unresolved($sformatf("ordinary %0s set of %0d users, trial %0d",
+                               los ? "line-of-sight" : "Rayleigh", MaxUsers, trial), MaxUsers,
+                     MaxUsers, NoiseVar30dB, hr, hi, floored, 1'b1);
+  endtask
 
   // every u16 input of the reciprocal against the bound of the specification
   task automatic check_recip();
@@ -235,6 +380,11 @@ module lup_model_bpu_tb;
     model.bpu(users, users, 0, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
     if (floors != 1) begin
       $error("rank-deficient %0d users: %0d floored pivots, expected 1", users, floors);
+      errors++;
+    end
+    if (!model.last_unresolved[second] || sinr[second] != 0) begin
+      $error("rank-deficient %0d users: floored user %0d marked %0d with sinr %0d", users, second,
+             model.last_unresolved[second], sinr[second]);
       errors++;
     end
     for (int j = 0; j < MaxUsers; j++) begin
@@ -503,6 +653,23 @@ module lup_model_bpu_tb;
     check_strong_interferers(MaxUsers - 2, MaxUsers, 10.0);
     check_strong_interferers(MaxUsers / 2, MaxUsers, 10.0);
     check_strong_interferers(MaxUsers - 2, MaxUsers, 20.0);
+
+    // unresolved users, after every check above so that its random sequence is kept
+    for (int trial = 0; trial < 3; trial++) begin
+      check_equal_pair(0, trial);
+      check_equal_pair(256, trial);
+      check_equal_pair(1016, trial);
+      check_close_pair(trial);
+      check_ordinary(1'b0, trial);
+      check_ordinary(1'b1, trial);
+    end
+    foreach (test_held[t]) begin
+      $display("test %0d of an unresolved user held for %0d users", t + 1, test_held[t]);
+      if (test_held[t] == 0) begin
+        $error("test %0d of an unresolved user never held", t + 1);
+        errors++;
+      end
+    end
 
     finish_test(errors);
   endtask

@@ -131,7 +131,15 @@ module lup_model_cross_tb;
     end
   endfunction
 
-  // one basepoint case from its H rows on: W, terms and event counts against the file
+  // the users of the last basepoint that the model marks unresolved, one flag a slot
+  function automatic void check_unresolved(string label, string name);
+    for (int u = 0; u < MaxUsers; u++)
+    check($sformatf("%s %s user %0d unresolved", label, name, u),
+          longint'(model.last_unresolved[u]), read_value());
+  endfunction
+
+  // one basepoint case from its H rows on: W, terms, event counts and unresolved users against
+  // the file
   task automatic check_bpu_case(string label, string name, int users, int columns,
                                 int unsigned noise_var, output int sat, output int floors);
     shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
@@ -152,6 +160,7 @@ module lup_model_cross_tb;
     end
     check($sformatf("%s %s saturations", label, name), longint'(sat), read_value());
     check($sformatf("%s %s floors", label, name), longint'(floors), read_value());
+    check_unresolved(label, name);
   endtask
 
   task automatic run_bpu();
@@ -342,7 +351,8 @@ module lup_model_cross_tb;
     $display("soft_map: %0d cases", cases);
   endtask
 
-  // basepoint unit of a soft-input job: W, inverse bias, mu, T, n and event counts
+  // basepoint unit of a soft-input job: W, inverse bias, mu, T, n, event counts and unresolved
+  // users
   task automatic run_soft_bpu();
     int cases = open_cases("soft_bpu");
     for (int c = 0; c < cases; c++) begin
@@ -387,6 +397,7 @@ module lup_model_cross_tb;
       end
       check($sformatf("soft_bpu %s saturations", name), longint'(sat), read_value());
       check($sformatf("soft_bpu %s floors", name), longint'(floors), read_value());
+      check_unresolved("soft_bpu", name);
       $display("soft_bpu %s: %0d users, %0d columns, %0d saturations, %0d floors", name, users,
                columns, sat, floors);
     end

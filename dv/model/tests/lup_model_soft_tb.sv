@@ -23,9 +23,15 @@ module lup_model_soft_tb;
   localparam longint SpecNq[4] = '{46341, 41449, 40450, 40211};
   localparam longint SpecVq[4] = '{32768, 26214, 24966, 24672};
 
+  // N0 of the close line-of-sight pair, 35 dB below the nominal entry power
+  localparam int unsigned NoiseVarClose = 83;
+
   lup_ref_model model;
   lup_ref_model plain_build;
   int errors = 0;
+
+  // users found by tests 1, 2 and 4 of an unresolved user over the run
+  int test_held[3] = '{0, 0, 0};
 
   function automatic void fail(string text);
     $error("%s", text);
@@ -279,11 +285,173 @@ module lup_model_soft_tb;
              label, users, columns, sat, floors, second[0], n[0]);
   endtask
 
+  // The unresolved users of the last soft-input basepoint, found by the bench from the stored
+  // W, the H rows and the unit columns. The model must mark the same users and give them the
+  // largest noise term, and every other user the formula's. Every user's mu, inverse bias and
+  // T entries are those of the formulas. `floored_users` lists the pivots that must be
+  // floored, and an ordinary set must have no floor and no unresolved user.
+  task automatic check_soft_terms(
+      input string label, input int users, input int columns, input int unsigned noise_var,
+      input shortint hr[Antennas][MaxUsers], input shortint hi[Antennas][MaxUsers],
+      input shortint wr[Antennas][MaxUsers], input shortint wi[Antennas][MaxUsers],
+      input int unsigned inv_bias[MaxUsers], input int unsigned mu_term[MaxUsers],
+      input shortint t_re[MaxUsers][MaxUsers], input shortint t_im[MaxUsers][MaxUsers],
+      input int unsigned n[MaxUsers], input int floors, input int floored_users[$],
+      input bit ordinary, output bit unresolved[MaxUsers]);
+    int found = 0;
+    real largest = 0.0;
+    string marks = "";
+    if (floors != floored_users.size())
+      fail($sformatf("%s: %0d floored pivots, expected %0d", label, floors, floored_users.size()));
+    foreach (floored_users[i])
+    if (model.last_floor_add[floored_users[i]] == 0)
+      fail($sformatf("%s: pivot %0d is not floored", label, floored_users[i]));
+    foreach (unresolved[u]) unresolved[u] = 1'b0;
+    for (int u = 0; u < users; u++) begin
+      longint mu_raw, mu, x_re, x_im, d_re, d_im, formula, limit;
+      bit [127:0] total = 0;
+      bit held[3];
+      bench_gain(columns, u, hr, hi, wr, wi, mu_raw, x_re, x_im);
+      mu = (mu_raw < 1) ? 1 : (mu_raw > 65535) ? 65535 : mu_raw;
+
+      // the noise term's formula, before any replacement
+      for (int b = 0; b < Antennas; b++)
+      total += 128'(noise_var) * 128'(longint'(wr[b][u]) ** 2 + longint'(wi[b][u]) ** 2);
+      for (int c = users; c < columns; c++)
+      total += 128'(model.last_unit_re[c][u] ** 2 + model.last_unit_im[c][u] ** 2) << 6;
+      total = (total + (128'(1) << 23)) >> 24;
+      formula = (total > 128'(NoiseMax)) ? longint'(NoiseMax) : longint'(total);
+
+      // the other columns' parts that the cancellation knows of
+      d_re = x_re;
+      d_im = x_im;
+      for (int j = 0; j < columns; j++) begin
+        longint tc_re, tc_im;
+        if (j == u) continue;
+        tc_re = clip_s16(round_shift(-model.last_unit_re[j][u], 8));
+        tc_im = clip_s16(round_shift(-model.last_unit_im[j][u], 8));
+        if (j < users && (t_re[u][j] != tc_re || t_im[u][j] != tc_im))
+          fail($sformatf("%s: T[%0d][%0d] (%0d, %0d), bench (%0d, %0d)", label, u, j, t_re[u][j],
+                         t_im[u][j], tc_re, tc_im));
+        d_re -= tc_re;
+        d_im -= tc_im;
+      end
+      limit = ((formula <<< 4) > (longint'(1) <<< 22)) ? formula <<< 4 : longint'(1) <<< 22;
+      held[0] = model.last_floor_add[u] != 0;
+      held[1] = mu_raw > 65536 + 4096;
+      held[2] = d_re * d_re + d_im * d_im > limit;
+      unresolved[u] = held[0] || held[1] || held[2];
+      foreach (held[t]) test_held[t] += int'(held[t]);
+
+      if (model.last_unresolved[u] != unresolved[u] || model.last_residual_re[u] != d_re ||
+          model.last_residual_im[u] != d_im)
+        fail($sformatf("%s: user %0d marked %0d with d (%0d, %0d), bench %0d with (%0d, %0d)",
+                       label, u, model.last_unresolved[u], model.last_residual_re[u],
+                       model.last_residual_im[u], unresolved[u], d_re, d_im));
+      expect_value($sformatf("%s: user %0d n", label, u), n[u],
+                   unresolved[u] ? longint'(NoiseMax) : formula);
+      expect_value($sformatf("%s: user %0d mu", label, u), mu_term[u], mu);
+      expect_value($sformatf("%s: user %0d inv_bias", label, u), inv_bias[u], bench_inv_bias(mu));
+      if (held[0] && !unresolved[u]) fail($sformatf("%s: floored user %0d is resolved", label, u));
+      if (ordinary && unresolved[u])
+        fail($sformatf("%s: user %0d of an ordinary set is unresolved", label, u));
+      if (unresolved[u]) begin
+        found++;
+        marks = {marks, $sformatf(" %0d (tests%s%s%s)", u, held[0] ? " 1" : "", held[1] ? " 2" : "",
+                                  held[2] ? " 4" : "")};
+      end else begin
+        real gain = $sqrt(real'(x_re * x_re + x_im * x_im)) / 4096.0;
+        if (gain > largest) largest = gain;
+      end
+    end
+    $display("%s: %0d floors, %0d unresolved%s, largest |x| of a resolved user %.3f", label, floors,
+             found, marks, largest);
+  endtask
+
+  // one soft-input basepoint through check_soft_terms()
+  task automatic check_unresolved(input string label, input int users,
+                                  input int unsigned noise_var,
+                                  input int unsigned precision[MaxUsers],
+                                  input shortint hr[Antennas][MaxUsers],
+                                  input shortint hi[Antennas][MaxUsers], input int floored_users[$],
+                                  input bit ordinary);
+    shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
+    shortint t_re[MaxUsers][MaxUsers], t_im[MaxUsers][MaxUsers];
+    int unsigned inv_bias[MaxUsers], mu[MaxUsers], n[MaxUsers];
+    longint loadings[MaxUsers];
+    bit unresolved[MaxUsers];
+    int sat, floors;
+    model.job_loadings(users, users, noise_var, 1'b1, precision, loadings);
+    model.bpu_soft(users, users, noise_var, loadings, 1'b1, hr, hi, wr, wi, inv_bias, mu, t_re,
+                   t_im, n, sat, floors);
+    check_soft_terms(label, users, users, noise_var, hr, hi, wr, wi, inv_bias, mu, t_re, t_im, n,
+                     floors, floored_users, ordinary, unresolved);
+  endtask
+
+  // user 1 equal to user 0, user 2 independent, at r = 1.0; user 1's pivot floors up to
+  // N0 = 256
+  task automatic check_equal_pair(input int unsigned noise_var, input int trial);
+    shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
+    int unsigned precision[MaxUsers];
+    int floored[$];
+    draw_rows(3, hr, hi);
+    for (int b = 0; b < Antennas; b++) begin
+      hr[b][1] = hr[b][0];
+      hi[b][1] = hi[b][0];
+    end
+    foreach (precision[u]) precision[u] = (u < 3) ? PrecisionOne : 0;
+    if (noise_var < 1016) floored.push_back(1);
+    check_unresolved($sformatf("equal pair, N0 %0d, trial %0d", noise_var, trial), 3, noise_var,
+                     precision, hr, hi, floored, 1'b0);
+  endtask
+
+  // two line-of-sight users 1e-4 apart in sin(angle), with two others, at r = 1.0
+  task automatic check_close_pair(input int trial);
+    shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
+    int unsigned precision[MaxUsers];
+    int floored[$];
+    real sine = 1.7 * uniform() - 0.85;
+    draw_rows(0, hr, hi);
+    los_column(0, sine, NoiseVarClose, hr, hi);
+    los_column(1, sine + 1e-4, NoiseVarClose, hr, hi);
+    los_column(2, 1.7 * uniform() - 0.85, NoiseVarClose, hr, hi);
+    los_column(3, 1.7 * uniform() - 0.85, NoiseVarClose, hr, hi);
+    foreach (precision[u]) precision[u] = (u < 4) ? PrecisionOne : 0;
+    check_unresolved($sformatf("close line-of-sight pair, trial %0d", trial), 4, NoiseVarClose,
+                     precision, hr, hi, floored, 1'b0);
+  endtask
+
+  // Every slot a user at 30 dB with precisions of 1 to 16, Rayleigh or line of sight, and no
+  // user may be unresolved. The line-of-sight users keep half a beam apart in sin(angle).
+  task automatic check_ordinary(input bit los, input int trial);
+    shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
+    int unsigned precision[MaxUsers];
+    int floored[$];
+    real sines[$];
+    draw_rows(MaxUsers, hr, hi);
+    for (int u = 0; u < MaxUsers && los; u++) begin
+      real sine;
+      bit near;
+      do begin
+        sine = 1.7 * uniform() - 0.85;
+        near = 1'b0;
+        foreach (sines[i]) if (abs_real(sine - sines[i]) < 1.0 / 64.0) near = 1'b1;
+      end while (near);
+      sines.push_back(sine);
+      los_column(u, sine, NoiseVar30dB, hr, hi);
+    end
+    foreach (precision[u]) precision[u] = 32'(random_range(256, 4096));
+    check_unresolved($sformatf("ordinary %0s set of %0d users, trial %0d",
+                               los ? "line-of-sight" : "Rayleigh", MaxUsers, trial), MaxUsers,
+                     NoiseVar30dB, precision, hr, hi, floored, 1'b1);
+  endtask
+
   // Two users on one channel at r = 1.0: column 1's pivot is floored to 2^-14 at a noise
   // variance of zero and at 256 alike. Each column's total loading lambda (LSB 2^-24) over the
   // floored pivot gives T[0][1] = lambda[1] / 1024, which is f / 64 at zero noise, and
   // T[1][0] = lambda[0] / 1024, which is zero there. User 1 takes the largest noise term, and
-  // user 0 keeps the formula's, zero at zero noise.
+  // user 0 keeps the formula's, zero at zero noise, unless the rounding of its row leaves it
+  // unresolved as well.
   task automatic check_floor(input int unsigned noise_var);
     shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
     shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
@@ -292,6 +460,8 @@ module lup_model_soft_tb;
     longint loadings[MaxUsers];
     int unsigned precision[MaxUsers];
     int sat, floors;
+    int floored[$] = '{1};
+    bit unresolved[MaxUsers];
     string label = $sformatf("floor at N0 %0d", noise_var);
     draw_rows(2, hr, hi);
     for (int b = 0; b < Antennas; b++) begin
@@ -316,7 +486,10 @@ module lup_model_soft_tb;
                 real'(model.last_lambda[1]) / 1024.0, 0.01);
     expect_near({label, ": T[0][1] im"}, real'(t_im[0][1]) / 4096.0, 0.0, 16.0 / 4096.0);
     expect_value({label, ": n[1]"}, n[1], NoiseMax);
-    if (noise_var == 0) expect_value({label, ": n[0]"}, n[0], 0);
+    check_soft_terms(label, 2, 2, noise_var, hr, hi, wr, wi, inv_bias, second, t_re, t_im, n,
+                     floors, floored, 1'b0, unresolved);
+    if (unresolved[0]) expect_value({label, ": n[0]"}, n[0], NoiseMax);
+    else if (noise_var == 0) expect_value({label, ": n[0]"}, n[0], 0);
     else if (n[0] == 0 || n[0] >= NoiseMax) fail($sformatf("%s: n[0] is %0d", label, n[0]));
     $display("%s: T[0][1] %0d %0d, addition %0d, n %0d %0d, %0d saturations", label, t_re[0][1],
              t_im[0][1], model.last_floor_add[1], n[0], n[1], sat);
@@ -759,6 +932,21 @@ module lup_model_soft_tb;
     check_extrinsic(MaxUsers, 5);
     check_known_symbols(MaxUsers, 5);
     check_known_symbols(4, 15);
+
+    // unresolved users, after every check above so that its random sequence is kept
+    for (int trial = 0; trial < 3; trial++) begin
+      check_equal_pair(0, trial);
+      check_equal_pair(256, trial);
+      check_equal_pair(1016, trial);
+      check_close_pair(trial);
+      check_ordinary(1'b0, trial);
+      check_ordinary(1'b1, trial);
+    end
+    foreach (test_held[t]) begin
+      int number = (t == 2) ? 4 : t + 1;
+      $display("test %0d of an unresolved user held for %0d users", number, test_held[t]);
+      if (test_held[t] == 0) fail($sformatf("test %0d of an unresolved user never held", number));
+    end
     finish_test(errors);
   endtask
 

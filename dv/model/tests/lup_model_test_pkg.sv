@@ -224,4 +224,97 @@ package lup_model_test_pkg;
     end
   endfunction
 
+  // operators of the number format and terms of the bias engine, formed by the benches
+
+  function automatic longint round_shift(longint x, int k);
+    if (k <= 0) return x <<< (-k);
+    return (x + (longint'(1) <<< (k - 1))) >>> k;
+  endfunction
+
+  function automatic longint clip_s16(longint x);
+    return (x > 32767) ? 32767 : (x < -32768) ? -32768 : x;
+  endfunction
+
+  function automatic void bench_vp(input longint re, input longint im, input int top,
+                                   output longint mant_re, output longint mant_im,
+                                   output int exponent);
+    exponent = 0;
+    while (exponent < top && ((re >>> exponent) < -2048 || (re >>> exponent) > 2047 ||
+                              (im >>> exponent) < -2048 || (im >>> exponent) > 2047))
+    exponent++;
+    mant_re = re >>> exponent;
+    mant_im = im >>> exponent;
+  endfunction
+
+  // (T, p) of the reciprocal of x >= 1, with its own seed table
+  function automatic void bench_recip(input longint x, output longint refined, output int shift);
+    longint normalized, seed_value, residual;
+    shift = 0;
+    for (int i = 0; i < 63; i++) if (x[i]) shift = i;
+    normalized = x <<< (15 - shift);
+    seed_value = longint'($floor(16777216.0 / (real'((normalized >> 7) & 255) + 256.5) + 0.5));
+    residual = (longint'(1) <<< 32) - normalized * seed_value;
+    refined = round_shift(seed_value * residual, 24);
+  endfunction
+
+  // mu before its clamp (LSB 2^-16) and the gain x (LSB 2^-12) of user u's row on the sum of
+  // the other columns below `columns`
+  function automatic void bench_gain(input int columns, input int u,
+                                     input shortint hr[Antennas][MaxUsers],
+                                     input shortint hi[Antennas][MaxUsers],
+                                     input shortint wr[Antennas][MaxUsers],
+                                     input shortint wi[Antennas][MaxUsers], output longint mu_raw,
+                                     output longint x_re, output longint x_im);
+    longint mu_acc = 0, acc_re = 0, acc_im = 0;
+    for (int b = 0; b < Antennas; b++) begin
+      longint mw_re, mw_im, mh_re, mh_im, mg_re, mg_im, g_re = 0, g_im = 0;
+      int ew, eh, eg;
+      for (int j = 0; j < columns; j++) begin
+        if (j == u) continue;
+        g_re += hr[b][j];
+        g_im += hi[b][j];
+      end
+      bench_vp(wr[b][u], wi[b][u], 7, mw_re, mw_im, ew);
+      bench_vp(hr[b][u], hi[b][u], 7, mh_re, mh_im, eh);
+      bench_vp(g_re, g_im, 8, mg_re, mg_im, eg);
+      mu_acc += (mw_re * mh_re - mw_im * mh_im) <<< (ew + eh);
+      acc_re += (mw_re * mg_re - mw_im * mg_im) <<< (ew + eg);
+      acc_im += (mw_re * mg_im + mw_im * mg_re) <<< (ew + eg);
+    end
+    mu_raw = round_shift(mu_acc, 7);
+    x_re = clip_s16(round_shift(acc_re, 11));
+    x_im = clip_s16(round_shift(acc_im, 11));
+  endfunction
+
+  // the inverse bias, LSB 2^-12
+  function automatic longint bench_inv_bias(longint mu);
+    longint refined, value;
+    int shift;
+    bench_recip(mu, refined, shift);
+    value = round_shift(refined, shift - 5);
+    return (value > 65535) ? 65535 : value;
+  endfunction
+
+  // the SINR term mu / (1 - mu) of a job without soft input, LSB 2^-6
+  function automatic longint bench_sinr_term(longint mu);
+    longint refined;
+    int shift;
+    bench_recip(65536 - mu, refined, shift);
+    return round_shift(mu * refined, 17 + shift);
+  endfunction
+
+  // rows of a line-of-sight user of sin(angle) `sine` at the nominal entry amplitude, with an
+  // estimation error of variance N0
+  function automatic void los_column(input int u, input real sine, input int unsigned noise_var,
+                                     inout shortint hr[Antennas][MaxUsers],
+                                     inout shortint hi[Antennas][MaxUsers]);
+    real phase = 2.0 * Pi * uniform();
+    real error = $sqrt(real'(noise_var) / 2.0);
+    for (int b = 0; b < Antennas; b++) begin
+      real angle = Pi * real'(b) * sine + phase;
+      hr[b][u] = to_s16(512.0 * $cos(angle) + gauss() * error);
+      hi[b][u] = to_s16(512.0 * $sin(angle) + gauss() * error);
+    end
+  endfunction
+
 endpackage
