@@ -34,6 +34,10 @@ cancellation and the mutual information of its LLRs against the float soft-input
 detector, and the rise of each set's mean SINR over the same job without soft
 input. Without a target it reports I_A of 1 against the matched-filter bound, a
 run at 20 dB SNR and the zero-prior SINR terms against the plain job's by lane.
+
+Every run also reports, without a target, the users that the bias engine finds
+unresolved at its basepoints and the largest gain |x| of a resolved user on the
+other columns.
 """
 
 import argparse
@@ -121,6 +125,13 @@ def set_seed(los, index):
     return 1000 * (1 + los) + index
 
 
+def unresolved_line(name, unresolved, terms, gain):
+    """The users that the bias engine finds unresolved and the largest gain x of a resolved
+    user, over the basepoints of a run."""
+    return (f"{name} unresolved users {unresolved} of {terms} basepoint terms, "
+            f"largest |x| of a resolved user {gain:.3f} (no target)")
+
+
 class ChannelSet:
     """Threshold-independent part of one set: equalizer inputs of every lane and symbol."""
 
@@ -135,6 +146,7 @@ class ChannelSet:
         self.users = users
         self.s = s.reshape(-1, users)
         self.inputs = []
+        self.terms = 0
         z_float = np.zeros((symbols, nsc, users), dtype=complex)
         counter = fx.Counter()
         for g in range(groups):
@@ -156,6 +168,7 @@ class ChannelSet:
                 hr_slots[:, :users] = hr
                 hi_slots[:, :users] = hi
                 fixed_terms[lane] = fx.bpu(hr_slots, hi_slots, users, noise_var, counter)
+                self.terms += users
             for lane, (a, b, c) in enumerate(sources):
                 k = 16 * g + lane
                 wa, wb = fixed_terms[a], fixed_terms[b]
@@ -174,6 +187,8 @@ class ChannelSet:
                     z_float[sym, k] = (w_f @ y[sym, k]) * inv_mu_f
         self.shape = (symbols, nsc, users)
         self.macs = len(self.inputs) * fx.ANTENNAS * users
+        self.unresolved = counter.unresolved
+        self.resolved_gain = counter.resolved_gain
         self.sinr_float = sinr_db(z_float.reshape(-1, users), self.s)
         self.sinr_fixed, _ = self.detect((0, 0))
 
@@ -301,6 +316,8 @@ def irc_study(args):
                 worst = 0.0
                 least_gain = None
                 saturations = floors = fft_saturations = lane_saturations = basepoints = 0
+                unresolved = 0
+                resolved_gain = 0.0
                 for seed, data in enumerate(sets):
                     result = data.results[power_db]
                     difference = result["irc"] - result["float"]
@@ -310,6 +327,8 @@ def irc_study(args):
                     counters = result["counters"]
                     saturations += counters["bpu"].saturations
                     floors += counters["bpu"].floors
+                    unresolved += counters["bpu"].unresolved
+                    resolved_gain = max(resolved_gain, counters["bpu"].resolved_gain)
                     fft_saturations += counters["fft_h"].saturations + counters["fft_y"].saturations
                     lane_saturations += counters["lanes"].saturations
                     basepoints += result["basepoints"]
@@ -327,6 +346,7 @@ def irc_study(args):
                     print(f"{label} mean SINR raised over K=0 by at least {least_gain:.2f} dB (no target)")
                 print(f"{label} basepoint saturations {saturations / basepoints:.2f} and floors {floors / basepoints:.2f} "
                       f"a basepoint, FFT saturations {fft_saturations}, lane saturations {lane_saturations}", flush=True)
+                print(unresolved_line(label, unresolved, basepoints * users, resolved_gain), flush=True)
     return 1 if failed else 0
 
 
@@ -441,6 +461,9 @@ class MovingSet:
             self.sinr_float[count] = sinr_db(z_float.reshape(-1, users), self.s)
         self.saturations = counter.saturations
         self.floors = counter.floors
+        self.unresolved = counter.unresolved
+        self.resolved_gain = counter.resolved_gain
+        self.terms = len(fixed_terms) * users
 
 
 def cs_study(args):
@@ -453,8 +476,13 @@ def cs_study(args):
             name = f"channel sets {prefix}stride {args.stride} {'beamspace' if beamspace else 'antenna'} {'los' if los else 'nlos'}"
             worst = {count: 0.0 for count in CS_STARTS}
             least_gain = {count: None for count in CS_STARTS if count != 1}
+            unresolved = terms = 0
+            resolved_gain = 0.0
             for seed in range(args.sets):
                 data = MovingSet(set_seed(los, seed), los, beamspace, args.stride, users, groups=args.groups)
+                unresolved += data.unresolved
+                terms += data.terms
+                resolved_gain = max(resolved_gain, data.resolved_gain)
                 line = f"  {name} set {seed}:"
                 for count in CS_STARTS:
                     difference = data.sinr_fixed[count] - data.sinr_float[count]
@@ -475,6 +503,7 @@ def cs_study(args):
                 print(f"{name} D={count} worst |SINR(format) - SINR(float)| = {worst[count]:.3f} dB, "
                       f"mean SINR raised over D=1 by at least {least_gain[count]:.2f} dB (no target)")
             print(f"{name} D=1 worst |SINR(format) - SINR(float)| = {worst[1]:.3f} dB (no target)", flush=True)
+            print(unresolved_line(name, unresolved, terms, resolved_gain), flush=True)
     return 1 if failed else 0
 
 
@@ -537,6 +566,7 @@ class SoftSet:
                     yr, yi = fx.fft64(yr, yi, self.counter)
                 self.y_fixed[sym, k] = (yr, yi)
         self.mfb_db = 10 * np.log10(np.mean(np.sum(np.abs(h) ** 2, axis=1), axis=0) / n0)
+        self.terms = groups * len(fx.lane_sources(16, stride)[0]) * users
         self.plain = self.detect_plain()
         self.runs = {info: self.detect_soft(seed, info) for info in infos}
 
@@ -553,12 +583,19 @@ class SoftSet:
             self.rows[k] = (rows_r, rows_i)
         return self.rows[k]
 
-    def lanes(self, g, precisions):
+    def lanes(self, g, precisions, marks):
+        """Terms of group g's lanes. The set's counter takes every event and floor, and marks
+        the unresolved users of the one job."""
         bps, sources = fx.lane_sources(16, self.stride)
         terms = {}
         for lane in bps:
             rows_r, rows_i = self.basepoint_rows(16 * g + lane)
-            terms[lane] = fx.bpu(rows_r, rows_i, self.users, self.noise_var, self.counter, precisions=precisions)
+            part = fx.Counter()
+            terms[lane] = fx.bpu(rows_r, rows_i, self.users, self.noise_var, part, precisions=precisions)
+            self.counter.saturations += part.saturations
+            self.counter.floors += part.floors
+            marks.unresolved += part.unresolved
+            marks.resolved_gain = max(marks.resolved_gain, part.resolved_gain)
         return fx.interpolate_group(terms, 16, self.stride), sources
 
     def detect_plain(self):
@@ -566,8 +603,9 @@ class SoftSet:
         z = np.zeros((symbols, nsc, self.users), dtype=complex)
         llr = np.zeros((symbols, nsc, self.users, 8))
         term = np.zeros((nsc, self.users))
+        marks = fx.Counter()
         for g in range(self.groups):
-            lanes, _ = self.lanes(g, None)
+            lanes, _ = self.lanes(g, None, marks)
             for lane, (w_r, w_i, inv_bias, sinr) in enumerate(lanes):
                 k = 16 * g + lane
                 term[k] = sinr[: self.users]
@@ -579,7 +617,7 @@ class SoftSet:
                     for u in range(self.users):
                         llr[sym, k, u] = fx.llr(int(z_r[u]), int(z_i[u]), int(sinr[u]), 8)
         return {"sinr": sinr_db(z.reshape(-1, self.users), self.s.reshape(-1, self.users)),
-                "llr": llr, "term": term}
+                "llr": llr, "term": term, "marks": marks}
 
     def detect_soft(self, seed, info):
         symbols, nsc = self.y.shape[:2]
@@ -596,8 +634,9 @@ class SoftSet:
         llr_flt = np.zeros((symbols, nsc, users, 8))
         term = np.zeros((nsc, users))
         r_float = np.array(precisions[:users]) / 256.0
+        marks = fx.Counter()
         for g in range(self.groups):
-            lanes, sources = self.lanes(g, precisions)
+            lanes, sources = self.lanes(g, precisions, marks)
             float_terms = {a: soft_terms(self.h_est[16 * g + a].T, self.n0, users, r_float) for a, _, _ in sources}
             for lane, terms in enumerate(lanes):
                 k = 16 * g + lane
@@ -624,7 +663,7 @@ class SoftSet:
         flat = (-1, users)
         result = {"fixed": sinr_db(z_fix.reshape(flat), self.s.reshape(flat)),
                   "float": sinr_db(z_flt.reshape(flat), self.s.reshape(flat)),
-                  "precisions": precisions[:users], "term": term, "llr": llr_fix}
+                  "precisions": precisions[:users], "term": term, "llr": llr_fix, "marks": marks}
         bits = self.bits.transpose(1, 2, 0, 3)
         result["mi_fixed"] = np.array([bit_information(llr_fix[:, :, u] / 4.0, bits[:, :, u]) for u in range(users)])
         result["mean_float"] = float(np.mean(result["float"]))
@@ -646,6 +685,9 @@ def soft_study(args):
             top_gap = []
             low_worst = 0.0
             offsets = {}
+            unresolved = {}
+            terms = 0
+            resolved_gain = 0.0
             for seed in range(args.sets):
                 data = SoftSet(set_seed(los, seed), los, beamspace, args.stride, users, groups=args.groups,
                                symbols=args.symbols, infos=SOFT_INFO + (SOFT_TOP_INFO,))
@@ -677,6 +719,13 @@ def soft_study(args):
                               symbols=args.symbols, snr_db=SOFT_LOW_SNR_DB, infos=(SOFT_LOW_SNR_INFO,))
                 run = low.runs[SOFT_LOW_SNR_INFO]
                 low_worst = max(low_worst, float(np.max(np.abs(run["fixed"] - run["float"]))))
+                jobs = [("plain", data.plain)] + [(f"I_A {info}", data.runs[info]) for info in SOFT_INFO + (SOFT_TOP_INFO,)]
+                jobs += [(f"{SOFT_LOW_SNR_DB:.0f} dB SNR plain", low.plain),
+                         (f"{SOFT_LOW_SNR_DB:.0f} dB SNR I_A {SOFT_LOW_SNR_INFO}", run)]
+                for job, result in jobs:
+                    unresolved[job] = unresolved.get(job, 0) + result["marks"].unresolved
+                    resolved_gain = max(resolved_gain, result["marks"].resolved_gain)
+                terms += data.terms
                 line += (f", {SOFT_LOW_SNR_DB:.0f} dB SNR I_A {SOFT_LOW_SNR_INFO}: {np.mean(run['fixed']):6.2f} dB "
                          f"(float {np.mean(run['float']):6.2f})")
                 line += (f", saturations {data.counter.saturations}, floors {data.counter.floors}"
@@ -694,6 +743,9 @@ def soft_study(args):
             print(f"{name} I_A 0.9 float detector's mean SINR raised over I_A 0 by at least {least_float_gain:.2f} dB (no target)")
             print(f"{name} I_A 1 largest shortfall of a user's SINR from its matched-filter bound {max(top_gap):.2f} dB (no target)")
             print(f"{name} {SOFT_LOW_SNR_DB:.0f} dB SNR I_A {SOFT_LOW_SNR_INFO} worst |SINR(format) - SINR(float)| = {low_worst:.3f} dB (no target)")
+            counts = ", ".join(f"{job} {count}" for job, count in unresolved.items())
+            print(f"{name} unresolved users of {terms} basepoint terms a job: {counts}; "
+                  f"largest |x| of a resolved user {resolved_gain:.3f} (no target)", flush=True)
             for offset in sorted(offsets):
                 values = np.array(offsets[offset])
                 print(f"{name} I_A 0 against the plain job, lane offset {offset}: mean |SINR term difference| "
@@ -779,6 +831,9 @@ def main():
             verdict = "ok" if worst <= 0.3 else "MISSED"
             failed |= worst > 0.3
             print(f"{name:26s} worst |SINR(format) - SINR(float)| = {worst:.3f} dB (target 0.3) {verdict}", flush=True)
+            print(unresolved_line(f"{name:26s}", sum(data.unresolved for data in sets),
+                                  sum(data.terms for data in sets),
+                                  max(data.resolved_gain for data in sets)), flush=True)
             if beamspace:
                 cost, least, mean = gating_cost(sets, tuple(args.thresholds))
                 verdict = "ok" if (cost <= 0.1 and (least >= 0.4 or not los)) else "MISSED"
