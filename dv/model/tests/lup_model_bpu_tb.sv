@@ -48,11 +48,10 @@ module lup_model_bpu_tb;
   // model must mark the same users and give them a zero SINR term, and every other user the
   // term of mu / (1 - mu). `floored_users` lists the pivots that must be floored, which makes
   // those users unresolved, and an ordinary set must have no floor and no unresolved user.
-  task automatic check_unresolved(input string label, input int users, input int columns,
-                                  input int unsigned noise_var,
-                                  input shortint hr[Antennas][MaxUsers],
-                                  input shortint hi[Antennas][MaxUsers], input int floored_users[$],
-                                  input bit ordinary);
+  task automatic check_unresolved(
+      input string label, input int users, input int columns, input int unsigned noise_var,
+      input shortint hr[Antennas][MaxUsers], input shortint hi[Antennas][MaxUsers],
+      input int floored_users[$], input bit ordinary);
     shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
     int unsigned inv_bias[MaxUsers], sinr[MaxUsers];
     int sat, floors;
@@ -83,7 +82,7 @@ module lup_model_bpu_tb;
       held[2] = ((x_re * x_re + x_im * x_im) <<< 6) > limit;
       unresolved = held[0] || held[1] || held[2];
       foreach (held[t]) test_held[t] += int'(held[t]);
-      inv_old = bench_inv_bias(mu);
+      inv_old  = bench_inv_bias(mu);
       sinr_old = bench_sinr_term(mu);
       if (model.last_unresolved[u] != unresolved || model.last_gain_re[u] != x_re ||
           model.last_gain_im[u] != x_im) begin
@@ -93,8 +92,8 @@ module lup_model_bpu_tb;
         errors++;
       end
       if (inv_bias[u] != inv_old || sinr[u] != (unresolved ? 0 : sinr_old)) begin
-        $error("%s: user %0d terms %0d %0d, bench %0d %0d (unresolved %0d)", label, u,
-               inv_bias[u], sinr[u], inv_old, unresolved ? 0 : sinr_old, unresolved);
+        $error("%s: user %0d terms %0d %0d, bench %0d %0d (unresolved %0d)", label, u, inv_bias[u],
+               sinr[u], inv_old, unresolved ? 0 : sinr_old, unresolved);
         errors++;
       end
       if (held[0] && !unresolved) begin
@@ -107,15 +106,16 @@ module lup_model_bpu_tb;
       end
       if (unresolved) begin
         found++;
-        marks = {marks, $sformatf(" %0d (tests%s%s%s)", u, held[0] ? " 1" : "", held[1] ? " 2" : "",
-                                  held[2] ? " 3" : "")};
+        marks = {marks, $sformatf(" %0d (tests", u)};
+        foreach (held[t]) if (held[t]) marks = {marks, $sformatf(" %0d", t + 1)};
+        marks = {marks, ")"};
       end else begin
         real gain = $sqrt(real'(x_re * x_re + x_im * x_im)) / 4096.0;
         if (gain > largest) largest = gain;
       end
     end
-    $display("%s: %0d floors, %0d unresolved%s, largest |x| of a resolved user %.3f", label, floors,
-             found, marks, largest);
+    $display("%s: %0d floors, %0d unresolved%s, largest |x| of a resolved user %.3f", label,
+             floors, found, marks, largest);
   endtask
 
   // user 1 equal to user 0, user 2 independent; user 1's pivot floors up to N0 = 256, and at
@@ -132,8 +132,8 @@ module lup_model_bpu_tb;
       hi[b][1] = hi[b][0];
     end
     if (noise_var < 1016) floored.push_back(1);
-    check_unresolved($sformatf("equal pair, N0 %0d, trial %0d", noise_var, trial), 3, 3,
-                     noise_var, hr, hi, floored, 1'b0);
+    check_unresolved($sformatf("equal pair, N0 %0d, trial %0d", noise_var, trial), 3, 3, noise_var,
+                     hr, hi, floored, 1'b0);
   endtask
 
   // two line-of-sight users 1e-4 apart in sin(angle), with two others
@@ -158,12 +158,13 @@ module lup_model_bpu_tb;
   // user unresolved.
   task automatic check_ordinary(input bit los, input int trial);
     shortint hr[Antennas][MaxUsers], hi[Antennas][MaxUsers];
-    int floored[$];
-    real sines[$];
+    int  floored[$];
+    real sines  [$];
+    string kind, label;
     for (int u = 0; u < MaxUsers; u++) begin
       if (los) begin
         real sine;
-        bit near;
+        bit  near;
         do begin
           sine = 1.7 * uniform() - 0.85;
           near = 1'b0;
@@ -178,9 +179,9 @@ module lup_model_bpu_tb;
         end
       end
     end
-    check_unresolved($sformatf("ordinary %0s set of %0d users, trial %0d",
-                               los ? "line-of-sight" : "Rayleigh", MaxUsers, trial), MaxUsers,
-                     MaxUsers, NoiseVar30dB, hr, hi, floored, 1'b1);
+    kind  = los ? "line-of-sight" : "Rayleigh";
+    label = $sformatf("ordinary %0s set of %0d users, trial %0d", kind, MaxUsers, trial);
+    check_unresolved(label, MaxUsers, MaxUsers, NoiseVar30dB, hr, hi, floored, 1'b1);
   endtask
 
   // every u16 input of the reciprocal against the bound of the specification

@@ -357,8 +357,9 @@ module lup_model_soft_tb;
         fail($sformatf("%s: user %0d of an ordinary set is unresolved", label, u));
       if (unresolved[u]) begin
         found++;
-        marks = {marks, $sformatf(" %0d (tests%s%s%s)", u, held[0] ? " 1" : "", held[1] ? " 2" : "",
-                                  held[2] ? " 4" : "")};
+        marks = {marks, $sformatf(" %0d (tests", u)};
+        foreach (held[t]) if (held[t]) marks = {marks, $sformatf(" %0d", (t == 2) ? 4 : t + 1)};
+        marks = {marks, ")"};
       end else begin
         real gain = $sqrt(real'(x_re * x_re + x_im * x_im)) / 4096.0;
         if (gain > largest) largest = gain;
@@ -369,12 +370,10 @@ module lup_model_soft_tb;
   endtask
 
   // one soft-input basepoint through check_soft_terms()
-  task automatic check_unresolved(input string label, input int users,
-                                  input int unsigned noise_var,
-                                  input int unsigned precision[MaxUsers],
-                                  input shortint hr[Antennas][MaxUsers],
-                                  input shortint hi[Antennas][MaxUsers], input int floored_users[$],
-                                  input bit ordinary);
+  task automatic check_unresolved(
+      input string label, input int users, input int unsigned noise_var,
+      input int unsigned precision[MaxUsers], input shortint hr[Antennas][MaxUsers],
+      input shortint hi[Antennas][MaxUsers], input int floored_users[$], input bit ordinary);
     shortint wr[Antennas][MaxUsers], wi[Antennas][MaxUsers];
     shortint t_re[MaxUsers][MaxUsers], t_im[MaxUsers][MaxUsers];
     int unsigned inv_bias[MaxUsers], mu[MaxUsers], n[MaxUsers];
@@ -428,6 +427,7 @@ module lup_model_soft_tb;
     int unsigned precision[MaxUsers];
     int floored[$];
     real sines[$];
+    string kind, label;
     draw_rows(MaxUsers, hr, hi);
     for (int u = 0; u < MaxUsers && los; u++) begin
       real sine;
@@ -441,9 +441,9 @@ module lup_model_soft_tb;
       los_column(u, sine, NoiseVar30dB, hr, hi);
     end
     foreach (precision[u]) precision[u] = 32'(random_range(256, 4096));
-    check_unresolved($sformatf("ordinary %0s set of %0d users, trial %0d",
-                               los ? "line-of-sight" : "Rayleigh", MaxUsers, trial), MaxUsers,
-                     NoiseVar30dB, precision, hr, hi, floored, 1'b1);
+    kind = los ? "line-of-sight" : "Rayleigh";
+    label = $sformatf("ordinary %0s set of %0d users, trial %0d", kind, MaxUsers, trial);
+    check_unresolved(label, MaxUsers, NoiseVar30dB, precision, hr, hi, floored, 1'b1);
   endtask
 
   // Two users on one channel at r = 1.0: column 1's pivot is floored to 2^-14 at a noise

@@ -259,12 +259,11 @@ package lup_model_test_pkg;
 
   // mu before its clamp (LSB 2^-16) and the gain x (LSB 2^-12) of user u's row on the sum of
   // the other columns below `columns`
-  function automatic void bench_gain(input int columns, input int u,
-                                     input shortint hr[Antennas][MaxUsers],
-                                     input shortint hi[Antennas][MaxUsers],
-                                     input shortint wr[Antennas][MaxUsers],
-                                     input shortint wi[Antennas][MaxUsers], output longint mu_raw,
-                                     output longint x_re, output longint x_im);
+  function automatic void bench_gain(
+      input int columns, input int u, input shortint hr[Antennas][MaxUsers],
+      input shortint hi[Antennas][MaxUsers], input shortint wr[Antennas][MaxUsers],
+      input shortint wi[Antennas][MaxUsers], output longint mu_raw, output longint x_re,
+      output longint x_im);
     longint mu_acc = 0, acc_re = 0, acc_im = 0;
     for (int b = 0; b < Antennas; b++) begin
       longint mw_re, mw_im, mh_re, mh_im, mg_re, mg_im, g_re = 0, g_im = 0;
@@ -282,8 +281,8 @@ package lup_model_test_pkg;
       acc_im += (mw_re * mg_im + mw_im * mg_re) <<< (ew + eg);
     end
     mu_raw = round_shift(mu_acc, 7);
-    x_re = clip_s16(round_shift(acc_re, 11));
-    x_im = clip_s16(round_shift(acc_im, 11));
+    x_re   = clip_s16(round_shift(acc_re, 11));
+    x_im   = clip_s16(round_shift(acc_im, 11));
   endfunction
 
   // the inverse bias, LSB 2^-12
