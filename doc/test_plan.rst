@@ -827,14 +827,16 @@ listed under 16-layer build.
      - passing
    * - ``model_fft``, ``model_bpu``, ``model_llr``, ``model_job``,
        ``model_cross``, ``bench_parts``
-     - the reference model's self-checks, the model against the NumPy
-       model bit for bit, and the plant, descriptor writer and scoreboard
-       with the block stood in for
+     - the reference model's self-checks, among them the unresolved users
+       against the bench's own tests (see Unresolved users), the model
+       against the NumPy model bit for bit, and the plant, descriptor writer
+       and scoreboard with the block stood in for
      - passing
    * - ``model_soft``, ``model_cross_soft``
      - the model's soft mapper, unit columns, cancellation, per-element SINR,
        the loading, ``T`` entries and noise terms of a floored column at a
-       noise variance of 0 and of 256, and soft-input descriptor checks
+       noise variance of 0 and of 256, the unresolved users of soft-input
+       basepoints (see Unresolved users), and soft-input descriptor checks
        against properties of the specifications, and the model against the
        NumPy model bit for bit on soft-input cases (see Soft input)
      - passing
@@ -856,6 +858,44 @@ terms, which follow the last unit column by a delay that the architecture
 specification does not give. The bench takes that delay from its first
 soft-input matrix, which has every column active, and every later
 soft-input matrix must give its terms at the later of the two.
+
+Unresolved users
+~~~~~~~~~~~~~~~~
+
+The basepoint and soft-input benches of the reference model (``model_bpu``,
+``model_soft`` and their 16-layer runs) form the gain ``x``, the soft-input
+residual ``d`` and the tests of an unresolved user (number format
+specification, Bias engine, Unresolved users) from the stored W, the H rows
+and the unit columns, with their own variable-point conversion and
+reciprocal. The model must mark the users that the bench finds and give them
+a zero SINR term, or the largest noise term with soft input, and every other
+user must keep the term of its formula. Each bench runs three draws of each
+basepoint of the table, and each test must hold for some user of the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Basepoint
+     - Expectation
+   * - user 1 equal to user 0 beside an independent user 2, at N0 of 0 and
+       256
+     - user 1's pivot is floored, and user 1 is unresolved
+   * - the same at N0 of 1016
+     - no pivot is floored
+   * - two line-of-sight users 1e-4 apart in sin(angle) beside two others,
+       at N0 of 83 with an estimation error of the same variance
+     - no pivot is floored
+   * - a user in every slot at 30 dB, Rayleigh or line of sight with the
+       users at least 1/64 apart in sin(angle), and in the soft-input bench
+       with precisions of 1 to 16
+     - no pivot is floored, and no user is unresolved
+
+The cross-checks (``model_cross``, ``model_cross_soft`` and their 16-layer
+runs) carry the same kinds of basepoints, drawn by
+``dv/py/make_model_cases.py`` from a generator of their own, and compare the
+unresolved flag of every slot. The generator stops when the NumPy model
+breaks an expectation of the table.
 
 16-layer build
 ~~~~~~~~~~~~~~
@@ -1328,8 +1368,9 @@ bit-accurate NumPy model of the number format, from the cases that
      - Stimulus and checks
      - Status
    * - ``model_cross_irc``, ``model_cross_l16_irc``
-     - the basepoint unit's W, inverse bias, SINR terms, saturations and
-       floors of 28 cases with C = U + K columns, bit for bit, at 8 and 16
+     - the basepoint unit's W, inverse bias, SINR terms, saturations,
+       floors and unresolved users of 28 cases with C = U + K columns, bit
+       for bit, at 8 and 16
        user slots: K = Umax - U and U + K = Umax at 0, 10 and 30 dB, a
        line-of-sight set, a vector equal to a user's column with zero and
        nonzero noise variance, all-zero vectors, and interferers 10 and
@@ -1882,12 +1923,13 @@ fills the bytes that the block ignores with a nonzero pattern.
      - Status
    * - ``model_cross_soft``, ``model_cross_l16_soft``
      - 108 soft-mapper cases (each Q with bytes of 0, plus or minus 1, 38, 39,
-       41 and 42, 127, -128, random bytes and small random bytes); 25
+       41 and 42, 127, -128, random bytes and small random bytes); 40
        soft-input basepoints with precisions from 1.0 to 255.996, interference
-       columns, zero noise variance, two equal columns, a zero vector and weak
+       columns, zero noise variance, two equal columns, a zero vector, weak
        and strong channels (one with floored users whose noise term the formula
-       also saturates), whose W, inverse bias, ``mu``, ``T``, ``n``,
-       saturations and floors are compared; and whole jobs, 29 at 8 user slots
+       also saturates) and the basepoints of unresolved users (see Unresolved
+       users), whose W, inverse bias, ``mu``, ``T``, ``n``, saturations,
+       floors and unresolved users are compared; and whole jobs, 29 at 8 user slots
        and 13 at 16: each Q, mixed Q, one user to every slot, interference
        vectors, zero and saturated priors, ``r`` = 1, rank-deficient estimates
        (two users on one beam with ``r`` = 1 at a noise variance of 0 and of
@@ -2596,6 +2638,13 @@ Corner cases
      - ``soft_floored`` and ``soft_limits`` in every build, ``model_soft``,
        ``model_soft_l16``, ``model_cross_soft``, ``model_cross_l16_soft``
      - passing in every build
+   * - a user that the format does not resolve takes a zero SINR term, or the
+       largest noise term with soft input, and no user of an ordinary set is
+       unresolved (see Unresolved users)
+     - ``model_bpu``, ``model_bpu_l16``, ``model_soft``, ``model_soft_l16``,
+       ``model_cross``, ``model_cross_l16``, ``model_cross_irc``,
+       ``model_cross_l16_irc``, ``model_cross_soft``, ``model_cross_l16_soft``
+     - passing in the reference models; the RTL does not yet form the rule
    * - a read error on a header, and on a prior block while the next job
        prefetches
      - ``soft_errors`` in every build; ``soft_desc_checks``
