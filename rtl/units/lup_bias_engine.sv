@@ -5,6 +5,7 @@ module lup_bias_engine
   input  logic                                       clk_i,
   input  logic                                       rst_ni,
   input  logic                    [       Users-1:0] active_i,
+  input  logic                    [       Users-1:0] column_active_i,
   input  logic                                       row_valid_i,
   input  logic                                       row_first_i,
   input  logic                                       row_last_i,
@@ -100,9 +101,13 @@ module lup_bias_engine
   user_vec_t w_q;
   user_vec_t h_q;
 
+  // users whose own pivot is floored, unresolved at every noise variance (test 1)
+  logic [Users-1:0] floored_q;
+
   always_ff @(posedge clk_i) begin
     w_q <= w_i;
     h_q <= h_i;
+    floored_q <= floored_i;
   end
 
   // Each accumulator starts at the rounding constant of mu, which keeps an add out of the
@@ -138,6 +143,150 @@ module lup_bias_engine
                  ? (MuAccWidth'(signed'(prod_re_q[u])) - MuAccWidth'(signed'(prod_im_q[u]))) <<< exp_q[u]
                  : '0;
       mu_acc_q[u] <= (acc_first_q[u] ? MuRound : signed'(mu_acc_q[u])) + signed'(term_q[u]);
+    end
+  end
+
+  // Gain of each user's filter row on the other active columns, for the unresolved users:
+  // g = sum over the other active columns of h (s20), x_acc = sum of vp(W) vpg(g) with the full
+  // complex product, and x = sat_s(rs(x_acc, 11), 16). The column sum and the difference take a
+  // stage each, so the products come GainDelay stages after those of mu, and W's variable-point
+  // value waits for them.
+  localparam int unsigned GainWidth = SampleWidth + 4;
+  localparam int unsigned GainExpWidth = 4;
+  localparam int unsigned GainExpMax = GainWidth - MantWidth;
+  localparam int unsigned GainDelay = 2;
+  localparam int unsigned CrossWidth = ProdWidth + 1;
+  localparam int unsigned XTermWidth = CrossWidth + ExpMax + GainExpMax;
+  localparam int unsigned XAccWidth = 44;
+  localparam int unsigned XShift = 11;
+  localparam int unsigned XRoundWidth = XAccWidth - XShift;
+  localparam int unsigned XWidth = 16;
+
+  typedef struct packed {
+    logic signed [GainWidth-1:0] re;
+    logic signed [GainWidth-1:0] im;
+  } gain_t;
+
+  typedef struct packed {
+    logic signed [MantWidth-1:0] re;
+    logic signed [MantWidth-1:0] im;
+    logic [GainExpWidth-1:0]     exp;
+  } vpg_t;
+
+  typedef struct packed {
+    logic signed [XWidth-1:0] re;
+    logic signed [XWidth-1:0] im;
+  } x_t;
+
+  // the sum of the masked columns of a row, as a balanced tree of two-input adds
+  function automatic gain_t column_sum(input user_vec_t row, input logic [Users-1:0] mask);
+    gain_t node[Users];
+    for (int j = 0; j < Users; j++) begin
+      node[j].re = mask[j] ? GainWidth'(row[j].re) : '0;
+      node[j].im = mask[j] ? GainWidth'(row[j].im) : '0;
+    end
+    for (int level = 0; level < UserIdxWidth; level++) begin
+      for (int j = 0; j < Users; j += 2 << level) begin
+        node[j].re = node[j].re + node[j+(1<<level)].re;
+        node[j].im = node[j].im + node[j+(1<<level)].im;
+      end
+    end
+    return node[0];
+  endfunction
+
+  // shared exponent of a gain, 0..8: a part fits a shift of e when its bits above 10 + e match
+  // the sign
+  function automatic logic [GainExpWidth-1:0] vpg_exp(input gain_t value);
+    logic [GainWidth-1:0] re_sign;
+    logic [GainWidth-1:0] im_sign;
+    logic [GainExpWidth-1:0] exp;
+    re_sign = value.re ^ {GainWidth{value.re[GainWidth-1]}};
+    im_sign = value.im ^ {GainWidth{value.im[GainWidth-1]}};
+    exp = GainExpWidth'(GainExpMax);
+    for (int e = GainExpMax - 1; e >= 0; e--) begin
+      if ((re_sign >> (MantWidth - 1 + e)) == '0 && (im_sign >> (MantWidth - 1 + e)) == '0) begin
+        exp = GainExpWidth'(e);
+      end
+    end
+    return exp;
+  endfunction
+
+  function automatic vpg_t to_vpg(input gain_t value, input logic [GainExpWidth-1:0] exp);
+    vpg_t result;
+    result.re  = MantWidth'(value.re >>> exp);
+    result.im  = MantWidth'(value.im >>> exp);
+    result.exp = exp;
+    return result;
+  endfunction
+
+  function automatic logic signed [XWidth-1:0] x_sat(input logic signed [XRoundWidth-1:0] value);
+    if (value > XRoundWidth'((1 << (XWidth - 1)) - 1)) begin
+      return {1'b0, {(XWidth - 1) {1'b1}}};
+    end else if (value < -XRoundWidth'(1 << (XWidth - 1))) begin
+      return {1'b1, {(XWidth - 1) {1'b0}}};
+    end
+    return value[XWidth-1:0];
+  endfunction
+
+  // Each accumulator starts at the rounding constant of x, as that of mu does, loaded in the
+  // cycle before the first term so that the choice follows the add.
+  localparam logic signed [XAccWidth-1:0] XRound = XAccWidth'(1 << (XShift - 1));
+
+  logic [Users-1:0] column_active_q;
+  gain_t gain_total_q;
+  gain_t [Users-1:0] gain_q;
+  gain_t [Users-1:0] gain_raw_q;
+  logic [Users-1:0][GainExpWidth-1:0] gain_exp_q;
+  vpg_t [Users-1:0] gain_vp_q;
+  vp_t [Users-1:0] w_vp_hold_q[GainDelay];
+  logic signed [Users-1:0][ProdWidth-1:0] cross_rr_q;
+  logic signed [Users-1:0][ProdWidth-1:0] cross_ii_q;
+  logic signed [Users-1:0][ProdWidth-1:0] cross_ri_q;
+  logic signed [Users-1:0][ProdWidth-1:0] cross_ir_q;
+  logic [Users-1:0][GainExpWidth:0] cross_exp_q;
+  logic signed [Users-1:0][XTermWidth-1:0] x_term_re_q;
+  logic signed [Users-1:0][XTermWidth-1:0] x_term_im_q;
+  logic signed [Users-1:0][XAccWidth-1:0] x_acc_re_q;
+  logic signed [Users-1:0][XAccWidth-1:0] x_acc_im_q;
+  x_t [Users-1:0] x_q;
+  logic [GainDelay-1:0] x_valid_q;
+  (* keep = "true" *) logic [Users-1:0] x_term_valid_q;
+  logic [GainDelay-1:0] x_first_q;
+  logic [Users-1:0] x_acc_init_q;
+
+  // padded columns never enter the sum, whatever their rows carry
+  always_ff @(posedge clk_i) begin
+    column_active_q <= column_active_i;
+    gain_total_q <= column_sum(h_q, column_active_q);
+  end
+
+  always_ff @(posedge clk_i) begin
+    w_vp_hold_q[0] <= w_vp_q;
+    for (int s = 1; s < GainDelay; s++) begin
+      w_vp_hold_q[s] <= w_vp_hold_q[s-1];
+    end
+    for (int u = 0; u < Users; u++) begin
+      gain_q[u].re <= gain_total_q.re - GainWidth'(h_raw_q[u].re);
+      gain_q[u].im <= gain_total_q.im - GainWidth'(h_raw_q[u].im);
+      gain_raw_q[u] <= gain_q[u];
+      gain_exp_q[u] <= vpg_exp(gain_q[u]);
+      gain_vp_q[u] <= to_vpg(gain_raw_q[u], gain_exp_q[u]);
+      cross_rr_q[u] <= ProdWidth'(w_vp_hold_q[GainDelay-1][u].re * gain_vp_q[u].re);
+      cross_ii_q[u] <= ProdWidth'(w_vp_hold_q[GainDelay-1][u].im * gain_vp_q[u].im);
+      cross_ri_q[u] <= ProdWidth'(w_vp_hold_q[GainDelay-1][u].re * gain_vp_q[u].im);
+      cross_ir_q[u] <= ProdWidth'(w_vp_hold_q[GainDelay-1][u].im * gain_vp_q[u].re);
+      cross_exp_q[u] <= (GainExpWidth + 1)'(w_vp_hold_q[GainDelay-1][u].exp) + {1'b0, gain_vp_q[u].exp};
+      // invalid cycles add zero, as for mu
+      x_term_re_q[u] <= x_term_valid_q[u]
+                      ? XTermWidth'(CrossWidth'(signed'(cross_rr_q[u])) - CrossWidth'(signed'(cross_ii_q[u]))) <<< cross_exp_q[u]
+                      : '0;
+      x_term_im_q[u] <= x_term_valid_q[u]
+                      ? XTermWidth'(CrossWidth'(signed'(cross_ri_q[u])) + CrossWidth'(signed'(cross_ir_q[u]))) <<< cross_exp_q[u]
+                      : '0;
+      x_acc_re_q[u] <= x_acc_init_q[u] ? XRound : signed'(x_acc_re_q[u]) + XAccWidth'(signed'(x_term_re_q[u]));
+      x_acc_im_q[u] <= x_acc_init_q[u] ? XRound : signed'(x_acc_im_q[u]) + XAccWidth'(signed'(x_term_im_q[u]));
+      x_q[u].re <= x_sat(XRoundWidth'(signed'(x_acc_re_q[u]) >>> XShift));
+      x_q[u].im <= x_sat(XRoundWidth'(signed'(x_acc_im_q[u]) >>> XShift));
     end
   end
 
@@ -179,8 +328,9 @@ module lup_bias_engine
   localparam int unsigned AtRecip = 6;
   localparam int unsigned AtSinr = 8;
 
-  // stage of done_q in step with mu_q
+  // stages of done_q in step with mu_q and x_q
   localparam int unsigned MuStage = 2;
+  localparam int unsigned XStage = MuStage + GainDelay - 1;
 
   logic [TermsLatency-1:0] done_q;
   logic signed [Users-1:0][MuAccWidth-MuShift-1:0] mu_round_q;
@@ -214,6 +364,36 @@ module lup_bias_engine
   logic [Users-1:0][MsbWidth-1:0] msb_hold_q[HoldDepth];
   logic [Users-1:0][MsbWidth-1:0] rest_msb_hold_q[HoldDepth];
 
+  // Tests 2 and 3 of an unresolved user: the bias above 1 + 2^-4, and in a job without soft input
+  // 2^6 |x|^2 > max(mu (2^16 - mu), 2^28). With q = mu - 2^15, mu (2^16 - mu) = 2^30 - q^2, so
+  // test 3 is 2^6 |x|^2 + min(q^2, 3 2^28) > 2^30, and q^2 <= 3 2^28 exactly when
+  // |q| <= 28377. A part of x outside s14 passes the test whatever the rest, so only the low 14
+  // bits of each part are squared.
+  localparam int unsigned MuOver = (1 << MuWidth) + (1 << 12);
+  localparam int unsigned QWidth = MuWidth - 1;
+  localparam int unsigned QNear = 28377;
+  localparam int unsigned QSquareWidth = 2 * QWidth;
+  localparam int unsigned XSquareIn = 14;
+  localparam int unsigned XSquareWidth = 2 * XSquareIn - 1;
+  localparam int unsigned XPowerWidth = XSquareWidth + 1;
+  localparam int unsigned XPowerShift = 6;
+  localparam int unsigned XSumWidth = XPowerWidth + XPowerShift;
+  localparam int unsigned XSumLimitAt = 30;
+  localparam int unsigned QSquareMaxAt = 28;
+
+  logic [Users-1:0] over_q;
+  logic [Users-1:0][QWidth-1:0] q_abs_q;
+  logic [Users-1:0] q_far_q;
+  logic [Users-1:0][QSquareWidth-1:0] q_square_q;
+  logic [Users-1:0] q_far_d_q;
+  logic [Users-1:0][1:0][XSquareWidth-1:0] x_square_q;
+  logic [Users-1:0] x_big_q;
+  logic [Users-1:0][XPowerWidth-1:0] x_power_q;
+  logic [Users-1:0] x_big_d_q;
+  logic [Users-1:0][XSumWidth-1:0] x_sum_q;
+  logic [Users-1:0] x_big_dd_q;
+  logic [Users-1:0] unresolved_q;
+
   always_ff @(posedge clk_i) begin
     for (int u = 0; u < Users; u++) begin
       logic [MsbWidth-1:0] p;
@@ -227,6 +407,7 @@ module lup_bias_engine
       end else begin
         mu_q[u] <= MuWidth'(mu_round_q[u]);
       end
+      over_q[u] <= signed'(mu_round_q[u]) > (MuAccWidth - MuShift)'(MuOver);
 
       // arguments mu and 2^16 - mu, with their leading ones
       arg_q[u][0] <= mu_q[u];
@@ -283,6 +464,8 @@ module lup_bias_engine
           terms_o[u].sinr <= '0;
         end else if (soft_i) begin
           terms_o[u].sinr <= SinrWidth'(mu_hold_q[HoldDepth-1][u]);
+        end else if (unresolved_q[u]) begin
+          terms_o[u].sinr <= '0;
         end else begin
           terms_o[u].sinr <= sinr_shift_q[u];
         end
@@ -353,6 +536,33 @@ module lup_bias_engine
     end
   end
 
+  // test 3 beside the reciprocals, every product and wide add in a stage of its own, and the
+  // tests of a job without soft input joined ahead of the terms
+  always_ff @(posedge clk_i) begin
+    for (int u = 0; u < Users; u++) begin
+      logic [MuWidth-1:0] mu;
+      mu = mu_hold_q[0][u];
+      q_abs_q[u] <= mu[MuWidth-1] ? mu[QWidth-1:0] : QWidth'((1 << QWidth) - int'(mu[QWidth-1:0]));
+      q_far_q[u] <= int'(mu) < (1 << QWidth) - int'(QNear) || int'(mu) > (1 << QWidth) + int'(QNear);
+      q_square_q[u] <= q_abs_q[u] * q_abs_q[u];
+      q_far_d_q[u] <= q_far_q[u];
+      for (int k = 0; k < 2; k++) begin
+        logic signed [XSquareIn-1:0] part;
+        part = k == 0 ? x_q[u].re[XSquareIn-1:0] : x_q[u].im[XSquareIn-1:0];
+        x_square_q[u][k] <= XSquareWidth'(part * part);
+      end
+      x_big_q[u] <= !(&x_q[u].re[XWidth-1:XSquareIn-1] || !(|x_q[u].re[XWidth-1:XSquareIn-1])) ||
+          !(&x_q[u].im[XWidth-1:XSquareIn-1] || !(|x_q[u].im[XWidth-1:XSquareIn-1]));
+      x_power_q[u] <= XPowerWidth'(x_square_q[u][0]) + XPowerWidth'(x_square_q[u][1]);
+      x_big_d_q[u] <= x_big_q[u];
+      x_sum_q[u] <= (XSumWidth'(x_power_q[u]) << XPowerShift) +
+          (q_far_d_q[u] ? XSumWidth'(3) << QSquareMaxAt : XSumWidth'(q_square_q[u]));
+      x_big_dd_q[u] <= x_big_d_q[u];
+      unresolved_q[u] <= floored_q[u] || over_q[u] || x_big_dd_q[u] ||
+          x_sum_q[u] > XSumWidth'(1) << XSumLimitAt;
+    end
+  end
+
   // saturations of active users, inv_bias only
   logic [UserCntWidth-1:0] sat_count;
 
@@ -391,8 +601,39 @@ module lup_bias_engine
     end
   end
 
-  // n = sat_u(rs(N0 S + 2^6 P, 24), 24), one user a cycle: N0 S over two stages, then the sum
-  localparam int unsigned PowerWait = 4;
+  // Sum of Tc[u][j] over the other unit columns j < C, the interference columns' included, in
+  // step with w_q. Each user has its own copies of the clear and of the choice of its columns.
+  (* keep = "true" *)logic  [Users-1:0] t_clear_q;
+  (* keep = "true" *)logic  [Users-1:0] t_take_q;
+  gain_t [Users-1:0] t_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t_clear_q <= '0;
+      t_take_q  <= '0;
+    end else begin
+      for (int u = 0; u < Users; u++) begin
+        t_clear_q[u] <= row_valid_i && row_first_i;
+        t_take_q[u]  <= unit_valid_i && unit_index_i != UserIdxWidth'(u);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int u = 0; u < Users; u++) begin
+      if (t_clear_q[u]) begin
+        t_sum_q[u] <= '0;
+      end else if (t_take_q[u]) begin
+        t_sum_q[u].re <= t_sum_q[u].re + GainWidth'(w_q[u].re);
+        t_sum_q[u].im <= t_sum_q[u].im + GainWidth'(w_q[u].im);
+      end
+    end
+  end
+
+  // n = sat_u(rs(N0 S + 2^6 P, 24), 24), one user a cycle: N0 S over two stages, then the sum.
+  // The walk starts WalkWait cycles after the last unit column, when the PEs' power sums are
+  // complete and x of every user is known.
+  localparam int unsigned WalkWait = 6;
   localparam int unsigned NoiseSplit = NoiseWidth / 2;
   localparam int unsigned PowerSplit = (PowerSumWidth + 1) / 2;
   localparam int unsigned PartWidth = NoiseSplit + PowerSplit;
@@ -402,7 +643,7 @@ module lup_bias_engine
   localparam int unsigned PowerShift = 6;
   localparam int unsigned NoiseStages = 4;
 
-  logic [PowerWait-1:0] unit_last_q;
+  logic [WalkWait-1:0] unit_last_q;
   logic step_busy_q;
   logic [UserIdxWidth-1:0] step_user_q;
   logic [NoiseStages-1:0] noise_valid_q;
@@ -447,19 +688,52 @@ module lup_bias_engine
   assign noise_user = noise_user_q[NoiseStages-1];
   assign n_done = noise_valid_q[NoiseStages-1] && noise_user == UserIdxWidth'(Users - 1);
 
-  // A user whose own pivot is floored takes the largest n, because its filter row has almost no
-  // gain and the formula's value says nothing of its SINR. Only the formula's saturation counts.
-  logic [Users-1:0] floored_q;
+  // Test 4 in the walk, beside the noise term of the same user: d = x - sum of Tc, s21, in the
+  // cycle after the user's step, its squares, their sum, and the test at the register of n,
+  // |d|^2 > max(2^4 n, 2^22) with n the formula's value. A part of d outside s15 passes the
+  // test whatever the rest, so only the low 15 bits of each part are squared.
+  localparam int unsigned DWidth = GainWidth + 1;
+  localparam int unsigned DSquareIn = 15;
+  localparam int unsigned DSquareWidth = 2 * DSquareIn - 1;
+  localparam int unsigned DPowerWidth = DSquareWidth + 1;
+  localparam int unsigned DNoiseShift = 4;
+  localparam int unsigned DFloorAt = 22;
+
+  typedef struct packed {
+    logic signed [DWidth-1:0] re;
+    logic signed [DWidth-1:0] im;
+  } d_t;
+
+  d_t d_q;
+  logic [1:0][DSquareWidth-1:0] d_square_q;
+  logic d_big_q;
+  logic [DPowerWidth-1:0] d_power_q;
+  logic d_big_d_q;
+  logic d_unresolved;
 
   always_ff @(posedge clk_i) begin
-    floored_q <= floored_i;
+    d_q.re <= DWidth'(x_q[noise_user_q[0]].re) - DWidth'(t_sum_q[noise_user_q[0]].re);
+    d_q.im <= DWidth'(x_q[noise_user_q[0]].im) - DWidth'(t_sum_q[noise_user_q[0]].im);
+    d_square_q[0] <= DSquareWidth'(signed'(d_q.re[DSquareIn-1:0]) * signed'(d_q.re[DSquareIn-1:0]));
+    d_square_q[1] <= DSquareWidth'(signed'(d_q.im[DSquareIn-1:0]) * signed'(d_q.im[DSquareIn-1:0]));
+    d_big_q <= !(&d_q.re[DWidth-1:DSquareIn-1] || !(|d_q.re[DWidth-1:DSquareIn-1])) ||
+        !(&d_q.im[DWidth-1:DSquareIn-1] || !(|d_q.im[DWidth-1:DSquareIn-1]));
+    d_power_q <= DPowerWidth'(d_square_q[0]) + DPowerWidth'(d_square_q[1]);
+    d_big_d_q <= d_big_q;
   end
 
+  // a saturated n is the largest term already, so its low bits need no test
+  assign d_unresolved = d_big_d_q || (d_power_q > DPowerWidth'(1) << DFloorAt &&
+      d_power_q > DPowerWidth'(noise_shifted[NoiseTermWidth-1:0]) << DNoiseShift);
+
+  // A user whose own pivot is floored, or that another test finds unresolved, takes the largest
+  // n, because its filter row does not resolve its symbol and the formula's value says nothing of
+  // its SINR. Only the formula's saturation counts.
   always_ff @(posedge clk_i) begin
     if (noise_valid_q[NoiseStages-1]) begin
       if (!active_i[noise_user]) begin
         n_q[noise_user] <= '0;
-      end else if (noise_sat || floored_q[noise_user]) begin
+      end else if (noise_sat || floored_q[noise_user] || over_q[noise_user] || d_unresolved) begin
         n_q[noise_user] <= '1;
       end else begin
         n_q[noise_user] <= noise_shifted[NoiseTermWidth-1:0];
@@ -476,8 +750,8 @@ module lup_bias_engine
       noise_user_q <= '0;
       n_sat_q <= '0;
     end else begin
-      unit_last_q <= {unit_last_q[PowerWait-2:0], unit_last_i};
-      if (unit_last_q[PowerWait-1]) begin
+      unit_last_q <= {unit_last_q[WalkWait-2:0], unit_last_i};
+      if (unit_last_q[WalkWait-1]) begin
         step_busy_q <= 1'b1;
         step_user_q <= '0;
       end else if (step_busy_q) begin
@@ -488,7 +762,7 @@ module lup_bias_engine
       end
       noise_valid_q <= {noise_valid_q[NoiseStages-2:0], step_busy_q};
       noise_user_q  <= {noise_user_q[NoiseStages-2:0], step_user_q};
-      if (unit_last_q[PowerWait-1]) begin
+      if (unit_last_q[WalkWait-1]) begin
         n_sat_q <= '0;
       end else if (noise_valid_q[NoiseStages-1] && active_i[noise_user] && noise_sat) begin
         n_sat_q <= n_sat_q + UserCntWidth'(1);
@@ -518,6 +792,10 @@ module lup_bias_engine
       first_q <= '0;
       last_q <= '0;
       acc_first_q <= '0;
+      x_valid_q <= '0;
+      x_term_valid_q <= '0;
+      x_first_q <= '0;
+      x_acc_init_q <= '0;
       done_q <= '0;
       terms_valid_o <= 1'b0;
       sat_count_o <= '0;
@@ -530,6 +808,14 @@ module lup_bias_engine
       first_q <= {first_q[FrontDepth-2:0], row_valid_i && row_first_i};
       last_q <= {last_q[FrontDepth-2:0], row_valid_i && row_last_i};
       acc_first_q <= {Users{first_q[FrontDepth-2]}};
+      x_valid_q[0] <= valid_q[FrontDepth-3];
+      x_first_q[0] <= first_q[FrontDepth-3];
+      for (int s = 1; s < GainDelay; s++) begin
+        x_valid_q[s] <= x_valid_q[s-1];
+        x_first_q[s] <= x_first_q[s-1];
+      end
+      x_term_valid_q <= {Users{x_valid_q[GainDelay-1]}};
+      x_acc_init_q <= {Users{x_first_q[GainDelay-1]}};
       done_q <= {done_q[TermsLatency-2:0], last_q[FrontDepth-1]};
       if (soft_i) begin
         terms_valid_o <= soft_fire;
@@ -563,7 +849,7 @@ module lup_bias_engine
   assert property (@(posedge clk_i) disable iff (!rst_ni) unit_valid_i |-> soft_i && !row_valid_i);
 
   one_noise_walk_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_last_q[PowerWait-1] |-> !step_busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_last_q[WalkWait-1] |-> !step_busy_q);
 
   for (genvar u = 0; u < Users; u++) begin : g_mu_positive
     mu_positive_a :
@@ -578,6 +864,25 @@ module lup_bias_engine
     floored_noise_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       terms_valid_o && soft_i && active_i[u] && floored_q[u] |-> soft_terms_o.n[u] == '1);
+  end
+
+  // the walk takes x of its first user only once the last product is in
+  x_before_walk_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_q[XStage-1] |-> !noise_valid_q[0]);
+
+  for (genvar u = 0; u < Users; u++) begin : g_unresolved
+    // the far flag of mu stands for q^2 > 3 2^28
+    q_far_exact_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_q[XStage+2] |-> q_far_d_q[u] == (q_square_q[u] > QSquareWidth'(3) << QSquareMaxAt));
+
+    unresolved_plain_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      terms_valid_o && !soft_i && active_i[u] && (floored_q[u] || over_q[u]) |-> terms_o[u].sinr == '0);
+
+    unresolved_soft_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      terms_valid_o && soft_i && active_i[u] && over_q[u] |-> soft_terms_o.n[u] == '1);
   end
 
 endmodule

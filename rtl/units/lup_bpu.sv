@@ -174,25 +174,26 @@ module lup_bpu
   soft_terms_t soft_terms;
 
   lup_bias_engine u_bias (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .active_i     (user_active),
-    .row_valid_i  (w_row),
-    .row_first_i  (w_first),
-    .row_last_i   (w_last),
-    .w_i          (solved_row),
-    .h_i          (h_rdata),
-    .soft_i       (soft_job),
-    .noise_i      (noise),
-    .unit_valid_i (unit_row),
-    .unit_index_i (unit_index),
-    .unit_last_i  (unit_last),
-    .power_i      (unit_power),
-    .floored_i    (user_floored),
-    .terms_valid_o(terms_valid),
-    .terms_o      (terms),
-    .soft_terms_o (soft_terms),
-    .sat_count_o  (bias_sat)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .active_i       (user_active),
+    .column_active_i(column_active),
+    .row_valid_i    (w_row),
+    .row_first_i    (w_first),
+    .row_last_i     (w_last),
+    .w_i            (solved_row),
+    .h_i            (h_rdata),
+    .soft_i         (soft_job),
+    .noise_i        (noise),
+    .unit_valid_i   (unit_row),
+    .unit_index_i   (unit_index),
+    .unit_last_i    (unit_last),
+    .power_i        (unit_power),
+    .floored_i      (user_floored),
+    .terms_valid_o  (terms_valid),
+    .terms_o        (terms),
+    .soft_terms_o   (soft_terms),
+    .sat_count_o    (bias_sat)
   );
 
   // outputs
