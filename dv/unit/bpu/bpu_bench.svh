@@ -513,6 +513,50 @@
     end
   endfunction
 
+  // the columns whose pivot the model floored at its last basepoint, for its bias engine alone
+  function automatic bit [Users-1:0] model_floored();
+    bit [Users-1:0] floored;
+    for (int j = 0; j < Users; j++) floored[j] = model.last_floor_add[j] != 0;
+    return floored;
+  endfunction
+
+  // Columns 0 and 1 on line-of-sight steering vectors at the nominal level, with phase steps of
+  // step and step + delta radians from one antenna to the next. The other columns are kept.
+  function automatic void steering_pair(input real step, input real delta, inout plane_t hr,
+                                        inout plane_t hi);
+    for (int b = 0; b < Antennas; b++) begin
+      for (int u = 0; u < 2; u++) begin
+        real phase = real'(b) * (u == 1 ? step + delta : step);
+        hr[b][u] = to_s16(NominalRms * $cos(phase));
+        hi[b][u] = to_s16(NominalRms * $sin(phase));
+      end
+    end
+  endfunction
+
+  // The users that the model found unresolved at its last basepoint, which must have taken a zero
+  // SINR term without soft input and the largest noise term with it. With expected set, the case
+  // is built to leave at least one user unresolved. The model gives the users, the bench only
+  // names them.
+  function automatic void check_unresolved(string label, int users, bit soft_job, bit expected);
+    string names = "";
+    for (int u = 0; u < users; u++) begin
+      if (!model.last_unresolved[u]) continue;
+      names = {names, $sformatf(" %0d", u)};
+      checks++;
+      if (soft_job ? got_soft.n[u] != '1 : got_terms[u].sinr != '0) begin
+        $error("%s: user %0d unresolved in the model, SINR term %0d noise term %0d", label, u,
+               got_terms[u].sinr, got_soft.n[u]);
+        errors++;
+      end
+    end
+    checks++;
+    if (expected && names == "") begin
+      $error("%s: no user unresolved", label);
+      errors++;
+    end
+    $display("%s: unresolved users:%s", label, names == "" ? " none" : names);
+  endfunction
+
   // precisions of the users, LSB 2^-8, from 1.0 to 255.996
   function automatic void random_precision(int users, output int unsigned precision[Users]);
     for (int u = 0; u < Users; u++) precision[u] = u < users ? $urandom_range(65535, 256) : 0;

@@ -17,7 +17,8 @@ module tb;
   longint unsigned first_row_cycle;
 
   // The bench's own reading of the number format specification, section Bias engine, used
-  // beside the reference model's bias engine on the model's W rows.
+  // beside the reference model's bias engine on the model's W rows. Which users are unresolved
+  // is the model's.
   function automatic longint rs(longint x, int k);
     if (k > 0) return (x + (longint'(1) <<< (k - 1))) >>> k;
     return x <<< (-k);
@@ -79,6 +80,8 @@ module tb;
       inv_bias[u] = 32'(ib);
       recip(65536 - mu, tq, pq);
       sinr[u] = 32'(rs(mu * tq, 17 + pq));
+      // a user that the model finds unresolved takes a zero SINR term
+      if (model.last_unresolved[u]) sinr[u] = 0;
     end
   endfunction
 
@@ -169,7 +172,8 @@ module tb;
     w_free <= free_delay == 0;
 
     model.bpu(users, columns, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
-    model.bias_engine(users, wr, wi, hr, hi, model_inv_bias, model_sinr, model_bias_sat);
+    model.bias_engine(users, wr, wi, hr, hi, model_inv_bias, model_sinr, model_bias_sat, 1'b0,
+                      columns, model_floored());
     spec_terms(users, wr, wi, hr, hi, spec_inv_bias, spec_sinr, spec_sat);
     spec_sat += sat - model_bias_sat;
 
@@ -338,6 +342,60 @@ module tb;
     check_floored("soft, pair on one beam, N0 256");
   endtask
 
+  // Unresolved users (number format specification, Bias engine, Unresolved users), with the
+  // model's terms: an identical pair without noise, with a little and with N0 = 1016, where the
+  // second pivot is near the floor, a pair whose steering vectors differ slightly, and an
+  // interference vector on a user's channel, each without and with soft input.
+  task automatic unresolved_cases();
+    plane_t hr;
+    plane_t hi;
+    int unsigned precision[Users];
+    int unsigned pair_noise[3] = '{0, 256, 1016};
+    real pair_delta[3] = '{0.0005, 0.001, 0.002};
+    string label;
+
+    random_channel(2, NominalRms, hr, hi);
+    same_beam(hr, hi, 1, 0);
+    foreach (precision[u]) precision[u] = u < 2 ? 256 : 0;
+    foreach (pair_noise[k]) begin
+      // the second pivot floors without noise and with N0 = 256, so its user is unresolved
+      label = $sformatf("identical pair, N0 %0d", pair_noise[k]);
+      run_case(label, 2, pair_noise[k], hr, hi, 1'(k), slot_t'(k), 0, 1'b0);
+      check_unresolved(label, 2, 1'b0, k < 2);
+      label = $sformatf("soft, identical pair, N0 %0d", pair_noise[k]);
+      run_soft_case(label, 2, 2, pair_noise[k], precision, hr, hi, 1'(k + 1), slot_t'(k + 1));
+      check_unresolved(label, 2, 1'b1, k < 2);
+    end
+
+    foreach (pair_delta[k]) begin
+      zero_channel(hr, hi);
+      steering_pair(0.7, pair_delta[k], hr, hi);
+      label = $sformatf("steering pair %0.4f apart, N0 0", pair_delta[k]);
+      run_case(label, 2, 0, hr, hi, 1'b0, 0, 0, 1'b0);
+      check_unresolved(label, 2, 1'b0, 1'b0);
+      label = $sformatf("steering pair %0.4f apart, 30 dB", pair_delta[k]);
+      run_case(label, 2, noise_for(30.0), hr, hi, 1'b1, 1, 0, 1'b0);
+      check_unresolved(label, 2, 1'b0, 1'b0);
+      label = $sformatf("soft, steering pair %0.4f apart, N0 0", pair_delta[k]);
+      run_soft_case(label, 2, 2, 0, precision, hr, hi, 1'b0, 0);
+      check_unresolved(label, 2, 1'b1, 1'b0);
+      label = $sformatf("soft, steering pair %0.4f apart, 30 dB", pair_delta[k]);
+      run_soft_case(label, 2, 2, noise_for(30.0), precision, hr, hi, 1'b1, 1);
+      check_unresolved(label, 2, 1'b1, 1'b0);
+    end
+
+    // the interference vector's pivot floors, and its unit column's T entries enter d
+    random_channel(5, NominalRms, hr, hi);
+    same_beam(hr, hi, 4, 1);
+    random_precision(4, precision);
+    label = "soft, interferer on a user's channel";
+    run_soft_case(label, 4, 5, 0, precision, hr, hi, 1'b0, 0);
+    check_unresolved(label, 4, 1'b1, 1'b0);
+    label = "interferer on a user's channel, again";
+    run_irc_case(label, 4, 5, 0, hr, hi, 1'b1, 1, 0, 1'b0);
+    check_unresolved(label, 4, 1'b0, 1'b0);
+  endtask
+
   initial begin
     plane_t hr;
     plane_t hi;
@@ -416,6 +474,7 @@ module tb;
     run_irc_case("strong interferer", 7, 8, noise_for(30.0), hr, hi, 1'b0, 1, 0, 1'b0);
 
     soft_cases();
+    unresolved_cases();
     finish_bench();
   end
 

@@ -107,7 +107,8 @@ module tb;
     set_context(slot, users, columns, noise_var, $urandom_range(Users));
 
     model.bpu(users, columns, noise_var, hr, hi, wr, wi, inv_bias, sinr, sat, floors);
-    model.bias_engine(users, wr, wi, hr, hi, model_inv_bias, model_sinr, model_bias_sat);
+    model.bias_engine(users, wr, wi, hr, hi, model_inv_bias, model_sinr, model_bias_sat, 1'b0,
+                      columns, model_floored());
 
     expect_matrix(slot, group);
     w_free <= free_delay == 0;
@@ -278,6 +279,64 @@ module tb;
     check_floored("soft, pair on one beam, N0 256");
   endtask
 
+  // Unresolved users (number format specification, Bias engine, Unresolved users), with the
+  // model's terms: an identical pair without noise, with a little and with N0 = 1016, where the
+  // second pivot is near the floor, a pair whose steering vectors differ slightly, alone and
+  // among twelve users and four interferers, and an interference vector on a user's channel, each
+  // without and with soft input, back to back.
+  task automatic unresolved_cases();
+    plane_t hr;
+    plane_t hi;
+    int unsigned precision[Users];
+    int unsigned pair_noise[3] = '{0, 256, 1016};
+    real pair_delta[3] = '{0.0005, 0.001, 0.002};
+    longint unsigned first_row;
+    string label;
+
+    random_channel(2, NominalRms, hr, hi);
+    same_beam(hr, hi, 1, 0);
+    foreach (precision[u]) precision[u] = u < 2 ? 256 : 0;
+    foreach (pair_noise[k]) begin
+      // the second pivot floors without noise and with N0 = 256, so its user is unresolved
+      label = $sformatf("identical pair, N0 %0d", pair_noise[k]);
+      run_case(label, 2, pair_noise[k], hr, hi, 0, 0, 1'b0, 1'b0, first_row);
+      check_unresolved(label, 2, 1'b0, k < 2);
+      label = $sformatf("soft, identical pair, N0 %0d", pair_noise[k]);
+      run_soft_case(label, 2, 2, pair_noise[k], precision, hr, hi, 1, first_row);
+      check_unresolved(label, 2, 1'b1, k < 2);
+    end
+
+    foreach (pair_delta[k]) begin
+      zero_channel(hr, hi);
+      steering_pair(0.7, pair_delta[k], hr, hi);
+      label = $sformatf("steering pair %0.4f apart, N0 0", pair_delta[k]);
+      run_case(label, 2, 0, hr, hi, 0, 0, 1'b0, 1'b0, first_row);
+      check_unresolved(label, 2, 1'b0, 1'b0);
+      label = $sformatf("soft, steering pair %0.4f apart, 30 dB", pair_delta[k]);
+      run_soft_case(label, 2, 2, noise_for(30.0), precision, hr, hi, 1, first_row);
+      check_unresolved(label, 2, 1'b1, 1'b0);
+    end
+
+    // the pair 0.001 apart as users 0 and 1 of twelve, with four interference vectors
+    random_channel(Users, NominalRms, hr, hi);
+    steering_pair(0.7, 0.001, hr, hi);
+    random_precision(12, precision);
+    label = "steering pair among twelve users, four interferers, 30 dB";
+    run_irc_case(label, 12, Users, noise_for(30.0), hr, hi, 0, 0, 1'b0, 1'b0, first_row);
+    check_unresolved(label, 12, 1'b0, 1'b0);
+    label = "soft, steering pair among twelve users, four interferers, 30 dB";
+    run_soft_case(label, 12, Users, noise_for(30.0), precision, hr, hi, 1, first_row);
+    check_unresolved(label, 12, 1'b1, 1'b0);
+
+    // the interference vector's pivot floors, and its unit column's T entries enter d
+    random_channel(12, NominalRms, hr, hi);
+    same_beam(hr, hi, 11, 3);
+    random_precision(10, precision);
+    label = "soft, interferer on a user's channel";
+    run_soft_case(label, 10, 12, 0, precision, hr, hi, 0, first_row);
+    check_unresolved(label, 10, 1'b1, 1'b0);
+  endtask
+
   initial begin
     plane_t hr;
     plane_t hi;
@@ -424,6 +483,7 @@ module tb;
     run_irc_case("strong interferer", 12, 16, noise_for(30.0), hr, hi, 0, 0, 1'b0, 1'b0, first_row);
 
     soft_cases();
+    unresolved_cases();
 
     finish_bench();
   end
