@@ -266,25 +266,29 @@ module lup_bias_engine
       w_vp_hold_q[s] <= w_vp_hold_q[s-1];
     end
     for (int u = 0; u < Users; u++) begin
+      vp_t w_vp;
+      logic signed [CrossWidth-1:0] cross_re;
+      logic signed [CrossWidth-1:0] cross_im;
+      w_vp = w_vp_hold_q[GainDelay-1][u];
+      cross_re = CrossWidth'(signed'(cross_rr_q[u])) - CrossWidth'(signed'(cross_ii_q[u]));
+      cross_im = CrossWidth'(signed'(cross_ri_q[u])) + CrossWidth'(signed'(cross_ir_q[u]));
       gain_q[u].re <= gain_total_q.re - GainWidth'(h_raw_q[u].re);
       gain_q[u].im <= gain_total_q.im - GainWidth'(h_raw_q[u].im);
       gain_raw_q[u] <= gain_q[u];
       gain_exp_q[u] <= vpg_exp(gain_q[u]);
       gain_vp_q[u] <= to_vpg(gain_raw_q[u], gain_exp_q[u]);
-      cross_rr_q[u] <= ProdWidth'(w_vp_hold_q[GainDelay-1][u].re * gain_vp_q[u].re);
-      cross_ii_q[u] <= ProdWidth'(w_vp_hold_q[GainDelay-1][u].im * gain_vp_q[u].im);
-      cross_ri_q[u] <= ProdWidth'(w_vp_hold_q[GainDelay-1][u].re * gain_vp_q[u].im);
-      cross_ir_q[u] <= ProdWidth'(w_vp_hold_q[GainDelay-1][u].im * gain_vp_q[u].re);
-      cross_exp_q[u] <= (GainExpWidth + 1)'(w_vp_hold_q[GainDelay-1][u].exp) + {1'b0, gain_vp_q[u].exp};
+      cross_rr_q[u] <= ProdWidth'(w_vp.re * gain_vp_q[u].re);
+      cross_ii_q[u] <= ProdWidth'(w_vp.im * gain_vp_q[u].im);
+      cross_ri_q[u] <= ProdWidth'(w_vp.re * gain_vp_q[u].im);
+      cross_ir_q[u] <= ProdWidth'(w_vp.im * gain_vp_q[u].re);
+      cross_exp_q[u] <= (GainExpWidth + 1)'(w_vp.exp) + {1'b0, gain_vp_q[u].exp};
       // invalid cycles add zero, as for mu
-      x_term_re_q[u] <= x_term_valid_q[u]
-                      ? XTermWidth'(CrossWidth'(signed'(cross_rr_q[u])) - CrossWidth'(signed'(cross_ii_q[u]))) <<< cross_exp_q[u]
-                      : '0;
-      x_term_im_q[u] <= x_term_valid_q[u]
-                      ? XTermWidth'(CrossWidth'(signed'(cross_ri_q[u])) + CrossWidth'(signed'(cross_ir_q[u]))) <<< cross_exp_q[u]
-                      : '0;
-      x_acc_re_q[u] <= x_acc_init_q[u] ? XRound : signed'(x_acc_re_q[u]) + XAccWidth'(signed'(x_term_re_q[u]));
-      x_acc_im_q[u] <= x_acc_init_q[u] ? XRound : signed'(x_acc_im_q[u]) + XAccWidth'(signed'(x_term_im_q[u]));
+      x_term_re_q[u] <= x_term_valid_q[u] ? XTermWidth'(cross_re) <<< cross_exp_q[u] : '0;
+      x_term_im_q[u] <= x_term_valid_q[u] ? XTermWidth'(cross_im) <<< cross_exp_q[u] : '0;
+      x_acc_re_q[u] <= x_acc_init_q[u] ? XRound :
+          signed'(x_acc_re_q[u]) + XAccWidth'(signed'(x_term_re_q[u]));
+      x_acc_im_q[u] <= x_acc_init_q[u] ? XRound :
+          signed'(x_acc_im_q[u]) + XAccWidth'(signed'(x_term_im_q[u]));
       x_q[u].re <= x_sat(XRoundWidth'(signed'(x_acc_re_q[u]) >>> XShift));
       x_q[u].im <= x_sat(XRoundWidth'(signed'(x_acc_im_q[u]) >>> XShift));
     end
@@ -543,7 +547,8 @@ module lup_bias_engine
       logic [MuWidth-1:0] mu;
       mu = mu_hold_q[0][u];
       q_abs_q[u] <= mu[MuWidth-1] ? mu[QWidth-1:0] : QWidth'((1 << QWidth) - int'(mu[QWidth-1:0]));
-      q_far_q[u] <= int'(mu) < (1 << QWidth) - int'(QNear) || int'(mu) > (1 << QWidth) + int'(QNear);
+      q_far_q[u] <= int'(mu) < (1 << QWidth) - int'(QNear) ||
+          int'(mu) > (1 << QWidth) + int'(QNear);
       q_square_q[u] <= q_abs_q[u] * q_abs_q[u];
       q_far_d_q[u] <= q_far_q[u];
       for (int k = 0; k < 2; k++) begin
@@ -878,7 +883,8 @@ module lup_bias_engine
 
     unresolved_plain_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      terms_valid_o && !soft_i && active_i[u] && (floored_q[u] || over_q[u]) |-> terms_o[u].sinr == '0);
+      terms_valid_o && !soft_i && active_i[u] && (floored_q[u] || over_q[u])
+      |-> terms_o[u].sinr == '0);
 
     unresolved_soft_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
