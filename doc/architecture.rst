@@ -834,13 +834,45 @@ them after the antenna rows. The H RAM does not grow.
 The back substitution's result of a unit column never leaves the unit as a W
 row. Each diagonal PE rounds its entry to ``T`` and sends it on the W row's
 path to the bias engine, and it sums the squares of its entries of the
-interference columns. The bias engine stores the users' ``T`` block, and
-after the last unit column it forms the noise term of one user a cycle, from
-``N0``, the sum of the squared W entries of the user and the PE's sum. A user
-whose own pivot was floored takes the largest noise term instead. The bias
-engine registers one flag per user, set when the floor's addition of the
-user's column is nonzero, and the flag selects the largest value at the noise
-term's register.
+interference columns. The bias engine stores the users' ``T`` block and sums
+each user's entries of the other unit columns, those of the interference
+columns included. After the last unit column it forms the noise term of one
+user a cycle, from ``N0``, the sum of the squared W entries of the user and
+the PE's sum. The walk starts 6 cycles after the last unit column, when the
+PEs' sums are complete and the gain ``x`` below is known even for a matrix
+of one column, so a soft-input matrix's terms come 892 cycles after its
+first H row with 16 unit columns in the 16-layer build.
+
+The bias engine also finds the unresolved users (number format
+specification, Bias engine, Unresolved users). While the W rows pass, it
+sums the active columns of each H row in one stage, with the padded columns
+masked by the job's column count, subtracts each user's own entry in the
+next, and converts the difference to variable point in two stages, as it
+does W and h. Each user has four 12 x 12 multipliers of its own for the full
+product with W's variable-point value, which waits two stages for them, and
+two accumulators of 44 bits, so ``x`` is known one cycle after ``mu``. The
+bias test is a compare at the register of ``mu``. The gain test of a job
+without soft input takes four stages beside the reciprocals, as
+``2^6 |x|^2 + min(q^2, 3 * 2^28) > 2^30`` with ``q = mu - 2^15``: the squares
+of the parts of ``x`` and of ``|q|``, the sum of the two squares of ``x``,
+the sum with ``q^2``, and the compare, joined with the flags of the floored
+pivot and the bias. A flag of ``mu`` far from ``2^15`` stands for the
+minimum. Only the low 14 bits of each part of ``x`` are squared, since a part
+outside ``s14`` passes the test alone and sets a flag of its own. A plain
+job's terms therefore keep their 523 cycles (852 in the 16-layer build), and
+the flag sets the SINR term of an unresolved user to zero at the terms'
+register.
+
+The soft-input test shares the noise walk. In the cycle after a user's step
+its ``x`` and its sum of ``T`` entries are chosen and subtracted, then the
+low 15 bits of each part of ``d`` are squared, with a flag for a part outside
+``s15``, and the squares are summed. The compare with ``2^4 n`` and ``2^22``
+takes the formula's noise term at the noise term's register, where it joins
+the registered flags of the floored pivot, set when the floor's addition of
+the user's column is nonzero, and of the bias, and any of them selects the
+largest value. For each user the bias engine holds about 670 more register
+bits, four 12 x 12 multipliers, two 14 x 14 squares and one 15 x 15 square,
+and the walk has two 15 x 15 squares more.
 
 lup_pic
 ~~~~~~~
