@@ -1952,6 +1952,86 @@ the estimation error of their channels and, between basepoints, through the
 interpolated filter. Neither is in ``T``, which is formed from the same
 estimates at the basepoints.
 
+Unresolved pairs
+~~~~~~~~~~~~~~~~
+
+The tests below give the block a pair of users that the number format does
+not resolve beside an independent user (number format specification, Bias
+engine, Unresolved users), in every build with the build's prefix. Each test
+runs four jobs back to back from one bring-up. Every job has 3 users, 1
+symbol and 48 subcarriers at stride 5 in antenna mode, with gating
+thresholds of 0. Every user has a single path at delay 0 at the nominal
+level, without gain spread, so the channel is the same on every subcarrier.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Job
+     - Slot
+   * - 0 (case 1)
+     - 16-QAM. User 1 has exactly user 0's channel, and user 2 an
+       independent one. Exact estimates, whose columns 0 and 1 are checked
+       equal in every entry at every basepoint, data at 30 dB and a
+       descriptor N0 of 0
+   * - 1 and 2 (case 2)
+     - the slot of job 0 at a descriptor N0 of 256 and of 1016
+   * - 3 (case 3)
+     - 64-QAM. The paths of users 0 and 1 are 1e-4 apart in sin(angle), each
+       with a phase of its own. Data at 35 dB, whose N0 of 83 is checked, and
+       estimates with an error 45 dB below the signal
+
+Every job must complete with status 0, and the scoreboard compares its LLRs,
+statistics and completion entry with the reference model. Users 0 and 1 may
+give the wrong bit with an LLR magnitude of 100 or more for at most 1% of
+their LLRs, which is 1 of 192 at 16-QAM and 2 of 288 at 64-QAM. User 2 must
+stay resolved. Its hard decisions (an LLR of 0 counts as wrong) must stay
+below a bit error rate of 1e-3, which allows none, and its mean LLR
+magnitude must reach::
+
+   L = (1 - exp(-SINR / (4 c^2))) min(127, 2 SINR / c^2)
+
+Here SINR is user 2's unbiased LMMSE SINR at its worst subcarrier, formed by
+the plant from the true channels with the larger of the data's noise
+variance and the descriptor's N0, plus the estimation error variance of
+every user, and ``c^2`` is 10 or 42. An LLR is ``16 SINR t / c^2`` in 1/4
+nat and every constellation point has ``|t|`` of 1 or more in every bit, so
+``L`` is the mean that a term 6 dB below the float SINR gives when every LLR
+whose ``|t|`` the noise takes below 1/2 counts as zero. The exponential
+bounds the share of those LLRs. A job whose user 2 has an SINR below 30 dB
+fails as not exercised. The LLR checks are made on the model's LLRs and on
+the block's, and the log gives every count with its pass condition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 42 16
+
+   * - Test
+     - Requirement or finding
+     - Stimulus and checks
+     - Status
+   * - ``unresolved_pair``
+     - an unresolved user takes a zero SINR term, and a resolved user keeps
+       its term (number format specification, Bias engine, Unresolved
+       users)
+     - the four jobs without priors
+     - passing in every build. No LLR of users 0 and 1 reaches 100. User 2
+       has no bit error and a mean LLR magnitude of 127.48 against an ``L``
+       of 127.00 in every job, from SINRs of 48.1, 48.1, 42.2 and 51.9 dB.
+       Before the rule user 0 gave 77, 78 and 77 wrong LLRs of 100 or more
+       in jobs 0 to 2, and users 0 and 1 gave 108 and 46 in job 3
+   * - ``soft_unresolved_pair``
+     - an unresolved user of a soft-input job takes the largest noise term
+       (number format specification, Soft input, Effective channel and
+       noise term)
+     - the four jobs with the option and a prior header, r = 256 for every
+       user, and priors of every bit with a mean of 8 and a standard
+       deviation of 8 toward the sent bit, each checked to within 2 on the
+       drawn priors
+     - passing in every build, with the counts and levels of
+       ``unresolved_pair``. Before the rule user 0 gave 4 wrong LLRs of 100
+       or more in job 1, and users 0 and 1 gave 16 and 7 in job 3
+
 Random test
 ~~~~~~~~~~~
 
@@ -2644,7 +2724,13 @@ Corner cases
      - ``model_bpu``, ``model_bpu_l16``, ``model_soft``, ``model_soft_l16``,
        ``model_cross``, ``model_cross_l16``, ``model_cross_irc``,
        ``model_cross_l16_irc``, ``model_cross_soft``, ``model_cross_l16_soft``
-     - passing in the reference models; the RTL does not yet form the rule
+     - passing
+   * - a pair that the format does not resolve beside an independent user,
+       without and with priors: equal channels at N0 of 0, 256 and 1016, and
+       paths 1e-4 apart in sin(angle) at 35 dB
+     - ``unresolved_pair`` and ``soft_unresolved_pair`` in every build (see
+       Unresolved pairs)
+     - passing in every build
    * - a read error on a header, and on a prior block while the next job
        prefetches
      - ``soft_errors`` in every build; ``soft_desc_checks``
