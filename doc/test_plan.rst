@@ -3497,6 +3497,11 @@ sources that added them (``make TEST_DIR=... NAME.result``, two at a time
 under ``taskset -c 2-7``), and add 62 s to the sums above. Their coverage runs
 were not measured yet.
 
+The rows of ``top_unresolved_pair``, ``top_soft_unresolved_pair`` and their
+FR1 and 16-layer runs come from single runs of the sources that added them,
+one at a time without ``taskset`` on a machine shared with other runs, and
+add 89.4 s. Their coverage runs were not measured yet.
+
 .. list-table::
    :header-rows: 1
 
@@ -3697,6 +3702,10 @@ were not measured yet.
      - 27.2
      - no
    * - simulator
+     - ``l16_soft_unresolved_pair``
+     - 26.2
+     - yes
+   * - simulator
      - ``top_cs_carrier``
      - 25.4
      - yes
@@ -3708,6 +3717,10 @@ were not measured yet.
      - ``fr1_random_12``
      - 24.6
      - no
+   * - simulator
+     - ``l16_unresolved_pair``
+     - 24.6
+     - yes
    * - simulator
      - ``top_cs_carrier_stride5``
      - 24.2
@@ -3917,6 +3930,10 @@ were not measured yet.
      - 10.3
      - yes
    * - simulator
+     - ``top_soft_unresolved_pair``
+     - 10.0
+     - yes
+   * - simulator
      - ``top_ring_full``
      - 9.9
      - yes
@@ -3927,6 +3944,10 @@ were not measured yet.
    * - simulator
      - ``top_two_jobs``
      - 9.9
+     - yes
+   * - simulator
+     - ``fr1_soft_unresolved_pair``
+     - 9.8
      - yes
    * - simulator
      - ``top_cs_short_sets``
@@ -3941,8 +3962,16 @@ were not measured yet.
      - 9.7
      - yes
    * - simulator
+     - ``top_unresolved_pair``
+     - 9.6
+     - yes
+   * - simulator
      - ``fr1_ring_full``
      - 9.5
+     - yes
+   * - simulator
+     - ``fr1_unresolved_pair``
+     - 9.2
      - yes
    * - simulator
      - ``top_write_error``
