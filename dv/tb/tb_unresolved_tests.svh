@@ -51,13 +51,13 @@
   task automatic submit_pair_job(input int case_number, input longint noise_var,
                                  input bit with_priors, output lup_job_desc desc,
                                  output lup_plant plant, output lup_sb_job job, output real level);
-    int qm_pair[MaxUsers] = '{4, 4, 4, 0, 0, 0, 0, 0};
-    int qm_close[MaxUsers] = '{6, 6, 6, 0, 0, 0, 0, 0};
+    int qm[MaxUsers] = '{4, 4, 4, 0, 0, 0, 0, 0};
     bit close = case_number == 3;
     real sinr;
     string label;
-    if (with_priors) desc = make_soft_job(3, 1, 5, 48, close ? qm_close : qm_pair);
-    else desc = make_job(3, 1, 5, 48, 0, close ? qm_close : qm_pair);
+    if (close) qm = '{6, 6, 6, 0, 0, 0, 0, 0};
+    if (with_priors) desc = make_soft_job(3, 1, 5, 48, qm);
+    else desc = make_job(3, 1, 5, 48, 0, qm);
     plant = draw(desc, close ? ClosePairSalt : PairSalt);
     plant.single_path = 1'b1;
     plant.gain_spread_db = 0.0;
