@@ -827,14 +827,16 @@ listed under 16-layer build.
      - passing
    * - ``model_fft``, ``model_bpu``, ``model_llr``, ``model_job``,
        ``model_cross``, ``bench_parts``
-     - the reference model's self-checks, the model against the NumPy
-       model bit for bit, and the plant, descriptor writer and scoreboard
-       with the block stood in for
+     - the reference model's self-checks, among them the unresolved users
+       against the bench's own tests (see Unresolved users), the model
+       against the NumPy model bit for bit, and the plant, descriptor writer
+       and scoreboard with the block stood in for
      - passing
    * - ``model_soft``, ``model_cross_soft``
      - the model's soft mapper, unit columns, cancellation, per-element SINR,
        the loading, ``T`` entries and noise terms of a floored column at a
-       noise variance of 0 and of 256, and soft-input descriptor checks
+       noise variance of 0 and of 256, the unresolved users of soft-input
+       basepoints (see Unresolved users), and soft-input descriptor checks
        against properties of the specifications, and the model against the
        NumPy model bit for bit on soft-input cases (see Soft input)
      - passing
@@ -856,6 +858,44 @@ terms, which follow the last unit column by a delay that the architecture
 specification does not give. The bench takes that delay from its first
 soft-input matrix, which has every column active, and every later
 soft-input matrix must give its terms at the later of the two.
+
+Unresolved users
+~~~~~~~~~~~~~~~~
+
+The basepoint and soft-input benches of the reference model (``model_bpu``,
+``model_soft`` and their 16-layer runs) form the gain ``x``, the soft-input
+residual ``d`` and the tests of an unresolved user (number format
+specification, Bias engine, Unresolved users) from the stored W, the H rows
+and the unit columns, with their own variable-point conversion and
+reciprocal. The model must mark the users that the bench finds and give them
+a zero SINR term, or the largest noise term with soft input, and every other
+user must keep the term of its formula. Each bench runs three draws of each
+basepoint of the table, and each test must hold for some user of the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Basepoint
+     - Expectation
+   * - user 1 equal to user 0 beside an independent user 2, at N0 of 0 and
+       256
+     - user 1's pivot is floored, and user 1 is unresolved
+   * - the same at N0 of 1016
+     - no pivot is floored
+   * - two line-of-sight users 1e-4 apart in sin(angle) beside two others,
+       at N0 of 83 with an estimation error of the same variance
+     - no pivot is floored
+   * - a user in every slot at 30 dB, Rayleigh or line of sight with the
+       users at least 1/64 apart in sin(angle), and in the soft-input bench
+       with precisions of 1 to 16
+     - no pivot is floored, and no user is unresolved
+
+The cross-checks (``model_cross``, ``model_cross_soft`` and their 16-layer
+runs) carry the same kinds of basepoints, drawn by
+``dv/py/make_model_cases.py`` from a generator of their own, and compare the
+unresolved flag of every slot. The generator stops when the NumPy model
+breaks an expectation of the table.
 
 16-layer build
 ~~~~~~~~~~~~~~
@@ -1328,8 +1368,9 @@ bit-accurate NumPy model of the number format, from the cases that
      - Stimulus and checks
      - Status
    * - ``model_cross_irc``, ``model_cross_l16_irc``
-     - the basepoint unit's W, inverse bias, SINR terms, saturations and
-       floors of 28 cases with C = U + K columns, bit for bit, at 8 and 16
+     - the basepoint unit's W, inverse bias, SINR terms, saturations,
+       floors and unresolved users of 28 cases with C = U + K columns, bit
+       for bit, at 8 and 16
        user slots: K = Umax - U and U + K = Umax at 0, 10 and 30 dB, a
        line-of-sight set, a vector equal to a user's column with zero and
        nonzero noise variance, all-zero vectors, and interferers 10 and
@@ -1882,12 +1923,13 @@ fills the bytes that the block ignores with a nonzero pattern.
      - Status
    * - ``model_cross_soft``, ``model_cross_l16_soft``
      - 108 soft-mapper cases (each Q with bytes of 0, plus or minus 1, 38, 39,
-       41 and 42, 127, -128, random bytes and small random bytes); 25
+       41 and 42, 127, -128, random bytes and small random bytes); 40
        soft-input basepoints with precisions from 1.0 to 255.996, interference
-       columns, zero noise variance, two equal columns, a zero vector and weak
+       columns, zero noise variance, two equal columns, a zero vector, weak
        and strong channels (one with floored users whose noise term the formula
-       also saturates), whose W, inverse bias, ``mu``, ``T``, ``n``,
-       saturations and floors are compared; and whole jobs, 29 at 8 user slots
+       also saturates) and the basepoints of unresolved users (see Unresolved
+       users), whose W, inverse bias, ``mu``, ``T``, ``n``, saturations,
+       floors and unresolved users are compared; and whole jobs, 29 at 8 user slots
        and 13 at 16: each Q, mixed Q, one user to every slot, interference
        vectors, zero and saturated priors, ``r`` = 1, rank-deficient estimates
        (two users on one beam with ``r`` = 1 at a noise variance of 0 and of
@@ -1909,6 +1951,86 @@ errors that priors cannot remove: the other users' symbols leaking through
 the estimation error of their channels and, between basepoints, through the
 interpolated filter. Neither is in ``T``, which is formed from the same
 estimates at the basepoints.
+
+Unresolved pairs
+~~~~~~~~~~~~~~~~
+
+The tests below give the block a pair of users that the number format does
+not resolve beside an independent user (number format specification, Bias
+engine, Unresolved users), in every build with the build's prefix. Each test
+runs four jobs back to back from one bring-up. Every job has 3 users, 1
+symbol and 48 subcarriers at stride 5 in antenna mode, with gating
+thresholds of 0. Every user has a single path at delay 0 at the nominal
+level, without gain spread, so the channel is the same on every subcarrier.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Job
+     - Slot
+   * - 0 (case 1)
+     - 16-QAM. User 1 has exactly user 0's channel, and user 2 an
+       independent one. Exact estimates, whose columns 0 and 1 are checked
+       equal in every entry at every basepoint, data at 30 dB and a
+       descriptor N0 of 0
+   * - 1 and 2 (case 2)
+     - the slot of job 0 at a descriptor N0 of 256 and of 1016
+   * - 3 (case 3)
+     - 64-QAM. The paths of users 0 and 1 are 1e-4 apart in sin(angle), each
+       with a phase of its own. Data at 35 dB, whose N0 of 83 is checked, and
+       estimates with an error 45 dB below the signal
+
+Every job must complete with status 0, and the scoreboard compares its LLRs,
+statistics and completion entry with the reference model. Users 0 and 1 may
+give the wrong bit with an LLR magnitude of 100 or more for at most 1% of
+their LLRs, which is 1 of 192 at 16-QAM and 2 of 288 at 64-QAM. User 2 must
+stay resolved. Its hard decisions (an LLR of 0 counts as wrong) must stay
+below a bit error rate of 1e-3, which allows none, and its mean LLR
+magnitude must reach::
+
+   L = (1 - exp(-SINR / (4 c^2))) min(127, 2 SINR / c^2)
+
+Here SINR is user 2's unbiased LMMSE SINR at its worst subcarrier, formed by
+the plant from the true channels with the larger of the data's noise
+variance and the descriptor's N0, plus the estimation error variance of
+every user, and ``c^2`` is 10 or 42. An LLR is ``16 SINR t / c^2`` in 1/4
+nat and every constellation point has ``|t|`` of 1 or more in every bit, so
+``L`` is the mean that a term 6 dB below the float SINR gives when every LLR
+whose ``|t|`` the noise takes below 1/2 counts as zero. The exponential
+bounds the share of those LLRs. A job whose user 2 has an SINR below 30 dB
+fails as not exercised. The LLR checks are made on the model's LLRs and on
+the block's, and the log gives every count with its pass condition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 42 16
+
+   * - Test
+     - Requirement or finding
+     - Stimulus and checks
+     - Status
+   * - ``unresolved_pair``
+     - an unresolved user takes a zero SINR term, and a resolved user keeps
+       its term (number format specification, Bias engine, Unresolved
+       users)
+     - the four jobs without priors
+     - passing in every build. No LLR of users 0 and 1 reaches 100. User 2
+       has no bit error and a mean LLR magnitude of 127.48 against an ``L``
+       of 127.00 in every job, from SINRs of 48.1, 48.1, 42.2 and 51.9 dB.
+       Before the rule user 0 gave 77, 78 and 77 wrong LLRs of 100 or more
+       in jobs 0 to 2, and users 0 and 1 gave 108 and 46 in job 3
+   * - ``soft_unresolved_pair``
+     - an unresolved user of a soft-input job takes the largest noise term
+       (number format specification, Soft input, Effective channel and
+       noise term)
+     - the four jobs with the option and a prior header, r = 256 for every
+       user, and priors of every bit with a mean of 8 and a standard
+       deviation of 8 toward the sent bit, each checked to within 2 on the
+       drawn priors
+     - passing in every build, with the counts and levels of
+       ``unresolved_pair``. Before the rule user 0 gave 4 wrong LLRs of 100
+       or more in job 1, and users 0 and 1 gave 16 and 7 in job 3
 
 Random test
 ~~~~~~~~~~~
@@ -2595,6 +2717,19 @@ Corner cases
        term, whose replacement is not a saturation event
      - ``soft_floored`` and ``soft_limits`` in every build, ``model_soft``,
        ``model_soft_l16``, ``model_cross_soft``, ``model_cross_l16_soft``
+     - passing in every build
+   * - a user that the format does not resolve takes a zero SINR term, or the
+       largest noise term with soft input, and no user of an ordinary set is
+       unresolved (see Unresolved users)
+     - ``model_bpu``, ``model_bpu_l16``, ``model_soft``, ``model_soft_l16``,
+       ``model_cross``, ``model_cross_l16``, ``model_cross_irc``,
+       ``model_cross_l16_irc``, ``model_cross_soft``, ``model_cross_l16_soft``
+     - passing
+   * - a pair that the format does not resolve beside an independent user,
+       without and with priors: equal channels at N0 of 0, 256 and 1016, and
+       paths 1e-4 apart in sin(angle) at 35 dB
+     - ``unresolved_pair`` and ``soft_unresolved_pair`` in every build (see
+       Unresolved pairs)
      - passing in every build
    * - a read error on a header, and on a prior block while the next job
        prefetches
@@ -3362,6 +3497,11 @@ sources that added them (``make TEST_DIR=... NAME.result``, two at a time
 under ``taskset -c 2-7``), and add 62 s to the sums above. Their coverage runs
 were not measured yet.
 
+The rows of ``top_unresolved_pair``, ``top_soft_unresolved_pair`` and their
+FR1 and 16-layer runs come from single runs of the sources that added them,
+one at a time without ``taskset`` on a machine shared with other runs, and
+add 89.4 s. Their coverage runs were not measured yet.
+
 .. list-table::
    :header-rows: 1
 
@@ -3562,6 +3702,10 @@ were not measured yet.
      - 27.2
      - no
    * - simulator
+     - ``l16_soft_unresolved_pair``
+     - 26.2
+     - yes
+   * - simulator
      - ``top_cs_carrier``
      - 25.4
      - yes
@@ -3573,6 +3717,10 @@ were not measured yet.
      - ``fr1_random_12``
      - 24.6
      - no
+   * - simulator
+     - ``l16_unresolved_pair``
+     - 24.6
+     - yes
    * - simulator
      - ``top_cs_carrier_stride5``
      - 24.2
@@ -3782,6 +3930,10 @@ were not measured yet.
      - 10.3
      - yes
    * - simulator
+     - ``top_soft_unresolved_pair``
+     - 10.0
+     - yes
+   * - simulator
      - ``top_ring_full``
      - 9.9
      - yes
@@ -3792,6 +3944,10 @@ were not measured yet.
    * - simulator
      - ``top_two_jobs``
      - 9.9
+     - yes
+   * - simulator
+     - ``fr1_soft_unresolved_pair``
+     - 9.8
      - yes
    * - simulator
      - ``top_cs_short_sets``
@@ -3806,8 +3962,16 @@ were not measured yet.
      - 9.7
      - yes
    * - simulator
+     - ``top_unresolved_pair``
+     - 9.6
+     - yes
+   * - simulator
      - ``fr1_ring_full``
      - 9.5
+     - yes
+   * - simulator
+     - ``fr1_unresolved_pair``
+     - 9.2
      - yes
    * - simulator
      - ``top_write_error``
