@@ -373,7 +373,7 @@ module lup_bias_engine
   // test 3 is 2^6 |x|^2 + min(q^2, 3 2^28) > 2^30, and q^2 <= 3 2^28 exactly when
   // |q| <= 28377. A part of x outside s14 passes the test whatever the rest, so only the low 14
   // bits of each part are squared.
-  localparam int unsigned MuOver = (1 << MuWidth) + (1 << 12);
+  localparam int MuOver = (1 << MuWidth) + (1 << 12);
   localparam int unsigned QWidth = MuWidth - 1;
   localparam int unsigned QNear = 28377;
   localparam int unsigned QSquareWidth = 2 * QWidth;
@@ -883,8 +883,14 @@ module lup_bias_engine
 
     unresolved_plain_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      terms_valid_o && !soft_i && active_i[u] && (floored_q[u] || over_q[u])
-      |-> terms_o[u].sinr == '0);
+      terms_valid_o && !soft_i && active_i[u] && $past(
+        unresolved_q[u]
+    ) |-> terms_o[u].sinr == '0);
+
+    unresolved_walk_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      noise_valid_q[NoiseStages-1] && noise_user == UserIdxWidth'(u) && active_i[u] && d_unresolved
+      |=> n_q[u] == '1);
 
     unresolved_soft_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
