@@ -303,7 +303,7 @@ reference model's checks and the study, with the results given.
      - low
      - The 16-layer soft-input unit period is budgeted at 930 cycles and the
        carrier at about 193,000 against 212,000.
-     - ``bpu_l16`` measuring the soft-input period, passing with 891
+     - ``bpu_l16`` measuring the soft-input period, passing with 893
        cycles from the first H row to the next frame's first row against
        the budget of 930, and ``l16_soft_carrier`` against 212,000 cycles,
        passing

@@ -312,9 +312,9 @@ In value terms, test 3 finds the other columns' gain ``|x|^2`` above both
 assumes, and 1/4, which places another column's symbol within 6 dB of the
 user's own. Test 4 asks the same of the gain that the cancellation does not
 know of, against four times the noise term and the same 1/4. The floor of
-1/4 keeps both tests clear of the rounding of W at the nominal level, which
-leaves ``|x|`` below about 0.2 with 16 users on line-of-sight channels at
-30 dB SNR.
+1/4 keeps both tests clear of the rounding of W at the nominal level on
+nearly every channel of ``make study``, whose counts of unresolved users the
+README gives under Measured results.
 
 In a job without soft input an unresolved user takes ``sinr = 0``. In a
 soft-input job it takes the largest noise term, ``n[u] = 2^24 - 1`` (section

@@ -807,7 +807,7 @@ listed under 16-layer build.
        floor, interference vectors and soft-input matrices of 1 to 8
        columns; the schedule of every matrix (below) and at most 600 cycles
        to the terms
-     - passing, 523 cycles, and 524 to 537 with soft input
+     - passing, 523 cycles, and 525 to 539 with soft input
    * - ``ipu_1``, ``ipu_2``
      - interpolated W rows and terms against the model, with interference
        columns, for group-segments of 1 to 3 or 13 channel sets at both
@@ -1163,8 +1163,8 @@ the bench computes from the addresses and data it staged.
        statistic against the model; the schedule of every matrix as in
        ``bpu_1``, at most 880 cycles to the terms, and a period of at most
        900 cycles, 930 with soft input
-     - passing, 852 cycles to the terms and a period of 853, and 860 to
-       890 cycles and a period of 891 with soft input
+     - passing, 852 cycles to the terms and a period of 853, and 862 to
+       892 cycles and a period of 893 with soft input
    * - ``ipu_l16``, ``eq_l16``
      - interpolated W rows, terms and equalizer outputs of 16 users and
        fewer against the model, strides 5 and 15, partial groups, and in
