@@ -199,13 +199,13 @@ in turn and prints the table that `pnr/summary.py` makes.
 | equalizer lane | 35,449 | 4,073.6 | +513.7 / +1,145.0 | +23.0 / +6.7 | +1,460.3 / +42.7 | 0, 0, 0 | proved |
 | equalizer lane, FR1 | 33,910 | 3,933.3 | +522.8 / +1,176.3 | +26.8 / +9.2 | +1,265.6 / +47.9 | 0, 0, 0 | proved |
 | LLR unit, 4 queue macros | 326,513 | 42,813.7 | +281.4 / +859.8 | +43.2 / +9.9 | +1,046.9 / +61.9 | 0, 0, 0 | proved |
-| soft-input unit `lup_pic` | 926,891 | 113,053.3 | +277.2 / +893.7 | +15.5 / +13.9 | +590.8 / +168.7 | 0, 0, 0 | proved |
+| soft-input unit `lup_pic`, hold repaired to 40 ps | 1,005,783 | 121,278.9 | +171.9 / +937.3 | +37.0 / +26.6 | +565.0 / +143.7 | 0, 0, 0 | proved |
 | write DMA | 41,950 | 4,855.5 | +557.8 / +894.6 | +21.6 / +8.9 | +1,474.5 / +63.3 | 0, 0, 0 | proved |
 | job engine, 16-layer | 81,560 | 9,813.7 | +422.8 / +830.3 | +20.0 / +7.0 | +797.9 / +47.3 | 0, 0, 0 | proved |
 | read DMA, 16-layer | 35,016 | 4,066.5 | +251.7 / +921.0 | +12.3 / +9.0 | +1,389.2 / +40.2 | 0, 0, 0 | proved |
 | write DMA, 16-layer, 64 outstanding bursts | 55,408 | 6,466.0 | +497.6 / +886.4 | +21.9 / +8.3 | +1,028.4 / +54.3 | 0, 0, 0 | proved |
 | LLR unit, 16-layer, 4 queue macros | 445,482 | 57,205.3 | +184.4 / +702.3 | +49.5 / +8.1 | +948.9 / +67.2 | 0, 0, 0 | proved |
-| soft-input unit, 16-layer: one lane with its soft mapper | 89,449 | 10,923.5 | +318.9 / +959.0 | +31.0 / +13.5 | +1,018.4 / +80.4 | 0, 0, 0 | proved |
+| soft-input unit, 16-layer: one lane with its soft mapper | 90,188 | 11,084.3 | +346.1 / +981.2 | +33.1 / +14.5 | +1,276.7 / +47.3 | 0, 0, 0 | proved |
 | soft-input unit, 16-layer: gather, term banks and walk, ports timed in a mode of each corner | 414,246 | 49,124.4 | +437.6 / +1,091.3 | +70.8 / +9.1 | +1,359.7 / +37.2 | 0, 0, 0 | proved |
 | equalizer lane, 16-layer | 68,857 | 7,907.1 | +527.8 / +1,097.6 | +6.2 / +8.3 | +1,466.9 / +44.8 | 0, 0, 0 | proved |
 | lane feeder, 16-layer, 24 staging macros | 417,023 | 90,343.7 | +247.9 / +827.4 | +45.4 / +9.0 | +800.9 / +100.0 | 0, 0, 0 | proved |
@@ -339,7 +339,7 @@ pivot.
 | Carriers without priors: FR2, FR1, 16-layer | 30, 30 and 35 cycles above release 1.3 (49,243, 197,929 and 177,096 cycles), so the 16-layer carrier misses (see Known issues) | at most 32 cycles above release 1.3 | `make test` (`top_fr2_carrier`, `fr1_carrier`, `l16_carrier`) |
 | Top-level soft-input tests in every build: carriers, job shapes (stride 15 on the pair {1, 2}, one user, mixed Q, zero and saturated priors, a block across 4 KB), limits (interference vectors, channel sets, a rank-deficient matrix), two users on one beam whose floored user gets LLRs near zero at a noise variance of 0 and 256, read errors on the header and a prior block, abort and watchdog, jobs with and without priors back to back under write backpressure, reset after a header burst, descriptor checks, and the random seeds drawing the option | all pass | all pass | `make test` |
 | Unit benches of `lup_pic`, the soft mapper, the LLR unit's soft path and the per-element SINR against the reference model, and the two reference models against each other on soft-input cases | all pass | all pass | `make test` (`pic_1`, `pic_l16`, `pic_mapper_1`, `llr_1`, `llr_l16`, `llr_sinr_1`, `llr_sinr_l16`, `model_cross_soft`, `model_cross_l16_soft`) |
-| Unit synthesis at 2,220 ps of the units that changed: read DMA and lane feeder (both user counts), LLR unit (both user counts), interpolator (both user counts), `lup_pic` (both user counts) | read DMA +63.6 / +26.5 ps, lane feeder +121.3 / +264.9 ps, LLR unit +129.4 / +56.6 ps, interpolator +131.6 ps (8 users, the 16-layer interpolator under 16-layer build), `lup_pic` -27.5 / +48.8 ps (see Known issues) | 0 ps | `make synth-units` |
+| Unit synthesis at 2,220 ps of the units that changed: read DMA and lane feeder (both user counts), LLR unit (both user counts), interpolator (both user counts), `lup_pic` (both user counts) | read DMA +63.6 / +26.5 ps, lane feeder +121.3 / +264.9 ps, LLR unit +129.4 / +56.6 ps, interpolator +131.6 ps (8 users, the 16-layer interpolator under 16-layer build), `lup_pic` -111.6 ps and the 16-layer lane laid out alone +46.3 ps (see Known issues) | 0 ps | `make synth-units` |
 | Worst SINR difference to the float soft-input detector, I_A of 0, 0.5 and 0.9, every run | 0.249 dB | 0.3 dB | `make study` |
 | Worst mutual-information difference of the output LLRs to the float detector, line-of-sight / other sets | 0.051 / 0.0196 bit | 0.02 bit | `make study` |
 | Least rise of a set's mean SINR at I_A of 0.9 over the same job without priors | -0.03 dB | above 0 | `make study` |
@@ -364,8 +364,8 @@ pivot.
 | The soft-input schedule of the basepoint unit is checked only in part | The architecture specification makes each substitution of a soft-input matrix C cycles longer, and the basepoint benches check that its first W row comes exactly C cycles after a plain matrix's. The terms also wait for the noise terms, whose delay the specification does not give. The benches take that delay from the first soft-input matrix of a run and check every later one against it. In `bpu_1` and `bpu_l16` the terms of soft-input matrices of 1 to 8 and 1 to 16 columns come 525 to 539 and 862 to 892 cycles after the first H row. |
 | The soft and plain meeting points depend on the LLR unit's depth | The two points of a soft-input frame meeting a plain one in the LLR unit count a frame that arrives within the unit's 10-stage lane pipeline of the other kind's walk. The bind file repeats that depth as a constant. In each build the points are hit in CI's subset by `soft_back_to_back` (the 16-layer build with 2 cycles to spare), and in the FR1 build `plain_after_soft_c` also by `fr1_random_1`. In the FR1 build `write_error_c` and `cpl_write_error_c` are hit in CI's subset by `fr1_write_error_bursts` and `fr1_random_1`, and in the FR2 build `reset_write_open_c` by `top_reset_write_bursts` (four resets) and `top_reset_traffic` (one). |
 | The 16-layer interpolator misses the clock in unit synthesis | `make synth-units` misses for `lup_ipu_l16` by 2.3 ps at a sample product of the lane datapath (`s3_prod_q`), which the same logic met by +1.5 ps before the unit was split into modules, because synthesis fills the spare time of these carry chains with area and the split changed its draw. It misses for the lane datapath alone (`lup_ipu_lane_l16`) by 48.4 ps, from the input `s1_stride15_i` that selects the rows of every lane to the basepoint differences, because the unit constraints let that input arrive 444 ps into the cycle where in `lup_ipu` it leaves the control's register `s1_stride15_q`. The lane datapath's layout meets both paths (House tools, Unit synthesis and Interpolators). |
-| Layouts not run again on the present sources | The 8-user soft-input unit `lup_pic` was last laid out, and passed, before its walk moved into `lup_pic_walk` and before both mends of the soft mapper. The 16-layer soft-input lane passed on the first form of the mapper's mend, not the present one. Both change the mapper's registers but not its outputs. Layouts run before the count of untimed endpoints was added to the layout report have no such figure; `lup_pic_lane_l16`, `lup_bpu`, `lup_ipu` and `lup_bpu_ctrl_l16` were run with it and count 0. `make pnr` has not been run in one call. |
-| `lup_pic` misses the clock in unit synthesis | With `rst_ni` timed, `lup_pic` (636,780 cells, 87,146.6 um2) misses in `make synth-units` (Soft-input equalization), and it meets by +7.3 ps with the reset under a false path. The 16-layer lane that is laid out alone gives -3.8 ps, at an input of the mapper's look-up register. The 16-layer unit (173,955 um2) meets under either constraint. The layouts of `lup_pic` and of the lane meet every path. Synthesis estimates the clock as met with over 300 ps to spare before its final report, and the paths that miss in that report pass through the smallest cells driving 11 to 17 loads, with slews of 400 to 620 ps against the library's limit of 320 ps. A run repeats its figures exactly on the same sources, but a change in one stage moves unchanged paths of other stages by up to 120 ps. |
+| Layouts not run again on the present sources | Layouts run before the count of untimed endpoints was added to the layout report have no such figure; `lup_pic`, `lup_pic_lane_l16`, `lup_bpu`, `lup_ipu` and `lup_bpu_ctrl_l16` were run with it and count 0. `make pnr` has not been run in one call. |
+| `lup_pic` misses the clock in unit synthesis | With `rst_ni` timed, the synthesis step of `make pnr-lup_pic` misses 2,220 ps by 111.6 ps (total -1,574.2 ps over 42 endpoints, 644,411 cells, 89,353.3 um2), at the soft mappers' mean products (`mean_high_q` from `mean_q`) in the lanes, and its own estimate with placement misses by 105 ps. The layout meets every path, with +171.9 ps at the slow corner. The 16-layer lane meets by +46.3 ps. A run repeats its figures exactly on the same sources, but a change in one stage moves unchanged paths of other stages by up to 120 ps. |
 | The 8-user basepoint unit meets the clock in unit synthesis only by the draw of its cells | With the unit's own logic in `lup_bpu_feed` and the array's in `lup_bpu_buses`, `lup_bpu` meets 2,220 ps with +57.9 ps at the row injection register `inj_q`, and the same logic before the move missed by 27.9 ps (House tools, Basepoint units). Its shift bit `lane_shift_q` drives 34 to 37 loads through the smallest cells. As in whole-build synthesis, the slack moves between unchanged paths when other logic or the hierarchy changes. A second shift register or registered copies of the shift do not help, because each form missed elsewhere in this unit or made the 16-layer unit, which shares the line, miss at the same register (House tools, Basepoint units). |
 | The whole FFT misses the clock in unit synthesis | `make synth-units` misses for `lup_fft` (275,015 cells, 43,388.4 um2) at the butterfly outputs of the last stage of lane 5 (Measured results). Synthesis merges equal select and twiddle registers of different lanes, so one register drives logic in several lanes, and it leaves the buffers of those nets to layout. Keeping every register makes it miss by 399.2 ps. The layout meets the clock (House tools, Unit synthesis). |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis of the whole unit met only just on older sources (16-layer build table), with its worst path at the row injection register `inj_q`. The feed alone misses in unit synthesis by 122.8 ps on the same path, where a bit of the back injection's shift `lane_shift_q` drives 34 loads, and its layout meets the clock with +66.1 ps at the slow corner. The unit has no whole layout, so its timing rests on synthesis and on the layouts of its parts. |
