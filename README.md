@@ -36,7 +36,10 @@ and one clock, and it targets ASAP7 at 450 MHz.
   symbols
 - four basepoint units, each a 36-PE triangular systolic array with a bias
   engine, for the Gram, Cholesky (LUT-seeded Newton reciprocal square root,
-  pivot floor), forward and back substitution phases
+  pivot floor), forward and back substitution phases. The bias engine
+  measures each user's filter gain on the other columns and gives a user
+  that the format does not resolve a zero SINR term, or the largest noise
+  term with soft input (number format specification, Unresolved users).
 - interpolation of the LMMSE matrices and LLR terms between basepoints at
   stride 5 or 15, in a double buffer that overlaps matrix building with
   equalization
@@ -132,7 +135,7 @@ and the steps they run, are described in [tools/README.rst](tools/README.rst).
 ## Measured results
 
 The present sources are release 1.3 (interface specification, ID and BUILD)
-with soft-input equalization added. Every figure is of the present sources
+with soft-input equalization and the bias engine's unresolved users added. Every figure is of the present sources
 unless its row names older ones. The first table holds the results of the FR2
 and FR1 builds and of the checks that cover all three builds.
 
@@ -142,8 +145,10 @@ and FR1 builds and of the checks that cover all three builds.
 | The same in beamspace mode | 49,273 cycles | 52,000 | `make test` (`top_fr2_carrier_beamspace`) |
 | FR1 carrier, 3,276 subcarriers | 197,959 cycles | 212,000 | `make test` (`fr1_carrier`) |
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
-| Tests of CI's list in all three builds, among them the first constrained-random seed of each build with and without interference vectors, and one of each build drawing channel-set starts | 359 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing (in `.ci/run`), on the sources before `l16_wdog_rule`, which passed among the 359, was listed as a known issue | all pass | `make test` |
-| Every test of the list, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 380 passed, 0 failed, and the known issue failing, in 51.9 minutes of CPU time. The run predates `fr1_reset_write_bursts`, the latest bench changes and the move of the walk of `lup_pic` into `lup_pic_walk`, which changes no register. | all pass | `make test-full` |
+| Users that the format does not resolve, every build, without and with priors: U = 3, an equal pair beside an independent user at N0 of 0, 256 and 1016 (16-QAM, 30 dB), and a pair 1e-4 apart in sin(angle) at N0 of 83 (64-QAM, 35 dB, estimates 45 dB below the signal) | all pass: every LLR equal to the model's, no LLR of the pair at 100 or more, and the independent user within its bit error and LLR limits. Before the unresolved users the same tests failed on confident wrong LLRs. | at most 1% of each pair user's LLRs at 100 or more with the wrong bit | `make test` (`top_unresolved_pair`, `fr1_unresolved_pair`, `l16_unresolved_pair`, `top_soft_unresolved_pair`, `fr1_soft_unresolved_pair`, `l16_soft_unresolved_pair`) |
+| Unresolved users in the study's sets, and the largest gain on the other columns of a resolved user | none in the plain and soft-input sets at 30 dB (largest gain 0.11 with 8 users and 0.31 with 16 on line-of-sight sets), one basepoint term in 19,968 and in 9,984 of the 16-user line-of-sight channel sets at strides 5 and 15 (largest gain 0.42), none with interferers at a user's power (0.34 with 12 users and 4 interferers), and 23 to 729 of 288 to 1,152 terms with interferers 10 dB above the users. No figure of the study with a target changed. | none | `make study` |
+| Tests of CI's list in all three builds, among them the first constrained-random seed of each build with and without interference vectors, and one of each build drawing channel-set starts | 364 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing. The known issue `l16_wdog_rule` passed. Against the logs of the sources before the unresolved users, 313 logs are the same and 48 differ: the unit benches and model tests with new cases, the LLR unit's saturation counts of jobs with floored or saturated matrices, whose unresolved users' LLRs are now zero, and the cycles of soft-input jobs, whose terms come 2 cycles later (`dv/compare_logs.py`) | all pass | `make test` |
+| Every test of the list, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 380 passed, 0 failed, and the known issue failing, in 51.9 minutes of CPU time. The run predates `fr1_reset_write_bursts`, the latest bench changes, the move of the walk of `lup_pic` into `lup_pic_walk`, which changes no register, and the unresolved users. | all pass | `make test-full` |
 | CI's coverage run: its subset of the test list in Verilator, with coverage counters | 250 passed, 0 failed (in `.ci/run`). The run predates `fr1_reset_write_bursts`, which makes the subset 251 tests, the latest bench changes and the move of the walk of `lup_pic` into `lup_pic_walk`. | all pass | `make coverage` |
 | Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 97.0% (1,957 of 1,995 lines, 2,594 of 2,674 branches), in the run of the row above | 90% | `make coverage` |
 | Cover points of the test plan hit in each build, CI's subset | 285 of 285 (FR2 100, FR1 93, 16-layer 92), with the 7 points that the FR1 build cannot reach excluded with their reasons (test plan, Coverage) | all | `make coverage` |
@@ -151,7 +156,7 @@ and FR1 builds and of the checks that cover all three builds.
 | Mutants | 90 of 90: 87 killed, m31 and m99 proved equivalent in every run, m41 waived | at most 2 waived | `make mutants` |
 | The test list in Verilator without coverage counters | Not run on the present sources. Release 1.1 sources: 165 passed, 0 failed. CI's coverage run runs its subset in Verilator. | all pass | `make test-verilator` |
 | Formal proofs | 58 passed (45 unbounded, 13 covers) | all pass | `make formal` |
-| Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order | -103.0 / -143.2 ps (total -1,297.9 / -1,290.8 ps), missed. See Known issues. | 0 ps | `make synth` |
+| Worst negative slack of the whole FR2 / FR1 build at 2,220 ps, ASAP7 slow corner, unplaced, default draw of the cells' order | Sources before the unresolved users: -103.0 / -143.2 ps (total -1,297.9 / -1,290.8 ps), missed. Not run on the present sources. See Known issues. | 0 ps | `make synth` |
 | The same with the second draw of the cells' order | -33.8 / -22.2 ps on the release 1.3 sources before the interpolator's split products (see Known issues). Not run on later sources. | 0 ps | `make synth SYN_SEED=1` |
 | Unit synthesis of the whole FFT at 2,220 ps, ASAP7 slow corner, unplaced | -161.9 ps, total -791.6 ps. Its layout meets the clock (see Known issues). | 0 ps | `make synth-units` (`lup_fft`) |
 | FR2 netlist of the default draw: `top_e2e_small` and control outputs known after reset | Release 1.3 sources: passed, 3,469 cycles as in RTL | pass | `make gls` |
@@ -194,7 +199,7 @@ in turn and prints the table that `pnr/summary.py` makes.
 | lane feeder, 24 staging macros | 537,079 | 106,473.0 | +233.2 / +782.6 | +42.4 / +9.6 | +660.7 / +75.6 | 0, 0, 0 | proved |
 | FFT lane | 24,853 | 3,472.0 | +416.0 / +1,084.1 | +38.2 / +8.2 | +1,539.3 / +47.7 | 0, 0, 0 | proved |
 | whole FFT | 388,352 | 53,847.5 | +405.0 / +1,117.8 | +55.6 / +6.4 | +861.7 / +116.9 | 0, 0, 0 | proved |
-| basepoint unit | 770,528 | 94,318.5 | +190.0 / +885.2 | +43.9 / +7.5 | +560.7 / +100.5 | 0, 0, 0 | proved in two chained checks |
+| basepoint unit | 809,632 | 99,048.2 | +312.8 / +920.4 | +59.5 / +22.5 | +465.7 / +117.3 | 0, 0, 0 | proved in two chained checks |
 | interpolator, pins on M4 to M7 | 590,820 | 77,646.9 | +32.1 / +753.9 | +17.0 / +30.2 | +549.5 / +76.4 | 0, 0, 0 | proved |
 | equalizer lane | 35,449 | 4,073.6 | +513.7 / +1,145.0 | +23.0 / +6.7 | +1,460.3 / +42.7 | 0, 0, 0 | proved |
 | equalizer lane, FR1 | 33,910 | 3,933.3 | +522.8 / +1,176.3 | +26.8 / +9.2 | +1,265.6 / +47.9 | 0, 0, 0 | proved |
@@ -216,7 +221,7 @@ in turn and prints the table that `pnr/summary.py` makes.
 | basepoint unit, 16-layer: off-diagonal PE | 14,798 | 1,828.6 | +270.6 / +959.1 | +27.2 / +9.9 | +1,559.0 / +37.4 | 0, 0, 0 | proved |
 | basepoint unit: reciprocal square root (all builds) | 6,230 | 786.9 | +439.4 / +1,327.7 | +33.9 / +7.5 | +1,581.7 / +47.3 | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: controller | 303 | 31.0 | +912.2 / +1,111.0 | +19.9 / +11.5 | +1,588.7 / +40.0 | 0, 0, 0 | proved |
-| basepoint unit, 16-layer: bias engine | 307,824 | 35,125.6 | +433.0 / +1,041.4 | +36.0 / +3.9 | +902.7 / +67.8 | 0, 0, 0 | proved |
+| basepoint unit, 16-layer: bias engine | 384,078 | 45,368.5 | +355.4 / +954.7 | +36.7 / +1.5 | +926.0 / +100.1 | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: feed (H intake, RAMs, skew, injection, deskew, outputs), 6 RAM macros | 288,208 | 46,671.0 | +66.1 / +619.1 | +52.9 / +6.0 | +826.7 / +97.1 | 0, 0, 0 | proved |
 | basepoint unit, 16-layer: array buses (command copies, operand stage, row buses, counts) | 58,587 | 5,933.0 | +230.1 / +708.4 | +43.4 / +9.8 | +929.7 / +62.6 | 0, 0, 0 | proved |
 
@@ -247,7 +252,7 @@ comes from, are in the synthesis and layout notes of `tools/README.rst`.
 | Unit synthesis of the 16-layer bias engine alone, same conditions | worst negative slack 0 (worst slack +52.0 ps, reset timed) | 0 ps | synthesis step of `make pnr-lup_bias_engine_l16` |
 | Unit synthesis of the 16-layer basepoint feed alone, same conditions | -122.8 ps, total -3,361.4 ps, at the row injection register `inj_q`. Its layout meets the clock (see Known issues). | 0 ps | synthesis step of `make pnr-lup_bpu_feed_l16` |
 | Unit synthesis of the 16-layer array buses alone, same conditions | worst negative slack 0 (worst slack +753.8 ps) | 0 ps | synthesis step of `make pnr-lup_bpu_buses_l16` |
-| Unit synthesis of the 8-user basepoint unit, same conditions | worst negative slack 0 (worst slack +57.9 ps at `inj_q`, reset timed, see Known issues) | 0 ps | synthesis step of `make pnr-lup_bpu`, which makes the netlist of `make synth-units` |
+| Unit synthesis of the 8-user basepoint unit, same conditions | -55.5 ps (total -235.1 ps) at `inj_q` from `lane_shift_q`, 556,605 cells, 77,628.9 um2, missed. Its layout meets the clock (see Known issues). | 0 ps | synthesis step of `make pnr-lup_bpu`, which makes the netlist of `make synth-units` |
 | Layout of the 16-layer build's units that differ from the FR1 build's, the basepoint unit and the interpolator as their parts, as in the table above | all pass with the reset timed | pass | `make pnr-UNIT` for each unit |
 
 Each off-diagonal PE of the 16-layer build registers its operands in the
@@ -332,9 +337,9 @@ pivot.
 
 | Result | Value | Target | Make target |
 | --- | --- | --- | --- |
-| FR2 carrier with priors at I_A of 0.5, 8 users at 256-QAM, 13 symbols, stride 5, antenna / beamspace mode | 49,500 / 49,500 cycles | 52,000 | `make test` (`top_soft_carrier`), `make test-full` (`top_soft_carrier_beamspace`) |
-| FR1 carrier with priors | 198,188 cycles | 212,000 | `make test` (`fr1_soft_carrier`) |
-| 16-layer carrier with priors, 16 users | 200,282 cycles | 212,000 | `make test` (`l16_soft_carrier`) |
+| FR2 carrier with priors at I_A of 0.5, 8 users at 256-QAM, 13 symbols, stride 5, antenna / beamspace mode | 49,500 / 49,500 cycles, the beamspace figure on the sources before the unresolved users | 52,000 | `make test` (`top_soft_carrier`), `make test-full` (`top_soft_carrier_beamspace`) |
+| FR1 carrier with priors | 198,189 cycles | 212,000 | `make test` (`fr1_soft_carrier`) |
+| 16-layer carrier with priors, 16 users | 199,999 cycles | 212,000 | `make test` (`l16_soft_carrier`) |
 | Read bursts per group period of the carriers with priors: FR2, FR1, 16-layer | 57.8 (4.0 H, 37.6 Y, 16.2 prior), 58.2, 65.5 | none (planned at 43 and 47) | `make test` |
 | Carriers without priors: FR2, FR1, 16-layer | 30, 30 and 35 cycles above release 1.3 (49,243, 197,929 and 177,096 cycles), so the 16-layer carrier misses (see Known issues) | at most 32 cycles above release 1.3 | `make test` (`top_fr2_carrier`, `fr1_carrier`, `l16_carrier`) |
 | Top-level soft-input tests in every build: carriers, job shapes (stride 15 on the pair {1, 2}, one user, mixed Q, zero and saturated priors, a block across 4 KB), limits (interference vectors, channel sets, a rank-deficient matrix), two users on one beam whose floored user gets LLRs near zero at a noise variance of 0 and 256, read errors on the header and a prior block, abort and watchdog, jobs with and without priors back to back under write backpressure, reset after a header burst, descriptor checks, and the random seeds drawing the option | all pass | all pass | `make test` |
@@ -356,7 +361,7 @@ pivot.
 | The 16-layer build is not synthesized whole | From the unit figures it is about 7.1 million cells, which needs some 25 GB at the FR1 build's memory per cell, more than the 24 GB of the build machine. It is synthesized and timed unit by unit, and `make gls` has no 16-layer netlist to run. |
 | The 16-layer basepoint, interpolator and soft-input units are laid out only as parts | The basepoint unit (1.8 million cells) and the soft-input unit (1.27 million) are too large for one layout on the build machine, and the interpolator's 92,600 ports need a die of about 800 um, on which a whole layout missed hold and the router's M8 rule (House tools, Interpolators). Each is laid out as the modules that make it up (layout paragraph above), so every line of their logic is in some layout. The wiring between the parts has no layout, and a path that crosses from one part to another is timed in each part against the port delays of the unit constraints (20% of the period on either side). |
 | `make synth` misses the clock | Whole-build synthesis misses 2,220 ps in the FR1 build by 143.2 ps, at the soft-input lanes' noise products (`noise_prod3_q` from `weight2_q`), the LLR unit's SINR refinement (`refine_s6` from `seed_s5`) and the reciprocal square root of the diagonal PEs (`prod_q` from `a_q`). The FR2 build misses by 103.0 ps, at the FFT stages' twiddle products (`ir_hi_q`, `rr_hi_q` from `twiddle_q`) and the same noise products. Synthesis times its own netlist with ideal clocks and wires by fan-out, and the paths that miss move between unchanged units whenever any unit changes: on earlier sources of this release the same build missed by 169.1 ps at the soft mapper's normalization products, and by 43.5 to 84.5 ps at the basepoint PEs, the bias engine's injection and the mapper again after each of the mends. The soft mapper now registers its products of every constant and chooses among them a stage later, the PEs and FFT stages keep their select copies apart, and whole-build synthesis builds the buffer trees of nets over 16 loads (`set_max_fanout` in `syn/lup_top.sdc`). Every unit meets the clock after layout. The remaining paths need the same treatment in the RTL (House tools, Full-design synthesis). |
-| Thin timing margins after layout | The thinnest margins of the layout table are the fast-corner hold slack of the 16-layer bias engine and of the 16-layer basepoint feed, the slow-corner hold slack of the 16-layer equalizer lane (on `valid_i`) and the slow-corner setup slack of the 16-layer basepoint feed (from `floor_add_i` to `floored_o`). A small change could fail any of them. |
+| Thin timing margins after layout | The thinnest margins of the layout table are the fast-corner hold slack of the 16-layer bias engine (+1.5 ps, at `mu_hold_q` from `mu_q`) and of the 16-layer basepoint feed, the slow-corner hold slack of the 16-layer equalizer lane (on `valid_i`) and the slow-corner setup slack of the 16-layer basepoint feed (from `floor_add_i` to `floored_o`). A small change could fail any of them. |
 | The FR2 build's vector-count backpressure test fails its bit error check | `top_irc_stride_backpressure` gives the model's LLRs, statistics and completion entries. Its third job (3 users beside 5 interference vectors, 30 dB, a partial last group of 4 lanes) has 2 bit errors in 576 bits of a 256-QAM user, above the bench's limit of 1e-3. Both errors are on the last subcarrier, whose lane holds the last basepoint's matrix while the channel turns the user's gain by 6 degrees. The floating-point IRC detector, given the job's plant files and holding the matrix the same way, makes the same 2 errors, and the model's SINR of that user is within 0.01 dB of it. The errors are therefore those of the specified basepoints on this channel and not a fault of the block. The check and the stimulus are kept as they are (test plan, Interference vectors). |
 | The bit error check applies at stride 5 only | The scoreboard compares every LLR byte with the reference model at both strides, but it bounds the hard-decision bit error rate (1e-3) only in jobs at stride 5. Nothing bounds it at stride 15. In `top_irc_stride_backpressure` a stride-15 job has users at up to 8.7e-3, which no check flags. The accuracy of stride 15 is bounded only by `make study`, against the float detector. |
 | The soft-input study misses its rise and mutual-information targets | At I_A of 0.9, soft input does not raise every set's mean SINR (Soft-input equalization), and the float detector gains no more (at least 0.00 dB). With 64 antennas at 30 dB, the interference that the LMMSE filter leaves is far below what priors cannot remove. With the true channel at every lane the filter leaves about -51 dB on line-of-sight sets and -101 dB on the others, while the other users leak through the channel estimation error (about -24 and -35 dB) and through the interpolated filter. At 10 dB, 16 users gain in every set. The target needs a decision: a bound on the loss at 30 dB, or the rise asked in a scenario where interference dominates. The mutual information of every line-of-sight set is further from the float detector's than its limit allows, while their SINR agrees, and the cause is not established. The precision's largest value, 255.996, holds I_A of 1 to +0.44 dB on line-of-sight sets. |
@@ -366,9 +371,11 @@ pivot.
 | The 16-layer interpolator misses the clock in unit synthesis | `make synth-units` misses for `lup_ipu_l16` by 2.3 ps at a sample product of the lane datapath (`s3_prod_q`), which the same logic met by +1.5 ps before the unit was split into modules, because synthesis fills the spare time of these carry chains with area and the split changed its draw. It misses for the lane datapath alone (`lup_ipu_lane_l16`) by 48.4 ps, from the input `s1_stride15_i` that selects the rows of every lane to the basepoint differences, because the unit constraints let that input arrive 444 ps into the cycle where in `lup_ipu` it leaves the control's register `s1_stride15_q`. The lane datapath's layout meets both paths (House tools, Unit synthesis and Interpolators). |
 | Layouts not run again on the present sources | Layouts run before the count of untimed endpoints was added to the layout report have no such figure; `lup_pic`, `lup_pic_lane_l16`, `lup_bpu`, `lup_ipu` and `lup_bpu_ctrl_l16` were run with it and count 0. `make pnr` has not been run in one call. |
 | `lup_pic` misses the clock in unit synthesis | With `rst_ni` timed, the synthesis step of `make pnr-lup_pic` misses 2,220 ps by 111.6 ps (total -1,574.2 ps over 42 endpoints, 644,411 cells, 89,353.3 um2), at the soft mappers' mean products (`mean_high_q` from `mean_q`) in the lanes, and its own estimate with placement misses by 105 ps. The layout meets every path, with +171.9 ps at the slow corner. The 16-layer lane meets by +46.3 ps. A run repeats its figures exactly on the same sources, but a change in one stage moves unchanged paths of other stages by up to 120 ps. |
-| The 8-user basepoint unit meets the clock in unit synthesis only by the draw of its cells | With the unit's own logic in `lup_bpu_feed` and the array's in `lup_bpu_buses`, `lup_bpu` meets 2,220 ps with +57.9 ps at the row injection register `inj_q`, and the same logic before the move missed by 27.9 ps (House tools, Basepoint units). Its shift bit `lane_shift_q` drives 34 to 37 loads through the smallest cells. As in whole-build synthesis, the slack moves between unchanged paths when other logic or the hierarchy changes. A second shift register or registered copies of the shift do not help, because each form missed elsewhere in this unit or made the 16-layer unit, which shares the line, miss at the same register (House tools, Basepoint units). |
+| The 8-user basepoint unit misses the clock in unit synthesis | `lup_bpu` misses 2,220 ps by 55.5 ps at six bits of the row injection register `inj_q`, all from the back injection's shift bit `lane_shift_q`, which drives 34 to 37 loads through the smallest cells. It met with +57.9 ps before the bias engine gained its unresolved users, which changed no logic of the feed, and by its own placement estimate synthesis meets with 337 ps to spare. As in whole-build synthesis, the slack moves between unchanged paths when other logic changes. A second shift register or registered copies of the shift do not help, because each form missed elsewhere in this unit or made the 16-layer unit, which shares the line, miss at the same register (House tools, Basepoint units). The layout meets the clock with +312.8 ps at the slow corner. |
 | The whole FFT misses the clock in unit synthesis | `make synth-units` misses for `lup_fft` (275,015 cells, 43,388.4 um2) at the butterfly outputs of the last stage of lane 5 (Measured results). Synthesis merges equal select and twiddle registers of different lanes, so one register drives logic in several lanes, and it leaves the buffers of those nets to layout. Keeping every register makes it miss by 399.2 ps. The layout meets the clock (House tools, Unit synthesis). |
 | The 16-layer basepoint unit meets the clock by a small margin | Unit synthesis of the whole unit met only just on older sources (16-layer build table), with its worst path at the row injection register `inj_q`. The feed alone misses in unit synthesis by 122.8 ps on the same path, where a bit of the back injection's shift `lane_shift_q` drives 34 loads, and its layout meets the clock with +66.1 ps at the slow corner. The unit has no whole layout, so its timing rests on synthesis and on the layouts of its parts. |
+| The tests of unresolved users leave some claims unbounded | The tests of the number format specification (Unresolved users) find a user whose filter row passes the other columns' symbols at more than a quarter of its own power. The SINR term of every other user still comes from its bias alone. With 16 users on line-of-sight channels at 30 dB the rounding of W leaves resolved users a gain of up to 0.31 on the other columns (`make study`), while their term can claim up to 48 dB. Two columns of opposite gain can cancel in the measured sum, and a lane between a basepoint where a user is unresolved and one where it is resolved takes the interpolated term of both. No test makes either of these two cases. |
+| The bias engine exceeds the house module size and sums the columns in one stage | `lup_bias_engine` holds about 740 lines of logic, past the split at about 600 lines, and its sum of the other columns adds up to 16 parts of 20 bits in one stage. The synthesis step of `make pnr-lup_bias_engine_l16` meets the clock with its worst path elsewhere, and both layouts that hold the unit meet it. Moving the gain and its tests into a module of their own, and the sum into two stages, is left for a later release, because it needs both layouts again. |
 | The configuration struct repeats package constants | Seven fields of the configuration struct (users, basepoint units, address and ID widths, staging sizes, write data width) repeat package constants, which the hardware reads instead. An elaboration check in `lup_top` stops a build whose configuration disagrees with them. |
 | Strong interferers overflow the Cholesky input | An interferer received 10 dB above a user's power clips its diagonal at every basepoint, and part of it stays in the users' estimates. In `make study` the users of the 8-user builds fall far below the float IRC detector, and the 16-layer line-of-sight sets floor pivots and fall below the same detector without interference vectors (number format specification, Accuracy). The front end's gain control must therefore hold every column, interference vectors included, near the nominal level (number format specification, Strong interferers). |
 | Job cycle counts of the FR2 and FR1 builds are not checked exactly | The specification gives no cycle bound for a single job of these builds, only the carriers' limits, which the carrier tests check. No test compares the cycle counts of their jobs with those of an earlier release. `l16_k0_budget` checks the 16-layer build's budgets on such jobs at both strides, with a bound about 1,150 cycles above the measured count. |
