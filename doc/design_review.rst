@@ -353,6 +353,25 @@ reference model's checks and the study, with the results given.
        at the basepoint lanes below its clamp, while the plain term departs
        by up to 7.6 dB. The LLR bytes are equal for 92.5 to 95.1% of the
        line-of-sight sets' elements and 97.9 to 100% of the others'.
+   * - SI.6. Two users on one beam with zero noise variance: the floored
+       user's partner, whose W entries the rounding dominates, gets a bias
+       of 2.26 clamped to the largest SINR term, and a close pair with no
+       floored pivot gets biases of 5.2 and -3.7. Both give LLRs of 100 or
+       more with the wrong bit, with and without priors.
+     - high
+     - The bias engine measures each user's filter gain on the sum of the
+       other columns and finds unresolved users by the four tests of the
+       number format specification (Bias engine, Unresolved users). Such a
+       user takes a zero SINR term, or the largest noise term with soft
+       input.
+     - ``top_unresolved_pair``, ``fr1_unresolved_pair``,
+       ``l16_unresolved_pair`` and their ``soft`` forms (an equal pair at a
+       noise variance of 0, 256 and 1016 and a pair 1e-4 apart in
+       sin(angle)), failing before the change and passing with no LLR of
+       the pair at 100 or more. ``bpu_1``, ``bpu_l16``, ``model_bpu``,
+       ``model_soft`` and the model cross-checks with their cases of
+       unresolved users, passing
+
 
 Budget watch items
 ------------------
