@@ -200,8 +200,10 @@ package lup_model_pkg;
     longint last_r[MaxUsers];
     longint last_pivot[MaxUsers];
 
-    // bias engine state of the last call: the gain x (LSB 2^-12) of each user's row on the
-    // other columns, the residual d of a soft-input job, and the users found unresolved
+    // bias engine state of the last call: the bias before its clamp (LSB 2^-16), the gain x
+    // (LSB 2^-12) of each user's row on the other columns, the residual d of a soft-input job,
+    // and the users found unresolved
+    longint last_mu_raw[MaxUsers];
     longint last_gain_re[MaxUsers];
     longint last_gain_im[MaxUsers];
     longint last_residual_re[MaxUsers];
@@ -380,6 +382,7 @@ package lup_model_pkg;
         counting = (u < users);
         inv_bias[u] = 0;
         sinr[u] = 0;
+        last_mu_raw[u] = 0;
         last_gain_re[u] = 0;
         last_gain_im[u] = 0;
         last_unresolved[u] = 1'b0;
@@ -404,6 +407,7 @@ package lup_model_pkg;
 
         // the clamp removes rounding error only and is not a saturation event
         mu_raw = rs(mu_acc, 7);
+        last_mu_raw[u] = mu_raw;
         mu = mu_raw;
         if (mu < 1) mu = 1;
         if (mu > MuMax) mu = MuMax;

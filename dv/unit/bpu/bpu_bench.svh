@@ -557,6 +557,67 @@
     $display("%s: unresolved users:%s", label, names == "" ? " none" : names);
   endfunction
 
+  // A soft-input user with a negative bias before the clamp, and no pivot floored, is resolved
+  // and must keep its formula noise term. The bias comes from an interference vector close to the
+  // user's channel and depends on the exact perturbation, so the model picks one from at most
+  // NegativeBiasDraws random draws.
+  localparam int unsigned NegativeBiasDraws = 100;
+  localparam real NegativeBiasPerturbation = 0.0024;
+  localparam int unsigned NegativeBiasNoise = 16;
+  localparam int unsigned NegativeBiasPrecision = 60745;
+
+  function automatic int negative_bias_channel(output plane_t hr, output plane_t hi,
+                                               output int unsigned precision[Users]);
+    shortint wr[Antennas][Users];
+    shortint wi[Antennas][Users];
+    int unsigned inv_bias[Users];
+    int unsigned mu[Users];
+    shortint t_re[Users][Users];
+    shortint t_im[Users][Users];
+    int unsigned n[Users];
+    longint loadings[Users];
+    int sat;
+    int floors;
+    real spread = NegativeBiasPerturbation * NominalRms / $sqrt(2.0);
+
+    foreach (precision[u]) precision[u] = u == 0 ? NegativeBiasPrecision : 0;
+    model.job_loadings(1, 2, NegativeBiasNoise, 1'b1, precision, loadings);
+    for (int draw = 1; draw <= NegativeBiasDraws; draw++) begin
+      random_channel(1, NominalRms, hr, hi);
+      for (int b = 0; b < Antennas; b++) begin
+        hr[b][1] = to_s16(real'(hr[b][0]) + gauss() * spread);
+        hi[b][1] = to_s16(real'(hi[b][0]) + gauss() * spread);
+      end
+      model.bpu_soft(1, 2, NegativeBiasNoise, loadings, 1'b1, hr, hi, wr, wi, inv_bias, mu, t_re,
+                     t_im, n, sat, floors);
+      if (model.last_mu_raw[0] < 0 && !model.last_unresolved[0] && model_floored() == '0)
+        return draw;
+    end
+    return 0;
+  endfunction
+
+  // the user found by negative_bias_channel() after its matrix has run
+  function automatic void check_negative_bias(string label, int draws);
+    checks += 3;
+    if (draws == 0) begin
+      $error("%s: no negative bias in %0d draws", label, NegativeBiasDraws);
+      errors++;
+      return;
+    end
+    if (model.last_mu_raw[0] >= 0 || model.last_unresolved[0]) begin
+      $error("%s: model bias %0d, unresolved %0d after the run", label, model.last_mu_raw[0],
+             model.last_unresolved[0]);
+      errors++;
+    end
+    if (got_soft.n[0] == '1) begin
+      $error("%s: user 0 resolved with bias %0d, but took the largest noise term", label,
+             model.last_mu_raw[0]);
+      errors++;
+    end
+    $display("%s: draw %0d, bias %0d, noise term %0d", label, draws, model.last_mu_raw[0],
+             got_soft.n[0]);
+  endfunction
+
   // precisions of the users, LSB 2^-8, from 1.0 to 255.996
   function automatic void random_precision(int users, output int unsigned precision[Users]);
     for (int u = 0; u < Users; u++) precision[u] = u < users ? $urandom_range(65535, 256) : 0;

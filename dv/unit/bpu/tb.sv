@@ -352,6 +352,7 @@ module tb;
     int unsigned precision[Users];
     int unsigned pair_noise[3] = '{0, 256, 1016};
     real pair_delta[3] = '{0.0005, 0.001, 0.002};
+    int draws;
     string label;
 
     random_channel(2, NominalRms, hr, hi);
@@ -394,6 +395,15 @@ module tb;
     label = "interferer on a user's channel, again";
     run_irc_case(label, 4, 5, 0, hr, hi, 1'b1, 1, 0, 1'b0);
     check_unresolved(label, 4, 1'b0, 1'b0);
+
+    // a resolved user with a negative bias before the clamp keeps its formula noise term
+    draws = negative_bias_channel(hr, hi, precision);
+    label = "soft, negative bias";
+    if (draws != 0) begin
+      run_soft_case(label, 1, 2, NegativeBiasNoise, precision, hr, hi, 1'b1, 1);
+      check_unresolved(label, 1, 1'b1, 1'b0);
+    end
+    check_negative_bias(label, draws);
   endtask
 
   initial begin

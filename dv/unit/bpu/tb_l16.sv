@@ -291,6 +291,7 @@ module tb;
     int unsigned pair_noise[3] = '{0, 256, 1016};
     real pair_delta[3] = '{0.0005, 0.001, 0.002};
     longint unsigned first_row;
+    int draws;
     string label;
 
     random_channel(2, NominalRms, hr, hi);
@@ -335,6 +336,15 @@ module tb;
     label = "soft, interferer on a user's channel";
     run_soft_case(label, 10, 12, 0, precision, hr, hi, 0, first_row);
     check_unresolved(label, 10, 1'b1, 1'b0);
+
+    // a resolved user with a negative bias before the clamp keeps its formula noise term
+    draws = negative_bias_channel(hr, hi, precision);
+    label = "soft, negative bias";
+    if (draws != 0) begin
+      run_soft_case(label, 1, 2, NegativeBiasNoise, precision, hr, hi, 1, first_row);
+      check_unresolved(label, 1, 1'b1, 1'b0);
+    end
+    check_negative_bias(label, draws);
   endtask
 
   initial begin
