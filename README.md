@@ -147,10 +147,10 @@ and FR1 builds and of the checks that cover all three builds.
 | Basepoint unit, first H row to terms | 523 cycles | 600 (aim 500) | `make test` (`bpu_1`) |
 | Users that the format does not resolve, every build, without and with priors: U = 3, an equal pair beside an independent user at N0 of 0, 256 and 1016 (16-QAM, 30 dB), and a pair 1e-4 apart in sin(angle) at N0 of 83 (64-QAM, 35 dB, estimates 45 dB below the signal) | all pass: every LLR equal to the model's, no LLR of the pair at 100 or more, and the independent user within its bit error and LLR limits. Before the unresolved users the same tests failed on confident wrong LLRs. | at most 1% of each pair user's LLRs at 100 or more with the wrong bit | `make test` (`top_unresolved_pair`, `fr1_unresolved_pair`, `l16_unresolved_pair`, `top_soft_unresolved_pair`, `fr1_soft_unresolved_pair`, `l16_soft_unresolved_pair`) |
 | Unresolved users in the study's sets, and the largest gain on the other columns of a resolved user | none in the plain and soft-input sets at 30 dB (largest gain 0.11 with 8 users and 0.31 with 16 on line-of-sight sets), one basepoint term in 19,968 and in 9,984 of the 16-user line-of-sight channel sets at strides 5 and 15 (largest gain 0.42), none with interferers at a user's power (0.34 with 12 users and 4 interferers), and 23 to 729 of 288 to 1,152 terms with interferers 10 dB above the users. No figure of the study with a target changed. | none | `make study` |
-| Tests of CI's list in all three builds, among them the first constrained-random seed of each build with and without interference vectors, and one of each build drawing channel-set starts | 364 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing. The known issue `l16_wdog_rule` passed. Against the logs of the sources before the unresolved users, 313 logs are the same and 48 differ: the unit benches and model tests with new cases, the LLR unit's saturation counts of jobs with floored or saturated matrices, whose unresolved users' LLRs are now zero, and the cycles of soft-input jobs, whose terms come 2 cycles later (`dv/compare_logs.py`) | all pass | `make test` |
+| Tests of CI's list in all three builds, among them the first constrained-random seed of each build with and without interference vectors, and one of each build drawing channel-set starts | 364 passed, 0 failed, and the known issue `top_irc_stride_backpressure` failing (in `.ci/run`). The known issue `l16_wdog_rule` passed. Against the logs of the sources before the unresolved users, 313 logs are the same and 48 differ: the unit benches and model tests with new cases, the LLR unit's saturation counts of jobs with floored or saturated matrices, whose unresolved users' LLRs are now zero, and the cycles of soft-input jobs, whose terms come 2 cycles later (`dv/compare_logs.py`) | all pass | `make test` |
 | Every test of the list, among them 12 constrained-random seeds of the FR2 and FR1 builds and 10 of the 16-layer build (two of each with interference vectors) | 380 passed, 0 failed, and the known issue failing, in 51.9 minutes of CPU time. The run predates `fr1_reset_write_bursts`, the latest bench changes, the move of the walk of `lup_pic` into `lup_pic_walk`, which changes no register, and the unresolved users. | all pass | `make test-full` |
-| CI's coverage run: its subset of the test list in Verilator, with coverage counters | 250 passed, 0 failed (in `.ci/run`). The run predates `fr1_reset_write_bursts`, which makes the subset 251 tests, the latest bench changes and the move of the walk of `lup_pic` into `lup_pic_walk`. | all pass | `make coverage` |
-| Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.1% / 97.0% (1,957 of 1,995 lines, 2,594 of 2,674 branches), in the run of the row above | 90% | `make coverage` |
+| CI's coverage run: its subset of the test list in Verilator, with coverage counters | 267 passed, 0 failed (in `.ci/run`) | all pass | `make coverage` |
+| Line / branch coverage of the RTL, three builds, in Verilator, CI's subset | 98.0% / 97.1% (2,011 of 2,051 lines, 2,685 of 2,764 branches), in the run of the row above | 90% | `make coverage` |
 | Cover points of the test plan hit in each build, CI's subset | 285 of 285 (FR2 100, FR1 93, 16-layer 92), with the 7 points that the FR1 build cannot reach excluded with their reasons (test plan, Coverage) | all | `make coverage` |
 | Every test of the list with coverage counters: tests, lines / branches, cover points | Release 1.3 sources: 247 passed, 0 failed, 98.1% / 96.6% (1,446 of 1,474 lines, 1,931 of 1,998 branches), 164 of 164 cover points counted by user count. Two units fall below 90% alone, for which there is no target: the interpolator's lines (53 of 59 in each user count) and the 16-layer equalizer's branches (49 of 56), for the reasons under Known issues. | 90%, all | `make coverage-full` |
 | Mutants | 90 of 90: 87 killed, m31 and m99 proved equivalent in every run, m41 waived | at most 2 waived | `make mutants` |
@@ -389,4 +389,4 @@ pivot.
 | `l16_wdog_rule` has not run in Verilator | `wdog_rule` passes in the simulator in every build, and in Verilator from a random start (`+verilator+rand+reset+2`, seeds 1, 2, 3 and 16 in the FR2 build, 1 and 16 in the FR1 build). The 16-layer run in Verilator has not been made, so `l16_wdog_rule` stays listed as a known issue, which CI runs and reports without failing. Its FR2 failure in Verilator came from a falling clock edge at time 0, before reset, whose random handshake the test's counters kept. Other bench monitors that count on the falling edge were not checked for the same fault. |
 | Some halt races are checked only at the job engine's ports | `wdog_rule` and `halt_cause_race` check the watchdog rule of the interface specification (Watchdog) in every build, with each expiry cycle taken from the handshakes and register writes at the block's ports. A restart by a frame on the lane path or the matrix port has no pulse at those ports, so the top-level tests hold a job's data from its first read, or let it finish before its responses are held, and only the job engine benches place such a restart around the expiry. A descriptor read error and a completion write error that arise within a few cycles of each other are also swept only in the job engine benches. At the top level `CTRL.ENABLE` is written around the end of a watchdog halt only where the last entry's response ends it, not a dropped fetch's last beat. |
 | The completion hold is checked in part | Mutant rows m110 to m112 cover the write DMA's lines of the completion hold. The job engine's line that passes the full ring to the write DMA has no row, because the fault list has no fault for a bare name, and only `cq_hold_wdog` reaches it. No row removes the held entry from the write DMA's activity signal, which `wr_dma_hold` checks. The ports cannot show where a held entry waits, so `cq_hold_wdog` infers it from the delay from the freeing `CQ_HEAD` write to the entry's AW (2 or 4 cycles). In its case of an entry held behind a younger job's chunk, only that one chunk may issue its AW during the hold, and every later chunk must follow the entry in order. Whether that chunk waits ahead of the entry or behind it cannot be seen at the ports, so a fault that let this chunk alone pass the entry would not be caught (test plan, Known gaps). |
-| CI on 2 cores is not confirmed within its limit | `.ci/run` of earlier sources took 70.5 of its 75 minutes on 2 cores on an otherwise idle machine, at 140.5 CPU-minutes. No run of the present sources was made on an idle machine. A 2-core run of the release 1.3 sources with soft-input equalization, beside other work on the remaining cores, took 122.6 minutes: `make check` 64 CPU-minutes, `make mutants` 6.5, `make formal` 14.1 and `make coverage` 154, about twice the coverage figure of the idle run. Since then the write DMA proofs run unbounded (about 145 s of CPU more), and new directed tests were added. A change of the completion hold test had made Verilator keep the top-level bench as a class of its own, which put the bench's processes in files that the Makefile's list of slow code does not match, so every top-level coverage build was compiled with optimization (25.9 CPU-minutes for the FR2 bench instead of 10.8). That test now runs its bus watcher inside a fork and join, and the build is back to 10.8, but the Makefile's match still fails silently if such a class returns. `make coverage` is most of the CPU time. Hierarchical verilation of the 16-layer PEs, with a harness (`VERILATOR_HIER_BLOCKS`) that writes the coverage file before the blocks are freed, saves about 10 CPU-minutes of that build and a quarter to two fifths of its runs, but its line and branch counts differ from the flat build's at about 70 points of a run, so CI keeps the flat build (test plan, CI and run times). `.ci/run` prints the wall time of each step and leaves its CPU time in `build/ci-STEP.cpu`. |
+| CI on 2 cores is not confirmed within its limit | `.ci/run` of earlier sources took 70.5 of its 75 minutes on 2 cores on an otherwise idle machine, at 140.5 CPU-minutes. No 2-core run of the present sources was made. On 8 cores beside other work, `.ci/run` of the present sources passed in 22 minutes at 163 CPU-minutes: `make check` 46.3, `make mutants` 5.2, `make formal` 9.0 and `make coverage` 102.8. At that CPU time 2 cores need at least 82 minutes, above the 75 of the aim and within the 120 of CI. A change of the completion hold test had made Verilator keep the top-level bench as a class of its own, which put the bench's processes in files that the Makefile's list of slow code does not match, so every top-level coverage build was compiled with optimization (25.9 CPU-minutes for the FR2 bench instead of 10.8). That test now runs its bus watcher inside a fork and join, and the build is back to 10.8, but the Makefile's match still fails silently if such a class returns. `make coverage` is most of the CPU time. Hierarchical verilation of the 16-layer PEs, with a harness (`VERILATOR_HIER_BLOCKS`) that writes the coverage file before the blocks are freed, saves about 10 CPU-minutes of that build and a quarter to two fifths of its runs, but its line and branch counts differ from the flat build's at about 70 points of a run, so CI keeps the flat build (test plan, CI and run times). `.ci/run` prints the wall time of each step and leaves its CPU time in `build/ci-STEP.cpu`. |
