@@ -368,7 +368,7 @@ pivot.
 | The 16-layer carrier misses the delay limit of soft input | The fixed delay of soft input allows every job at most 32 cycles more than in release 1.3, which the 16-layer carrier exceeds (Soft-input equalization). Its LLR unit puts out every chunk and the end-of-job token exactly 32 cycles later, and the other 3 cycles are spent in the write bursts and their responses. The bench's memory model draws each cycle's dropped ready signals, and the drop of each due write response, from one random sequence, so writes that come 32 cycles later meet other drops. With no drops a 16-layer carrier of 396 subcarriers takes exactly 32 cycles more (23,225 against 23,193). |
 | The soft-input schedule of the basepoint unit is checked only in part | The architecture specification makes each substitution of a soft-input matrix C cycles longer, and the basepoint benches check that its first W row comes exactly C cycles after a plain matrix's. The terms also wait for the noise terms, whose delay the specification does not give. The benches take that delay from the first soft-input matrix of a run and check every later one against it. In `bpu_1` and `bpu_l16` the terms of soft-input matrices of 1 to 8 and 1 to 16 columns come 525 to 539 and 862 to 892 cycles after the first H row. |
 | The soft and plain meeting points depend on the LLR unit's depth | The two points of a soft-input frame meeting a plain one in the LLR unit count a frame that arrives within the unit's 10-stage lane pipeline of the other kind's walk. The bind file repeats that depth as a constant. In each build the points are hit in CI's subset by `soft_back_to_back` (the 16-layer build with 2 cycles to spare), and in the FR1 build `plain_after_soft_c` also by `fr1_random_1`. In the FR1 build `write_error_c` and `cpl_write_error_c` are hit in CI's subset by `fr1_write_error_bursts` and `fr1_random_1`, and in the FR2 build `reset_write_open_c` by `top_reset_write_bursts` (four resets) and `top_reset_traffic` (one). |
-| The 16-layer interpolator misses the clock in unit synthesis | `make synth-units` misses for `lup_ipu_l16` by 2.3 ps at a sample product of the lane datapath (`s3_prod_q`), which the same logic met by +1.5 ps before the unit was split into modules, because synthesis fills the spare time of these carry chains with area and the split changed its draw. It misses for the lane datapath alone (`lup_ipu_lane_l16`) by 48.4 ps, from the input `s1_stride15_i` that selects the rows of every lane to the basepoint differences, because the unit constraints let that input arrive 444 ps into the cycle where in `lup_ipu` it leaves the control's register `s1_stride15_q`. The lane datapath's layout meets both paths (House tools, Unit synthesis and Interpolators). |
+| The 16-layer interpolator misses the clock in unit synthesis | `make synth-units` misses for `lup_ipu_l16` at a sample product of the lane datapath (`s3_prod_q`), which the same logic met before the unit was split into modules, because synthesis fills the spare time of these carry chains with area and the split changed its draw. It misses for the lane datapath alone (`lup_ipu_lane_l16`) from the input `s1_stride15_i` that selects the rows of every lane to the basepoint differences, because the unit constraints let that input arrive 444 ps into the cycle where in `lup_ipu` it leaves the control's register `s1_stride15_q`. The 16-layer build table gives both figures. The lane datapath's layout meets both paths (House tools, Unit synthesis and Interpolators). |
 | Layouts not run again on the present sources | Layouts run before the count of untimed endpoints was added to the layout report have no such figure; `lup_pic`, `lup_pic_lane_l16`, `lup_bpu`, `lup_ipu` and `lup_bpu_ctrl_l16` were run with it and count 0. `make pnr` has not been run in one call. |
 | `lup_pic` misses the clock in unit synthesis | With `rst_ni` timed, the synthesis step of `make pnr-lup_pic` misses 2,220 ps by 111.6 ps (total -1,574.2 ps over 42 endpoints, 644,411 cells, 89,353.3 um2), at the soft mappers' mean products (`mean_high_q` from `mean_q`) in the lanes, and its own estimate with placement misses by 105 ps. The layout meets every path, with +171.9 ps at the slow corner. The 16-layer lane meets by +46.3 ps. A run repeats its figures exactly on the same sources, but a change in one stage moves unchanged paths of other stages by up to 120 ps. |
 | The 8-user basepoint unit misses the clock in unit synthesis | `lup_bpu` misses 2,220 ps by 55.5 ps at six bits of the row injection register `inj_q`, all from the back injection's shift bit `lane_shift_q`, which drives 34 to 37 loads through the smallest cells. It met with +57.9 ps before the bias engine gained its unresolved users, which changed no logic of the feed, and by its own placement estimate synthesis meets with 337 ps to spare. As in whole-build synthesis, the slack moves between unchanged paths when other logic changes. A second shift register or registered copies of the shift do not help, because each form missed elsewhere in this unit or made the 16-layer unit, which shares the line, miss at the same register (House tools, Basepoint units). The layout meets the clock with +312.8 ps at the slow corner. |
